@@ -1,0 +1,47 @@
+// wp_ctrl
+`include "wp_defs.vh"
+
+module wp_ctrl (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      s_apb_psel,
+    input  wire                      s_apb_penable,
+    input  wire                      s_apb_pwrite,
+    input  wire [              15:0] s_apb_paddr,
+    input  wire [              31:0] s_apb_pwdata,
+    input  wire [               3:0] s_apb_pstrb,
+    input  wire [               2:0] s_apb_pprot,
+    output wire [              31:0] s_apb_prdata,
+    output wire                      s_apb_pready,
+    output wire                      s_apb_pslverr,
+    output wire                      irq,
+    input  wire                      rgate,
+    input  wire                      wgate,
+    output wire [   `WP_FECFG_W-1:0] fe_cfg,
+    output wire [    `WP_BIND_W-1:0] zone_bind,
+    output wire [    `WP_TUNE_W-1:0] retry_tune,
+    output wire                      hold_en,
+    output wire                      dp_flush,
+    output wire                      sch_cmd_valid,
+    output wire [    `WP_SCMD_W-1:0] sch_cmd_op,
+    input  wire                      sch_cmd_done,
+    input  wire                      sch_cmd_ok,
+    input  wire                      sch_held,
+    input  wire [  `WP_TU_SEQ_W-1:0] sch_held_seq,
+    input  wire                      sch_busy,
+    input  wire [               5:0] bank_use,
+    input  wire [     `WP_IRQ_W-1:0] sch_events,
+    output wire                      tbl_wr_valid,
+    output wire [    `WP_TSEL_W-1:0] tbl_wr_sel,
+    output wire                      tbl_wr_bank,
+    output wire [   `WP_TADDR_W-1:0] tbl_wr_addr,
+    output wire [              31:0] tbl_wr_data,
+    output wire                      tbl_open,
+    output wire [    `WP_TSEL_W-1:0] tbl_open_sel,
+    output wire                      tbl_open_bank,
+    input  wire                      tbl_dup_err,
+    output wire [`WP_MET_ADDR_W-1:0] met_rd_addr,
+    input  wire [              31:0] met_rd_data
+);
+
+endmodule

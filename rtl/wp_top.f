@@ -1,0 +1,16 @@
+rtl/wp_ram_sp.v
+rtl/wp_ram_1r1w.v
+rtl/wp_ctrl.v
+rtl/wp_metrics.v
+rtl/wp_cond.v
+rtl/wp_interp.v
+rtl/wp_agc.v
+rtl/wp_eq.v
+rtl/wp_timing_loop.v
+rtl/wp_frame.v
+rtl/wp_sched.v
+rtl/wp_sbuf.v
+rtl/wp_det.v
+rtl/wp_ldpc_dec.v
+rtl/wp_release.v
+rtl/wp_top.v
