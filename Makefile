@@ -1,0 +1,74 @@
+# Waipu-RDC build and test
+
+SHELL        := /bin/bash
+BUILD        ?= build
+VERILATOR    ?= verilator
+SLANG        ?= slang
+YOSYS        ?= yosys
+JOBS         ?= $(shell nproc)
+
+TOP_F        := rtl/wp_top.f
+RTL_FILES    := $(shell sed -e 's/\#.*//' $(TOP_F))
+BENCHES      := tb_ldpc tb_sova tb_timing tb_top
+CI_BENCHES   ?= $(BENCHES)
+
+VFLAGS_BENCH := --binary --timing --assert --x-assign unique --x-initial unique \
+                -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv/model -j $(JOBS) \
+                -CFLAGS "-O2 -Idv/model -I$(CURDIR)/dv/model" -LDFLAGS -lm
+SIM_ARGS     ?= +verilator+rand+reset+2 +verilator+seed+1
+
+.PHONY: all lint lint-verilator lint-slang elab test test-long model-selftest synth clean \
+        $(addprefix bench-,$(BENCHES))
+
+all: lint elab test
+
+# Lint every shipped build
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@echo "lint: verilator -Wall on wp_top"
+	$(VERILATOR) --lint-only -Wall -Irtl rtl/lint/waivers.vlt -f $(TOP_F) --top-module wp_top
+
+lint-slang:
+	@echo "lint: slang on wp_top"
+	$(SLANG) -Irtl --top wp_top -f $(TOP_F)
+
+# Elaborate in Yosys and reject latches, loops, undriven and multiply driven nets
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+# Bit-true model self-test
+model-selftest:
+	@mkdir -p $(BUILD)/model
+	cc -O2 -std=c11 -Idv/model -o $(BUILD)/model/selftest dv/model/*.c -lm
+	$(BUILD)/model/selftest
+
+# Build and run one bench
+build-%: FORCE
+	@mkdir -p $(BUILD)/$*
+	$(VERILATOR) $(VFLAGS_BENCH) -f dv/$*/files.f --top-module $* -Mdir $(BUILD)/$* > $(BUILD)/$*/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/$*/build.log; exit 1; }
+
+bench-%: build-%
+	@echo "bench: running $*"
+	@cd $(CURDIR) && set -o pipefail && $(BUILD)/$*/V$* $(SIM_ARGS) $(PLUSARGS) 2>&1 | tee $(BUILD)/$*/run.log
+
+# All self-checking tests of the CI set
+test:
+	@python3 dv/run_tests.py --build $(BUILD) --benches "$(CI_BENCHES)" --known dv/known_failures.txt
+
+# Longer runs kept out of CI
+test-long:
+	@python3 dv/run_tests.py --build $(BUILD) --benches "tb_top" --plusargs "+test=long" \
+	  --known dv/known_failures.txt
+
+synth:
+	@mkdir -p $(BUILD)/synth
+	$(YOSYS) -l $(BUILD)/synth/yosys.log -s syn/synth.ys
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

@@ -1,0 +1,576 @@
+Interface specification
+=======================
+
+Waipu-RDC is the read/write channel core of a perpendicular-recording disk
+controller. It takes four 6-bit ADC samples per cycle, recovers timing and
+gain, equalizes, frames each sector, detects it with soft-output detectors and
+decodes it with an LDPC decoder, iterating between the two, and hands the user
+data out on a 64-bit AXI4-Stream port with the sector's status in TUSER. The
+write path encodes user data from a second AXI4-Stream port for the write PHY.
+Firmware programs the core through APB4.
+
+This document defines everything that you can see at the ports and registers.
+The arithmetic of each processing stage, which the bit-true model follows, is
+defined in the datapath chapters listed under `Processing definitions`_, and the
+iteration and release rules in the scheduler chapter.
+
+Clock and reset
+---------------
+
+The core has one clock, ``clk``, at 600 MHz (period 1,667 ps). Every port is
+synchronous to its rising edge. There is one reset, ``rst_n``, which is
+synchronous and active low. The core has no other clock domain, so a reset of
+``rst_n`` is the reset of the whole block.
+
+While ``rst_n`` is low the core accepts no transfer on any port.
+
+* ``m_axis_tvalid`` and ``irq`` are low.
+* ``s_axis_tready`` is low.
+* ``wphy_valid`` is low.
+* An APB access completes with ``s_apb_pready`` and ``s_apb_pslverr`` high and
+  has no effect.
+
+Reset clears every register to the value in the register map, closes every
+table bank, discards every sector in flight and restarts the sector sequence
+number at zero. It does not clear the table memories. A packet that was in
+progress on ``m_axis`` simply stops, without TLAST, so the receiver must drop a
+partial packet when it sees the core go through reset. The first cycle after
+``rst_n`` rises is a normal cycle in which every port can transfer, and an APB
+access in that cycle behaves like any other.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Core clock, 600 MHz.
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low.
+   * - ``adc_data``
+     - in
+     - 24
+     - Four two's-complement 6-bit ADC samples per cycle, always valid. Sample
+       0, the earliest, is in bits [5:0].
+   * - ``rgate``
+     - in
+     - 1
+     - Read gate from the formatter. Each rising edge starts one sector.
+   * - ``wgate``
+     - in
+     - 1
+     - Write gate from the formatter. Each rising edge starts one written
+       sector.
+   * - ``m_axis_tdata``
+     - out
+     - 64
+     - Read user data. Stream bit ``i`` of a sector is bit ``i mod 64`` of
+       beat ``floor(i/64)``.
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - Last beat of a sector.
+   * - ``m_axis_tuser``
+     - out
+     - 40
+     - Sector status, see `Sector status`_.
+   * - ``m_axis_tvalid``, ``m_axis_tready``
+     - out, in
+     - 1, 1
+     - AXI4-Stream handshake.
+   * - ``s_axis_tdata``, ``s_axis_tlast``
+     - in
+     - 64, 1
+     - Write user data, one packet per sector, same bit order as ``m_axis``.
+   * - ``s_axis_tvalid``, ``s_axis_tready``
+     - in, out
+     - 1, 1
+     - AXI4-Stream handshake.
+   * - ``wphy_pull``
+     - in
+     - 1
+     - The write PHY takes the four bits on ``wphy_nrz`` in this cycle.
+   * - ``wphy_valid``
+     - out
+     - 1
+     - ``wphy_nrz`` and ``wphy_precomp`` hold data.
+   * - ``wphy_nrz``
+     - out
+     - 4
+     - Four NRZ bits, bit 0 written first.
+   * - ``wphy_precomp``
+     - out
+     - 12
+     - A 3-bit precompensation code for each bit, bit ``i``'s code in
+       ``[3i+2:3i]``.
+   * - ``s_apb_*``
+     - in/out
+     -
+     - APB4 slave: ``psel``, ``penable``, ``pwrite``, ``paddr`` (16 bits, byte
+       address), ``pwdata`` (32), ``pstrb`` (4), ``pprot`` (3, ignored),
+       ``prdata`` (32), ``pready``, ``pslverr``.
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, high while any enabled cause is pending.
+
+Both AXI4-Stream ports follow the AXI4-Stream rules. ``m_axis_tvalid`` never
+waits for ``m_axis_tready``, and the payload is stable while TVALID is high and
+TREADY is low. The core has no TKEEP, TSTRB, TID or TDEST, and every beat is a
+full 64-bit beat.
+
+Sector format
+-------------
+
+A sector on the media is written and read as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Field
+     - Length
+     - Content
+   * - Preamble
+     - PRE_LEN bits
+     - Period-4 pattern ``1100`` repeated. The default length is 128 bits.
+   * - Primary sync mark
+     - 16 bits
+     - SYNC_PRI, most significant bit first.
+   * - Backup sync mark
+     - 16 bits
+     - SYNC_BAK, most significant bit first. It starts BAK_OFF bits after the
+       start of the primary mark.
+   * - Codeword
+     - ``nb`` x 384 bits
+     - The LDPC codeword in media order. Media bit 0 follows the last bit of
+       the backup mark.
+   * - Postamble
+     - any
+     - Ignored by the read path.
+
+The read gate must rise before the preamble. The framer searches for the
+primary mark within SYNC_WIN bit positions after the preamble has been
+qualified, and for the backup mark at its fixed offset. The codeword start is
+derived from whichever mark is found first, with the primary mark preferred.
+The exact rules are in the framing chapter.
+
+Codeword layout
+~~~~~~~~~~~~~~~
+
+A codeword has ``nb`` column blocks of Z = 384 bits (``nb`` at most 96). Of
+these, ``mb`` (at most 8) are parity blocks and the rest are systematic blocks.
+The zone's parity period PPER places them in media order.
+
+* With PPER = 0, the ``nb - mb`` systematic blocks come first and the ``mb``
+  parity blocks follow.
+* With PPER = P, one parity block follows every P systematic blocks until all
+  parity blocks are placed. Parity blocks still unplaced when the systematic
+  blocks run out follow at the end.
+
+The LDPC column of a media block is its rank among the blocks of its kind.
+Systematic blocks are columns 0 to ``nb - mb - 1`` and parity blocks are
+columns ``nb - mb`` to ``nb - 1``, each in media order.
+
+The systematic blocks, taken in media order, form the systematic region of
+``(nb - mb) x 384`` bits. It holds CODED coded bits followed by zero pad up to
+the end of the region. The decoder treats pad bits as known zeros.
+
+User data, scrambler and block code
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A sector carries D user bits, 32,768 for a 4 KiB sector (SIZE4K = 1) and 4,096
+for a 512-byte sector. The user stream ``u(0) .. u(D-1)`` is scrambled into
+``v(i) = u(i) xor s(i)``. The scrambler is a 16-bit Fibonacci LFSR that is
+loaded with SCR_SEED before bit 0 (a zero seed loads ``16'hFFFF``). ``s(i)`` is
+bit 15 of the register before the i-th shift. Each shift moves the register
+left by one and enters ``s[15] ^ s[13] ^ s[12] ^ s[10]`` into bit 0. With
+SCR_EN = 0 the scrambler is bypassed.
+
+With BC_EN = 0 the coded bits are ``v(0) .. v(D-1)`` and CODED must equal D.
+With BC_EN = 1 the stream ``v`` is cut into ``ceil(D/m)`` words of ``m`` bits,
+the last one padded with zeros. The first bit of a word is its most significant
+bit. The forward table maps each word to an ``n``-bit codeword whose most
+significant bit is written first. CODED must then equal ``ceil(D/m) x n``,
+which firmware computes. ``m`` is at most 8 and ``n`` at most 10.
+
+On the read side the inverse table maps each received ``n``-bit word to ``m``
+bits and a valid flag. A word that is not in the codebook decodes to ``m`` zero
+bits and sets the invalid-codeword flag of the sector.
+
+With PRE_EN = 1 the media carries the precoded sequence
+``x(k) = c(k) xor x(k-1)``, with ``x(-1)`` taken from the last bit of the
+backup mark. The detector labels its branches with ``c`` and reports LLRs for
+``c``, so the decoder and the release always work on codeword bits.
+
+LDPC code conventions
+~~~~~~~~~~~~~~~~~~~~~
+
+The parity-check matrix is quasi-cyclic with circulants of size 384. A
+circulant with shift ``s`` connects check row ``r`` of its block row to bit
+``(r + s) mod 384`` of its column block.
+
+The base matrix is loaded as an edge list in layer order, one entry per
+non-zero circulant. Layer ``l`` is block row ``l``. Each entry holds the column
+(0 to ``nb - 1``), the shift and a layer-end flag, which is set on the last
+entry of each layer. A code has at most 512 edges, at most 64 edges in one
+layer and at most ``mb`` = 8 layers.
+
+The parity part is dual-diagonal in the IEEE 802.11n form. Column ``nb - mb``
+has weight 3 with the same shift PSHIFT in the first and last block rows and
+shift 0 in block row PROW. Column ``nb - mb + j`` for ``j`` >= 1 has shift 0 in
+block rows ``j - 1`` and ``j``. PSHIFT and PROW are loaded with the edge list.
+
+The decoder's layer interlock stalls a layer that reads a column whose update
+by the previous layer has not been written back. To keep these stalls short,
+order the entries of each layer as follows. The column that the layer shares
+with the next layer comes first, and the column it shares with the previous
+layer comes last. A badly ordered edge list still decodes correctly, only more
+slowly.
+
+Soft information and decoding
+-----------------------------
+
+LLRs are 6-bit two's-complement values in the symmetric range -31 to +31. A
+positive LLR favours bit 0, and the hard decision of an LLR or posterior value
+is 1 exactly when it is negative.
+
+The detector's output for a sector is its extrinsic LLR (a posteriori minus a
+priori), one per codeword bit in media order. In the first global iteration its
+a priori input is zero. In later global iterations the a priori input of bit
+``k`` is ``sat6((e(k) x SDEC) >>> 3)``, where ``e(k)`` is the decoder's
+extrinsic output of the previous global iteration, SDEC is the zone's 4-bit
+unsigned scale and ``>>>`` is an arithmetic shift that rounds toward minus
+infinity. ``sat6`` saturates to -31..+31.
+
+The LDPC decoder is a layered normalized min-sum decoder with the following
+exact arithmetic, which the reference model follows bit for bit.
+
+* The posterior (APP) values are 9-bit two's complement, saturated to
+  -255..+255. A decode loads each APP value from the detector LLR of its bit,
+  sign-extended. Pad bits load +255.
+* Check messages are 6-bit two's complement and are zero at the start of every
+  decode.
+* Layers are processed in order. For each edge ``e`` = (column ``c``, shift
+  ``s``) of a layer, in list order, and each row ``r``, the decoder reads
+  ``q = APP[c][(r + s) mod 384]`` and forms ``t(e) = sat9(q - R(e,r))`` and
+  ``mag(e) = min(|t(e)|, 31)``.
+* Over the edges of the layer it finds ``min1``, the smallest magnitude, the
+  first edge that attains it, ``min2``, the smallest magnitude over the other
+  edges, and the product of the signs of ``t``.
+* The new message of edge ``e`` has magnitude ``(3 x m) >> 2``, where ``m`` is
+  ``min2`` for the edge that attained ``min1`` and ``min1`` for every other
+  edge. Its sign is the sign product with the sign of ``t(e)`` removed.
+* The decoder writes ``APP[c][(r + s) mod 384] = sat9(t(e) + R_new(e,r))``.
+
+One local iteration processes every layer once. An iteration converges when
+every row of every layer has even parity over the hard decisions of the ``q``
+values it read, and no write-back in that iteration changed a hard decision. A
+decode ends at convergence, after LBUD iterations, or after the current
+iteration when the scheduler cuts it. It reports the iterations run and the
+number of the ``mb x 384`` check rows whose parity over the final hard
+decisions is odd. The decode has converged when that number is zero.
+
+The final pass writes the extrinsic LLR ``sat6(APP - input)`` of every bit in
+media order, with +31 for pad bits, and the hard decisions of every bit to the
+sector's decision store.
+
+Read data and sector status
+---------------------------
+
+Every rising edge of ``rgate`` produces exactly one packet on ``m_axis``, and
+packets leave in read-gate order. A packet always has the full length of its
+sector, 512 beats for a 4 KiB sector and 64 beats for a 512-byte sector,
+whatever its outcome. Sectors that carry no data (no sync, truncated, overrun,
+cut before their first decode, flushed) leave with all-zero data.
+
+Sector status
+~~~~~~~~~~~~~
+
+TUSER carries the sector's status on every beat of its packet. The status is
+the same on every beat except for the invalid-codeword flag, which reports the
+codewords released so far, and the outcome after a flush, which changes to
+flushed on the beats that follow the flush. You should take a sector's status
+from its TLAST beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [2:0]
+     - OUTCOME
+     - 0 good, 1 not converged, 2 no sync, 3 truncated, 4 overrun,
+       5 flushed.
+   * - [3]
+     - CUT
+     - The sector was cut short by buffer pressure.
+   * - [4]
+     - BACKUP
+     - The codeword start came from the backup mark.
+   * - [5]
+     - TA
+     - A thermal asperity erased part of the codeword.
+   * - [6]
+     - RETRY
+     - The sector was reprocessed by a firmware retry.
+   * - [7]
+     - INVALID
+     - At least one received word was outside the codebook.
+   * - [15:8]
+     - SEQ
+     - Sequence number in read-gate order, zero after reset, wrapping at 256.
+   * - [18:16]
+     - GLOBAL
+     - Global iterations run (detector pass plus decode).
+   * - [22:19]
+     - LOCAL
+     - Local iterations of the last decode.
+   * - [34:23]
+     - UNSAT
+     - Unsatisfied checks after the last decode.
+   * - [39:35]
+     -
+     - Zero.
+
+A sector is reported good only if its final hard decisions satisfy every parity
+check (UNSAT = 0). GLOBAL and LOCAL are enough for the reference model to
+replay the sector's processing exactly.
+
+Backpressure and overrun
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The read front end cannot be stalled, because the ADC runs freely. Finished
+sectors wait in six decision stores for their turn on ``m_axis``, so short
+backpressure costs nothing. When backpressure lasts long enough that a new read
+gate finds no free working slot, that sector is an overrun. It still produces
+its packet, in order, with outcome overrun and zero data.
+
+Write path
+----------
+
+.. note::
+
+   The write path is specified here but not yet built. Until it is,
+   ``s_axis_tready`` and ``wphy_valid`` stay low.
+
+Each ``s_axis`` packet is one sector of user data (512 or 64 beats). A sector's
+first beat binds the whole setting set in force when it is accepted (the armed
+set if one is armed, else the active set), and everything that the sector's
+encoding and output use comes from that binding. A sector starts only on the
+first beat after a TLAST, or on the first beat after reset. After a datapath
+flush, the core accepts and discards ``s_axis`` beats up to and including the
+TLAST of the packet that the flush interrupted, so that later sectors stay
+aligned to their packets.
+
+The formatter must deliver a sector's data before its write gate. The core
+prefills its rate FIFO with the sector's head, so the PHY may pull from the
+first cycle of the gate. A write gate that rises before its sector is encoded,
+a pull from an empty FIFO while the gate is high, or a gate that falls before
+the sector ends, is a write fault. It raises the WFAULT interrupt, and the
+sector's remaining bits are drained.
+
+Zone settings
+-------------
+
+The zone settings are written to a shadow set and armed by a COMMIT command.
+The armed set becomes the active set at the next rising edge of ``rgate`` or
+``wgate``. Zones therefore change between sectors, and a commit never changes
+a sector in flight.
+
+A read gate binds the settings that are in force after its edge. In the cycle
+of the edge, that is the armed set if one is armed, and otherwise the active
+set. The back-end part of the binding (size, layout, banks, block code,
+scrambler, precoder, detector settings, budgets and scales) stays with the
+sector until it leaves. The front-end settings are taken by each front-end
+stage when the gate edge, which travels with the samples, reaches that stage.
+The tail of the previous sector is therefore finished with the previous
+settings. The formatter must keep ``rgate`` low for at least 32 cycles between
+two sectors, so that every front-end stage has taken its settings before the
+next edge.
+
+Retry settings
+~~~~~~~~~~~~~~
+
+A retry reprocesses a held sector from its stored samples. It takes the tuning
+fields (DDNP sets, path memory, LLR scales, budgets) from the retry register set
+when the command is issued, and keeps the sector's format binding. A zone
+change and a pending retry therefore never disturb each other.
+
+Tables
+------
+
+Three tables are loaded at run time, each in two banks: the LDPC edge list with
+its parity parameters, the block codebook with its inverse, and the
+branch-enable table. A zone names the bank of each table that it uses, so one
+bank can be reloaded while the other carries traffic.
+
+To load a bank, you open it with an OPEN command, write its entries through
+the table window, and close it with CLOSE. OPEN is refused while any sector in
+flight, the active zone or the armed zone uses the bank, and while the other
+bank of the same table is open. A COMMIT that names an open bank is refused.
+Writes to a table window while no bank of that table is open end with PSLVERR
+and have no effect.
+
+Edge-list entries must be written in ascending order from entry 0. A write out
+of order, or a list that exceeds the limits of the code conventions, marks the
+bank with a load error. Writing a codeword that is already in the codebook
+also marks a load error, because its inverse entry would be ambiguous. CLOSE
+is refused while the bank has a load error, and for an edge list whose last
+entry has no layer-end flag. Reopening an open bank clears its error and lets
+you start again.
+
+Opening a codebook bank clears the valid flags of its inverse table, so a word
+from an earlier codebook never decodes as valid.
+
+Retry hold
+----------
+
+With CTRL.HOLD_EN set, a sector that fails stays at the head of the release
+order, keeps its working slot and raises the HOLD interrupt. A held sector is
+never cut. Firmware then either releases it with RELEASE, so that it leaves as
+failed, or reprocesses it with RETRY. Later sectors keep streaming through the
+other working slots and wait behind the held sector for release. The formatter
+is expected to stop reading on the HOLD interrupt, because once the decision
+stores fill, later sectors overrun. A RETRY or RELEASE while no sector is held
+ends with PSLVERR. The detailed rules are in the scheduler chapter.
+
+Interrupt
+---------
+
+IRQ_STATUS latches each cause. You clear a cause by writing one to its bit.
+``irq`` is high while any cause is set whose bit in IRQ_ENABLE is set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 15 75
+
+   * - Bit
+     - Cause
+     - Set when
+   * - 0
+     - DONE
+     - A sector has left on ``m_axis``.
+   * - 1
+     - FAIL
+     - A sector has left with an outcome other than good.
+   * - 2
+     - HOLD
+     - A failed sector is held for firmware.
+   * - 3
+     - OVERRUN
+     - A read gate found no free working slot.
+   * - 4
+     - NOSYNC
+     - A sector's sync marks were not found.
+   * - 5
+     - TBLERR
+     - A table load error was detected.
+   * - 6
+     - WFAULT
+     - A write fault occurred.
+   * - 7
+     - FLUSH
+     - A datapath flush has completed.
+
+Datapath flush
+--------------
+
+Writing one to CTRL.FLUSH discards every sector in flight and keeps registers
+and tables. The packet on ``m_axis`` at that moment is completed to its full
+length with TLAST, zero data on the remaining beats and outcome flushed. Every
+other sector in flight leaves as a zero-payload packet with outcome flushed, so
+every read gate still gives exactly one packet. Sequence numbers continue.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests in the same cycle
+     - Outcome
+   * - COMMIT and a gate rising edge
+     - The edge activates the set that was armed before (or keeps the active
+       set). The commit's set is armed for the following edge.
+   * - COMMIT naming a bank and OPEN of that bank
+     - They are APB writes and cannot meet. Whichever comes first wins, and the
+       other is refused.
+   * - OPEN and a read gate binding the same bank
+     - The OPEN is refused if the gate edge is in the same cycle, because the
+       binding counts as use from the edge.
+   * - RETRY and a buffer-pressure cut
+     - A held sector is never cut, so they never act on the same sector.
+   * - Table write and traffic
+     - A write can only reach an open bank, and no sector uses an open bank, so
+       traffic never sees a partial table.
+   * - FLUSH and a read gate edge
+     - The new sector is flushed as well and leaves as a zero-payload packet.
+   * - Hard reset and any transfer
+     - Reset wins. No transfer is accepted while ``rst_n`` is low.
+
+Error cases
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - No sync mark in the window
+     - Outcome no sync, zero data, NOSYNC and FAIL interrupts.
+   * - Primary mark missed, backup found
+     - Decoded normally, BACKUP set in TUSER.
+   * - Thermal asperity
+     - Samples are erased and carry zero LLR. The loops hold while the
+       asperity lasts. TA is set in TUSER.
+   * - Read gate dropped mid-sector
+     - Outcome truncated, zero data.
+   * - Never converges
+     - Outcome not converged after the global budget, data from the last
+       decode, UNSAT nonzero.
+   * - Buffer-pressure cut
+     - CUT set. The sector leaves with its last completed decode, or with zero
+       data and outcome not converged if it was cut before any decode.
+   * - Overrun
+     - Outcome overrun, zero data, OVERRUN interrupt.
+   * - Datapath flush
+     - Outcome flushed as described above, FLUSH interrupt.
+   * - Write faults
+     - WFAULT interrupt, the sector's remaining bits drained.
+   * - Table-load errors
+     - TBLERR interrupt and STATUS.TBLERR, CLOSE refused until the bank is
+       reopened.
+   * - APB errors
+     - PSLVERR and no effect, as listed in the register map.
+
+Registers
+---------
+
+.. include:: registers.rst
+
+Processing definitions
+----------------------
+
+The bit-true arithmetic of each stage is defined in these chapters.
+
+* Timing and gain (conditioning, interpolator, timing loop, AGC):
+  ``datapath/timing.rst``.
+* Equalizer and framing: ``datapath/eq_frame.rst``.
+* Detector array: ``datapath/detector.rst``.
+* LDPC decoder: ``datapath/ldpc.rst``.
+* Iteration scheduling, cut, hold and release order: ``scheduler.rst``.
