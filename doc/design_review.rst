@@ -1,0 +1,167 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+faults they could show, each with its failing case. The plan was then fixed. A
+second review of the plan added the cases R-1 to R-6. This table keeps the
+result. The last column names the test or run that covers each row, or says
+plainly that nothing covers it yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 30 30 25
+
+   * - Row
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-1
+     - high
+     - All four slots hold unfinished sectors when the next read gate rises.
+       The oldest sector needs about 1,090 cycles to free its slot, but the new
+       sector's data arrives about 41 cycles after the gate. A sector in a
+       detector pass has no local iteration to finish.
+     - The cut acts on a deadline, when the newest sector reaches the lead
+       point. Queued windows are cancelled, running windows aborted, a decode
+       stops after its current local iteration, and a sector in a detector
+       pass leaves with its last completed decode. Decisions move to the pool
+       of six stores, so release is out of the cut path.
+     - No test covers it yet.
+   * - DR-2
+     - high
+     - With retry hold, the pressure rule could release a held sector that a
+       later retry names. Long backpressure adds overrun entries without bound.
+     - A held sector is never cut. RETRY or RELEASE without a held sector ends
+       with PSLVERR. A run of overruns is a count on one order-queue entry.
+     - No test covers it yet.
+   * - DR-3
+     - medium
+     - Retry settings through the zone shadow would also reach streaming
+       sectors, and a zone change to another sector size before the retry
+       would decode the held sector with the wrong code.
+     - A separate retry register set holds the tuning fields and is bound at
+       the command. The format fields keep the sector's binding.
+     - No test covers it yet.
+   * - DR-4
+     - medium
+     - A gate rises while a table is half loaded, and its sector binds a torn
+       edge list.
+     - Two banks per table, named per zone and bound per sector. OPEN is
+       refused while any sector or zone uses the bank, and a COMMIT naming an
+       open bank is refused.
+     - No test covers it yet.
+   * - DR-5
+     - medium
+     - A flush at beat 200 with TREADY low drops TVALID without TLAST, so the
+       next sector joins the open packet, and discarded sectors leave no
+       record.
+     - The flush completes the open packet to full length as flushed, and
+       every other discarded sector leaves as a zero-payload flushed packet.
+       Reset drops TVALID, and the receiver drops a partial packet.
+     - No test covers it yet.
+   * - DR-6
+     - high
+     - A zone change between encoding and the write gate frames a sector with
+       a layout it was not encoded for.
+     - Each write buffer binds the whole setting set at its first beat.
+     - Not built yet (write path).
+   * - DR-7
+     - medium
+     - The rate FIFO fills only on the write gate, so a PHY pulling from the
+       first cycle faults on every sector.
+     - The FIFO is prefilled before the gate and tagged by sector.
+     - Not built yet (write path).
+   * - DR-8
+     - medium
+     - Unwritten inverse-table entries read X after reset, and words of an
+       earlier codebook still decode as valid.
+     - A valid flag per inverse entry in flops, cleared at OPEN. A duplicate
+       codeword is a load error. An invalid word decodes to zeros and is
+       flagged.
+     - No test covers it yet.
+   * - DR-9
+     - high
+     - Later detector passes of a hard sector wait for engines that run newer
+       windows, so it finishes at about 3.97 sector times against a cut at 4.
+     - While the oldest sector decodes, an engine takes a newer window only if
+       it ends before that decode could end with its full budget.
+     - No test covers it yet.
+   * - DR-10
+     - medium
+     - Interlock stalls depend on the loaded edge order, and a bad order gives
+       about 4,400 cycles per global iteration instead of 2,600.
+     - An edge-ordering rule in the specification, test codes that follow it,
+       a stall metric, and budgets from measured figures.
+     - No test covers it yet.
+   * - DR-11
+     - medium
+     - The ACS loop with a modulo add followed by a compare has two carry
+       chains and may miss 1,667 ps.
+     - Decision from the sign of the summed differences through a 3:2
+       compressor, valid flags, registered decisions, path memory one step
+       behind, and a slice synthesis before the engine is written.
+     - No run covers it yet.
+   * - DR-12
+     - low
+     - Release cannot decode two codewords per cycle from a one-port inverse
+       table.
+     - One codeword per cycle is budgeted.
+     - No run covers it yet.
+   * - DR-13
+     - medium
+     - The rate-7/8 MTR code of the reference cannot be a block code under its
+       own rule.
+     - The tests build two 64-word codebooks by enumeration and load the exact
+       branch exclusions.
+     - No test covers it yet.
+   * - DR-14
+     - low
+     - Full 4 KiB sectors at 0.9 Gb/s cost about 25 M simulated cycles.
+     - CI runs mostly at 2.2 Gb/s and 512-byte sectors, and longer runs have a
+       separate make target.
+     - CI wall time printed by ``make test``.
+   * - R-1
+     - high
+     - With retry hold, a held sector keeps one decision store, five followers
+       take the rest, and the next sector occupies the only decoder while it
+       waits for a store. A retry of the held sector then deadlocks.
+     - A decode starts only with a reserved decision store, and one store is
+       kept for the head sector.
+     - No test covers it yet.
+   * - R-2
+     - medium
+     - A flush in the middle of an ``s_axis`` packet shifts the data of every
+       later written sector.
+     - After a flush the write path discards beats up to the interrupted
+       packet's TLAST, and a sector starts only after a TLAST.
+     - Not built yet (write path). The rule is in the interface specification.
+   * - R-3
+     - high
+     - With retry hold, a cut sector fails, is held and keeps its slot, so the
+       next sector overruns and the cut condition stays false.
+     - Cut when no working slot is free, cut the oldest sector that is not
+       held, and release a sector cut for pressure without holding it.
+     - No test covers it yet.
+   * - R-4
+     - high
+     - Two independently decided windows can join into a sequence the branch
+       table forbids at their seam.
+     - The window decided second is constrained to the seam state of its
+       neighbour.
+     - No test covers it yet.
+   * - R-5
+     - medium
+     - Entries that take neither slot nor store overflow a bounded order
+       queue, and merged overruns of different sector sizes share one length.
+     - A nearly full queue counts as an overrun, and a change of sector size
+       starts a new overrun entry.
+     - No test covers it yet.
+   * - R-6
+     - medium
+     - The next read gate changes front-end settings while the previous
+       sector's tail is still in the pipeline.
+     - The gate edge travels with the samples, and each stage takes its new
+       settings when the edge reaches it.
+     - No test covers it yet.
