@@ -1,0 +1,199 @@
+/* Waipu-RDC reference model */
+#ifndef WP_MODEL_H
+#define WP_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Code geometry */
+#define WP_Z 384
+#define WP_NB_MAX 96
+#define WP_MB_MAX 8
+#define WP_EDGE_MAX 512
+#define WP_LAYER_EDGE_MAX 64
+#define WP_CW_BITS_MAX (WP_NB_MAX * WP_Z)
+
+/* LLR and APP ranges */
+#define WP_LLR_MAX 31
+#define WP_APP_MAX 255
+
+/* User data sizes in bits */
+#define WP_D_4K 32768
+#define WP_D_512 4096
+
+/* Block code and branch table limits */
+#define WP_CB_ENTRIES 256
+#define WP_INV_ENTRIES 1024
+#define WP_BT_POS 20
+
+/* Sector outcomes and TUSER fields */
+#define WP_OUT_GOOD 0
+#define WP_OUT_NOCONV 1
+#define WP_OUT_NOSYNC 2
+#define WP_OUT_TRUNC 3
+#define WP_OUT_OVERRUN 4
+#define WP_OUT_FLUSHED 5
+
+/* Media block kinds */
+#define WP_BLOCK_SYS 0
+#define WP_BLOCK_PARITY 1
+
+/* Code record; pper is the media layout used by the decode and encode calls */
+typedef struct {
+  int nb, mb, n_edges, pshift, prow;
+  int col[WP_EDGE_MAX], shift[WP_EDGE_MAX], layer_end[WP_EDGE_MAX];
+  int pper;
+} wp_code_t;
+
+typedef struct {
+  int converged, iters, unsat;
+} wp_ldpc_result_t;
+
+/* Block code tables: forward codewords and the inverse with valid flags */
+typedef struct {
+  int m, n, entries;
+  int forward[WP_CB_ENTRIES];
+  int inverse[WP_INV_ENTRIES];
+  unsigned char inverse_valid[WP_INV_ENTRIES];
+} wp_codebook_t;
+
+/* Branch-enable table: len positions, bit k of enable[p] enables branch k */
+typedef struct {
+  int len;
+  unsigned int enable[WP_BT_POS];
+} wp_branch_table_t;
+
+/* ---- Codes and layout ---- */
+
+/* Load a code file; returns 0 or -1 with a message on stderr */
+int wp_code_load(wp_code_t *code, const char *path);
+/* Check a code against the edge limits and the dual-diagonal form; 0 if valid */
+int wp_code_check(const wp_code_t *code);
+/* APB word of edge i for the edge-list window */
+unsigned int wp_code_edge_word(const wp_code_t *code, int i);
+/* APB word for EDGE_PARAM (PSHIFT, PROW) */
+unsigned int wp_code_param_word(const wp_code_t *code);
+/* Fill column and kind of each media block for a layout; returns nb or -1 */
+int wp_layout(int nb, int mb, int pper, int *media_col, int *media_kind);
+/* Systematic-region index of a media bit, or -1 for a parity bit */
+int wp_layout_sys_index(int nb, int mb, int pper, int media_bit);
+
+/* ---- LDPC ---- */
+
+/* Bit-true layered min-sum decode; stop_after < 0 means no cut */
+void wp_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud, int stop_after,
+                    const signed char *llr_media, signed char *ext_media,
+                    unsigned char *hard_media, wp_ldpc_result_t *res);
+/* Parity from the dual-diagonal recursion; bits in media order, parity blocks overwritten */
+void wp_ldpc_encode(const wp_code_t *code, unsigned char *bits_media);
+/* Number of unsatisfied check rows of hard decisions in media order */
+int wp_ldpc_syndrome(const wp_code_t *code, const unsigned char *bits_media);
+/* Detector a priori from an extrinsic LLR: sat6((ext * sdec) >>> 3) */
+int wp_apriori(int ext, int sdec);
+
+/* ---- Write and release chains ---- */
+
+/* Scramble or descramble n bits in place; seed 0 loads 16'hFFFF */
+void wp_scramble(unsigned char *bits, int n, int seed);
+/* Load a codebook file; returns 0 or -1 */
+int wp_codebook_load(wp_codebook_t *book, const char *path);
+/* Add one forward entry and its inverse; returns 1 on a duplicate codeword */
+int wp_codebook_put(wp_codebook_t *book, int data, int codeword);
+/* Block-encode d bits; returns CODED, the number of bits written to coded */
+int wp_block_encode(const wp_codebook_t *book, const unsigned char *v, int d,
+                    unsigned char *coded);
+/* Block-decode into d bits; returns the number of invalid words */
+int wp_block_decode(const wp_codebook_t *book, const unsigned char *coded, int d,
+                    unsigned char *v);
+/* Codeword bits c in media order for user bits u (book NULL bypasses the block code) */
+int wp_write_codeword(const wp_code_t *code, const wp_codebook_t *book, int scr_en,
+                      int scr_seed, const unsigned char *u, int d, unsigned char *c_media);
+/* Precoder x_k = c_k ^ x_(k-1) starting from x_prev; in place allowed */
+void wp_precode(const unsigned char *c, int n, int x_prev, unsigned char *x);
+/* User bits from decisions in media order; returns the number of invalid words */
+int wp_release_data(const wp_code_t *code, const wp_codebook_t *book, int scr_en,
+                    int scr_seed, int coded_bits, const unsigned char *c_media, int d,
+                    unsigned char *u);
+/* Pack user bits into 64-bit beats, bit i at beat i/64 bit i%64 */
+void wp_pack_beats(const unsigned char *u, int d, unsigned long long *beats);
+/* TUSER low word (bits 31:0) from the status fields */
+unsigned int wp_tuser_lo(int outcome, int cut, int backup, int ta, int retry, int invalid,
+                         int seq, int glob, int loc, int unsat);
+/* TUSER high byte (bits 39:32) from the unsatisfied-check count */
+unsigned int wp_tuser_hi(int unsat);
+
+/* ---- MTR codebooks and branch tables ---- */
+
+/* Load a branch table file; returns 0 or -1 */
+int wp_branch_load(wp_branch_table_t *table, const char *path);
+/* Branch index of the NRZ bits x[k-4..k], newest bit x[k] as bit 0 */
+int wp_branch_index(const unsigned char *x, int k);
+/* First step k that takes a disabled branch, or -1; pos[k] < 0 means no constraint */
+int wp_branch_violation(const wp_branch_table_t *table, const unsigned char *x,
+                        const int *pos, int n);
+/* Table position of each media bit (-1 outside systematic data, see documentation) */
+void wp_branch_positions(const wp_code_t *code, int coded_bits, int bt_len, int *pos);
+
+/* ---- Channel ---- */
+
+#define WP_CH_TANH 0
+#define WP_CH_LORENTZ 1
+
+/* Channel parameters for wp_ch_set */
+#define WP_CHP_KIND 0
+#define WP_CHP_DENSITY 1
+#define WP_CHP_SNR_DB 2
+#define WP_CHP_DC_FRAC 3
+#define WP_CHP_JITTER_FRAC 4
+#define WP_CHP_RATIO 5
+#define WP_CHP_FREQ_OFFSET 6
+#define WP_CHP_PHASE 7
+#define WP_CHP_ADC_SCALE 8
+#define WP_CHP_MRA 9
+#define WP_CHP_NOISELESS 10
+#define WP_CHP_TA_START 11
+#define WP_CHP_TA_AMP 12
+#define WP_CHP_TA_RISE 13
+#define WP_CHP_TA_DECAY 14
+#define WP_CHP_COUNT 15
+
+/* Open a channel with defaults and a seed; returns a handle or -1 */
+int wp_ch_open(unsigned int seed);
+/* Set one channel parameter before the first bit is pushed */
+int wp_ch_set(int h, int param, double value);
+/* Read one channel parameter */
+double wp_ch_get(int h, int param);
+/* Append NRZ bits (0 or 1) to the channel input */
+int wp_ch_push(int h, const unsigned char *nrz, int n);
+/* Produce up to max ADC samples that the pushed bits determine; returns the count */
+int wp_ch_pull(int h, signed char *samples, int max);
+/* Produce the remaining samples up to the end of the pushed bits, holding the last bit */
+int wp_ch_drain(int h, signed char *samples, int max);
+/* Pack four ADC samples into one adc_data word, sample 0 in bits 5:0 */
+unsigned int wp_adc_word(const signed char *four);
+/* Ideal amplitude at time t (in bit periods) of the noiseless channel, for tests */
+double wp_ch_ideal(int h, double t);
+/* Release a channel handle */
+void wp_ch_close(int h);
+
+/* ---- DPI entries (ints, char arrays and handles only) ---- */
+
+/* Open a code file and return a handle, or -1 */
+int wp_dpi_code_open(const char *path);
+/* Number of edges, nb and mb of a code handle */
+int wp_dpi_code_info(int h, int what);
+/* APB edge word i of a code handle; i = -1 returns the EDGE_PARAM word */
+int wp_dpi_code_word(int h, int i);
+/* Decode with a code handle; returns converged and fills iters and unsat */
+int wp_dpi_ldpc_decode(int h, int pper, int coded_bits, int lbud, int stop_after,
+                       const char *llr_media, char *ext_media, char *hard_media,
+                       int *iters, int *unsat);
+/* Syndrome weight of hard decisions with a code handle */
+int wp_dpi_ldpc_syndrome(int h, int pper, const char *bits_media);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

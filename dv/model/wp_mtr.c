@@ -1,0 +1,90 @@
+/* Branch tables and constraint checker */
+#include <stdio.h>
+#include <string.h>
+
+#include "wp_model.h"
+
+#define BRANCH_SPAN 5
+
+int wp_branch_load(wp_branch_table_t *table, const char *path)
+{
+  FILE *in = fopen(path, "r");
+  char line[256];
+  int have_header = 0, count = 0;
+
+  memset(table, 0, sizeof(*table));
+  if (!in) {
+    fprintf(stderr, "wp_branch_load: cannot open %s\n", path);
+    return -1;
+  }
+
+  /* Read the length, then one position and enable word a line */
+  while (fgets(line, sizeof(line), in)) {
+    int pos;
+    unsigned int enable;
+    if (line[0] == '#' || line[0] == '\n')
+      continue;
+    if (!have_header) {
+      if (sscanf(line, "%d", &table->len) != 1 || table->len < 1 || table->len > WP_BT_POS) {
+        fprintf(stderr, "wp_branch_load: bad length in %s\n", path);
+        fclose(in);
+        return -1;
+      }
+      have_header = 1;
+      continue;
+    }
+    if (sscanf(line, "%d %x", &pos, &enable) != 2 || pos != count || pos >= table->len) {
+      fprintf(stderr, "wp_branch_load: bad entry line in %s\n", path);
+      fclose(in);
+      return -1;
+    }
+    table->enable[pos] = enable;
+    count++;
+  }
+  fclose(in);
+  if (count != table->len) {
+    fprintf(stderr, "wp_branch_load: %s has %d of %d positions\n", path, count, table->len);
+    return -1;
+  }
+  return 0;
+}
+
+int wp_branch_index(const unsigned char *x, int k)
+{
+  int index = 0, i;
+
+  for (i = BRANCH_SPAN - 1; i >= 0; i--)
+    index = (index << 1) | (x[k - i] & 1);
+  return index;
+}
+
+int wp_branch_violation(const wp_branch_table_t *table, const unsigned char *x,
+                        const int *pos, int n)
+{
+  int k;
+
+  for (k = BRANCH_SPAN - 1; k < n; k++) {
+    if (pos[k] < 0)
+      continue;
+    if (!((table->enable[pos[k]] >> wp_branch_index(x, k)) & 1))
+      return k;
+  }
+  return -1;
+}
+
+void wp_branch_positions(const wp_code_t *code, int coded_bits, int bt_len, int *pos)
+{
+  int n = code->nb * WP_Z, run = 0, k;
+
+  /* Count data bits, and constrain a step only after five data bits in a row */
+  for (k = 0; k < n; k++) {
+    int s = wp_layout_sys_index(code->nb, code->mb, code->pper, k);
+    if (s < 0 || s >= coded_bits) {
+      run = 0;
+      pos[k] = -1;
+      continue;
+    }
+    run++;
+    pos[k] = run >= BRANCH_SPAN ? s % bt_len : -1;
+  }
+}
