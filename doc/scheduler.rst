@@ -1,0 +1,341 @@
+Sector buffer and iteration scheduler
+=====================================
+
+The back end of the read path keeps up to four sectors in working slots and moves
+each of them through global iterations until it converges, runs out of budget or
+is cut. The scheduler (``wp_sched``) owns every decision about which sector gets
+a slot, an engine pass, the decoder, a decision store and the release. The
+sector buffer (``wp_sbuf``) holds the data and serves the front end, the
+detector engines, the decoder and the release through banked single-port RAMs.
+This document gives the rules that decide what every packet on ``m_axis``
+reports, so that you can predict each one from the sectors you send.
+
+Sector buffer
+-------------
+
+Each of the four working slots holds three stores in media order: the
+equalized samples with their erasure flags, the detector output LLRs (the
+decoder input) and the decoder extrinsic LLRs (the detector a priori). Six
+decision stores hold the hard decisions of finished sectors until release.
+
+Every slot store is split into 16 banks by the low four bits of the word
+index, so the 12 words of one column block always fall in 12 different banks.
+The decision stores use 8 banks of 64-bit words in the same way. Each RAM is
+single-ported, and every cycle each bank serves one request in this order of
+priority:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - First
+     - Second
+     - Third
+   * - Samples
+     - front-end word write
+     - engine read (round robin)
+     -
+   * - Detector LLRs
+     - decoder block read (``dld``)
+     - engine write (round robin)
+     -
+   * - Extrinsic LLRs
+     - decoder block write (``dext``)
+     - engine read (round robin)
+     -
+   * - Decisions
+     - decoder decision write (``ddec``)
+     - release read (``rrd``)
+     -
+
+An engine read takes the sample bank and the extrinsic bank of one word in the
+same cycle, so it waits while either is taken. The front end is never stalled
+and never loses a beat. It gathers eight beats into one 32-sample word and
+writes the word in the cycle after its last beat.
+
+The decoder and decision write ports are always ready. The ports have these
+latencies from the accepting cycle to the response:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Ready
+     - Response
+   * - ``drd`` engine read
+     - one request buffer per engine, ready while it is empty or being served
+     - 3 cycles or more, in order per engine
+   * - ``dwr`` engine write
+     - as ``drd``
+     - written 1 cycle or more after acceptance
+   * - ``dld`` block read
+     - always
+     - exactly 3 cycles
+   * - ``dext`` block write
+     - always
+     - written 1 cycle after acceptance
+   * - ``ddec`` decision write
+     - always
+     - written 1 cycle after acceptance
+   * - ``rrd`` release read
+     - one request buffer, ready while it is empty or being served
+     - 3 cycles or more, in order
+
+A read accepted in or after the cycle in which a write to the same word was
+accepted returns the new data.
+
+Order queue
+-----------
+
+Every read-gate rising edge records one sector, with the next sequence number,
+in an order queue of 16 entries. Sectors leave the queue, and appear on
+``m_axis``, strictly in read-gate order. An entry records the sector's working
+slot and decision store (either can be absent), its status and, for a run of
+overruns, a count.
+
+A sector is admitted as a normal entry while fewer than 12 entries are in use.
+Beyond that it is an overrun, and the last four entries are kept for runs of
+overruns. An overrun joins the newest entry if that entry is an overrun run of
+the same sector size that has not been flushed and holds fewer than 65,535
+sectors. Otherwise it starts a new run entry. Note that the queue can record
+only four size changes while it is nearly full. When it is completely full, a
+further overrun is counted on the newest run with that run's size, so its
+packet length can be wrong. This is the one case in which a packet does not
+have its own sector's length.
+
+Slots and the front end
+-----------------------
+
+The binding is taken from ``zone_bind`` in the cycle of the read-gate rising
+edge. If a working slot is free the sector takes it at once. Otherwise it may
+wait for one, with at most one sector waiting at a time, and a slot that becomes
+free goes to it. A sector whose first beat arrives while it has no slot (and
+``fe_wr_en`` is therefore low) is an overrun, and keeps its own entry with a
+count of one.
+
+The front-end sector is the oldest sector whose ``fe_done_valid`` has not yet
+arrived. ``fe_wr_en`` and ``fe_wr_slot`` always name its slot, and each
+``fe_done_valid`` is matched to the oldest read-gate edge that has not yet had
+one. At most eight read gates can be waiting for their ``fe_done_valid``.
+The first beat of a sector must come at least eight cycles after the previous
+sector's ``fe_done_valid``.
+
+``slot_words`` counts a word two cycles after the beat that completes it and is
+reset to zero when the slot is given to a new sector. A held sector keeps its
+count, so a retry can read its samples at once.
+
+Global iterations
+-----------------
+
+A global iteration is a detector pass (one job) followed by a decode. The first
+job of a sector is handed to the detector array at its first beat, with
+``job_first`` set, and its windows start as words arrive. Later jobs follow the
+end of the previous decode, with ``job_first`` clear.
+
+A decode needs a decision store, which is taken when the decode is offered on
+``dec_start`` and kept until the sector's packet has left. A sector without a
+store may take one only if more stores are free than there are older
+unfinished sectors that still have none. Every older sector can then always
+get a store, so a held sector, a retry or the head of the queue never waits on
+a newer sector. The decoder runs one sector at a time and is offered the
+oldest sector that is ready and may take a store.
+
+When the decode of global iteration g reports, the sector:
+
+#. finishes as good if the decode converged,
+#. finishes as not converged if it was cut, or if g has reached the global
+   budget GBUD (a GBUD of zero counts as one),
+#. otherwise starts global iteration g + 1.
+
+Both the detector array and the decoder serve the oldest sector first. While
+the decoder runs the oldest unfinished sector, and that decode is not its last
+global iteration, ``res_active`` is set with ``res_slot`` naming it.
+``res_cycles`` is loaded two cycles after the decode starts with
+LBUD x ``dec_iter_cycles`` + 2 x NB + 32 and counts down by one each cycle to
+zero. In those two cycles it reads zero.
+
+Cut
+---
+
+The cut frees a working slot for the next sector. It is checked on each
+``fe_lead`` pulse. If no working slot is free and no cut is already running,
+the oldest sector that holds a slot, is unfinished, has had its
+``fe_done_valid`` and is neither held nor being retried is cut. If there is no
+such sector nothing is cut.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State of the cut sector
+     - Effect
+     - Packet
+   * - waiting for or in a detector pass of global iteration 1
+     - windows cancelled (``det_cancel``)
+     - zero payload, not converged, G = 0
+   * - waiting for or in a detector pass of global iteration g > 1
+     - windows cancelled
+     - decisions of decode g - 1, not converged, G = g - 1
+   * - waiting for the decoder after pass g
+     - none
+     - as the row above
+   * - offered to or in decode g
+     - ``dec_stop`` held until the decode reports
+     - decisions of decode g, good if it converged, G = g
+
+A cut sector always carries the cut bit and is never held. Its slot is free
+once the cancel has completed or the decode has reported. You must set LEAD so
+that this happens before the next sector's first beat, or that sector is an
+overrun.
+
+Hold, retry and release
+-----------------------
+
+With HOLD_EN set, a sector that ends not converged at its global budget (and
+was not cut) keeps its working slot and its decision store. When it reaches
+the head of the queue it is held: ``sch_held`` rises, ``sch_held_seq`` gives
+its sequence number and the HOLD event pulses. HOLD_EN is sampled when the
+sector ends, and a held sector stays held until a command, even if HOLD_EN is
+cleared.
+
+Every ``sch_cmd_valid`` is answered one cycle later by one ``sch_cmd_done``
+pulse. ``sch_cmd_ok`` is low when no sector is held, and the command then has
+no effect.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Effect
+   * - RETRY
+     - The held sector restarts at global iteration 1 with zero a priori, its
+       format binding and the tuning part taken from ``retry_tune`` in the
+       command cycle. It keeps its slot and store, its packet carries the retry
+       bit, and G and L count the retry alone.
+   * - RELEASE
+     - The held sector leaves with its decisions and status, and its slot is
+       freed.
+
+Later sectors keep running while a sector is held. They finish into the
+decision stores and wait there, so you should stop reading on the HOLD
+interrupt.
+
+Packets
+-------
+
+A sector leaves when it is at the head of the queue, has finished, has had its
+``fe_done_valid`` and is not held. The release is given one job at a time and
+the next is offered after ``rel_done``. ``rel_zero`` is set for every sector
+without a decision store.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Cause
+     - Payload
+     - G, L, unsatisfied
+   * - good (0)
+     - last decode converged
+     - decisions
+     - of the last decode
+   * - not converged (1)
+     - budget reached, or cut
+     - decisions, or zero if cut before the first decode
+     - of the last decode, or zero
+   * - no sync (2)
+     - ``fe_done_status`` no sync
+     - zero
+     - zero
+   * - truncated (3)
+     - ``fe_done_status`` truncated
+     - zero
+     - zero
+   * - overrun (4)
+     - no slot at the first beat, or queue nearly full at the gate
+     - zero
+     - zero
+   * - flushed (5)
+     - in flight at a datapath flush
+     - zero
+     - zero
+
+The backup and TA bits come from the sector's ``fe_done_valid`` and are zero
+for a sector recorded on an overrun run. The invalid-codeword bit is added by
+the release.
+
+Datapath flush
+--------------
+
+``dp_flush`` ends every sector in flight. The packet that the release has
+accepted finishes as flushed in the release, and its store stays taken until
+``rel_done``. Every other sector in the queue, runs included, becomes a
+zero-payload flushed packet and still waits for its ``fe_done_valid``. Slots,
+stores, the waiting sector, holds, cancels and ``slot_words`` are cleared, and
+any offer on ``job``, ``dec_start`` or ``rel`` is withdrawn without a
+handshake, so none completes in the flush cycle or the cycle after. A sector
+whose read gate rises in the flush cycle is not flushed. A command in the flush
+cycle is answered with ``sch_cmd_ok`` low.
+
+Events
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Pulses when
+   * - DONE
+     - ``rel_done`` of any packet
+   * - FAIL
+     - ``rel_done`` of a packet whose outcome is not good
+   * - HOLD
+     - a sector becomes held
+   * - OVERRUN
+     - a sector is recorded as an overrun
+   * - NOSYNC
+     - ``fe_done_valid`` reports no sync
+   * - FLUSH
+     - the cycle after ``dp_flush``
+
+``met_sec_valid`` pulses once per packet when the release accepts it, with its
+G, L and whether its outcome is not good. ``sch_busy`` is set while the queue
+holds a sector or a packet is in the release. ``bank_use`` marks every table
+bank named by a sector that holds a slot or a store (the codebook and branch
+banks only when enabled).
+
+Interface assumptions
+---------------------
+
+The scheduler relies on these behaviours of the neighbouring units.
+
+* ``det_cancel_done`` pulses once for every ``det_cancel``, including when the
+  job has already ended, and no ``job_done_valid`` for that slot follows it.
+  After ``dp_flush`` neither pulse comes for work issued before the flush.
+* ``dec_done_valid`` comes after the last ``dext`` and ``ddec`` transfer of the
+  decode.
+* ``fe_done_valid`` comes after the last beat of its sector.
+
+Cases settled in review
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Rule
+     - Status
+   * - A held sector keeps a store while newer sectors fill the rest and one
+       of them holds the decoder waiting for a store
+     - A store is taken before a decode is offered, and only while more stores
+       are free than older sectors without one.
+     - fixed
+   * - With hold on, a held sector keeps its slot so the cut never sees four
+       unfinished sectors
+     - The cut fires when no slot is free, takes the oldest sector that is not
+       held, and a cut sector is never held.
+     - fixed
+   * - The queue fills with no-sync sectors, and merged overruns lose their
+       size
+     - Normal entries stop at 12 of 16, and a run only takes overruns of its
+       own size.
+     - fixed for up to four size changes while the queue is full, open beyond
