@@ -191,6 +191,16 @@ int wp_dpi_ldpc_decode(int h, int pper, int coded_bits, int lbud, int stop_after
                        int *iters, int *unsat);
 /* Syndrome weight of hard decisions with a code handle */
 int wp_dpi_ldpc_syndrome(int h, int pper, const char *bits_media);
+/* Open a branch table file and return a handle, or -1 */
+int wp_dpi_branch_open(const char *path);
+/* Enable word of a position; pos = -1 returns the table length */
+int wp_dpi_branch_word(int h, int pos);
+/* Open a codebook file and return a handle, or -1 */
+int wp_dpi_codebook_open(const char *path);
+/* Forward codeword of a data word; data = -1 returns m | n << 8 */
+int wp_dpi_codebook_word(int h, int data);
+/* Codebook record of a handle, or NULL */
+const wp_codebook_t *wp_codebook_of(int h);
 
 #ifdef __cplusplus
 }

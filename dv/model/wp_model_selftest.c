@@ -232,6 +232,146 @@ static void test_decoder(const char *name, const char *bad_name, int d, int pper
   check(res.iters == 2 && !res.converged, what);
 }
 
+/* Round-trip both MTR codebooks and flag words outside them */
+static void test_codebooks(void)
+{
+  static wp_codebook_t book;
+  static unsigned char v[WP_D_512], coded[8000], back[WP_D_512];
+  static const char *names[2] = {"mtr_a.cb", "mtr_b.cb"};
+  char what[128];
+  int b, i, coded_bits, invalid, first_word;
+
+  for (b = 0; b < 2; b++) {
+    printf("model_selftest: codebook %s\n", names[b]);
+    if (load_case_book(&book, names[b]) != 0) {
+      check(0, "codebook loads");
+      continue;
+    }
+    for (i = 0; i < WP_D_512; i++)
+      v[i] = (unsigned char)(next_random() & 1);
+    coded_bits = wp_block_encode(&book, v, WP_D_512, coded);
+    snprintf(what, sizeof(what), "%s CODED is 5464", names[b]);
+    check(coded_bits == 683 * 8, what);
+    invalid = wp_block_decode(&book, coded, WP_D_512, back);
+    snprintf(what, sizeof(what), "%s round trip", names[b]);
+    check(invalid == 0 && memcmp(v, back, WP_D_512) == 0, what);
+
+    /* The all-ones word has a run of eight, so it is never a codeword */
+    first_word = 0;
+    for (i = 0; i < 8; i++)
+      first_word = (first_word << 1) | coded[i];
+    for (i = 0; i < 8; i++)
+      coded[8 + i] = 1;
+    invalid = wp_block_decode(&book, coded, WP_D_512, back);
+    snprintf(what, sizeof(what), "%s invalid word decodes to zeros", names[b]);
+    check(invalid == 1 && back[6] == 0 && back[7] == 0 && back[11] == 0 &&
+              book.inverse[first_word] == (v[0] << 5 | v[1] << 4 | v[2] << 3 | v[3] << 2 |
+                                           v[4] << 1 | v[5]),
+          what);
+  }
+
+  /* A duplicate codeword is reported */
+  memset(&book, 0, sizeof(book));
+  book.m = 1;
+  book.n = 2;
+  book.entries = 2;
+  check(wp_codebook_put(&book, 0, 1) == 0 && wp_codebook_put(&book, 1, 1) == 1,
+        "codebook duplicate detected");
+}
+
+/* Check the branch table and checker on hand-made sequences */
+static int violation_of(const wp_branch_table_t *table, const char *c_text, int offset)
+{
+  unsigned char c[64], x[64];
+  int pos[64], n = (int)strlen(c_text), k;
+
+  memset(c, 0, sizeof(c));
+  for (k = 0; k < n && k < 64; k++)
+    c[k] = (unsigned char)(c_text[k] == '1');
+  wp_precode(c, n, 0, x);
+  for (k = 0; k < n; k++)
+    pos[k] = k >= 4 ? (k + offset) % table->len : -1;
+  return wp_branch_violation(table, x, pos, n);
+}
+
+static void test_branch_table(void)
+{
+  static wp_branch_table_t table;
+  int k, count, index;
+
+  printf("model_selftest: branch table\n");
+  if (load_case_table(&table, "mtr_branch.bt") != 0 || table.len != 8) {
+    check(0, "branch table loads");
+    return;
+  }
+
+  /* Each position disables two branches per excluded transition pattern */
+  count = 0;
+  for (k = 0; k < 32; k++)
+    count += !((table.enable[0] >> k) & 1);
+  check(count == 4, "branch table y7 excludes four branches");
+  count = 0;
+  for (k = 0; k < 32; k++)
+    count += !((table.enable[1] >> k) & 1);
+  check(count == 2, "branch table y6 excludes two branches");
+  count = 0;
+  for (k = 0; k < 32; k++)
+    count += !((table.enable[5] >> k) & 1);
+  check(count == 6, "branch table inside a codeword excludes six branches");
+
+  /* Alternating NRZ 01010 is four transitions and always disabled */
+  index = 0x0a;
+  for (k = 0; k < 8; k++)
+    check(!((table.enable[k] >> index) & 1) && !((table.enable[k] >> (index ^ 0x1f)) & 1),
+          "branch table four transitions disabled");
+
+  /* Words worked by hand: codeword boundaries every eight bits */
+  check(violation_of(&table, "0010010100100101", 0) == -1, "checker passes j=2 data");
+  check(violation_of(&table, "0001001100010010", 0) == -1, "checker passes x1 x0 y7 run");
+  check(violation_of(&table, "0001001011000100", 0) == -1, "checker passes x0 y7 y6 run");
+  check(violation_of(&table, "0011100000000000", 0) == 4, "checker flags run inside a word");
+  check(violation_of(&table, "0001001111000100", 0) == 9, "checker flags run of four");
+  check(violation_of(&table, "0001000011100100", 0) == 10, "checker flags y7 y6 y5 run");
+  check(violation_of(&table, "0001000011100100", 7) == -1,
+        "checker moves with the position counter");
+}
+
+/* Write MTR sectors and check the precoded media against the table */
+static void test_mtr_sector(void)
+{
+  static wp_code_t code;
+  static wp_codebook_t book;
+  static wp_branch_table_t table;
+  static unsigned char u[WP_D_512], c[WP_CW_BITS_MAX], x[WP_CW_BITS_MAX], back[WP_D_512];
+  static int pos[WP_CW_BITS_MAX];
+  static const int ppers[3] = {0, 3, 5};
+  char what[128];
+  int p, i, coded;
+
+  printf("model_selftest: MTR sector\n");
+  if (load_case_code(&code, "code_mtr") != 0 || load_case_book(&book, "mtr_b.cb") != 0 ||
+      load_case_table(&table, "mtr_branch.bt") != 0) {
+    check(0, "MTR inputs load");
+    return;
+  }
+  for (p = 0; p < 3; p++) {
+    code.pper = ppers[p];
+    for (i = 0; i < WP_D_512; i++)
+      u[i] = (unsigned char)(next_random() & 1);
+    coded = wp_write_codeword(&code, &book, 1, 0x5a5a, u, WP_D_512, c);
+    wp_precode(c, code.nb * WP_Z, 1, x);
+    wp_branch_positions(&code, coded, table.len, pos);
+    snprintf(what, sizeof(what), "MTR sector pper %d zero syndrome", ppers[p]);
+    check(coded == 5464 && wp_ldpc_syndrome(&code, c) == 0, what);
+    snprintf(what, sizeof(what), "MTR sector pper %d obeys the table", ppers[p]);
+    check(wp_branch_violation(&table, x, pos, code.nb * WP_Z) == -1, what);
+    snprintf(what, sizeof(what), "MTR sector pper %d release round trip", ppers[p]);
+    check(wp_release_data(&code, &book, 1, 0x5a5a, coded, c, WP_D_512, back) == 0 &&
+              memcmp(u, back, WP_D_512) == 0,
+          what);
+  }
+}
+
 /* Check the a priori scaling against worked values */
 static void test_apriori(void)
 {
@@ -272,6 +412,9 @@ int main(int argc, char **argv)
   test_encoder("code_mtr", WP_D_512, ppers_mtr, 2);
   test_decoder("code_512", "code_512_bad", WP_D_512, 3, 10.0, 6.0);
   test_decoder("code_4k", "code_4k_bad", WP_D_4K, 11, 12.0, 5.0);
+  test_codebooks();
+  test_branch_table();
+  test_mtr_sector();
   test_apriori();
   test_tuser();
 

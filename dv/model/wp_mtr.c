@@ -88,3 +88,48 @@ void wp_branch_positions(const wp_code_t *code, int coded_bits, int bt_len, int 
     pos[k] = run >= BRANCH_SPAN ? s % bt_len : -1;
   }
 }
+
+#define TABLE_HANDLES 16
+
+static wp_branch_table_t branch_handle[TABLE_HANDLES];
+static wp_codebook_t book_handle[TABLE_HANDLES];
+static int branch_used, book_used;
+
+int wp_dpi_branch_open(const char *path)
+{
+  if (branch_used >= TABLE_HANDLES || wp_branch_load(&branch_handle[branch_used], path) != 0)
+    return -1;
+  return branch_used++;
+}
+
+int wp_dpi_branch_word(int h, int pos)
+{
+  if (h < 0 || h >= branch_used || pos < -1 || pos >= branch_handle[h].len)
+    return 0;
+  if (pos < 0)
+    return branch_handle[h].len;
+  return (int)branch_handle[h].enable[pos];
+}
+
+int wp_dpi_codebook_open(const char *path)
+{
+  if (book_used >= TABLE_HANDLES || wp_codebook_load(&book_handle[book_used], path) != 0)
+    return -1;
+  return book_used++;
+}
+
+int wp_dpi_codebook_word(int h, int data)
+{
+  if (h < 0 || h >= book_used || data < -1 || data >= book_handle[h].entries)
+    return 0;
+  if (data < 0)
+    return book_handle[h].m | book_handle[h].n << 8;
+  return book_handle[h].forward[data];
+}
+
+const wp_codebook_t *wp_codebook_of(int h)
+{
+  if (h < 0 || h >= book_used)
+    return NULL;
+  return &book_handle[h];
+}
