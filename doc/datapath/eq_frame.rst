@@ -1,0 +1,457 @@
+Equalizer and framing
+=====================
+
+The equalizer (``wp_eq``) shapes the gain-corrected samples to the zone's
+five-tap partial-response target, takes tentative bit decisions and forms the
+ideal sample of every equalized sample. The framer (``wp_frame``) qualifies the
+preamble, finds a sync mark in those decisions, and delivers the codeword to
+the sector buffer in beat-aligned beats with one end-of-sector report per read
+gate. Both units are fixed-latency pipelines that take a beat in any cycle and
+never stall.
+
+This chapter defines both units bit-true. Every number is a two's-complement
+integer, every shift right (``>>>``) is arithmetic and rounds toward minus
+infinity, and ``clamp(v, lo, hi)`` limits ``v`` to the closed range.
+
+Equalizer
+---------
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 8 66
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``fe_cfg``
+     - in
+     - 272
+     - Active front-end settings. The equalizer reads EQ_TAPS, EQ_MU,
+       EQ_FREEZE and TARGET.
+   * - ``ag_valid``
+     - in
+     - 1
+     - A beat of four samples is present.
+   * - ``ag_data``
+     - in
+     - 32
+     - Samples ``x``, 8-bit signed, sample 0 (earliest) in [7:0].
+   * - ``ag_erase``
+     - in
+     - 4
+     - Erasure flag of each sample.
+   * - ``ag_gate``
+     - in
+     - 1
+     - Read-gate level, sampled in every cycle.
+   * - ``eq_valid``
+     - out
+     - 1
+     - An output beat is present.
+   * - ``eq_data``
+     - out
+     - 32
+     - Equalized samples ``y``, 8-bit signed.
+   * - ``eq_ideal``
+     - out
+     - 32
+     - Ideal samples ``z``, 8-bit signed, aligned with ``eq_data``.
+   * - ``eq_dec``
+     - out
+     - 4
+     - Tentative NRZ decisions, aligned with ``eq_data``.
+   * - ``eq_erase``
+     - out
+     - 4
+     - Erasure flags, aligned with ``eq_data``.
+   * - ``eq_gate``
+     - out
+     - 1
+     - Read-gate level, delayed with the data.
+
+Sample numbering
+~~~~~~~~~~~~~~~~
+
+Every input beat counts, whether the gate is high or low. Input beats are
+numbered ``n = 0, 1, 2, ...`` from reset, and input beat ``n`` carries samples
+``x[4n]`` to ``x[4n+3]`` in lanes 0 to 3 with erasure flags ``e[4n+j]``. All
+history (sample delay line, decisions) starts from zero at reset. A decision of
+zero before the first real decision is taken as the NRZ bit 0.
+
+Output beat ``n`` carries samples ``4n-2`` to ``4n+1``, so lane ``j`` of output
+beat ``n`` holds ``y``, ``z``, the decision ``d`` and ``e`` of sample
+``4n-2+j``. The two-sample shift is what the tentative detector needs to see
+two samples past each decision, and it keeps the latency fixed in cycles. The
+framer and the timing loop treat the output as a plain stream of samples, so
+the grouping does not matter to them. Output beat ``n`` carries the gate level
+of input beat ``n``.
+
+FIR
+~~~
+
+The equalizer has ten taps ``W[0]`` to ``W[9]``, each 10-bit signed with value
+``W/128``. ``W[0]`` multiplies the newest sample.
+
+.. code-block:: text
+
+   acc[k] = sum over i = 0..9 of W[i] * x[k-i]
+   y[k]   = clamp((acc[k] + 64) >>> 7, -128, 127)
+
+All four outputs of an input beat use the same tap values, the values held when
+the beat enters the multiplier (see Adaptation for when an update lands).
+
+Tentative decisions
+~~~~~~~~~~~~~~~~~~~
+
+The decisions come from a fixed-delay tree search with decision feedback and a
+delay of two bits. Decision ``d[k]`` is the NRZ bit of sample ``k``, and
+``a[k] = 2*d[k] - 1`` is its bipolar form. Let ``g0`` to ``g4`` be the target
+taps. With the four previous decisions known, the residuals of the three
+samples that ``d[k]`` reaches first are
+
+.. code-block:: text
+
+   r0 = y[k]   - (g1*a[k-1] + g2*a[k-2] + g3*a[k-3] + g4*a[k-4])
+   r1 = y[k+1] - (g2*a[k-1] + g3*a[k-2] + g4*a[k-3])
+   r2 = y[k+2] - (g3*a[k-1] + g4*a[k-2])
+
+For each of the eight hypotheses ``(b0, b1, b2)`` in {-1, +1} for
+``(a[k], a[k+1], a[k+2])`` the distance is
+
+.. code-block:: text
+
+   s0 = g0*b0
+   s1 = g1*b0 + g0*b1
+   s2 = g2*b0 + g1*b1 + g0*b2
+   D(b0, b1, b2) = (r0 - s0)^2 + (r1 - s1)^2 + (r2 - s2)^2
+
+``d[k] = 1`` if the smallest ``D`` with ``b0 = +1`` is strictly smaller than
+the smallest ``D`` with ``b0 = -1``, otherwise ``d[k] = 0``. Only ``d[k]`` is
+kept. ``d[k+1]`` is decided in the next step with ``a[k]`` fed back. The
+arithmetic is exact, and no intermediate value is rounded or saturated.
+
+The hardware evaluates this rule in an equivalent linear form. It precomputes
+the outcome for all 16 combinations of the four fed-back decisions and picks
+one with the decisions just taken, so four decisions are made per cycle. You
+only need the rule above to model it.
+
+Ideal samples
+~~~~~~~~~~~~~
+
+.. code-block:: text
+
+   z[k] = clamp(g0*a[k] + g1*a[k-1] + g2*a[k-2] + g3*a[k-3] + g4*a[k-4], -128, 127)
+
+Adaptation
+~~~~~~~~~~
+
+The taps adapt by sign-error LMS toward the target. Each tap has a 24-bit
+signed accumulator ``A[i]``, and ``W[i] = A[i] >>> 14``. For output beat ``n``
+the update is computed from its four samples ``k = 4n-2 .. 4n+1``:
+
+.. code-block:: text
+
+   sgn[k] = 0 if e[k] = 1, else sign(y[k] - z[k])   (sign is -1, 0 or +1)
+   G[i]   = sum over the four k of sgn[k] * x[k-i]
+   A[i]   = clamp(A[i] - G[i] * 2^EQ_MU, -2^23, 2^23 - 1)
+
+``x[k-i]`` is the same input sample that produced ``acc[k]``. An update is
+applied only when all of these hold for output beat ``n``:
+
+* its gate level is high,
+* EQ_FREEZE is 0 in the settings in force for the beat,
+* no gate rising edge has reached the equalizer input in a cycle after the
+  one in which input beat ``n`` was presented.
+
+An update from the input beat presented in cycle ``t`` changes the taps used by
+every input beat presented in cycle ``t + 10`` or later, and by none presented
+earlier. Erased samples keep the decisions and ideal samples running but add
+nothing to ``G``, so the taps hold over an erasure.
+
+Settings at the gate edge
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A gate rising edge reaches the equalizer in the first cycle in which
+``ag_gate`` is high after a cycle in which it was low, with or without a beat.
+The previous level is taken as low after reset, so a gate that is high in the
+first cycle after reset counts as a rising edge.
+
+At that edge the accumulators are loaded with the EQ_TAPS field,
+``A[i] = tap_i * 2^16`` (so ``W[i] = 4 * tap_i``, and a register tap of 32 is
+a gain of 1). Every input beat presented in that cycle or later uses the new
+taps. EQ_MU, EQ_FREEZE and the target taps are taken from ``fe_cfg`` in the
+same cycle. Each pipeline stage keeps its own copy and switches when the beat
+presented in the edge cycle reaches it, so every output beat is computed
+entirely with the settings in force when its input beat was presented. Output
+beat ``n`` thus uses the new target for all four of its samples, although two
+of them came from input beat ``n - 1``. Decision history and the sample delay
+line run on across the edge.
+
+The rule that drops updates from before the edge assumes that the gate level
+never changes twice within 12 cycles. The bound checker asserts this.
+
+Latency
+~~~~~~~
+
+Output beat ``n`` is presented exactly 9 cycles after input beat ``n``, and
+``eq_gate`` is ``ag_gate`` delayed by 9 cycles. A sample in lanes 0 and 1 of
+an input beat leaves 9 cycles later in lanes 2 and 3. A sample in lanes 2 and
+3 leaves in lanes 0 and 1 of the next output beat, which is 9 cycles after the
+next input beat. The timing loop sees a sample's ideal value after this delay.
+
+Target scaling
+~~~~~~~~~~~~~~
+
+The target taps are 6-bit signed. Scale the shape by the integer that makes
+``|g0| + |g1| + |g2| + |g3| + |g4|`` close to 72. The ideal peak then uses
+about 57% of the 8-bit range and leaves room for noise and overshoot. The two
+standard targets are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 30 20
+
+   * - Target
+     - Scale
+     - g0 .. g4
+     - TARGET field
+   * - PR(12321)
+     - 8
+     - 8, 16, 24, 16, 8
+     - 0x0841_8408
+   * - EEPR4
+     - 12
+     - 12, 24, 0, -24, -12
+     - 0x34A0_060C
+
+Program the AGC target for the same amplitude, because the equalizer taps only
+shape the response.
+
+Framing
+-------
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 8 66
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``fe_cfg``
+     - in
+     - 272
+     - Active front-end settings. The framer reads PRE_LEN, SYNC_PRI,
+       SYNC_BAK, SYNC_TOL, SYNC_WIN, BAK_OFF, LEAD and NB.
+   * - ``eq_*``
+     - in
+     -
+     - Equalizer output beats. ``eq_data`` and ``eq_erase`` travel to the
+       buffer, and ``eq_dec`` drives the search.
+   * - ``fe_beat_valid``
+     - out
+     - 1
+     - A codeword beat is present. It must be accepted (no ready).
+   * - ``fe_beat_data``
+     - out
+     - 32
+     - Equalized samples of codeword bits ``4i`` to ``4i+3``.
+   * - ``fe_beat_erase``
+     - out
+     - 4
+     - Erasure flags of those samples.
+   * - ``fe_beat_index``
+     - out
+     - 14
+     - Beat index ``i``, from 0 to ``nb*96 - 1``.
+   * - ``fe_beat_last``
+     - out
+     - 1
+     - Set on beat ``nb*96 - 1``.
+   * - ``fe_done_valid``
+     - out
+     - 1
+     - One pulse per gate rising edge, in order.
+   * - ``fe_done_status``
+     - out
+     - 2
+     - 0 ok, 1 no sync, 2 truncated. Valid with the pulse.
+   * - ``fe_done_backup``
+     - out
+     - 1
+     - The codeword start came from the backup mark.
+   * - ``fe_done_ta``
+     - out
+     - 1
+     - An erased sample was delivered in the codeword.
+   * - ``fe_sync_err``
+     - out
+     - 4
+     - Bit mismatches of the mark that was used, 0 for no sync.
+   * - ``fe_lead``
+     - out
+     - 1
+     - One pulse per sector at the lead point.
+
+Bit positions
+~~~~~~~~~~~~~
+
+The framer works on the beats whose ``eq_gate`` is high and ignores every
+other beat. At each gate rising edge (the first cycle with ``eq_gate`` high
+after a low cycle, with or without a beat) it starts a new sector, loads its
+settings from ``fe_cfg`` and clears its decision history to zeros. The first
+gated beat after the edge carries positions 0 to 3, the next 4 to 7, and so on,
+so position ``p`` is lane ``p mod 4`` of gated beat ``p / 4``. ``d[p]`` is the
+decision at position ``p``, and ``d[p]`` for negative ``p`` is 0.
+
+Preamble qualification
+~~~~~~~~~~~~~~~~~~~~~~
+
+Position ``p`` (``p >= 2``) is preamble-like if ``d[p] != d[p-2]``. This holds
+for the pattern ``1100`` at any phase. A run counts consecutive preamble-like
+positions and restarts at zero on any other position. The preamble is qualified
+at the first position ``q`` at which the run reaches ``QUAL = PRE_LEN >> 3``
+(16 for the default preamble). With ``QUAL = 0`` the preamble is qualified at
+``q = 0``. Qualification happens once per sector.
+
+Sync-mark search
+~~~~~~~~~~~~~~~~
+
+At every position ``p`` the correlators compare the last 16 decisions with each
+mark, the mark's most significant bit against the oldest decision:
+
+.. code-block:: text
+
+   mism(M, p) = number of i in 0..15 with d[p-15+i] != M[15-i]
+
+A mark hits at ``p`` if ``mism <= SYNC_TOL``. Let ``k = p - q`` for positions
+after qualification. The search windows are
+
+* primary, ``1 <= k <= SYNC_WIN``, for SYNC_PRI ending at ``p``,
+* backup, ``BAK_OFF + 1 <= k <= BAK_OFF + SYNC_WIN``, for SYNC_BAK ending at
+  ``p``.
+
+Both windows include their last position, so a mark that ends on the last
+position of its window is found. The framer takes the first position, in order,
+at which either mark hits in its window. If both hit at the same position, the
+primary wins. The search then stops for the sector.
+
+* A primary hit at ``p`` gives codeword start ``s = p + BAK_OFF + 1``, the bit
+  after the expected end of the backup mark. The backup mark is not checked.
+* A backup hit at ``p`` gives ``s = p + 1`` and sets ``fe_done_backup``.
+
+``fe_sync_err`` reports ``mism`` of the mark that hit. If no hit has occurred
+when ``k`` reaches ``max(BAK_OFF + SYNC_WIN, 1)``, the sector ends with status
+no sync at that position, and no beat is delivered.
+
+The search compares decisions only, and erased samples take part like any
+other. Choose the marks so that neither comes within ``SYNC_TOL`` mismatches
+of any 16-bit stretch of preamble, of the preamble running into the mark, or of
+the other mark at its offset, so that a hit can only land on the true mark
+position.
+
+Codeword delivery
+~~~~~~~~~~~~~~~~~
+
+Codeword bit ``b`` is position ``s + b``. Beat ``i`` carries codeword bits
+``4i`` to ``4i+3`` (lane ``j`` holds bit ``4i+j``) with the equalized sample
+and erasure flag of each position. Beat ``i`` leaves with the gated input beat
+that holds position ``s + 4i + 3`` (see Latency), so from the first codeword
+beat on, each gated input beat gives exactly one codeword beat. The sector ends with status ok on beat ``nb*96 - 1``, which
+also carries ``fe_beat_last`` and ``fe_done_valid`` in the same cycle.
+
+``fe_done_ta`` is set if any delivered sample of the sector is erased.
+``nb`` is the NB field in force for the sector.
+
+Lead point
+~~~~~~~~~~
+
+``fe_lead`` pulses with the delivered beat whose index is
+
+.. code-block:: text
+
+   clamp((nb*384 - LEAD) >>> 2, 0, nb*96 - 1)
+
+so it marks the beat that holds codeword bit ``nb*384 - LEAD`` and falls on the
+last beat when LEAD is 0. A truncated sector that ends before that beat has no
+lead pulse.
+
+Gate falls and new gates
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A gate falling edge ends the sector if it has not ended yet. The status is
+truncated if a mark was found, even if no beat was delivered, and no sync
+otherwise. The done pulse follows every beat delivered before the edge. The rest of a partly
+collected beat is dropped.
+
+The gate is a level, so a new gate cannot rise before the previous one has
+fallen. A gate that falls before the codeword end therefore ends its sector
+as truncated, and the next rising edge starts a new sector with its own search
+and beat indices from 0. Gated beats that arrive after a sector has ended with
+ok or no sync are ignored until the next rising edge. A gate that is high
+in the first cycle after reset counts as a rising edge, and a gate pulse that
+carries no beat ends as no sync. Every gate rising edge thus gives exactly
+one ``fe_done_valid``.
+
+Latency
+~~~~~~~
+
+The framer's pipeline is 6 cycles deep. A codeword beat, the done pulse of an
+ok sector and the lead pulse leave 6 cycles after the equalizer beat that
+completes them. A done pulse for a falling edge or for the end of the search
+leaves 6 cycles after that edge or that beat.
+
+Settings used
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Field
+     - Register
+     - Use
+   * - EQ_TAPS
+     - Z_EQTAP
+     - Initial taps, 8-bit signed, gain ``tap/32``.
+   * - EQ_MU
+     - Z_GAIN
+     - Adaptation step, the update is scaled by ``2^EQ_MU``.
+   * - EQ_FREEZE
+     - Z_GAIN
+     - 1 holds the taps at their loaded values.
+   * - TARGET
+     - Z_TARGET
+     - Taps ``g0`` to ``g4``, 6-bit signed, ``g0`` at the lowest bits.
+   * - PRE_LEN
+     - Z_FRAME
+     - Preamble length in bits, sets ``QUAL = PRE_LEN >> 3``.
+   * - SYNC_PRI, SYNC_BAK
+     - Z_SYNC
+     - Primary and backup marks, most significant bit first on the media.
+   * - SYNC_TOL
+     - Z_FRAME
+     - Mismatches accepted in a mark, 0 to 7.
+   * - SYNC_WIN
+     - Z_FRAME
+     - Window length in positions after qualification.
+   * - BAK_OFF
+     - Z_FRAME
+     - Start of the backup mark relative to the start of the primary mark.
+   * - LEAD
+     - Z_LEAD
+     - Lead point in bits before the codeword end.
+   * - NB
+     - Z_FORMAT
+     - Column blocks in the codeword.
+
+The detector's first window starts from the state fixed by the last four bits
+of the backup mark, because the codeword always starts right after it. Set
+START from ``SYNC_BAK[3:0]`` for that reason.
