@@ -1,0 +1,10 @@
++incdir+dv/tb_top
+-f rtl/wp_top.f
+dv/model/wp_chain.c
+dv/model/wp_code.c
+dv/model/wp_ldpc.c
+dv/model/wp_mtr.c
+dv/tb_top/tb_sector.c
+dv/tb_top/tb_if.sv
+dv/tb_top/tb_pkg.sv
+dv/tb_top/tb_top.sv

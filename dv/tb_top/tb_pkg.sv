@@ -1,0 +1,926 @@
+// Top-level bench classes
+`include "wp_defs.vh"
+
+package tb_pkg;
+
+  // Register map
+  localparam logic [15:0] REG_ID = 16'h000;
+  localparam logic [15:0] REG_CTRL = 16'h004;
+  localparam logic [15:0] REG_CMD = 16'h008;
+  localparam logic [15:0] REG_STATUS = 16'h00C;
+  localparam logic [15:0] REG_IRQ_STATUS = 16'h010;
+  localparam logic [15:0] REG_IRQ_ENABLE = 16'h014;
+  localparam logic [15:0] REG_Z_FORMAT = 16'h100;
+  localparam logic [15:0] REG_Z_BCODE = 16'h104;
+  localparam logic [15:0] REG_Z_CODED = 16'h108;
+  localparam logic [15:0] REG_Z_TARGET = 16'h10C;
+  localparam logic [15:0] REG_Z_DDNP0 = 16'h110;
+  localparam logic [15:0] REG_Z_DET = 16'h130;
+  localparam logic [15:0] REG_Z_COND = 16'h140;
+  localparam logic [15:0] REG_Z_TIMING = 16'h144;
+  localparam logic [15:0] REG_Z_GAIN = 16'h148;
+  localparam logic [15:0] REG_Z_EQTAP0 = 16'h14C;
+  localparam logic [15:0] REG_Z_SYNC = 16'h160;
+  localparam logic [15:0] REG_Z_FRAME = 16'h164;
+  localparam logic [15:0] REG_Z_LEAD = 16'h168;
+  localparam logic [15:0] REG_Z_START = 16'h16C;
+  localparam logic [15:0] ACTIVE_OFFSET = 16'h100;
+  localparam logic [15:0] RETRY_OFFSET = 16'h200;
+  localparam logic [15:0] REG_METRICS = 16'h400;
+  localparam logic [15:0] WIN_EDGE = 16'h1000;
+  localparam logic [15:0] WIN_CODEBOOK = 16'h1800;
+  localparam logic [15:0] WIN_BRANCH = 16'h1C00;
+  localparam logic [15:0] REG_EDGE_PARAM = 16'h1D00;
+
+  // Register fields
+  localparam int CTRL_HOLD_EN = 0;
+  localparam int CTRL_FLUSH = 1;
+  localparam int STATUS_ARMED = 0;
+  localparam int STATUS_HELD = 1;
+  localparam int STATUS_BUSY = 2;
+  localparam int STATUS_OPEN_LSB = 3;
+  localparam int STATUS_LOAD_ERR = 9;
+  localparam int STATUS_SEQ_LSB = 16;
+
+  // Command codes
+  localparam logic [3:0] OP_COMMIT = 4'd1;
+  localparam logic [3:0] OP_OPEN = 4'd2;
+  localparam logic [3:0] OP_CLOSE = 4'd3;
+  localparam logic [3:0] OP_RETRY = 4'd4;
+  localparam logic [3:0] OP_RELEASE = 4'd5;
+  localparam int TABLE_EDGE = 0;
+  localparam int TABLE_CODEBOOK = 1;
+  localparam int TABLE_BRANCH = 2;
+
+  // Outcome codes
+  localparam logic [2:0] OUT_GOOD = 3'd0;
+  localparam logic [2:0] OUT_NOCONV = 3'd1;
+  localparam logic [2:0] OUT_NOSYNC = 3'd2;
+  localparam logic [2:0] OUT_TRUNC = 3'd3;
+  localparam logic [2:0] OUT_OVERRUN = 3'd4;
+  localparam logic [2:0] OUT_FLUSHED = 3'd5;
+
+  // Status bits that may differ between beats
+  localparam logic [`WP_TUSER_W-1:0] TUSER_BEAT_MASK = 40'h0000_0000_87;
+
+  // Sector builder
+  import "DPI-C" function int tb_code_open(string path);
+  import "DPI-C" function int tb_sector_build(
+    int code_h,
+    int pper,
+    int size4k,
+    int scr_en,
+    int scr_seed,
+    int pre_en,
+    int pre_len,
+    int sync_pri,
+    int sync_bak,
+    int bak_off,
+    int post_len,
+    int pattern,
+    int seed
+  );
+  import "DPI-C" function longint tb_user_beat(int i);
+  import "DPI-C" function int tb_codeword_bit(int i);
+  import "DPI-C" function int tb_codeword_start();
+  import "DPI-C" function int tb_render_ideal(
+    real samples_per_bit,
+    real phase,
+    int  g0,
+    int  g1,
+    int  g2,
+    int  g3,
+    int  g4,
+    real scale,
+    int  tail_bits
+  );
+  import "DPI-C" function int tb_adc_word(int i);
+
+  // Check counters of the running test
+  int unsigned checks_passed;
+  int unsigned checks_failed;
+  bit verbose = 0;
+
+  function automatic string outcome_name(int code);
+    case (code)
+      0: return "good";
+      1: return "not converged";
+      2: return "no sync";
+      3: return "truncated";
+      4: return "overrun";
+      5: return "flushed";
+      default: return $sformatf("code %0d", code);
+    endcase
+  endfunction
+
+  function automatic void fail(string message);
+    checks_failed++;
+    $display("tb_top:   FAIL %s", message);
+  endfunction
+
+  function automatic void pass(string message);
+    checks_passed++;
+    if (verbose) $display("tb_top:   ok %s", message);
+  endfunction
+
+  function automatic void check(bit condition, string message);
+    if (condition) pass(message);
+    else fail(message);
+  endfunction
+
+  function automatic void check_eq(string what, logic [63:0] seen, logic [63:0] expected);
+    if (seen === expected) pass(what);
+    else fail($sformatf("%s: expected 0x%0h, seen 0x%0h", what, expected, seen));
+  endfunction
+
+  // Zone setting set
+  class tb_zone;
+    real rate_gbps = 2.2;
+    bit size4k = 0;
+    int nb = 16;
+    int mb = 4;
+    int pper = 0;
+    bit ebank = 0;
+    bit bc_en = 0;
+    bit bc_bank = 0;
+    bit bt_en = 0;
+    bit bt_bank = 0;
+    bit scr_en = 1;
+    bit pre_en = 0;
+    int bc_m = 0;
+    int bc_n = 0;
+    int bt_len = 0;
+    bit [15:0] scr_seed = 16'h0001;
+    int coded = 4096;
+    int target[5] = '{1, 2, 3, 2, 1};
+    int ddnp_pred[8];
+    int ddnp_weight[8];
+    int ddnp_bias[8];
+    int pmem = 32;
+    int sdet = 8;
+    int sdec = 8;
+    int gbud = 4;
+    int lbud = 5;
+    int dc_shift = 8;
+    int mra = 0;
+    int ta_thr = 0;
+    int ta_ext = 0;
+    int step = 0;
+    int kp_acq = 0;
+    int ki_acq = 0;
+    int kp_trk = 0;
+    int ki_trk = 0;
+    int acq_len = 0;
+    int agc_tgt = 0;
+    int agc_shift = 0;
+    int eq_mu = 0;
+    bit eq_freeze = 0;
+    int eq_tap[10];
+    bit [15:0] sync_pri = 16'h0000;
+    bit [15:0] sync_bak = 16'h0000;
+    int pre_len = 128;
+    int sync_tol = 0;
+    int sync_win = 0;
+    int bak_off = 0;
+    int lead = 0;
+    int start = 0;
+
+    function new();
+      foreach (ddnp_weight[c]) begin
+        ddnp_pred[c]   = 0;
+        ddnp_weight[c] = 32;
+        ddnp_bias[c]   = 0;
+      end
+      foreach (eq_tap[i]) eq_tap[i] = 0;
+    endfunction
+
+    function automatic int beats();
+      return size4k ? 512 : 64;
+    endfunction
+
+    function automatic int user_bits();
+      return size4k ? 32768 : 4096;
+    endfunction
+
+    // Pack one register of the zone set
+    function automatic logic [31:0] word(logic [15:0] offset);
+      logic [31:0] value = 0;
+      case (offset)
+        REG_Z_FORMAT: begin
+          value[0] = size4k;
+          value[7:1] = 7'(nb);
+          value[11:8] = 4'(mb);
+          value[18:12] = 7'(pper);
+          value[19] = ebank;
+          value[20] = bc_en;
+          value[21] = bc_bank;
+          value[22] = bt_en;
+          value[23] = bt_bank;
+          value[24] = scr_en;
+          value[25] = pre_en;
+        end
+        REG_Z_BCODE: begin
+          value[3:0]   = 4'(bc_m);
+          value[7:4]   = 4'(bc_n);
+          value[12:8]  = 5'(bt_len);
+          value[31:16] = scr_seed;
+        end
+        REG_Z_CODED: value[15:0] = 16'(coded);
+        REG_Z_TARGET: begin
+          for (int i = 0; i < 5; i++) value[6*i+:6] = 6'(target[i]);
+        end
+        REG_Z_DET: begin
+          value[6:0]   = 7'(pmem);
+          value[10:7]  = 4'(sdet);
+          value[14:11] = 4'(sdec);
+          value[17:15] = 3'(gbud);
+          value[21:18] = 4'(lbud);
+        end
+        REG_Z_COND: begin
+          value[3:0]   = 4'(dc_shift);
+          value[9:4]   = 6'(mra);
+          value[15:10] = 6'(ta_thr);
+          value[23:16] = 8'(ta_ext);
+        end
+        REG_Z_TIMING: begin
+          value[15:0]  = 16'(step);
+          value[19:16] = 4'(kp_acq);
+          value[23:20] = 4'(ki_acq);
+          value[27:24] = 4'(kp_trk);
+          value[31:28] = 4'(ki_trk);
+        end
+        REG_Z_GAIN: begin
+          value[7:0] = 8'(acq_len);
+          value[14:8] = 7'(agc_tgt);
+          value[18:15] = 4'(agc_shift);
+          value[22:19] = 4'(eq_mu);
+          value[23] = eq_freeze;
+        end
+        REG_Z_SYNC:  value = {sync_bak, sync_pri};
+        REG_Z_FRAME: begin
+          value[7:0]   = 8'(pre_len);
+          value[10:8]  = 3'(sync_tol);
+          value[18:11] = 8'(sync_win);
+          value[26:19] = 8'(bak_off);
+        end
+        REG_Z_LEAD:  value[15:0] = 16'(lead);
+        REG_Z_START: value[3:0] = 4'(start);
+        default: begin
+          if (offset >= REG_Z_DDNP0 && offset < REG_Z_DDNP0 + 32) begin
+            int c = (offset - REG_Z_DDNP0) / 4;
+            value[5:0]   = 6'(ddnp_pred[c]);
+            value[11:6]  = 6'(ddnp_weight[c]);
+            value[17:12] = 6'(ddnp_bias[c]);
+          end else if (offset >= REG_Z_EQTAP0 && offset < REG_Z_EQTAP0 + 12) begin
+            int first = 4 * ((offset - REG_Z_EQTAP0) / 4);
+            for (int j = 0; j < 4; j++) begin
+              if (first + j < 10) value[8*j+:8] = 8'(eq_tap[first+j]);
+            end
+          end
+        end
+      endcase
+      return value;
+    endfunction
+
+    // List the offsets of the zone set
+    function automatic void offsets(ref logic [15:0] list[$]);
+      list.delete();
+      list.push_back(REG_Z_FORMAT);
+      list.push_back(REG_Z_BCODE);
+      list.push_back(REG_Z_CODED);
+      list.push_back(REG_Z_TARGET);
+      for (int c = 0; c < 8; c++) list.push_back(REG_Z_DDNP0 + 16'(4 * c));
+      list.push_back(REG_Z_DET);
+      list.push_back(REG_Z_COND);
+      list.push_back(REG_Z_TIMING);
+      list.push_back(REG_Z_GAIN);
+      for (int k = 0; k < 3; k++) list.push_back(REG_Z_EQTAP0 + 16'(4 * k));
+      list.push_back(REG_Z_SYNC);
+      list.push_back(REG_Z_FRAME);
+      list.push_back(REG_Z_LEAD);
+      list.push_back(REG_Z_START);
+    endfunction
+
+    function automatic tb_zone copy();
+      tb_zone other = new();
+      other.rate_gbps = rate_gbps;
+      other.size4k = size4k;
+      other.nb = nb;
+      other.mb = mb;
+      other.pper = pper;
+      other.ebank = ebank;
+      other.bc_en = bc_en;
+      other.bc_bank = bc_bank;
+      other.bt_en = bt_en;
+      other.bt_bank = bt_bank;
+      other.scr_en = scr_en;
+      other.pre_en = pre_en;
+      other.bc_m = bc_m;
+      other.bc_n = bc_n;
+      other.bt_len = bt_len;
+      other.scr_seed = scr_seed;
+      other.coded = coded;
+      other.target = target;
+      other.ddnp_pred = ddnp_pred;
+      other.ddnp_weight = ddnp_weight;
+      other.ddnp_bias = ddnp_bias;
+      other.pmem = pmem;
+      other.sdet = sdet;
+      other.sdec = sdec;
+      other.gbud = gbud;
+      other.lbud = lbud;
+      other.dc_shift = dc_shift;
+      other.mra = mra;
+      other.ta_thr = ta_thr;
+      other.ta_ext = ta_ext;
+      other.step = step;
+      other.kp_acq = kp_acq;
+      other.ki_acq = ki_acq;
+      other.kp_trk = kp_trk;
+      other.ki_trk = ki_trk;
+      other.acq_len = acq_len;
+      other.agc_tgt = agc_tgt;
+      other.agc_shift = agc_shift;
+      other.eq_mu = eq_mu;
+      other.eq_freeze = eq_freeze;
+      other.eq_tap = eq_tap;
+      other.sync_pri = sync_pri;
+      other.sync_bak = sync_bak;
+      other.pre_len = pre_len;
+      other.sync_tol = sync_tol;
+      other.sync_win = sync_win;
+      other.bak_off = bak_off;
+      other.lead = lead;
+      other.start = start;
+      return other;
+    endfunction
+  endclass
+
+
+  // LDPC code read from a test case file
+  class tb_code;
+    string path;
+    int nb;
+    int mb;
+    int pshift;
+    int prow;
+    int columns[$];
+    int shifts[$];
+    bit layer_end[$];
+
+    // Read the header line and one edge per line
+    function automatic bit load(string path);
+      int fd;
+      string line;
+      int values[3];
+      int header = 1;
+      this.path = path;
+      columns.delete();
+      shifts.delete();
+      layer_end.delete();
+      fd = $fopen(path, "r");
+      if (fd == 0) begin
+        fail($sformatf("cannot open code file %s", path));
+        return 0;
+      end
+      while ($fgets(
+          line, fd
+      ) > 0) begin
+        if (line.len() == 0 || line[0] == "#") continue;
+        if (header) begin
+          if ($sscanf(line, "%d %d %d %d", nb, mb, pshift, prow) != 4) begin
+            fail($sformatf("bad header in %s", path));
+            $fclose(fd);
+            return 0;
+          end
+          header = 0;
+        end else if ($sscanf(line, "%d %d %d", values[0], values[1], values[2]) == 3) begin
+          columns.push_back(values[0]);
+          shifts.push_back(values[1]);
+          layer_end.push_back(values[2] != 0);
+        end
+      end
+      $fclose(fd);
+      return columns.size() > 0;
+    endfunction
+
+    function automatic logic [31:0] entry(int i);
+      logic [31:0] value = 0;
+      value[`WP_TEDGE_SHIFT_LSB+:9] = 9'(shifts[i]);
+      value[`WP_TEDGE_COL_LSB+:7] = 7'(columns[i]);
+      value[`WP_TEDGE_END_BIT] = layer_end[i];
+      return value;
+    endfunction
+
+    function automatic void entries(ref logic [31:0] list[$]);
+      list.delete();
+      foreach (columns[i]) list.push_back(entry(i));
+    endfunction
+
+    function automatic logic [31:0] param();
+      logic [31:0] value = 0;
+      value[8:0]   = 9'(pshift);
+      value[18:16] = 3'(prow);
+      return value;
+    endfunction
+  endclass
+
+  // APB4 requester
+  class tb_apb;
+    virtual tb_if vif;
+    int timeout_cycles = 64;
+
+    function new(virtual tb_if vif);
+      this.vif = vif;
+    endfunction
+
+    // Drive the bus idle
+    task automatic idle();
+      vif.psel <= 1'b0;
+      vif.penable <= 1'b0;
+      vif.pwrite <= 1'b0;
+      vif.paddr <= '0;
+      vif.pwdata <= '0;
+      vif.pstrb <= '0;
+      vif.pprot <= '0;
+    endtask
+
+    // Run one transfer, starting at the next falling edge
+    task automatic access (input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                           output logic [31:0] rdata, output bit error, output bit done,
+                           input bit start_now = 0);
+      rdata = 'x;
+      error = 1'b0;
+      done  = 1'b0;
+      if (!start_now) @(negedge vif.clk);
+      vif.psel <= 1'b1;
+      vif.penable <= 1'b0;
+      vif.pwrite <= write;
+      vif.paddr <= addr;
+      vif.pwdata <= write ? wdata : 32'h0;
+      vif.pstrb <= write ? 4'hF : 4'h0;
+      vif.pprot <= 3'b000;
+      @(negedge vif.clk);
+      vif.penable <= 1'b1;
+
+      // Sample just after the falling edge so the value seen is the one the next rising edge takes
+      for (int i = 0; i < timeout_cycles; i++) begin
+        #1;
+        if (vif.pready === 1'b1) begin
+          rdata = vif.prdata;
+          error = (vif.pslverr !== 1'b0);
+          done  = 1'b1;
+          break;
+        end
+        @(negedge vif.clk);
+      end
+      @(negedge vif.clk);
+      idle();
+      if (!done)
+        fail(
+            $sformatf(
+            "APB %s 0x%04h: no PREADY in %0d cycles", write ? "write" : "read", addr, timeout_cycles
+            ));
+    endtask
+
+    task automatic write(logic [15:0] addr, logic [31:0] data);
+      logic [31:0] unused;
+      bit error;
+      bit done;
+      access (1'b1, addr, data, unused, error, done);
+      if (done) check(!error, $sformatf("APB write 0x%04h = 0x%08h accepted", addr, data));
+    endtask
+
+    task automatic read(logic [15:0] addr, output logic [31:0] data);
+      bit error;
+      bit done;
+      access (1'b0, addr, 32'h0, data, error, done);
+      if (done) check(!error, $sformatf("APB read 0x%04h accepted", addr));
+    endtask
+
+    task automatic expect_read(logic [15:0] addr, logic [31:0] expected, string what,
+                               logic [31:0] mask = 32'hFFFF_FFFF);
+      logic [31:0] data;
+      read(addr, data);
+      check_eq($sformatf("%s (0x%04h)", what, addr), data & mask, expected & mask);
+    endtask
+
+    // Expect a write to end with PSLVERR
+    task automatic expect_write_error(logic [15:0] addr, logic [31:0] data, string what);
+      logic [31:0] unused;
+      bit error;
+      bit done;
+      access (1'b1, addr, data, unused, error, done);
+      if (done)
+        check(error, $sformatf("%s: write 0x%04h = 0x%08h ends with PSLVERR", what, addr, data));
+    endtask
+
+    task automatic expect_read_error(logic [15:0] addr, string what);
+      logic [31:0] unused;
+      bit error;
+      bit done;
+      access (1'b0, addr, 32'h0, unused, error, done);
+      if (done) check(error, $sformatf("%s: read 0x%04h ends with PSLVERR", what, addr));
+    endtask
+  endclass
+
+  // Firmware model
+  class tb_fw;
+    tb_apb apb;
+
+    function new(tb_apb apb);
+      this.apb = apb;
+    endfunction
+
+    function automatic logic [31:0] cmd_word(logic [3:0] op, int table_sel = 0, int bank = 0);
+      logic [31:0] value = 0;
+      value[3:0] = op;
+      value[5:4] = 2'(table_sel);
+      value[6]   = 1'(bank);
+      return value;
+    endfunction
+
+    // Issue a command and return whether it was refused
+    task automatic command(logic [3:0] op, int table_sel, int bank, output bit refused);
+      logic [31:0] unused;
+      bit done;
+      apb.access(1'b1, REG_CMD, cmd_word(op, table_sel, bank), unused, refused, done);
+      if (!done) refused = 1'b1;
+    endtask
+
+    task automatic expect_command(logic [3:0] op, int table_sel, int bank, bit refused_expected,
+                                  string what);
+      bit refused;
+      command(op, table_sel, bank, refused);
+      check(refused == refused_expected, $sformatf(
+            "%s: command op %0d table %0d bank %0d %s",
+            what,
+            op,
+            table_sel,
+            bank,
+            refused_expected ? "refused" : "accepted"
+            ));
+    endtask
+
+    // Write the zone into the shadow set
+    task automatic program_zone(tb_zone zone);
+      logic [15:0] list[$];
+      zone.offsets(list);
+      foreach (list[i]) apb.write(list[i], zone.word(list[i]));
+    endtask
+
+    // Write the tuning part into the retry set
+    task automatic program_retry(tb_zone zone);
+      for (int c = 0; c < 8; c++) begin
+        apb.write(REG_Z_DDNP0 + RETRY_OFFSET + 16'(4 * c), zone.word(REG_Z_DDNP0 + 16'(4 * c)));
+      end
+      apb.write(REG_Z_DET + RETRY_OFFSET, zone.word(REG_Z_DET));
+    endtask
+
+    task automatic commit(output bit refused);
+      command(OP_COMMIT, 0, 0, refused);
+    endtask
+
+    task automatic program_and_commit(tb_zone zone);
+      bit refused;
+      program_zone(zone);
+      commit(refused);
+      check(!refused, "zone commit accepted");
+    endtask
+
+    // Load one table bank: open, write entries, close
+    task automatic load_table(int table_sel, int bank, logic [31:0] entries[$],
+                              logic [31:0] edge_param = 0, output bit refused);
+      logic [15:0] base;
+      command(OP_OPEN, table_sel, bank, refused);
+      if (refused) return;
+      case (table_sel)
+        TABLE_EDGE: base = WIN_EDGE;
+        TABLE_CODEBOOK: base = WIN_CODEBOOK;
+        default: base = WIN_BRANCH;
+      endcase
+      foreach (entries[i]) apb.write(base + 16'(4 * i), entries[i]);
+      if (table_sel == TABLE_EDGE) apb.write(REG_EDGE_PARAM, edge_param);
+      command(OP_CLOSE, table_sel, bank, refused);
+      check(!refused, $sformatf("close table %0d bank %0d accepted", table_sel, bank));
+    endtask
+  endclass
+
+  // One sector as the formatter sends it and the scoreboard expects it
+  class tb_sector;
+    string name;
+    int unsigned index;
+    tb_zone zone;
+    bit [7:0] seq;
+
+    // Stimulus, one ADC word per cycle from the gate rising edge on
+    logic [`WP_ADC_BUS_W-1:0] adc[$];
+    int gate_cycles;
+
+    // Expected result
+    bit data_known = 0;
+    logic [63:0] data[];
+    bit [7:0] outcomes_allowed = 8'hFF;
+    logic [`WP_TUSER_W-1:0] status_expected;
+    logic [`WP_TUSER_W-1:0] status_mask = '0;
+
+    // Seen result
+    bit seen = 0;
+    logic [`WP_TUSER_W-1:0] status_seen;
+    logic [63:0] data_seen[$];
+    longint gate_cycle;
+    longint last_cycle;
+
+    function new(string name, tb_zone zone);
+      this.name = name;
+      this.zone = zone;
+    endfunction
+
+    function automatic int beats();
+      return zone.beats();
+    endfunction
+  endclass
+
+  // One packet seen on m_axis
+  class tb_packet;
+    logic [63:0] data[$];
+    logic [`WP_TUSER_W-1:0] user[$];
+    longint first_cycle;
+    longint last_cycle;
+  endclass
+
+  // Formatter: read gates and the ADC bus
+  class tb_formatter;
+    virtual tb_if vif;
+    mailbox #(tb_sector) queue;
+    mailbox #(tb_sector) gates;
+    int unsigned gate_count = 0;
+    int gap_cycles = 64;
+    logic [`WP_ADC_BUS_W-1:0] idle_adc = '0;
+    bit busy = 0;
+
+    // Abort the current sector when set, modelling a dropped gate
+    int drop_at = -1;
+
+    function new(virtual tb_if vif, mailbox#(tb_sector) gates);
+      this.vif = vif;
+      this.gates = gates;
+      queue = new();
+    endfunction
+
+    task automatic reset();
+      tb_sector unused;
+      while (queue.try_get(
+          unused
+      ) > 0) begin
+      end
+      vif.rgate <= 1'b0;
+      vif.wgate <= 1'b0;
+      vif.adc_data <= idle_adc;
+      busy = 0;
+    endtask
+
+    function automatic int pending();
+      return queue.num() + (busy ? 1 : 0);
+    endfunction
+
+    // Send queued sectors back to back
+    task automatic run();
+      tb_sector sector;
+      forever begin
+        queue.get(sector);
+        busy = 1;
+        repeat (gap_cycles) begin
+          @(negedge vif.clk);
+          vif.adc_data <= idle_adc;
+        end
+        for (int i = 0; i < sector.adc.size(); i++) begin
+          @(negedge vif.clk);
+          vif.adc_data <= sector.adc[i];
+          vif.rgate <= (i < sector.gate_cycles) && !(drop_at >= 0 && i >= drop_at);
+          if (i == 0) begin
+            sector.index = gate_count;
+            sector.seq = 8'(gate_count);
+            sector.gate_cycle = vif.cycle;
+            gate_count++;
+            gates.put(sector);
+            $display("tb_top:   gate %0d up for %s (%0d cycles) at cycle %0d", sector.index,
+                     sector.name, sector.gate_cycles, vif.cycle);
+          end
+        end
+        @(negedge vif.clk);
+        vif.rgate <= 1'b0;
+        vif.adc_data <= idle_adc;
+        drop_at = -1;
+        busy = 0;
+      end
+    endtask
+  endclass
+
+  // m_axis sink with backpressure
+  class tb_sink;
+    virtual tb_if vif;
+    mailbox #(tb_packet) packets;
+    int ready_percent = 100;
+    longint stall_from = -1;
+    longint stall_until = -1;
+    int unsigned beat_count = 0;
+    int unsigned dropped_partial = 0;
+    int max_beats = 4096;
+
+    function new(virtual tb_if vif, mailbox#(tb_packet) packets);
+      this.vif = vif;
+      this.packets = packets;
+    endfunction
+
+    task automatic run();
+      tb_packet packet = null;
+      logic [63:0] held_data;
+      logic [`WP_TUSER_W-1:0] held_user;
+      logic held_last;
+      bit holding = 0;
+      forever begin
+        @(negedge vif.clk);
+
+        // Drop a partial packet on reset
+        if (vif.rst_n !== 1'b1) begin
+          if (packet != null) begin
+            dropped_partial++;
+            $display("tb_top:   sink dropped a partial packet of %0d beats at reset",
+                     packet.data.size());
+            packet = null;
+          end
+          holding = 0;
+          vif.m_axis_tready <= 1'b0;
+          continue;
+        end
+
+        // Choose ready for the coming edge
+        if (stall_from >= 0 && vif.cycle >= stall_from && vif.cycle < stall_until)
+          vif.m_axis_tready <= 1'b0;
+        else vif.m_axis_tready <= ($urandom_range(99) < ready_percent);
+        #1;
+        if (vif.m_axis_tvalid !== 1'b0 && vif.m_axis_tvalid !== 1'b1) begin
+          fail($sformatf("m_axis TVALID is unknown at cycle %0d", vif.cycle));
+          continue;
+        end
+        if (vif.m_axis_tvalid !== 1'b1) begin
+          if (holding)
+            fail($sformatf("m_axis TVALID dropped without a transfer at cycle %0d", vif.cycle));
+          holding = 0;
+          continue;
+        end
+
+        // Payload must hold while waiting
+        if (holding && (vif.m_axis_tdata !== held_data || vif.m_axis_tuser !== held_user ||
+                        vif.m_axis_tlast !== held_last))
+          fail($sformatf("m_axis payload changed while TREADY was low at cycle %0d", vif.cycle));
+        held_data = vif.m_axis_tdata;
+        held_user = vif.m_axis_tuser;
+        held_last = vif.m_axis_tlast;
+        if (vif.m_axis_tready !== 1'b1) begin
+          holding = 1;
+          continue;
+        end
+        holding = 0;
+
+        // Take the beat
+        if (packet == null) begin
+          packet = new();
+          packet.first_cycle = vif.cycle;
+        end
+        packet.data.push_back(vif.m_axis_tdata);
+        packet.user.push_back(vif.m_axis_tuser);
+        beat_count++;
+        if (vif.m_axis_tlast === 1'b1 || packet.data.size() >= max_beats) begin
+          packet.last_cycle = vif.cycle;
+          packets.put(packet);
+          packet = null;
+        end
+      end
+    endtask
+  endclass
+
+  // Scoreboard: one packet per gate, in order, full length, status and data
+  class tb_scoreboard;
+    mailbox #(tb_sector) gates;
+    mailbox #(tb_packet) packets;
+    tb_sector done[$];
+    int unsigned packets_seen = 0;
+    int unsigned sectors_expected = 0;
+    int unsigned data_errors = 0;
+
+    function new(mailbox#(tb_sector) gates, mailbox#(tb_packet) packets);
+      this.gates   = gates;
+      this.packets = packets;
+    endfunction
+
+    function automatic void reset();
+      tb_sector unused_sector;
+      tb_packet unused_packet;
+      while (gates.try_get(
+          unused_sector
+      ) > 0) begin
+      end
+      while (packets.try_get(
+          unused_packet
+      ) > 0) begin
+      end
+      done.delete();
+      packets_seen = 0;
+    endfunction
+
+    function automatic int outstanding();
+      return gates.num();
+    endfunction
+
+    task automatic run();
+      tb_packet packet;
+      tb_sector sector;
+      forever begin
+        packets.get(packet);
+        packets_seen++;
+        if (gates.try_get(sector) <= 0) begin
+          fail($sformatf(
+               "packet of %0d beats with sequence %0d and no read gate left to match",
+               packet.data.size(),
+               packet.user[$][`WP_TU_SEQ_LSB+:`WP_TU_SEQ_W]
+               ));
+          continue;
+        end
+        compare(sector, packet);
+        done.push_back(sector);
+      end
+    endtask
+
+    function automatic void compare(tb_sector sector, tb_packet packet);
+      logic [`WP_TUSER_W-1:0] last_user = packet.user[$];
+      int outcome = int'(last_user[`WP_TU_OUT_LSB+:`WP_OUT_W]);
+      int bad_beats = 0;
+      int bad_status = 0;
+      sector.seen = 1;
+      sector.status_seen = last_user;
+      sector.data_seen = packet.data;
+      sector.last_cycle = packet.last_cycle;
+      $display(
+          "tb_top:   packet %0d for %s: %0d beats, seq %0d, %s, G %0d L %0d unsat %0d%s%s%s%s",
+          sector.index, sector.name, packet.data.size(), last_user[`WP_TU_SEQ_LSB+:`WP_TU_SEQ_W],
+          outcome_name(outcome), last_user[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W],
+          last_user[`WP_TU_LOC_LSB+:`WP_TU_LOC_W], last_user[`WP_TU_UNSAT_LSB+:`WP_TU_UNSAT_W],
+          last_user[`WP_TU_CUT_BIT] ? " cut" : "", last_user[`WP_TU_BACKUP_BIT] ? " backup" : "",
+          last_user[`WP_TU_TA_BIT] ? " ta" : "", last_user[`WP_TU_INVALID_BIT] ? " invalid" : "");
+
+      // Length, order and constant status
+      check_eq($sformatf("%s packet length", sector.name), packet.data.size(), sector.beats());
+      check_eq($sformatf("%s sequence number", sector.name),
+               last_user[`WP_TU_SEQ_LSB+:`WP_TU_SEQ_W], sector.seq);
+      check_eq($sformatf("%s status bits 39:35", sector.name), last_user[39:35], 0);
+      check(!$isunknown(last_user), $sformatf("%s status is known", sector.name));
+      foreach (packet.user[i]) begin
+        if ((packet.user[i] & ~TUSER_BEAT_MASK) !== (last_user & ~TUSER_BEAT_MASK)) bad_status++;
+      end
+      check(bad_status == 0, $sformatf(
+            "%s status identical on every beat (%0d beats differ)", sector.name, bad_status));
+
+      // Outcome and status fields
+      if (sector.outcomes_allowed != 8'hFF)
+        check(sector.outcomes_allowed[outcome], $sformatf(
+              "%s outcome %s allowed (mask %02h)",
+              sector.name,
+              outcome_name(
+                  outcome
+              ),
+              sector.outcomes_allowed
+              ));
+      if (sector.status_mask != 0)
+        check_eq($sformatf("%s status fields", sector.name), last_user & sector.status_mask,
+                 sector.status_expected & sector.status_mask);
+
+      // Payload
+      if (outcome != OUT_GOOD && outcome != OUT_NOCONV) begin
+        foreach (packet.data[i]) begin
+          if (packet.data[i] !== 64'h0 && !(outcome == OUT_FLUSHED)) bad_beats++;
+        end
+        check(bad_beats == 0, $sformatf(
+              "%s zero payload (%0d beats nonzero)", sector.name, bad_beats));
+      end else if (sector.data_known) begin
+        foreach (packet.data[i]) begin
+          if (i < sector.data.size() && packet.data[i] !== sector.data[i]) begin
+            if (bad_beats < 4)
+              $display(
+                  "tb_top:     beat %0d: expected %016h, seen %016h",
+                  i,
+                  sector.data[i],
+                  packet.data[i]
+              );
+            bad_beats++;
+          end
+        end
+        if (bad_beats != 0) data_errors++;
+        check(bad_beats == 0, $sformatf("%s decoded data (%0d beats differ)", sector.name, bad_beats
+              ));
+      end
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,376 @@
+// Register and table tests
+
+// Reset values of the register map
+task automatic test_apb_reset();
+  tb_zone reset_zone = new();
+  logic [15:0] list[$];
+  reset_zone.offsets(list);
+
+  // Identify and check control registers
+  apb.expect_read(REG_ID, 32'h5750_0100, "ID");
+  apb.expect_read(REG_CTRL, 32'h0, "CTRL reset value");
+  apb.expect_read(REG_STATUS, 32'h0, "STATUS reset value");
+  apb.expect_read(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS reset value");
+  apb.expect_read(REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE reset value");
+  check_eq("irq low after reset", bus.irq, 1'b0);
+  check_eq("m_axis_tvalid low after reset", bus.m_axis_tvalid, 1'b0);
+
+  // Check the zone sets against the register map
+  foreach (list[i]) begin
+    apb.expect_read(list[i], reset_value(list[i]), "shadow reset value");
+    apb.expect_read(list[i] + ACTIVE_OFFSET, reset_value(list[i]), "active reset value");
+  end
+  for (int c = 0; c < 8; c++) begin
+    apb.expect_read(REG_Z_DDNP0 + RETRY_OFFSET + 16'(4 * c), reset_value(REG_Z_DDNP0 + 16'(4 * c)),
+                    "retry reset value");
+  end
+  apb.expect_read(REG_Z_DET + RETRY_OFFSET, reset_value(REG_Z_DET), "retry reset value");
+
+  // Check the metrics are clear
+  for (int m = 0; m < 16; m++)
+    apb.expect_read(REG_METRICS + 16'(4 * m), 32'h0, "metric after reset");
+endtask
+
+// Shadow writes, commit and activation at the gate edge
+task automatic test_apb_shadow_commit();
+  tb_zone zone_a = default_zone();
+  tb_zone zone_b = default_zone();
+  tb_zone active_b;
+  bit refused;
+
+  zone_b.nb = 96;
+  zone_b.mb = 8;
+  zone_b.size4k = 1;
+  zone_b.coded = 32768;
+  zone_b.pmem = 48;
+  zone_b.lead = 2600;
+  zone_b.sync_pri = 16'h1E5B;
+
+  // Write the shadow set and read it back
+  $display("tb_top:   writing zone A to the shadow set");
+  fw.program_zone(zone_a);
+  expect_shadow(zone_a, "shadow readback");
+  expect_active_reset("active set before commit");
+  apb.expect_read(REG_STATUS, 32'h0, "STATUS not armed before commit", 32'h1);
+
+  // Arm and hold off activation until a gate edge
+  fw.commit(refused);
+  check(!refused, "commit of zone A accepted");
+  apb.expect_read(REG_STATUS, 32'h1, "STATUS armed after commit", 32'h1);
+  repeat (100) @(negedge clk);
+  expect_active_reset("active set unchanged without a gate edge");
+
+  // Activate on the read gate edge
+  $display("tb_top:   raising a read gate to activate zone A");
+  formatter.queue.put(empty_gate("activate_a", zone_a, 400));
+  wait_gate_count(1, 1000);
+  repeat (4) @(negedge clk);
+  apb.expect_read(REG_STATUS, 32'h0, "STATUS not armed after the edge", 32'h1);
+  expect_active(zone_a, "active set after the edge");
+
+  // Leave the active set alone when nothing is armed
+  $display("tb_top:   writing zone B without commit");
+  fw.program_zone(zone_b);
+  formatter.queue.put(empty_gate("keep_a", zone_a, 400));
+  wait_gate_count(2, 4000);
+  repeat (4) @(negedge clk);
+  expect_active(zone_a, "active set kept without commit");
+  expect_shadow(zone_b, "shadow holds zone B");
+
+  // Arm zone B and activate it on the next edge
+  fw.commit(refused);
+  check(!refused, "commit of zone B accepted");
+  formatter.queue.put(empty_gate("activate_b", zone_b, 400));
+  wait_gate_count(3, 4000);
+  repeat (4) @(negedge clk);
+  expect_active(zone_b, "active set after the second edge");
+
+  // Write the retry set and check it is separate
+  active_b = zone_b.copy();
+  zone_b.pmem = 64;
+  zone_b.gbud = 2;
+  zone_b.ddnp_bias[3] = -5;
+  fw.program_retry(zone_b);
+  for (int c = 0; c < 8; c++) begin
+    apb.expect_read(REG_Z_DDNP0 + RETRY_OFFSET + 16'(4 * c), zone_b.word(REG_Z_DDNP0 + 16'(4 * c)),
+                    "retry set readback");
+  end
+  apb.expect_read(REG_Z_DET + RETRY_OFFSET, zone_b.word(REG_Z_DET), "retry set readback");
+  expect_active(active_b, "active set untouched by the retry set");
+  drain(20000);
+endtask
+
+// Every PSLVERR case of the register map
+task automatic test_apb_errors();
+  tb_code code = new();
+  logic [31:0] entries[$];
+  logic [31:0] data;
+  tb_zone zone = default_zone();
+  bit refused;
+  void'(code.load("tests/cases/code_512.code"));
+  code.entries(entries);
+
+  // Refuse retry and release with nothing held
+  fw.expect_command(OP_RETRY, 0, 0, 1, "retry with no held sector");
+  fw.expect_command(OP_RELEASE, 0, 0, 1, "release with no held sector");
+
+  // Refuse an open of the bank the active zone uses
+  fw.expect_command(OP_OPEN, TABLE_EDGE, 0, 1, "open of the active zone's edge bank");
+
+  // Refuse table writes with no bank open
+  apb.expect_write_error(WIN_EDGE, entries[0], "edge window with no bank open");
+  apb.expect_write_error(WIN_CODEBOOK, 32'h0, "codebook window with no bank open");
+  apb.expect_write_error(WIN_BRANCH, 32'hFFFF_FFFF, "branch window with no bank open");
+  apb.expect_write_error(REG_EDGE_PARAM, code.param(), "edge parameters with no bank open");
+
+  // Open the other bank, and refuse the sibling and a commit naming it
+  fw.expect_command(OP_OPEN, TABLE_EDGE, 1, 0, "open of the idle edge bank");
+  apb.expect_read(REG_STATUS, 32'h1 << (STATUS_OPEN_LSB + 1), "STATUS shows edge bank 1 open",
+                  32'h3F << STATUS_OPEN_LSB);
+  zone.ebank = 1;
+  fw.program_zone(zone);
+  fw.expect_command(OP_COMMIT, 0, 0, 1, "commit naming an open bank");
+  apb.expect_read(REG_STATUS, 32'h0, "refused commit left nothing armed", 32'h1);
+
+  // Mark a load error with an out-of-order entry
+  apb.write(WIN_EDGE, entries[0]);
+  apb.write(WIN_EDGE + 8, entries[2]);
+  apb.expect_read(REG_STATUS, 32'h1 << STATUS_LOAD_ERR, "load error after an out-of-order write",
+                  32'h1 << STATUS_LOAD_ERR);
+  apb.expect_read(REG_IRQ_STATUS, 32'h1 << `WP_IRQ_TBLERR, "TBLERR interrupt",
+                  32'h1 << `WP_IRQ_TBLERR);
+  fw.expect_command(OP_CLOSE, TABLE_EDGE, 1, 1, "close of a bank with a load error");
+
+  // Reopen to clear the error, then refuse a list without a final layer end
+  fw.expect_command(OP_OPEN, TABLE_EDGE, 1, 0, "reopen clears the load error");
+  apb.expect_read(REG_STATUS, 32'h0, "load error cleared by reopen", 32'h1 << STATUS_LOAD_ERR);
+  for (int i = 0; i < entries.size() - 1; i++) apb.write(WIN_EDGE + 16'(4 * i), entries[i]);
+  apb.write(REG_EDGE_PARAM, code.param());
+  fw.expect_command(OP_CLOSE, TABLE_EDGE, 1, 1,
+                    "close of a list whose last entry has no layer end");
+
+  // Finish the list and close it
+  apb.write(WIN_EDGE + 16'(4 * (entries.size() - 1)), entries[entries.size()-1]);
+  fw.expect_command(OP_CLOSE, TABLE_EDGE, 1, 0, "close of a complete list");
+  apb.expect_read(REG_STATUS, 32'h0, "no bank open after close", 32'h3F << STATUS_OPEN_LSB);
+  apb.expect_write_error(WIN_EDGE, entries[0], "edge window after close");
+
+  // Refuse a layer of more than 64 edges
+  fw.expect_command(OP_OPEN, TABLE_EDGE, 1, 0, "open for an oversized layer");
+  for (int i = 0; i < 65; i++) begin
+    data = 0;
+    data[`WP_TEDGE_COL_LSB+:7] = 7'(i % 16);
+    data[`WP_TEDGE_END_BIT] = (i == 64);
+    apb.write(WIN_EDGE + 16'(4 * i), data);
+  end
+  apb.expect_read(REG_STATUS, 32'h1 << STATUS_LOAD_ERR, "load error for a layer of 65 edges",
+                  32'h1 << STATUS_LOAD_ERR);
+  fw.expect_command(OP_CLOSE, TABLE_EDGE, 1, 1, "close after an oversized layer");
+
+  // Refuse a ninth layer
+  fw.expect_command(OP_OPEN, TABLE_EDGE, 1, 0, "open for nine layers");
+  for (int i = 0; i < 9; i++) begin
+    data = 0;
+    data[`WP_TEDGE_COL_LSB+:7] = 7'(i);
+    data[`WP_TEDGE_END_BIT] = 1'b1;
+    apb.write(WIN_EDGE + 16'(4 * i), data);
+  end
+  apb.expect_read(REG_STATUS, 32'h1 << STATUS_LOAD_ERR, "load error for nine layers",
+                  32'h1 << STATUS_LOAD_ERR);
+  fw.expect_command(OP_CLOSE, TABLE_EDGE, 1, 1, "close after nine layers");
+
+  // Leave bank 1 loaded with the real code
+  load_code(code, 1, refused);
+  check(!refused, "reload of edge bank 1");
+
+  // Mark a duplicate codeword as a load error
+  fw.expect_command(OP_OPEN, TABLE_CODEBOOK, 1, 0, "open of codebook bank 1");
+  apb.write(WIN_CODEBOOK + 0, 32'h0000_0155);
+  apb.write(WIN_CODEBOOK + 4, 32'h0000_0155);
+  apb.expect_read(REG_STATUS, 32'h1 << STATUS_LOAD_ERR, "load error for a duplicate codeword",
+                  32'h1 << STATUS_LOAD_ERR);
+  fw.expect_command(OP_CLOSE, TABLE_CODEBOOK, 1, 1, "close of a codebook with a duplicate");
+  fw.expect_command(OP_OPEN, TABLE_CODEBOOK, 1, 0, "reopen of codebook bank 1");
+  apb.write(WIN_CODEBOOK + 0, 32'h0000_0155);
+  apb.write(WIN_CODEBOOK + 4, 32'h0000_02AA);
+  fw.expect_command(OP_CLOSE, TABLE_CODEBOOK, 1, 0, "close of a clean codebook");
+
+  // Clear the interrupt by writing one
+  apb.write(REG_IRQ_STATUS, 32'h1 << `WP_IRQ_TBLERR);
+  apb.expect_read(REG_IRQ_STATUS, 32'h0, "TBLERR cleared by write one", 32'h1 << `WP_IRQ_TBLERR);
+
+  // Check the register-map access errors
+  register_map_errors();
+endtask
+
+// Bank loads against traffic
+task automatic test_apb_bank_in_use();
+  tb_code code = new();
+  tb_zone zone_a = default_zone();
+  tb_zone zone_b = default_zone();
+  bit refused;
+  int first;
+  void'(code.load("tests/cases/code_512.code"));
+  zone_b.ebank = 1;
+
+  // Load bank 0 and run zone A on it
+  load_code(code, 0, refused);
+  check(refused, "open of edge bank 0 refused while the reset zone uses it");
+  load_code(code, 1, refused);
+  check(!refused, "load of edge bank 1 while nothing uses it");
+  fw.program_and_commit(zone_b);
+  formatter.queue.put(empty_gate("move_to_b", zone_b, 400));
+  wait_gate_count(1, 2000);
+  load_code(code, 0, refused);
+  check(!refused, "load of edge bank 0 once zone B is active");
+  fw.program_and_commit(zone_a);
+  drain(20000);
+
+  // Load the idle bank while traffic runs on the other
+  $display("tb_top:   loading edge bank 1 under traffic on bank 0");
+  first = formatter.gate_count;
+  for (int i = 0; i < 6; i++) formatter.queue.put(make_sector(zone_a, $sformatf("traffic_%0d", i)));
+  wait_gate_count(first + 2, 20000);
+  fw.expect_command(OP_OPEN, TABLE_EDGE, 0, 1, "open of edge bank 0 while its zone is active");
+  load_code(code, 1, refused);
+  check(!refused, "load of edge bank 1 under traffic");
+
+  // Arm zone B, then refuse a load of its bank
+  fw.program_and_commit(zone_b);
+  fw.expect_command(OP_OPEN, TABLE_EDGE, 1, 1, "open of the armed zone's bank");
+  drain(200000);
+
+  // Hold a zone B sector in flight with TREADY low, then move to zone A
+  $display("tb_top:   holding a zone B sector in flight");
+  sink.stall_from = 0;
+  sink.stall_until = 64'h7FFF_FFFF_FFFF_FFFF;
+  first = formatter.gate_count;
+  formatter.queue.put(make_sector(zone_b, "held_in_flight"));
+  wait_gate_count(first + 1, 20000);
+  fw.program_and_commit(zone_a);
+  formatter.queue.put(make_sector(zone_a, "after_move"));
+  wait_gate_count(first + 2, 20000);
+  apb.expect_read(REG_STATUS, 32'h1 << STATUS_BUSY, "STATUS busy with a sector in flight",
+                  32'h1 << STATUS_BUSY);
+  fw.expect_command(OP_OPEN, TABLE_EDGE, 1, 1, "open of a bank a sector in flight uses");
+
+  // Let the sectors leave and open the bank
+  sink.stall_from = -1;
+  drain(200000);
+  fw.expect_command(OP_OPEN, TABLE_EDGE, 1, 0, "open once the sector has left");
+  fw.expect_command(OP_CLOSE, TABLE_EDGE, 1, 1, "close of an empty edge list");
+  load_code(code, 1, refused);
+  check(!refused, "reload of edge bank 1");
+endtask
+
+// Accesses during reset and in the first cycle after it
+task automatic test_apb_reset_edges();
+  logic [31:0] data;
+  bit error;
+  bit done;
+  bit ready_seen;
+
+  // Change a shadow register, then reset
+  apb.write(REG_Z_CODED, 32'h0000_1234);
+  apb.expect_read(REG_Z_CODED, 32'h0000_1234, "shadow write before reset");
+  @(negedge clk);
+  bus.rst_n <= 1'b0;
+
+  // Access during reset completes with an error and no effect
+  $display("tb_top:   writing during reset");
+  apb.access(1'b1, REG_Z_CODED, 32'h0000_4321, data, error, done);
+  check(done, "access during reset completes");
+  check(error, "access during reset ends with PSLVERR");
+  apb.access(1'b0, REG_ID, 32'h0, data, error, done);
+  check(done && error, "read during reset ends with PSLVERR");
+  check_eq("m_axis_tvalid low in reset", bus.m_axis_tvalid, 1'b0);
+  check_eq("irq low in reset", bus.irq, 1'b0);
+  check_eq("s_axis_tready low in reset", bus.s_axis_tready, 1'b0);
+  check_eq("wphy_valid low in reset", bus.wphy_valid, 1'b0);
+  repeat (4) @(negedge clk);
+
+  // Start the setup phase in the cycle reset ends
+  $display("tb_top:   writing in the first cycle after reset");
+  bus.rst_n <= 1'b1;
+  apb.access(1'b1, REG_Z_CODED, 32'h0000_0ABC, data, error, done, 1);
+  check(done && !error, "write in the first cycle after reset accepted");
+  apb.expect_read(REG_Z_CODED, 32'h0000_0ABC, "write in the first cycle after reset landed");
+
+  // Read in the first cycle after a second reset
+  @(negedge clk);
+  bus.rst_n <= 1'b0;
+  repeat (4) @(negedge clk);
+  bus.rst_n <= 1'b1;
+  apb.access(1'b0, REG_ID, 32'h0, data, error, done, 1);
+  check(done && !error, "read in the first cycle after reset accepted");
+  check_eq("ID in the first cycle after reset", data, 32'h5750_0100);
+  apb.expect_read(REG_Z_CODED, reset_value(REG_Z_CODED), "reset restored the shadow register");
+
+  // Hold a transfer across the end of reset
+  @(negedge clk);
+  bus.rst_n <= 1'b0;
+  ready_seen = 0;
+  bus.psel   <= 1'b1;
+  bus.pwrite <= 1'b1;
+  bus.paddr  <= REG_Z_LEAD;
+  bus.pwdata <= 32'h0000_0777;
+  bus.pstrb  <= 4'hF;
+  @(negedge clk);
+  bus.penable <= 1'b1;
+  #1;
+  ready_seen = (bus.pready === 1'b1) && (bus.pslverr === 1'b1);
+  @(negedge clk);
+  apb.idle();
+  check(ready_seen, "access phase in reset sees PREADY and PSLVERR high");
+  bus.rst_n <= 1'b1;
+  apb.expect_read(REG_Z_LEAD, reset_value(REG_Z_LEAD), "write during reset had no effect");
+endtask
+
+// Access errors of the register map
+task automatic register_map_errors();
+  logic [15:0] read_only[$] = '{
+      REG_ID,
+      REG_STATUS,
+      REG_Z_FORMAT + ACTIVE_OFFSET,
+      REG_Z_DET + ACTIVE_OFFSET,
+      REG_METRICS,
+      REG_METRICS + 16'h3C
+  };
+  logic [15:0] write_only[$] = '{REG_CMD, WIN_EDGE, WIN_CODEBOOK, WIN_BRANCH, REG_EDGE_PARAM};
+  logic [15:0] unmapped[$] = '{
+      16'h018,
+      16'h0FC,
+      16'h134,
+      16'h13C,
+      16'h158,
+      16'h170,
+      16'h300,
+      16'h30C,
+      16'h334,
+      16'h440,
+      16'h0800,
+      16'h1C50,
+      16'h1D04,
+      16'h2000,
+      16'hFFFC
+  };
+
+  // Refuse writes to read-only registers without effect
+  $display("tb_top:   checking register-map access errors");
+  foreach (read_only[i]) apb.expect_write_error(read_only[i], 32'hFFFF_FFFF, "read-only register");
+  apb.expect_read(REG_ID, 32'h5750_0100, "ID unchanged by a refused write");
+
+  // Refuse reads of write-only registers and windows
+  foreach (write_only[i]) apb.expect_read_error(write_only[i], "write-only register");
+
+  // Refuse unmapped addresses
+  foreach (unmapped[i]) begin
+    apb.expect_write_error(unmapped[i], 32'h0, "unmapped address");
+    apb.expect_read_error(unmapped[i], "unmapped address");
+  end
+
+  // Refuse unknown command codes and tables
+  fw.expect_command(4'd0, 0, 0, 1, "command op 0");
+  for (int op = 6; op < 16; op++) fw.expect_command(4'(op), 0, 0, 1, "undefined command op");
+  fw.expect_command(OP_OPEN, 3, 1, 1, "open of table 3");
+endtask
