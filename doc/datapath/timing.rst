@@ -1,0 +1,486 @@
+Conditioning, timing and gain
+=============================
+
+The read front end takes four 6-bit ADC samples in every cycle (2.4 GS/s) and
+turns them into beats of four bit-rate samples for the equalizer. Sample
+conditioning (``wp_cond``) removes the DC offset, corrects MR asymmetry and
+flags thermal asperities. The interpolator (``wp_interp``) resamples the
+stream at the bit instants given by its numerically controlled oscillator
+(NCO), 0 to 4 samples per cycle, and packs them into beats. It also measures
+the phase and frequency of the preamble and jumps the NCO to the right phase
+(zero-phase start, ZPS). The AGC (``wp_agc``) scales the beats, and the timing
+loop (``wp_timing_loop``) corrects the NCO from the equalized samples. None of
+these units can stall.
+
+This chapter defines all four units bit-true. Every number is a
+two's-complement integer. ``>>>`` is an arithmetic shift right, which rounds
+toward minus infinity, and ``>>`` is the same shift on a non-negative value.
+``sat_w(v)`` limits ``v`` to the range of a ``w``-bit signed number, and
+``clamp(v, lo, hi)`` limits ``v`` to the closed range. ``low_w(v)`` is
+``v mod 2^w`` (the ``w`` low bits, unsigned).
+
+Units and formats
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Quantity
+     - Format
+     - Meaning
+   * - ADC sample ``a``
+     - 6-bit signed
+     - ``adc_data`` lane ``i`` at [6i+5:6i].
+   * - Front-end sample
+     - 8-bit signed
+     - ``cnd_data``, ``ip_data``, ``ag_data``, lane ``i`` at [8i+7:8i].
+   * - STEP
+     - 16-bit unsigned
+     - ADC samples per bit times 2^14. The supported range is 1.09 to 2.67.
+   * - NCO position, step
+     - unsigned
+     - ADC samples times 2^21.
+   * - Step correction
+     - 24-bit signed
+     - ADC samples per bit times 2^21 (``tl_adj``, ``ip_zps_freq``).
+   * - Phase
+     - signed
+     - Bits times 2^12. A full turn of the preamble tone is 4 bits.
+   * - AGC gain
+     - 20-bit unsigned
+     - Gain times 2^16. ``agc_gain`` shows bits [19:8].
+
+Pipeline and gate marker
+------------------------
+
+The read gate travels with the samples as a level. Each unit keeps its own
+copy of the settings it uses and loads it from ``fe_cfg`` when the gate rising
+edge reaches the pipeline stage that uses the setting, so every sample is
+processed with the settings of its own sector. A rising edge at a unit input
+is a cycle whose gate level is high after a cycle whose level was low. The
+level before the first cycle after reset counts as low.
+
+``wp_cond`` registers ``rgate`` with the samples and reads ``fe_cfg`` from the
+cycle after the ``rgate`` edge. ``fe_cfg`` must then hold the new sector's
+settings for at least 40 cycles. The read gate must stay low for at least 32
+cycles between sectors. This guarantees that the timing loop and AGC have
+finished the previous sector before the next one reaches the interpolator,
+which the sector hand-over rules below rely on. The bound checker of
+``wp_interp`` asserts it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Path
+     - Latency
+   * - ``adc_data`` to ``cnd_data``
+     - 5 cycles. Port cycle ``n`` leaves as ``cnd`` beat ``n`` in cycle ``n + 5``.
+   * - ``cnd`` beat to NCO
+     - The NCO handles the instants of ``cnd`` beat ``n`` in cycle ``n + 1``.
+   * - NCO to ``ip_data``
+     - 7 cycles. A beat completed by the instants of ``cnd`` beat ``n``
+       leaves in cycle ``n + 8``.
+   * - ``adc_data`` to ``ip_data``
+     - 13 cycles. ``ip_gate`` is ``rgate`` delayed by 13 cycles.
+   * - ``ip_data`` to ``ag_data``
+     - 2 cycles, with ``ag_gate`` and ``ag_erase`` delayed alike.
+   * - ``eq_*`` to ``tl_adj``
+     - 6 cycles (see Timing loop).
+
+Sample conditioning
+-------------------
+
+Let ``a[n][i]`` be lane ``i`` of ``adc_data`` in port cycle ``n`` and ``G[n]``
+the ``rgate`` level. All state below is reset to zero.
+
+DC and baseline correction
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A 24-bit signed accumulator ``D`` holds the DC estimate times 2^16. Cycle ``n``
+is corrected with the value that includes the updates from cycles up to
+``n - 4``:
+
+.. code-block:: text
+
+   b[n][i] = sat_8(4*a[n][i] - (D[n-4] >>> 16))
+   s[n]    = b[n][0] + b[n][1] + b[n][2] + b[n][3]
+   D[n]    = D[n-1]                                      if DC_SHIFT = 0 or hold[n]
+           = sat_24(D[n-1] + ((s[n] * 2^12) >>> DC_SHIFT)) otherwise
+
+``D[n]`` is the value after the update from cycle ``n``, and ``D[n] = 0`` for
+``n`` before reset. ``hold[n]`` is set if any sample of cycle ``n`` is flagged
+by the TA detector. DC_SHIFT = 0 freezes the accumulator at its value (zero
+after reset), and DC_SHIFT = ``k`` gives a loop gain of 2^-(k+2) per cycle.
+
+MR asymmetry
+~~~~~~~~~~~~
+
+MRA is a 6-bit signed coefficient:
+
+.. code-block:: text
+
+   c[n][i] = sat_8(b[n][i] - ((MRA * b[n][i] * b[n][i]) >>> 14))
+
+``c`` is the conditioned sample (``cnd_data``).
+
+Thermal asperity
+~~~~~~~~~~~~~~~~
+
+A cycle hits when the mean of its four corrected samples exceeds the threshold
+TA_THR (6-bit unsigned). TA_THR = 0 turns detection off. Each hit flags its own
+samples and the next TA_EXT samples. ``cnt`` is an 8-bit counter, zero after
+reset:
+
+.. code-block:: text
+
+   hit[n]     = (TA_THR != 0) and (|s[n]| > 4*TA_THR)
+   flag[n][i] = hit[n] or (i < cnt[n])
+   cnt[n+1]   = TA_EXT                  if hit[n]
+              = max(cnt[n] - 4, 0)      otherwise
+   hold[n]    = flag[n][0] or flag[n][1] or flag[n][2] or flag[n][3]
+
+``flag`` is the erase bit (``cnd_erase``). It travels with the sample through
+every later stage and holds the DC loop, the AGC, the timing loop and the
+equalizer adaptation.
+
+Settings
+~~~~~~~~
+
+MRA, DC_SHIFT, TA_THR and TA_EXT are taken at the marked cycle, the first
+cycle ``n`` with ``G[n] = 1`` after ``G[n-1] = 0``. Cycle ``n`` and all later
+cycles use the new values, and earlier cycles the old ones. ``D`` and ``cnt``
+run on across the edge. ``cnd_gate`` of beat ``n`` is ``G[n]``.
+
+Interpolator
+------------
+
+Let ``x[4n+i]``, ``e[4n+i]`` and ``H[n]`` be lane ``i`` of ``cnd_data``, of
+``cnd_erase`` and the ``cnd_gate`` level of beat ``n`` (the beat present in
+cycle ``n``).
+
+Sector start
+~~~~~~~~~~~~
+
+A sector starts at the marked beat ``n0`` (``H[n0] = 1`` after
+``H[n0-1] = 0``). STEP and the target taps are loaded from ``fe_cfg`` in cycle
+``n0``, and the NCO restarts with ``p[n0] = 0``, so the first instant of the
+sector falls exactly on sample ``4*n0``. The sector bit counter restarts with
+``K[n0] = 0``, the packer is emptied, the ZPS state is cleared and the step
+correction is turned off. Beats with ``H[n] = 0`` produce no instants.
+
+NCO
+~~~
+
+For every beat ``n >= n0`` with ``H[n] = 1``:
+
+.. code-block:: text
+
+   S[n]    = clamp(STEP * 2^7 + C[n], 2^21, 2^23 - 1)
+   t_j     = p[n] + j * S[n]                         for j = 0..3
+   k[n]    = number of j in 0..3 with t_j < 4 * 2^21
+   p[n+1]  = p[n] + k[n] * S[n] - 4 * 2^21 + J[n]
+   K[n+1]  = K[n] + k[n]
+
+Beat ``n`` has ``k[n]`` output instants, ``t_0`` to ``t_(k-1)``, which are the
+sector bits ``K[n]`` to ``K[n] + k[n] - 1`` in order. An instant that falls
+exactly on the start of the next beat (``t_j = 4 * 2^21``) belongs to the next
+beat, where it is ``p[n+1] = 0`` with phase 0 on sample ``4(n+1)``. With the
+clamped step, a beat has 1 to 4 instants in steady state. It has none when the
+gate is low or when a ZPS jump has left ``p`` at or beyond ``4 * 2^21``.
+``J[n]`` is zero except in the jump beat (see Zero-phase start).
+
+The step correction ``C[n]`` is zero until the ZPS frequency estimate ``F`` is
+known. From the beat ``n_F`` given below on, it is ``tl_adj`` if the timing
+loop signals ``tl_lock``, and otherwise ``F``. Both ports are sampled in cycle
+``n - 1``:
+
+.. code-block:: text
+
+   C[n] = 0                         for n < n_F
+        = tl_adj(cycle n-1)         for n >= n_F, if tl_lock(cycle n-1) = 1
+        = F                         for n >= n_F, otherwise
+
+Polyphase FIR
+~~~~~~~~~~~~~
+
+Instant ``t`` of beat ``n`` has base sample ``m = 4n + (t >> 21)`` and phase
+``phi = (t >> 15) mod 64``, the six bits below the binary point. The output
+sample and its erase flag are:
+
+.. code-block:: text
+
+   acc = sum over q = 0..7 of h[phi][q] * x[m - 3 + q]
+   y   = sat_8((acc + 128) >>> 8)
+   er  = e[m] or e[m+1]
+
+``h`` is a table of 64 phases by 8 taps, 10-bit signed, with 256 for a gain of
+one. For phase ``phi`` let ``mu = phi / 64`` and ``d_q = q - 3 - mu``. The
+coefficients are a Hann-windowed sinc:
+
+.. code-block:: text
+
+   w_q = sinc(d_q) * (0.5 + 0.5 * cos(pi * d_q / 4)),  sinc(0) = 1
+   h[phi][q] = round(256 * w_q / (w_0 + ... + w_7))     (halves away from zero)
+
+The rounding residue ``256 - sum_q h[phi][q]`` is then added to tap 3 for
+``phi < 32`` and to tap 4 otherwise, so every phase has a DC gain of exactly
+one. Phase 0 is the pure delay ``(0, 0, 0, 256, 0, 0, 0, 0)``. The table is
+generated in double precision by ``rtl/gen/gen_interp_coef.py``, which also
+writes it out in full in `Coefficient table`_. No value lies within 10^-6 of a
+rounding tie.
+
+Packer
+~~~~~~
+
+The instants of a beat join a queue of at most three leftover samples in
+order. Whenever the queue holds four or more, the four oldest leave as one
+``ip`` beat, so beat ``b`` of a sector carries sector bits ``4b`` to ``4b+3``.
+The queue is emptied at the sector start. A partial beat left when the gate
+falls is discarded at the next sector start. ``ip_gate`` is ``cnd_gate``
+delayed by 8 cycles, and ``ip_valid`` is only set while it is high.
+
+Zero-phase start
+~~~~~~~~~~~~~~~~
+
+The preamble (pattern ``1100``) is a tone with a period of 4 bits. Its phase
+at the sampling instants, compared with the phase the target gives at the
+ideal instants, is the timing error modulo one bit. The ZPS measures it in two
+windows of 16 bits from the ``ip`` beats, derives the frequency error from the
+difference, and corrects both. It works on the interpolator output, not on
+the equalized stream, because the round trip through the AGC and the equalizer
+is longer than the time the preamble allows.
+
+For ip beat ``b`` of the sector with samples ``y_0`` to ``y_3``:
+
+.. code-block:: text
+
+   window A: beats 1..4,  IA = sum (y_0 - y_2),  QA = sum (y_3 - y_1)
+   window B: beats 5..8,  IB = sum (y_0 - y_2),  QB = sum (y_3 - y_1)
+   reference: Hr = g0 - g2 + g4,  Hi = g3 - g1
+              (RU, RV) = (Hr + Hi, Hi - Hr)
+
+``g0`` to ``g4`` are the target taps of the sector. Each of the three vectors
+``(4*IA, 4*QA)``, ``(4*IB, 4*QB)`` and ``(16*RU, 16*RV)`` goes through the same
+vectoring CORDIC on 16-bit signed ``x``, ``y`` and ``z`` (no value overflows):
+
+.. code-block:: text
+
+   fold:   if x >= 0:       z = 0
+           else if y >= 0:  (x, y) = (y, -x),  z = 4096
+           else:            (x, y) = (-y, x),  z = -4096
+   for i = 0..7:
+           if y >= 0:  (x, y, z) = (x + (y >>> i), y - (x >>> i), z + A[i])
+           else:       (x, y, z) = (x - (y >>> i), y + (x >>> i), z - A[i])
+   A = (2048, 1209, 639, 324, 163, 81, 41, 20)
+
+Both updates of an iteration use the ``x`` and ``y`` from before it. The
+results are the angles ``zA``, ``zB`` and ``zR`` in bits times 2^12.
+``wrap(v) = low_12(v + 2048) - 2048`` reduces an angle to one bit. The phase
+and frequency, both negated, and the step correction follow:
+
+.. code-block:: text
+
+   nt = wrap(zR - zB)              minus the phase at the centre of window B
+   nd = wrap(zA - zB)              minus the phase drift over 16 bits
+   F  = (nd * STEP) >>> 9          step correction, sign-extended to 24 bits
+
+If any sample of beats 1 to 8 was erased, ``nt``, ``nd`` and ``F`` are zero.
+The phase drifts by ``-nd / 32`` per bit around the centre of window B, which
+is bit 27.5. ``F`` stops the drift from beat ``n_F`` on. The remaining phase
+error at the first instant of beat ``n_F`` is removed by a forward jump of less
+than one bit in the jump beat ``n_J``:
+
+.. code-block:: text
+
+   P = nd * (2*K[n_F] - 55)
+   u = low_12(nt + (P >>> 5))
+   J[n_J] = (u * STEP) >> 5
+
+A forward jump of ``u`` bits (times 2^-12) is equivalent to a backward jump of
+``1 - u`` bits with one preamble bit skipped, which does not matter before the
+sync mark.
+
+The beats follow from the cycle ``w`` in which ip beat 8 leaves the
+interpolator: ``n_F = w + 12`` and ``n_J = w + 15``. The jump changes the
+instants of beat ``w + 16`` and later. In cycle ``w + 17`` the interpolator
+pulses ``ip_zps_valid`` with ``ip_zps_bit = K[w + 16]`` (the first sector bit
+after the jump) and ``ip_zps_freq = F``. A sector whose gate falls before
+cycle ``w + 17`` has no ZPS, and its step correction stays off.
+
+For the ZPS to see the preamble, bits 4 to 35 of the sector must lie in the
+preamble, so the read gate must rise no earlier than four bits before it. The
+jump lands near bit 120 at 2.2 Gb/s, ahead of the sync mark of a 128-bit
+preamble.
+
+AGC
+---
+
+The AGC multiplies every ``ip`` sample by its gain ``g`` (20-bit, 1.0 =
+2^16), which is 2^16 after reset and runs on across sectors:
+
+.. code-block:: text
+
+   ag = sat_8((ip * (g >> 8) + 128) >>> 8)
+
+The gain used is the value of ``g`` in the cycle the beat is on ``ip``.
+ACQ_LEN, AGC_TGT (7-bit unsigned) and AGC_SHIFT are loaded at the ``ip_gate``
+rising edge. Let ``L = ACQ_LEN >> 2``. The gain is updated once per error
+value:
+
+.. code-block:: text
+
+   acquisition, ag beat b < L of the sector, no erased sample:
+       err = 4 * AGC_TGT^2 - (ag_0^2 + ag_1^2 + ag_2^2 + ag_3^2)
+   tracking, gated eq beat b >= L + 1 of the sector, no erased sample:
+       err = sum over lanes of z * (z - y)      (z = eq_ideal, y = eq_data)
+   update:
+       g = clamp(g + (err >>> AGC_SHIFT), 2^14, 2^20 - 1)
+
+Acquisition drives the mean square of the ``ag`` samples to AGC_TGT^2, which
+does not depend on the sampling phase of the preamble tone. Tracking drives the
+equalized samples to the ideal ones. Gated eq beats are counted from the
+``eq_gate`` rising edge like the framer counts them. An acquisition error
+changes the gain from the 5th cycle after its ``ag`` beat, and a tracking
+error from the 5th cycle after its eq beat. The two kinds never meet in one
+cycle. ``agc_gain`` is ``g >> 8``.
+
+Timing loop
+-----------
+
+The timing loop is a second-order loop driven by a decision-directed
+Mueller and Muller detector on the equalized samples ``y`` (``eq_data``) and
+their ideal values ``z`` (``eq_ideal``). It counts positions from the
+``eq_gate`` rising edge like the framer, so position ``p`` is lane ``p mod 4``
+of gated beat ``p >> 2``, and it loads KP_ACQ, KI_ACQ, KP_TRK, KI_TRK and
+ACQ_LEN at that edge.
+
+Sector start
+~~~~~~~~~~~~
+
+At the ``eq_gate`` rising edge the loop clears its state: integrator ``f = 0``,
+proportional term ``r = 0``, ``tl_adj = 0`` and ``tl_lock = 0``. When
+``ip_zps_valid`` arrives while ``eq_gate`` is high and the loop is not locked,
+the loop loads ``f = ip_zps_freq`` and ``B = ip_zps_bit``, and sets
+``tl_lock``. The equalizer shifts its output by two samples, so position ``p``
+holds sector bit ``p - 2``. The detector runs on a gated beat whose first
+position ``4b`` satisfies ``4b >= B + 12``, which leaves the equalizer ten bits
+to flush the samples from before the jump.
+
+Detector and filter
+~~~~~~~~~~~~~~~~~~~
+
+For a gated beat ``b`` with samples ``y_0..y_3``, ``z_0..z_3`` and the last
+sample ``y_-1``, ``z_-1`` of the previous beat:
+
+.. code-block:: text
+
+   E = sum over j = 0..3 of (y_j * z_(j-1) - y_(j-1) * z_j)
+
+The gains are KP_ACQ and KI_ACQ for ``4b < ACQ_LEN`` and KP_TRK and KI_TRK
+after. A beat on which the detector runs updates the filter:
+
+.. code-block:: text
+
+   r = sat_24((E * 2^8) >>> KP)
+   f = sat_24(f + ((E * 2^4) >>> KI))
+   tl_adj = sat_24(f + r)
+
+A beat with an erased sample in ``y_-1`` to ``y_3`` updates nothing and sets
+``r = 0``, so the loop holds during a thermal asperity. The proportional term
+acts as a step change until the next update, which is about four bits. The
+updates from an eq beat presented in cycle ``v`` appear on ``tl_adj`` in cycle
+``v + 6``. ``tl_freq`` is ``sat_16(f >>> 5)``, the frequency correction in
+ADC samples per bit times 2^16.
+
+At the ``eq_gate`` falling edge the loop clears ``f``, ``r``, ``tl_adj`` and
+``tl_lock`` again. ``tl_freq`` keeps the last sector's value until the next
+lock.
+
+Ports
+-----
+
+The four units share ``clk``, ``rst_n`` and ``fe_cfg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 8 58
+
+   * - Port
+     - Unit
+     - Width
+     - Meaning
+   * - ``adc_data``, ``rgate``
+     - cond in
+     - 24, 1
+     - Four ADC samples and the read gate, every cycle.
+   * - ``cnd_data``, ``cnd_erase``, ``cnd_gate``
+     - cond out
+     - 32, 4, 1
+     - Conditioned samples, TA flags and gate, every cycle.
+   * - ``ip_valid``, ``ip_data``, ``ip_erase``, ``ip_gate``
+     - interp out
+     - 1, 32, 4, 1
+     - Bit-rate beats.
+   * - ``ip_zps_valid``, ``ip_zps_bit``, ``ip_zps_freq``
+     - interp out
+     - 1, 16, 24
+     - ZPS done, first bit after the jump, step correction ``F``.
+   * - ``tl_adj``, ``tl_lock``
+     - loop out
+     - 24, 1
+     - Step correction and its valid level.
+   * - ``tl_freq``
+     - loop out
+     - 16
+     - Frequency correction for the metrics.
+   * - ``ag_valid``, ``ag_data``, ``ag_erase``, ``ag_gate``
+     - AGC out
+     - 1, 32, 4, 1
+     - Gain-corrected beats.
+   * - ``agc_gain``
+     - AGC out
+     - 12
+     - Current gain, 1.0 = 256.
+
+Settings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Field
+     - Unit
+     - Use
+   * - DC_SHIFT
+     - cond
+     - DC loop gain 2^-(DC_SHIFT+2) per cycle, 0 freezes the loop.
+   * - MRA
+     - cond
+     - Quadratic asymmetry coefficient, value/2^14.
+   * - TA_THR, TA_EXT
+     - cond
+     - TA threshold on the cycle mean, 0 turns detection off, and the flag
+       extension in samples.
+   * - STEP
+     - interp
+     - ADC samples per bit, U2.14.
+   * - TARGET
+     - interp
+     - Reference phase of the preamble tone for the ZPS.
+   * - ACQ_LEN
+     - AGC, loop
+     - Bits of acquisition after the gate edge.
+   * - AGC_TGT, AGC_SHIFT
+     - AGC
+     - Acquisition amplitude (RMS of ``ag``) and the update shift.
+   * - KP_ACQ, KI_ACQ, KP_TRK, KI_TRK
+     - loop
+     - Shifts of the proportional and integral gains.
+
+Coefficient table
+-----------------
+
+.. include:: timing_coef.rst
