@@ -160,22 +160,25 @@ void wp_branch_positions(const wp_code_t *code, int coded_bits, int bt_len, int 
 
 /* Open a channel with defaults and a seed; returns a handle or -1 */
 int wp_ch_open(unsigned int seed);
-/* Set one channel parameter before the first bit is pushed */
+/* Set one channel parameter; noise and geometry only before the first push */
 int wp_ch_set(int h, int param, double value);
 /* Read one channel parameter */
 double wp_ch_get(int h, int param);
-/* Append NRZ bits (0 or 1) to the channel input */
-int wp_ch_push(int h, const unsigned char *nrz, int n);
+/* Append NRZ bits (0 or 1) to the channel input; each push draws a new DC level */
+int wp_ch_push(int h, const char *nrz, int n);
 /* Produce up to max ADC samples that the pushed bits determine; returns the count */
-int wp_ch_pull(int h, signed char *samples, int max);
+int wp_ch_pull(int h, char *samples, int max);
 /* Produce the remaining samples up to the end of the pushed bits, holding the last bit */
-int wp_ch_drain(int h, signed char *samples, int max);
+int wp_ch_drain(int h, char *samples, int max);
 /* Pack four ADC samples into one adc_data word, sample 0 in bits 5:0 */
-unsigned int wp_adc_word(const signed char *four);
-/* Ideal amplitude at time t (in bit periods) of the noiseless channel, for tests */
+int wp_adc_word(const char *four);
+/* Noiseless head signal at time t in bit periods, for tests */
 double wp_ch_ideal(int h, double t);
 /* Release a channel handle */
 void wp_ch_close(int h);
+/* NRZ bits of a sector: preamble, marks, (precoded) codeword, postamble; returns the length */
+int wp_sector_nrz(int pre_len, int sync_pri, int sync_bak, int bak_off, const char *c_media,
+                  int n, int pre_en, int post_len, char *nrz);
 
 /* ---- DPI entries (ints, char arrays and handles only) ---- */
 

@@ -372,6 +372,158 @@ static void test_mtr_sector(void)
   }
 }
 
+/* Make a channel with a common setup for the tests below */
+static int open_channel(unsigned int seed, int kind, double ratio, double snr, double dc_frac,
+                        double jitter_frac, int noiseless)
+{
+  int h = wp_ch_open(seed);
+  wp_ch_set(h, WP_CHP_KIND, kind);
+  wp_ch_set(h, WP_CHP_DENSITY, kind == WP_CH_TANH ? 1.5 : 2.5);
+  wp_ch_set(h, WP_CHP_RATIO, ratio);
+  wp_ch_set(h, WP_CHP_SNR_DB, snr);
+  wp_ch_set(h, WP_CHP_DC_FRAC, dc_frac);
+  wp_ch_set(h, WP_CHP_JITTER_FRAC, jitter_frac);
+  wp_ch_set(h, WP_CHP_NOISELESS, noiseless);
+  return h;
+}
+
+/* Check the channel against levels, noise powers and rates it must show */
+static void test_channel(void)
+{
+  static char bits[40000], samples[120000], other[120000];
+  double sum, power, expect;
+  int h, g, i, n, m, ok;
+
+  printf("model_selftest: channel\n");
+
+  /* Saturated tanh levels map to plus and minus the ADC scale */
+  h = open_channel(1, WP_CH_TANH, 2.4 / 1.5, 20.0, 0.1, 0.15, 1);
+  for (i = 0; i < 400; i++)
+    bits[i] = (char)(i >= 200);
+  wp_ch_push(h, bits, 400);
+  n = wp_ch_drain(h, samples, 2000);
+  check(n == (int)ceil(400 * 1.6) && samples[10] == -16 && samples[n - 10] == 16,
+        "tanh saturation levels and sample count");
+
+  /* The step crosses zero at the transition */
+  ok = 1;
+  for (i = 0; i < n; i++) {
+    double t = i / 1.6;
+    if (t < 199.0)
+      ok = ok && samples[i] < 0;
+    if (t > 201.0)
+      ok = ok && samples[i] > 0;
+  }
+  check(ok && fabs(wp_ch_ideal(h, 200.0)) < 1e-9, "tanh step crosses at the transition");
+  wp_ch_close(h);
+
+  /* An isolated Lorentzian transition peaks at one */
+  h = open_channel(1, WP_CH_LORENTZ, 1.0, 20.0, 0.1, 0.15, 1);
+  wp_ch_push(h, bits, 400);
+  n = wp_ch_drain(h, samples, 2000);
+  check(n == 400 && samples[200] == 16 && samples[199] == 10 &&
+            samples[100] == 0,
+        "Lorentzian transition peak");
+  wp_ch_close(h);
+
+  /* White noise carries its share of the bit-rate band power */
+  h = open_channel(7, WP_CH_LORENTZ, 2.0, 10.0, 0.0, 0.15, 0);
+  memset(bits, 0, sizeof(bits));
+  wp_ch_push(h, bits, 30000);
+  n = wp_ch_drain(h, samples, (int)sizeof(samples));
+  sum = power = 0.0;
+  for (i = 0; i < n; i++) {
+    sum += samples[i];
+    power += (double)samples[i] * samples[i];
+  }
+  power = (power - sum * sum / n) / n / 256.0;
+  expect = 0.85 * 0.1 * 2.0 + 1.0 / 12.0 / 256.0;
+  printf("model_selftest: white noise power %.5f, expected %.5f\n", power, expect);
+  check(fabs(power / expect - 1.0) < 0.05, "white noise power");
+  wp_ch_close(h);
+
+  /* Jitter alone gives the requested power on random data */
+  for (i = 0; i < 30000; i++)
+    bits[i] = (char)(next_random() & 1);
+  h = open_channel(9, WP_CH_TANH, 1.0, 16.0, 0.0, 1.0, 0);
+  g = open_channel(9, WP_CH_TANH, 1.0, 16.0, 0.0, 1.0, 1);
+  wp_ch_set(h, WP_CHP_ADC_SCALE, 12.0);
+  wp_ch_set(g, WP_CHP_ADC_SCALE, 12.0);
+  wp_ch_push(h, bits, 30000);
+  wp_ch_push(g, bits, 30000);
+  n = wp_ch_drain(h, samples, (int)sizeof(samples));
+  m = wp_ch_drain(g, other, (int)sizeof(other));
+  power = 0.0;
+  for (i = 0; i < n && i < m; i++)
+    power += (double)(samples[i] - other[i]) * (samples[i] - other[i]);
+  power = power / n / 144.0;
+  expect = pow(10.0, -1.6) + 2.0 / 12.0 / 144.0;
+  printf("model_selftest: jitter noise power %.5f, expected %.5f\n", power, expect);
+  check(n == m && fabs(power / expect - 1.0) < 0.15, "jitter noise power");
+  wp_ch_close(h);
+  wp_ch_close(g);
+
+  /* Frequency offset stretches the sample count, and seeds repeat */
+  h = open_channel(3, WP_CH_TANH, 2.4 / 2.2, 18.0, 0.1, 0.15, 0);
+  g = open_channel(3, WP_CH_TANH, 2.4 / 2.2, 18.0, 0.1, 0.15, 0);
+  wp_ch_set(h, WP_CHP_FREQ_OFFSET, 0.003);
+  wp_ch_set(g, WP_CHP_FREQ_OFFSET, 0.003);
+  wp_ch_set(h, WP_CHP_PHASE, 0.37);
+  wp_ch_set(g, WP_CHP_PHASE, 0.37);
+  wp_ch_push(h, bits, 20000);
+  wp_ch_push(g, bits, 20000);
+  n = wp_ch_pull(h, samples, (int)sizeof(samples));
+  n += wp_ch_drain(h, samples + n, (int)sizeof(samples) - n);
+  m = wp_ch_drain(g, other, (int)sizeof(other));
+  expect = 20000 * 2.4 / 2.2 * 1.003;
+  check(fabs(n - expect) <= 1.0, "frequency offset sample count");
+  check(n == m && memcmp(samples, other, (size_t)n) == 0, "pull and drain repeat by seed");
+  wp_ch_close(h);
+  wp_ch_close(g);
+
+  /* A thermal asperity lifts the samples after its start */
+  h = open_channel(5, WP_CH_TANH, 2.0, 30.0, 0.0, 0.15, 0);
+  wp_ch_set(h, WP_CHP_TA_START, 1000.0);
+  wp_ch_set(h, WP_CHP_TA_AMP, 1.5);
+  wp_ch_push(h, bits, 3000);
+  n = wp_ch_drain(h, samples, (int)sizeof(samples));
+  sum = power = 0.0;
+  for (i = 1000; i < 1900; i++)
+    sum += samples[i];
+  for (i = 2040; i < 2940; i++)
+    power += samples[i];
+  check(power / 900.0 - sum / 900.0 > 8.0, "thermal asperity offset");
+  wp_ch_close(h);
+
+  check(wp_adc_word("\x01\x3f\x20\x1f") == (0x01 | 0x3f << 6 | 0x20 << 12 | 0x1f << 18),
+        "ADC word packing");
+}
+
+/* Build a sector's NRZ bits and check the marks and the precoder */
+static void test_sector_nrz(void)
+{
+  static char c[1000], nrz[2000];
+  int n, i, ok, x;
+
+  printf("model_selftest: sector bits\n");
+  for (i = 0; i < 1000; i++)
+    c[i] = (char)(next_random() & 1);
+  n = wp_sector_nrz(128, 0x1234, 0xabcd, 40, c, 1000, 1, 20, nrz);
+  check(n == 128 + 40 + 16 + 1000 + 20, "sector length");
+  ok = nrz[0] == 1 && nrz[1] == 1 && nrz[2] == 0 && nrz[3] == 0 && nrz[127] == 0;
+  for (i = 0; i < 16; i++)
+    ok = ok && nrz[128 + i] == ((0x1234 >> (15 - i)) & 1) &&
+         nrz[168 + i] == ((0xabcd >> (15 - i)) & 1);
+  check(ok, "sector preamble and marks");
+  ok = 1;
+  x = 1;
+  for (i = 0; i < 1000; i++) {
+    x ^= c[i];
+    ok = ok && nrz[184 + i] == x;
+  }
+  check(ok, "sector precoder starts from the last mark bit");
+}
+
 /* Check the a priori scaling against worked values */
 static void test_apriori(void)
 {
@@ -415,6 +567,8 @@ int main(int argc, char **argv)
   test_codebooks();
   test_branch_table();
   test_mtr_sector();
+  test_channel();
+  test_sector_nrz();
   test_apriori();
   test_tuser();
 
