@@ -1,0 +1,10 @@
+# ACS slice timing at the slow corner
+foreach lib [glob *.lib] {
+  read_liberty $lib
+}
+read_verilog acs_slice_net.v
+link_design wp_acs_slice
+read_sdc [file join [file dirname [info script]] acs.sdc]
+report_checks -path_delay max -digits 1 -group_path_count 3
+report_wns -digits 1
+report_tns -digits 1
