@@ -1,10 +1,13 @@
-// wp_eq
+// Adaptive equalizer
 `include "wp_defs.vh"
 
 module wp_eq (
     input  wire                   clk,
     input  wire                   rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The settings record carries every front-end field, and this unit reads its own.
     input  wire [`WP_FECFG_W-1:0] fe_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                   ag_valid,
     input  wire [ `WP_BEAT_W-1:0] ag_data,
     input  wire [  `WP_LANES-1:0] ag_erase,
@@ -16,5 +19,394 @@ module wp_eq (
     output wire [  `WP_LANES-1:0] eq_erase,
     output wire                   eq_gate
 );
+
+  localparam integer LANES = `WP_LANES;
+  localparam integer SMP_W = `WP_SMP_W;
+  localparam integer TAPS = `WP_EQ_TAPS;
+  localparam integer REG_TAP_W = `WP_EQ_TAP_W;
+  localparam integer TAP_W = 10;
+  localparam integer ACC_W = 24;
+  localparam integer ACC_FRAC = ACC_W - TAP_W;
+  localparam integer LOAD_SHIFT = ACC_FRAC + TAP_W - REG_TAP_W;
+  localparam integer PROD_W = TAP_W + SMP_W;
+  localparam integer SUM_W = PROD_W + 4;
+  localparam integer OUT_SHIFT = 7;
+  localparam integer GRAD_W = SMP_W + 3;
+  localparam integer STEP_W = GRAD_W + 15;
+  localparam integer UPD_W = ACC_W + 3;
+  localparam integer WIN = TAPS + LANES - 1;
+  localparam integer LMS_WIN = TAPS + LANES + 2;
+  localparam integer MU_W = 4;
+  localparam integer PATTERNS = 16;
+  localparam integer HYPS = 4;
+  localparam integer KW = 18;
+  localparam integer IDEAL_DELAY = 7;
+  localparam integer SIDE_DEPTH = 8;
+
+  localparam signed [SUM_W-1:0] ROUND = 64;
+  localparam signed [SUM_W-1:0] OUT_MAX = 127;
+  localparam signed [SUM_W-1:0] OUT_MIN = -128;
+  localparam signed [UPD_W-1:0] ACC_MAX = (1 <<< (ACC_W - 1)) - 1;
+  localparam signed [UPD_W-1:0] ACC_MIN = -(1 <<< (ACC_W - 1));
+
+  integer                    i;
+  integer                    j;
+
+  // Gate edge and sector settings
+  reg                        gate_prev_reg;
+  reg                        epoch_reg;
+  reg     [             3:0] mu_reg;
+  reg                        freeze_reg;
+  reg     [`WP_TARGET_W-1:0] target_reg;
+  reg     [`WP_TARGET_W-1:0] target_delay_reg[0:IDEAL_DELAY-1];
+  wire                       rise;
+  wire                       beat_epoch;
+
+  assign rise       = ag_gate && !gate_prev_reg;
+  assign beat_epoch = epoch_reg ^ rise;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gate_prev_reg <= 1'b0;
+      epoch_reg     <= 1'b0;
+      mu_reg        <= {MU_W{1'b0}};
+      freeze_reg    <= 1'b1;
+      target_reg    <= {`WP_TARGET_W{1'b0}};
+    end else begin
+      gate_prev_reg <= ag_gate;
+      epoch_reg     <= beat_epoch;
+      if (rise) begin
+        mu_reg     <= fe_cfg[`WP_F_EQ_MU_LSB+:MU_W];
+        freeze_reg <= fe_cfg[`WP_F_EQ_FREEZE_BIT];
+        target_reg <= fe_cfg[`WP_F_TARGET_LSB+:`WP_TARGET_W];
+      end
+    end
+  end
+
+  // Delay the target to the ideal-sample stage
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (i = 0; i < IDEAL_DELAY; i = i + 1) target_delay_reg[i] <= {`WP_TARGET_W{1'b0}};
+    end else begin
+      target_delay_reg[0] <= target_reg;
+      for (i = 1; i < IDEAL_DELAY; i = i + 1) target_delay_reg[i] <= target_delay_reg[i-1];
+    end
+  end
+
+  // Tap accumulators
+  reg signed [ACC_W-1:0] acc_reg[0:TAPS-1];
+  wire signed [TAP_W-1:0] tap[0:TAPS-1];
+
+  genvar gi;
+  generate
+    for (gi = 0; gi < TAPS; gi = gi + 1) begin : g_tap
+      assign tap[gi] = acc_reg[gi][ACC_W-1:ACC_FRAC];
+    end
+  endgenerate
+
+  // Stage 1: input beat with the sample history
+  reg [(WIN-LANES)*SMP_W-1:0] tail_reg;
+  reg [                  1:0] erase_tail_reg;
+  reg                         s1_valid_reg;
+  reg                         s1_gate_reg;
+  reg                         s1_epoch_reg;
+  reg [        WIN*SMP_W-1:0] s1_win_reg;
+  reg [        `WP_LANES-1:0] s1_erase_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tail_reg       <= {((WIN - LANES) * SMP_W) {1'b0}};
+      erase_tail_reg <= 2'b00;
+      s1_valid_reg   <= 1'b0;
+      s1_gate_reg    <= 1'b0;
+      s1_epoch_reg   <= 1'b0;
+    end else begin
+      s1_valid_reg <= ag_valid;
+      s1_gate_reg  <= ag_gate;
+      s1_epoch_reg <= beat_epoch;
+      if (ag_valid) begin
+        tail_reg       <= {ag_data, tail_reg[(WIN-LANES)*SMP_W-1:LANES*SMP_W]};
+        erase_tail_reg <= ag_erase[3:2];
+      end
+    end
+  end
+
+  // Shift erase flags two samples to match the output lanes
+  always @(posedge clk) begin
+    if (ag_valid) begin
+      s1_win_reg   <= {ag_data, tail_reg};
+      s1_erase_reg <= {ag_erase[1:0], erase_tail_reg};
+    end
+  end
+
+  // Stage 2: tap products
+  reg signed [PROD_W-1:0] s2_prod_reg  [0:LANES*TAPS-1];
+  reg                     s2_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid_reg <= 1'b0;
+    end else begin
+      s2_valid_reg <= s1_valid_reg;
+    end
+  end
+
+  generate
+    for (gi = 0; gi < LANES * TAPS; gi = gi + 1) begin : g_prod
+      localparam integer LANE = gi / TAPS;
+      localparam integer K = gi % TAPS;
+      localparam integer POS = LANE + TAPS - 1 - K;
+      wire signed [PROD_W-1:0] sample_w = {
+        {(PROD_W - SMP_W) {s1_win_reg[POS*SMP_W+SMP_W-1]}}, s1_win_reg[POS*SMP_W+:SMP_W]
+      };
+      wire signed [PROD_W-1:0] tap_w = {{(PROD_W - TAP_W) {tap[K][TAP_W-1]}}, tap[K]};
+
+      always @(posedge clk) begin
+        if (s1_valid_reg) s2_prod_reg[gi] <= sample_w * tap_w;
+      end
+    end
+  endgenerate
+
+  // Stage 3: partial sums
+  reg signed  [SUM_W-1:0] s3_part_reg  [   0:3*LANES-1];
+  reg                     s3_valid_reg;
+  wire signed [SUM_W-1:0] prod_w       [0:LANES*TAPS-1];
+
+  generate
+    for (gi = 0; gi < LANES * TAPS; gi = gi + 1) begin : g_prod_w
+      assign prod_w[gi] = {{(SUM_W - PROD_W) {s2_prod_reg[gi][PROD_W-1]}}, s2_prod_reg[gi]};
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s3_valid_reg <= 1'b0;
+    end else begin
+      s3_valid_reg <= s2_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s2_valid_reg) begin
+      for (j = 0; j < LANES; j = j + 1) begin
+        s3_part_reg[3*j] <= prod_w[TAPS*j] + prod_w[TAPS*j+1] + prod_w[TAPS*j+2] + prod_w[TAPS*j+3];
+        s3_part_reg[3*j+1] <= prod_w[TAPS*j+4] + prod_w[TAPS*j+5] + prod_w[TAPS*j+6] +
+            prod_w[TAPS*j+7];
+        s3_part_reg[3*j+2] <= prod_w[TAPS*j+8] + prod_w[TAPS*j+9] + ROUND;
+      end
+    end
+  end
+
+  // Stage 4: final sum, rounding and saturation
+  reg  [`WP_BEAT_W-1:0] s4_data_reg;
+  reg                   s4_valid_reg;
+  wire [`WP_BEAT_W-1:0] fir_out;
+
+  generate
+    for (gi = 0; gi < LANES; gi = gi + 1) begin : g_out
+      wire signed [SUM_W-1:0] total = s3_part_reg[3*gi] + s3_part_reg[3*gi+1] + s3_part_reg[3*gi+2];
+      wire signed [SUM_W-1:0] scaled = total >>> OUT_SHIFT;
+
+      assign fir_out[gi*SMP_W+:SMP_W] = (scaled > OUT_MAX) ? OUT_MAX[SMP_W-1:0] :
+          (scaled < OUT_MIN) ? OUT_MIN[SMP_W-1:0] : scaled[SMP_W-1:0];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s4_valid_reg <= 1'b0;
+    end else begin
+      s4_valid_reg <= s3_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s3_valid_reg) s4_data_reg <= fir_out;
+  end
+
+  // Target constants and tentative decisions
+  wire [                 7:0] coef_s0;
+  wire [                15:0] coef_s1;
+  wire [                31:0] coef_s2;
+  wire [PATTERNS*HYPS*KW-1:0] km;
+  wire [PATTERNS*HYPS*KW-1:0] kp;
+  wire [     PATTERNS*KW-1:0] cm01;
+  wire [     PATTERNS*KW-1:0] cp01;
+  wire [     PATTERNS*KW-1:0] cm23;
+  wire [     PATTERNS*KW-1:0] cp23;
+  wire                        dec_valid;
+  wire [      `WP_BEAT_W-1:0] dec_data;
+  wire [      `WP_BEAT_W-1:0] dec_ideal;
+  wire [       `WP_LANES-1:0] dec_bits;
+
+  wp_eq_const #(
+      .PATTERNS(PATTERNS),
+      .HYPS    (HYPS),
+      .KW      (KW)
+  ) u_const (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .target (target_reg),
+      .coef_s0(coef_s0),
+      .coef_s1(coef_s1),
+      .coef_s2(coef_s2),
+      .km     (km),
+      .kp     (kp),
+      .cm01   (cm01),
+      .cp01   (cp01),
+      .cm23   (cm23),
+      .cp23   (cp23)
+  );
+
+  wp_eq_fdts #(
+      .PATTERNS(PATTERNS),
+      .HYPS    (HYPS),
+      .KW      (KW)
+  ) u_fdts (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s4_valid_reg),
+      .s_data (s4_data_reg),
+      .coef_s0(coef_s0),
+      .coef_s1(coef_s1),
+      .coef_s2(coef_s2),
+      .km     (km),
+      .kp     (kp),
+      .cm01   (cm01),
+      .cp01   (cp01),
+      .cm23   (cm23),
+      .cp23   (cp23),
+      .target (target_delay_reg[IDEAL_DELAY-1]),
+      .m_valid(dec_valid),
+      .m_data (dec_data),
+      .m_ideal(dec_ideal),
+      .m_dec  (dec_bits)
+  );
+
+  // Side information delayed from stage 1 to the output
+  reg [           SIDE_DEPTH-1:0] side_gate_reg;
+  reg [           SIDE_DEPTH-1:0] side_epoch_reg;
+  reg [ `WP_LANES*SIDE_DEPTH-1:0] side_erase_reg;
+  reg [`WP_BEAT_W*SIDE_DEPTH-1:0] side_x_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      side_gate_reg  <= {SIDE_DEPTH{1'b0}};
+      side_epoch_reg <= {SIDE_DEPTH{1'b0}};
+    end else begin
+      side_gate_reg  <= {side_gate_reg[SIDE_DEPTH-2:0], s1_gate_reg};
+      side_epoch_reg <= {side_epoch_reg[SIDE_DEPTH-2:0], s1_epoch_reg};
+    end
+  end
+
+  always @(posedge clk) begin
+    side_erase_reg <= {side_erase_reg[`WP_LANES*(SIDE_DEPTH-1)-1:0], s1_erase_reg};
+    side_x_reg <= {
+      side_x_reg[`WP_BEAT_W*(SIDE_DEPTH-1)-1:0], s1_win_reg[WIN*SMP_W-1:(WIN-LANES)*SMP_W]
+    };
+  end
+
+  wire [ `WP_LANES-1:0] out_erase = side_erase_reg[`WP_LANES*SIDE_DEPTH-1-:`WP_LANES];
+  wire [`WP_BEAT_W-1:0] out_x = side_x_reg[`WP_BEAT_W*SIDE_DEPTH-1-:`WP_BEAT_W];
+  wire                  out_gate = side_gate_reg[SIDE_DEPTH-1];
+  wire                  out_epoch = side_epoch_reg[SIDE_DEPTH-1];
+
+  assign eq_valid = dec_valid;
+  assign eq_data  = dec_data;
+  assign eq_ideal = dec_ideal;
+  assign eq_dec   = dec_bits;
+  assign eq_erase = out_erase;
+  assign eq_gate  = out_gate;
+
+  // Error signs and input history for the gradient
+  reg [LMS_WIN*SMP_W-LANES*SMP_W-1:0] lms_tail_reg;
+  wire [LMS_WIN*SMP_W-1:0] lms_win = {out_x, lms_tail_reg};
+  wire signed [1:0] err_sign[0:LANES-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lms_tail_reg <= {((LMS_WIN - LANES) * SMP_W) {1'b0}};
+    end else if (dec_valid) begin
+      lms_tail_reg <= lms_win[LMS_WIN*SMP_W-1:LANES*SMP_W];
+    end
+  end
+
+  generate
+    for (gi = 0; gi < LANES; gi = gi + 1) begin : g_err
+      wire signed [SMP_W:0] y_w = {dec_data[gi*SMP_W+SMP_W-1], dec_data[gi*SMP_W+:SMP_W]};
+      wire signed [SMP_W:0] z_w = {dec_ideal[gi*SMP_W+SMP_W-1], dec_ideal[gi*SMP_W+:SMP_W]};
+      wire signed [SMP_W:0] err = y_w - z_w;
+
+      assign err_sign[gi] = (out_erase[gi] || err == 0) ? 2'sd0 : err[SMP_W] ? -2'sd1 : 2'sd1;
+    end
+  endgenerate
+
+  // Stage 10: scaled gradient per tap
+  reg signed  [STEP_W-1:0] grad_reg       [0:TAPS-1];
+  reg                      grad_valid_reg;
+  reg                      grad_gate_reg;
+  reg                      grad_epoch_reg;
+  wire signed [GRAD_W-1:0] grad           [0:TAPS-1];
+
+  generate
+    for (gi = 0; gi < TAPS; gi = gi + 1) begin : g_grad
+      wire signed [GRAD_W-1:0] term[0:LANES-1];
+      genvar gl;
+      for (gl = 0; gl < LANES; gl = gl + 1) begin : g_term
+        localparam integer POS = gl + TAPS - gi;
+        wire signed [GRAD_W-1:0] x_w = {
+          {(GRAD_W - SMP_W) {lms_win[POS*SMP_W+SMP_W-1]}}, lms_win[POS*SMP_W+:SMP_W]
+        };
+        assign term[gl] = (err_sign[gl] == 2'sd0) ? {GRAD_W{1'b0}} :
+            (err_sign[gl] == 2'sd1) ? x_w : -x_w;
+      end
+      assign grad[gi] = term[0] + term[1] + term[2] + term[3];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      grad_valid_reg <= 1'b0;
+      grad_gate_reg  <= 1'b0;
+      grad_epoch_reg <= 1'b0;
+    end else begin
+      grad_valid_reg <= dec_valid;
+      grad_gate_reg  <= out_gate;
+      grad_epoch_reg <= out_epoch;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dec_valid) begin
+      for (i = 0; i < TAPS; i = i + 1) begin
+        grad_reg[i] <= {{(STEP_W - GRAD_W) {grad[i][GRAD_W-1]}}, grad[i]} <<< mu_reg;
+      end
+    end
+  end
+
+  // Tap update, or reload at the gate edge
+  wire apply = grad_valid_reg && grad_gate_reg && !freeze_reg && (grad_epoch_reg == epoch_reg);
+
+  generate
+    for (gi = 0; gi < TAPS; gi = gi + 1) begin : g_acc
+      wire signed [UPD_W-1:0] acc_w = {{(UPD_W - ACC_W) {acc_reg[gi][ACC_W-1]}}, acc_reg[gi]};
+      wire signed [UPD_W-1:0] step_w = {{(UPD_W - STEP_W) {grad_reg[gi][STEP_W-1]}}, grad_reg[gi]};
+      wire signed [UPD_W-1:0] next = acc_w - step_w;
+      wire [REG_TAP_W-1:0] load_tap = fe_cfg[`WP_F_EQ_TAPS_LSB+gi*REG_TAP_W+:REG_TAP_W];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          acc_reg[gi] <= {ACC_W{1'b0}};
+        end else if (rise) begin
+          acc_reg[gi] <= {
+            {(ACC_W - REG_TAP_W - LOAD_SHIFT) {load_tap[REG_TAP_W-1]}}, load_tap, {LOAD_SHIFT{1'b0}}
+          };
+        end else if (apply) begin
+          acc_reg[gi] <= (next > ACC_MAX) ? ACC_MAX[ACC_W-1:0] :
+              (next < ACC_MIN) ? ACC_MIN[ACC_W-1:0] : next[ACC_W-1:0];
+        end
+      end
+    end
+  endgenerate
 
 endmodule

@@ -1,0 +1,333 @@
+// Equalizer tentative decisions
+`include "wp_defs.vh"
+
+module wp_eq_fdts #(
+    parameter integer PATTERNS = 16,
+    parameter integer HYPS     = 4,
+    parameter integer KW       = 18
+) (
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        s_valid,
+    input  wire [      `WP_BEAT_W-1:0] s_data,
+    input  wire [                 7:0] coef_s0,
+    input  wire [                15:0] coef_s1,
+    input  wire [                31:0] coef_s2,
+    input  wire [PATTERNS*HYPS*KW-1:0] km,
+    input  wire [PATTERNS*HYPS*KW-1:0] kp,
+    input  wire [     PATTERNS*KW-1:0] cm01,
+    input  wire [     PATTERNS*KW-1:0] cp01,
+    input  wire [     PATTERNS*KW-1:0] cm23,
+    input  wire [     PATTERNS*KW-1:0] cp23,
+    input  wire [    `WP_TARGET_W-1:0] target,
+    output wire                        m_valid,
+    output wire [      `WP_BEAT_W-1:0] m_data,
+    output wire [      `WP_BEAT_W-1:0] m_ideal,
+    output wire [       `WP_LANES-1:0] m_dec
+);
+
+  localparam integer LANES = `WP_LANES;
+  localparam integer SMP_W = `WP_SMP_W;
+  localparam integer GW = `WP_TAP_W;
+  localparam integer CW = 8;
+  localparam integer MW = 16;
+  localparam integer YW = 18;
+  localparam integer TW = 21;
+  localparam integer ZW = 10;
+  localparam signed [ZW-1:0] IDEAL_MAX = 127;
+  localparam signed [ZW-1:0] IDEAL_MIN = -128;
+
+  integer                   j;
+  integer                   q;
+  integer                   p;
+
+  // Six samples: two of the previous beat, then this beat
+  reg         [2*SMP_W-1:0] y_tail_reg;
+  wire signed [  SMP_W-1:0] y6         [0:5];
+
+  assign y6[0] = y_tail_reg[0+:SMP_W];
+  assign y6[1] = y_tail_reg[SMP_W+:SMP_W];
+
+  genvar gl;
+  generate
+    for (gl = 0; gl < LANES; gl = gl + 1) begin : g_y6
+      assign y6[2+gl] = s_data[gl*SMP_W+:SMP_W];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      y_tail_reg <= {(2 * SMP_W) {1'b0}};
+    end else if (s_valid) begin
+      y_tail_reg <= s_data[2*SMP_W+:2*SMP_W];
+    end
+  end
+
+  // Widen samples and weights
+  wire signed [MW-1:0] y6w [     0:5];
+  wire signed [MW-1:0] c0w;
+  wire signed [MW-1:0] c1w [     0:1];
+  wire signed [MW-1:0] c2w [0:HYPS-1];
+
+  generate
+    for (gl = 0; gl < 6; gl = gl + 1) begin : g_y6w
+      assign y6w[gl] = {{(MW - SMP_W) {y6[gl][SMP_W-1]}}, y6[gl]};
+    end
+    for (gl = 0; gl < 2; gl = gl + 1) begin : g_c1w
+      assign c1w[gl] = {{(MW - CW) {coef_s1[gl*CW+CW-1]}}, coef_s1[gl*CW+:CW]};
+    end
+    for (gl = 0; gl < HYPS; gl = gl + 1) begin : g_c2w
+      assign c2w[gl] = {{(MW - CW) {coef_s2[gl*CW+CW-1]}}, coef_s2[gl*CW+:CW]};
+    end
+  endgenerate
+  assign c0w = {{(MW - CW) {coef_s0[CW-1]}}, coef_s0};
+
+  // Stage 1: weighted samples per lane
+  reg                         f1_valid_reg;
+  reg        [`WP_BEAT_W-1:0] f1_data_reg;
+  reg signed [        MW-1:0] f1_p0_reg    [     0:LANES-1];
+  reg signed [        MW-1:0] f1_p1_reg    [   0:2*LANES-1];
+  reg signed [        MW-1:0] f1_p2_reg    [0:HYPS*LANES-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      f1_valid_reg <= 1'b0;
+    end else begin
+      f1_valid_reg <= s_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_valid) begin
+      f1_data_reg <= {y6[3], y6[2], y6[1], y6[0]};
+      for (j = 0; j < LANES; j = j + 1) begin
+        f1_p0_reg[j] <= c0w * y6w[j];
+        for (q = 0; q < 2; q = q + 1) f1_p1_reg[2*j+q] <= c1w[q] * y6w[j+1];
+        for (q = 0; q < HYPS; q = q + 1) f1_p2_reg[HYPS*j+q] <= c2w[q] * y6w[j+2];
+      end
+    end
+  end
+
+  // Widen stage 1 for the sums
+  wire signed [YW-1:0] p0w[0:LANES-1];
+  wire signed [YW-1:0] p1w[0:2*LANES-1];
+  wire signed [YW-1:0] p2w[0:HYPS*LANES-1];
+
+  generate
+    for (gl = 0; gl < LANES; gl = gl + 1) begin : g_p0w
+      assign p0w[gl] = {{(YW - MW) {f1_p0_reg[gl][MW-1]}}, f1_p0_reg[gl]};
+    end
+    for (gl = 0; gl < 2 * LANES; gl = gl + 1) begin : g_p1w
+      assign p1w[gl] = {{(YW - MW) {f1_p1_reg[gl][MW-1]}}, f1_p1_reg[gl]};
+    end
+    for (gl = 0; gl < HYPS * LANES; gl = gl + 1) begin : g_p2w
+      assign p2w[gl] = {{(YW - MW) {f1_p2_reg[gl][MW-1]}}, f1_p2_reg[gl]};
+    end
+  endgenerate
+
+  // Stage 2: hypothesis correlations
+  reg                         f2_valid_reg;
+  reg        [`WP_BEAT_W-1:0] f2_data_reg;
+  reg signed [        YW-1:0] f2_corr_reg  [0:HYPS*LANES-1];
+  reg signed [        YW-1:0] f2_d01_reg   [     0:LANES-1];
+  reg signed [        YW-1:0] f2_d23_reg   [     0:LANES-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      f2_valid_reg <= 1'b0;
+    end else begin
+      f2_valid_reg <= f1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (f1_valid_reg) begin
+      f2_data_reg <= f1_data_reg;
+      for (j = 0; j < LANES; j = j + 1) begin
+        for (q = 0; q < HYPS; q = q + 1) begin
+          f2_corr_reg[HYPS*j+q] <= p0w[j] + p1w[2*j+(q>>1)] + p2w[HYPS*j+q];
+        end
+        f2_d01_reg[j] <= p2w[HYPS*j+1] - p2w[HYPS*j];
+        f2_d23_reg[j] <= p2w[HYPS*j+3] - p2w[HYPS*j+2];
+      end
+    end
+  end
+
+  // Widen correlations and thresholds
+  wire signed [TW-1:0] corr2[0:HYPS*LANES-1];
+  wire signed [TW-1:0] d01x2[0:LANES-1];
+  wire signed [TW-1:0] d23x2[0:LANES-1];
+  wire signed [TW-1:0] kmw[0:PATTERNS*HYPS-1];
+  wire signed [TW-1:0] kpw[0:PATTERNS*HYPS-1];
+  wire signed [TW-1:0] cm01w[0:PATTERNS-1];
+  wire signed [TW-1:0] cp01w[0:PATTERNS-1];
+  wire signed [TW-1:0] cm23w[0:PATTERNS-1];
+  wire signed [TW-1:0] cp23w[0:PATTERNS-1];
+
+  generate
+    for (gl = 0; gl < HYPS * LANES; gl = gl + 1) begin : g_corr2
+      assign corr2[gl] = {{(TW - YW - 1) {f2_corr_reg[gl][YW-1]}}, f2_corr_reg[gl], 1'b0};
+    end
+    for (gl = 0; gl < LANES; gl = gl + 1) begin : g_dx2
+      assign d01x2[gl] = {{(TW - YW - 1) {f2_d01_reg[gl][YW-1]}}, f2_d01_reg[gl], 1'b0};
+      assign d23x2[gl] = {{(TW - YW - 1) {f2_d23_reg[gl][YW-1]}}, f2_d23_reg[gl], 1'b0};
+    end
+    for (gl = 0; gl < PATTERNS * HYPS; gl = gl + 1) begin : g_kw
+      assign kmw[gl] = {{(TW - KW) {km[gl*KW+KW-1]}}, km[gl*KW+:KW]};
+      assign kpw[gl] = {{(TW - KW) {kp[gl*KW+KW-1]}}, kp[gl*KW+:KW]};
+    end
+    for (gl = 0; gl < PATTERNS; gl = gl + 1) begin : g_cw
+      assign cm01w[gl] = {{(TW - KW) {cm01[gl*KW+KW-1]}}, cm01[gl*KW+:KW]};
+      assign cp01w[gl] = {{(TW - KW) {cp01[gl*KW+KW-1]}}, cp01[gl*KW+:KW]};
+      assign cm23w[gl] = {{(TW - KW) {cm23[gl*KW+KW-1]}}, cm23[gl*KW+:KW]};
+      assign cp23w[gl] = {{(TW - KW) {cp23[gl*KW+KW-1]}}, cp23[gl*KW+:KW]};
+    end
+  endgenerate
+
+  // Stage 3: pairwise best hypotheses for every feedback pattern
+  reg                          f3_valid_reg;
+  reg         [`WP_BEAT_W-1:0] f3_data_reg;
+  reg signed  [        TW-1:0] f3_max01_reg [     0:PATTERNS*LANES-1];
+  reg signed  [        TW-1:0] f3_max23_reg [     0:PATTERNS*LANES-1];
+  reg signed  [        TW-1:0] f3_min01_reg [     0:PATTERNS*LANES-1];
+  reg signed  [        TW-1:0] f3_min23_reg [     0:PATTERNS*LANES-1];
+
+  wire signed [        TW-1:0] tm           [0:PATTERNS*LANES*HYPS-1];
+  wire signed [        TW-1:0] tp           [0:PATTERNS*LANES*HYPS-1];
+  wire        [           3:0] pick         [     0:PATTERNS*LANES-1];
+
+  genvar gp, gq;
+  generate
+    for (gl = 0; gl < LANES; gl = gl + 1) begin : g_lane
+      for (gp = 0; gp < PATTERNS; gp = gp + 1) begin : g_pat
+        wire signed [TW-1:0] sel_m01 = d01x2[gl] - cm01w[gp];
+        wire signed [TW-1:0] sel_m23 = d23x2[gl] - cm23w[gp];
+        wire signed [TW-1:0] sel_p01 = d01x2[gl] - cp01w[gp];
+        wire signed [TW-1:0] sel_p23 = d23x2[gl] - cp23w[gp];
+
+        // Pick the larger metric of each pair for the maximum, the smaller for the minimum
+        assign pick[gl*PATTERNS+gp] = {
+          sel_p23[TW-1],
+          sel_p01[TW-1],
+          !sel_m23[TW-1] && (sel_m23 != 0),
+          !sel_m01[TW-1] && (sel_m01 != 0)
+        };
+
+        for (gq = 0; gq < HYPS; gq = gq + 1) begin : g_hyp
+          assign tm[(gl*PATTERNS+gp)*HYPS+gq] = corr2[HYPS*gl+gq] - kmw[gp*HYPS+gq];
+          assign tp[(gl*PATTERNS+gp)*HYPS+gq] = corr2[HYPS*gl+gq] - kpw[gp*HYPS+gq];
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      f3_valid_reg <= 1'b0;
+    end else begin
+      f3_valid_reg <= f2_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (f2_valid_reg) begin
+      f3_data_reg <= f2_data_reg;
+      for (p = 0; p < PATTERNS * LANES; p = p + 1) begin
+        f3_max01_reg[p] <= pick[p][0] ? tm[p*HYPS+1] : tm[p*HYPS];
+        f3_max23_reg[p] <= pick[p][1] ? tm[p*HYPS+3] : tm[p*HYPS+2];
+        f3_min01_reg[p] <= pick[p][2] ? tp[p*HYPS+1] : tp[p*HYPS];
+        f3_min23_reg[p] <= pick[p][3] ? tp[p*HYPS+3] : tp[p*HYPS+2];
+      end
+    end
+  end
+
+  // Stage 4: decision for every feedback pattern
+  reg                       f4_valid_reg;
+  reg  [    `WP_BEAT_W-1:0] f4_data_reg;
+  reg  [PATTERNS*LANES-1:0] f4_cand_reg;
+  wire [PATTERNS*LANES-1:0] cand;
+
+  generate
+    for (gp = 0; gp < PATTERNS * LANES; gp = gp + 1) begin : g_cand
+      wire signed [TW-1:0] sum_ac = f3_max01_reg[gp] + f3_min01_reg[gp];
+      wire signed [TW-1:0] sum_ad = f3_max01_reg[gp] + f3_min23_reg[gp];
+      wire signed [TW-1:0] sum_bc = f3_max23_reg[gp] + f3_min01_reg[gp];
+      wire signed [TW-1:0] sum_bd = f3_max23_reg[gp] + f3_min23_reg[gp];
+      wire pos_ac = !sum_ac[TW-1] && (sum_ac != 0);
+      wire pos_ad = !sum_ad[TW-1] && (sum_ad != 0);
+      wire pos_bc = !sum_bc[TW-1] && (sum_bc != 0);
+      wire pos_bd = !sum_bd[TW-1] && (sum_bd != 0);
+
+      assign cand[gp] = (pos_ac && pos_ad) || (pos_bc && pos_bd);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      f4_valid_reg <= 1'b0;
+    end else begin
+      f4_valid_reg <= f3_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (f3_valid_reg) begin
+      f4_data_reg <= f3_data_reg;
+      f4_cand_reg <= cand;
+    end
+  end
+
+  // Stage 5: resolve the feedback chain and form ideal samples
+  reg  [  `WP_LANES-1:0] hist_reg;
+  reg                    f5_valid_reg;
+  reg  [ `WP_BEAT_W-1:0] f5_data_reg;
+  reg  [ `WP_BEAT_W-1:0] f5_ideal_reg;
+  reg  [  `WP_LANES-1:0] f5_dec_reg;
+  wire [2*`WP_LANES-1:0] bits;
+  wire [ `WP_BEAT_W-1:0] ideal;
+
+  assign bits[`WP_LANES-1:0] = hist_reg;
+
+  wire signed [ZW-1:0] gz[0:4];
+  generate
+    for (gl = 0; gl < 5; gl = gl + 1) begin : g_gz
+      assign gz[gl] = {{(ZW - GW) {target[gl*GW+GW-1]}}, target[gl*GW+:GW]};
+    end
+
+    for (gl = 0; gl < LANES; gl = gl + 1) begin : g_chain
+      wire [PATTERNS-1:0] lane_cand = f4_cand_reg[gl*PATTERNS+:PATTERNS];
+      wire [3:0] pattern = {bits[gl], bits[gl+1], bits[gl+2], bits[gl+3]};
+      wire signed [ZW-1:0] ideal_sum = (bits[gl+4] ? gz[0] : -gz[0]) +
+          (bits[gl+3] ? gz[1] : -gz[1]) + (bits[gl+2] ? gz[2] : -gz[2]) +
+          (bits[gl+1] ? gz[3] : -gz[3]) + (bits[gl] ? gz[4] : -gz[4]);
+
+      assign bits[gl+4] = lane_cand[pattern];
+      assign ideal[gl*SMP_W+:SMP_W] = (ideal_sum > IDEAL_MAX) ? IDEAL_MAX[SMP_W-1:0] :
+          (ideal_sum < IDEAL_MIN) ? IDEAL_MIN[SMP_W-1:0] : ideal_sum[SMP_W-1:0];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      f5_valid_reg <= 1'b0;
+      hist_reg     <= {`WP_LANES{1'b0}};
+    end else begin
+      f5_valid_reg <= f4_valid_reg;
+      if (f4_valid_reg) hist_reg <= bits[2*`WP_LANES-1:`WP_LANES];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (f4_valid_reg) begin
+      f5_data_reg  <= f4_data_reg;
+      f5_ideal_reg <= ideal;
+      f5_dec_reg   <= bits[2*`WP_LANES-1:`WP_LANES];
+    end
+  end
+
+  assign m_valid = f5_valid_reg;
+  assign m_data  = f5_data_reg;
+  assign m_ideal = f5_ideal_reg;
+  assign m_dec   = f5_dec_reg;
+
+endmodule
