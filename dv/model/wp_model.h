@@ -180,6 +180,36 @@ void wp_ch_close(int h);
 int wp_sector_nrz(int pre_len, int sync_pri, int sync_bak, int bak_off, const char *c_media,
                   int n, int pre_en, int post_len, char *nrz);
 
+/* ---- Detector ---- */
+
+/* Detector settings array: indices into the int array the detector calls take */
+#define WP_DC_G0 0
+#define WP_DC_DDNP 5
+#define WP_DC_PRE_EN 29
+#define WP_DC_START 30
+#define WP_DC_PMEM 31
+#define WP_DC_SDET 32
+#define WP_DC_SDEC 33
+#define WP_DC_FIRST 34
+#define WP_DC_BT_EN 35
+#define WP_DC_BT_LEN 36
+#define WP_DC_NB 37
+#define WP_DC_MB 38
+#define WP_DC_PPER 39
+#define WP_DC_CODED 40
+#define WP_DC_BT_TABLE 41
+#define WP_DC_COUNT 61
+
+/* One detector window over sector arrays (N bits); returns the seam conflict flag or -1 */
+int wp_det_window(const int *cfg, const char *samples, const char *erase, const char *ext,
+                  int window, int sigma_in, char *llr_out, char *nrz_out, int *seam_out);
+/* A whole detector pass, windows chained by their seam states; returns seam conflicts */
+int wp_det_pass(const int *cfg, const char *samples, const char *erase, const char *ext,
+                char *llr_out, char *nrz_out);
+/* Fill the detector settings from a binding record given as 32-bit words, bit 0 first */
+void wp_det_cfg_from_bind(const unsigned int *bind, int first, const unsigned int *bt_table,
+                          int *cfg);
+
 /* ---- DPI entries (ints, char arrays and handles only) ---- */
 
 /* Open a code file and return a handle, or -1 */

@@ -524,6 +524,155 @@ static void test_sector_nrz(void)
   check(ok, "sector precoder starts from the last mark bit");
 }
 
+/* Detector settings for PR(12321) with flat noise prediction */
+static void detector_cfg(int *cfg, const wp_code_t *code, int coded, int pmem, int predictor,
+                         int weight, const wp_branch_table_t *table)
+{
+  static const int target[5] = {8, 16, 24, 16, 8};
+  int i;
+
+  memset(cfg, 0, sizeof(int) * WP_DC_COUNT);
+  for (i = 0; i < 5; i++)
+    cfg[WP_DC_G0 + i] = target[i];
+  for (i = 0; i < 8; i++) {
+    cfg[WP_DC_DDNP + 3 * i] = predictor;
+    cfg[WP_DC_DDNP + 3 * i + 1] = weight;
+    cfg[WP_DC_DDNP + 3 * i + 2] = 0;
+  }
+  cfg[WP_DC_PRE_EN] = 1;
+  cfg[WP_DC_START] = 0xd;
+  cfg[WP_DC_PMEM] = pmem;
+  cfg[WP_DC_SDET] = 8;
+  cfg[WP_DC_SDEC] = 8;
+  cfg[WP_DC_FIRST] = 1;
+  cfg[WP_DC_NB] = code->nb;
+  cfg[WP_DC_MB] = code->mb;
+  cfg[WP_DC_PPER] = code->pper;
+  cfg[WP_DC_CODED] = coded;
+  cfg[WP_DC_BT_EN] = table != NULL;
+  cfg[WP_DC_BT_LEN] = table ? table->len : 1;
+  for (i = 0; table && i < table->len; i++)
+    cfg[WP_DC_BT_TABLE + i] = (int)table->enable[i];
+}
+
+/* Ideal PR(12321) samples of precoded bits with additive noise */
+static void detector_samples(const int *cfg, const unsigned char *c, int n, double sigma,
+                             unsigned char *x, char *samples)
+{
+  int k, i;
+
+  wp_precode(c, n, cfg[WP_DC_START] & 1, x);
+  for (k = 0; k < n; k++) {
+    double y = 0.0;
+    int q;
+    for (i = 0; i < 5; i++) {
+      int bit = k - i >= 0 ? x[k - i] : (cfg[WP_DC_START] >> (i - k - 1)) & 1;
+      y += cfg[WP_DC_G0 + i] * (bit ? 1 : -1);
+    }
+    q = (int)lrint(y + sigma * next_gaussian());
+    samples[k] = (char)(q > 127 ? 127 : (q < -128 ? -128 : q));
+  }
+}
+
+/* Count hard-decision errors of detector LLRs against codeword bits */
+static int llr_errors(const char *llr, const unsigned char *c, int n)
+{
+  int errors = 0, k;
+  for (k = 0; k < n; k++)
+    errors += (llr[k] < 0) != c[k];
+  return errors;
+}
+
+/* Check the detector on noiseless, noisy, erased and MTR-constrained input */
+static void test_detector(void)
+{
+  static wp_code_t code;
+  static wp_codebook_t book;
+  static wp_branch_table_t table;
+  static unsigned char u[WP_D_512], c[WP_CW_BITS_MAX], x[WP_CW_BITS_MAX];
+  static char samples[WP_CW_BITS_MAX], erase[WP_CW_BITS_MAX], ext[WP_CW_BITS_MAX];
+  static char llr[WP_CW_BITS_MAX], nrz[WP_CW_BITS_MAX], llr_long[WP_CW_BITS_MAX];
+  static int pos[WP_CW_BITS_MAX];
+  int cfg[WP_DC_COUNT], n, i, coded, conflicts, ok, trial;
+  long errors_short = 0, errors_long = 0, errors_free = 0, bits = 0;
+
+  printf("model_selftest: detector\n");
+  if (load_case_code(&code, "code_mtr") != 0 || load_case_book(&book, "mtr_a.cb") != 0 ||
+      load_case_table(&table, "mtr_branch.bt") != 0) {
+    check(0, "detector inputs load");
+    return;
+  }
+  code.pper = 4;
+  n = code.nb * WP_Z;
+  for (i = 0; i < WP_D_512; i++)
+    u[i] = (unsigned char)(next_random() & 1);
+  coded = wp_write_codeword(&code, &book, 1, 0, u, WP_D_512, c);
+  memset(erase, 0, sizeof(erase));
+  memset(ext, 0, sizeof(ext));
+
+  /* Noiseless samples are detected exactly, with and without prediction */
+  detector_cfg(cfg, &code, coded, 24, 0, 16, NULL);
+  detector_samples(cfg, c, n, 0.0, x, samples);
+  conflicts = wp_det_pass(cfg, samples, erase, ext, llr, nrz);
+  ok = conflicts == 0 && llr_errors(llr, c, n) == 0;
+  for (i = 0; i < n; i++)
+    ok = ok && nrz[i] == x[i] && llr[i] != 0;
+  check(ok, "detector noiseless exact");
+  detector_cfg(cfg, &code, coded, 64, 12, 16, &table);
+  conflicts = wp_det_pass(cfg, samples, erase, ext, llr, nrz);
+  check(conflicts == 0 && llr_errors(llr, c, n) == 0, "detector noiseless exact with table");
+
+  /* Erased samples give zero LLRs and leave the rest decodable */
+  for (i = 3000; i < 3100; i++)
+    erase[i] = 1;
+  conflicts = wp_det_pass(cfg, samples, erase, ext, llr, nrz);
+  ok = conflicts == 0;
+  for (i = 3000; i < 3100; i++)
+    ok = ok && llr[i] == 0;
+  check(ok && llr_errors(llr, c, 3000) == 0 && llr_errors(llr + 3100, c + 3100, n - 3100) == 0,
+        "detector erasure");
+  memset(erase, 0, sizeof(erase));
+
+  /* A strong a priori overrides the samples */
+  for (i = 0; i < n; i++)
+    ext[i] = (char)(c[i] ? -WP_LLR_MAX : WP_LLR_MAX);
+  cfg[WP_DC_FIRST] = 0;
+  cfg[WP_DC_BT_EN] = 0;
+  wp_det_pass(cfg, samples, erase, ext, llr, nrz);
+  ok = 1;
+  for (i = 0; i < n; i++)
+    ok = ok && (c[i] ? llr[i] < 0 : llr[i] > 0);
+  check(ok, "detector extrinsic agrees under an agreeing a priori");
+  memset(ext, 0, sizeof(ext));
+
+  /* Noisy MTR sectors: the table holds, and path memory 24 against 64 */
+  for (trial = 0; trial < 4; trial++) {
+    for (i = 0; i < WP_D_512; i++)
+      u[i] = (unsigned char)(next_random() & 1);
+    coded = wp_write_codeword(&code, &book, 1, 0, u, WP_D_512, c);
+    detector_cfg(cfg, &code, coded, 24, 0, 11, &table);
+    detector_samples(cfg, c, n, 11.0, x, samples);
+    conflicts = wp_det_pass(cfg, samples, erase, ext, llr, nrz);
+    wp_branch_positions(&code, coded, table.len, pos);
+    check(conflicts == 0 && wp_branch_violation(&table, (const unsigned char *)nrz, pos, n) == -1,
+          "detector output obeys the branch table");
+    errors_short += llr_errors(llr, c, n);
+    cfg[WP_DC_PMEM] = 64;
+    wp_det_pass(cfg, samples, erase, ext, llr_long, nrz);
+    check(wp_branch_violation(&table, (const unsigned char *)nrz, pos, n) == -1,
+          "detector output obeys the branch table at memory 64");
+    errors_long += llr_errors(llr_long, c, n);
+    cfg[WP_DC_BT_EN] = 0;
+    wp_det_pass(cfg, samples, erase, ext, llr_long, nrz);
+    errors_free += llr_errors(llr_long, c, n);
+    bits += n;
+  }
+  printf("model_selftest: detector BER %.5f at memory 24, %.5f at 64, %.5f without table\n",
+         (double)errors_short / bits, (double)errors_long / bits, (double)errors_free / bits);
+  check(errors_long > 0 && errors_short <= errors_long * 1.05 + 1,
+        "path memory 24 within 5% of 64 in bit error rate");
+}
+
 /* Check the a priori scaling against worked values */
 static void test_apriori(void)
 {
@@ -569,6 +718,7 @@ int main(int argc, char **argv)
   test_mtr_sector();
   test_channel();
   test_sector_nrz();
+  test_detector();
   test_apriori();
   test_tuser();
 
