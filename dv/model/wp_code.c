@@ -320,3 +320,13 @@ int wp_dpi_ldpc_syndrome(int h, int pper, const char *bits_media)
   code->pper = pper;
   return wp_ldpc_syndrome(code, (const unsigned char *)bits_media);
 }
+
+int wp_dpi_code_copy(int h, wp_code_t *code)
+{
+  wp_code_t *source = code_of(h);
+
+  if (!source)
+    return -1;
+  memcpy(code, source, sizeof(*code));
+  return 0;
+}

@@ -210,6 +210,24 @@ int wp_det_pass(const int *cfg, const char *samples, const char *erase, const ch
 void wp_det_cfg_from_bind(const unsigned int *bind, int first, const unsigned int *bt_table,
                           int *cfg);
 
+/* ---- Sector replay ---- */
+
+/* Replay status fields */
+#define WP_RS_CONVERGED 0
+#define WP_RS_ITERS 1
+#define WP_RS_UNSAT 2
+#define WP_RS_INVALID 3
+#define WP_RS_CONFLICTS 4
+#define WP_RS_MISMATCH 5
+#define WP_RS_GLOBAL 6
+#define WP_RS_COUNT 7
+
+/* Replay glob globals, the last with loc locals; loc < 0 runs up to glob until convergence */
+int wp_replay_sector(const wp_code_t *code, const wp_codebook_t *book, const int *cfg,
+                     int scr_en, int scr_seed, int d, int lbud, int glob, int loc,
+                     const char *samples, const char *erase, unsigned char *u_out,
+                     char *llr_first, int *status);
+
 /* ---- DPI entries (ints, char arrays and handles only) ---- */
 
 /* Open a code file and return a handle, or -1 */
@@ -222,6 +240,12 @@ int wp_dpi_code_word(int h, int i);
 int wp_dpi_ldpc_decode(int h, int pper, int coded_bits, int lbud, int stop_after,
                        const char *llr_media, char *ext_media, char *hard_media,
                        int *iters, int *unsat);
+/* Copy the code record of a handle; returns 0 or -1 */
+int wp_dpi_code_copy(int h, wp_code_t *code);
+/* Replay a sector with handles (book_h -1 bypasses the block code), data as 64-bit beats */
+int wp_dpi_replay(int code_h, int book_h, const int *cfg, int scr_en, int scr_seed, int d,
+                  int lbud, int glob, int loc, const char *samples, const char *erase,
+                  long long *beats, char *llr_first, int *status);
 /* Syndrome weight of hard decisions with a code handle */
 int wp_dpi_ldpc_syndrome(int h, int pper, const char *bits_media);
 /* Open a branch table file and return a handle, or -1 */

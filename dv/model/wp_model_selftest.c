@@ -673,6 +673,55 @@ static void test_detector(void)
         "path memory 24 within 5% of 64 in bit error rate");
 }
 
+/* Replay sectors end to end from noisy samples to user data */
+static void test_replay(void)
+{
+  static wp_code_t code;
+  static wp_codebook_t book;
+  static wp_branch_table_t table;
+  static unsigned char u[WP_D_4K], c[WP_CW_BITS_MAX], x[WP_CW_BITS_MAX], back[WP_D_4K];
+  static char samples[WP_CW_BITS_MAX], erase[WP_CW_BITS_MAX], llr[WP_CW_BITS_MAX];
+  int cfg[WP_DC_COUNT], status[WP_RS_COUNT], again[WP_RS_COUNT], i, coded;
+  char what[128];
+
+  printf("model_selftest: sector replay\n");
+  if (load_case_code(&code, "code_mtr") != 0 || load_case_book(&book, "mtr_b.cb") != 0 ||
+      load_case_table(&table, "mtr_branch.bt") != 0) {
+    check(0, "replay inputs load");
+    return;
+  }
+  code.pper = 5;
+  memset(erase, 0, sizeof(erase));
+  for (i = 0; i < WP_D_512; i++)
+    u[i] = (unsigned char)(next_random() & 1);
+  coded = wp_write_codeword(&code, &book, 1, 0x2468, u, WP_D_512, c);
+  detector_cfg(cfg, &code, coded, 32, 0, 11, &table);
+  detector_samples(cfg, c, code.nb * WP_Z, 10.0, x, samples);
+
+  /* Run freely, then replay with the counts it reported */
+  wp_replay_sector(&code, &book, cfg, 1, 0x2468, WP_D_512, 8, 4, -1, samples, erase, back, llr,
+                   status);
+  printf("model_selftest: replay G %d L %d unsatisfied %d, first pass %d LLR errors\n",
+         status[WP_RS_GLOBAL], status[WP_RS_ITERS], status[WP_RS_UNSAT],
+         llr_errors(llr, c, code.nb * WP_Z));
+  snprintf(what, sizeof(what), "replay decodes the MTR sector");
+  check(status[WP_RS_CONVERGED] && !status[WP_RS_INVALID] && llr_errors(llr, c, code.nb * WP_Z) > 0 &&
+            memcmp(u, back, WP_D_512) == 0,
+        what);
+  wp_replay_sector(&code, &book, cfg, 1, 0x2468, WP_D_512, 8, status[WP_RS_GLOBAL],
+                   status[WP_RS_ITERS], samples, erase, back, NULL, again);
+  check(again[WP_RS_CONVERGED] && !again[WP_RS_MISMATCH] && memcmp(u, back, WP_D_512) == 0,
+        "replay with reported counts repeats");
+
+  /* A cut before the last local iteration leaves unsatisfied checks */
+  for (i = 0; i < code.nb * WP_Z; i++)
+    samples[i] = (char)(samples[i] + (int)lrint(14.0 * next_gaussian()));
+  wp_replay_sector(&code, &book, cfg, 1, 0x2468, WP_D_512, 8, 1, 1, samples, erase, back, NULL,
+                   status);
+  check(!status[WP_RS_CONVERGED] && status[WP_RS_UNSAT] > 0 && status[WP_RS_ITERS] == 1,
+        "replay of a cut decode fails");
+}
+
 /* Check the a priori scaling against worked values */
 static void test_apriori(void)
 {
@@ -719,6 +768,7 @@ int main(int argc, char **argv)
   test_channel();
   test_sector_nrz();
   test_detector();
+  test_replay();
   test_apriori();
   test_tuser();
 
