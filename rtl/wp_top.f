@@ -9,6 +9,7 @@ rtl/wp_eq.v
 rtl/wp_timing_loop.v
 rtl/wp_frame.v
 rtl/wp_sched.v
+rtl/wp_sbuf_arb.v
 rtl/wp_sbuf.v
 rtl/wp_det.v
 rtl/wp_ldpc_dec.v
