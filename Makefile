@@ -17,7 +17,7 @@ VFLAGS_BENCH := --binary --timing --assert --x-assign unique --x-initial unique 
                 -CFLAGS "-O2 -Idv/model -I$(CURDIR)/dv/model" -LDFLAGS -lm
 SIM_ARGS     ?= +verilator+rand+reset+2 +verilator+seed+1
 
-.PHONY: all lint lint-verilator lint-slang elab test test-long model-selftest synth clean \
+.PHONY: all lint lint-verilator lint-slang elab test test-long model-selftest acs-slice synth clean \
         $(addprefix bench-,$(BENCHES))
 
 all: lint elab test
@@ -63,6 +63,10 @@ test:
 test-long:
 	@python3 dv/run_tests.py --build $(BUILD) --benches "tb_top" --plusargs "+test=long" \
 	  --known dv/known_failures.txt
+
+# ACS slice synthesis and timing at the slow corner
+acs-slice:
+	OUT=$(CURDIR)/$(BUILD)/acs sh syn/acs/run.sh
 
 synth:
 	@mkdir -p $(BUILD)/synth
