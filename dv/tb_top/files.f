@@ -5,6 +5,7 @@ dv/model/wp_code.c
 dv/model/wp_ldpc.c
 dv/model/wp_mtr.c
 dv/tb_top/tb_sector.c
+dv/tb_top/tb_regs.c
 dv/tb_top/tb_if.sv
 dv/tb_top/tb_pkg.sv
 dv/tb_top/tb_top.sv

@@ -96,6 +96,9 @@ package tb_pkg;
   );
   import "DPI-C" function int tb_adc_word(int i);
 
+  // Register header values
+  import "DPI-C" function int tb_header_value(int index);
+
   // Check counters of the running test
   int unsigned checks_passed;
   int unsigned checks_failed;
@@ -448,7 +451,7 @@ package tb_pkg;
     // Run one transfer, starting at the next falling edge
     task automatic access (input bit write, input logic [15:0] addr, input logic [31:0] wdata,
                            output logic [31:0] rdata, output bit error, output bit done,
-                           input bit start_now = 0);
+                           input bit start_now = 0, input logic [3:0] strobe = 4'hF);
       rdata = 'x;
       error = 1'b0;
       done  = 1'b0;
@@ -458,7 +461,7 @@ package tb_pkg;
       vif.pwrite <= write;
       vif.paddr <= addr;
       vif.pwdata <= write ? wdata : 32'h0;
-      vif.pstrb <= write ? 4'hF : 4'h0;
+      vif.pstrb <= write ? strobe : 4'h0;
       vif.pprot <= 3'b000;
       @(negedge vif.clk);
       vif.penable <= 1'b1;
@@ -807,7 +810,7 @@ package tb_pkg;
     mailbox #(tb_packet) packets;
     tb_sector done[$];
     int unsigned packets_seen = 0;
-    int unsigned sectors_expected = 0;
+    int unsigned unmatched = 0;
     int unsigned data_errors = 0;
 
     function new(mailbox#(tb_sector) gates, mailbox#(tb_packet) packets);
@@ -828,6 +831,11 @@ package tb_pkg;
       end
       done.delete();
       packets_seen = 0;
+      unmatched = 0;
+    endfunction
+
+    function automatic void report();
+      if (unmatched > 4) $display("tb_top:   %0d more packets had no read gate", unmatched - 4);
     endfunction
 
     function automatic int outstanding();

@@ -3,7 +3,7 @@
 #include <stdlib.h>
 #include <string.h>
 
-#include "wp_model.h"
+#include "../model/wp_model.h"
 
 /* Keep C linkage when the bench build compiles this file as C++ */
 #ifdef __cplusplus

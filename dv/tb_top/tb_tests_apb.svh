@@ -4,7 +4,38 @@
 task automatic test_apb_reset();
   tb_zone reset_zone = new();
   logic [15:0] list[$];
+  logic [31:0] expected[$] = '{
+      REG_ID,
+      REG_CTRL,
+      REG_CMD,
+      REG_STATUS,
+      REG_IRQ_STATUS,
+      REG_IRQ_ENABLE,
+      REG_Z_FORMAT,
+      REG_Z_DET,
+      REG_Z_COND,
+      REG_Z_SYNC,
+      REG_Z_START,
+      ACTIVE_OFFSET,
+      RETRY_OFFSET,
+      REG_METRICS,
+      WIN_EDGE,
+      WIN_CODEBOOK,
+      WIN_BRANCH,
+      REG_EDGE_PARAM,
+      32'h5750_0100,
+      fw.cmd_word(OP_OPEN, TABLE_BRANCH, 1),
+      32'h1 << (STATUS_OPEN_LSB + 2 * TABLE_CODEBOOK + 1),
+      32'h1 << STATUS_LOAD_ERR,
+      32'h1 << `WP_IRQ_TBLERR,
+      32'h8005_0007
+  };
   reset_zone.offsets(list);
+
+  // Compare the bench register map with the firmware header
+  foreach (expected[i])
+    check_eq($sformatf("register header value %0d", i), 32'(tb_header_value(i)), expected[i]);
+  check_eq("register header length", 32'(tb_header_value(expected.size())), 32'hFFFF_FFFF);
 
   // Identify and check control registers
   apb.expect_read(REG_ID, 32'h5750_0100, "ID");
@@ -113,23 +144,24 @@ task automatic test_apb_errors();
   // Refuse retry and release with nothing held
   fw.expect_command(OP_RETRY, 0, 0, 1, "retry with no held sector");
   fw.expect_command(OP_RELEASE, 0, 0, 1, "release with no held sector");
-
-  // Refuse an open of the bank the active zone uses
-  fw.expect_command(OP_OPEN, TABLE_EDGE, 0, 1, "open of the active zone's edge bank");
+  apb.expect_read(REG_STATUS, 32'h0, "STATUS clear after refused commands");
 
   // Refuse table writes with no bank open
   apb.expect_write_error(WIN_EDGE, entries[0], "edge window with no bank open");
   apb.expect_write_error(WIN_CODEBOOK, 32'h0, "codebook window with no bank open");
   apb.expect_write_error(WIN_BRANCH, 32'hFFFF_FFFF, "branch window with no bank open");
   apb.expect_write_error(REG_EDGE_PARAM, code.param(), "edge parameters with no bank open");
+  fw.expect_command(OP_CLOSE, TABLE_EDGE, 0, 1, "close of a bank that is not open");
 
-  // Open the other bank, and refuse the sibling and a commit naming it
-  fw.expect_command(OP_OPEN, TABLE_EDGE, 1, 0, "open of the idle edge bank");
+  // Open one bank, then refuse its sibling and a commit naming it
+  fw.expect_command(OP_OPEN, TABLE_EDGE, 1, 0, "open of an idle edge bank after reset");
   apb.expect_read(REG_STATUS, 32'h1 << (STATUS_OPEN_LSB + 1), "STATUS shows edge bank 1 open",
                   32'h3F << STATUS_OPEN_LSB);
+  fw.expect_command(OP_OPEN, TABLE_EDGE, 0, 1, "open while the other edge bank is open");
+  fw.expect_command(OP_OPEN, TABLE_EDGE, 1, 0, "open of an already open bank");
   zone.ebank = 1;
   fw.program_zone(zone);
-  fw.expect_command(OP_COMMIT, 0, 0, 1, "commit naming an open bank");
+  fw.expect_command(OP_COMMIT, 0, 0, 1, "commit naming an open edge bank");
   apb.expect_read(REG_STATUS, 32'h0, "refused commit left nothing armed", 32'h1);
 
   // Mark a load error with an out-of-order entry
@@ -141,9 +173,16 @@ task automatic test_apb_errors();
                   32'h1 << `WP_IRQ_TBLERR);
   fw.expect_command(OP_CLOSE, TABLE_EDGE, 1, 1, "close of a bank with a load error");
 
+  // Raise irq one cycle after enabling the pending cause
+  check_eq("irq low while TBLERR is masked", bus.irq, 1'b0);
+  apb.write(REG_IRQ_ENABLE, 32'h1 << `WP_IRQ_TBLERR);
+  @(negedge clk);
+  check_eq("irq high once TBLERR is enabled", bus.irq, 1'b1);
+
   // Reopen to clear the error, then refuse a list without a final layer end
   fw.expect_command(OP_OPEN, TABLE_EDGE, 1, 0, "reopen clears the load error");
   apb.expect_read(REG_STATUS, 32'h0, "load error cleared by reopen", 32'h1 << STATUS_LOAD_ERR);
+  fw.expect_command(OP_CLOSE, TABLE_EDGE, 1, 1, "close of an edge list with no entry");
   for (int i = 0; i < entries.size() - 1; i++) apb.write(WIN_EDGE + 16'(4 * i), entries[i]);
   apb.write(REG_EDGE_PARAM, code.param());
   fw.expect_command(OP_CLOSE, TABLE_EDGE, 1, 1,
@@ -152,11 +191,12 @@ task automatic test_apb_errors();
   // Finish the list and close it
   apb.write(WIN_EDGE + 16'(4 * (entries.size() - 1)), entries[entries.size()-1]);
   fw.expect_command(OP_CLOSE, TABLE_EDGE, 1, 0, "close of a complete list");
+  bank_code[1] = tb_code_open(code.path);
   apb.expect_read(REG_STATUS, 32'h0, "no bank open after close", 32'h3F << STATUS_OPEN_LSB);
   apb.expect_write_error(WIN_EDGE, entries[0], "edge window after close");
 
-  // Refuse a layer of more than 64 edges
-  fw.expect_command(OP_OPEN, TABLE_EDGE, 1, 0, "open for an oversized layer");
+  // Mark a layer of 65 edges
+  fw.expect_command(OP_OPEN, TABLE_EDGE, 0, 0, "open for an oversized layer");
   for (int i = 0; i < 65; i++) begin
     data = 0;
     data[`WP_TEDGE_COL_LSB+:7] = 7'(i % 16);
@@ -165,10 +205,11 @@ task automatic test_apb_errors();
   end
   apb.expect_read(REG_STATUS, 32'h1 << STATUS_LOAD_ERR, "load error for a layer of 65 edges",
                   32'h1 << STATUS_LOAD_ERR);
-  fw.expect_command(OP_CLOSE, TABLE_EDGE, 1, 1, "close after an oversized layer");
+  fw.expect_command(OP_CLOSE, TABLE_EDGE, 0, 1, "close after an oversized layer");
 
-  // Refuse a ninth layer
-  fw.expect_command(OP_OPEN, TABLE_EDGE, 1, 0, "open for nine layers");
+  // Mark a ninth layer
+  fw.expect_command(OP_OPEN, TABLE_EDGE, 0, 0, "reopen for nine layers");
+  apb.expect_read(REG_STATUS, 32'h0, "reopen cleared the load error", 32'h1 << STATUS_LOAD_ERR);
   for (int i = 0; i < 9; i++) begin
     data = 0;
     data[`WP_TEDGE_COL_LSB+:7] = 7'(i);
@@ -177,13 +218,13 @@ task automatic test_apb_errors();
   end
   apb.expect_read(REG_STATUS, 32'h1 << STATUS_LOAD_ERR, "load error for nine layers",
                   32'h1 << STATUS_LOAD_ERR);
-  fw.expect_command(OP_CLOSE, TABLE_EDGE, 1, 1, "close after nine layers");
+  fw.expect_command(OP_CLOSE, TABLE_EDGE, 0, 1, "close after nine layers");
 
-  // Leave bank 1 loaded with the real code
-  load_code(code, 1, refused);
-  check(!refused, "reload of edge bank 1");
+  // Leave bank 0 loaded with the real code
+  load_code(code, 0, refused);
+  check(!refused, "load of edge bank 0 after the errors");
 
-  // Mark a duplicate codeword as a load error
+  // Mark a duplicate codeword, then load a clean codebook
   fw.expect_command(OP_OPEN, TABLE_CODEBOOK, 1, 0, "open of codebook bank 1");
   apb.write(WIN_CODEBOOK + 0, 32'h0000_0155);
   apb.write(WIN_CODEBOOK + 4, 32'h0000_0155);
@@ -193,11 +234,27 @@ task automatic test_apb_errors();
   fw.expect_command(OP_OPEN, TABLE_CODEBOOK, 1, 0, "reopen of codebook bank 1");
   apb.write(WIN_CODEBOOK + 0, 32'h0000_0155);
   apb.write(WIN_CODEBOOK + 4, 32'h0000_02AA);
+  apb.expect_read(REG_STATUS, 32'h0, "reopen cleared the codebook valid flags",
+                  32'h1 << STATUS_LOAD_ERR);
+
+  // Refuse a commit that names the open codebook bank only when it is enabled
+  zone.ebank   = 0;
+  zone.bc_bank = 1;
+  zone.bc_en   = 0;
+  fw.program_zone(zone);
+  fw.expect_command(OP_COMMIT, 0, 0, 0, "commit naming a disabled open codebook bank");
+  zone.bc_en = 1;
+  zone.bc_m  = 8;
+  zone.bc_n  = 10;
+  fw.program_zone(zone);
+  fw.expect_command(OP_COMMIT, 0, 0, 1, "commit naming an enabled open codebook bank");
   fw.expect_command(OP_CLOSE, TABLE_CODEBOOK, 1, 0, "close of a clean codebook");
 
   // Clear the interrupt by writing one
   apb.write(REG_IRQ_STATUS, 32'h1 << `WP_IRQ_TBLERR);
   apb.expect_read(REG_IRQ_STATUS, 32'h0, "TBLERR cleared by write one", 32'h1 << `WP_IRQ_TBLERR);
+  @(negedge clk);
+  check_eq("irq low after the cause is cleared", bus.irq, 1'b0);
 
   // Check the register-map access errors
   register_map_errors();
@@ -213,31 +270,35 @@ task automatic test_apb_bank_in_use();
   void'(code.load("tests/cases/code_512.code"));
   zone_b.ebank = 1;
 
-  // Load bank 0 and run zone A on it
+  // Load both banks while nothing uses them
   load_code(code, 0, refused);
-  check(refused, "open of edge bank 0 refused while the reset zone uses it");
+  check(!refused, "load of edge bank 0 after reset");
   load_code(code, 1, refused);
-  check(!refused, "load of edge bank 1 while nothing uses it");
-  fw.program_and_commit(zone_b);
-  formatter.queue.put(empty_gate("move_to_b", zone_b, 400));
-  wait_gate_count(1, 2000);
-  load_code(code, 0, refused);
-  check(!refused, "load of edge bank 0 once zone B is active");
+  check(!refused, "load of edge bank 1 after reset");
+
+  // Refuse the armed zone's bank
   fw.program_and_commit(zone_a);
-  drain(20000);
+  fw.expect_command(OP_OPEN, TABLE_EDGE, 0, 1, "open of the armed zone's bank");
+  load_code(code, 1, refused);
+  check(!refused, "load of the other bank while zone A is armed");
 
   // Load the idle bank while traffic runs on the other
   $display("tb_top:   loading edge bank 1 under traffic on bank 0");
   first = formatter.gate_count;
   for (int i = 0; i < 6; i++) formatter.queue.put(make_sector(zone_a, $sformatf("traffic_%0d", i)));
-  wait_gate_count(first + 2, 20000);
-  fw.expect_command(OP_OPEN, TABLE_EDGE, 0, 1, "open of edge bank 0 while its zone is active");
+  wait_gate_count(first + 2, 40000);
+  fw.expect_command(OP_OPEN, TABLE_EDGE, 0, 1, "open of the active zone's bank");
   load_code(code, 1, refused);
   check(!refused, "load of edge bank 1 under traffic");
+  fw.expect_command(OP_OPEN, TABLE_CODEBOOK, 0, 0,
+                    "open of a codebook bank the zone leaves disabled");
+  fw.expect_command(OP_OPEN, TABLE_CODEBOOK, 0, 0, "reopen of the same codebook bank");
+  apb.write(WIN_CODEBOOK, 32'h0000_0001);
+  fw.expect_command(OP_CLOSE, TABLE_CODEBOOK, 0, 0, "close of that codebook bank");
 
   // Arm zone B, then refuse a load of its bank
   fw.program_and_commit(zone_b);
-  fw.expect_command(OP_OPEN, TABLE_EDGE, 1, 1, "open of the armed zone's bank");
+  fw.expect_command(OP_OPEN, TABLE_EDGE, 1, 1, "open of the newly armed zone's bank");
   drain(200000);
 
   // Hold a zone B sector in flight with TREADY low, then move to zone A
@@ -246,21 +307,22 @@ task automatic test_apb_bank_in_use();
   sink.stall_until = 64'h7FFF_FFFF_FFFF_FFFF;
   first = formatter.gate_count;
   formatter.queue.put(make_sector(zone_b, "held_in_flight"));
-  wait_gate_count(first + 1, 20000);
+  wait_gate_count(first + 1, 40000);
   fw.program_and_commit(zone_a);
   formatter.queue.put(make_sector(zone_a, "after_move"));
-  wait_gate_count(first + 2, 20000);
-  apb.expect_read(REG_STATUS, 32'h1 << STATUS_BUSY, "STATUS busy with a sector in flight",
+  wait_gate_count(first + 2, 40000);
+  repeat (16) @(negedge clk);
+  apb.expect_read(REG_STATUS, 32'h1 << STATUS_BUSY, "STATUS busy with sectors in flight",
                   32'h1 << STATUS_BUSY);
-  fw.expect_command(OP_OPEN, TABLE_EDGE, 1, 1, "open of a bank a sector in flight uses");
+  apb.expect_read(REG_Z_FORMAT + ACTIVE_OFFSET, zone_a.word(REG_Z_FORMAT), "zone A active again");
+  fw.expect_command(OP_OPEN, TABLE_EDGE, 1, 1, "open of a bank that only a sector in flight uses");
 
   // Let the sectors leave and open the bank
   sink.stall_from = -1;
   drain(200000);
-  fw.expect_command(OP_OPEN, TABLE_EDGE, 1, 0, "open once the sector has left");
-  fw.expect_command(OP_CLOSE, TABLE_EDGE, 1, 1, "close of an empty edge list");
+  apb.expect_read(REG_STATUS, 32'h0, "STATUS idle after the drain", 32'h1 << STATUS_BUSY);
   load_code(code, 1, refused);
-  check(!refused, "reload of edge bank 1");
+  check(!refused, "load of edge bank 1 once its sector has left");
 endtask
 
 // Accesses during reset and in the first cycle after it
@@ -306,24 +368,26 @@ task automatic test_apb_reset_edges();
   check_eq("ID in the first cycle after reset", data, 32'h5750_0100);
   apb.expect_read(REG_Z_CODED, reset_value(REG_Z_CODED), "reset restored the shadow register");
 
-  // Hold a transfer across the end of reset
+  // Start a transfer in reset and finish it after reset
+  $display("tb_top:   setup phase in reset, access phase after it");
   @(negedge clk);
   bus.rst_n <= 1'b0;
-  ready_seen = 0;
-  bus.psel   <= 1'b1;
+  repeat (3) @(negedge clk);
+  bus.psel <= 1'b1;
+  bus.penable <= 1'b0;
   bus.pwrite <= 1'b1;
-  bus.paddr  <= REG_Z_LEAD;
+  bus.paddr <= REG_Z_LEAD;
   bus.pwdata <= 32'h0000_0777;
-  bus.pstrb  <= 4'hF;
+  bus.pstrb <= 4'hF;
   @(negedge clk);
+  bus.rst_n   <= 1'b1;
   bus.penable <= 1'b1;
   #1;
   ready_seen = (bus.pready === 1'b1) && (bus.pslverr === 1'b1);
   @(negedge clk);
   apb.idle();
-  check(ready_seen, "access phase in reset sees PREADY and PSLVERR high");
-  bus.rst_n <= 1'b1;
-  apb.expect_read(REG_Z_LEAD, reset_value(REG_Z_LEAD), "write during reset had no effect");
+  check(ready_seen, "access phase whose setup fell in reset ends with PSLVERR");
+  apb.expect_read(REG_Z_LEAD, reset_value(REG_Z_LEAD), "that transfer had no effect");
 endtask
 
 // Access errors of the register map
@@ -333,44 +397,87 @@ task automatic register_map_errors();
       REG_STATUS,
       REG_Z_FORMAT + ACTIVE_OFFSET,
       REG_Z_DET + ACTIVE_OFFSET,
+      REG_Z_START + ACTIVE_OFFSET,
       REG_METRICS,
+      REG_METRICS + 16'h28,
       REG_METRICS + 16'h3C
   };
-  logic [15:0] write_only[$] = '{REG_CMD, WIN_EDGE, WIN_CODEBOOK, WIN_BRANCH, REG_EDGE_PARAM};
+  logic [15:0] write_only[$] = '{
+      REG_CMD,
+      WIN_EDGE,
+      WIN_EDGE + 16'h7FC,
+      WIN_CODEBOOK,
+      WIN_BRANCH,
+      WIN_BRANCH + 16'h4C,
+      REG_EDGE_PARAM
+  };
   logic [15:0] unmapped[$] = '{
       16'h018,
       16'h0FC,
       16'h134,
+      16'h138,
       16'h13C,
       16'h158,
+      16'h15C,
       16'h170,
+      16'h1FC,
+      16'h270,
       16'h300,
       16'h30C,
       16'h334,
       16'h440,
       16'h0800,
       16'h1C50,
+      16'h1CFC,
       16'h1D04,
       16'h2000,
-      16'hFFFC
+      16'hFFFC,
+      16'h0001,
+      16'h0102,
+      16'h0203,
+      16'h1001
   };
+  logic [31:0] data;
+  bit error;
+  bit done;
 
   // Refuse writes to read-only registers without effect
   $display("tb_top:   checking register-map access errors");
   foreach (read_only[i]) apb.expect_write_error(read_only[i], 32'hFFFF_FFFF, "read-only register");
   apb.expect_read(REG_ID, 32'h5750_0100, "ID unchanged by a refused write");
+  apb.expect_read(REG_STATUS, 32'h0, "STATUS unchanged by a refused write", 32'hFF_03FF);
 
-  // Refuse reads of write-only registers and windows
-  foreach (write_only[i]) apb.expect_read_error(write_only[i], "write-only register");
+  // Read write-only registers and windows as zero
+  foreach (write_only[i]) apb.expect_read(write_only[i], 32'h0, "write-only register reads zero");
 
-  // Refuse unmapped addresses
+  // Refuse unmapped and unaligned addresses
   foreach (unmapped[i]) begin
     apb.expect_write_error(unmapped[i], 32'h0, "unmapped address");
     apb.expect_read_error(unmapped[i], "unmapped address");
   end
 
-  // Refuse unknown command codes and tables
+  // Refuse partial writes without effect
+  apb.write(REG_Z_LEAD, 32'h0000_1111);
+  apb.access(1'b1, REG_Z_LEAD, 32'h0000_2222, data, error, done, 0, 4'h3);
+  check(done && error, "write with PSTRB 0011 ends with PSLVERR");
+  apb.access(1'b1, REG_Z_LEAD, 32'h0000_3333, data, error, done, 0, 4'h0);
+  check(done && error, "write with PSTRB 0000 ends with PSLVERR");
+  apb.expect_read(REG_Z_LEAD, 32'h0000_1111, "partial writes had no effect");
+
+  // Refuse unknown command codes and table 3
   fw.expect_command(4'd0, 0, 0, 1, "command op 0");
   for (int op = 6; op < 16; op++) fw.expect_command(4'(op), 0, 0, 1, "undefined command op");
   fw.expect_command(OP_OPEN, 3, 1, 1, "open of table 3");
+  fw.expect_command(OP_CLOSE, 3, 0, 1, "close of table 3");
+  apb.expect_read(REG_STATUS, 32'h0, "refused commands opened nothing", 32'h3F << STATUS_OPEN_LSB);
+
+  // Read FLUSH as zero and PPROT ignored
+  apb.write(REG_CTRL, 32'h3);
+  apb.expect_read(REG_CTRL, 32'h1, "CTRL keeps HOLD_EN and reads FLUSH as zero");
+  apb.expect_read(REG_IRQ_STATUS, 32'h1 << `WP_IRQ_FLUSH, "FLUSH interrupt after a flush",
+                  32'h1 << `WP_IRQ_FLUSH);
+  apb.write(REG_CTRL, 32'h0);
+  apb.write(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
+  apb.expect_read(REG_IRQ_ENABLE, 32'h0000_00FF, "IRQ_ENABLE holds only its eight causes");
+  apb.write(REG_IRQ_ENABLE, 32'h0);
 endtask

@@ -267,6 +267,7 @@ module tb_top;
       end
     join_any
     disable fork;
+    scoreboard.report();
     if (!known) fail($sformatf("no test named %s", name));
     if (timed_out) fail($sformatf("watchdog: test did not finish in %0d cycles", limit));
     if (checks_passed + checks_failed == 0) fail("the test ran no check");
