@@ -1,4 +1,4 @@
-// wp_timing_loop
+// Timing loop
 `include "wp_defs.vh"
 
 module wp_timing_loop (
@@ -10,10 +10,296 @@ module wp_timing_loop (
     input  wire [ `WP_BEAT_W-1:0] eq_ideal,
     input  wire [  `WP_LANES-1:0] eq_erase,
     input  wire                   eq_gate,
+    input  wire                   ip_zps_valid,
+    input  wire [           15:0] ip_zps_bit,
+    input  wire [  `WP_NCO_W-1:0] ip_zps_freq,
     output wire [  `WP_NCO_W-1:0] tl_adj,
-    output wire                   tl_zps_valid,
-    output wire [            5:0] tl_zps_phase,
+    output wire                   tl_lock,
     output wire [           15:0] tl_freq
 );
+
+  localparam LANES = `WP_LANES;
+  localparam SMP_W = `WP_SMP_W;
+  localparam NCO_W = `WP_NCO_W;
+  localparam GAIN_W = 4;
+  localparam LEN_W = 8;
+  localparam POS_W = 17;
+  localparam PROD_W = 16;
+  localparam PAIR_W = 18;
+  localparam ERR_W = 19;
+  localparam WIDE_W = 27;
+  localparam FREQ_W = 16;
+  localparam PROP_SHIFT = 8;
+  localparam INT_SHIFT = 4;
+  localparam FREQ_SHIFT = 5;
+  localparam [POS_W-1:0] GUARD = 17'd12;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The settings record carries the fields of every front-end unit.
+  wire [`WP_FECFG_W-1:0] cfg = fe_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [     GAIN_W-1:0] cfg_kp_acq = cfg[`WP_F_KP_ACQ_LSB+:GAIN_W];
+  wire [     GAIN_W-1:0] cfg_ki_acq = cfg[`WP_F_KI_ACQ_LSB+:GAIN_W];
+  wire [     GAIN_W-1:0] cfg_kp_trk = cfg[`WP_F_KP_TRK_LSB+:GAIN_W];
+  wire [     GAIN_W-1:0] cfg_ki_trk = cfg[`WP_F_KI_TRK_LSB+:GAIN_W];
+  wire [      LEN_W-1:0] cfg_acq_len = cfg[`WP_F_ACQ_LEN_LSB+:LEN_W];
+
+  // Detect the gate edges and load the settings
+  reg                    gate_prev_reg;
+  wire                   rise = eq_gate & ~gate_prev_reg;
+  wire                   fall = ~eq_gate & gate_prev_reg;
+  wire                   restart = rise | fall;
+  reg  [     GAIN_W-1:0] kp_acq_reg;
+  reg  [     GAIN_W-1:0] ki_acq_reg;
+  reg  [     GAIN_W-1:0] kp_trk_reg;
+  reg  [     GAIN_W-1:0] ki_trk_reg;
+  reg  [      LEN_W-1:0] acq_len_reg;
+  wire [     GAIN_W-1:0] kp_acq = rise ? cfg_kp_acq : kp_acq_reg;
+  wire [     GAIN_W-1:0] ki_acq = rise ? cfg_ki_acq : ki_acq_reg;
+  wire [     GAIN_W-1:0] kp_trk = rise ? cfg_kp_trk : kp_trk_reg;
+  wire [     GAIN_W-1:0] ki_trk = rise ? cfg_ki_trk : ki_trk_reg;
+  wire [      LEN_W-1:0] acq_len = rise ? cfg_acq_len : acq_len_reg;
+
+  // Count the positions of the sector
+  reg  [      POS_W-1:0] pos_reg;
+  wire [      POS_W-1:0] pos = rise ? {POS_W{1'b0}} : pos_reg;
+  wire                   beat = eq_valid & eq_gate;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gate_prev_reg <= 1'b0;
+      kp_acq_reg    <= {GAIN_W{1'b0}};
+      ki_acq_reg    <= {GAIN_W{1'b0}};
+      kp_trk_reg    <= {GAIN_W{1'b0}};
+      ki_trk_reg    <= {GAIN_W{1'b0}};
+      acq_len_reg   <= {LEN_W{1'b0}};
+      pos_reg       <= {POS_W{1'b0}};
+    end else begin
+      gate_prev_reg <= eq_gate;
+      kp_acq_reg    <= kp_acq;
+      ki_acq_reg    <= ki_acq;
+      kp_trk_reg    <= kp_trk;
+      ki_trk_reg    <= ki_trk;
+      acq_len_reg   <= acq_len;
+      if (beat && pos != {{(POS_W - 2) {1'b1}}, 2'b00}) begin
+        pos_reg <= pos + 17'd4;
+      end else begin
+        pos_reg <= pos;
+      end
+    end
+  end
+
+  // Take the start values of the sector
+  reg              lock_reg;
+  reg  [POS_W-1:0] start_pos_reg;
+  wire             load = ip_zps_valid & eq_gate & ~lock_reg & ~restart;
+
+  // Keep the previous sample
+  reg  [SMP_W-1:0] last_data_reg;
+  reg  [SMP_W-1:0] last_ideal_reg;
+  reg              last_erase_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_data_reg  <= {SMP_W{1'b0}};
+      last_ideal_reg <= {SMP_W{1'b0}};
+      last_erase_reg <= 1'b0;
+    end else if (eq_valid) begin
+      last_data_reg  <= eq_data[3*SMP_W+:SMP_W];
+      last_ideal_reg <= eq_ideal[3*SMP_W+:SMP_W];
+      last_erase_reg <= eq_erase[LANES-1];
+    end
+  end
+
+  // Select the beats the detector runs on
+  wire active = beat && lock_reg && (pos >= start_pos_reg + GUARD);
+  wire held = (|eq_erase) | last_erase_reg;
+  wire acquire = pos < {{(POS_W - LEN_W) {1'b0}}, acq_len};
+
+  // Form the detector products
+  wire [SMP_W*(LANES+1)-1:0] data_all = {eq_data, last_data_reg};
+  wire [SMP_W*(LANES+1)-1:0] ideal_all = {eq_ideal, last_ideal_reg};
+  reg [PROD_W*LANES-1:0] early_reg;
+  reg [PROD_W*LANES-1:0] late_reg;
+
+  genvar g;
+
+  generate
+    for (g = 0; g < LANES; g = g + 1) begin : g_ted
+      wire signed [ SMP_W-1:0] data_now = data_all[(g+1)*SMP_W+:SMP_W];
+      wire signed [ SMP_W-1:0] data_prev = data_all[g*SMP_W+:SMP_W];
+      wire signed [ SMP_W-1:0] ideal_now = ideal_all[(g+1)*SMP_W+:SMP_W];
+      wire signed [ SMP_W-1:0] ideal_prev = ideal_all[g*SMP_W+:SMP_W];
+      wire signed [PROD_W-1:0] early = data_now * ideal_prev;
+      wire signed [PROD_W-1:0] late = data_prev * ideal_now;
+
+      always @(posedge clk) begin
+        early_reg[g*PROD_W+:PROD_W] <= early;
+        late_reg[g*PROD_W+:PROD_W]  <= late;
+      end
+    end
+  endgenerate
+
+  // Sum the detector terms
+  reg signed [PAIR_W-1:0] pair_low_reg;
+  reg signed [PAIR_W-1:0] pair_high_reg;
+
+  always @(posedge clk) begin
+    pair_low_reg <= sext_prod(
+        early_reg[0+:PROD_W]
+    ) - sext_prod(
+        late_reg[0+:PROD_W]
+    ) + sext_prod(
+        early_reg[PROD_W+:PROD_W]
+    ) - sext_prod(
+        late_reg[PROD_W+:PROD_W]
+    );
+    pair_high_reg <= sext_prod(
+        early_reg[2*PROD_W+:PROD_W]
+    ) - sext_prod(
+        late_reg[2*PROD_W+:PROD_W]
+    ) + sext_prod(
+        early_reg[3*PROD_W+:PROD_W]
+    ) - sext_prod(
+        late_reg[3*PROD_W+:PROD_W]
+    );
+  end
+
+  reg signed [ERR_W-1:0] err_reg;
+
+  always @(posedge clk) begin
+    err_reg <= {pair_low_reg[PAIR_W-1], pair_low_reg} + {pair_high_reg[PAIR_W-1], pair_high_reg};
+  end
+
+  // Scale by the loop gains
+  reg [GAIN_W-1:0] kp_reg;
+  reg [GAIN_W-1:0] ki_reg;
+  reg [GAIN_W-1:0] kp_stage_reg[0:1];
+  reg [GAIN_W-1:0] ki_stage_reg[0:1];
+
+  always @(posedge clk) begin
+    kp_stage_reg[0] <= acquire ? kp_acq : kp_trk;
+    ki_stage_reg[0] <= acquire ? ki_acq : ki_trk;
+    kp_stage_reg[1] <= kp_stage_reg[0];
+    ki_stage_reg[1] <= ki_stage_reg[0];
+    kp_reg          <= kp_stage_reg[1];
+    ki_reg          <= ki_stage_reg[1];
+  end
+
+  wire signed [WIDE_W-1:0] err_wide = {err_reg, {(WIDE_W - ERR_W) {1'b0}}};
+  wire signed [WIDE_W-1:0] prop_wide = (err_wide >>> (WIDE_W - ERR_W - PROP_SHIFT)) >>> kp_reg;
+  // The integral step always fits the correction width.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [WIDE_W-1:0] int_wide = (err_wide >>> (WIDE_W - ERR_W - INT_SHIFT)) >>> ki_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed  [ NCO_W-1:0] prop_step_reg;
+  reg signed  [ NCO_W-1:0] int_step_reg;
+
+  always @(posedge clk) begin
+    prop_step_reg <= sat_nco(prop_wide);
+    int_step_reg  <= int_wide[NCO_W-1:0];
+  end
+
+  // Pipeline valid chain
+  reg [3:0] active_reg;
+  reg [3:0] held_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      active_reg <= 4'd0;
+      held_reg   <= 4'd0;
+    end else begin
+      active_reg <= {active_reg[2:0], active} & {4{~restart}};
+      held_reg   <= {held_reg[2:0], held};
+    end
+  end
+
+  // Integrate and hold the proportional term
+  reg signed [NCO_W-1:0] freq_reg;
+  reg signed [NCO_W-1:0] prop_reg;
+  wire signed [NCO_W:0] freq_sum = {freq_reg[NCO_W-1], freq_reg} + {int_step_reg[NCO_W-1], int_step_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lock_reg      <= 1'b0;
+      start_pos_reg <= {POS_W{1'b0}};
+      freq_reg      <= {NCO_W{1'b0}};
+      prop_reg      <= {NCO_W{1'b0}};
+    end else if (restart) begin
+      lock_reg <= 1'b0;
+      freq_reg <= {NCO_W{1'b0}};
+      prop_reg <= {NCO_W{1'b0}};
+    end else if (load) begin
+      lock_reg      <= 1'b1;
+      start_pos_reg <= {1'b0, ip_zps_bit};
+      freq_reg      <= ip_zps_freq;
+      prop_reg      <= {NCO_W{1'b0}};
+    end else if (active_reg[3]) begin
+      if (held_reg[3]) begin
+        prop_reg <= {NCO_W{1'b0}};
+      end else begin
+        prop_reg <= prop_step_reg;
+        freq_reg <= sat_nco({{(WIDE_W - NCO_W - 1) {freq_sum[NCO_W]}}, freq_sum});
+      end
+    end
+  end
+
+  // Drive the interpolator
+  wire signed [   NCO_W:0] adj_sum = {freq_reg[NCO_W-1], freq_reg} + {prop_reg[NCO_W-1], prop_reg};
+  reg         [ NCO_W-1:0] adj_reg;
+  reg                      lock_out_reg;
+  reg         [FREQ_W-1:0] freq_out_reg;
+  wire signed [ NCO_W-1:0] freq_scaled = freq_reg >>> FREQ_SHIFT;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      adj_reg      <= {NCO_W{1'b0}};
+      lock_out_reg <= 1'b0;
+      freq_out_reg <= {FREQ_W{1'b0}};
+    end else begin
+      adj_reg      <= sat_nco({{(WIDE_W - NCO_W - 1) {adj_sum[NCO_W]}}, adj_sum});
+      lock_out_reg <= lock_reg;
+      if (lock_reg) begin
+        freq_out_reg <= sat_freq(freq_scaled);
+      end
+    end
+  end
+
+  assign tl_adj  = adj_reg;
+  assign tl_lock = lock_out_reg;
+  assign tl_freq = freq_out_reg;
+
+  function automatic signed [PAIR_W-1:0] sext_prod;
+    input [PROD_W-1:0] value;
+    begin
+      sext_prod = {{(PAIR_W - PROD_W) {value[PROD_W-1]}}, value};
+    end
+  endfunction
+
+  function automatic [NCO_W-1:0] sat_nco;
+    input signed [WIDE_W-1:0] value;
+    begin
+      if (value > $signed({{(WIDE_W - NCO_W + 1) {1'b0}}, {(NCO_W - 1) {1'b1}}})) begin
+        sat_nco = {1'b0, {(NCO_W - 1) {1'b1}}};
+      end else if (value < $signed({{(WIDE_W - NCO_W + 1) {1'b1}}, {(NCO_W - 1) {1'b0}}})) begin
+        sat_nco = {1'b1, {(NCO_W - 1) {1'b0}}};
+      end else begin
+        sat_nco = value[NCO_W-1:0];
+      end
+    end
+  endfunction
+
+  function automatic [FREQ_W-1:0] sat_freq;
+    input signed [NCO_W-1:0] value;
+    begin
+      if (value > $signed({{(NCO_W - FREQ_W + 1) {1'b0}}, {(FREQ_W - 1) {1'b1}}})) begin
+        sat_freq = {1'b0, {(FREQ_W - 1) {1'b1}}};
+      end else if (value < $signed({{(NCO_W - FREQ_W + 1) {1'b1}}, {(FREQ_W - 1) {1'b0}}})) begin
+        sat_freq = {1'b1, {(FREQ_W - 1) {1'b0}}};
+      end else begin
+        sat_freq = value[FREQ_W-1:0];
+      end
+    end
+  endfunction
 
 endmodule

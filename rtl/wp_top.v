@@ -94,8 +94,10 @@ module wp_top (
 
   // Timing loop
   wire [                   `WP_NCO_W-1:0] tl_adj;
-  wire                                    tl_zps_valid;
-  wire [                             5:0] tl_zps_phase;
+  wire                                    tl_lock;
+  wire                                    ip_zps_valid;
+  wire [                            15:0] ip_zps_bit;
+  wire [                   `WP_NCO_W-1:0] ip_zps_freq;
   wire [                            15:0] tl_freq;
 
   // Framing to buffer and scheduler
@@ -286,12 +288,14 @@ module wp_top (
       .cnd_erase   (cnd_erase),
       .cnd_gate    (cnd_gate),
       .tl_adj      (tl_adj),
-      .tl_zps_valid(tl_zps_valid),
-      .tl_zps_phase(tl_zps_phase),
+      .tl_lock     (tl_lock),
       .ip_valid    (ip_valid),
       .ip_data     (ip_data),
       .ip_erase    (ip_erase),
-      .ip_gate     (ip_gate)
+      .ip_gate     (ip_gate),
+      .ip_zps_valid(ip_zps_valid),
+      .ip_zps_bit  (ip_zps_bit),
+      .ip_zps_freq (ip_zps_freq)
   );
 
   wp_agc u_agc (
@@ -306,6 +310,7 @@ module wp_top (
       .eq_data (eq_data),
       .eq_ideal(eq_ideal),
       .eq_erase(eq_erase),
+      .eq_gate (eq_gate),
       .ag_valid(ag_valid),
       .ag_data (ag_data),
       .ag_erase(ag_erase),
@@ -338,9 +343,11 @@ module wp_top (
       .eq_ideal    (eq_ideal),
       .eq_erase    (eq_erase),
       .eq_gate     (eq_gate),
+      .ip_zps_valid(ip_zps_valid),
+      .ip_zps_bit  (ip_zps_bit),
+      .ip_zps_freq (ip_zps_freq),
       .tl_adj      (tl_adj),
-      .tl_zps_valid(tl_zps_valid),
-      .tl_zps_phase(tl_zps_phase),
+      .tl_lock     (tl_lock),
       .tl_freq     (tl_freq)
   );
 
