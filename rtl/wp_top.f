@@ -1,5 +1,7 @@
 rtl/wp_ram_sp.v
 rtl/wp_ram_1r1w.v
+rtl/wp_ctrl_zone.v
+rtl/wp_ctrl_tables.v
 rtl/wp_ctrl.v
 rtl/wp_metrics.v
 rtl/wp_cond.v
@@ -13,5 +15,6 @@ rtl/wp_sbuf_arb.v
 rtl/wp_sbuf.v
 rtl/wp_det.v
 rtl/wp_ldpc_dec.v
+rtl/wp_release_fetch.v
 rtl/wp_release.v
 rtl/wp_top.v
