@@ -8,6 +8,7 @@ module wp_acs #(
     input  wire                           clk,
     input  wire                           rst_n,
     input  wire                           advance,
+    input  wire                           clear,
     input  wire                           s_load,
     input  wire [         `WP_STATES-1:0] s_load_valid,
     input  wire                           s_step,
@@ -138,7 +139,7 @@ module wp_acs #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || clear) begin
       step_reg     <= 1'b0;
       out_step_reg <= 1'b0;
     end else if (advance) begin

@@ -40,6 +40,7 @@ module wp_acs_slice (
       .clk         (clk),
       .rst_n       (rst_n),
       .advance     (1'b1),
+      .clear       (1'b0),
       .s_load      (load_reg),
       .s_load_valid(load_valid_reg),
       .s_step      (step_reg),

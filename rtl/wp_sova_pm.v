@@ -1,0 +1,465 @@
+// SOVA path memory and emission
+`include "wp_defs.vh"
+
+module wp_sova_pm #(
+    parameter integer METRIC_W = 16,
+    parameter integer REL_W    = 8
+) (
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           advance,
+    input  wire                           discard,
+    input  wire [                    6:0] cfg_pmem,
+    input  wire                           cfg_precode,
+    input  wire                           s_load,
+    input  wire                           s_step,
+    input  wire [`WP_STATES*METRIC_W-1:0] s_metric,
+    input  wire [         `WP_STATES-1:0] s_valid,
+    input  wire [         `WP_STATES-1:0] s_decision,
+    input  wire [`WP_STATES*METRIC_W-1:0] s_diff,
+    input  wire [         `WP_STATES-1:0] s_both,
+    input  wire                           s_emit,
+    input  wire                           s_out,
+    input  wire                           s_seam,
+    input  wire                           s_last,
+    input  wire                           seam_need,
+    input  wire                           seam_in_valid,
+    input  wire [                    3:0] seam_in_state,
+    output wire [         `WP_STATES-1:0] m_keep,
+    output reg                            m_seam_valid,
+    output reg  [                    3:0] m_seam_state,
+    output wire                           m_out_valid,
+    output wire                           m_out_label,
+    output wire [              REL_W-1:0] m_out_rel,
+    output wire                           m_out_bit,
+    output reg                            m_conflict
+);
+
+  localparam integer STATES = `WP_STATES;
+  localparam integer DEPTH = `WP_PMEM_MAX;
+  localparam integer COLS = DEPTH + 2;
+  localparam integer OUT_COL = DEPTH;
+  localparam integer PREF_COL = DEPTH - 2;
+  localparam [REL_W-1:0] REL_MAX = {REL_W{1'b1}};
+
+  localparam [2:0] PM_RUN = 3'd0;
+  localparam [2:0] PM_WAIT = 3'd1;
+  localparam [2:0] PM_SIGMA = 3'd2;
+  localparam [2:0] PM_DELTA = 3'd3;
+  localparam [2:0] PM_FLUSH = 3'd4;
+
+  genvar t, c;
+  integer i;
+
+  // Insertion column from the path memory length
+  localparam [6:0] LENGTH_MIN = `WP_PMEM_MIN;
+  localparam [6:0] LENGTH_MAX = `WP_PMEM_MAX;
+
+  wire [6:0] length = (cfg_pmem < LENGTH_MIN) ? LENGTH_MIN :
+      (cfg_pmem > LENGTH_MAX) ? LENGTH_MAX : cfg_pmem;
+  wire [6:0] insert_at = LENGTH_MAX - length;
+  reg [COLS-1:0] insert_col_reg;
+
+  always @(posedge clk) begin
+    for (i = 0; i < COLS; i = i + 1) begin
+      insert_col_reg[i] <= (insert_at == i[6:0]);
+    end
+  end
+
+  // Survivor bits and reliabilities
+  reg [COLS-1:0] bits_reg[0:STATES-1];
+  reg [REL_W-1:0] rel_reg[0:STATES-1][0:COLS-2];
+
+  reg [2:0] state_reg;
+  reg [6:0] flush_count_reg;
+  reg [1:0] wait_count_reg;
+  reg [STATES-1:0] sigma_reg;
+  reg [METRIC_W-1:0] sigma_metric_reg;
+  reg [STATES-1:0] final_valid_reg;
+  reg [STATES*REL_W-1:0] delta_reg;
+
+  wire take_step = advance & s_step & (state_reg == PM_RUN);
+  wire shift = advance & (state_reg == PM_FLUSH);
+
+  // Emitted bit of each state
+  wire [STATES-1:0] out_bits;
+
+  generate
+    for (t = 0; t < STATES; t = t + 1) begin : g_out_bit
+      localparam integer PA = t / 2;
+      localparam integer PB = t / 2 + STATES / 2;
+      assign out_bits[t] = s_decision[t] ? bits_reg[PB][OUT_COL-1] : bits_reg[PA][OUT_COL-1];
+    end
+  endgenerate
+
+  // Best state pipeline and preference tap
+  reg [STATES-1:0] best_reg;
+  reg [STATES-1:0] pref_tap_reg;
+  wire preferred = |(best_reg & pref_tap_reg);
+
+  // Choose the emitted bit and invalidate disagreeing survivors
+  wire exists_one = |(s_valid & out_bits);
+  wire exists_zero = |(s_valid & ~out_bits);
+  wire emitted = preferred ? exists_one : ~exists_zero;
+  wire [STATES-1:0] agree = ~(out_bits ^{STATES{emitted}});
+  wire filter = s_step & s_emit & (state_reg == PM_RUN);
+
+  assign m_keep = filter ? agree : {STATES{1'b1}};
+
+  wire [STATES-1:0] valid_kept = s_valid & m_keep;
+
+  // Exchange survivors and update reliabilities
+  generate
+    for (t = 0; t < STATES; t = t + 1) begin : g_row
+      localparam integer PA = t / 2;
+      localparam integer PB = t / 2 + STATES / 2;
+      localparam [3:0] T4 = t;
+
+      wire [METRIC_W-1:0] diff = s_diff[t*METRIC_W+:METRIC_W];
+      wire [METRIC_W-1:0] magnitude = diff[METRIC_W-1] ? (~diff + 1'b1) : diff;
+      wire [REL_W-1:0] delta = (|magnitude[METRIC_W-1:REL_W]) ? REL_MAX : magnitude[REL_W-1:0];
+      wire pick_b = s_decision[t];
+
+      for (c = 0; c < COLS; c = c + 1) begin : g_col
+        wire init_bit;
+        if (c >= 3) begin : g_init_full
+          assign init_bit = (insert_col_reg[c] & T4[0]) | (insert_col_reg[c-1] & T4[1]) |
+              (insert_col_reg[c-2] & T4[2]) | (insert_col_reg[c-3] & T4[3]);
+        end else if (c == 2) begin : g_init_2
+          assign init_bit = (insert_col_reg[c] & T4[0]) | (insert_col_reg[c-1] & T4[1]) |
+              (insert_col_reg[c-2] & T4[2]);
+        end else if (c == 1) begin : g_init_1
+          assign init_bit = (insert_col_reg[c] & T4[0]) | (insert_col_reg[c-1] & T4[1]);
+        end else begin : g_init_0
+          assign init_bit = insert_col_reg[c] & T4[0];
+        end
+
+        // Survivor bit
+        wire shifted_bit;
+        wire own_bit;
+        if (c == 0) begin : g_first
+          assign shifted_bit = T4[0];
+          assign own_bit = bits_reg[t][c];
+        end else begin : g_next
+          assign shifted_bit = insert_col_reg[c] ? T4[0] :
+              (pick_b ? bits_reg[PB][c-1] : bits_reg[PA][c-1]);
+          assign own_bit = bits_reg[t][c-1];
+        end
+
+        always @(posedge clk) begin
+          if (s_load) begin
+            bits_reg[t][c] <= init_bit;
+          end else if (take_step) begin
+            bits_reg[t][c] <= shifted_bit;
+          end else if (shift) begin
+            bits_reg[t][c] <= own_bit;
+          end
+        end
+
+        // Reliability
+        if (c < COLS - 1) begin : g_rel
+          wire [REL_W-1:0] rel_new;
+          wire [REL_W-1:0] rel_own;
+          if (c == 0) begin : g_rel_first
+            assign rel_new = REL_MAX;
+            assign rel_own = rel_reg[t][c];
+          end else begin : g_rel_next
+            wire label_a = bits_reg[PA][c-1] ^ (cfg_precode & bits_reg[PA][c]);
+            wire label_b = bits_reg[PB][c-1] ^ (cfg_precode & bits_reg[PB][c]);
+            wire [REL_W-1:0] rel_survivor = pick_b ? rel_reg[PB][c-1] : rel_reg[PA][c-1];
+            wire update = s_both[t] & (label_a ^ label_b) & (delta < rel_survivor);
+            assign rel_new = insert_col_reg[c] ? REL_MAX : (update ? delta : rel_survivor);
+            assign rel_own = rel_reg[t][c-1];
+          end
+
+          always @(posedge clk) begin
+            if (s_load) begin
+              rel_reg[t][c] <= REL_MAX;
+            end else if (take_step) begin
+              rel_reg[t][c] <= rel_new;
+            end else if (shift) begin
+              rel_reg[t][c] <= rel_own;
+            end
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // Compare every pair of metrics
+  reg  [STATES*STATES-1:0] beats_reg;
+  reg  [       STATES-1:0] valid_kept_reg;
+  wire [STATES*STATES-1:0] beats_next;
+
+  generate
+    for (t = 0; t < STATES; t = t + 1) begin : g_beat_row
+      for (c = 0; c < STATES; c = c + 1) begin : g_beat_col
+        if (t < c) begin : g_upper
+          wire [METRIC_W-1:0] difference = s_metric[c*METRIC_W+:METRIC_W] -
+              s_metric[t*METRIC_W+:METRIC_W];
+          assign beats_next[t*STATES+c] = ~difference[METRIC_W-1];
+        end else if (t > c) begin : g_lower
+          assign beats_next[t*STATES+c] = ~beats_next[c*STATES+t];
+        end else begin : g_self
+          assign beats_next[t*STATES+c] = 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  // Hold the last processed step so that the window end sees its best state
+  always @(posedge clk) begin
+    if (take_step) begin
+      beats_reg      <= beats_next;
+      valid_kept_reg <= valid_kept;
+    end
+  end
+
+  // Select the best state one-hot
+  wire [STATES-1:0] best_next;
+
+  generate
+    for (t = 0; t < STATES; t = t + 1) begin : g_best
+      assign best_next[t] = valid_kept_reg[t] & (&(beats_reg[t*STATES+:STATES] | ~valid_kept_reg));
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (s_load) begin
+      best_reg     <= {STATES{1'b0}};
+      pref_tap_reg <= {STATES{1'b0}};
+    end else if (advance) begin
+      best_reg <= best_next;
+      for (i = 0; i < STATES; i = i + 1) begin
+        pref_tap_reg[i] <= bits_reg[i][PREF_COL];
+      end
+    end
+  end
+
+  // Window end and flush control
+  wire [STATES-1:0] seam_onehot = {{(STATES - 1) {1'b0}}, 1'b1} << seam_in_state;
+  wire seam_ok = |(seam_onehot & final_valid_reg);
+  wire seam_ready = ~seam_need | seam_in_valid;
+  reg [METRIC_W-1:0] sigma_metric;
+  integer m;
+
+
+  always @* begin
+    sigma_metric = {METRIC_W{1'b0}};
+    for (m = 0; m < STATES; m = m + 1) begin
+      sigma_metric = sigma_metric | ({METRIC_W{sigma_reg[m]}} & s_metric[m*METRIC_W+:METRIC_W]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || discard) begin
+      state_reg       <= PM_RUN;
+      wait_count_reg  <= 2'd0;
+      flush_count_reg <= 7'd0;
+      m_conflict      <= 1'b0;
+    end else begin
+      m_conflict <= 1'b0;
+      if (advance) begin
+        case (state_reg)
+          PM_RUN: begin
+            if (take_step && s_last) begin
+              state_reg      <= PM_WAIT;
+              wait_count_reg <= 2'd0;
+            end
+          end
+          PM_WAIT: begin
+            if (wait_count_reg != 2'd2) begin
+              wait_count_reg <= wait_count_reg + 2'd1;
+            end else if (seam_ready) begin
+              state_reg  <= PM_SIGMA;
+              m_conflict <= seam_need & ~seam_ok;
+            end
+          end
+          PM_SIGMA: begin
+            state_reg <= PM_DELTA;
+          end
+          PM_DELTA: begin
+            state_reg       <= PM_FLUSH;
+            flush_count_reg <= length;
+          end
+          PM_FLUSH: begin
+            flush_count_reg <= flush_count_reg - 7'd1;
+            if (flush_count_reg == 7'd1) begin
+              state_reg <= PM_RUN;
+            end
+          end
+          default: state_reg <= PM_RUN;
+        endcase
+      end
+    end
+  end
+
+  // Seam state, final valid set and metric offsets
+  always @(posedge clk) begin
+    if (take_step && s_last) begin
+      final_valid_reg <= valid_kept;
+    end
+    if (advance && state_reg == PM_WAIT && wait_count_reg == 2'd2 && seam_ready) begin
+      sigma_reg <= (seam_need && seam_ok) ? seam_onehot : best_reg;
+    end
+    if (advance && state_reg == PM_SIGMA) begin
+      sigma_metric_reg <= sigma_metric;
+    end
+  end
+
+  generate
+    for (t = 0; t < STATES; t = t + 1) begin : g_delta
+      wire [METRIC_W-1:0] offset = s_metric[t*METRIC_W+:METRIC_W] - sigma_metric_reg;
+      wire [REL_W-1:0] clamped = offset[METRIC_W-1] ? {REL_W{1'b0}} :
+          (|offset[METRIC_W-2:REL_W]) ? REL_MAX : offset[REL_W-1:0];
+      always @(posedge clk) begin
+        if (advance && state_reg == PM_DELTA) begin
+          delta_reg[t*REL_W+:REL_W] <= clamped;
+        end
+      end
+    end
+  endgenerate
+
+  // Export the seam state of a warm-up window
+  reg [1:0] seam_count_reg;
+  reg [2:0] seam_shift_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || discard || s_load) begin
+      seam_count_reg <= 2'd0;
+      seam_shift_reg <= 3'd0;
+      m_seam_valid   <= 1'b0;
+      m_seam_state   <= 4'd0;
+    end else begin
+      m_seam_valid <= 1'b0;
+      if (take_step && s_seam) begin
+        seam_shift_reg <= {seam_shift_reg[1:0], emitted};
+        seam_count_reg <= seam_count_reg + 2'd1;
+        if (seam_count_reg == 2'd3) begin
+          m_seam_valid <= 1'b1;
+          m_seam_state <= {seam_shift_reg, emitted};
+        end
+      end
+    end
+  end
+
+  // Tap the output column
+  reg [STATES-1:0] tap_bit_reg;
+  reg [STATES-1:0] tap_label_reg;
+  reg [STATES*REL_W-1:0] tap_rel_reg;
+  reg [1:0] out_pipe_reg;
+  reg [1:0] term_pipe_reg;
+
+  always @(posedge clk) begin
+    if (advance) begin
+      for (i = 0; i < STATES; i = i + 1) begin
+        tap_bit_reg[i] <= bits_reg[i][OUT_COL];
+        tap_label_reg[i] <= bits_reg[i][OUT_COL] ^ (cfg_precode & bits_reg[i][OUT_COL+1]);
+        tap_rel_reg[i*REL_W+:REL_W] <= rel_reg[i][OUT_COL];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || discard) begin
+      out_pipe_reg  <= 2'd0;
+      term_pipe_reg <= 2'd0;
+    end else if (advance) begin
+      out_pipe_reg  <= {out_pipe_reg[0], (take_step & s_out) | shift};
+      term_pipe_reg <= {term_pipe_reg[0], shift};
+    end
+  end
+
+  // Select the soft output and mask the terminal competitors
+  wire terminal = term_pipe_reg[1];
+  wire [STATES-1:0] chooser = terminal ? sigma_reg : best_reg;
+  wire chosen_bit = |(chooser & tap_bit_reg);
+  wire chosen_label = |(chooser & tap_label_reg);
+  reg [REL_W-1:0] chosen_rel;
+  integer r;
+  wire [STATES-1:0] competitor = {STATES{terminal}} & final_valid_reg & ~sigma_reg &
+      (tap_label_reg ^ {STATES{chosen_label}});
+
+  always @* begin
+    chosen_rel = {REL_W{1'b0}};
+    for (r = 0; r < STATES; r = r + 1) begin
+      chosen_rel = chosen_rel | ({REL_W{chooser[r]}} & tap_rel_reg[r*REL_W+:REL_W]);
+    end
+  end
+
+  reg [STATES*REL_W-1:0] masked_reg;
+  reg [REL_W-1:0] rel_stage1_reg;
+  reg label_stage1_reg;
+  reg bit_stage1_reg;
+  reg [4*REL_W-1:0] quarter_reg;
+  reg [REL_W-1:0] rel_stage2_reg;
+  reg label_stage2_reg;
+  reg bit_stage2_reg;
+  reg [REL_W-1:0] rel_out_reg;
+  reg label_out_reg;
+  reg bit_out_reg;
+  reg [2:0] valid_stage_reg;
+
+  always @(posedge clk) begin
+    if (advance) begin
+      for (i = 0; i < STATES; i = i + 1) begin
+        masked_reg[i*REL_W+:REL_W] <= competitor[i] ? delta_reg[i*REL_W+:REL_W] : REL_MAX;
+      end
+      rel_stage1_reg   <= chosen_rel;
+      label_stage1_reg <= chosen_label;
+      bit_stage1_reg   <= chosen_bit;
+    end
+  end
+
+  // Reduce the competitor offsets to their minimum
+  function automatic [REL_W-1:0] smaller;
+    input [REL_W-1:0] a;
+    input [REL_W-1:0] b;
+    begin
+      smaller = (b < a) ? b : a;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (advance) begin
+      for (i = 0; i < 4; i = i + 1) begin
+        quarter_reg[i*REL_W+:REL_W] <= smaller(
+            smaller(
+                masked_reg[(4*i)*REL_W+:REL_W], masked_reg[(4*i+1)*REL_W+:REL_W]
+            ),
+            smaller(
+                masked_reg[(4*i+2)*REL_W+:REL_W], masked_reg[(4*i+3)*REL_W+:REL_W])
+        );
+      end
+      rel_stage2_reg <= rel_stage1_reg;
+      label_stage2_reg <= label_stage1_reg;
+      bit_stage2_reg <= bit_stage1_reg;
+      rel_out_reg <= smaller(
+          smaller(
+              smaller(
+                  quarter_reg[0+:REL_W], quarter_reg[REL_W+:REL_W]
+              ),
+              smaller(
+                  quarter_reg[2*REL_W+:REL_W], quarter_reg[3*REL_W+:REL_W])
+          ),
+          rel_stage2_reg
+      );
+      label_out_reg <= label_stage2_reg;
+      bit_out_reg <= bit_stage2_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || discard) begin
+      valid_stage_reg <= 3'd0;
+    end else if (advance) begin
+      valid_stage_reg <= {valid_stage_reg[1:0], out_pipe_reg[1]};
+    end
+  end
+
+  assign m_out_valid = valid_stage_reg[2];
+  assign m_out_label = label_out_reg;
+  assign m_out_rel   = rel_out_reg;
+  assign m_out_bit   = bit_out_reg;
+
+endmodule
