@@ -14,6 +14,14 @@ rtl/wp_sched.v
 rtl/wp_sbuf_arb.v
 rtl/wp_sbuf.v
 rtl/wp_det.v
+rtl/wp_ldpc_rotate_stage.v
+rtl/wp_ldpc_rotate.v
+rtl/wp_ldpc_edges.v
+rtl/wp_ldpc_layout.v
+rtl/wp_ldpc_read.v
+rtl/wp_ldpc_write.v
+rtl/wp_ldpc_popcount.v
+rtl/wp_ldpc_final.v
 rtl/wp_ldpc_dec.v
 rtl/wp_release_fetch.v
 rtl/wp_release.v

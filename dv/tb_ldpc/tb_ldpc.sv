@@ -1,0 +1,670 @@
+// LDPC decoder unit bench
+`timescale 1ps / 1ps
+`include "wp_defs.vh"
+
+module tb_ldpc;
+
+  import "DPI-C" function void tb_seed(input int seed);
+  import "DPI-C" function int tb_code_load(input string path);
+  import "DPI-C" function int tb_code_info(
+    input int h,
+    input int what
+  );
+  import "DPI-C" function int tb_code_word(
+    input int h,
+    input int i
+  );
+  import "DPI-C" function int tb_case(
+    input int  h,
+    input int  pper,
+    input int  coded,
+    input int  kind,
+    input real sigma,
+    input real scale
+  );
+  import "DPI-C" function int tb_case_errors(input int h);
+  import "DPI-C" function void tb_llr_block(
+    input int b,
+    output bit [`WP_BLK_LLR_W-1:0] data
+  );
+  import "DPI-C" function void tb_store_ext(
+    input int b,
+    input bit [`WP_BLK_LLR_W-1:0] data
+  );
+  import "DPI-C" function void tb_store_hard(
+    input int b,
+    input bit [`WP_Z-1:0] data
+  );
+  import "DPI-C" function void tb_clear_design();
+  import "DPI-C" function int tb_model(
+    input  int h,
+    input  int pper,
+    input  int coded,
+    input  int lbud,
+    input  int stop_after,
+    output int iters,
+    output int unsat
+  );
+  import "DPI-C" function int tb_compare(input int h);
+  import "DPI-C" function int tb_model_errors(input int h);
+
+  localparam int HALF_PERIOD_PS = 833;
+  localparam int DECODE_LIMIT = 100000;
+  localparam int KIND_ZERO = 0;
+  localparam int KIND_CODEWORD = 1;
+  localparam int KIND_RANDOM = 2;
+  localparam int D_4K = 32768;
+  localparam int D_512 = 4096;
+
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+
+  always begin
+    #(HALF_PERIOD_PS) clk = 1'b1;
+    #(HALF_PERIOD_PS + 1) clk = 1'b0;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Design under test
+  logic                      dp_flush = 1'b0;
+  logic                      tbl_wr_valid = 1'b0;
+  logic [    `WP_TSEL_W-1:0] tbl_wr_sel = '0;
+  logic                      tbl_wr_bank = 1'b0;
+  logic [   `WP_TADDR_W-1:0] tbl_wr_addr = '0;
+  logic [              31:0] tbl_wr_data = '0;
+  logic                      dec_start_valid = 1'b0;
+  logic                      dec_start_ready;
+  logic [    `WP_SLOT_W-1:0] dec_slot = '0;
+  logic [   `WP_STORE_W-1:0] dec_store = '0;
+  logic [    `WP_BIND_W-1:0] dec_bind = '0;
+  logic                      dec_stop = 1'b0;
+  logic                      dec_done_valid;
+  logic                      dec_done_conv;
+  logic [  `WP_TU_LOC_W-1:0] dec_done_iters;
+  logic [`WP_TU_UNSAT_W-1:0] dec_done_unsat;
+  logic [              15:0] dec_done_stalls;
+  logic [              15:0] dec_iter_cycles;
+  logic                      dld_valid;
+  logic                      dld_ready = 1'b0;
+  logic [    `WP_SLOT_W-1:0] dld_slot;
+  logic [     `WP_BLK_W-1:0] dld_block;
+  logic                      dld_rsp_valid = 1'b0;
+  logic [ `WP_BLK_LLR_W-1:0] dld_rsp_data = '0;
+  logic                      dext_valid;
+  logic                      dext_ready = 1'b0;
+  logic [    `WP_SLOT_W-1:0] dext_slot;
+  logic [     `WP_BLK_W-1:0] dext_block;
+  logic [ `WP_BLK_LLR_W-1:0] dext_data;
+  logic                      ddec_valid;
+  logic                      ddec_ready = 1'b0;
+  logic [   `WP_STORE_W-1:0] ddec_store;
+  logic [     `WP_BLK_W-1:0] ddec_block;
+  logic [         `WP_Z-1:0] ddec_data;
+
+  wp_ldpc_dec u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .dp_flush       (dp_flush),
+      .tbl_wr_valid   (tbl_wr_valid),
+      .tbl_wr_sel     (tbl_wr_sel),
+      .tbl_wr_bank    (tbl_wr_bank),
+      .tbl_wr_addr    (tbl_wr_addr),
+      .tbl_wr_data    (tbl_wr_data),
+      .dec_start_valid(dec_start_valid),
+      .dec_start_ready(dec_start_ready),
+      .dec_slot       (dec_slot),
+      .dec_store      (dec_store),
+      .dec_bind       (dec_bind),
+      .dec_stop       (dec_stop),
+      .dec_done_valid (dec_done_valid),
+      .dec_done_conv  (dec_done_conv),
+      .dec_done_iters (dec_done_iters),
+      .dec_done_unsat (dec_done_unsat),
+      .dec_done_stalls(dec_done_stalls),
+      .dec_iter_cycles(dec_iter_cycles),
+      .dld_valid      (dld_valid),
+      .dld_ready      (dld_ready),
+      .dld_slot       (dld_slot),
+      .dld_block      (dld_block),
+      .dld_rsp_valid  (dld_rsp_valid),
+      .dld_rsp_data   (dld_rsp_data),
+      .dext_valid     (dext_valid),
+      .dext_ready     (dext_ready),
+      .dext_slot      (dext_slot),
+      .dext_block     (dext_block),
+      .dext_data      (dext_data),
+      .ddec_valid     (ddec_valid),
+      .ddec_ready     (ddec_ready),
+      .ddec_store     (ddec_store),
+      .ddec_block     (ddec_block),
+      .ddec_data      (ddec_data)
+  );
+
+  // Buffer side: random ready and in-order load responses after a random latency
+  int ready_load_pct = 75;
+  int ready_ext_pct = 70;
+  int ready_dec_pct = 80;
+  int latency_min = 2;
+  int latency_spread = 3;
+  int expect_slot = 0;
+  int expect_store = 0;
+  int pending_block[$];
+  longint pending_due[$];
+  longint last_due = 0;
+  int ext_seen[`WP_NB_MAX];
+  int dec_seen[`WP_NB_MAX];
+  int port_errors = 0;
+  bit [`WP_BLK_LLR_W-1:0] block_data;
+
+  always @(posedge clk) begin
+    dld_ready     <= ($urandom_range(99) < ready_load_pct);
+    dext_ready    <= ($urandom_range(99) < ready_ext_pct);
+    ddec_ready    <= ($urandom_range(99) < ready_dec_pct);
+    dld_rsp_valid <= 1'b0;
+    if (!rst_n || dp_flush) begin
+      pending_block.delete();
+      pending_due.delete();
+    end else begin
+      if (dld_valid && dld_ready) begin
+        longint due = cycle + latency_min + $urandom_range(latency_spread);
+        if (due <= last_due) due = last_due + 1;
+        last_due = due;
+        if (dld_slot != expect_slot[`WP_SLOT_W-1:0]) port_errors++;
+        pending_block.push_back(dld_block);
+        pending_due.push_back(due);
+      end
+      if (pending_block.size() != 0 && pending_due[0] <= cycle) begin
+        tb_llr_block(pending_block[0], block_data);
+        dld_rsp_valid <= 1'b1;
+        dld_rsp_data  <= block_data;
+        void'(pending_block.pop_front());
+        void'(pending_due.pop_front());
+      end
+      if (dext_valid && dext_ready) begin
+        if (dext_slot != expect_slot[`WP_SLOT_W-1:0]) port_errors++;
+        tb_store_ext(dext_block, dext_data);
+        ext_seen[dext_block]++;
+      end
+      if (ddec_valid && ddec_ready) begin
+        if (ddec_store != expect_store[`WP_STORE_W-1:0]) port_errors++;
+        tb_store_hard(ddec_block, ddec_data);
+        dec_seen[ddec_block]++;
+      end
+    end
+  end
+
+  // Debug trace of the final pass
+  bit trace = 0;
+  always @(posedge clk) begin
+    if (trace && u_dut.st_final && u_dut.capture_valid_reg)
+      $display(
+          "trace %0d: final block %0d pad_from %0d app0 %0d llr0 %0d",
+          cycle,
+          u_dut.capture_block_reg,
+          u_dut.capture_pad_reg,
+          $signed(
+              u_dut.app_rdata[8:0]
+          ),
+          $signed(
+              u_dut.capture_data_reg[5:0]
+          )
+      );
+    if (trace && u_dut.st_load && u_dut.capture_valid_reg)
+      $display(
+          "trace %0d: load col %0d pad_from %0d word0 %0d",
+          cycle,
+          u_dut.capture_col_reg,
+          u_dut.capture_pad_reg,
+          $signed(
+              u_dut.load_word[8:0]
+          )
+      );
+  end
+
+  // Interlock stall breakdown
+  longint stall_scoreboard = 0;
+  longint stall_layer_end = 0;
+  longint stall_iteration = 0;
+
+  always @(posedge clk) begin
+    if (u_dut.st_iter && u_dut.head_valid && !u_dut.issue_iter) begin
+      if (u_dut.head_pending) stall_scoreboard++;
+      else if (u_dut.hold_layer_end) stall_layer_end++;
+      else if (u_dut.hold_iteration) stall_iteration++;
+    end
+  end
+
+  // Bookkeeping
+  int tests_passed = 0;
+  int tests_failed = 0;
+  int checks_failed;
+  int checks_passed;
+  int code_h[string];
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      checks_passed++;
+    end else begin
+      checks_failed++;
+      $display("tb_ldpc:   check failed: %s", what);
+    end
+  endtask
+
+  task automatic finish_test(input string name, input longint started);
+    if (checks_passed + checks_failed == 0) begin
+      checks_failed++;
+      $display("tb_ldpc:   the test ran no check");
+    end
+    if (checks_failed == 0) begin
+      tests_passed++;
+      $display("TEST %s PASS (%0d checks, %0d cycles)", name, checks_passed, cycle - started);
+    end else begin
+      tests_failed++;
+      $display("TEST %s FAIL (%0d of %0d checks failed)", name, checks_failed,
+               checks_failed + checks_passed);
+    end
+  endtask
+
+  // Table bus writes
+  task automatic table_write(input bit bank, input int addr, input int data);
+    @(posedge clk);
+    tbl_wr_valid <= 1'b1;
+    tbl_wr_sel   <= `WP_TSEL_EDGE;
+    tbl_wr_bank  <= bank;
+    tbl_wr_addr  <= addr[`WP_TADDR_W-1:0];
+    tbl_wr_data  <= data;
+    @(posedge clk);
+    tbl_wr_valid <= 1'b0;
+  endtask
+
+  task automatic load_code(input string name, input bit bank);
+    int h = code_h[name];
+    int edges = tb_code_info(h, 0);
+    $display("tb_ldpc: loading %s (%0d edges) into edge bank %0d", name, edges, bank);
+    for (int i = 0; i < edges; i++) table_write(bank, i, tb_code_word(h, i));
+    table_write(bank, 'h3FF, tb_code_word(h, -1));
+  endtask
+
+  function automatic bit [`WP_BIND_W-1:0] make_bind(input int h, input bit bank, input int pper,
+                                                    input int coded, input int lbud);
+    bit [`WP_BIND_W-1:0] record = '0;
+    record[`WP_B_SIZE4K_BIT] = (coded > D_512);
+    record[`WP_B_NB_LSB+:`WP_NB_W] = tb_code_info(h, 1);
+    record[`WP_B_MB_LSB+:`WP_MB_W] = tb_code_info(h, 2);
+    record[`WP_B_PPER_LSB+:`WP_B_PPER_W] = pper;
+    record[`WP_B_EBANK_BIT] = bank;
+    record[`WP_B_CODED_LSB+:`WP_B_CODED_W] = coded;
+    record[`WP_B_LBUD_LSB+:`WP_B_LBUD_W] = lbud;
+    record[`WP_B_GBUD_LSB+:`WP_B_GBUD_W] = 3'd4;
+    return record;
+  endfunction
+
+  // One decode as seen from the scheduler
+  typedef struct {
+    int h;
+    bit bank;
+    int pper;
+    int coded;
+    int lbud;
+    int slot;
+    int store;
+    int stop_at;
+  } decode_t;
+
+  typedef struct {
+    bit     done;
+    int     conv;
+    int     iters;
+    int     unsat;
+    int     stalls;
+    int     iter_cycles;
+    longint cycles;
+  } result_t;
+
+  task automatic start_decode(input decode_t d);
+    expect_slot  = d.slot;
+    expect_store = d.store;
+    for (int b = 0; b < `WP_NB_MAX; b++) begin
+      ext_seen[b] = 0;
+      dec_seen[b] = 0;
+    end
+    tb_clear_design();
+    dec_slot        <= d.slot[`WP_SLOT_W-1:0];
+    dec_store       <= d.store[`WP_STORE_W-1:0];
+    dec_bind        <= make_bind(d.h, d.bank, d.pper, d.coded, d.lbud);
+    dec_start_valid <= 1'b1;
+    do @(posedge clk); while (!dec_start_ready);
+    dec_start_valid <= 1'b0;
+  endtask
+
+  task automatic wait_done(input decode_t d, input longint started, output result_t r);
+    longint limit = started + DECODE_LIMIT;
+    r.done = 1'b0;
+    while (cycle < limit) begin
+      @(posedge clk);
+      if (d.stop_at >= 0 && cycle - started >= d.stop_at) dec_stop <= 1'b1;
+      if (dec_done_valid) begin
+        r.done        = 1'b1;
+        r.conv        = dec_done_conv;
+        r.iters       = dec_done_iters;
+        r.unsat       = dec_done_unsat;
+        r.stalls      = dec_done_stalls;
+        r.iter_cycles = dec_iter_cycles;
+        r.cycles      = cycle - started;
+        break;
+      end
+    end
+    dec_stop <= 1'b0;
+  endtask
+
+  // Compare a finished decode with the model
+  task automatic check_decode(input string name, input decode_t d, input result_t r,
+                              input int want_conv);
+    int m_conv, m_iters, m_unsat, m_free_iters, m_free_unsat, nb, mb, bad, missing;
+    real per_layer;
+    nb = tb_code_info(d.h, 1);
+    mb = tb_code_info(d.h, 2);
+    check(r.done, $sformatf("%s: decode finished within %0d cycles", name, DECODE_LIMIT));
+    if (!r.done) return;
+
+    void'(tb_model(d.h, d.pper, d.coded, d.lbud, -1, m_free_iters, m_free_unsat));
+    if (d.stop_at >= 0 && r.iters < m_free_iters) begin
+      check(r.iters >= 1, "a cut decode runs at least one local iteration");
+      m_conv = tb_model(d.h, d.pper, d.coded, d.lbud, r.iters, m_iters, m_unsat);
+    end else begin
+      m_conv = tb_model(d.h, d.pper, d.coded, d.lbud, -1, m_iters, m_unsat);
+    end
+    if (want_conv >= 0)
+      check(m_conv == want_conv, $sformatf(
+            "model outcome is the one the case is meant to cover (%0d)", want_conv));
+
+    check(r.conv == m_conv, $sformatf("converged %0d, model %0d", r.conv, m_conv));
+    check(r.iters == m_iters, $sformatf("iterations %0d, model %0d", r.iters, m_iters));
+    check(r.unsat == m_unsat, $sformatf("unsatisfied %0d, model %0d", r.unsat, m_unsat));
+    missing = 0;
+    for (int b = 0; b < nb; b++) missing += (ext_seen[b] != 1) + (dec_seen[b] != 1);
+    check(missing == 0, $sformatf("every block written once on each port (%0d misses)", missing));
+    bad = tb_compare(d.h);
+    check(bad == 0, $sformatf("extrinsic and decisions match the model (%0d lanes differ)", bad));
+    check(port_errors == 0, $sformatf("slot and store on the ports (%0d errors)", port_errors));
+    port_errors = 0;
+
+    per_layer   = (r.iters != 0) ? real'(r.stalls) / real'(r.iters * mb) : 0.0;
+    $display("tb_ldpc:   %s: stall causes %0d scoreboard, %0d layer end, %0d iteration decision",
+             name, stall_scoreboard, stall_layer_end, stall_iteration);
+    $display(
+        "tb_ldpc:   %s: conv %0d iters %0d unsat %0d, %0d cycles, last iteration %0d cycles, %0d stalls (%.1f per layer)",
+        name, r.conv, r.iters, r.unsat, r.cycles, r.iter_cycles, r.stalls, per_layer);
+  endtask
+
+  task automatic run_decode(input string name, input decode_t d, input int kind, input real sigma,
+                            input real scale, input int want_conv, output result_t r);
+    longint started;
+    void'(tb_case(d.h, d.pper, d.coded, kind, sigma, scale));
+    stall_scoreboard = 0;
+    stall_layer_end = 0;
+    stall_iteration = 0;
+    started = cycle;
+    start_decode(d);
+    wait_done(d, started, r);
+    check_decode(name, d, r, want_conv);
+  endtask
+
+  function automatic decode_t make_decode(input string code, input bit bank, input int pper,
+                                          input int coded, input int lbud);
+    decode_t d;
+    d.h       = code_h[code];
+    d.bank    = bank;
+    d.pper    = pper;
+    d.coded   = coded;
+    d.lbud    = lbud;
+    d.slot    = $urandom_range(3);
+    d.store   = $urandom_range(5);
+    d.stop_at = -1;
+    return d;
+  endfunction
+
+  // Tests
+  task automatic test_noiseless();
+    result_t r;
+    decode_t d;
+    d = make_decode("code_4k", 1'b0, 11, D_4K, 5);
+    run_decode("zero codeword 4k", d, KIND_ZERO, 0.0, 12.0, 1, r);
+    check(r.iters == 1, "noiseless input stops after one iteration");
+    d = make_decode("code_512", 1'b1, 3, D_512, 5);
+    run_decode("zero codeword 512", d, KIND_ZERO, 0.0, 12.0, 1, r);
+    check(r.iters == 1, "noiseless input stops after one iteration");
+    for (int i = 0; i < 2; i++) begin
+      d = make_decode("code_4k", 1'b0, (i == 0) ? 0 : 11, D_4K, 5);
+      run_decode("random codeword 4k", d, KIND_CODEWORD, 0.0, 10.0, 1, r);
+      check(r.iters == 1, "noiseless input stops after one iteration");
+      d = make_decode("code_512", 1'b1, (i == 0) ? 0 : 3, D_512, 5);
+      run_decode("random codeword 512", d, KIND_CODEWORD, 0.0, 10.0, 1, r);
+      check(r.iters == 1, "noiseless input stops after one iteration");
+    end
+  endtask
+
+  task automatic test_noisy(input string code, input bit bank, input int pper, input int coded,
+                            input real sigma, input int count);
+    result_t r;
+    decode_t d;
+    for (int i = 0; i < count; i++) begin
+      d = make_decode(code, bank, pper, coded, 8);
+      run_decode($sformatf("%s noisy %0d", code, i), d, KIND_CODEWORD, sigma, 6.0, 1, r);
+    end
+  endtask
+
+  task automatic test_failing(input string code, input bit bank, input int pper, input int coded);
+    result_t r;
+    decode_t d;
+    d = make_decode(code, bank, pper, coded, 5);
+    run_decode($sformatf("%s heavy noise", code), d, KIND_CODEWORD, 1.3, 4.0, 0, r);
+    check(r.iters == 5, "a failing decode uses its whole budget");
+    d = make_decode(code, bank, pper, coded, 3);
+    run_decode($sformatf("%s random LLRs", code), d, KIND_RANDOM, 0.0, 1.0, 0, r);
+  endtask
+
+  task automatic test_stop(input string code, input bit bank, input int pper, input int coded);
+    result_t r;
+    decode_t d;
+    d = make_decode(code, bank, pper, coded, 12);
+    d.stop_at = 600;
+    run_decode($sformatf("%s stop request", code), d, KIND_CODEWORD, 1.3, 4.0, 0, r);
+    check(r.iters < 12, "the stop request ends the decode before its budget");
+  endtask
+
+  task automatic test_budget_zero();
+    result_t r;
+    decode_t d;
+    d = make_decode("code_512", 1'b1, 3, D_512, 0);
+    run_decode("code_512 zero budget", d, KIND_CODEWORD, 0.50, 6.0, -1, r);
+    check(r.iters == 0, "a zero budget runs no iteration");
+  endtask
+
+  task automatic test_back_to_back();
+    result_t r1, r2;
+    decode_t d1, d2;
+    longint started;
+    void'(tb_case(code_h["code_4k"], 11, D_4K, KIND_CODEWORD, 0.40, 6.0));
+    d1 = make_decode("code_4k", 1'b0, 11, D_4K, 8);
+    d2 = make_decode("code_4k", 1'b0, 11, D_4K, 2);
+    d2.slot = (d1.slot + 1) % 4;
+    started = cycle;
+    start_decode(d1);
+    // Offer the second start at once so that it is taken the cycle the first finishes
+    dec_slot        <= d2.slot[`WP_SLOT_W-1:0];
+    dec_store       <= d2.store[`WP_STORE_W-1:0];
+    dec_bind        <= make_bind(d2.h, d2.bank, d2.pper, d2.coded, d2.lbud);
+    dec_start_valid <= 1'b1;
+    wait_done(d1, started, r1);
+    check_decode("back-to-back first", d1, r1, -1);
+    check(dec_start_ready && dec_start_valid,
+          "second start is taken in the cycle of the done pulse");
+    @(posedge clk);
+    dec_start_valid <= 1'b0;
+    expect_slot  = d2.slot;
+    expect_store = d2.store;
+    for (int b = 0; b < `WP_NB_MAX; b++) begin
+      ext_seen[b] = 0;
+      dec_seen[b] = 0;
+    end
+    tb_clear_design();
+    started = cycle;
+    wait_done(d2, started, r2);
+    check_decode("back-to-back second", d2, r2, -1);
+  endtask
+
+  task automatic test_abort(input bit use_reset);
+    result_t r;
+    decode_t d;
+    int done_seen = 0;
+    d = make_decode("code_4k", 1'b0, 11, D_4K, 8);
+    void'(tb_case(d.h, d.pper, d.coded, KIND_CODEWORD, 0.40, 6.0));
+    start_decode(d);
+    repeat (400 + $urandom_range(200)) @(posedge clk);
+    if (use_reset) rst_n <= 1'b0;
+    else dp_flush <= 1'b1;
+    @(posedge clk);
+    rst_n    <= 1'b1;
+    dp_flush <= 1'b0;
+    repeat (300) begin
+      @(posedge clk);
+      done_seen += dec_done_valid;
+    end
+    check(done_seen == 0, "an aborted decode gives no done pulse");
+    check(dec_start_ready, "the decoder is idle after the abort");
+    // Decode straight after, with the edge lists kept over the abort
+    d = make_decode("code_512", 1'b1, 3, D_512, 8);
+    run_decode(use_reset ? "decode after reset" : "decode after flush", d, KIND_CODEWORD, 0.50, 6.0,
+               1, r);
+  endtask
+
+  // Global iteration budget: five local iterations with ideal buffer ports
+  task automatic test_budget(input string code, input bit bank, input int pper, input int coded);
+    result_t r;
+    decode_t d;
+    int saved_load = ready_load_pct, saved_ext = ready_ext_pct, saved_dec = ready_dec_pct;
+    int saved_spread = latency_spread;
+    ready_load_pct = 100;
+    ready_ext_pct = 100;
+    ready_dec_pct = 100;
+    latency_spread = 0;
+    d = make_decode(code, bank, pper, coded, 5);
+    run_decode($sformatf("%s global, five local iterations", code), d, KIND_CODEWORD, 1.3, 4.0, 0,
+               r);
+    check(r.iters == 5, "the budget decode runs five local iterations");
+    $display("tb_ldpc:   %s: one global with five local iterations takes %0d cycles", code,
+             r.cycles);
+    ready_load_pct = saved_load;
+    ready_ext_pct  = saved_ext;
+    ready_dec_pct  = saved_dec;
+    latency_spread = saved_spread;
+  endtask
+
+  // Main sequence
+  string  selection;
+  longint started;
+
+  function automatic bit selected(input string name);
+    return (selection == "all") || (selection == name);
+  endfunction
+
+  task automatic begin_test(input string title);
+    checks_passed = 0;
+    checks_failed = 0;
+    started       = cycle;
+    $display("tb_ldpc: %s", title);
+  endtask
+
+  initial begin
+    tb_seed(1);
+    if (!$value$plusargs("test=%s", selection)) selection = "all";
+    trace                  = $test$plusargs("trace");
+    code_h["code_4k"]      = tb_code_load("tests/cases/code_4k.code");
+    code_h["code_512"]     = tb_code_load("tests/cases/code_512.code");
+    code_h["code_4k_bad"]  = tb_code_load("tests/cases/code_4k_bad.code");
+    code_h["code_512_bad"] = tb_code_load("tests/cases/code_512_bad.code");
+    foreach (code_h[name]) begin
+      if (code_h[name] < 0) begin
+        $display("tb_ldpc: cannot load %s", name);
+        $display("tb_ldpc: 0 passed, 1 failed");
+        $fatal(1, "tb_ldpc: missing test code");
+      end
+    end
+
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+    load_code("code_4k", 1'b0);
+    load_code("code_512", 1'b1);
+
+    if (selected("noiseless")) begin
+      begin_test("noiseless sectors");
+      test_noiseless();
+      finish_test("noiseless", started);
+    end
+
+    if (selected("noisy_converge")) begin
+      begin_test("noisy sectors that converge");
+      test_noisy("code_4k", 1'b0, 11, D_4K, 0.40, 4);
+      test_noisy("code_512", 1'b1, 3, D_512, 0.50, 6);
+      finish_test("noisy_converge", started);
+    end
+
+    if (selected("no_converge")) begin
+      begin_test("sectors that do not converge");
+      test_failing("code_4k", 1'b0, 11, D_4K);
+      test_failing("code_512", 1'b1, 3, D_512);
+      finish_test("no_converge", started);
+    end
+
+    if (selected("stop_request")) begin
+      begin_test("stop request mid-decode");
+      test_stop("code_4k", 1'b0, 11, D_4K);
+      test_stop("code_512", 1'b1, 3, D_512);
+      finish_test("stop_request", started);
+    end
+
+    if (selected("zero_budget")) begin
+      begin_test("zero local budget");
+      test_budget_zero();
+      finish_test("zero_budget", started);
+    end
+
+    if (selected("budget")) begin
+      begin_test("cycle budget of one global iteration");
+      test_budget("code_4k", 1'b0, 11, D_4K);
+      test_budget("code_512", 1'b1, 3, D_512);
+      finish_test("budget", started);
+    end
+
+    if (selected("back_to_back")) begin
+      begin_test("back-to-back decodes");
+      test_back_to_back();
+      finish_test("back_to_back", started);
+    end
+
+    if (selected("abort")) begin
+      begin_test("flush and reset mid-decode");
+      test_abort(1'b0);
+      test_abort(1'b1);
+      finish_test("abort", started);
+    end
+
+    if (selected("bad_order")) begin
+      begin_test("badly ordered codes");
+      load_code("code_4k_bad", 1'b0);
+      load_code("code_512_bad", 1'b1);
+      test_noisy("code_4k_bad", 1'b0, 11, D_4K, 0.40, 2);
+      test_noisy("code_512_bad", 1'b1, 3, D_512, 0.50, 2);
+      finish_test("bad_order", started);
+    end
+
+    $display("tb_ldpc: %0d passed, %0d failed", tests_passed, tests_failed);
+    if (tests_failed != 0) $fatal(1, "tb_ldpc: failing tests");
+    $finish;
+  end
+
+endmodule

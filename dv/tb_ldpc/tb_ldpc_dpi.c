@@ -1,0 +1,221 @@
+/* LDPC unit bench glue to the reference model */
+#include <math.h>
+#include <stdio.h>
+#include <string.h>
+
+#include "svdpi.h"
+#include "wp_model.h"
+
+/* Verilator compiles bench C sources as C++, so keep C linkage for the DPI names */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define BENCH_CODES 8
+#define LANE_BITS 6
+
+static wp_code_t codes[BENCH_CODES];
+static int code_count;
+
+static unsigned char codeword[WP_CW_BITS_MAX];
+static signed char llr[WP_CW_BITS_MAX];
+static signed char ext_model[WP_CW_BITS_MAX];
+static unsigned char hard_model[WP_CW_BITS_MAX];
+static signed char ext_design[WP_CW_BITS_MAX];
+static unsigned char hard_design[WP_CW_BITS_MAX];
+static unsigned long long rng_state = 1;
+
+/* Draw a 64-bit pseudo-random number */
+static unsigned long long rng_next(void)
+{
+  rng_state ^= rng_state << 13;
+  rng_state ^= rng_state >> 7;
+  rng_state ^= rng_state << 17;
+  return rng_state;
+}
+
+/* Draw a uniform number in (0, 1) */
+static double rng_uniform(void)
+{
+  return ((double)(rng_next() >> 11) + 0.5) / 9007199254740992.0;
+}
+
+/* Draw a standard normal number */
+static double rng_normal(void)
+{
+  return sqrt(-2.0 * log(rng_uniform())) * cos(6.283185307179586 * rng_uniform());
+}
+
+void tb_seed(int seed)
+{
+  rng_state = 0x9E3779B97F4A7C15ULL ^ (unsigned long long)(unsigned)seed;
+  if (!rng_state)
+    rng_state = 1;
+  rng_next();
+}
+
+int tb_code_load(const char *path)
+{
+  if (code_count >= BENCH_CODES)
+    return -1;
+  if (wp_code_load(&codes[code_count], path) != 0)
+    return -1;
+  return code_count++;
+}
+
+int tb_code_info(int h, int what)
+{
+  const wp_code_t *code = &codes[h];
+
+  switch (what) {
+  case 0:
+    return code->n_edges;
+  case 1:
+    return code->nb;
+  case 2:
+    return code->mb;
+  default:
+    return -1;
+  }
+}
+
+int tb_code_word(int h, int i)
+{
+  if (i < 0)
+    return (int)wp_code_param_word(&codes[h]);
+  return (int)wp_code_edge_word(&codes[h], i);
+}
+
+/* Build a sector: kind 0 zero codeword, 1 random codeword, 2 random LLRs; sigma adds noise */
+int tb_case(int h, int pper, int coded, int kind, double sigma, double scale)
+{
+  wp_code_t *code = &codes[h];
+  int n = code->nb * WP_Z, i;
+
+  code->pper = pper;
+  memset(codeword, 0, sizeof(codeword));
+  if (kind == 1) {
+    for (i = 0; i < n; i++) {
+      int sys = wp_layout_sys_index(code->nb, code->mb, pper, i);
+      if (sys >= 0 && sys < coded)
+        codeword[i] = (unsigned char)(rng_next() & 1);
+    }
+    wp_ldpc_encode(code, codeword);
+    if (wp_ldpc_syndrome(code, codeword) != 0) {
+      fprintf(stderr, "tb_case: encoded codeword has a nonzero syndrome\n");
+      return -1;
+    }
+  }
+
+  for (i = 0; i < n; i++) {
+    double value;
+    long rounded;
+    if (kind == 2) {
+      llr[i] = (signed char)((int)(rng_next() % 63) - 31);
+      continue;
+    }
+    value = (codeword[i] ? -1.0 : 1.0) + sigma * rng_normal();
+    rounded = lround(value * scale);
+    if (rounded > WP_LLR_MAX)
+      rounded = WP_LLR_MAX;
+    if (rounded < -WP_LLR_MAX)
+      rounded = -WP_LLR_MAX;
+    llr[i] = (signed char)rounded;
+  }
+  return 0;
+}
+
+/* Raw bit errors of the input hard decisions against the codeword */
+int tb_case_errors(int h)
+{
+  int n = codes[h].nb * WP_Z, i, errors = 0;
+
+  for (i = 0; i < n; i++)
+    errors += (llr[i] < 0) != codeword[i];
+  return errors;
+}
+
+void tb_llr_block(int b, svBitVecVal *data)
+{
+  int r;
+
+  memset(data, 0, WP_Z * LANE_BITS / 8);
+  for (r = 0; r < WP_Z; r++) {
+    unsigned value = (unsigned)llr[b * WP_Z + r] & 0x3f;
+    int bit = r * LANE_BITS;
+    data[bit / 32] |= value << (bit % 32);
+    if (bit % 32 > 32 - LANE_BITS)
+      data[bit / 32 + 1] |= value >> (32 - bit % 32);
+  }
+}
+
+void tb_store_ext(int b, const svBitVecVal *data)
+{
+  int r;
+
+  for (r = 0; r < WP_Z; r++) {
+    int bit = r * LANE_BITS;
+    unsigned value = data[bit / 32] >> (bit % 32);
+    if (bit % 32 > 32 - LANE_BITS)
+      value |= data[bit / 32 + 1] << (32 - bit % 32);
+    value &= 0x3f;
+    ext_design[b * WP_Z + r] = (signed char)(value >= 32 ? (int)value - 64 : (int)value);
+  }
+}
+
+void tb_store_hard(int b, const svBitVecVal *data)
+{
+  int r;
+
+  for (r = 0; r < WP_Z; r++)
+    hard_design[b * WP_Z + r] = (unsigned char)((data[r / 32] >> (r % 32)) & 1);
+}
+
+void tb_clear_design(void)
+{
+  memset(ext_design, 0x55, sizeof(ext_design));
+  memset(hard_design, 0x55, sizeof(hard_design));
+}
+
+/* Run the model; returns converged and fills iterations and unsatisfied checks */
+int tb_model(int h, int pper, int coded, int lbud, int stop_after, int *iters, int *unsat)
+{
+  wp_code_t *code = &codes[h];
+  wp_ldpc_result_t res;
+
+  code->pper = pper;
+  wp_ldpc_decode(code, coded, lbud, stop_after, llr, ext_model, hard_model, &res);
+  *iters = res.iters;
+  *unsat = res.unsat;
+  return res.converged;
+}
+
+/* Compare the stored design output with the model; returns the mismatch count */
+int tb_compare(int h)
+{
+  int n = codes[h].nb * WP_Z, i, bad = 0;
+
+  for (i = 0; i < n; i++) {
+    if (ext_design[i] != ext_model[i] || hard_design[i] != hard_model[i]) {
+      if (bad < 4)
+        printf("tb_ldpc:   mismatch at media bit %d: ext %d expected %d, hard %d expected %d\n", i,
+               ext_design[i], ext_model[i], hard_design[i], hard_model[i]);
+      bad++;
+    }
+  }
+  return bad;
+}
+
+/* Hard-decision errors of the model output against the codeword */
+int tb_model_errors(int h)
+{
+  int n = codes[h].nb * WP_Z, i, errors = 0;
+
+  for (i = 0; i < n; i++)
+    errors += hard_model[i] != codeword[i];
+  return errors;
+}
+
+#ifdef __cplusplus
+}
+#endif

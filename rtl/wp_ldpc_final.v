@@ -1,0 +1,109 @@
+// LDPC final pass output
+`include "wp_defs.vh"
+
+module wp_ldpc_final #(
+    parameter integer LANES = `WP_Z
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       clear,
+    input  wire                       s_valid,
+    input  wire [      `WP_BLK_W-1:0] s_block,
+    input  wire [                8:0] s_pad_from,
+    input  wire [LANES*`WP_LLR_W-1:0] s_llr,
+    input  wire [LANES*`WP_APP_W-1:0] s_app,
+    output wire                       m_ext_valid,
+    input  wire                       m_ext_ready,
+    output wire [      `WP_BLK_W-1:0] m_ext_block,
+    output wire [LANES*`WP_LLR_W-1:0] m_ext_data,
+    output wire                       m_dec_valid,
+    input  wire                       m_dec_ready,
+    output wire [      `WP_BLK_W-1:0] m_dec_block,
+    output wire [          LANES-1:0] m_dec_data,
+    output wire                       delivered
+);
+
+  localparam integer APP_W = `WP_APP_W;
+  localparam integer LLR_W = `WP_LLR_W;
+  localparam [LLR_W-1:0] LLR_HIGH = 6'h1F;
+  localparam [LLR_W-1:0] LLR_LOW = 6'h21;
+  localparam signed [APP_W:0] EXT_HIGH = 10'sd31;
+  localparam signed [APP_W:0] EXT_LOW = -10'sd31;
+  localparam integer BLK_W = `WP_BLK_W;
+  localparam integer EXT_W = LANES * LLR_W;
+  localparam integer ENTRY_W = BLK_W + EXT_W + LANES;
+  localparam integer DEPTH = 4;
+  localparam integer PTR_W = 2;
+  localparam integer COUNT_W = 3;
+
+  // Extrinsic and hard decision of each lane
+  reg        [EXT_W-1:0] ext_word;
+  reg        [LANES-1:0] hard_word;
+
+  reg signed [APP_W-1:0] lane_app;
+  reg signed [LLR_W-1:0] lane_llr;
+  reg signed [  APP_W:0] lane_difference;
+  integer                lane;
+
+  always @* begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      lane_app = s_app[lane*APP_W+:APP_W];
+      lane_llr = s_llr[lane*LLR_W+:LLR_W];
+      lane_difference = {lane_app[APP_W-1], lane_app} -
+          {{(APP_W + 1 - LLR_W) {lane_llr[LLR_W-1]}}, lane_llr};
+      if (lane >= s_pad_from || lane_difference > EXT_HIGH) ext_word[lane*LLR_W+:LLR_W] = LLR_HIGH;
+      else if (lane_difference < EXT_LOW) ext_word[lane*LLR_W+:LLR_W] = LLR_LOW;
+      else ext_word[lane*LLR_W+:LLR_W] = lane_difference[LLR_W-1:0];
+      hard_word[lane] = lane_app[APP_W-1];
+    end
+  end
+
+  // Output queue, sized by the credits the load side holds
+  reg  [ENTRY_W-1:0] queue_reg     [0:DEPTH-1];
+  reg  [  PTR_W-1:0] write_ptr_reg;
+  reg  [  PTR_W-1:0] read_ptr_reg;
+  reg  [COUNT_W-1:0] count_reg;
+  reg                ext_sent_reg;
+  reg                dec_sent_reg;
+  wire [ENTRY_W-1:0] head;
+  wire               head_valid;
+  wire               ext_done;
+  wire               dec_done;
+  wire               pop;
+
+  assign head       = queue_reg[read_ptr_reg];
+  assign head_valid = (count_reg != {COUNT_W{1'b0}});
+  assign ext_done   = ext_sent_reg || m_ext_ready;
+  assign dec_done   = dec_sent_reg || m_dec_ready;
+  assign pop        = head_valid && ext_done && dec_done;
+
+  always @(posedge clk) begin
+    if (s_valid) queue_reg[write_ptr_reg] <= {s_block, hard_word, ext_word};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      write_ptr_reg <= {PTR_W{1'b0}};
+      read_ptr_reg  <= {PTR_W{1'b0}};
+      count_reg     <= {COUNT_W{1'b0}};
+      ext_sent_reg  <= 1'b0;
+      dec_sent_reg  <= 1'b0;
+    end else begin
+      if (s_valid) write_ptr_reg <= write_ptr_reg + 1'b1;
+      if (pop) read_ptr_reg <= read_ptr_reg + 1'b1;
+      count_reg    <= count_reg + {2'd0, s_valid} - {2'd0, pop};
+      ext_sent_reg <= head_valid && !pop && ext_done;
+      dec_sent_reg <= head_valid && !pop && dec_done;
+    end
+  end
+
+  // Both channels present the head entry until each has taken it
+  assign m_ext_valid = head_valid && !ext_sent_reg;
+  assign m_ext_block = head[ENTRY_W-1-:BLK_W];
+  assign m_ext_data  = head[EXT_W-1:0];
+  assign m_dec_valid = head_valid && !dec_sent_reg;
+  assign m_dec_block = head[ENTRY_W-1-:BLK_W];
+  assign m_dec_data  = head[EXT_W+:LANES];
+  assign delivered   = pop;
+
+endmodule

@@ -1,0 +1,67 @@
+// LDPC media block layout
+`include "wp_defs.vh"
+
+module wp_ldpc_layout (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      restart,
+    input  wire                      advance,
+    input  wire [      `WP_NB_W-1:0] blocks,
+    input  wire [      `WP_MB_W-1:0] parity_blocks,
+    input  wire [  `WP_B_PPER_W-1:0] parity_period,
+    input  wire [ `WP_B_CODED_W-1:0] coded_bits,
+    output wire [`WP_EDGE_COL_W-1:0] column,
+    output wire [               8:0] pad_from
+);
+
+  localparam integer NB_W = `WP_NB_W;
+  localparam integer MB_W = `WP_MB_W;
+  localparam integer PPER_W = `WP_B_PPER_W;
+  localparam integer REM_W = `WP_B_CODED_W + 2;
+  localparam [REM_W-1:0] Z = 384;
+
+  reg  [  NB_W-1:0] systematic_reg;
+  reg  [  MB_W-1:0] parity_reg;
+  reg  [PPER_W-1:0] since_parity_reg;
+  reg  [ REM_W-1:0] remaining_reg;
+
+  wire [  NB_W-1:0] systematic_blocks;
+  wire              is_parity;
+  wire              remaining_none;
+  wire              remaining_full;
+
+  assign systematic_blocks = blocks - {{(NB_W - MB_W) {1'b0}}, parity_blocks};
+
+  // Place a parity block after every period of systematic blocks, the rest at the end
+  assign is_parity = (parity_reg < parity_blocks) &&
+      (((parity_period != {PPER_W{1'b0}}) && (since_parity_reg == parity_period)) ||
+       (systematic_reg == systematic_blocks));
+
+  assign column = is_parity ? systematic_blocks + {{(NB_W - MB_W) {1'b0}}, parity_reg} :
+      systematic_reg;
+
+  // Pad starts where the coded bits of the systematic region run out
+  assign remaining_none = remaining_reg[REM_W-1] || (remaining_reg == {REM_W{1'b0}});
+  assign remaining_full = !remaining_reg[REM_W-1] && (remaining_reg >= Z);
+  assign pad_from = (is_parity || remaining_full) ? 9'd384 :
+      remaining_none ? 9'd0 : remaining_reg[8:0];
+
+  always @(posedge clk) begin
+    if (!rst_n || restart) begin
+      systematic_reg   <= {NB_W{1'b0}};
+      parity_reg       <= {MB_W{1'b0}};
+      since_parity_reg <= {PPER_W{1'b0}};
+      remaining_reg    <= {2'b00, coded_bits};
+    end else if (advance) begin
+      if (is_parity) begin
+        parity_reg       <= parity_reg + 1'b1;
+        since_parity_reg <= {PPER_W{1'b0}};
+      end else begin
+        systematic_reg   <= systematic_reg + 1'b1;
+        since_parity_reg <= since_parity_reg + 1'b1;
+        remaining_reg    <= remaining_reg - Z;
+      end
+    end
+  end
+
+endmodule
