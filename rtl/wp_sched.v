@@ -1,4 +1,4 @@
-// wp_sched
+// Iteration scheduler
 `include "wp_defs.vh"
 
 module wp_sched (
@@ -66,5 +66,941 @@ module wp_sched (
     output wire [                `WP_TU_LOC_W-1:0] met_sec_loc,
     output wire                                    met_sec_fail
 );
+
+
+  localparam integer QW = 4;
+  localparam [QW:0] ADMIT_LIMIT = 5'd12;
+  localparam [QW:0] QUEUE_FULL = 5'd16;
+  localparam integer FQ_D = 8;
+  localparam integer FQ_W = 3;
+  localparam integer NS = `WP_SLOTS;
+  localparam integer SW = `WP_SLOT_W;
+  localparam integer NST = `WP_STORES;
+  localparam integer STW = `WP_STORE_W;
+  localparam integer BW = `WP_BIND_W;
+  localparam integer FMT_W = `WP_B_TUNE_LSB;
+  localparam integer WCW = `WP_WORD_IDX_W + 1;
+  localparam integer SEQ_W = `WP_TU_SEQ_W;
+  localparam integer GW = `WP_TU_GLOB_W;
+  localparam integer LW = `WP_TU_LOC_W;
+  localparam integer UW = `WP_TU_UNSAT_W;
+  localparam integer OW = `WP_OUT_W;
+  localparam integer RES_W = 16;
+  localparam integer PROD_W = 20;
+
+  localparam [3:0] SL_FREE = 4'd0;
+  localparam [3:0] SL_FILL = 4'd1;
+  localparam [3:0] SL_WAIT_JOB = 4'd2;
+  localparam [3:0] SL_DETECT = 4'd4;
+  localparam [3:0] SL_WAIT_DEC = 4'd5;
+  localparam [3:0] SL_CANCEL_REQ = 4'd8;
+  localparam [3:0] SL_HELD = 4'd10;
+
+  integer s;
+  integer t;
+  genvar g;
+
+  // Register the inputs
+  reg                      rgate_reg;
+  reg                      gate_edge_reg;
+  reg [            BW-1:0] gate_bind_reg;
+  reg                      fe_done_reg;
+  reg [               1:0] fe_status_reg;
+  reg                      fe_backup_reg;
+  reg                      fe_ta_reg;
+  reg                      fe_lead_reg;
+  reg                      job_done_reg;
+  reg [            SW-1:0] job_done_slot_reg;
+  reg                      cancel_done_reg;
+  reg                      dec_done_reg;
+  reg                      dec_conv_reg;
+  reg [            LW-1:0] dec_iters_reg;
+  reg [            UW-1:0] dec_unsat_reg;
+  reg                      rel_done_reg;
+  reg                      cmd_reg;
+  reg [    `WP_SCMD_W-1:0] cmd_op_reg;
+  reg [    `WP_TUNE_W-1:0] retry_tune_reg;
+  reg                      flush_reg;
+  reg                      beat_valid_reg;
+  reg                      beat_end_reg;
+  reg [`WP_WORD_IDX_W-1:0] beat_word_reg;
+  reg                      beat_en_reg;
+  reg [            SW-1:0] beat_slot_reg;
+  reg                      fe_wr_en_reg;
+  reg [            SW-1:0] fe_wr_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rgate_reg       <= 1'b0;
+      gate_edge_reg   <= 1'b0;
+      fe_done_reg     <= 1'b0;
+      fe_lead_reg     <= 1'b0;
+      job_done_reg    <= 1'b0;
+      cancel_done_reg <= 1'b0;
+      dec_done_reg    <= 1'b0;
+      rel_done_reg    <= 1'b0;
+      cmd_reg         <= 1'b0;
+      flush_reg       <= 1'b0;
+      beat_valid_reg  <= 1'b0;
+    end else begin
+      rgate_reg       <= rgate;
+      gate_edge_reg   <= rgate && !rgate_reg;
+      fe_done_reg     <= fe_done_valid;
+      fe_lead_reg     <= fe_lead;
+      job_done_reg    <= job_done_valid;
+      cancel_done_reg <= det_cancel_done;
+      dec_done_reg    <= dec_done_valid;
+      rel_done_reg    <= rel_done;
+      cmd_reg         <= sch_cmd_valid;
+      flush_reg       <= dp_flush;
+      beat_valid_reg  <= fe_beat_valid;
+    end
+  end
+
+  // Take the binding in the cycle of the gate edge
+  always @(posedge clk) begin
+    if (rgate && !rgate_reg) gate_bind_reg <= zone_bind;
+    if (fe_done_valid) begin
+      fe_status_reg <= fe_done_status;
+      fe_backup_reg <= fe_done_backup;
+      fe_ta_reg     <= fe_done_ta;
+    end
+    if (job_done_valid) job_done_slot_reg <= job_done_slot;
+    if (dec_done_valid) begin
+      dec_conv_reg  <= dec_done_conv;
+      dec_iters_reg <= dec_done_iters;
+      dec_unsat_reg <= dec_done_unsat;
+    end
+    if (sch_cmd_valid) begin
+      cmd_op_reg     <= sch_cmd_op;
+      retry_tune_reg <= retry_tune;
+    end
+    if (fe_beat_valid) begin
+      beat_end_reg  <= fe_beat_index[2:0] == 3'd7 || fe_beat_last;
+      beat_word_reg <= fe_beat_index[`WP_BEAT_IDX_W-1:3];
+      beat_en_reg   <= fe_wr_en_reg;
+      beat_slot_reg <= fe_wr_slot_reg;
+    end
+  end
+
+  // Order queue
+  wire [           QW:0] used;
+  wire [         QW-1:0] head;
+  wire [         QW-1:0] tail;
+  wire                   fe_entry_done;
+  wire                   run_open;
+  wire                   run_size;
+  wire                   head_ready;
+  wire                   head_held;
+  wire                   head_zero;
+  wire [        STW-1:0] head_store;
+  wire                   head_size;
+  wire [      SEQ_W-1:0] head_seq;
+  wire [`WP_TUSER_W-1:0] head_status;
+
+  // Front-end sectors waiting for their end status
+  reg  [         QW-1:0] fq_entry                                     [0:FQ_D-1];
+  reg  [       FQ_D-1:0] fq_ignore;
+  reg  [         FQ_W:0] fq_head_reg;
+  reg  [         FQ_W:0] fq_tail_reg;
+  wire                   fq_empty = fq_head_reg == fq_tail_reg;
+  wire [         QW-1:0] fe_entry = fq_entry[fq_head_reg[FQ_W-1:0]];
+  wire                   fe_ignore = fq_ignore[fq_head_reg[FQ_W-1:0]];
+  wire                   fe_sector = !fq_empty && !fe_ignore;
+
+  // Sector waiting for a slot
+  reg                    pend_valid_reg;
+  reg  [         QW-1:0] pend_entry_reg;
+  reg  [      SEQ_W-1:0] pend_seq_reg;
+  reg  [         BW-1:0] pend_bind_reg;
+  reg  [      SEQ_W-1:0] seq_reg;
+
+  // Slot outputs
+  wire [       NS*4-1:0] sl_state;
+  wire [      NS*QW-1:0] sl_entry;
+  wire [   NS*SEQ_W-1:0] sl_seq;
+  wire [      NS*BW-1:0] sl_bind;
+  wire [         NS-1:0] sl_first;
+  wire [         NS-1:0] sl_cutting;
+  wire [         NS-1:0] sl_cuttable;
+  wire [         NS-1:0] sl_last;
+  wire [         NS-1:0] sl_store_valid;
+  wire [     NS*STW-1:0] sl_store;
+  wire [         NS-1:0] fin_valid;
+  wire [      NS*QW-1:0] fin_entry;
+  wire [      NS*OW-1:0] fin_outcome;
+  wire [         NS-1:0] fin_cut;
+  wire [         NS-1:0] fin_retry;
+  wire [         NS-1:0] fin_hold;
+  wire [      NS*GW-1:0] fin_glob;
+  wire [      NS*LW-1:0] fin_loc;
+  wire [      NS*UW-1:0] fin_unsat;
+  wire [         NS-1:0] fin_store_valid;
+  wire [     NS*STW-1:0] fin_store;
+
+  // Slot inputs
+  reg  [         NS-1:0] sl_alloc;
+  reg  [         NS-1:0] sl_first_beat;
+  reg  [         NS-1:0] sl_drop;
+  reg  [         NS-1:0] sl_fe_done;
+  reg  [         NS-1:0] sl_nosync;
+  reg  [         NS-1:0] sl_trunc;
+  reg  [         NS-1:0] sl_cut;
+  reg  [         NS-1:0] sl_job_offer;
+  reg  [         NS-1:0] sl_job_accept;
+  reg  [         NS-1:0] sl_job_done;
+  reg  [         NS-1:0] sl_cancel_issue;
+  reg  [         NS-1:0] sl_cancel_done;
+  reg  [         NS-1:0] sl_dec_offer;
+  reg  [         NS-1:0] sl_dec_accept;
+  reg  [         NS-1:0] sl_dec_done;
+  reg  [         NS-1:0] sl_retry;
+  reg  [         NS-1:0] sl_release;
+
+  // Slot status
+  reg  [         NS-1:0] slot_free;
+  reg  [         NS-1:0] slot_busy;
+  reg  [         NS-1:0] slot_filling;
+  reg  [         NS-1:0] slot_needs_store;
+  reg  [      NS*QW-1:0] slot_age;
+  reg  [         QW-1:0] age_a;
+  reg  [         QW-1:0] age_b;
+
+  always @(*) begin
+    for (s = 0; s < NS; s = s + 1) begin
+      slot_free[s] = sl_state[s*4+:4] == SL_FREE;
+      slot_busy[s] = !slot_free[s] && sl_state[s*4+:4] != SL_HELD;
+      slot_filling[s] = sl_state[s*4+:4] >= SL_FILL && sl_state[s*4+:4] <= SL_DETECT;
+      slot_needs_store[s] = slot_busy[s] && !sl_store_valid[s];
+      slot_age[s*QW+:QW] = sl_entry[s*QW+:QW] - head;
+    end
+  end
+
+  // Pick the oldest slot of a set
+  function automatic [SW:0] oldest;
+    input [NS-1:0] mask;
+    input [NS*QW-1:0] ages;
+    integer k;
+    reg found;
+    reg [QW-1:0] best;
+    reg [SW-1:0] pick;
+    begin
+      found = 1'b0;
+      best  = {QW{1'b0}};
+      pick  = {SW{1'b0}};
+      for (k = 0; k < NS; k = k + 1) begin
+        if (mask[k] && (!found || ages[k*QW+:QW] < best)) begin
+          found = 1'b1;
+          best  = ages[k*QW+:QW];
+          pick  = k[SW-1:0];
+        end
+      end
+      oldest = {found, pick};
+    end
+  endfunction
+
+  // Pick the lowest set bit
+  function automatic [SW:0] lowest_slot;
+    input [NS-1:0] mask;
+    integer k;
+    begin
+      lowest_slot = {1'b0, {SW{1'b0}}};
+      for (k = NS - 1; k >= 0; k = k - 1) begin
+        if (mask[k]) lowest_slot = {1'b1, k[SW-1:0]};
+      end
+    end
+  endfunction
+
+  function automatic [STW:0] lowest_store;
+    input [NST-1:0] mask;
+    integer k;
+    begin
+      lowest_store = {1'b0, {STW{1'b0}}};
+      for (k = NST - 1; k >= 0; k = k - 1) begin
+        if (mask[k]) lowest_store = {1'b1, k[STW-1:0]};
+      end
+    end
+  endfunction
+
+  // Decision stores
+  reg [NST-1:0] store_busy_reg;
+  reg [FMT_W-1:0] store_fmt[0:NST-1];
+  reg [STW-1:0] free_stores;
+
+  always @(*) begin
+    free_stores = {STW{1'b0}};
+    for (t = 0; t < NST; t = t + 1) begin
+      free_stores = free_stores + {{(STW - 1) {1'b0}}, !store_busy_reg[t]};
+    end
+  end
+
+  // Offers and handshakes
+  reg job_valid_reg;
+  reg [SW-1:0] job_slot_reg;
+  reg [SEQ_W-1:0] job_seq_reg;
+  reg job_first_reg;
+  reg [BW-1:0] job_bind_reg;
+  reg dec_valid_reg;
+  reg [SW-1:0] dec_slot_reg;
+  reg [STW-1:0] dec_store_reg;
+  reg [BW-1:0] dec_bind_reg;
+  reg dec_busy_reg;
+  reg [SW-1:0] dec_busy_slot_reg;
+  reg rel_valid_reg;
+  reg [STW-1:0] rel_store_reg;
+  reg rel_zero_reg;
+  reg [BW-1:0] rel_bind_reg;
+  reg [`WP_TUSER_W-1:0] rel_status_reg;
+  reg rel_busy_reg;
+  reg rel_busy_store_valid_reg;
+  reg [STW-1:0] rel_busy_store_reg;
+  reg rel_busy_fail_reg;
+  reg cancel_wait_reg;
+  reg [SW-1:0] cancel_slot_reg;
+  reg cancel_pulse_reg;
+
+  wire offer_block = dp_flush || flush_reg;
+  wire job_take = job_valid_reg && !offer_block && job_ready;
+  wire dec_take = dec_valid_reg && !offer_block && dec_start_ready;
+  wire rel_take = rel_valid_reg && !offer_block && rel_ready;
+
+  // Front-end end status
+  wire fd = fe_done_reg && !fq_empty;
+  wire fd_sector = fd && !fe_ignore;
+  wire fd_nosync = fe_status_reg == `WP_FE_ST_NOSYNC;
+  wire fd_trunc = fe_status_reg == `WP_FE_ST_TRUNC;
+  wire fd_pend = fd_sector && pend_valid_reg && pend_entry_reg == fe_entry;
+
+  // A beat that found no slot makes its sector an overrun
+  wire beat_drop = beat_valid_reg && !beat_en_reg && fe_sector && !fe_entry_done && !flush_reg;
+  wire drop_pend = beat_drop && pend_valid_reg && pend_entry_reg == fe_entry;
+
+  // Give a free slot to the waiting sector
+  wire [SW:0] free_pick = lowest_slot(slot_free);
+  wire pend_alloc = pend_valid_reg && free_pick[SW] && !fd_pend && !drop_pend && !flush_reg;
+
+  // Admit a new sector at the gate edge
+  wire gate_admit = gate_edge_reg && used < ADMIT_LIMIT;
+  wire pend_room = !pend_valid_reg || pend_alloc || fd_pend || drop_pend || flush_reg;
+  wire gate_park = gate_admit && pend_room;
+  wire gate_over = gate_edge_reg && !gate_admit;
+  wire run_match = run_open && run_size == gate_bind_reg[`WP_B_SIZE4K_BIT] && !flush_reg;
+  wire run_merge = gate_over && run_match;
+  wire run_new = gate_over && !run_match && used != QUEUE_FULL;
+  wire run_force = gate_over && !run_match && used == QUEUE_FULL && run_open;
+  wire entry_create = gate_admit || run_new;
+  wire fq_full = (fq_tail_reg - fq_head_reg) == FQ_D[FQ_W:0];
+
+  // Held sector at the head
+  reg [NS-1:0] held_mask;
+  wire [SW:0] held_pick = lowest_slot(held_mask);
+  wire cmd_ok = head_held && held_pick[SW] && !flush_reg;
+  wire retry_go = cmd_reg && cmd_ok && cmd_op_reg == `WP_SCMD_RETRY;
+  wire release_go = cmd_reg && cmd_ok && cmd_op_reg == `WP_SCMD_RELEASE;
+
+  // Cut the oldest unheld sector when every slot is taken
+  wire [SW:0] cut_pick = oldest(sl_cuttable, slot_age);
+  wire cut_go = fe_lead_reg && !flush_reg && !(|slot_free) && !(|sl_cutting) && cut_pick[SW];
+
+  // Detector jobs and cancels
+  reg [NS-1:0] wait_job_mask;
+  reg [NS-1:0] cancel_mask;
+  reg [NS-1:0] wait_dec_mask;
+  reg [NS-1:0] dec_ok_mask;
+  reg [NS-1:0] processing_mask;
+  reg [STW:0] older_needers;
+
+  always @(*) begin
+    for (s = 0; s < NS; s = s + 1) begin
+      wait_job_mask[s]   = sl_state[s*4+:4] == SL_WAIT_JOB;
+      cancel_mask[s]     = sl_state[s*4+:4] == SL_CANCEL_REQ;
+      wait_dec_mask[s]   = sl_state[s*4+:4] == SL_WAIT_DEC;
+      held_mask[s]       = sl_state[s*4+:4] == SL_HELD && sl_entry[s*QW+:QW] == head;
+      processing_mask[s] = slot_busy[s];
+
+      // Keep a store for every older sector that still needs one
+      older_needers      = {(STW + 1) {1'b0}};
+      for (t = 0; t < NS; t = t + 1) begin
+        age_a = slot_age[t*QW+:QW];
+        age_b = slot_age[s*QW+:QW];
+        if (t != s && slot_needs_store[t] && age_a < age_b) begin
+          older_needers = older_needers + 1'b1;
+        end
+      end
+      dec_ok_mask[s] = wait_dec_mask[s] &&
+          (sl_store_valid[s] || {1'b0, free_stores} > older_needers);
+    end
+  end
+
+  wire [SW:0] job_pick = oldest(wait_job_mask, slot_age);
+  wire job_load = (!job_valid_reg || job_take) && job_pick[SW] && !flush_reg;
+  wire [SW:0] cancel_pick = lowest_slot(cancel_mask);
+  wire cancel_issue = !cancel_wait_reg && cancel_pick[SW] && !flush_reg;
+  wire [SW:0] dec_pick = oldest(dec_ok_mask, slot_age);
+  wire [STW:0] store_pick = lowest_store(~store_busy_reg);
+  wire dec_load = !dec_valid_reg && !dec_busy_reg && dec_pick[SW] && !flush_reg;
+  wire dec_new_store = dec_load && !sl_store_valid[dec_pick[SW-1:0]] && store_pick[STW];
+  wire [SW:0] oldest_busy = oldest(processing_mask, slot_age);
+
+  // Release the head when it is ready
+  wire rel_load = !rel_valid_reg && !rel_busy_reg && head_ready && !flush_reg;
+
+  // Drive the slot inputs
+  always @(*) begin
+    for (s = 0; s < NS; s = s + 1) begin
+      sl_alloc[s] = pend_alloc && free_pick[SW-1:0] == s[SW-1:0];
+      sl_first_beat[s] = beat_valid_reg && beat_en_reg && beat_slot_reg == s[SW-1:0];
+      sl_drop[s] = beat_drop && sl_entry[s*QW+:QW] == fe_entry;
+      sl_fe_done[s] = fd_sector && slot_busy[s] && sl_entry[s*QW+:QW] == fe_entry;
+      sl_nosync[s] = sl_fe_done[s] && fd_nosync;
+      sl_trunc[s] = sl_fe_done[s] && fd_trunc;
+      sl_cut[s] = cut_go && cut_pick[SW-1:0] == s[SW-1:0];
+      sl_job_offer[s] = job_load && job_pick[SW-1:0] == s[SW-1:0];
+      sl_job_accept[s] = job_take && job_slot_reg == s[SW-1:0];
+      sl_job_done[s] = job_done_reg && job_done_slot_reg == s[SW-1:0];
+      sl_cancel_issue[s] = cancel_issue && cancel_pick[SW-1:0] == s[SW-1:0];
+      sl_cancel_done[s] = cancel_done_reg && cancel_wait_reg && cancel_slot_reg == s[SW-1:0];
+      sl_dec_offer[s] = dec_load && dec_pick[SW-1:0] == s[SW-1:0];
+      sl_dec_accept[s] = dec_take && dec_slot_reg == s[SW-1:0];
+      sl_dec_done[s] = dec_done_reg && dec_busy_reg && dec_busy_slot_reg == s[SW-1:0];
+      sl_retry[s] = retry_go && held_pick[SW-1:0] == s[SW-1:0];
+      sl_release[s] = release_go && held_pick[SW-1:0] == s[SW-1:0];
+    end
+  end
+
+  generate
+    for (g = 0; g < NS; g = g + 1) begin : g_slot
+      wp_sched_slot #(
+          .ENTRY_W(QW)
+      ) u_slot (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .flush          (flush_reg),
+          .hold_en        (hold_en),
+          .alloc          (sl_alloc[g]),
+          .alloc_entry    (pend_entry_reg),
+          .alloc_seq      (pend_seq_reg),
+          .alloc_bind     (pend_bind_reg),
+          .first_beat     (sl_first_beat[g]),
+          .drop           (sl_drop[g]),
+          .fe_done        (sl_fe_done[g]),
+          .nosync         (sl_nosync[g]),
+          .trunc          (sl_trunc[g]),
+          .cut            (sl_cut[g]),
+          .job_offer      (sl_job_offer[g]),
+          .job_accept     (sl_job_accept[g]),
+          .job_done       (sl_job_done[g]),
+          .cancel_issue   (sl_cancel_issue[g]),
+          .cancel_done    (sl_cancel_done[g]),
+          .dec_offer      (sl_dec_offer[g]),
+          .dec_offer_store(store_pick[STW-1:0]),
+          .dec_accept     (sl_dec_accept[g]),
+          .dec_done       (sl_dec_done[g]),
+          .dec_conv       (dec_conv_reg),
+          .dec_iters      (dec_iters_reg),
+          .dec_unsat      (dec_unsat_reg),
+          .retry          (sl_retry[g]),
+          .retry_tune     (retry_tune_reg),
+          .release_held   (sl_release[g]),
+          .state          (sl_state[g*4+:4]),
+          .entry          (sl_entry[g*QW+:QW]),
+          .seq            (sl_seq[g*SEQ_W+:SEQ_W]),
+          .binding        (sl_bind[g*BW+:BW]),
+          .first          (sl_first[g]),
+          .cutting        (sl_cutting[g]),
+          .cuttable       (sl_cuttable[g]),
+          .last_global    (sl_last[g]),
+          .store_valid    (sl_store_valid[g]),
+          .store          (sl_store[g*STW+:STW]),
+          .fin_valid      (fin_valid[g]),
+          .fin_entry      (fin_entry[g*QW+:QW]),
+          .fin_outcome    (fin_outcome[g*OW+:OW]),
+          .fin_cut        (fin_cut[g]),
+          .fin_retry      (fin_retry[g]),
+          .fin_hold       (fin_hold[g]),
+          .fin_glob       (fin_glob[g*GW+:GW]),
+          .fin_loc        (fin_loc[g*LW+:LW]),
+          .fin_unsat      (fin_unsat[g*UW+:UW]),
+          .fin_store_valid(fin_store_valid[g]),
+          .fin_store      (fin_store[g*STW+:STW])
+      );
+    end
+  endgenerate
+
+  wp_sched_queue #(
+      .QW(QW),
+      .NS(NS)
+  ) u_queue (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush_reg),
+      .create         (entry_create),
+      .create_run     (run_new),
+      .create_waits   (gate_park),
+      .create_seq     (seq_reg),
+      .create_size    (gate_bind_reg[`WP_B_SIZE4K_BIT]),
+      .run_add        (run_merge || run_force),
+      .release_take   (rel_take),
+      .fe_entry       (fe_entry),
+      .fe_done        (fd_sector),
+      .fe_nosync      (fd_nosync),
+      .fe_trunc       (fd_trunc),
+      .fe_pend        (fd_pend),
+      .fe_backup      (fe_backup_reg),
+      .fe_ta          (fe_ta_reg),
+      .fe_drop        (beat_drop),
+      .fin_valid      (fin_valid),
+      .fin_entry      (fin_entry),
+      .fin_outcome    (fin_outcome),
+      .fin_cut        (fin_cut),
+      .fin_retry      (fin_retry),
+      .fin_hold       (fin_hold),
+      .fin_glob       (fin_glob),
+      .fin_loc        (fin_loc),
+      .fin_unsat      (fin_unsat),
+      .fin_store_valid(fin_store_valid),
+      .fin_store      (fin_store),
+      .retry          (retry_go),
+      .release_held   (release_go),
+      .used           (used),
+      .head           (head),
+      .tail           (tail),
+      .fe_entry_done  (fe_entry_done),
+      .run_open       (run_open),
+      .run_size       (run_size),
+      .head_ready     (head_ready),
+      .head_held      (head_held),
+      .head_zero      (head_zero),
+      .head_store     (head_store),
+      .head_size      (head_size),
+      .head_seq       (head_seq),
+      .head_status    (head_status)
+  );
+
+  // Advance the front-end list and the sequence number
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fq_head_reg <= {(FQ_W + 1) {1'b0}};
+      fq_tail_reg <= {(FQ_W + 1) {1'b0}};
+      seq_reg     <= {SEQ_W{1'b0}};
+    end else begin
+      fq_head_reg <= fq_head_reg + {{FQ_W{1'b0}}, fd};
+      fq_tail_reg <= fq_tail_reg + {{FQ_W{1'b0}}, gate_edge_reg && !fq_full};
+      seq_reg     <= seq_reg + {{(SEQ_W - 1) {1'b0}}, gate_edge_reg};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (gate_edge_reg && !fq_full) begin
+      fq_entry[fq_tail_reg[FQ_W-1:0]]  <= tail;
+      fq_ignore[fq_tail_reg[FQ_W-1:0]] <= !gate_admit;
+    end
+  end
+
+  // Park a new sector until a slot is free
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pend_valid_reg <= 1'b0;
+    end else if (gate_park) begin
+      pend_valid_reg <= 1'b1;
+    end else if (pend_alloc || fd_pend || drop_pend || flush_reg) begin
+      pend_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (gate_park) begin
+      pend_entry_reg <= tail;
+      pend_seq_reg   <= seq_reg;
+      pend_bind_reg  <= gate_bind_reg;
+    end
+  end
+
+  // Count the words written to each slot
+  reg [NS*WCW-1:0] slot_words_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush_reg) begin
+      slot_words_reg <= {NS * WCW{1'b0}};
+    end else begin
+      for (s = 0; s < NS; s = s + 1) begin
+        if (sl_alloc[s]) begin
+          slot_words_reg[s*WCW+:WCW] <= {WCW{1'b0}};
+        end else if (beat_valid_reg && beat_en_reg && beat_end_reg &&
+                     beat_slot_reg == s[SW-1:0]) begin
+          slot_words_reg[s*WCW+:WCW] <= {1'b0, beat_word_reg} + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign slot_words = slot_words_reg;
+
+  // Steer front-end beats to the receiving slot
+  reg          fe_slot_found;
+  reg [SW-1:0] fe_slot_pick;
+
+  always @(*) begin
+    fe_slot_found = 1'b0;
+    fe_slot_pick  = {SW{1'b0}};
+    for (s = 0; s < NS; s = s + 1) begin
+      if (slot_filling[s] && sl_entry[s*QW+:QW] == fe_entry) begin
+        fe_slot_found = 1'b1;
+        fe_slot_pick  = s[SW-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fe_wr_en_reg   <= 1'b0;
+      fe_wr_slot_reg <= {SW{1'b0}};
+    end else begin
+      fe_wr_en_reg   <= fe_sector && fe_slot_found && !fe_entry_done && !flush_reg;
+      fe_wr_slot_reg <= fe_slot_pick;
+    end
+  end
+
+  assign fe_wr_en   = fe_wr_en_reg;
+  assign fe_wr_slot = fe_wr_slot_reg;
+
+  // Track the decision stores
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      store_busy_reg <= {NST{1'b0}};
+    end else begin
+      for (t = 0; t < NST; t = t + 1) begin
+        if (flush_reg) begin
+          store_busy_reg[t] <= rel_busy_reg && rel_busy_store_valid_reg && !rel_done_reg &&
+              rel_busy_store_reg == t[STW-1:0];
+        end else if (dec_new_store && store_pick[STW-1:0] == t[STW-1:0]) begin
+          store_busy_reg[t] <= 1'b1;
+        end else if (rel_done_reg && rel_busy_reg && rel_busy_store_valid_reg &&
+                     rel_busy_store_reg == t[STW-1:0]) begin
+          store_busy_reg[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dec_new_store) begin
+      store_fmt[store_pick[STW-1:0]] <= sl_bind[dec_pick[SW-1:0]*BW+:FMT_W];
+    end
+  end
+
+  // Offer detector jobs
+  always @(posedge clk) begin
+    if (!rst_n || flush_reg) begin
+      job_valid_reg <= 1'b0;
+    end else if (job_load) begin
+      job_valid_reg <= 1'b1;
+    end else if (job_take) begin
+      job_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (job_load) begin
+      job_slot_reg  <= job_pick[SW-1:0];
+      job_seq_reg   <= sl_seq[job_pick[SW-1:0]*SEQ_W+:SEQ_W];
+      job_first_reg <= sl_first[job_pick[SW-1:0]];
+      job_bind_reg  <= sl_bind[job_pick[SW-1:0]*BW+:BW];
+    end
+  end
+
+  assign job_valid = job_valid_reg && !offer_block;
+  assign job_slot  = job_slot_reg;
+  assign job_seq   = job_seq_reg;
+  assign job_first = job_first_reg;
+  assign job_bind  = job_bind_reg;
+
+  // Cancel the windows of an aborted pass
+  always @(posedge clk) begin
+    if (!rst_n || flush_reg) begin
+      cancel_wait_reg  <= 1'b0;
+      cancel_pulse_reg <= 1'b0;
+    end else begin
+      cancel_pulse_reg <= cancel_issue;
+      if (cancel_issue) begin
+        cancel_wait_reg <= 1'b1;
+      end else if (cancel_done_reg) begin
+        cancel_wait_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cancel_issue) cancel_slot_reg <= cancel_pick[SW-1:0];
+  end
+
+  assign det_cancel      = cancel_pulse_reg;
+  assign det_cancel_slot = cancel_slot_reg;
+
+  // Offer decodes
+  always @(posedge clk) begin
+    if (!rst_n || flush_reg) begin
+      dec_valid_reg <= 1'b0;
+      dec_busy_reg  <= 1'b0;
+    end else begin
+      if (dec_load) begin
+        dec_valid_reg <= 1'b1;
+      end else if (dec_take) begin
+        dec_valid_reg <= 1'b0;
+      end
+      if (dec_take) begin
+        dec_busy_reg <= 1'b1;
+      end else if (dec_done_reg) begin
+        dec_busy_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dec_load) begin
+      dec_slot_reg <= dec_pick[SW-1:0];
+      dec_store_reg <= sl_store_valid[dec_pick[SW-1:0]] ?
+          sl_store[dec_pick[SW-1:0]*STW+:STW] : store_pick[STW-1:0];
+      dec_bind_reg <= sl_bind[dec_pick[SW-1:0]*BW+:BW];
+    end
+    if (dec_take) dec_busy_slot_reg <= dec_slot_reg;
+  end
+
+  // Stop a decode whose sector is cut
+  reg dec_stop_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush_reg) begin
+      dec_stop_reg <= 1'b0;
+    end else begin
+      dec_stop_reg <= dec_busy_reg && !dec_done_reg && sl_cutting[dec_busy_slot_reg];
+    end
+  end
+
+  assign dec_start_valid = dec_valid_reg && !offer_block;
+  assign dec_slot        = dec_slot_reg;
+  assign dec_store       = dec_store_reg;
+  assign dec_bind        = dec_bind_reg;
+  assign dec_stop        = dec_stop_reg;
+
+  // Reserve engines for the oldest sector's next pass
+  reg res_active_reg;
+  reg [SW-1:0] res_slot_reg;
+  reg [1:0] res_stage_reg;
+  reg [3:0] res_lbud_reg;
+  reg [`WP_NB_W-1:0] res_nb_reg;
+  reg [PROD_W-1:0] res_prod_reg;
+  reg [RES_W-1:0] res_count_reg;
+  wire [PROD_W-1:0] res_total = res_prod_reg + {{(PROD_W - `WP_NB_W - 1) {1'b0}}, res_nb_reg, 1'b0} +
+      32;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush_reg) begin
+      res_active_reg <= 1'b0;
+      res_stage_reg  <= 2'd0;
+      res_count_reg  <= {RES_W{1'b0}};
+    end else begin
+      res_active_reg <= dec_busy_reg && !dec_done_reg && oldest_busy[SW] &&
+          oldest_busy[SW-1:0] == dec_busy_slot_reg && !sl_cutting[dec_busy_slot_reg] &&
+          !sl_last[dec_busy_slot_reg];
+      if (dec_take) begin
+        res_stage_reg <= 2'd1;
+        res_count_reg <= {RES_W{1'b0}};
+      end else if (res_stage_reg == 2'd1) begin
+        res_stage_reg <= 2'd2;
+      end else if (res_stage_reg == 2'd2) begin
+        res_stage_reg <= 2'd0;
+        res_count_reg <= (res_total[PROD_W-1:RES_W] != {(PROD_W - RES_W) {1'b0}}) ?
+            {RES_W{1'b1}} : res_total[RES_W-1:0];
+      end else if (res_count_reg != {RES_W{1'b0}}) begin
+        res_count_reg <= res_count_reg - 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    res_slot_reg <= dec_busy_slot_reg;
+    if (dec_take) begin
+      res_lbud_reg <= dec_bind_reg[`WP_B_LBUD_LSB+:4];
+      res_nb_reg   <= dec_bind_reg[`WP_B_NB_LSB+:`WP_NB_W];
+    end
+    if (res_stage_reg == 2'd1) res_prod_reg <= res_lbud_reg * dec_iter_cycles;
+  end
+
+  assign res_active = res_active_reg;
+  assign res_slot   = res_slot_reg;
+  assign res_cycles = res_count_reg;
+
+  // Offer the head of the queue to the release
+  reg [BW-1:0] head_bind;
+
+  always @(*) begin
+    head_bind = {BW{1'b0}};
+    if (head_zero) begin
+      head_bind[`WP_B_SIZE4K_BIT] = head_size;
+    end else begin
+      head_bind[FMT_W-1:0] = store_fmt[head_store];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush_reg) begin
+      rel_valid_reg <= 1'b0;
+    end else if (rel_load) begin
+      rel_valid_reg <= 1'b1;
+    end else if (rel_take) begin
+      rel_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rel_load) begin
+      rel_store_reg  <= head_store;
+      rel_zero_reg   <= head_zero;
+      rel_bind_reg   <= head_bind;
+      rel_status_reg <= head_status;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rel_busy_reg <= 1'b0;
+    end else if (rel_take) begin
+      rel_busy_reg <= 1'b1;
+    end else if (rel_done_reg) begin
+      rel_busy_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rel_take) begin
+      rel_busy_store_valid_reg <= !rel_zero_reg;
+      rel_busy_store_reg       <= rel_store_reg;
+      rel_busy_fail_reg        <= rel_status_reg[`WP_TU_OUT_LSB+:OW] != `WP_OUT_GOOD;
+    end
+  end
+
+  assign rel_valid  = rel_valid_reg && !offer_block;
+  assign rel_store  = rel_store_reg;
+  assign rel_zero   = rel_zero_reg;
+  assign rel_bind   = rel_bind_reg;
+  assign rel_status = rel_status_reg;
+
+  // Report each packet to the metrics
+  reg          met_valid_reg;
+  reg [GW-1:0] met_glob_reg;
+  reg [LW-1:0] met_loc_reg;
+  reg          met_fail_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      met_valid_reg <= 1'b0;
+    end else begin
+      met_valid_reg <= rel_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rel_take) begin
+      met_glob_reg <= rel_status_reg[`WP_TU_GLOB_LSB+:GW];
+      met_loc_reg  <= rel_status_reg[`WP_TU_LOC_LSB+:LW];
+      met_fail_reg <= rel_status_reg[`WP_TU_OUT_LSB+:OW] != `WP_OUT_GOOD;
+    end
+  end
+
+  assign met_sec_valid = met_valid_reg;
+  assign met_sec_glob  = met_glob_reg;
+  assign met_sec_loc   = met_loc_reg;
+  assign met_sec_fail  = met_fail_reg;
+
+  // Answer firmware commands
+  reg             cmd_done_reg;
+  reg             cmd_ok_reg;
+  reg             held_reg;
+  reg [SEQ_W-1:0] held_seq_reg;
+  reg             busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_done_reg <= 1'b0;
+      cmd_ok_reg   <= 1'b0;
+      held_reg     <= 1'b0;
+      held_seq_reg <= {SEQ_W{1'b0}};
+      busy_reg     <= 1'b0;
+    end else begin
+      cmd_done_reg <= cmd_reg;
+      cmd_ok_reg   <= cmd_reg && cmd_ok;
+      held_reg     <= head_held && !flush_reg && !retry_go && !release_go;
+      held_seq_reg <= head_seq;
+      busy_reg     <= used != {(QW + 1) {1'b0}} || rel_busy_reg || pend_valid_reg;
+    end
+  end
+
+  assign sch_cmd_done = cmd_done_reg;
+  assign sch_cmd_ok   = cmd_ok_reg;
+  assign sch_held     = held_reg;
+  assign sch_held_seq = held_seq_reg;
+  assign sch_busy     = busy_reg;
+
+  // Mark the table banks in use
+  reg [5:0] bank_use_reg;
+  reg [5:0] bank_use_next;
+
+  // Only the bank fields of the format record are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [5:0] banks_of;
+    input [FMT_W-1:0] fmt;
+    begin
+      banks_of = 6'd0;
+      banks_of[{2'd0, fmt[`WP_B_EBANK_BIT]}] = 1'b1;
+      if (fmt[`WP_B_BC_EN_BIT]) banks_of[{2'd1, fmt[`WP_B_BC_BANK_BIT]}] = 1'b1;
+      if (fmt[`WP_B_BT_EN_BIT]) banks_of[{2'd2, fmt[`WP_B_BT_BANK_BIT]}] = 1'b1;
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
+    bank_use_next = 6'd0;
+    for (s = 0; s < NS; s = s + 1) begin
+      if (!slot_free[s]) bank_use_next = bank_use_next | banks_of(sl_bind[s*BW+:FMT_W]);
+    end
+    for (t = 0; t < NST; t = t + 1) begin
+      if (store_busy_reg[t]) bank_use_next = bank_use_next | banks_of(store_fmt[t]);
+    end
+    if (pend_valid_reg) bank_use_next = bank_use_next | banks_of(pend_bind_reg[FMT_W-1:0]);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bank_use_reg <= 6'd0;
+    end else begin
+      bank_use_reg <= bank_use_next;
+    end
+  end
+
+  assign bank_use = bank_use_reg;
+
+  // Raise interrupt causes
+  reg [`WP_IRQ_W-1:0] events_reg;
+  reg                 held_seen_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      events_reg    <= {`WP_IRQ_W{1'b0}};
+      held_seen_reg <= 1'b0;
+    end else begin
+      held_seen_reg <= held_reg;
+      events_reg <= {`WP_IRQ_W{1'b0}};
+      events_reg[`WP_IRQ_DONE] <= rel_done_reg && rel_busy_reg;
+      events_reg[`WP_IRQ_FAIL] <= rel_done_reg && rel_busy_reg && rel_busy_fail_reg;
+      events_reg[`WP_IRQ_HOLD] <= held_reg && !held_seen_reg;
+      events_reg[`WP_IRQ_OVERRUN]  <= beat_drop || gate_over || (gate_admit && !gate_park) ||
+          (fd_pend && !fd_nosync && !fd_trunc);
+      events_reg[`WP_IRQ_NOSYNC] <= fe_done_reg && fd_nosync;
+      events_reg[`WP_IRQ_FLUSH] <= flush_reg;
+    end
+  end
+
+  assign sch_events = events_reg;
 
 endmodule

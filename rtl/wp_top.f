@@ -10,6 +10,8 @@ rtl/wp_agc.v
 rtl/wp_eq.v
 rtl/wp_timing_loop.v
 rtl/wp_frame.v
+rtl/wp_sched_slot.v
+rtl/wp_sched_queue.v
 rtl/wp_sched.v
 rtl/wp_sbuf_arb.v
 rtl/wp_sbuf.v
