@@ -374,5 +374,3 @@ Requests that meet
    * - IRQ_STATUS write and a new cause
      - The new cause is set. Writing one clears only causes that are not set
        again in the same cycle.
-   * - CTRL.FLUSH and a read gate edge
-     - The sector of that edge is flushed as well.

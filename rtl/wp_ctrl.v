@@ -338,7 +338,7 @@ module wp_ctrl (
   assign s_apb_prdata  = metrics_sel_reg ? met_rd_data : rdata_reg;
   assign met_rd_addr   = addr[5:2];
 
-  assign irq           = irq_reg;
+  assign irq           = irq_reg && rst_n;
   assign hold_en       = hold_en_reg;
   assign dp_flush      = flush_reg;
   assign sch_cmd_valid = cmd_valid_reg;
