@@ -5,16 +5,29 @@ rtl/wp_ctrl_tables.v
 rtl/wp_ctrl.v
 rtl/wp_metrics.v
 rtl/wp_cond.v
+rtl/wp_interp_coef.v
+rtl/wp_interp_lane.v
+rtl/wp_interp_pack.v
+rtl/wp_interp_cordic.v
+rtl/wp_interp_zps.v
 rtl/wp_interp.v
 rtl/wp_agc.v
+rtl/wp_eq_const.v
+rtl/wp_eq_fdts.v
 rtl/wp_eq.v
 rtl/wp_timing_loop.v
+rtl/wp_frame_popcount.v
 rtl/wp_frame.v
 rtl/wp_sched_slot.v
 rtl/wp_sched_queue.v
 rtl/wp_sched.v
 rtl/wp_sbuf_arb.v
 rtl/wp_sbuf.v
+rtl/wp_branch_table.v
+rtl/wp_ddnp.v
+rtl/wp_acs.v
+rtl/wp_sova_pm.v
+rtl/wp_sova.v
 rtl/wp_det.v
 rtl/wp_ldpc_rotate_stage.v
 rtl/wp_ldpc_rotate.v
