@@ -377,3 +377,119 @@ int wp_sector_nrz(int pre_len, int sync_pri, int sync_bak, int bak_off, const ch
     nrz[k++] = preamble[i % 4];
   return k;
 }
+
+/* Solve a small linear system by Gaussian elimination with pivoting */
+static int solve(double *a, double *b, int n)
+{
+  int i, j, k;
+
+  for (i = 0; i < n; i++) {
+    int pivot = i;
+    for (k = i + 1; k < n; k++)
+      if (fabs(a[k * n + i]) > fabs(a[pivot * n + i]))
+        pivot = k;
+    if (fabs(a[pivot * n + i]) < 1e-12)
+      return -1;
+    for (j = 0; j < n; j++) {
+      double t = a[i * n + j];
+      a[i * n + j] = a[pivot * n + j];
+      a[pivot * n + j] = t;
+    }
+    {
+      double t = b[i];
+      b[i] = b[pivot];
+      b[pivot] = t;
+    }
+    for (k = i + 1; k < n; k++) {
+      double f = a[k * n + i] / a[i * n + i];
+      for (j = i; j < n; j++)
+        a[k * n + j] -= f * a[i * n + j];
+      b[k] -= f * b[i];
+    }
+  }
+  for (i = n - 1; i >= 0; i--) {
+    for (j = i + 1; j < n; j++)
+      b[i] -= a[i * n + j] * b[j];
+    b[i] /= a[i * n + i];
+  }
+  return 0;
+}
+
+int wp_eq_design(int kind, double density, double amplitude, const int *target, int *taps)
+{
+  enum { SPAN = 48, NTAP = 10 };
+  channel_t probe;
+  double pulse[2 * SPAN + 1], best_err = -1.0;
+  int delay, i, j, k;
+
+  /* Bit response of the channel at bit-rate samples */
+  memset(&probe, 0, sizeof(probe));
+  probe.param[WP_CHP_KIND] = kind;
+  probe.param[WP_CHP_DENSITY] = density;
+  for (k = -SPAN; k <= SPAN; k++) {
+    double t = (double)k;
+    pulse[k + SPAN] = amplitude * (transition(&probe, t + 0.5) - transition(&probe, t - 0.5)) / 2.0;
+  }
+
+  /* Least-squares taps for each cursor delay, keeping the best */
+  for (delay = 0; delay < NTAP + 4; delay++) {
+    double a[NTAP * NTAP], b[NTAP], err = 0.0;
+    int rounded[NTAP];
+    memset(a, 0, sizeof(a));
+    memset(b, 0, sizeof(b));
+    /* Match the target of each output to its shifted bit response */
+    memset(a, 0, sizeof(a));
+    memset(b, 0, sizeof(b));
+    for (k = -SPAN + NTAP; k <= SPAN - 8; k++) {
+      double want = k - delay >= 0 && k - delay < 5 ? target[k - delay] : 0.0;
+      for (i = 0; i < NTAP; i++) {
+        double xi = pulse[k - i + SPAN];
+        b[i] += xi * want;
+        for (j = 0; j < NTAP; j++)
+          a[i * NTAP + j] += xi * pulse[k - j + SPAN];
+      }
+    }
+    if (solve(a, b, NTAP) != 0)
+      continue;
+
+    /* Round to register taps, gain tap/32, and measure the residual */
+    for (i = 0; i < NTAP; i++) {
+      double v = floor(b[i] * 32.0 + 0.5);
+      rounded[i] = (int)(v > 127 ? 127 : (v < -128 ? -128 : v));
+    }
+    for (k = -SPAN + NTAP; k <= SPAN - 8; k++) {
+      double y = 0.0, want = k - delay >= 0 && k - delay < 5 ? target[k - delay] : 0.0;
+      for (i = 0; i < NTAP; i++)
+        y += rounded[i] / 32.0 * pulse[k - i + SPAN];
+      err += (y - want) * (y - want);
+    }
+    if (best_err < 0.0 || err < best_err) {
+      best_err = err;
+      memcpy(taps, rounded, sizeof(rounded));
+    }
+  }
+  return best_err < 0.0 ? -1 : 0;
+}
+
+double wp_preamble_rms(int kind, double density, double amplitude)
+{
+  channel_t probe;
+  double power = 0.0;
+  int phase, k;
+
+  memset(&probe, 0, sizeof(probe));
+  probe.param[WP_CHP_KIND] = kind;
+  probe.param[WP_CHP_DENSITY] = density;
+
+  /* Sum bit responses of the periodic 1100 pattern at the bit centres */
+  for (phase = 0; phase < 4; phase++) {
+    double y = 0.0;
+    for (k = -200; k <= 200; k++) {
+      int bit = ((phase - k) % 4 + 4) % 4 < 2;
+      double t = (double)k;
+      y += (bit ? 1.0 : -1.0) * (transition(&probe, t + 0.5) - transition(&probe, t - 0.5)) / 2.0;
+    }
+    power += y * y / 4.0;
+  }
+  return amplitude * sqrt(power);
+}

@@ -176,6 +176,10 @@ int wp_adc_word(const char *four);
 double wp_ch_ideal(int h, double t);
 /* Release a channel handle */
 void wp_ch_close(int h);
+/* Least-squares equalizer register taps (gain tap/32) for a channel, target and sample amplitude */
+int wp_eq_design(int kind, double density, double amplitude, const int *target, int *taps);
+/* RMS of the 1100 preamble at bit centres for a channel and sample amplitude */
+double wp_preamble_rms(int kind, double density, double amplitude);
 /* NRZ bits of a sector: preamble, marks, (precoded) codeword, postamble; returns the length */
 int wp_sector_nrz(int pre_len, int sync_pri, int sync_bak, int bak_off, const char *c_media,
                   int n, int pre_en, int post_len, char *nrz);
@@ -209,6 +213,89 @@ int wp_det_pass(const int *cfg, const char *samples, const char *erase, const ch
 /* Fill the detector settings from a binding record given as 32-bit words, bit 0 first */
 void wp_det_cfg_from_bind(const unsigned int *bind, int first, const unsigned int *bt_table,
                           int *cfg);
+
+/* ---- Read front end ---- */
+
+/* Front-end settings array (fe_cfg fields), indices into the int array */
+#define WP_FC_DC_SHIFT 0
+#define WP_FC_MRA 1
+#define WP_FC_TA_THR 2
+#define WP_FC_TA_EXT 3
+#define WP_FC_STEP 4
+#define WP_FC_KP_ACQ 5
+#define WP_FC_KI_ACQ 6
+#define WP_FC_KP_TRK 7
+#define WP_FC_KI_TRK 8
+#define WP_FC_ACQ_LEN 9
+#define WP_FC_AGC_TGT 10
+#define WP_FC_AGC_SHIFT 11
+#define WP_FC_EQ_MU 12
+#define WP_FC_EQ_FREEZE 13
+#define WP_FC_EQ_TAP0 14
+#define WP_FC_G0 24
+#define WP_FC_PRE_LEN 29
+#define WP_FC_SYNC_PRI 30
+#define WP_FC_SYNC_BAK 31
+#define WP_FC_SYNC_TOL 32
+#define WP_FC_SYNC_WIN 33
+#define WP_FC_BAK_OFF 34
+#define WP_FC_LEAD 35
+#define WP_FC_NB 36
+#define WP_FC_COUNT 37
+
+/* Front-end outputs of one cycle; packed beats hold lane i at bits 8i+7:8i */
+#define WP_FO_CND_DATA 0
+#define WP_FO_CND_ERASE 1
+#define WP_FO_CND_GATE 2
+#define WP_FO_IP_VALID 3
+#define WP_FO_IP_DATA 4
+#define WP_FO_IP_ERASE 5
+#define WP_FO_IP_GATE 6
+#define WP_FO_ZPS_VALID 7
+#define WP_FO_ZPS_BIT 8
+#define WP_FO_ZPS_FREQ 9
+#define WP_FO_AG_VALID 10
+#define WP_FO_AG_DATA 11
+#define WP_FO_AG_ERASE 12
+#define WP_FO_AG_GATE 13
+#define WP_FO_AGC_GAIN 14
+#define WP_FO_EQ_VALID 15
+#define WP_FO_EQ_DATA 16
+#define WP_FO_EQ_IDEAL 17
+#define WP_FO_EQ_DEC 18
+#define WP_FO_EQ_ERASE 19
+#define WP_FO_EQ_GATE 20
+#define WP_FO_TL_ADJ 21
+#define WP_FO_TL_LOCK 22
+#define WP_FO_TL_FREQ 23
+#define WP_FO_BEAT_VALID 24
+#define WP_FO_BEAT_DATA0 25
+#define WP_FO_BEAT_ERASE 29
+#define WP_FO_BEAT_INDEX 30
+#define WP_FO_BEAT_LAST 31
+#define WP_FO_DONE_VALID 32
+#define WP_FO_DONE_STATUS 33
+#define WP_FO_DONE_BACKUP 34
+#define WP_FO_DONE_TA 35
+#define WP_FO_SYNC_ERR 36
+#define WP_FO_LEAD 37
+#define WP_FO_COUNT 38
+
+/* Front-end sector end status */
+#define WP_FE_OK 0
+#define WP_FE_NOSYNC 1
+#define WP_FE_TRUNC 2
+
+/* Fill front-end settings from the fe_cfg vector given as 32-bit words, bit 0 first */
+void wp_fe_cfg_from_words(const unsigned int *words, int *cfg);
+/* Open a front-end model in its reset state; returns a handle or -1 */
+int wp_fe_open(void);
+/* Advance one cycle with the port values of that cycle and fill the outputs */
+int wp_fe_cycle(int h, const int *cfg, int adc_word, int rgate, int *out);
+/* Interpolator coefficient of a phase and tap */
+int wp_fe_coef(int phase, int tap);
+/* Release a front-end handle */
+void wp_fe_close(int h);
 
 /* ---- Sector replay ---- */
 

@@ -722,6 +722,216 @@ static void test_replay(void)
         "replay of a cut decode fails");
 }
 
+/* Front-end settings for the tanh channel at 2.2 Gb/s and PR(12321) */
+#define FE_ADC_SCALE 14.0
+static const int pr12321[5] = {8, 16, 24, 16, 8};
+
+static void front_end_cfg(int *cfg, int nb, int pri, int bak, int bak_off)
+{
+  const int *target = pr12321;
+  int taps[10], i;
+
+  memset(cfg, 0, sizeof(int) * WP_FC_COUNT);
+  cfg[WP_FC_STEP] = (int)lrint(2.4 / 2.2 * 16384.0);
+  cfg[WP_FC_KP_ACQ] = 6;
+  cfg[WP_FC_KI_ACQ] = 10;
+  cfg[WP_FC_KP_TRK] = 8;
+  cfg[WP_FC_KI_TRK] = 12;
+  cfg[WP_FC_ACQ_LEN] = 128;
+  cfg[WP_FC_AGC_TGT] = (int)lrint(wp_preamble_rms(WP_CH_TANH, 1.5, 4.0 * FE_ADC_SCALE));
+  cfg[WP_FC_AGC_SHIFT] = 6;
+  cfg[WP_FC_EQ_MU] = 4;
+  wp_eq_design(WP_CH_TANH, 1.5, 4.0 * FE_ADC_SCALE, target, taps);
+  for (i = 0; i < 10; i++)
+    cfg[WP_FC_EQ_TAP0 + i] = taps[i];
+  for (i = 0; i < 5; i++)
+    cfg[WP_FC_G0 + i] = target[i];
+  cfg[WP_FC_PRE_LEN] = 128;
+  cfg[WP_FC_SYNC_PRI] = pri;
+  cfg[WP_FC_SYNC_BAK] = bak;
+  cfg[WP_FC_SYNC_TOL] = 3;
+  cfg[WP_FC_SYNC_WIN] = 160;
+  cfg[WP_FC_BAK_OFF] = bak_off;
+  cfg[WP_FC_LEAD] = 1000;
+  cfg[WP_FC_NB] = nb;
+}
+
+/* Front-end run of one sector: what the framer delivered */
+typedef struct {
+  int done, status, backup, ta, sync_err, beats, lead_beat, last_seen, cnd_ok;
+  int gate_rise, ip_rise, eq_rise, zps, flagged;
+  char samples[WP_CW_BITS_MAX], erase[WP_CW_BITS_MAX];
+} fe_run_t;
+
+/* Write a sector through the channel and read it through the front-end model */
+static void run_front_end(const int *cfg, const char *c, int n, int pri, int bak, int gate_bits,
+                          double ta_start, fe_run_t *run)
+{
+  static char nrz[60000], adc[160000];
+  double ratio = 2.4 / 2.2;
+  int out[WP_FO_COUNT], len = 0, sector, h, fe, count, cycle, i;
+
+  /* Gap, sector, gap on the media */
+  memset(nrz, 0, 300);
+  len = 300;
+  sector = wp_sector_nrz(128, pri, bak, cfg[WP_FC_BAK_OFF], c, n, 0, 64, nrz + len);
+  len += sector + 300;
+  memset(nrz + len - 300, 0, 300);
+  h = wp_ch_open(11);
+  wp_ch_set(h, WP_CHP_NOISELESS, 1);
+  wp_ch_set(h, WP_CHP_PHASE, 0.3);
+  wp_ch_set(h, WP_CHP_ADC_SCALE, FE_ADC_SCALE);
+  if (ta_start >= 0.0) {
+    wp_ch_set(h, WP_CHP_TA_START, 300 + ta_start);
+    wp_ch_set(h, WP_CHP_TA_AMP, 1.5);
+    wp_ch_set(h, WP_CHP_TA_DECAY, 60.0);
+  }
+  wp_ch_push(h, nrz, len);
+  count = wp_ch_drain(h, adc, (int)sizeof(adc));
+  wp_ch_close(h);
+
+  /* Gate from two bits before the preamble for gate_bits bits */
+  memset(run, 0, sizeof(*run));
+  run->lead_beat = -1;
+  run->cnd_ok = 1;
+  fe = wp_fe_open();
+  for (cycle = 0; cycle < count / 4 + 200; cycle++) {
+    double bit = cycle * 4.0 / ratio;
+    int gate = bit >= 298.0 && bit < 298.0 + gate_bits;
+    int word = cycle < count / 4 ? wp_adc_word(adc + 4 * cycle) : 0;
+    wp_fe_cycle(fe, cfg, word, gate, out);
+    if (gate && !run->gate_rise)
+      run->gate_rise = cycle;
+    if (out[WP_FO_IP_GATE] && !run->ip_rise)
+      run->ip_rise = cycle;
+    if (out[WP_FO_EQ_GATE] && !run->eq_rise)
+      run->eq_rise = cycle;
+    run->zps += out[WP_FO_ZPS_VALID];
+    for (i = 0; i < 4; i++)
+      run->flagged += (out[WP_FO_CND_ERASE] >> i) & 1;
+
+    /* Without DC, MRA or TA the conditioned sample is four ADC steps */
+    if (cycle >= 5 && cycle - 5 < count / 4 && cfg[WP_FC_TA_THR] == 0)
+      for (i = 0; i < 4; i++)
+        run->cnd_ok = run->cnd_ok &&
+                      (signed char)((out[WP_FO_CND_DATA] >> (8 * i)) & 0xff) ==
+                          4 * adc[4 * (cycle - 5) + i];
+    if (out[WP_FO_BEAT_VALID]) {
+      int b = out[WP_FO_BEAT_INDEX];
+      for (i = 0; i < 4 && 4 * b + i < n; i++) {
+        run->samples[4 * b + i] = (char)out[WP_FO_BEAT_DATA0 + i];
+        run->erase[4 * b + i] = (char)((out[WP_FO_BEAT_ERASE] >> i) & 1);
+      }
+      if (out[WP_FO_LEAD])
+        run->lead_beat = b;
+      run->last_seen |= out[WP_FO_BEAT_LAST];
+      run->beats++;
+    }
+    if (out[WP_FO_DONE_VALID]) {
+      run->done++;
+      run->status = out[WP_FO_DONE_STATUS];
+      run->backup = out[WP_FO_DONE_BACKUP];
+      run->ta = out[WP_FO_DONE_TA];
+      run->sync_err = out[WP_FO_SYNC_ERR];
+    }
+  }
+  wp_fe_close(fe);
+}
+
+/* One done pulse, gates delayed as specified, and beats consistent with the status */
+static int front_end_consistent(const fe_run_t *run, int n)
+{
+  int beats_ok = run->status == WP_FE_OK       ? run->beats == n / 4 && run->last_seen
+                 : run->status == WP_FE_NOSYNC ? run->beats == 0
+                                               : run->beats < n / 4 && !run->last_seen;
+  return run->done == 1 && beats_ok && run->ip_rise == run->gate_rise + 13 &&
+         run->eq_rise == run->gate_rise + 24 && run->zps == 1;
+}
+
+/* Read noiseless sectors through channel, front end, detector and decoder */
+static void test_front_end(void)
+{
+  static wp_code_t code;
+  static unsigned char u[WP_D_512], c[WP_CW_BITS_MAX], back[WP_D_512];
+  static char cm[WP_CW_BITS_MAX];
+  static fe_run_t run;
+  static const int ppers[1] = {0};
+  const int pri = 0x4e35, bak = 0x9a6d, bak_off = 40;
+  int cfg[WP_FC_COUNT], det[WP_DC_COUNT], status[WP_RS_COUNT], n, i, coded, ok;
+
+  printf("model_selftest: front end\n");
+  if (load_case_code(&code, "code_512") != 0) {
+    check(0, "front-end code loads");
+    return;
+  }
+  code.pper = ppers[0];
+  n = code.nb * WP_Z;
+  for (i = 0; i < WP_D_512; i++)
+    u[i] = (unsigned char)(next_random() & 1);
+  coded = wp_write_codeword(&code, NULL, 1, 0x1357, u, WP_D_512, c);
+  for (i = 0; i < n; i++)
+    cm[i] = (char)c[i];
+  front_end_cfg(cfg, code.nb, pri, bak, bak_off);
+  detector_cfg(det, &code, coded, 32, 0, 16, NULL);
+  for (i = 0; i < 5; i++)
+    det[WP_DC_G0 + i] = pr12321[i];
+  det[WP_DC_PRE_EN] = 0;
+  det[WP_DC_START] = bak & 15;
+
+  /* Interpolator table matches the documented phases 0, 1 and 33 */
+  check(wp_fe_coef(0, 3) == 256 && wp_fe_coef(0, 2) == 0 && wp_fe_coef(1, 1) == 1 &&
+            wp_fe_coef(1, 2) == -3 && wp_fe_coef(33, 3) == 151 && wp_fe_coef(33, 4) == 162,
+        "interpolator coefficients");
+
+  /* A whole sector is delivered and decodes exactly */
+  run_front_end(cfg, cm, n, pri, bak, 128 + 56 + n + 40, -1.0, &run);
+  printf("model_selftest: front end status %d, %d beats, sync mismatches %d, backup %d\n",
+         run.status, run.beats, run.sync_err, run.backup);
+  check(run.cnd_ok, "conditioning passes samples through");
+  check(front_end_consistent(&run, n), "front end reports one consistent sector end");
+  check(run.status == WP_FE_OK && run.lead_beat == (n - 1000) / 4,
+        "front end delivers the codeword");
+  wp_replay_sector(&code, NULL, det, 1, 0x1357, WP_D_512, 8, 4, -1, run.samples, run.erase,
+                   back, NULL, status);
+  check(status[WP_RS_CONVERGED] && memcmp(u, back, WP_D_512) == 0,
+        "noiseless sector decodes exactly through the front end");
+
+  /* A corrupted primary mark is replaced by the backup */
+  run_front_end(cfg, cm, n, pri ^ 0x0f0f, bak, 128 + 56 + n + 40, -1.0, &run);
+  wp_replay_sector(&code, NULL, det, 1, 0x1357, WP_D_512, 8, 4, -1, run.samples, run.erase,
+                   back, NULL, status);
+  check(front_end_consistent(&run, n), "front end reports one consistent sector end");
+  check(run.status == WP_FE_OK && run.backup && status[WP_RS_CONVERGED] &&
+            memcmp(u, back, WP_D_512) == 0,
+        "backup mark recovers the sector");
+
+  /* Both marks wrong gives no sync and no beats */
+  run_front_end(cfg, cm, n, pri ^ 0x0f0f, bak ^ 0xf0f0, 128 + 56 + n + 40, -1.0, &run);
+  check(front_end_consistent(&run, n) && run.status == WP_FE_NOSYNC && run.sync_err == 0,
+        "missing marks give no sync");
+
+  /* A gate dropped mid-codeword truncates */
+  run_front_end(cfg, cm, n, pri, bak, 128 + 56 + n / 2, -1.0, &run);
+  check(front_end_consistent(&run, n), "front end reports one consistent sector end");
+  check(run.status == WP_FE_TRUNC && run.beats > 0, "dropped gate truncates");
+
+  /* A thermal asperity is flagged, erased and still decodes */
+  cfg[WP_FC_TA_THR] = 60;
+  cfg[WP_FC_TA_EXT] = 16;
+  run_front_end(cfg, cm, n, pri, bak, 128 + 56 + n + 40, 1500.0, &run);
+  ok = 0;
+  for (i = 0; i < n; i++)
+    ok += run.erase[i];
+  printf("model_selftest: thermal asperity flagged %d samples, erased %d in the codeword\n",
+         run.flagged, ok);
+  check(run.flagged > 0 && front_end_consistent(&run, n), "thermal asperity detected");
+  wp_replay_sector(&code, NULL, det, 1, 0x1357, WP_D_512, 8, 4, -1, run.samples, run.erase,
+                   back, NULL, status);
+  check(run.status == WP_FE_OK && run.ta && ok > 0 && status[WP_RS_CONVERGED] &&
+            memcmp(u, back, WP_D_512) == 0,
+        "thermal asperity erased and decoded");
+}
+
 /* Check the a priori scaling against worked values */
 static void test_apriori(void)
 {
@@ -769,6 +979,7 @@ int main(int argc, char **argv)
   test_sector_nrz();
   test_detector();
   test_replay();
+  test_front_end();
   test_apriori();
   test_tuser();
 

@@ -1,0 +1,938 @@
+/* Read front-end cycle model */
+#include <math.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "wp_model.h"
+
+#define FE_HANDLES 8
+#define RING 64
+#define PHASES 64
+#define TAPS 8
+#define EQ_TAPS 10
+#define NCO_ONE (1 << 21)
+#define NCO_BEAT (4 * NCO_ONE)
+#define HIST 256
+#define PENDING 32
+#define PI 3.14159265358979323846
+
+/* Delayed record of one cycle at a unit boundary */
+typedef struct {
+  int valid, gate;
+  int data[4], erase[4];
+} beat_t;
+
+typedef struct {
+  int cycle, effect;
+  long long delta;
+} gain_update_t;
+
+typedef struct {
+  int presented, effect;
+  long long delta[EQ_TAPS];
+} tap_update_t;
+
+typedef struct {
+  long long cycle;
+  int cfg[RING][WP_FC_COUNT];
+
+  /* Conditioning */
+  int cond_set[WP_FC_COUNT];
+  int gate_prev;
+  int gate_hist[RING];
+  int adc_hist[RING][4];
+  long long dc[RING];
+  int ta_count;
+  beat_t cnd[RING];
+
+  /* Interpolator */
+  int ip_set[WP_FC_COUNT];
+  int ip_active, ip_gate_prev;
+  long long pos, bits;
+  int queue[3], queue_erase[3], queued;
+  int ip_beat_count;
+  long long zi[2], zq[2];
+  int zps_erased;
+  long long w_cycle, n_f, n_j;
+  int f_known, zps_state;
+  long long freq_f, jump;
+  int nd, nt;
+  long long bit_at_nf, zps_bit;
+  beat_t ip[RING];
+  int zps_valid[RING], zps_bit_out[RING], zps_freq[RING];
+
+  /* AGC */
+  int agc_set[WP_FC_COUNT];
+  int agc_gate_prev, ag_count;
+  long long gain;
+  gain_update_t gain_pending[PENDING];
+  int gain_pending_n;
+  beat_t ag[RING];
+  int gain_out[RING];
+
+  /* Equalizer */
+  int eq_set_in[WP_FC_COUNT];
+  int eq_gate_prev;
+  long long acc[EQ_TAPS];
+  tap_update_t tap_pending[PENDING];
+  int tap_pending_n;
+  int x_hist[HIST], e_hist[HIST], y_hist[HIST];
+  int d_hist[HIST];
+  long long in_count;
+  beat_t eq[RING];
+  int eq_ideal[RING][4], eq_dec[RING][4];
+
+  /* Timing loop */
+  int tl_set[WP_FC_COUNT];
+  int tl_gate_prev, tl_locked, tl_beat;
+  long long tl_f, tl_r, tl_b;
+  int prev_y, prev_z, prev_e;
+  int tl_adj[RING], tl_lock[RING], tl_freq_out[RING];
+  int adj_pend[RING], adj_pend_valid[RING], freq_pend[RING], freq_pend_valid[RING];
+  int tl_adj_now, tl_freq_now;
+
+  /* Framer */
+  int fr_set[WP_FC_COUNT];
+  int fr_gate_prev, fr_active, fr_ended;
+  long long fr_pos;
+  int fr_run, fr_qual;
+  long long fr_q, fr_start;
+  int fr_found, fr_backup, fr_mism, fr_ta, fr_beat;
+  unsigned int fr_dec;
+  int fr_y[HIST], fr_e[HIST];
+  int fr_out[RING][WP_FO_COUNT];
+} fe_t;
+
+static fe_t *fe_handle[FE_HANDLES];
+static int coef[PHASES][TAPS];
+static int coef_ready;
+
+/* Arithmetic helpers */
+static long long floor_shift(long long value, int shift)
+{
+  return value >= 0 ? value >> shift : -((-value + (1LL << shift) - 1) >> shift);
+}
+
+static long long sat(long long value, int width)
+{
+  long long high = (1LL << (width - 1)) - 1, low = -(1LL << (width - 1));
+  return value > high ? high : (value < low ? low : value);
+}
+
+static long long clampll(long long value, long long low, long long high)
+{
+  return value < low ? low : (value > high ? high : value);
+}
+
+static int low_bits(long long value, int width)
+{
+  return (int)(value & ((1LL << width) - 1));
+}
+
+/* Build the Hann-windowed sinc table */
+static void build_coef(void)
+{
+  int phi, q;
+
+  for (phi = 0; phi < PHASES; phi++) {
+    double w[TAPS], total = 0.0;
+    int sum = 0;
+    for (q = 0; q < TAPS; q++) {
+      double d = q - 3 - phi / 64.0;
+      double sinc = d == 0.0 ? 1.0 : sin(PI * d) / (PI * d);
+      w[q] = sinc * (0.5 + 0.5 * cos(PI * d / 4.0));
+      total += w[q];
+    }
+    for (q = 0; q < TAPS; q++) {
+      double v = 256.0 * w[q] / total;
+      coef[phi][q] = (int)(v >= 0 ? floor(v + 0.5) : -floor(-v + 0.5));
+      sum += coef[phi][q];
+    }
+    coef[phi][phi < 32 ? 3 : 4] += 256 - sum;
+  }
+  coef_ready = 1;
+}
+
+int wp_fe_coef(int phase, int tap)
+{
+  if (!coef_ready)
+    build_coef();
+  return coef[phase & 63][tap & 7];
+}
+
+/* Unsigned and signed fields of a bit vector in 32-bit words */
+static int field(const unsigned int *bits, int lsb, int width)
+{
+  int value = 0, i;
+
+  for (i = width - 1; i >= 0; i--)
+    value = (value << 1) | (int)((bits[(lsb + i) / 32] >> ((lsb + i) % 32)) & 1);
+  return value;
+}
+
+static int signed_field(const unsigned int *bits, int lsb, int width)
+{
+  int value = field(bits, lsb, width);
+  return value >= (1 << (width - 1)) ? value - (1 << width) : value;
+}
+
+void wp_fe_cfg_from_words(const unsigned int *words, int *cfg)
+{
+  int i;
+
+  cfg[WP_FC_DC_SHIFT] = field(words, 0, 4);
+  cfg[WP_FC_MRA] = signed_field(words, 4, 6);
+  cfg[WP_FC_TA_THR] = field(words, 10, 6);
+  cfg[WP_FC_TA_EXT] = field(words, 16, 8);
+  cfg[WP_FC_STEP] = field(words, 24, 16);
+  cfg[WP_FC_KP_ACQ] = field(words, 40, 4);
+  cfg[WP_FC_KI_ACQ] = field(words, 44, 4);
+  cfg[WP_FC_KP_TRK] = field(words, 48, 4);
+  cfg[WP_FC_KI_TRK] = field(words, 52, 4);
+  cfg[WP_FC_ACQ_LEN] = field(words, 56, 8);
+  cfg[WP_FC_AGC_TGT] = field(words, 64, 7);
+  cfg[WP_FC_AGC_SHIFT] = field(words, 71, 4);
+  cfg[WP_FC_EQ_MU] = field(words, 75, 4);
+  cfg[WP_FC_EQ_FREEZE] = field(words, 79, 1);
+  for (i = 0; i < EQ_TAPS; i++)
+    cfg[WP_FC_EQ_TAP0 + i] = signed_field(words, 80 + 8 * i, 8);
+  for (i = 0; i < 5; i++)
+    cfg[WP_FC_G0 + i] = signed_field(words, 160 + 6 * i, 6);
+  cfg[WP_FC_PRE_LEN] = field(words, 190, 8);
+  cfg[WP_FC_SYNC_PRI] = field(words, 198, 16);
+  cfg[WP_FC_SYNC_BAK] = field(words, 214, 16);
+  cfg[WP_FC_SYNC_TOL] = field(words, 230, 3);
+  cfg[WP_FC_SYNC_WIN] = field(words, 233, 8);
+  cfg[WP_FC_BAK_OFF] = field(words, 241, 8);
+  cfg[WP_FC_LEAD] = field(words, 249, 16);
+  cfg[WP_FC_NB] = field(words, 265, 7);
+}
+
+int wp_fe_open(void)
+{
+  int h;
+
+  if (!coef_ready)
+    build_coef();
+  for (h = 0; h < FE_HANDLES; h++)
+    if (!fe_handle[h])
+      break;
+  if (h == FE_HANDLES)
+    return -1;
+  fe_handle[h] = (fe_t *)calloc(1, sizeof(fe_t));
+  if (!fe_handle[h])
+    return -1;
+  fe_handle[h]->gain = 1 << 16;
+  return h;
+}
+
+void wp_fe_close(int h)
+{
+  if (h < 0 || h >= FE_HANDLES)
+    return;
+  free(fe_handle[h]);
+  fe_handle[h] = NULL;
+}
+
+static int slot(long long cycle)
+{
+  return (int)(((cycle % RING) + RING) % RING);
+}
+
+/* ---- Conditioning of port cycle n ---- */
+static void cond_step(fe_t *fe, long long n)
+{
+  int *set = fe->cond_set;
+  int gate = fe->gate_hist[slot(n)], gate_before = n > 0 ? fe->gate_hist[slot(n - 1)] : 0;
+  long long dc_old = n >= 4 ? fe->dc[slot(n - 4)] : 0, dc_prev = n >= 1 ? fe->dc[slot(n - 1)] : 0;
+  int b[4], s = 0, hit, hold = 0, i;
+  beat_t *out = &fe->cnd[slot(n + 5)];
+
+  /* Take the settings at the marked cycle from the port one cycle later */
+  if (gate && !gate_before)
+    memcpy(set, fe->cfg[slot(n + 1)], sizeof(fe->cond_set));
+
+  for (i = 0; i < 4; i++) {
+    b[i] = (int)sat(4 * fe->adc_hist[slot(n)][i] - floor_shift(dc_old, 16), 8);
+    s += b[i];
+  }
+
+  /* Thermal asperity flags */
+  hit = set[WP_FC_TA_THR] != 0 && abs(s) > 4 * set[WP_FC_TA_THR];
+  for (i = 0; i < 4; i++) {
+    out->erase[i] = hit || i < fe->ta_count;
+    hold |= out->erase[i];
+  }
+  fe->ta_count = hit ? set[WP_FC_TA_EXT] : (fe->ta_count > 4 ? fe->ta_count - 4 : 0);
+
+  /* DC loop and MR asymmetry */
+  if (set[WP_FC_DC_SHIFT] == 0 || hold)
+    fe->dc[slot(n)] = dc_prev;
+  else
+    fe->dc[slot(n)] = sat(dc_prev + floor_shift((long long)s << 12, set[WP_FC_DC_SHIFT]), 24);
+  for (i = 0; i < 4; i++)
+    out->data[i] = (int)sat(b[i] - floor_shift((long long)set[WP_FC_MRA] * b[i] * b[i], 14), 8);
+  out->gate = gate;
+  out->valid = 1;
+}
+
+/* Vectoring CORDIC to an angle in bits times 2^12 */
+static int cordic(long long x, long long y)
+{
+  static const int angle[8] = {2048, 1209, 639, 324, 163, 81, 41, 20};
+  long long z = 0, t;
+  int i;
+
+  if (x < 0) {
+    if (y >= 0) {
+      t = x;
+      x = y;
+      y = -t;
+      z = 4096;
+    } else {
+      t = x;
+      x = -y;
+      y = t;
+      z = -4096;
+    }
+  }
+  for (i = 0; i < 8; i++) {
+    long long nx, ny;
+    if (y >= 0) {
+      nx = x + floor_shift(y, i);
+      ny = y - floor_shift(x, i);
+      z += angle[i];
+    } else {
+      nx = x - floor_shift(y, i);
+      ny = y + floor_shift(x, i);
+      z -= angle[i];
+    }
+    x = nx;
+    y = ny;
+  }
+  return (int)z;
+}
+
+static int wrap12(long long v)
+{
+  return low_bits(v + 2048, 12) - 2048;
+}
+
+/* Finish the ZPS measurement after ip beat 8 */
+static void zps_measure(fe_t *fe)
+{
+  int *g = &fe->ip_set[WP_FC_G0];
+  long long hr = g[0] - g[2] + g[4], hi = g[3] - g[1];
+  int za = cordic(4 * fe->zi[0], 4 * fe->zq[0]);
+  int zb = cordic(4 * fe->zi[1], 4 * fe->zq[1]);
+  int zr = cordic(16 * (hr + hi), 16 * (hi - hr));
+
+  fe->nt = wrap12((long long)zr - zb);
+  fe->nd = wrap12((long long)za - zb);
+  fe->freq_f = sat(floor_shift((long long)fe->nd * fe->ip_set[WP_FC_STEP], 9), 24);
+  if (fe->zps_erased) {
+    fe->nt = fe->nd = 0;
+    fe->freq_f = 0;
+  }
+}
+
+/* Add one ip sample to the packer, emitting a beat in cycle emit */
+static void pack_sample(fe_t *fe, int y, int er, beat_t *pending, int *have)
+{
+  int i;
+
+  if (fe->queued < 3) {
+    fe->queue[fe->queued] = y;
+    fe->queue_erase[fe->queued] = er;
+    fe->queued++;
+    return;
+  }
+
+  /* Four samples make a beat */
+  for (i = 0; i < 3; i++) {
+    pending->data[i] = fe->queue[i];
+    pending->erase[i] = fe->queue_erase[i];
+  }
+  pending->data[3] = y;
+  pending->erase[3] = er;
+  fe->queued = 0;
+  *have = 1;
+}
+
+/* ---- Interpolator instants of cnd beat n, handled in cycle n + 1 ---- */
+static void interp_step(fe_t *fe, long long n)
+{
+  beat_t *in = &fe->cnd[slot(n)];
+  beat_t beat;
+  int have = 0, k, j;
+  long long step, correction = 0, p;
+
+  memset(&beat, 0, sizeof(beat));
+  if (!fe->ip_active || !in->gate)
+    goto done;
+
+  /* Step correction from the ZPS estimate or the timing loop */
+  if (fe->f_known && n >= fe->n_f)
+    correction = fe->tl_lock[slot(n - 1)] ? fe->tl_adj[slot(n - 1)] : fe->freq_f;
+  step = clampll((long long)fe->ip_set[WP_FC_STEP] * 128 + correction, NCO_ONE,
+                 (1LL << 23) - 1);
+  if (fe->f_known && n == fe->n_f)
+    fe->bit_at_nf = fe->bits;
+
+  p = fe->pos;
+  for (k = 0; k < 4; k++) {
+    long long t = p + k * step;
+    long long m;
+    int phi, y, er;
+    long long acc = 0;
+    if (t >= NCO_BEAT)
+      break;
+    m = 4 * n + (t >> 21);
+    phi = (int)((t >> 15) & 63);
+    for (j = 0; j < TAPS; j++) {
+      long long idx = m - 3 + j;
+      int x = idx >= 0 ? fe->cnd[slot(idx >> 2)].data[idx & 3] : 0;
+      acc += (long long)coef[phi][j] * x;
+    }
+    y = (int)sat(floor_shift(acc + 128, 8), 8);
+    er = fe->cnd[slot(m >> 2)].erase[m & 3] || fe->cnd[slot((m + 1) >> 2)].erase[(m + 1) & 3];
+    pack_sample(fe, y, er, &beat, &have);
+  }
+
+  /* Advance the NCO, with the ZPS jump in its beat */
+  fe->pos = p + k * step - NCO_BEAT;
+  fe->bits += k;
+  if (fe->zps_state == 1 && n == fe->n_j) {
+    long long big_p = (long long)fe->nd * (2 * fe->bit_at_nf - 55);
+    int u = low_bits(fe->nt + floor_shift(big_p, 5), 12);
+    fe->jump = ((long long)u * fe->ip_set[WP_FC_STEP]) >> 5;
+    fe->pos += fe->jump;
+    fe->zps_state = 2;
+  }
+  if (fe->zps_state == 2 && n == fe->w_cycle + 16)
+    fe->zps_bit = fe->bits - k;
+
+  /* ZPS windows over ip beats 1 to 8 */
+  if (have) {
+    int b = fe->ip_beat_count++;
+    if (b >= 1 && b <= 8) {
+      int w = b <= 4 ? 0 : 1;
+      fe->zi[w] += beat.data[0] - beat.data[2];
+      fe->zq[w] += beat.data[3] - beat.data[1];
+      for (j = 0; j < 4; j++)
+        fe->zps_erased |= beat.erase[j];
+    }
+    if (b == 8) {
+      fe->w_cycle = n + 8;
+      fe->n_f = fe->w_cycle + 12;
+      fe->n_j = fe->w_cycle + 15;
+      zps_measure(fe);
+      fe->f_known = 1;
+      fe->zps_state = 1;
+    }
+  }
+
+done:
+  beat.valid = have;
+  beat.gate = in->gate;
+  fe->ip[slot(n + 8)] = beat;
+}
+
+/* Sector start at a marked cnd beat */
+static void interp_start(fe_t *fe, long long n)
+{
+  memcpy(fe->ip_set, fe->cfg[slot(n)], sizeof(fe->ip_set));
+  fe->ip_active = 1;
+  fe->pos = 0;
+  fe->bits = 0;
+  fe->queued = 0;
+  fe->ip_beat_count = 0;
+  fe->zi[0] = fe->zi[1] = fe->zq[0] = fe->zq[1] = 0;
+  fe->zps_erased = 0;
+  fe->f_known = 0;
+  fe->zps_state = 0;
+  fe->freq_f = 0;
+}
+
+/* ---- AGC for the ip beat of cycle c ---- */
+static long long gain_at(fe_t *fe, long long c)
+{
+  int i, kept = 0;
+
+  /* Apply every update whose effect cycle has come */
+  for (i = 0; i < fe->gain_pending_n; i++) {
+    gain_update_t *u = &fe->gain_pending[i];
+    if (u->effect <= c)
+      fe->gain = clampll(fe->gain + u->delta, 1 << 14, (1 << 20) - 1);
+    else
+      fe->gain_pending[kept++] = *u;
+  }
+  fe->gain_pending_n = kept;
+  return fe->gain;
+}
+
+static void gain_push(fe_t *fe, long long effect, long long err)
+{
+  if (fe->gain_pending_n < PENDING) {
+    fe->gain_pending[fe->gain_pending_n].effect = (int)effect;
+    fe->gain_pending[fe->gain_pending_n].delta = floor_shift(err, fe->agc_set[WP_FC_AGC_SHIFT]);
+    fe->gain_pending_n++;
+  }
+}
+
+static void agc_step(fe_t *fe, long long c)
+{
+  beat_t *in = &fe->ip[slot(c)];
+  beat_t *out = &fe->ag[slot(c + 2)];
+  long long g = gain_at(fe, c);
+  int i, erased = 0;
+  long long energy = 0;
+
+  if (in->gate && !fe->agc_gate_prev) {
+    memcpy(fe->agc_set, fe->cfg[slot(c)], sizeof(fe->agc_set));
+    fe->ag_count = 0;
+  }
+  fe->agc_gate_prev = in->gate;
+
+  *out = *in;
+  fe->gain_out[slot(c)] = (int)(g >> 8);
+  if (!in->valid)
+    return;
+  for (i = 0; i < 4; i++) {
+    out->data[i] = (int)sat(floor_shift((long long)in->data[i] * (g >> 8) + 128, 8), 8);
+    energy += (long long)out->data[i] * out->data[i];
+    erased |= in->erase[i];
+  }
+
+  /* Acquisition error from the ag beat, effective five cycles after it */
+  if (fe->ag_count < (fe->agc_set[WP_FC_ACQ_LEN] >> 2) && !erased) {
+    long long target = fe->agc_set[WP_FC_AGC_TGT];
+    gain_push(fe, c + 2 + 5, 4 * target * target - energy);
+  }
+  fe->ag_count++;
+}
+
+/* Tree-search decision of sample k from y[k..k+2] and four fed-back decisions */
+static int tree_decision(const int *g, const int *y, const int *a)
+{
+  long long r0 = y[0] - ((long long)g[1] * a[0] + g[2] * a[1] + g[3] * a[2] + g[4] * a[3]);
+  long long r1 = y[1] - ((long long)g[2] * a[0] + g[3] * a[1] + g[4] * a[2]);
+  long long r2 = y[2] - ((long long)g[3] * a[0] + g[4] * a[1]);
+  long long best_plus = -1, best_minus = -1;
+  int h;
+
+  for (h = 0; h < 8; h++) {
+    int b0 = (h & 4) ? 1 : -1, b1 = (h & 2) ? 1 : -1, b2 = (h & 1) ? 1 : -1;
+    long long s0 = (long long)g[0] * b0;
+    long long s1 = (long long)g[1] * b0 + g[0] * b1;
+    long long s2 = (long long)g[2] * b0 + g[1] * b1 + g[0] * b2;
+    long long dist = (r0 - s0) * (r0 - s0) + (r1 - s1) * (r1 - s1) + (r2 - s2) * (r2 - s2);
+    if (b0 > 0 && (best_plus < 0 || dist < best_plus))
+      best_plus = dist;
+    if (b0 < 0 && (best_minus < 0 || dist < best_minus))
+      best_minus = dist;
+  }
+  return best_plus < best_minus;
+}
+
+/* ---- Equalizer for the ag beat of cycle c ---- */
+static void eq_step(fe_t *fe, long long c)
+{
+  beat_t *in = &fe->ag[slot(c)];
+  beat_t *out = &fe->eq[slot(c + 9)];
+  int *set = fe->eq_set_in;
+  int i, j, kept = 0;
+  long long n, k0;
+
+  /* Load taps and settings at the gate edge, dropping older updates */
+  if (in->gate && !fe->eq_gate_prev) {
+    memcpy(set, fe->cfg[slot(c)], sizeof(fe->eq_set_in));
+    for (i = 0; i < EQ_TAPS; i++)
+      fe->acc[i] = (long long)set[WP_FC_EQ_TAP0 + i] << 16;
+    for (i = 0; i < fe->tap_pending_n; i++)
+      if (fe->tap_pending[i].presented >= c)
+        fe->tap_pending[kept++] = fe->tap_pending[i];
+    fe->tap_pending_n = kept;
+  }
+  fe->eq_gate_prev = in->gate;
+
+  memset(out, 0, sizeof(*out));
+  memset(fe->eq_ideal[slot(c + 9)], 0, sizeof(fe->eq_ideal[0]));
+  memset(fe->eq_dec[slot(c + 9)], 0, sizeof(fe->eq_dec[0]));
+  out->gate = in->gate;
+  if (!in->valid)
+    return;
+
+  /* Land the updates that are ten cycles old */
+  kept = 0;
+  for (i = 0; i < fe->tap_pending_n; i++) {
+    tap_update_t *u = &fe->tap_pending[i];
+    if (u->effect <= c) {
+      for (j = 0; j < EQ_TAPS; j++)
+        fe->acc[j] = clampll(fe->acc[j] - u->delta[j], -(1LL << 23), (1LL << 23) - 1);
+    } else {
+      fe->tap_pending[kept++] = *u;
+    }
+  }
+  fe->tap_pending_n = kept;
+
+  /* FIR over the new input beat */
+  n = fe->in_count++;
+  for (j = 0; j < 4; j++) {
+    long long k = 4 * n + j, acc = 0;
+    fe->x_hist[k % HIST] = in->data[j];
+    fe->e_hist[k % HIST] = in->erase[j];
+    for (i = 0; i < EQ_TAPS; i++)
+      acc += floor_shift(fe->acc[i], 14) * (k - i >= 0 ? fe->x_hist[(k - i) % HIST] : 0);
+    fe->y_hist[k % HIST] = (int)clampll(floor_shift(acc + 64, 7), -128, 127);
+  }
+
+  /* Decisions and ideal samples of samples 4n-2 .. 4n+1 */
+  k0 = 4 * n - 2;
+  for (j = 0; j < 4; j++) {
+    long long k = k0 + j;
+    int a[4], yy[3], d, m;
+    long long z = 0;
+    for (m = 0; m < 4; m++)
+      a[m] = k - 1 - m >= 0 && fe->d_hist[(k - 1 - m) % HIST] ? 1 : -1;
+    for (m = 0; m < 3; m++)
+      yy[m] = k + m >= 0 ? fe->y_hist[(k + m) % HIST] : 0;
+    d = k >= 0 ? tree_decision(&set[WP_FC_G0], yy, a) : 0;
+    if (k >= 0)
+      fe->d_hist[k % HIST] = d;
+    z = set[WP_FC_G0] * (d ? 1 : -1);
+    for (m = 0; m < 4; m++)
+      z += (long long)set[WP_FC_G0 + 1 + m] * a[m];
+    out->data[j] = yy[0];
+    out->erase[j] = k >= 0 ? fe->e_hist[k % HIST] : 0;
+    fe->eq_ideal[slot(c + 9)][j] = (int)clampll(z, -128, 127);
+    fe->eq_dec[slot(c + 9)][j] = d;
+  }
+  out->valid = 1;
+
+  /* Sign-error LMS update, landing ten cycles after this input beat */
+  if (in->gate && !set[WP_FC_EQ_FREEZE] && fe->tap_pending_n < PENDING) {
+    tap_update_t *u = &fe->tap_pending[fe->tap_pending_n++];
+    u->presented = (int)c;
+    u->effect = (int)(c + 10);
+    for (i = 0; i < EQ_TAPS; i++) {
+      long long sum = 0;
+      for (j = 0; j < 4; j++) {
+        long long k = k0 + j;
+        int diff = out->data[j] - fe->eq_ideal[slot(c + 9)][j];
+        int sgn = out->erase[j] ? 0 : (diff > 0) - (diff < 0);
+        sum += (long long)sgn * (k - i >= 0 ? fe->x_hist[(k - i) % HIST] : 0);
+      }
+      u->delta[i] = sum << set[WP_FC_EQ_MU];
+    }
+  }
+}
+
+/* ---- Timing loop and AGC tracking for the eq beat of cycle v ---- */
+static void tl_post(int *value, int *valid, long long cycle, int data)
+{
+  value[(int)(cycle % RING)] = data;
+  valid[(int)(cycle % RING)] = 1;
+}
+
+static void tl_step(fe_t *fe, long long v)
+{
+  beat_t *in = &fe->eq[slot(v)];
+  int *ideal = fe->eq_ideal[slot(v)];
+  int erased = fe->prev_e, i;
+  long long e = 0;
+
+  /* Rising and falling gate edges clear the loop and drop updates in flight */
+  if (in->gate != fe->tl_gate_prev) {
+    if (in->gate)
+      memcpy(fe->tl_set, fe->cfg[slot(v)], sizeof(fe->tl_set));
+    fe->tl_f = fe->tl_r = 0;
+    fe->tl_locked = 0;
+    fe->tl_beat = 0;
+    memset(fe->adj_pend_valid, 0, sizeof(fe->adj_pend_valid));
+    tl_post(fe->adj_pend, fe->adj_pend_valid, v + 1, 0);
+  }
+  fe->tl_gate_prev = in->gate;
+
+  /* Lock on the ZPS result */
+  if (fe->zps_valid[slot(v)] && in->gate && !fe->tl_locked) {
+    fe->tl_f = (long long)fe->zps_freq[slot(v)];
+    fe->tl_b = fe->zps_bit_out[slot(v)];
+    fe->tl_locked = 1;
+    tl_post(fe->freq_pend, fe->freq_pend_valid, v + 1, (int)sat(floor_shift(fe->tl_f, 5), 16));
+  }
+
+  if (!in->valid)
+    return;
+
+  /* Mueller and Muller detector */
+  for (i = 0; i < 4; i++) {
+    int y_before = i == 0 ? fe->prev_y : in->data[i - 1];
+    int z_before = i == 0 ? fe->prev_z : ideal[i - 1];
+    e += (long long)in->data[i] * z_before - (long long)y_before * ideal[i];
+    erased |= in->erase[i];
+  }
+  fe->prev_y = in->data[3];
+  fe->prev_z = ideal[3];
+  fe->prev_e = in->erase[3];
+  if (!in->gate)
+    return;
+
+  /* AGC tracking error */
+  if (fe->tl_beat >= (fe->agc_set[WP_FC_ACQ_LEN] >> 2) + 1) {
+    int any = 0;
+    long long err = 0;
+    for (i = 0; i < 4; i++) {
+      any |= in->erase[i];
+      err += (long long)ideal[i] * (ideal[i] - in->data[i]);
+    }
+    if (!any)
+      gain_push(fe, v + 5, err);
+  }
+
+  /* Loop filter, visible six cycles later */
+  if (fe->tl_locked && 4LL * fe->tl_beat >= fe->tl_b + 12) {
+    int acq = 4 * fe->tl_beat < fe->tl_set[WP_FC_ACQ_LEN];
+    int kp = fe->tl_set[acq ? WP_FC_KP_ACQ : WP_FC_KP_TRK];
+    int ki = fe->tl_set[acq ? WP_FC_KI_ACQ : WP_FC_KI_TRK];
+    if (erased) {
+      fe->tl_r = 0;
+    } else {
+      fe->tl_r = sat(floor_shift(e * 256, kp), 24);
+      fe->tl_f = sat(fe->tl_f + floor_shift(e * 16, ki), 24);
+    }
+    tl_post(fe->adj_pend, fe->adj_pend_valid, v + 6, (int)sat(fe->tl_f + fe->tl_r, 24));
+    tl_post(fe->freq_pend, fe->freq_pend_valid, v + 6, (int)sat(floor_shift(fe->tl_f, 5), 16));
+  }
+  fe->tl_beat++;
+}
+
+/* ---- Framer for the eq beat of cycle v ---- */
+static void frame_done(fe_t *fe, long long cycle, int status)
+{
+  int *out = fe->fr_out[slot(cycle)];
+
+  out[WP_FO_DONE_VALID] = 1;
+  out[WP_FO_DONE_STATUS] = status;
+  out[WP_FO_DONE_BACKUP] = status == WP_FE_OK || status == WP_FE_TRUNC ? fe->fr_backup : 0;
+  out[WP_FO_DONE_TA] = fe->fr_ta;
+  out[WP_FO_SYNC_ERR] = fe->fr_found ? fe->fr_mism : 0;
+  fe->fr_ended = 1;
+}
+
+static int mismatches(unsigned int history, int mark)
+{
+  unsigned int diff = (history ^ (unsigned int)mark) & 0xffff;
+  int count = 0;
+
+  while (diff) {
+    count += diff & 1;
+    diff >>= 1;
+  }
+  return count;
+}
+
+static void frame_step(fe_t *fe, long long v)
+{
+  beat_t *in = &fe->eq[slot(v)];
+  int *set = fe->fr_set;
+  int *out;
+  int j;
+
+  out = fe->fr_out[slot(v + 6)];
+  memset(out, 0, sizeof(int) * WP_FO_COUNT);
+
+  /* Gate edges start and end sectors */
+  if (in->gate && !fe->fr_gate_prev) {
+    memcpy(set, fe->cfg[slot(v)], sizeof(fe->fr_set));
+    fe->fr_active = 1;
+    fe->fr_ended = 0;
+    fe->fr_pos = 0;
+    fe->fr_run = 0;
+    fe->fr_qual = (set[WP_FC_PRE_LEN] >> 3) == 0;
+    fe->fr_q = 0;
+    fe->fr_found = fe->fr_backup = fe->fr_mism = fe->fr_ta = 0;
+    fe->fr_beat = 0;
+    fe->fr_dec = 0;
+  }
+  if (!in->gate && fe->fr_gate_prev && fe->fr_active && !fe->fr_ended)
+    frame_done(fe, v + 6, fe->fr_found ? WP_FE_TRUNC : WP_FE_NOSYNC);
+  fe->fr_gate_prev = in->gate;
+  if (!in->valid || !in->gate || !fe->fr_active || fe->fr_ended)
+    return;
+
+  for (j = 0; j < 4 && !fe->fr_ended; j++) {
+    long long p = fe->fr_pos++;
+    int d = fe->eq_dec[slot(v)][j];
+    int bak_off = set[WP_FC_BAK_OFF], win = set[WP_FC_SYNC_WIN];
+    int qual = set[WP_FC_PRE_LEN] >> 3;
+
+    fe->fr_y[p % HIST] = in->data[j];
+    fe->fr_e[p % HIST] = in->erase[j];
+    fe->fr_dec = (fe->fr_dec << 1) | (unsigned int)d;
+
+    /* Preamble qualification */
+    if (!fe->fr_qual) {
+      int like = p >= 2 && d != (int)((fe->fr_dec >> 2) & 1);
+      fe->fr_run = like ? fe->fr_run + 1 : 0;
+      if (fe->fr_run >= qual) {
+        fe->fr_qual = 1;
+        fe->fr_q = p;
+      }
+      continue;
+    }
+
+    /* Sync-mark search */
+    if (!fe->fr_found) {
+      long long k = p - fe->fr_q;
+      int mp = mismatches(fe->fr_dec, set[WP_FC_SYNC_PRI]);
+      int mb = mismatches(fe->fr_dec, set[WP_FC_SYNC_BAK]);
+      long long limit = bak_off + win > 1 ? bak_off + win : 1;
+      if (k >= 1 && k <= win && mp <= set[WP_FC_SYNC_TOL]) {
+        fe->fr_found = 1;
+        fe->fr_mism = mp;
+        fe->fr_start = p + bak_off + 1;
+      } else if (k >= bak_off + 1 && k <= bak_off + win && mb <= set[WP_FC_SYNC_TOL]) {
+        fe->fr_found = 1;
+        fe->fr_backup = 1;
+        fe->fr_mism = mb;
+        fe->fr_start = p + 1;
+      } else if (k >= limit) {
+        frame_done(fe, v + 6, WP_FE_NOSYNC);
+      }
+      continue;
+    }
+
+    /* Codeword delivery, one beat per four positions */
+    if (p >= fe->fr_start && (p - fe->fr_start) % 4 == 3) {
+      int nb = set[WP_FC_NB], i, last = nb * 96 - 1;
+      long long lead = floor_shift((long long)nb * 384 - set[WP_FC_LEAD], 2);
+      out[WP_FO_BEAT_VALID] = 1;
+      out[WP_FO_BEAT_INDEX] = fe->fr_beat;
+      for (i = 0; i < 4; i++) {
+        out[WP_FO_BEAT_DATA0 + i] = fe->fr_y[(p - 3 + i) % HIST];
+        out[WP_FO_BEAT_ERASE] |= fe->fr_e[(p - 3 + i) % HIST] << i;
+        fe->fr_ta |= fe->fr_e[(p - 3 + i) % HIST];
+      }
+      out[WP_FO_LEAD] = fe->fr_beat == clampll(lead, 0, last);
+      out[WP_FO_BEAT_LAST] = fe->fr_beat == last;
+      if (fe->fr_beat == last)
+        frame_done(fe, v + 6, WP_FE_OK);
+      fe->fr_beat++;
+    }
+  }
+}
+
+/* Publish the outputs of cycle c */
+static void publish(fe_t *fe, long long c, int *out)
+{
+  beat_t *b;
+  int i;
+
+  memcpy(out, fe->fr_out[slot(c)], sizeof(int) * WP_FO_COUNT);
+  b = &fe->cnd[slot(c)];
+  out[WP_FO_CND_GATE] = b->gate;
+  out[WP_FO_CND_DATA] = 0;
+  out[WP_FO_CND_ERASE] = 0;
+  for (i = 0; i < 4; i++) {
+    out[WP_FO_CND_DATA] |= (b->data[i] & 0xff) << (8 * i);
+    out[WP_FO_CND_ERASE] |= b->erase[i] << i;
+  }
+  b = &fe->ip[slot(c)];
+  out[WP_FO_IP_VALID] = b->valid && b->gate;
+  out[WP_FO_IP_GATE] = b->gate;
+  out[WP_FO_IP_DATA] = out[WP_FO_IP_ERASE] = 0;
+  for (i = 0; i < 4; i++) {
+    out[WP_FO_IP_DATA] |= (b->data[i] & 0xff) << (8 * i);
+    out[WP_FO_IP_ERASE] |= b->erase[i] << i;
+  }
+  out[WP_FO_ZPS_VALID] = fe->zps_valid[slot(c)];
+  out[WP_FO_ZPS_BIT] = fe->zps_bit_out[slot(c)];
+  out[WP_FO_ZPS_FREQ] = fe->zps_freq[slot(c)];
+  b = &fe->ag[slot(c)];
+  out[WP_FO_AG_VALID] = b->valid && b->gate;
+  out[WP_FO_AG_GATE] = b->gate;
+  out[WP_FO_AG_DATA] = out[WP_FO_AG_ERASE] = 0;
+  for (i = 0; i < 4; i++) {
+    out[WP_FO_AG_DATA] |= (b->data[i] & 0xff) << (8 * i);
+    out[WP_FO_AG_ERASE] |= b->erase[i] << i;
+  }
+  out[WP_FO_AGC_GAIN] = fe->gain_out[slot(c)];
+  b = &fe->eq[slot(c)];
+  out[WP_FO_EQ_VALID] = b->valid;
+  out[WP_FO_EQ_GATE] = b->gate;
+  out[WP_FO_EQ_DATA] = out[WP_FO_EQ_IDEAL] = out[WP_FO_EQ_DEC] = out[WP_FO_EQ_ERASE] = 0;
+  for (i = 0; i < 4; i++) {
+    out[WP_FO_EQ_DATA] |= (b->data[i] & 0xff) << (8 * i);
+    out[WP_FO_EQ_IDEAL] |= (fe->eq_ideal[slot(c)][i] & 0xff) << (8 * i);
+    out[WP_FO_EQ_DEC] |= fe->eq_dec[slot(c)][i] << i;
+    out[WP_FO_EQ_ERASE] |= b->erase[i] << i;
+  }
+  out[WP_FO_TL_ADJ] = fe->tl_adj[slot(c)];
+  out[WP_FO_TL_LOCK] = fe->tl_lock[slot(c)];
+  out[WP_FO_TL_FREQ] = fe->tl_freq_out[slot(c)];
+}
+
+int wp_fe_cycle(int h, const int *cfg, int adc_word, int rgate, int *out)
+{
+  fe_t *fe = h >= 0 && h < FE_HANDLES ? fe_handle[h] : NULL;
+  long long c;
+  int i;
+  beat_t *cnd;
+
+  if (!fe)
+    return -1;
+  c = fe->cycle;
+
+  /* Record the port values of this cycle */
+  memcpy(fe->cfg[slot(c)], cfg, sizeof(int) * WP_FC_COUNT);
+  fe->gate_hist[slot(c)] = rgate & 1;
+  for (i = 0; i < 4; i++) {
+    int a = (adc_word >> (6 * i)) & 0x3f;
+    fe->adc_hist[slot(c)][i] = a >= 32 ? a - 64 : a;
+  }
+
+  /* Condition the previous port cycle now that its settings are known */
+  if (c >= 1)
+    cond_step(fe, c - 1);
+
+  /* Start a sector on a marked cnd beat */
+  cnd = &fe->cnd[slot(c)];
+  if (c < 5)
+    memset(cnd, 0, sizeof(*cnd));
+  if (cnd->gate && !fe->ip_gate_prev)
+    interp_start(fe, c);
+  fe->ip_gate_prev = cnd->gate;
+
+  /* Settle the timing loop outputs of this cycle */
+  if (fe->adj_pend_valid[slot(c)])
+    fe->tl_adj_now = fe->adj_pend[slot(c)];
+  if (fe->freq_pend_valid[slot(c)])
+    fe->tl_freq_now = fe->freq_pend[slot(c)];
+  fe->adj_pend_valid[slot(c)] = fe->freq_pend_valid[slot(c)] = 0;
+  fe->tl_adj[slot(c)] = fe->tl_adj_now;
+  fe->tl_freq_out[slot(c)] = fe->tl_freq_now;
+  fe->tl_lock[slot(c)] = fe->tl_locked;
+
+  /* Handle the instants of the previous cnd beat */
+  if (c >= 1)
+    interp_step(fe, c - 1);
+
+  /* Report the ZPS result in cycle w + 17 if the gate held */
+  fe->zps_valid[slot(c)] = 0;
+  if (fe->zps_state == 2 && c == fe->w_cycle + 17 && fe->cnd[slot(c - 1)].gate) {
+    fe->zps_valid[slot(c)] = 1;
+    fe->zps_bit_out[slot(c)] = (int)fe->zps_bit;
+    fe->zps_freq[slot(c)] = (int)fe->freq_f;
+    fe->zps_state = 3;
+  }
+
+  agc_step(fe, c);
+  eq_step(fe, c);
+  tl_step(fe, c);
+  frame_step(fe, c);
+  publish(fe, c, out);
+
+  fe->cycle++;
+  return 0;
+}
