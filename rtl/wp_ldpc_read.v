@@ -133,12 +133,16 @@ module wp_ldpc_read #(
   wire               message_ren;
   wire               message_wen;
   reg  [STORE_W-1:0] message_wdata;
+  wire [LAYER_W-1:0] message_raddr;
+  wire [LAYER_W-1:0] message_waddr;
   wire [STORE_W-1:0] message_rdata;
   reg  [ LAYERS-1:0] message_valid_reg;
   reg                layer_valid_reg;
 
   assign sign_ren    = valid_reg[2] && !sweep_reg[2];
   assign message_ren = sign_ren && meta2_reg[M_FIRST_BIT];
+  assign message_raddr = meta2_reg[M_LAYER_LSB+:LAYER_W];
+  assign message_waddr = meta5_reg[M_LAYER_LSB+:LAYER_W];
 
   wp_ram_1r1w #(
       .DEPTH(`WP_EDGE_MAX),
@@ -159,10 +163,10 @@ module wp_ldpc_read #(
   ) u_messages (
       .clk  (clk),
       .wen  (message_wen),
-      .waddr(meta5_reg[M_LAYER_LSB+:LAYER_W]),
+      .waddr(message_waddr),
       .wdata(message_wdata),
       .ren  (message_ren),
-      .raddr(meta2_reg[M_LAYER_LSB+:LAYER_W]),
+      .raddr(message_raddr),
       .rdata(message_rdata)
   );
 
@@ -172,8 +176,8 @@ module wp_ldpc_read #(
       message_valid_reg <= {LAYERS{1'b0}};
       layer_valid_reg   <= 1'b0;
     end else begin
-      if (message_wen) message_valid_reg[meta5_reg[M_LAYER_LSB+:LAYER_W]] <= 1'b1;
-      if (message_ren) layer_valid_reg <= message_valid_reg[meta2_reg[M_LAYER_LSB+:LAYER_W]];
+      if (message_wen) message_valid_reg[message_waddr] <= 1'b1;
+      if (message_ren) layer_valid_reg <= message_valid_reg[message_raddr];
     end
   end
 
@@ -272,14 +276,14 @@ module wp_ldpc_read #(
   assign cnu_first  = meta5_reg[M_FIRST_BIT];
   assign cnu_pos    = meta5_reg[M_POS_LSB+:POS_W];
 
-  reg [   CM_W-1:0] accumulator_next;
-  reg [  MAG_W-1:0] cnu_magnitude;
-  reg [  MAG_W-1:0] cnu_min1;
-  reg [  MAG_W-1:0] cnu_min2;
-  reg [  POS_W-1:0] cnu_index;
-  reg               cnu_sign;
-  reg               cnu_below_min1;
-  reg               cnu_below_min2;
+  reg [ CM_W-1:0] accumulator_next;
+  reg [MAG_W-1:0] cnu_magnitude;
+  reg [MAG_W-1:0] cnu_min1;
+  reg [MAG_W-1:0] cnu_min2;
+  reg [POS_W-1:0] cnu_index;
+  reg             cnu_sign;
+  reg             cnu_below_min1;
+  reg             cnu_below_min2;
 
   always @* begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin

@@ -195,34 +195,6 @@ module tb_ldpc;
     end
   end
 
-  // Debug trace of the final pass
-  bit trace = 0;
-  always @(posedge clk) begin
-    if (trace && u_dut.st_final && u_dut.capture_valid_reg)
-      $display(
-          "trace %0d: final block %0d pad_from %0d app0 %0d llr0 %0d",
-          cycle,
-          u_dut.capture_block_reg,
-          u_dut.capture_pad_reg,
-          $signed(
-              u_dut.app_rdata[8:0]
-          ),
-          $signed(
-              u_dut.capture_data_reg[5:0]
-          )
-      );
-    if (trace && u_dut.st_load && u_dut.capture_valid_reg)
-      $display(
-          "trace %0d: load col %0d pad_from %0d word0 %0d",
-          cycle,
-          u_dut.capture_col_reg,
-          u_dut.capture_pad_reg,
-          $signed(
-              u_dut.load_word[8:0]
-          )
-      );
-  end
-
   // Interlock stall breakdown
   longint stall_scoreboard = 0;
   longint stall_layer_end = 0;
@@ -519,26 +491,33 @@ module tb_ldpc;
   task automatic test_abort(input bit use_reset);
     result_t r;
     decode_t d;
-    int done_seen = 0;
+    longint  started;
+    int      done_seen;
     d = make_decode("code_4k", 1'b0, 11, D_4K, 8);
     void'(tb_case(d.h, d.pper, d.coded, KIND_CODEWORD, 0.40, 6.0));
     start_decode(d);
     repeat (400 + $urandom_range(200)) @(posedge clk);
     if (use_reset) rst_n <= 1'b0;
     else dp_flush <= 1'b1;
-    @(posedge clk);
+    repeat (use_reset ? 3 : 1) @(posedge clk);
     rst_n    <= 1'b1;
     dp_flush <= 1'b0;
-    repeat (300) begin
+
+    // Start the next decode in the first cycle after the abort, with the edge lists kept
+    d = make_decode("code_512", 1'b1, 3, D_512, 8);
+    void'(tb_case(d.h, d.pper, d.coded, KIND_CODEWORD, 0.50, 6.0));
+    started = cycle;
+    start_decode(d);
+    check(cycle - started == 1, "the start is taken in the first cycle after the abort");
+    done_seen = 0;
+    wait_done(d, started, r);
+    done_seen += r.done;
+    repeat (50) begin
       @(posedge clk);
       done_seen += dec_done_valid;
     end
-    check(done_seen == 0, "an aborted decode gives no done pulse");
-    check(dec_start_ready, "the decoder is idle after the abort");
-    // Decode straight after, with the edge lists kept over the abort
-    d = make_decode("code_512", 1'b1, 3, D_512, 8);
-    run_decode(use_reset ? "decode after reset" : "decode after flush", d, KIND_CODEWORD, 0.50, 6.0,
-               1, r);
+    check(done_seen == 1, "the aborted decode gives no done pulse");
+    check_decode(use_reset ? "decode after reset" : "decode after flush", d, r, 1);
   endtask
 
   // Global iteration budget: five local iterations with ideal buffer ports
@@ -581,7 +560,6 @@ module tb_ldpc;
   initial begin
     tb_seed(1);
     if (!$value$plusargs("test=%s", selection)) selection = "all";
-    trace                  = $test$plusargs("trace");
     code_h["code_4k"]      = tb_code_load("tests/cases/code_4k.code");
     code_h["code_512"]     = tb_code_load("tests/cases/code_512.code");
     code_h["code_4k_bad"]  = tb_code_load("tests/cases/code_4k_bad.code");

@@ -1,0 +1,220 @@
+// LDPC decoder checker
+`include "wp_defs.vh"
+
+module wp_ldpc_dec_chk (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     dp_flush,
+    input logic                     dec_start_valid,
+    input logic                     dec_start_ready,
+    input logic [   `WP_BIND_W-1:0] dec_bind,
+    input logic                     dec_done_valid,
+    input logic                     dld_valid,
+    input logic                     dld_ready,
+    input logic [   `WP_SLOT_W-1:0] dld_slot,
+    input logic [    `WP_BLK_W-1:0] dld_block,
+    input logic                     dld_rsp_valid,
+    input logic                     dext_valid,
+    input logic                     dext_ready,
+    input logic [   `WP_SLOT_W-1:0] dext_slot,
+    input logic [    `WP_BLK_W-1:0] dext_block,
+    input logic [`WP_BLK_LLR_W-1:0] dext_data,
+    input logic                     ddec_valid,
+    input logic                     ddec_ready,
+    input logic [  `WP_STORE_W-1:0] ddec_store,
+    input logic [    `WP_BLK_W-1:0] ddec_block,
+    input logic [        `WP_Z-1:0] ddec_data,
+    input logic [              2:0] state,
+    input logic                     app_ren,
+    input logic [              6:0] app_raddr,
+    input logic                     app_wen,
+    input logic [              6:0] app_waddr,
+    input logic                     issue_iter,
+    input logic [              6:0] head_col,
+    input logic                     head_last,
+    input logic [              5:0] head_pos,
+    input logic                     write_en,
+    input logic [              6:0] write_col,
+    input logic                     write_clear,
+    input logic                     ho_valid,
+    input logic                     layer_active,
+    input logic [              7:0] wb_used,
+    input logic                     message_ren,
+    input logic                     message_wen,
+    input logic [              2:0] message_raddr,
+    input logic [              2:0] message_waddr,
+    input logic [              2:0] final_count
+);
+
+  localparam logic [2:0] ST_IDLE = 3'd0;
+  localparam logic [2:0] ST_ITER = 3'd2;
+  localparam int COLS = `WP_NB_MAX;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n || dp_flush);
+
+  // Valid/ready handshakes hold valid and payload until taken
+  a_dld_hold :
+  assert property (dld_valid && !dld_ready |=> dld_valid && $stable(dld_slot) && $stable(dld_block))
+  else $error("wp_ldpc_dec: load request dropped or changed before it was taken");
+
+  a_dext_hold :
+  assert property (dext_valid && !dext_ready |=> dext_valid && $stable(
+      dext_slot
+  ) && $stable(
+      dext_block
+  ) && $stable(
+      dext_data
+  ))
+  else $error("wp_ldpc_dec: extrinsic write dropped or changed before it was taken");
+
+  a_ddec_hold :
+  assert property (ddec_valid && !ddec_ready |=> ddec_valid && $stable(
+      ddec_store
+  ) && $stable(
+      ddec_block
+  ) && $stable(
+      ddec_data
+  ))
+  else $error("wp_ldpc_dec: decision write dropped or changed before it was taken");
+
+  // One decode at a time, one done pulse per decode
+  a_start_once :
+  assert property (dec_start_valid && dec_start_ready |=> !dec_start_ready)
+  else $error("wp_ldpc_dec: start taken while a decode is in progress");
+
+  a_done_pulse :
+  assert property (dec_done_valid |=> !dec_done_valid)
+  else $error("wp_ldpc_dec: done pulse longer than one cycle");
+
+  a_done_idle :
+  assert property (dec_done_valid |-> state == ST_IDLE)
+  else $error("wp_ldpc_dec: done pulse outside idle");
+
+  // Binding limits of the edge lists
+  a_bind_limits :
+  assert property (dec_start_valid && dec_start_ready |->
+                   dec_bind[`WP_B_MB_LSB+:`WP_MB_W] >= 3 &&
+                   dec_bind[`WP_B_MB_LSB+:`WP_MB_W] <= `WP_MB_MAX &&
+                   dec_bind[`WP_B_NB_LSB+:`WP_NB_W] <= `WP_NB_MAX &&
+                   dec_bind[`WP_B_MB_LSB+:`WP_MB_W] < dec_bind[`WP_B_NB_LSB+:`WP_NB_W])
+  else $error("wp_ldpc_dec: binding outside the code limits");
+
+  a_layer_edges :
+  assert property (issue_iter && !head_last |-> head_pos != 6'd63)
+  else $error("wp_ldpc_dec: layer with more than 64 edges");
+
+  // Load responses only for requests in flight
+  int outstanding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || dp_flush) outstanding <= 0;
+    else outstanding <= outstanding + int'(dld_valid && dld_ready) - int'(dld_rsp_valid);
+  end
+
+  a_response_expected :
+  assert property (dld_rsp_valid |-> outstanding > 0 || (dld_valid && dld_ready))
+  else $error("wp_ldpc_dec: load response with no request in flight");
+
+  // APP memory never reads and writes one column in one cycle
+  a_app_collision :
+  assert property (!(app_ren && app_wen && app_raddr == app_waddr))
+  else $error("wp_ldpc_dec: APP read and write of column %0d in one cycle", app_raddr);
+
+  // Every column read in the layer loop is written back before it is read again
+  bit [COLS-1:0] awaiting_write;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || dp_flush || write_clear) begin
+      awaiting_write <= '0;
+    end else begin
+      if (issue_iter) awaiting_write[head_col] <= 1'b1;
+      if (write_en) awaiting_write[write_col] <= 1'b0;
+    end
+  end
+
+  a_read_after_write :
+  assert property (issue_iter |-> !awaiting_write[head_col])
+  else $error("wp_ldpc_dec: column %0d read before its write-back landed", head_col);
+
+  a_write_expected :
+  assert property (write_en |-> awaiting_write[write_col])
+  else $error("wp_ldpc_dec: write-back of column %0d with no read before it", write_col);
+
+  a_issue_in_loop :
+  assert property (issue_iter |-> state == ST_ITER)
+  else $error("wp_ldpc_dec: layer read outside the iteration state");
+
+  // The held layer is not replaced while its write-back runs
+  a_handover_free :
+  assert property (ho_valid |-> !layer_active)
+  else $error("wp_ldpc_dec: layer handed over while the previous one is still written back");
+
+  a_buffer_bound :
+  assert property (wb_used <= 8'd128)
+  else $error("wp_ldpc_dec: write-back buffer over its depth");
+
+  a_message_collision :
+  assert property (!(message_ren && message_wen && message_raddr == message_waddr))
+  else $error("wp_ldpc_dec: check messages of layer %0d read while written", message_raddr);
+
+  a_final_bound :
+  assert property (final_count <= 3'd4)
+  else $error("wp_ldpc_dec: final pass queue over its depth");
+
+  // Cases the tests must reach
+  c_scoreboard_stall :
+  cover property (state == ST_ITER && !issue_iter && head_last == 1'b0 && awaiting_write[head_col]);
+  c_back_to_back :
+  cover property (dec_done_valid && dec_start_valid);
+  c_output_stall :
+  cover property (dext_valid && !dext_ready && ddec_valid && ddec_ready);
+
+endmodule
+
+bind wp_ldpc_dec wp_ldpc_dec_chk u_wp_ldpc_dec_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .dp_flush       (dp_flush),
+    .dec_start_valid(dec_start_valid),
+    .dec_start_ready(dec_start_ready),
+    .dec_bind       (dec_bind),
+    .dec_done_valid (dec_done_valid),
+    .dld_valid      (dld_valid),
+    .dld_ready      (dld_ready),
+    .dld_slot       (dld_slot),
+    .dld_block      (dld_block),
+    .dld_rsp_valid  (dld_rsp_valid),
+    .dext_valid     (dext_valid),
+    .dext_ready     (dext_ready),
+    .dext_slot      (dext_slot),
+    .dext_block     (dext_block),
+    .dext_data      (dext_data),
+    .ddec_valid     (ddec_valid),
+    .ddec_ready     (ddec_ready),
+    .ddec_store     (ddec_store),
+    .ddec_block     (ddec_block),
+    .ddec_data      (ddec_data),
+    .state          (state_reg),
+    .app_ren        (app_ren),
+    .app_raddr      (app_raddr),
+    .app_wen        (app_wen),
+    .app_waddr      (app_waddr),
+    .issue_iter     (issue_iter),
+    .head_col       (head_col),
+    .head_last      (head_last),
+    .head_pos       (head_pos),
+    .write_en       (write_en),
+    .write_col      (write_col),
+    .write_clear    (write_clear),
+    .ho_valid       (ho_valid),
+    .layer_active   (u_write.layer_active_reg),
+    .wb_used        (wb_used_reg),
+    .message_ren    (u_read.message_ren),
+    .message_wen    (u_read.message_wen),
+    .message_raddr  (u_read.message_raddr),
+    .message_waddr  (u_read.message_waddr),
+    .final_count    (u_final.count_reg)
+);
