@@ -306,11 +306,12 @@ The beats follow from the cycle ``w`` in which ip beat 8 leaves the
 interpolator: ``n_F = w + 12`` and ``n_J = w + 15``. The jump changes the
 instants of beat ``w + 16`` and later. In cycle ``w + 17`` the interpolator
 pulses ``ip_zps_valid`` with ``ip_zps_bit = K[w + 16]`` (the first sector bit
-after the jump) and ``ip_zps_freq = F``. A sector whose gate falls before
-cycle ``w + 17`` has no ZPS, and its step correction stays off.
+after the jump) and ``ip_zps_freq = F``. Each step of this sequence happens
+only if ``ip_gate`` has been high in every cycle from ``w + 1`` on, so a gate
+that falls during the sequence ends it.
 
-For the ZPS to see the preamble, bits 4 to 35 of the sector must lie in the
-preamble, so the read gate must rise no earlier than four bits before it. The
+For the ZPS to see a clean tone, bits 4 to 35 of the sector must lie in the
+preamble and clear of the intersymbol interference from the bits before it. The
 jump lands near bit 120 at 2.2 Gb/s, ahead of the sync mark of a 128-bit
 preamble.
 
@@ -341,10 +342,10 @@ value:
 Acquisition drives the mean square of the ``ag`` samples to AGC_TGT^2, which
 does not depend on the sampling phase of the preamble tone. Tracking drives the
 equalized samples to the ideal ones. Gated eq beats are counted from the
-``eq_gate`` rising edge like the framer counts them. An acquisition error
-changes the gain from the 5th cycle after its ``ag`` beat, and a tracking
-error from the 5th cycle after its eq beat. The two kinds never meet in one
-cycle. ``agc_gain`` is ``g >> 8``.
+``eq_gate`` rising edge like the framer counts them. An acquisition error from
+the ``ag`` beat in cycle ``c`` changes the gain used from cycle ``c + 4`` on,
+and a tracking error from the eq beat in cycle ``v`` from cycle ``v + 5`` on.
+The two kinds never meet in one cycle. ``agc_gain`` is ``g >> 8``.
 
 Timing loop
 -----------
