@@ -1,0 +1,92 @@
+// Framer checker
+`include "wp_defs.vh"
+
+module wp_frame_chk (
+    input wire                      clk,
+    input wire                      rst_n,
+    input wire                      eq_gate,
+    input wire                      fe_beat_valid,
+    input wire [    `WP_BEAT_W-1:0] fe_beat_data,
+    input wire [`WP_BEAT_IDX_W-1:0] fe_beat_index,
+    input wire                      fe_beat_last,
+    input wire                      fe_done_valid,
+    input wire [   `WP_FE_ST_W-1:0] fe_done_status,
+    input wire                      fe_lead,
+    input wire [`WP_BEAT_IDX_W-1:0] last_index_reg
+);
+
+  localparam [3:0] DRAIN = 4'd8;
+
+  // Gate rises not yet answered by a done pulse
+  reg                       gate_prev_reg;
+  reg  [               1:0] open_reg;
+  reg  [               3:0] low_reg;
+  reg  [`WP_BEAT_IDX_W-1:0] expect_reg;
+  reg                       lead_seen_reg;
+  wire                      rise = eq_gate && !gate_prev_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gate_prev_reg <= 1'b0;
+      open_reg      <= 2'd0;
+      low_reg       <= 4'd0;
+      expect_reg    <= {`WP_BEAT_IDX_W{1'b0}};
+      lead_seen_reg <= 1'b0;
+    end else begin
+      gate_prev_reg <= eq_gate;
+      open_reg      <= open_reg + {1'b0, rise} - {1'b0, fe_done_valid};
+      if (eq_gate) low_reg <= 4'd0;
+      else if (low_reg != 4'hF) low_reg <= low_reg + 4'd1;
+      if (fe_done_valid) begin
+        expect_reg    <= {`WP_BEAT_IDX_W{1'b0}};
+        lead_seen_reg <= 1'b0;
+      end else begin
+        if (fe_beat_valid) expect_reg <= fe_beat_index + 1'b1;
+        if (fe_lead) lead_seen_reg <= 1'b1;
+      end
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // One done pulse per gate rise
+  a_done_has_rise :
+  assert property (fe_done_valid |-> open_reg != 2'd0 || rise);
+
+  a_open_bounded :
+  assert property (open_reg <= 2'd2);
+
+  a_done_after_fall :
+  assert property (low_reg >= DRAIN |-> open_reg == 2'd0);
+
+  // Beat indices contiguous and in range
+  a_index_next :
+  assert property (fe_beat_valid |-> fe_beat_index == expect_reg);
+
+  a_index_range :
+  assert property (fe_beat_valid |-> fe_beat_index <= last_index_reg);
+
+  // Last beat exactly on ok sectors
+  a_last_is_ok :
+  assert property (fe_beat_last |->
+      fe_beat_valid && fe_done_valid && fe_done_status == `WP_FE_ST_OK &&
+      fe_beat_index == last_index_reg);
+
+  a_ok_has_last :
+  assert property (fe_done_valid && fe_done_status == `WP_FE_ST_OK |-> fe_beat_last);
+
+  a_status_code :
+  assert property (fe_done_valid |-> fe_done_status != 2'd3);
+
+  // Lead point once per sector, on a delivered beat
+  a_lead_once :
+  assert property (fe_lead |-> fe_beat_valid && !lead_seen_reg);
+
+  a_known :
+  assert property (fe_beat_valid |-> !$isunknown({fe_beat_data, fe_beat_index, fe_beat_last}));
+
+endmodule
+
+bind wp_frame wp_frame_chk u_wp_frame_chk (.*);
