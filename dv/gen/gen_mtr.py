@@ -149,8 +149,10 @@ def main():
     for kind in ("a", "b"):
         pool = candidates(kind)
         words = sorted(sorted(pool, key=zero_cost)[:WORDS])
+        pairs = [bits_of(a, N) + bits_of(b, N)
+                 for a, b in itertools.product(words, repeat=2)]
         print("gen_mtr: codebook %s, %d candidates, longest zero run %d" %
-              (kind, len(pool), max(zero_cost(w)[0] for w in words)))
+              (kind, len(pool), max(longest_run(p, 0) for p in pairs)))
         if len(words) < WORDS:
             sys.exit("gen_mtr: too few candidate words")
         bad = check_stream(words, table, rng, 20000)

@@ -1,0 +1,293 @@
+Reference model
+===============
+
+The reference model is a bit-true C model of the read path and of the codes
+that the tests load. It was written from the specification chapters alone, and
+the testbenches take every expected value from it. It also generates the ADC
+samples of the recording channel, so one set of C files both drives the design
+and predicts its output. Every entry point takes ints, doubles, strings and
+pointers to char or int arrays, so you can import it over DPI-C without
+wrappers. Tables and channels are held behind integer handles.
+
+The model lives in ``dv/model`` with its API in ``dv/model/wp_model.h``, where
+each function has a one-line description. The generators of the test inputs
+live in ``dv/gen`` and their output in ``tests/cases``.
+
+Parts of the model
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - File
+     - Models
+     - Main entries
+   * - ``wp_code.c``
+     - Code files, codeword layout (PPER), LDPC encoder from the
+       dual-diagonal parity part, syndrome
+     - ``wp_code_load``, ``wp_layout``, ``wp_ldpc_encode``,
+       ``wp_ldpc_syndrome``, ``wp_dpi_code_open``
+   * - ``wp_ldpc.c``
+     - Layered normalized min-sum decoder with the exact arithmetic of the
+       interface specification, detector a priori scaling
+     - ``wp_ldpc_decode``, ``wp_apriori``, ``wp_dpi_ldpc_decode``
+   * - ``wp_chain.c``
+     - Scrambler, block code with inverse table and valid flags, write
+       chain to codeword bits, precoder, release chain to user data, TUSER
+     - ``wp_write_codeword``, ``wp_release_data``, ``wp_tuser_lo``
+   * - ``wp_mtr.c``
+     - Branch-enable tables, the constraint checker, table positions of a
+       sector
+     - ``wp_branch_violation``, ``wp_branch_positions``
+   * - ``wp_det.c``
+     - SOVA detector: DDNP branch metrics, wrap-around ACS, emission rule,
+       Hagenauer update, windows and seam states
+     - ``wp_det_window``, ``wp_det_pass``, ``wp_det_cfg_from_bind``
+   * - ``wp_replay.c``
+     - A sector's global iterations from its stored samples to user data
+     - ``wp_replay_sector``, ``wp_dpi_replay``
+   * - ``wp_fe.c``
+     - Conditioning, interpolator with ZPS, AGC, equalizer, timing loop and
+       framer, cycle by cycle with the specified latencies
+     - ``wp_fe_open``, ``wp_fe_cycle``, ``wp_fe_cfg_from_words``
+   * - ``wp_channel.c``
+     - Recording channel, noise, asperity, asymmetry and ADC, sector bit
+       layout, equalizer tap design
+     - ``wp_ch_open``, ``wp_ch_push``, ``wp_ch_pull``, ``wp_sector_nrz``
+
+Calling the model
+-----------------
+
+All bit arrays are in media order with one bit or one LLR per char. A code is
+opened once and used by handle:
+
+.. code-block:: systemverilog
+
+   import "DPI-C" function int wp_dpi_code_open(input string path);
+   import "DPI-C" function int wp_dpi_code_word(input int h, input int i);
+   import "DPI-C" function int wp_dpi_ldpc_decode(input int h, input int pper,
+       input int coded_bits, input int lbud, input int stop_after,
+       input byte llr[36864], output byte ext[36864], output byte hard[36864],
+       output int iters, output int unsat);
+
+``wp_dpi_code_word(h, i)`` returns the APB word of edge ``i`` for the edge-list
+window, and ``i = -1`` returns the EDGE_PARAM word, so a testbench loads a bank
+straight from the code file. A decode with ``stop_after = L`` runs at most
+``L`` local iterations, which is how you replay a decode that the scheduler
+cut. ``stop_after = 0`` gives the final pass of a decode cut before its first
+iteration.
+
+The detector calls take their settings as an int array indexed by the
+``WP_DC_*`` constants. You can fill it from a binding record and a
+branch-table bank with ``wp_det_cfg_from_bind``. ``wp_det_window`` runs one
+window with the seam state reported by the next window (or -1 for the last
+window) and returns the seam state of its own, so a unit bench can check any
+window in any order. ``wp_det_pass`` runs a whole pass, last window first.
+
+``wp_replay_sector`` is the model of the back end for one sector. With the
+GLOBAL and LOCAL counts of the sector's TUSER it runs that many detector
+passes and decodes, the last one cut to LOCAL iterations, and returns the user
+data, the status fields and the LLRs of the first pass. With LOCAL = -1 it
+runs freely up to the given global budget, which gives the counts of a sector
+that was never cut. It flags a mismatch when the counts cannot be right, for
+example when an earlier global iteration already converged.
+
+The front-end model is stepped once per clock with the ``adc_data``,
+``rgate`` and ``fe_cfg`` values of that cycle. It returns every unit output of
+the same cycle (``cnd_*``, ``ip_*``, ``ip_zps_*``, ``ag_*``, ``agc_gain``,
+``eq_*``, ``tl_*`` and the framer outputs) in an int array indexed by the
+``WP_FO_*`` constants, so a testbench compares each unit port cycle for cycle.
+
+Test inputs
+-----------
+
+Every file in ``tests/cases`` names its generator and command in its first
+line. Run the generators from the repository root to rebuild them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 13 65
+
+   * - File
+     - Generator
+     - Content
+   * - ``code_4k.code``
+     - ``gen_codes.py``
+     - 8 x 96 blocks, 281 edges, 35 or 36 edges per layer, PSHIFT 97, PROW 4
+   * - ``code_512.code``
+     - ``gen_codes.py``
+     - 4 x 16 blocks, 45 edges, 11 or 12 edges per layer, PSHIFT 141, PROW 1
+   * - ``code_mtr.code``
+     - ``gen_codes.py``
+     - 4 x 20 blocks, 57 edges, PSHIFT 59, PROW 2, for CODED = 5,464
+   * - ``code_4k_bad.code``, ``code_512_bad.code``
+     - ``gen_codes.py``
+     - The same codes with every layer in reverse order, so each layer reads
+       the column shared with the previous layer first
+   * - ``mtr_a.cb``, ``mtr_b.cb``
+     - ``gen_mtr.py``
+     - 64-word 6-to-8 codebooks, the first admitting runs of three
+       transitions over x1 x0 y7 and the second over x0 y7 y6
+   * - ``mtr_branch.bt``
+     - ``gen_mtr.py``
+     - Branch-enable table of 8 positions, position 0 at y7
+
+The codes are quasi-cyclic with Z = 384 and weight-3 systematic columns. Each
+systematic shift is redrawn until it closes no 4-cycle. In the 4 KiB code no
+systematic column sits in two neighbouring layers (layer 7 counts as the
+neighbour of layer 0), so only the dual-diagonal columns link neighbouring
+layers. With four layers that is impossible, and the 512-byte and MTR codes
+share systematic columns between neighbours. In the good order each layer
+starts with the dual-diagonal column it shares with the next layer and ends
+with the one it shares with the previous layer. The bad variants decode to the
+same result, because the order of edges within a layer does not change the
+arithmetic.
+
+The codebooks follow "PRML detection with modified trellis for MTR code",
+section 2. Each word has at most two consecutive ones, codebook A has no word
+that starts with 11 and codebook B no word that ends with 11, and of the 125
+candidates the 64 with the shortest zero runs are kept. The longest run of
+zeros in any concatenation is then 5 bits for codebook A and 6 bits for
+codebook B. The branch table has the exclusions
+of section 3 of that document. At y7 it disables the transition patterns 1110
+and 1111 (equations 1 and 2 restore 0111), at y6 only 1111 (equations 3 to
+6), at y5 the patterns 0111 and 1111 (equations 7 and 8), and at y4 to y0 all
+three j = 2 patterns. A transition pattern is the precoder input over the four
+newest branch bits, so each pattern disables two of the 32 branches. The
+generator checks every pair of codewords against the table and prints the
+runs of three that each codebook actually produces.
+
+Channel
+-------
+
+The channel turns NRZ bits into 6-bit ADC samples at 2.4 GS/s. You push the
+bits of sectors and gaps in order and pull the samples, four to an
+``adc_data`` word. The figures come from "PRML detection with modified trellis
+for MTR code", section 4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - KIND, DENSITY
+     - tanh, 1.5
+     - Perpendicular tanh transition response with T50/T = DENSITY, or the
+       Lorentzian pulse with PW50/T = DENSITY (2.5 in the reference). The
+       density is taken per channel bit.
+   * - SNR_DB
+     - 20
+     - 10 log10 of 1 over the total noise power, with the saturation level
+       (tanh) or the isolated pulse peak (Lorentzian) as 1.
+   * - DC_FRAC, JITTER_FRAC
+     - 0.10, 0.15
+     - Share of the noise power that is a DC offset, and share of the rest
+       that is transition jitter. The remainder is white Gaussian noise.
+   * - RATIO, FREQ_OFFSET, PHASE
+     - 2.4/2.2, 0, 0
+     - ADC samples per written bit, relative offset of the written bit
+       period, and the time of ADC sample 0 in sample periods.
+   * - ADC_SCALE
+     - 16
+     - ADC steps per unit of amplitude. Samples are rounded and clipped to
+       -32..31.
+   * - MRA
+     - 0
+     - Quadratic head asymmetry, ``y + MRA*y^2``.
+   * - TA_START, TA_AMP, TA_RISE, TA_DECAY
+     - off, 2.0, 4, 400
+     - Thermal asperity starting at bit TA_START, with exponential rise and
+       decay times in bits.
+   * - NOISELESS
+     - 0
+     - 1 removes jitter, DC offset and white noise.
+
+Jitter is a Gaussian shift of every bit boundary, scaled from the energy of the
+transition response slope so that random data carries the requested power.
+The white noise variance per ADC sample is the requested power times the ADC
+samples per bit, so that the bit-rate band holds exactly its share. Each push
+draws a new DC offset, which makes the offset constant over a sector when you
+push one sector at a time. A seed fixes every random draw.
+
+Results
+-------
+
+``make model-selftest`` builds the model with its self-test and checks it
+against facts that do not come from the model itself, such as zero syndromes
+of encoded sectors, the period of the scrambler and measured noise powers.
+It prints its progress and ends with one summary line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Check
+     - Result
+   * - Encoded sectors of all five codes, several layouts
+     - zero syndrome
+   * - Noiseless LLRs, 512-byte and 4 KiB codes
+     - converge in one iteration, exact
+   * - Noisy LLRs, about 4.7% and 1% channel errors
+     - 8 to 12 and 4 to 5 iterations, exact
+   * - Good and bad edge order
+     - identical results
+   * - Scrambler period
+     - 65,535
+   * - White and jitter noise power at 10 and 16 dB
+     - within 2% of the requested value
+   * - Detector, noiseless PR(12321) with the MTR table
+     - exact, no seam conflict
+   * - Detector output against the MTR table, noisy
+     - no violation
+   * - Detector BER at path memory 24 and 64, MTR format
+     - 0.0451 and 0.0444 (1.6% higher at 24)
+   * - Front end from the tanh channel to decoded data
+     - fails, see below
+   * - Total
+     - 142 passed, 5 failed
+
+Known failures
+~~~~~~~~~~~~~~
+
+The five failing checks share one cause. In a noiseless run of the tanh
+channel at 2.2 Gb/s with the PR(12321) target, the tentative decisions lock
+onto the pattern 0101 on the 1100 preamble, so the preamble never qualifies
+and the sync mark is not searched. The preamble tone has an amplitude of
+``|g0 - g2 + g4 + j(g3 - g1)|`` = 8 at the PR(12321) output against a peak
+of 72, and 0101 gives the same amplitude. With EEPR4 on the Lorentzian channel
+the decisions lock onto 1101 instead. An exploratory run outside the
+self-test, with other data and an ADC scale of 16, did qualify, found the mark
+with two mismatches and decoded exactly, so the chain itself can work. The
+checks stay in until the framing rules or the test settings are changed.
+
+What the model does not cover
+-----------------------------
+
+* The scheduler is not modelled. A sector's iteration counts come from its
+  TUSER, and the testbench checks separately that a cut happened only under
+  buffer pressure.
+* The floating-point variant of the chain for the fixed-point loss bound is
+  not written yet.
+* The invalid-codeword flag is modelled only as its final value on the TLAST
+  beat.
+* The write path is modelled up to NRZ bits. Precompensation, the rate FIFO
+  and write faults are not modelled.
+* Where the specification leaves a choice open, the model takes the reading
+  below. Each is a question for the owner of the chapter.
+
+  - The oldest bit of a detector survivor takes its label from one more
+    stored bit of the same path.
+  - ``tl_lock`` rises in the cycle after ``ip_zps_valid``, and ``tl_adj``
+    keeps its value until the first filter update. A beat with an erased
+    sample sets ``tl_adj`` to the integrator value. Gate edges also drop
+    loop updates still in flight.
+  - A sector whose gate falls at cycle ``w + 16`` or earlier has no ZPS
+    report.
+  - Every front-end stage holds zero settings until its first gate edge
+    after reset.
+  - A layer with a single edge uses 31 for ``min2``.
+  - The gap between the primary and the backup mark is written as zeros, and
+    the postamble repeats the preamble pattern.
