@@ -195,6 +195,13 @@ module tb_ldpc;
     end
   end
 
+  // Cycles spent in each decoder phase
+  longint phase_cycles[6];
+
+  always @(posedge clk) begin
+    if (u_dut.state_reg != 3'd0) phase_cycles[u_dut.state_reg]++;
+  end
+
   // Interlock stall breakdown
   longint stall_scoreboard = 0;
   longint stall_layer_end = 0;
@@ -295,14 +302,23 @@ module tb_ldpc;
     longint cycles;
   } result_t;
 
-  task automatic start_decode(input decode_t d);
+  // Forget the outputs and counts of the previous decode
+  task automatic clear_counts(input decode_t d);
     expect_slot  = d.slot;
     expect_store = d.store;
     for (int b = 0; b < `WP_NB_MAX; b++) begin
       ext_seen[b] = 0;
       dec_seen[b] = 0;
     end
+    foreach (phase_cycles[i]) phase_cycles[i] = 0;
+    stall_scoreboard = 0;
+    stall_layer_end  = 0;
+    stall_iteration  = 0;
     tb_clear_design();
+  endtask
+
+  task automatic start_decode(input decode_t d);
+    clear_counts(d);
     dec_slot        <= d.slot[`WP_SLOT_W-1:0];
     dec_store       <= d.store[`WP_STORE_W-1:0];
     dec_bind        <= make_bind(d.h, d.bank, d.pper, d.coded, d.lbud);
@@ -366,6 +382,9 @@ module tb_ldpc;
     per_layer   = (r.iters != 0) ? real'(r.stalls) / real'(r.iters * mb) : 0.0;
     $display("tb_ldpc:   %s: stall causes %0d scoreboard, %0d layer end, %0d iteration decision",
              name, stall_scoreboard, stall_layer_end, stall_iteration);
+    $display("tb_ldpc:   %s: phases %0d load, %0d iterate, %0d drain, %0d syndrome, %0d final",
+             name, phase_cycles[1], phase_cycles[2], phase_cycles[3], phase_cycles[4],
+             phase_cycles[5]);
     $display(
         "tb_ldpc:   %s: conv %0d iters %0d unsat %0d, %0d cycles, last iteration %0d cycles, %0d stalls (%.1f per layer)",
         name, r.conv, r.iters, r.unsat, r.cycles, r.iter_cycles, r.stalls, per_layer);
@@ -375,9 +394,6 @@ module tb_ldpc;
                             input real scale, input int want_conv, output result_t r);
     longint started;
     void'(tb_case(d.h, d.pper, d.coded, kind, sigma, scale));
-    stall_scoreboard = 0;
-    stall_layer_end = 0;
-    stall_iteration = 0;
     started = cycle;
     start_decode(d);
     wait_done(d, started, r);
@@ -476,13 +492,7 @@ module tb_ldpc;
           "second start is taken in the cycle of the done pulse");
     @(posedge clk);
     dec_start_valid <= 1'b0;
-    expect_slot  = d2.slot;
-    expect_store = d2.store;
-    for (int b = 0; b < `WP_NB_MAX; b++) begin
-      ext_seen[b] = 0;
-      dec_seen[b] = 0;
-    end
-    tb_clear_design();
+    clear_counts(d2);
     started = cycle;
     wait_done(d2, started, r2);
     check_decode("back-to-back second", d2, r2, -1);
@@ -536,6 +546,10 @@ module tb_ldpc;
     check(r.iters == 5, "the budget decode runs five local iterations");
     $display("tb_ldpc:   %s: one global with five local iterations takes %0d cycles", code,
              r.cycles);
+    d = make_decode(code, bank, pper, coded, 8);
+    run_decode($sformatf("%s global, converging", code), d, KIND_CODEWORD, 0.36, 6.0, 1, r);
+    $display("tb_ldpc:   %s: one converging global with %0d local iterations takes %0d cycles",
+             code, r.iters, r.cycles);
     ready_load_pct = saved_load;
     ready_ext_pct  = saved_ext;
     ready_dec_pct  = saved_dec;
