@@ -107,9 +107,9 @@ Slots and the front end
 -----------------------
 
 The binding is taken from ``zone_bind`` in the cycle of the read-gate rising
-edge. If a working slot is free the sector takes it at once. Otherwise it may
-wait for one, with at most one sector waiting at a time, and a slot that becomes
-free goes to it. A sector whose first beat arrives while it has no slot (and
+edge. The sector then waits for a working slot and takes the lowest free one, at
+once if one is free. At most one sector waits at a time. A sector whose gate
+rises while another is still waiting is an overrun with its own entry. A sector whose first beat arrives while it has no slot (and
 ``fe_wr_en`` is therefore low) is an overrun, and keeps its own entry with a
 count of one.
 
@@ -150,9 +150,9 @@ When the decode of global iteration g reports, the sector:
 Both the detector array and the decoder serve the oldest sector first. While
 the decoder runs the oldest unfinished sector, and that decode is not its last
 global iteration, ``res_active`` is set with ``res_slot`` naming it.
-``res_cycles`` is loaded two cycles after the decode starts with
-LBUD x ``dec_iter_cycles`` + 2 x NB + 32 and counts down by one each cycle to
-zero. In those two cycles it reads zero.
+``res_cycles`` reads zero for three cycles after the ``dec_start``
+handshake, then takes the value LBUD x ``dec_iter_cycles`` + 2 x NB + 32
+(saturated to 65,535) and counts down by one each cycle to zero.
 
 Cut
 ---
@@ -197,7 +197,7 @@ its sequence number and the HOLD event pulses. HOLD_EN is sampled when the
 sector ends, and a held sector stays held until a command, even if HOLD_EN is
 cleared.
 
-Every ``sch_cmd_valid`` is answered one cycle later by one ``sch_cmd_done``
+Every ``sch_cmd_valid`` is answered two cycles later by one ``sch_cmd_done``
 pulse. ``sch_cmd_ok`` is low when no sector is held, and the command then has
 no effect.
 
@@ -225,7 +225,8 @@ Packets
 A sector leaves when it is at the head of the queue, has finished, has had its
 ``fe_done_valid`` and is not held. The release is given one job at a time and
 the next is offered after ``rel_done``. ``rel_zero`` is set for every sector
-without a decision store.
+without a decision store. A packet with a payload carries the format part of
+its binding on ``rel_bind``, and a zero-payload packet carries only SIZE4K.
 
 .. list-table::
    :header-rows: 1
@@ -295,13 +296,13 @@ Events
    * - NOSYNC
      - ``fe_done_valid`` reports no sync
    * - FLUSH
-     - the cycle after ``dp_flush``
+     - two cycles after ``dp_flush``
 
 ``met_sec_valid`` pulses once per packet when the release accepts it, with its
 G, L and whether its outcome is not good. ``sch_busy`` is set while the queue
 holds a sector or a packet is in the release. ``bank_use`` marks every table
-bank named by a sector that holds a slot or a store (the codebook and branch
-banks only when enabled).
+bank named by a sector that holds a slot or a store, or waits for a slot (the
+codebook and branch banks only when enabled).
 
 Interface assumptions
 ---------------------

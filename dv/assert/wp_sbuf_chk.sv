@@ -1,0 +1,162 @@
+// Sector buffer checker
+`include "wp_defs.vh"
+
+module wp_sbuf_chk #(
+    parameter integer NE    = `WP_ENGINES,
+    parameter integer BANKS = 16
+) (
+    input wire                      clk,
+    input wire                      rst_n,
+    input wire                      fe_beat_valid,
+    input wire [`WP_BEAT_IDX_W-1:0] fe_beat_index,
+    input wire                      fe_beat_last,
+    input wire                      fe_wr_en,
+    input wire                      fe_word_valid_reg,
+    input wire [`WP_WORD_IDX_W-1:0] fe_word_index_reg,
+    input wire [            NE-1:0] drd_valid,
+    input wire [            NE-1:0] drd_ready,
+    input wire [            NE-1:0] drd_rsp_valid,
+    input wire [            NE-1:0] dwr_valid,
+    input wire [            NE-1:0] dwr_ready,
+    input wire                      dld_valid,
+    input wire                      dld_ready,
+    input wire                      dld_rsp_valid,
+    input wire                      dext_ready,
+    input wire                      ddec_ready,
+    input wire                      rrd_valid,
+    input wire                      rrd_ready,
+    input wire                      rrd_rsp_valid,
+    input wire                      rrd_go,
+    input wire [               2:0] rrd_req_bank_reg,
+    input wire [               7:0] ddec_bank_used,
+    input wire [            NE-1:0] rd_grant,
+    input wire [            NE-1:0] rd_req_valid_reg,
+    input wire [            NE-1:0] wr_grant,
+    input wire [            NE-1:0] wr_req_valid_reg,
+    input wire [         BANKS-1:0] rd_bank_go,
+    input wire [         BANKS-1:0] rd_bank_taken,
+    input wire [         BANKS-1:0] wr_bank_go,
+    input wire [         BANKS-1:0] dld_bank_used
+);
+
+  // Track front-end beats within a word
+  reg     [`WP_BEAT_IDX_W-1:0] last_index;
+  reg                          last_valid;
+  integer                      rd_open    [0:NE-1];
+  integer                      rrd_open;
+  integer                      e;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_valid <= 1'b0;
+      rrd_open   <= 0;
+      for (e = 0; e < NE; e = e + 1) rd_open[e] <= 0;
+    end else begin
+      if (fe_beat_valid && fe_wr_en) begin
+        last_valid <= 1'b1;
+        last_index <= fe_beat_index;
+      end
+      for (e = 0; e < NE; e = e + 1) begin
+        rd_open[e] <= rd_open[e] + ((drd_valid[e] && drd_ready[e]) ? 1 : 0) -
+            (drd_rsp_valid[e] ? 1 : 0);
+      end
+      rrd_open <= rrd_open + ((rrd_valid && rrd_ready) ? 1 : 0) - (rrd_rsp_valid ? 1 : 0);
+    end
+  end
+
+  // Every completed word is written in the next cycle, never blocked
+  a_fe_word_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_beat_valid && fe_wr_en && (fe_beat_index[2:0] == 3'd7 || fe_beat_last) |=>
+      fe_word_valid_reg);
+  a_fe_bank_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_word_valid_reg |-> !rd_bank_go[fe_word_index_reg[3:0]]);
+
+  // Beats of one word arrive in order, so none is lost in the gather
+  a_fe_beat_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_beat_valid && fe_wr_en && fe_beat_index[2:0] != 3'd0 |->
+      last_valid && last_index == fe_beat_index - 1'b1);
+
+  // The decoder and the front end never wait
+  a_decoder_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) dld_ready && dext_ready && ddec_ready);
+  a_dld_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) dld_valid |-> ##3 dld_rsp_valid);
+  a_dld_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) dld_rsp_valid |-> $past(dld_valid, 3));
+
+  // Grants go to waiting requests on free banks
+  a_rd_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_grant & ~rd_req_valid_reg) == '0);
+  a_wr_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_grant & ~wr_req_valid_reg) == '0);
+  a_rd_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_bank_go & rd_bank_taken) == '0);
+  a_wr_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_bank_go & dld_bank_used) == '0);
+  a_rrd_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) rrd_go |-> !ddec_bank_used[rrd_req_bank_reg]);
+  a_grant_count_rd :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      rd_grant
+  ) == $countones(
+      rd_bank_go
+  ));
+  a_grant_count_wr :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      wr_grant
+  ) == $countones(
+      wr_bank_go
+  ));
+
+  // Responses follow requests, at most two open per engine
+  genvar g;
+  generate
+    for (g = 0; g < NE; g = g + 1) begin : g_engine
+      a_rd_open :
+      assert property (@(posedge clk) disable iff (!rst_n) rd_open[g] >= 0 && rd_open[g] <= 2);
+      a_rd_cause :
+      assert property (@(posedge clk) disable iff (!rst_n) drd_rsp_valid[g] |-> rd_open[g] > 0);
+    end
+  endgenerate
+  a_rrd_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) rrd_rsp_valid |-> rrd_open > 0);
+
+endmodule
+
+bind wp_sbuf wp_sbuf_chk u_wp_sbuf_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .fe_beat_valid    (fe_beat_valid),
+    .fe_beat_index    (fe_beat_index),
+    .fe_beat_last     (fe_beat_last),
+    .fe_wr_en         (fe_wr_en),
+    .fe_word_valid_reg(fe_word_valid_reg),
+    .fe_word_index_reg(fe_word_index_reg),
+    .drd_valid        (drd_valid),
+    .drd_ready        (drd_ready),
+    .drd_rsp_valid    (drd_rsp_valid),
+    .dwr_valid        (dwr_valid),
+    .dwr_ready        (dwr_ready),
+    .dld_valid        (dld_valid),
+    .dld_ready        (dld_ready),
+    .dld_rsp_valid    (dld_rsp_valid),
+    .dext_ready       (dext_ready),
+    .ddec_ready       (ddec_ready),
+    .rrd_valid        (rrd_valid),
+    .rrd_ready        (rrd_ready),
+    .rrd_rsp_valid    (rrd_rsp_valid),
+    .rrd_go           (rrd_go),
+    .rrd_req_bank_reg (rrd_req_bank_reg),
+    .ddec_bank_used   (ddec_bank_used),
+    .rd_grant         (rd_grant),
+    .rd_req_valid_reg (rd_req_valid_reg),
+    .wr_grant         (wr_grant),
+    .wr_req_valid_reg (wr_req_valid_reg),
+    .rd_bank_go       (rd_bank_go),
+    .rd_bank_taken    (rd_bank_taken),
+    .wr_bank_go       (wr_bank_go),
+    .dld_bank_used    (dld_bank_used)
+);
