@@ -234,6 +234,8 @@ It prints its progress and ends with one summary line.
      - 8 to 12 and 4 to 5 iterations, exact
    * - Good and bad edge order
      - identical results
+   * - Decoder against a second, layer-wide implementation, including a cut
+     - identical in 4 of 4 trials
    * - Scrambler period
      - 65,535
    * - White and jitter noise power at 10 and 16 dB
@@ -242,17 +244,24 @@ It prints its progress and ends with one summary line.
      - exact, no seam conflict
    * - Detector output against the MTR table, noisy
      - no violation
-   * - Detector BER at path memory 24 and 64, MTR format
-     - 0.0451 and 0.0444 (1.6% higher at 24)
+   * - Detector BER at path memory 24 and 64, MTR format, 768,000 bits
+     - 2.38e-3 and 2.23e-3, 6.7% higher at 24 against a target of 5%
    * - Front end from the tanh channel to decoded data
      - fails, see below
    * - Total
-     - 142 passed, 5 failed
+     - 141 passed, 6 failed
 
 Known failures
 ~~~~~~~~~~~~~~
 
-The five failing checks share one cause. In a noiseless run of the tanh
+The path memory check runs 100 MTR sectors of PR(12321) samples with white
+noise of 7 sample units, flat noise prediction and the MTR table, which gives
+a bit error rate near 2e-3. Path memory 24 costs 6.7% there. The cost comes
+from a few sectors, and the same check on the first 30 and the first 60
+sectors measured 3.7% and 9%, so the requirement needs a stated operating
+point and sample size before the result can be called a pass or a fail.
+
+The other five failing checks share one cause. In a noiseless run of the tanh
 channel at 2.2 Gb/s with the PR(12321) target, the tentative decisions lock
 onto the pattern 0101 on the 1100 preamble, so the preamble never qualifies
 and the sync mark is not searched. The preamble tone has an amplitude of

@@ -583,6 +583,10 @@ static int llr_errors(const char *llr, const unsigned char *c, int n)
   return errors;
 }
 
+/* Path memory comparison: sectors and noise in sample units */
+#define PMEM_SECTORS 100
+#define PMEM_SIGMA 7.0
+
 /* Check the detector on noiseless, noisy, erased and MTR-constrained input */
 static void test_detector(void)
 {
@@ -594,9 +598,9 @@ static void test_detector(void)
   static char llr[WP_CW_BITS_MAX], nrz[WP_CW_BITS_MAX], llr_long[WP_CW_BITS_MAX];
   static int pos[WP_CW_BITS_MAX];
   int cfg[WP_DC_COUNT], n, i, coded, conflicts, ok, trial;
-  long errors_short = 0, errors_long = 0, errors_free = 0, bits = 0;
 
   printf("model_selftest: detector\n");
+  rng_state = 5464u;
   if (load_case_code(&code, "code_mtr") != 0 || load_case_book(&book, "mtr_a.cb") != 0 ||
       load_case_table(&table, "mtr_branch.bt") != 0) {
     check(0, "detector inputs load");
@@ -645,8 +649,8 @@ static void test_detector(void)
   check(ok, "detector extrinsic agrees under an agreeing a priori");
   memset(ext, 0, sizeof(ext));
 
-  /* Noisy MTR sectors: the table holds, and path memory 24 against 64 */
-  for (trial = 0; trial < 4; trial++) {
+  /* Noisy MTR sectors: the output obeys the table */
+  for (trial = 0; trial < 2; trial++) {
     for (i = 0; i < WP_D_512; i++)
       u[i] = (unsigned char)(next_random() & 1);
     coded = wp_write_codeword(&code, &book, 1, 0, u, WP_D_512, c);
@@ -656,20 +660,56 @@ static void test_detector(void)
     wp_branch_positions(&code, coded, table.len, pos);
     check(conflicts == 0 && wp_branch_violation(&table, (const unsigned char *)nrz, pos, n) == -1,
           "detector output obeys the branch table");
-    errors_short += llr_errors(llr, c, n);
     cfg[WP_DC_PMEM] = 64;
     wp_det_pass(cfg, samples, erase, ext, llr_long, nrz);
     check(wp_branch_violation(&table, (const unsigned char *)nrz, pos, n) == -1,
           "detector output obeys the branch table at memory 64");
-    errors_long += llr_errors(llr_long, c, n);
+  }
+}
+
+/* Bit error rate of path memory 24 against 64 on the MTR format near 1e-3 */
+static void test_path_memory(void)
+{
+  static wp_code_t code;
+  static wp_codebook_t book;
+  static wp_branch_table_t table;
+  static unsigned char u[WP_D_512], c[WP_CW_BITS_MAX], x[WP_CW_BITS_MAX];
+  static char samples[WP_CW_BITS_MAX], erase[WP_CW_BITS_MAX], ext[WP_CW_BITS_MAX];
+  static char llr[WP_CW_BITS_MAX], nrz[WP_CW_BITS_MAX];
+  int cfg[WP_DC_COUNT], n, i, coded, trial;
+  long errors_short = 0, errors_long = 0, errors_free = 0, bits = 0;
+
+  printf("model_selftest: path memory\n");
+  rng_state = 24064u;
+  if (load_case_code(&code, "code_mtr") != 0 || load_case_book(&book, "mtr_a.cb") != 0 ||
+      load_case_table(&table, "mtr_branch.bt") != 0) {
+    check(0, "path memory inputs load");
+    return;
+  }
+  code.pper = 4;
+  n = code.nb * WP_Z;
+  memset(erase, 0, sizeof(erase));
+  memset(ext, 0, sizeof(ext));
+  for (trial = 0; trial < PMEM_SECTORS; trial++) {
+    for (i = 0; i < WP_D_512; i++)
+      u[i] = (unsigned char)(next_random() & 1);
+    coded = wp_write_codeword(&code, &book, 1, 0, u, WP_D_512, c);
+    detector_cfg(cfg, &code, coded, 24, 0, 16, &table);
+    detector_samples(cfg, c, n, PMEM_SIGMA, x, samples);
+    wp_det_pass(cfg, samples, erase, ext, llr, nrz);
+    errors_short += llr_errors(llr, c, n);
+    cfg[WP_DC_PMEM] = 64;
+    wp_det_pass(cfg, samples, erase, ext, llr, nrz);
+    errors_long += llr_errors(llr, c, n);
     cfg[WP_DC_BT_EN] = 0;
-    wp_det_pass(cfg, samples, erase, ext, llr_long, nrz);
-    errors_free += llr_errors(llr_long, c, n);
+    wp_det_pass(cfg, samples, erase, ext, llr, nrz);
+    errors_free += llr_errors(llr, c, n);
     bits += n;
   }
-  printf("model_selftest: detector BER %.5f at memory 24, %.5f at 64, %.5f without table\n",
-         (double)errors_short / bits, (double)errors_long / bits, (double)errors_free / bits);
-  check(errors_long > 0 && errors_short <= errors_long * 1.05 + 1,
+  printf("model_selftest: %ld bits, BER %.2e at memory 24, %.2e at 64, %.2e without table\n",
+         bits, (double)errors_short / bits, (double)errors_long / bits,
+         (double)errors_free / bits);
+  check(errors_long > 100 && errors_short <= errors_long * 1.05,
         "path memory 24 within 5% of 64 in bit error rate");
 }
 
@@ -932,6 +972,123 @@ static void test_front_end(void)
         "thermal asperity erased and decoded");
 }
 
+/* Second decoder written layer-wide: read every edge, then update every edge */
+static void reference_decode(const wp_code_t *code, int coded, int limit,
+                             const signed char *llr, signed char *ext, unsigned char *hard,
+                             int *iters)
+{
+  static int app[WP_CW_BITS_MAX], load[WP_CW_BITS_MAX], msg[WP_EDGE_MAX][WP_Z];
+  static int q[WP_LAYER_EDGE_MAX][WP_Z], t[WP_LAYER_EDGE_MAX][WP_Z];
+  int col[WP_NB_MAX], kind[WP_NB_MAX], n = code->nb * WP_Z, ksys = code->nb - code->mb;
+  int i, it, e, r;
+
+  wp_layout(code->nb, code->mb, code->pper, col, kind);
+  for (i = 0; i < n; i++) {
+    int index = col[i / WP_Z] * WP_Z + i % WP_Z;
+    int pad = col[i / WP_Z] < ksys && index >= coded;
+    app[index] = load[index] = pad ? 255 : llr[i];
+  }
+  memset(msg, 0, sizeof(msg));
+  for (it = 0; it < limit; it++) {
+    int clean = 1, start = 0;
+    while (start < code->n_edges) {
+      int end = start, count;
+      while (!code->layer_end[end])
+        end++;
+      count = end - start + 1;
+
+      /* Read the whole layer */
+      for (e = 0; e < count; e++)
+        for (r = 0; r < WP_Z; r++) {
+          int v;
+          q[e][r] = app[code->col[start + e] * WP_Z + (r + code->shift[start + e]) % WP_Z];
+          v = q[e][r] - msg[start + e][r];
+          t[e][r] = v > 255 ? 255 : (v < -255 ? -255 : v);
+        }
+
+      /* Update every row of the layer */
+      for (r = 0; r < WP_Z; r++) {
+        int mag[WP_LAYER_EDGE_MAX], neg = 0, parity = 0, first = -1, m1 = 99, m2 = 99;
+        for (e = 0; e < count; e++) {
+          mag[e] = abs(t[e][r]) < 31 ? abs(t[e][r]) : 31;
+          neg ^= t[e][r] < 0;
+          parity ^= q[e][r] < 0;
+          if (first < 0 || mag[e] < mag[first])
+            first = e;
+        }
+        for (e = 0; e < count; e++)
+          if (e != first && mag[e] < m2)
+            m2 = mag[e];
+        m1 = mag[first];
+        if (m2 == 99)
+          m2 = 31;
+        clean &= !parity;
+        for (e = 0; e < count; e++) {
+          int size = (3 * (e == first ? m2 : m1)) / 4;
+          int value = (neg ^ (t[e][r] < 0)) ? -size : size;
+          int updated = t[e][r] + value;
+          int *slot = &app[code->col[start + e] * WP_Z + (r + code->shift[start + e]) % WP_Z];
+          updated = updated > 255 ? 255 : (updated < -255 ? -255 : updated);
+          clean &= (updated < 0) == (q[e][r] < 0);
+          msg[start + e][r] = value;
+          *slot = updated;
+        }
+      }
+      start = end + 1;
+    }
+    if (clean) {
+      it++;
+      break;
+    }
+  }
+  *iters = it;
+  for (i = 0; i < n; i++) {
+    int index = col[i / WP_Z] * WP_Z + i % WP_Z;
+    int pad = col[i / WP_Z] < ksys && index >= coded;
+    int d = app[index] - load[index];
+    ext[i] = (signed char)(pad ? 31 : (d > 31 ? 31 : (d < -31 ? -31 : d)));
+    hard[i] = app[index] < 0;
+  }
+}
+
+/* Compare the decoder with the layer-wide reference on noisy input */
+static void test_decoder_reference(void)
+{
+  static wp_code_t code;
+  static unsigned char u[WP_D_512], c[WP_CW_BITS_MAX], hard[WP_CW_BITS_MAX], hard_ref[WP_CW_BITS_MAX];
+  static signed char llr[WP_CW_BITS_MAX], ext[WP_CW_BITS_MAX], ext_ref[WP_CW_BITS_MAX];
+  static const double sigma[4] = {5.0, 7.0, 9.0, 12.0};
+  wp_ldpc_result_t res;
+  char what[128];
+  int trial, i, n, coded, iters;
+
+  printf("model_selftest: decoder against the layer-wide reference\n");
+  if (load_case_code(&code, "code_512") != 0) {
+    check(0, "reference code loads");
+    return;
+  }
+  code.pper = 3;
+  n = code.nb * WP_Z;
+  for (trial = 0; trial < 4; trial++) {
+    for (i = 0; i < WP_D_512; i++)
+      u[i] = (unsigned char)(next_random() & 1);
+    coded = wp_write_codeword(&code, NULL, 0, 0, u, WP_D_512 - 512 * trial, c);
+    for (i = 0; i < n; i++) {
+      int v = (int)lrint((c[i] ? -9.0 : 9.0) + sigma[trial] * next_gaussian());
+      llr[i] = (signed char)(v > 31 ? 31 : (v < -31 ? -31 : v));
+    }
+    wp_ldpc_decode(&code, coded, 10, trial == 3 ? 3 : -1, llr, ext, hard, &res);
+    reference_decode(&code, coded, trial == 3 ? 3 : 10, llr, ext_ref, hard_ref, &iters);
+    printf("model_selftest: reference trial %d, %d iterations, %d unsatisfied\n", trial,
+           res.iters, res.unsat);
+    snprintf(what, sizeof(what), "decoder matches the reference, trial %d", trial);
+    check(res.iters == iters && memcmp(ext, ext_ref, (size_t)n) == 0 &&
+              memcmp(hard, hard_ref, (size_t)n) == 0 &&
+              res.unsat == wp_ldpc_syndrome(&code, hard_ref),
+          what);
+  }
+}
+
 /* Check the a priori scaling against worked values */
 static void test_apriori(void)
 {
@@ -972,12 +1129,14 @@ int main(int argc, char **argv)
   test_encoder("code_mtr", WP_D_512, ppers_mtr, 2);
   test_decoder("code_512", "code_512_bad", WP_D_512, 3, 10.0, 6.0);
   test_decoder("code_4k", "code_4k_bad", WP_D_4K, 11, 12.0, 5.0);
+  test_decoder_reference();
   test_codebooks();
   test_branch_table();
   test_mtr_sector();
   test_channel();
   test_sector_nrz();
   test_detector();
+  test_path_memory();
   test_replay();
   test_front_end();
   test_apriori();
