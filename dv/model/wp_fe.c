@@ -336,7 +336,7 @@ static void zps_measure(fe_t *fe)
   }
 }
 
-/* Add one ip sample to the packer, emitting a beat in cycle emit */
+/* Add one ip sample to the packer, completing a beat every fourth */
 static void pack_sample(fe_t *fe, int y, int er, beat_t *pending, int *have)
 {
   int i;
