@@ -12,6 +12,61 @@ module wp_ram_sp #(
     output wire [ WIDTH-1:0] rdata
 );
 
+  localparam integer SHAPES = 5;
+  localparam integer MACRO_OVERHEAD = 4096;
+
+  function integer shape_depth;
+    input integer shape;
+    begin
+      case (shape)
+        0: shape_depth = 64;
+        1: shape_depth = 128;
+        2: shape_depth = 256;
+        3: shape_depth = 256;
+        default: shape_depth = 2048;
+      endcase
+    end
+  endfunction
+
+  function integer shape_width;
+    input integer shape;
+    begin
+      case (shape)
+        0: shape_width = 256;
+        1: shape_width = 64;
+        2: shape_width = 256;
+        3: shape_width = 32;
+        default: shape_width = 39;
+      endcase
+    end
+  endfunction
+
+  function integer shape_cost;
+    input integer shape;
+    input integer depth;
+    input integer width;
+    integer rows;
+    integer cols;
+    begin
+      rows = (depth + shape_depth(shape) - 1) / shape_depth(shape);
+      cols = (width + shape_width(shape) - 1) / shape_width(shape);
+      shape_cost = rows * cols * (shape_depth(shape) * shape_width(shape) + MACRO_OVERHEAD);
+    end
+  endfunction
+
+  function integer best_shape;
+    input integer depth;
+    input integer width;
+    integer shape;
+    begin
+      best_shape = 0;
+      for (shape = 1; shape < SHAPES; shape = shape + 1) begin
+        if (shape_cost(shape, depth, width) < shape_cost(best_shape, depth, width))
+          best_shape = shape;
+      end
+    end
+  endfunction
+
 `ifdef WP_ASAP7_MACROS
   localparam integer USE_MACRO = (DEPTH * WIDTH > 4096) ? 1 : 0;
 `else
@@ -20,11 +75,10 @@ module wp_ram_sp #(
 
   generate
     if (USE_MACRO != 0) begin : g_macro
-      // Pick the macro shape that wastes the fewest rows
-      localparam integer MDEPTH = (DEPTH <= 64) ? 64 : (DEPTH <= 128) ? 128 :
-          (DEPTH <= 256) ? 256 : 2048;
-      localparam integer MWIDTH = (MDEPTH == 64) ? 256 : (MDEPTH == 128) ? 64 :
-          (MDEPTH == 256) ? 256 : 39;
+      // Pick the macro shape with the fewest bits, counting each macro's periphery
+      localparam integer SHAPE = best_shape(DEPTH, WIDTH);
+      localparam integer MDEPTH = shape_depth(SHAPE);
+      localparam integer MWIDTH = shape_width(SHAPE);
       localparam integer MADDR_W = $clog2(MDEPTH);
       localparam integer ROWS = (DEPTH + MDEPTH - 1) / MDEPTH;
       localparam integer COLS = (WIDTH + MWIDTH - 1) / MWIDTH;
@@ -55,7 +109,7 @@ module wp_ram_sp #(
       for (r = 0; r < ROWS; r = r + 1) begin : g_row
         for (c = 0; c < COLS; c = c + 1) begin : g_col
           wire ce = en && (row_sel == r[ROW_W-1:0]);
-          if (MDEPTH == 64) begin : g_64x256
+          if (SHAPE == 0) begin : g_64x256
             fakeram7_64x256 u_ram (
                 .clk    (clk),
                 .ce_in  (ce),
@@ -64,7 +118,7 @@ module wp_ram_sp #(
                 .wd_in  (wdata_pad[c*MWIDTH+:MWIDTH]),
                 .rd_out (macro_rdata[(r*COLS+c)*MWIDTH+:MWIDTH])
             );
-          end else if (MDEPTH == 128) begin : g_128x64
+          end else if (SHAPE == 1) begin : g_128x64
             fakeram7_128x64 u_ram (
                 .clk    (clk),
                 .ce_in  (ce),
@@ -73,8 +127,17 @@ module wp_ram_sp #(
                 .wd_in  (wdata_pad[c*MWIDTH+:MWIDTH]),
                 .rd_out (macro_rdata[(r*COLS+c)*MWIDTH+:MWIDTH])
             );
-          end else if (MDEPTH == 256) begin : g_256x256
+          end else if (SHAPE == 2) begin : g_256x256
             fakeram7_256x256 u_ram (
+                .clk    (clk),
+                .ce_in  (ce),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (wdata_pad[c*MWIDTH+:MWIDTH]),
+                .rd_out (macro_rdata[(r*COLS+c)*MWIDTH+:MWIDTH])
+            );
+          end else if (SHAPE == 3) begin : g_256x32
+            fakeram7_256x32 u_ram (
                 .clk    (clk),
                 .ce_in  (ce),
                 .we_in  (we),
