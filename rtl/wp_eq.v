@@ -49,18 +49,16 @@ module wp_eq (
   localparam signed [UPD_W-1:0] ACC_MAX = (1 <<< (ACC_W - 1)) - 1;
   localparam signed [UPD_W-1:0] ACC_MIN = -(1 <<< (ACC_W - 1));
 
-  integer                    i;
-  integer                    j;
 
   // Gate edge and sector settings
-  reg                        gate_prev_reg;
-  reg                        epoch_reg;
-  reg     [             3:0] mu_reg;
-  reg                        freeze_reg;
-  reg     [`WP_TARGET_W-1:0] target_reg;
-  reg     [`WP_TARGET_W-1:0] target_delay_reg[0:IDEAL_DELAY-1];
-  wire                       rise;
-  wire                       beat_epoch;
+  reg                     gate_prev_reg;
+  reg                     epoch_reg;
+  reg  [             3:0] mu_reg;
+  reg                     freeze_reg;
+  reg  [`WP_TARGET_W-1:0] target_reg;
+  reg  [`WP_TARGET_W-1:0] target_delay_reg[0:IDEAL_DELAY-1];
+  wire                    rise;
+  wire                    beat_epoch;
 
   assign rise       = ag_gate && !gate_prev_reg;
   assign beat_epoch = epoch_reg ^ rise;
@@ -84,7 +82,9 @@ module wp_eq (
   end
 
   // Delay the target to the ideal-sample stage
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_loop_1
+    integer i;
+
     if (!rst_n) begin
       for (i = 0; i < IDEAL_DELAY; i = i + 1) target_delay_reg[i] <= {`WP_TARGET_W{1'b0}};
     end else begin
@@ -186,7 +186,9 @@ module wp_eq (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_loop_2
+    integer j;
+
     if (s2_valid_reg) begin
       for (j = 0; j < LANES; j = j + 1) begin
         s3_part_reg[3*j] <= prod_w[TAPS*j] + prod_w[TAPS*j+1] + prod_w[TAPS*j+2] + prod_w[TAPS*j+3];
@@ -376,7 +378,9 @@ module wp_eq (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_loop_3
+    integer i;
+
     if (dec_valid) begin
       for (i = 0; i < TAPS; i = i + 1) begin
         grad_reg[i] <= {{(STEP_W - GRAD_W) {grad[i][GRAD_W-1]}}, grad[i]} <<< mu_reg;

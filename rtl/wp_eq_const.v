@@ -24,8 +24,6 @@ module wp_eq_const #(
   localparam integer SW = 8;
   localparam integer PW = 16;
 
-  integer q;
-  integer p;
 
   // Unpack and widen target taps
   wire signed [SW-1:0] g[0:4];
@@ -43,7 +41,9 @@ module wp_eq_const #(
   reg signed [SW-1:0] s2_reg[0:HYPS-1];
   reg signed [SW-1:0] g_reg[0:4];
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_loop_1
+    integer q;
+
     if (!rst_n) begin
       s0_reg <= {SW{1'b0}};
       for (q = 0; q < 2; q = q + 1) s1_reg[q] <= {SW{1'b0}};
@@ -125,7 +125,9 @@ module wp_eq_const #(
   reg signed [PW-1:0] sq_s1_reg[0:1];
   reg signed [PW-1:0] sq_s2_reg[0:HYPS-1];
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_loop_2
+    integer q;
+
     if (!rst_n) begin
       g1s0_reg  <= {PW{1'b0}};
       g2s0_reg  <= {PW{1'b0}};
@@ -207,7 +209,9 @@ module wp_eq_const #(
   reg signed [KW-1:0] dphi2_reg  [     0:1];
   reg signed [KW-1:0] denergy_reg[     0:1];
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_loop_3
+    integer q;
+
     if (!rst_n) begin
       phi4_reg <= {KW{1'b0}};
       for (q = 0; q < 2; q = q + 1) begin
@@ -244,7 +248,10 @@ module wp_eq_const #(
   reg signed [KW-1:0] energy_d_reg [  0:HYPS-1];
   reg signed [KW-1:0] denergy_d_reg[       0:1];
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_loop_4
+    integer q;
+    integer p;
+
     if (!rst_n) begin
       for (q = 0; q < HYPS * 4; q = q + 1) begin
         near_reg[q] <= {KW{1'b0}};
@@ -281,7 +288,10 @@ module wp_eq_const #(
   reg [     PATTERNS*KW-1:0] cm23_reg;
   reg [     PATTERNS*KW-1:0] cp23_reg;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_loop_5
+    integer q;
+    integer p;
+
     if (!rst_n) begin
       km_reg   <= {(PATTERNS * HYPS * KW) {1'b0}};
       kp_reg   <= {(PATTERNS * HYPS * KW) {1'b0}};

@@ -37,9 +37,6 @@ module wp_eq_fdts #(
   localparam signed [ZW-1:0] IDEAL_MAX = 127;
   localparam signed [ZW-1:0] IDEAL_MIN = -128;
 
-  integer                   j;
-  integer                   q;
-  integer                   p;
 
   // Six samples: two of the previous beat, then this beat
   reg         [2*SMP_W-1:0] y_tail_reg;
@@ -97,7 +94,10 @@ module wp_eq_fdts #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_loop_1
+    integer j;
+    integer q;
+
     if (s_valid) begin
       f1_data_reg <= {y6[3], y6[2], y6[1], y6[0]};
       for (j = 0; j < LANES; j = j + 1) begin
@@ -140,7 +140,10 @@ module wp_eq_fdts #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_loop_2
+    integer j;
+    integer q;
+
     if (f1_valid_reg) begin
       f2_data_reg <= f1_data_reg;
       for (j = 0; j < LANES; j = j + 1) begin
@@ -229,7 +232,9 @@ module wp_eq_fdts #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_loop_3
+    integer p;
+
     if (f2_valid_reg) begin
       f3_data_reg <= f2_data_reg;
       for (p = 0; p < PATTERNS * LANES; p = p + 1) begin

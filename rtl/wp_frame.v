@@ -43,17 +43,16 @@ module wp_frame (
   localparam [RUN_W-1:0] RUN_MAX = {RUN_W{1'b1}};
 
   genvar gl;
-  integer                  j;
 
   // Stage 1: register the input and find gate edges
-  reg                      gate_prev_reg;
-  reg                      s1_beat_reg;
-  reg                      s1_rise_reg;
-  reg                      s1_fall_reg;
-  reg     [`WP_BEAT_W-1:0] s1_data_reg;
-  reg     [ `WP_LANES-1:0] s1_dec_reg;
-  reg     [ `WP_LANES-1:0] s1_erase_reg;
-  wire                     in_rise = eq_gate && !gate_prev_reg;
+  reg                   gate_prev_reg;
+  reg                   s1_beat_reg;
+  reg                   s1_rise_reg;
+  reg                   s1_fall_reg;
+  reg  [`WP_BEAT_W-1:0] s1_data_reg;
+  reg  [ `WP_LANES-1:0] s1_dec_reg;
+  reg  [ `WP_LANES-1:0] s1_erase_reg;
+  wire                  in_rise = eq_gate && !gate_prev_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -162,7 +161,9 @@ module wp_frame (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_loop_1
+    integer j;
+
     if (s1_beat_reg) begin
       s2_data_reg  <= s1_data_reg;
       s2_erase_reg <= s1_erase_reg;
@@ -180,7 +181,9 @@ module wp_frame (
   reg signed [  RUN_W:0] qual_need_reg                                           [0:LANES-1];
   wire       [RUN_W-1:0] cfg_qual = {1'b0, fe_cfg[`WP_F_PRE_LEN_LSB+3+:RUN_W-1]};
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_loop_2
+    integer j;
+
     if (!rst_n) begin
       qual_len_reg <= {RUN_W{1'b0}};
       for (j = 0; j < LANES; j = j + 1) qual_need_reg[j] <= {(RUN_W + 1) {1'b0}};
@@ -225,7 +228,9 @@ module wp_frame (
   assign run_next = prefix[LANES-1] ? (run_sum[RUN_W] ? RUN_MAX : run_sum[RUN_W-1:0]) :
       {{(RUN_W - 3) {1'b0}}, tail_len[LANES-1]};
 
-  always @(*) begin
+  always @(*) begin : p_loop_3
+    integer j;
+
     first_lane = 2'd3;
     for (j = LANES - 1; j >= 0; j = j - 1) begin
       if (reach[j]) first_lane = j[1:0];
@@ -392,7 +397,9 @@ module wp_frame (
   reg  [       1:0] ev_lane;
   reg  [MISM_W-1:0] ev_mism;
 
-  always @(*) begin
+  always @(*) begin : p_loop_4
+    integer j;
+
     ev_found  = 1'b0;
     ev_close  = 1'b0;
     ev_backup = 1'b0;

@@ -455,3 +455,29 @@ Settings used
 The detector's first window starts from the state fixed by the last four bits
 of the backup mark, because the codeword always starts right after it. Set
 START from ``SYNC_BAK[3:0]`` for that reason.
+
+Checks
+------
+
+Neither unit has a testbench of its own. Both run in the top-level bench, and
+their bound checkers are active in every bench that includes them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Checker
+     - Properties
+   * - ``wp_eq_chk``
+     - ``eq_valid`` and ``eq_gate`` follow the input by exactly 9 cycles,
+       outputs are known on every beat, and the gate holds each level for at
+       least 12 cycles.
+   * - ``wp_frame_chk``
+     - Exactly one done pulse per gate rising edge, each within 8 cycles of
+       the gate falling. Beat indices run from 0 without gaps and stay within
+       ``nb*96 - 1``. ``fe_beat_last`` comes exactly with the done pulse of an
+       ok sector. At most one lead pulse per sector, on a delivered beat.
+
+The acquisition target of the requirements (the mark found at its first
+opportunity in at least 99% of 1,000 trials) depends on the timing loop and
+the channel, so it is measured only at the top level.

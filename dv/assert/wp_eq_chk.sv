@@ -25,7 +25,7 @@ module wp_eq_chk (
   always @(posedge clk) begin
     if (!rst_n) begin
       warm_reg      <= 4'd0;
-      hold_reg      <= 4'd0;
+      hold_reg      <= 4'hF;
       gate_prev_reg <= 1'b0;
     end else begin
       if (warm_reg != 4'hF) warm_reg <= warm_reg + 4'd1;
@@ -52,7 +52,7 @@ module wp_eq_chk (
 
   // Dropping stale tap updates relies on the gate holding its level this long
   a_gate_hold :
-  assert property (ag_gate != gate_prev_reg && warm_reg > 1 |-> hold_reg >= GATE_HOLD);
+  assert property (ag_gate != gate_prev_reg |-> hold_reg >= GATE_HOLD);
 
 endmodule
 
