@@ -64,9 +64,9 @@ module wp_ldpc_dec (
   localparam integer WB_USED_W = 8;
   localparam integer WB_W = LANES * (APP_W + 1) + 33;
   localparam integer CM_W = LANES * 17;
-  localparam integer CREDITS = 4;
+  localparam integer CREDITS = 6;
   localparam integer CREDIT_W = 3;
-  localparam [CREDIT_W-1:0] CREDITS_LESS_ONE = 3'd3;
+  localparam [CREDIT_W-1:0] CREDITS_LESS_ONE = 3'd5;
   localparam integer COUNT_W = 16;
   localparam [APP_W-1:0] APP_PAD = 9'h0FF;
 
@@ -510,7 +510,8 @@ module wp_ldpc_dec (
 
   // Final pass
   wp_ldpc_final #(
-      .LANES(LANES)
+      .LANES(LANES),
+      .DEPTH(CREDITS)
   ) u_final (
       .clk        (clk),
       .rst_n      (rst_n),

@@ -2,7 +2,8 @@
 `include "wp_defs.vh"
 
 module wp_ldpc_final #(
-    parameter integer LANES = `WP_Z
+    parameter integer LANES = `WP_Z,
+    parameter integer DEPTH = 6
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -32,9 +33,10 @@ module wp_ldpc_final #(
   localparam integer BLK_W = `WP_BLK_W;
   localparam integer EXT_W = LANES * LLR_W;
   localparam integer ENTRY_W = BLK_W + EXT_W + LANES;
-  localparam integer DEPTH = 4;
-  localparam integer PTR_W = 2;
+  localparam integer PTR_W = 3;
   localparam integer COUNT_W = 3;
+  localparam integer LAST = DEPTH - 1;
+  localparam [PTR_W-1:0] LAST_ENTRY = LAST[PTR_W-1:0];
 
   // Extrinsic and hard decision of each lane
   reg        [EXT_W-1:0] ext_word;
@@ -89,8 +91,9 @@ module wp_ldpc_final #(
       ext_sent_reg  <= 1'b0;
       dec_sent_reg  <= 1'b0;
     end else begin
-      if (s_valid) write_ptr_reg <= write_ptr_reg + 1'b1;
-      if (pop) read_ptr_reg <= read_ptr_reg + 1'b1;
+      if (s_valid)
+        write_ptr_reg <= (write_ptr_reg == LAST_ENTRY) ? {PTR_W{1'b0}} : write_ptr_reg + 1'b1;
+      if (pop) read_ptr_reg <= (read_ptr_reg == LAST_ENTRY) ? {PTR_W{1'b0}} : read_ptr_reg + 1'b1;
       count_reg    <= count_reg + {2'd0, s_valid} - {2'd0, pop};
       ext_sent_reg <= head_valid && !pop && ext_done;
       dec_sent_reg <= head_valid && !pop && dec_done;

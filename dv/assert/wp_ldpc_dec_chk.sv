@@ -161,7 +161,7 @@ module wp_ldpc_dec_chk (
   else $error("wp_ldpc_dec: check messages of layer %0d read while written", message_raddr);
 
   a_final_bound :
-  assert property (final_count <= 3'd4)
+  assert property (final_count <= 3'd6)
   else $error("wp_ldpc_dec: final pass queue over its depth");
 
   // Cases the tests must reach

@@ -6,6 +6,7 @@ module tb_ldpc;
 
   import "DPI-C" function void tb_seed(input int seed);
   import "DPI-C" function int tb_code_load(input string path);
+  import "DPI-C" function int tb_code_dense(input int seed);
   import "DPI-C" function int tb_code_info(
     input int h,
     input int what
@@ -168,7 +169,8 @@ module tb_ldpc;
       pending_due.delete();
     end else begin
       if (dld_valid && dld_ready) begin
-        longint due = cycle + latency_min + $urandom_range(latency_spread);
+        longint due;
+        due = cycle + latency_min + $urandom_range(latency_spread);
         if (due <= last_due) due = last_due + 1;
         last_due = due;
         if (dld_slot != expect_slot[`WP_SLOT_W-1:0]) port_errors++;
@@ -203,6 +205,8 @@ module tb_ldpc;
   end
 
   // Interlock stall breakdown
+  longint stall_full = 0;
+  longint stall_message = 0;
   longint stall_scoreboard = 0;
   longint stall_layer_end = 0;
   longint stall_iteration = 0;
@@ -212,6 +216,8 @@ module tb_ldpc;
       if (u_dut.head_pending) stall_scoreboard++;
       else if (u_dut.hold_layer_end) stall_layer_end++;
       else if (u_dut.hold_iteration) stall_iteration++;
+      else if (u_dut.hold_message) stall_message++;
+      else if (u_dut.buffer_full) stall_full++;
     end
   end
 
@@ -314,6 +320,8 @@ module tb_ldpc;
     stall_scoreboard = 0;
     stall_layer_end  = 0;
     stall_iteration  = 0;
+    stall_message    = 0;
+    stall_full       = 0;
     tb_clear_design();
   endtask
 
@@ -380,8 +388,9 @@ module tb_ldpc;
     port_errors = 0;
 
     per_layer   = (r.iters != 0) ? real'(r.stalls) / real'(r.iters * mb) : 0.0;
-    $display("tb_ldpc:   %s: stall causes %0d scoreboard, %0d layer end, %0d iteration decision",
-             name, stall_scoreboard, stall_layer_end, stall_iteration);
+    $display(
+        "tb_ldpc:   %s: stall causes %0d scoreboard, %0d layer end, %0d iteration decision, %0d message, %0d buffer full",
+        name, stall_scoreboard, stall_layer_end, stall_iteration, stall_message, stall_full);
     $display("tb_ldpc:   %s: phases %0d load, %0d iterate, %0d drain, %0d syndrome, %0d final",
              name, phase_cycles[1], phase_cycles[2], phase_cycles[3], phase_cycles[4],
              phase_cycles[5]);
@@ -556,6 +565,71 @@ module tb_ldpc;
     latency_spread = saved_spread;
   endtask
 
+  // Codes at the edge limits, other layouts and pad positions
+  task automatic test_layouts();
+    result_t r;
+    decode_t d;
+    d = make_decode("code_dense", 1'b1, 0, 88 * 384, 4);
+    run_decode("dense code, random LLRs", d, KIND_RANDOM, 0.0, 1.0, -1, r);
+    d = make_decode("code_dense", 1'b1, 7, 30000, 6);
+    run_decode("dense code, noisy", d, KIND_CODEWORD, 0.30, 6.0, -1, r);
+    d = make_decode("code_mtr", 1'b0, 2, 5000, 6);
+    run_decode("mtr code, parity every 2", d, KIND_CODEWORD, 0.45, 6.0, -1, r);
+    d = make_decode("code_mtr", 1'b0, 5, 16 * 384, 6);
+    run_decode("mtr code, no pad", d, KIND_CODEWORD, 0.45, 6.0, -1, r);
+    d = make_decode("code_mtr", 1'b0, 0, 1000, 6);
+    run_decode("mtr code, mostly pad", d, KIND_RANDOM, 0.0, 1.0, -1, r);
+    d = make_decode("code_mtr", 1'b0, 100, 6143, 6);
+    run_decode("mtr code, period beyond the code", d, KIND_CODEWORD, 0.45, 6.0, -1, r);
+  endtask
+
+  // A slow buffer: long load latency and rare ready
+  task automatic test_slow_buffer();
+    result_t r;
+    decode_t d;
+    int saved_load = ready_load_pct, saved_ext = ready_ext_pct, saved_dec = ready_dec_pct;
+    int saved_min = latency_min, saved_spread = latency_spread;
+    ready_load_pct = 30;
+    ready_ext_pct  = 20;
+    ready_dec_pct  = 35;
+    latency_min    = 6;
+    latency_spread = 12;
+    d = make_decode("code_4k", 1'b0, 11, D_4K, 8);
+    run_decode("4k slow buffer", d, KIND_CODEWORD, 0.40, 6.0, 1, r);
+    d = make_decode("code_512", 1'b1, 3, D_512, 8);
+    run_decode("512 slow buffer", d, KIND_CODEWORD, 1.3, 4.0, 0, r);
+    ready_load_pct = 100;
+    ready_ext_pct  = 100;
+    ready_dec_pct  = 100;
+    latency_min    = 6;
+    latency_spread = 0;
+    d = make_decode("code_4k", 1'b0, 11, D_4K, 8);
+    run_decode("4k load latency six", d, KIND_CODEWORD, 0.40, 6.0, 1, r);
+    ready_load_pct = saved_load;
+    ready_ext_pct  = saved_ext;
+    ready_dec_pct  = saved_dec;
+    latency_min    = saved_min;
+    latency_spread = saved_spread;
+  endtask
+
+  // Load the other bank while a decode runs on one
+  task automatic test_bank_load();
+    result_t r;
+    decode_t d;
+    longint  started;
+    d = make_decode("code_4k", 1'b0, 11, D_4K, 8);
+    void'(tb_case(d.h, d.pper, d.coded, KIND_CODEWORD, 0.40, 6.0));
+    started = cycle;
+    start_decode(d);
+    fork
+      load_code("code_mtr", 1'b1);
+      wait_done(d, started, r);
+    join
+    check_decode("4k decode during a bank load", d, r, 1);
+    d = make_decode("code_mtr", 1'b1, 2, 5000, 6);
+    run_decode("mtr code from the new bank", d, KIND_CODEWORD, 0.45, 6.0, -1, r);
+  endtask
+
   // Main sequence
   string  selection;
   longint started;
@@ -578,6 +652,8 @@ module tb_ldpc;
     code_h["code_512"]     = tb_code_load("tests/cases/code_512.code");
     code_h["code_4k_bad"]  = tb_code_load("tests/cases/code_4k_bad.code");
     code_h["code_512_bad"] = tb_code_load("tests/cases/code_512_bad.code");
+    code_h["code_mtr"]     = tb_code_load("tests/cases/code_mtr.code");
+    code_h["code_dense"]   = tb_code_dense(7);
     foreach (code_h[name]) begin
       if (code_h[name] < 0) begin
         $display("tb_ldpc: cannot load %s", name);
@@ -643,6 +719,29 @@ module tb_ldpc;
       test_abort(1'b0);
       test_abort(1'b1);
       finish_test("abort", started);
+    end
+
+    if (selected("layouts")) begin
+      begin_test("dense code and other layouts");
+      load_code("code_dense", 1'b1);
+      load_code("code_mtr", 1'b0);
+      test_layouts();
+      load_code("code_4k", 1'b0);
+      load_code("code_512", 1'b1);
+      finish_test("layouts", started);
+    end
+
+    if (selected("slow_buffer")) begin
+      begin_test("slow buffer ports");
+      test_slow_buffer();
+      finish_test("slow_buffer", started);
+    end
+
+    if (selected("bank_load")) begin
+      begin_test("edge-list load during a decode");
+      test_bank_load();
+      load_code("code_512", 1'b1);
+      finish_test("bank_load", started);
     end
 
     if (selected("bad_order")) begin

@@ -63,6 +63,74 @@ int tb_code_load(const char *path)
   return code_count++;
 }
 
+/* Build a code at the edge limits: 8 layers of 64 edges on 96 columns, shuffled */
+int tb_code_dense(int seed)
+{
+  wp_code_t *code;
+  int nb = WP_NB_MAX, mb = WP_MB_MAX, ksys = nb - mb, prow = 3, pshift = 211, l, i;
+
+  if (code_count >= BENCH_CODES)
+    return -1;
+  code = &codes[code_count];
+  memset(code, 0, sizeof(*code));
+  code->nb = nb;
+  code->mb = mb;
+  code->pshift = pshift;
+  code->prow = prow;
+  tb_seed(seed);
+
+  for (l = 0; l < mb; l++) {
+    int cols[WP_LAYER_EDGE_MAX], shifts[WP_LAYER_EDGE_MAX], used[WP_NB_MAX], n = 0, k;
+
+    /* Parity part of the layer */
+    memset(used, 0, sizeof(used));
+    if (l == 0 || l == mb - 1 || l == prow) {
+      cols[n] = ksys;
+      shifts[n++] = (l == prow) ? 0 : pshift;
+    }
+    if (l > 0) {
+      cols[n] = ksys + l;
+      shifts[n++] = 0;
+    }
+    if (l + 1 < mb) {
+      cols[n] = ksys + l + 1;
+      shifts[n++] = 0;
+    }
+
+    /* Fill the layer with distinct systematic columns */
+    while (n < WP_LAYER_EDGE_MAX) {
+      int c = (int)(rng_next() % (unsigned long long)ksys);
+      if (used[c])
+        continue;
+      used[c] = 1;
+      cols[n] = c;
+      shifts[n++] = (int)(rng_next() % WP_Z);
+    }
+
+    /* Shuffle the order of the layer */
+    for (i = n - 1; i > 0; i--) {
+      int j = (int)(rng_next() % (unsigned long long)(i + 1)), t;
+      t = cols[i];
+      cols[i] = cols[j];
+      cols[j] = t;
+      t = shifts[i];
+      shifts[i] = shifts[j];
+      shifts[j] = t;
+    }
+    for (k = 0; k < n; k++) {
+      code->col[code->n_edges] = cols[k];
+      code->shift[code->n_edges] = shifts[k];
+      code->layer_end[code->n_edges] = (k == n - 1);
+      code->n_edges++;
+    }
+  }
+  if (wp_code_check(code) != 0) {
+    fprintf(stderr, "tb_code_dense: the built code fails the code check\n");
+    return -1;
+  }
+  return code_count++;
+}
+
 int tb_code_info(int h, int what)
 {
   const wp_code_t *code = &codes[h];

@@ -1,0 +1,327 @@
+LDPC decoder
+============
+
+The LDPC decoder (``wp_ldpc_dec``) runs the local iterations of one sector at a
+time. It loads the detector LLRs of a working slot into its posterior (APP)
+memory, runs layered normalized min-sum over the edge list bound to the sector,
+and ends with a final pass that writes the extrinsic LLRs back to the slot and
+the hard decisions to the sector's decision store. The arithmetic is the one
+given in the interface specification, section Soft information and decoding,
+and the decoder matches the reference model bit for bit.
+
+The datapath is 384 lanes wide, one lane per row of a circulant, and takes one
+edge (one circulant) per cycle. Each cycle one column block is read from the
+APP memory, rotated into check-row order, reduced by its old check message and
+fed to the check-node update of all 384 rows. When a layer has been read, a
+second pipeline adds the new messages, rotates the values back and writes them
+to the APP memory while the next layer is being read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Function
+   * - ``wp_ldpc_dec``
+     - Decode sequence, load and final-pass ports, layer interlock, stop
+       rule, counters.
+   * - ``wp_ldpc_edges``
+     - Both edge-list banks, table-bus writes, edge prefetch with position and
+       layer numbering.
+   * - ``wp_ldpc_read``
+     - Read half of the layer pipeline: rotation, old message, check-node
+       update, row parity, edge signs and compressed check messages.
+   * - ``wp_ldpc_write``
+     - Write-back buffer and write half: new message, APP update, inverse
+       rotation, changed hard decisions.
+   * - ``wp_ldpc_rotate``, ``wp_ldpc_rotate_stage``
+     - Barrel rotation by 0 to 383 lanes in three registered stages of three
+       levels each.
+   * - ``wp_ldpc_layout``
+     - Media block to column mapping and pad position, stepped once per block.
+   * - ``wp_ldpc_final``
+     - Extrinsic and hard decision of a block and the six-entry output queue.
+   * - ``wp_ldpc_popcount``
+     - Count of unsatisfied rows of a layer.
+
+Decode sequence
+---------------
+
+A decode starts when ``dec_start_valid`` is accepted. The decoder takes the
+slot, the decision store and the binding fields NB, MB, PPER, EBANK, CODED and
+LBUD, and clears its check messages. It then runs the following phases.
+
+#. Load. The decoder requests every media block of the slot on ``dld_*`` in
+   media order and writes each response to the APP word of the block's column.
+   Pad bits (systematic positions at or beyond CODED) load +255.
+#. Iterate. The layers run in order, one local iteration after the other,
+   until the stop rule holds, LBUD iterations have run, or the current
+   iteration ends after ``dec_stop`` was seen.
+#. Syndrome pass. If the decode did not stop on the rule, the decoder reads
+   every edge once more without writing and counts the rows with odd parity.
+   A decode that stops on the rule has no unsatisfied row, so it skips this
+   pass. A zero LBUD goes from the load straight to this pass.
+#. Final pass. The decoder requests the slot's LLRs again on ``dld_*`` and
+   reads the APP word of each block's column as its response arrives. It
+   writes ``sat6(APP - LLR)`` (+31 on pad bits) on ``dext_*`` and the signs of
+   the APP values on ``ddec_*``, block by block in media order.
+
+``dec_done_valid`` pulses once in the cycle after the last block has been taken
+on both output ports, and ``dec_start_ready`` is high again in that cycle, so
+a waiting start is taken at once.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``dec_start_valid``, ``dec_start_ready``, ``dec_slot``, ``dec_store``,
+       ``dec_bind``
+     - in, out
+     - Start handshake. Ready is high only while the decoder is idle.
+   * - ``dec_stop``
+     - in
+     - Level, sampled every cycle of a decode. Once seen, the decode ends at
+       the end of the local iteration in progress.
+   * - ``dec_done_valid``
+     - out
+     - One-cycle pulse per decode. Never raised for a decode ended by
+       ``dp_flush`` or reset.
+   * - ``dec_done_conv``, ``dec_done_iters``, ``dec_done_unsat``
+     - out
+     - Converged (unsatisfied rows equal zero), local iterations run, number
+       of unsatisfied rows. Valid from the done pulse until the next start.
+   * - ``dec_done_stalls``
+     - out
+     - Interlock stall cycles of the decode, saturating at 65,535.
+   * - ``dec_iter_cycles``
+     - out
+     - Cycles of the last completed local iteration.
+   * - ``dld_*``
+     - out, in
+     - Block requests with valid/ready. Responses come in request order, one
+       per cycle at most, and are always accepted.
+   * - ``dext_*``, ``ddec_*``
+     - out, in
+     - Extrinsic block and decision block with valid/ready. Both ports carry
+       the same block and move on independently of each other within it.
+   * - ``tbl_wr_*``
+     - in
+     - Edge-list writes (``tbl_wr_sel`` = 0), entry index in ``tbl_wr_addr``.
+   * - ``dp_flush``
+     - in
+     - Ends the decode in the next cycle with no done pulse. The edge lists
+       are kept.
+
+In the final pass the decoder holds at most six blocks between a request and
+its delivery, so a response never finds the output queue full. The pass moves
+one block per cycle when each load response arrives at most three cycles after
+its request was taken, which is the latency of the sector buffer. With a
+longer latency ``L`` it moves six blocks every ``L + 3`` cycles. The buffer is
+expected to drop load responses still in flight when ``dp_flush`` is raised.
+
+Layer pipeline
+--------------
+
+Stage numbers count cycles from the cycle in which an edge is issued (its APP
+read is sent to the memory). The write half starts when the last edge of a
+layer leaves the check-node update.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Work
+   * - 0
+     - Issue the edge: APP read of its column, set its scoreboard bit.
+   * - 1, 2, 3
+     - Rotate the column by the edge shift (levels 0-2, 3-5, 6-8). In cycle 2
+       read the edge's message signs and, for the first edge of a layer, the
+       layer's compressed messages. In cycle 3 rebuild the old message.
+   * - 4
+     - ``t = sat9(q - R)`` and ``min(|t|, 31)``. Push ``t``, the hard decision
+       of ``q`` and the edge fields into the write-back buffer. Add the hard
+       decision into the row parity of the layer.
+   * - 5
+     - Update min1, min2, index and sign product. On the last edge of the
+       layer, hand the result to the write half, store min1, min2 and index
+       in the message memory and test the row parity.
+   * - 5 + p
+     - Write half, edge ``p`` of the layer: read the write-back buffer.
+   * - 6 + p
+     - New message, ``sat9(t + R_new)``, changed hard decision.
+   * - 7 + p
+     - Store the message signs of the edge. Inverse rotation levels 0-2.
+   * - 8 + p, 9 + p
+     - Inverse rotation levels 3-5 and 6-8.
+   * - 10 + p
+     - APP write of the column, clear its scoreboard bit.
+
+A column written back by edge ``p`` of one layer can therefore be read again
+at the earliest 11 + ``p`` cycles after the last edge of that layer was
+issued. The check messages are kept compressed per layer and lane (min1, min2
+and index, 16 bits) with one sign per edge and lane. A layer's messages count
+as zero until the layer has been written back once in the decode, so the
+memories are never cleared.
+
+Layer interlock
+---------------
+
+An edge waits at issue, and the cycle counts as a stall, while any of these
+holds.
+
+* Scoreboard. Its column was read by an earlier edge whose write-back has not
+  landed.
+* Layer end. It is the last edge of a layer and the write half has not yet
+  finished the previous layer. This keeps the held result of the previous
+  layer until its last edge has used it, and costs a stall only where a layer
+  has fewer edges than the layer before it.
+* Iteration decision. It is the last edge of layer 0 in an iteration whose
+  predecessor has not been decided. The first layer of the next iteration is
+  read while the previous iteration is written back, and nothing of it is
+  written until the stop rule has been evaluated. A decode that stops drops
+  these reads.
+* Message hazard. It is the first edge of a layer whose messages from the
+  previous iteration are still on their way to the message memory. This only
+  occurs with very short layers.
+* Buffer full. The write-back buffer (128 entries) holds an entry for every
+  edge issued and not yet written back.
+
+The ordering rule of the edge list (the column a layer shares with the next
+layer first, the column it shares with the previous layer last) keeps the
+scoreboard stalls of the dual-diagonal part at zero. Each column may appear
+only once in a layer.
+
+Stop rule and cut
+-----------------
+
+The decoder evaluates the stop rule when the last edge of the last layer has
+passed the new-message stage. The rule holds when no layer read an odd row
+parity in the iteration and no write-back changed a hard decision. The
+decoder then also ends the decode if LBUD iterations have run or ``dec_stop``
+has been seen since the start. ``dec_stop`` raised while the reads of the next
+iteration have already begun still ends the decode after the iteration being
+written back, because those reads are dropped.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 52
+
+   * - Memory
+     - Words x bits
+     - Contents
+   * - APP
+     - 96 x 3,456
+     - Posterior values of a column, lane ``r`` at bits ``9r+8:9r``.
+   * - Write-back buffer
+     - 128 x 3,873
+     - ``t`` and the hard decision of ``q`` per lane, with column, shift,
+       position, edge index and layer flags.
+   * - Message signs
+     - 512 x 384
+     - Sign of the newest message of each edge and lane.
+   * - Check messages
+     - 8 x 6,144
+     - min1, min2 and index of each layer and lane.
+   * - Edge lists
+     - 1,024 x 17
+     - Both banks, bank in the top address bit.
+
+Every memory sits behind ``wp_ram_1r1w``. In no cycle are one address of a
+memory both read and written. The final-pass queue (6 x 2,695 bits) is held in
+flops.
+
+Edge lists
+----------
+
+An edge-list write with ``tbl_wr_addr`` below 512 stores shift, column and
+layer-end flag at that entry of bank ``tbl_wr_bank``. Other addresses are
+ignored, including the EDGE_PARAM word (``tbl_wr_addr`` = 10'h3FF), because
+the decoder needs neither PSHIFT nor PROW. The prefetch reads entries from 0
+and counts layer ends, and after the MB-th layer end it continues from entry
+0, so entries beyond the last layer are never read. The control unit keeps a
+bank from being loaded while a decode uses it.
+
+Measured figures
+----------------
+
+The figures below are printed by ``make bench-tb_ldpc``. The budget runs use
+buffer ports that are always ready with a load latency of three cycles. The
+stalls per layer are all interlock stalls of the decode divided by the layers
+run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Test code
+     - Edges
+     - Cycles per local iteration
+     - Stalls per layer
+   * - 4 KiB (8 x 96), ordered
+     - 281
+     - 290
+     - 1.1
+   * - 512 bytes (4 x 16), ordered
+     - 45
+     - 77
+     - 8.0
+   * - 4 KiB, badly ordered
+     - 281
+     - 634
+     - 44.1
+   * - 512 bytes, badly ordered
+     - 45
+     - 126
+     - 20.1
+
+For the ordered 4 KiB code the nine stalls of an iteration are one layer-end
+stall and eight cycles of iteration decision, with no scoreboard stall. For
+the ordered 512-byte code they are 31 scoreboard stalls and one cycle of
+decision, because its short layers share most systematic columns with their
+neighbours.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Decode
+     - Cycles
+   * - 4 KiB, one global of five local iterations that does not converge
+     - 1,980 (load 100, iterations 1,484, drain 3, syndrome 290, final 101)
+   * - 4 KiB, converging after three local iterations
+     - 1,110
+   * - 512 bytes, one global of five local iterations that does not converge
+     - 495
+
+The architecture budget of about 2,600 cycles for a 4 KiB global with five
+local iterations is met. A 4 KiB decode that does not converge spends one
+extra iteration time on the syndrome pass.
+
+Verification
+------------
+
+The unit bench ``tb_ldpc`` drives the decoder with random ready on all buffer
+ports and random load latency, compares every extrinsic LLR, every hard
+decision, the iteration count, the unsatisfied-row count and the converged
+flag with the reference model, and checks that every block is written once
+on each port. It covers noiseless sectors, noisy sectors that converge and
+that do not, random LLRs, a stop request, a zero local budget, back-to-back
+decodes, a flush and a reset in mid-decode followed by a start in the first
+cycle after them, other parity periods and pad lengths, a slow buffer, an
+edge-list load into the other bank during a decode, both badly ordered codes,
+and a code at the edge limits (eight layers of 64 edges, 512 edges) that the
+bench builds itself. The checker
+``wp_ldpc_dec_chk`` asserts the handshakes, a single done pulse, the binding
+limits, the scoreboard (no column read before its write-back), the
+write-back handover, the buffer and queue bounds and the absence of
+read-write collisions in the memories.
