@@ -9,7 +9,7 @@ JOBS         ?= $(shell nproc)
 
 TOP_F        := rtl/wp_top.f
 RTL_FILES    := $(shell sed -e 's/\#.*//' $(TOP_F))
-BENCHES      := tb_ldpc tb_sova tb_timing tb_top
+BENCHES      := model_selftest tb_ldpc tb_sova tb_timing tb_top
 CI_BENCHES   ?= $(BENCHES)
 
 VFLAGS_BENCH := --binary --timing --assert --x-assign unique --x-initial unique \
@@ -40,16 +40,18 @@ elab:
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
 # Bit-true model self-test
-model-selftest:
-	@mkdir -p $(BUILD)/model
-	cc -O2 -std=c11 -Idv/model -o $(BUILD)/model/selftest dv/model/*.c -lm
-	$(BUILD)/model/selftest
+build-model_selftest: FORCE
+	@mkdir -p $(BUILD)/model_selftest
+	cc -O2 -std=c11 -Idv/model -o $(BUILD)/model_selftest/Vmodel_selftest dv/model/*.c -lm
 
-# Build and run one bench
-build-%: FORCE
-	@mkdir -p $(BUILD)/$*
-	$(VERILATOR) $(VFLAGS_BENCH) -f dv/$*/files.f --top-module $* -Mdir $(BUILD)/$* > $(BUILD)/$*/build.log 2>&1 \
-	  || { tail -40 $(BUILD)/$*/build.log; exit 1; }
+model-selftest: build-model_selftest
+	$(BUILD)/model_selftest/Vmodel_selftest
+
+# Build and run one Verilator bench
+build-tb_%: FORCE
+	@mkdir -p $(BUILD)/tb_$*
+	$(VERILATOR) $(VFLAGS_BENCH) -f dv/tb_$*/files.f --top-module tb_$* -Mdir $(BUILD)/tb_$* > $(BUILD)/tb_$*/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/tb_$*/build.log; exit 1; }
 
 bench-%: build-%
 	@echo "bench: running $*"
