@@ -60,8 +60,8 @@ module wp_ldpc_dec (
   localparam integer UNSAT_W = `WP_TU_UNSAT_W;
   localparam integer POS_W = 6;
   localparam integer LAYER_W = 3;
-  localparam integer WB_DEPTH = 128;
-  localparam integer WB_USED_W = 8;
+  localparam integer WB_DEPTH = 64;
+  localparam integer WB_USED_W = 7;
   localparam integer WB_W = LANES * (APP_W + 1) + 33;
   localparam integer CM_W = LANES * 17;
   localparam integer CREDITS = 6;
@@ -306,7 +306,8 @@ module wp_ldpc_dec (
   wp_ldpc_write #(
       .LANES(LANES),
       .WB_W (WB_W),
-      .CM_W (CM_W)
+      .CM_W (CM_W),
+      .DEPTH(WB_DEPTH)
   ) u_write (
       .clk            (clk),
       .rst_n          (rst_n),

@@ -4,7 +4,8 @@
 module wp_ldpc_write #(
     parameter integer LANES = `WP_Z,
     parameter integer WB_W  = LANES * (`WP_APP_W + 1) + 33,
-    parameter integer CM_W  = LANES * 17
+    parameter integer CM_W  = LANES * 17,
+    parameter integer DEPTH = 64
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -41,8 +42,7 @@ module wp_ldpc_write #(
   localparam integer MSG_W = MAG_W + 1;
   localparam integer WORD_W = LANES * APP_W;
   localparam integer CM_LANE_W = 2 * MAG_W + POS_W + 1;
-  localparam integer DEPTH = 128;
-  localparam integer PTR_W = 7;
+  localparam integer PTR_W = $clog2(DEPTH);
 
   // Check message fields per lane
   localparam integer CM_MIN1_LSB = 0;

@@ -190,8 +190,10 @@ holds.
 * Message hazard. It is the first edge of a layer whose messages from the
   previous iteration are still on their way to the message memory. This only
   occurs with very short layers.
-* Buffer full. The write-back buffer (128 entries) holds an entry for every
-  edge issued and not yet written back.
+* Buffer full. The write-back buffer (64 entries) holds an entry for every
+  edge issued and not yet taken by the write half. It holds at most about ten
+  entries more than the longest layer, so this stall only occurs in layers of
+  more than about 54 edges.
 
 The ordering rule of the edge list (the column a layer shares with the next
 layer first, the column it shares with the previous layer last) keeps the
@@ -223,7 +225,7 @@ Memories
      - 96 x 3,456
      - Posterior values of a column, lane ``r`` at bits ``9r+8:9r``.
    * - Write-back buffer
-     - 128 x 3,873
+     - 64 x 3,873
      - ``t`` and the hard decision of ``q`` per lane, with column, shift,
        position, edge index and layer flags.
    * - Message signs

@@ -38,7 +38,7 @@ module wp_ldpc_dec_chk (
     input logic                     write_clear,
     input logic                     ho_valid,
     input logic                     layer_active,
-    input logic [              7:0] wb_used,
+    input logic [              6:0] wb_used,
     input logic                     message_ren,
     input logic                     message_wen,
     input logic [              2:0] message_raddr,
@@ -153,7 +153,7 @@ module wp_ldpc_dec_chk (
   else $error("wp_ldpc_dec: layer handed over while the previous one is still written back");
 
   a_buffer_bound :
-  assert property (wb_used <= 8'd128)
+  assert property (wb_used <= 7'd64)
   else $error("wp_ldpc_dec: write-back buffer over its depth");
 
   a_message_collision :
@@ -167,6 +167,8 @@ module wp_ldpc_dec_chk (
   // Cases the tests must reach
   c_scoreboard_stall :
   cover property (state == ST_ITER && !issue_iter && head_last == 1'b0 && awaiting_write[head_col]);
+  c_buffer_full :
+  cover property (wb_used == 7'd64);
   c_back_to_back :
   cover property (dec_done_valid && dec_start_valid);
   c_output_stall :
