@@ -87,7 +87,7 @@ module wp_ldpc_dec (
   wire       st_final;
 
   assign start           = dec_start_valid && dec_start_ready;
-  assign dec_start_ready = (state_reg == ST_IDLE);
+  assign dec_start_ready = rst_n && (state_reg == ST_IDLE);
   assign st_load         = (state_reg == ST_LOAD);
   assign st_iter         = (state_reg == ST_ITER);
   assign st_drain        = (state_reg == ST_DRAIN);
@@ -225,7 +225,7 @@ module wp_ldpc_dec (
     end
   end
 
-  // Load words: sign-extended LLRs, pad bits as certain zeros
+  // Sign-extend the LLRs and load pad bits as certain zeros
   reg     [WORD_W-1:0] load_word;
   reg     [ LLR_W-1:0] load_llr;
   integer              lane;
@@ -351,7 +351,7 @@ module wp_ldpc_dec (
       .rdata(app_rdata)
   );
 
-  // Layer interlock: a column read waits for the write-back of its last reader
+  // Layer interlock
   reg  [     COLS-1:0] pending_reg;
   reg  [     ITER_W:0] issue_iter_reg;
   reg  [   ITER_W-1:0] iters_reg;
@@ -370,6 +370,7 @@ module wp_ldpc_dec (
 
   assign head_pending = pending_reg[head_col];
   assign hold_layer_end = head_last && (hold_reg != {POS_W{1'b0}});
+  // Read the next iteration's first layer early, but hand none of it over before the stop decision
   assign hold_iteration = head_last && (head_layer == {LAYER_W{1'b0}}) &&
       (issue_iter_reg != {1'b0, iters_reg});
   assign hold_message = head_first && layer_busy[head_layer];

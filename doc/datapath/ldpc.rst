@@ -83,11 +83,13 @@ Ports
    * - ``dec_start_valid``, ``dec_start_ready``, ``dec_slot``, ``dec_store``,
        ``dec_bind``
      - in, out
-     - Start handshake. Ready is high only while the decoder is idle.
+     - Start handshake. Ready is high only while the decoder is idle and out
+       of reset.
    * - ``dec_stop``
      - in
      - Level, sampled every cycle of a decode. Once seen, the decode ends at
-       the end of the local iteration in progress.
+       the end of the local iteration in progress, or after the first local
+       iteration if it is seen during the load.
    * - ``dec_done_valid``
      - out
      - One-cycle pulse per decode. Never raised for a decode ended by

@@ -204,6 +204,13 @@ module tb_ldpc;
     if (u_dut.state_reg != 3'd0) phase_cycles[u_dut.state_reg]++;
   end
 
+  // Iteration decisions taken after a stop request
+  int decisions_after_stop = 0;
+
+  always @(posedge clk) begin
+    if (dec_stop && u_dut.decide) decisions_after_stop++;
+  end
+
   // Interlock stall breakdown
   longint stall_full = 0;
   longint stall_message = 0;
@@ -468,8 +475,17 @@ module tb_ldpc;
     decode_t d;
     d = make_decode(code, bank, pper, coded, 12);
     d.stop_at = 600;
+    decisions_after_stop = 0;
     run_decode($sformatf("%s stop request", code), d, KIND_CODEWORD, 1.3, 4.0, 0, r);
     check(r.iters < 12, "the stop request ends the decode before its budget");
+    check(decisions_after_stop == 1, "the decode ends with the iteration in progress at the stop");
+    d = make_decode(code, bank, pper, coded, 12);
+    d.stop_at = 4;
+    decisions_after_stop = 0;
+    run_decode($sformatf("%s stop request during the load", code), d, KIND_CODEWORD, 1.3, 4.0, 0,
+               r);
+    check(r.iters == 1, "a stop request during the load ends the decode after one iteration");
+    check(decisions_after_stop == 1, "the decode ends with its first iteration");
   endtask
 
   task automatic test_budget_zero();
