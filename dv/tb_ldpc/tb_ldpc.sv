@@ -648,6 +648,7 @@ module tb_ldpc;
 
   // Main sequence
   string  selection;
+  int     case_seed;
   longint started;
 
   function automatic bit selected(input string name);
@@ -662,7 +663,9 @@ module tb_ldpc;
   endtask
 
   initial begin
-    tb_seed(1);
+    if (!$value$plusargs("seed=%d", case_seed)) case_seed = 1;
+    tb_seed(case_seed);
+    $display("tb_ldpc: case seed %0d", case_seed);
     if (!$value$plusargs("test=%s", selection)) selection = "all";
     code_h["code_4k"]      = tb_code_load("tests/cases/code_4k.code");
     code_h["code_512"]     = tb_code_load("tests/cases/code_512.code");
