@@ -1,22 +1,45 @@
 /* Reference model self-test */
 #include <math.h>
+#include <stdarg.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
 #include "wp_model.h"
 
+#define NAMES_MAX 512
+
 static int passed, failed;
 static const char *case_dir = "tests/cases";
+static char seen[NAMES_MAX][64];
+static int seen_count;
 
-static void check(int ok, const char *what)
+/* Report one named check, with the reason on a failure */
+static void check(int ok, const char *name, const char *why, ...)
 {
+  char reason[256];
+  va_list args;
+  int i;
+
+  for (i = 0; i < seen_count; i++)
+    if (strcmp(seen[i], name) == 0) {
+      ok = 0;
+      why = "test name used twice";
+    }
+  if (seen_count < NAMES_MAX)
+    snprintf(seen[seen_count++], sizeof(seen[0]), "%s", name);
+
+  va_start(args, why);
+  vsnprintf(reason, sizeof(reason), why, args);
+  va_end(args);
   if (ok) {
     passed++;
+    printf("TEST %s PASS\n", name);
   } else {
     failed++;
-    printf("model_selftest: FAIL %s\n", what);
+    printf("TEST %s FAIL %s\n", name, reason);
   }
+  fflush(stdout);
 }
 
 /* Small deterministic generator for test data */
@@ -69,17 +92,19 @@ static void test_layout(void)
   ok = wp_layout(16, 4, 0, col, kind) == 16;
   for (b = 0; b < 16; b++)
     ok = ok && col[b] == b && kind[b] == (b >= 12);
-  check(ok, "layout pper 0");
+  check(ok, "layout_pper0", "media columns differ from the worked sequence");
   ok = wp_layout(16, 4, 3, col, kind) == 16;
   for (b = 0; b < 16; b++)
     ok = ok && col[b] == pper3[b] && kind[b] == (pper3[b] >= 12);
-  check(ok, "layout pper 3");
+  check(ok, "layout_pper3", "media columns differ from the worked sequence");
   ok = wp_layout(16, 4, 5, col, kind) == 16;
   for (b = 0; b < 16; b++)
     ok = ok && col[b] == pper5[b];
-  check(ok, "layout pper 5");
-  check(wp_layout_sys_index(16, 4, 3, 3 * WP_Z + 7) == -1, "layout parity index");
-  check(wp_layout_sys_index(16, 4, 3, 4 * WP_Z + 7) == 3 * WP_Z + 7, "layout systematic index");
+  check(ok, "layout_pper5", "media columns differ from the worked sequence");
+  check(wp_layout_sys_index(16, 4, 3, 3 * WP_Z + 7) == -1, "layout_parity_index",
+        "parity bit has a systematic index");
+  check(wp_layout_sys_index(16, 4, 3, 4 * WP_Z + 7) == 3 * WP_Z + 7, "layout_systematic_index",
+        "wrong systematic index");
 }
 
 /* Check the scrambler period and round trip */
@@ -96,22 +121,22 @@ static void test_scrambler(void)
   for (i = 1; i <= 65535 && !period; i++)
     if (memcmp(bits, bits + i, 65535) == 0)
       period = i;
-  check(period == 65535, "scrambler period 65535");
+  check(period == 65535, "scrambler_period", "period %d", period);
 
   /* The register starts all ones, so the first 16 bits are ones */
   for (i = 0; i < 16; i++)
     ok = ok && bits[i] == 1;
-  check(ok, "scrambler zero seed loads all ones");
+  check(ok, "scrambler_zero_seed", "first 16 bits are not all ones");
   memset(copy, 0, sizeof(copy));
   wp_scramble(copy, 16, 0xffff);
-  check(memcmp(copy, bits, 16) == 0, "scrambler seed ffff equals zero seed");
+  check(memcmp(copy, bits, 16) == 0, "scrambler_seed_ffff", "seed ffff differs from seed 0");
 
   for (i = 0; i < WP_D_4K; i++)
     bits[i] = copy[i] = (unsigned char)(next_random() & 1);
   wp_scramble(bits, WP_D_4K, 0x1234);
-  check(memcmp(bits, copy, WP_D_4K) != 0, "scrambler changes data");
+  check(memcmp(bits, copy, WP_D_4K) != 0, "scrambler_changes_data", "output equals input");
   wp_scramble(bits, WP_D_4K, 0x1234);
-  check(memcmp(bits, copy, WP_D_4K) == 0, "scrambler round trip");
+  check(memcmp(bits, copy, WP_D_4K) == 0, "scrambler_round_trip", "data not restored");
 }
 
 /* Encode random sectors and check their syndromes */
@@ -120,22 +145,25 @@ static void test_encoder(const char *name, int d, const int *ppers, int n_pper)
   static wp_code_t code;
   static unsigned char u[WP_D_4K], c[WP_CW_BITS_MAX];
   char what[128];
-  int p, i, coded;
+  int p, i, coded, syndrome;
 
   printf("model_selftest: encoder %s\n", name);
-  check(load_case_code(&code, name) == 0, "code loads");
+  snprintf(what, sizeof(what), "encoder_%s_load", name);
+  check(load_case_code(&code, name) == 0, what, "cannot load %s", name);
   for (p = 0; p < n_pper; p++) {
     code.pper = ppers[p];
     for (i = 0; i < d; i++)
       u[i] = (unsigned char)(next_random() & 1);
     coded = wp_write_codeword(&code, NULL, 1, 0xace1, u, d, c);
-    snprintf(what, sizeof(what), "%s pper %d zero syndrome", name, ppers[p]);
-    check(coded == d && wp_ldpc_syndrome(&code, c) == 0, what);
+    syndrome = wp_ldpc_syndrome(&code, c);
+    snprintf(what, sizeof(what), "encoder_%s_pper%d_syndrome", name, ppers[p]);
+    check(coded == d && syndrome == 0, what, "CODED %d, %d unsatisfied checks", coded, syndrome);
 
     /* A single flipped bit breaks exactly its column weight in checks */
     c[WP_Z + 5] ^= 1;
-    snprintf(what, sizeof(what), "%s pper %d flipped bit seen", name, ppers[p]);
-    check(wp_ldpc_syndrome(&code, c) >= 2, what);
+    syndrome = wp_ldpc_syndrome(&code, c);
+    snprintf(what, sizeof(what), "encoder_%s_pper%d_flip", name, ppers[p]);
+    check(syndrome >= 2, what, "flipped bit breaks only %d checks", syndrome);
   }
 }
 
@@ -153,7 +181,8 @@ static void test_decoder(const char *name, const char *bad_name, int d, int pper
 
   printf("model_selftest: decoder %s\n", name);
   if (load_case_code(&code, name) != 0 || load_case_code(&bad, bad_name) != 0) {
-    check(0, "decoder codes load");
+    snprintf(what, sizeof(what), "decoder_%s_load", name);
+    check(0, what, "cannot load %s or %s", name, bad_name);
     return;
   }
   code.pper = bad.pper = pper;
@@ -166,14 +195,14 @@ static void test_decoder(const char *name, const char *bad_name, int d, int pper
   for (i = 0; i < n; i++)
     llr[i] = (signed char)(c[i] ? -WP_LLR_MAX : WP_LLR_MAX);
   wp_ldpc_decode(&code, coded, 8, -1, llr, ext, hard, &res);
-  snprintf(what, sizeof(what), "%s noiseless decode exact", name);
+  snprintf(what, sizeof(what), "decoder_%s_noiseless", name);
   check(res.converged && res.iters == 1 && res.unsat == 0 && memcmp(hard, c, (size_t)n) == 0,
-        what);
+        what, "%d iterations, %d unsatisfied", res.iters, res.unsat);
   ok = 1;
   for (i = 0; i < n; i++)
     ok = ok && (c[i] ? ext[i] <= 0 : ext[i] >= 0);
-  snprintf(what, sizeof(what), "%s noiseless extrinsic agrees", name);
-  check(ok, what);
+  snprintf(what, sizeof(what), "decoder_%s_noiseless_extrinsic", name);
+  check(ok, what, "an extrinsic sign disagrees with the codeword");
 
   /* Pad positions write +31 extrinsic */
   ok = 1;
@@ -182,8 +211,8 @@ static void test_decoder(const char *name, const char *bad_name, int d, int pper
     if (s >= coded)
       ok = ok && ext[i] == WP_LLR_MAX && hard[i] == 0;
   }
-  snprintf(what, sizeof(what), "%s pad extrinsic", name);
-  check(ok, what);
+  snprintf(what, sizeof(what), "decoder_%s_pad_extrinsic", name);
+  check(ok, what, "a pad position is not +31 with decision 0");
 
   /* Zero iterations leave zero extrinsic outside the pad */
   wp_ldpc_decode(&code, coded, 8, 0, llr, ext, hard, &res);
@@ -191,8 +220,8 @@ static void test_decoder(const char *name, const char *bad_name, int d, int pper
   for (i = 0; i < n; i++)
     if (wp_layout_sys_index(code.nb, code.mb, pper, i) < coded)
       ok = ok && ext[i] == 0;
-  snprintf(what, sizeof(what), "%s cut before the first iteration", name);
-  check(ok, what);
+  snprintf(what, sizeof(what), "decoder_%s_cut_zero", name);
+  check(ok, what, "%d iterations or a nonzero extrinsic", res.iters);
 
   /* Noisy LLRs: errors corrected, and edge order within a layer is irrelevant */
   for (trial = 0; trial < 3; trial++) {
@@ -211,25 +240,28 @@ static void test_decoder(const char *name, const char *bad_name, int d, int pper
     wp_ldpc_decode(&bad, coded, 15, -1, llr, ext_bad, hard_bad, &res_bad);
     printf("model_selftest: %s trial %d, %d channel errors, %d iterations, %d unsatisfied\n",
            name, trial, errors, res.iters, res.unsat);
-    snprintf(what, sizeof(what), "%s noisy decode corrects %d errors", name, errors);
-    check(errors > 0 && res.converged && memcmp(hard, c, (size_t)n) == 0, what);
-    snprintf(what, sizeof(what), "%s edge order does not change the result", name);
+    snprintf(what, sizeof(what), "decoder_%s_noisy%d", name, trial);
+    check(errors > 0 && res.converged && memcmp(hard, c, (size_t)n) == 0, what,
+          "%d channel errors, converged %d, %d unsatisfied", errors, res.converged, res.unsat);
+    snprintf(what, sizeof(what), "decoder_%s_order%d", name, trial);
     check(res.iters == res_bad.iters && res.unsat == res_bad.unsat &&
               memcmp(ext, ext_bad, (size_t)n) == 0 && memcmp(hard, hard_bad, (size_t)n) == 0,
-          what);
+          what, "%d against %d iterations, or outputs differ", res.iters, res_bad.iters);
   }
 
   /* Hopeless input fails, and the budget and cut bound the iterations */
   for (i = 0; i < n; i++)
     llr[i] = (signed char)((int)(next_random() % 63) - 31);
   wp_ldpc_decode(&code, coded, 6, -1, llr, ext, hard, &res);
-  snprintf(what, sizeof(what), "%s random input does not converge", name);
+  snprintf(what, sizeof(what), "decoder_%s_random_fails", name);
   check(!res.converged && res.iters == 6 && res.unsat == wp_ldpc_syndrome(&code, hard) &&
             res.unsat > 0,
-        what);
+        what, "converged %d after %d iterations, %d unsatisfied", res.converged, res.iters,
+        res.unsat);
   wp_ldpc_decode(&code, coded, 6, 2, llr, ext, hard, &res);
-  snprintf(what, sizeof(what), "%s cut after two iterations", name);
-  check(res.iters == 2 && !res.converged, what);
+  snprintf(what, sizeof(what), "decoder_%s_cut_two", name);
+  check(res.iters == 2 && !res.converged, what, "%d iterations, converged %d", res.iters,
+        res.converged);
 }
 
 /* Round-trip both MTR codebooks and flag words outside them */
@@ -244,17 +276,19 @@ static void test_codebooks(void)
   for (b = 0; b < 2; b++) {
     printf("model_selftest: codebook %s\n", names[b]);
     if (load_case_book(&book, names[b]) != 0) {
-      check(0, "codebook loads");
+      snprintf(what, sizeof(what), "codebook_%c_load", 'a' + b);
+      check(0, what, "cannot load %s", names[b]);
       continue;
     }
     for (i = 0; i < WP_D_512; i++)
       v[i] = (unsigned char)(next_random() & 1);
     coded_bits = wp_block_encode(&book, v, WP_D_512, coded);
-    snprintf(what, sizeof(what), "%s CODED is 5464", names[b]);
-    check(coded_bits == 683 * 8, what);
+    snprintf(what, sizeof(what), "codebook_%c_coded", 'a' + b);
+    check(coded_bits == 683 * 8, what, "CODED %d", coded_bits);
     invalid = wp_block_decode(&book, coded, WP_D_512, back);
-    snprintf(what, sizeof(what), "%s round trip", names[b]);
-    check(invalid == 0 && memcmp(v, back, WP_D_512) == 0, what);
+    snprintf(what, sizeof(what), "codebook_%c_round_trip", 'a' + b);
+    check(invalid == 0 && memcmp(v, back, WP_D_512) == 0, what, "%d invalid words or data differ",
+          invalid);
 
     /* The all-ones word has a run of eight, so it is never a codeword */
     first_word = 0;
@@ -263,11 +297,11 @@ static void test_codebooks(void)
     for (i = 0; i < 8; i++)
       coded[8 + i] = 1;
     invalid = wp_block_decode(&book, coded, WP_D_512, back);
-    snprintf(what, sizeof(what), "%s invalid word decodes to zeros", names[b]);
+    snprintf(what, sizeof(what), "codebook_%c_invalid", 'a' + b);
     check(invalid == 1 && back[6] == 0 && back[7] == 0 && back[11] == 0 &&
               book.inverse[first_word] == (v[0] << 5 | v[1] << 4 | v[2] << 3 | v[3] << 2 |
                                            v[4] << 1 | v[5]),
-          what);
+          what, "%d invalid words, or the word did not decode to zeros", invalid);
   }
 
   /* A duplicate codeword is reported */
@@ -276,7 +310,7 @@ static void test_codebooks(void)
   book.n = 2;
   book.entries = 2;
   check(wp_codebook_put(&book, 0, 1) == 0 && wp_codebook_put(&book, 1, 1) == 1,
-        "codebook duplicate detected");
+        "codebook_duplicate", "duplicate codeword not reported");
 }
 
 /* Check the branch table and checker on hand-made sequences */
@@ -297,11 +331,12 @@ static int violation_of(const wp_branch_table_t *table, const char *c_text, int 
 static void test_branch_table(void)
 {
   static wp_branch_table_t table;
+  char what[128];
   int k, count, index;
 
   printf("model_selftest: branch table\n");
   if (load_case_table(&table, "mtr_branch.bt") != 0 || table.len != 8) {
-    check(0, "branch table loads");
+    check(0, "branch_table_load", "cannot load mtr_branch.bt with 8 positions");
     return;
   }
 
@@ -309,31 +344,33 @@ static void test_branch_table(void)
   count = 0;
   for (k = 0; k < 32; k++)
     count += !((table.enable[0] >> k) & 1);
-  check(count == 4, "branch table y7 excludes four branches");
+  check(count == 4, "branch_table_y7", "%d branches excluded", count);
   count = 0;
   for (k = 0; k < 32; k++)
     count += !((table.enable[1] >> k) & 1);
-  check(count == 2, "branch table y6 excludes two branches");
+  check(count == 2, "branch_table_y6", "%d branches excluded", count);
   count = 0;
   for (k = 0; k < 32; k++)
     count += !((table.enable[5] >> k) & 1);
-  check(count == 6, "branch table inside a codeword excludes six branches");
+  check(count == 6, "branch_table_inner", "%d branches excluded", count);
 
   /* Alternating NRZ 01010 is four transitions and always disabled */
   index = 0x0a;
-  for (k = 0; k < 8; k++)
-    check(!((table.enable[k] >> index) & 1) && !((table.enable[k] >> (index ^ 0x1f)) & 1),
-          "branch table four transitions disabled");
+  for (k = 0; k < 8; k++) {
+    snprintf(what, sizeof(what), "branch_table_alternating%d", k);
+    check(!((table.enable[k] >> index) & 1) && !((table.enable[k] >> (index ^ 0x1f)) & 1), what,
+          "position %d enables four transitions", k);
+  }
 
   /* Words worked by hand: codeword boundaries every eight bits */
-  check(violation_of(&table, "0010010100100101", 0) == -1, "checker passes j=2 data");
-  check(violation_of(&table, "0001001100010010", 0) == -1, "checker passes x1 x0 y7 run");
-  check(violation_of(&table, "0001001011000100", 0) == -1, "checker passes x0 y7 y6 run");
-  check(violation_of(&table, "0011100000000000", 0) == 4, "checker flags run inside a word");
-  check(violation_of(&table, "0001001111000100", 0) == 9, "checker flags run of four");
-  check(violation_of(&table, "0001000011100100", 0) == 10, "checker flags y7 y6 y5 run");
-  check(violation_of(&table, "0001000011100100", 7) == -1,
-        "checker moves with the position counter");
+  check(violation_of(&table, "0010010100100101", 0) == -1, "checker_j2_data", "violation flagged");
+  check(violation_of(&table, "0001001100010010", 0) == -1, "checker_x1_x0_y7", "violation flagged");
+  check(violation_of(&table, "0001001011000100", 0) == -1, "checker_x0_y7_y6", "violation flagged");
+  check(violation_of(&table, "0011100000000000", 0) == 4, "checker_run_inside", "not flagged at step 4");
+  check(violation_of(&table, "0001001111000100", 0) == 9, "checker_run_four", "not flagged at step 9");
+  check(violation_of(&table, "0001000011100100", 0) == 10, "checker_y7_y6_y5", "not flagged at step 10");
+  check(violation_of(&table, "0001000011100100", 7) == -1, "checker_position",
+        "violation flagged after the position shift");
 }
 
 /* Write MTR sectors and check the precoded media against the table */
@@ -351,7 +388,7 @@ static void test_mtr_sector(void)
   printf("model_selftest: MTR sector\n");
   if (load_case_code(&code, "code_mtr") != 0 || load_case_book(&book, "mtr_b.cb") != 0 ||
       load_case_table(&table, "mtr_branch.bt") != 0) {
-    check(0, "MTR inputs load");
+    check(0, "mtr_sector_load", "cannot load the MTR inputs");
     return;
   }
   for (p = 0; p < 3; p++) {
@@ -361,14 +398,16 @@ static void test_mtr_sector(void)
     coded = wp_write_codeword(&code, &book, 1, 0x5a5a, u, WP_D_512, c);
     wp_precode(c, code.nb * WP_Z, 1, x);
     wp_branch_positions(&code, coded, table.len, pos);
-    snprintf(what, sizeof(what), "MTR sector pper %d zero syndrome", ppers[p]);
-    check(coded == 5464 && wp_ldpc_syndrome(&code, c) == 0, what);
-    snprintf(what, sizeof(what), "MTR sector pper %d obeys the table", ppers[p]);
-    check(wp_branch_violation(&table, x, pos, code.nb * WP_Z) == -1, what);
-    snprintf(what, sizeof(what), "MTR sector pper %d release round trip", ppers[p]);
+    snprintf(what, sizeof(what), "mtr_sector_pper%d_syndrome", ppers[p]);
+    check(coded == 5464 && wp_ldpc_syndrome(&code, c) == 0, what, "CODED %d, %d unsatisfied",
+          coded, wp_ldpc_syndrome(&code, c));
+    snprintf(what, sizeof(what), "mtr_sector_pper%d_table", ppers[p]);
+    check(wp_branch_violation(&table, x, pos, code.nb * WP_Z) == -1, what,
+          "forbidden branch at step %d", wp_branch_violation(&table, x, pos, code.nb * WP_Z));
+    snprintf(what, sizeof(what), "mtr_sector_pper%d_release", ppers[p]);
     check(wp_release_data(&code, &book, 1, 0x5a5a, coded, c, WP_D_512, back) == 0 &&
               memcmp(u, back, WP_D_512) == 0,
-          what);
+          what, "released data differ");
   }
 }
 
@@ -403,7 +442,7 @@ static void test_channel(void)
   wp_ch_push(h, bits, 400);
   n = wp_ch_drain(h, samples, 2000);
   check(n == (int)ceil(400 * 1.6) && samples[10] == -16 && samples[n - 10] == 16,
-        "tanh saturation levels and sample count");
+        "channel_tanh_levels", "%d samples, levels %d and %d", n, samples[10], samples[n - 10]);
 
   /* The step crosses zero at the transition */
   ok = 1;
@@ -414,16 +453,16 @@ static void test_channel(void)
     if (t > 201.0)
       ok = ok && samples[i] > 0;
   }
-  check(ok && fabs(wp_ch_ideal(h, 200.0)) < 1e-9, "tanh step crosses at the transition");
+  check(ok && fabs(wp_ch_ideal(h, 200.0)) < 1e-9, "channel_tanh_crossing",
+        "step does not cross zero at bit 200");
   wp_ch_close(h);
 
   /* An isolated Lorentzian transition peaks at one */
   h = open_channel(1, WP_CH_LORENTZ, 1.0, 20.0, 0.1, 0.15, 1);
   wp_ch_push(h, bits, 400);
   n = wp_ch_drain(h, samples, 2000);
-  check(n == 400 && samples[200] == 16 && samples[199] == 10 &&
-            samples[100] == 0,
-        "Lorentzian transition peak");
+  check(n == 400 && samples[200] == 16 && samples[199] == 10 && samples[100] == 0,
+        "channel_lorentz_peak", "samples %d %d %d", samples[199], samples[200], samples[100]);
   wp_ch_close(h);
 
   /* White noise carries its share of the bit-rate band power */
@@ -439,7 +478,8 @@ static void test_channel(void)
   power = (power - sum * sum / n) / n / 256.0;
   expect = 0.85 * 0.1 * 2.0 + 1.0 / 12.0 / 256.0;
   printf("model_selftest: white noise power %.5f, expected %.5f\n", power, expect);
-  check(fabs(power / expect - 1.0) < 0.05, "white noise power");
+  check(fabs(power / expect - 1.0) < 0.05, "channel_white_power", "power %.5f against %.5f", power,
+        expect);
   wp_ch_close(h);
 
   /* Jitter alone gives the requested power on random data */
@@ -459,7 +499,8 @@ static void test_channel(void)
   power = power / n / 144.0;
   expect = pow(10.0, -1.6) + 2.0 / 12.0 / 144.0;
   printf("model_selftest: jitter noise power %.5f, expected %.5f\n", power, expect);
-  check(n == m && fabs(power / expect - 1.0) < 0.15, "jitter noise power");
+  check(n == m && fabs(power / expect - 1.0) < 0.15, "channel_jitter_power",
+        "power %.5f against %.5f", power, expect);
   wp_ch_close(h);
   wp_ch_close(g);
 
@@ -476,8 +517,9 @@ static void test_channel(void)
   n += wp_ch_drain(h, samples + n, (int)sizeof(samples) - n);
   m = wp_ch_drain(g, other, (int)sizeof(other));
   expect = 20000 * 2.4 / 2.2 * 1.003;
-  check(fabs(n - expect) <= 1.0, "frequency offset sample count");
-  check(n == m && memcmp(samples, other, (size_t)n) == 0, "pull and drain repeat by seed");
+  check(fabs(n - expect) <= 1.0, "channel_offset_count", "%d samples against %.1f", n, expect);
+  check(n == m && memcmp(samples, other, (size_t)n) == 0, "channel_seed_repeat",
+        "samples differ between runs of one seed");
   wp_ch_close(h);
   wp_ch_close(g);
 
@@ -492,11 +534,11 @@ static void test_channel(void)
     sum += samples[i];
   for (i = 2040; i < 2940; i++)
     power += samples[i];
-  check(power / 900.0 - sum / 900.0 > 8.0, "thermal asperity offset");
+  check(power / 900.0 - sum / 900.0 > 8.0, "channel_ta_offset", "lift %.2f", (power - sum) / 900.0);
   wp_ch_close(h);
 
   check(wp_adc_word("\x01\x3f\x20\x1f") == (0x01 | 0x3f << 6 | 0x20 << 12 | 0x1f << 18),
-        "ADC word packing");
+        "channel_adc_word", "wrong packing");
 }
 
 /* Build a sector's NRZ bits and check the marks and the precoder */
@@ -509,19 +551,19 @@ static void test_sector_nrz(void)
   for (i = 0; i < 1000; i++)
     c[i] = (char)(next_random() & 1);
   n = wp_sector_nrz(128, 0x1234, 0xabcd, 40, c, 1000, 1, 20, nrz);
-  check(n == 128 + 40 + 16 + 1000 + 20, "sector length");
+  check(n == 128 + 40 + 16 + 1000 + 20, "sector_length", "length %d", n);
   ok = nrz[0] == 1 && nrz[1] == 1 && nrz[2] == 0 && nrz[3] == 0 && nrz[127] == 0;
   for (i = 0; i < 16; i++)
     ok = ok && nrz[128 + i] == ((0x1234 >> (15 - i)) & 1) &&
          nrz[168 + i] == ((0xabcd >> (15 - i)) & 1);
-  check(ok, "sector preamble and marks");
+  check(ok, "sector_marks", "preamble or marks differ");
   ok = 1;
   x = 1;
   for (i = 0; i < 1000; i++) {
     x ^= c[i];
     ok = ok && nrz[184 + i] == x;
   }
-  check(ok, "sector precoder starts from the last mark bit");
+  check(ok, "sector_precoder", "precoded bits differ");
 }
 
 /* Detector settings for PR(12321) with flat noise prediction */
@@ -583,9 +625,11 @@ static int llr_errors(const char *llr, const unsigned char *c, int n)
   return errors;
 }
 
-/* Path memory comparison: sectors and noise in sample units */
-#define PMEM_SECTORS 100
+/* Path memory comparison: sample size fixed before the run, noise in sample units */
+#define PMEM_SECTORS 300
 #define PMEM_SIGMA 7.0
+#define PMEM_TARGET 0.05
+#define Z_95_ONE_SIDED 1.645
 
 /* Check the detector on noiseless, noisy, erased and MTR-constrained input */
 static void test_detector(void)
@@ -598,12 +642,13 @@ static void test_detector(void)
   static char llr[WP_CW_BITS_MAX], nrz[WP_CW_BITS_MAX], llr_long[WP_CW_BITS_MAX];
   static int pos[WP_CW_BITS_MAX];
   int cfg[WP_DC_COUNT], n, i, coded, conflicts, ok, trial;
+  char what[128];
 
   printf("model_selftest: detector\n");
   rng_state = 5464u;
   if (load_case_code(&code, "code_mtr") != 0 || load_case_book(&book, "mtr_a.cb") != 0 ||
       load_case_table(&table, "mtr_branch.bt") != 0) {
-    check(0, "detector inputs load");
+    check(0, "detector_load", "cannot load the MTR inputs");
     return;
   }
   code.pper = 4;
@@ -621,10 +666,11 @@ static void test_detector(void)
   ok = conflicts == 0 && llr_errors(llr, c, n) == 0;
   for (i = 0; i < n; i++)
     ok = ok && nrz[i] == x[i] && llr[i] != 0;
-  check(ok, "detector noiseless exact");
+  check(ok, "detector_noiseless", "%d conflicts, %d errors", conflicts, llr_errors(llr, c, n));
   detector_cfg(cfg, &code, coded, 64, 12, 16, &table);
   conflicts = wp_det_pass(cfg, samples, erase, ext, llr, nrz);
-  check(conflicts == 0 && llr_errors(llr, c, n) == 0, "detector noiseless exact with table");
+  check(conflicts == 0 && llr_errors(llr, c, n) == 0, "detector_noiseless_table",
+        "%d conflicts, %d errors", conflicts, llr_errors(llr, c, n));
 
   /* Erased samples give zero LLRs and leave the rest decodable */
   for (i = 3000; i < 3100; i++)
@@ -634,7 +680,7 @@ static void test_detector(void)
   for (i = 3000; i < 3100; i++)
     ok = ok && llr[i] == 0;
   check(ok && llr_errors(llr, c, 3000) == 0 && llr_errors(llr + 3100, c + 3100, n - 3100) == 0,
-        "detector erasure");
+        "detector_erasure", "erased LLR nonzero or errors outside the erasure");
   memset(erase, 0, sizeof(erase));
 
   /* A strong a priori overrides the samples */
@@ -646,7 +692,7 @@ static void test_detector(void)
   ok = 1;
   for (i = 0; i < n; i++)
     ok = ok && (c[i] ? llr[i] < 0 : llr[i] > 0);
-  check(ok, "detector extrinsic agrees under an agreeing a priori");
+  check(ok, "detector_apriori", "an extrinsic sign disagrees with the a priori");
   memset(ext, 0, sizeof(ext));
 
   /* Noisy MTR sectors: the output obeys the table */
@@ -658,16 +704,20 @@ static void test_detector(void)
     detector_samples(cfg, c, n, 11.0, x, samples);
     conflicts = wp_det_pass(cfg, samples, erase, ext, llr, nrz);
     wp_branch_positions(&code, coded, table.len, pos);
+    snprintf(what, sizeof(what), "detector_table%d_pmem24", trial);
     check(conflicts == 0 && wp_branch_violation(&table, (const unsigned char *)nrz, pos, n) == -1,
-          "detector output obeys the branch table");
+          what, "%d conflicts, forbidden branch at step %d", conflicts,
+          wp_branch_violation(&table, (const unsigned char *)nrz, pos, n));
     cfg[WP_DC_PMEM] = 64;
     wp_det_pass(cfg, samples, erase, ext, llr_long, nrz);
-    check(wp_branch_violation(&table, (const unsigned char *)nrz, pos, n) == -1,
-          "detector output obeys the branch table at memory 64");
+    snprintf(what, sizeof(what), "detector_table%d_pmem64", trial);
+    check(wp_branch_violation(&table, (const unsigned char *)nrz, pos, n) == -1, what,
+          "forbidden branch at step %d",
+          wp_branch_violation(&table, (const unsigned char *)nrz, pos, n));
   }
 }
 
-/* Bit error rate of path memory 24 against 64 on the MTR format near 1e-3 */
+/* Bit error rate of path memory 24 against 64 on the MTR format near 2e-3 */
 static void test_path_memory(void)
 {
   static wp_code_t code;
@@ -676,20 +726,25 @@ static void test_path_memory(void)
   static unsigned char u[WP_D_512], c[WP_CW_BITS_MAX], x[WP_CW_BITS_MAX];
   static char samples[WP_CW_BITS_MAX], erase[WP_CW_BITS_MAX], ext[WP_CW_BITS_MAX];
   static char llr[WP_CW_BITS_MAX], nrz[WP_CW_BITS_MAX];
+  static int short_errors[PMEM_SECTORS], long_errors[PMEM_SECTORS];
   int cfg[WP_DC_COUNT], n, i, coded, trial;
-  long errors_short = 0, errors_long = 0, errors_free = 0, bits = 0;
+  long errors_short = 0, errors_long = 0, bits = 0;
+  double ratio, spread = 0.0, error, upper, confidence;
 
-  printf("model_selftest: path memory\n");
+  printf("model_selftest: path memory, %d sectors fixed in advance, noise sigma %.1f\n",
+         PMEM_SECTORS, PMEM_SIGMA);
   rng_state = 24064u;
   if (load_case_code(&code, "code_mtr") != 0 || load_case_book(&book, "mtr_a.cb") != 0 ||
       load_case_table(&table, "mtr_branch.bt") != 0) {
-    check(0, "path memory inputs load");
+    check(0, "path_memory_load", "cannot load the MTR inputs");
     return;
   }
   code.pper = 4;
   n = code.nb * WP_Z;
   memset(erase, 0, sizeof(erase));
   memset(ext, 0, sizeof(ext));
+
+  /* Detect every sector at both memories from the same samples */
   for (trial = 0; trial < PMEM_SECTORS; trial++) {
     for (i = 0; i < WP_D_512; i++)
       u[i] = (unsigned char)(next_random() & 1);
@@ -697,20 +752,37 @@ static void test_path_memory(void)
     detector_cfg(cfg, &code, coded, 24, 0, 16, &table);
     detector_samples(cfg, c, n, PMEM_SIGMA, x, samples);
     wp_det_pass(cfg, samples, erase, ext, llr, nrz);
-    errors_short += llr_errors(llr, c, n);
+    short_errors[trial] = llr_errors(llr, c, n);
     cfg[WP_DC_PMEM] = 64;
     wp_det_pass(cfg, samples, erase, ext, llr, nrz);
-    errors_long += llr_errors(llr, c, n);
-    cfg[WP_DC_BT_EN] = 0;
-    wp_det_pass(cfg, samples, erase, ext, llr, nrz);
-    errors_free += llr_errors(llr, c, n);
+    long_errors[trial] = llr_errors(llr, c, n);
+    errors_short += short_errors[trial];
+    errors_long += long_errors[trial];
     bits += n;
+    if ((trial + 1) % 100 == 0)
+      printf("model_selftest: path memory %d sectors, %ld and %ld errors\n", trial + 1,
+             errors_short, errors_long);
   }
-  printf("model_selftest: %ld bits, BER %.2e at memory 24, %.2e at 64, %.2e without table\n",
-         bits, (double)errors_short / bits, (double)errors_long / bits,
-         (double)errors_free / bits);
-  check(errors_long > 100 && errors_short <= errors_long * 1.05,
-        "path memory 24 within 5% of 64 in bit error rate");
+
+  /* Bound the ratio with the sector as the unit, because errors come in bursts */
+  ratio = errors_long > 0 ? (double)errors_short / errors_long : 0.0;
+  for (trial = 0; trial < PMEM_SECTORS; trial++) {
+    double z = short_errors[trial] - ratio * long_errors[trial];
+    spread += z * z;
+  }
+  spread = sqrt(spread / (PMEM_SECTORS - 1));
+  error = errors_long > 0 ? spread * sqrt((double)PMEM_SECTORS) / errors_long : 1.0;
+  upper = ratio + Z_95_ONE_SIDED * error;
+  confidence = 0.5 * erfc(-(1.0 + PMEM_TARGET - ratio) / (error * sqrt(2.0)));
+  printf("model_selftest: %ld bits, BER %.3e at memory 24, %.3e at 64\n", bits,
+         (double)errors_short / bits, (double)errors_long / bits);
+  printf("model_selftest: cost %.1f%%, standard error %.1f%%, 95%% upper bound %.1f%%, "
+         "confidence %.0f%% that the cost is at most %.0f%%\n",
+         100.0 * (ratio - 1.0), 100.0 * error, 100.0 * (upper - 1.0), 100.0 * confidence,
+         100.0 * PMEM_TARGET);
+  check(errors_long > 100 && ratio <= 1.0 + PMEM_TARGET, "path_memory_cost",
+        "memory 24 costs %.1f%% against a target of %.0f%% (%ld and %ld errors)",
+        100.0 * (ratio - 1.0), 100.0 * PMEM_TARGET, errors_short, errors_long);
 }
 
 /* Replay sectors end to end from noisy samples to user data */
@@ -722,12 +794,11 @@ static void test_replay(void)
   static unsigned char u[WP_D_4K], c[WP_CW_BITS_MAX], x[WP_CW_BITS_MAX], back[WP_D_4K];
   static char samples[WP_CW_BITS_MAX], erase[WP_CW_BITS_MAX], llr[WP_CW_BITS_MAX];
   int cfg[WP_DC_COUNT], status[WP_RS_COUNT], again[WP_RS_COUNT], i, coded;
-  char what[128];
 
   printf("model_selftest: sector replay\n");
   if (load_case_code(&code, "code_mtr") != 0 || load_case_book(&book, "mtr_b.cb") != 0 ||
       load_case_table(&table, "mtr_branch.bt") != 0) {
-    check(0, "replay inputs load");
+    check(0, "replay_load", "cannot load the MTR inputs");
     return;
   }
   code.pper = 5;
@@ -744,14 +815,15 @@ static void test_replay(void)
   printf("model_selftest: replay G %d L %d unsatisfied %d, first pass %d LLR errors\n",
          status[WP_RS_GLOBAL], status[WP_RS_ITERS], status[WP_RS_UNSAT],
          llr_errors(llr, c, code.nb * WP_Z));
-  snprintf(what, sizeof(what), "replay decodes the MTR sector");
-  check(status[WP_RS_CONVERGED] && !status[WP_RS_INVALID] && llr_errors(llr, c, code.nb * WP_Z) > 0 &&
-            memcmp(u, back, WP_D_512) == 0,
-        what);
+  check(status[WP_RS_CONVERGED] && !status[WP_RS_INVALID] &&
+            llr_errors(llr, c, code.nb * WP_Z) > 0 && memcmp(u, back, WP_D_512) == 0,
+        "replay_decode", "converged %d, invalid %d, data %s", status[WP_RS_CONVERGED],
+        status[WP_RS_INVALID], memcmp(u, back, WP_D_512) == 0 ? "equal" : "differ");
   wp_replay_sector(&code, &book, cfg, 1, 0x2468, WP_D_512, 8, status[WP_RS_GLOBAL],
                    status[WP_RS_ITERS], samples, erase, back, NULL, again);
   check(again[WP_RS_CONVERGED] && !again[WP_RS_MISMATCH] && memcmp(u, back, WP_D_512) == 0,
-        "replay with reported counts repeats");
+        "replay_repeat", "converged %d, mismatch %d", again[WP_RS_CONVERGED],
+        again[WP_RS_MISMATCH]);
 
   /* A cut before the last local iteration leaves unsatisfied checks */
   for (i = 0; i < code.nb * WP_Z; i++)
@@ -759,7 +831,8 @@ static void test_replay(void)
   wp_replay_sector(&code, &book, cfg, 1, 0x2468, WP_D_512, 8, 1, 1, samples, erase, back, NULL,
                    status);
   check(!status[WP_RS_CONVERGED] && status[WP_RS_UNSAT] > 0 && status[WP_RS_ITERS] == 1,
-        "replay of a cut decode fails");
+        "replay_cut", "converged %d after %d iterations", status[WP_RS_CONVERGED],
+        status[WP_RS_ITERS]);
 }
 
 /* Front-end settings for the tanh channel at 2.2 Gb/s and PR(12321) */
@@ -878,6 +951,11 @@ static void run_front_end(const int *cfg, const char *c, int n, int pri, int bak
   wp_fe_close(fe);
 }
 
+/* Sector end report fields for a failure reason */
+#define FE_END_WHY "%d done pulses, status %d, %d beats, gate rise %d, ip %d, eq %d, %d ZPS reports"
+#define FE_END_ARGS(r) \
+  (r).done, (r).status, (r).beats, (r).gate_rise, (r).ip_rise, (r).eq_rise, (r).zps
+
 /* One done pulse, gates delayed as specified, and beats consistent with the status */
 static int front_end_consistent(const fe_run_t *run, int n)
 {
@@ -901,7 +979,7 @@ static void test_front_end(void)
 
   printf("model_selftest: front end\n");
   if (load_case_code(&code, "code_512") != 0) {
-    check(0, "front-end code loads");
+    check(0, "front_end_load", "cannot load code_512");
     return;
   }
   code.pper = ppers[0];
@@ -921,39 +999,41 @@ static void test_front_end(void)
   /* Interpolator table matches the documented phases 0, 1 and 33 */
   check(wp_fe_coef(0, 3) == 256 && wp_fe_coef(0, 2) == 0 && wp_fe_coef(1, 1) == 1 &&
             wp_fe_coef(1, 2) == -3 && wp_fe_coef(33, 3) == 151 && wp_fe_coef(33, 4) == 162,
-        "interpolator coefficients");
+        "interp_coef", "table differs from the documented phases");
 
   /* A whole sector is delivered and decodes exactly */
   run_front_end(cfg, cm, n, pri, bak, 128 + 56 + n + 40, -1.0, &run);
   printf("model_selftest: front end status %d, %d beats, sync mismatches %d, backup %d\n",
          run.status, run.beats, run.sync_err, run.backup);
-  check(run.cnd_ok, "conditioning passes samples through");
-  check(front_end_consistent(&run, n), "front end reports one consistent sector end");
-  check(run.status == WP_FE_OK && run.lead_beat == (n - 1000) / 4,
-        "front end delivers the codeword");
+  check(run.cnd_ok, "fe_cnd_pass", "conditioned sample is not four ADC steps five cycles on");
+  check(front_end_consistent(&run, n), "fe_clean_end", FE_END_WHY, FE_END_ARGS(run));
+  check(run.status == WP_FE_OK && run.lead_beat == (n - 1000) / 4, "fe_clean_deliver",
+        "status %d, %d beats, lead beat %d", run.status, run.beats, run.lead_beat);
   wp_replay_sector(&code, NULL, det, 1, 0x1357, WP_D_512, 8, 4, -1, run.samples, run.erase,
                    back, NULL, status);
-  check(status[WP_RS_CONVERGED] && memcmp(u, back, WP_D_512) == 0,
-        "noiseless sector decodes exactly through the front end");
+  check(status[WP_RS_CONVERGED] && memcmp(u, back, WP_D_512) == 0, "fe_clean_decode",
+        "converged %d with %d unsatisfied", status[WP_RS_CONVERGED], status[WP_RS_UNSAT]);
 
   /* A corrupted primary mark is replaced by the backup */
   run_front_end(cfg, cm, n, pri ^ 0x0f0f, bak, 128 + 56 + n + 40, -1.0, &run);
   wp_replay_sector(&code, NULL, det, 1, 0x1357, WP_D_512, 8, 4, -1, run.samples, run.erase,
                    back, NULL, status);
-  check(front_end_consistent(&run, n), "front end reports one consistent sector end");
+  check(front_end_consistent(&run, n), "fe_backup_end", FE_END_WHY, FE_END_ARGS(run));
   check(run.status == WP_FE_OK && run.backup && status[WP_RS_CONVERGED] &&
             memcmp(u, back, WP_D_512) == 0,
-        "backup mark recovers the sector");
+        "fe_backup_decode", "status %d, backup %d, converged %d", run.status, run.backup,
+        status[WP_RS_CONVERGED]);
 
   /* Both marks wrong gives no sync and no beats */
   run_front_end(cfg, cm, n, pri ^ 0x0f0f, bak ^ 0xf0f0, 128 + 56 + n + 40, -1.0, &run);
   check(front_end_consistent(&run, n) && run.status == WP_FE_NOSYNC && run.sync_err == 0,
-        "missing marks give no sync");
+        "fe_nosync", FE_END_WHY, FE_END_ARGS(run));
 
   /* A gate dropped mid-codeword truncates */
   run_front_end(cfg, cm, n, pri, bak, 128 + 56 + n / 2, -1.0, &run);
-  check(front_end_consistent(&run, n), "front end reports one consistent sector end");
-  check(run.status == WP_FE_TRUNC && run.beats > 0, "dropped gate truncates");
+  check(front_end_consistent(&run, n), "fe_trunc_end", FE_END_WHY, FE_END_ARGS(run));
+  check(run.status == WP_FE_TRUNC && run.beats > 0, "fe_trunc", "status %d, %d beats", run.status,
+        run.beats);
 
   /* A thermal asperity is flagged, erased and still decodes */
   cfg[WP_FC_TA_THR] = 60;
@@ -964,12 +1044,14 @@ static void test_front_end(void)
     ok += run.erase[i];
   printf("model_selftest: thermal asperity flagged %d samples, erased %d in the codeword\n",
          run.flagged, ok);
-  check(run.flagged > 0 && front_end_consistent(&run, n), "thermal asperity detected");
+  check(run.flagged > 0 && front_end_consistent(&run, n), "fe_ta_detect",
+        "%d samples flagged, " FE_END_WHY, run.flagged, FE_END_ARGS(run));
   wp_replay_sector(&code, NULL, det, 1, 0x1357, WP_D_512, 8, 4, -1, run.samples, run.erase,
                    back, NULL, status);
   check(run.status == WP_FE_OK && run.ta && ok > 0 && status[WP_RS_CONVERGED] &&
             memcmp(u, back, WP_D_512) == 0,
-        "thermal asperity erased and decoded");
+        "fe_ta_decode", "status %d, TA %d, %d erased in the codeword, converged %d", run.status,
+        run.ta, ok, status[WP_RS_CONVERGED]);
 }
 
 /* Second decoder written layer-wide: read every edge, then update every edge */
@@ -1064,7 +1146,7 @@ static void test_decoder_reference(void)
 
   printf("model_selftest: decoder against the layer-wide reference\n");
   if (load_case_code(&code, "code_512") != 0) {
-    check(0, "reference code loads");
+    check(0, "reference_load", "cannot load code_512");
     return;
   }
   code.pper = 3;
@@ -1081,11 +1163,11 @@ static void test_decoder_reference(void)
     reference_decode(&code, coded, trial == 3 ? 3 : 10, llr, ext_ref, hard_ref, &iters);
     printf("model_selftest: reference trial %d, %d iterations, %d unsatisfied\n", trial,
            res.iters, res.unsat);
-    snprintf(what, sizeof(what), "decoder matches the reference, trial %d", trial);
+    snprintf(what, sizeof(what), "decoder_reference%d", trial);
     check(res.iters == iters && memcmp(ext, ext_ref, (size_t)n) == 0 &&
               memcmp(hard, hard_ref, (size_t)n) == 0 &&
               res.unsat == wp_ldpc_syndrome(&code, hard_ref),
-          what);
+          what, "%d against %d iterations, or outputs differ", res.iters, iters);
   }
 }
 
@@ -1093,10 +1175,12 @@ static void test_decoder_reference(void)
 static void test_apriori(void)
 {
   printf("model_selftest: a priori scaling\n");
-  check(wp_apriori(-31, 8) == -31 && wp_apriori(31, 8) == 31, "apriori unity");
-  check(wp_apriori(-1, 1) == -1 && wp_apriori(1, 1) == 0, "apriori floors");
-  check(wp_apriori(31, 15) == 31 && wp_apriori(-31, 15) == -31, "apriori saturates");
-  check(wp_apriori(-9, 4) == -5 && wp_apriori(9, 4) == 4, "apriori rounding");
+  check(wp_apriori(-31, 8) == -31 && wp_apriori(31, 8) == 31, "apriori_unity", "scale 8 changes values");
+  check(wp_apriori(-1, 1) == -1 && wp_apriori(1, 1) == 0, "apriori_floor", "shift does not floor");
+  check(wp_apriori(31, 15) == 31 && wp_apriori(-31, 15) == -31, "apriori_saturate",
+        "no saturation at 31");
+  check(wp_apriori(-9, 4) == -5 && wp_apriori(9, 4) == 4, "apriori_rounding",
+        "%d and %d", wp_apriori(-9, 4), wp_apriori(9, 4));
 }
 
 /* Pack a status and compare with the field positions */
@@ -1106,8 +1190,8 @@ static void test_tuser(void)
   printf("model_selftest: status word\n");
   check(lo == (1u | 1u << 3 | 1u << 5 | 1u << 7 | 0xa5u << 8 | 4u << 16 | 9u << 19 |
                (0xabcu & 0x1ff) << 23),
-        "tuser low word");
-  check(wp_tuser_hi(0xabc) == (0xabcu >> 9), "tuser high bits");
+        "tuser_low", "word %08x", lo);
+  check(wp_tuser_hi(0xabc) == (0xabcu >> 9), "tuser_high", "bits %x", wp_tuser_hi(0xabc));
 }
 
 int main(int argc, char **argv)
