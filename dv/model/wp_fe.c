@@ -54,7 +54,7 @@ typedef struct {
   long long zi[2], zq[2];
   int zps_erased;
   long long w_cycle, n_f, n_j;
-  int f_known, zps_state;
+  int f_known, zps_state, zps_alive;
   long long freq_f, jump;
   int nd, nt;
   long long bit_at_nf, zps_bit;
@@ -359,12 +359,28 @@ static void pack_sample(fe_t *fe, int y, int er, beat_t *pending, int *have)
   *have = 1;
 }
 
+/* Jump the NCO and note the first bit after it, whatever the gate of those beats */
+static void zps_sequence(fe_t *fe, long long n, int k)
+{
+  if (!fe->ip_active || !fe->zps_alive)
+    return;
+  if (fe->zps_state == 1 && n == fe->n_j) {
+    long long big_p = (long long)fe->nd * (2 * fe->bit_at_nf - 55);
+    int u = low_bits(fe->nt + floor_shift(big_p, 5), 12);
+    fe->jump = ((long long)u * fe->ip_set[WP_FC_STEP]) >> 5;
+    fe->pos += fe->jump;
+    fe->zps_state = 2;
+  }
+  if (fe->zps_state == 2 && n == fe->w_cycle + 16)
+    fe->zps_bit = fe->bits - k;
+}
+
 /* ---- Interpolator instants of cnd beat n, handled in cycle n + 1 ---- */
 static void interp_step(fe_t *fe, long long n)
 {
   beat_t *in = &fe->cnd[slot(n)];
   beat_t beat;
-  int have = 0, k, j;
+  int have = 0, k = 0, j;
   long long step, correction = 0, p;
 
   memset(&beat, 0, sizeof(beat));
@@ -372,11 +388,11 @@ static void interp_step(fe_t *fe, long long n)
     goto done;
 
   /* Step correction from the ZPS estimate or the timing loop */
-  if (fe->f_known && n >= fe->n_f)
+  if (fe->f_known && fe->zps_alive && n >= fe->n_f)
     correction = fe->tl_lock[slot(n - 1)] ? fe->tl_adj[slot(n - 1)] : fe->freq_f;
   step = clampll((long long)fe->ip_set[WP_FC_STEP] * 128 + correction, NCO_ONE,
                  (1LL << 23) - 1);
-  if (fe->f_known && n == fe->n_f)
+  if (fe->f_known && fe->zps_alive && n == fe->n_f)
     fe->bit_at_nf = fe->bits;
 
   p = fe->pos;
@@ -399,18 +415,9 @@ static void interp_step(fe_t *fe, long long n)
     pack_sample(fe, y, er, &beat, &have);
   }
 
-  /* Advance the NCO, with the ZPS jump in its beat */
+  /* Advance the NCO */
   fe->pos = p + k * step - NCO_BEAT;
   fe->bits += k;
-  if (fe->zps_state == 1 && n == fe->n_j) {
-    long long big_p = (long long)fe->nd * (2 * fe->bit_at_nf - 55);
-    int u = low_bits(fe->nt + floor_shift(big_p, 5), 12);
-    fe->jump = ((long long)u * fe->ip_set[WP_FC_STEP]) >> 5;
-    fe->pos += fe->jump;
-    fe->zps_state = 2;
-  }
-  if (fe->zps_state == 2 && n == fe->w_cycle + 16)
-    fe->zps_bit = fe->bits - k;
 
   /* ZPS windows over ip beats 1 to 8 */
   if (have) {
@@ -429,6 +436,7 @@ static void interp_step(fe_t *fe, long long n)
       zps_measure(fe);
       fe->f_known = 1;
       fe->zps_state = 1;
+      fe->zps_alive = 1;
     }
   }
 
@@ -436,6 +444,7 @@ done:
   beat.valid = have;
   beat.gate = in->gate;
   fe->ip[slot(n + 8)] = beat;
+  zps_sequence(fe, n, k);
 }
 
 /* Sector start at a marked cnd beat */
@@ -451,6 +460,7 @@ static void interp_start(fe_t *fe, long long n)
   fe->zps_erased = 0;
   fe->f_known = 0;
   fe->zps_state = 0;
+  fe->zps_alive = 0;
   fe->freq_f = 0;
 }
 
@@ -504,10 +514,10 @@ static void agc_step(fe_t *fe, long long c)
     erased |= in->erase[i];
   }
 
-  /* Acquisition error from the ag beat, effective five cycles after it */
+  /* Acquisition error from the ag beat, effective four cycles after it */
   if (fe->ag_count < (fe->agc_set[WP_FC_ACQ_LEN] >> 2) && !erased) {
     long long target = fe->agc_set[WP_FC_AGC_TGT];
-    gain_push(fe, c + 2 + 5, 4 * target * target - energy);
+    gain_push(fe, c + 2 + 4, 4 * target * target - energy);
   }
   fe->ag_count++;
 }
@@ -914,13 +924,18 @@ int wp_fe_cycle(int h, const int *cfg, int adc_word, int rgate, int *out)
   fe->tl_freq_out[slot(c)] = fe->tl_freq_now;
   fe->tl_lock[slot(c)] = fe->tl_locked;
 
+  /* End the ZPS sequence on any low ip_gate cycle from w + 1 to its report */
+  if (fe->zps_state >= 1 && fe->zps_state <= 2 && c > fe->w_cycle && c <= fe->w_cycle + 17 &&
+      !fe->ip[slot(c)].gate)
+    fe->zps_alive = 0;
+
   /* Handle the instants of the previous cnd beat */
   if (c >= 1)
     interp_step(fe, c - 1);
 
   /* Report the ZPS result in cycle w + 17 if the gate held */
   fe->zps_valid[slot(c)] = 0;
-  if (fe->zps_state == 2 && c == fe->w_cycle + 17 && fe->cnd[slot(c - 1)].gate) {
+  if (fe->zps_state == 2 && fe->zps_alive && c == fe->w_cycle + 17) {
     fe->zps_valid[slot(c)] = 1;
     fe->zps_bit_out[slot(c)] = (int)fe->zps_bit;
     fe->zps_freq[slot(c)] = (int)fe->freq_f;

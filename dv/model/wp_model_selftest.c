@@ -837,6 +837,7 @@ static void test_replay(void)
 
 /* Front-end settings for the tanh channel at 2.2 Gb/s and PR(12321) */
 #define FE_ADC_SCALE 14.0
+#define FE_GATE_BIT 304.0
 static const int pr12321[5] = {8, 16, 24, 16, 8};
 
 static void front_end_cfg(int *cfg, int nb, int pri, int bak, int bak_off)
@@ -903,14 +904,14 @@ static void run_front_end(const int *cfg, const char *c, int n, int pri, int bak
   count = wp_ch_drain(h, adc, (int)sizeof(adc));
   wp_ch_close(h);
 
-  /* Gate from two bits before the preamble for gate_bits bits */
+  /* Raise the gate four bits into the preamble, clear of the ISI from the gap */
   memset(run, 0, sizeof(*run));
   run->lead_beat = -1;
   run->cnd_ok = 1;
   fe = wp_fe_open();
   for (cycle = 0; cycle < count / 4 + 200; cycle++) {
     double bit = cycle * 4.0 / ratio;
-    int gate = bit >= 298.0 && bit < 298.0 + gate_bits;
+    int gate = bit >= FE_GATE_BIT && bit < FE_GATE_BIT + gate_bits;
     int word = cycle < count / 4 ? wp_adc_word(adc + 4 * cycle) : 0;
     wp_fe_cycle(fe, cfg, word, gate, out);
     if (gate && !run->gate_rise)
