@@ -204,6 +204,40 @@ int wp_release_data(const wp_code_t *code, const wp_codebook_t *book, int scr_en
   return invalid;
 }
 
+int wp_release_invalid_beats(const wp_code_t *code, const wp_codebook_t *book,
+                             const unsigned char *c_media, int d, unsigned char *flags)
+{
+  static unsigned char region[WP_CW_BITS_MAX];
+  int blocks[WP_NB_MAX], nsys, beats = (d + 63) / 64, invalid = 0, seen = 0, words, k, j, b;
+
+  memset(flags, 0, (size_t)beats);
+  if (!book)
+    return 0;
+
+  /* Gather the systematic region */
+  nsys = systematic_blocks(code, blocks);
+  for (b = 0; b < nsys; b++)
+    memcpy(region + b * WP_Z, c_media + blocks[b] * WP_Z, WP_Z);
+
+  /* A word counts from the beat that carries its first data bit */
+  words = (d + book->m - 1) / book->m;
+  b = 0;
+  for (k = 0; k < words; k++) {
+    int cw = 0, first_beat = k * book->m / 64;
+    for (j = 0; j < book->n; j++)
+      cw = (cw << 1) | (region[k * book->n + j] & 1);
+    for (; b < first_beat; b++)
+      flags[b] = (unsigned char)seen;
+    if (!book->inverse_valid[cw]) {
+      invalid++;
+      seen = 1;
+    }
+  }
+  for (; b < beats; b++)
+    flags[b] = (unsigned char)seen;
+  return invalid;
+}
+
 void wp_pack_beats(const unsigned char *u, int d, unsigned long long *beats)
 {
   int i;

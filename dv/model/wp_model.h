@@ -115,6 +115,10 @@ void wp_precode(const unsigned char *c, int n, int x_prev, unsigned char *x);
 int wp_release_data(const wp_code_t *code, const wp_codebook_t *book, int scr_en,
                     int scr_seed, int coded_bits, const unsigned char *c_media, int d,
                     unsigned char *u);
+/* Invalid-codeword flag of each beat, the OR over the words whose first data bit is in
+   that beat or an earlier one; returns the number of invalid words */
+int wp_release_invalid_beats(const wp_code_t *code, const wp_codebook_t *book,
+                             const unsigned char *c_media, int d, unsigned char *flags);
 /* Pack user bits into 64-bit beats, bit i at beat i/64 bit i%64 */
 void wp_pack_beats(const unsigned char *u, int d, unsigned long long *beats);
 /* TUSER low word (bits 31:0) from the status fields */
@@ -333,6 +337,9 @@ int wp_dpi_code_copy(int h, wp_code_t *code);
 int wp_dpi_replay(int code_h, int book_h, const int *cfg, int scr_en, int scr_seed, int d,
                   int lbud, int glob, int loc, const char *samples, const char *erase,
                   long long *beats, char *llr_first, int *status);
+/* Invalid-codeword flag of each beat with handles; returns the number of invalid words */
+int wp_dpi_invalid_beats(int code_h, int book_h, int pper, int d, const char *hard_media,
+                         char *flags);
 /* Syndrome weight of hard decisions with a code handle */
 int wp_dpi_ldpc_syndrome(int h, int pper, const char *bits_media);
 /* Open a branch table file and return a handle, or -1 */

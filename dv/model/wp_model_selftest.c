@@ -313,6 +313,55 @@ static void test_codebooks(void)
         "codebook_duplicate", "duplicate codeword not reported");
 }
 
+/* Invalid-codeword flag of each beat around corrupted words */
+static void test_invalid_beats(void)
+{
+  static wp_code_t code;
+  static wp_codebook_t book;
+  static unsigned char u[WP_D_512], c[WP_CW_BITS_MAX], flags[WP_D_512 / 64];
+  static const int corrupt[3] = {10, 100, 682};
+  static const int first_beat[3] = {0, 9, 63};
+  char what[128];
+  int t, i, b, invalid, ok;
+
+  printf("model_selftest: invalid-codeword flag per beat\n");
+  if (load_case_code(&code, "code_mtr") != 0 || load_case_book(&book, "mtr_a.cb") != 0) {
+    check(0, "invalid_beats_load", "cannot load the MTR inputs");
+    return;
+  }
+  code.pper = 0;
+  for (i = 0; i < WP_D_512; i++)
+    u[i] = (unsigned char)(next_random() & 1);
+  wp_write_codeword(&code, &book, 1, 0x0bad, u, WP_D_512, c);
+  invalid = wp_release_invalid_beats(&code, &book, c, WP_D_512, flags);
+  ok = invalid == 0;
+  for (b = 0; b < WP_D_512 / 64; b++)
+    ok = ok && flags[b] == 0;
+  check(ok, "invalid_beats_clean", "%d invalid words in a clean sector", invalid);
+
+  /* Word 10 straddles beats 0 and 1, word 100 starts in beat 9, word 682 is the last */
+  for (t = 0; t < 3; t++) {
+    wp_write_codeword(&code, &book, 1, 0x0bad, u, WP_D_512, c);
+    for (i = 0; i < book.n; i++)
+      c[corrupt[t] * book.n + i] = 1;
+    invalid = wp_release_invalid_beats(&code, &book, c, WP_D_512, flags);
+    ok = invalid == 1;
+    for (b = 0; b < WP_D_512 / 64; b++)
+      ok = ok && flags[b] == (b >= first_beat[t]);
+    snprintf(what, sizeof(what), "invalid_beats_word%d", corrupt[t]);
+    check(ok, what, "%d invalid words, flag of beats %d and %d is %d and %d", invalid,
+          first_beat[t] - 1, first_beat[t], first_beat[t] > 0 ? flags[first_beat[t] - 1] : -1,
+          flags[first_beat[t]]);
+  }
+
+  /* The block code bypassed never flags */
+  invalid = wp_release_invalid_beats(&code, NULL, c, WP_D_512, flags);
+  ok = invalid == 0;
+  for (b = 0; b < WP_D_512 / 64; b++)
+    ok = ok && flags[b] == 0;
+  check(ok, "invalid_beats_bypass", "%d invalid words with the block code bypassed", invalid);
+}
+
 /* Check the branch table and checker on hand-made sequences */
 static int violation_of(const wp_branch_table_t *table, const char *c_text, int offset)
 {
@@ -1216,6 +1265,7 @@ int main(int argc, char **argv)
   test_decoder("code_4k", "code_4k_bad", WP_D_4K, 11, 12.0, 5.0);
   test_decoder_reference();
   test_codebooks();
+  test_invalid_beats();
   test_branch_table();
   test_mtr_sector();
   test_channel();

@@ -74,3 +74,16 @@ int wp_dpi_replay(int code_h, int book_h, const int *cfg, int scr_en, int scr_se
   wp_pack_beats(u, d, (unsigned long long *)beats);
   return result;
 }
+
+int wp_dpi_invalid_beats(int code_h, int book_h, int pper, int d, const char *hard_media,
+                         char *flags)
+{
+  static wp_code_t code;
+  const wp_codebook_t *book = book_h >= 0 ? wp_codebook_of(book_h) : NULL;
+
+  if (d > WP_D_4K || (book_h >= 0 && !book) || wp_dpi_code_copy(code_h, &code) != 0)
+    return -1;
+  code.pper = pper;
+  return wp_release_invalid_beats(&code, book, (const unsigned char *)hard_media, d,
+                                  (unsigned char *)flags);
+}
