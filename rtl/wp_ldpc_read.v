@@ -182,30 +182,23 @@ module wp_ldpc_read #(
   end
 
   // Rebuild the old check message of each lane
-  reg     [LANES*MSG_W-1:0] old_message;
-  reg     [LANES*MSG_W-1:0] old_message_reg;
-  reg     [      MAG_W-1:0] old_min1;
-  reg     [      MAG_W-1:0] old_min2;
-  reg     [      POS_W-1:0] old_index;
-  reg     [      MAG_W-1:0] old_magnitude;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Drop the low bits of three times the magnitude to scale by 3/4
-  reg     [      MAG_W+1:0] old_triple;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg     [      MSG_W-1:0] old_scaled;
-  integer                   lane;
+  reg [LANES*MSG_W-1:0] old_message;
+  reg [LANES*MSG_W-1:0] old_message_reg;
+  reg [      MAG_W-1:0] old_min1;
+  reg [      MAG_W-1:0] old_min2;
+  reg [      POS_W-1:0] old_index;
+  reg [      MSG_W-1:0] old_magnitude;
 
-  always @* begin
+  always @* begin : old_lanes
+    integer lane;
     old_message = {LANES * MSG_W{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       old_min1      = message_rdata[lane*STORE_LANE_W+CM_MIN1_LSB+:MAG_W];
       old_min2      = message_rdata[lane*STORE_LANE_W+CM_MIN2_LSB+:MAG_W];
       old_index     = message_rdata[lane*STORE_LANE_W+CM_IDX_LSB+:POS_W];
-      old_magnitude = (old_index == meta3_reg[M_POS_LSB+:POS_W]) ? old_min2 : old_min1;
-      old_triple    = {2'b00, old_magnitude} + {1'b0, old_magnitude, 1'b0};
-      old_scaled    = {1'b0, old_triple[MAG_W+1:2]};
+      old_magnitude = {1'b0, (old_index == meta3_reg[M_POS_LSB+:POS_W]) ? old_min2 : old_min1};
       if (layer_valid_reg) begin
-        old_message[lane*MSG_W+:MSG_W] = sign_rdata[lane] ? -old_scaled : old_scaled;
+        old_message[lane*MSG_W+:MSG_W] = sign_rdata[lane] ? -old_magnitude : old_magnitude;
       end
     end
   end
@@ -228,7 +221,8 @@ module wp_ldpc_read #(
   reg signed [      APP_W-1:0] sub_t;
   reg        [      MAG_W-1:0] sub_negated;
 
-  always @* begin
+  always @* begin : sub_lanes
+    integer lane;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       sub_q = q_word[lane*APP_W+:APP_W];
       sub_old = old_message_reg[lane*MSG_W+:MSG_W];
@@ -277,6 +271,7 @@ module wp_ldpc_read #(
   assign cnu_pos    = meta5_reg[M_POS_LSB+:POS_W];
 
   reg [ CM_W-1:0] accumulator_next;
+  reg [ CM_W-1:0] handover;
   reg [MAG_W-1:0] cnu_magnitude;
   reg [MAG_W-1:0] cnu_min1;
   reg [MAG_W-1:0] cnu_min2;
@@ -284,8 +279,14 @@ module wp_ldpc_read #(
   reg             cnu_sign;
   reg             cnu_below_min1;
   reg             cnu_below_min2;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Drop the low bits of three times a magnitude to scale it by 3/4
+  reg [MAG_W+1:0] cnu_triple1;
+  reg [MAG_W+1:0] cnu_triple2;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always @* begin
+  always @* begin : cnu_lanes
+    integer lane;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       cnu_magnitude  = magnitude_reg[lane*MAG_W+:MAG_W];
       cnu_min1       = accumulator_reg[lane*CM_LANE_W+CM_MIN1_LSB+:MAG_W];
@@ -307,11 +308,19 @@ module wp_ldpc_read #(
       end
       accumulator_next[lane*CM_LANE_W+CM_MIN1_LSB+:MAG_W] = cnu_min1;
       accumulator_next[lane*CM_LANE_W+CM_MIN2_LSB+:MAG_W] = cnu_min2;
-      accumulator_next[lane*CM_LANE_W+CM_IDX_LSB+:POS_W]  = cnu_index;
-      accumulator_next[lane*CM_LANE_W+CM_SIGN_BIT]        = cnu_sign;
+      accumulator_next[lane*CM_LANE_W+CM_IDX_LSB+:POS_W] = cnu_index;
+      accumulator_next[lane*CM_LANE_W+CM_SIGN_BIT] = cnu_sign;
 
-      // Keep magnitudes and index only, because each edge stores its own sign
-      message_wdata[lane*STORE_LANE_W+:STORE_LANE_W]      = {cnu_index, cnu_min2, cnu_min1};
+      // Normalize once here, so that both halves read scaled magnitudes
+      cnu_triple1 = {2'b00, cnu_min1} + {1'b0, cnu_min1, 1'b0};
+      cnu_triple2 = {2'b00, cnu_min2} + {1'b0, cnu_min2, 1'b0};
+      handover[lane*CM_LANE_W+CM_MIN1_LSB+:MAG_W] = cnu_triple1[MAG_W+1:2];
+      handover[lane*CM_LANE_W+CM_MIN2_LSB+:MAG_W] = cnu_triple2[MAG_W+1:2];
+      handover[lane*CM_LANE_W+CM_IDX_LSB+:POS_W] = cnu_index;
+      handover[lane*CM_LANE_W+CM_SIGN_BIT] = cnu_sign;
+
+      // Store magnitudes and index only, because each edge keeps its own sign
+      message_wdata[lane*STORE_LANE_W+:STORE_LANE_W] = handover[lane*CM_LANE_W+:STORE_LANE_W];
     end
   end
 
@@ -322,7 +331,7 @@ module wp_ldpc_read #(
   // Hand the finished layer to the write-back side
   assign m_ho_valid      = cnu_enable && meta5_reg[M_LAST_BIT];
   assign m_ho_last_pos   = cnu_pos;
-  assign m_ho_message    = accumulator_next;
+  assign m_ho_message    = handover;
   assign m_ho_parity_odd = |parity_reg;
   assign message_wen     = m_ho_valid;
 

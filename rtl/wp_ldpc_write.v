@@ -156,12 +156,7 @@ module wp_ldpc_write #(
   reg        [ MAG_W-1:0] add_min1;
   reg        [ MAG_W-1:0] add_min2;
   reg        [ POS_W-1:0] add_index;
-  reg        [ MAG_W-1:0] add_magnitude;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Drop the low bits of three times the magnitude to scale by 3/4
-  reg        [ MAG_W+1:0] add_triple;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg        [ MSG_W-1:0] add_scaled;
+  reg        [ MSG_W-1:0] add_magnitude;
   reg        [ MSG_W-1:0] add_message;
   reg signed [   APP_W:0] add_sum;
   reg signed [ APP_W-1:0] add_updated;
@@ -173,11 +168,9 @@ module wp_ldpc_write #(
       add_min1 = held_message_reg[lane*CM_LANE_W+CM_MIN1_LSB+:MAG_W];
       add_min2 = held_message_reg[lane*CM_LANE_W+CM_MIN2_LSB+:MAG_W];
       add_index = held_message_reg[lane*CM_LANE_W+CM_IDX_LSB+:POS_W];
-      add_magnitude = (add_index == entry[WB_POS_LSB+:POS_W]) ? add_min2 : add_min1;
-      add_triple = {2'b00, add_magnitude} + {1'b0, add_magnitude, 1'b0};
-      add_scaled = {1'b0, add_triple[MAG_W+1:2]};
+      add_magnitude = {1'b0, (add_index == entry[WB_POS_LSB+:POS_W]) ? add_min2 : add_min1};
       negative[lane] = held_message_reg[lane*CM_LANE_W+CM_SIGN_BIT] ^ add_t[APP_W-1];
-      add_message = negative[lane] ? -add_scaled : add_scaled;
+      add_message = negative[lane] ? -add_magnitude : add_magnitude;
       add_sum        = {add_t[APP_W-1], add_t} + {{(APP_W + 1 - MSG_W) {add_message[MSG_W-1]}}, add_message};
       if (add_sum > SUM_HIGH) add_updated = APP_HIGH;
       else if (add_sum < SUM_LOW) add_updated = APP_LOW;
