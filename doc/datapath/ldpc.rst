@@ -152,8 +152,9 @@ layer leaves the check-node update.
        decision into the row parity of the layer.
    * - 5
      - Update min1, min2, index and sign product. On the last edge of the
-       layer, hand the result to the write half, store min1, min2 and index
-       in the message memory and test the row parity.
+       layer, scale both magnitudes by 3/4, hand the result to the write half,
+       store the scaled magnitudes and the index in the message memory and
+       test the row parity.
    * - 5 + p
      - Write half, edge ``p`` of the layer: read the write-back buffer.
    * - 6 + p
@@ -167,8 +168,8 @@ layer leaves the check-node update.
 
 A column written back by edge ``p`` of one layer can therefore be read again
 at the earliest 11 + ``p`` cycles after the last edge of that layer was
-issued. The check messages are kept compressed per layer and lane (min1, min2
-and index, 16 bits) with one sign per edge and lane. A layer's messages count
+issued. The check messages are kept compressed per layer and lane (the two
+scaled magnitudes and the index, 16 bits) with one sign per edge and lane. A layer's messages count
 as zero until the layer has been written back once in the decode, so the
 memories are never cleared.
 
@@ -235,7 +236,7 @@ Memories
      - Sign of the newest message of each edge and lane.
    * - Check messages
      - 8 x 6,144
-     - min1, min2 and index of each layer and lane.
+     - Scaled min1 and min2 and the index of each layer and lane.
    * - Edge lists
      - 1,024 x 17
      - Both banks, bank in the top address bit.
