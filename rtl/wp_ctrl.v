@@ -258,6 +258,7 @@ module wp_ctrl (
 
   // Select read data
   reg [31:0] read_value;
+  wire [`WP_TU_SEQ_W-1:0] held_seq = sch_held ? sch_held_seq : {`WP_TU_SEQ_W{1'b0}};
 
   always @(*) begin
     read_value = 32'd0;
@@ -266,7 +267,7 @@ module wp_ctrl (
         REG_ID:         read_value = ID_VALUE;
         REG_CTRL:       read_value = {31'd0, hold_en_reg};
         REG_STATUS: begin
-          read_value = {8'd0, sch_held_seq, 6'd0, load_error, bank_open, sch_busy, sch_held, armed};
+          read_value = {8'd0, held_seq, 6'd0, load_error, bank_open, sch_busy, sch_held, armed};
         end
         REG_IRQ_STATUS: read_value = {{(32 - `WP_IRQ_W) {1'b0}}, irq_status_reg};
         REG_IRQ_ENABLE: read_value = {{(32 - `WP_IRQ_W) {1'b0}}, irq_enable_reg};
