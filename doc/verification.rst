@@ -300,3 +300,204 @@ What the model does not cover
   - A layer with a single edge uses 31 for ``min2``.
   - The gap between the primary and the backup mark is written as zeros, and
     the postamble repeats the preamble pattern.
+
+Zone settings for the test channels
+-----------------------------------
+
+The zone files in ``tests/cases/zones`` hold the settings that firmware would
+program for each test channel of the requirements. There is one file for each
+channel, rate and sector size, named ``<channel>_<rate in Mb/s>_<size>.zone``,
+for example ``tanh_2200_4k.zone``. The tanh channel at normalized density 1.5
+uses the PR(12321) target and the Lorentzian channel at density 2.5 uses
+EEPR4. Both run at 0.9, 1.5 and 2.2 Gb/s. The 512-byte zones name the
+16-block code in edge bank 0 and the 4 KiB zones the 96-block code in edge
+bank 1, so one bench can change between them without reloading a table.
+
+The files are written by ``dv/gen/gen_zones.c``. You build and run it from the
+repository root:
+
+.. code-block:: text
+
+   cc -O2 -std=c11 -Idv/model -o build/zones/gen_zones dv/gen/gen_zones.c \
+      dv/gen/wp_zone.c dv/model/wp_c*.c dv/model/wp_det.c dv/model/wp_fe.c \
+      dv/model/wp_ldpc.c dv/model/wp_mtr.c dv/model/wp_replay.c -lm
+   build/zones/gen_zones tests/cases/zones
+   build/zones/gen_zones --check tests/cases/zones/*.zone
+
+File format
+~~~~~~~~~~~
+
+Each line holds a name and a value, and ``#`` starts a comment. Register
+fields carry the field names of the register map (``AGC_TGT``, ``SYNC_TOL``),
+with the indexed fields written as ``TARGET_G0`` to ``TARGET_G4``,
+``EQ_TAP0`` to ``EQ_TAP9`` and ``DDNP0_PRED`` to ``DDNP7_BIAS``. Every
+register field must be present. Lines starting with ``CH_`` describe the
+channel the zone was tuned for, which the bench needs to generate matching
+samples.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Line
+     - Meaning
+   * - ``CH_KIND``
+     - ``tanh`` or ``lorentz``
+   * - ``CH_DENSITY``, ``CH_RATE``
+     - Normalized density and bit rate in Gb/s
+   * - ``CH_ADC_SCALE``
+     - ADC steps per unit of channel amplitude (the analog gain)
+   * - ``CH_SNR_DB``, ``CH_DC_FRAC``, ``CH_JITTER_FRAC``
+     - Reference noise the DDNP sets were estimated at
+   * - ``CH_GATE_LEAD``
+     - Bits between the read-gate rising edge and the first preamble bit
+
+Loading a zone in a bench
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/gen/wp_zone.c`` reads a zone file. Add it to the bench file list and
+import its entries over DPI-C. They take strings, ints and int arrays only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Entry
+     - Use
+   * - ``wp_zone_open(path)``
+     - Reads and checks a file, returns a handle or -1
+   * - ``wp_zone_field(h, name)``
+     - Value of one register field
+   * - ``wp_zone_channel(h, name)``
+     - Value of one ``CH_`` line (``CH_KIND`` gives 0 for tanh, 1 for
+       Lorentzian)
+   * - ``wp_zone_reg(h, offset)``
+     - Register word of the zone set at an offset from 0x00 to 0x6C, built
+       with the field macros of the register header
+   * - ``wp_zone_fe_cfg(h, cfg)``, ``wp_zone_det_cfg(h, first, table, cfg)``
+     - Front-end and detector settings arrays of the reference model
+   * - ``wp_zone_close(h)``
+     - Releases the handle
+
+You program a zone by writing ``wp_zone_reg(h, offset)`` to every shadow
+register and committing. Open the channel track with the ``CH_`` values and
+an ADC ratio of 2.4 / ``CH_RATE``, and raise the read gate ``CH_GATE_LEAD``
+bits before the first preamble bit.
+
+How the settings are derived
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The generator works from the documented channel responses (the tanh
+transition with T50/T equal to the density, and the Lorentzian pulse with
+PW50/T equal to the density), sampled at the bit centres.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Setting
+     - Rule
+   * - STEP
+     - 2.4 / rate times 2^14.
+   * - ADC scale, TA_THR
+     - The largest noiseless level plus three noise deviations, 30% above it,
+       must fit the largest TA threshold of 63. TA_THR sits 15% above that
+       level. TA_EXT is 32 samples.
+   * - AGC_TGT
+     - Preamble RMS at the bit centres at unit AGC gain. The ADC scale is
+       trimmed so that it is a whole number, because the gain after reset is
+       one and the acquisition loop is too slow on a weak preamble tone to
+       correct a large error.
+   * - AGC_SHIFT
+     - Tracking gain near 1/32 per beat at unit gain. ACQ_LEN equals PRE_LEN.
+   * - EQ_TAP0..9
+     - Least-squares fit of channel times taps to the target for random data,
+       with the best cursor delay, at the conditioned amplitude of four times
+       the ADC scale. The target is scaled as the equalizer chapter
+       prescribes.
+   * - EQ_MU
+     - A sign-error step of about 1/16 tap unit per beat for the mean input.
+   * - KP, KI
+     - The loop delay of 25 cycles in beats sets the proportional gain per
+       beat to 0.3 / delay in acquisition and half that in tracking, with
+       the integral gain at a quarter of its square. The detector slope is
+       measured on the equalized channel.
+   * - DDNP sets
+     - First-order predictor, weight 128/sigma and bias 8 ln(sigma) about the
+       mean, estimated per pattern from 409,600 equalized bits of the noisy
+       channel at the reference SNR of 20 dB.
+   * - DC_SHIFT
+     - Off for tanh, because the perpendicular signal carries DC. Six
+       (256 cycles) for Lorentzian.
+   * - Marks, SYNC_TOL
+     - The pair with the largest distance to every period-4 stream, to the
+       preamble running into the mark and to the other mark at BAK_OFF = 32.
+       The best distance is 5 (0x06B9 and 0x06C2), so SYNC_TOL is 2.
+   * - SYNC_WIN
+     - From qualification to the end of the primary mark, plus 8.
+   * - LEAD
+     - Two local iterations (the current one and the syndrome pass), the
+       final pass and 64 cycles, in bits at the zone rate.
+   * - Detector
+     - PMEM 32, SDET 8, SDEC 8, GBUD 4, LBUD 5.
+
+Results in the model
+~~~~~~~~~~~~~~~~~~~~
+
+``gen_zones --check`` runs each zone through the front-end model. A noiseless
+sector must sync on the primary mark and decode exactly through detector,
+decoder and release. For each 512-byte zone it then runs 1,000 trials at the
+reference noise with a random ADC phase and a frequency offset drawn from
+-0.3% to +0.3% on a 128-bit preamble. A trial is a hit if the primary mark is
+used and the delivered samples line up with the written codeword. Every miss
+is printed. The 4 KiB zones skip the trials, because the search does not
+depend on the sector size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Zone
+     - Noiseless sector
+     - First opportunity in 1,000 trials
+   * - tanh 0.9 Gb/s
+     - no sync (both sizes)
+     - 4.7%
+   * - tanh 1.5 Gb/s
+     - backup mark, truncated (512), no sync (4 KiB)
+     - 11.1%
+   * - tanh 2.2 Gb/s
+     - no sync (both sizes)
+     - 18.8%
+   * - Lorentzian 0.9 Gb/s
+     - exact (both sizes)
+     - 17.0%
+   * - Lorentzian 1.5 Gb/s
+     - exact (both sizes)
+     - 26.9%
+   * - Lorentzian 2.2 Gb/s
+     - no sync (both sizes)
+     - 17.3%
+
+No zone meets the target of 99%. The check ends with 32 passed and 14
+failed. Most misses are sectors whose preamble never qualifies. The rest are
+marks found one or two bits off, because the tentative decisions around the
+mark carry more than SYNC_TOL errors at the reference noise. The known causes
+are these.
+
+* With the exact PR(12321) output of the 1100 preamble (a tone of amplitude
+  8 at 135 degrees), the tentative decision rule locks onto 0101 from every
+  start history and every phase. It qualifies only when the tone reaches an
+  amplitude of about 32, so a least-squares equalizer cannot qualify a tanh
+  preamble without noise to knock the decisions loose.
+* At 2.2 Gb/s the zero-phase start lands near bit 120, so the tentative
+  decisions see the preamble at the ADC phase. EEPR4 qualifies at that phase
+  for about half of the phases only.
+* The timing chapter asks for bits 4 to 35 of the sector to be clear of
+  intersymbol interference, and the interface asks for the gate to rise
+  before the preamble. With a gate lead of 4 bits the noiseless Lorentzian
+  zone at 1.5 Gb/s missed 10 of 100 trials, against 2 of 100 with a lead of
+  0, which is why the zones use a lead of 0.
+* The reference noise of 20 dB is a choice of these zones. The
+  specification does not state the noise of the sync-mark statistic. At
+  30 dB the same zones reach 36% to 75%.

@@ -1,0 +1,791 @@
+/* Zone settings for the test channels */
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "../model/wp_model.h"
+#include "wp_zone.h"
+
+#define PI 3.14159265358979323846
+#define TAPS 10
+#define SPAN 48
+#define ADC_RATE 2.4
+#define CLOCK_GHZ 0.6
+
+/* Sector format and fixed choices */
+#define PRE_LEN 128
+#define BAK_OFF 32
+#define GATE_LEAD 0
+#define REFERENCE_SNR_DB 20.0
+#define DC_FRAC 0.10
+#define JITTER_FRAC 0.15
+#define TA_THR_MAX 63
+#define SCALE_MARGIN 1.3
+#define TA_MARGIN 1.15
+#define TA_EXT 32
+#define FE_LOOP_CYCLES 25
+#define LDPC_MARGIN_CYCLES 64
+#define NOISE_BITS 409600
+#define NOISE_BLOCK 4096
+
+/* Trials of the sync-mark statistic */
+#define TRIALS 1000
+#define TRIAL_FREQ 0.003
+#define TRIAL_CODE_BITS 480
+#define FIRST_OPPORTUNITY 0.99
+#ifndef PERIODIC_SET
+#define PERIODIC_SET 0xFFFF
+#endif
+
+typedef struct {
+  const char *name;
+  int kind;
+  double density;
+  int target[5];
+} channel_t;
+
+typedef struct {
+  const char *name;
+  int size4k, nb, mb, coded, ebank, iteration_cycles, final_cycles;
+  const char *code;
+} format_t;
+
+static const channel_t channels[2] = {
+    {"tanh", WP_CH_TANH, 1.5, {8, 16, 24, 16, 8}},
+    {"lorentz", WP_CH_LORENTZ, 2.5, {12, 24, 0, -24, -12}},
+};
+
+/* LDPC cycles per local iteration and final pass, from the decoder chapter */
+static const format_t formats[2] = {
+    {"512", 0, 16, 4, WP_D_512, 0, 77, 21, "code_512"},
+    {"4k", 1, 96, 8, WP_D_4K, 1, 290, 101, "code_4k"},
+};
+
+static const double rates[3] = {0.9, 1.5, 2.2};
+
+static int passed, failed;
+
+static void check(int ok, const char *what)
+{
+  if (ok) {
+    passed++;
+  } else {
+    failed++;
+    printf("gen_zones: FAIL %s\n", what);
+  }
+}
+
+/* ---- Channel response ---- */
+
+/* Transition response of the channel model, per its documented definition */
+static double transition(int kind, double density, double tau)
+{
+  if (kind == WP_CH_LORENTZ) {
+    double u = 2.0 * tau / density;
+    return 1.0 / (1.0 + u * u);
+  }
+  return 1.0 + tanh(log(3.0) * tau / density);
+}
+
+/* Bit response at offset tau from the bit centre, in units of the saturation or pulse peak */
+static double bit_response(const channel_t *ch, double tau)
+{
+  return (transition(ch->kind, ch->density, tau + 0.5) -
+          transition(ch->kind, ch->density, tau - 0.5)) / 2.0;
+}
+
+/* Largest noiseless signal level over every data pattern */
+static double signal_peak(const channel_t *ch)
+{
+  double peak = 0.0;
+
+  /* Sum the bit responses with the sign that adds up at each instant */
+  for (int step = 0; step < 64; step++) {
+    double t = step / 64.0, sum = 0.0;
+    for (int k = -SPAN; k <= SPAN; k++) sum += fabs(bit_response(ch, t - k));
+    if (sum > peak) peak = sum;
+  }
+  return peak;
+}
+
+/* RMS of the 1100 preamble at the bit centres */
+static double preamble_rms(const channel_t *ch)
+{
+  double power = 0.0;
+
+  for (int phase = 0; phase < 4; phase++) {
+    double y = 0.0;
+    for (int k = -200; k <= 200; k++) {
+      int bit = ((phase - k) % 4 + 4) % 4 < 2;
+      y += (bit ? 1.0 : -1.0) * bit_response(ch, (double)k);
+    }
+    power += y * y / 4.0;
+  }
+  return sqrt(power);
+}
+
+/* ---- Equalizer ---- */
+
+static int solve(double *a, double *b, int n)
+{
+  for (int i = 0; i < n; i++) {
+    int pivot = i;
+    for (int k = i + 1; k < n; k++)
+      if (fabs(a[k * n + i]) > fabs(a[pivot * n + i])) pivot = k;
+    if (fabs(a[pivot * n + i]) < 1e-12) return -1;
+    for (int j = 0; j < n; j++) {
+      double t = a[i * n + j];
+      a[i * n + j] = a[pivot * n + j];
+      a[pivot * n + j] = t;
+    }
+    double t = b[i];
+    b[i] = b[pivot];
+    b[pivot] = t;
+    for (int k = i + 1; k < n; k++) {
+      double f = a[k * n + i] / a[i * n + i];
+      for (int j = i; j < n; j++) a[k * n + j] -= f * a[i * n + j];
+      b[k] -= f * b[i];
+    }
+  }
+  for (int i = n - 1; i >= 0; i--) {
+    for (int j = i + 1; j < n; j++) b[i] -= a[i * n + j] * b[j];
+    b[i] /= a[i * n + i];
+  }
+  return 0;
+}
+
+/* Least-squares register taps (gain tap/32) for input amplitude amp; returns the cursor delay */
+static int design_equalizer(const channel_t *ch, double amp, int *taps, double *residual)
+{
+  double pulse[2 * SPAN + 1], best = -1.0;
+  int best_delay = -1;
+
+  for (int k = -SPAN; k <= SPAN; k++) pulse[k + SPAN] = amp * bit_response(ch, (double)k);
+
+  /* Fit every cursor delay and keep the smallest residual after rounding */
+  for (int delay = 0; delay < TAPS + 4; delay++) {
+    double a[TAPS * TAPS], b[TAPS], error = 0.0;
+    int rounded[TAPS];
+    memset(a, 0, sizeof(a));
+    memset(b, 0, sizeof(b));
+    for (int k = -SPAN + TAPS; k <= SPAN - 8; k++) {
+      double want = k - delay >= 0 && k - delay < 5 ? ch->target[k - delay] : 0.0;
+      for (int i = 0; i < TAPS; i++) {
+        b[i] += pulse[k - i + SPAN] * want;
+        for (int j = 0; j < TAPS; j++) a[i * TAPS + j] += pulse[k - i + SPAN] * pulse[k - j + SPAN];
+      }
+    }
+    if (solve(a, b, TAPS) != 0) continue;
+    for (int i = 0; i < TAPS; i++) {
+      double v = floor(b[i] * 32.0 + 0.5);
+      rounded[i] = (int)(v > 127 ? 127 : (v < -128 ? -128 : v));
+    }
+    for (int k = -SPAN + TAPS; k <= SPAN - 8; k++) {
+      double y = 0.0, want = k - delay >= 0 && k - delay < 5 ? ch->target[k - delay] : 0.0;
+      for (int i = 0; i < TAPS; i++) y += rounded[i] / 32.0 * pulse[k - i + SPAN];
+      error += (y - want) * (y - want);
+    }
+    if (best < 0.0 || error < best) {
+      best = error;
+      best_delay = delay;
+      memcpy(taps, rounded, sizeof(rounded));
+    }
+  }
+  *residual = best;
+  return best_delay;
+}
+
+/* ---- Timing detector gain ---- */
+
+/* Mueller and Muller output per beat for a sampling offset of tau bits, random data */
+static double detector_output(const channel_t *ch, double amp, const int *taps, int delay,
+                              double tau)
+{
+  enum { BITS = 20000 };
+  static int x[BITS];
+  static double ag[BITS], y[BITS], z[BITS];
+  unsigned int state = 12345u;
+  double sum = 0.0;
+  int beats = 0;
+
+  for (int k = 0; k < BITS; k++) {
+    state = state * 1103515245u + 12345u;
+    x[k] = (state >> 16) & 1 ? 1 : -1;
+  }
+  for (int k = SPAN; k < BITS - SPAN; k++) {
+    ag[k] = 0.0;
+    for (int j = -SPAN; j <= SPAN; j++) ag[k] += amp * x[k - j] * bit_response(ch, j + tau);
+  }
+  for (int k = 2 * SPAN; k < BITS - SPAN; k++) {
+    y[k] = z[k] = 0.0;
+    for (int i = 0; i < TAPS; i++) y[k] += taps[i] / 32.0 * ag[k - i];
+    for (int m = 0; m < 5; m++) z[k] += ch->target[m] * x[k - delay - m];
+  }
+  for (int k = 2 * SPAN + 4; k + 4 < BITS - SPAN; k += 4) {
+    for (int j = 0; j < 4; j++) sum += y[k + j] * z[k + j - 1] - y[k + j - 1] * z[k + j];
+    beats++;
+  }
+  return sum / beats;
+}
+
+/* ---- Noise statistics for the DDNP sets ---- */
+
+typedef struct {
+  double sum_xx[8], sum_xy[8], sum_yy[8];
+  long count[8];
+  double mean_abs_input;
+  double mse;
+} noise_stats_t;
+
+/* Equalized noise of the channel sampled at the bit centres at the reference SNR */
+static void measure_noise(const channel_t *ch, double adc_scale, const int *taps, int delay,
+                          noise_stats_t *stats)
+{
+  static char bits[NOISE_BITS], samples[NOISE_BITS];
+  static double noise[NOISE_BITS];
+  unsigned int state = 777u;
+  long inputs = 0, outputs = 0;
+  int h = wp_ch_open(99), n = 0, x[TAPS];
+
+  memset(stats, 0, sizeof(*stats));
+  wp_ch_set(h, WP_CHP_KIND, ch->kind);
+  wp_ch_set(h, WP_CHP_DENSITY, ch->density);
+  wp_ch_set(h, WP_CHP_RATIO, 1.0);
+  wp_ch_set(h, WP_CHP_PHASE, 0.5);
+  wp_ch_set(h, WP_CHP_SNR_DB, REFERENCE_SNR_DB);
+  wp_ch_set(h, WP_CHP_DC_FRAC, DC_FRAC);
+  wp_ch_set(h, WP_CHP_JITTER_FRAC, JITTER_FRAC);
+  wp_ch_set(h, WP_CHP_ADC_SCALE, adc_scale);
+
+  /* Push sector-sized blocks, each with its own DC level, one sample per bit */
+  for (int k = 0; k < NOISE_BITS; k++) {
+    state = state * 1103515245u + 12345u;
+    bits[k] = (char)((state >> 16) & 1);
+  }
+  for (int first = 0; first < NOISE_BITS; first += NOISE_BLOCK) {
+    wp_ch_push(h, bits + first, NOISE_BLOCK);
+    n += wp_ch_pull(h, samples + n, NOISE_BITS - n);
+  }
+  wp_ch_close(h);
+
+  /* Equalize as the front end does at unit gain and take the noise */
+  memset(x, 0, sizeof(x));
+  for (int k = 0; k < n; k++) {
+    long long acc = 0;
+    double ideal = 0.0, y;
+    int in = 4 * samples[k];
+    memmove(x + 1, x, sizeof(int) * (TAPS - 1));
+    x[0] = in > 127 ? 127 : in;
+    stats->mean_abs_input += abs(x[0]);
+    inputs++;
+    noise[k] = 0.0;
+    if (k < TAPS + delay + 8) continue;
+    for (int i = 0; i < TAPS; i++) acc += 4LL * taps[i] * x[i];
+    y = (double)((acc + 64) >> 7);
+    y = y > 127 ? 127 : (y < -128 ? -128 : y);
+    for (int m = 0; m < 5; m++) ideal += ch->target[m] * (2 * bits[k - delay - m] - 1);
+    noise[k] = y - ideal;
+    stats->mse += noise[k] * noise[k];
+    outputs++;
+    if (k < TAPS + delay + 9) continue;
+
+    /* Condition on the three newest bits of the branch */
+    {
+      int c = bits[k - delay] | bits[k - delay - 1] << 1 | bits[k - delay - 2] << 2;
+      stats->sum_xx[c] += noise[k - 1] * noise[k - 1];
+      stats->sum_xy[c] += noise[k - 1] * noise[k];
+      stats->sum_yy[c] += noise[k] * noise[k];
+      stats->count[c]++;
+    }
+  }
+  stats->mean_abs_input /= inputs;
+  stats->mse /= outputs;
+}
+
+/* ---- Sync marks ---- */
+
+static int distance16(unsigned int a, unsigned int b)
+{
+  unsigned int d = (a ^ b) & 0xffffu;
+  int n = 0;
+  while (d) {
+    n += d & 1;
+    d >>= 1;
+  }
+  return n;
+}
+
+/* Smallest distance of a mark to every 16-bit window of the given stream except one position */
+static int stream_distance(unsigned int mark, const unsigned char *stream, int n, int skip_end)
+{
+  int best = 16;
+  unsigned int window = 0;
+
+  for (int p = 0; p < n; p++) {
+    window = ((window << 1) | stream[p]) & 0xffffu;
+    if (p >= 15 && p != skip_end) {
+      int d = distance16(window, mark);
+      if (d < best) best = d;
+    }
+  }
+  return best;
+}
+
+/* Distance of a mark to every period-4 stream, which covers the preamble and stuck decisions */
+static int periodic_distance(unsigned int mark)
+{
+  unsigned char stream[40];
+  int best = 16;
+
+  for (int pattern = 0; pattern < 16; pattern++) {
+    if (!((PERIODIC_SET >> pattern) & 1)) continue;
+    for (int p = 0; p < 40; p++) stream[p] = (unsigned char)((pattern >> (p % 4)) & 1);
+    int d = stream_distance(mark, stream, 40, -1);
+    if (d < best) best = d;
+  }
+  return best;
+}
+
+/* Sector head as written: preamble tail, primary mark, zero gap, backup mark, zeros */
+static int head_stream(unsigned int pri, unsigned int bak, unsigned char *stream, int *pri_end,
+                       int *bak_end)
+{
+  int n = 0;
+
+  for (int i = 0; i < 32; i++) stream[n++] = (unsigned char)(i % 4 < 2);
+  for (int i = 15; i >= 0; i--) stream[n++] = (unsigned char)((pri >> i) & 1);
+  *pri_end = n - 1;
+  for (int i = 16; i < BAK_OFF; i++) stream[n++] = 0;
+  for (int i = 15; i >= 0; i--) stream[n++] = (unsigned char)((bak >> i) & 1);
+  *bak_end = n - 1;
+  for (int i = 0; i < 16; i++) stream[n++] = 0;
+  return n;
+}
+
+/* Pick the marks with the largest distance to everything the search can see but themselves */
+static int choose_marks(unsigned int *pri_out, unsigned int *bak_out)
+{
+  unsigned char stream[160];
+  int best_pri = -1, best = -1, pri_end, bak_end, n;
+
+  for (unsigned int m = 0; m < 0x10000u; m++) {
+    int d = periodic_distance(m);
+    n = head_stream(m, 0, stream, &pri_end, &bak_end);
+    int e = stream_distance(m, stream, bak_end - 16, pri_end);
+    if (e < d) d = e;
+    if (d > best) {
+      best = d;
+      best_pri = (int)m;
+    }
+  }
+  *pri_out = (unsigned int)best_pri;
+
+  best = -1;
+  for (unsigned int m = 0; m < 0x10000u; m++) {
+    int d = periodic_distance(m);
+    n = head_stream(*pri_out, m, stream, &pri_end, &bak_end);
+    int e = stream_distance(m, stream, n, bak_end);
+    if (e < d) d = e;
+    e = stream_distance(*pri_out, stream, n, pri_end);
+    if (e < d) d = e;
+    if (d > best) {
+      best = d;
+      *bak_out = m;
+    }
+  }
+  return best;
+}
+
+/* ---- Zone design ---- */
+
+typedef struct {
+  double adc_scale;
+  int taps[TAPS], delay, agc_tgt, agc_shift, eq_mu;
+  int kp_acq, ki_acq, kp_trk, ki_trk, ta_thr, dc_shift, step;
+  int pred[8], weight[8], bias[8];
+  double residual, kd, mse, peak, rms;
+} design_t;
+
+static int clamp_int(int v, int lo, int hi)
+{
+  return v < lo ? lo : (v > hi ? hi : v);
+}
+
+static int log2_round(double v)
+{
+  return (int)floor(log2(v) + 0.5);
+}
+
+static void design_zone(const channel_t *ch, double rate, design_t *d)
+{
+  noise_stats_t stats;
+  double ratio = ADC_RATE / rate, sigma_total = pow(10.0, -REFERENCE_SNR_DB / 20.0);
+  double loop_beats = FE_LOOP_CYCLES * rate / ADC_RATE, alpha, beta, sum_log = 0.0, z_power = 0.0;
+  double sigma[8];
+
+  memset(d, 0, sizeof(*d));
+  d->peak = signal_peak(ch);
+  d->rms = preamble_rms(ch);
+  d->step = (int)lrint(ratio * 16384.0);
+
+  /* ADC scale: the TA threshold must clear the largest normal cycle mean, and the AGC
+     target must come out as a whole number at unit gain */
+  {
+    double level = d->peak + 3.0 * sigma_total;
+    double scale = TA_THR_MAX / (4.0 * SCALE_MARGIN * level);
+    d->agc_tgt = (int)floor(4.0 * scale * d->rms);
+    d->adc_scale = d->agc_tgt / (4.0 * d->rms);
+    d->ta_thr = clamp_int((int)ceil(4.0 * d->adc_scale * TA_MARGIN * level), 1, TA_THR_MAX);
+  }
+
+  /* Equalizer for the conditioned amplitude at unit AGC gain */
+  d->delay = design_equalizer(ch, 4.0 * d->adc_scale, d->taps, &d->residual);
+
+  /* Timing loop: the loop delay sets the gains, the detector slope converts them */
+  d->kd = fabs(detector_output(ch, 4.0 * d->adc_scale, d->taps, d->delay, 0.02) -
+               detector_output(ch, 4.0 * d->adc_scale, d->taps, d->delay, -0.02)) / 0.04;
+  alpha = 0.3 / loop_beats;
+  beta = alpha * alpha / 4.0;
+  d->kp_acq = clamp_int(log2_round(4.0 * d->kd * 256.0 / (alpha * 2097152.0 * ratio)), 0, 15);
+  d->ki_acq = clamp_int(log2_round(4.0 * d->kd * 16.0 / (beta * 2097152.0 * ratio)), 0, 15);
+  alpha /= 2.0;
+  beta = alpha * alpha / 4.0;
+  d->kp_trk = clamp_int(log2_round(4.0 * d->kd * 256.0 / (alpha * 2097152.0 * ratio)), 0, 15);
+  d->ki_trk = clamp_int(log2_round(4.0 * d->kd * 16.0 / (beta * 2097152.0 * ratio)), 0, 15);
+
+  /* AGC tracking gain near 1/32 per beat at unit gain */
+  for (int m = 0; m < 5; m++) z_power += ch->target[m] * ch->target[m];
+  d->agc_shift = clamp_int(log2_round(4.0 * z_power * 32.0 / 65536.0), 0, 15);
+
+  /* Noise statistics and the LMS step of about 1/16 tap unit per beat */
+  measure_noise(ch, d->adc_scale, d->taps, d->delay, &stats);
+  d->mse = stats.mse;
+  d->eq_mu = clamp_int(log2_round(0.0625 * 16384.0 / (4.0 * stats.mean_abs_input)), 0, 15);
+
+  /* DDNP sets: first-order predictor, weight 128/sigma, log-sigma bias */
+  for (int c = 0; c < 8; c++) {
+    double p = stats.sum_xx[c] > 0 ? stats.sum_xy[c] / stats.sum_xx[c] : 0.0, var;
+    d->pred[c] = clamp_int((int)lrint(32.0 * p), -32, 31);
+    p = d->pred[c] / 32.0;
+    var = (stats.sum_yy[c] - 2.0 * p * stats.sum_xy[c] + p * p * stats.sum_xx[c]) / stats.count[c];
+    d->weight[c] = clamp_int((int)lrint(128.0 / sqrt(var)), 1, 63);
+    sigma[c] = 128.0 / d->weight[c];
+    sum_log += log(sigma[c]);
+  }
+  for (int c = 0; c < 8; c++)
+    d->bias[c] = clamp_int((int)lrint(8.0 * (log(sigma[c]) - sum_log / 8.0)), -32, 31);
+}
+
+/* ---- Zone files ---- */
+
+static void zone_name(char *name, size_t size, const channel_t *ch, double rate,
+                      const format_t *format)
+{
+  snprintf(name, size, "%s_%04d_%s", ch->name, (int)lrint(rate * 1000.0), format->name);
+}
+
+static int write_zone(const char *dir, const channel_t *ch, double rate, const format_t *format,
+                      const design_t *d, unsigned int pri, unsigned int bak, int tol)
+{
+  char name[64], path[512];
+  FILE *f;
+  int qual = PRE_LEN >> 3, lead_cycles, lead;
+
+  zone_name(name, sizeof(name), ch, rate, format);
+  snprintf(path, sizeof(path), "%s/%s.zone", dir, name);
+  f = fopen(path, "w");
+  if (!f) {
+    fprintf(stderr, "gen_zones: cannot write %s\n", path);
+    return -1;
+  }
+
+  /* Lead: finish one local iteration, the syndrome pass, the final pass and the front end */
+  lead_cycles = 2 * format->iteration_cycles + format->final_cycles + LDPC_MARGIN_CYCLES;
+  lead = (int)ceil(lead_cycles * rate / CLOCK_GHZ);
+
+  fprintf(f, "# Generated by dv/gen/gen_zones.c, run: build/zones/gen_zones tests/cases/zones\n");
+  fprintf(f, "# %s channel at normalized density %.1f, %.1f Gb/s, %s sectors, target",
+          ch->kind == WP_CH_TANH ? "Tanh" : "Lorentzian", ch->density, rate,
+          format->size4k ? "4 KiB" : "512-byte");
+  for (int m = 0; m < 5; m++) fprintf(f, " %d", ch->target[m]);
+  fprintf(f, "\n# Equalizer residual %.2f, equalized noise power %.1f at %.0f dB\n", d->residual,
+          d->mse, REFERENCE_SNR_DB);
+
+  /* Channel the zone was tuned for */
+  fprintf(f, "CH_KIND %s\n", ch->kind == WP_CH_TANH ? "tanh" : "lorentz");
+  fprintf(f, "CH_DENSITY %.2f\nCH_RATE %.2f\nCH_ADC_SCALE %.4f\n", ch->density, rate,
+          d->adc_scale);
+  fprintf(f, "CH_SNR_DB %.1f\nCH_DC_FRAC %.2f\nCH_JITTER_FRAC %.2f\nCH_GATE_LEAD %d\n",
+          REFERENCE_SNR_DB, DC_FRAC, JITTER_FRAC, GATE_LEAD);
+
+  /* Format */
+  fprintf(f, "SIZE4K %d\nNB %d\nMB %d\nPPER 0\nEBANK %d\n", format->size4k, format->nb,
+          format->mb, format->ebank);
+  fprintf(f, "BC_EN 0\nBC_BANK 0\nBT_EN 0\nBT_BANK 0\nSCR_EN 1\nPRE_EN 0\n");
+  fprintf(f, "BC_M 0\nBC_N 0\nBT_LEN 1\nSCR_SEED 0x2468\nCODED %d\n", format->coded);
+  for (int m = 0; m < 5; m++) fprintf(f, "TARGET_G%d %d\n", m, ch->target[m]);
+
+  /* Detector */
+  for (int c = 0; c < 8; c++)
+    fprintf(f, "DDNP%d_PRED %d\nDDNP%d_WEIGHT %d\nDDNP%d_BIAS %d\n", c, d->pred[c], c,
+            d->weight[c], c, d->bias[c]);
+  fprintf(f, "PMEM 32\nSDET 8\nSDEC 8\nGBUD 4\nLBUD 5\n");
+
+  /* Front end */
+  fprintf(f, "DC_SHIFT %d\nMRA 0\nTA_THR %d\nTA_EXT %d\n", d->dc_shift, d->ta_thr, TA_EXT);
+  fprintf(f, "STEP %d\nKP_ACQ %d\nKI_ACQ %d\nKP_TRK %d\nKI_TRK %d\n", d->step, d->kp_acq,
+          d->ki_acq, d->kp_trk, d->ki_trk);
+  fprintf(f, "ACQ_LEN %d\nAGC_TGT %d\nAGC_SHIFT %d\nEQ_MU %d\nEQ_FREEZE 0\n", PRE_LEN,
+          d->agc_tgt, d->agc_shift, d->eq_mu);
+  for (int i = 0; i < TAPS; i++) fprintf(f, "EQ_TAP%d %d\n", i, d->taps[i]);
+
+  /* Framing */
+  fprintf(f, "SYNC_PRI 0x%04X\nSYNC_BAK 0x%04X\nPRE_LEN %d\nSYNC_TOL %d\n", pri, bak, PRE_LEN,
+          tol);
+  fprintf(f, "SYNC_WIN %d\nBAK_OFF %d\nLEAD %d\nSTART %u\n",
+          PRE_LEN + 16 + GATE_LEAD + 2 - qual + 8, BAK_OFF, lead, bak & 15u);
+  fclose(f);
+  printf("gen_zones: wrote %s\n", path);
+  return 0;
+}
+
+static int generate(const char *dir)
+{
+  unsigned int pri = 0, bak = 0;
+  int distance = choose_marks(&pri, &bak), tol = (distance - 1) / 2;
+
+  printf("gen_zones: marks 0x%04X and 0x%04X, distance %d, tolerance %d\n", pri, bak, distance,
+         tol);
+  for (int c = 0; c < 2; c++) {
+    for (int r = 0; r < 3; r++) {
+      design_t d;
+      design_zone(&channels[c], rates[r], &d);
+      d.dc_shift = channels[c].kind == WP_CH_LORENTZ ? 6 : 0;
+      printf("gen_zones: %s %.1f Gb/s: ADC scale %.3f, peak %.3f, preamble RMS %.3f, Kd %.0f, "
+             "residual %.2f, noise %.1f\n",
+             channels[c].name, rates[r], d.adc_scale, d.peak, d.rms, d.kd, d.residual, d.mse);
+      for (int s = 0; s < 2; s++)
+        if (write_zone(dir, &channels[c], rates[r], &formats[s], &d, pri, bak, tol) != 0)
+          return 1;
+    }
+  }
+  return 0;
+}
+
+/* ---- Checks in the model ---- */
+
+typedef struct {
+  int done, status, backup, sync_err, beats;
+  char samples[WP_CW_BITS_MAX], erase[WP_CW_BITS_MAX];
+} read_t;
+
+static char track_bits[WP_CW_BITS_MAX + 4096];
+static char track_samples[4 * (WP_CW_BITS_MAX + 4096)];
+
+/* Write a sector behind a random gap and read it through the front-end model */
+static int read_sector(int zone, const int *cfg, const char *c_media, int n, int noiseless,
+                       double phase, double freq, unsigned int seed, int gap, read_t *out,
+                       int *sector_start)
+{
+  double rate = wp_zone_channel(zone, "CH_RATE"), ratio = ADC_RATE / rate;
+  int lead = (int)wp_zone_channel(zone, "CH_GATE_LEAD"), len = 0, count, h, fe, fe_out[WP_FO_COUNT];
+  unsigned int state = seed * 2654435761u + 1u;
+  long long cycle, limit;
+
+  /* Random gap, then the sector with a short postamble */
+  for (int i = 0; i < gap; i++) {
+    state = state * 1103515245u + 12345u;
+    track_bits[len++] = (char)((state >> 16) & 1);
+  }
+  *sector_start = len;
+  len += wp_sector_nrz(cfg[WP_FC_PRE_LEN], cfg[WP_FC_SYNC_PRI], cfg[WP_FC_SYNC_BAK],
+                       cfg[WP_FC_BAK_OFF], c_media, n, 0, 64, track_bits + len);
+
+  h = wp_ch_open(seed);
+  wp_ch_set(h, WP_CHP_KIND, wp_zone_channel(zone, "CH_KIND"));
+  wp_ch_set(h, WP_CHP_DENSITY, wp_zone_channel(zone, "CH_DENSITY"));
+  wp_ch_set(h, WP_CHP_RATIO, ratio);
+  wp_ch_set(h, WP_CHP_SNR_DB, wp_zone_channel(zone, "CH_SNR_DB"));
+  wp_ch_set(h, WP_CHP_DC_FRAC, wp_zone_channel(zone, "CH_DC_FRAC"));
+  wp_ch_set(h, WP_CHP_JITTER_FRAC, wp_zone_channel(zone, "CH_JITTER_FRAC"));
+  wp_ch_set(h, WP_CHP_ADC_SCALE, wp_zone_channel(zone, "CH_ADC_SCALE"));
+  wp_ch_set(h, WP_CHP_NOISELESS, noiseless);
+  wp_ch_set(h, WP_CHP_PHASE, phase);
+  wp_ch_set(h, WP_CHP_FREQ_OFFSET, freq);
+  wp_ch_push(h, track_bits, len);
+  count = wp_ch_drain(h, track_samples, (int)sizeof(track_samples));
+  wp_ch_close(h);
+
+  /* Gate from a few bits before the preamble until the done pulse */
+  memset(out, 0, sizeof(*out));
+  fe = wp_fe_open();
+  limit = count / 4 + 400;
+  for (cycle = 0; cycle < limit && !out->done; cycle++) {
+    double bit = cycle * 4.0 / (ratio * (1.0 + freq));
+    int gate = bit >= *sector_start - lead && cycle < count / 4;
+    int word = cycle < count / 4 ? wp_adc_word(track_samples + 4 * cycle) : 0;
+    wp_fe_cycle(fe, cfg, word, gate, fe_out);
+    if (fe_out[WP_FO_BEAT_VALID]) {
+      int b = fe_out[WP_FO_BEAT_INDEX];
+      for (int j = 0; j < 4 && 4 * b + j < WP_CW_BITS_MAX; j++) {
+        out->samples[4 * b + j] = (char)fe_out[WP_FO_BEAT_DATA0 + j];
+        out->erase[4 * b + j] = (char)((fe_out[WP_FO_BEAT_ERASE] >> j) & 1);
+      }
+      out->beats++;
+    }
+    if (fe_out[WP_FO_DONE_VALID]) {
+      out->done = 1;
+      out->status = fe_out[WP_FO_DONE_STATUS];
+      out->backup = fe_out[WP_FO_DONE_BACKUP];
+      out->sync_err = fe_out[WP_FO_SYNC_ERR];
+    }
+  }
+  wp_fe_close(fe);
+  return out->done ? 0 : -1;
+}
+
+/* Codeword offset of the delivered samples against the written bits, -9 if none fits */
+static int alignment(const int *target, const read_t *r, const char *nrz, int n)
+{
+  double best = -1.0;
+  int best_shift = -9;
+
+  for (int shift = -3; shift <= 3; shift++) {
+    double error = 0.0;
+    for (int i = 8; i < n - 8; i++) {
+      double ideal = 0.0;
+      for (int m = 0; m < 5; m++) ideal += target[m] * (2 * nrz[i + shift - m] - 1);
+      error += (r->samples[i] - ideal) * (r->samples[i] - ideal);
+    }
+    if (best < 0.0 || error < best) {
+      best = error;
+      best_shift = shift;
+    }
+  }
+  return best_shift;
+}
+
+/* A noiseless sector qualifies, syncs on the primary mark and decodes exactly */
+static void check_noiseless(int zone, const char *name)
+{
+  static wp_code_t code;
+  static unsigned char u[WP_D_4K], c[WP_CW_BITS_MAX], back[WP_D_4K];
+  static char cm[WP_CW_BITS_MAX];
+  static read_t r;
+  char path[256], what[400];
+  int cfg[WP_FC_COUNT], det[WP_DC_COUNT], status[WP_RS_COUNT], start, n, d, coded;
+  int size4k = wp_zone_field(zone, "SIZE4K"), seed = wp_zone_field(zone, "SCR_SEED");
+
+  snprintf(path, sizeof(path), "tests/cases/%s.code", size4k ? "code_4k" : "code_512");
+  if (wp_code_load(&code, path) != 0) {
+    snprintf(what, sizeof(what), "%s: code %s loads", name, path);
+    check(0, what);
+    return;
+  }
+  code.pper = wp_zone_field(zone, "PPER");
+  n = code.nb * WP_Z;
+  d = size4k ? WP_D_4K : WP_D_512;
+  for (int i = 0; i < d; i++) u[i] = (unsigned char)(rand() & 1);
+  coded = wp_write_codeword(&code, NULL, wp_zone_field(zone, "SCR_EN"), seed, u, d, c);
+  for (int i = 0; i < n; i++) cm[i] = (char)c[i];
+  wp_zone_fe_cfg(zone, cfg);
+  wp_zone_det_cfg(zone, 1, NULL, det);
+
+  if (read_sector(zone, cfg, cm, n, 1, 0.3, 0.0, 5u, 300, &r, &start) != 0) {
+    snprintf(what, sizeof(what), "%s: noiseless sector ends", name);
+    check(0, what);
+    return;
+  }
+  printf("gen_zones: %s noiseless status %d, backup %d, mark mismatches %d, %d beats\n", name,
+         r.status, r.backup, r.sync_err, r.beats);
+  snprintf(what, sizeof(what), "%s: CODED matches the write chain", name);
+  check(coded == wp_zone_field(zone, "CODED"), what);
+  snprintf(what, sizeof(what), "%s: noiseless sector syncs on the primary mark", name);
+  check(r.status == WP_FE_OK && !r.backup && r.beats == n / 4, what);
+  if (r.status != WP_FE_OK) return;
+  wp_replay_sector(&code, NULL, det, wp_zone_field(zone, "SCR_EN"), seed, d,
+                   wp_zone_field(zone, "LBUD"), wp_zone_field(zone, "GBUD"), -1, r.samples,
+                   r.erase, back, NULL, status);
+  printf("gen_zones: %s noiseless decode converged %d in %d global, %d local iterations\n", name,
+         status[WP_RS_CONVERGED], status[WP_RS_GLOBAL], status[WP_RS_ITERS]);
+  snprintf(what, sizeof(what), "%s: noiseless sector decodes exactly", name);
+  check(status[WP_RS_CONVERGED] && memcmp(u, back, (size_t)d) == 0, what);
+}
+
+/* The primary mark is found at its first opportunity in random phase and frequency */
+static void check_sync(int zone, const char *name, int trials)
+{
+  static char cm[TRIAL_CODE_BITS];
+  static read_t r;
+  int cfg[WP_FC_COUNT], target[5], hits = 0, start;
+  char what[160];
+
+  wp_zone_fe_cfg(zone, cfg);
+  for (int m = 0; m < 5; m++) target[m] = cfg[WP_FC_G0 + m];
+
+  /* End each trial one block after the mark */
+  cfg[WP_FC_NB] = 1;
+  for (int t = 0; t < trials; t++) {
+    unsigned int seed = 1000u + (unsigned int)t;
+    double phase = 4.0 * (rand() / (RAND_MAX + 1.0));
+    double freq = TRIAL_FREQ * (2.0 * (rand() / (RAND_MAX + 1.0)) - 1.0);
+    int shift = -9, ended;
+    for (int i = 0; i < TRIAL_CODE_BITS; i++) cm[i] = (char)(rand() & 1);
+    ended = read_sector(zone, cfg, cm, TRIAL_CODE_BITS, 0, phase, freq, seed, 200, &r, &start);
+    if (ended == 0 && r.status == WP_FE_OK)
+      shift = alignment(target, &r, track_bits + start + cfg[WP_FC_PRE_LEN] + cfg[WP_FC_BAK_OFF] + 16,
+                        WP_Z);
+    if (ended == 0 && r.status == WP_FE_OK && !r.backup && shift == 0) {
+      hits++;
+    } else {
+      printf("gen_zones: %s miss in trial %d: phase %.3f, offset %+.4f%%, status %d, backup %d, "
+             "mismatches %d, offset %d\n",
+             name, t, phase, 100.0 * freq, ended == 0 ? r.status : -1, r.backup, r.sync_err,
+             shift);
+    }
+    if ((t + 1) % 250 == 0) printf("gen_zones: %s %d trials, %d hits\n", name, t + 1, hits);
+  }
+  printf("gen_zones: %s primary mark at the first opportunity in %d of %d trials (%.1f%%)\n", name,
+         hits, trials, 100.0 * hits / trials);
+  snprintf(what, sizeof(what), "%s: primary mark at the first opportunity in at least 99%%", name);
+  check(hits >= FIRST_OPPORTUNITY * trials, what);
+}
+
+static int check_zones(int count, char **paths, int trials)
+{
+  for (int i = 0; i < count; i++) {
+    const char *name = strrchr(paths[i], '/') ? strrchr(paths[i], '/') + 1 : paths[i];
+    int zone = wp_zone_open(paths[i]);
+    char what[160];
+    snprintf(what, sizeof(what), "%s: zone file loads", name);
+    check(zone >= 0, what);
+    if (zone < 0) continue;
+    printf("gen_zones: checking %s\n", name);
+    check_noiseless(zone, name);
+
+    /* Sync statistics do not depend on the sector size, so 4 KiB zones skip them */
+    if (trials > 0 && !wp_zone_field(zone, "SIZE4K")) check_sync(zone, name, trials);
+    wp_zone_close(zone);
+  }
+  printf("gen_zones: %d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
+
+int main(int argc, char **argv)
+{
+  srand(1);
+  if (argc >= 3 && strcmp(argv[1], "--check") == 0) {
+    int trials = TRIALS, first = 2;
+    if (argc >= 4 && strcmp(argv[2], "--trials") == 0) {
+      trials = atoi(argv[3]);
+      first = 4;
+    }
+    return check_zones(argc - first, argv + first, trials);
+  }
+  if (argc != 2) {
+    fprintf(stderr, "usage: gen_zones DIR | gen_zones --check [--trials N] ZONE...\n");
+    return 2;
+  }
+  return generate(argv[1]);
+}
