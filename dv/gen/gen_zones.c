@@ -34,9 +34,6 @@
 #define TRIAL_FREQ 0.003
 #define TRIAL_CODE_BITS 480
 #define FIRST_OPPORTUNITY 0.99
-#ifndef PERIODIC_SET
-#define PERIODIC_SET 0xFFFF
-#endif
 
 typedef struct {
   const char *name;
@@ -339,7 +336,6 @@ static int periodic_distance(unsigned int mark)
   int best = 16;
 
   for (int pattern = 0; pattern < 16; pattern++) {
-    if (!((PERIODIC_SET >> pattern) & 1)) continue;
     for (int p = 0; p < 40; p++) stream[p] = (unsigned char)((pattern >> (p % 4)) & 1);
     int d = stream_distance(mark, stream, 40, -1);
     if (d < best) best = d;
