@@ -260,8 +260,8 @@ double wp_ch_ideal(int h, double t)
   return head_signal(ch, t, 0);
 }
 
-/* One ADC sample at sample index n */
-static int adc_sample(channel_t *ch, long long n)
+/* One ADC sample at sample index n, and its value in ADC steps before rounding */
+static int adc_sample(channel_t *ch, long long n, double *analog)
 {
   double bit_period = ch->param[WP_CHP_RATIO] * (1.0 + ch->param[WP_CHP_FREQ_OFFSET]);
   double t = ((double)n + ch->param[WP_CHP_PHASE]) / bit_period;
@@ -281,6 +281,8 @@ static int adc_sample(channel_t *ch, long long n)
   y += ch->sigma_white * rng_gaussian(ch);
 
   /* Quantize to the 6-bit ADC range */
+  if (analog)
+    *analog = y * ch->param[WP_CHP_ADC_SCALE];
   v = floor(y * ch->param[WP_CHP_ADC_SCALE] + 0.5);
   if (v < ADC_MIN)
     v = ADC_MIN;
@@ -290,7 +292,7 @@ static int adc_sample(channel_t *ch, long long n)
 }
 
 /* Generate samples while time stays below the limit in bit periods */
-static int generate(channel_t *ch, char *samples, int max, double limit)
+static int generate(channel_t *ch, char *samples, double *analog, int max, double limit)
 {
   double bit_period = ch->param[WP_CHP_RATIO] * (1.0 + ch->param[WP_CHP_FREQ_OFFSET]);
   int count = 0;
@@ -299,7 +301,8 @@ static int generate(channel_t *ch, char *samples, int max, double limit)
     double t = ((double)ch->next_sample + ch->param[WP_CHP_PHASE]) / bit_period;
     if (t >= limit)
       break;
-    samples[count++] = (char)adc_sample(ch, ch->next_sample);
+    samples[count] = (char)adc_sample(ch, ch->next_sample, analog ? analog + count : NULL);
+    count++;
     ch->next_sample++;
   }
   return count;
@@ -311,7 +314,7 @@ int wp_ch_pull(int h, char *samples, int max)
 
   if (!ch || ch->n_bits == 0)
     return 0;
-  return generate(ch, samples, max, (double)(ch->n_bits - ch->span - 1));
+  return generate(ch, samples, NULL, max, (double)(ch->n_bits - ch->span - 1));
 }
 
 int wp_ch_drain(int h, char *samples, int max)
@@ -320,7 +323,16 @@ int wp_ch_drain(int h, char *samples, int max)
 
   if (!ch || ch->n_bits == 0)
     return 0;
-  return generate(ch, samples, max, (double)ch->n_bits);
+  return generate(ch, samples, NULL, max, (double)ch->n_bits);
+}
+
+int wp_ch_drain_analog(int h, char *samples, double *analog, int max)
+{
+  channel_t *ch = channel_of(h);
+
+  if (!ch || ch->n_bits == 0)
+    return 0;
+  return generate(ch, samples, analog, max, (double)ch->n_bits);
 }
 
 int wp_adc_word(const char *four)
@@ -417,6 +429,15 @@ static int solve(double *a, double *b, int n)
 
 int wp_eq_design(int kind, double density, double amplitude, const int *target, int *taps)
 {
+  double gains[10];
+  int delay;
+
+  return wp_eq_design_real(kind, density, amplitude, target, taps, gains, &delay);
+}
+
+int wp_eq_design_real(int kind, double density, double amplitude, const int *target, int *taps,
+                      double *gains, int *best_delay)
+{
   enum { SPAN = 48, NTAP = 10 };
   channel_t probe;
   double pulse[2 * SPAN + 1], best_err = -1.0;
@@ -466,6 +487,8 @@ int wp_eq_design(int kind, double density, double amplitude, const int *target, 
     if (best_err < 0.0 || err < best_err) {
       best_err = err;
       memcpy(taps, rounded, sizeof(rounded));
+      memcpy(gains, b, sizeof(b));
+      *best_delay = delay;
     }
   }
   return best_err < 0.0 ? -1 : 0;

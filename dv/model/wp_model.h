@@ -174,6 +174,8 @@ int wp_ch_push(int h, const char *nrz, int n);
 int wp_ch_pull(int h, char *samples, int max);
 /* Produce the remaining samples up to the end of the pushed bits, holding the last bit */
 int wp_ch_drain(int h, char *samples, int max);
+/* Drain as wp_ch_drain, with each sample also in ADC steps before rounding and clipping */
+int wp_ch_drain_analog(int h, char *samples, double *analog, int max);
 /* Pack four ADC samples into one adc_data word, sample 0 in bits 5:0 */
 int wp_adc_word(const char *four);
 /* Noiseless head signal at time t in bit periods, for tests */
@@ -182,6 +184,9 @@ double wp_ch_ideal(int h, double t);
 void wp_ch_close(int h);
 /* Least-squares equalizer register taps (gain tap/32) for a channel, target and sample amplitude */
 int wp_eq_design(int kind, double density, double amplitude, const int *target, int *taps);
+/* The same design, also giving the unrounded gains and the cursor delay in bits */
+int wp_eq_design_real(int kind, double density, double amplitude, const int *target, int *taps,
+                      double *gains, int *delay);
 /* RMS of the 1100 preamble at bit centres for a channel and sample amplitude */
 double wp_preamble_rms(int kind, double density, double amplitude);
 /* NRZ bits of a sector: preamble, marks, (precoded) codeword, postamble; returns the length */
@@ -300,6 +305,36 @@ int wp_fe_cycle(int h, const int *cfg, int adc_word, int rgate, int *out);
 int wp_fe_coef(int phase, int tap);
 /* Release a front-end handle */
 void wp_fe_close(int h);
+
+/* ---- Floating-point chain and the matching fixed-point sample path ---- */
+
+#define WP_FP_EQ_TAPS 10
+
+/* Sample path with the bit instants known: conditioning, interpolator, fixed gain, FIR */
+typedef struct {
+  double bit_period;               /* ADC samples per written bit */
+  double phase;                    /* time of ADC sample 0 in sample periods */
+  int dc_shift;                    /* DC loop shift, 0 freezes the loop */
+  int agc_gain;                    /* fixed gain g >> 8, 256 for one */
+  int eq_taps[WP_FP_EQ_TAPS];      /* register taps, gain tap/32 */
+  double eq_gains[WP_FP_EQ_TAPS];  /* unrounded gains of the same design */
+  int eq_delay;                    /* bits from a written bit to its equalized sample */
+} wp_path_t;
+
+/* Fixed-point and floating-point detector samples of n_bits written bits from first_bit,
+   from the ADC codes and the unrounded ADC values of the same channel run; 0 or -1 */
+int wp_path_samples(const wp_path_t *path, const char *adc, const double *analog, int count,
+                    int first_bit, int n_bits, char *fixed_out, double *float_out);
+/* Detector a priori without rounding or saturation */
+double wp_float_apriori(double ext, int sdec);
+/* Detector pass in double precision; ddnp holds predictor, weight and bias of each set as
+   real register values; returns seam conflicts */
+int wp_float_det_pass(const int *cfg, const double *ddnp, const double *samples,
+                      const char *erase, const double *ext, double *llr_out, char *nrz_out);
+/* Layered normalized min-sum in double precision without saturation */
+void wp_float_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud,
+                          const double *llr_media, double *ext_media, unsigned char *hard_media,
+                          wp_ldpc_result_t *res);
 
 /* ---- Sector replay ---- */
 

@@ -1,0 +1,455 @@
+/* Floating-point chain model */
+#include <math.h>
+#include <string.h>
+
+#include "wp_model.h"
+
+#define STATES 16
+#define BRANCHES 32
+#define WINDOW 512
+#define WARMUP 32
+#define SEAM_BITS 4
+#define MEMORY_MAX (64 + 2)
+#define CERTAIN 1e30
+#define PAD_LLR 1e6
+#define PHASES 64
+#define INTERP_TAPS 8
+#define PI 3.14159265358979323846
+
+/* ---- Sample paths with known bit instants ---- */
+
+static long long floor_shift_ll(long long value, int shift)
+{
+  return value >= 0 ? value >> shift : -((-value + (1LL << shift) - 1) >> shift);
+}
+
+static long long sat_ll(long long value, int width)
+{
+  long long high = (1LL << (width - 1)) - 1, low = -(1LL << (width - 1));
+  return value > high ? high : (value < low ? low : value);
+}
+
+/* Windowed-sinc weights of a fractional delay, unrounded */
+static void interp_weights(double mu, double *w)
+{
+  double total = 0.0;
+  int q;
+
+  for (q = 0; q < INTERP_TAPS; q++) {
+    double d = q - 3 - mu;
+    double sinc = fabs(d) < 1e-12 ? 1.0 : sin(PI * d) / (PI * d);
+    w[q] = sinc * (0.5 + 0.5 * cos(PI * d / 4.0));
+    total += w[q];
+  }
+  for (q = 0; q < INTERP_TAPS; q++)
+    w[q] /= total;
+}
+
+int wp_path_samples(const wp_path_t *path, const char *adc, const double *analog, int count,
+                    int first_bit, int n_bits, char *fixed_out, double *float_out)
+{
+  static int cond[4 * 65536];
+  static double cond_real[4 * 65536];
+  static int ip[65536], eq_in_fixed[65536];
+  static double ip_real[65536];
+  long long dc[4] = {0, 0, 0, 0};
+  double dc_real[4] = {0.0, 0.0, 0.0, 0.0};
+  int cycles = count / 4, bits = first_bit + n_bits + path->eq_delay + 1, n, i, k;
+
+  if (count > 4 * 65536 || bits > 65536)
+    return -1;
+
+  /* Condition each ADC cycle, the DC estimate lagging by four cycles */
+  for (n = 0; n < cycles; n++) {
+    long long s = 0, old = dc[n % 4], prev = dc[(n + 3) % 4];
+    double s_real = 0.0, old_real = dc_real[n % 4], prev_real = dc_real[(n + 3) % 4];
+    for (i = 0; i < 4; i++) {
+      int b = (int)sat_ll(4 * adc[4 * n + i] - floor_shift_ll(old, 16), 8);
+      double b_real = 4.0 * analog[4 * n + i] - old_real;
+      cond[4 * n + i] = b;
+      cond_real[4 * n + i] = b_real;
+      s += b;
+      s_real += b_real;
+    }
+    if (path->dc_shift != 0) {
+      dc[n % 4] = sat_ll(prev + floor_shift_ll(s << 12, path->dc_shift), 24);
+      dc_real[n % 4] = prev_real + s_real * ldexp(1.0, -4 - path->dc_shift);
+    } else {
+      dc[n % 4] = prev;
+      dc_real[n % 4] = prev_real;
+    }
+  }
+
+  /* Interpolate at the centre of every bit, then apply the fixed gain */
+  for (k = 0; k < bits; k++) {
+    double position = (k + 0.5) * path->bit_period - path->phase, weight[INTERP_TAPS];
+    long long nco = (long long)floor(position * (double)(1 << 21));
+    long long m = nco >> 21, m_real = (long long)floor(position), acc = 0;
+    int phi = (int)((nco >> 15) & 63), q, y;
+    double y_real = 0.0;
+    interp_weights(position - (double)m_real, weight);
+    for (q = 0; q < INTERP_TAPS; q++) {
+      long long index = m - 3 + q, index_real = m_real - 3 + q;
+      if (index >= 0 && index < count)
+        acc += (long long)wp_fe_coef(phi, q) * cond[index];
+      if (index_real >= 0 && index_real < count)
+        y_real += weight[q] * cond_real[index_real];
+    }
+    y = (int)sat_ll(floor_shift_ll(acc + 128, 8), 8);
+    ip[k] = (int)sat_ll(floor_shift_ll((long long)y * path->agc_gain + 128, 8), 8);
+    ip_real[k] = y_real * path->agc_gain / 256.0;
+  }
+
+  /* Equalize, with the output for bit k at eq index k + delay */
+  for (k = 0; k < bits; k++)
+    eq_in_fixed[k] = ip[k];
+  for (i = 0; i < n_bits; i++) {
+    long long at = first_bit + i + path->eq_delay, acc = 0;
+    double y_real = 0.0;
+    for (k = 0; k < WP_FP_EQ_TAPS; k++) {
+      if (at - k < 0)
+        continue;
+      acc += 4LL * path->eq_taps[k] * eq_in_fixed[at - k];
+      y_real += path->eq_gains[k] * ip_real[at - k];
+    }
+    acc = floor_shift_ll(acc + 64, 7);
+    fixed_out[i] = (char)(acc > 127 ? 127 : (acc < -128 ? -128 : acc));
+    float_out[i] = y_real;
+  }
+  return 0;
+}
+
+/* ---- Detector ---- */
+
+typedef struct {
+  double metric[STATES];
+  unsigned char valid[STATES];
+  unsigned char decision[STATES];
+  unsigned char bits[STATES][MEMORY_MAX];
+  double rel[STATES][MEMORY_MAX];
+} float_trellis_t;
+
+static double ideal(const int *cfg, int j)
+{
+  int sum = 0, i;
+
+  for (i = 0; i < 5; i++)
+    sum += cfg[WP_DC_G0 + i] * (((j >> i) & 1) ? 1 : -1);
+  return (double)sum;
+}
+
+static int label_of(const int *cfg, int bit, int before)
+{
+  return cfg[WP_DC_PRE_EN] ? (bit ^ before) & 1 : bit & 1;
+}
+
+static void systematic_index(const int *cfg, int *sys)
+{
+  int media_col[WP_NB_MAX], media_kind[WP_NB_MAX], b, r;
+  int nb = cfg[WP_DC_NB];
+
+  wp_layout(nb, cfg[WP_DC_MB], cfg[WP_DC_PPER], media_col, media_kind);
+  for (b = 0; b < nb; b++)
+    for (r = 0; r < WP_Z; r++)
+      sys[b * WP_Z + r] = media_kind[b] == WP_BLOCK_SYS ? media_col[b] * WP_Z + r : -1;
+}
+
+static unsigned int step_enables(const int *cfg, const int *sys, int k)
+{
+  int i;
+
+  if (!cfg[WP_DC_BT_EN] || k < 4)
+    return 0xffffffffu;
+  for (i = 0; i < 5; i++)
+    if (sys[k - i] < 0 || sys[k - i] >= cfg[WP_DC_CODED])
+      return 0xffffffffu;
+  return (unsigned int)cfg[WP_DC_BT_TABLE + sys[k] % cfg[WP_DC_BT_LEN]];
+}
+
+double wp_float_apriori(double ext, int sdec)
+{
+  return ext * sdec / 8.0;
+}
+
+/* Branch metric with the DDNP set of the three newest bits, unclipped */
+static double branch_metric(const int *cfg, const double *ddnp, int j, int z, double y_now,
+                            double y_before, int erased, double apriori)
+{
+  int set = j & 7, jp = (z << 4) | (j >> 1);
+  double e1 = y_now - ideal(cfg, j), e0 = y_before - ideal(cfg, jp);
+  double v = (e1 - ddnp[3 * set] * e0) * ddnp[3 * set + 1] / 16.0;
+  double noise = erased ? 0.0 : v * v / 16.0 + ddnp[3 * set + 2];
+
+  return label_of(cfg, j & 1, (j >> 1) & 1) ? noise + 4.0 * apriori : noise;
+}
+
+static int best_state(const float_trellis_t *tr)
+{
+  int best = -1, t;
+
+  for (t = 0; t < STATES; t++)
+    if (tr->valid[t] && (best < 0 || tr->metric[t] < tr->metric[best]))
+      best = t;
+  return best < 0 ? 0 : best;
+}
+
+static void acs_step(const int *cfg, float_trellis_t *tr, unsigned int enables, const double *bm0,
+                     const double *bm1, int depth)
+{
+  static float_trellis_t next;
+  int t, m;
+
+  for (t = 0; t < STATES; t++) {
+    int a = t >> 1, b = (t >> 1) + 8;
+    double ca = tr->metric[a] + (tr->decision[a] ? bm1[t] : bm0[t]);
+    double cb = tr->metric[b] + (tr->decision[b] ? bm1[t + 16] : bm0[t + 16]);
+    int va = tr->valid[a] && ((enables >> t) & 1);
+    int vb = tr->valid[b] && ((enables >> (t + 16)) & 1);
+    double s = cb - ca;
+    int d = vb && (!va || s < 0.0);
+    double dm = va && vb ? fabs(s) : CERTAIN;
+    int from = d ? b : a, other = d ? a : b;
+
+    next.decision[t] = (unsigned char)d;
+    next.metric[t] = d ? cb : ca;
+    next.valid[t] = (unsigned char)(va || vb);
+
+    /* Append the new bit to the chosen survivor */
+    next.bits[t][0] = (unsigned char)(t & 1);
+    next.rel[t][0] = CERTAIN;
+    for (m = 1; m <= depth + 1; m++) {
+      next.bits[t][m] = tr->bits[from][m - 1];
+      next.rel[t][m] = tr->rel[from][m - 1];
+    }
+
+    /* Lower the reliability of bits whose labels differ between the candidates */
+    if (va && vb) {
+      for (m = 0; m <= depth; m++) {
+        int mine = label_of(cfg, next.bits[t][m], next.bits[t][m + 1]);
+        int bit_other = m == 0 ? (t & 1) : tr->bits[other][m - 1];
+        int theirs = label_of(cfg, bit_other, tr->bits[other][m]);
+        if (mine != theirs && next.rel[t][m] > dm)
+          next.rel[t][m] = dm;
+      }
+    }
+  }
+  memcpy(tr, &next, sizeof(next));
+}
+
+static double output_llr(const int *cfg, int label, double rel, double apriori, int erased)
+{
+  double p = label ? -rel : rel;
+
+  return erased ? 0.0 : (p - 4.0 * apriori) * cfg[WP_DC_SDET] / 32.0;
+}
+
+/* One window, the same schedule as the fixed-point detector */
+static int float_window(const int *cfg, const double *ddnp, const double *samples,
+                        const char *erase, const double *ext, int window, int sigma_in,
+                        double *llr_out, char *nrz_out, int *seam_out)
+{
+  static float_trellis_t tr;
+  static int sys[WP_CW_BITS_MAX];
+  int n = cfg[WP_DC_NB] * WP_Z, depth = cfg[WP_DC_PMEM];
+  int out_first = window * WINDOW;
+  int last = (out_first + WINDOW < n ? out_first + WINDOW : n) - 1;
+  int first = window == 0 ? 0 : out_first - WARMUP;
+  int emit_first = window == 0 ? 0 : out_first - SEAM_BITS;
+  int pref_hist[2] = {0, 0};
+  int seam = 0, conflict = 0, sigma, k, t, j, m;
+
+  if (depth < 16 || depth > 64 || out_first >= n || window < 0)
+    return -1;
+  systematic_index(cfg, sys);
+
+  /* Start from START alone in window 0, from every state elsewhere */
+  memset(&tr, 0, sizeof(tr));
+  for (t = 0; t < STATES; t++) {
+    tr.valid[t] = (unsigned char)(window != 0 || t == (cfg[WP_DC_START] & 15));
+    for (m = 0; m <= depth + 1; m++) {
+      tr.bits[t][m] = (unsigned char)(m < 4 ? (t >> m) & 1 : 0);
+      tr.rel[t][m] = CERTAIN;
+    }
+  }
+
+  for (k = first; k <= last; k++) {
+    double bm0[BRANCHES], bm1[BRANCHES];
+    double y_before = k == first ? 0.0 : samples[k - 1];
+    double apriori = cfg[WP_DC_FIRST] ? 0.0 : wp_float_apriori(ext[k], cfg[WP_DC_SDEC]);
+    int i = k - depth;
+
+    for (j = 0; j < BRANCHES; j++) {
+      bm0[j] = branch_metric(cfg, ddnp, j, 0, samples[k], y_before, erase[k] & 1, apriori);
+      bm1[j] = branch_metric(cfg, ddnp, j, 1, samples[k], y_before, erase[k] & 1, apriori);
+    }
+    acs_step(cfg, &tr, step_enables(cfg, sys, k), bm0, bm1, depth);
+
+    /* Emission rule */
+    if (i >= emit_first) {
+      int pref = pref_hist[0], agree = 0, bit, best;
+      for (t = 0; t < STATES; t++)
+        if (tr.valid[t] && tr.bits[t][depth] == pref)
+          agree = 1;
+      bit = agree ? pref : !pref;
+      for (t = 0; t < STATES; t++)
+        if (tr.bits[t][depth] != bit)
+          tr.valid[t] = 0;
+      best = best_state(&tr);
+      if (i >= out_first) {
+        int lab = label_of(cfg, tr.bits[best][depth], tr.bits[best][depth + 1]);
+        double apr_i = cfg[WP_DC_FIRST] ? 0.0 : wp_float_apriori(ext[i], cfg[WP_DC_SDEC]);
+        llr_out[i] = output_llr(cfg, lab, tr.rel[best][depth], apr_i, erase[i] & 1);
+        if (nrz_out)
+          nrz_out[i] = (char)tr.bits[best][depth];
+      } else {
+        seam = (seam << 1 | bit) & 15;
+      }
+    }
+    pref_hist[0] = pref_hist[1];
+    pref_hist[1] = tr.bits[best_state(&tr)][depth - 2];
+  }
+
+  /* Fix the end state and flush the last bits from its survivor */
+  sigma = sigma_in;
+  if (sigma < 0 || sigma >= STATES || !tr.valid[sigma]) {
+    conflict = sigma >= 0;
+    sigma = best_state(&tr);
+  }
+  for (m = depth - 1; m >= 0; m--) {
+    int i = last - m;
+    int lab = label_of(cfg, tr.bits[sigma][m], tr.bits[sigma][m + 1]);
+    double rel = tr.rel[sigma][m];
+    double apr_i;
+    if (i < out_first)
+      continue;
+    apr_i = cfg[WP_DC_FIRST] ? 0.0 : wp_float_apriori(ext[i], cfg[WP_DC_SDEC]);
+    for (t = 0; t < STATES; t++) {
+      if (t == sigma || !tr.valid[t])
+        continue;
+      if (label_of(cfg, tr.bits[t][m], tr.bits[t][m + 1]) != lab) {
+        double gap = tr.metric[t] - tr.metric[sigma];
+        if (gap < 0.0)
+          gap = 0.0;
+        if (gap < rel)
+          rel = gap;
+      }
+    }
+    llr_out[i] = output_llr(cfg, lab, rel, apr_i, erase[i] & 1);
+    if (nrz_out)
+      nrz_out[i] = (char)tr.bits[sigma][m];
+  }
+  if (seam_out)
+    *seam_out = window == 0 ? -1 : seam;
+  return conflict;
+}
+
+int wp_float_det_pass(const int *cfg, const double *ddnp, const double *samples,
+                      const char *erase, const double *ext, double *llr_out, char *nrz_out)
+{
+  int n = cfg[WP_DC_NB] * WP_Z;
+  int windows = (n + WINDOW - 1) / WINDOW, sigma = -1, conflicts = 0, w;
+
+  for (w = windows - 1; w >= 0; w--) {
+    int seam = -1;
+    int result = float_window(cfg, ddnp, samples, erase, ext, w, sigma, llr_out, nrz_out, &seam);
+    if (result < 0)
+      return -1;
+    conflicts += result;
+    sigma = seam;
+  }
+  return conflicts;
+}
+
+/* ---- LDPC decoder ---- */
+
+void wp_float_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud,
+                          const double *llr_media, double *ext_media, unsigned char *hard_media,
+                          wp_ldpc_result_t *res)
+{
+  static double app[WP_NB_MAX][WP_Z], input[WP_NB_MAX][WP_Z];
+  static double msg[WP_EDGE_MAX][WP_Z], t_val[WP_LAYER_EDGE_MAX][WP_Z];
+  int media_col[WP_NB_MAX], media_kind[WP_NB_MAX];
+  int ksys = code->nb - code->mb, iter, b, r;
+
+  /* Load APP, with pad bits as near-certain zeros */
+  wp_layout(code->nb, code->mb, code->pper, media_col, media_kind);
+  for (b = 0; b < code->nb; b++) {
+    int c = media_col[b];
+    for (r = 0; r < WP_Z; r++) {
+      double v = llr_media[b * WP_Z + r];
+      if (c < ksys && c * WP_Z + r >= coded_bits)
+        v = PAD_LLR;
+      app[c][r] = input[c][r] = v;
+    }
+  }
+  memset(msg, 0, sizeof(msg));
+
+  for (iter = 0; iter < lbud;) {
+    int converged = 1, first = 0;
+
+    while (first < code->n_edges) {
+      int last = first, count, k;
+      while (!code->layer_end[last])
+        last++;
+      count = last - first + 1;
+
+      for (r = 0; r < WP_Z; r++) {
+        double min1 = HUGE_VAL, min2 = HUGE_VAL;
+        int idx = 0, sign = 0, parity = 0;
+
+        /* Read the layer and find its two smallest magnitudes */
+        for (k = 0; k < count; k++) {
+          int edge = first + k;
+          double q = app[code->col[edge]][(r + code->shift[edge]) % WP_Z];
+          double t = q - msg[edge][r];
+          double mag = fabs(t);
+          t_val[k][r] = t;
+          parity ^= q < 0.0;
+          sign ^= t < 0.0;
+          if (mag < min1) {
+            min2 = min1;
+            min1 = mag;
+            idx = k;
+          } else if (mag < min2) {
+            min2 = mag;
+          }
+        }
+        if (parity)
+          converged = 0;
+        if (count == 1)
+          min2 = PAD_LLR;
+
+        /* Write the new messages and APP values back */
+        for (k = 0; k < count; k++) {
+          int edge = first + k;
+          double t = t_val[k][r];
+          double mag = 0.75 * (k == idx ? min2 : min1);
+          double new_msg = (sign ^ (t < 0.0)) ? -mag : mag;
+          double *slot = &app[code->col[edge]][(r + code->shift[edge]) % WP_Z];
+          double updated = t + new_msg;
+          if ((updated < 0.0) != (*slot < 0.0))
+            converged = 0;
+          msg[edge][r] = new_msg;
+          *slot = updated;
+        }
+      }
+      first = last + 1;
+    }
+    iter++;
+    if (converged)
+      break;
+  }
+
+  /* Final pass: extrinsic and hard decisions in media order */
+  for (b = 0; b < code->nb; b++) {
+    int c = media_col[b];
+    for (r = 0; r < WP_Z; r++) {
+      int pad = c < ksys && c * WP_Z + r >= coded_bits;
+      ext_media[b * WP_Z + r] = pad ? PAD_LLR : app[c][r] - input[c][r];
+      hard_media[b * WP_Z + r] = app[c][r] < 0.0;
+    }
+  }
+  res->iters = iter;
+  res->unsat = wp_ldpc_syndrome(code, hard_media);
+  res->converged = res->unsat == 0;
+}
