@@ -239,35 +239,34 @@ module wp_ldpc_dec (
   end
 
   // Layer pipeline
-  wire                  read_flush;
-  wire                  write_clear;
-  wire                  app_ren;
-  wire [     COL_W-1:0] app_raddr;
-  wire [    WORD_W-1:0] app_rdata;
-  wire                  app_wen;
-  wire [     COL_W-1:0] app_waddr;
-  wire [    WORD_W-1:0] app_wdata;
-  wire                  wb_valid;
-  wire [      WB_W-1:0] wb_data;
-  wire                  wb_pop;
-  wire                  ho_valid;
-  wire [     POS_W-1:0] ho_last_pos;
-  wire [      CM_W-1:0] ho_message;
-  wire                  ho_parity_odd;
-  wire                  sweep_valid;
-  wire [     LANES-1:0] sweep_parity;
-  wire [`WP_MB_MAX-1:0] layer_busy;
-  wire                  sign_wr_en;
-  wire [     IDX_W-1:0] sign_wr_addr;
-  wire [     LANES-1:0] sign_wr_data;
-  wire                  write_en;
-  wire [     COL_W-1:0] write_col;
-  wire [    WORD_W-1:0] write_data;
-  wire                  event_valid;
-  wire                  event_last;
-  wire                  event_iter_last;
-  wire                  event_change;
-  wire                  write_busy;
+  wire              read_flush;
+  wire              write_clear;
+  wire              app_ren;
+  wire [ COL_W-1:0] app_raddr;
+  wire [WORD_W-1:0] app_rdata;
+  wire              app_wen;
+  wire [ COL_W-1:0] app_waddr;
+  wire [WORD_W-1:0] app_wdata;
+  wire              wb_valid;
+  wire [  WB_W-1:0] wb_data;
+  wire              wb_pop;
+  wire              ho_valid;
+  wire [ POS_W-1:0] ho_last_pos;
+  wire [  CM_W-1:0] ho_message;
+  wire              ho_parity_odd;
+  wire              sweep_valid;
+  wire [ LANES-1:0] sweep_parity;
+  wire              sign_wr_en;
+  wire [ IDX_W-1:0] sign_wr_addr;
+  wire [ LANES-1:0] sign_wr_data;
+  wire              write_en;
+  wire [ COL_W-1:0] write_col;
+  wire [WORD_W-1:0] write_data;
+  wire              event_valid;
+  wire              event_last;
+  wire              event_iter_last;
+  wire              event_change;
+  wire              write_busy;
 
   wp_ldpc_read #(
       .LANES(LANES),
@@ -299,8 +298,7 @@ module wp_ldpc_dec (
       .m_ho_message   (ho_message),
       .m_ho_parity_odd(ho_parity_odd),
       .m_sweep_valid  (sweep_valid),
-      .m_sweep_parity (sweep_parity),
-      .layer_busy     (layer_busy)
+      .m_sweep_parity (sweep_parity)
   );
 
   wp_ldpc_write #(
@@ -362,7 +360,6 @@ module wp_ldpc_dec (
   wire                 head_pending;
   wire                 hold_layer_end;
   wire                 hold_iteration;
-  wire                 hold_message;
   wire                 buffer_full;
   wire [     COLS-1:0] pending_set;
   wire [     COLS-1:0] pending_clear;
@@ -373,11 +370,10 @@ module wp_ldpc_dec (
   // Read the next iteration's first layer early, but hand none of it over before the stop decision
   assign hold_iteration = head_last && (head_layer == {LAYER_W{1'b0}}) &&
       (issue_iter_reg != {1'b0, iters_reg});
-  assign hold_message = head_first && layer_busy[head_layer];
   assign buffer_full = (wb_used_reg == WB_DEPTH[WB_USED_W-1:0]);
 
   assign issue_iter     = st_iter && head_valid && !head_pending && !hold_layer_end &&
-      !hold_iteration && !hold_message && !buffer_full;
+      !hold_iteration && !buffer_full;
   assign issue_sweep = st_sweep && head_valid && !sweep_issued_reg;
   assign issue = issue_iter || issue_sweep;
 

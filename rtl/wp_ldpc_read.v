@@ -31,8 +31,7 @@ module wp_ldpc_read #(
     output wire [            CM_W-1:0] m_ho_message,
     output wire                        m_ho_parity_odd,
     output wire                        m_sweep_valid,
-    output wire [           LANES-1:0] m_sweep_parity,
-    output wire [      `WP_MB_MAX-1:0] layer_busy
+    output wire [           LANES-1:0] m_sweep_parity
 );
 
   localparam integer APP_W = `WP_APP_W;
@@ -337,17 +336,5 @@ module wp_ldpc_read #(
 
   assign m_sweep_valid   = valid_reg[5] && sweep_reg[5] && meta5_reg[M_LAST_BIT];
   assign m_sweep_parity  = parity_reg;
-
-  // Layers whose message write is still ahead of a new read
-  genvar layer;
-  generate
-    for (layer = 0; layer < LAYERS; layer = layer + 1) begin : g_busy
-      assign layer_busy[layer] = |(valid_reg[3:1] & ~sweep_reg[3:1] & {
-          meta3_reg[M_LAST_BIT] && (meta3_reg[M_LAYER_LSB+:LAYER_W] == layer),
-          meta2_reg[M_LAST_BIT] && (meta2_reg[M_LAYER_LSB+:LAYER_W] == layer),
-          meta1_reg[M_LAST_BIT] && (meta1_reg[M_LAYER_LSB+:LAYER_W] == layer)
-      });
-    end
-  endgenerate
 
 endmodule

@@ -190,13 +190,16 @@ holds.
   read while the previous iteration is written back, and nothing of it is
   written until the stop rule has been evaluated. A decode that stops drops
   these reads.
-* Message hazard. It is the first edge of a layer whose messages from the
-  previous iteration are still on their way to the message memory. This only
-  occurs with very short layers.
 * Buffer full. The write-back buffer (64 entries) holds an entry for every
   edge issued and not yet taken by the write half. It holds at most about ten
   entries more than the longest layer, so this stall only occurs in layers of
   more than about 54 edges.
+
+The messages of a layer are stored five cycles after its last edge is issued
+and read again two cycles after its next first edge. Every layer has at least
+two edges of the dual-diagonal part and a code has at least three layers, so
+at least four other edges lie between the two and no hold is needed. The
+checker asserts this order.
 
 The ordering rule of the edge list (the column a layer shares with the next
 layer first, the column it shares with the previous layer last) keeps the
@@ -327,6 +330,8 @@ edge-list load into the other bank during a decode, both badly ordered codes,
 and a code at the edge limits (eight layers of 64 edges, 512 edges) that the
 bench builds itself. The checker
 ``wp_ldpc_dec_chk`` asserts the handshakes, a single done pulse, the binding
-limits, the scoreboard (no column read before its write-back), the
-write-back handover, the buffer and queue bounds and the absence of
-read-write collisions in the memories.
+limits, the scoreboard (no column read before its write-back), the order of
+message writes and reads, the write-back handover, the buffer and queue
+bounds and the absence of read-write collisions in the memories. The bench
+also writes the other tables during a decode and checks that the edge lists
+are unchanged.

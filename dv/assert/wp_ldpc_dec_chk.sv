@@ -33,6 +33,8 @@ module wp_ldpc_dec_chk (
     input logic [              6:0] head_col,
     input logic                     head_last,
     input logic [              5:0] head_pos,
+    input logic [              2:0] head_layer,
+    input logic                     read_flush,
     input logic                     write_en,
     input logic [              6:0] write_col,
     input logic                     write_clear,
@@ -156,6 +158,23 @@ module wp_ldpc_dec_chk (
   assert property (wb_used <= 7'd64)
   else $error("wp_ldpc_dec: write-back buffer over its depth");
 
+  // A layer's messages are read only after its previous update has been stored
+  bit [`WP_MB_MAX-1:0] message_due;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || dp_flush || read_flush) begin
+      message_due <= '0;
+    end else begin
+      if (issue_iter && head_last) message_due[head_layer] <= 1'b1;
+      if (message_wen) message_due[message_waddr] <= 1'b0;
+    end
+  end
+
+  a_message_order :
+  assert property (message_ren |-> !message_due[message_raddr])
+  else
+    $error("wp_ldpc_dec: messages of layer %0d read before their update was stored", message_raddr);
+
   a_message_collision :
   assert property (!(message_ren && message_wen && message_raddr == message_waddr))
   else $error("wp_ldpc_dec: check messages of layer %0d read while written", message_raddr);
@@ -208,6 +227,8 @@ bind wp_ldpc_dec wp_ldpc_dec_chk u_wp_ldpc_dec_chk (
     .head_col       (head_col),
     .head_last      (head_last),
     .head_pos       (head_pos),
+    .head_layer     (head_layer),
+    .read_flush     (read_flush),
     .write_en       (write_en),
     .write_col      (write_col),
     .write_clear    (write_clear),

@@ -213,7 +213,6 @@ module tb_ldpc;
 
   // Interlock stall breakdown
   longint stall_full = 0;
-  longint stall_message = 0;
   longint stall_scoreboard = 0;
   longint stall_layer_end = 0;
   longint stall_iteration = 0;
@@ -223,7 +222,6 @@ module tb_ldpc;
       if (u_dut.head_pending) stall_scoreboard++;
       else if (u_dut.hold_layer_end) stall_layer_end++;
       else if (u_dut.hold_iteration) stall_iteration++;
-      else if (u_dut.hold_message) stall_message++;
       else if (u_dut.buffer_full) stall_full++;
     end
   end
@@ -260,10 +258,11 @@ module tb_ldpc;
   endtask
 
   // Table bus writes
-  task automatic table_write(input bit bank, input int addr, input int data);
+  task automatic table_write(input bit bank, input int addr, input int data,
+                             input bit [`WP_TSEL_W-1:0] sel = `WP_TSEL_EDGE);
     @(posedge clk);
     tbl_wr_valid <= 1'b1;
-    tbl_wr_sel   <= `WP_TSEL_EDGE;
+    tbl_wr_sel   <= sel;
     tbl_wr_bank  <= bank;
     tbl_wr_addr  <= addr[`WP_TADDR_W-1:0];
     tbl_wr_data  <= data;
@@ -327,7 +326,6 @@ module tb_ldpc;
     stall_scoreboard = 0;
     stall_layer_end  = 0;
     stall_iteration  = 0;
-    stall_message    = 0;
     stall_full       = 0;
     tb_clear_design();
   endtask
@@ -396,8 +394,8 @@ module tb_ldpc;
 
     per_layer   = (r.iters != 0) ? real'(r.stalls) / real'(r.iters * mb) : 0.0;
     $display(
-        "tb_ldpc:   %s: stall causes %0d scoreboard, %0d layer end, %0d iteration decision, %0d message, %0d buffer full",
-        name, stall_scoreboard, stall_layer_end, stall_iteration, stall_message, stall_full);
+        "tb_ldpc:   %s: stall causes %0d scoreboard, %0d layer end, %0d iteration decision, %0d buffer full",
+        name, stall_scoreboard, stall_layer_end, stall_iteration, stall_full);
     $display("tb_ldpc:   %s: phases %0d load, %0d iterate, %0d drain, %0d syndrome, %0d final",
              name, phase_cycles[1], phase_cycles[2], phase_cycles[3], phase_cycles[4],
              phase_cycles[5]);
@@ -638,7 +636,14 @@ module tb_ldpc;
     started = cycle;
     start_decode(d);
     fork
-      load_code("code_mtr", 1'b1);
+      begin
+        load_code("code_mtr", 1'b1);
+        // Codebook and branch-table writes must leave both edge lists alone
+        for (int i = 0; i < 64; i++) begin
+          table_write(i[0], i, $urandom(), `WP_TSEL_CODEBOOK);
+          table_write(i[0], i % 20, $urandom(), `WP_TSEL_BRANCH);
+        end
+      end
       wait_done(d, started, r);
     join
     check_decode("4k decode during a bank load", d, r, 1);
