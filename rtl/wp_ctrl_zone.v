@@ -132,7 +132,7 @@ module wp_ctrl_zone #(
   /* verilator lint_off UNUSEDSIGNAL */
 
   // Implemented bits of each register word
-  function [31:0] word_mask;
+  function automatic [31:0] word_mask;
     input integer index;
     begin
       if (index == W_FORMAT) word_mask = 32'h03FF_FFFF;
@@ -155,7 +155,7 @@ module wp_ctrl_zone #(
   endfunction
 
   // The retry set holds only the tuning words
-  function [31:0] retry_mask;
+  function automatic [31:0] retry_mask;
     input integer index;
     begin
       if (index >= W_DDNP && index <= W_DET) retry_mask = word_mask(index);
@@ -164,7 +164,7 @@ module wp_ctrl_zone #(
   endfunction
 
   // Banks a set names
-  function [5:0] uses_of;
+  function automatic [5:0] uses_of;
     input [IMAGE_W-1:0] image;
     reg [31:0] format;
     begin
@@ -177,7 +177,7 @@ module wp_ctrl_zone #(
   endfunction
 
   // Tuning part of the binding
-  function [`WP_TUNE_W-1:0] tune_of;
+  function automatic [`WP_TUNE_W-1:0] tune_of;
     input [IMAGE_W-1:0] image;
     reg [31:0] det;
     integer set;
@@ -196,7 +196,7 @@ module wp_ctrl_zone #(
   endfunction
 
   // Binding record
-  function [`WP_BIND_W-1:0] bind_of;
+  function automatic [`WP_BIND_W-1:0] bind_of;
     input [IMAGE_W-1:0] image;
     reg [31:0] format;
     reg [31:0] bcode;
@@ -227,7 +227,7 @@ module wp_ctrl_zone #(
   endfunction
 
   // Front-end settings record
-  function [`WP_FECFG_W-1:0] fe_of;
+  function automatic [`WP_FECFG_W-1:0] fe_of;
     input [IMAGE_W-1:0] image;
     reg [31:0] cond;
     reg [31:0] timing;

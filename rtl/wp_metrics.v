@@ -53,50 +53,56 @@ module wp_metrics (
 
   // A flush discards sectors but keeps every metric
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                    unused_flush = dp_flush;
+  wire                  unused_flush = dp_flush;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Stage 1: per-lane error and mask
-  reg signed [DIFF_W-1:0] diff_reg                [0:LANES-1];
-  reg        [ LANES-1:0] count_mask_reg;
-
-  integer                 lane;
+  // Stages 1 and 2: per-lane error, then its square
+  reg  [     LANES-1:0] count_mask_reg;
+  wire [LANES*SQ_W-1:0] square_flat;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       count_mask_reg <= {LANES{1'b0}};
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
-        diff_reg[lane] <= {DIFF_W{1'b0}};
-      end
     end else begin
       count_mask_reg <= {LANES{eq_valid}} & ~eq_erase;
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
-        diff_reg[lane] <= $signed({eq_data[lane*SMP_W+SMP_W-1], eq_data[lane*SMP_W+:SMP_W]}) -
-            $signed({eq_ideal[lane*SMP_W+SMP_W-1], eq_ideal[lane*SMP_W+:SMP_W]});
-      end
     end
   end
 
-  // Stage 2: squares and sample count
-  reg [   SQ_W-1:0] square_reg[0:LANES-1];
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      reg signed [DIFF_W-1:0] diff_reg;
+      reg [SQ_W-1:0] square_reg;
+      wire signed [DIFF_W-1:0] data = $signed(
+          {eq_data[lane*SMP_W+SMP_W-1], eq_data[lane*SMP_W+:SMP_W]}
+      );
+      wire signed [DIFF_W-1:0] ideal = $signed(
+          {eq_ideal[lane*SMP_W+SMP_W-1], eq_ideal[lane*SMP_W+:SMP_W]}
+      );
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          diff_reg   <= {DIFF_W{1'b0}};
+          square_reg <= {SQ_W{1'b0}};
+        end else begin
+          diff_reg   <= data - ideal;
+          square_reg <= count_mask_reg[lane] ? square_of(diff_reg) : {SQ_W{1'b0}};
+        end
+      end
+
+      assign square_flat[lane*SQ_W+:SQ_W] = square_reg;
+    end
+  endgenerate
+
+  // Stage 2: sample count
   reg [COUNT_W-1:0] count_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       count_reg <= {COUNT_W{1'b0}};
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
-        square_reg[lane] <= {SQ_W{1'b0}};
-      end
     end else begin
       count_reg <= {2'b00, count_mask_reg[0]} + {2'b00, count_mask_reg[1]} +
           {2'b00, count_mask_reg[2]} + {2'b00, count_mask_reg[3]};
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
-        if (count_mask_reg[lane]) begin
-          square_reg[lane] <= square_of(diff_reg[lane]);
-        end else begin
-          square_reg[lane] <= {SQ_W{1'b0}};
-        end
-      end
     end
   end
 
@@ -111,8 +117,8 @@ module wp_metrics (
       pair_high_reg  <= {PAIR_W{1'b0}};
       pair_count_reg <= {COUNT_W{1'b0}};
     end else begin
-      pair_low_reg   <= {1'b0, square_reg[0]} + {1'b0, square_reg[1]};
-      pair_high_reg  <= {1'b0, square_reg[2]} + {1'b0, square_reg[3]};
+      pair_low_reg   <= {1'b0, square_flat[0+:SQ_W]} + {1'b0, square_flat[SQ_W+:SQ_W]};
+      pair_high_reg  <= {1'b0, square_flat[2*SQ_W+:SQ_W]} + {1'b0, square_flat[3*SQ_W+:SQ_W]};
       pair_count_reg <= count_reg;
     end
   end
@@ -287,7 +293,7 @@ module wp_metrics (
   assign met_rd_data = rd_data_reg;
 
   // Square of a sample error, at most 255 squared
-  function [SQ_W-1:0] square_of;
+  function automatic [SQ_W-1:0] square_of;
     input signed [DIFF_W-1:0] value;
     // The top two product bits are always zero
     /* verilator lint_off UNUSEDSIGNAL */

@@ -569,7 +569,7 @@ module wp_release (
   assign m_axis_tuser    = tuser_reg;
 
   // Mask of the low bits below a count
-  function [WORD_W-1:0] low_mask;
+  function automatic [WORD_W-1:0] low_mask;
     input [5:0] count;
     integer bit_index;
     begin
@@ -580,7 +580,7 @@ module wp_release (
   endfunction
 
   // Bit reversal of the codeword window
-  function [CW_MAX-1:0] reverse_code;
+  function automatic [CW_MAX-1:0] reverse_code;
     input [CW_MAX-1:0] value;
     integer bit_index;
     begin
@@ -591,7 +591,7 @@ module wp_release (
   endfunction
 
   // Bit reversal of a data word
-  function [DATA_MAX-1:0] reverse_data;
+  function automatic [DATA_MAX-1:0] reverse_data;
     input [DATA_MAX-1:0] value;
     integer bit_index;
     begin
@@ -602,7 +602,7 @@ module wp_release (
   endfunction
 
   // Scrambler bits s_i for 64 shifts, s_0 in bit 0
-  function [WORD_W-1:0] scramble_bits;
+  function automatic [WORD_W-1:0] scramble_bits;
     input [`WP_B_SCR_SEED_W-1:0] state;
     reg [`WP_B_SCR_SEED_W-1:0] lfsr;
     integer step;
@@ -616,7 +616,7 @@ module wp_release (
   endfunction
 
   // Scrambler state after 64 shifts
-  function [`WP_B_SCR_SEED_W-1:0] scramble_advance;
+  function automatic [`WP_B_SCR_SEED_W-1:0] scramble_advance;
     input [`WP_B_SCR_SEED_W-1:0] state;
     integer step;
     begin
