@@ -533,7 +533,8 @@ module wp_release (
     end
   end
 
-  // Output register, zeroed and marked after a flush
+  // Output register, zeroed and marked after a flush. The store is still read
+  // to the end of the packet, so a flushed packet keeps its timing and length.
   reg [WORD_W-1:0] tdata_reg;
   reg tlast_reg;
   reg [`WP_TUSER_W-1:0] tuser_reg;
