@@ -45,7 +45,8 @@ module wp_ldpc_dec_chk (
     input logic                     message_wen,
     input logic [              2:0] message_raddr,
     input logic [              2:0] message_waddr,
-    input logic [              2:0] final_count
+    input logic [              2:0] final_count,
+    input logic [              2:0] edge_count
 );
 
   localparam logic [2:0] ST_IDLE = 3'd0;
@@ -179,6 +180,10 @@ module wp_ldpc_dec_chk (
   assert property (!(message_ren && message_wen && message_raddr == message_waddr))
   else $error("wp_ldpc_dec: check messages of layer %0d read while written", message_raddr);
 
+  a_edge_bound :
+  assert property (edge_count <= 3'd4)
+  else $error("wp_ldpc_dec: edge prefetch queue over its depth");
+
   a_final_bound :
   assert property (final_count <= 3'd6)
   else $error("wp_ldpc_dec: final pass queue over its depth");
@@ -239,5 +244,6 @@ bind wp_ldpc_dec wp_ldpc_dec_chk u_wp_ldpc_dec_chk (
     .message_wen    (u_read.message_wen),
     .message_raddr  (u_read.message_raddr),
     .message_waddr  (u_read.message_waddr),
-    .final_count    (u_final.count_reg)
+    .final_count    (u_final.count_reg),
+    .edge_count     (u_edges.count_reg)
 );
