@@ -412,6 +412,17 @@ module tb_ldpc;
     start_decode(d);
     wait_done(d, started, r);
     check_decode(name, d, r, want_conv);
+    if (kind == KIND_CODEWORD)
+      $display(
+          "tb_ldpc:   %s: %0d bit errors at the input, %0d after the decode",
+          name,
+          tb_case_errors(
+              d.h
+          ),
+          tb_model_errors(
+              d.h
+          )
+      );
   endtask
 
   function automatic decode_t make_decode(input string code, input bit bank, input int pper,
