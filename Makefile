@@ -17,7 +17,8 @@ VFLAGS_BENCH := --binary --timing --assert --x-assign unique --x-initial unique 
                 -CFLAGS "-O2 -Idv/model -I$(CURDIR)/dv/model" -LDFLAGS -lm
 SIM_ARGS     ?= +verilator+rand+reset+2 +verilator+seed+1
 
-.PHONY: all lint lint-verilator lint-slang elab test test-long model-selftest acs-slice synth clean \
+.PHONY: all lint lint-verilator lint-slang elab test test-long model-selftest accuracy acs-slice synth \
+        clean \
         $(addprefix bench-,$(BENCHES))
 
 all: lint elab test
@@ -36,7 +37,7 @@ lint-slang:
 # Elaborate in Yosys and reject latches, loops, undriven and multiply driven nets
 elab:
 	@mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -p "read_verilog -Irtl $(RTL_FILES); script syn/elab.ys"
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
 # Bit-true model self-test
@@ -46,6 +47,14 @@ build-model_selftest: FORCE
 
 model-selftest: build-model_selftest
 	$(BUILD)/model_selftest/Vmodel_selftest
+
+# Fixed-point loss sweep of the model, kept out of CI
+accuracy:
+	@mkdir -p $(BUILD)/accuracy
+	cc -O2 -std=c11 -Idv/model -o $(BUILD)/accuracy/wp_accuracy \
+	  $(filter-out dv/model/wp_model_selftest.c,$(wildcard dv/model/*.c)) \
+	  dv/model/accuracy/wp_accuracy.c -lm
+	$(BUILD)/accuracy/wp_accuracy
 
 # Build and run one Verilator bench
 build-tb_%: FORCE

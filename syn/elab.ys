@@ -1,5 +1,4 @@
-# Elaboration check of the whole design
-read_slang -Irtl -f rtl/wp_top.f --top wp_top
+# Elaboration check of the whole design, hierarchy kept
 hierarchy -check -top wp_top
 proc
 opt_clean
