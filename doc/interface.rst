@@ -518,7 +518,8 @@ Requests that meet
      - A write can only reach an open bank, and no sector uses an open bank, so
        traffic never sees a partial table.
    * - FLUSH and a read gate edge
-     - The new sector is flushed as well and leaves as a zero-payload packet.
+     - The flush acts on the sectors already in flight. A sector whose gate
+       rises in the cycle the flush takes effect is processed normally.
    * - Hard reset and any transfer
      - Reset wins. No transfer is accepted while ``rst_n`` is low.
 
