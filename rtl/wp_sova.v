@@ -304,7 +304,9 @@ module wp_sova (
   wire [2:0] in_reserved = in_count_reg + {1'b0, outstanding_reg};
   wire rd_issue = reading_reg && !m_rd_valid && (outstanding_reg != 2'd2) &&
       (in_reserved < IN_LIMIT) && !discard;
-  wire rsp_keep = s_rsp_valid && (state_reg != ENG_DISCARD) && !dp_flush;
+  // Keep answers only while the window reads, because answers to reads of an aborted window
+  // can still arrive after the engine has gone idle
+  wire rsp_keep = s_rsp_valid && (state_reg == ENG_PRIME || state_reg == ENG_RUN) && !dp_flush;
 
   assign m_rd_slot = slot_reg;
 
@@ -342,7 +344,8 @@ module wp_sova (
   end
 
   always @(posedge clk) begin
-    if (flush_or_reset || (discard && state_reg != ENG_IDLE) || (state_reg == ENG_DISCARD)) begin
+    if (flush_or_reset || (discard && state_reg != ENG_IDLE) || (state_reg == ENG_DISCARD) ||
+        (state_reg == ENG_IDLE && s_start)) begin
       in_count_reg <= 3'd0;
       in_head_reg  <= 2'd0;
       in_tail_reg  <= 2'd0;

@@ -58,11 +58,12 @@ module wp_sova_pm #(
   wire [6:0] length = (cfg_pmem < LENGTH_MIN) ? LENGTH_MIN :
       (cfg_pmem > LENGTH_MAX) ? LENGTH_MAX : cfg_pmem;
   wire [6:0] insert_at = LENGTH_MAX - length;
-  reg [COLS-1:0] insert_col_reg;
+  reg [COLS-1:0] insert_col;
 
-  always @(posedge clk) begin
+  // Decode the static length combinationally so that a load sees the new window's length
+  always @* begin
     for (i = 0; i < COLS; i = i + 1) begin
-      insert_col_reg[i] <= (insert_at == i[6:0]);
+      insert_col[i] = (insert_at == i[6:0]);
     end
   end
 
@@ -123,15 +124,15 @@ module wp_sova_pm #(
       for (c = 0; c < COLS; c = c + 1) begin : g_col
         wire init_bit;
         if (c >= 3) begin : g_init_full
-          assign init_bit = (insert_col_reg[c] & T4[0]) | (insert_col_reg[c-1] & T4[1]) |
-              (insert_col_reg[c-2] & T4[2]) | (insert_col_reg[c-3] & T4[3]);
+          assign init_bit = (insert_col[c] & T4[0]) | (insert_col[c-1] & T4[1]) |
+              (insert_col[c-2] & T4[2]) | (insert_col[c-3] & T4[3]);
         end else if (c == 2) begin : g_init_2
-          assign init_bit = (insert_col_reg[c] & T4[0]) | (insert_col_reg[c-1] & T4[1]) |
-              (insert_col_reg[c-2] & T4[2]);
+          assign init_bit = (insert_col[c] & T4[0]) | (insert_col[c-1] & T4[1]) |
+              (insert_col[c-2] & T4[2]);
         end else if (c == 1) begin : g_init_1
-          assign init_bit = (insert_col_reg[c] & T4[0]) | (insert_col_reg[c-1] & T4[1]);
+          assign init_bit = (insert_col[c] & T4[0]) | (insert_col[c-1] & T4[1]);
         end else begin : g_init_0
-          assign init_bit = insert_col_reg[c] & T4[0];
+          assign init_bit = insert_col[c] & T4[0];
         end
 
         // Survivor bit
@@ -141,7 +142,7 @@ module wp_sova_pm #(
           assign shifted_bit = T4[0];
           assign own_bit = bits_reg[t][c];
         end else begin : g_next
-          assign shifted_bit = insert_col_reg[c] ? T4[0] :
+          assign shifted_bit = insert_col[c] ? T4[0] :
               (pick_b ? bits_reg[PB][c-1] : bits_reg[PA][c-1]);
           assign own_bit = bits_reg[t][c-1];
         end
@@ -168,7 +169,7 @@ module wp_sova_pm #(
             wire label_b = bits_reg[PB][c-1] ^ (cfg_precode & bits_reg[PB][c]);
             wire [REL_W-1:0] rel_survivor = pick_b ? rel_reg[PB][c-1] : rel_reg[PA][c-1];
             wire update = s_both[t] & (label_a ^ label_b) & (delta < rel_survivor);
-            assign rel_new = insert_col_reg[c] ? REL_MAX : (update ? delta : rel_survivor);
+            assign rel_new = insert_col[c] ? REL_MAX : (update ? delta : rel_survivor);
             assign rel_own = rel_reg[t][c-1];
           end
 

@@ -220,7 +220,8 @@ Array operation
 ---------------
 
 The array accepts a job on ``job_valid`` and ``job_ready`` while it holds
-fewer than four jobs and no job of the same slot. Jobs are ordered by age. A
+fewer than four jobs, no job of the same slot and no running cancel of that
+slot. Jobs are ordered by age. A
 job is older than another if its ``job_seq`` is behind the other's by less
 than 128, modulo 256. Each cycle, a free engine takes the next window of the
 oldest job whose next window may start. Windows of a job start in order, and
@@ -231,6 +232,8 @@ A window may start when all of the following hold:
 * every word it reads has been written (``slot_words`` of its slot is larger
   than the index of its last word, ``floor(e / 32)``);
 * its job is not being cancelled;
+* the layout cursor of its job has been advanced past the previous window,
+  which takes three cycles after window 0 starts and four after any other;
 * the reservation rule allows it. While ``res_active`` is set, a window of a
   slot other than ``res_slot`` starts only if its cycle estimate is at most
   ``res_cycles``. The estimate is the window's steps (warm-up and output
@@ -252,7 +255,9 @@ waits until the first has reported.
 
 ``dp_flush`` aborts every engine and drops every job and pending report at
 once, including an offered write. Neither ``job_done_valid`` nor
-``det_cancel_done`` follows for work issued before it.
+``det_cancel_done`` follows for work issued before it. The array expects the
+buffer to answer every read it has accepted, also after a flush. An engine
+drops those answers and takes no new window until all of them have come.
 
 ``det_lowrel_inc`` gives, each cycle, the number of LLRs with magnitude below
 4 among those whose words were accepted. Each engine adds at most one per
@@ -317,3 +322,22 @@ libraries through ``FLOW_HOME`` and writes to ``build/det/acs``.
      - 13,638 (3,012, of which 768 are the harness input registers)
    * - Area (Yosys ``stat``)
      - 2,067 um2
+
+Verification
+------------
+
+The unit bench ``tb_sova`` drives the whole array (``wp_det`` with its eight
+engines) from a behavioural sector buffer whose read and write ports are ready
+at random and answer reads in order after three to six cycles. Each case is
+built in C, and the bit-true model (``wp_det_pass``) gives the expected LLR of
+every bit. The bench compares every LLR written by the array with the model
+and checks that each bit is written exactly once. You run it with
+``make bench-tb_sova``.
+
+Two bound checkers run in every test. ``wp_sova_chk`` records the enables of
+every step an engine takes and fails if an emitted decision, joined with the
+decisions before it in the window and the seam or start state, takes a
+disabled branch. It also fails on a seam conflict, an unstable read or write
+offer, more than two reads in flight or a word buffer overflow.
+``wp_det_chk`` checks the job handshake, the cancel protocol, that windows go
+only to idle engines and the range of ``det_lowrel_inc``.
