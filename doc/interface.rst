@@ -398,8 +398,8 @@ sector until it leaves. The front-end settings are taken by each front-end
 stage when the gate edge, which travels with the samples, reaches that stage.
 The tail of the previous sector is therefore finished with the previous
 settings. The formatter must keep ``rgate`` low for at least 32 cycles between
-two sectors, so that every front-end stage has taken its settings before the
-next edge.
+two sectors and space two rising edges at least 64 cycles apart, so that every
+front-end stage has taken its settings before the next edge.
 
 Retry settings
 ~~~~~~~~~~~~~~

@@ -22,39 +22,39 @@ module wp_interp_zps (
   localparam SMP_W = `WP_SMP_W;
   localparam TAP_W = `WP_TAP_W;
   localparam NCO_W = `WP_NCO_W;
-  localparam BEAT_W = 4;
+  localparam INDEX_W = 5;
   localparam ACC_W = 12;
   localparam REF_W = 9;
   localparam ANG_W = 16;
   localparam PH_W = 12;
   localparam FM_W = 29;
-  localparam FREQ_SHIFT = 9;
+  localparam FREQ_SHIFT = 11;
   localparam P_W = 30;
-  localparam P_SHIFT = 5;
+  localparam P_SHIFT = 7;
   localparam JM_W = 28;
   localparam JUMP_SHIFT = 5;
   localparam [1:0] ID_REF = 2'd0;
   localparam [1:0] ID_A = 2'd1;
   localparam [1:0] ID_B = 2'd2;
-  localparam [BEAT_W-1:0] A_FIRST = 4'd1;
-  localparam [BEAT_W-1:0] A_LAST = 4'd4;
-  localparam [BEAT_W-1:0] B_FIRST = 4'd5;
-  localparam [BEAT_W-1:0] B_LAST = 4'd8;
-  localparam [BEAT_W-1:0] BEAT_MAX = 4'd15;
+  localparam [INDEX_W-1:0] A_FIRST = 5'd1;
+  localparam [INDEX_W-1:0] A_LAST = 5'd8;
+  localparam [INDEX_W-1:0] B_FIRST = 5'd17;
+  localparam [INDEX_W-1:0] B_LAST = 5'd24;
+  localparam [INDEX_W-1:0] BEAT_MAX = 5'd31;
 
   // Count sector beats
-  reg               gate_prev_reg;
-  reg  [BEAT_W-1:0] beat_count_reg;
-  wire              rise = ip_gate & ~gate_prev_reg;
-  wire [BEAT_W-1:0] beat_index = rise ? {BEAT_W{1'b0}} : beat_count_reg;
-  wire              beat = ip_valid & ip_gate;
-  wire              in_a = beat && (beat_index >= A_FIRST) && (beat_index <= A_LAST);
-  wire              in_b = beat && (beat_index >= B_FIRST) && (beat_index <= B_LAST);
+  reg                gate_prev_reg;
+  reg  [INDEX_W-1:0] beat_count_reg;
+  wire               rise = ip_gate & ~gate_prev_reg;
+  wire [INDEX_W-1:0] beat_index = rise ? {INDEX_W{1'b0}} : beat_count_reg;
+  wire               beat = ip_valid & ip_gate;
+  wire               in_a = beat && (beat_index >= A_FIRST) && (beat_index <= A_LAST);
+  wire               in_b = beat && (beat_index >= B_FIRST) && (beat_index <= B_LAST);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       gate_prev_reg  <= 1'b0;
-      beat_count_reg <= {BEAT_W{1'b0}};
+      beat_count_reg <= {INDEX_W{1'b0}};
     end else begin
       gate_prev_reg <= ip_gate;
       if (beat && beat_index != BEAT_MAX) begin
@@ -241,7 +241,7 @@ module wp_interp_zps (
   end
 
   // Extrapolate the phase to the corrected beat
-  // The product keeps the bits of one turn above the 2^-5 floor.
+  // The product keeps the bits of one turn above the 2^-7 floor.
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [P_W-1:0] phase_product = drift_reg * bit_term;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -8,6 +8,7 @@ rtl/wp_cond.v
 rtl/wp_interp_coef.v
 rtl/wp_interp_lane.v
 rtl/wp_interp_pack.v
+rtl/wp_interp_path.v
 rtl/wp_interp_cordic.v
 rtl/wp_interp_zps.v
 rtl/wp_interp.v

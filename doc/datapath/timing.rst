@@ -6,9 +6,10 @@ turns them into beats of four bit-rate samples for the equalizer. Sample
 conditioning (``wp_cond``) removes the DC offset, corrects MR asymmetry and
 flags thermal asperities. The interpolator (``wp_interp``) resamples the
 stream at the bit instants given by its numerically controlled oscillator
-(NCO), 0 to 4 samples per cycle, and packs them into beats. It also measures
-the phase and frequency of the preamble and jumps the NCO to the right phase
-(zero-phase start, ZPS). The AGC (``wp_agc``) scales the beats, and the timing
+(NCO), 0 to 4 samples per cycle, and packs them into beats. A preview copy of
+the NCO and FIR runs on the undelayed stream and measures the phase and
+frequency of the preamble, and the main NCO, which runs 32 cycles behind it,
+takes the correction before it reaches the sync mark (zero-phase start, ZPS). The AGC (``wp_agc``) scales the beats, and the timing
 loop (``wp_timing_loop``) corrects the NCO from the equalized samples. None of
 these units can stall.
 
@@ -63,11 +64,14 @@ level before the first cycle after reset counts as low.
 
 ``wp_cond`` registers ``rgate`` with the samples and reads ``fe_cfg`` from the
 cycle after the ``rgate`` edge. ``fe_cfg`` must then hold the new sector's
-settings for at least 40 cycles. The read gate must stay low for at least 32
-cycles between sectors. This guarantees that the timing loop and AGC have
-finished the previous sector before the next one reaches the interpolator,
-which the sector hand-over rules below rely on. The bound checker of
-``wp_interp`` asserts it.
+settings for at least 60 cycles, because the equalizer, the framer and the
+timing loop take them about 57 cycles after the edge. The read gate must stay
+low for at least 32 cycles between sectors, and two rising edges must be at
+least 64 cycles apart. This guarantees that every stage has taken its settings
+before the next edge, and that the timing loop and AGC have finished the
+previous sector before the next one reaches the main NCO, which the sector
+hand-over rules below rely on. The bound checker of ``wp_interp`` asserts both
+rules.
 
 .. list-table::
    :header-rows: 1
@@ -77,13 +81,17 @@ which the sector hand-over rules below rely on. The bound checker of
      - Latency
    * - ``adc_data`` to ``cnd_data``
      - 5 cycles. Port cycle ``n`` leaves as ``cnd`` beat ``n`` in cycle ``n + 5``.
-   * - ``cnd`` beat to NCO
-     - The NCO handles the instants of ``cnd`` beat ``n`` in cycle ``n + 1``.
-   * - NCO to ``ip_data``
-     - 7 cycles. A beat completed by the instants of ``cnd`` beat ``n``
-       leaves in cycle ``n + 8``.
+   * - ``cnd`` beat to preview NCO
+     - The preview NCO handles the instants of ``cnd`` beat ``n`` in cycle
+       ``n + 1``.
+   * - ``cnd`` beat to main NCO
+     - The main NCO handles the instants of ``cnd`` beat ``n`` in cycle
+       ``n + 33``, after a delay line of 32 cycles.
+   * - NCO to FIR output beat
+     - 7 cycles in both paths. A beat completed by the instants handled in
+       cycle ``c`` leaves in cycle ``c + 7``.
    * - ``adc_data`` to ``ip_data``
-     - 13 cycles. ``ip_gate`` is ``rgate`` delayed by 13 cycles.
+     - 45 cycles. ``ip_gate`` is ``rgate`` delayed by 45 cycles.
    * - ``ip_data`` to ``ag_data``
      - 2 cycles, with ``ag_gate`` and ``ag_erase`` delayed alike.
    * - ``eq_*`` to ``tl_adj``
@@ -160,12 +168,22 @@ Let ``x[4n+i]``, ``e[4n+i]`` and ``H[n]`` be lane ``i`` of ``cnd_data``, of
 ``cnd_erase`` and the ``cnd_gate`` level of beat ``n`` (the beat present in
 cycle ``n``).
 
+The interpolator has two identical NCO and FIR paths. The preview path takes
+``cnd`` beat ``n`` in cycle ``n`` and feeds only the ZPS. The main path takes
+the same beat from the delay line in cycle ``n + 32`` and drives ``ip_*``. The
+rules below are written for one path on its own input beats. The preview path
+never has a step correction or a jump (``C = J = 0``), so it samples the
+preamble at the nominal step. Both paths start with ``p = 0`` on the same
+sample, so the main path repeats the preview's instants exactly until it takes
+the first correction. The preview path takes STEP and the target taps at its
+marked beat, and the main path takes STEP at its own.
+
 Sector start
 ~~~~~~~~~~~~
 
 A sector starts at the marked beat ``n0`` (``H[n0] = 1`` after
-``H[n0-1] = 0``). STEP and the target taps are loaded from ``fe_cfg`` in cycle
-``n0``, and the NCO restarts with ``p[n0] = 0``, so the first instant of the
+``H[n0-1] = 0``). The path loads its settings from ``fe_cfg`` in the cycle in
+which beat ``n0`` enters it, and the NCO restarts with ``p[n0] = 0``, so the first instant of the
 sector falls exactly on sample ``4*n0``. The sector bit counter restarts with
 ``K[n0] = 0``, the packer is emptied, the ZPS state is cleared and the step
 correction is turned off. Beats with ``H[n] = 0`` produce no instants.
@@ -247,17 +265,20 @@ Zero-phase start
 The preamble (pattern ``1100``) is a tone with a period of 4 bits. Its phase
 at the sampling instants, compared with the phase the target gives at the
 ideal instants, is the timing error modulo one bit. The ZPS measures it in two
-windows of 16 bits from the ``ip`` beats, derives the frequency error from the
-difference, and corrects both. It works on the interpolator output, not on
-the equalized stream, because the round trip through the AGC and the equalizer
-is longer than the time the preamble allows.
+windows of 32 bits, 64 bits apart, from the preview beats, derives the
+frequency error from the difference, and corrects both. It works on the
+preview path, not on the equalized stream, because the round trip through the
+AGC and the equalizer is longer than the time the preamble allows. Shorter or
+closer windows are not enough, because the 6-bit ADC quantization alone gives
+the frequency estimate from two 16-bit windows an error near 0.1% that grows to
+a quarter bit by the sync mark.
 
-For ip beat ``b`` of the sector with samples ``y_0`` to ``y_3``:
+For preview beat ``b`` of the sector with samples ``y_0`` to ``y_3``:
 
 .. code-block:: text
 
-   window A: beats 1..4,  IA = sum (y_0 - y_2),  QA = sum (y_3 - y_1)
-   window B: beats 5..8,  IB = sum (y_0 - y_2),  QB = sum (y_3 - y_1)
+   window A: beats 1..8,    IA = sum (y_0 - y_2),  QA = sum (y_3 - y_1)
+   window B: beats 17..24,  IB = sum (y_0 - y_2),  QB = sum (y_3 - y_1)
    reference: Hr = g0 - g2 + g4,  Hi = g3 - g1
               (RU, RV) = (Hr + Hi, Hi - Hr)
 
@@ -283,37 +304,46 @@ and frequency, both negated, and the step correction follow:
 .. code-block:: text
 
    nt = wrap(zR - zB)              minus the phase at the centre of window B
-   nd = wrap(zA - zB)              minus the phase drift over 16 bits
-   F  = (nd * STEP) >>> 9          step correction, sign-extended to 24 bits
+   nd = wrap(zA - zB)              minus the phase drift over 64 bits
+   F  = (nd * STEP) >>> 11         step correction, sign-extended to 24 bits
 
 If any sample of beats 1 to 8 was erased, ``nt``, ``nd`` and ``F`` are zero.
-The phase drifts by ``-nd / 32`` per bit around the centre of window B, which
-is bit 27.5. ``F`` stops the drift from beat ``n_F`` on. The remaining phase
-error at the first instant of beat ``n_F`` is removed by a forward jump of less
-than one bit in the jump beat ``n_J``:
+The phase drifts by ``-nd / 64`` per bit around the centre of window B, which
+is bit 83.5. ``F`` stops the drift from beat ``n_F`` of the main path on. The
+remaining phase error at the first instant of that beat is removed by a
+forward jump of less than one bit in the jump beat ``n_J``:
 
 .. code-block:: text
 
-   P = nd * (2*K[n_F] - 55)
-   u = low_12(nt + (P >>> 5))
+   P = nd * (2*K[n_F] - 167)
+   u = low_12(nt + (P >>> 7))
    J[n_J] = (u * STEP) >> 5
+
+``K`` is the main path's bit counter. Because the main path runs 32 cycles
+behind, ``K[n_F]`` usually lies before bit 83.5, and the same formula then
+takes the phase back to that bit.
 
 A forward jump of ``u`` bits (times 2^-12) is equivalent to a backward jump of
 ``1 - u`` bits with one preamble bit skipped, which does not matter before the
 sync mark.
 
-The beats follow from the cycle ``w`` in which ip beat 8 leaves the
-interpolator: ``n_F = w + 12`` and ``n_J = w + 15``. The jump changes the
-instants of beat ``w + 16`` and later. In cycle ``w + 17`` the interpolator
-pulses ``ip_zps_valid`` with ``ip_zps_bit = K[w + 16]`` (the first sector bit
+The cycles follow from the cycle ``w`` in which preview beat 24 leaves the
+preview path. The main NCO uses ``F`` from cycle ``n_F = w + 12`` on and jumps
+in cycle ``n_J = w + 15``, so the jump changes the main instants handled in
+cycle ``w + 16`` and later. In cycle ``w + 17`` the interpolator pulses
+``ip_zps_valid`` with ``ip_zps_bit = K[w + 16]`` (the first main sector bit
 after the jump) and ``ip_zps_freq = F``. Each step of this sequence happens
-only if ``ip_gate`` has been high in every cycle from ``w + 1`` on, so a gate
-that falls during the sequence ends it.
+only if the preview gate level has been high in every cycle from ``w + 1`` on,
+so a gate that falls during the sequence ends it. The main path clears the
+correction at its own marked beat, so the tail of the previous sector keeps its
+correction while the preview path already measures the next one.
 
-For the ZPS to see a clean tone, bits 4 to 35 of the sector must lie in the
-preamble and clear of the intersymbol interference from the bits before it. The
-jump lands near bit 120 at 2.2 Gb/s, ahead of the sync mark of a 128-bit
-preamble.
+For the ZPS to see a clean tone, bits 4 to 99 of the sector must lie in the
+preamble and clear of the intersymbol interference from the bits before it, so
+the read gate must rise within the first 24 bits of a 128-bit preamble. The
+main path takes the correction near bit 66 at 2.2 Gb/s, bit 78 at 1.5 Gb/s and
+bit 88 at 0.9 Gb/s, which leaves the equalizer and the framer at least 36
+corrected preamble bits before the sync mark.
 
 AGC
 ---
@@ -480,6 +510,75 @@ Settings
    * - KP_ACQ, KI_ACQ, KP_TRK, KI_TRK
      - loop
      - Shifts of the proportional and integral gains.
+
+Recommended zone values
+-----------------------
+
+Start a zone from these values and trim them on the drive.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Field
+     - Value
+     - Reason
+   * - KP_ACQ, KI_ACQ
+     - 5, 9
+     - Pulls the residual ZPS error in within about 100 bits.
+   * - KP_TRK, KI_TRK
+     - 6, 11
+     - Narrower tracking bandwidth for the data.
+   * - ACQ_LEN
+     - preamble length minus 16
+     - Ends AGC acquisition before the sync mark, because the mean-square
+       rule only holds on the preamble tone.
+   * - AGC_TGT
+     - RMS of the preamble at the equalizer input
+     - The equalizer taps then only shape the response.
+
+The read gate must rise within the first 24 bits of the preamble (see
+Zero-phase start).
+
+Measured results
+----------------
+
+``make bench-tb_timing`` runs these trials against the channel model at
+26 dB with the default noise mix. The sync trials use the Lorentzian channel
+at density 2.5 with the EEPR4 target, random phase and alternating offsets of
++0.3% and -0.3% on a 128-bit preamble. A trial counts when the framer finds
+the primary mark and the delivered codeword samples agree with the written
+bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Trial set
+     - Requirement
+     - Result
+   * - Sync at 2.2 Gb/s, 1,000 trials
+     - at least 99%
+     - 99.9%
+   * - Sync at 1.5 Gb/s, 1,000 trials
+     - at least 99%
+     - 99.6%
+   * - Sync at 0.9 Gb/s, 1,000 trials
+     - at least 99%
+     - 97.8%, not met
+   * - Lock, tanh channel, noiseless, 24 trials
+     - mark within 0.15 bit, tracking within 0.2 bit
+     - 24 of 24
+   * - Lock, tanh channel, 26 dB, 24 trials
+     - mark within 0.15 bit, tracking within 0.2 bit
+     - 14 of 24, not met
+
+The misses at 0.9 Gb/s find the backup mark with the timing already within a
+few hundredths of a bit, so they come from decisions on the primary mark
+rather than from the ZPS. With the PR(12321) target the preamble tone and the
+Nyquist pattern give ideal samples of the same size, and the tentative
+decisions can stay on the wrong pattern, so the framer often misses the
+preamble on the tanh channel although the timing is right.
 
 Coefficient table
 -----------------

@@ -11,6 +11,7 @@ module wp_interp_chk (
 );
 
   localparam GATE_LOW_MIN = 32;
+  localparam EDGE_SPACING_MIN = 64;
   localparam [22:0] STEP_MIN = 23'd2097152;
 
   // Gate low time between sectors
@@ -22,6 +23,18 @@ module wp_interp_chk (
   a_gate_low :
   assert property (p_gate_low)
   else $error("wp_interp_chk: read gate low for fewer than %0d cycles", GATE_LOW_MIN);
+
+  // Spacing of the gate rising edges
+  property p_edge_spacing;
+    @(posedge clk) disable iff (!rst_n) $rose(
+        cnd_gate
+    ) |=> !$rose(
+        cnd_gate
+    ) [* EDGE_SPACING_MIN - 1];
+  endproperty
+  a_edge_spacing :
+  assert property (p_edge_spacing)
+  else $error("wp_interp_chk: read gate edges closer than %0d cycles", EDGE_SPACING_MIN);
 
   // Instants fill the lanes from lane 0
   property p_lanes_packed;
@@ -63,7 +76,7 @@ bind wp_interp wp_interp_chk u_wp_interp_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .cnd_gate      (cnd_gate),
-    .lane_valid_reg(lane_valid_reg),
+    .lane_valid_reg(u_main.lane_valid_reg),
     .step_reg_nco  (step_reg_nco),
     .ip_valid      (ip_valid),
     .ip_gate       (ip_gate),

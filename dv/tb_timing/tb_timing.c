@@ -18,17 +18,23 @@ static int model_cfg[WP_FC_COUNT];
 static int model_out[WP_FO_COUNT];
 
 /* Open a channel for one trial with the given rate, offset and phase */
-int tb_ch_open(int seed, double ratio, double offset, double phase, double snr_db)
+int tb_ch_open(int seed, int kind, double density, double ratio, double offset, double phase,
+               double snr_db)
 {
   if (channel >= 0)
     wp_ch_close(channel);
   channel = wp_ch_open((unsigned int)seed);
   if (channel < 0)
     return -1;
+  wp_ch_set(channel, WP_CHP_KIND, (double)kind);
+  wp_ch_set(channel, WP_CHP_DENSITY, density);
   wp_ch_set(channel, WP_CHP_RATIO, ratio);
   wp_ch_set(channel, WP_CHP_FREQ_OFFSET, offset);
   wp_ch_set(channel, WP_CHP_PHASE, phase);
-  wp_ch_set(channel, WP_CHP_SNR_DB, snr_db);
+  if (snr_db >= 100.0)
+    wp_ch_set(channel, WP_CHP_NOISELESS, 1.0);
+  else
+    wp_ch_set(channel, WP_CHP_SNR_DB, snr_db);
   sample_count = 0;
   sample_next = 0;
   return 0;
@@ -51,6 +57,38 @@ int tb_ch_sample(void)
       return -100;
   }
   return samples[sample_next++];
+}
+
+/* Equalizer register taps for a channel and a target, tap i at bits 8i+7:8i */
+long long tb_eq_taps(int kind, double density, int amplitude, int g0, int g1, int g2, int g3, int g4)
+{
+  int target[5] = {g0, g1, g2, g3, g4};
+  int taps[10];
+  unsigned long long word = 0;
+  int i;
+
+  if (wp_eq_design(kind, density, (double)amplitude, target, taps) < 0)
+    return -1;
+  for (i = 0; i < 8; i++)
+    word |= (unsigned long long)(taps[i] & 0xff) << (8 * i);
+  return (long long)word;
+}
+
+/* Upper two equalizer register taps, tap 8 in bits 7:0 */
+int tb_eq_taps_high(int kind, double density, int amplitude, int g0, int g1, int g2, int g3, int g4)
+{
+  int target[5] = {g0, g1, g2, g3, g4};
+  int taps[10];
+
+  if (wp_eq_design(kind, density, (double)amplitude, target, taps) < 0)
+    return -1;
+  return (taps[8] & 0xff) | ((taps[9] & 0xff) << 8);
+}
+
+/* RMS of the preamble at the bit centres for a channel */
+double tb_preamble_rms(int kind, double density, int amplitude)
+{
+  return wp_preamble_rms(kind, density, (double)amplitude);
 }
 
 /* Reset the front-end model */

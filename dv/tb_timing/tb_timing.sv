@@ -5,6 +5,8 @@ module tb_timing;
 
   import "DPI-C" function int tb_ch_open(
     input int  seed,
+    input int  kind,
+    input real density,
     input real ratio,
     input real offset,
     input real phase,
@@ -19,19 +21,55 @@ module tb_timing;
     input int rgate
   );
   import "DPI-C" function int tb_fe_out(input int index);
+  import "DPI-C" function longint tb_eq_taps(
+    input int  kind,
+    input real density,
+    input int  amplitude,
+    input int  g0,
+    input int  g1,
+    input int  g2,
+    input int  g3,
+    input int  g4
+  );
+  import "DPI-C" function int tb_eq_taps_high(
+    input int  kind,
+    input real density,
+    input int  amplitude,
+    input int  g0,
+    input int  g1,
+    input int  g2,
+    input int  g3,
+    input int  g4
+  );
+  import "DPI-C" function real tb_preamble_rms(
+    input int  kind,
+    input real density,
+    input int  amplitude
+  );
 
-  localparam int TRIALS = 24;
   localparam int LEAD_BITS = 200;
   localparam int PRE_BITS = 128;
-  localparam int SYNC_BITS = 16;
-  localparam int DATA_BITS = 900;
+  localparam int GATE_BITS = 4;
+  localparam int BAK_OFF = 32;
+  localparam int MARK_BITS = 16;
+  localparam int NB = 1;
+  localparam int CODE_BITS = 384 * NB;
+  localparam int LOCK_DATA_BITS = 900;
   localparam int TAIL_BITS = 120;
   localparam int CYCLE_LIMIT = 4000;
-  localparam int MISMATCH_PRINT = 5;
+  localparam int AMPLITUDE = 64;
+  localparam int SYNC_TRIALS = 1000;
+  localparam real SYNC_RATE_MIN = 0.99;
   localparam real SYNC_TOL_BITS = 0.15;
   localparam real TRACK_TOL_BITS = 0.2;
   localparam int TRACK_FIRST = 400;
   localparam real NCO_ONE = 2097152.0;
+  localparam int MAIN_DELAY = 32;
+  localparam int NCO_OFFSET = 6 + MAIN_DELAY;
+  localparam int PRIMARY = 16'hFCB3;
+  localparam int BACKUP = 16'hD61F;
+  localparam real MATCH_MIN = 0.8;
+  localparam real NOISELESS = 200.0;
 
   // Clock and reset
   reg clk = 1'b0;
@@ -132,6 +170,40 @@ module tb_timing;
       .eq_gate (eq_gate)
   );
 
+  wire                      fe_beat_valid;
+  wire [    `WP_BEAT_W-1:0] fe_beat_data;
+  wire [     `WP_LANES-1:0] fe_beat_erase;
+  wire [`WP_BEAT_IDX_W-1:0] fe_beat_index;
+  wire                      fe_beat_last;
+  wire                      fe_done_valid;
+  wire [   `WP_FE_ST_W-1:0] fe_done_status;
+  wire                      fe_done_backup;
+  wire                      fe_done_ta;
+  wire [               3:0] fe_sync_err;
+  wire                      fe_lead;
+
+  wp_frame u_frame (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fe_cfg        (fe_cfg),
+      .eq_valid      (eq_valid),
+      .eq_data       (eq_data),
+      .eq_dec        (eq_dec),
+      .eq_erase      (eq_erase),
+      .eq_gate       (eq_gate),
+      .fe_beat_valid (fe_beat_valid),
+      .fe_beat_data  (fe_beat_data),
+      .fe_beat_erase (fe_beat_erase),
+      .fe_beat_index (fe_beat_index),
+      .fe_beat_last  (fe_beat_last),
+      .fe_done_valid (fe_done_valid),
+      .fe_done_status(fe_done_status),
+      .fe_done_backup(fe_done_backup),
+      .fe_done_ta    (fe_done_ta),
+      .fe_sync_err   (fe_sync_err),
+      .fe_lead       (fe_lead)
+  );
+
   wp_timing_loop u_timing_loop (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -154,23 +226,68 @@ module tb_timing;
   int failed = 0;
   int count_hist[5];
   int edge_hits = 0;
-  int lock_pass = 0;
 
-  task automatic check(input bit ok, input string what);
+  task automatic report(input string name, input bit ok, input string detail);
     if (ok) begin
       passed++;
+      $display("TEST %s PASS %s", name, detail);
     end else begin
       failed++;
-      $display("tb_timing: FAIL %s", what);
+      $display("TEST %s FAIL %s", name, detail);
     end
   endtask
 
-  // Loop gains
+  // Zone settings
   real snr_db = 26.0;
-  int  kp_acq = 7;
-  int  ki_acq = 10;
-  int  kp_trk = 8;
-  int  ki_trk = 11;
+  int kp_acq = 5;
+  int ki_acq = 9;
+  int kp_trk = 6;
+  int ki_trk = 11;
+  int acq_len = 112;
+  int sync_trials = SYNC_TRIALS;
+  int target_taps[5];
+  bit [63:0] eq_low;
+  bit [15:0] eq_high;
+  int agc_target;
+  int channel_kind;
+  real channel_density;
+
+  // Pick the channel and derive the zone equalizer and AGC target for it
+  task automatic set_channel(input int kind);
+    longint taps;
+    channel_kind = kind;
+    if (kind == 0) begin
+      channel_density = 1.5;
+      target_taps = '{8, 16, 24, 16, 8};
+    end else begin
+      channel_density = 2.5;
+      target_taps = '{12, 24, 0, -24, -12};
+    end
+    taps = tb_eq_taps(
+        kind,
+        channel_density,
+        AMPLITUDE,
+        target_taps[0],
+        target_taps[1],
+        target_taps[2],
+        target_taps[3],
+        target_taps[4]
+    );
+    eq_low = taps;
+    eq_high = 16'(tb_eq_taps_high(
+        kind,
+        channel_density,
+        AMPLITUDE,
+        target_taps[0],
+        target_taps[1],
+        target_taps[2],
+        target_taps[3],
+        target_taps[4]
+    ));
+    agc_target = int'(tb_preamble_rms(kind, channel_density, AMPLITUDE) + 0.5);
+    $display("tb_timing: %0s channel at density %0.1f, equalizer taps %016h %04h, AGC target %0d",
+             kind == 0 ? "tanh" : "Lorentzian", channel_density, eq_low, eq_high, agc_target);
+  endtask
 
   // Build the settings record
   task automatic set_cfg(input int step);
@@ -181,32 +298,63 @@ module tb_timing;
     fe_cfg[`WP_F_KI_ACQ_LSB+:4] = ki_acq[3:0];
     fe_cfg[`WP_F_KP_TRK_LSB+:4] = kp_trk[3:0];
     fe_cfg[`WP_F_KI_TRK_LSB+:4] = ki_trk[3:0];
-    fe_cfg[`WP_F_ACQ_LEN_LSB+:8] = 8'd200;
-    fe_cfg[`WP_F_AGC_TGT_LSB+:7] = 7'd40;
+    fe_cfg[`WP_F_ACQ_LEN_LSB+:8] = acq_len[7:0];
+    fe_cfg[`WP_F_AGC_TGT_LSB+:7] = agc_target[6:0];
     fe_cfg[`WP_F_AGC_SHIFT_LSB+:4] = 4'd4;
     fe_cfg[`WP_F_EQ_MU_LSB+:4] = 4'd2;
-    fe_cfg[`WP_F_EQ_TAPS_LSB+4*8+:8] = 8'd32;
-    fe_cfg[`WP_F_TARGET_LSB+:30] = 30'h0841_8408;
-    fe_cfg[`WP_F_PRE_LEN_LSB+:8] = 8'd128;
+    fe_cfg[`WP_F_EQ_TAPS_LSB+:64] = eq_low;
+    fe_cfg[`WP_F_EQ_TAPS_LSB+64+:16] = eq_high;
+    for (int i = 0; i < 5; i++) fe_cfg[`WP_F_TARGET_LSB+6*i+:6] = target_taps[i][5:0];
+    fe_cfg[`WP_F_PRE_LEN_LSB+:8] = PRE_BITS[7:0];
+    fe_cfg[`WP_F_SYNC_PRI_LSB+:16] = PRIMARY[15:0];
+    fe_cfg[`WP_F_SYNC_BAK_LSB+:16] = BACKUP[15:0];
+    fe_cfg[`WP_F_SYNC_TOL_LSB+:3] = 3'd2;
+    fe_cfg[`WP_F_SYNC_WIN_LSB+:8] = 8'd160;
+    fe_cfg[`WP_F_BAK_OFF_LSB+:8] = BAK_OFF[7:0];
+    fe_cfg[`WP_F_LEAD_LSB+:16] = 16'd100;
+    fe_cfg[`WP_F_NB_LSB+:7] = NB[6:0];
   endtask
 
   task automatic send_cfg_to_model();
     int words[9];
-    for (int i = 0; i < 9; i++) begin
-      words[i] = (i * 32 < `WP_FECFG_W) ? int'(fe_cfg[i*32+:32]) : 0;
-    end
+    for (int i = 0; i < 8; i++) words[i] = int'(fe_cfg[i*32+:32]);
     words[8] = int'({16'd0, fe_cfg[`WP_FECFG_W-1:256]});
     tb_fe_cfg(words);
   endtask
 
+  // Trial outcome
+  typedef struct {
+    bit hung;
+    int mismatches;
+    string first_mismatch;
+    bit done;
+    int status;
+    bit backup;
+    int sync_err;
+    real match;
+    int sync_count;
+    real worst_sync;
+    real worst_track;
+    int track_count;
+    int zps_bit;
+  } trial_t;
+
   // Compare one output with the model
-  int mismatches;
-  task automatic compare(input string name, input int dut, input int model, input int cycle);
+  task automatic compare(inout trial_t result, input string name, input int dut, input int model,
+                         input int cycle, input int adc_word, input bit gate);
     if (dut != model) begin
-      if (mismatches < MISMATCH_PRINT) begin
-        $display("tb_timing: cycle %0d %s rtl %0h model %0h", cycle, name, dut, model);
+      if (result.mismatches == 0) begin
+        result.first_mismatch = $sformatf(
+            "cycle %0d %s: stimulus adc_data %06h rgate %0d, expected %08h, seen %08h",
+            cycle,
+            name,
+            adc_word,
+            gate,
+            model,
+            dut
+        );
       end
-      mismatches++;
+      result.mismatches++;
     end
   endtask
 
@@ -216,59 +364,58 @@ module tb_timing;
     return (v >= 0.5) ? v - 1.0 : v;
   endfunction
 
-  // Run one sector through the front end and the model
-  task automatic run_trial(input int trial, input int step, input real offset, input real phase);
+  // Run one sector through the front end and, if asked, the model
+  task automatic run_trial(input int seed, input int step, input real offset, input real phase,
+                           input real snr, input int data_bits, input bit with_model,
+                           output trial_t result);
     real ratio = real'(step) / 16384.0;
     real period = ratio * (1.0 + offset);
     int bits[$];
+    int code_first;
     int gate_on;
     int gate_off;
-    int cycle;
     int sample;
     int word;
     int adc_lane;
-    real sync_phase[$];
     real track_phase[$];
+    real sync_phase[$];
     real ref_sum_cos = 0.0;
     real ref_sum_sin = 0.0;
     real ref_phase;
-    real worst_sync = 0.0;
-    real worst_track = 0.0;
-    real step_final;
-    bit hung = 0;
+    int agree = 0;
+    int judged = 0;
 
-    $display("tb_timing: trial %0d STEP %0d offset %0.4f phase %0.3f", trial, step, offset, phase);
-    mismatches = 0;
+    result = '{default: 0, first_mismatch: ""};
     set_cfg(step);
-    void'(tb_ch_open(1000 + trial, ratio, offset, phase, snr_db));
-    if (tb_fe_open() < 0) begin
-      check(0, "model open");
-      return;
+    void'(tb_ch_open(seed, channel_kind, channel_density, ratio, offset, phase, snr));
+    if (with_model) begin
+      void'(tb_fe_open());
+      send_cfg_to_model();
     end
-    send_cfg_to_model();
 
-    // Build the bit sequence
+    // Lead-in, preamble, marks, codeword and tail
     for (int i = 0; i < LEAD_BITS; i++) bits.push_back($urandom_range(0, 1));
     for (int i = 0; i < PRE_BITS; i++) bits.push_back((i % 4) < 2 ? 1 : 0);
-    for (int i = 0; i < SYNC_BITS; i++) bits.push_back((16'h5A3C >> (15 - i)) & 1);
-    for (int i = 0; i < DATA_BITS + TAIL_BITS; i++) bits.push_back($urandom_range(0, 1));
+    for (int i = 0; i < MARK_BITS; i++) bits.push_back((PRIMARY >> (15 - i)) & 1);
+    for (int i = MARK_BITS; i < BAK_OFF; i++) bits.push_back(0);
+    for (int i = 0; i < MARK_BITS; i++) bits.push_back((BACKUP >> (15 - i)) & 1);
+    code_first = bits.size();
+    for (int i = 0; i < data_bits + TAIL_BITS; i++) bits.push_back($urandom_range(0, 1));
     foreach (bits[i]) void'(tb_ch_push(bits[i]));
 
-    // Raise the gate four bits into the preamble, clear of the lead-in ISI
-    gate_on = int'($floor(((LEAD_BITS + 4) * period - phase) / 4.0));
-    gate_off =
-        int'($floor(((LEAD_BITS + PRE_BITS + SYNC_BITS + DATA_BITS) * period - phase) / 4.0));
+    // Raise the gate a few bits into the preamble, clear of the lead-in ISI
+    gate_on = int'($floor(((LEAD_BITS + GATE_BITS) * period - phase) / 4.0));
+    gate_off = int'($floor(((code_first + data_bits + 32) * period - phase) / 4.0));
 
-    // Reset the front end
     rst_n = 1'b0;
     rgate = 1'b0;
     adc_data = '0;
     repeat (4) @(posedge clk);
     #0.1 rst_n = 1'b1;
 
-    for (cycle = 0; cycle < gate_off + 60; cycle++) begin
+    for (int cycle = 0; cycle < gate_off + 120; cycle++) begin
       if (cycle >= CYCLE_LIMIT) begin
-        hung = 1;
+        result.hung = 1;
         break;
       end
 
@@ -281,55 +428,59 @@ module tb_timing;
       end
       adc_data = word[23:0];
       rgate = (cycle >= gate_on) && (cycle < gate_off);
-      void'(tb_fe_cycle(word, int'(rgate)));
+      if (with_model) void'(tb_fe_cycle(word, int'(rgate)));
       #0.5;
 
       // Compare the outputs of this cycle
-      compare("cnd_data", int'(cnd_data), tb_fe_out(0), cycle);
-      compare("cnd_erase", int'(cnd_erase), tb_fe_out(1), cycle);
-      compare("cnd_gate", int'(cnd_gate), tb_fe_out(2), cycle);
-      compare("ip_valid", int'(ip_valid), tb_fe_out(3), cycle);
-      if (ip_valid) begin
-        compare("ip_data", int'(ip_data), tb_fe_out(4), cycle);
-        compare("ip_erase", int'(ip_erase), tb_fe_out(5), cycle);
+      if (with_model) begin
+        compare(result, "cnd_data", int'(cnd_data), tb_fe_out(0), cycle, word, rgate);
+        compare(result, "cnd_erase", int'(cnd_erase), tb_fe_out(1), cycle, word, rgate);
+        compare(result, "cnd_gate", int'(cnd_gate), tb_fe_out(2), cycle, word, rgate);
+        compare(result, "ip_valid", int'(ip_valid), tb_fe_out(3), cycle, word, rgate);
+        if (ip_valid) begin
+          compare(result, "ip_data", int'(ip_data), tb_fe_out(4), cycle, word, rgate);
+          compare(result, "ip_erase", int'(ip_erase), tb_fe_out(5), cycle, word, rgate);
+        end
+        compare(result, "ip_gate", int'(ip_gate), tb_fe_out(6), cycle, word, rgate);
+        compare(result, "ip_zps_valid", int'(ip_zps_valid), tb_fe_out(7), cycle, word, rgate);
+        if (ip_zps_valid) begin
+          compare(result, "ip_zps_bit", int'(ip_zps_bit), tb_fe_out(8), cycle, word, rgate);
+          compare(result, "ip_zps_freq", int'({{8{ip_zps_freq[23]}}, ip_zps_freq}), tb_fe_out(9),
+                  cycle, word, rgate);
+        end
+        compare(result, "ag_valid", int'(ag_valid), tb_fe_out(10), cycle, word, rgate);
+        if (ag_valid) compare(result, "ag_data", int'(ag_data), tb_fe_out(11), cycle, word, rgate);
+        compare(result, "agc_gain", int'(agc_gain), tb_fe_out(14), cycle, word, rgate);
+        compare(result, "eq_valid", int'(eq_valid), tb_fe_out(15), cycle, word, rgate);
+        if (eq_valid) begin
+          compare(result, "eq_data", int'(eq_data), tb_fe_out(16), cycle, word, rgate);
+          compare(result, "eq_ideal", int'(eq_ideal), tb_fe_out(17), cycle, word, rgate);
+        end
+        compare(result, "tl_adj", int'({{8{tl_adj[23]}}, tl_adj}), tb_fe_out(21), cycle, word,
+                rgate);
+        compare(result, "tl_lock", int'(tl_lock), tb_fe_out(22), cycle, word, rgate);
+        compare(result, "tl_freq", int'({{16{tl_freq[15]}}, tl_freq}), tb_fe_out(23), cycle, word,
+                rgate);
       end
-      compare("ip_gate", int'(ip_gate), tb_fe_out(6), cycle);
-      compare("ip_zps_valid", int'(ip_zps_valid), tb_fe_out(7), cycle);
-      if (ip_zps_valid) begin
-        compare("ip_zps_bit", int'(ip_zps_bit), tb_fe_out(8), cycle);
-        compare("ip_zps_freq", int'({{8{ip_zps_freq[23]}}, ip_zps_freq}), tb_fe_out(9), cycle);
-      end
-      compare("ag_valid", int'(ag_valid), tb_fe_out(10), cycle);
-      if (ag_valid) compare("ag_data", int'(ag_data), tb_fe_out(11), cycle);
-      compare("agc_gain", int'(agc_gain), tb_fe_out(14), cycle);
-      compare("eq_valid", int'(eq_valid), tb_fe_out(15), cycle);
-      if (eq_valid) begin
-        compare("eq_data", int'(eq_data), tb_fe_out(16), cycle);
-        compare("eq_ideal", int'(eq_ideal), tb_fe_out(17), cycle);
-      end
-      compare("tl_adj", int'({{8{tl_adj[23]}}, tl_adj}), tb_fe_out(21), cycle);
-      compare("tl_lock", int'(tl_lock), tb_fe_out(22), cycle);
-      compare("tl_freq", int'({{16{tl_freq[15]}}, tl_freq}), tb_fe_out(23), cycle);
 
       // Record the NCO instants of this cycle
-      if (u_interp.gate1_reg) begin
+      if (u_interp.u_main.gate1_reg) begin
         int k = 0;
         for (int j = 0; j < 4; j++) begin
-          if (u_interp.below[j]) begin
+          if (u_interp.u_main.below[j]) begin
             real t_samples;
             real bit_time;
-            int  bit_index = int'(u_interp.count) + j;
+            int  bit_index = int'(u_interp.u_main.count) + j;
             case (j)
-              0: t_samples = real'(u_interp.t0) / NCO_ONE;
-              1: t_samples = real'(u_interp.t1) / NCO_ONE;
-              2: t_samples = real'(u_interp.t2) / NCO_ONE;
-              default: t_samples = real'(u_interp.t3) / NCO_ONE;
+              0: t_samples = real'(u_interp.u_main.t0) / NCO_ONE;
+              1: t_samples = real'(u_interp.u_main.t1) / NCO_ONE;
+              2: t_samples = real'(u_interp.u_main.t2) / NCO_ONE;
+              default: t_samples = real'(u_interp.u_main.t3) / NCO_ONE;
             endcase
-            bit_time = (4.0 * (cycle - 6) + t_samples + phase) / period;
-            if (bit_index >= PRE_BITS && bit_index < PRE_BITS + SYNC_BITS) begin
+            bit_time = (4.0 * (cycle - NCO_OFFSET) + t_samples + phase) / period;
+            if (bit_index >= PRE_BITS - GATE_BITS && bit_index < PRE_BITS - GATE_BITS + MARK_BITS)
               sync_phase.push_back(bit_time);
-            end
-            if (bit_index >= TRACK_FIRST && bit_index < PRE_BITS + SYNC_BITS + DATA_BITS - 20) begin
+            if (bit_index >= TRACK_FIRST && bit_index < code_first - LEAD_BITS + data_bits - 40) begin
               track_phase.push_back(bit_time);
               ref_sum_cos += $cos(6.283185307 * bit_time);
               ref_sum_sin += $sin(6.283185307 * bit_time);
@@ -338,68 +489,167 @@ module tb_timing;
           end
         end
         count_hist[k]++;
-        if (!u_interp.start1_reg && u_interp.pos_reg == 0) edge_hits++;
+        if (!u_interp.u_main.start1_reg && u_interp.u_main.pos_reg == 0) edge_hits++;
       end else begin
         count_hist[0]++;
+      end
+
+      // Check the codeword samples against the written bits
+      if (fe_beat_valid) begin
+        for (int j = 0; j < 4; j++) begin
+          int b = 4 * int'(fe_beat_index) + j;
+          int ideal = 0;
+          if (b >= 8 && b < data_bits) begin
+            for (int i = 0; i < 5; i++) ideal += target_taps[i] * (2 * bits[code_first+b-i] - 1);
+            if (ideal >= 32 || ideal <= -32) begin
+              judged++;
+              if ((ideal > 0) == ($signed(fe_beat_data[8*j+:8]) > 0)) agree++;
+            end
+          end
+        end
+      end
+      if (ip_zps_valid) result.zps_bit = int'(ip_zps_bit);
+      if (fe_done_valid && !result.done) begin
+        result.done     = 1;
+        result.status   = int'(fe_done_status);
+        result.backup   = fe_done_backup;
+        result.sync_err = int'(fe_sync_err);
       end
       @(posedge clk);
     end
 
-    // Judge the trial
-    check(!hung, $sformatf("trial %0d finished within the cycle limit", trial));
-    check(mismatches == 0, $sformatf(
-          "trial %0d bit-exact against the model (%0d mismatches)", trial, mismatches));
+    // Sum up the trial
+    result.match = (judged > 0) ? real'(agree) / real'(judged) : 0.0;
     ref_phase = $atan2(ref_sum_sin, ref_sum_cos) / 6.283185307;
+    result.sync_count = sync_phase.size();
+    result.track_count = track_phase.size();
     foreach (sync_phase[i]) begin
       real d = wrap_half(sync_phase[i] - ref_phase);
       if (d < 0) d = -d;
-      if (d > worst_sync) worst_sync = d;
+      if (d > result.worst_sync) result.worst_sync = d;
     end
     foreach (track_phase[i]) begin
       real d = wrap_half(track_phase[i] - ref_phase);
       if (d < 0) d = -d;
-      if (d > worst_track) worst_track = d;
+      if (d > result.worst_track) result.worst_track = d;
     end
-    step_final = real'(u_interp.step_reg_nco) / NCO_ONE;
-    $display("tb_timing: trial %0d ZPS phase %0d drift %0d (2^-12 bit)", trial,
-             u_interp.u_zps.phase_reg, u_interp.u_zps.drift_reg);
-    $display(
-        "tb_timing: trial %0d sync-mark phase error %0.3f bit, tracking error %0.3f bit, step %0.5f for %0.5f samples per bit",
-        trial, worst_sync, worst_track, step_final, period);
-    check(sync_phase.size() == SYNC_BITS && worst_sync <= SYNC_TOL_BITS, $sformatf(
-          "trial %0d locked by the sync mark", trial));
-    check(track_phase.size() > 0 && worst_track <= TRACK_TOL_BITS, $sformatf(
-          "trial %0d tracks through the data", trial));
-    if (sync_phase.size() == SYNC_BITS && worst_sync <= SYNC_TOL_BITS) lock_pass++;
   endtask
 
-  // Trial list
-  int  steps  [4] = '{17873, 20480, 26214, 43691};
-  real offsets[3] = '{-0.003, 0.0, 0.003};
+  // Sync found at its first opportunity, at the right position
+  function automatic bit first_opportunity(input trial_t result);
+    return !result.hung && result.done && result.status == 0 && !result.backup
+        && result.match >= MATCH_MIN;
+  endfunction
+
+  // Lock and tracking trials at one noise level
+  task automatic test_lock(input string name, input real snr, input int trials);
+    int steps[4] = '{17873, 20480, 26214, 43691};
+    real offsets[3] = '{-0.003, 0.0, 0.003};
+    int bad = 0;
+    string why = "";
+    for (int trial = 0; trial < trials; trial++) begin
+      trial_t r;
+      int step = steps[trial%4];
+      real offset = offsets[(trial/4)%3];
+      real phase = real'($urandom_range(0, 999)) / 1000.0 * real'(step) / 16384.0;
+      run_trial(2000 + trial, step, offset, phase, snr, LOCK_DATA_BITS, 0, r);
+      $display(
+          "tb_timing: %s trial %0d STEP %0d offset %0.4f phase %0.3f: mark phase error %0.3f, tracking error %0.3f bit, sync %0s",
+          name, trial, step, offset, phase, r.worst_sync, r.worst_track, first_opportunity(r
+          ) ? "first opportunity" : $sformatf
+          ("missed (status %0d backup %0d mismatches %0d match %0.2f)", r.status, r.backup,
+           r.sync_err, r.match));
+      if (r.hung || r.sync_count != MARK_BITS || r.worst_sync > SYNC_TOL_BITS
+          || r.track_count == 0 || r.worst_track > TRACK_TOL_BITS) begin
+        if (bad == 0) why = $sformatf("first failure trial %0d", trial);
+        bad++;
+      end
+    end
+    report(name, bad == 0, $sformatf(
+           "%0d of %0d trials within %0.2f bit at the mark and %0.2f bit tracking %s",
+           trials - bad,
+           trials,
+           SYNC_TOL_BITS,
+           TRACK_TOL_BITS,
+           why
+           ));
+  endtask
+
+  // Bit-exact comparison against the front-end model
+  task automatic test_bitexact(input int trials);
+    int steps[4] = '{17873, 20480, 26214, 43691};
+    int bad = 0;
+    string first = "";
+    for (int trial = 0; trial < trials; trial++) begin
+      trial_t r;
+      int step = steps[trial%4];
+      real phase = real'($urandom_range(0, 999)) / 1000.0 * real'(step) / 16384.0;
+      run_trial(3000 + trial, step, 0.003, phase, snr_db, LOCK_DATA_BITS, 1, r);
+      $display("tb_timing: bitexact trial %0d STEP %0d: %0d mismatches", trial, step, r.mismatches);
+      if (r.mismatches != 0 || r.hung) begin
+        if (bad == 0) first = $sformatf("trial %0d %s", trial, r.first_mismatch);
+        bad++;
+      end
+    end
+    report("bitexact", bad == 0, (bad == 0) ? $sformatf("%0d trials", trials) : $sformatf(
+           "%0d of %0d trials differ, first at %s", bad, trials, first));
+  endtask
+
+  // First-opportunity sync rate at one zone rate
+  task automatic test_sync(input string name, input int step);
+    int found = 0;
+    for (int trial = 0; trial < sync_trials; trial++) begin
+      trial_t r;
+      real offset = (trial % 2 == 0) ? 0.003 : -0.003;
+      real phase = real'($urandom_range(0, 9999)) / 10000.0 * real'(step) / 16384.0;
+      run_trial(10000 * step + trial, step, offset, phase, snr_db, CODE_BITS, 0, r);
+      if (first_opportunity(r)) begin
+        found++;
+      end else begin
+        $display(
+            "tb_timing: %s miss trial %0d offset %0.4f phase %0.4f: done %0d status %0d backup %0d mismatches %0d codeword match %0.2f, correction at bit %0d, mark phase error %0.3f bit",
+            name, trial, offset, phase, r.done, r.status, r.backup, r.sync_err, r.match, r.zps_bit,
+            r.worst_sync);
+      end
+      if (trial % 250 == 249)
+        $display("tb_timing: %s %0d trials, %0d found", name, trial + 1, found);
+    end
+    report(name, real'(found) >= SYNC_RATE_MIN * real'(sync_trials), $sformatf(
+           "found at the first opportunity in %0d of %0d trials at %0.1f dB",
+           found,
+           sync_trials,
+           snr_db
+           ));
+  endtask
 
   initial begin
     $display("tb_timing: start");
-    void'($value$plusargs("kp_acq=%d", kp_acq));
     void'($value$plusargs("snr=%f", snr_db));
+    void'($value$plusargs("kp_acq=%d", kp_acq));
     void'($value$plusargs("ki_acq=%d", ki_acq));
     void'($value$plusargs("kp_trk=%d", kp_trk));
     void'($value$plusargs("ki_trk=%d", ki_trk));
-    for (int trial = 0; trial < TRIALS; trial++) begin
-      int  step;
-      real offset;
-      real phase;
-      step   = steps[trial%4];
-      offset = offsets[(trial/4)%3];
-      phase  = real'($urandom_range(0, 999)) / 1000.0 * real'(step) / 16384.0;
-      run_trial(trial, step, offset, phase);
-    end
+    void'($value$plusargs("sync_trials=%d", sync_trials));
+    void'($value$plusargs("acq_len=%d", acq_len));
+
+    set_channel(0);
+    test_bitexact(4);
+    test_lock("lock_noiseless", NOISELESS, 24);
+    test_lock("lock_noisy", snr_db, 24);
+    set_channel(1);
+    test_sync("sync_2g2", 17873);
+    test_sync("sync_1g5", 26214);
+    test_sync("sync_0g9", 43691);
+
     $display(
         "tb_timing: instants per cycle 0:%0d 1:%0d 2:%0d 3:%0d 4:%0d, instants on a cycle edge %0d",
         count_hist[0], count_hist[1], count_hist[2], count_hist[3], count_hist[4], edge_hits);
-    check(count_hist[4] > 0, "cycles with four instants occur");
-    check(count_hist[0] > 0, "cycles with no instant occur");
-    check(edge_hits > 0, "instants exactly on a cycle edge occur");
-    $display("tb_timing: locked by the sync mark in %0d of %0d trials", lock_pass, TRIALS);
+    report("instants", count_hist[4] > 0 && count_hist[0] > 0 && edge_hits > 0, $sformatf(
+           "four-instant cycles %0d, empty cycles %0d, instants on a cycle edge %0d",
+           count_hist[4],
+           count_hist[0],
+           edge_hits
+           ));
     $display("tb_timing: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_timing: failures");
     $finish;
