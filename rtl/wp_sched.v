@@ -1,81 +1,84 @@
 // Iteration scheduler
 `include "wp_defs.vh"
 
-module wp_sched (
-    input  wire                                    clk,
-    input  wire                                    rst_n,
-    input  wire                                    rgate,
-    input  wire [                  `WP_BIND_W-1:0] zone_bind,
-    input  wire [                  `WP_TUNE_W-1:0] retry_tune,
-    input  wire                                    hold_en,
-    input  wire                                    dp_flush,
-    input  wire                                    sch_cmd_valid,
-    input  wire [                  `WP_SCMD_W-1:0] sch_cmd_op,
-    output wire                                    sch_cmd_done,
-    output wire                                    sch_cmd_ok,
-    output wire                                    sch_held,
-    output wire [                `WP_TU_SEQ_W-1:0] sch_held_seq,
-    output wire                                    sch_busy,
-    output wire [                             5:0] bank_use,
-    output wire [                   `WP_IRQ_W-1:0] sch_events,
-    input  wire                                    fe_beat_valid,
-    input  wire [              `WP_BEAT_IDX_W-1:0] fe_beat_index,
-    input  wire                                    fe_beat_last,
-    input  wire                                    fe_done_valid,
-    input  wire [                 `WP_FE_ST_W-1:0] fe_done_status,
-    input  wire                                    fe_done_backup,
-    input  wire                                    fe_done_ta,
-    input  wire                                    fe_lead,
-    output wire                                    fe_wr_en,
-    output wire [                  `WP_SLOT_W-1:0] fe_wr_slot,
-    output wire                                    job_valid,
-    input  wire                                    job_ready,
-    output wire [                  `WP_SLOT_W-1:0] job_slot,
-    output wire [                `WP_TU_SEQ_W-1:0] job_seq,
-    output wire                                    job_first,
-    output wire [                  `WP_BIND_W-1:0] job_bind,
-    output wire [`WP_SLOTS*(`WP_WORD_IDX_W+1)-1:0] slot_words,
-    output wire                                    res_active,
-    output wire [                  `WP_SLOT_W-1:0] res_slot,
-    output wire [                            15:0] res_cycles,
-    output wire                                    det_cancel,
-    output wire [                  `WP_SLOT_W-1:0] det_cancel_slot,
-    input  wire                                    det_cancel_done,
-    input  wire                                    job_done_valid,
-    input  wire [                  `WP_SLOT_W-1:0] job_done_slot,
-    output wire                                    dec_start_valid,
-    input  wire                                    dec_start_ready,
-    output wire [                  `WP_SLOT_W-1:0] dec_slot,
-    output wire [                 `WP_STORE_W-1:0] dec_store,
-    output wire [                  `WP_BIND_W-1:0] dec_bind,
-    output wire                                    dec_stop,
-    input  wire                                    dec_done_valid,
-    input  wire                                    dec_done_conv,
-    input  wire [                `WP_TU_LOC_W-1:0] dec_done_iters,
-    input  wire [              `WP_TU_UNSAT_W-1:0] dec_done_unsat,
-    input  wire [                            15:0] dec_iter_cycles,
-    output wire                                    rel_valid,
-    input  wire                                    rel_ready,
-    output wire [                 `WP_STORE_W-1:0] rel_store,
-    output wire                                    rel_zero,
-    output wire [                  `WP_BIND_W-1:0] rel_bind,
-    output wire [                 `WP_TUSER_W-1:0] rel_status,
-    input  wire                                    rel_done,
-    output wire                                    met_sec_valid,
-    output wire [               `WP_TU_GLOB_W-1:0] met_sec_glob,
-    output wire [                `WP_TU_LOC_W-1:0] met_sec_loc,
-    output wire                                    met_sec_fail
+module wp_sched #(
+    parameter integer QW = 4,
+    parameter integer NS = `WP_SLOTS,
+    parameter integer NST = `WP_STORES,
+    parameter integer FQ_W = 3,
+    parameter integer RUN_W = 16
+) (
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire                             rgate,
+    input  wire [           `WP_BIND_W-1:0] zone_bind,
+    input  wire [           `WP_TUNE_W-1:0] retry_tune,
+    input  wire                             hold_en,
+    input  wire                             dp_flush,
+    input  wire                             sch_cmd_valid,
+    input  wire [           `WP_SCMD_W-1:0] sch_cmd_op,
+    output wire                             sch_cmd_done,
+    output wire                             sch_cmd_ok,
+    output wire                             sch_held,
+    output wire [         `WP_TU_SEQ_W-1:0] sch_held_seq,
+    output wire                             sch_busy,
+    output wire [                      5:0] bank_use,
+    output wire [            `WP_IRQ_W-1:0] sch_events,
+    input  wire                             fe_beat_valid,
+    input  wire [       `WP_BEAT_IDX_W-1:0] fe_beat_index,
+    input  wire                             fe_beat_last,
+    input  wire                             fe_done_valid,
+    input  wire [          `WP_FE_ST_W-1:0] fe_done_status,
+    input  wire                             fe_done_backup,
+    input  wire                             fe_done_ta,
+    input  wire                             fe_lead,
+    output wire                             fe_wr_en,
+    output wire [           `WP_SLOT_W-1:0] fe_wr_slot,
+    output wire                             job_valid,
+    input  wire                             job_ready,
+    output wire [           `WP_SLOT_W-1:0] job_slot,
+    output wire [         `WP_TU_SEQ_W-1:0] job_seq,
+    output wire                             job_first,
+    output wire [           `WP_BIND_W-1:0] job_bind,
+    output wire [NS*(`WP_WORD_IDX_W+1)-1:0] slot_words,
+    output wire                             res_active,
+    output wire [           `WP_SLOT_W-1:0] res_slot,
+    output wire [                     15:0] res_cycles,
+    output wire                             det_cancel,
+    output wire [           `WP_SLOT_W-1:0] det_cancel_slot,
+    input  wire                             det_cancel_done,
+    input  wire                             job_done_valid,
+    input  wire [           `WP_SLOT_W-1:0] job_done_slot,
+    output wire                             dec_start_valid,
+    input  wire                             dec_start_ready,
+    output wire [           `WP_SLOT_W-1:0] dec_slot,
+    output wire [          `WP_STORE_W-1:0] dec_store,
+    output wire [           `WP_BIND_W-1:0] dec_bind,
+    output wire                             dec_stop,
+    input  wire                             dec_done_valid,
+    input  wire                             dec_done_conv,
+    input  wire [         `WP_TU_LOC_W-1:0] dec_done_iters,
+    input  wire [       `WP_TU_UNSAT_W-1:0] dec_done_unsat,
+    input  wire [                     15:0] dec_iter_cycles,
+    output wire                             rel_valid,
+    input  wire                             rel_ready,
+    output wire [          `WP_STORE_W-1:0] rel_store,
+    output wire                             rel_zero,
+    output wire [           `WP_BIND_W-1:0] rel_bind,
+    output wire [          `WP_TUSER_W-1:0] rel_status,
+    input  wire                             rel_done,
+    output wire                             met_sec_valid,
+    output wire [        `WP_TU_GLOB_W-1:0] met_sec_glob,
+    output wire [         `WP_TU_LOC_W-1:0] met_sec_loc,
+    output wire                             met_sec_fail
 );
 
 
-  localparam integer QW = 4;
-  localparam [QW:0] ADMIT_LIMIT = 5'd12;
-  localparam [QW:0] QUEUE_FULL = 5'd16;
-  localparam integer FQ_D = 8;
-  localparam integer FQ_W = 3;
-  localparam integer NS = `WP_SLOTS;
+  // Keep the last quarter of the queue for overrun runs
+  localparam [QW:0] QUEUE_FULL = {1'b1, {QW{1'b0}}};
+  localparam [QW:0] ADMIT_LIMIT = QUEUE_FULL - (QUEUE_FULL >> 2);
+  localparam integer FQ_D = 1 << FQ_W;
   localparam integer SW = `WP_SLOT_W;
-  localparam integer NST = `WP_STORES;
   localparam integer STW = `WP_STORE_W;
   localparam integer BW = `WP_BIND_W;
   localparam integer FMT_W = `WP_B_TUNE_LSB;
@@ -528,8 +531,9 @@ module wp_sched (
   endgenerate
 
   wp_sched_queue #(
-      .QW(QW),
-      .NS(NS)
+      .QW   (QW),
+      .NS   (NS),
+      .RUN_W(RUN_W)
   ) u_queue (
       .clk            (clk),
       .rst_n          (rst_n),

@@ -3,7 +3,8 @@
 
 module wp_sched_queue #(
     parameter integer QW = 4,
-    parameter integer NS = 4
+    parameter integer NS = 4,
+    parameter integer RUN_W = 16
 ) (
     input  wire                         clk,
     input  wire                         rst_n,
@@ -52,7 +53,6 @@ module wp_sched_queue #(
 );
 
   localparam integer QD = 1 << QW;
-  localparam integer RUN_W = 16;
   localparam [RUN_W-1:0] RUN_MAX = {RUN_W{1'b1}};
   localparam integer SEQ_W = `WP_TU_SEQ_W;
   localparam integer GW = `WP_TU_GLOB_W;

@@ -1,9 +1,15 @@
 // Scheduler checker
 `include "wp_defs.vh"
 
+`ifndef WP_SCHED_CHK_HEAD_WAIT
+`define WP_SCHED_CHK_HEAD_WAIT 0
+`endif
+
 module wp_sched_chk #(
     parameter integer NS = 4,
-    parameter integer QW = 4
+    parameter integer QW = 4,
+    parameter integer NST = 6,
+    parameter integer RUN_W = 16
 ) (
     input wire                      clk,
     input wire                      rst_n,
@@ -40,9 +46,44 @@ module wp_sched_chk #(
     input wire [NS*`WP_STORE_W-1:0] sl_store,
     input wire                      pend_valid_reg,
     input wire [            QW-1:0] pend_entry_reg,
-    input wire [    `WP_STORES-1:0] store_busy_reg
+    input wire [           NST-1:0] store_busy_reg,
+    input wire                      rgate,
+    input wire                      size4k,
+    input wire                      fe_beat_valid,
+    input wire                      fe_wr_en,
+    input wire [    `WP_SLOT_W-1:0] fe_wr_slot,
+    input wire [            QW-1:0] fe_entry,
+    input wire                      job_done_valid,
+    input wire [    `WP_SLOT_W-1:0] job_done_slot,
+    input wire [    `WP_SLOT_W-1:0] det_cancel_slot,
+    input wire                      cancel_wait_reg,
+    input wire [    `WP_SLOT_W-1:0] dec_slot,
+    input wire                      run_merge,
+    input wire                      run_force,
+    input wire [            QW-1:0] head,
+    input wire [            QW-1:0] tail,
+    input wire [            NS-1:0] fin_valid,
+    input wire [         NS*QW-1:0] fin_entry,
+    input wire [            NS-1:0] fin_store_valid,
+    input wire [NS*`WP_STORE_W-1:0] fin_store,
+    input wire [            NS-1:0] fin_hold,
+    input wire [            NS-1:0] fin_cut,
+    input wire                      rel_busy_reg,
+    input wire                      rel_busy_store_valid_reg,
+    input wire [   `WP_STORE_W-1:0] rel_busy_store_reg,
+    input wire [       (1<<QW)-1:0] e_run,
+    input wire [         RUN_W-1:0] e_count                 [(1<<QW)],
+    input wire [  `WP_TU_SEQ_W-1:0] e_seq                   [(1<<QW)],
+    input wire [       (1<<QW)-1:0] e_size,
+    input wire [       (1<<QW)-1:0] e_fe_seen,
+    input wire [       (1<<QW)-1:0] e_store_valid,
+    input wire [   `WP_STORE_W-1:0] e_store                 [(1<<QW)]
 );
 
+  localparam integer QD = 1 << QW;
+  localparam integer STW = `WP_STORE_W;
+  localparam integer SEQ_W = `WP_TU_SEQ_W;
+  localparam integer NREF = 2 * NS + QD + 1;
   localparam [3:0] SL_FREE = 4'd0;
   localparam [3:0] SL_HELD = 4'd10;
 
@@ -84,13 +125,13 @@ module wp_sched_chk #(
   a_no_extra_packet :
   assert property (@(posedge clk) disable iff (!rst_n) rel_take |-> in_flight > 0);
   a_in_flight_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) in_flight >= 0 && in_flight <= 16 * 65535);
+  assert property (@(posedge clk) disable iff (!rst_n) in_flight >= 0 && in_flight <= QD * ((1 << RUN_W) - 1));
 
   // The order queue and the front-end list never overflow
   a_fq_room :
   assert property (@(posedge clk) disable iff (!rst_n) gate_edge_reg |-> !fq_full);
   a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) entry_create |-> used < 16);
+  assert property (@(posedge clk) disable iff (!rst_n) entry_create |-> int'(used) < QD);
 
   // A slot belongs to one sector at a time
   genvar s, t;
@@ -169,43 +210,259 @@ module wp_sched_chk #(
   a_cmd_cause :
   assert property (@(posedge clk) disable iff (!rst_n) sch_cmd_done |-> $past(sch_cmd_valid, 2));
 
+
+  localparam [3:0] SL_JOB_OFFER = 4'd3;
+  localparam [3:0] SL_DETECT = 4'd4;
+  localparam [3:0] SL_DEC_OFFER = 4'd6;
+  localparam [3:0] SL_DECODE = 4'd7;
+  localparam [3:0] SL_CANCEL_REQ = 4'd8;
+  localparam [3:0] SL_CANCEL_WAIT = 4'd9;
+
+  // Track work handed to the detector and the decoder
+  reg [NS-1:0] job_open;
+  reg cancel_live;
+  reg cancel_stale;
+  reg [`WP_SLOT_W-1:0] cancel_live_slot;
+  reg [`WP_SLOT_W-1:0] dec_open_slot;
+  integer outstanding;
+  integer head_wait;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_open     <= '0;
+      cancel_live  <= 1'b0;
+      cancel_stale <= 1'b0;
+      outstanding  <= 0;
+      head_wait    <= 0;
+    end else begin
+      for (int k = 0; k < NS; k++) begin
+        if (dp_flush) job_open[k] <= 1'b0;
+        else if (job_take && job_slot == k[`WP_SLOT_W-1:0]) job_open[k] <= 1'b1;
+        else if (job_done_valid && job_done_slot == k[`WP_SLOT_W-1:0]) job_open[k] <= 1'b0;
+        else if (det_cancel_done && cancel_live && cancel_live_slot == k[`WP_SLOT_W-1:0])
+          job_open[k] <= 1'b0;
+      end
+      if (dp_flush || det_cancel_done) begin
+        cancel_live <= 1'b0;
+      end else if (det_cancel) begin
+        cancel_live  <= 1'b1;
+        cancel_stale <= flush_reg;
+      end
+      outstanding <= outstanding + (gate_edge_reg ? 1 : 0) - (rel_take ? 1 : 0);
+      head_wait   <= (used == '0 || rel_take) ? 0 : head_wait + 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (det_cancel) cancel_live_slot <= det_cancel_slot;
+    if (dec_take) dec_open_slot <= dec_slot;
+  end
+
+  // Sum the sectors recorded in the queue
+  logic [QD-1:0] in_queue;
+  integer queued;
+
+  always_comb begin
+    queued = 0;
+    for (int k = 0; k < QD; k++) begin
+      in_queue[k] = {1'b0, QW'(k[QW-1:0] - head)} < used;
+      if (in_queue[k]) queued += e_run[k] ? int'(e_count[k]) : 1;
+    end
+  end
+
+  // Every gate is recorded once and leaves once, in order
+  a_one_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gate_edge_reg |-> entry_create != (run_merge || run_force));
+  a_run_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_merge |-> e_size[QW'(tail - 1'b1)] == size4k);
+  a_accounting :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding == queued);
+  a_head_seq :
+  assert property (@(posedge clk) disable iff (!rst_n) used != '0 |-> e_seq[head] == next_seq);
+
+  generate
+    for (s = 0; s < QD; s = s + 1) begin : g_entry
+      localparam [QW-1:0] NEXT = QW'((s + 1) % QD);
+      a_seq_chain :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          in_queue[s] && in_queue[NEXT] && QW'(s) != QW'(tail - 1'b1) |->
+          e_seq[NEXT] == e_seq[s] + (e_run[s] ? SEQ_W'(e_count[s]) : SEQ_W'(1)));
+      a_run_counted :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          in_queue[s] && e_run[s] |-> e_count[s] != '0 && e_fe_seen[s]);
+    end
+  endgenerate
+
+  // A slot and its neighbours serve the sector that owns it
+  generate
+    for (s = 0; s < NS; s = s + 1) begin : g_slot_q
+      a_slot_in_queue :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sl_state[s*4+:4] != SL_FREE |->
+          in_queue[sl_entry[s*QW+:QW]] && !e_run[sl_entry[s*QW+:QW]]);
+      a_job_owned :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          job_open[s] |-> sl_state[s*4+:4] inside {SL_DETECT, SL_CANCEL_REQ, SL_CANCEL_WAIT});
+      a_cut_not_hold :
+      assert property (@(posedge clk) disable iff (!rst_n) fin_valid[s] && fin_cut[s] |-> !fin_hold[s]);
+    end
+  endgenerate
+
+  a_pend_in_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pend_valid_reg |-> in_queue[pend_entry_reg] && !e_run[pend_entry_reg]);
+  a_cancel_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cancel_live && !cancel_stale |-> sl_state[cancel_live_slot*4+:4] == SL_CANCEL_WAIT);
+  a_cancel_stale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cancel_live && cancel_stale |-> !cancel_wait_reg && !det_cancel);
+  a_dec_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_open |-> sl_state[dec_open_slot*4+:4] == SL_DECODE);
+  a_job_offer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid |-> sl_state[job_slot*4+:4] == SL_JOB_OFFER);
+  a_dec_offer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_start_valid |-> sl_state[dec_slot*4+:4] == SL_DEC_OFFER);
+  a_fe_write_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_beat_valid && fe_wr_en && sl_state[fe_wr_slot*4+:4] != SL_FREE |->
+      sl_entry[fe_wr_slot*QW+:QW] == fe_entry && !e_fe_seen[fe_entry]);
+
+  // List every holder of a decision store
+  logic [NREF-1:0] ref_valid;
+  logic [NREF-1:0] ref_left;
+  logic [QW-1:0] ref_owner[NREF];
+  logic [STW-1:0] ref_store[NREF];
+  logic [NST-1:0] store_named;
+
+  always_comb begin
+    for (int k = 0; k < NS; k++) begin
+      ref_valid[k]    = sl_state[k*4+:4] != SL_FREE && sl_store_valid[k];
+      ref_left[k]     = 1'b0;
+      ref_owner[k]    = sl_entry[k*QW+:QW];
+      ref_store[k]    = sl_store[k*STW+:STW];
+      ref_valid[NS+k] = fin_valid[k] && fin_store_valid[k];
+      ref_left[NS+k]  = 1'b0;
+      ref_owner[NS+k] = fin_entry[k*QW+:QW];
+      ref_store[NS+k] = fin_store[k*STW+:STW];
+    end
+    for (int k = 0; k < QD; k++) begin
+      ref_valid[2*NS+k] = in_queue[k] && !e_run[k] && e_store_valid[k];
+      ref_left[2*NS+k]  = 1'b0;
+      ref_owner[2*NS+k] = QW'(k);
+      ref_store[2*NS+k] = e_store[k];
+    end
+    ref_valid[NREF-1] = rel_busy_reg && rel_busy_store_valid_reg;
+    ref_left[NREF-1] = 1'b1;
+    ref_owner[NREF-1] = '0;
+    ref_store[NREF-1] = rel_busy_store_reg;
+    store_named = '0;
+    for (int k = 0; k < NREF; k++) begin
+      if (ref_valid[k] && int'(ref_store[k]) < NST) store_named[ref_store[k]] = 1'b1;
+    end
+  end
+
+  // A decision store has one owner, and a taken store has one
+  a_store_named :
+  assert property (@(posedge clk) disable iff (!rst_n) store_named == store_busy_reg);
+
+  generate
+    for (s = 0; s < NREF; s = s + 1) begin : g_ref_a
+      a_ref_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ref_valid[s] |-> int'(ref_store[s]) < NST);
+      for (t = s + 1; t < NREF; t = t + 1) begin : g_ref_b
+        a_store_exclusive :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            ref_valid[s] && ref_valid[t] && (ref_left[s] || ref_left[t] || ref_owner[s] != ref_owner[t])
+            |-> ref_store[s] != ref_store[t]);
+      end
+    end
+  endgenerate
+
+  // Release a packet within the given number of cycles of the previous one
+  a_head_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      `WP_SCHED_CHK_HEAD_WAIT == 0 || head_wait < `WP_SCHED_CHK_HEAD_WAIT);
+
 endmodule
 
-bind wp_sched wp_sched_chk u_wp_sched_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .dp_flush       (dp_flush),
-    .flush_reg      (flush_reg),
-    .gate_edge_reg  (gate_edge_reg),
-    .sch_cmd_valid  (sch_cmd_valid),
-    .sch_cmd_done   (sch_cmd_done),
-    .job_valid      (job_valid),
-    .job_ready      (job_ready),
-    .job_slot       (job_slot),
-    .job_first      (job_first),
-    .det_cancel     (det_cancel),
-    .det_cancel_done(det_cancel_done),
-    .dec_start_valid(dec_start_valid),
-    .dec_start_ready(dec_start_ready),
-    .dec_store      (dec_store),
-    .dec_done_valid (dec_done_valid),
-    .rel_valid      (rel_valid),
-    .rel_ready      (rel_ready),
-    .rel_zero       (rel_zero),
-    .rel_store      (rel_store),
-    .rel_status     (rel_status),
-    .rel_done       (rel_done),
-    .fq_full        (fq_full),
-    .used           (used),
-    .entry_create   (entry_create),
-    .cut_go         (cut_go),
-    .slot_free      (slot_free),
-    .sl_cut         (sl_cut),
-    .sl_state       (sl_state),
-    .sl_entry       (sl_entry),
-    .sl_store_valid (sl_store_valid),
-    .sl_store       (sl_store),
-    .pend_valid_reg (pend_valid_reg),
-    .pend_entry_reg (pend_entry_reg),
-    .store_busy_reg (store_busy_reg)
+bind wp_sched wp_sched_chk #(
+    .NS   (NS),
+    .QW   (QW),
+    .NST  (NST),
+    .RUN_W(RUN_W)
+) u_wp_sched_chk (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .dp_flush                (dp_flush),
+    .flush_reg               (flush_reg),
+    .gate_edge_reg           (gate_edge_reg),
+    .sch_cmd_valid           (sch_cmd_valid),
+    .sch_cmd_done            (sch_cmd_done),
+    .job_valid               (job_valid),
+    .job_ready               (job_ready),
+    .job_slot                (job_slot),
+    .job_first               (job_first),
+    .det_cancel              (det_cancel),
+    .det_cancel_done         (det_cancel_done),
+    .dec_start_valid         (dec_start_valid),
+    .dec_start_ready         (dec_start_ready),
+    .dec_store               (dec_store),
+    .dec_done_valid          (dec_done_valid),
+    .rel_valid               (rel_valid),
+    .rel_ready               (rel_ready),
+    .rel_zero                (rel_zero),
+    .rel_store               (rel_store),
+    .rel_status              (rel_status),
+    .rel_done                (rel_done),
+    .fq_full                 (fq_full),
+    .used                    (used),
+    .entry_create            (entry_create),
+    .cut_go                  (cut_go),
+    .slot_free               (slot_free),
+    .sl_cut                  (sl_cut),
+    .sl_state                (sl_state),
+    .sl_entry                (sl_entry),
+    .sl_store_valid          (sl_store_valid),
+    .sl_store                (sl_store),
+    .pend_valid_reg          (pend_valid_reg),
+    .pend_entry_reg          (pend_entry_reg),
+    .store_busy_reg          (store_busy_reg),
+    .rgate                   (rgate),
+    .size4k                  (gate_bind_reg[`WP_B_SIZE4K_BIT]),
+    .fe_beat_valid           (fe_beat_valid),
+    .fe_wr_en                (fe_wr_en),
+    .fe_wr_slot              (fe_wr_slot),
+    .fe_entry                (fe_entry),
+    .job_done_valid          (job_done_valid),
+    .job_done_slot           (job_done_slot),
+    .det_cancel_slot         (det_cancel_slot),
+    .cancel_wait_reg         (cancel_wait_reg),
+    .dec_slot                (dec_slot),
+    .run_merge               (run_merge),
+    .run_force               (run_force),
+    .head                    (head),
+    .tail                    (tail),
+    .fin_valid               (fin_valid),
+    .fin_entry               (fin_entry),
+    .fin_store_valid         (fin_store_valid),
+    .fin_store               (fin_store),
+    .fin_hold                (fin_hold),
+    .fin_cut                 (fin_cut),
+    .rel_busy_reg            (rel_busy_reg),
+    .rel_busy_store_valid_reg(rel_busy_store_valid_reg),
+    .rel_busy_store_reg      (rel_busy_store_reg),
+    .e_run                   (u_queue.e_run),
+    .e_count                 (u_queue.e_count),
+    .e_seq                   (u_queue.e_seq),
+    .e_size                  (u_queue.e_size),
+    .e_fe_seen               (u_queue.e_fe_seen),
+    .e_store_valid           (u_queue.e_store_valid),
+    .e_store                 (u_queue.e_store)
 );

@@ -1,0 +1,542 @@
+// Scheduler formal harness
+`include "wp_defs.vh"
+
+module wp_sched_fv #(
+    parameter integer NS    = 2,
+    parameter integer QW    = 2,
+    parameter integer NST   = 3,
+    parameter integer FQ_W  = 2,
+    parameter integer RUN_W = 2
+) (
+    input wire                      clk,
+    input wire                      rst_n,
+    input wire                      rgate,
+    input wire                      size4k,
+    input wire                      hold_en,
+    input wire                      dp_flush,
+    input wire                      sch_cmd_valid,
+    input wire [    `WP_SCMD_W-1:0] sch_cmd_op,
+    input wire                      sch_held,
+    input wire                      fe_beat_valid,
+    input wire                      fe_done_valid,
+    input wire [   `WP_FE_ST_W-1:0] fe_done_status,
+    input wire                      fe_wr_en,
+    input wire [    `WP_SLOT_W-1:0] fe_wr_slot,
+    input wire                      job_valid,
+    input wire                      job_ready,
+    input wire [    `WP_SLOT_W-1:0] job_slot,
+    input wire                      det_cancel,
+    input wire [    `WP_SLOT_W-1:0] det_cancel_slot,
+    input wire                      det_cancel_done,
+    input wire                      job_done_valid,
+    input wire [    `WP_SLOT_W-1:0] job_done_slot,
+    input wire                      dec_start_valid,
+    input wire                      dec_start_ready,
+    input wire [    `WP_SLOT_W-1:0] dec_slot,
+    input wire [   `WP_STORE_W-1:0] dec_store,
+    input wire                      dec_done_valid,
+    input wire                      rel_valid,
+    input wire                      rel_ready,
+    input wire [   `WP_STORE_W-1:0] rel_store,
+    input wire                      rel_zero,
+    input wire [   `WP_TUSER_W-1:0] rel_status,
+    input wire                      rel_done,
+    input wire                      gate_edge_reg,
+    input wire                      flush_reg,
+    input wire                      entry_create,
+    input wire                      run_merge,
+    input wire                      run_force,
+    input wire                      cut_go,
+    input wire [              QW:0] used,
+    input wire [            QW-1:0] head,
+    input wire [            QW-1:0] tail,
+    input wire                      pend_valid_reg,
+    input wire [            QW-1:0] pend_entry_reg,
+    input wire [            QW-1:0] fe_entry,
+    input wire                      fe_sector,
+    input wire                      cancel_wait_reg,
+    input wire [            NS-1:0] sl_cut,
+    input wire [          NS*4-1:0] sl_state,
+    input wire [         NS*QW-1:0] sl_entry,
+    input wire [            NS-1:0] sl_store_valid,
+    input wire [NS*`WP_STORE_W-1:0] sl_store,
+    input wire [            NS-1:0] fin_valid,
+    input wire [         NS*QW-1:0] fin_entry,
+    input wire [            NS-1:0] fin_store_valid,
+    input wire [NS*`WP_STORE_W-1:0] fin_store,
+    input wire [            NS-1:0] fin_hold,
+    input wire [            NS-1:0] fin_cut,
+    input wire [           NST-1:0] store_busy_reg,
+    input wire                      rel_busy_reg,
+    input wire                      rel_busy_store_valid_reg,
+    input wire [   `WP_STORE_W-1:0] rel_busy_store_reg,
+    input wire [       (1<<QW)-1:0] e_run,
+    input wire [         RUN_W-1:0] e_count                 [0:(1<<QW)-1],
+    input wire [  `WP_TU_SEQ_W-1:0] e_seq                   [0:(1<<QW)-1],
+    input wire [       (1<<QW)-1:0] e_size,
+    input wire [       (1<<QW)-1:0] e_fe_seen,
+    input wire [       (1<<QW)-1:0] e_store_valid,
+    input wire [   `WP_STORE_W-1:0] e_store                 [0:(1<<QW)-1]
+);
+
+`ifdef FORMAL
+
+  // Fold every check into one output when asked, which suits the PDR engine
+`ifdef WP_FV_JOINT
+  `define WP_FV_CHECK(c) all_ok = all_ok && (c);
+`else
+  `define WP_FV_CHECK(c) assert (c);
+`endif
+
+  localparam integer QD = 1 << QW;
+  localparam integer FQ_D = 1 << FQ_W;
+  localparam integer SW = `WP_SLOT_W;
+  localparam integer STW = `WP_STORE_W;
+  localparam integer SEQ_W = `WP_TU_SEQ_W;
+  localparam integer CNT_W = RUN_W + QW + 2;
+  localparam integer NREF = 2 * NS + QD + 1;
+
+  localparam [3:0] SL_FREE = 4'd0;
+  localparam [3:0] SL_FILL = 4'd1;
+  localparam [3:0] SL_JOB_OFFER = 4'd3;
+  localparam [3:0] SL_DETECT = 4'd4;
+  localparam [3:0] SL_DEC_OFFER = 4'd6;
+  localparam [3:0] SL_DECODE = 4'd7;
+  localparam [3:0] SL_CANCEL_REQ = 4'd8;
+  localparam [3:0] SL_CANCEL_WAIT = 4'd9;
+  localparam [3:0] SL_HELD = 4'd10;
+
+  integer i;
+  integer j;
+
+  // Start in reset
+  reg init_reg = 1'b1;
+
+  always @(posedge clk) init_reg <= 1'b0;
+
+  always @(*) begin
+    if (init_reg) assume (!rst_n);
+  end
+
+  wire            job_take = job_valid && job_ready;
+  wire            dec_take = dec_start_valid && dec_start_ready;
+  wire            rel_take = rel_valid && rel_ready;
+
+  // Front end: gates waiting for their end status
+  reg             rgate_prev_reg;
+  reg  [     7:0] edge_hist_reg;
+  reg  [     3:0] edge_recent;
+  reg  [  FQ_W:0] fe_pending_reg;
+  reg             fe_beats_reg;
+  reg  [     3:0] since_done_reg;
+  wire            gate_rise = rgate && !rgate_prev_reg;
+  wire [FQ_W+1:0] fe_settled = fe_pending_reg - edge_recent;
+
+  // Count gates too young to have output
+  always @(*) begin
+    edge_recent = 4'd0;
+    for (i = 0; i < 8; i = i + 1) edge_recent = edge_recent + edge_hist_reg[i];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rgate_prev_reg <= 1'b0;
+      edge_hist_reg  <= 8'd0;
+      fe_pending_reg <= {(FQ_W + 1) {1'b0}};
+      fe_beats_reg   <= 1'b0;
+      since_done_reg <= 4'd15;
+    end else begin
+      rgate_prev_reg <= rgate;
+      edge_hist_reg  <= {edge_hist_reg[6:0], gate_rise};
+      fe_pending_reg <= fe_pending_reg + gate_rise - fe_done_valid;
+      if (fe_done_valid) begin
+        fe_beats_reg   <= 1'b0;
+        since_done_reg <= 4'd0;
+      end else begin
+        if (fe_beat_valid) fe_beats_reg <= 1'b1;
+        if (since_done_reg != 4'd15) since_done_reg <= since_done_reg + 1'b1;
+      end
+    end
+  end
+
+  // Keep the front end inside its interface rules
+  always @(*) begin
+    if (!rst_n) begin
+      assume (!fe_done_valid && !fe_beat_valid);
+    end else begin
+      if (gate_rise) assume (fe_pending_reg != FQ_D[FQ_W:0]);
+      if (fe_done_valid) assume (fe_settled != 0);
+      if (fe_done_valid) assume (!fe_beat_valid);
+      if (fe_done_valid) assume (fe_done_status != 2'd3);
+      if (fe_done_valid && fe_beats_reg) assume (fe_done_status != `WP_FE_ST_NOSYNC);
+      if (fe_done_valid && !fe_beats_reg) assume (fe_done_status != `WP_FE_ST_OK);
+      if (fe_beat_valid) assume (fe_settled != 0 && since_done_reg >= 4'd8);
+    end
+  end
+
+  // Detector, decoder and release: work handed out and not yet answered
+  reg [NS-1:0] job_open_reg;
+  reg          cancel_open_reg;
+  reg          cancel_stale_reg;
+  reg [SW-1:0] cancel_slot_reg;
+  reg          dec_open_reg;
+  reg [SW-1:0] dec_open_slot_reg;
+  reg          rel_open_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_open_reg    <= {NS{1'b0}};
+      cancel_open_reg <= 1'b0;
+      cancel_stale_reg <= 1'b0;
+      dec_open_reg    <= 1'b0;
+      rel_open_reg    <= 1'b0;
+    end else begin
+      for (i = 0; i < NS; i = i + 1) begin
+        if (dp_flush) begin
+          job_open_reg[i] <= 1'b0;
+        end else if (job_take && job_slot == i[SW-1:0]) begin
+          job_open_reg[i] <= 1'b1;
+        end else if (job_done_valid && job_done_slot == i[SW-1:0]) begin
+          job_open_reg[i] <= 1'b0;
+        end else if (det_cancel_done && cancel_open_reg && cancel_slot_reg == i[SW-1:0]) begin
+          job_open_reg[i] <= 1'b0;
+        end
+      end
+      if (dp_flush || det_cancel_done) begin
+        cancel_open_reg <= 1'b0;
+      end else if (det_cancel) begin
+        cancel_open_reg  <= 1'b1;
+        cancel_stale_reg <= flush_reg;
+      end
+      if (dp_flush || dec_done_valid) begin
+        dec_open_reg <= 1'b0;
+      end else if (dec_take) begin
+        dec_open_reg <= 1'b1;
+      end
+      if (rel_done) begin
+        rel_open_reg <= 1'b0;
+      end else if (rel_take) begin
+        rel_open_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (det_cancel) cancel_slot_reg <= det_cancel_slot;
+    if (dec_take) dec_open_slot_reg <= dec_slot;
+  end
+
+  // Answer only work that is open
+  always @(*) begin
+    if (!rst_n) begin
+      assume (!job_done_valid && !det_cancel_done && !dec_done_valid && !rel_done);
+    end else begin
+      if (job_done_valid) assume (job_done_slot < NS && job_open_reg[job_done_slot]);
+
+      // The last window of a pass reads the last word, so a pass of the
+      // sector still arriving cannot end
+      if (job_done_valid && fe_sector && !e_fe_seen[fe_entry])
+        assume (sl_entry[job_done_slot*QW+:QW] != fe_entry);
+      if (det_cancel_done) assume (cancel_open_reg);
+      if (dec_done_valid) assume (dec_open_reg);
+      if (rel_done) assume (rel_open_reg);
+    end
+  end
+
+`ifndef WP_FV_FULL_GATE
+  // Leave out the known loss of a gate at a completely full queue
+  always @(*) begin
+    if (rst_n && gate_edge_reg && used == QD[QW:0]) assume (entry_create || run_merge || run_force);
+  end
+`endif
+
+  // Count sectors in and packets out
+  reg [CNT_W-1:0] outstanding_reg;
+  reg [SEQ_W-1:0] next_seq_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding_reg <= {CNT_W{1'b0}};
+      next_seq_reg    <= {SEQ_W{1'b0}};
+    end else begin
+      outstanding_reg <= outstanding_reg + gate_edge_reg - rel_take;
+      if (rel_take) next_seq_reg <= next_seq_reg + 1'b1;
+    end
+  end
+
+  // Describe the queue contents
+  reg [   QD-1:0] in_queue;
+  reg [CNT_W-1:0] queued;
+  reg [   QW-1:0] offset;
+
+  always @(*) begin
+    queued = {CNT_W{1'b0}};
+    for (i = 0; i < QD; i = i + 1) begin
+      offset = i[QW-1:0] - head;
+      in_queue[i] = {1'b0, offset} < used;
+      if (in_queue[i]) queued = queued + (e_run[i] ? e_count[i] : 1);
+    end
+  end
+
+  // Decision stores: who refers to each one
+  reg [NREF-1:0] ref_valid;
+  reg [NREF-1:0] ref_left;
+  reg [  QW-1:0] ref_owner   [0:NREF-1];
+  reg [ STW-1:0] ref_store   [0:NREF-1];
+  reg [ NST-1:0] store_named;
+
+  always @(*) begin
+    for (i = 0; i < NS; i = i + 1) begin
+      ref_valid[i]    = sl_state[i*4+:4] != SL_FREE && sl_store_valid[i];
+      ref_left[i]     = 1'b0;
+      ref_owner[i]    = sl_entry[i*QW+:QW];
+      ref_store[i]    = sl_store[i*STW+:STW];
+      ref_valid[NS+i] = fin_valid[i] && fin_store_valid[i];
+      ref_left[NS+i]  = 1'b0;
+      ref_owner[NS+i] = fin_entry[i*QW+:QW];
+      ref_store[NS+i] = fin_store[i*STW+:STW];
+    end
+    for (i = 0; i < QD; i = i + 1) begin
+      ref_valid[2*NS+i] = in_queue[i] && !e_run[i] && e_store_valid[i];
+      ref_left[2*NS+i]  = 1'b0;
+      ref_owner[2*NS+i] = i[QW-1:0];
+      ref_store[2*NS+i] = e_store[i];
+    end
+    ref_valid[NREF-1] = rel_busy_reg && rel_busy_store_valid_reg;
+    ref_left[NREF-1] = 1'b1;
+    ref_owner[NREF-1] = {QW{1'b0}};
+    ref_store[NREF-1] = rel_busy_store_reg;
+    store_named = {NST{1'b0}};
+    for (i = 0; i < NREF; i = i + 1) begin
+      for (j = 0; j < NST; j = j + 1) begin
+        if (ref_valid[i] && ref_store[i] == j[STW-1:0]) store_named[j] = 1'b1;
+      end
+    end
+  end
+
+  // Check the invariants
+  reg all_ok;
+
+  always @(*) begin
+    all_ok = 1'b1;
+    if (rst_n) begin
+      // Order queue: one record per gate, in order
+      if (gate_edge_reg)
+        `WP_FV_CHECK((entry_create ? 1 : 0) + (run_merge || run_force ? 1 : 0) == 1)
+      if (run_merge) `WP_FV_CHECK(e_size[tail-1'b1] == size4k)
+      `WP_FV_CHECK(used <= QD)
+      `WP_FV_CHECK(outstanding_reg == queued)
+      if (rel_take) `WP_FV_CHECK(rel_status[`WP_TU_SEQ_LSB+:SEQ_W] == next_seq_reg)
+      if (rel_valid) `WP_FV_CHECK(!rel_open_reg)
+      if (used != 0) `WP_FV_CHECK(e_seq[head] == next_seq_reg)
+      for (i = 0; i < QD; i = i + 1) begin
+        if (in_queue[i] && in_queue[(i+1)%QD] && i[QW-1:0] != tail - 1'b1)
+          `WP_FV_CHECK(e_seq[(i+1)%QD] == e_seq[i] + (e_run[i] ? e_count[i] : 1))
+        if (in_queue[i] && e_run[i]) `WP_FV_CHECK(e_count[i] != 0 && e_fe_seen[i])
+      end
+
+      // Slots: one sector each, and every one inside the queue
+      for (i = 0; i < NS; i = i + 1) begin
+        if (sl_state[i*4+:4] != SL_FREE) begin
+          `WP_FV_CHECK(in_queue[sl_entry[i*QW+:QW]] && !e_run[sl_entry[i*QW+:QW]])
+          if (pend_valid_reg) `WP_FV_CHECK(sl_entry[i*QW+:QW] != pend_entry_reg)
+          for (j = i + 1; j < NS; j = j + 1) begin
+            if (sl_state[j*4+:4] != SL_FREE) `WP_FV_CHECK(sl_entry[i*QW+:QW] != sl_entry[j*QW+:QW])
+          end
+        end
+        if (sl_cut[i]) `WP_FV_CHECK(sl_state[i*4+:4] != SL_HELD && sl_state[i*4+:4] != SL_FREE)
+        if (fin_valid[i] && fin_cut[i]) `WP_FV_CHECK(!fin_hold[i])
+        if (job_open_reg[i])
+          `WP_FV_CHECK(
+              sl_state[i*4+:4] == SL_DETECT || sl_state[i*4+:4] == SL_CANCEL_REQ ||
+                  sl_state[i*4+:4] == SL_CANCEL_WAIT)
+      end
+      if (pend_valid_reg) `WP_FV_CHECK(in_queue[pend_entry_reg] && !e_run[pend_entry_reg])
+      if (cancel_open_reg && !cancel_stale_reg)
+        `WP_FV_CHECK(sl_state[cancel_slot_reg*4+:4] == SL_CANCEL_WAIT)
+      if (cancel_open_reg && cancel_stale_reg) `WP_FV_CHECK(!cancel_wait_reg && !det_cancel)
+      if (dec_open_reg) `WP_FV_CHECK(sl_state[dec_open_slot_reg*4+:4] == SL_DECODE)
+      if (job_valid) `WP_FV_CHECK(sl_state[job_slot*4+:4] == SL_JOB_OFFER)
+      if (dec_start_valid) `WP_FV_CHECK(sl_state[dec_slot*4+:4] == SL_DEC_OFFER)
+      if (fe_beat_valid && fe_wr_en && sl_state[fe_wr_slot*4+:4] != SL_FREE)
+        `WP_FV_CHECK(sl_entry[fe_wr_slot*QW+:QW] == fe_entry && !e_fe_seen[fe_entry])
+
+      // Decision stores: one owner each, and none lost
+      for (i = 0; i < NREF; i = i + 1) begin
+        if (ref_valid[i]) `WP_FV_CHECK(ref_store[i] < NST && store_busy_reg[ref_store[i]])
+        for (j = i + 1; j < NREF; j = j + 1) begin
+          if (ref_valid[i] && ref_valid[j] && (ref_left[i] || ref_left[j] || ref_owner[i] != ref_owner[j]))
+            `WP_FV_CHECK(ref_store[i] != ref_store[j])
+        end
+      end
+      `WP_FV_CHECK(store_named == store_busy_reg)
+      if (dec_start_valid) `WP_FV_CHECK(store_busy_reg[dec_store])
+      if (rel_take && !rel_zero) `WP_FV_CHECK(rel_store < NST && store_busy_reg[rel_store])
+    end
+  end
+
+`ifdef WP_FV_JOINT
+  always @(*) begin
+    if (rst_n) assert (all_ok);
+  end
+`endif
+
+`ifdef WP_FV_PROGRESS
+  localparam integer ANSWER = 3;
+  localparam integer HEAD_WAIT = `WP_FV_PROGRESS;
+
+  // Age every request that a neighbour must answer
+  reg [3:0] job_wait_reg;
+  reg [3:0] dec_wait_reg;
+  reg [3:0] rel_wait_reg;
+  reg [3:0] job_age_reg    [0:NS-1];
+  reg [3:0] cancel_age_reg;
+  reg [3:0] dec_age_reg;
+  reg [3:0] rel_age_reg;
+  reg [3:0] fe_age_reg;
+  reg [3:0] held_age_reg;
+  reg       retried_reg;
+  reg [9:0] head_wait_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_wait_reg   <= 4'd0;
+      dec_wait_reg   <= 4'd0;
+      rel_wait_reg   <= 4'd0;
+      cancel_age_reg <= 4'd0;
+      dec_age_reg    <= 4'd0;
+      rel_age_reg    <= 4'd0;
+      fe_age_reg     <= 4'd0;
+      held_age_reg   <= 4'd0;
+      retried_reg    <= 1'b0;
+      head_wait_reg  <= 10'd0;
+      for (i = 0; i < NS; i = i + 1) job_age_reg[i] <= 4'd0;
+    end else begin
+      job_wait_reg   <= (job_valid && !job_ready) ? job_wait_reg + 1'b1 : 4'd0;
+      dec_wait_reg   <= (dec_start_valid && !dec_start_ready) ? dec_wait_reg + 1'b1 : 4'd0;
+      rel_wait_reg   <= (rel_valid && !rel_ready) ? rel_wait_reg + 1'b1 : 4'd0;
+      cancel_age_reg <= (cancel_open_reg && !det_cancel_done) ? cancel_age_reg + 1'b1 : 4'd0;
+      dec_age_reg    <= (dec_open_reg && !dec_done_valid) ? dec_age_reg + 1'b1 : 4'd0;
+      rel_age_reg    <= (rel_open_reg && !rel_done) ? rel_age_reg + 1'b1 : 4'd0;
+      fe_age_reg     <= (fe_settled != 0 && !fe_done_valid) ? fe_age_reg + 1'b1 : 4'd0;
+      held_age_reg   <= (sch_held && !sch_cmd_valid) ? held_age_reg + 1'b1 : 4'd0;
+      for (i = 0; i < NS; i = i + 1) begin
+        job_age_reg[i] <= (job_open_reg[i] && !(job_done_valid && job_done_slot == i[SW-1:0])) ?
+            job_age_reg[i] + 1'b1 : 4'd0;
+      end
+      if (rel_take) begin
+        retried_reg <= 1'b0;
+      end else if (sch_held && sch_cmd_valid && sch_cmd_op == `WP_SCMD_RETRY) begin
+        retried_reg <= 1'b1;
+      end
+      head_wait_reg <= (used == 0 || rel_take) ? 10'd0 : head_wait_reg + 1'b1;
+    end
+  end
+
+  // Answer every request within the bound
+  always @(*) begin
+    if (rst_n) begin
+      if (job_valid && job_wait_reg >= ANSWER) assume (job_ready);
+      if (dec_start_valid && dec_wait_reg >= ANSWER) assume (dec_start_ready);
+      if (rel_valid && rel_wait_reg >= ANSWER) assume (rel_ready);
+      if (cancel_open_reg && cancel_age_reg >= ANSWER) assume (det_cancel_done);
+      if (dec_open_reg && dec_age_reg >= ANSWER) assume (dec_done_valid);
+      if (rel_open_reg && rel_age_reg >= ANSWER) assume (rel_done);
+      if (fe_settled != 0 && fe_age_reg >= ANSWER) assume (fe_done_valid);
+      if (sch_held && held_age_reg >= ANSWER) assume (sch_cmd_valid);
+      if (sch_cmd_valid && sch_cmd_op == `WP_SCMD_RETRY) assume (!retried_reg);
+      for (i = 0; i < NS; i = i + 1) begin
+        if (job_open_reg[i] && job_age_reg[i] >= ANSWER &&
+            !(fe_sector && !e_fe_seen[fe_entry] && sl_entry[i*QW+:QW] == fe_entry))
+          assume (job_done_valid && job_done_slot == i[SW-1:0]);
+      end
+    end
+  end
+
+  // Release a packet within the bound
+  always @(posedge clk) begin
+    if (rst_n) assert (head_wait_reg < HEAD_WAIT);
+  end
+`endif
+
+`endif
+
+endmodule
+
+bind wp_sched wp_sched_fv #(
+    .NS   (NS),
+    .QW   (QW),
+    .NST  (NST),
+    .FQ_W (FQ_W),
+    .RUN_W(RUN_W)
+) u_wp_sched_fv (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .rgate                   (rgate),
+    .size4k                  (gate_bind_reg[`WP_B_SIZE4K_BIT]),
+    .hold_en                 (hold_en),
+    .dp_flush                (dp_flush),
+    .sch_cmd_valid           (sch_cmd_valid),
+    .sch_cmd_op              (sch_cmd_op),
+    .sch_held                (sch_held),
+    .fe_beat_valid           (fe_beat_valid),
+    .fe_done_valid           (fe_done_valid),
+    .fe_done_status          (fe_done_status),
+    .fe_wr_en                (fe_wr_en),
+    .fe_wr_slot              (fe_wr_slot),
+    .job_valid               (job_valid),
+    .job_ready               (job_ready),
+    .job_slot                (job_slot),
+    .det_cancel              (det_cancel),
+    .det_cancel_slot         (det_cancel_slot),
+    .det_cancel_done         (det_cancel_done),
+    .job_done_valid          (job_done_valid),
+    .job_done_slot           (job_done_slot),
+    .dec_start_valid         (dec_start_valid),
+    .dec_start_ready         (dec_start_ready),
+    .dec_slot                (dec_slot),
+    .dec_store               (dec_store),
+    .dec_done_valid          (dec_done_valid),
+    .rel_valid               (rel_valid),
+    .rel_ready               (rel_ready),
+    .rel_store               (rel_store),
+    .rel_zero                (rel_zero),
+    .rel_status              (rel_status),
+    .rel_done                (rel_done),
+    .gate_edge_reg           (gate_edge_reg),
+    .flush_reg               (flush_reg),
+    .entry_create            (entry_create),
+    .run_merge               (run_merge),
+    .run_force               (run_force),
+    .cut_go                  (cut_go),
+    .used                    (used),
+    .head                    (head),
+    .tail                    (tail),
+    .pend_valid_reg          (pend_valid_reg),
+    .pend_entry_reg          (pend_entry_reg),
+    .fe_entry                (fe_entry),
+    .fe_sector               (fe_sector),
+    .cancel_wait_reg         (cancel_wait_reg),
+    .sl_cut                  (sl_cut),
+    .sl_state                (sl_state),
+    .sl_entry                (sl_entry),
+    .sl_store_valid          (sl_store_valid),
+    .sl_store                (sl_store),
+    .fin_valid               (fin_valid),
+    .fin_entry               (fin_entry),
+    .fin_store_valid         (fin_store_valid),
+    .fin_store               (fin_store),
+    .fin_hold                (fin_hold),
+    .fin_cut                 (fin_cut),
+    .store_busy_reg          (store_busy_reg),
+    .rel_busy_reg            (rel_busy_reg),
+    .rel_busy_store_valid_reg(rel_busy_store_valid_reg),
+    .rel_busy_store_reg      (rel_busy_store_reg),
+    .e_run                   (u_queue.e_run),
+    .e_count                 (u_queue.e_count),
+    .e_seq                   (u_queue.e_seq),
+    .e_size                  (u_queue.e_size),
+    .e_fe_seen               (u_queue.e_fe_seen),
+    .e_store_valid           (u_queue.e_store_valid),
+    .e_store                 (u_queue.e_store)
+);
