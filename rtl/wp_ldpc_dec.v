@@ -252,6 +252,7 @@ module wp_ldpc_dec (
   wire              wb_pop;
   wire              ho_valid;
   wire [ POS_W-1:0] ho_last_pos;
+  wire              ho_iter_last;
   wire [  CM_W-1:0] ho_message;
   wire              ho_parity_odd;
   wire              sweep_valid;
@@ -295,6 +296,7 @@ module wp_ldpc_dec (
       .m_wb_data      (wb_data),
       .m_ho_valid     (ho_valid),
       .m_ho_last_pos  (ho_last_pos),
+      .m_ho_iter_last (ho_iter_last),
       .m_ho_message   (ho_message),
       .m_ho_parity_odd(ho_parity_odd),
       .m_sweep_valid  (sweep_valid),
@@ -360,6 +362,7 @@ module wp_ldpc_dec (
   wire                 head_pending;
   wire                 hold_layer_end;
   wire                 hold_iteration;
+  wire                 decision_near;
   wire                 buffer_full;
   wire [     COLS-1:0] pending_set;
   wire [     COLS-1:0] pending_clear;
@@ -369,7 +372,7 @@ module wp_ldpc_dec (
   assign hold_layer_end = head_last && (hold_reg != {POS_W{1'b0}});
   // Read the next iteration's first layer early, but hand none of it over before the stop decision
   assign hold_iteration = head_last && (head_layer == {LAYER_W{1'b0}}) &&
-      (issue_iter_reg != {1'b0, iters_reg});
+      (issue_iter_reg != {1'b0, iters_reg}) && !decision_near;
   assign buffer_full = (wb_used_reg == WB_DEPTH[WB_USED_W-1:0]);
 
   assign issue_iter     = st_iter && head_valid && !head_pending && !hold_layer_end &&
@@ -442,6 +445,26 @@ module wp_ldpc_dec (
       end
     end
   end
+
+  // Count down to the stop decision from the handover of the iteration's last layer
+  reg [POS_W-1:0] decision_count_reg;
+  reg             decision_armed_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || start || decide) begin
+      decision_armed_reg <= 1'b0;
+      decision_count_reg <= {POS_W{1'b0}};
+    end else if (st_iter && ho_valid && ho_iter_last) begin
+      decision_armed_reg <= 1'b1;
+      decision_count_reg <= ho_last_pos;
+    end else if (decision_count_reg != {POS_W{1'b0}}) begin
+      decision_count_reg <= decision_count_reg - 1'b1;
+    end
+  end
+
+  // The decision comes three cycles after the last write-back read and the handover five
+  // cycles after issue, so a stop can still drop an edge issued one cycle before that read.
+  assign decision_near = decision_armed_reg && (decision_count_reg <= 6'd2);
 
   // Syndrome sweep after a decode that did not stop on the rule
   wire               count_valid;

@@ -28,6 +28,7 @@ module wp_ldpc_read #(
     output wire [            WB_W-1:0] m_wb_data,
     output wire                        m_ho_valid,
     output wire [                 5:0] m_ho_last_pos,
+    output wire                        m_ho_iter_last,
     output wire [            CM_W-1:0] m_ho_message,
     output wire                        m_ho_parity_odd,
     output wire                        m_sweep_valid,
@@ -330,6 +331,7 @@ module wp_ldpc_read #(
   // Hand the finished layer to the write-back side
   assign m_ho_valid      = cnu_enable && meta5_reg[M_LAST_BIT];
   assign m_ho_last_pos   = cnu_pos;
+  assign m_ho_iter_last  = meta5_reg[M_ITER_LAST_BIT];
   assign m_ho_message    = handover;
   assign m_ho_parity_odd = |parity_reg;
   assign message_wen     = m_ho_valid;

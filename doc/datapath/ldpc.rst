@@ -186,10 +186,13 @@ holds.
   layer until its last edge has used it, and costs a stall only where a layer
   has fewer edges than the layer before it.
 * Iteration decision. It is the last edge of layer 0 in an iteration whose
-  predecessor has not been decided. The first layer of the next iteration is
-  read while the previous iteration is written back, and nothing of it is
+  predecessor has not been decided, and the decision is more than four
+  cycles away. The first layer of the next iteration is read while the
+  previous iteration is written back, and nothing of it is handed over or
   written until the stop rule has been evaluated. A decode that stops drops
-  these reads.
+  these reads. The decision comes three cycles after the write half reads
+  its last entry of the iteration, and the hold ends one cycle before that
+  read.
 * Buffer full. The write-back buffer (64 entries) holds an entry for every
   edge issued and not yet taken by the write half. It holds at most about ten
   entries more than the longest layer, so this stall only occurs in layers of
@@ -277,12 +280,12 @@ run.
      - Stalls per layer
    * - 4 KiB (8 x 96), ordered
      - 281
-     - 290
-     - 1.1
+     - 285
+     - 0.5
    * - 512 bytes (4 x 16), ordered
      - 45
-     - 77
-     - 8.0
+     - 76
+     - 7.8
    * - 4 KiB, badly ordered
      - 281
      - 634
@@ -292,11 +295,10 @@ run.
      - 126
      - 20.1
 
-For the ordered 4 KiB code the nine stalls of an iteration are one layer-end
-stall and eight cycles of iteration decision, with no scoreboard stall. For
-the ordered 512-byte code they are 31 scoreboard stalls and one cycle of
-decision, because its short layers share most systematic columns with their
-neighbours.
+For the ordered 4 KiB code the four stalls of an iteration are one layer-end
+stall and three cycles of iteration decision, with no scoreboard stall. For
+the ordered 512-byte code they are 31 scoreboard stalls, because its short
+layers share most systematic columns with their neighbours.
 
 .. list-table::
    :header-rows: 1
@@ -305,11 +307,11 @@ neighbours.
    * - Decode
      - Cycles
    * - 4 KiB, one global of five local iterations that does not converge
-     - 1,980 (load 100, iterations 1,484, drain 3, syndrome 290, final 101)
+     - 1,960 (load 100, iterations 1,464, drain 3, syndrome 290, final 101)
    * - 4 KiB, converging after three local iterations
-     - 1,110
+     - 1,100
    * - 512 bytes, one global of five local iterations that does not converge
-     - 495
+     - 491
 
 The architecture budget of about 2,600 cycles for a 4 KiB global with five
 local iterations is met. A 4 KiB decode that does not converge spends one
