@@ -62,7 +62,7 @@ module wp_ldpc_dec (
   localparam integer LAYER_W = 3;
   localparam integer WB_DEPTH = 64;
   localparam integer WB_USED_W = 7;
-  localparam integer WB_W = LANES * (APP_W + 1) + 33;
+  localparam integer WB_W = LANES * (APP_W + 1) + 27;
   localparam integer CM_W = LANES * 17;
   localparam integer CREDITS = 6;
   localparam integer CREDIT_W = 3;

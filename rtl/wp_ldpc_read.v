@@ -3,7 +3,7 @@
 
 module wp_ldpc_read #(
     parameter integer LANES = `WP_Z,
-    parameter integer WB_W  = LANES * (`WP_APP_W + 1) + 33,
+    parameter integer WB_W  = LANES * (`WP_APP_W + 1) + 27,
     parameter integer CM_W  = LANES * 17
 ) (
     input  wire                        clk,
@@ -67,8 +67,7 @@ module wp_ldpc_read #(
   localparam integer WB_HARD_LSB = WORD_W;
   localparam integer WB_COL_LSB = WB_HARD_LSB + LANES;
   localparam integer WB_SHIFT_LSB = WB_COL_LSB + COL_W;
-  localparam integer WB_POS_LSB = WB_SHIFT_LSB + SHIFT_W;
-  localparam integer WB_EDGE_LSB = WB_POS_LSB + POS_W;
+  localparam integer WB_EDGE_LSB = WB_SHIFT_LSB + SHIFT_W;
   localparam integer WB_LAST_BIT = WB_EDGE_LSB + IDX_W;
   localparam integer WB_ITER_LAST_BIT = WB_LAST_BIT + 1;
 
@@ -255,7 +254,6 @@ module wp_ldpc_read #(
   assign m_wb_data[WB_HARD_LSB+:LANES] = q_hard;
   assign m_wb_data[WB_COL_LSB+:COL_W] = meta4_reg[M_COL_LSB+:COL_W];
   assign m_wb_data[WB_SHIFT_LSB+:SHIFT_W] = meta4_reg[M_SHIFT_LSB+:SHIFT_W];
-  assign m_wb_data[WB_POS_LSB+:POS_W] = meta4_reg[M_POS_LSB+:POS_W];
   assign m_wb_data[WB_EDGE_LSB+:IDX_W] = meta4_reg[M_EDGE_LSB+:IDX_W];
   assign m_wb_data[WB_LAST_BIT] = meta4_reg[M_LAST_BIT];
   assign m_wb_data[WB_ITER_LAST_BIT] = meta4_reg[M_ITER_LAST_BIT];

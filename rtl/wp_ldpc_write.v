@@ -3,7 +3,7 @@
 
 module wp_ldpc_write #(
     parameter integer LANES = `WP_Z,
-    parameter integer WB_W  = LANES * (`WP_APP_W + 1) + 33,
+    parameter integer WB_W  = LANES * (`WP_APP_W + 1) + 27,
     parameter integer CM_W  = LANES * 17,
     parameter integer DEPTH = 64
 ) (
@@ -55,8 +55,7 @@ module wp_ldpc_write #(
   localparam integer WB_HARD_LSB = WORD_W;
   localparam integer WB_COL_LSB = WB_HARD_LSB + LANES;
   localparam integer WB_SHIFT_LSB = WB_COL_LSB + COL_W;
-  localparam integer WB_POS_LSB = WB_SHIFT_LSB + SHIFT_W;
-  localparam integer WB_EDGE_LSB = WB_POS_LSB + POS_W;
+  localparam integer WB_EDGE_LSB = WB_SHIFT_LSB + SHIFT_W;
   localparam integer WB_LAST_BIT = WB_EDGE_LSB + IDX_W;
   localparam integer WB_ITER_LAST_BIT = WB_LAST_BIT + 1;
 
@@ -114,6 +113,19 @@ module wp_ldpc_write #(
     if (s_ho_valid) held_message_reg <= s_ho_message;
   end
 
+  // Count the position of the entry being read, because a layer is read in order
+  reg [POS_W-1:0] entry_pos_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      entry_pos_reg <= {POS_W{1'b0}};
+    end else if (s_ho_valid) begin
+      entry_pos_reg <= {POS_W{1'b0}};
+    end else if (layer_active_reg) begin
+      entry_pos_reg <= entry_pos_reg + 1'b1;
+    end
+  end
+
   // Stage valids and metadata
   reg  [       5:1] valid_reg;
   reg  [META_W-1:0] meta2_reg;
@@ -168,7 +180,7 @@ module wp_ldpc_write #(
       add_min1 = held_message_reg[lane*CM_LANE_W+CM_MIN1_LSB+:MAG_W];
       add_min2 = held_message_reg[lane*CM_LANE_W+CM_MIN2_LSB+:MAG_W];
       add_index = held_message_reg[lane*CM_LANE_W+CM_IDX_LSB+:POS_W];
-      add_magnitude = {1'b0, (add_index == entry[WB_POS_LSB+:POS_W]) ? add_min2 : add_min1};
+      add_magnitude = {1'b0, (add_index == entry_pos_reg) ? add_min2 : add_min1};
       negative[lane] = held_message_reg[lane*CM_LANE_W+CM_SIGN_BIT] ^ add_t[APP_W-1];
       add_message = negative[lane] ? -add_magnitude : add_magnitude;
       add_sum        = {add_t[APP_W-1], add_t} + {{(APP_W + 1 - MSG_W) {add_message[MSG_W-1]}}, add_message};

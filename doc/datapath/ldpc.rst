@@ -234,9 +234,10 @@ Memories
      - 96 x 3,456
      - Posterior values of a column, lane ``r`` at bits ``9r+8:9r``.
    * - Write-back buffer
-     - 64 x 3,873
+     - 64 x 3,867
      - ``t`` and the hard decision of ``q`` per lane, with column, shift,
-       position, edge index and layer flags.
+       edge index and layer flags. The position of an entry in its layer is
+       counted by the write half, which reads a layer in order.
    * - Message signs
      - 512 x 384
      - Sign of the newest message of each edge and lane.
