@@ -14,7 +14,18 @@
 #define NCO_BEAT (4 * NCO_ONE)
 #define HIST 256
 #define PENDING 32
+#define MAIN_DELAY 32
+#define FIR_DELAY 7
 #define PI 3.14159265358979323846
+
+/* One NCO and FIR path of the interpolator */
+typedef struct {
+  int set[WP_FC_COUNT];
+  int gate_prev;
+  long long pos, bits;
+  int queue[3], queue_erase[3], queued;
+  int beat_count, active;
+} nco_path_t;
 
 /* Delayed record of one cycle at a unit boundary */
 typedef struct {
@@ -45,19 +56,18 @@ typedef struct {
   int ta_count;
   beat_t cnd[RING];
 
-  /* Interpolator */
-  int ip_set[WP_FC_COUNT];
-  int ip_active, ip_gate_prev;
-  long long pos, bits;
-  int queue[3], queue_erase[3], queued;
-  int ip_beat_count;
+  /* Interpolator: preview path for the ZPS and the main path 32 cycles behind */
+  nco_path_t preview, main;
   long long zi[2], zq[2];
   int zps_erased;
   long long w_cycle, n_f, n_j;
-  int f_known, zps_state, zps_alive;
+  int zps_state, zps_alive;
   long long freq_f, jump;
   int nd, nt;
   long long bit_at_nf, zps_bit;
+  int correction_on;
+  long long correction_f;
+  beat_t preview_out[RING];
   beat_t ip[RING];
   int zps_valid[RING], zps_bit_out[RING], zps_freq[RING];
 
@@ -318,10 +328,10 @@ static int wrap12(long long v)
   return low_bits(v + 2048, 12) - 2048;
 }
 
-/* Finish the ZPS measurement after ip beat 8 */
+/* Finish the ZPS measurement after preview beat 24 */
 static void zps_measure(fe_t *fe)
 {
-  int *g = &fe->ip_set[WP_FC_G0];
+  int *g = &fe->preview.set[WP_FC_G0];
   long long hr = g[0] - g[2] + g[4], hi = g[3] - g[1];
   int za = cordic(4 * fe->zi[0], 4 * fe->zq[0]);
   int zb = cordic(4 * fe->zi[1], 4 * fe->zq[1]);
@@ -329,78 +339,59 @@ static void zps_measure(fe_t *fe)
 
   fe->nt = wrap12((long long)zr - zb);
   fe->nd = wrap12((long long)za - zb);
-  fe->freq_f = sat(floor_shift((long long)fe->nd * fe->ip_set[WP_FC_STEP], 9), 24);
+  fe->freq_f = sat(floor_shift((long long)fe->nd * fe->preview.set[WP_FC_STEP], 11), 24);
   if (fe->zps_erased) {
     fe->nt = fe->nd = 0;
     fe->freq_f = 0;
   }
 }
 
-/* Add one ip sample to the packer, completing a beat every fourth */
-static void pack_sample(fe_t *fe, int y, int er, beat_t *pending, int *have)
+/* Add one sample to a path's packer, completing a beat every fourth */
+static void pack_sample(nco_path_t *path, int y, int er, beat_t *pending, int *have)
 {
   int i;
 
-  if (fe->queued < 3) {
-    fe->queue[fe->queued] = y;
-    fe->queue_erase[fe->queued] = er;
-    fe->queued++;
+  if (path->queued < 3) {
+    path->queue[path->queued] = y;
+    path->queue_erase[path->queued] = er;
+    path->queued++;
     return;
   }
 
   /* Four samples make a beat */
   for (i = 0; i < 3; i++) {
-    pending->data[i] = fe->queue[i];
-    pending->erase[i] = fe->queue_erase[i];
+    pending->data[i] = path->queue[i];
+    pending->erase[i] = path->queue_erase[i];
   }
   pending->data[3] = y;
   pending->erase[3] = er;
-  fe->queued = 0;
+  path->queued = 0;
   *have = 1;
 }
 
-/* Jump the NCO and note the first bit after it, whatever the gate of those beats */
-static void zps_sequence(fe_t *fe, long long n, int k)
+/* Start a sector in one path at its marked beat */
+static void path_start(fe_t *fe, nco_path_t *path, long long c)
 {
-  if (!fe->ip_active || !fe->zps_alive)
-    return;
-  if (fe->zps_state == 1 && n == fe->n_j) {
-    long long big_p = (long long)fe->nd * (2 * fe->bit_at_nf - 55);
-    int u = low_bits(fe->nt + floor_shift(big_p, 5), 12);
-    fe->jump = ((long long)u * fe->ip_set[WP_FC_STEP]) >> 5;
-    fe->pos += fe->jump;
-    fe->zps_state = 2;
-  }
-  if (fe->zps_state == 2 && n == fe->w_cycle + 16)
-    fe->zps_bit = fe->bits - k;
+  memcpy(path->set, fe->cfg[slot(c)], sizeof(path->set));
+  path->pos = 0;
+  path->bits = 0;
+  path->queued = 0;
+  path->beat_count = 0;
+  path->active = 1;
 }
 
-/* ---- Interpolator instants of cnd beat n, handled in cycle n + 1 ---- */
-static void interp_step(fe_t *fe, long long n)
+/* Instants and FIR outputs of cnd beat n in one path; returns the instant count */
+static int path_beat(fe_t *fe, nco_path_t *path, long long n, long long correction,
+                     beat_t *beat, int *have)
 {
-  beat_t *in = &fe->cnd[slot(n)];
-  beat_t beat;
-  int have = 0, k = 0, j;
-  long long step, correction = 0, p;
+  long long step = clampll((long long)path->set[WP_FC_STEP] * 128 + correction, NCO_ONE,
+                           (1LL << 23) - 1);
+  long long p = path->pos;
+  int k, j;
 
-  memset(&beat, 0, sizeof(beat));
-  if (!fe->ip_active || !in->gate)
-    goto done;
-
-  /* Step correction from the ZPS estimate or the timing loop */
-  if (fe->f_known && fe->zps_alive && n >= fe->n_f)
-    correction = fe->tl_lock[slot(n - 1)] ? fe->tl_adj[slot(n - 1)] : fe->freq_f;
-  step = clampll((long long)fe->ip_set[WP_FC_STEP] * 128 + correction, NCO_ONE,
-                 (1LL << 23) - 1);
-  if (fe->f_known && fe->zps_alive && n == fe->n_f)
-    fe->bit_at_nf = fe->bits;
-
-  p = fe->pos;
   for (k = 0; k < 4; k++) {
-    long long t = p + k * step;
-    long long m;
+    long long t = p + k * step, m, acc = 0;
     int phi, y, er;
-    long long acc = 0;
     if (t >= NCO_BEAT)
       break;
     m = 4 * n + (t >> 21);
@@ -412,56 +403,104 @@ static void interp_step(fe_t *fe, long long n)
     }
     y = (int)sat(floor_shift(acc + 128, 8), 8);
     er = fe->cnd[slot(m >> 2)].erase[m & 3] || fe->cnd[slot((m + 1) >> 2)].erase[(m + 1) & 3];
-    pack_sample(fe, y, er, &beat, &have);
+    pack_sample(path, y, er, beat, have);
   }
+  path->pos = p + k * step - NCO_BEAT;
+  path->bits += k;
+  return k;
+}
 
-  /* Advance the NCO */
-  fe->pos = p + k * step - NCO_BEAT;
-  fe->bits += k;
+/* ---- Preview path: cnd beat n handled in cycle n + 1 ---- */
+static void preview_step(fe_t *fe, long long n)
+{
+  beat_t *in = &fe->cnd[slot(n)];
+  beat_t beat;
+  int have = 0, j;
 
-  /* ZPS windows over ip beats 1 to 8 */
+  memset(&beat, 0, sizeof(beat));
+  if (in->gate && fe->preview.active)
+    path_beat(fe, &fe->preview, n, 0, &beat, &have);
+
+  /* ZPS windows over preview beats 1 to 8 and 17 to 24 */
   if (have) {
-    int b = fe->ip_beat_count++;
-    if (b >= 1 && b <= 8) {
-      int w = b <= 4 ? 0 : 1;
+    int b = fe->preview.beat_count++;
+    if ((b >= 1 && b <= 8) || (b >= 17 && b <= 24)) {
+      int w = b <= 8 ? 0 : 1;
       fe->zi[w] += beat.data[0] - beat.data[2];
       fe->zq[w] += beat.data[3] - beat.data[1];
-      for (j = 0; j < 4; j++)
-        fe->zps_erased |= beat.erase[j];
+      if (b <= 8)
+        for (j = 0; j < 4; j++)
+          fe->zps_erased |= beat.erase[j];
     }
-    if (b == 8) {
-      fe->w_cycle = n + 8;
+    if (b == 24) {
+      fe->w_cycle = n + 1 + FIR_DELAY;
       fe->n_f = fe->w_cycle + 12;
       fe->n_j = fe->w_cycle + 15;
       zps_measure(fe);
-      fe->f_known = 1;
       fe->zps_state = 1;
       fe->zps_alive = 1;
     }
   }
-
-done:
   beat.valid = have;
   beat.gate = in->gate;
-  fe->ip[slot(n + 8)] = beat;
-  zps_sequence(fe, n, k);
+  fe->preview_out[slot(n + 1 + FIR_DELAY)] = beat;
 }
 
-/* Sector start at a marked cnd beat */
-static void interp_start(fe_t *fe, long long n)
+/* Sector start of the preview path, which also starts a new ZPS */
+static void preview_start(fe_t *fe, long long c)
 {
-  memcpy(fe->ip_set, fe->cfg[slot(n)], sizeof(fe->ip_set));
-  fe->ip_active = 1;
-  fe->pos = 0;
-  fe->bits = 0;
-  fe->queued = 0;
-  fe->ip_beat_count = 0;
+  path_start(fe, &fe->preview, c);
   fe->zi[0] = fe->zi[1] = fe->zq[0] = fe->zq[1] = 0;
   fe->zps_erased = 0;
-  fe->f_known = 0;
   fe->zps_state = 0;
   fe->zps_alive = 0;
   fe->freq_f = 0;
+}
+
+/* ---- Main path: cnd beat n from the delay line, handled in cycle h = n + 33 ---- */
+static void main_step(fe_t *fe, long long n, long long h)
+{
+  beat_t *in = &fe->cnd[slot(n)];
+  beat_t beat;
+  int have = 0;
+  long long correction = 0;
+
+  memset(&beat, 0, sizeof(beat));
+
+  /* Take F from cycle n_F on, noting the bit counter there */
+  if (fe->zps_state >= 1 && fe->zps_alive && h == fe->n_f) {
+    fe->correction_on = 1;
+    fe->correction_f = fe->freq_f;
+    fe->bit_at_nf = fe->main.bits;
+  }
+  if (fe->zps_state == 2 && fe->zps_alive && h == fe->w_cycle + 16)
+    fe->zps_bit = fe->main.bits;
+
+  /* Step correction from the ZPS estimate or the timing loop, sampled two cycles earlier */
+  if (fe->correction_on)
+    correction = fe->tl_lock[slot(h - 2)] ? fe->tl_adj[slot(h - 2)] : fe->correction_f;
+  if (in->gate && fe->main.active)
+    path_beat(fe, &fe->main, n, correction, &beat, &have);
+
+  /* Jump after the instants of cycle n_J, whatever the gate of this beat */
+  if (fe->zps_state == 1 && fe->zps_alive && h == fe->n_j) {
+    long long big_p = (long long)fe->nd * (2 * fe->bit_at_nf - 167);
+    int u = low_bits(fe->nt + floor_shift(big_p, 7), 12);
+    fe->jump = ((long long)u * fe->main.set[WP_FC_STEP]) >> 5;
+    fe->main.pos += fe->jump;
+    fe->zps_state = 2;
+  }
+  beat.valid = have;
+  beat.gate = in->gate;
+  fe->ip[slot(h + FIR_DELAY)] = beat;
+}
+
+/* Sector start of the main path, which drops the correction of the previous sector */
+static void main_start(fe_t *fe, long long c)
+{
+  path_start(fe, &fe->main, c);
+  fe->correction_on = 0;
+  fe->correction_f = 0;
 }
 
 /* ---- AGC for the ip beat of cycle c ---- */
@@ -906,13 +945,19 @@ int wp_fe_cycle(int h, const int *cfg, int adc_word, int rgate, int *out)
   if (c >= 1)
     cond_step(fe, c - 1);
 
-  /* Start a sector on a marked cnd beat */
+  /* Start a sector in each path on the marked beat entering it */
   cnd = &fe->cnd[slot(c)];
   if (c < 5)
     memset(cnd, 0, sizeof(*cnd));
-  if (cnd->gate && !fe->ip_gate_prev)
-    interp_start(fe, c);
-  fe->ip_gate_prev = cnd->gate;
+  if (cnd->gate && !fe->preview.gate_prev)
+    preview_start(fe, c);
+  fe->preview.gate_prev = cnd->gate;
+  if (c >= MAIN_DELAY) {
+    beat_t *delayed = &fe->cnd[slot(c - MAIN_DELAY)];
+    if (delayed->gate && !fe->main.gate_prev)
+      main_start(fe, c);
+    fe->main.gate_prev = delayed->gate;
+  }
 
   /* Settle the timing loop outputs of this cycle */
   if (fe->adj_pend_valid[slot(c)])
@@ -924,14 +969,16 @@ int wp_fe_cycle(int h, const int *cfg, int adc_word, int rgate, int *out)
   fe->tl_freq_out[slot(c)] = fe->tl_freq_now;
   fe->tl_lock[slot(c)] = fe->tl_locked;
 
-  /* End the ZPS sequence on any low ip_gate cycle from w + 1 to its report */
+  /* End the ZPS sequence on any low preview gate cycle from w + 1 to its report */
   if (fe->zps_state >= 1 && fe->zps_state <= 2 && c > fe->w_cycle && c <= fe->w_cycle + 17 &&
-      !fe->ip[slot(c)].gate)
+      !fe->preview_out[slot(c)].gate)
     fe->zps_alive = 0;
 
-  /* Handle the instants of the previous cnd beat */
+  /* Handle the instants of both paths */
   if (c >= 1)
-    interp_step(fe, c - 1);
+    preview_step(fe, c - 1);
+  if (c >= MAIN_DELAY + 1)
+    main_step(fe, c - MAIN_DELAY - 1, c);
 
   /* Report the ZPS result in cycle w + 17 if the gate held */
   fe->zps_valid[slot(c)] = 0;

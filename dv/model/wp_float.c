@@ -109,7 +109,7 @@ int wp_path_samples(const wp_path_t *path, const char *adc, const double *analog
     for (k = 0; k < WP_FP_EQ_TAPS; k++) {
       if (at - k < 0)
         continue;
-      acc += 4LL * path->eq_taps[k] * eq_in_fixed[at - k];
+      acc += (long long)path->eq_w[k] * eq_in_fixed[at - k];
       y_real += path->eq_gains[k] * ip_real[at - k];
     }
     acc = floor_shift_ll(acc + 64, 7);

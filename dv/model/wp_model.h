@@ -316,7 +316,7 @@ typedef struct {
   double phase;                    /* time of ADC sample 0 in sample periods */
   int dc_shift;                    /* DC loop shift, 0 freezes the loop */
   int agc_gain;                    /* fixed gain g >> 8, 256 for one */
-  int eq_taps[WP_FP_EQ_TAPS];      /* register taps, gain tap/32 */
+  int eq_w[WP_FP_EQ_TAPS];         /* adapted taps W, 10-bit signed, gain W/128 */
   double eq_gains[WP_FP_EQ_TAPS];  /* unrounded gains of the same design */
   int eq_delay;                    /* bits from a written bit to its equalized sample */
 } wp_path_t;

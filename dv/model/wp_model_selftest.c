@@ -884,9 +884,118 @@ static void test_replay(void)
         status[WP_RS_ITERS]);
 }
 
+/* Floating-point chain against noiseless input and against the fixed-point detector */
+static void test_float_chain(void)
+{
+  static wp_code_t code;
+  static unsigned char u[WP_D_512], c[WP_CW_BITS_MAX], x[WP_CW_BITS_MAX], hard[WP_CW_BITS_MAX];
+  static char samples[WP_CW_BITS_MAX], erase[WP_CW_BITS_MAX], zero[WP_CW_BITS_MAX];
+  static char llr[WP_CW_BITS_MAX], nrz[WP_CW_BITS_MAX], fixed[WP_CW_BITS_MAX];
+  static char bits[8000], adc[40000];
+  static double real[WP_CW_BITS_MAX], llr_real[WP_CW_BITS_MAX], ext_real[WP_CW_BITS_MAX];
+  static double analog[40000];
+  static const int target[5] = {8, 16, 24, 16, 8};
+  double ddnp[24], power_fixed = 0.0, power_real = 0.0, ideal;
+  int cfg[WP_DC_COUNT], taps[WP_FP_EQ_TAPS], n, i, k, coded, errors, agree, h, count, ok;
+  wp_ldpc_result_t res;
+  wp_path_t path;
+
+  printf("model_selftest: floating-point chain\n");
+  if (load_case_code(&code, "code_512") != 0) {
+    check(0, "float_load", "cannot load code_512");
+    return;
+  }
+  code.pper = 3;
+  n = code.nb * WP_Z;
+  for (i = 0; i < WP_D_512; i++)
+    u[i] = (unsigned char)(next_random() & 1);
+  coded = wp_write_codeword(&code, NULL, 1, 0x7171, u, WP_D_512, c);
+  memset(erase, 0, sizeof(erase));
+  memset(zero, 0, sizeof(zero));
+
+  /* Noiseless LLRs decode in one iteration */
+  for (i = 0; i < n; i++)
+    llr_real[i] = c[i] ? -20.0 : 20.0;
+  wp_float_ldpc_decode(&code, coded, 8, llr_real, ext_real, hard, &res);
+  check(res.converged && res.iters == 1 && memcmp(hard, c, (size_t)n) == 0,
+        "float_ldpc_noiseless", "%d iterations, %d unsatisfied", res.iters, res.unsat);
+
+  /* Noisy LLRs with about 3% channel errors still decode */
+  errors = 0;
+  for (i = 0; i < n; i++) {
+    llr_real[i] = (c[i] ? -6.0 : 6.0) + 3.2 * next_gaussian();
+    errors += (llr_real[i] < 0.0) != c[i];
+  }
+  wp_float_ldpc_decode(&code, coded, 15, llr_real, ext_real, hard, &res);
+  check(res.converged && memcmp(hard, c, (size_t)n) == 0, "float_ldpc_noisy",
+        "%d channel errors, %d iterations, %d unsatisfied", errors, res.iters, res.unsat);
+
+  /* Noiseless detector input is detected exactly */
+  detector_cfg(cfg, &code, coded, 32, 0, 16, NULL);
+  for (i = 0; i < 8; i++) {
+    ddnp[3 * i] = 0.0;
+    ddnp[3 * i + 1] = 16.0;
+    ddnp[3 * i + 2] = 0.0;
+  }
+  detector_samples(cfg, c, n, 0.0, x, samples);
+  for (i = 0; i < n; i++)
+    real[i] = samples[i];
+  k = wp_float_det_pass(cfg, ddnp, real, erase, ext_real, llr_real, nrz);
+  errors = 0;
+  for (i = 0; i < n; i++)
+    errors += (llr_real[i] < 0.0) != c[i] || llr_real[i] == 0.0;
+  check(k == 0 && errors == 0, "float_detector_noiseless", "%d conflicts, %d errors", k, errors);
+
+  /* On noisy integer samples both detectors take nearly the same decisions */
+  detector_samples(cfg, c, n, 9.0, x, samples);
+  for (i = 0; i < n; i++)
+    real[i] = samples[i];
+  wp_det_pass(cfg, samples, erase, zero, llr, NULL);
+  wp_float_det_pass(cfg, ddnp, real, erase, ext_real, llr_real, NULL);
+  agree = 0;
+  errors = 0;
+  for (i = 0; i < n; i++) {
+    agree += (llr[i] < 0) == (llr_real[i] < 0.0);
+    errors += (llr[i] < 0) != c[i];
+  }
+  check(errors > 0 && agree >= n - n / 200, "float_detector_agrees",
+        "%d of %d decisions agree, %d fixed-point errors", agree, n, errors);
+
+  /* Both sample paths reproduce the target response of a noiseless channel */
+  memset(&path, 0, sizeof(path));
+  path.bit_period = 2.4 / 2.2;
+  path.phase = 0.3;
+  path.dc_shift = 10;
+  path.agc_gain = 256;
+  wp_eq_design_real(WP_CH_TANH, 1.5, 64.0, target, taps, path.eq_gains, &path.eq_delay);
+  for (i = 0; i < WP_FP_EQ_TAPS; i++)
+    path.eq_w[i] = (int)lrint(128.0 * path.eq_gains[i]);
+  for (i = 0; i < 8000; i++)
+    bits[i] = (char)(next_random() & 1);
+  h = wp_ch_open(21);
+  wp_ch_set(h, WP_CHP_NOISELESS, 1);
+  wp_ch_set(h, WP_CHP_PHASE, path.phase);
+  wp_ch_set(h, WP_CHP_ADC_SCALE, 16.0);
+  wp_ch_push(h, bits, 8000);
+  count = wp_ch_drain_analog(h, adc, analog, (int)sizeof(adc));
+  wp_ch_close(h);
+  ok = wp_path_samples(&path, adc, analog, count, 512, 6144, fixed, real) == 0;
+  for (k = 0; k < 6144; k++) {
+    ideal = 0.0;
+    for (i = 0; i < 5; i++)
+      ideal += target[i] * (2.0 * bits[512 + k - i] - 1.0);
+    power_fixed += (fixed[k] - ideal) * (fixed[k] - ideal);
+    power_real += (real[k] - ideal) * (real[k] - ideal);
+  }
+  power_fixed = sqrt(power_fixed / 6144);
+  power_real = sqrt(power_real / 6144);
+  check(ok && power_real < 2.0 && power_fixed < 3.5, "path_samples_noiseless",
+        "residual %.2f floating point, %.2f fixed point", power_real, power_fixed);
+}
+
 /* Front-end settings for the tanh channel at 2.2 Gb/s and PR(12321) */
 #define FE_ADC_SCALE 14.0
-#define FE_GATE_BIT 304.0
+#define FE_GATE_BIT 300.0
 static const int pr12321[5] = {8, 16, 24, 16, 8};
 
 static void front_end_cfg(int *cfg, int nb, int pri, int bak, int bak_off)
@@ -953,7 +1062,7 @@ static void run_front_end(const int *cfg, const char *c, int n, int pri, int bak
   count = wp_ch_drain(h, adc, (int)sizeof(adc));
   wp_ch_close(h);
 
-  /* Raise the gate four bits into the preamble, clear of the ISI from the gap */
+  /* Raise the gate over the first four bits of the preamble */
   memset(run, 0, sizeof(*run));
   run->lead_beat = -1;
   run->cnd_ok = 1;
@@ -1012,8 +1121,8 @@ static int front_end_consistent(const fe_run_t *run, int n)
   int beats_ok = run->status == WP_FE_OK       ? run->beats == n / 4 && run->last_seen
                  : run->status == WP_FE_NOSYNC ? run->beats == 0
                                                : run->beats < n / 4 && !run->last_seen;
-  return run->done == 1 && beats_ok && run->ip_rise == run->gate_rise + 13 &&
-         run->eq_rise == run->gate_rise + 24 && run->zps == 1;
+  return run->done == 1 && beats_ok && run->ip_rise == run->gate_rise + 45 &&
+         run->eq_rise == run->gate_rise + 56 && run->zps == 1;
 }
 
 /* Read noiseless sectors through channel, front end, detector and decoder */
@@ -1273,6 +1382,7 @@ int main(int argc, char **argv)
   test_detector();
   test_path_memory();
   test_replay();
+  test_float_chain();
   test_front_end();
   test_apriori();
   test_tuser();

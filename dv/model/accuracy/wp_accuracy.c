@@ -29,20 +29,21 @@
 #define WEIGHT_MAX 63
 #define SCR_SEED 0x2b2b
 
-/* Sweep plan, fixed before the run */
-#define SNR_FIRST 14.0
-#define SNR_STEP 0.5
-#define POINTS 9
-#define SECTORS 600
+/* Sweep plan, fixed before the run: sector failures near 21 dB, detector errors near 26 dB */
+#define POINTS 10
+#define GRID_STEP 0.5
 #define WORKERS 2
+
+static const double plan_snr[POINTS] = {20.0, 20.5, 21.0, 21.5, 22.0, 25.0, 25.5, 26.0, 26.5, 27.0};
+static const int plan_sectors[POINTS] = {1200, 1200, 1200, 1200, 1200, 250, 250, 250, 250, 250};
 
 /* Targets */
 #define BER_TARGET 1e-3
 #define FER_TARGET 1e-2
 #define GAP_TARGET 0.3
 
-enum { FIXED, REAL, CHAINS };
-enum { BITS, BIT_ERRORS, SECTORS_RUN, FAILURES, GLOBALS, COUNTS };
+enum { FIXED, REAL, ANALOG, CHAINS };
+enum { BITS, BIT_ERRORS, SECTORS_RUN, FAILURES, GLOBALS, ALONE, COUNTS };
 
 typedef long long counts_t[POINTS][CHAINS][COUNTS];
 
@@ -77,14 +78,15 @@ typedef struct {
   unsigned char u[WP_D_512], c[WP_CW_BITS_MAX];
   char nrz[LEAD_BITS + WP_CW_BITS_MAX + TAIL_BITS];
   char fixed[WP_CW_BITS_MAX];
-  double real[WP_CW_BITS_MAX];
+  double real[WP_CW_BITS_MAX], analog[WP_CW_BITS_MAX];
   int coded, start, n;
 } sector_t;
 
 static int make_sector(double snr, unsigned int seed, sector_t *s)
 {
   static char adc[4 * 65536];
-  static double analog[4 * 65536];
+  static double analog[4 * 65536], codes[4 * 65536];
+  static char unused[WP_CW_BITS_MAX];
   int total, count, h, i;
 
   rng_state = 0x9e3779b97f4a7c15ull ^ ((unsigned long long)seed << 20 | 1);
@@ -117,7 +119,13 @@ static int make_sector(double snr, unsigned int seed, sector_t *s)
   wp_ch_push(h, s->nrz, total);
   count = wp_ch_drain_analog(h, adc, analog, (int)sizeof(adc));
   wp_ch_close(h);
-  return wp_path_samples(&path, adc, analog, count, LEAD_BITS, s->n, s->fixed, s->real);
+
+  /* The floating-point chain sees the ADC codes, and once more the values before the ADC */
+  for (i = 0; i < count; i++)
+    codes[i] = adc[i];
+  if (wp_path_samples(&path, adc, analog, count, LEAD_BITS, s->n, unused, s->analog) != 0)
+    return -1;
+  return wp_path_samples(&path, adc, codes, count, LEAD_BITS, s->n, s->fixed, s->real);
 }
 
 /* Noise of the floating-point samples against the target response of the written bits */
@@ -183,7 +191,7 @@ static int run_fixed(const sector_t *s, int weight, long long *counts)
 }
 
 /* The same global iterations in double precision */
-static int run_real(const sector_t *s, double weight, long long *counts)
+static int run_real(const sector_t *s, const double *samples, double weight, long long *counts)
 {
   static double llr[WP_CW_BITS_MAX], ext[WP_CW_BITS_MAX];
   static char erase[WP_CW_BITS_MAX];
@@ -201,7 +209,7 @@ static int run_real(const sector_t *s, double weight, long long *counts)
   memset(ext, 0, sizeof(ext));
   for (g = 1; g <= GBUD; g++) {
     cfg[WP_DC_FIRST] = g == 1;
-    wp_float_det_pass(cfg, ddnp, s->real, erase, ext, llr, NULL);
+    wp_float_det_pass(cfg, ddnp, samples, erase, ext, llr, NULL);
     if (g == 1)
       for (k = 0; k < s->n; k++)
         counts[BIT_ERRORS] += (llr[k] < 0.0) != s->c[k];
@@ -215,15 +223,15 @@ static int run_real(const sector_t *s, double weight, long long *counts)
 }
 
 /* One worker's share of every point */
-static void run_worker(int worker, int workers, int sectors, counts_t counts)
+static void run_worker(int worker, int workers, double scale, counts_t counts)
 {
   static sector_t s;
-  int p, k;
+  int p, k, c, fail_fixed, fail_real;
 
   memset(counts, 0, sizeof(counts_t));
   for (p = 0; p < POINTS; p++) {
-    double snr = SNR_FIRST + p * SNR_STEP, sigma, weight_real;
-    int weight;
+    double snr = plan_snr[p], sigma, weight_real;
+    int weight, sectors = (int)lrint(plan_sectors[p] * scale);
 
     /* Set the metric weight from the noise of a calibration sector */
     if (make_sector(snr, 7777u + (unsigned int)p, &s) != 0) {
@@ -243,16 +251,22 @@ static void run_worker(int worker, int workers, int sectors, counts_t counts)
       unsigned int seed = 100000u * (unsigned int)(p + 1) + (unsigned int)k;
       if (make_sector(snr, seed, &s) != 0)
         exit(2);
-      counts[p][FIXED][BITS] += s.n;
-      counts[p][REAL][BITS] += s.n;
-      counts[p][FIXED][SECTORS_RUN]++;
-      counts[p][REAL][SECTORS_RUN]++;
-      counts[p][FIXED][FAILURES] += run_fixed(&s, weight, counts[p][FIXED]);
-      counts[p][REAL][FAILURES] += run_real(&s, weight_real, counts[p][REAL]);
+      for (c = 0; c < CHAINS; c++) {
+        counts[p][c][BITS] += s.n;
+        counts[p][c][SECTORS_RUN]++;
+      }
+      fail_fixed = run_fixed(&s, weight, counts[p][FIXED]);
+      fail_real = run_real(&s, s.real, weight_real, counts[p][REAL]);
+      counts[p][FIXED][FAILURES] += fail_fixed;
+      counts[p][REAL][FAILURES] += fail_real;
+      counts[p][FIXED][ALONE] += fail_fixed && !fail_real;
+      counts[p][REAL][ALONE] += fail_real && !fail_fixed;
+      counts[p][ANALOG][FAILURES] += run_real(&s, s.analog, weight_real, counts[p][ANALOG]);
     }
-    printf("accuracy: worker %d SNR %.2f dB, %lld sectors, failures %lld fixed %lld real\n",
+    printf("accuracy: worker %d SNR %.2f dB, %lld sectors, failures %lld fixed %lld real "
+           "%lld analog\n",
            worker, snr, counts[p][FIXED][SECTORS_RUN], counts[p][FIXED][FAILURES],
-           counts[p][REAL][FAILURES]);
+           counts[p][REAL][FAILURES], counts[p][ANALOG][FAILURES]);
     fflush(stdout);
   }
 }
@@ -264,16 +278,17 @@ static double crossing(const counts_t counts, int chain, int event, int base, do
   int p;
 
   for (p = 1; p < POINTS; p++) {
+    double step = plan_snr[p] - plan_snr[p - 1];
     double before = (double)counts[p - 1][chain][event], after = (double)counts[p][chain][event];
     double n0 = (double)counts[p - 1][chain][base], n1 = (double)counts[p][chain][base];
     double r0 = (before > 0 ? before : 0.5) / n0, r1 = (after > 0 ? after : 0.5) / n1;
-    if (r0 > target && r1 <= target) {
-      double slope = (log10(r1) - log10(r0)) / SNR_STEP;
+    if (step <= GRID_STEP + 1e-9 && r0 > target && r1 <= target) {
+      double slope = (log10(r1) - log10(r0)) / step;
       double events = before < after ? before : after;
 
       /* Poisson spread of the rarer end, carried through the slope */
-      *spread = events > 0 ? 0.434 / sqrt(events) / fabs(slope) : SNR_STEP;
-      return SNR_FIRST + (p - 1) * SNR_STEP + (log10(target) - log10(r0)) / slope;
+      *spread = events > 0 ? 0.434 / sqrt(events) / fabs(slope) : step;
+      return plan_snr[p - 1] + (log10(target) - log10(r0)) / slope;
     }
   }
   *spread = 0.0;
@@ -282,15 +297,19 @@ static double crossing(const counts_t counts, int chain, int event, int base, do
 
 static void judge(const counts_t counts, const char *name, int event, int base, double target)
 {
-  double spread_fixed, spread_real, at_fixed, at_real, gap;
+  double spread[CHAINS], at[CHAINS], gap;
   char why[160];
+  int c;
 
-  at_fixed = crossing(counts, FIXED, event, base, target, &spread_fixed);
-  at_real = crossing(counts, REAL, event, base, target, &spread_real);
-  gap = at_fixed - at_real;
-  printf("accuracy: %s %.0e reached at %.2f dB fixed point (+-%.2f), %.2f dB floating point "
-         "(+-%.2f), gap %.2f dB\n",
-         name, target, at_fixed, spread_fixed, at_real, spread_real, gap);
+  for (c = 0; c < CHAINS; c++)
+    at[c] = crossing(counts, c, event, base, target, &spread[c]);
+  gap = at[FIXED] - at[REAL];
+  printf("accuracy: %s %.0e at %.2f dB fixed point (+-%.2f), %.2f dB floating point (+-%.2f), "
+         "gap %.2f dB\n",
+         name, target, at[FIXED], spread[FIXED], at[REAL], spread[REAL], gap);
+  printf("accuracy: %s %.0e at %.2f dB (+-%.2f) in floating point before the ADC, "
+         "so the fixed-point chain with its ADC loses %.2f dB\n",
+         name, target, at[ANALOG], spread[ANALOG], at[FIXED] - at[ANALOG]);
   if (isnan(gap))
     snprintf(why, sizeof(why), "the sweep does not bracket %s %.0e", name, target);
   else
@@ -303,8 +322,8 @@ int main(int argc, char **argv)
 {
   static counts_t total, part;
   const char *case_dir = argc > 1 ? argv[1] : "tests/cases";
-  int sectors = argc > 2 ? atoi(argv[2]) : SECTORS;
-  int taps[WP_FP_EQ_TAPS], pipes[WORKERS][2], w, p, c, e;
+  double scale = argc > 2 ? atof(argv[2]) : 1.0;
+  int taps[WP_FP_EQ_TAPS], pipes[WORKERS][2], w, p, c, e, i;
   char file[512];
 
   /* Code, equalizer and timing shared by every sector */
@@ -320,10 +339,14 @@ int main(int argc, char **argv)
   if (wp_eq_design_real(WP_CH_TANH, DENSITY, 4.0 * ADC_SCALE, pr12321, taps, path.eq_gains,
                         &path.eq_delay) != 0)
     return 2;
-  memcpy(path.eq_taps, taps, sizeof(taps));
-  printf("accuracy: 512-byte sectors, %d per point, %d points from %.1f dB in %.1f dB steps, "
-         "%d workers\n",
-         sectors, POINTS, SNR_FIRST, SNR_STEP, WORKERS);
+
+  /* Freeze the taps where LMS would leave them, at the resolution of W */
+  for (i = 0; i < WP_FP_EQ_TAPS; i++)
+    path.eq_w[i] = (int)lrint(128.0 * path.eq_gains[i]);
+  printf("accuracy: 512-byte sectors, %d workers, plan:", WORKERS);
+  for (p = 0; p < POINTS; p++)
+    printf(" %.1f dB x %d", plan_snr[p], (int)lrint(plan_sectors[p] * scale));
+  printf("\n");
   printf("accuracy: global budget %d, local budget %d, path memory %d, equalizer delay %d\n",
          GBUD, LBUD, PMEM, path.eq_delay);
 
@@ -334,7 +357,7 @@ int main(int argc, char **argv)
       return 2;
     if (fork() == 0) {
       close(pipes[w][0]);
-      run_worker(w, WORKERS, sectors, part);
+      run_worker(w, WORKERS, scale, part);
       if (write(pipes[w][1], part, sizeof(part)) != (ssize_t)sizeof(part))
         _exit(2);
       _exit(0);
@@ -365,18 +388,18 @@ int main(int argc, char **argv)
     ;
 
   /* Print the sweep and the gaps */
-  printf("accuracy:   SNR      bits  BER fixed   BER real  sectors  FER fixed  FER real  "
-         "globals fixed real\n");
-  for (p = 0; p < POINTS; p++)
-    printf("accuracy: %5.2f %9lld  %9.3e  %9.3e  %7lld  %9.3e  %8.3e  %6.2f %6.2f\n",
-           SNR_FIRST + p * SNR_STEP, total[p][FIXED][BITS],
-           (double)total[p][FIXED][BIT_ERRORS] / total[p][FIXED][BITS],
-           (double)total[p][REAL][BIT_ERRORS] / total[p][REAL][BITS],
-           total[p][FIXED][SECTORS_RUN],
-           (double)total[p][FIXED][FAILURES] / total[p][FIXED][SECTORS_RUN],
-           (double)total[p][REAL][FAILURES] / total[p][REAL][SECTORS_RUN],
-           (double)total[p][FIXED][GLOBALS] / total[p][FIXED][SECTORS_RUN],
-           (double)total[p][REAL][GLOBALS] / total[p][REAL][SECTORS_RUN]);
+  printf("accuracy:   SNR  sectors      bits   BER fixed    BER real  BER analog   FER fixed  "
+         " FER real  FER analog  globals  alone fixed real\n");
+  for (p = 0; p < POINTS; p++) {
+    printf("accuracy: %5.2f %8lld %9lld", plan_snr[p], total[p][FIXED][SECTORS_RUN],
+           total[p][FIXED][BITS]);
+    for (c = 0; c < CHAINS; c++)
+      printf("  %10.3e", (double)total[p][c][BIT_ERRORS] / total[p][c][BITS]);
+    for (c = 0; c < CHAINS; c++)
+      printf("  %10.3e", (double)total[p][c][FAILURES] / total[p][c][SECTORS_RUN]);
+    printf("  %7.2f  %5lld %5lld\n", (double)total[p][FIXED][GLOBALS] / total[p][FIXED][SECTORS_RUN],
+           total[p][FIXED][ALONE], total[p][REAL][ALONE]);
+  }
   judge(total, "detector BER", BIT_ERRORS, BITS, BER_TARGET);
   judge(total, "sector failure rate", FAILURES, SECTORS_RUN, FER_TARGET);
   printf("accuracy: %d passed, %d failed\n", passed, failed);
