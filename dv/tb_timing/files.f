@@ -13,7 +13,10 @@ rtl/wp_eq.v
 rtl/wp_frame_popcount.v
 rtl/wp_frame.v
 rtl/wp_timing_loop.v
+dv/assert/wp_cond_chk.sv
 dv/assert/wp_interp_chk.sv
+dv/assert/wp_agc_chk.sv
+dv/assert/wp_timing_loop_chk.sv
 dv/tb_timing/tb_timing.sv
 dv/tb_timing/tb_timing.c
 dv/model/wp_channel.c

@@ -74,7 +74,7 @@ module tb_timing;
   // Clock and reset
   reg clk = 1'b0;
   reg rst_n = 1'b0;
-  always #1 clk = ~clk;
+  always #2 clk = ~clk;
 
   // Settings and ports
   reg  [  `WP_FECFG_W-1:0] fe_cfg;
@@ -411,7 +411,8 @@ module tb_timing;
     rgate = 1'b0;
     adc_data = '0;
     repeat (4) @(posedge clk);
-    #0.1 rst_n = 1'b1;
+    #1 rst_n = 1'b1;
+    @(posedge clk);
 
     for (int cycle = 0; cycle < gate_off + 120; cycle++) begin
       if (cycle >= CYCLE_LIMIT) begin
@@ -419,7 +420,8 @@ module tb_timing;
         break;
       end
 
-      // Drive the ADC word
+      // Drive the ADC word away from the clock edge
+      #1;
       word = 0;
       for (int i = 0; i < 4; i++) begin
         sample   = tb_ch_sample();
@@ -429,7 +431,7 @@ module tb_timing;
       adc_data = word[23:0];
       rgate = (cycle >= gate_on) && (cycle < gate_off);
       if (with_model) void'(tb_fe_cycle(word, int'(rgate)));
-      #0.5;
+      #2;
 
       // Compare the outputs of this cycle
       if (with_model) begin
