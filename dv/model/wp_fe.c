@@ -16,6 +16,7 @@
 #define PENDING 32
 #define MAIN_DELAY 32
 #define FIR_DELAY 7
+#define FRAME_DELAY 7
 #define PI 3.14159265358979323846
 
 /* One NCO and FIR path of the interpolator */
@@ -90,7 +91,8 @@ typedef struct {
   int d_hist[HIST];
   long long in_count;
   beat_t eq[RING];
-  int eq_ideal[RING][4], eq_dec[RING][4];
+  int eq_ideal[RING][4], eq_dec[RING][4], eq_tone[RING];
+  long long tone_i[4], tone_q[4], tone_e[4], tone_beats;
 
   /* Timing loop */
   int tl_set[WP_FC_COUNT];
@@ -110,6 +112,7 @@ typedef struct {
   int fr_found, fr_backup, fr_mism, fr_ta, fr_beat;
   unsigned int fr_dec;
   int fr_y[HIST], fr_e[HIST];
+  long long fr_score[2][HIST], fr_ref[2][16], fr_energy[2];
   int fr_out[RING][WP_FO_COUNT];
 } fe_t;
 
@@ -595,6 +598,7 @@ static void eq_step(fe_t *fe, long long c)
 
   /* Load taps and settings at the gate edge, dropping older updates */
   if (in->gate && !fe->eq_gate_prev) {
+    fe->tone_beats = 0;
     memcpy(set, fe->cfg[slot(c)], sizeof(fe->eq_set_in));
     for (i = 0; i < EQ_TAPS; i++)
       fe->acc[i] = (long long)set[WP_FC_EQ_TAP0 + i] << 16;
@@ -608,9 +612,26 @@ static void eq_step(fe_t *fe, long long c)
   memset(out, 0, sizeof(*out));
   memset(fe->eq_ideal[slot(c + 9)], 0, sizeof(fe->eq_ideal[0]));
   memset(fe->eq_dec[slot(c + 9)], 0, sizeof(fe->eq_dec[0]));
+  fe->eq_tone[slot(c + 9)] = 0;
   out->gate = in->gate;
   if (!in->valid)
     return;
+
+  /* Tone flag over the last four gated input beats */
+  if (in->gate) {
+    long long m = fe->tone_beats++, ti = 0, tq = 0, te = 0;
+    fe->tone_i[m % 4] = in->data[0] - in->data[2];
+    fe->tone_q[m % 4] = in->data[1] - in->data[3];
+    fe->tone_e[m % 4] = 0;
+    for (j = 0; j < 4; j++)
+      fe->tone_e[m % 4] += (long long)in->data[j] * in->data[j];
+    for (j = 0; j < 4; j++) {
+      ti += fe->tone_i[j];
+      tq += fe->tone_q[j];
+      te += fe->tone_e[j];
+    }
+    fe->eq_tone[slot(c + 9)] = m >= 3 && ti * ti + tq * tq > 4 * te;
+  }
 
   /* Land the updates that are ten cycles old */
   kept = 0;
@@ -781,6 +802,56 @@ static int mismatches(unsigned int history, int mark)
   return count;
 }
 
+/* Target response of a mark after the four bits written before it */
+static void mark_reference(fe_t *fe, int which, int mark, int before)
+{
+  int *g = &fe->fr_set[WP_FC_G0];
+  int a[20], i, j;
+
+  for (i = 0; i < 4; i++)
+    a[i] = (before >> (3 - i)) & 1;
+  for (i = 0; i < 16; i++)
+    a[4 + i] = (mark >> (15 - i)) & 1;
+  fe->fr_energy[which] = 0;
+  for (i = 0; i < 16; i++) {
+    long long r = 0;
+    for (j = 0; j < 5; j++)
+      r += (long long)g[j] * (2 * a[4 + i - j] - 1);
+    fe->fr_ref[which][i] = r;
+    fe->fr_energy[which] += r * r;
+  }
+}
+
+/* Score of a mark ending at position p, from the stored samples */
+static long long mark_score(fe_t *fe, int which, long long p)
+{
+  long long score = 0;
+  int i;
+
+  if (p < 0)
+    return 0;
+  for (i = 0; i < 16; i++) {
+    long long y = p - 15 + i >= 0 ? fe->fr_y[(p - 15 + i) % HIST] : 0;
+    score += 2 * fe->fr_ref[which][i] * y - y * y;
+  }
+  return score;
+}
+
+static long long score_at(fe_t *fe, int which, long long p)
+{
+  return p < 0 ? 0 : fe->fr_score[which][p % HIST];
+}
+
+/* A mark hits at p if it fits closely and its score is a clear local maximum */
+static int mark_hits(fe_t *fe, int which, long long p)
+{
+  long long here = score_at(fe, which, p);
+
+  return 8 * here >= (8 - fe->fr_set[WP_FC_SYNC_TOL]) * fe->fr_energy[which] &&
+         here > score_at(fe, which, p - 1) && here > score_at(fe, which, p - 2) &&
+         here >= score_at(fe, which, p + 1) && here >= score_at(fe, which, p + 2);
+}
+
 static void frame_step(fe_t *fe, long long v)
 {
   beat_t *in = &fe->eq[slot(v)];
@@ -788,7 +859,7 @@ static void frame_step(fe_t *fe, long long v)
   int *out;
   int j;
 
-  out = fe->fr_out[slot(v + 6)];
+  out = fe->fr_out[slot(v + FRAME_DELAY)];
   memset(out, 0, sizeof(int) * WP_FO_COUNT);
 
   /* Gate edges start and end sectors */
@@ -798,75 +869,77 @@ static void frame_step(fe_t *fe, long long v)
     fe->fr_ended = 0;
     fe->fr_pos = 0;
     fe->fr_run = 0;
-    fe->fr_qual = (set[WP_FC_PRE_LEN] >> 3) == 0;
+    fe->fr_qual = (set[WP_FC_PRE_LEN] >> 5) == 0;
     fe->fr_q = 0;
     fe->fr_found = fe->fr_backup = fe->fr_mism = fe->fr_ta = 0;
     fe->fr_beat = 0;
     fe->fr_dec = 0;
+    mark_reference(fe, 0, set[WP_FC_SYNC_PRI], 0xc);
+    mark_reference(fe, 1, set[WP_FC_SYNC_BAK], 0x0);
   }
   if (!in->gate && fe->fr_gate_prev && fe->fr_active && !fe->fr_ended)
-    frame_done(fe, v + 6, fe->fr_found ? WP_FE_TRUNC : WP_FE_NOSYNC);
+    frame_done(fe, v + FRAME_DELAY, fe->fr_found ? WP_FE_TRUNC : WP_FE_NOSYNC);
   fe->fr_gate_prev = in->gate;
   if (!in->valid || !in->gate || !fe->fr_active || fe->fr_ended)
     return;
 
-  for (j = 0; j < 4 && !fe->fr_ended; j++) {
-    long long p = fe->fr_pos++;
-    int d = fe->eq_dec[slot(v)][j];
-    int bak_off = set[WP_FC_BAK_OFF], win = set[WP_FC_SYNC_WIN];
-    int qual = set[WP_FC_PRE_LEN] >> 3;
-
-    fe->fr_y[p % HIST] = in->data[j];
-    fe->fr_e[p % HIST] = in->erase[j];
-    fe->fr_dec = (fe->fr_dec << 1) | (unsigned int)d;
-
-    /* Preamble qualification */
-    if (!fe->fr_qual) {
-      int like = p >= 2 && d != (int)((fe->fr_dec >> 2) & 1);
-      fe->fr_run = like ? fe->fr_run + 1 : 0;
-      if (fe->fr_run >= qual) {
-        fe->fr_qual = 1;
-        fe->fr_q = p;
-      }
-      continue;
+  /* Preamble qualification on runs of tone beats */
+  if (!fe->fr_qual) {
+    fe->fr_run = fe->eq_tone[slot(v)] ? fe->fr_run + 1 : 0;
+    if (fe->fr_run >= set[WP_FC_PRE_LEN] >> 5) {
+      fe->fr_qual = 1;
+      fe->fr_q = fe->fr_pos + 3;
     }
+  }
 
-    /* Sync-mark search */
-    if (!fe->fr_found) {
+  for (j = 0; j < 4 && !fe->fr_ended; j++) {
+    long long now = fe->fr_pos++, p = now - 2;
+    int d = fe->eq_dec[slot(v)][j];
+
+    fe->fr_y[now % HIST] = in->data[j];
+    fe->fr_e[now % HIST] = in->erase[j];
+    fe->fr_dec = (fe->fr_dec << 1) | (unsigned int)d;
+    fe->fr_score[0][now % HIST] = mark_score(fe, 0, now);
+    fe->fr_score[1][now % HIST] = mark_score(fe, 1, now);
+
+    /* Sync-mark search, deciding position p once p + 2 has arrived */
+    if (fe->fr_qual && !fe->fr_found && p > fe->fr_q) {
       long long k = p - fe->fr_q;
-      int mp = mismatches(fe->fr_dec, set[WP_FC_SYNC_PRI]);
-      int mb = mismatches(fe->fr_dec, set[WP_FC_SYNC_BAK]);
+      int bak_off = set[WP_FC_BAK_OFF], win = set[WP_FC_SYNC_WIN];
       long long limit = bak_off + win > 1 ? bak_off + win : 1;
-      if (k >= 1 && k <= win && mp <= set[WP_FC_SYNC_TOL]) {
+      unsigned int decisions = fe->fr_dec >> 2;
+      if (k >= 1 && k <= win && mark_hits(fe, 0, p)) {
         fe->fr_found = 1;
-        fe->fr_mism = mp;
+        fe->fr_mism = mismatches(decisions, set[WP_FC_SYNC_PRI]);
         fe->fr_start = p + bak_off + 1;
-      } else if (k >= bak_off + 1 && k <= bak_off + win && mb <= set[WP_FC_SYNC_TOL]) {
+      } else if (k >= bak_off + 1 && k <= bak_off + win && mark_hits(fe, 1, p)) {
         fe->fr_found = 1;
         fe->fr_backup = 1;
-        fe->fr_mism = mb;
+        fe->fr_mism = mismatches(decisions, set[WP_FC_SYNC_BAK]);
         fe->fr_start = p + 1;
       } else if (k >= limit) {
-        frame_done(fe, v + 6, WP_FE_NOSYNC);
+        frame_done(fe, v + FRAME_DELAY, WP_FE_NOSYNC);
       }
+      if (fe->fr_mism > 15)
+        fe->fr_mism = 15;
       continue;
     }
 
     /* Codeword delivery, one beat per four positions */
-    if (p >= fe->fr_start && (p - fe->fr_start) % 4 == 3) {
+    if (fe->fr_found && now >= fe->fr_start && (now - fe->fr_start) % 4 == 3) {
       int nb = set[WP_FC_NB], i, last = nb * 96 - 1;
       long long lead = floor_shift((long long)nb * 384 - set[WP_FC_LEAD], 2);
       out[WP_FO_BEAT_VALID] = 1;
       out[WP_FO_BEAT_INDEX] = fe->fr_beat;
       for (i = 0; i < 4; i++) {
-        out[WP_FO_BEAT_DATA0 + i] = fe->fr_y[(p - 3 + i) % HIST];
-        out[WP_FO_BEAT_ERASE] |= fe->fr_e[(p - 3 + i) % HIST] << i;
-        fe->fr_ta |= fe->fr_e[(p - 3 + i) % HIST];
+        out[WP_FO_BEAT_DATA0 + i] = fe->fr_y[(now - 3 + i) % HIST];
+        out[WP_FO_BEAT_ERASE] |= fe->fr_e[(now - 3 + i) % HIST] << i;
+        fe->fr_ta |= fe->fr_e[(now - 3 + i) % HIST];
       }
       out[WP_FO_LEAD] = fe->fr_beat == clampll(lead, 0, last);
       out[WP_FO_BEAT_LAST] = fe->fr_beat == last;
       if (fe->fr_beat == last)
-        frame_done(fe, v + 6, WP_FE_OK);
+        frame_done(fe, v + FRAME_DELAY, WP_FE_OK);
       fe->fr_beat++;
     }
   }
@@ -917,6 +990,7 @@ static void publish(fe_t *fe, long long c, int *out)
     out[WP_FO_EQ_DEC] |= fe->eq_dec[slot(c)][i] << i;
     out[WP_FO_EQ_ERASE] |= b->erase[i] << i;
   }
+  out[WP_FO_EQ_TONE] = fe->eq_tone[slot(c)];
   out[WP_FO_TL_ADJ] = fe->tl_adj[slot(c)];
   out[WP_FO_TL_LOCK] = fe->tl_lock[slot(c)];
   out[WP_FO_TL_FREQ] = fe->tl_freq_out[slot(c)];

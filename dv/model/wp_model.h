@@ -288,7 +288,8 @@ void wp_det_cfg_from_bind(const unsigned int *bind, int first, const unsigned in
 #define WP_FO_DONE_TA 35
 #define WP_FO_SYNC_ERR 36
 #define WP_FO_LEAD 37
-#define WP_FO_COUNT 38
+#define WP_FO_EQ_TONE 38
+#define WP_FO_COUNT 39
 
 /* Front-end sector end status */
 #define WP_FE_OK 0

@@ -1021,7 +1021,9 @@ static void front_end_cfg(int *cfg, int nb, int pri, int bak, int bak_off)
   cfg[WP_FC_PRE_LEN] = 128;
   cfg[WP_FC_SYNC_PRI] = pri;
   cfg[WP_FC_SYNC_BAK] = bak;
-  cfg[WP_FC_SYNC_TOL] = 3;
+  /* Keep the tolerance at 2, because the primary reference fits the backup mark one bit
+     early to within 3/8 of its energy and would take a corrupted primary's place */
+  cfg[WP_FC_SYNC_TOL] = 2;
   cfg[WP_FC_SYNC_WIN] = 160;
   cfg[WP_FC_BAK_OFF] = bak_off;
   cfg[WP_FC_LEAD] = 1000;
