@@ -1034,6 +1034,7 @@ static void front_end_cfg(int *cfg, int nb, int pri, int bak, int bak_off)
 typedef struct {
   int done, status, backup, ta, sync_err, beats, lead_beat, last_seen, cnd_ok;
   int gate_rise, ip_rise, eq_rise, zps, flagged;
+  int gated_beats, tone_early, tone_preamble, tone_data, data_beats;
   char samples[WP_CW_BITS_MAX], erase[WP_CW_BITS_MAX];
 } fe_run_t;
 
@@ -1083,6 +1084,19 @@ static void run_front_end(const int *cfg, const char *c, int n, int pri, int bak
     run->zps += out[WP_FO_ZPS_VALID];
     for (i = 0; i < 4; i++)
       run->flagged += (out[WP_FO_CND_ERASE] >> i) & 1;
+
+    /* Tone flags of the gated eq beats: the first three, the preamble and the data */
+    if (out[WP_FO_EQ_VALID] && out[WP_FO_EQ_GATE]) {
+      int b = run->gated_beats++;
+      if (b < 3)
+        run->tone_early |= out[WP_FO_EQ_TONE];
+      else if (b < 24)
+        run->tone_preamble += out[WP_FO_EQ_TONE];
+      else if (b >= 60 && b < 60 + n / 4) {
+        run->tone_data += out[WP_FO_EQ_TONE];
+        run->data_beats++;
+      }
+    }
 
     /* Without DC, MRA or TA the conditioned sample is four ADC steps */
     if (cycle >= 5 && cycle - 5 < count / 4 && cfg[WP_FC_TA_THR] == 0)
@@ -1170,6 +1184,9 @@ static void test_front_end(void)
   check(front_end_consistent(&run, n), "fe_clean_end", FE_END_WHY, FE_END_ARGS(run));
   check(run.status == WP_FE_OK && run.lead_beat == (n - 1000) / 4, "fe_clean_deliver",
         "status %d, %d beats, lead beat %d", run.status, run.beats, run.lead_beat);
+  check(!run.tone_early && run.tone_preamble == 21 && run.tone_data * 20 < run.data_beats,
+        "fe_tone_flag", "tone on the first three beats %d, on %d of 21 preamble beats, on %d of %d "
+        "data beats", run.tone_early, run.tone_preamble, run.tone_data, run.data_beats);
   wp_replay_sector(&code, NULL, det, 1, 0x1357, WP_D_512, 8, 4, -1, run.samples, run.erase,
                    back, NULL, status);
   check(status[WP_RS_CONVERGED] && memcmp(u, back, WP_D_512) == 0, "fe_clean_decode",
