@@ -55,6 +55,15 @@ Parts of the model
      - Recording channel, noise, asperity, asymmetry and ADC, sector bit
        layout, equalizer tap design
      - ``wp_ch_open``, ``wp_ch_push``, ``wp_ch_pull``, ``wp_sector_nrz``
+   * - ``wp_float.c``
+     - Floating-point detector and decoder, and a sample path with known bit
+       instants that gives fixed-point and floating-point samples of one
+       channel run
+     - ``wp_float_det_pass``, ``wp_float_ldpc_decode``, ``wp_path_samples``
+   * - ``accuracy/wp_accuracy.c``
+     - The SNR sweep that measures the fixed-point loss (its own program,
+       not part of the self-test)
+     - ``make accuracy``
 
 Calling the model
 -----------------
@@ -92,6 +101,12 @@ data, the status fields and the LLRs of the first pass. With LOCAL = -1 it
 runs freely up to the given global budget, which gives the counts of a sector
 that was never cut. It flags a mismatch when the counts cannot be right, for
 example when an earlier global iteration already converged.
+
+TUSER bit 7 changes during a packet. ``wp_release_invalid_beats`` (or
+``wp_dpi_invalid_beats`` with handles) gives its value on every beat from the
+decisions in media order. A block codeword counts from the beat that carries
+its first data bit, so the flag of a beat covers every codeword that has
+started by the end of that beat.
 
 The front-end model is stepped once per clock with the ``adc_data``,
 ``rgate`` and ``fe_cfg`` values of that cycle. It returns every unit output of
@@ -218,7 +233,9 @@ Results
 ``make model-selftest`` builds the model with its self-test and checks it
 against facts that do not come from the model itself, such as zero syndromes
 of encoded sectors, the period of the scrambler and measured noise powers.
-It prints its progress and ends with one summary line.
+Each check prints one line, ``TEST <name> PASS`` or ``TEST <name> FAIL`` with
+the reason, and the run ends with one summary line. The test runner collects
+the lines as ``model_selftest.<name>``. A run takes about 35 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -236,6 +253,9 @@ It prints its progress and ends with one summary line.
      - identical results
    * - Decoder against a second, layer-wide implementation, including a cut
      - identical in 4 of 4 trials
+   * - Invalid-codeword flag per beat, words at a beat boundary, inside a
+       beat and last
+     - set from the right beat on
    * - Scrambler period
      - 65,535
    * - White and jitter noise power at 10 and 16 dB
@@ -244,33 +264,130 @@ It prints its progress and ends with one summary line.
      - exact, no seam conflict
    * - Detector output against the MTR table, noisy
      - no violation
-   * - Detector BER at path memory 24 and 64, MTR format, 768,000 bits
-     - 2.38e-3 and 2.23e-3, 6.7% higher at 24 against a target of 5%
-   * - Front end from the tanh channel to decoded data
-     - fails, see below
+   * - Detector BER at path memory 24 and 64, MTR format, 300 sectors
+     - 2.251e-3 and 2.164e-3, 4.1% higher at 24 (target at most 5%)
+   * - Floating-point detector and decoder, noiseless and noisy
+     - exact, and 99.5% or more of the decisions equal to the fixed-point
+       detector's
+   * - Front end from the tanh channel to decoded data, clean, backup mark,
+       no sync, dropped gate, thermal asperity
+     - status, beats and decoded data as expected
    * - Total
-     - 141 passed, 6 failed
+     - 158 passed, 0 failed
 
-Known failures
-~~~~~~~~~~~~~~
+Path memory
+~~~~~~~~~~~
 
-The path memory check runs 100 MTR sectors of PR(12321) samples with white
-noise of 7 sample units, flat noise prediction and the MTR table, which gives
-a bit error rate near 2e-3. Path memory 24 costs 6.7% there. The cost comes
-from a few sectors, and the same check on the first 30 and the first 60
-sectors measured 3.7% and 9%, so the requirement needs a stated operating
-point and sample size before the result can be called a pass or a fail.
+The path memory check runs 300 MTR sectors (2,304,000 bits), a number fixed
+before the run, of PR(12321) samples with white noise of 7 sample units, flat
+noise prediction and the MTR table. Both memories see the same samples. The
+bit error rate is near 2e-3, and path memory 24 costs 4.1% against 64, which
+meets the target of 5%.
 
-The other five failing checks share one cause. In a noiseless run of the tanh
-channel at 2.2 Gb/s with the PR(12321) target, the tentative decisions lock
-onto the pattern 0101 on the 1100 preamble, so the preamble never qualifies
-and the sync mark is not searched. The preamble tone has an amplitude of
-``|g0 - g2 + g4 + j(g3 - g1)|`` = 8 at the PR(12321) output against a peak
-of 72, and 0101 gives the same amplitude. With EEPR4 on the Lorentzian channel
-the decisions lock onto 1101 instead. An exploratory run outside the
-self-test, with other data and an ADC scale of 16, did qualify, found the mark
-with two mismatches and decoded exactly, so the chain itself can work. The
-checks stay in until the framing rules or the test settings are changed.
+Errors come in bursts, so the check takes the sector as the unit of its
+confidence bound. The standard error of the cost is 1.2%, the one-sided 95%
+upper bound is 6.1%, and the confidence that the cost is at most 5% is 78%.
+The first 100 sectors alone give 6.6%, which shows how much a sample of that
+size moves the figure. You should read the pass as a point estimate that
+meets the target, not as a proof at 95% confidence.
+
+Front end
+~~~~~~~~~
+
+The front-end checks write a 512-byte sector through the noiseless tanh
+channel at 2.2 Gb/s and read it through the cycle model with the PR(12321)
+target. The read gate rises over the first four bits of the preamble, as the
+timing chapter requires. The framer qualifies the preamble on the equalizer's
+tone flag and finds the marks by their sample score. With SYNC_TOL = 3 the
+primary reference fits the backup mark one bit early, so a corrupted primary
+mark was taken at that position. The checks therefore use SYNC_TOL = 2.
+
+An earlier framer rule qualified the preamble on the tentative decisions,
+which lock onto the pattern 0101 on the 1100 preamble with PR(12321), because
+both give ideal samples of plus and minus 8. With that rule five of these
+checks failed.
+
+Fixed-point loss
+----------------
+
+``make accuracy`` builds the sweep program and measures how far the bit-true
+chain falls behind a floating-point chain of the same structure. Both chains
+run the same sectors with the same noise, so the comparison is paired. The
+floating-point chain has no saturation and no rounding. It uses the same
+windows, path memory, emission rule, layer schedule, stop rule and
+normalization (three quarters of the minimum), and the same metric weight
+without rounding.
+
+The settings follow use case 1 of the requirements, on 512-byte sectors to
+keep the run short.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Setting
+     - Value
+   * - Channel
+     - tanh, density 1.5, 2.2 Gb/s on the 2.4 GS/s ADC, ADC scale 16, 10%
+       DC offset, 15% of the rest jitter, ADC phase 0.3
+   * - Sector
+     - ``code_512.code``, PPER 0, scrambler on, no block code, no precoder
+   * - Sample path
+     - DC loop with DC_SHIFT 10, interpolator at the bit centres, unit gain,
+       10-tap equalizer to PR(12321) frozen at the least-squares taps
+   * - Detector
+     - path memory 32, flat prediction, weight 112 over the noise of a
+       calibration sector, SDET 8, SDEC 8
+   * - Iterations
+     - global budget 4, local budget 5
+   * - Sample size
+     - 1,200 sectors at 20.0 to 22.0 dB and 250 sectors at 25.0 to 27.0 dB,
+       in 0.5 dB steps, fixed before the run
+
+The sample path replaces timing recovery and AGC by the known bit instants
+and a fixed gain, so their loops take no part. The equalizer taps are the
+least-squares design for the channel. The fixed-point chain holds them in the
+adapted 10-bit form (W, gain W/128) that LMS reaches, and the floating-point
+chain unrounded. The floating-point chain runs twice, once on the ADC codes
+and once on the values before the ADC, so you can tell the loss of the
+datapath from the loss of the 6-bit ADC. The fixed-point loss is the gap to
+the first of them.
+
+The SNR at each target is interpolated in the logarithm of the rate between
+the two grid points that bracket it. The spread given with it is the Poisson
+spread of the rarer of the two counts, carried through the slope.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Target
+     - Fixed point
+     - Floating point
+     - Gap
+     - Before the ADC
+   * - Detector BER 1e-3
+     - 26.00 dB (0.02)
+     - 25.95 dB (0.03)
+     - 0.05 dB
+     - 25.54 dB (0.03)
+   * - Sector failure rate 1e-2
+     - 20.85 dB (0.13)
+     - 20.96 dB (0.13)
+     - -0.11 dB
+     - 20.83 dB (0.15)
+
+Both gaps are within the target of 0.3 dB. The run took 13.5 minutes on two
+cores.
+
+The floating-point chain is not a strict bound on the iterative chain. At
+20 dB it failed 98 of 1,200 sectors against 63 for the fixed-point chain, and
+41 sectors failed in floating point alone against 6 in fixed point alone. The
+saturation of the detector LLRs and APP values limits the overconfident
+soft outputs of the max-log detector, which helps the global iterations. The
+6-bit ADC at scale 16 costs about 0.45 dB at detector BER 1e-3. The failure
+rate also flattens near 3e-3 at 21.5 and 22 dB on this code, so the 1e-2
+crossing rests on the steep part of the curve between 20.5 and 21 dB.
 
 What the model does not cover
 -----------------------------
@@ -278,10 +395,9 @@ What the model does not cover
 * The scheduler is not modelled. A sector's iteration counts come from its
   TUSER, and the testbench checks separately that a cut happened only under
   buffer pressure.
-* The floating-point variant of the chain for the fixed-point loss bound is
-  not written yet.
-* The invalid-codeword flag is modelled only as its final value on the TLAST
-  beat.
+* The floating-point chain and the loss sweep use known bit instants and a
+  fixed gain, and the equalizer does not adapt. The loss of timing recovery,
+  AGC and LMS is not measured, and the sweep runs 512-byte sectors only.
 * The write path is modelled up to NRZ bits. Precompensation, the rate FIFO
   and write faults are not modelled.
 * Where the specification leaves a choice open, the model takes the reading
@@ -293,8 +409,20 @@ What the model does not cover
     keeps its value until the first filter update. A beat with an erased
     sample sets ``tl_adj`` to the integrator value. Gate edges also drop
     loop updates still in flight.
-  - A sector whose gate falls at cycle ``w + 16`` or earlier has no ZPS
-    report.
+  - The ZPS sequence ends if the preview gate level, the gate carried to
+    the preview FIR output, is low in any cycle from ``w + 1`` to
+    ``w + 17``. The report in cycle ``w + 17`` also needs that cycle high.
+  - The main NCO samples ``tl_adj`` and ``tl_lock`` two cycles before the
+    cycle that handles its instants, as the single-path design did.
+    ``K[n_F]`` is the main bit counter at the start of cycle ``n_F``.
+  - ``ip_gate`` follows the latency table, ``rgate`` delayed by 45 cycles.
+    The packer paragraph still gives ``cnd_gate`` delayed by 8 cycles.
+  - An erased sample in preview beats 1 to 8 zeroes the ZPS result, as the
+    text says, although window B now covers beats 17 to 24.
+  - A no-sync end is decided with the beat that holds position ``p + 2``,
+    and its done pulse leaves 7 cycles after that beat.
+  - The invalid-codeword flag of a beat covers every block codeword whose
+    first data bit is in that beat or an earlier one.
   - Every front-end stage holds zero settings until its first gate edge
     after reset.
   - A layer with a single edge uses 31 for ``min2``.
