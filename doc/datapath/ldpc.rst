@@ -110,8 +110,9 @@ Ports
        per cycle at most, and are always accepted.
    * - ``dext_*``, ``ddec_*``
      - out, in
-     - Extrinsic block and decision block with valid/ready. Both ports carry
-       the same block and move on independently of each other within it.
+     - Extrinsic block and decision block with valid/ready. Both ports
+       present the same block, each may take it in a different cycle, and the
+       next block follows when both have taken it.
    * - ``tbl_wr_*``
      - in
      - Edge-list writes (``tbl_wr_sel`` = 0), entry index in ``tbl_wr_addr``.
@@ -169,9 +170,9 @@ layer leaves the check-node update.
 A column written back by edge ``p`` of one layer can therefore be read again
 at the earliest 11 + ``p`` cycles after the last edge of that layer was
 issued. The check messages are kept compressed per layer and lane (the two
-scaled magnitudes and the index, 16 bits) with one sign per edge and lane. A layer's messages count
-as zero until the layer has been written back once in the decode, so the
-memories are never cleared.
+scaled magnitudes and the index, 16 bits) with one sign per edge and lane. A
+layer's messages count as zero until the layer has been written back once in
+the decode, so the memories are never cleared.
 
 Layer interlock
 ---------------
@@ -331,10 +332,14 @@ decodes, a flush and a reset in mid-decode followed by a start in the first
 cycle after them, other parity periods and pad lengths, a slow buffer, an
 edge-list load into the other bank during a decode, both badly ordered codes,
 and a code at the edge limits (eight layers of 64 edges, 512 edges) that the
-bench builds itself. The checker
-``wp_ldpc_dec_chk`` asserts the handshakes, a single done pulse, the binding
+bench builds itself. The checker ``wp_ldpc_dec_chk`` asserts the handshakes, a single done pulse, the binding
 limits, the scoreboard (no column read before its write-back), the order of
 message writes and reads, the write-back handover, the buffer and queue
 bounds and the absence of read-write collisions in the memories. The bench
 also writes the other tables during a decode and checks that the edge lists
 are unchanged.
+
+The bench does not cover edge lists that break the code rules, such as a
+column listed twice in one layer, a layer of more than 64 edges or fewer than
+three layers. The reference model rejects such codes, and the checker flags a
+layer of more than 64 edges and a binding outside the limits.
