@@ -46,7 +46,19 @@ module wp_ldpc_dec_chk (
     input logic [              2:0] message_raddr,
     input logic [              2:0] message_waddr,
     input logic [              2:0] final_count,
-    input logic [              2:0] edge_count
+    input logic [              2:0] edge_count,
+    input logic                     sign_ren,
+    input logic [              8:0] sign_raddr,
+    input logic                     sign_wen,
+    input logic [              8:0] sign_waddr,
+    input logic                     buffer_ren,
+    input logic [              5:0] buffer_raddr,
+    input logic                     buffer_wen,
+    input logic [              5:0] buffer_waddr,
+    input logic                     table_ren,
+    input logic [              9:0] table_raddr,
+    input logic                     table_wen,
+    input logic [              9:0] table_waddr
 );
 
   localparam logic [2:0] ST_IDLE = 3'd0;
@@ -180,6 +192,18 @@ module wp_ldpc_dec_chk (
   assert property (!(message_ren && message_wen && message_raddr == message_waddr))
   else $error("wp_ldpc_dec: check messages of layer %0d read while written", message_raddr);
 
+  a_sign_collision :
+  assert property (!(sign_ren && sign_wen && sign_raddr == sign_waddr))
+  else $error("wp_ldpc_dec: message signs of edge %0d read while written", sign_raddr);
+
+  a_buffer_collision :
+  assert property (!(buffer_ren && buffer_wen && buffer_raddr == buffer_waddr))
+  else $error("wp_ldpc_dec: write-back entry %0d read while written", buffer_raddr);
+
+  a_table_collision :
+  assert property (!(table_ren && table_wen && table_raddr == table_waddr))
+  else $error("wp_ldpc_dec: edge-list entry %0d read while written", table_raddr);
+
   a_edge_bound :
   assert property (edge_count <= 3'd4)
   else $error("wp_ldpc_dec: edge prefetch queue over its depth");
@@ -245,5 +269,17 @@ bind wp_ldpc_dec wp_ldpc_dec_chk u_wp_ldpc_dec_chk (
     .message_raddr  (u_read.message_raddr),
     .message_waddr  (u_read.message_waddr),
     .final_count    (u_final.count_reg),
-    .edge_count     (u_edges.count_reg)
+    .edge_count     (u_edges.count_reg),
+    .sign_ren       (u_read.u_signs.ren),
+    .sign_raddr     (u_read.u_signs.raddr),
+    .sign_wen       (u_read.u_signs.wen),
+    .sign_waddr     (u_read.u_signs.waddr),
+    .buffer_ren     (u_write.u_buffer.ren),
+    .buffer_raddr   (u_write.u_buffer.raddr),
+    .buffer_wen     (u_write.u_buffer.wen),
+    .buffer_waddr   (u_write.u_buffer.waddr),
+    .table_ren      (u_edges.u_table.ren),
+    .table_raddr    (u_edges.u_table.raddr),
+    .table_wen      (u_edges.u_table.wen),
+    .table_waddr    (u_edges.u_table.waddr)
 );
