@@ -30,7 +30,9 @@ def run_bench(bench, build, plusargs):
         return None, f"build failed (exit {built.returncode})"
 
     print(f"[{bench}] running", flush=True)
-    command = [target, "+verilator+rand+reset+2", "+verilator+seed+1"] + plusargs
+    command = [target]
+    if bench.startswith("tb_"):
+        command += ["+verilator+rand+reset+2", "+verilator+seed+1"] + plusargs
     results = {}
     closing = None
     with subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
