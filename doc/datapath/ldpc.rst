@@ -208,7 +208,9 @@ checker asserts this order.
 The ordering rule of the edge list (the column a layer shares with the next
 layer first, the column it shares with the previous layer last) keeps the
 scoreboard stalls of the dual-diagonal part at zero. Each column may appear
-only once in a layer.
+only once in a layer. The decoder does not check this, and a column listed
+twice in one layer stalls the decode until ``dp_flush`` or reset, because its
+second read waits for a write-back that needs the whole layer to be read.
 
 Stop rule and cut
 -----------------

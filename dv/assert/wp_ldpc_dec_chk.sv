@@ -30,6 +30,7 @@ module wp_ldpc_dec_chk (
     input logic                     app_wen,
     input logic [              6:0] app_waddr,
     input logic                     issue_iter,
+    input logic                     head_valid,
     input logic [              6:0] head_col,
     input logic                     head_last,
     input logic [              5:0] head_pos,
@@ -158,6 +159,18 @@ module wp_ldpc_dec_chk (
   assert property (write_en |-> awaiting_write[write_col])
   else $error("wp_ldpc_dec: write-back of column %0d with no read before it", write_col);
 
+  // A waiting edge always moves within a few layers (a column listed twice in one layer never does)
+  int stalled_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || dp_flush || state != ST_ITER || !head_valid || issue_iter) stalled_cycles <= 0;
+    else stalled_cycles <= stalled_cycles + 1;
+  end
+
+  a_stall_bound :
+  assert property (stalled_cycles < 512)
+  else $error("wp_ldpc_dec: edge at issue stalled for 512 cycles, column %0d", head_col);
+
   a_issue_in_loop :
   assert property (issue_iter |-> state == ST_ITER)
   else $error("wp_ldpc_dec: layer read outside the iteration state");
@@ -253,6 +266,7 @@ bind wp_ldpc_dec wp_ldpc_dec_chk u_wp_ldpc_dec_chk (
     .app_wen        (app_wen),
     .app_waddr      (app_waddr),
     .issue_iter     (issue_iter),
+    .head_valid     (head_valid),
     .head_col       (head_col),
     .head_last      (head_last),
     .head_pos       (head_pos),
