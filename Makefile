@@ -62,7 +62,7 @@ build-tb_%: FORCE
 	$(VERILATOR) $(VFLAGS_BENCH) -f dv/tb_$*/files.f --top-module tb_$* -Mdir $(BUILD)/tb_$* > $(BUILD)/tb_$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/tb_$*/build.log; exit 1; }
 
-bench-%: build-%
+bench-%: build-% FORCE
 	@echo "bench: running $*"
 	@cd $(CURDIR) && set -o pipefail && $(BUILD)/$*/V$* $(SIM_ARGS) $(PLUSARGS) 2>&1 | tee $(BUILD)/$*/run.log
 
