@@ -18,8 +18,7 @@ VFLAGS_BENCH := --binary --timing --assert --x-assign unique --x-initial unique 
 SIM_ARGS     ?= +verilator+rand+reset+2 +verilator+seed+1
 
 .PHONY: all lint lint-verilator lint-slang elab test test-long model-selftest accuracy acs-slice synth \
-        clean \
-        $(addprefix bench-,$(BENCHES))
+        clean
 
 all: lint elab test
 
