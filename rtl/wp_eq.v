@@ -17,6 +17,7 @@ module wp_eq (
     output wire [ `WP_BEAT_W-1:0] eq_ideal,
     output wire [  `WP_LANES-1:0] eq_dec,
     output wire [  `WP_LANES-1:0] eq_erase,
+    output wire                   eq_tone,
     output wire                   eq_gate
 );
 
@@ -110,6 +111,7 @@ module wp_eq (
   reg                         s1_valid_reg;
   reg                         s1_gate_reg;
   reg                         s1_epoch_reg;
+  reg                         s1_rise_reg;
   reg [        WIN*SMP_W-1:0] s1_win_reg;
   reg [        `WP_LANES-1:0] s1_erase_reg;
 
@@ -120,10 +122,12 @@ module wp_eq (
       s1_valid_reg   <= 1'b0;
       s1_gate_reg    <= 1'b0;
       s1_epoch_reg   <= 1'b0;
+      s1_rise_reg    <= 1'b0;
     end else begin
       s1_valid_reg <= ag_valid;
       s1_gate_reg  <= ag_gate;
       s1_epoch_reg <= beat_epoch;
+      s1_rise_reg  <= rise;
       if (ag_valid) begin
         tail_reg       <= {ag_data, tail_reg[(WIN-LANES)*SMP_W-1:LANES*SMP_W]};
         erase_tail_reg <= ag_erase[3:2];
@@ -319,6 +323,188 @@ module wp_eq (
   assign eq_dec   = dec_bits;
   assign eq_erase = out_erase;
   assign eq_gate  = out_gate;
+
+  // Preamble tone test on the input beats
+  localparam integer TONE_DELAY = 4;
+  localparam integer TI_W = SMP_W + 1;
+  localparam integer TSQ_W = 2 * SMP_W - 1;
+  localparam integer TE_W = TSQ_W + 2;
+  localparam integer TSUM_W = TI_W + 2;
+  localparam integer TP_W = TE_W + 2;
+  localparam integer TPOW_W = 2 * TSUM_W;
+
+  reg [1:0] tone_count_reg;
+  wire tone_beat = s1_valid_reg && s1_gate_reg;
+  wire [1:0] tone_count = s1_rise_reg ? 2'd0 : tone_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tone_count_reg <= 2'd0;
+    end else if (tone_beat) begin
+      tone_count_reg <= (tone_count == 2'd3) ? 2'd3 : tone_count + 2'd1;
+    end else if (s1_rise_reg) begin
+      tone_count_reg <= 2'd0;
+    end
+  end
+
+  // Tone stage 1: quadrature differences and squares
+  reg                     t1_beat_reg;
+  reg                     t1_full_reg;
+  reg signed  [ TI_W-1:0] t1_i_reg;
+  reg signed  [ TI_W-1:0] t1_q_reg;
+  reg         [TSQ_W-1:0] t1_sq_reg   [0:LANES-1];
+  wire signed [SMP_W-1:0] tone_x      [0:LANES-1];
+  wire        [TSQ_W-1:0] tone_sq     [0:LANES-1];
+
+  generate
+    for (gi = 0; gi < LANES; gi = gi + 1) begin : g_tone_x
+      /* verilator lint_off UNUSEDSIGNAL */
+      // The square of an 8-bit sample fits 15 bits, so the top bit is always zero.
+      wire signed [2*SMP_W-1:0] square = tone_x[gi] * tone_x[gi];
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign tone_x[gi]  = s1_win_reg[(WIN-LANES+gi)*SMP_W+:SMP_W];
+      assign tone_sq[gi] = square[TSQ_W-1:0];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t1_beat_reg <= 1'b0;
+      t1_full_reg <= 1'b0;
+    end else begin
+      t1_beat_reg <= tone_beat;
+      t1_full_reg <= tone_count == 2'd3;
+    end
+  end
+
+  always @(posedge clk) begin : p_tone_1
+    integer j;
+
+    if (tone_beat) begin
+      t1_i_reg <= {tone_x[0][SMP_W-1], tone_x[0]} - {tone_x[2][SMP_W-1], tone_x[2]};
+      t1_q_reg <= {tone_x[1][SMP_W-1], tone_x[1]} - {tone_x[3][SMP_W-1], tone_x[3]};
+      for (j = 0; j < LANES; j = j + 1) t1_sq_reg[j] <= tone_sq[j];
+    end
+  end
+
+  // Tone stage 2: beat energy
+  reg                   t2_beat_reg;
+  reg                   t2_full_reg;
+  reg signed [TI_W-1:0] t2_i_reg;
+  reg signed [TI_W-1:0] t2_q_reg;
+  reg        [TE_W-1:0] t2_e_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t2_beat_reg <= 1'b0;
+      t2_full_reg <= 1'b0;
+    end else begin
+      t2_beat_reg <= t1_beat_reg;
+      t2_full_reg <= t1_full_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (t1_beat_reg) begin
+      t2_i_reg <= t1_i_reg;
+      t2_q_reg <= t1_q_reg;
+      t2_e_reg <= {2'b00, t1_sq_reg[0]} + {2'b00, t1_sq_reg[1]} + {2'b00, t1_sq_reg[2]} +
+          {2'b00, t1_sq_reg[3]};
+    end
+  end
+
+  // Tone stage 3: sums over the last four gated beats
+  reg signed [  TI_W-1:0] tone_i_hist_reg[0:2];
+  reg signed [  TI_W-1:0] tone_q_hist_reg[0:2];
+  reg        [  TE_W-1:0] tone_e_hist_reg[0:2];
+  reg                     t3_beat_reg;
+  reg                     t3_full_reg;
+  reg signed [TSUM_W-1:0] t3_i_reg;
+  reg signed [TSUM_W-1:0] t3_q_reg;
+  reg        [  TP_W-1:0] t3_p_reg;
+
+  always @(posedge clk) begin : p_tone_hist
+    integer j;
+
+    if (t2_beat_reg) begin
+      tone_i_hist_reg[0] <= t2_i_reg;
+      tone_q_hist_reg[0] <= t2_q_reg;
+      tone_e_hist_reg[0] <= t2_e_reg;
+      for (j = 1; j < 3; j = j + 1) begin
+        tone_i_hist_reg[j] <= tone_i_hist_reg[j-1];
+        tone_q_hist_reg[j] <= tone_q_hist_reg[j-1];
+        tone_e_hist_reg[j] <= tone_e_hist_reg[j-1];
+      end
+    end
+  end
+
+  wire signed [TSUM_W-1:0] tone_i_sum = {{2{t2_i_reg[TI_W-1]}}, t2_i_reg} +
+      {{2{tone_i_hist_reg[0][TI_W-1]}}, tone_i_hist_reg[0]} +
+      {{2{tone_i_hist_reg[1][TI_W-1]}}, tone_i_hist_reg[1]} +
+      {{2{tone_i_hist_reg[2][TI_W-1]}}, tone_i_hist_reg[2]};
+  wire signed [TSUM_W-1:0] tone_q_sum = {{2{t2_q_reg[TI_W-1]}}, t2_q_reg} +
+      {{2{tone_q_hist_reg[0][TI_W-1]}}, tone_q_hist_reg[0]} +
+      {{2{tone_q_hist_reg[1][TI_W-1]}}, tone_q_hist_reg[1]} +
+      {{2{tone_q_hist_reg[2][TI_W-1]}}, tone_q_hist_reg[2]};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t3_beat_reg <= 1'b0;
+      t3_full_reg <= 1'b0;
+    end else begin
+      t3_beat_reg <= t2_beat_reg;
+      t3_full_reg <= t2_full_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (t2_beat_reg) begin
+      t3_i_reg <= tone_i_sum;
+      t3_q_reg <= tone_q_sum;
+      t3_p_reg <= {2'b00, t2_e_reg} + {2'b00, tone_e_hist_reg[0]} + {2'b00, tone_e_hist_reg[1]} +
+          {2'b00, tone_e_hist_reg[2]};
+    end
+  end
+
+  // Tone stage 4: tone power against the window energy
+  reg                      t4_beat_reg;
+  reg                      t4_full_reg;
+  reg         [TPOW_W-1:0] t4_pow_reg;
+  reg         [TPOW_W-1:0] t4_limit_reg;
+  wire signed [TPOW_W-1:0] tone_i_square = t3_i_reg * t3_i_reg;
+  wire signed [TPOW_W-1:0] tone_q_square = t3_q_reg * t3_q_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t4_beat_reg <= 1'b0;
+      t4_full_reg <= 1'b0;
+    end else begin
+      t4_beat_reg <= t3_beat_reg;
+      t4_full_reg <= t3_full_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (t3_beat_reg) begin
+      t4_pow_reg   <= tone_i_square + tone_q_square;
+      t4_limit_reg <= {{(TPOW_W - TP_W - 2) {1'b0}}, t3_p_reg, 2'b00};
+    end
+  end
+
+  // Tone stage 5: flag, then align with the output beat
+  reg [TONE_DELAY-1:0] tone_delay_reg;
+  wire tone_flag = t4_beat_reg && t4_full_reg && (t4_pow_reg > t4_limit_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tone_delay_reg <= {TONE_DELAY{1'b0}};
+    end else begin
+      tone_delay_reg <= {tone_delay_reg[TONE_DELAY-2:0], tone_flag};
+    end
+  end
+
+  assign eq_tone = tone_delay_reg[TONE_DELAY-1];
 
   // Error signs and input history for the gradient
   reg [LMS_WIN*SMP_W-LANES*SMP_W-1:0] lms_tail_reg;

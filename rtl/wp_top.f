@@ -18,6 +18,8 @@ rtl/wp_eq_fdts.v
 rtl/wp_eq.v
 rtl/wp_timing_loop.v
 rtl/wp_frame_popcount.v
+rtl/wp_frame_ref.v
+rtl/wp_frame_score.v
 rtl/wp_frame.v
 rtl/wp_sched_slot.v
 rtl/wp_sched_queue.v

@@ -90,6 +90,7 @@ module wp_top (
   wire [                  `WP_BEAT_W-1:0] eq_ideal;
   wire [                   `WP_LANES-1:0] eq_dec;
   wire [                   `WP_LANES-1:0] eq_erase;
+  wire                                    eq_tone;
   wire                                    eq_gate;
 
   // Timing loop
@@ -331,6 +332,7 @@ module wp_top (
       .eq_ideal(eq_ideal),
       .eq_dec  (eq_dec),
       .eq_erase(eq_erase),
+      .eq_tone (eq_tone),
       .eq_gate (eq_gate)
   );
 
@@ -359,6 +361,7 @@ module wp_top (
       .eq_data       (eq_data),
       .eq_dec        (eq_dec),
       .eq_erase      (eq_erase),
+      .eq_tone       (eq_tone),
       .eq_gate       (eq_gate),
       .fe_beat_valid (fe_beat_valid),
       .fe_beat_data  (fe_beat_data),

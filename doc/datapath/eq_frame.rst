@@ -3,10 +3,11 @@ Equalizer and framing
 
 The equalizer (``wp_eq``) shapes the gain-corrected samples to the zone's
 five-tap partial-response target, takes tentative bit decisions and forms the
-ideal sample of every equalized sample. The framer (``wp_frame``) qualifies the
-preamble, finds a sync mark in those decisions, and delivers the codeword to
-the sector buffer in beat-aligned beats with one end-of-sector report per read
-gate. Both units are fixed-latency pipelines that take a beat in any cycle and
+ideal sample of every equalized sample. It also flags the beats that look like
+the preamble tone. The framer (``wp_frame``) qualifies the preamble from those
+flags, finds a sync mark by comparing the equalized samples with the ideal
+response of each mark, and delivers the codeword to the sector buffer in
+beat-aligned beats with one end-of-sector report per read gate. Both units are fixed-latency pipelines that take a beat in any cycle and
 never stall.
 
 This chapter defines both units bit-true. Every number is a two's-complement
@@ -68,6 +69,10 @@ Ports
      - out
      - 4
      - Erasure flags, aligned with ``eq_data``.
+   * - ``eq_tone``
+     - out
+     - 1
+     - Tone flag of the beat (see Tone flag).
    * - ``eq_gate``
      - out
      - 1
@@ -194,6 +199,33 @@ line run on across the edge.
 The rule that drops updates from before the edge assumes that the gate level
 never changes twice within 12 cycles. The bound checker asserts this.
 
+Tone flag
+~~~~~~~~~
+
+The equalizer tests its input, not its output, for the period-4 preamble tone.
+At the input the tone carries most of the preamble's energy whatever the
+target, whereas a target such as PR(12321) passes the tone at only a ninth of
+its peak and the equalized noise then dominates.
+
+Input beats with ``ag_valid`` and ``ag_gate`` both high are the gated beats.
+They are numbered ``m = 0, 1, 2, ...`` from the gate rising edge, and a beat
+presented in the edge cycle is beat 0. For gated beat ``m`` with samples
+``x0`` to ``x3``:
+
+.. code-block:: text
+
+   i[m] = x0 - x2
+   q[m] = x1 - x3
+   e[m] = x0^2 + x1^2 + x2^2 + x3^2
+   I = i[m-3] + i[m-2] + i[m-1] + i[m]          (Q and P alike from q and e)
+   tone[m] = 1 if m >= 3 and I^2 + Q^2 > 4*P, else 0
+
+A pure period-4 tone gives ``I^2 + Q^2 = 8*P`` at any phase and white noise
+about ``P``, so the test passes when the tone holds more than about half of the
+energy of the last 16 samples. Erasure flags do not take part. ``eq_tone`` of
+output beat ``n`` is ``tone`` of input beat ``n``, and 0 if input beat ``n``
+was not gated.
+
 Latency
 ~~~~~~~
 
@@ -249,12 +281,13 @@ Ports
      - in
      - 272
      - Active front-end settings. The framer reads PRE_LEN, SYNC_PRI,
-       SYNC_BAK, SYNC_TOL, SYNC_WIN, BAK_OFF, LEAD and NB.
+       SYNC_BAK, SYNC_TOL, SYNC_WIN, BAK_OFF, LEAD, NB and TARGET.
    * - ``eq_*``
      - in
      -
-     - Equalizer output beats. ``eq_data`` and ``eq_erase`` travel to the
-       buffer, and ``eq_dec`` drives the search.
+     - Equalizer output beats. ``eq_data`` drives the mark search and
+       travels to the buffer with ``eq_erase``. ``eq_tone`` drives the
+       preamble qualification, and ``eq_dec`` only the mismatch count.
    * - ``fe_beat_valid``
      - out
      - 1
@@ -306,33 +339,59 @@ Bit positions
 The framer works on the beats whose ``eq_gate`` is high and ignores every
 other beat. At each gate rising edge (the first cycle with ``eq_gate`` high
 after a low cycle, with or without a beat) it starts a new sector, loads its
-settings from ``fe_cfg`` and clears its decision history to zeros. The first
-gated beat after the edge carries positions 0 to 3, the next 4 to 7, and so on,
-so position ``p`` is lane ``p mod 4`` of gated beat ``p / 4``. ``d[p]`` is the
-decision at position ``p``, and ``d[p]`` for negative ``p`` is 0.
+settings from ``fe_cfg`` in that cycle and clears its sample and decision
+history to zeros. The first gated beat after the edge carries positions 0 to
+3, the next 4 to 7, and so on, so position ``p`` is lane ``p mod 4`` of gated
+beat ``p / 4``. ``y[p]`` and ``d[p]`` are the equalized sample and the decision
+at position ``p``, and both are 0 for negative ``p``.
 
 Preamble qualification
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Position ``p`` (``p >= 2``) is preamble-like if ``d[p] != d[p-2]``. This holds
-for the pattern ``1100`` at any phase. A run counts consecutive preamble-like
-positions and restarts at zero on any other position. The preamble is qualified
-at the first position ``q`` at which the run reaches ``QUAL = PRE_LEN >> 3``
-(16 for the default preamble). With ``QUAL = 0`` the preamble is qualified at
-``q = 0``. Qualification happens once per sector.
+A run counts consecutive gated beats whose ``eq_tone`` is set, up to 7, and
+restarts at zero on a gated beat whose flag is clear. The preamble is qualified
+on the first gated beat ``b`` after which the run is at least
+``QUAL = PRE_LEN >> 5`` (4 for the default preamble), and the qualification
+position is ``q = 4b + 3``. With ``QUAL = 0`` this is gated beat 0, so
+``q = 3``. Qualification happens once per sector. The tentative decisions take no part, so a target that
+passes the tone weakly qualifies as well as any other.
 
 Sync-mark search
 ~~~~~~~~~~~~~~~~
 
-At every position ``p`` the correlators compare the last 16 decisions with each
-mark, the mark's most significant bit against the oldest decision:
+The search compares the last 16 equalized samples with the ideal response of
+each mark. The reference ``r_M[0..15]`` of mark ``M`` is the target response of
+its 16 bits, given the four bits written before it. For the primary mark these
+are the end of the preamble, ``1100``, and for the backup mark they are the
+zero filler that follows the primary mark, which requires BAK_OFF to be at
+least 20. With ``a[-4..-1]`` those four bits and ``a[i] = M[15-i]`` for ``i``
+in 0..15 (most significant bit first):
 
 .. code-block:: text
 
-   mism(M, p) = number of i in 0..15 with d[p-15+i] != M[15-i]
+   r_M[i] = g0*A[i] + g1*A[i-1] + g2*A[i-2] + g3*A[i-3] + g4*A[i-4],   A = 2*a - 1
+   E_M    = r_M[0]^2 + ... + r_M[15]^2
 
-A mark hits at ``p`` if ``mism <= SYNC_TOL``. Let ``k = p - q`` for positions
-after qualification. The search windows are
+``r_M`` is not clamped and ``E_M`` is the energy of the reference. Both are
+formed from the settings loaded at the gate edge. At every position ``p`` the
+framer forms the score
+
+.. code-block:: text
+
+   S_M(p) = sum over i = 0..15 of (2*r_M[i]*y[p-15+i] - y[p-15+i]^2)
+
+which is ``E_M`` minus the squared distance between the samples and the
+reference, so a larger score is a better fit. ``S_M(p)`` is 0 for negative
+``p``. Mark ``M`` hits at ``p`` when both of these hold:
+
+* the fit is close enough, ``8*S_M(p) >= (8 - SYNC_TOL) * E_M``, which is the
+  squared distance being at most ``SYNC_TOL/8`` of ``E_M``,
+* the score is a clear local maximum, ``S_M(p) > S_M(p-1)``,
+  ``S_M(p) > S_M(p-2)``, ``S_M(p) >= S_M(p+1)`` and ``S_M(p) >= S_M(p+2)``.
+
+A position is therefore decided only when the gated beat holding ``p + 2`` has
+arrived. Let ``k = p - q`` for positions after qualification. The search
+windows are
 
 * primary, ``1 <= k <= SYNC_WIN``, for SYNC_PRI ending at ``p``,
 * backup, ``BAK_OFF + 1 <= k <= BAK_OFF + SYNC_WIN``, for SYNC_BAK ending at
@@ -347,15 +406,21 @@ primary wins. The search then stops for the sector.
   after the expected end of the backup mark. The backup mark is not checked.
 * A backup hit at ``p`` gives ``s = p + 1`` and sets ``fe_done_backup``.
 
-``fe_sync_err`` reports ``mism`` of the mark that hit. If no hit has occurred
-when ``k`` reaches ``max(BAK_OFF + SYNC_WIN, 1)``, the sector ends with status
-no sync at that position, and no beat is delivered.
+``fe_sync_err`` reports the mismatches of the tentative decisions against the
+mark that hit, ``min(mism, 15)`` with
 
-The search compares decisions only, and erased samples take part like any
-other. Choose the marks so that neither comes within ``SYNC_TOL`` mismatches
-of any 16-bit stretch of preamble, of the preamble running into the mark, or of
-the other mark at its offset, so that a hit can only land on the true mark
-position.
+.. code-block:: text
+
+   mism(M, p) = number of i in 0..15 with d[p-15+i] != M[15-i]
+
+It is a quality metric and does not decide a hit. If no hit has occurred when
+``k`` reaches ``max(BAK_OFF + SYNC_WIN, 1)``, the sector ends with status no
+sync at that position, and no beat is delivered.
+
+Erased samples take part like any other. Choose the marks so that neither
+reference comes within ``SYNC_TOL/8`` of its energy of any 16 samples of the
+preamble, of the preamble running into the mark, or of the other mark at its
+offset, so that a hit can only land on the true mark position.
 
 Codeword delivery
 ~~~~~~~~~~~~~~~~~
@@ -400,13 +465,31 @@ in the first cycle after reset counts as a rising edge, and a gate pulse that
 carries no beat ends as no sync. Every gate rising edge thus gives exactly
 one ``fe_done_valid``.
 
+Read gate placement
+~~~~~~~~~~~~~~~~~~~
+
+Raise the read gate while the head is over the first four bits of the
+preamble, so that sector bit 0 is preamble bit 0 to 3. Do not raise it earlier.
+The zero-phase start of the timing loop measures sector bits 4 to 35, which
+must be preamble with at least four preamble bits ahead of them to be clear of
+the intersymbol interference from the bits written before the preamble. It
+must not rise later either, because at 2.2 Gb/s the zero-phase jump lands only
+a few bits ahead of the primary mark of a 128-bit preamble.
+
+The framer itself tolerates an early gate, since the tone flags stay clear over
+data and the run starts with the preamble. With the gate placed as above, the
+earliest qualification is at ``q = 4*QUAL + 11`` and the primary mark ends
+near position ``PRE_LEN + 17``. Choose SYNC_WIN so that the primary window
+covers that position with a few bits to spare, and BAK_OFF + SYNC_WIN so that
+the backup window ends before the codeword would run into a second search.
+
 Latency
 ~~~~~~~
 
-The framer's pipeline is 6 cycles deep. A codeword beat, the done pulse of an
-ok sector and the lead pulse leave 6 cycles after the equalizer beat that
+The framer's pipeline is 7 cycles deep. A codeword beat, the done pulse of an
+ok sector and the lead pulse leave 7 cycles after the equalizer beat that
 completes them. A done pulse for a falling edge or for the end of the search
-leaves 6 cycles after that edge or that beat.
+leaves 7 cycles after that edge or that beat.
 
 Settings used
 -------------
@@ -432,13 +515,15 @@ Settings used
      - Taps ``g0`` to ``g4``, 6-bit signed, ``g0`` at the lowest bits.
    * - PRE_LEN
      - Z_FRAME
-     - Preamble length in bits, sets ``QUAL = PRE_LEN >> 3``.
+     - Preamble length in bits, sets the run of tone beats
+       ``QUAL = PRE_LEN >> 5``.
    * - SYNC_PRI, SYNC_BAK
      - Z_SYNC
      - Primary and backup marks, most significant bit first on the media.
    * - SYNC_TOL
      - Z_FRAME
-     - Mismatches accepted in a mark, 0 to 7.
+     - Squared distance accepted in a mark, in eighths of the reference
+       energy, 0 to 7.
    * - SYNC_WIN
      - Z_FRAME
      - Window length in positions after qualification.
@@ -451,6 +536,9 @@ Settings used
    * - NB
      - Z_FORMAT
      - Column blocks in the codeword.
+   * - TARGET
+     - Z_TARGET
+     - Target taps for the mark references.
 
 The detector's first window starts from the state fixed by the last four bits
 of the backup mark, because the codeword always starts right after it. Set
@@ -470,11 +558,12 @@ their bound checkers are active in every bench that includes them.
      - Properties
    * - ``wp_eq_chk``
      - ``eq_valid`` and ``eq_gate`` follow the input by exactly 9 cycles,
-       outputs are known on every beat, and the gate holds each level for at
+       outputs are known on every beat, the tone flag is clear on the first
+       three gated beats of a sector, and the gate holds each level for at
        least 12 cycles.
    * - ``wp_frame_chk``
-     - Exactly one done pulse per gate rising edge, each within 8 cycles of
-       the gate falling. Beat indices run from 0 without gaps and stay within
+     - Exactly one done pulse per gate rising edge, each within 9 cycles of
+       the gate falling. No beat is delivered before qualification. Beat indices run from 0 without gaps and stay within
        ``nb*96 - 1``. ``fe_beat_last`` comes exactly with the done pulse of an
        ok sector. At most one lead pulse per sector, on a delivered beat.
 

@@ -12,10 +12,11 @@ module wp_frame_chk (
     input wire                      fe_done_valid,
     input wire [   `WP_FE_ST_W-1:0] fe_done_status,
     input wire                      fe_lead,
-    input wire [`WP_BEAT_IDX_W-1:0] last_index_reg
+    input wire [`WP_BEAT_IDX_W-1:0] last_index_reg,
+    input wire                      qual_reg
 );
 
-  localparam [3:0] DRAIN = 4'd8;
+  localparam [3:0] DRAIN = 4'd9;
 
   // Gate rises not yet answered by a done pulse
   reg                       gate_prev_reg;
@@ -83,6 +84,10 @@ module wp_frame_chk (
   // Lead point once per sector, on a delivered beat
   a_lead_once :
   assert property (fe_lead |-> fe_beat_valid && !lead_seen_reg);
+
+  // Codeword beats only after qualification
+  a_beat_after_qual :
+  assert property (fe_beat_valid |-> qual_reg);
 
   a_known :
   assert property (fe_beat_valid |-> !$isunknown({fe_beat_data, fe_beat_index, fe_beat_last}));

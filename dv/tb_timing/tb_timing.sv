@@ -100,6 +100,7 @@ module tb_timing;
   wire [   `WP_BEAT_W-1:0] eq_ideal;
   wire [    `WP_LANES-1:0] eq_dec;
   wire [    `WP_LANES-1:0] eq_erase;
+  wire                     eq_tone;
   wire                     eq_gate;
   wire [    `WP_NCO_W-1:0] tl_adj;
   wire                     tl_lock;
@@ -167,6 +168,7 @@ module tb_timing;
       .eq_ideal(eq_ideal),
       .eq_dec  (eq_dec),
       .eq_erase(eq_erase),
+      .eq_tone (eq_tone),
       .eq_gate (eq_gate)
   );
 
@@ -190,6 +192,7 @@ module tb_timing;
       .eq_data       (eq_data),
       .eq_dec        (eq_dec),
       .eq_erase      (eq_erase),
+      .eq_tone       (eq_tone),
       .eq_gate       (eq_gate),
       .fe_beat_valid (fe_beat_valid),
       .fe_beat_data  (fe_beat_data),

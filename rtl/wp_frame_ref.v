@@ -1,0 +1,140 @@
+// Sync-mark reference response
+`include "wp_defs.vh"
+
+module wp_frame_ref #(
+    parameter [3:0] HISTORY = 4'b0000
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    load,
+    input  wire [  `WP_SYNC_W-1:0] mark,
+    input  wire [`WP_TARGET_W-1:0] target,
+    input  wire [             2:0] tol,
+    output wire [`WP_SYNC_W*9-1:0] ref_resp,
+    output wire [            21:0] threshold
+);
+
+  localparam integer MARK_W = `WP_SYNC_W;
+  localparam integer GW = `WP_TAP_W;
+  localparam integer TAPS = 5;
+  localparam integer BITS = MARK_W + TAPS - 1;
+  localparam integer REF_W = 9;
+  localparam integer SQ_W = 17;
+  localparam integer PART_W = SQ_W + 2;
+  localparam integer ENERGY_W = SQ_W + 2;
+  localparam integer THR_W = 22;
+  localparam integer GROUPS = 4;
+
+
+  // Written bits, the four history bits first
+  wire [BITS-1:0] bits;
+
+  genvar gi;
+  generate
+    for (gi = 0; gi < MARK_W; gi = gi + 1) begin : g_bits
+      assign bits[TAPS-1+gi] = mark[MARK_W-1-gi];
+    end
+    for (gi = 0; gi < TAPS - 1; gi = gi + 1) begin : g_history
+      assign bits[gi] = HISTORY[TAPS-2-gi];
+    end
+  endgenerate
+
+  // Target response of every mark bit
+  wire signed [REF_W-1:0] tap [  0:TAPS-1];
+  wire signed [REF_W-1:0] resp[0:MARK_W-1];
+
+  generate
+    for (gi = 0; gi < TAPS; gi = gi + 1) begin : g_tap
+      assign tap[gi] = {{(REF_W - GW) {target[gi*GW+GW-1]}}, target[gi*GW+:GW]};
+    end
+    for (gi = 0; gi < MARK_W; gi = gi + 1) begin : g_resp
+      localparam integer K = gi + TAPS - 1;
+      wire signed [REF_W-1:0] term0 = bits[K] ? tap[0] : -tap[0];
+      wire signed [REF_W-1:0] term1 = bits[K-1] ? tap[1] : -tap[1];
+      wire signed [REF_W-1:0] term2 = bits[K-2] ? tap[2] : -tap[2];
+      wire signed [REF_W-1:0] term3 = bits[K-3] ? tap[3] : -tap[3];
+      wire signed [REF_W-1:0] term4 = bits[K-4] ? tap[4] : -tap[4];
+
+      assign resp[gi] = term0 + term1 + term2 + term3 + term4;
+    end
+  endgenerate
+
+  // Stage 1: response and tolerance
+  reg [MARK_W*REF_W-1:0] resp_reg;
+  reg [             3:0] scale_reg;
+
+  always @(posedge clk) begin : p_load
+    integer i;
+
+    if (!rst_n) begin
+      resp_reg  <= {(MARK_W * REF_W) {1'b0}};
+      scale_reg <= 4'd8;
+    end else if (load) begin
+      for (i = 0; i < MARK_W; i = i + 1) resp_reg[i*REF_W+:REF_W] <= resp[i];
+      scale_reg <= 4'd8 - {1'b0, tol};
+    end
+  end
+
+  // Stage 2: squares
+  reg [SQ_W-1:0] square_reg[0:MARK_W-1];
+
+  generate
+    for (gi = 0; gi < MARK_W; gi = gi + 1) begin : g_square
+      wire signed [  REF_W-1:0] value = resp_reg[gi*REF_W+:REF_W];
+      /* verilator lint_off UNUSEDSIGNAL */
+      // The square of a response of at most 160 fits 17 bits, so the top bit is always zero.
+      wire signed [2*REF_W-1:0] product = value * value;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          square_reg[gi] <= {SQ_W{1'b0}};
+        end else begin
+          square_reg[gi] <= product[SQ_W-1:0];
+        end
+      end
+    end
+  endgenerate
+
+  // Stage 3: partial energies
+  reg [PART_W-1:0] part_reg[0:GROUPS-1];
+
+  always @(posedge clk) begin : p_part
+    integer g;
+
+    if (!rst_n) begin
+      for (g = 0; g < GROUPS; g = g + 1) part_reg[g] <= {PART_W{1'b0}};
+    end else begin
+      for (g = 0; g < GROUPS; g = g + 1) begin
+        part_reg[g] <= {2'b00, square_reg[4*g]} + {2'b00, square_reg[4*g+1]} +
+            {2'b00, square_reg[4*g+2]} + {2'b00, square_reg[4*g+3]};
+      end
+    end
+  end
+
+  // Stage 4: energy
+  reg [ENERGY_W-1:0] energy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      energy_reg <= {ENERGY_W{1'b0}};
+    end else begin
+      energy_reg <= part_reg[0] + part_reg[1] + part_reg[2] + part_reg[3];
+    end
+  end
+
+  // Stage 5: threshold on eight times the score
+  reg [THR_W-1:0] threshold_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      threshold_reg <= {THR_W{1'b0}};
+    end else begin
+      threshold_reg <= energy_reg * scale_reg;
+    end
+  end
+
+  assign ref_resp  = resp_reg;
+  assign threshold = threshold_reg;
+
+endmodule
