@@ -414,7 +414,9 @@ What the model does not cover
     ``w + 17``. The report in cycle ``w + 17`` also needs that cycle high.
   - The main NCO samples ``tl_adj`` and ``tl_lock`` two cycles before the
     cycle that handles its instants, as the single-path design did.
-    ``K[n_F]`` is the main bit counter at the start of cycle ``n_F``.
+    ``K[n_F]`` is the main bit counter at the start of cycle ``n_F``, and
+    ``ip_zps_bit = K[w + 16]`` is the counter at the start of cycle
+    ``w + 16``, the first instant after the jump.
   - ``ip_gate`` follows the latency table, ``rgate`` delayed by 45 cycles.
     The packer paragraph still gives ``cnd_gate`` delayed by 8 cycles.
   - An erased sample in preview beats 1 to 8 zeroes the ZPS result, as the
