@@ -1,0 +1,99 @@
+#!/bin/sh
+# Unit synthesis and timing at the ASAP7 slow corner
+set -u
+
+ROOT=$(cd "$(dirname "$0")/../.." && pwd)
+SCRIPTS=$ROOT/syn/synth
+OUT_BASE=${OUT:-$ROOT/build/synth}
+LIB_DIR=${FLOW_HOME:?set FLOW_HOME to the OpenROAD flow directory}/platforms/asap7/lib/NLDM
+UNIT_TIMEOUT=${UNIT_TIMEOUT:-3600}
+MEM_LIMIT_KB=${MEM_LIMIT_KB:-12000000}
+ALL_UNITS="wp_ctrl wp_metrics wp_cond wp_interp wp_agc wp_timing_loop wp_eq wp_frame wp_sched wp_sbuf
+  wp_sova wp_det wp_ldpc_dec wp_release"
+UNITS=${*:-$ALL_UNITS}
+
+mkdir -p "$OUT_BASE/lib"
+
+# Unpack the RVT slow-corner libraries
+echo "synth: unpacking liberty files"
+CELL_LIBS=""
+for lib in SIMPLE_RVT_SS_nldm_211120 AO_RVT_SS_nldm_211120 OA_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122; do
+  gunzip -c "$LIB_DIR/asap7sc7p5t_$lib.lib.gz" >"$OUT_BASE/lib/$lib.lib" || exit 1
+  CELL_LIBS="$CELL_LIBS $OUT_BASE/lib/$lib.lib"
+done
+cp "$LIB_DIR/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib" "$OUT_BASE/lib/SEQ_RVT_SS_nldm_220123.lib" || exit 1
+MACRO_LIBS=""
+for macro in fakeram7_64x256 fakeram7_128x64 fakeram7_256x256 fakeram7_256x32 fakeram7_2048x39 \
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64; do
+  cp "$LIB_DIR/$macro.lib" "$OUT_BASE/lib/" || exit 1
+  MACRO_LIBS="$MACRO_LIBS $OUT_BASE/lib/$macro.lib"
+done
+WP_CELL_LIBS=${CELL_LIBS# }
+WP_SEQ_LIB=$OUT_BASE/lib/SEQ_RVT_SS_nldm_220123.lib
+WP_MACRO_LIBS=${MACRO_LIBS# }
+WP_ROOT=$ROOT
+export WP_CELL_LIBS WP_SEQ_LIB WP_MACRO_LIBS WP_ROOT
+
+# Give abc a plain terminal and the system temporary folder, because it hangs
+# under TERM=dumb or a long TMPDIR
+case ${TERM:-dumb} in dumb) TERM=xterm ;; esac
+export TERM
+unset TMPDIR
+
+failed=0
+for unit in $UNITS; do
+  out=$OUT_BASE/$unit
+  rm -rf "$out"
+  mkdir -p "$out"
+
+  # Synthesize the detector array with its engines as ports
+  WP_BLACK_BOXES=""
+  if [ "$unit" = wp_det ]; then
+    WP_BLACK_BOXES=wp_sova
+  fi
+  export WP_BLACK_BOXES WP_TOP=$unit WP_OUT=$out
+
+  echo "synth: $unit synthesis"
+  start=$(date +%s)
+  (ulimit -v "$MEM_LIMIT_KB" && timeout "$UNIT_TIMEOUT" yosys -q -l "$out/yosys.log" -c "$SCRIPTS/synth.tcl") \
+    >"$out/yosys.out" 2>&1
+  rc=$?
+  synth_end=$(date +%s)
+  if [ $rc -ne 0 ] || [ ! -s "$out/$unit.v" ]; then
+    echo "synth: $unit FAILED in synthesis (exit $rc, see $out/yosys.log)"
+    echo "$unit synth_failed $((synth_end - start))" >"$out/result.txt"
+    failed=1
+    continue
+  fi
+
+  echo "synth: $unit timing"
+  (ulimit -v "$MEM_LIMIT_KB" && timeout "$UNIT_TIMEOUT" sta -no_init -no_splash -exit "$SCRIPTS/sta.tcl") \
+    >"$out/sta.log" 2>&1
+  rc=$?
+  end=$(date +%s)
+  if [ $rc -ne 0 ] || ! grep -q "^sta: done" "$out/sta.log"; then
+    echo "synth: $unit FAILED in timing (exit $rc, see $out/sta.log)"
+    echo "$unit sta_failed $((end - start))" >"$out/result.txt"
+    failed=1
+    continue
+  fi
+
+  # Summarize cells, area and worst slack
+  cells=$(awk '/cells$/ && !done {print $1; done = 1}' "$out/stat.txt")
+  area=$(awk '/Chip area for (top )?module/ {print $NF}' "$out/stat.txt" | tail -1)
+  wns=$(awk '/^wns/ {print $NF}' "$out/sta.log" | tail -1)
+  tns=$(awk '/^tns/ {print $NF}' "$out/sta.log" | tail -1)
+  worst=$(awk '/^PATH/ {print $3 " -> " $4; exit}' "$out/sta.log")
+  echo "$unit ok $((end - start)) ${cells:-?} ${area:-?} ${wns:-?} ${tns:-?} $worst" >"$out/result.txt"
+  echo "synth: $unit cells ${cells:-?} area ${area:-?} wns ${wns:-?} ps tns ${tns:-?} ps ($((end - start)) s)"
+  if [ -z "$cells" ] || [ -z "$area" ] || [ -z "$wns" ]; then
+    echo "synth: $unit FAILED, a report line could not be parsed"
+    failed=1
+  fi
+done
+
+# Collect the table
+cat "$OUT_BASE"/*/result.txt >"$OUT_BASE/summary.txt" 2>/dev/null
+echo "synth: summary in $OUT_BASE/summary.txt"
+cat "$OUT_BASE/summary.txt"
+exit $failed

@@ -1,0 +1,44 @@
+# Unit timing at the slow corner
+set top $::env(WP_TOP)
+set out $::env(WP_OUT)
+
+# Read standard cells first so that the constraints are in picoseconds
+foreach lib [concat [split $::env(WP_CELL_LIBS)] $::env(WP_SEQ_LIB)] {
+  read_liberty $lib
+}
+foreach lib [split $::env(WP_MACRO_LIBS)] {
+  read_liberty $lib
+}
+read_verilog $out/$top.v
+link_design $top
+read_sdc [file join [file dirname [info script]] wp_unit.sdc]
+
+# Check the constraints
+puts "sta: checking constraints"
+check_setup -verbose -unconstrained_endpoints -multiple_clock -no_clock -loops -generated_clocks
+
+# Report the worst paths in full
+report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 -fields {fanout cap slew} -digits 1
+report_wns -digits 1
+report_tns -digits 1
+
+# List up to 200 worst endpoints, one line each
+puts "sta: path list"
+set paths [find_timing_paths -path_delay max -group_path_count 200 -endpoint_path_count 1 -sort_by_slack]
+foreach path_end $paths {
+  set start [get_full_name [get_property $path_end startpoint]]
+  set end [get_full_name [get_property $path_end endpoint]]
+  set slack [get_property $path_end slack]
+  set cells {}
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    if {[get_property $pin direction] eq "output"} {
+      set inst [get_cells -quiet -of_objects $pin]
+      if {$inst ne ""} {
+        lappend cells [get_property $inst ref_name]
+      }
+    }
+  }
+  puts [format "PATH %s %s %s %d %s" $slack $start $end [llength $cells] [join $cells ,]]
+}
+puts "sta: done"
