@@ -271,9 +271,10 @@ the lines as ``model_selftest.<name>``. A run takes about 35 seconds.
        detector's
    * - Front end from the tanh channel to decoded data, clean, backup mark,
        no sync, dropped gate, thermal asperity
-     - status, beats and decoded data as expected
+     - status, beats and decoded data as expected, search start at
+       ``q = 3`` with QUAL = 0
    * - Total
-     - 158 passed, 0 failed
+     - 159 passed, 0 failed
 
 Path memory
 ~~~~~~~~~~~

@@ -869,7 +869,7 @@ static void frame_step(fe_t *fe, long long v)
     fe->fr_ended = 0;
     fe->fr_pos = 0;
     fe->fr_run = 0;
-    fe->fr_qual = (set[WP_FC_PRE_LEN] >> 5) == 0;
+    fe->fr_qual = 0;
     fe->fr_q = 0;
     fe->fr_found = fe->fr_backup = fe->fr_mism = fe->fr_ta = 0;
     fe->fr_beat = 0;
@@ -883,9 +883,9 @@ static void frame_step(fe_t *fe, long long v)
   if (!in->valid || !in->gate || !fe->fr_active || fe->fr_ended)
     return;
 
-  /* Preamble qualification on runs of tone beats */
+  /* Preamble qualification on runs of tone beats, the run held at 7 */
   if (!fe->fr_qual) {
-    fe->fr_run = fe->eq_tone[slot(v)] ? fe->fr_run + 1 : 0;
+    fe->fr_run = fe->eq_tone[slot(v)] ? (fe->fr_run < 7 ? fe->fr_run + 1 : 7) : 0;
     if (fe->fr_run >= set[WP_FC_PRE_LEN] >> 5) {
       fe->fr_qual = 1;
       fe->fr_q = fe->fr_pos + 3;

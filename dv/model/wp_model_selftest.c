@@ -1192,6 +1192,19 @@ static void test_front_end(void)
   check(status[WP_RS_CONVERGED] && memcmp(u, back, WP_D_512) == 0, "fe_clean_decode",
         "converged %d with %d unsatisfied", status[WP_RS_CONVERGED], status[WP_RS_UNSAT]);
 
+  /* With QUAL = 0 the search starts at q = 3, so a window ending 3 positions before the
+     primary mark's end (146 in this run) still finds it and one position less does not */
+  cfg[WP_FC_PRE_LEN] = 16;
+  cfg[WP_FC_SYNC_WIN] = 143;
+  run_front_end(cfg, cm, n, pri, bak, 128 + 56 + n + 40, -1.0, &run);
+  ok = run.status == WP_FE_OK && !run.backup;
+  cfg[WP_FC_SYNC_WIN] = 142;
+  run_front_end(cfg, cm, n, pri, bak, 128 + 56 + n + 40, -1.0, &run);
+  check(ok && run.status == WP_FE_OK && run.backup, "fe_qual_zero",
+        "window 143 must find the primary and window 142 the backup, got status %d backup %d",
+        run.status, run.backup);
+  front_end_cfg(cfg, code.nb, pri, bak, bak_off);
+
   /* A corrupted primary mark is replaced by the backup */
   run_front_end(cfg, cm, n, pri ^ 0x0f0f, bak, 128 + 56 + n + 40, -1.0, &run);
   wp_replay_sector(&code, NULL, det, 1, 0x1357, WP_D_512, 8, 4, -1, run.samples, run.erase,
