@@ -1192,17 +1192,17 @@ static void test_front_end(void)
   check(status[WP_RS_CONVERGED] && memcmp(u, back, WP_D_512) == 0, "fe_clean_decode",
         "converged %d with %d unsatisfied", status[WP_RS_CONVERGED], status[WP_RS_UNSAT]);
 
-  /* With QUAL = 0 the search starts at q = 3, so a window ending 3 positions before the
-     primary mark's end (146 in this run) still finds it and one position less does not */
+  /* With QUAL = 0 the search starts at q = 3. The marks end at positions 146 and 186 in
+     this run, so a window of 143 finds the primary and a window of 142 finds neither */
   cfg[WP_FC_PRE_LEN] = 16;
   cfg[WP_FC_SYNC_WIN] = 143;
   run_front_end(cfg, cm, n, pri, bak, 128 + 56 + n + 40, -1.0, &run);
+  i = run.status;
   ok = run.status == WP_FE_OK && !run.backup;
   cfg[WP_FC_SYNC_WIN] = 142;
   run_front_end(cfg, cm, n, pri, bak, 128 + 56 + n + 40, -1.0, &run);
-  check(ok && run.status == WP_FE_OK && run.backup, "fe_qual_zero",
-        "window 143 must find the primary and window 142 the backup, got status %d backup %d",
-        run.status, run.backup);
+  check(ok && run.status == WP_FE_NOSYNC, "fe_qual_zero",
+        "status %d with window 143 and %d with window 142", i, run.status);
   front_end_cfg(cfg, code.nb, pri, bak, bak_off);
 
   /* A corrupted primary mark is replaced by the backup */
