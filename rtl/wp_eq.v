@@ -467,10 +467,11 @@ module wp_eq (
     end
   end
 
-  // Tone stage 4: tone power against the window energy
+  // Tone stage 4: quadrature squares and the energy limit
   reg                      t4_beat_reg;
   reg                      t4_full_reg;
-  reg         [TPOW_W-1:0] t4_pow_reg;
+  reg         [TPOW_W-1:0] t4_i_square_reg;
+  reg         [TPOW_W-1:0] t4_q_square_reg;
   reg         [TPOW_W-1:0] t4_limit_reg;
   wire signed [TPOW_W-1:0] tone_i_square = t3_i_reg * t3_i_reg;
   wire signed [TPOW_W-1:0] tone_q_square = t3_q_reg * t3_q_reg;
@@ -487,14 +488,16 @@ module wp_eq (
 
   always @(posedge clk) begin
     if (t3_beat_reg) begin
-      t4_pow_reg   <= tone_i_square + tone_q_square;
+      t4_i_square_reg <= tone_i_square;
+      t4_q_square_reg <= tone_q_square;
       t4_limit_reg <= {{(TPOW_W - TP_W - 2) {1'b0}}, t3_p_reg, 2'b00};
     end
   end
 
   // Tone stage 5: flag, then align with the output beat
   reg [TONE_DELAY-1:0] tone_delay_reg;
-  wire tone_flag = t4_beat_reg && t4_full_reg && (t4_pow_reg > t4_limit_reg);
+  wire [TPOW_W:0] tone_power = {1'b0, t4_i_square_reg} + {1'b0, t4_q_square_reg};
+  wire tone_flag = t4_beat_reg && t4_full_reg && (tone_power > {1'b0, t4_limit_reg});
 
   always @(posedge clk) begin
     if (!rst_n) begin
