@@ -353,8 +353,9 @@ restarts at zero on a gated beat whose flag is clear. The preamble is qualified
 on the first gated beat ``b`` after which the run is at least
 ``QUAL = PRE_LEN >> 5`` (4 for the default preamble), and the qualification
 position is ``q = 4b + 3``. With ``QUAL = 0`` this is gated beat 0, so
-``q = 3``. Qualification happens once per sector. The tentative decisions take no part, so a target that
-passes the tone weakly qualifies as well as any other.
+``q = 3``. Qualification happens once per sector. The tentative decisions take
+no part, so a target that passes the tone weakly qualifies as well as any
+other.
 
 Sync-mark search
 ~~~~~~~~~~~~~~~~
@@ -417,10 +418,12 @@ It is a quality metric and does not decide a hit. If no hit has occurred when
 ``k`` reaches ``max(BAK_OFF + SYNC_WIN, 1)``, the sector ends with status no
 sync at that position, and no beat is delivered.
 
-Erased samples take part like any other. Choose the marks so that neither
-reference comes within ``SYNC_TOL/8`` of its energy of any 16 samples of the
-preamble, of the preamble running into the mark, or of the other mark at its
-offset, so that a hit can only land on the true mark position.
+Erased samples take part like any other. The local-maximum rule keeps a hit
+off the two positions on either side of the true one. Choose the marks and
+SYNC_TOL so that, at every other offset, the squared distance from each
+reference to the ideal samples of the preamble, of the preamble running into
+the mark, or of the other mark stays well above ``SYNC_TOL/8`` of ``E_M``. A
+hit can then only land on the true mark position.
 
 Codeword delivery
 ~~~~~~~~~~~~~~~~~
@@ -429,8 +432,10 @@ Codeword bit ``b`` is position ``s + b``. Beat ``i`` carries codeword bits
 ``4i`` to ``4i+3`` (lane ``j`` holds bit ``4i+j``) with the equalized sample
 and erasure flag of each position. Beat ``i`` leaves with the gated input beat
 that holds position ``s + 4i + 3`` (see Latency), so from the first codeword
-beat on, each gated input beat gives exactly one codeword beat. The sector ends with status ok on beat ``nb*96 - 1``, which
-also carries ``fe_beat_last`` and ``fe_done_valid`` in the same cycle.
+beat on, each gated input beat gives exactly one codeword beat. After a backup
+hit the first codeword beat can leave with the gated beat that decided the hit.
+The sector ends with status ok on beat ``nb*96 - 1``, which also carries
+``fe_beat_last`` and ``fe_done_valid`` in the same cycle.
 
 ``fe_done_ta`` is set if any delivered sample of the sector is erased.
 ``nb`` is the NB field in force for the sector.
