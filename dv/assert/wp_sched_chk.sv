@@ -130,6 +130,8 @@ module wp_sched_chk #(
   // The order queue and the front-end list never overflow
   a_fq_room :
   assert property (@(posedge clk) disable iff (!rst_n) gate_edge_reg |-> !fq_full);
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(used) <= QD);
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) entry_create |-> int'(used) < QD);
 

@@ -12,6 +12,7 @@ module wp_sched_fv #(
     input wire                      rst_n,
     input wire                      rgate,
     input wire                      size4k,
+    input wire [  `WP_B_GBUD_W-1:0] zone_gbud,
     input wire                      hold_en,
     input wire                      dp_flush,
     input wire                      sch_cmd_valid,
@@ -83,9 +84,11 @@ module wp_sched_fv #(
 
   // Fold every check into one output when asked, which suits the PDR engine
 `ifdef WP_FV_JOINT
-  `define WP_FV_CHECK(c) all_ok = all_ok && (c);
+  `define WP_FV_CHECK(name, c) all_ok = all_ok && (c);
+  `define WP_FV_CHECK_EACH(c) all_ok = all_ok && (c);
 `else
-  `define WP_FV_CHECK(c) assert (c);
+  `define WP_FV_CHECK(name, c) name: assert (c);
+  `define WP_FV_CHECK_EACH(c) assert (c);
 `endif
 
   localparam integer QD = 1 << QW;
@@ -320,58 +323,75 @@ module wp_sched_fv #(
   always @(*) begin
     all_ok = 1'b1;
     if (rst_n) begin
-      // Order queue: one record per gate, in order
+`ifdef WP_FV_QUEUE
+      // Order queue: one record per gate, none lost or doubled
       if (gate_edge_reg)
-        `WP_FV_CHECK((entry_create ? 1 : 0) + (run_merge || run_force ? 1 : 0) == 1)
-      if (run_merge) `WP_FV_CHECK(e_size[tail-1'b1] == size4k)
-      `WP_FV_CHECK(used <= QD)
-      `WP_FV_CHECK(outstanding_reg == queued)
-      if (rel_take) `WP_FV_CHECK(rel_status[`WP_TU_SEQ_LSB+:SEQ_W] == next_seq_reg)
-      if (rel_valid) `WP_FV_CHECK(!rel_open_reg)
-      if (used != 0) `WP_FV_CHECK(e_seq[head] == next_seq_reg)
+        `WP_FV_CHECK(a_one_record, (entry_create ? 1 : 0) + (run_merge || run_force ? 1 : 0) == 1)
+      if (run_merge) `WP_FV_CHECK(a_run_size, e_size[tail-1'b1] == size4k)
+      `WP_FV_CHECK(a_queue_bound, used <= QD)
+      `WP_FV_CHECK(a_accounting, outstanding_reg == queued)
+      if (rel_valid) `WP_FV_CHECK(a_one_release, !rel_open_reg)
+      for (i = 0; i < QD; i = i + 1) begin
+        if (in_queue[i] && e_run[i]) `WP_FV_CHECK_EACH(e_count[i] != 0 && e_fe_seen[i])
+      end
+`endif
+
+`ifdef WP_FV_ORDER
+      // Packets: in read-gate order
+      if (rel_take) `WP_FV_CHECK(a_seq_order, rel_status[`WP_TU_SEQ_LSB+:SEQ_W] == next_seq_reg)
+      if (used != 0) `WP_FV_CHECK(a_head_seq, e_seq[head] == next_seq_reg)
       for (i = 0; i < QD; i = i + 1) begin
         if (in_queue[i] && in_queue[(i+1)%QD] && i[QW-1:0] != tail - 1'b1)
-          `WP_FV_CHECK(e_seq[(i+1)%QD] == e_seq[i] + (e_run[i] ? e_count[i] : 1))
-        if (in_queue[i] && e_run[i]) `WP_FV_CHECK(e_count[i] != 0 && e_fe_seen[i])
+          `WP_FV_CHECK_EACH(e_seq[(i+1)%QD] == e_seq[i] + (e_run[i] ? e_count[i] : 1))
       end
+`endif
 
+`ifdef WP_FV_SLOT
       // Slots: one sector each, and every one inside the queue
       for (i = 0; i < NS; i = i + 1) begin
         if (sl_state[i*4+:4] != SL_FREE) begin
-          `WP_FV_CHECK(in_queue[sl_entry[i*QW+:QW]] && !e_run[sl_entry[i*QW+:QW]])
-          if (pend_valid_reg) `WP_FV_CHECK(sl_entry[i*QW+:QW] != pend_entry_reg)
+          `WP_FV_CHECK_EACH(in_queue[sl_entry[i*QW+:QW]] && !e_run[sl_entry[i*QW+:QW]])
+          if (pend_valid_reg) `WP_FV_CHECK_EACH(sl_entry[i*QW+:QW] != pend_entry_reg)
           for (j = i + 1; j < NS; j = j + 1) begin
-            if (sl_state[j*4+:4] != SL_FREE) `WP_FV_CHECK(sl_entry[i*QW+:QW] != sl_entry[j*QW+:QW])
+            if (sl_state[j*4+:4] != SL_FREE)
+              `WP_FV_CHECK_EACH(sl_entry[i*QW+:QW] != sl_entry[j*QW+:QW])
           end
         end
-        if (sl_cut[i]) `WP_FV_CHECK(sl_state[i*4+:4] != SL_HELD && sl_state[i*4+:4] != SL_FREE)
-        if (fin_valid[i] && fin_cut[i]) `WP_FV_CHECK(!fin_hold[i])
+        if (sl_cut[i]) `WP_FV_CHECK_EACH(sl_state[i*4+:4] != SL_HELD && sl_state[i*4+:4] != SL_FREE)
+        if (fin_valid[i] && fin_cut[i]) `WP_FV_CHECK_EACH(!fin_hold[i])
         if (job_open_reg[i])
-          `WP_FV_CHECK(
+          `WP_FV_CHECK_EACH(
               sl_state[i*4+:4] == SL_DETECT || sl_state[i*4+:4] == SL_CANCEL_REQ ||
                   sl_state[i*4+:4] == SL_CANCEL_WAIT)
       end
-      if (pend_valid_reg) `WP_FV_CHECK(in_queue[pend_entry_reg] && !e_run[pend_entry_reg])
+      if (pend_valid_reg)
+        `WP_FV_CHECK(a_pend_in_queue, in_queue[pend_entry_reg] && !e_run[pend_entry_reg])
       if (cancel_open_reg && !cancel_stale_reg)
-        `WP_FV_CHECK(sl_state[cancel_slot_reg*4+:4] == SL_CANCEL_WAIT)
-      if (cancel_open_reg && cancel_stale_reg) `WP_FV_CHECK(!cancel_wait_reg && !det_cancel)
-      if (dec_open_reg) `WP_FV_CHECK(sl_state[dec_open_slot_reg*4+:4] == SL_DECODE)
-      if (job_valid) `WP_FV_CHECK(sl_state[job_slot*4+:4] == SL_JOB_OFFER)
-      if (dec_start_valid) `WP_FV_CHECK(sl_state[dec_slot*4+:4] == SL_DEC_OFFER)
+        `WP_FV_CHECK(a_cancel_owned, sl_state[cancel_slot_reg*4+:4] == SL_CANCEL_WAIT)
+      if (cancel_open_reg && cancel_stale_reg)
+        `WP_FV_CHECK(a_cancel_stale, !cancel_wait_reg && !det_cancel)
+      if (dec_open_reg) `WP_FV_CHECK(a_dec_owned, sl_state[dec_open_slot_reg*4+:4] == SL_DECODE)
+      if (job_valid) `WP_FV_CHECK(a_job_offer, sl_state[job_slot*4+:4] == SL_JOB_OFFER)
+      if (dec_start_valid) `WP_FV_CHECK(a_dec_offer, sl_state[dec_slot*4+:4] == SL_DEC_OFFER)
       if (fe_beat_valid && fe_wr_en && sl_state[fe_wr_slot*4+:4] != SL_FREE)
-        `WP_FV_CHECK(sl_entry[fe_wr_slot*QW+:QW] == fe_entry && !e_fe_seen[fe_entry])
+        `WP_FV_CHECK(a_fe_write_owner,
+                     sl_entry[fe_wr_slot*QW+:QW] == fe_entry && !e_fe_seen[fe_entry])
+`endif
 
+`ifdef WP_FV_STORE
       // Decision stores: one owner each, and none lost
       for (i = 0; i < NREF; i = i + 1) begin
-        if (ref_valid[i]) `WP_FV_CHECK(ref_store[i] < NST && store_busy_reg[ref_store[i]])
+        if (ref_valid[i]) `WP_FV_CHECK_EACH(ref_store[i] < NST && store_busy_reg[ref_store[i]])
         for (j = i + 1; j < NREF; j = j + 1) begin
           if (ref_valid[i] && ref_valid[j] && (ref_left[i] || ref_left[j] || ref_owner[i] != ref_owner[j]))
-            `WP_FV_CHECK(ref_store[i] != ref_store[j])
+            `WP_FV_CHECK_EACH(ref_store[i] != ref_store[j])
         end
       end
-      `WP_FV_CHECK(store_named == store_busy_reg)
-      if (dec_start_valid) `WP_FV_CHECK(store_busy_reg[dec_store])
-      if (rel_take && !rel_zero) `WP_FV_CHECK(rel_store < NST && store_busy_reg[rel_store])
+      `WP_FV_CHECK(a_store_named, store_named == store_busy_reg)
+      if (dec_start_valid) `WP_FV_CHECK(a_dec_store, store_busy_reg[dec_store])
+      if (rel_take && !rel_zero)
+        `WP_FV_CHECK(a_rel_store, rel_store < NST && store_busy_reg[rel_store])
+`endif
     end
   end
 
@@ -381,8 +401,27 @@ module wp_sched_fv #(
   end
 `endif
 
+`ifdef WP_FV_COVER
+  // Reach the cases that the bounded proofs must include
+  always @(posedge clk) begin
+    if (rst_n) begin
+      c_packet : cover (rel_take && !rel_zero);
+      c_cut : cover (cut_go);
+      c_held : cover (sch_held);
+      c_retry : cover (sch_cmd_valid && sch_held && sch_cmd_op == `WP_SCMD_RETRY);
+      c_run : cover (run_merge);
+      c_flush_store : cover (flush_reg && rel_busy_reg && rel_busy_store_valid_reg);
+      c_two_slots : cover (sl_state[3:0] != SL_FREE && sl_state[7:4] != SL_FREE);
+      c_cancel : cover (det_cancel_done && cancel_open_reg);
+    end
+  end
+`endif
+
 `ifdef WP_FV_PROGRESS
-  localparam integer ANSWER = 3;
+`ifndef WP_FV_ANSWER
+  `define WP_FV_ANSWER 3
+`endif
+  localparam integer ANSWER = `WP_FV_ANSWER;
   localparam integer HEAD_WAIT = `WP_FV_PROGRESS;
 
   // Age every request that a neighbour must answer
@@ -445,6 +484,9 @@ module wp_sched_fv #(
       if (fe_settled != 0 && fe_age_reg >= ANSWER) assume (fe_done_valid);
       if (sch_held && held_age_reg >= ANSWER) assume (sch_cmd_valid);
       if (sch_cmd_valid && sch_cmd_op == `WP_SCMD_RETRY) assume (!retried_reg);
+`ifdef WP_FV_ONE_GLOBAL
+      assume (zone_gbud == 3'd1 && !(sch_cmd_valid && sch_cmd_op == `WP_SCMD_RETRY));
+`endif
       for (i = 0; i < NS; i = i + 1) begin
         if (job_open_reg[i] && job_age_reg[i] >= ANSWER &&
             !(fe_sector && !e_fe_seen[fe_entry] && sl_entry[i*QW+:QW] == fe_entry))
@@ -474,6 +516,7 @@ bind wp_sched wp_sched_fv #(
     .rst_n                   (rst_n),
     .rgate                   (rgate),
     .size4k                  (gate_bind_reg[`WP_B_SIZE4K_BIT]),
+    .zone_gbud               (zone_bind[`WP_B_GBUD_LSB+:`WP_B_GBUD_W]),
     .hold_en                 (hold_en),
     .dp_flush                (dp_flush),
     .sch_cmd_valid           (sch_cmd_valid),

@@ -13,6 +13,9 @@
 `ifndef WP_SIM_FQ_W
 `define WP_SIM_FQ_W 2
 `endif
+`ifndef WP_SIM_STALL
+`define WP_SIM_STALL 0
+`endif
 `ifndef WP_SIM_RUN_W
 `define WP_SIM_RUN_W 2
 `endif
@@ -192,6 +195,7 @@ module wp_sched_sim;
   integer wait_dec;
   integer wait_rel;
   integer gate_low;
+  integer stall;
   integer k;
   integer cycle;
 
@@ -205,6 +209,7 @@ module wp_sched_sim;
   integer n_runs;
   integer n_flushes;
   integer n_good;
+  integer max_wait;
   integer n_failed;
 
   function automatic integer chance(input integer percent);
@@ -270,6 +275,14 @@ module wp_sched_sim;
 
       // Release
       rel_ready = wait_rel >= ANSWER || chance(50);
+
+      // Stall the release now and then so that the queue fills
+      if (stall > 0) begin
+        stall = stall - 1;
+        rel_ready = 1'b0;
+      end else if (`WP_SIM_STALL > 0 && ($urandom % `WP_SIM_STALL) == 0) begin
+        stall = $urandom % (`WP_SIM_STALL / 4);
+      end
       rel_done = rel_open && (rel_age >= ANSWER || chance(30));
 
       // Firmware
@@ -346,6 +359,7 @@ module wp_sched_sim;
       if (sch_events[`WP_IRQ_OVERRUN]) n_overruns = n_overruns + 1;
       if (u_sched.run_merge || u_sched.run_force) n_runs = n_runs + 1;
       if (dp_flush) n_flushes = n_flushes + 1;
+      if (u_sched.u_wp_sched_chk.head_wait > max_wait) max_wait = u_sched.u_wp_sched_chk.head_wait;
     end
   endtask
 
@@ -402,6 +416,7 @@ module wp_sched_sim;
     wait_dec = 0;
     wait_rel = 0;
     gate_low = 0;
+    stall = 0;
     n_gates = 0;
     n_packets = 0;
     n_cuts = 0;
@@ -411,6 +426,7 @@ module wp_sched_sim;
     n_runs = 0;
     n_flushes = 0;
     n_good = 0;
+    max_wait = 0;
     n_failed = 0;
     for (k = 0; k < FQ_D; k = k + 1) edge_age[k] = 0;
     for (k = 0; k < NS; k = k + 1) job_age[k] = 0;
@@ -442,6 +458,7 @@ module wp_sched_sim;
 
     $display("wp_sched_sim: %0d gates, %0d packets (%0d good, %0d failed)", n_gates, n_packets,
              n_good, n_failed);
+    $display("wp_sched_sim: longest wait for a packet %0d cycles", max_wait);
     $display(
         "wp_sched_sim: %0d cut, %0d held, %0d retried, %0d overrun events, %0d run joins, %0d flushes",
         n_cuts, n_holds, n_retries, n_overruns, n_runs, n_flushes);

@@ -1,0 +1,55 @@
+[tasks]
+queue: unbounded
+order: bounded
+slot: bounded
+store: bounded
+order_pdr: unbounded
+slot_pdr: unbounded
+store_pdr: unbounded
+progress: unbounded
+fullgate: bounded
+reach
+
+[options]
+unbounded: mode prove
+bounded: mode bmc
+order: depth 32
+slot: depth 28
+store: depth 32
+fullgate: depth 16
+reach: mode cover
+reach: depth 30
+
+[engines]
+unbounded: abc pdr
+bounded: smtbmc yices
+reach: smtbmc yices
+
+[script]
+queue: read_slang -DFORMAL -DWP_FV_JOINT -DWP_FV_QUEUE -I. -G QW=2 -G NS=2 -G NST=3 -G FQ_W=2 -G RUN_W=2 --top wp_sched wp_sched_slot.v wp_sched_queue.v wp_sched.v wp_sched_fv.sv
+order_pdr: read_slang -DFORMAL -DWP_FV_JOINT -DWP_FV_ORDER -I. -G QW=2 -G NS=2 -G NST=3 -G FQ_W=2 -G RUN_W=2 --top wp_sched wp_sched_slot.v wp_sched_queue.v wp_sched.v wp_sched_fv.sv
+slot_pdr: read_slang -DFORMAL -DWP_FV_JOINT -DWP_FV_SLOT -I. -G QW=2 -G NS=2 -G NST=3 -G FQ_W=2 -G RUN_W=2 --top wp_sched wp_sched_slot.v wp_sched_queue.v wp_sched.v wp_sched_fv.sv
+store_pdr: read_slang -DFORMAL -DWP_FV_JOINT -DWP_FV_STORE -I. -G QW=2 -G NS=2 -G NST=3 -G FQ_W=2 -G RUN_W=2 --top wp_sched wp_sched_slot.v wp_sched_queue.v wp_sched.v wp_sched_fv.sv
+order: read_slang -DFORMAL -DWP_FV_ORDER -I. -G QW=2 -G NS=2 -G NST=3 -G FQ_W=2 -G RUN_W=2 --top wp_sched wp_sched_slot.v wp_sched_queue.v wp_sched.v wp_sched_fv.sv
+reach: read_slang -DFORMAL -DWP_FV_COVER -I. -G QW=2 -G NS=2 -G NST=3 -G FQ_W=2 -G RUN_W=2 --top wp_sched wp_sched_slot.v wp_sched_queue.v wp_sched.v wp_sched_fv.sv
+slot: read_slang -DFORMAL -DWP_FV_SLOT -I. -G QW=2 -G NS=2 -G NST=3 -G FQ_W=2 -G RUN_W=2 --top wp_sched wp_sched_slot.v wp_sched_queue.v wp_sched.v wp_sched_fv.sv
+store: read_slang -DFORMAL -DWP_FV_STORE -I. -G QW=2 -G NS=2 -G NST=3 -G FQ_W=2 -G RUN_W=2 --top wp_sched wp_sched_slot.v wp_sched_queue.v wp_sched.v wp_sched_fv.sv
+fullgate: read_slang -DFORMAL -DWP_FV_QUEUE -DWP_FV_FULL_GATE -I. -G QW=2 -G NS=2 -G NST=3 -G FQ_W=2 -G RUN_W=2 --top wp_sched wp_sched_slot.v wp_sched_queue.v wp_sched.v wp_sched_fv.sv
+progress: read_slang -DFORMAL -DWP_FV_PROGRESS=200 -I. -G QW=2 -G NS=2 -G NST=3 -G FQ_W=2 -G RUN_W=2 --top wp_sched wp_sched_slot.v wp_sched_queue.v wp_sched.v wp_sched_fv.sv
+prep -top wp_sched
+flatten
+delete -output
+opt -full
+splitcells
+opt -full
+memory_map -formal
+techmap
+opt -fast
+setundef -anyseq
+
+[files]
+rtl/wp_defs.vh
+rtl/wp_sched_slot.v
+rtl/wp_sched_queue.v
+rtl/wp_sched.v
+syn/formal/wp_sched_fv.sv
