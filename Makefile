@@ -9,7 +9,7 @@ JOBS         ?= $(shell nproc)
 
 TOP_F        := rtl/wp_top.f
 RTL_FILES    := $(shell sed -e 's/\#.*//' $(TOP_F))
-BENCHES      := model_selftest tb_ldpc tb_sova tb_timing tb_top
+BENCHES      := model_selftest tb_ldpc tb_sova tb_timing tb_backend tb_top
 CI_BENCHES   ?= $(BENCHES)
 
 VFLAGS_BENCH := --binary --timing --assert --x-assign unique --x-initial unique \
