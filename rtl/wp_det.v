@@ -54,8 +54,6 @@ module wp_det (
   localparam [2:0] STEPS_FIRST = 3'd3;
   localparam [2:0] STEPS_NEXT = 3'd4;
 
-  integer j;
-  integer k;
   genvar e;
 
   // Remainder of a third of a block by the table length
@@ -151,7 +149,10 @@ module wp_det (
   // Age order of the jobs
   reg  [        JOBS-1:0] older                 [   0:JOBS-1];
 
-  always @* begin
+  always @* begin : age_order
+    integer j;
+    integer k;
+
     for (j = 0; j < JOBS; j = j + 1) begin
       for (k = 0; k < JOBS; k = k + 1) begin
         older[j][k] = (j == k) || (((job_seq_reg[k] - job_seq_reg[j]) & 8'h80) == 8'h00);
@@ -165,7 +166,9 @@ module wp_det (
   reg [     1:0] free_index;
   reg            free_any;
 
-  always @* begin
+  always @* begin : free_search
+    integer j;
+
     slot_taken = {JOBS{1'b0}};
     free_any   = 1'b0;
     free_index = 2'd0;
@@ -200,7 +203,9 @@ module wp_det (
   reg [1:0] pick_index;
   reg pick_any;
 
-  always @* begin
+  always @* begin : window_pick
+    integer j;
+
     for (j = 0; j < JOBS; j = j + 1) begin
       eligible[j] = job_valid_reg[j] && !job_cancel_reg[j] &&
           (job_window_reg[j] <= job_last_reg[j]) && (cur_pending_reg[j] == 3'd0) &&
@@ -226,7 +231,9 @@ module wp_det (
   reg [`WP_ENG_W-1:0] free_engine;
   reg                 free_engine_any;
 
-  always @* begin
+  always @* begin : engine_search
+    integer k;
+
     engine_free     = ~eng_active_reg & ~eng_busy & ~eng_start_reg;
     free_engine_any = 1'b0;
     free_engine     = {`WP_ENG_W{1'b0}};
@@ -255,7 +262,9 @@ module wp_det (
   reg [1:0] report_index;
   reg report_any;
 
-  always @* begin
+  always @* begin : report_pick
+    integer j;
+
     for (j = 0; j < JOBS; j = j + 1) begin
       complete[j] = job_valid_reg[j] && !job_cancel_reg[j] &&
           (job_window_reg[j] > job_last_reg[j]) && (job_running_reg[j] == 4'd0) &&
@@ -278,7 +287,10 @@ module wp_det (
   // Count windows that finish per job
   reg [3:0] finishing[0:JOBS-1];
 
-  always @* begin
+  always @* begin : finish_count
+    integer j;
+    integer k;
+
     for (j = 0; j < JOBS; j = j + 1) begin
       finishing[j] = 4'd0;
       for (k = 0; k < ENGINES; k = k + 1) begin
@@ -320,7 +332,9 @@ module wp_det (
   endgenerate
 
   // Update the job entries
-  always @(posedge clk) begin
+  always @(posedge clk) begin : entry_state
+    integer j;
+
     if (!rst_n || dp_flush) begin
       job_valid_reg  <= {JOBS{1'b0}};
       job_cancel_reg <= {JOBS{1'b0}};
@@ -341,7 +355,9 @@ module wp_det (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : entry_fields
+    integer j;
+
     for (j = 0; j < JOBS; j = j + 1) begin
       if (job_fire && free_index == j[1:0]) begin
         job_slot_reg[j]      <= job_slot;
@@ -431,7 +447,9 @@ module wp_det (
   end
 
   // Track which job and window each engine holds
-  always @(posedge clk) begin
+  always @(posedge clk) begin : engine_track
+    integer k;
+
     if (!rst_n || dp_flush) begin
       eng_active_reg <= {ENGINES{1'b0}};
     end else begin
@@ -445,7 +463,9 @@ module wp_det (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : engine_binding
+    integer k;
+
     for (k = 0; k < ENGINES; k = k + 1) begin
       if (dispatch && free_engine == k[`WP_ENG_W-1:0]) begin
         eng_job_reg[k]    <= pick_index;
@@ -458,7 +478,10 @@ module wp_det (
   reg [ENGINES-1:0] seam_hit;
   reg [        3:0] seam_value[0:ENGINES-1];
 
-  always @* begin
+  always @* begin : seam_route
+    integer j;
+    integer k;
+
     for (k = 0; k < ENGINES; k = k + 1) begin
       seam_hit[k]   = 1'b0;
       seam_value[k] = 4'd0;
@@ -472,7 +495,9 @@ module wp_det (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : seam_valid_track
+    integer k;
+
     if (!rst_n || dp_flush) begin
       eng_seam_valid_reg <= {ENGINES{1'b0}};
     end else begin
@@ -486,7 +511,9 @@ module wp_det (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : seam_state_track
+    integer k;
+
     for (k = 0; k < ENGINES; k = k + 1) begin
       if (seam_hit[k]) begin
         eng_seam_state_reg[k] <= seam_value[k];
@@ -497,7 +524,9 @@ module wp_det (
   // Cancel requests
   reg cancel_job_left;
 
-  always @* begin
+  always @* begin : cancel_search
+    integer j;
+
     cancel_job_left = 1'b0;
     for (j = 0; j < JOBS; j = j + 1) begin
       if (job_valid_reg[j] && job_slot_reg[j] == cancel_slot_reg) begin
@@ -542,7 +571,9 @@ module wp_det (
   // Count low-reliability LLRs
   reg [3:0] lowrel_sum;
 
-  always @* begin
+  always @* begin : lowrel_count
+    integer k;
+
     lowrel_sum = 4'd0;
     for (k = 0; k < ENGINES; k = k + 1) begin
       lowrel_sum = lowrel_sum + {3'd0, eng_lowrel[k]};

@@ -663,10 +663,15 @@ module wp_sova (
       out_head_reg  <= 2'd0;
       out_tail_reg  <= 2'd0;
     end else if (discard && state_reg != ENG_IDLE && state_reg != ENG_DISCARD) begin
-      out_count_reg <= (out_count_reg != 3'd0 && !wr_fire) ? 3'd1 : 3'd0;
-      out_tail_reg  <= out_head_reg + 2'd1;
       if (wr_fire) begin
-        out_head_reg <= out_head_reg + 2'd1;
+        out_count_reg <= 3'd0;
+        out_head_reg  <= out_head_reg + 2'd1;
+        out_tail_reg  <= out_head_reg + 2'd1;
+      end else if (out_count_reg != 3'd0) begin
+        out_count_reg <= 3'd1;
+        out_tail_reg  <= out_head_reg + 2'd1;
+      end else begin
+        out_tail_reg <= out_head_reg;
       end
     end else begin
       if (asm_push && state_reg != ENG_DISCARD) begin

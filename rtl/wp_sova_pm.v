@@ -49,7 +49,11 @@ module wp_sova_pm #(
   localparam [2:0] PM_FLUSH = 3'd4;
 
   genvar t, c;
-  integer i;
+  integer col_index;
+  integer pref_index;
+  integer tap_index;
+  integer mask_index;
+  integer quarter_index;
 
   // Insertion column from the path memory length
   localparam [6:0] LENGTH_MIN = `WP_PMEM_MIN;
@@ -62,8 +66,8 @@ module wp_sova_pm #(
 
   // Decode the static length combinationally so that a load sees the new window's length
   always @* begin
-    for (i = 0; i < COLS; i = i + 1) begin
-      insert_col[i] = (insert_at == i[6:0]);
+    for (col_index = 0; col_index < COLS; col_index = col_index + 1) begin
+      insert_col[col_index] = (insert_at == col_index[6:0]);
     end
   end
 
@@ -231,8 +235,8 @@ module wp_sova_pm #(
       pref_tap_reg <= {STATES{1'b0}};
     end else if (advance) begin
       best_reg <= best_next;
-      for (i = 0; i < STATES; i = i + 1) begin
-        pref_tap_reg[i] <= bits_reg[i][PREF_COL];
+      for (pref_index = 0; pref_index < STATES; pref_index = pref_index + 1) begin
+        pref_tap_reg[pref_index] <= bits_reg[pref_index][PREF_COL];
       end
     end
   end
@@ -353,10 +357,10 @@ module wp_sova_pm #(
 
   always @(posedge clk) begin
     if (advance) begin
-      for (i = 0; i < STATES; i = i + 1) begin
-        tap_bit_reg[i] <= bits_reg[i][OUT_COL];
-        tap_label_reg[i] <= bits_reg[i][OUT_COL] ^ (cfg_precode & bits_reg[i][OUT_COL+1]);
-        tap_rel_reg[i*REL_W+:REL_W] <= rel_reg[i][OUT_COL];
+      for (tap_index = 0; tap_index < STATES; tap_index = tap_index + 1) begin
+        tap_bit_reg[tap_index] <= bits_reg[tap_index][OUT_COL];
+        tap_label_reg[tap_index] <= bits_reg[tap_index][OUT_COL] ^ (cfg_precode & bits_reg[tap_index][OUT_COL+1]);
+        tap_rel_reg[tap_index*REL_W+:REL_W] <= rel_reg[tap_index][OUT_COL];
       end
     end
   end
@@ -403,8 +407,8 @@ module wp_sova_pm #(
 
   always @(posedge clk) begin
     if (advance) begin
-      for (i = 0; i < STATES; i = i + 1) begin
-        masked_reg[i*REL_W+:REL_W] <= competitor[i] ? delta_reg[i*REL_W+:REL_W] : REL_MAX;
+      for (mask_index = 0; mask_index < STATES; mask_index = mask_index + 1) begin
+        masked_reg[mask_index*REL_W+:REL_W] <= competitor[mask_index] ? delta_reg[mask_index*REL_W+:REL_W] : REL_MAX;
       end
       rel_stage1_reg   <= chosen_rel;
       label_stage1_reg <= chosen_label;
@@ -423,13 +427,15 @@ module wp_sova_pm #(
 
   always @(posedge clk) begin
     if (advance) begin
-      for (i = 0; i < 4; i = i + 1) begin
-        quarter_reg[i*REL_W+:REL_W] <= smaller(
+      for (quarter_index = 0; quarter_index < 4; quarter_index = quarter_index + 1) begin
+        quarter_reg[quarter_index*REL_W+:REL_W] <= smaller(
             smaller(
-                masked_reg[(4*i)*REL_W+:REL_W], masked_reg[(4*i+1)*REL_W+:REL_W]
+                masked_reg[(4*quarter_index)*REL_W+:REL_W],
+                masked_reg[(4*quarter_index+1)*REL_W+:REL_W]
             ),
             smaller(
-                masked_reg[(4*i+2)*REL_W+:REL_W], masked_reg[(4*i+3)*REL_W+:REL_W])
+                masked_reg[(4*quarter_index+2)*REL_W+:REL_W],
+                masked_reg[(4*quarter_index+3)*REL_W+:REL_W])
         );
       end
       rel_stage2_reg <= rel_stage1_reg;

@@ -323,6 +323,30 @@ libraries through ``FLOW_HOME`` and writes to ``build/det/acs``.
    * - Area (Yosys ``stat``)
      - 2,067 um2
 
+A second harness (``wp_acs_loop``, run with ``TOP=wp_acs_loop``) closes the
+real loop. It connects ``wp_acs`` to the path memory ``wp_sova_pm`` with a
+path memory of up to 64, so the emission mask reaches the compare through the
+survivor exchange, the existence test and the filter. The worst path starts at
+a decision register, fans out through the survivor select and ends in the
+reliability update.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Result
+   * - Worst path
+     - 1,231 ps
+   * - Worst setup slack at 1,667 ps
+     - +404 ps
+   * - Cells (flip-flops)
+     - 114,231 (12,828)
+   * - Area (Yosys ``stat``)
+     - 12,227 um2
+
+Neither run places or routes the design, so wire load and the buffer tree of
+the step enable are not in these figures.
+
 Verification
 ------------
 

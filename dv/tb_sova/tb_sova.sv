@@ -162,6 +162,7 @@ module tb_sova;
   int                     reads_seen               [SLOTS];
   int                     lowrel_total = 0;
   int                     done_count               [SLOTS];
+  int                     done_expected            [SLOTS];
   int                     cancel_done_count = 0;
 
   // Words arrive one every eight cycles while a slot is filling
@@ -269,6 +270,7 @@ module tb_sova;
         if (i * 32 + b < `WP_BIND_W) bind_value[i*32+b] = word[b];
       end
     end
+    done_expected[slot] = done_count[slot] + 1;
     @(posedge clk);
     job_valid <= 1'b1;
     job_slot  <= `WP_SLOT_W'(slot);
@@ -281,13 +283,12 @@ module tb_sova;
 
   // Wait for the job of a slot to report
   task automatic wait_done(input int slot, output bit ok);
-    int previous = done_count[slot];
     int waited = 0;
-    while (done_count[slot] == previous && waited < JOB_LIMIT) begin
+    while (done_count[slot] < done_expected[slot] && waited < JOB_LIMIT) begin
       @(posedge clk);
       waited++;
     end
-    ok = (done_count[slot] != previous);
+    ok = (done_count[slot] == done_expected[slot]);
     if (!ok) $display("ERROR: job of slot %0d did not finish within %0d cycles", slot, JOB_LIMIT);
   endtask
 
@@ -347,6 +348,7 @@ module tb_sova;
       words_total[s]   = 0;
       arriving[s]      = 1'b0;
       done_count[s]    = 0;
+      done_expected[s] = 0;
     end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -420,7 +422,7 @@ module tb_sova;
       offer_job(1, 20, 1'b1);
       repeat (2000) @(posedge clk);
       reads_before = reads_seen[1];
-      report("reservation_holds", done_count[1] == 0 && reads_before == 0,
+      report("reservation_holds", done_count[1] < done_expected[1] && reads_before == 0,
              "(no window of another slot started while the estimate exceeded res_cycles)");
       res_active <= 1'b0;
       wait_done(1, ok);

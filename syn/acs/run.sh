@@ -3,7 +3,8 @@
 set -e
 
 ROOT=$(cd "$(dirname "$0")/../.." && pwd)
-OUT=${OUT:-$ROOT/build/det/acs}
+TOP=${TOP:-wp_acs_slice}
+OUT=${OUT:-$ROOT/build/det/acs}/$TOP
 LIB_DIR=${FLOW_HOME:?set FLOW_HOME to the OpenROAD flow directory}/platforms/asap7/lib/NLDM
 
 mkdir -p "$OUT"
@@ -17,11 +18,11 @@ done
 cp "$LIB_DIR/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib" "$OUT/SEQ_RVT_SS_nldm_220123.lib"
 
 # Synthesize
-echo "acs: synthesizing wp_acs_slice"
+echo "acs: synthesizing $TOP"
 cd "$OUT"
 yosys -q -l yosys.log -p "
-  read_verilog -sv -I$ROOT/rtl $ROOT/rtl/wp_acs.v $ROOT/syn/acs/wp_acs_slice.v
-  synth -flatten -top wp_acs_slice
+  read_verilog -sv -I$ROOT/rtl $ROOT/rtl/wp_acs.v $ROOT/rtl/wp_sova_pm.v $ROOT/syn/acs/$TOP.v
+  synth -flatten -top $TOP
   dfflibmap -liberty SEQ_RVT_SS_nldm_220123.lib
   abc -D 1667 -constr $ROOT/syn/acs/abc.constr -liberty SIMPLE_RVT_SS_nldm_211120.lib -liberty AO_RVT_SS_nldm_211120.lib \
     -liberty OA_RVT_SS_nldm_211120.lib -liberty INVBUF_RVT_SS_nldm_220122.lib \
@@ -36,7 +37,7 @@ grep -A3 "Chip area" yosys.log || true
 
 # Time it
 echo "acs: timing with OpenSTA at 1667 ps"
-sta -no_init -exit "$ROOT/syn/acs/acs.tcl" >sta.log 2>&1
+TOP=$TOP sta -no_init -exit "$ROOT/syn/acs/acs.tcl" >sta.log 2>&1
 cat sta.log
 grep -q "slack (MET)" sta.log
 echo "acs: slack met"
