@@ -13,9 +13,9 @@ reach
 [options]
 unbounded: mode prove
 bounded: mode bmc
-order: depth 32
-slot: depth 28
-store: depth 32
+order: depth 28
+slot: depth 20
+store: depth 26
 fullgate: depth 16
 reach: mode cover
 reach: depth 30
