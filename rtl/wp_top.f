@@ -20,6 +20,7 @@ rtl/wp_timing_loop.v
 rtl/wp_frame_popcount.v
 rtl/wp_frame_ref.v
 rtl/wp_frame_score.v
+rtl/wp_frame_deliver.v
 rtl/wp_frame.v
 rtl/wp_sched_slot.v
 rtl/wp_sched_queue.v

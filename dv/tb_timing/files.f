@@ -13,6 +13,7 @@ rtl/wp_eq.v
 rtl/wp_frame_popcount.v
 rtl/wp_frame_ref.v
 rtl/wp_frame_score.v
+rtl/wp_frame_deliver.v
 rtl/wp_frame.v
 rtl/wp_timing_loop.v
 dv/assert/wp_cond_chk.sv
