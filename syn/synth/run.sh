@@ -43,7 +43,9 @@ unset TMPDIR
 failed=0
 for unit in $UNITS; do
   out=$OUT_BASE/$unit
-  rm -rf "$out"
+  if [ "${SYNTH_STEP:-all}" != sta ]; then
+    rm -rf "$out"
+  fi
   mkdir -p "$out"
 
   # Synthesize the detector array with its engines as ports
@@ -53,17 +55,19 @@ for unit in $UNITS; do
   fi
   export WP_BLACK_BOXES WP_TOP=$unit WP_OUT=$out
 
-  echo "synth: $unit synthesis"
   start=$(date +%s)
-  (ulimit -v "$MEM_LIMIT_KB" && timeout "$UNIT_TIMEOUT" yosys -q -l "$out/yosys.log" -c "$SCRIPTS/synth.tcl") \
-    >"$out/yosys.out" 2>&1
-  rc=$?
-  synth_end=$(date +%s)
-  if [ $rc -ne 0 ] || [ ! -s "$out/$unit.v" ]; then
-    echo "synth: $unit FAILED in synthesis (exit $rc, see $out/yosys.log)"
-    echo "$unit synth_failed $((synth_end - start))" >"$out/result.txt"
-    failed=1
-    continue
+  if [ "${SYNTH_STEP:-all}" != sta ]; then
+    echo "synth: $unit synthesis"
+    (ulimit -v "$MEM_LIMIT_KB" && timeout "$UNIT_TIMEOUT" yosys -q -l "$out/yosys.log" -c "$SCRIPTS/synth.tcl") \
+      >"$out/yosys.out" 2>&1
+    rc=$?
+    if [ $rc -ne 0 ] || [ ! -s "$out/$unit.v" ]; then
+      echo "synth: $unit FAILED in synthesis (exit $rc, see $out/yosys.log)"
+      echo "$unit synth_failed $(($(date +%s) - start))" >"$out/result.txt"
+      failed=1
+      continue
+    fi
+    echo $(($(date +%s) - start)) >"$out/synth_seconds"
   fi
 
   echo "synth: $unit timing"
@@ -71,9 +75,10 @@ for unit in $UNITS; do
     >"$out/sta.log" 2>&1
   rc=$?
   end=$(date +%s)
+  seconds=$(($(cat "$out/synth_seconds" 2>/dev/null || echo 0) + end - start))
   if [ $rc -ne 0 ] || ! grep -q "^sta: done" "$out/sta.log"; then
     echo "synth: $unit FAILED in timing (exit $rc, see $out/sta.log)"
-    echo "$unit sta_failed $((end - start))" >"$out/result.txt"
+    echo "$unit sta_failed $seconds" >"$out/result.txt"
     failed=1
     continue
   fi
@@ -81,11 +86,11 @@ for unit in $UNITS; do
   # Summarize cells, area and worst slack
   cells=$(awk '/cells$/ && !done {print $1; done = 1}' "$out/stat.txt")
   area=$(awk '/Chip area for (top )?module/ {print $NF}' "$out/stat.txt" | tail -1)
-  wns=$(awk '/^wns/ {print $NF}' "$out/sta.log" | tail -1)
-  tns=$(awk '/^tns/ {print $NF}' "$out/sta.log" | tail -1)
-  worst=$(awk '/^PATH/ {print $3 " -> " $4; exit}' "$out/sta.log")
-  echo "$unit ok $((end - start)) ${cells:-?} ${area:-?} ${wns:-?} ${tns:-?} $worst" >"$out/result.txt"
-  echo "synth: $unit cells ${cells:-?} area ${area:-?} wns ${wns:-?} ps tns ${tns:-?} ps ($((end - start)) s)"
+  wns=$(awk '/^worst slack max/ {print $NF}' "$out/sta.log" | tail -1)
+  tns=$(awk '/^tns max/ {print $NF}' "$out/sta.log" | tail -1)
+  worst=$(awk '/^PATH/ {print $3 " -> " $4; exit}' "$out/sta.log" | sed -E 's/_[A-Za-z0-9]+_ASAP7_75t_R[^ ]*//g')
+  echo "$unit ok $seconds ${cells:-?} ${area:-?} ${wns:-?} ${tns:-?} $worst" >"$out/result.txt"
+  echo "synth: $unit cells ${cells:-?} area ${area:-?} worst slack ${wns:-?} ps tns ${tns:-?} ps ($seconds s)"
   if [ -z "$cells" ] || [ -z "$area" ] || [ -z "$wns" ]; then
     echo "synth: $unit FAILED, a report line could not be parsed"
     failed=1

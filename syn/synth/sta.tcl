@@ -19,7 +19,7 @@ check_setup -verbose -unconstrained_endpoints -multiple_clock -no_clock -loops -
 
 # Report the worst paths in full
 report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 -fields {fanout cap slew} -digits 1
-report_wns -digits 1
+report_worst_slack -max -digits 1
 report_tns -digits 1
 
 # List up to 200 worst endpoints, one line each
@@ -32,9 +32,9 @@ foreach path_end $paths {
   set cells {}
   foreach point [get_property $path_end points] {
     set pin [get_property $point pin]
-    if {[get_property $pin direction] eq "output"} {
+    if {[get_pins -quiet $pin] ne "" && [get_property $pin direction] eq "output"} {
       set inst [get_cells -quiet -of_objects $pin]
-      if {$inst ne ""} {
+      if {[llength $inst] == 1} {
         lappend cells [get_property $inst ref_name]
       }
     }
