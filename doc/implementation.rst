@@ -228,8 +228,9 @@ What was not done
 -----------------
 
 * ``wp_sova``, ``wp_det``, ``wp_sbuf`` and ``wp_ldpc_dec`` have no results
-  in the table above. Their timing is open until ``make synth`` has finished
-  for them.
+  in the table above. The ``wp_sova`` run was stopped while Yosys was still in
+  generic synthesis after seven minutes, and the other three were not
+  started. Their timing is open until ``make synth`` has finished for them.
 * The top level is not synthesized as a whole, because it needs more than
   13 GB flattened.
 * Only the slow corner is timed. Hold, the fast corner, wire parasitics and
