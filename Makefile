@@ -78,9 +78,8 @@ test-long:
 acs-slice:
 	OUT=$(CURDIR)/$(BUILD)/acs sh syn/acs/run.sh
 
-synth:
-	@mkdir -p $(BUILD)/synth
-	$(YOSYS) -l $(BUILD)/synth/yosys.log -s syn/synth.ys
+# Unit synthesis and slow-corner timing
+include syn/synth/synth.mk
 
 clean:
 	rm -rf $(BUILD)
