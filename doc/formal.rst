@@ -70,7 +70,9 @@ so the proofs cover every behaviour of those units that keeps to the rules.
    * - Detector
      - ``job_done_valid`` names a slot with an accepted job that has not ended.
        ``det_cancel_done`` answers a ``det_cancel`` issued after the last
-       ``dp_flush``, and no ``job_done_valid`` of that slot follows it. A pass
+       ``dp_flush``, and no ``job_done_valid`` of that slot follows it. A
+       ``det_cancel`` that leaves in the cycle after a flush is answered within
+       four cycles, because the detector has no work left. A pass
        of the sector that the front end is still delivering does not end,
        because its last window reads the last word.
    * - Decoder
@@ -126,11 +128,14 @@ Properties
    * - ``a_job_owned``, ``a_dec_owned``, ``a_cancel_owned``
      - Work out at the detector or decoder belongs to the sector in the slot,
        so a slot is never reused while a neighbour still works on it.
-     - slot
+     - work
+   * - ``a_job_offer``, ``a_dec_offer``
+     - A job or decode is offered only for a slot waiting for that offer.
+     - work
    * - ``a_cancel_stale``
      - A cancel pulse that leaves in the cycle after a flush is answered while
        no new cancel waits, so its answer cannot close another one.
-     - slot
+     - work
    * - ``a_fe_write_owner``
      - A front-end beat is written only into a free slot or the slot of the
        sector being delivered.
@@ -138,7 +143,7 @@ Properties
    * - ``a_held_not_cut``, ``a_cut_not_hold``
      - The cut never picks a held or free slot, and a cut sector is never
        held.
-     - slot
+     - held
    * - ``a_store_exclusive``
      - Two different sectors never refer to the same decision store. The
        references are the slots, the pending finish reports, the queue entries
@@ -185,8 +190,20 @@ that was running other jobs, so expect shorter wall-clock times on an idle one.
      - smtbmc yices
      - passed
      - 20 cycles
-     - 235 s
-     - 84 s
+     - 81 s
+     - 45 s
+   * - held
+     - abc pdr
+     - proved
+     - unbounded
+     - 14 s
+     - 5 s
+   * - work
+     - smtbmc yices
+     - passed
+     - 32 cycles
+     - 19 s
+     - 18 s
    * - store
      - smtbmc yices
      - passed
@@ -197,8 +214,8 @@ that was running other jobs, so expect shorter wall-clock times on an idle one.
      - smtbmc yices (cover)
      - all 8 covers reached
      - 25 cycles
-     - 93 s
-     - 34 s
+     - 40 s
+     - 39 s
    * - fullgate
      - smtbmc yices
      - fails, known issue below
@@ -206,8 +223,9 @@ that was running other jobs, so expect shorter wall-clock times on an idle one.
      - 8 s
      - 8 s
 
-The order, slot and store tasks are bounded. Their unbounded forms
-(``order_pdr``, ``slot_pdr``, ``store_pdr``) and the progress task were
+The order, slot, work and store tasks are bounded. Their unbounded forms
+(``order_pdr``, ``slot_pdr``, ``work_pdr``, ``store_pdr``) and the progress
+task were
 stopped before they finished, as listed below, so they are not part of the
 results and should not be run in a time-limited target.
 
@@ -222,7 +240,11 @@ results and should not be run in a time-limited target.
      - undecided, stopped after 18 minutes
    * - slot_pdr
      - abc pdr
-     - undecided, stopped after 24 minutes
+     - undecided, stopped after 24 minutes (with the held and work checks
+       still in the task)
+   * - work_pdr
+     - abc pdr
+     - undecided, stopped after 11 minutes
    * - store_pdr
      - abc pdr
      - undecided, stopped after 23 minutes
@@ -243,8 +265,8 @@ reachable within the bounded depth: a packet with payload, a cut, a held sector
 and its retry, an overrun joining a run, a flush while a packet with a store is
 out, two slots in use at once and a completed cancel.
 
-Known issue
------------
+Known issues
+------------
 
 The queue proof holds under one extra assumption, that no read gate rises while
 the queue is completely full and its newest entry cannot take another overrun.
@@ -262,6 +284,38 @@ full queue (12 sectors and 4 runs) before its first packet leaves, and to an
 overrun that meets a full queue whose newest run already counts 65,535
 sectors. In both cases the rule that every read gate gives exactly one packet
 is broken.
+
+The scheduler also sends ``det_cancel`` in the cycle after ``dp_flush`` when
+the cancel was chosen in the flush cycle. The detector answers it, and the
+scheduler drops the answer because no cancel waits. If that answer came after
+a new cancel had been issued, it would close the new one early. The work task
+fails in 28 cycles when the late answer is allowed, so the harness assumes the
+four-cycle answer above. Suppressing ``cancel_issue`` in the ``dp_flush`` cycle
+removes the case.
+
+Planted faults
+--------------
+
+Each fault below was applied to a copy of the RTL and run against the task
+named, to show that the checks can fail.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Task
+     - Result
+   * - A store taken for a decode is not marked busy
+     - store
+     - fails ``a_store_named`` in 17 cycles
+   * - The cut may pick a held slot
+     - held, as a bounded run of 26 cycles
+     - fails ``a_held_not_cut`` in 20 cycles. The unbounded held task did not
+       find it within 10 minutes.
+   * - The waiting sector is given a slot when none is free
+     - slot
+     - passes. The busy slot ignores the allocation, so ownership holds. The
+       sector is lost to an overrun, which these checks do not cover.
 
 Simulation twins
 ----------------

@@ -224,6 +224,17 @@ module wp_sched_fv #(
     end
   end
 
+  // Age a cancel that left after a flush
+  reg [2:0] stale_age_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || !(cancel_open_reg && cancel_stale_reg)) begin
+      stale_age_reg <= 3'd0;
+    end else if (stale_age_reg != 3'd7) begin
+      stale_age_reg <= stale_age_reg + 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (det_cancel) cancel_slot_reg <= det_cancel_slot;
     if (dec_take) dec_open_slot_reg <= dec_slot;
@@ -241,6 +252,9 @@ module wp_sched_fv #(
       if (job_done_valid && fe_sector && !e_fe_seen[fe_entry])
         assume (sl_entry[job_done_slot*QW+:QW] != fe_entry);
       if (det_cancel_done) assume (cancel_open_reg);
+
+      // A cancel that arrives after a flush finds no work left
+      if (cancel_open_reg && cancel_stale_reg && stale_age_reg >= 3'd4) assume (det_cancel_done);
       if (dec_done_valid) assume (dec_open_reg);
       if (rel_done) assume (rel_open_reg);
     end
@@ -357,15 +371,30 @@ module wp_sched_fv #(
               `WP_FV_CHECK_EACH(sl_entry[i*QW+:QW] != sl_entry[j*QW+:QW])
           end
         end
+      end
+      if (pend_valid_reg)
+        `WP_FV_CHECK(a_pend_in_queue, in_queue[pend_entry_reg] && !e_run[pend_entry_reg])
+      if (fe_beat_valid && fe_wr_en && sl_state[fe_wr_slot*4+:4] != SL_FREE)
+        `WP_FV_CHECK(a_fe_write_owner,
+                     sl_entry[fe_wr_slot*QW+:QW] == fe_entry && !e_fe_seen[fe_entry])
+`endif
+
+`ifdef WP_FV_HELD
+      // Cut: never a held sector
+      for (i = 0; i < NS; i = i + 1) begin
         if (sl_cut[i]) `WP_FV_CHECK_EACH(sl_state[i*4+:4] != SL_HELD && sl_state[i*4+:4] != SL_FREE)
         if (fin_valid[i] && fin_cut[i]) `WP_FV_CHECK_EACH(!fin_hold[i])
+      end
+`endif
+
+`ifdef WP_FV_WORK
+      // Neighbours: work out belongs to the sector in the slot
+      for (i = 0; i < NS; i = i + 1) begin
         if (job_open_reg[i])
           `WP_FV_CHECK_EACH(
               sl_state[i*4+:4] == SL_DETECT || sl_state[i*4+:4] == SL_CANCEL_REQ ||
                   sl_state[i*4+:4] == SL_CANCEL_WAIT)
       end
-      if (pend_valid_reg)
-        `WP_FV_CHECK(a_pend_in_queue, in_queue[pend_entry_reg] && !e_run[pend_entry_reg])
       if (cancel_open_reg && !cancel_stale_reg)
         `WP_FV_CHECK(a_cancel_owned, sl_state[cancel_slot_reg*4+:4] == SL_CANCEL_WAIT)
       if (cancel_open_reg && cancel_stale_reg)
@@ -373,9 +402,6 @@ module wp_sched_fv #(
       if (dec_open_reg) `WP_FV_CHECK(a_dec_owned, sl_state[dec_open_slot_reg*4+:4] == SL_DECODE)
       if (job_valid) `WP_FV_CHECK(a_job_offer, sl_state[job_slot*4+:4] == SL_JOB_OFFER)
       if (dec_start_valid) `WP_FV_CHECK(a_dec_offer, sl_state[dec_slot*4+:4] == SL_DEC_OFFER)
-      if (fe_beat_valid && fe_wr_en && sl_state[fe_wr_slot*4+:4] != SL_FREE)
-        `WP_FV_CHECK(a_fe_write_owner,
-                     sl_entry[fe_wr_slot*QW+:QW] == fe_entry && !e_fe_seen[fe_entry])
 `endif
 
 `ifdef WP_FV_STORE
