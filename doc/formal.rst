@@ -2,10 +2,12 @@ Formal proofs of the scheduler
 ==============================
 
 The order queue and the slot accounting of the iteration scheduler
-(``wp_sched``) are checked with SymbiYosys at a reduced size. The proofs show
+(``wp_sched``) are checked with SymbiYosys at a reduced size. The checks cover
 that the sector buffer neither loses, duplicates nor reorders sectors, that a
 working slot and a decision store each belong to one sector at a time, and that
-a held sector is never cut. Every property is written twice. The formal harness
+a held sector is never cut. The queue accounting and the cut rule are proved
+for every depth, and the rest to the depth given with each result. Every
+property is written twice. The formal harness
 ``syn/formal/wp_sched_fv.sv`` holds it as an immediate assertion, which is the
 form SymbiYosys accepts, and the bound checker ``dv/assert/wp_sched_chk.sv``
 holds a concurrent twin of the same name that runs in Verilator.
