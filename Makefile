@@ -17,7 +17,7 @@ VFLAGS_BENCH := --binary --timing --assert --x-assign unique --x-initial unique 
                 -CFLAGS "-O2 -Idv/model -I$(CURDIR)/dv/model" -LDFLAGS -lm
 SIM_ARGS     ?= +verilator+rand+reset+2 +verilator+seed+1
 
-.PHONY: all lint lint-verilator lint-slang elab test test-long model-selftest accuracy acs-slice synth \
+.PHONY: all lint lint-verilator lint-slang elab test test-long model-selftest accuracy acs-slice formal \
         clean
 
 all: lint elab test
@@ -77,6 +77,18 @@ test-long:
 # ACS slice synthesis and timing at the slow corner
 acs-slice:
 	OUT=$(CURDIR)/$(BUILD)/acs sh syn/acs/run.sh
+
+# Scheduler proofs at reduced size, outside CI
+FORMAL_TASKS ?= queue held order slot work store reach
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@for task in $(FORMAL_TASKS); do \
+	  echo "formal: $$task"; \
+	  sby -f syn/formal/sched.sby $$task -d $(BUILD)/formal/$$task > $(BUILD)/formal/$$task.log 2>&1 \
+	    || { tail -20 $(BUILD)/formal/$$task.log; echo "formal: $$task FAIL"; exit 1; }; \
+	  grep -h "DONE" $(BUILD)/formal/$$task.log | tail -1; \
+	done
 
 # Unit synthesis and slow-corner timing
 include syn/synth/synth.mk
