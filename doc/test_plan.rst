@@ -226,13 +226,14 @@ Known limits
 ------------
 
 The front-end settings in the bench (timing loop gains, AGC target and
-equalizer taps) are starting values, not tuned presets. On the model's
-noiseless tanh channel at 2.2 Gb/s they do not yet give clean decisions, so
-the clean tests fail on the model as well as on the device until tuned
-settings are available. The damage levels of the hard sectors in
-``long_use_case_1`` and ``cut_pressure`` are not yet matched to a target
-number of global iterations. The write path is not built, so no test covers
-DR-6 and DR-7, and use case 3 (MTR format) is not covered by this bench.
+equalizer taps) are starting values, not tuned presets. They give exact
+decoding on the noiseless channels, but the damage levels of the hard sectors
+in ``long_use_case_1`` and ``cut_pressure`` are not yet matched to a target
+number of global iterations. The cut check is a necessary condition only. It
+confirms a lead point just before each cut action and at least four sectors
+with a codeword in flight, but it cannot see which of them still hold a
+working slot. The write path is not built, so no test covers DR-6 and DR-7,
+and use case 3 (MTR format) is not covered by this bench.
 
 Back-end testbench
 ------------------

@@ -63,10 +63,21 @@ package tb_pkg;
   // Status bits that may differ between beats
   localparam logic [`WP_TUSER_W-1:0] TUSER_BEAT_MASK = 40'h0000_0000_87;
 
-  // Sector builder
-  import "DPI-C" function int tb_code_open(string path);
+  // Channel, front-end model and replay
+  import "DPI-C" function int wp_dpi_code_open(string path);
+  import "DPI-C" function int wp_dpi_codebook_open(string path);
+  import "DPI-C" function int wp_dpi_codebook_word(
+    int h,
+    int data
+  );
+  import "DPI-C" function int wp_dpi_branch_open(string path);
+  import "DPI-C" function int wp_dpi_branch_word(
+    int h,
+    int pos
+  );
   import "DPI-C" function int tb_sector_build(
     int code_h,
+    int book_h,
     int pper,
     int size4k,
     int scr_en,
@@ -81,20 +92,122 @@ package tb_pkg;
     int seed
   );
   import "DPI-C" function longint tb_user_beat(int i);
-  import "DPI-C" function int tb_codeword_bit(int i);
-  import "DPI-C" function int tb_codeword_start();
-  import "DPI-C" function int tb_render_ideal(
-    real samples_per_bit,
+  import "DPI-C" function void tb_sector_flip(int i);
+  import "DPI-C" function int tb_track_open(
+    int  kind,
+    real density,
+    real ratio,
+    real snr_db,
+    real dc_frac,
+    real jitter_frac,
+    int  noiseless,
+    real freq_offset,
     real phase,
-    int  g0,
-    int  g1,
-    int  g2,
-    int  g3,
-    int  g4,
-    real scale,
-    int  tail_bits
+    real adc_scale,
+    int  seed
   );
-  import "DPI-C" function int tb_adc_word(int i);
+  import "DPI-C" function int tb_track_set(
+    int  param,
+    real value
+  );
+  import "DPI-C" function longint tb_track_add(
+    int gap_bits,
+    int seed
+  );
+  import "DPI-C" function longint tb_track_bit_sample(longint bit_index);
+  import "DPI-C" function void tb_track_skip(
+    longint bits,
+    int random_bits,
+    int seed
+  );
+  import "DPI-C" function longint tb_track_bits();
+  import "DPI-C" function void tb_track_finish(int idle_bits);
+  import "DPI-C" function longint tb_track_samples();
+  import "DPI-C" function int tb_track_word(longint cycle);
+  import "DPI-C" function void tb_fe_reset();
+  import "DPI-C" function void tb_fe_config(input int words[9]);
+  import "DPI-C" function int tb_fe_cycle(
+    int adc_word,
+    int rgate
+  );
+  import "DPI-C" function int tb_fe_out(int index);
+  import "DPI-C" function int tb_record_field(
+    int id,
+    int what
+  );
+  import "DPI-C" function void tb_dut_beat(
+    int ordinal,
+    int index,
+    int data,
+    int erase
+  );
+  import "DPI-C" function void tb_dut_llr(
+    int ordinal,
+    int word,
+    input bit [191:0] data
+  );
+  import "DPI-C" function int tb_compare_beats(int id);
+  import "DPI-C" function int tb_expect(
+    int id,
+    int code_h,
+    int book_h,
+    int bt_h,
+    input int bind_words[9],
+    int scr_en,
+    int scr_seed,
+    int d,
+    int lbud,
+    int glob,
+    int loc
+  );
+  import "DPI-C" function int tb_expect_device(
+    int id,
+    int code_h,
+    int book_h,
+    int bt_h,
+    input int bind_words[9],
+    int scr_en,
+    int scr_seed,
+    int d,
+    int lbud,
+    int glob,
+    int loc
+  );
+  import "DPI-C" function longint tb_expect_beat(int i);
+  import "DPI-C" function int tb_expect_status(int field);
+  import "DPI-C" function int tb_compare_llr(
+    int id,
+    int n,
+    output int seen
+  );
+
+  // Channel kinds and replay status fields of the model
+  localparam int CH_TANH = 0;
+  localparam int CH_LORENTZ = 1;
+  localparam int CHP_TA_START = 11;
+  localparam int CHP_TA_AMP = 12;
+  localparam int CHP_TA_RISE = 13;
+  localparam int CHP_TA_DECAY = 14;
+  localparam int RS_CONVERGED = 0;
+  localparam int RS_ITERS = 1;
+  localparam int RS_UNSAT = 2;
+  localparam int RS_INVALID = 3;
+  localparam int RS_MISMATCH = 5;
+  localparam int RS_GLOBAL = 6;
+  localparam int REC_STATUS = 0;
+  localparam int REC_BACKUP = 1;
+  localparam int REC_TA = 2;
+  localparam int REC_SYNC_ERR = 3;
+  localparam int REC_BEATS = 4;
+  localparam int REC_PRIMARY_K = 6;
+  localparam int FE_OK = 0;
+  localparam int FE_NOSYNC = 1;
+  localparam int FE_TRUNC = 2;
+
+  // Model handles of the loaded table banks
+  int bank_code[2] = '{-1, -1};
+  int bank_book[2] = '{-1, -1};
+  int bank_branch[2] = '{-1, -1};
 
   // Register header values
   import "DPI-C" function int tb_header_value(int index);
@@ -283,6 +396,75 @@ package tb_pkg;
         end
       endcase
       return value;
+    endfunction
+
+    // Place the front-end settings at their fe_cfg positions
+    function automatic void fe_words(output int words[9]);
+      logic [`WP_FECFG_W-1:0] cfg = '0;
+      logic [287:0] padded;
+      cfg[`WP_F_DC_SHIFT_LSB+:4] = 4'(dc_shift);
+      cfg[`WP_F_MRA_LSB+:6] = 6'(mra);
+      cfg[`WP_F_TA_THR_LSB+:6] = 6'(ta_thr);
+      cfg[`WP_F_TA_EXT_LSB+:8] = 8'(ta_ext);
+      cfg[`WP_F_STEP_LSB+:16] = 16'(step);
+      cfg[`WP_F_KP_ACQ_LSB+:4] = 4'(kp_acq);
+      cfg[`WP_F_KI_ACQ_LSB+:4] = 4'(ki_acq);
+      cfg[`WP_F_KP_TRK_LSB+:4] = 4'(kp_trk);
+      cfg[`WP_F_KI_TRK_LSB+:4] = 4'(ki_trk);
+      cfg[`WP_F_ACQ_LEN_LSB+:8] = 8'(acq_len);
+      cfg[`WP_F_AGC_TGT_LSB+:7] = 7'(agc_tgt);
+      cfg[`WP_F_AGC_SHIFT_LSB+:4] = 4'(agc_shift);
+      cfg[`WP_F_EQ_MU_LSB+:4] = 4'(eq_mu);
+      cfg[`WP_F_EQ_FREEZE_BIT] = eq_freeze;
+      for (int i = 0; i < 10; i++) cfg[`WP_F_EQ_TAPS_LSB+8*i+:8] = 8'(eq_tap[i]);
+      for (int i = 0; i < 5; i++) cfg[`WP_F_TARGET_LSB+6*i+:6] = 6'(target[i]);
+      cfg[`WP_F_PRE_LEN_LSB+:8] = 8'(pre_len);
+      cfg[`WP_F_SYNC_PRI_LSB+:16] = sync_pri;
+      cfg[`WP_F_SYNC_BAK_LSB+:16] = sync_bak;
+      cfg[`WP_F_SYNC_TOL_LSB+:3] = 3'(sync_tol);
+      cfg[`WP_F_SYNC_WIN_LSB+:8] = 8'(sync_win);
+      cfg[`WP_F_BAK_OFF_LSB+:8] = 8'(bak_off);
+      cfg[`WP_F_LEAD_LSB+:16] = 16'(lead);
+      cfg[`WP_F_NB_LSB+:7] = 7'(nb);
+      padded = 288'(cfg);
+      for (int i = 0; i < 9; i++) words[i] = int'(padded[32*i+:32]);
+    endfunction
+
+    // Place the zone at its binding-record positions
+    function automatic void bind_words(output int words[9], input tb_zone tune = null);
+      logic [`WP_BIND_W-1:0] record = '0;
+      logic [287:0] padded;
+      tb_zone t = (tune == null) ? this : tune;
+      record[`WP_B_SIZE4K_BIT] = size4k;
+      record[`WP_B_NB_LSB+:7] = 7'(nb);
+      record[`WP_B_MB_LSB+:4] = 4'(mb);
+      record[`WP_B_PPER_LSB+:7] = 7'(pper);
+      record[`WP_B_EBANK_BIT] = ebank;
+      record[`WP_B_BC_EN_BIT] = bc_en;
+      record[`WP_B_BC_M_LSB+:4] = 4'(bc_m);
+      record[`WP_B_BC_N_LSB+:4] = 4'(bc_n);
+      record[`WP_B_BC_BANK_BIT] = bc_bank;
+      record[`WP_B_BT_EN_BIT] = bt_en;
+      record[`WP_B_BT_BANK_BIT] = bt_bank;
+      record[`WP_B_BT_LEN_LSB+:5] = 5'(bt_len);
+      record[`WP_B_SCR_EN_BIT] = scr_en;
+      record[`WP_B_SCR_SEED_LSB+:16] = scr_seed;
+      record[`WP_B_PRE_EN_BIT] = pre_en;
+      record[`WP_B_START_LSB+:4] = 4'(start);
+      record[`WP_B_CODED_LSB+:16] = 16'(coded);
+      for (int i = 0; i < 5; i++) record[`WP_B_TARGET_LSB+6*i+:6] = 6'(target[i]);
+      for (int c = 0; c < 8; c++) begin
+        record[`WP_B_DDNP_LSB+18*c+:6] = 6'(t.ddnp_pred[c]);
+        record[`WP_B_DDNP_LSB+18*c+6+:6] = 6'(t.ddnp_weight[c]);
+        record[`WP_B_DDNP_LSB+18*c+12+:6] = 6'(t.ddnp_bias[c]);
+      end
+      record[`WP_B_PMEM_LSB+:7] = 7'(t.pmem);
+      record[`WP_B_GBUD_LSB+:3] = 3'(t.gbud);
+      record[`WP_B_LBUD_LSB+:4] = 4'(t.lbud);
+      record[`WP_B_SDET_LSB+:4] = 4'(t.sdet);
+      record[`WP_B_SDEC_LSB+:4] = 4'(t.sdec);
+      padded = 288'(record);
+      for (int i = 0; i < 9; i++) words[i] = int'(padded[32*i+:32]);
     endfunction
 
     // List the offsets of the zone set
@@ -614,24 +796,29 @@ package tb_pkg;
     string name;
     int unsigned index;
     tb_zone zone;
+    tb_zone tune;
     bit [7:0] seq;
 
-    // Stimulus, one ADC word per cycle from the gate rising edge on
-    logic [`WP_ADC_BUS_W-1:0] adc[$];
-    int gate_cycles;
+    // Gate on the track, in absolute track cycles
+    longint rise_cycle;
+    longint fall_cycle;
+    longint media_bits;
 
     // Expected result
-    bit data_known = 0;
+    bit exact = 0;
     logic [63:0] data[];
     bit [7:0] outcomes_allowed = 8'hFF;
-    logic [`WP_TUSER_W-1:0] status_expected;
-    logic [`WP_TUSER_W-1:0] status_mask = '0;
+    bit model_check = 1;
 
-    // Seen result
+    // Front-end record and what was seen
+    bit registered = 0;
+    int record = -1;
     bit seen = 0;
     logic [`WP_TUSER_W-1:0] status_seen;
     logic [63:0] data_seen[$];
     longint gate_cycle;
+    longint done_cycle;
+    longint first_cycle;
     longint last_cycle;
 
     function new(string name, tb_zone zone);
@@ -641,6 +828,14 @@ package tb_pkg;
 
     function automatic int beats();
       return zone.beats();
+    endfunction
+
+    function automatic tb_sector tail(string suffix);
+      tb_sector other = new({name, suffix}, zone);
+      other.rise_cycle  = rise_cycle;
+      other.fall_cycle  = fall_cycle;
+      other.model_check = model_check;
+      return other;
     endfunction
   endclass
 
@@ -652,70 +847,112 @@ package tb_pkg;
     longint last_cycle;
   endclass
 
-  // Formatter: read gates and the ADC bus
+  // Formatter: plays the track on the ADC bus, raises the read gates, runs the front-end model
   class tb_formatter;
     virtual tb_if vif;
-    mailbox #(tb_sector) queue;
     mailbox #(tb_sector) gates;
+    tb_sector schedule[$];
+    tb_sector gated[$];
+    tb_sector current;
+    longint track_cycle = 0;
+    bit playing = 0;
     int unsigned gate_count = 0;
-    int gap_cycles = 64;
-    logic [`WP_ADC_BUS_W-1:0] idle_adc = '0;
-    bit busy = 0;
-
-    // Abort the current sector when set, modelling a dropped gate
-    int drop_at = -1;
+    int unsigned records_seen = 0;
+    bit previous_level = 0;
+    bit configure = 0;
+    int cfg_words[9];
 
     function new(virtual tb_if vif, mailbox#(tb_sector) gates);
-      this.vif = vif;
+      this.vif   = vif;
       this.gates = gates;
-      queue = new();
     endfunction
 
-    task automatic reset();
-      tb_sector unused;
-      while (queue.try_get(
-          unused
-      ) > 0) begin
-      end
-      vif.rgate <= 1'b0;
-      vif.wgate <= 1'b0;
-      vif.adc_data <= idle_adc;
-      busy = 0;
-    endtask
+    // Forget every sector and restart the model with the device
+    function automatic void reset();
+      schedule.delete();
+      gated.delete();
+      current = null;
+      gate_count = 0;
+      records_seen = 0;
+      previous_level = 0;
+      configure = 0;
+      playing = 0;
+      track_cycle = 0;
+      tb_fe_reset();
+    endfunction
 
     function automatic int pending();
-      return queue.num() + (busy ? 1 : 0);
+      return schedule.size() + (current != null ? 1 : 0);
     endfunction
 
-    // Send queued sectors back to back
+    // Start a new track with a channel already opened
+    function automatic void start_track();
+      playing = 1;
+      track_cycle = 0;
+    endfunction
+
+    function automatic void add(tb_sector sector);
+      schedule.push_back(sector);
+    endfunction
+
+    // Register a rising edge that the device will see
+    function automatic void gate_edge(tb_sector sector);
+      sector.registered = 1;
+      sector.index = gate_count;
+      sector.seq = 8'(gate_count);
+      sector.gate_cycle = vif.cycle;
+      gate_count++;
+      gated.push_back(sector);
+      void'(gates.try_put(sector));
+      sector.zone.fe_words(cfg_words);
+      configure = 1;
+      $display("tb_top:   gate %0d up for %s at cycle %0d", sector.index, sector.name, vif.cycle);
+    endfunction
+
     task automatic run();
-      tb_sector sector;
+      int word;
+      bit level;
+      int record;
       forever begin
-        queue.get(sector);
-        busy = 1;
-        repeat (gap_cycles) begin
-          @(negedge vif.clk);
-          vif.adc_data <= idle_adc;
-        end
-        for (int i = 0; i < sector.adc.size(); i++) begin
-          @(negedge vif.clk);
-          vif.adc_data <= sector.adc[i];
-          vif.rgate <= (i < sector.gate_cycles) && !(drop_at >= 0 && i >= drop_at);
-          if (i == 0) begin
-            sector.index = gate_count;
-            sector.seq = 8'(gate_count);
-            sector.gate_cycle = vif.cycle;
-            gate_count++;
-            gates.put(sector);
-            $display("tb_top:   gate %0d up for %s (%0d cycles) at cycle %0d", sector.index,
-                     sector.name, sector.gate_cycles, vif.cycle);
-          end
-        end
         @(negedge vif.clk);
-        vif.rgate <= 1'b0;
-        vif.adc_data <= idle_adc;
-        drop_at = -1;
-        busy = 0;
+        #2;
+        word = playing ? tb_track_word(track_cycle) : 0;
+
+        // Take the next sector when its gate is due
+        if (current == null && schedule.size() > 0 && playing && schedule[0].rise_cycle <= track_cycle)
+          current = schedule.pop_front();
+        level = (current != null) && (track_cycle < current.fall_cycle);
+        if (current != null && track_cycle >= current.fall_cycle) current = null;
+        vif.adc_data <= 24'(word);
+        vif.rgate <= level;
+        if (playing) track_cycle++;
+
+        // Hold the model in reset with the device
+        if (vif.rst_n !== 1'b1) begin
+          previous_level = 0;
+          continue;
+        end
+
+        // Count the edge the device sees, including a gate high as reset ends
+        if (level && !previous_level) begin
+          if (current.registered) current = current.tail("_after_reset");
+          gate_edge(current);
+        end
+        previous_level = level;
+
+        // Step the model, and give it the new settings from the cycle after the edge
+        record = tb_fe_cycle(word, level);
+        if (configure && level) begin
+          tb_fe_config(cfg_words);
+          configure = 0;
+        end
+        if (record >= 0) begin
+          if (records_seen < gated.size()) begin
+            gated[records_seen].record = record;
+            gated[records_seen].done_cycle = vif.cycle;
+          end else fail($sformatf("front-end model finished sector %0d with no gate", record));
+          records_seen++;
+        end
       end
     endtask
   endclass
@@ -729,6 +966,8 @@ package tb_pkg;
     longint stall_until = -1;
     int unsigned beat_count = 0;
     int unsigned dropped_partial = 0;
+    int stop_after_beats = -1;
+    bit stopped = 0;
     int max_beats = 4096;
 
     function new(virtual tb_if vif, mailbox#(tb_packet) packets);
@@ -759,7 +998,10 @@ package tb_pkg;
         end
 
         // Choose ready for the coming edge
-        if (stall_from >= 0 && vif.cycle >= stall_from && vif.cycle < stall_until)
+        if (stop_after_beats >= 0 && packet != null && packet.data.size() >= stop_after_beats) begin
+          vif.m_axis_tready <= 1'b0;
+          stopped = 1;
+        end else if (stall_from >= 0 && vif.cycle >= stall_from && vif.cycle < stall_until)
           vif.m_axis_tready <= 1'b0;
         else vif.m_axis_tready <= ($urandom_range(99) < ready_percent);
         #1;
@@ -812,6 +1054,8 @@ package tb_pkg;
     int unsigned packets_seen = 0;
     int unsigned unmatched = 0;
     int unsigned data_errors = 0;
+    int current_record;
+    int current_bits;
 
     function new(mailbox#(tb_sector) gates, mailbox#(tb_packet) packets);
       this.gates   = gates;
@@ -849,11 +1093,14 @@ package tb_pkg;
         packets.get(packet);
         packets_seen++;
         if (gates.try_get(sector) <= 0) begin
-          fail($sformatf(
-               "packet of %0d beats with sequence %0d and no read gate left to match",
-               packet.data.size(),
-               packet.user[$][`WP_TU_SEQ_LSB+:`WP_TU_SEQ_W]
-               ));
+          unmatched++;
+          if (unmatched <= 4)
+            fail($sformatf(
+                 "packet of %0d beats with sequence %0d and no read gate left to match",
+                 packet.data.size(),
+                 packet.user[$][`WP_TU_SEQ_LSB+:`WP_TU_SEQ_W]
+                 ));
+          else checks_failed++;
           continue;
         end
         compare(sector, packet);
@@ -864,19 +1111,20 @@ package tb_pkg;
     function automatic void compare(tb_sector sector, tb_packet packet);
       logic [`WP_TUSER_W-1:0] last_user = packet.user[$];
       int outcome = int'(last_user[`WP_TU_OUT_LSB+:`WP_OUT_W]);
-      int bad_beats = 0;
       int bad_status = 0;
       sector.seen = 1;
       sector.status_seen = last_user;
       sector.data_seen = packet.data;
+      sector.first_cycle = packet.first_cycle;
       sector.last_cycle = packet.last_cycle;
       $display(
-          "tb_top:   packet %0d for %s: %0d beats, seq %0d, %s, G %0d L %0d unsat %0d%s%s%s%s",
+          "tb_top:   packet %0d for %s: %0d beats, seq %0d, %s, G %0d L %0d unsat %0d%s%s%s%s%s",
           sector.index, sector.name, packet.data.size(), last_user[`WP_TU_SEQ_LSB+:`WP_TU_SEQ_W],
           outcome_name(outcome), last_user[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W],
           last_user[`WP_TU_LOC_LSB+:`WP_TU_LOC_W], last_user[`WP_TU_UNSAT_LSB+:`WP_TU_UNSAT_W],
           last_user[`WP_TU_CUT_BIT] ? " cut" : "", last_user[`WP_TU_BACKUP_BIT] ? " backup" : "",
-          last_user[`WP_TU_TA_BIT] ? " ta" : "", last_user[`WP_TU_INVALID_BIT] ? " invalid" : "");
+          last_user[`WP_TU_TA_BIT] ? " ta" : "", last_user[`WP_TU_RETRY_BIT] ? " retry" : "",
+          last_user[`WP_TU_INVALID_BIT] ? " invalid" : "");
 
       // Length, order and constant status
       check_eq($sformatf("%s packet length", sector.name), packet.data.size(), sector.beats());
@@ -889,8 +1137,6 @@ package tb_pkg;
       end
       check(bad_status == 0, $sformatf(
             "%s status identical on every beat (%0d beats differ)", sector.name, bad_status));
-
-      // Outcome and status fields
       if (sector.outcomes_allowed != 8'hFF)
         check(sector.outcomes_allowed[outcome], $sformatf(
               "%s outcome %s allowed (mask %02h)",
@@ -900,34 +1146,172 @@ package tb_pkg;
               ),
               sector.outcomes_allowed
               ));
-      if (sector.status_mask != 0)
-        check_eq($sformatf("%s status fields", sector.name), last_user & sector.status_mask,
-                 sector.status_expected & sector.status_mask);
 
-      // Payload
-      if (outcome != OUT_GOOD && outcome != OUT_NOCONV) begin
-        foreach (packet.data[i]) begin
-          if (packet.data[i] !== 64'h0 && !(outcome == OUT_FLUSHED)) bad_beats++;
-        end
-        check(bad_beats == 0, $sformatf(
-              "%s zero payload (%0d beats nonzero)", sector.name, bad_beats));
-      end else if (sector.data_known) begin
-        foreach (packet.data[i]) begin
-          if (i < sector.data.size() && packet.data[i] !== sector.data[i]) begin
-            if (bad_beats < 4)
-              $display(
-                  "tb_top:     beat %0d: expected %016h, seen %016h",
-                  i,
-                  sector.data[i],
-                  packet.data[i]
-              );
-            bad_beats++;
-          end
-        end
-        if (bad_beats != 0) data_errors++;
-        check(bad_beats == 0, $sformatf("%s decoded data (%0d beats differ)", sector.name, bad_beats
+      // Written data back exactly
+      if (sector.exact) begin
+        int bad = 0;
+        foreach (packet.data[i])
+        if (i < sector.data.size() && packet.data[i] !== sector.data[i]) bad++;
+        check_eq($sformatf("%s outcome of a clean sector", sector.name), outcome, OUT_GOOD);
+        check(bad == 0, $sformatf("%s returns the written data (%0d beats differ)", sector.name, bad
               ));
       end
+      if (sector.model_check) compare_model(sector, packet);
+    endfunction
+
+    // Check the packet against the front-end model and the model's replay
+    function automatic void compare_model(tb_sector sector, tb_packet packet);
+      logic [`WP_TUSER_W-1:0] user = packet.user[$];
+      int outcome = int'(user[`WP_TU_OUT_LSB+:`WP_OUT_W]);
+      bit cut = user[`WP_TU_CUT_BIT];
+      int glob = int'(user[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W]);
+      int loc = int'(user[`WP_TU_LOC_LSB+:`WP_TU_LOC_W]);
+      int unsat = int'(user[`WP_TU_UNSAT_LSB+:`WP_TU_UNSAT_W]);
+      int record = sector.record;
+      int fe_status;
+      int bad;
+      int seen;
+      int words[9];
+      int result;
+      tb_zone zone = sector.zone;
+      tb_zone tune = (sector.tune == null) ? zone : sector.tune;
+      string name = sector.name;
+
+      if (record < 0) begin
+        fail($sformatf("%s: packet before the front-end model finished the sector", name));
+        return;
+      end
+      current_record = record;
+      current_bits = zone.nb * `WP_Z;
+      fe_status = tb_record_field(record, REC_STATUS);
+
+      // Front-end flags and beats
+      check_eq($sformatf("%s backup flag", name), user[`WP_TU_BACKUP_BIT], tb_record_field(
+               record, REC_BACKUP));
+      check_eq($sformatf("%s TA flag", name), user[`WP_TU_TA_BIT], tb_record_field(record, REC_TA));
+      bad = tb_compare_beats(record);
+      check(bad == 0, $sformatf(
+            "%s front-end beats match the model (%0d differ, %0d model beats)",
+            name,
+            bad,
+            tb_record_field(
+                record, REC_BEATS
+            )
+            ));
+
+      // Outcomes that the bench forced
+      if (outcome == OUT_OVERRUN || outcome == OUT_FLUSHED) begin
+        if (outcome == OUT_OVERRUN) check_zero(sector, packet, 0);
+        return;
+      end
+
+      // Sectors without a codeword
+      if (fe_status != FE_OK) begin
+        check_eq($sformatf("%s outcome from the front end", name), outcome,
+                 fe_status == FE_NOSYNC ? OUT_NOSYNC : OUT_TRUNC);
+        check_zero(sector, packet, 1);
+        return;
+      end
+      if (outcome != OUT_GOOD && outcome != OUT_NOCONV) begin
+        fail($sformatf("%s: outcome %s for a whole codeword", name, outcome_name(outcome)));
+        return;
+      end
+
+      // Cut before the first decode
+      if (cut && glob == 0) begin
+        check_eq($sformatf("%s outcome cut before a decode", name), outcome, OUT_NOCONV);
+        check_zero(sector, packet, 1);
+        return;
+      end
+
+      // Replay with the reported counts if cut, else with the full budget
+      zone.bind_words(words, tune);
+      bad = tb_compare_beats(record);
+      if (bad != 0) begin
+        result = tb_expect_device(
+            record,
+            bank_code[zone.ebank],
+            zone.bc_en ? bank_book[zone.bc_bank] : -1,
+            zone.bt_en ? bank_branch[zone.bt_bank] : -1,
+            words,
+            zone.scr_en,
+            zone.scr_seed,
+            zone.user_bits(),
+            tune.lbud,
+            cut ? glob : (tune.gbud == 0 ? 1 : tune.gbud),
+            cut ? loc : -1
+        );
+        check_replay({name, " on its own front-end samples"}, packet, result, cut, 1);
+      end
+      result = tb_expect(
+          record,
+          bank_code[zone.ebank],
+          zone.bc_en ? bank_book[zone.bc_bank] : -1,
+          zone.bt_en ? bank_branch[zone.bt_bank] : -1,
+          words,
+          zone.scr_en,
+          zone.scr_seed,
+          zone.user_bits(),
+          tune.lbud,
+          cut ? glob : (tune.gbud == 0 ? 1 : tune.gbud),
+          cut ? loc : -1
+      );
+      check_replay(name, packet, result, cut, 1);
+    endfunction
+
+    // Compare a packet with the last replay
+    function automatic void check_replay(string name, tb_packet packet, int result, bit cut,
+                                         bit with_llr);
+      logic [`WP_TUSER_W-1:0] user = packet.user[$];
+      int outcome = int'(user[`WP_TU_OUT_LSB+:`WP_OUT_W]);
+      int glob = int'(user[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W]);
+      int loc = int'(user[`WP_TU_LOC_LSB+:`WP_TU_LOC_W]);
+      int unsat = int'(user[`WP_TU_UNSAT_LSB+:`WP_TU_UNSAT_W]);
+      int bad = 0;
+      int seen;
+      if (result < 0) begin
+        fail($sformatf("%s: model replay refused the sector", name));
+        return;
+      end
+      check_eq($sformatf("%s global iterations", name), glob, tb_expect_status(RS_GLOBAL));
+      check_eq($sformatf("%s local iterations", name), loc, tb_expect_status(RS_ITERS));
+      check_eq($sformatf("%s unsatisfied checks", name), unsat, tb_expect_status(RS_UNSAT));
+      check_eq($sformatf("%s outcome", name), outcome, tb_expect_status(RS_CONVERGED
+               ) ? OUT_GOOD : OUT_NOCONV);
+      check_eq($sformatf("%s invalid-codeword flag", name), user[`WP_TU_INVALID_BIT],
+               tb_expect_status(RS_INVALID) != 0);
+      if (cut)
+        check_eq($sformatf("%s replay consistent with the reported counts", name), tb_expect_status(
+                 RS_MISMATCH), 0);
+      foreach (packet.data[i]) begin
+        logic [63:0] expected = 64'(tb_expect_beat(i));
+        if (packet.data[i] !== expected) begin
+          if (bad < 3)
+            $display(
+                "tb_top:     beat %0d: model %016h, device %016h", i, expected, packet.data[i]
+            );
+          bad++;
+        end
+      end
+      if (bad != 0) data_errors++;
+      check(bad == 0, $sformatf("%s data match the model (%0d beats differ)", name, bad));
+      if (!with_llr) return;
+
+      // First-pass detector LLRs sampled at the buffer
+      bad = tb_compare_llr(current_record, current_bits, seen);
+      check(bad == 0, $sformatf(
+            "%s first-pass LLRs match the model (%0d of %0d differ)", name, bad, seen));
+      check_eq($sformatf("%s first-pass LLRs written", name), seen, current_bits);
+    endfunction
+
+    function automatic void check_zero(tb_sector sector, tb_packet packet, bit counts);
+      int bad = 0;
+      logic [`WP_TUSER_W-1:0] user = packet.user[$];
+      foreach (packet.data[i]) if (packet.data[i] !== 64'h0) bad++;
+      check(bad == 0, $sformatf("%s zero payload (%0d beats nonzero)", sector.name, bad));
+      if (counts)
+        check_eq($sformatf("%s G, L and unsatisfied zero", sector.name),
+                 user[`WP_TU_UNSAT_LSB+`WP_TU_UNSAT_W-1:`WP_TU_GLOB_LSB], 0);
     endfunction
   endclass
 

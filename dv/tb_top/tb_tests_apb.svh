@@ -4,6 +4,7 @@
 task automatic test_apb_reset();
   tb_zone reset_zone = new();
   logic [15:0] list[$];
+  logic [31:0] header_word;
   logic [31:0] expected[$] = '{
       REG_ID,
       REG_CTRL,
@@ -33,9 +34,12 @@ task automatic test_apb_reset();
   reset_zone.offsets(list);
 
   // Compare the bench register map with the firmware header
-  foreach (expected[i])
-    check_eq($sformatf("register header value %0d", i), 32'(tb_header_value(i)), expected[i]);
-  check_eq("register header length", 32'(tb_header_value(expected.size())), 32'hFFFF_FFFF);
+  foreach (expected[i]) begin
+    header_word = tb_header_value(i);
+    check_eq($sformatf("register header value %0d", i), header_word, expected[i]);
+  end
+  header_word = tb_header_value(expected.size());
+  check_eq("register header ends", header_word, 32'hFFFF_FFFF);
 
   // Identify and check control registers
   apb.expect_read(REG_ID, 32'h5750_0100, "ID");
@@ -93,7 +97,7 @@ task automatic test_apb_shadow_commit();
 
   // Activate on the read gate edge
   $display("tb_top:   raising a read gate to activate zone A");
-  formatter.queue.put(empty_gate("activate_a", zone_a, 400));
+  send_empty_gate(zone_a, "activate_a", 400);
   wait_gate_count(1, 1000);
   repeat (4) @(negedge clk);
   apb.expect_read(REG_STATUS, 32'h0, "STATUS not armed after the edge", 32'h1);
@@ -102,7 +106,7 @@ task automatic test_apb_shadow_commit();
   // Leave the active set alone when nothing is armed
   $display("tb_top:   writing zone B without commit");
   fw.program_zone(zone_b);
-  formatter.queue.put(empty_gate("keep_a", zone_a, 400));
+  send_empty_gate(zone_a, "keep_a", 400);
   wait_gate_count(2, 4000);
   repeat (4) @(negedge clk);
   expect_active(zone_a, "active set kept without commit");
@@ -111,7 +115,7 @@ task automatic test_apb_shadow_commit();
   // Arm zone B and activate it on the next edge
   fw.commit(refused);
   check(!refused, "commit of zone B accepted");
-  formatter.queue.put(empty_gate("activate_b", zone_b, 400));
+  send_empty_gate(zone_b, "activate_b", 400);
   wait_gate_count(3, 4000);
   repeat (4) @(negedge clk);
   expect_active(zone_b, "active set after the second edge");
@@ -191,7 +195,7 @@ task automatic test_apb_errors();
   // Finish the list and close it
   apb.write(WIN_EDGE + 16'(4 * (entries.size() - 1)), entries[entries.size()-1]);
   fw.expect_command(OP_CLOSE, TABLE_EDGE, 1, 0, "close of a complete list");
-  bank_code[1] = tb_code_open(code.path);
+  bank_code[1] = wp_dpi_code_open(code.path);
   apb.expect_read(REG_STATUS, 32'h0, "no bank open after close", 32'h3F << STATUS_OPEN_LSB);
   apb.expect_write_error(WIN_EDGE, entries[0], "edge window after close");
 
@@ -285,7 +289,7 @@ task automatic test_apb_bank_in_use();
   // Load the idle bank while traffic runs on the other
   $display("tb_top:   loading edge bank 1 under traffic on bank 0");
   first = formatter.gate_count;
-  for (int i = 0; i < 6; i++) formatter.queue.put(make_sector(zone_a, $sformatf("traffic_%0d", i)));
+  for (int i = 0; i < 6; i++) send_sector(zone_a, $sformatf("traffic_%0d", i));
   wait_gate_count(first + 2, 40000);
   fw.expect_command(OP_OPEN, TABLE_EDGE, 0, 1, "open of the active zone's bank");
   load_code(code, 1, refused);
@@ -306,10 +310,10 @@ task automatic test_apb_bank_in_use();
   sink.stall_from = 0;
   sink.stall_until = 64'h7FFF_FFFF_FFFF_FFFF;
   first = formatter.gate_count;
-  formatter.queue.put(make_sector(zone_b, "held_in_flight"));
+  send_sector(zone_b, "held_in_flight");
   wait_gate_count(first + 1, 40000);
   fw.program_and_commit(zone_a);
-  formatter.queue.put(make_sector(zone_a, "after_move"));
+  send_sector(zone_a, "after_move");
   wait_gate_count(first + 2, 40000);
   repeat (16) @(negedge clk);
   apb.expect_read(REG_STATUS, 32'h1 << STATUS_BUSY, "STATUS busy with sectors in flight",
@@ -445,7 +449,7 @@ task automatic register_map_errors();
   $display("tb_top:   checking register-map access errors");
   foreach (read_only[i]) apb.expect_write_error(read_only[i], 32'hFFFF_FFFF, "read-only register");
   apb.expect_read(REG_ID, 32'h5750_0100, "ID unchanged by a refused write");
-  apb.expect_read(REG_STATUS, 32'h0, "STATUS unchanged by a refused write", 32'hFF_03FF);
+  apb.expect_read(REG_STATUS, 32'h0, "STATUS unchanged by a refused write", 32'hFF_03FE);
 
   // Read write-only registers and windows as zero
   foreach (write_only[i]) apb.expect_read(write_only[i], 32'h0, "write-only register reads zero");

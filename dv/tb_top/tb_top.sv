@@ -77,12 +77,16 @@ module tb_top;
     sink.ready_percent = 100;
     repeat (cycles) @(negedge clk);
     scoreboard.reset();
+    sink.stop_after_beats = -1;
+    sink.stopped = 0;
+    reset_cycle = bus.cycle + 1;
     bus.rst_n <= 1'b1;
   endtask
 
   // Wait until every gate has its packet
   task automatic drain(int max_cycles);
     int waited = 0;
+    tb_track_skip(256, 1, 0);
     while ((formatter.pending() > 0 || scoreboard.outstanding() > 0) && waited < max_cycles) begin
       @(negedge clk);
       waited++;
@@ -107,19 +111,59 @@ module tb_top;
     foreach (list[i]) apb.expect_read(list[i] + ACTIVE_OFFSET, reset_value(list[i]), what);
   endtask
 
-  // Settings of a 512-byte sector at 2.2 Gb/s
-  function automatic tb_zone default_zone();
+  // Settings of a 512-byte sector at 2.2 Gb/s on the PR(12321) target
+  function automatic tb_zone default_zone(real rate_gbps = 2.2);
     tb_zone zone = new();
+    zone.rate_gbps = rate_gbps;
     zone.size4k = 0;
     zone.nb = 16;
     zone.mb = 4;
     zone.coded = 4096;
-    zone.sync_pri = 16'hA3D2;
-    zone.sync_bak = 16'h5C8E;
-    zone.bak_off = 48;
-    zone.sync_win = 64;
-    zone.sync_tol = 1;
+    zone.scr_en = 1;
+    zone.scr_seed = 16'h2468;
+    zone.target = '{8, 16, 24, 16, 8};
+    zone.step = int'(2.4 / rate_gbps * 16384.0 + 0.5);
+    zone.dc_shift = 0;
+    zone.kp_acq = 7;
+    zone.ki_acq = 10;
+    zone.kp_trk = 8;
+    zone.ki_trk = 11;
+    zone.acq_len = 200;
+    zone.agc_tgt = 40;
+    zone.agc_shift = 4;
+    zone.eq_mu = 0;
+    zone.eq_freeze = 1;
+    foreach (zone.eq_tap[i]) zone.eq_tap[i] = 0;
+    zone.eq_tap[4] = 32;
+    zone.sync_pri = 16'hFCB3;
+    zone.sync_bak = 16'hD61F;
+    zone.start = 4'hF;
+    zone.pre_len = 128;
+    zone.sync_tol = 2;
+    zone.sync_win = 160;
+    zone.bak_off = 32;
     zone.lead = 700;
+    zone.pmem = 32;
+    zone.sdet = 8;
+    zone.sdec = 8;
+    zone.gbud = 4;
+    zone.lbud = 5;
+    foreach (zone.ddnp_pred[c]) begin
+      zone.ddnp_pred[c]   = 0;
+      zone.ddnp_weight[c] = 32;
+      zone.ddnp_bias[c]   = 0;
+    end
+    return zone;
+  endfunction
+
+  // Settings of a 4 KiB sector with the 96-block code
+  function automatic tb_zone zone_4k(real rate_gbps = 2.2);
+    tb_zone zone = default_zone(rate_gbps);
+    zone.size4k = 1;
+    zone.nb = 96;
+    zone.mb = 8;
+    zone.coded = 32768;
+    zone.lead = 2600;
     return zone;
   endfunction
 
@@ -139,16 +183,163 @@ module tb_top;
     code.entries(entries);
     $display("tb_top:   loading %s into edge bank %0d", code.path, bank);
     fw.load_table(TABLE_EDGE, bank, entries, code.param(), refused);
-    if (!refused) bank_code[bank] = tb_code_open(code.path);
+    if (!refused) begin
+      bank_code[bank] = wp_dpi_code_open(code.path);
+      code_nb[bank]   = code.nb;
+    end
   endtask
 
-  // Queue a gate carrying no sector
-  function automatic tb_sector empty_gate(string name, tb_zone zone, int cycles);
+  task automatic load_code_file(string path, int bank);
+    tb_code code = new();
+    bit refused;
+    void'(code.load(path));
+    load_code(code, bank, refused);
+    check(!refused, $sformatf("load of %s into edge bank %0d", path, bank));
+  endtask
+
+  // Open, write and close a codebook bank from a codebook file
+  task automatic load_codebook_file(string path, int bank);
+    logic [31:0] entries[$];
+    int handle = wp_dpi_codebook_open(path);
+    int info;
+    bit refused;
+    if (handle < 0) begin
+      fail($sformatf("cannot open codebook %s", path));
+      return;
+    end
+    info = wp_dpi_codebook_word(handle, -1);
+    for (int i = 0; i < (1 << (info & 15)); i++) entries.push_back(wp_dpi_codebook_word(handle, i));
+    $display("tb_top:   loading %s into codebook bank %0d", path, bank);
+    fw.load_table(TABLE_CODEBOOK, bank, entries, 0, refused);
+    check(!refused, $sformatf("load of %s into codebook bank %0d", path, bank));
+    if (!refused) bank_book[bank] = handle;
+  endtask
+
+  // Open, write and close a branch-table bank from a branch-table file
+  task automatic load_branch_file(string path, int bank);
+    logic [31:0] entries[$];
+    int handle = wp_dpi_branch_open(path);
+    bit refused;
+    if (handle < 0) begin
+      fail($sformatf("cannot open branch table %s", path));
+      return;
+    end
+    for (int p = 0; p < wp_dpi_branch_word(handle, -1); p++)
+      entries.push_back(wp_dpi_branch_word(handle, p));
+    $display("tb_top:   loading %s into branch bank %0d", path, bank);
+    fw.load_table(TABLE_BRANCH, bank, entries, 0, refused);
+    check(!refused, $sformatf("load of %s into branch bank %0d", path, bank));
+    if (!refused) bank_branch[bank] = handle;
+  endtask
+
+  // Track and sector builder state
+  int code_nb[2] = '{0, 0};
+  int hard_flips = 40;
+  longint reset_cycle = 0;
+  real track_ratio = 2.4 / 2.2;
+  int sector_seed = 0;
+  localparam int POSTAMBLE_BITS = 32;
+  localparam int GAP_CYCLES = 48;
+
+  // Open a channel and start playing it from the next cycle
+  task automatic open_track(real rate_gbps, int kind = CH_TANH, real density = 1.5,
+                            bit noiseless = 1, real snr_db = 30.0, real dc_frac = 0.0,
+                            real jitter_frac = 0.0, real freq_offset = 0.0, real phase = 0.0,
+                            int seed = 1);
+    track_ratio = 2.4 / rate_gbps;
+    if (tb_track_open(
+            kind,
+            density,
+            track_ratio,
+            snr_db,
+            dc_frac,
+            jitter_frac,
+            int'(noiseless),
+            freq_offset,
+            phase,
+            16.0,
+            seed
+        ) < 0)
+      fail("channel model refused the track settings");
+    formatter.start_track();
+    $display("tb_top:   track at %0.1f Gb/s, %s channel, density %0.2f, %s", rate_gbps,
+             kind == CH_TANH ? "tanh" : "Lorentzian", density, noiseless ? "noiseless" : $sformatf
+             ("SNR %0.1f dB", snr_db));
+  endtask
+
+  // Build a sector of random user data for a zone
+  function automatic tb_sector make_sector(tb_zone zone, string name, int pattern = 0);
     tb_sector sector = new(name, zone);
-    for (int i = 0; i < cycles; i++) sector.adc.push_back('0);
-    sector.gate_cycles = cycles;
-    sector.outcomes_allowed = 8'h0C;
+    int bits;
+    sector_seed++;
+    bits = tb_sector_build(
+        bank_code[zone.ebank],
+        zone.bc_en ? bank_book[zone.bc_bank] : -1,
+        zone.pper,
+        int'(zone.size4k),
+        int'(zone.scr_en),
+        int'(zone.scr_seed),
+        int'(zone.pre_en),
+        zone.pre_len,
+        int'(zone.sync_pri),
+        int'(zone.sync_bak),
+        zone.bak_off,
+        POSTAMBLE_BITS,
+        pattern,
+        sector_seed
+    );
+    if (bits <= 0) fail($sformatf("%s: the model could not build the sector", name));
+    sector.media_bits = bits;
+    sector.data = new[sector.beats()];
+    foreach (sector.data[i]) sector.data[i] = tb_user_beat(i);
     return sector;
+  endfunction
+
+  // Place the built sector on the track after the play position
+  function automatic void place_sector(tb_sector sector, int gap_cycles = GAP_CYCLES,
+                                       int align_bits = 0, real asperity = 0.0);
+    longint cursor_bits = longint'($ceil(real'(formatter.track_cycle + 64) * 4.0 / track_ratio));
+    longint first;
+    int gap_bits = int'($ceil(real'(gap_cycles) * 4.0 / track_ratio));
+    if (tb_track_bits() < cursor_bits) tb_track_skip(cursor_bits - tb_track_bits(), 1, sector_seed);
+
+    // Start on a repeat of the sample grid when asked
+    if (align_bits > 0 && (tb_track_bits() + gap_bits) % align_bits != 0)
+      tb_track_skip(align_bits - (tb_track_bits() + gap_bits) % align_bits, 1, sector_seed);
+    // Put an asperity in the middle of this sector only
+    void'(tb_track_set(CHP_TA_AMP, asperity));
+    if (asperity != 0.0) begin
+      void'(tb_track_set(CHP_TA_START, real'(tb_track_bits() + gap_bits + sector.media_bits / 2)));
+      void'(tb_track_set(CHP_TA_RISE, 20.0));
+      void'(tb_track_set(CHP_TA_DECAY, 200.0));
+    end
+    first = tb_track_add(gap_bits, sector_seed);
+    void'(tb_track_set(CHP_TA_AMP, 0.0));
+    sector.rise_cycle = (first + 3) / 4;
+    sector.fall_cycle = (tb_track_bit_sample(tb_track_bits()) + 3) / 4;
+    tb_track_skip(64, 1, sector_seed + 1);
+    formatter.add(sector);
+  endfunction
+
+  function automatic void send_sector(tb_zone zone, string name, bit exact = 0);
+    tb_sector sector = make_sector(zone, name);
+    sector.exact = exact;
+    place_sector(sector);
+  endfunction
+
+  // Raise a gate over a stretch of track with no preamble
+  function automatic void send_empty_gate(tb_zone zone, string name, int cycles);
+    tb_sector sector = new(name, zone);
+    longint   cursor_bits = longint'($ceil(real'(formatter.track_cycle + 64) * 4.0 / track_ratio));
+    longint   first;
+    if (tb_track_bits() < cursor_bits) tb_track_skip(cursor_bits - tb_track_bits(), 1, 7);
+    tb_track_skip(longint'($ceil(real'(GAP_CYCLES) * 4.0 / track_ratio)), 1, 9);
+    first = tb_track_bit_sample(tb_track_bits());
+    tb_track_skip(longint'($ceil(real'(cycles) * 4.0 / track_ratio)), 0, 0);
+    sector.rise_cycle = (first + 3) / 4;
+    sector.fall_cycle = (tb_track_bit_sample(tb_track_bits()) + 3) / 4;
+    sector.outcomes_allowed = 8'h04;
+    formatter.add(sector);
   endfunction
 
   // Compare the active set with a zone
@@ -164,72 +355,8 @@ module tb_top;
     foreach (list[i]) apb.expect_read(list[i], zone.word(list[i]), what);
   endtask
 
-  // Sector builder state
-  int bank_code[2] = '{-1, -1};
-  int sector_seed = 0;
-  localparam int GATE_TAIL_CYCLES = 256;
-  localparam int POSTAMBLE_BITS = 64;
-
-  // Build a noiseless sector of user data for a zone
-  function automatic tb_sector make_sector(tb_zone zone, string name, int pattern = 0);
-    tb_sector sector = new(name, zone);
-    int media_bits;
-    int words;
-    sector_seed++;
-    media_bits = tb_sector_build(
-        bank_code[zone.ebank],
-        zone.pper,
-        zone.size4k,
-        zone.scr_en,
-        zone.scr_seed,
-        zone.pre_en,
-        zone.pre_len,
-        zone.sync_pri,
-        zone.sync_bak,
-        zone.bak_off,
-        POSTAMBLE_BITS,
-        pattern,
-        sector_seed
-    );
-    if (media_bits <= 0) begin
-      fail($sformatf("%s: no code loaded in edge bank %0d for the sector builder", name, zone.ebank
-           ));
-      return empty_gate(name, zone, 400);
-    end
-    words = tb_render_ideal(
-        2.4 / zone.rate_gbps,
-        0.0,
-        zone.target[0],
-        zone.target[1],
-        zone.target[2],
-        zone.target[3],
-        zone.target[4],
-        3.0,
-        0
-    );
-    for (int i = 0; i < words; i++) sector.adc.push_back(tb_adc_word(i));
-
-    // Keep the gate up past the front-end latency
-    repeat (GATE_TAIL_CYCLES) sector.adc.push_back('0);
-    sector.gate_cycles = sector.adc.size();
-
-    // Expect the user data back with a clean status
-    sector.data = new[sector.beats()];
-    foreach (sector.data[i]) sector.data[i] = tb_user_beat(i);
-    sector.data_known = 1;
-    sector.outcomes_allowed = 8'h01;
-    sector.status_mask = '0;
-    sector.status_mask[`WP_TU_CUT_BIT] = 1'b1;
-    sector.status_mask[`WP_TU_BACKUP_BIT] = 1'b1;
-    sector.status_mask[`WP_TU_TA_BIT] = 1'b1;
-    sector.status_mask[`WP_TU_RETRY_BIT] = 1'b1;
-    sector.status_mask[`WP_TU_INVALID_BIT] = 1'b1;
-    sector.status_mask[`WP_TU_UNSAT_LSB+:`WP_TU_UNSAT_W] = '1;
-    sector.status_expected = '0;
-    return sector;
-  endfunction
-
   `include "tb_tests_apb.svh"
+  `include "tb_tests_read.svh"
 
   // Run one test by name
   task automatic dispatch(string name, output bit known);
@@ -240,13 +367,33 @@ module tb_top;
       "apb_errors": test_apb_errors();
       "apb_bank_in_use": test_apb_bank_in_use();
       "apb_reset_edges": test_apb_reset_edges();
+      "clean_2g2_512": test_clean_2g2_512();
+      "clean_2g2_4k": test_clean_2g2_4k();
+      "clean_1g5_512": test_clean_1g5_512();
+      "clean_0g9_512": test_clean_0g9_512();
+      "zone_change": test_zone_change();
+      "cut_pressure": test_cut_pressure();
+      "never_converge": test_never_converge();
+      "thermal_asperity": test_thermal_asperity();
+      "sync_marks": test_sync_marks();
+      "mark_last_window": test_mark_last_window();
+      "gate_drop": test_gate_drop();
+      "overrun": test_overrun();
+      "retry_hold": test_retry_hold();
+      "flush_beat_200": test_flush_beat_200();
+      "reset_traffic": test_reset_traffic();
+      "long_clean_0g9_4k": test_long_clean_0g9_4k();
+      "long_clean_1g5_4k": test_long_clean_1g5_4k();
+      "long_clean_eepr4": test_long_clean_eepr4();
+      "long_use_case_1": test_long_use_case_1();
+      "long_sync_statistic": test_long_sync_statistic();
       default: known = 0;
     endcase
   endtask
 
   function automatic int test_cycle_limit(string name);
-    if (name.substr(0, 4) == "long_") return 2_000_000;
-    return 400_000;
+    if (name.substr(0, 4) == "long_") return 3_000_000;
+    return 600_000;
   endfunction
 
   task automatic run_test(string name);
@@ -258,6 +405,7 @@ module tb_top;
     checks_failed = 0;
     $display("tb_top: test %s started", name);
     hard_reset();
+    open_track(2.2);
     started = bus.cycle;
     fork
       dispatch(name, known);
@@ -289,9 +437,30 @@ module tb_top;
         "apb_shadow_commit",
         "apb_errors",
         "apb_bank_in_use",
-        "apb_reset_edges"
+        "apb_reset_edges",
+        "clean_2g2_512",
+        "clean_2g2_4k",
+        "clean_1g5_512",
+        "clean_0g9_512",
+        "zone_change",
+        "cut_pressure",
+        "never_converge",
+        "thermal_asperity",
+        "sync_marks",
+        "mark_last_window",
+        "gate_drop",
+        "overrun",
+        "retry_hold",
+        "flush_beat_200",
+        "reset_traffic"
     };
-    string long_set[$] = '{};
+    string long_set[$] = '{
+        "long_clean_0g9_4k",
+        "long_clean_1g5_4k",
+        "long_clean_eepr4",
+        "long_use_case_1",
+        "long_sync_statistic"
+    };
     string item;
     int start = 0;
     list.delete();

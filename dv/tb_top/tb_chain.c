@@ -1,0 +1,451 @@
+/* Bench channel, front-end and replay glue */
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "../model/wp_model.h"
+
+/* Keep C linkage when the bench build compiles this file as C++ */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define TB_RECORDS 32
+#define TB_NRZ_MAX (WP_CW_BITS_MAX + 2048)
+#define TB_GAP_MAX 8192
+#define TB_LLR_SECTORS 16
+
+/* Sector being built */
+static unsigned char user_bits[WP_D_4K];
+static unsigned long long user_beats[WP_D_4K / 64];
+static unsigned char c_media[WP_CW_BITS_MAX];
+static char nrz[TB_NRZ_MAX];
+static int nrz_len;
+
+/* Track of back-to-back sectors through one channel */
+static int track = -1;
+static signed char *samples;
+static long long sample_count;
+static long long sample_cap;
+static long long bits_pushed;
+static double bit_period;
+
+/* Front-end model and its finished sectors */
+typedef struct {
+  int status, backup, ta, sync_err, beats, ordinal, primary_k;
+  char sample[WP_CW_BITS_MAX];
+  char erase[WP_CW_BITS_MAX];
+} tb_record_t;
+
+static int fe = -1;
+static int fe_cfg[WP_FC_COUNT];
+static int fe_out[WP_FO_COUNT];
+static tb_record_t records[TB_RECORDS];
+static tb_record_t current;
+static int record_count;
+static int delivering;
+
+/* Primary-mark search replayed on the model's decisions */
+static int search_gate;
+static int search_position;
+static int search_run;
+static int search_qualified;
+static unsigned int search_history;
+
+/* Device beats and first-pass LLRs, indexed by delivering sector */
+static char dut_sample[TB_LLR_SECTORS][WP_CW_BITS_MAX];
+static char dut_erase[TB_LLR_SECTORS][WP_CW_BITS_MAX];
+static int dut_beats[TB_LLR_SECTORS];
+static signed char dut_llr[TB_LLR_SECTORS][WP_CW_BITS_MAX];
+static unsigned char dut_llr_seen[TB_LLR_SECTORS][WP_CW_BITS_MAX];
+
+/* Expected result of the last replay */
+static unsigned long long expect_beats[WP_D_4K / 64];
+static char expect_llr[WP_CW_BITS_MAX];
+static int expect_status[WP_RS_COUNT];
+
+/* Draw user data and lay out one sector; returns the number of media bits */
+int tb_sector_build(int code_h, int book_h, int pper, int size4k, int scr_en, int scr_seed,
+                    int pre_en, int pre_len, int sync_pri, int sync_bak, int bak_off,
+                    int post_len, int pattern, int seed)
+{
+  wp_code_t code;
+  const wp_codebook_t *book = book_h >= 0 ? wp_codebook_of(book_h) : NULL;
+  int d = size4k ? WP_D_4K : WP_D_512;
+  unsigned int state = (unsigned int)seed * 2654435761u + 12345u;
+
+  if (wp_dpi_code_copy(code_h, &code) != 0) return -1;
+  if (book_h >= 0 && !book) return -1;
+  code.pper = pper;
+  for (int i = 0; i < d; i++) {
+    state = state * 1103515245u + 12345u;
+    user_bits[i] = pattern == 1 ? 0 : pattern == 2 ? 1 : (unsigned char)((state >> 16) & 1);
+  }
+  wp_pack_beats(user_bits, d, user_beats);
+  if (wp_write_codeword(&code, book, scr_en, scr_seed, user_bits, d, c_media) < 0) return -1;
+  nrz_len = wp_sector_nrz(pre_len, sync_pri, sync_bak, bak_off, (const char *)c_media,
+                          code.nb * WP_Z, pre_en, post_len, nrz);
+  return nrz_len;
+}
+
+long long tb_user_beat(int i)
+{
+  return (long long)user_beats[i];
+}
+
+int tb_nrz_bit(int i)
+{
+  return i >= 0 && i < nrz_len ? nrz[i] : 0;
+}
+
+/* Flip one media bit of the built sector, for damaged marks */
+void tb_sector_flip(int i)
+{
+  if (i >= 0 && i < nrz_len) nrz[i] ^= 1;
+}
+
+/* Open a channel for a new track */
+int tb_track_open(int kind, double density, double ratio, double snr_db, double dc_frac,
+                  double jitter_frac, int noiseless, double freq_offset, double phase,
+                  double adc_scale, int seed)
+{
+  if (track >= 0) wp_ch_close(track);
+  track = wp_ch_open((unsigned int)seed);
+  if (track < 0) return -1;
+  wp_ch_set(track, WP_CHP_KIND, kind);
+  wp_ch_set(track, WP_CHP_DENSITY, density);
+  wp_ch_set(track, WP_CHP_RATIO, ratio);
+  wp_ch_set(track, WP_CHP_SNR_DB, snr_db);
+  wp_ch_set(track, WP_CHP_DC_FRAC, dc_frac);
+  wp_ch_set(track, WP_CHP_JITTER_FRAC, jitter_frac);
+  wp_ch_set(track, WP_CHP_NOISELESS, noiseless);
+  wp_ch_set(track, WP_CHP_FREQ_OFFSET, freq_offset);
+  wp_ch_set(track, WP_CHP_PHASE, phase);
+  wp_ch_set(track, WP_CHP_ADC_SCALE, adc_scale);
+  bit_period = ratio * (1.0 + freq_offset);
+  sample_count = 0;
+  bits_pushed = 0;
+  return track;
+}
+
+int tb_track_set(int param, double value)
+{
+  return wp_ch_set(track, param, value);
+}
+
+/* Collect every sample the pushed bits determine */
+static void pull_samples(int drain)
+{
+  for (;;) {
+    int got;
+    if (sample_count + 65536 > sample_cap) {
+      sample_cap = sample_cap ? 2 * sample_cap : (1 << 20);
+      samples = (signed char *)realloc(samples, (size_t)sample_cap);
+    }
+    got = drain ? wp_ch_drain(track, (char *)&samples[sample_count], 65536)
+                : wp_ch_pull(track, (char *)&samples[sample_count], 65536);
+    if (got <= 0) break;
+    sample_count += got;
+  }
+}
+
+/* Push gap bits and the built sector; returns the sample index of the sector's first bit */
+long long tb_track_add(int gap_bits, int seed)
+{
+  static char gap[TB_GAP_MAX];
+  unsigned int state = (unsigned int)seed * 2246822519u + 7u;
+  long long first;
+
+  if (track < 0 || gap_bits > TB_GAP_MAX) return -1;
+  for (int i = 0; i < gap_bits; i++) {
+    state = state * 1103515245u + 12345u;
+    gap[i] = (char)((state >> 16) & 1);
+  }
+  if (gap_bits > 0) wp_ch_push(track, gap, gap_bits);
+  bits_pushed += gap_bits;
+  first = (long long)ceil((double)bits_pushed * bit_period);
+  wp_ch_push(track, nrz, nrz_len);
+  bits_pushed += nrz_len;
+  pull_samples(0);
+  return first;
+}
+
+/* Push idle bits, zeros or random, to move the track forward */
+void tb_track_skip(long long bits, int random_bits, int seed)
+{
+  static char idle[TB_GAP_MAX];
+  unsigned int state = (unsigned int)seed * 2246822519u + 11u;
+  if (track < 0) return;
+  while (bits > 0) {
+    int n = bits > TB_GAP_MAX ? TB_GAP_MAX : (int)bits;
+    for (int i = 0; i < n; i++) {
+      state = state * 1103515245u + 12345u;
+      idle[i] = random_bits ? (char)((state >> 16) & 1) : 0;
+    }
+    wp_ch_push(track, idle, n);
+    bits_pushed += n;
+    bits -= n;
+  }
+  pull_samples(0);
+}
+
+/* Sample index of a bit of the track */
+long long tb_track_bit_sample(long long bit)
+{
+  return (long long)ceil((double)bit * bit_period);
+}
+
+long long tb_track_bits(void)
+{
+  return bits_pushed;
+}
+
+/* Close the track with idle bits and take the remaining samples */
+void tb_track_finish(int idle_bits)
+{
+  static char idle[TB_GAP_MAX];
+  if (track < 0) return;
+  memset(idle, 0, sizeof(idle));
+  if (idle_bits > TB_GAP_MAX) idle_bits = TB_GAP_MAX;
+  wp_ch_push(track, idle, idle_bits);
+  bits_pushed += idle_bits;
+  pull_samples(1);
+}
+
+long long tb_track_samples(void)
+{
+  return sample_count;
+}
+
+/* ADC word of a cycle, zero past the end of the track */
+int tb_track_word(long long cycle)
+{
+  unsigned int word = 0;
+  for (int j = 0; j < 4; j++) {
+    long long i = 4 * cycle + j;
+    int v = i < sample_count ? samples[i] : 0;
+    word |= ((unsigned int)v & 0x3Fu) << (6 * j);
+  }
+  return (int)word;
+}
+
+/* Restart the front-end model as the device leaves reset */
+void tb_fe_reset(void)
+{
+  if (fe >= 0) wp_fe_close(fe);
+  fe = wp_fe_open();
+  memset(fe_cfg, 0, sizeof(fe_cfg));
+  memset(&current, 0, sizeof(current));
+  record_count = 0;
+  delivering = 0;
+  current.ordinal = -1;
+  memset(dut_beats, 0, sizeof(dut_beats));
+  memset(dut_llr_seen, 0, sizeof(dut_llr_seen));
+}
+
+/* Load the active front-end settings from the fe_cfg words */
+void tb_fe_config(const int *words)
+{
+  wp_fe_cfg_from_words((const unsigned int *)words, fe_cfg);
+}
+
+/* Run one cycle; returns the record id of a finished sector or -1 */
+int tb_fe_cycle(int adc_word, int rgate)
+{
+  int done = -1;
+  if (fe < 0) return -1;
+  wp_fe_cycle(fe, fe_cfg, adc_word, rgate, fe_out);
+
+  /* Find the position of the primary mark within its window */
+  if (fe_out[WP_FO_EQ_GATE] && !search_gate) {
+    search_position = 0;
+    search_run = 0;
+    search_qualified = -1;
+    search_history = 0;
+    current.primary_k = -1;
+  }
+  search_gate = fe_out[WP_FO_EQ_GATE];
+  if (fe_out[WP_FO_EQ_VALID] && fe_out[WP_FO_EQ_GATE]) {
+    for (int j = 0; j < 4; j++) {
+      unsigned int d = (unsigned int)(fe_out[WP_FO_EQ_DEC] >> j) & 1u;
+      int p = search_position++;
+      int like = p >= 2 && d != ((search_history >> 1) & 1u);
+      search_history = (search_history << 1) | d;
+      search_run = like ? search_run + 1 : 0;
+      if (search_qualified < 0 && (search_run >= (fe_cfg[WP_FC_PRE_LEN] >> 3) || (fe_cfg[WP_FC_PRE_LEN] >> 3) == 0))
+        search_qualified = p;
+      else if (search_qualified >= 0 && current.primary_k < 0) {
+        int k = p - search_qualified;
+        unsigned int diff = (search_history ^ (unsigned int)fe_cfg[WP_FC_SYNC_PRI]) & 0xFFFFu;
+        int mism = 0;
+        while (diff) {
+          mism += (int)(diff & 1u);
+          diff >>= 1;
+        }
+        if (k >= 1 && p >= 15 && mism <= fe_cfg[WP_FC_SYNC_TOL]) current.primary_k = k;
+      }
+    }
+  }
+
+  /* Collect codeword beats */
+  if (fe_out[WP_FO_BEAT_VALID]) {
+    int b = fe_out[WP_FO_BEAT_INDEX];
+    if (b == 0) current.ordinal = delivering++;
+    for (int j = 0; j < 4 && 4 * b + j < WP_CW_BITS_MAX; j++) {
+      current.sample[4 * b + j] = (char)fe_out[WP_FO_BEAT_DATA0 + j];
+      current.erase[4 * b + j] = (char)((fe_out[WP_FO_BEAT_ERASE] >> j) & 1);
+    }
+    current.beats = b + 1;
+  }
+
+  /* Close the sector on its done pulse */
+  if (fe_out[WP_FO_DONE_VALID]) {
+    tb_record_t *r = &records[record_count % TB_RECORDS];
+    current.status = fe_out[WP_FO_DONE_STATUS];
+    current.backup = fe_out[WP_FO_DONE_BACKUP];
+    current.ta = fe_out[WP_FO_DONE_TA];
+    current.sync_err = fe_out[WP_FO_SYNC_ERR];
+    memcpy(r, &current, sizeof(*r));
+    memset(&current, 0, sizeof(current));
+    current.ordinal = -1;
+    current.primary_k = -1;
+    done = record_count++;
+  }
+  return done;
+}
+
+int tb_fe_out(int index)
+{
+  return index >= 0 && index < WP_FO_COUNT ? fe_out[index] : 0;
+}
+
+/* Field of a finished front-end sector: status, backup, ta, sync errors, beats, ordinal, primary k */
+int tb_record_field(int id, int what)
+{
+  const tb_record_t *r = &records[id % TB_RECORDS];
+  if (id < 0 || id >= record_count || id + TB_RECORDS < record_count) return -1;
+  switch (what) {
+    case 0: return r->status;
+    case 1: return r->backup;
+    case 2: return r->ta;
+    case 3: return r->sync_err;
+    case 4: return r->beats;
+    case 5: return r->ordinal;
+    default: return r->primary_k;
+  }
+}
+
+/* Device codeword beat seen at the buffer input */
+void tb_dut_beat(int ordinal, int index, int data, int erase)
+{
+  int s = ordinal % TB_LLR_SECTORS;
+  if (ordinal < 0 || index < 0 || 4 * index + 3 >= WP_CW_BITS_MAX) return;
+  if (index == 0) {
+    dut_beats[s] = 0;
+    memset(dut_llr_seen[s], 0, WP_CW_BITS_MAX);
+  }
+  for (int j = 0; j < 4; j++) {
+    dut_sample[s][4 * index + j] = (char)((data >> (8 * j)) & 0xFF);
+    dut_erase[s][4 * index + j] = (char)((erase >> j) & 1);
+  }
+  dut_beats[s] = index + 1;
+}
+
+/* Device first-pass LLR word, six bits per position */
+void tb_dut_llr(int ordinal, int word, const unsigned int *data)
+{
+  int s = ordinal % TB_LLR_SECTORS;
+  if (ordinal < 0 || word < 0 || 32 * word + 31 >= WP_CW_BITS_MAX) return;
+  for (int i = 0; i < 32; i++) {
+    int bit = 6 * i, w = bit / 32;
+    unsigned long long pair = data[w];
+    unsigned int v;
+    if (w + 1 < 6) pair |= (unsigned long long)data[w + 1] << 32;
+    v = (unsigned int)(pair >> (bit % 32)) & 0x3Fu;
+    dut_llr[s][32 * word + i] = (signed char)(v >= 32 ? (int)v - 64 : (int)v);
+    dut_llr_seen[s][32 * word + i] = 1;
+  }
+}
+
+/* Count device samples that differ from the model's, -1 if the beat counts differ */
+int tb_compare_beats(int id)
+{
+  const tb_record_t *r = &records[id % TB_RECORDS];
+  int s = r->ordinal % TB_LLR_SECTORS, bad = 0;
+  if (r->ordinal < 0) return 0;
+  if (dut_beats[s] != r->beats) return -1;
+  for (int i = 0; i < 4 * r->beats; i++) {
+    if (dut_sample[s][i] != r->sample[i] || dut_erase[s][i] != r->erase[i]) {
+      if (bad < 4)
+        printf("tb_top:     codeword bit %d: model sample %d erase %d, device sample %d erase %d\n", i,
+               r->sample[i], r->erase[i], dut_sample[s][i], dut_erase[s][i]);
+      bad++;
+    }
+  }
+  return bad;
+}
+
+/* Replay the back end on the device's own codeword samples */
+int tb_expect_device(int id, int code_h, int book_h, int bt_h, const int *bind, int scr_en,
+                     int scr_seed, int d, int lbud, int glob, int loc)
+{
+  unsigned int table[WP_BT_POS];
+  int cfg[WP_DC_COUNT];
+  const tb_record_t *r = &records[id % TB_RECORDS];
+  int s = r->ordinal % TB_LLR_SECTORS;
+
+  memset(expect_status, 0, sizeof(expect_status));
+  memset(expect_beats, 0, sizeof(expect_beats));
+  if (id < 0 || id >= record_count || r->ordinal < 0) return -1;
+  for (int p = 0; p < WP_BT_POS; p++) table[p] = bt_h >= 0 ? (unsigned int)wp_dpi_branch_word(bt_h, p) : 0;
+  wp_det_cfg_from_bind((const unsigned int *)bind, 1, bt_h >= 0 ? table : NULL, cfg);
+  return wp_dpi_replay(code_h, book_h, cfg, scr_en, scr_seed, d, lbud, glob, loc, dut_sample[s],
+                       dut_erase[s], (long long *)expect_beats, expect_llr, expect_status);
+}
+
+/* Replay a finished sector; bind holds the binding record as nine words */
+int tb_expect(int id, int code_h, int book_h, int bt_h, const int *bind, int scr_en, int scr_seed,
+              int d, int lbud, int glob, int loc)
+{
+  unsigned int table[WP_BT_POS];
+  int cfg[WP_DC_COUNT];
+  const tb_record_t *r = &records[id % TB_RECORDS];
+
+  memset(expect_status, 0, sizeof(expect_status));
+  memset(expect_beats, 0, sizeof(expect_beats));
+  if (id < 0 || id >= record_count) return -1;
+  for (int p = 0; p < WP_BT_POS; p++) table[p] = bt_h >= 0 ? (unsigned int)wp_dpi_branch_word(bt_h, p) : 0;
+  wp_det_cfg_from_bind((const unsigned int *)bind, 1, bt_h >= 0 ? table : NULL, cfg);
+  return wp_dpi_replay(code_h, book_h, cfg, scr_en, scr_seed, d, lbud, glob, loc, r->sample,
+                       r->erase, (long long *)expect_beats, expect_llr, expect_status);
+}
+
+long long tb_expect_beat(int i)
+{
+  return (long long)expect_beats[i];
+}
+
+int tb_expect_status(int field)
+{
+  return field >= 0 && field < WP_RS_COUNT ? expect_status[field] : -1;
+}
+
+/* Compare device first-pass LLRs with the last replay; returns mismatches, -1 if none seen */
+int tb_compare_llr(int id, int n, int *seen)
+{
+  const tb_record_t *r = &records[id % TB_RECORDS];
+  int s = r->ordinal % TB_LLR_SECTORS, bad = 0;
+  *seen = 0;
+  if (r->ordinal < 0) return 0;
+  for (int i = 0; i < n && i < WP_CW_BITS_MAX; i++) {
+    if (!dut_llr_seen[s][i]) continue;
+    (*seen)++;
+    if (dut_llr[s][i] != expect_llr[i]) bad++;
+  }
+  return bad;
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,492 @@
+// Read-path tests
+
+// Load the zone's code and make the zone active at the next gate
+task automatic setup_read(tb_zone zone);
+  if (bank_code[zone.ebank] < 0 || zone.nb != code_nb[zone.ebank])
+    load_code_file(zone.size4k ? "tests/cases/code_4k.code" : "tests/cases/code_512.code",
+                   zone.ebank);
+  fw.program_and_commit(zone);
+endtask
+
+// Send clean sectors and expect the written data back
+task automatic clean_run(real rate_gbps, bit size4k, int sectors, int kind = CH_TANH);
+  tb_zone zone = size4k ? zone_4k(rate_gbps) : default_zone(rate_gbps);
+  if (kind == CH_LORENTZ) zone.target = '{12, 24, 0, -24, -12};
+  open_track(rate_gbps, kind, kind == CH_TANH ? 1.5 : 2.5);
+  setup_read(zone);
+  for (int i = 0; i < sectors; i++) send_sector(zone, $sformatf("clean_%0d", i), 1);
+  drain(sectors * (size4k ? 60000 : 12000) + 20000);
+endtask
+
+task automatic test_clean_2g2_512();
+  clean_run(2.2, 0, 4);
+endtask
+
+task automatic test_clean_2g2_4k();
+  clean_run(2.2, 1, 2);
+endtask
+
+task automatic test_clean_1g5_512();
+  clean_run(1.5, 0, 1);
+endtask
+
+task automatic test_clean_0g9_512();
+  clean_run(0.9, 0, 1);
+endtask
+
+task automatic test_long_clean_0g9_4k();
+  clean_run(0.9, 1, 2);
+endtask
+
+task automatic test_long_clean_1g5_4k();
+  clean_run(1.5, 1, 2);
+endtask
+
+task automatic test_long_clean_eepr4();
+  clean_run(1.5, 0, 4, CH_LORENTZ);
+endtask
+
+// Change zones between sectors through the shadow set
+task automatic test_zone_change();
+  tb_zone zone_512 = default_zone(2.2);
+  tb_zone zone_big = zone_4k(2.2);
+  zone_big.ebank = 1;
+  open_track(2.2);
+  load_code_file("tests/cases/code_512.code", 0);
+  load_code_file("tests/cases/code_4k.code", 1);
+  for (int i = 0; i < 4; i++) begin
+    tb_zone zone = (i % 2 == 0) ? zone_512 : zone_big;
+    fw.program_and_commit(zone);
+    send_sector(zone, $sformatf("zone_%s_%0d", zone.size4k ? "4k" : "512", i), 1);
+    wait_gate_count(i + 1, 80000);
+  end
+  drain(200000);
+endtask
+
+// Flip media bits of the codeword so that decoding needs more iterations
+function automatic void damage_sector(tb_zone zone, int flips, int seed);
+  int offset = zone.pre_len + zone.bak_off + 16;
+  int n = zone.nb * `WP_Z;
+  int state = seed;
+  for (int i = 0; i < flips; i++) begin
+    state = state * 1103515245 + 12345;
+    tb_sector_flip(offset + int'((state >>> 8) & 32'h7FFF_FFFF) % n);
+  end
+endfunction
+
+function automatic void send_damaged(tb_zone zone, string name, int flips);
+  tb_sector sector = make_sector(zone, name);
+  damage_sector(zone, flips, sector_seed);
+  place_sector(sector);
+endfunction
+
+// Cuts happen only under buffer pressure
+function automatic void check_cuts(string what);
+  int cuts = 0;
+  foreach (scoreboard.done[i]) begin
+    tb_sector sector = scoreboard.done[i];
+    if (!sector.seen || !sector.status_seen[`WP_TU_CUT_BIT]) continue;
+    cuts++;
+  end
+  foreach (u_dut.u_tb_top_mon.cut_cycles[i]) begin
+    longint at = u_dut.u_tb_top_mon.cut_cycles[i];
+    bit lead_before = 0;
+    foreach (u_dut.u_tb_top_mon.lead_cycles[j]) begin
+      longint lead = u_dut.u_tb_top_mon.lead_cycles[j];
+      if (lead <= at && at - lead <= 8) lead_before = 1;
+    end
+    check(lead_before, $sformatf("%s: cut action at cycle %0d follows a lead point", what, at));
+    check(in_flight_at(at) >= `WP_SLOTS, $sformatf(
+          "%s: %0d sectors in flight at the cut of cycle %0d", what, in_flight_at(at), at));
+  end
+  $display("tb_top:   %s: %0d cut sectors, %0d cut actions", what, cuts,
+           u_dut.u_tb_top_mon.cut_cycles.size());
+endfunction
+
+// Sectors with a codeword whose packet had not started at a device cycle
+function automatic int in_flight_at(longint at);
+  int count = 0;
+  longint bus_cycle = at + reset_cycle;
+  foreach (scoreboard.done[i]) begin
+    tb_sector sector = scoreboard.done[i];
+    if (sector.gate_cycle <= bus_cycle && sector.first_cycle > bus_cycle && tb_record_field(
+            sector.record, REC_STATUS
+        ) == FE_OK)
+      count++;
+  end
+  return count;
+endfunction
+
+// Use case 1: back-to-back 4 KiB sectors with a hard sector every eighth
+task automatic test_long_use_case_1();
+  tb_zone zone = zone_4k(2.2);
+  int sectors = 16;
+  longint start;
+  real sector_time = 10105.0;
+  open_track(2.2, CH_TANH, 1.5, 0, 22.0, 0.10, 0.15);
+  setup_read(zone);
+  start = bus.cycle;
+  for (int i = 0; i < sectors; i++) begin
+    if (i % 8 == 3) send_damaged(zone, $sformatf("hard_%0d", i), hard_flips);
+    else send_sector(zone, $sformatf("uc1_%0d", i));
+  end
+  drain(sectors * 12000 + 80000);
+
+  // Report the hard sectors against the cut and the engine load
+  foreach (scoreboard.done[i]) begin
+    tb_sector sector = scoreboard.done[i];
+    if (sector.name.substr(0, 3) == "hard" && sector.seen) begin
+      real finish = real'(sector.last_cycle - sector.gate_cycle) / sector_time;
+      $display("tb_top:   %s: G %0d, finished %0.2f sector times after its gate, cut %0d",
+               sector.name, sector.status_seen[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W], finish,
+               sector.status_seen[`WP_TU_CUT_BIT]);
+      check(!sector.status_seen[`WP_TU_CUT_BIT], $sformatf("%s absorbed without a cut", sector.name
+            ));
+    end
+  end
+  report_utilization(bus.cycle - start);
+  check_cuts("use case 1");
+endtask
+
+task automatic report_utilization(longint cycles);
+  real detector = real'(u_dut.u_tb_top_mon.llr_words) * 32.0 / (real'(`WP_ENGINES) * real'(cycles));
+  real decoder = real'(u_dut.u_tb_top_mon.decode_cycles) / real'(cycles);
+  $display("tb_top:   detector utilization %0.1f%%, decoder utilization %0.1f%% over %0d cycles",
+           100.0 * detector, 100.0 * decoder, cycles);
+endtask
+
+// Force cuts with hard 512-byte sectors back to back
+task automatic test_cut_pressure();
+  tb_zone zone = default_zone(2.2);
+  zone.gbud = 7;
+  zone.lbud = 15;
+  zone.lead = 300;
+  open_track(2.2);
+  setup_read(zone);
+  for (int i = 0; i < 12; i++) send_damaged(zone, $sformatf("pressure_%0d", i), hard_flips * 2);
+  drain(400000);
+  check_cuts("cut under pressure");
+  check(u_dut.u_tb_top_mon.decode_cuts > 0, "a cut acted during a decode");
+  check(u_dut.u_tb_top_mon.cancel_cuts > 0, "a cut acted during a detector pass");
+endtask
+
+// A sector that never converges
+task automatic test_never_converge();
+  tb_zone   zone = default_zone(2.2);
+  tb_sector sector;
+  zone.gbud = 2;
+  zone.lbud = 3;
+  open_track(2.2);
+  setup_read(zone);
+  sector = make_sector(zone, "hopeless");
+  damage_sector(zone, 1200, 77);
+  sector.outcomes_allowed = 8'h02;
+  place_sector(sector);
+  send_sector(zone, "after_hopeless", 1);
+  drain(100000);
+  if (sector.seen) begin
+    check_eq("hopeless G at budget", sector.status_seen[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W], 2);
+    check_eq("hopeless L at budget", sector.status_seen[`WP_TU_LOC_LSB+:`WP_TU_LOC_W], 3);
+    check(sector.status_seen[`WP_TU_UNSAT_LSB+:`WP_TU_UNSAT_W] != 0, "hopeless unsatisfied checks");
+  end
+endtask
+
+// A thermal asperity in the middle of a sector
+task automatic test_thermal_asperity();
+  tb_zone   zone = default_zone(2.2);
+  tb_sector sector;
+  zone.ta_thr = 30;
+  zone.ta_ext = 16;
+  open_track(2.2);
+  setup_read(zone);
+  sector = make_sector(zone, "asperity");
+  place_sector(sector, GAP_CYCLES, 0, 1.5);
+  send_sector(zone, "after_asperity", 1);
+  drain(100000);
+  if (sector.seen) check(sector.status_seen[`WP_TU_TA_BIT], "TA flag set for the asperity sector");
+endtask
+
+// A missed primary mark found by the backup, and no mark at all
+task automatic test_sync_marks();
+  tb_zone zone = default_zone(2.2);
+  tb_sector sector;
+  int primary = zone.pre_len;
+  int backup = zone.pre_len + zone.bak_off;
+  open_track(2.2);
+  setup_read(zone);
+
+  // Damage the primary beyond the tolerance
+  sector = make_sector(zone, "backup_only");
+  for (int i = 0; i < 6; i++) tb_sector_flip(primary + 2 * i);
+  sector.exact = 1;
+  place_sector(sector);
+
+  // Damage both marks
+  sector = make_sector(zone, "no_mark");
+  for (int i = 0; i < 6; i++) begin
+    tb_sector_flip(primary + 2 * i);
+    tb_sector_flip(backup + 2 * i);
+  end
+  sector.outcomes_allowed = 8'h04;
+  place_sector(sector);
+  send_sector(zone, "after_marks", 1);
+  drain(100000);
+  foreach (scoreboard.done[i]) begin
+    if (scoreboard.done[i].name == "backup_only")
+      check(scoreboard.done[i].status_seen[`WP_TU_BACKUP_BIT], "backup flag for a missed primary");
+  end
+  apb.expect_read(REG_IRQ_STATUS, 32'h1 << `WP_IRQ_NOSYNC, "NOSYNC interrupt",
+                  32'h1 << `WP_IRQ_NOSYNC);
+endtask
+
+// The primary mark on the last position of its window
+task automatic test_mark_last_window();
+  tb_zone zone = default_zone(2.2);
+  tb_zone tight;
+  tb_sector probe;
+  tb_sector last;
+  int k;
+  open_track(2.2);
+  setup_read(zone);
+
+  // Measure where the mark lands with a wide window, after one sector to settle the gain
+  send_sector(zone, "window_settle");
+  probe = make_sector(zone, "window_probe");
+  place_sector(probe, 66, 11);
+  drain(40000);
+  k = tb_record_field(probe.record, REC_PRIMARY_K);
+  $display("tb_top:   primary mark ends %0d positions after qualification", k);
+  check(k > 0 && k < 256, "primary mark position measured on the model");
+
+  // Repeat the sector with the window ending on the mark
+  tight = zone.copy();
+  tight.sync_win = k;
+  fw.program_and_commit(tight);
+  last = make_sector(tight, "window_last");
+  last.exact = 1;
+  place_sector(last, 66, 11);
+  drain(40000);
+  check_eq("mark found on the last window position by the model", tb_record_field(
+           last.record, REC_PRIMARY_K), k);
+  if (last.seen)
+    check(!last.status_seen[`WP_TU_BACKUP_BIT], "primary mark used on the last position");
+endtask
+
+// The read gate dropped in the middle of a sector
+task automatic test_gate_drop();
+  tb_zone   zone = default_zone(2.2);
+  tb_sector sector;
+  open_track(2.2);
+  setup_read(zone);
+  sector = make_sector(zone, "dropped");
+  place_sector(sector);
+  sector.fall_cycle = (sector.rise_cycle + sector.fall_cycle) / 2;
+  sector.outcomes_allowed = 8'h08;
+  send_sector(zone, "after_drop", 1);
+  drain(60000);
+endtask
+
+// Long backpressure gives overruns that still leave in order
+task automatic test_overrun();
+  tb_zone zone = default_zone(2.2);
+  int first_gate;
+  open_track(2.2);
+  setup_read(zone);
+  apb.write(REG_IRQ_ENABLE, 32'h1 << `WP_IRQ_OVERRUN);
+  sink.stall_from  = bus.cycle;
+  sink.stall_until = bus.cycle + 40000;
+  for (int i = 0; i < 16; i++) begin
+    tb_sector sector = make_sector(zone, $sformatf("backlog_%0d", i));
+    sector.outcomes_allowed = 8'h13;
+    place_sector(sector);
+  end
+  drain(200000);
+  apb.expect_read(REG_IRQ_STATUS, 32'h1 << `WP_IRQ_OVERRUN, "OVERRUN interrupt",
+                  32'h1 << `WP_IRQ_OVERRUN);
+  first_gate = 0;
+  foreach (scoreboard.done[i]) begin
+    if (scoreboard.done[i].seen &&
+        scoreboard.done[i].status_seen[`WP_TU_OUT_LSB+:`WP_OUT_W] == OUT_OVERRUN)
+      first_gate++;
+  end
+  check(first_gate > 0, $sformatf("long backpressure gave overruns (%0d)", first_gate));
+endtask
+
+// Retry hold, a retry with new tuning and a release
+task automatic test_retry_hold();
+  tb_zone zone = default_zone(2.2);
+  tb_zone retry = default_zone(2.2);
+  tb_sector held;
+  tb_sector released;
+  logic [31:0] status;
+  zone.gbud  = 1;
+  zone.lbud  = 2;
+  retry.gbud = 4;
+  retry.lbud = 10;
+  retry.pmem = 48;
+  open_track(2.2);
+  setup_read(zone);
+  apb.write(REG_CTRL, 32'h1);
+  apb.write(REG_IRQ_ENABLE, 32'h1 << `WP_IRQ_HOLD);
+  fw.program_retry(retry);
+
+  // Hold a failing sector, then retry it with the retry set
+  held = make_sector(zone, "held_retry");
+  damage_sector(zone, 150, 5);
+  held.tune = retry;
+  place_sector(held);
+  wait_irq(50000);
+  apb.read(REG_STATUS, status);
+  check(status[STATUS_HELD], "STATUS shows the held sector");
+  check_eq("held sequence number", status[STATUS_SEQ_LSB+:8], held.seq);
+  fw.expect_command(OP_RETRY, 0, 0, 0, "retry of the held sector");
+  apb.write(REG_IRQ_STATUS, 32'h1 << `WP_IRQ_HOLD);
+  drain(100000);
+  if (held.seen) check(held.status_seen[`WP_TU_RETRY_BIT], "retry flag on the retried sector");
+
+  // Hold another and release it as failed
+  released = make_sector(zone, "held_release");
+  damage_sector(zone, 1200, 6);
+  released.outcomes_allowed = 8'h02;
+  place_sector(released);
+  wait_irq(50000);
+  fw.expect_command(OP_RELEASE, 0, 0, 0, "release of the held sector");
+  fw.expect_command(OP_RELEASE, 0, 0, 1, "second release with nothing held");
+  send_sector(zone, "after_release", 1);
+  drain(100000);
+endtask
+
+task automatic wait_irq(int max_cycles);
+  int waited = 0;
+  while (bus.irq !== 1'b1 && waited < max_cycles) begin
+    @(negedge clk);
+    waited++;
+  end
+  check(bus.irq === 1'b1, $sformatf("interrupt within %0d cycles", max_cycles));
+endtask
+
+// Flush at beat 200 of a packet with TREADY low
+task automatic test_flush_beat_200();
+  tb_zone zone = zone_4k(2.2);
+  tb_packet packet;
+  int beats = 0;
+  open_track(2.2);
+  setup_read(zone);
+  for (int i = 0; i < 3; i++) begin
+    tb_sector sector = make_sector(zone, $sformatf("flushed_%0d", i));
+    sector.outcomes_allowed = 8'h21;
+    place_sector(sector);
+  end
+
+  // Stop the sink after 200 beats of the first packet
+  sink.stop_after_beats = 200;
+  wait_stop(200000);
+  repeat (20) @(negedge clk);
+  check(bus.m_axis_tvalid === 1'b1, "packet waiting with TREADY low at beat 200");
+  apb.write(REG_CTRL, 32'h2);
+  repeat (20) @(negedge clk);
+  sink.stop_after_beats = -1;
+  sink.stall_from = -1;
+  drain(200000);
+  apb.expect_read(REG_IRQ_STATUS, 32'h1 << `WP_IRQ_FLUSH, "FLUSH interrupt",
+                  32'h1 << `WP_IRQ_FLUSH);
+  foreach (scoreboard.done[i]) begin
+    tb_sector sector = scoreboard.done[i];
+    if (!sector.seen) continue;
+    check_eq($sformatf("%s outcome after the flush", sector.name),
+             sector.status_seen[`WP_TU_OUT_LSB+:`WP_OUT_W], OUT_FLUSHED);
+    if (i == 0) check_flushed_tail(sector, 200);
+  end
+
+  // Show that later sectors are unharmed
+  send_sector(zone, "after_flush", 1);
+  drain(80000);
+endtask
+
+task automatic wait_stop(int max_cycles);
+  int waited = 0;
+  while (sink.stopped == 0 && waited < max_cycles) begin
+    @(negedge clk);
+    waited++;
+  end
+  check(sink.stopped != 0, "sink reached beat 200");
+endtask
+
+function automatic void check_flushed_tail(tb_sector sector, int from);
+  int bad = 0;
+  foreach (sector.data_seen[i]) if (i >= from + 1 && sector.data_seen[i] !== 64'h0) bad++;
+  check(bad == 0, $sformatf("%s zero data after the flush (%0d beats nonzero)", sector.name, bad));
+endfunction
+
+// Hard reset under traffic, with an access in the first cycle after it
+task automatic test_reset_traffic();
+  tb_zone zone = default_zone(2.2);
+  logic [31:0] data;
+  bit error;
+  bit done;
+  open_track(2.2);
+  setup_read(zone);
+  for (int i = 0; i < 4; i++) send_sector(zone, $sformatf("before_reset_%0d", i));
+  wait_gate_count(3, 40000);
+
+  // Reset the device alone and read in the first cycle after
+  $display("tb_top:   resetting under traffic");
+  @(negedge clk);
+  bus.rst_n <= 1'b0;
+  repeat (8) @(negedge clk);
+  formatter.reset();
+  scoreboard.reset();
+  reset_cycle = bus.cycle + 1;
+  bus.rst_n <= 1'b1;
+  apb.access(1'b0, REG_STATUS, 32'h0, data, error, done, 1);
+  check(done && !error, "STATUS read in the first cycle after reset");
+  check_eq("STATUS clear after reset under traffic", data, 32'h0);
+  check_eq("m_axis_tvalid low after reset", bus.m_axis_tvalid, 1'b0);
+
+  // Commit again and read on with the tables loaded before the reset
+  open_track(2.2);
+  fw.program_and_commit(zone);
+  for (int i = 0; i < 3; i++) send_sector(zone, $sformatf("after_reset_%0d", i), 1);
+  drain(60000);
+endtask
+
+// Sync-mark statistic over random phase and frequency offset
+task automatic test_long_sync_statistic();
+  tb_zone zone = default_zone(2.2);
+  int trials = 1000;
+  int first = 0;
+  real phase;
+  real offset;
+  load_code_file("tests/cases/code_512.code", 0);
+  for (int t = 0; t < trials; t++) begin
+    tb_sector sector;
+    phase  = real'($urandom_range(999)) / 1000.0;
+    offset = (real'($urandom_range(600)) - 300.0) / 100000.0;
+    open_track(2.2, CH_TANH, 1.5, 1, 30.0, 0.0, 0.0, offset, phase, t + 1);
+    if (t == 0) fw.program_and_commit(zone);
+    sector = make_sector(zone, $sformatf("trial_%0d", t));
+    place_sector(sector);
+
+    // End the gate soon after the codeword starts
+    sector.fall_cycle = sector.rise_cycle + 120;
+    sector.outcomes_allowed = 8'h0C;
+    drain(4000);
+    if (sector.seen && sector.status_seen[`WP_TU_OUT_LSB+:`WP_OUT_W] == OUT_TRUNC &&
+        !sector.status_seen[`WP_TU_BACKUP_BIT])
+      first++;
+    else
+      $display(
+          "tb_top:   sync miss in trial %0d: phase %0.3f, offset %0.4f%%, %s%s",
+          t,
+          phase,
+          100.0 * offset,
+          sector.seen ? outcome_name(
+              sector.status_seen[`WP_TU_OUT_LSB+:`WP_OUT_W]
+          ) : "no packet",
+          sector.seen && sector.status_seen[`WP_TU_BACKUP_BIT] ? " from the backup" : ""
+      );
+    scoreboard.done.delete();
+  end
+  $display("tb_top:   mark found at its first opportunity in %0d of %0d trials", first, trials);
+  check(first * 100 >= trials * 99, "sync mark found first in at least 99% of trials");
+endtask
