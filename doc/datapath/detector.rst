@@ -365,3 +365,47 @@ disabled branch. It also fails on a seam conflict, an unstable read or write
 offer, more than two reads in flight or a word buffer overflow.
 ``wp_det_chk`` checks the job handshake, the cancel protocol, that windows go
 only to idle engines and the range of ``det_lowrel_inc``.
+
+The bench results below were measured with ``make bench-tb_sova`` (seed 1).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+     - Result
+   * - ``noiseless``, ``noiseless_precoder``
+     - Noiseless input decodes exactly, with and without the precoder
+     - pass, 0 mismatches
+   * - ``noisy_pmem16`` to ``noisy_pmem64``
+     - Path memories 16, 24, 40 and 64, prediction, erasures, a priori
+     - pass, 0 mismatches
+   * - ``noisy_pmem40_arriving``
+     - Windows start as sample words arrive
+     - pass
+   * - ``mtr_parity_split``, ``mtr_low_snr``
+     - MTR table with parity blocks splitting codewords
+     - pass, decisions obey the table
+   * - ``seam_case``
+     - A sector (search seed 1002) in which windows decided on their own
+       join into a forbidden run at bit 514
+     - pass, the seam rule removes it
+   * - ``concurrent_slot0`` to ``2``
+     - Three jobs of 9, 3 and 7 windows offered out of age order
+     - pass
+   * - ``reservation_holds``, ``reservation_release``
+     - No read for a newer slot while the estimate exceeds ``res_cycles``
+     - pass
+   * - ``cancel``, ``cancel_idle``, ``after_cancel``
+     - One cancel done per cancel, no job done, the next job is clean
+     - pass
+   * - ``flush``, ``after_flush``
+     - No report after a flush, the next job is clean
+     - pass
+   * - ``pass_4k``
+     - A 96-block pass of 72 windows with an always-ready buffer
+     - 5,964 cycles against the budget of about 5,700
+
+The 4 KiB pass takes about 5% more than the dispatch budget, because the last
+window of each round of eight waits for the seam state of the first window of
+the next round. The bench fails the test above 6,270 cycles.
