@@ -336,13 +336,13 @@ reliability update.
    * - Measure
      - Result
    * - Worst path
-     - 1,231 ps
+     - 1,277 ps
    * - Worst setup slack at 1,667 ps
-     - +404 ps
+     - +360 ps
    * - Cells (flip-flops)
-     - 114,231 (12,828)
+     - 114,093 (12,828)
    * - Area (Yosys ``stat``)
-     - 12,227 um2
+     - 12,226 um2
 
 Neither run places or routes the design, so wire load and the buffer tree of
 the step enable are not in these figures.
