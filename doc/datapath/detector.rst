@@ -306,8 +306,9 @@ synthesized with Yosys and timed with OpenSTA against the ASAP7 RVT slow-corner
 libraries at a 1,667 ps clock. The emission mask ``s_keep`` is given an input
 delay of 400 ps to stand for the emission logic that drives it in the engine.
 The step enable is tied high in the slice, because its buffer tree is built in
-place and route. You repeat the run with ``syn/acs/run.sh``, which finds the
-libraries through ``FLOW_HOME`` and writes to ``build/det/acs``.
+place and route. You repeat the run with ``syn/acs/run.sh`` (or ``make acs-slice``), which
+finds the libraries through ``FLOW_HOME`` and writes its netlist and reports
+under the build folder.
 
 .. list-table::
    :header-rows: 1
