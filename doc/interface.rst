@@ -159,7 +159,9 @@ A sector on the media is written and read as follows.
      - any
      - Ignored by the read path.
 
-The read gate must rise before the preamble. The framer searches for the
+The read gate must rise while the first four preamble bits are on the head
+(preamble bits 0 to 3), because the timing and framing stages measure the
+preamble from the bits that follow. The framer searches for the
 primary mark within SYNC_WIN bit positions after the preamble has been
 qualified, and for the backup mark at its fixed offset. The codeword start is
 derived from whichever mark is found first, with the primary mark preferred.
