@@ -368,8 +368,7 @@ endtask
 // Flush at beat 200 of a packet with TREADY low
 task automatic test_flush_beat_200();
   tb_zone zone = zone_4k(2.2);
-  tb_packet packet;
-  int beats = 0;
+  longint flush_cycle;
   open_track(2.2);
   setup_read(zone);
   for (int i = 0; i < 3; i++) begin
@@ -383,6 +382,7 @@ task automatic test_flush_beat_200();
   wait_stop(200000);
   repeat (20) @(negedge clk);
   check(bus.m_axis_tvalid === 1'b1, "packet waiting with TREADY low at beat 200");
+  flush_cycle = bus.cycle;
   apb.write(REG_CTRL, 32'h2);
   repeat (20) @(negedge clk);
   sink.stop_after_beats = -1;
@@ -390,9 +390,11 @@ task automatic test_flush_beat_200();
   drain(200000);
   apb.expect_read(REG_IRQ_STATUS, 32'h1 << `WP_IRQ_FLUSH, "FLUSH interrupt",
                   32'h1 << `WP_IRQ_FLUSH);
+
+  // Expect every sector gated before the flush to leave flushed
   foreach (scoreboard.done[i]) begin
     tb_sector sector = scoreboard.done[i];
-    if (!sector.seen) continue;
+    if (!sector.seen || sector.gate_cycle >= flush_cycle) continue;
     check_eq($sformatf("%s outcome after the flush", sector.name),
              sector.status_seen[`WP_TU_OUT_LSB+:`WP_OUT_W], OUT_FLUSHED);
     if (i == 0) check_flushed_tail(sector, 200);
