@@ -223,13 +223,26 @@ task automatic test_hold_cut();
   failing = make_sector(zone, "held", 14.0);
   send(failing);
   wait_gates(1, 10_000);
+  expect_held(failing, "hold_cut");
   fw.program_and_commit(hard);
   for (int i = 0; i < 5; i++) send(make_sector(hard, $sformatf("hard_%0d", i), sigma));
-  expect_held(failing, "hold_cut");
   wait_gates(6, 20_000);
   repeat (12000) @(negedge clk);
   apb.write(REG_CTRL, 32'h0);
   command_expect(OP_RELEASE, 0, "RELEASE of the held sector");
+
+  // Release followers that failed while the hold was still enabled
+  for (
+      int round = 0; round < 40 && (plan.size() > 0 || framer_busy || gated.size() > 0); round++
+  ) begin
+    logic [31:0] status;
+    repeat (2000) @(negedge clk);
+    apb.read(REG_STATUS, status);
+    if (status[STATUS_HELD] === 1'b1 && by_seq[status[STATUS_SEQ_LSB+:8]] != null) begin
+      held_ids.push_back(by_seq[status[STATUS_SEQ_LSB+:8]].id);
+      command_expect(OP_RELEASE, 0, "RELEASE of a follower held before the hold was disabled");
+    end
+  end
   drain(200_000);
   check(failing.status_seen[`WP_TU_CUT_BIT] === 1'b0, "held sector never cut");
   report_iterations("hold_cut", most);
