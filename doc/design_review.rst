@@ -28,14 +28,18 @@ plainly that nothing covers it yet.
        stops after its current local iteration, and a sector in a detector
        pass leaves with its last completed decode. Decisions move to the pool
        of six stores, so release is out of the cut path.
-     - No test covers it yet.
+     - ``tb_backend`` test ``cut_pressure`` and ``tb_top`` test
+       ``cut_pressure``. The top-level test fails its model comparison (see the
+       known issues).
    * - DR-2
      - high
      - With retry hold, the pressure rule could release a held sector that a
        later retry names. Long backpressure adds overrun entries without bound.
      - A held sector is never cut. RETRY or RELEASE without a held sector ends
        with PSLVERR. A run of overruns is a count on one order-queue entry.
-     - No test covers it yet.
+     - ``tb_backend`` tests ``overrun`` and ``hold_release``, ``tb_top`` tests
+       ``overrun`` and ``retry_hold``, and the ``queue`` proof of ``make
+       formal``.
    * - DR-3
      - medium
      - Retry settings through the zone shadow would also reach streaming
@@ -43,7 +47,7 @@ plainly that nothing covers it yet.
        would decode the held sector with the wrong code.
      - A separate retry register set holds the tuning fields and is bound at
        the command. The format fields keep the sector's binding.
-     - No test covers it yet.
+     - ``tb_backend`` test ``hold_retry`` and ``tb_top`` test ``retry_hold``.
    * - DR-4
      - medium
      - A gate rises while a table is half loaded, and its sector binds a torn
@@ -51,7 +55,8 @@ plainly that nothing covers it yet.
      - Two banks per table, named per zone and bound per sector. OPEN is
        refused while any sector or zone uses the bank, and a COMMIT naming an
        open bank is refused.
-     - No test covers it yet.
+     - ``tb_top`` test ``apb_bank_in_use``. The bank rules hold, and the test
+       fails only its front-end comparison.
    * - DR-5
      - medium
      - A flush at beat 200 with TREADY low drops TVALID without TLAST, so the
@@ -60,7 +65,8 @@ plainly that nothing covers it yet.
      - The flush completes the open packet to full length as flushed, and
        every other discarded sector leaves as a zero-payload flushed packet.
        Reset drops TVALID, and the receiver drops a partial packet.
-     - No test covers it yet.
+     - ``tb_backend`` test ``flush_200`` and ``tb_top`` test
+       ``flush_beat_200``.
    * - DR-6
      - high
      - A zone change between encoding and the write gate frames a sector with
@@ -80,21 +86,22 @@ plainly that nothing covers it yet.
      - A valid flag per inverse entry in flops, cleared at OPEN. A duplicate
        codeword is a load error. An invalid word decodes to zeros and is
        flagged.
-     - No test covers it yet.
+     - ``tb_backend`` test ``mtr_invalid``.
    * - DR-9
      - high
      - Later detector passes of a hard sector wait for engines that run newer
        windows, so it finishes at about 3.97 sector times against a cut at 4.
      - While the oldest sector decodes, an engine takes a newer window only if
        it ends before that decode could end with its full budget.
-     - No test covers it yet.
+     - ``tb_backend`` and ``tb_top`` test ``long_use_case_1`` (``make
+       test-long``).
    * - DR-10
      - medium
      - Interlock stalls depend on the loaded edge order, and a bad order gives
        about 4,400 cycles per global iteration instead of 2,600.
      - An edge-ordering rule in the specification, test codes that follow it,
        a stall metric, and budgets from measured figures.
-     - No test covers it yet.
+     - ``tb_ldpc`` test ``bad_order``, which prints the stall cycles per layer.
    * - DR-11
      - medium
      - The ACS loop with a modulo add followed by a compare has two carry
@@ -102,20 +109,21 @@ plainly that nothing covers it yet.
      - Decision from the sign of the summed differences through a 3:2
        compressor, valid flags, registered decisions, path memory one step
        behind, and a slice synthesis before the engine is written.
-     - No run covers it yet.
+     - ``make acs-slice``. The whole engine has not been synthesized yet.
    * - DR-12
      - low
      - Release cannot decode two codewords per cycle from a one-port inverse
        table.
      - One codeword per cycle is budgeted.
-     - No run covers it yet.
+     - No committed test measures the release rate yet.
    * - DR-13
      - medium
      - The rate-7/8 MTR code of the reference cannot be a block code under its
        own rule.
      - The tests build two 64-word codebooks by enumeration and load the exact
        branch exclusions.
-     - No test covers it yet.
+     - ``model_selftest`` codebook and branch-table checks, and the ``tb_sova``
+       MTR tests with the bound checker.
    * - DR-14
      - low
      - Full 4 KiB sectors at 0.9 Gb/s cost about 25 M simulated cycles.
@@ -129,7 +137,7 @@ plainly that nothing covers it yet.
        waits for a store. A retry of the held sector then deadlocks.
      - A decode starts only with a reserved decision store, and one store is
        kept for the head sector.
-     - No test covers it yet.
+     - ``tb_backend`` test ``hold_retry``.
    * - R-2
      - medium
      - A flush in the middle of an ``s_axis`` packet shifts the data of every
@@ -143,25 +151,30 @@ plainly that nothing covers it yet.
        next sector overruns and the cut condition stays false.
      - Cut when no working slot is free, cut the oldest sector that is not
        held, and release a sector cut for pressure without holding it.
-     - No test covers it yet.
+     - ``tb_backend`` test ``hold_cut`` and the ``held`` proof of ``make
+       formal``.
    * - R-4
      - high
      - Two independently decided windows can join into a sequence the branch
        table forbids at their seam.
      - The window decided second is constrained to the seam state of its
        neighbour.
-     - No test covers it yet.
+     - ``tb_sova`` test ``seam_case``.
    * - R-5
      - medium
      - Entries that take neither slot nor store overflow a bounded order
        queue, and merged overruns of different sector sizes share one length.
      - A nearly full queue counts as an overrun, and a change of sector size
        starts a new overrun entry.
-     - No test covers it yet.
+     - The ``queue`` proof of ``make formal``, which excludes a gate arriving
+       when a flush has just closed every entry of a full queue. That case
+       still loses the gate (see the known issues).
    * - R-6
      - medium
      - The next read gate changes front-end settings while the previous
        sector's tail is still in the pipeline.
      - The gate edge travels with the samples, and each stage takes its new
        settings when the edge reaches it.
-     - No test covers it yet.
+     - The ``wp_interp`` checker asserts the gate spacing, and ``tb_top`` test
+       ``zone_change`` changes zones between sectors. That test fails its model
+       comparison.
