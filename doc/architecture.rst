@@ -208,7 +208,8 @@ Budgets
      - One local iteration, final pass, front-end latency
    * - ACS loop
      - one 3:2 compressor, one add, one select
-     - Slice synthesis at the slow corner
+     - One 16-state slice measures 1,143 ps (slack +491 ps) at the slow corner
+       with ``make acs-slice``
    * - SRAM
      - about 4.3 Mbit
      - Slots, stores, APP, check messages, write buffers, tables

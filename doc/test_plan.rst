@@ -390,3 +390,30 @@ long test with ``+test=long``.
        detector and decoder utilization.
      - DR-9
      - long
+
+Planned write-path tests
+------------------------
+
+The write path is specified but not built. These cases are planned for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 55 20
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``write_flush_mid_packet``
+     - FLUSH after beat 200 of a 4 KiB ``s_axis`` packet. The remaining 312
+       beats are accepted and discarded up to their TLAST, and the next packet
+       starts a new sector whose data reads back exactly.
+     - R-2
+   * - ``write_zone_change``
+     - A zone change between a sector's first accepted beat and its write
+       gate. The sector is encoded and framed with the settings bound at its
+       first beat and reads back through the channel model.
+     - DR-6
+   * - ``write_gate_pull``
+     - The PHY pulls from the first cycle of back-to-back write gates without
+       a fault, and a gate dropped mid-sector discards only its own sector.
+     - DR-7
