@@ -10,14 +10,19 @@ JOBS         ?= $(shell nproc)
 TOP_F        := rtl/wp_top.f
 RTL_FILES    := $(shell sed -e 's/\#.*//' $(TOP_F))
 BENCHES      := model_selftest tb_ldpc tb_sova tb_timing tb_backend tb_top
-CI_BENCHES   ?= $(BENCHES)
+# The benches that compile all eight detector engines build too slowly for the
+# CI time budget, so CI runs the others and test-full runs every bench
+FULL_BENCHES := tb_sova tb_backend tb_top
+CI_BENCHES   ?= $(filter-out $(FULL_BENCHES),$(BENCHES))
 
+# Build run-once initialization code without optimization to save compile time
 VFLAGS_BENCH := --binary --timing --assert --x-assign unique --x-initial unique \
                 -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv/model -j $(JOBS) \
-                -CFLAGS "-O2 -Idv/model -I$(CURDIR)/dv/model" -LDFLAGS -lm
+                -CFLAGS "-Idv/model -I$(CURDIR)/dv/model" -LDFLAGS -lm \
+                -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0"
 SIM_ARGS     ?= +verilator+rand+reset+2 +verilator+seed+1
 
-.PHONY: all lint lint-verilator lint-slang elab test test-long model-selftest accuracy acs-slice formal \
+.PHONY: all lint lint-verilator lint-slang elab test test-full test-long model-selftest accuracy acs-slice formal \
         clean
 
 all: lint elab test
@@ -68,6 +73,10 @@ bench-%: build-% FORCE
 # All self-checking tests of the CI set
 test:
 	@python3 dv/run_tests.py --build $(BUILD) --benches "$(CI_BENCHES)" --known dv/known_failures.txt
+
+# Every bench, including those that hold the whole detector array
+test-full:
+	@python3 dv/run_tests.py --build $(BUILD) --benches "$(BENCHES)" --known dv/known_failures.txt
 
 # Longer runs kept out of CI
 test-long:
