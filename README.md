@@ -120,5 +120,5 @@ Design weaknesses found by review, proof or probe:
 - `wp_sova`, `wp_det`, `wp_sbuf` and `wp_ldpc_dec` have not been synthesized, and the whole top has not been synthesized or placed. In `wp_release` the duplicate-codeword check is a combinational input-to-output path that misses the unit's port budget by 352 ps.
 - The long runs (use case 1, the sync statistic, 4 KiB sectors at 0.9 and 1.5 Gb/s) have not been run, so the DR-9 finish time and the detector and decoder utilization are not measured.
 - The release rate (DR-12) is measured in no committed test.
-- The benches `tb_sova`, `tb_backend` and `tb_top` are not in CI. Each compiles all eight detector engines, and together their build exceeds CI's time limit, so they run under `make test-full`. Their results above come from runs of those benches during development, not from CI.
+- The benches `tb_sova`, `tb_backend` and `tb_top` are not in CI. Each compiles all eight detector engines, and building them takes far longer than CI's ten-minute aim, so they run under `make test-full`. Their results above come from runs of those benches during development, not from CI.
 - The unbounded forms of the order, slot, store and work proofs and the progress proof did not finish, so those properties hold only to the stated depths.
