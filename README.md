@@ -105,8 +105,9 @@ Failing tests:
 - `tb_top.reset_traffic`: the sector after a reset reports one local iteration where the model needs two.
 - `tb_top.mark_last_window`: the bench cannot place the mark on the last window position yet.
 - `tb_timing.bitexact`: `ip_zps_bit` is one handling cycle later than the model. `tb_timing.lock_noisy`: the loop settles away from the zero-phase-start phase in 10 of 24 noisy trials on the tanh channel.
-- `tb_backend.hold_cut` has a sequencing bug in the bench, and `tb_backend.mtr_invalid` fails in both device and model because the MTR zone settings are not settled.
+- `tb_backend.mtr_invalid` and `tb_backend.reset_traffic` fail in the full set because the bench can no longer open the code files after the earlier tests (a suspected file-handle leak in the bench). `reset_traffic` passed when run alone during development, and `mtr_invalid` has not yet been shown to decode an MTR sector.
 - `tb_backend`: an earlier build failed `noisy_512` and `cut_pressure` at seed 1 from the fourth sector on, and the rebuilt bench passes. A dependence on the random initial state has not been ruled out.
+- On this revision `make test-full` gave `tb_sova` 24 passed, 0 failed, and `tb_backend` 8 passed, 2 failed (`clean`, `noisy_512`, `cut_pressure`, `overrun`, `hold_release`, `hold_retry`, `hold_cut` and `flush_200` pass). `tb_top` was not re-run on the final revision. Its last development run passed 4 of the 5 register tests and none of the 15 read-path tests.
 
 Design weaknesses found by review, proof or probe:
 
