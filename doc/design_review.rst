@@ -86,7 +86,8 @@ plainly that nothing covers it yet.
      - A valid flag per inverse entry in flops, cleared at OPEN. A duplicate
        codeword is a load error. An invalid word decodes to zeros and is
        flagged.
-     - ``tb_backend`` test ``mtr_invalid``.
+     - ``tb_backend`` test ``mtr_invalid``, which still fails (see the known
+       issues).
    * - DR-9
      - high
      - Later detector passes of a hard sector wait for engines that run newer
