@@ -37,7 +37,7 @@ static int diff16(unsigned short a, unsigned short b)
 }
 
 /* Ideal sample of branch j */
-static int ideal(const int *cfg, int j)
+int wp_det_ideal(const int *cfg, int j)
 {
   int sum = 0, i;
 
@@ -47,13 +47,13 @@ static int ideal(const int *cfg, int j)
 }
 
 /* Label of a branch or path bit from the bit and its predecessor */
-static int label_of(const int *cfg, int bit, int before)
+int wp_det_label(const int *cfg, int bit, int before)
 {
   return cfg[WP_DC_PRE_EN] ? (bit ^ before) & 1 : bit & 1;
 }
 
 /* Systematic index of every media bit, -1 for parity */
-static void systematic_index(const int *cfg, int *sys)
+void wp_det_systematic_index(const int *cfg, int *sys)
 {
   int media_col[WP_NB_MAX], media_kind[WP_NB_MAX], b, r;
   int nb = cfg[WP_DC_NB];
@@ -65,7 +65,7 @@ static void systematic_index(const int *cfg, int *sys)
 }
 
 /* Enables of step k: all branches unless the five newest bits are coded */
-static unsigned int step_enables(const int *cfg, const int *sys, int k)
+unsigned int wp_det_step_enables(const int *cfg, const int *sys, int k)
 {
   int i;
 
@@ -82,11 +82,11 @@ static int branch_metric(const int *cfg, int j, int z, int y_now, int y_before, 
                          int apriori)
 {
   int set = j & 7, jp = (z << 4) | (j >> 1);
-  int e1 = y_now - ideal(cfg, j), e0 = y_before - ideal(cfg, jp);
+  int e1 = y_now - wp_det_ideal(cfg, j), e0 = y_before - wp_det_ideal(cfg, jp);
   int big = 32 * e1 - cfg[WP_DC_DDNP + 3 * set] * e0;
   int v = clamp(floor_shift(big * cfg[WP_DC_DDNP + 3 * set + 1], 9), -127, 127);
   int noise = erased ? 0 : ((v * v) >> 4) + cfg[WP_DC_DDNP + 3 * set + 2];
-  int u = label_of(cfg, j & 1, (j >> 1) & 1);
+  int u = wp_det_label(cfg, j & 1, (j >> 1) & 1);
 
   return u ? noise + 4 * apriori : noise;
 }
@@ -139,10 +139,10 @@ static void acs_step(const int *cfg, trellis_t *tr, unsigned int enables, const 
     /* Lower the reliability of bits whose labels differ between the candidates */
     if (va && vb) {
       for (m = 0; m <= depth; m++) {
-        int mine = label_of(cfg, next.bits[t][m], next.bits[t][m + 1]);
+        int mine = wp_det_label(cfg, next.bits[t][m], next.bits[t][m + 1]);
         int bit_other = m == 0 ? (t & 1) : tr->bits[other][m - 1];
         int before_other = tr->bits[other][m];
-        int theirs = label_of(cfg, bit_other, before_other);
+        int theirs = wp_det_label(cfg, bit_other, before_other);
         if (mine != theirs && next.rel[t][m] > dm)
           next.rel[t][m] = (unsigned char)dm;
       }
@@ -178,7 +178,7 @@ int wp_det_window(const int *cfg, const char *samples, const char *erase, const 
 
   if (depth < 16 || depth > 64 || out_first >= n || window < 0)
     return -1;
-  systematic_index(cfg, sys);
+  wp_det_systematic_index(cfg, sys);
 
   /* Start from START alone in window 0, from every state elsewhere */
   memset(&tr, 0, sizeof(tr));
@@ -202,7 +202,7 @@ int wp_det_window(const int *cfg, const char *samples, const char *erase, const 
       bm0[j] = branch_metric(cfg, j, 0, y_now, y_before, erase[k] & 1, apriori);
       bm1[j] = branch_metric(cfg, j, 1, y_now, y_before, erase[k] & 1, apriori);
     }
-    acs_step(cfg, &tr, step_enables(cfg, sys, k), bm0, bm1, depth);
+    acs_step(cfg, &tr, wp_det_step_enables(cfg, sys, k), bm0, bm1, depth);
 
     /* Emission rule */
     if (i >= emit_first) {
@@ -216,7 +216,7 @@ int wp_det_window(const int *cfg, const char *samples, const char *erase, const 
           tr.valid[t] = 0;
       best = best_state(&tr);
       if (i >= out_first) {
-        int lab = label_of(cfg, tr.bits[best][depth], tr.bits[best][depth + 1]);
+        int lab = wp_det_label(cfg, tr.bits[best][depth], tr.bits[best][depth + 1]);
         int apr_i = cfg[WP_DC_FIRST] ? 0 : wp_apriori((signed char)ext[i], cfg[WP_DC_SDEC]);
         llr_out[i] = output_llr(cfg, lab, tr.rel[best][depth], apr_i, erase[i] & 1);
         if (nrz_out)
@@ -239,7 +239,7 @@ int wp_det_window(const int *cfg, const char *samples, const char *erase, const 
   }
   for (m = depth - 1; m >= 0; m--) {
     int i = last - m;
-    int lab = label_of(cfg, tr.bits[sigma][m], tr.bits[sigma][m + 1]);
+    int lab = wp_det_label(cfg, tr.bits[sigma][m], tr.bits[sigma][m + 1]);
     int rel = tr.rel[sigma][m];
     int apr_i = cfg[WP_DC_FIRST] ? 0 : wp_apriori((signed char)ext[i], cfg[WP_DC_SDEC]);
     if (i < out_first)
@@ -247,7 +247,7 @@ int wp_det_window(const int *cfg, const char *samples, const char *erase, const 
     for (t = 0; t < STATES; t++) {
       if (t == sigma || !tr.valid[t])
         continue;
-      if (label_of(cfg, tr.bits[t][m], tr.bits[t][m + 1]) != lab) {
+      if (wp_det_label(cfg, tr.bits[t][m], tr.bits[t][m + 1]) != lab) {
         int gap = clamp(diff16(tr.metric[t], tr.metric[sigma]), 0, REL_MAX);
         if (gap < rel)
           rel = gap;

@@ -129,43 +129,6 @@ typedef struct {
   double rel[STATES][MEMORY_MAX];
 } float_trellis_t;
 
-static double ideal(const int *cfg, int j)
-{
-  int sum = 0, i;
-
-  for (i = 0; i < 5; i++)
-    sum += cfg[WP_DC_G0 + i] * (((j >> i) & 1) ? 1 : -1);
-  return (double)sum;
-}
-
-static int label_of(const int *cfg, int bit, int before)
-{
-  return cfg[WP_DC_PRE_EN] ? (bit ^ before) & 1 : bit & 1;
-}
-
-static void systematic_index(const int *cfg, int *sys)
-{
-  int media_col[WP_NB_MAX], media_kind[WP_NB_MAX], b, r;
-  int nb = cfg[WP_DC_NB];
-
-  wp_layout(nb, cfg[WP_DC_MB], cfg[WP_DC_PPER], media_col, media_kind);
-  for (b = 0; b < nb; b++)
-    for (r = 0; r < WP_Z; r++)
-      sys[b * WP_Z + r] = media_kind[b] == WP_BLOCK_SYS ? media_col[b] * WP_Z + r : -1;
-}
-
-static unsigned int step_enables(const int *cfg, const int *sys, int k)
-{
-  int i;
-
-  if (!cfg[WP_DC_BT_EN] || k < 4)
-    return 0xffffffffu;
-  for (i = 0; i < 5; i++)
-    if (sys[k - i] < 0 || sys[k - i] >= cfg[WP_DC_CODED])
-      return 0xffffffffu;
-  return (unsigned int)cfg[WP_DC_BT_TABLE + sys[k] % cfg[WP_DC_BT_LEN]];
-}
-
 double wp_float_apriori(double ext, int sdec)
 {
   return ext * sdec / 8.0;
@@ -176,11 +139,11 @@ static double branch_metric(const int *cfg, const double *ddnp, int j, int z, do
                             double y_before, int erased, double apriori)
 {
   int set = j & 7, jp = (z << 4) | (j >> 1);
-  double e1 = y_now - ideal(cfg, j), e0 = y_before - ideal(cfg, jp);
+  double e1 = y_now - (double)wp_det_ideal(cfg, j), e0 = y_before - (double)wp_det_ideal(cfg, jp);
   double v = (e1 - ddnp[3 * set] * e0) * ddnp[3 * set + 1] / 16.0;
   double noise = erased ? 0.0 : v * v / 16.0 + ddnp[3 * set + 2];
 
-  return label_of(cfg, j & 1, (j >> 1) & 1) ? noise + 4.0 * apriori : noise;
+  return wp_det_label(cfg, j & 1, (j >> 1) & 1) ? noise + 4.0 * apriori : noise;
 }
 
 static int best_state(const float_trellis_t *tr)
@@ -225,9 +188,9 @@ static void acs_step(const int *cfg, float_trellis_t *tr, unsigned int enables, 
     /* Lower the reliability of bits whose labels differ between the candidates */
     if (va && vb) {
       for (m = 0; m <= depth; m++) {
-        int mine = label_of(cfg, next.bits[t][m], next.bits[t][m + 1]);
+        int mine = wp_det_label(cfg, next.bits[t][m], next.bits[t][m + 1]);
         int bit_other = m == 0 ? (t & 1) : tr->bits[other][m - 1];
-        int theirs = label_of(cfg, bit_other, tr->bits[other][m]);
+        int theirs = wp_det_label(cfg, bit_other, tr->bits[other][m]);
         if (mine != theirs && next.rel[t][m] > dm)
           next.rel[t][m] = dm;
       }
@@ -260,7 +223,7 @@ static int float_window(const int *cfg, const double *ddnp, const double *sample
 
   if (depth < 16 || depth > 64 || out_first >= n || window < 0)
     return -1;
-  systematic_index(cfg, sys);
+  wp_det_systematic_index(cfg, sys);
 
   /* Start from START alone in window 0, from every state elsewhere */
   memset(&tr, 0, sizeof(tr));
@@ -282,7 +245,7 @@ static int float_window(const int *cfg, const double *ddnp, const double *sample
       bm0[j] = branch_metric(cfg, ddnp, j, 0, samples[k], y_before, erase[k] & 1, apriori);
       bm1[j] = branch_metric(cfg, ddnp, j, 1, samples[k], y_before, erase[k] & 1, apriori);
     }
-    acs_step(cfg, &tr, step_enables(cfg, sys, k), bm0, bm1, depth);
+    acs_step(cfg, &tr, wp_det_step_enables(cfg, sys, k), bm0, bm1, depth);
 
     /* Emission rule */
     if (i >= emit_first) {
@@ -296,7 +259,7 @@ static int float_window(const int *cfg, const double *ddnp, const double *sample
           tr.valid[t] = 0;
       best = best_state(&tr);
       if (i >= out_first) {
-        int lab = label_of(cfg, tr.bits[best][depth], tr.bits[best][depth + 1]);
+        int lab = wp_det_label(cfg, tr.bits[best][depth], tr.bits[best][depth + 1]);
         double apr_i = cfg[WP_DC_FIRST] ? 0.0 : wp_float_apriori(ext[i], cfg[WP_DC_SDEC]);
         llr_out[i] = output_llr(cfg, lab, tr.rel[best][depth], apr_i, erase[i] & 1);
         if (nrz_out)
@@ -317,7 +280,7 @@ static int float_window(const int *cfg, const double *ddnp, const double *sample
   }
   for (m = depth - 1; m >= 0; m--) {
     int i = last - m;
-    int lab = label_of(cfg, tr.bits[sigma][m], tr.bits[sigma][m + 1]);
+    int lab = wp_det_label(cfg, tr.bits[sigma][m], tr.bits[sigma][m + 1]);
     double rel = tr.rel[sigma][m];
     double apr_i;
     if (i < out_first)
@@ -326,7 +289,7 @@ static int float_window(const int *cfg, const double *ddnp, const double *sample
     for (t = 0; t < STATES; t++) {
       if (t == sigma || !tr.valid[t])
         continue;
-      if (label_of(cfg, tr.bits[t][m], tr.bits[t][m + 1]) != lab) {
+      if (wp_det_label(cfg, tr.bits[t][m], tr.bits[t][m + 1]) != lab) {
         double gap = tr.metric[t] - tr.metric[sigma];
         if (gap < 0.0)
           gap = 0.0;

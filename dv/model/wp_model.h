@@ -213,6 +213,14 @@ int wp_sector_nrz(int pre_len, int sync_pri, int sync_bak, int bak_off, const ch
 #define WP_DC_BT_TABLE 41
 #define WP_DC_COUNT 61
 
+/* Ideal sample of 5-bit branch pattern j under the settings' target */
+int wp_det_ideal(const int *cfg, int j);
+/* Branch or path label of a bit and its predecessor, with the precoder option */
+int wp_det_label(const int *cfg, int bit, int before);
+/* Systematic index of every media bit, -1 for parity */
+void wp_det_systematic_index(const int *cfg, int *sys);
+/* Branch enables of step k from the branch table, all ones where suspended */
+unsigned int wp_det_step_enables(const int *cfg, const int *sys, int k);
 /* One detector window over sector arrays (N bits); returns the seam conflict flag or -1 */
 int wp_det_window(const int *cfg, const char *samples, const char *erase, const char *ext,
                   int window, int sigma_in, char *llr_out, char *nrz_out, int *seam_out);
