@@ -60,27 +60,46 @@ module wp_ldpc_final #(
     end
   end
 
-  // Output queue, sized by the credits the load side holds
-  reg  [ENTRY_W-1:0] queue_reg     [0:DEPTH-1];
-  reg  [  PTR_W-1:0] write_ptr_reg;
-  reg  [  PTR_W-1:0] read_ptr_reg;
-  reg  [COUNT_W-1:0] count_reg;
-  reg                ext_sent_reg;
-  reg                dec_sent_reg;
-  wire [ENTRY_W-1:0] head;
-  wire               head_valid;
-  wire               ext_done;
-  wire               dec_done;
-  wire               pop;
+  // Output queue, sized by the credits the load side holds. The six entries are kept as
+  // separate flop rows because a few wide rows do not fill a RAM macro.
+  wire [DEPTH*ENTRY_W-1:0] entries;
+  reg  [        PTR_W-1:0] write_ptr_reg;
+  reg  [        PTR_W-1:0] read_ptr_reg;
+  reg  [      COUNT_W-1:0] count_reg;
+  reg                      ext_sent_reg;
+  reg                      dec_sent_reg;
+  reg  [      ENTRY_W-1:0] head;
+  wire                     head_valid;
+  wire                     ext_done;
+  wire                     dec_done;
+  wire                     pop;
 
-  assign head       = queue_reg[read_ptr_reg];
   assign head_valid = (count_reg != {COUNT_W{1'b0}});
   assign ext_done   = ext_sent_reg || m_ext_ready;
   assign dec_done   = dec_sent_reg || m_dec_ready;
   assign pop        = head_valid && ext_done && dec_done;
 
-  always @(posedge clk) begin
-    if (s_valid) queue_reg[write_ptr_reg] <= {s_block, hard_word, ext_word};
+  genvar entry;
+  generate
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
+      reg [ENTRY_W-1:0] entry_reg;
+
+      always @(posedge clk) begin
+        if (s_valid && write_ptr_reg == entry) entry_reg <= {s_block, hard_word, ext_word};
+      end
+
+      assign entries[entry*ENTRY_W+:ENTRY_W] = entry_reg;
+    end
+  endgenerate
+
+  // Select the head row
+  integer row;
+
+  always @* begin
+    head = {ENTRY_W{1'b0}};
+    for (row = 0; row < DEPTH; row = row + 1) begin
+      head = head | ({ENTRY_W{read_ptr_reg == row[PTR_W-1:0]}} & entries[row*ENTRY_W+:ENTRY_W]);
+    end
   end
 
   always @(posedge clk) begin
