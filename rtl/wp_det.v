@@ -42,194 +42,31 @@ module wp_det (
   localparam integer ENGINES = `WP_ENGINES;
   localparam integer JOBS = 4;
   localparam integer STATES = `WP_STATES;
-  localparam integer WORD_W = `WP_WORD_IDX_W + 1;
-  localparam [15:0] WINDOW_STRIDE = 16'd512;
-  localparam [15:0] WINDOW_SPAN = 16'd511;
-  localparam [15:0] WARMUP = 16'd32;
-  localparam [15:0] ESTIMATE_PAD = 16'd64;
-  localparam [1:0] THIRD_LAST = 2'd2;
-  localparam [15:0] THIRD_BITS = 16'd128;
-  localparam [6:0] LENGTH_MIN = `WP_PMEM_MIN;
-  localparam [6:0] LENGTH_MAX = `WP_PMEM_MAX;
-  localparam [2:0] STEPS_FIRST = 3'd3;
-  localparam [2:0] STEPS_NEXT = 3'd4;
 
   genvar e;
 
-  // Remainder of a third of a block by the table length
-  function automatic [`WP_BT_POS_W-1:0] third_remainder;
-    input [`WP_BT_POS_W-1:0] length;
-    begin
-      case (length)
-        5'd3, 5'd6, 5'd7, 5'd9, 5'd14, 5'd18: third_remainder = 5'd2;
-        5'd5: third_remainder = 5'd3;
-        5'd10, 5'd12, 5'd15, 5'd20: third_remainder = 5'd8;
-        5'd11: third_remainder = 5'd7;
-        5'd13: third_remainder = 5'd11;
-        5'd17: third_remainder = 5'd9;
-        5'd19: third_remainder = 5'd14;
-        default: third_remainder = 5'd0;
-      endcase
-    end
-  endfunction
-
-  // Job entries
-  reg  [        JOBS-1:0] job_valid_reg;
-  reg  [        JOBS-1:0] job_cancel_reg;
-  reg  [        JOBS-1:0] job_first_reg;
-  reg  [  `WP_SLOT_W-1:0] job_slot_reg          [   0:JOBS-1];
-  reg  [`WP_TU_SEQ_W-1:0] job_seq_reg           [   0:JOBS-1];
-  reg  [  `WP_BIND_W-1:0] job_bind_reg          [   0:JOBS-1];
-  reg  [             6:0] job_window_reg        [   0:JOBS-1];
-  reg  [             6:0] job_last_reg          [   0:JOBS-1];
-  reg  [            15:0] job_end_reg           [   0:JOBS-1];
-  reg  [             6:0] job_length_reg        [   0:JOBS-1];
-  reg  [             3:0] job_running_reg       [   0:JOBS-1];
-
-  // Next window of each job
-  reg  [            15:0] next_first_reg        [   0:JOBS-1];
-  reg  [            15:0] next_start_reg        [   0:JOBS-1];
-  reg  [            15:0] next_last_reg         [   0:JOBS-1];
-  reg  [      WORD_W-1:0] next_words_reg        [   0:JOBS-1];
-  reg  [            15:0] next_cycles_reg       [   0:JOBS-1];
-
-  // Layout cursor of each job
-  reg  [             1:0] cur_third_reg         [   0:JOBS-1];
-  reg  [        JOBS-1:0] cur_parity_reg;
-  reg  [    `WP_NB_W-1:0] cur_sys_count_reg     [   0:JOBS-1];
-  reg  [    `WP_MB_W-1:0] cur_par_count_reg     [   0:JOBS-1];
-  reg  [`WP_B_PPER_W-1:0] cur_run_reg           [   0:JOBS-1];
-  reg  [            15:0] cur_sys_index_reg     [   0:JOBS-1];
-  reg  [`WP_BT_POS_W-1:0] cur_position_reg      [   0:JOBS-1];
-  reg  [             2:0] cur_pending_reg       [   0:JOBS-1];
-
   // Engine bookkeeping
-  reg  [     ENGINES-1:0] eng_active_reg;
-  reg  [     ENGINES-1:0] eng_start_reg;
-  reg  [             1:0] eng_job_reg           [0:ENGINES-1];
-  reg  [             6:0] eng_window_reg        [0:ENGINES-1];
-  reg  [     ENGINES-1:0] eng_seam_valid_reg;
-  reg  [             3:0] eng_seam_state_reg    [0:ENGINES-1];
-  wire [     ENGINES-1:0] eng_busy;
-  wire [     ENGINES-1:0] eng_done;
-  wire [     ENGINES-1:0] eng_seam_valid;
-  wire [   4*ENGINES-1:0] eng_seam_state;
+  reg  [  ENGINES-1:0] eng_active_reg;
+  reg  [  ENGINES-1:0] eng_start_reg;
+  reg  [          1:0] eng_job_reg        [0:ENGINES-1];
+  reg  [          6:0] eng_window_reg     [0:ENGINES-1];
+  reg  [  ENGINES-1:0] eng_seam_valid_reg;
+  reg  [          3:0] eng_seam_state_reg [0:ENGINES-1];
+  wire [  ENGINES-1:0] eng_busy;
+  wire [  ENGINES-1:0] eng_done;
+  wire [  ENGINES-1:0] eng_seam_valid;
+  wire [4*ENGINES-1:0] eng_seam_state;
   /* verilator lint_off UNUSEDSIGNAL */
   // Observed by the bound checker only
-  wire [     ENGINES-1:0] eng_conflict;
+  wire [  ENGINES-1:0] eng_conflict;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [     ENGINES-1:0] eng_lowrel;
-  wire [     ENGINES-1:0] eng_discard;
-
-  // Shared window descriptor
-  reg  [  `WP_SLOT_W-1:0] desc_slot_reg;
-  reg  [            15:0] desc_first_reg;
-  reg  [            15:0] desc_start_reg;
-  reg  [            15:0] desc_last_reg;
-  reg                     desc_first_window_reg;
-  reg                     desc_last_window_reg;
-  reg                     desc_job_first_reg;
-  reg  [  `WP_BIND_W-1:0] desc_bind_reg;
-  reg  [             8:0] desc_offset_reg;
-  reg                     desc_parity_reg;
-  reg  [    `WP_NB_W-1:0] desc_sys_count_reg;
-  reg  [    `WP_MB_W-1:0] desc_par_count_reg;
-  reg  [`WP_B_PPER_W-1:0] desc_run_reg;
-  reg  [            15:0] desc_sys_index_reg;
-  reg  [`WP_BT_POS_W-1:0] desc_position_reg;
-
-  // Cancel and done reporting
-  reg                     cancel_pending_reg;
-  reg  [  `WP_SLOT_W-1:0] cancel_slot_reg;
-  reg                     cancel_done_reg;
-  reg                     done_valid_reg;
-  reg  [  `WP_SLOT_W-1:0] done_slot_reg;
-  reg  [             3:0] lowrel_reg;
-
-  // Age order of the jobs
-  reg  [        JOBS-1:0] older                 [   0:JOBS-1];
-
-  always @* begin : age_order
-    integer j;
-    integer k;
-
-    for (j = 0; j < JOBS; j = j + 1) begin
-      for (k = 0; k < JOBS; k = k + 1) begin
-        older[j][k] = (j == k) || (((job_seq_reg[k] - job_seq_reg[j]) & 8'h80) == 8'h00);
-      end
-    end
-  end
-
-  // Accept a job into a free entry
-  reg [JOBS-1:0] slot_taken;
-  reg [JOBS-1:0] free_entry;
-  reg [     1:0] free_index;
-  reg            free_any;
-
-  always @* begin : free_search
-    integer j;
-
-    slot_taken = {JOBS{1'b0}};
-    free_any   = 1'b0;
-    free_index = 2'd0;
-    free_entry = ~job_valid_reg;
-    for (j = 0; j < JOBS; j = j + 1) begin
-      slot_taken[j] = job_valid_reg[j] && (job_slot_reg[j] == job_slot);
-    end
-    for (j = JOBS - 1; j >= 0; j = j - 1) begin
-      if (free_entry[j]) begin
-        free_any   = 1'b1;
-        free_index = j[1:0];
-      end
-    end
-  end
-
-  assign job_ready = rst_n && !dp_flush && free_any && !(|slot_taken) &&
-      !(cancel_pending_reg && cancel_slot_reg == job_slot);
-
-  wire job_fire = job_valid && job_ready;
-
-  // Codeword geometry of the offered job
-  wire [`WP_NB_W-1:0] offer_nb = job_bind[`WP_B_NB_LSB+:`WP_NB_W];
-  wire [15:0] offer_end = {1'b0, offer_nb, 8'd0} + {2'b0, offer_nb, 7'd0} - 16'd1;
-  wire [6:0] offer_pmem = job_bind[`WP_B_PMEM_LSB+:7];
-  wire [6:0] offer_length = (offer_pmem < LENGTH_MIN) ? LENGTH_MIN :
-      (offer_pmem > LENGTH_MAX) ? LENGTH_MAX : offer_pmem;
-  wire [15:0] offer_last = (offer_end < WINDOW_SPAN) ? offer_end : WINDOW_SPAN;
-
-  // Find the oldest job with a window that may start
-  reg [JOBS-1:0] eligible;
-  reg [JOBS-1:0] pick;
-  reg [1:0] pick_index;
-  reg pick_any;
-
-  always @* begin : window_pick
-    integer j;
-
-    for (j = 0; j < JOBS; j = j + 1) begin
-      eligible[j] = job_valid_reg[j] && !job_cancel_reg[j] &&
-          (job_window_reg[j] <= job_last_reg[j]) && (cur_pending_reg[j] == 3'd0) &&
-          (slot_words[job_slot_reg[j]*WORD_W+:WORD_W] >= next_words_reg[j]) &&
-          (!res_active || (job_slot_reg[j] == res_slot) || (next_cycles_reg[j] <= res_cycles)) &&
-          !(cancel_pending_reg && (job_slot_reg[j] == cancel_slot_reg));
-    end
-    pick_any   = 1'b0;
-    pick_index = 2'd0;
-    for (j = 0; j < JOBS; j = j + 1) begin
-      pick[j] = eligible[j] && ((older[j] | ~eligible) == {JOBS{1'b1}});
-    end
-    for (j = JOBS - 1; j >= 0; j = j - 1) begin
-      if (pick[j]) begin
-        pick_any   = 1'b1;
-        pick_index = j[1:0];
-      end
-    end
-  end
+  wire [  ENGINES-1:0] eng_lowrel;
+  wire [  ENGINES-1:0] eng_discard;
 
   // Find a free engine
-  reg [  ENGINES-1:0] engine_free;
-  reg [`WP_ENG_W-1:0] free_engine;
-  reg                 free_engine_any;
+  reg  [  ENGINES-1:0] engine_free;
+  reg  [`WP_ENG_W-1:0] free_engine;
+  reg                  free_engine_any;
 
   always @* begin : engine_search
     integer k;
@@ -245,47 +82,9 @@ module wp_det (
     end
   end
 
-  wire dispatch = pick_any && free_engine_any && !dp_flush;
-
-  // Step the next window of the picked job
-  wire [15:0] picked_start = next_start_reg[pick_index];
-  wire [15:0] step_start = picked_start + WINDOW_STRIDE;
-  wire [15:0] step_first = step_start - WARMUP;
-  wire [15:0] step_span_end = step_start + WINDOW_SPAN;
-  wire [15:0] step_last = (job_end_reg[pick_index] < step_span_end) ? job_end_reg[pick_index] :
-      step_span_end;
-
-  // Jobs that have finished or drained after a cancel
-  reg [JOBS-1:0] complete;
-  reg [JOBS-1:0] drained;
-  reg [JOBS-1:0] report;
-  reg [1:0] report_index;
-  reg report_any;
-
-  always @* begin : report_pick
-    integer j;
-
-    for (j = 0; j < JOBS; j = j + 1) begin
-      complete[j] = job_valid_reg[j] && !job_cancel_reg[j] &&
-          (job_window_reg[j] > job_last_reg[j]) && (job_running_reg[j] == 4'd0) &&
-          !(cancel_pending_reg && (job_slot_reg[j] == cancel_slot_reg));
-      drained[j] = job_valid_reg[j] && job_cancel_reg[j] && (job_running_reg[j] == 4'd0);
-    end
-    report_any   = 1'b0;
-    report_index = 2'd0;
-    for (j = 0; j < JOBS; j = j + 1) begin
-      report[j] = complete[j] && ((older[j] | ~complete) == {JOBS{1'b1}});
-    end
-    for (j = JOBS - 1; j >= 0; j = j - 1) begin
-      if (report[j]) begin
-        report_any   = 1'b1;
-        report_index = j[1:0];
-      end
-    end
-  end
-
   // Count windows that finish per job
   reg [3:0] finishing[0:JOBS-1];
+  reg [15:0] finishing_count;
 
   always @* begin : finish_count
     integer j;
@@ -299,120 +98,72 @@ module wp_det (
           finishing[j] = finishing[j] + 4'd1;
         end
       end
+      finishing_count[4*j+:4] = finishing[j];
     end
   end
 
-  // Advance each cursor by a third of a block
-  wire [`WP_BT_POS_W-1:0] cursor_position_next [0:JOBS-1];
-  wire [        JOBS-1:0] cursor_parity_next;
-  wire [    `WP_NB_W-1:0] cursor_sys_count_next[0:JOBS-1];
-  wire [    `WP_MB_W-1:0] cursor_par_count_next[0:JOBS-1];
-  wire [`WP_B_PPER_W-1:0] cursor_run_next      [0:JOBS-1];
+  // Job table and window dispatch
+  wire                    dispatch;
+  wire [             1:0] dispatch_job;
+  wire [             6:0] dispatch_window;
+  wire [        JOBS-1:0] job_cancel;
+  wire [  `WP_SLOT_W-1:0] desc_slot;
+  wire [            15:0] desc_first;
+  wire [            15:0] desc_start;
+  wire [            15:0] desc_last;
+  wire                    desc_first_window;
+  wire                    desc_last_window;
+  wire                    desc_job_first;
+  wire [  `WP_BIND_W-1:0] desc_bind;
+  wire [             8:0] desc_offset;
+  wire                    desc_parity;
+  wire [    `WP_NB_W-1:0] desc_sys_count;
+  wire [    `WP_MB_W-1:0] desc_par_count;
+  wire [`WP_B_PPER_W-1:0] desc_run;
+  wire [            15:0] desc_sys_index;
+  wire [`WP_BT_POS_W-1:0] desc_position;
 
-  genvar c;
-  generate
-    for (c = 0; c < JOBS; c = c + 1) begin : g_cursor
-      wire [`WP_BT_POS_W-1:0] length = job_bind_reg[c][`WP_B_BT_LEN_LSB+:`WP_BT_POS_W];
-      wire [`WP_NB_W-1:0] nb = job_bind_reg[c][`WP_B_NB_LSB+:`WP_NB_W];
-      wire [`WP_MB_W-1:0] mb = job_bind_reg[c][`WP_B_MB_LSB+:`WP_MB_W];
-      wire [`WP_B_PPER_W-1:0] pper = job_bind_reg[c][`WP_B_PPER_LSB+:`WP_B_PPER_W];
-      wire [`WP_BT_POS_W:0] sum = {1'b0, cur_position_reg[c]} + {1'b0, third_remainder(length)};
-      wire [`WP_BT_POS_W-1:0] wrapped = sum[`WP_BT_POS_W-1:0] - length;
-      wire parity = cur_parity_reg[c];
-
-      assign cursor_position_next[c] = (sum >= {1'b0, length}) ? wrapped : sum[`WP_BT_POS_W-1:0];
-      assign cursor_sys_count_next[c] = cur_sys_count_reg[c] + {{(`WP_NB_W - 1) {1'b0}}, ~parity};
-      assign cursor_par_count_next[c] = cur_par_count_reg[c] + {{(`WP_MB_W - 1) {1'b0}}, parity};
-      assign cursor_run_next[c] = parity ? {`WP_B_PPER_W{1'b0}} :
-          cur_run_reg[c] + {{(`WP_B_PPER_W - 1) {1'b0}}, 1'b1};
-      assign cursor_parity_next[c] = (cursor_par_count_next[c] < mb) &&
-          ((cursor_sys_count_next[c] == nb - {3'd0, mb}) ||
-           ((pper != {`WP_B_PPER_W{1'b0}}) && (cursor_run_next[c] == pper)));
-    end
-  endgenerate
-
-  // Update the job entries
-  always @(posedge clk) begin : entry_state
-    integer j;
-
-    if (!rst_n || dp_flush) begin
-      job_valid_reg  <= {JOBS{1'b0}};
-      job_cancel_reg <= {JOBS{1'b0}};
-    end else begin
-      for (j = 0; j < JOBS; j = j + 1) begin
-        if (job_fire && free_index == j[1:0]) begin
-          job_valid_reg[j]  <= 1'b1;
-          job_cancel_reg[j] <= 1'b0;
-        end else if (report_any && report_index == j[1:0]) begin
-          job_valid_reg[j] <= 1'b0;
-        end else if (drained[j]) begin
-          job_valid_reg[j]  <= 1'b0;
-          job_cancel_reg[j] <= 1'b0;
-        end else if (cancel_pending_reg && job_valid_reg[j] && job_slot_reg[j] == cancel_slot_reg) begin
-          job_cancel_reg[j] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin : entry_fields
-    integer j;
-
-    for (j = 0; j < JOBS; j = j + 1) begin
-      if (job_fire && free_index == j[1:0]) begin
-        job_slot_reg[j]      <= job_slot;
-        job_seq_reg[j]       <= job_seq;
-        job_first_reg[j]     <= job_first;
-        job_bind_reg[j]      <= job_bind;
-        job_window_reg[j]    <= 7'd0;
-        job_last_reg[j]      <= offer_end[15:9];
-        job_end_reg[j]       <= offer_end;
-        job_length_reg[j]    <= offer_length;
-        job_running_reg[j]   <= 4'd0;
-        next_first_reg[j]    <= 16'd0;
-        next_start_reg[j]    <= 16'd0;
-        next_last_reg[j]     <= offer_last;
-        next_words_reg[j]    <= {1'b0, offer_last[15:5]} + 1'b1;
-        next_cycles_reg[j]   <= offer_last + 16'd1 + {9'd0, offer_length} + ESTIMATE_PAD;
-        cur_third_reg[j]     <= 2'd0;
-        cur_parity_reg[j]    <= 1'b0;
-        cur_sys_count_reg[j] <= {`WP_NB_W{1'b0}};
-        cur_par_count_reg[j] <= {`WP_MB_W{1'b0}};
-        cur_run_reg[j]       <= {`WP_B_PPER_W{1'b0}};
-        cur_sys_index_reg[j] <= 16'd0;
-        cur_position_reg[j]  <= {`WP_BT_POS_W{1'b0}};
-        cur_pending_reg[j]   <= 3'd0;
-      end else begin
-        job_running_reg[j] <= job_running_reg[j] - finishing[j] +
-            {3'd0, dispatch && pick_index == j[1:0]};
-        if (dispatch && pick_index == j[1:0]) begin
-          job_window_reg[j] <= job_window_reg[j] + 7'd1;
-          next_first_reg[j] <= step_first;
-          next_start_reg[j] <= step_start;
-          next_last_reg[j] <= step_last;
-          next_words_reg[j] <= {1'b0, step_last[15:5]} + 1'b1;
-          next_cycles_reg[j] <= step_last - step_first + 16'd1 + {9'd0, job_length_reg[j]} +
-              ESTIMATE_PAD;
-          cur_pending_reg[j] <= (job_window_reg[j] == 7'd0) ? STEPS_FIRST : STEPS_NEXT;
-        end else if (cur_pending_reg[j] != 3'd0) begin
-          cur_pending_reg[j] <= cur_pending_reg[j] - 3'd1;
-          if (!cur_parity_reg[j]) begin
-            cur_sys_index_reg[j] <= cur_sys_index_reg[j] + THIRD_BITS;
-            cur_position_reg[j]  <= cursor_position_next[j];
-          end
-          if (cur_third_reg[j] == THIRD_LAST) begin
-            cur_third_reg[j]     <= 2'd0;
-            cur_parity_reg[j]    <= cursor_parity_next[j];
-            cur_sys_count_reg[j] <= cursor_sys_count_next[j];
-            cur_par_count_reg[j] <= cursor_par_count_next[j];
-            cur_run_reg[j]       <= cursor_run_next[j];
-          end else begin
-            cur_third_reg[j] <= cur_third_reg[j] + 2'd1;
-          end
-        end
-      end
-    end
-  end
+  wp_det_jobs u_jobs (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .dp_flush         (dp_flush),
+      .job_valid        (job_valid),
+      .job_ready        (job_ready),
+      .job_slot         (job_slot),
+      .job_seq          (job_seq),
+      .job_first        (job_first),
+      .job_bind         (job_bind),
+      .slot_words       (slot_words),
+      .res_active       (res_active),
+      .res_slot         (res_slot),
+      .res_cycles       (res_cycles),
+      .det_cancel       (det_cancel),
+      .det_cancel_slot  (det_cancel_slot),
+      .det_cancel_done  (det_cancel_done),
+      .job_done_valid   (job_done_valid),
+      .job_done_slot    (job_done_slot),
+      .engine_free      (free_engine_any),
+      .finishing_count  (finishing_count),
+      .dispatch         (dispatch),
+      .dispatch_job     (dispatch_job),
+      .dispatch_window  (dispatch_window),
+      .job_cancel       (job_cancel),
+      .desc_slot        (desc_slot),
+      .desc_first       (desc_first),
+      .desc_start       (desc_start),
+      .desc_last        (desc_last),
+      .desc_first_window(desc_first_window),
+      .desc_last_window (desc_last_window),
+      .desc_job_first   (desc_job_first),
+      .desc_bind        (desc_bind),
+      .desc_offset      (desc_offset),
+      .desc_parity      (desc_parity),
+      .desc_sys_count   (desc_sys_count),
+      .desc_par_count   (desc_par_count),
+      .desc_run         (desc_run),
+      .desc_sys_index   (desc_sys_index),
+      .desc_position    (desc_position)
+  );
 
   // Hand the window to the free engine
   always @(posedge clk) begin
@@ -423,26 +174,6 @@ module wp_det (
       if (dispatch) begin
         eng_start_reg[free_engine] <= 1'b1;
       end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (dispatch) begin
-      desc_slot_reg         <= job_slot_reg[pick_index];
-      desc_first_reg        <= next_first_reg[pick_index];
-      desc_start_reg        <= next_start_reg[pick_index];
-      desc_last_reg         <= next_last_reg[pick_index];
-      desc_first_window_reg <= (job_window_reg[pick_index] == 7'd0);
-      desc_last_window_reg  <= (job_window_reg[pick_index] == job_last_reg[pick_index]);
-      desc_job_first_reg    <= job_first_reg[pick_index];
-      desc_bind_reg         <= job_bind_reg[pick_index];
-      desc_offset_reg       <= {cur_third_reg[pick_index], 7'd0};
-      desc_parity_reg       <= cur_parity_reg[pick_index];
-      desc_sys_count_reg    <= cur_sys_count_reg[pick_index];
-      desc_par_count_reg    <= cur_par_count_reg[pick_index];
-      desc_run_reg          <= cur_run_reg[pick_index];
-      desc_sys_index_reg    <= cur_sys_index_reg[pick_index];
-      desc_position_reg     <= cur_position_reg[pick_index];
     end
   end
 
@@ -468,8 +199,8 @@ module wp_det (
 
     for (k = 0; k < ENGINES; k = k + 1) begin
       if (dispatch && free_engine == k[`WP_ENG_W-1:0]) begin
-        eng_job_reg[k]    <= pick_index;
-        eng_window_reg[k] <= job_window_reg[pick_index];
+        eng_job_reg[k]    <= dispatch_job;
+        eng_window_reg[k] <= dispatch_window;
       end
     end
   end
@@ -521,54 +252,8 @@ module wp_det (
     end
   end
 
-  // Cancel requests
-  reg cancel_job_left;
-
-  always @* begin : cancel_search
-    integer j;
-
-    cancel_job_left = 1'b0;
-    for (j = 0; j < JOBS; j = j + 1) begin
-      if (job_valid_reg[j] && job_slot_reg[j] == cancel_slot_reg) begin
-        cancel_job_left = 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
-      cancel_pending_reg <= 1'b0;
-      cancel_done_reg    <= 1'b0;
-    end else begin
-      cancel_done_reg <= 1'b0;
-      if (det_cancel && !cancel_pending_reg) begin
-        cancel_pending_reg <= 1'b1;
-        cancel_slot_reg    <= det_cancel_slot;
-      end else if (cancel_pending_reg && !cancel_job_left) begin
-        cancel_pending_reg <= 1'b0;
-        cancel_done_reg    <= 1'b1;
-      end
-    end
-  end
-
-  assign det_cancel_done = cancel_done_reg;
-
-  // Report finished jobs
-  always @(posedge clk) begin
-    if (!rst_n || dp_flush) begin
-      done_valid_reg <= 1'b0;
-    end else begin
-      done_valid_reg <= report_any;
-      if (report_any) begin
-        done_slot_reg <= job_slot_reg[report_index];
-      end
-    end
-  end
-
-  assign job_done_valid = done_valid_reg;
-  assign job_done_slot  = done_slot_reg;
-
   // Count low-reliability LLRs
+  reg [3:0] lowrel_reg;
   reg [3:0] lowrel_sum;
 
   always @* begin : lowrel_count
@@ -614,7 +299,7 @@ module wp_det (
   // Engines
   generate
     for (e = 0; e < ENGINES; e = e + 1) begin : g_engine
-      assign eng_discard[e] = eng_active_reg[e] && job_cancel_reg[eng_job_reg[e]];
+      assign eng_discard[e] = eng_active_reg[e] && job_cancel[eng_job_reg[e]];
 
       wp_sova u_sova (
           .clk               (clk),
@@ -622,21 +307,21 @@ module wp_det (
           .dp_flush          (dp_flush),
           .discard           (eng_discard[e]),
           .s_start           (eng_start_reg[e]),
-          .s_slot            (desc_slot_reg),
-          .s_first_step      (desc_first_reg),
-          .s_out_start       (desc_start_reg),
-          .s_last_step       (desc_last_reg),
-          .s_first_window    (desc_first_window_reg),
-          .s_last_window     (desc_last_window_reg),
-          .s_job_first       (desc_job_first_reg),
-          .s_bind            (desc_bind_reg),
-          .s_cursor_offset   (desc_offset_reg),
-          .s_cursor_parity   (desc_parity_reg),
-          .s_cursor_sys_count(desc_sys_count_reg),
-          .s_cursor_par_count(desc_par_count_reg),
-          .s_cursor_run      (desc_run_reg),
-          .s_cursor_sys_index(desc_sys_index_reg),
-          .s_cursor_position (desc_position_reg),
+          .s_slot            (desc_slot),
+          .s_first_step      (desc_first),
+          .s_out_start       (desc_start),
+          .s_last_step       (desc_last),
+          .s_first_window    (desc_first_window),
+          .s_last_window     (desc_last_window),
+          .s_job_first       (desc_job_first),
+          .s_bind            (desc_bind),
+          .s_cursor_offset   (desc_offset),
+          .s_cursor_parity   (desc_parity),
+          .s_cursor_sys_count(desc_sys_count),
+          .s_cursor_par_count(desc_par_count),
+          .s_cursor_run      (desc_run),
+          .s_cursor_sys_index(desc_sys_index),
+          .s_cursor_position (desc_position),
           .m_busy            (eng_busy[e]),
           .m_done            (eng_done[e]),
           .m_seam_valid      (eng_seam_valid[e]),

@@ -36,10 +36,10 @@ module wp_sova (
     output wire                      m_table_bank,
     output wire [  `WP_BT_POS_W-1:0] m_table_position,
     input  wire [  2*`WP_STATES-1:0] s_table_data,
-    output reg                       m_rd_valid,
+    output wire                      m_rd_valid,
     input  wire                      s_rd_ready,
     output wire [    `WP_SLOT_W-1:0] m_rd_slot,
-    output reg  [`WP_WORD_IDX_W-1:0] m_rd_word,
+    output wire [`WP_WORD_IDX_W-1:0] m_rd_word,
     input  wire                      s_rsp_valid,
     input  wire [   `WP_DWORD_W-1:0] s_rsp_data,
     output wire                      m_wr_valid,
@@ -55,18 +55,11 @@ module wp_sova (
   localparam integer BM_W = 12;
   localparam integer REL_W = 8;
   localparam integer LLR_W = `WP_LLR_W;
-  localparam integer IN_DEPTH = 4;
-  localparam [2:0] IN_LIMIT = 3'd3;
-  localparam integer OUT_DEPTH = 4;
-  localparam integer RING = 128;
   localparam integer FLAG_W = 4;
   localparam integer SIDE_W = BRANCHES + FLAG_W;
-  localparam integer BLOCK_LAST = `WP_Z - 1;
   localparam [6:0] LENGTH_MIN = `WP_PMEM_MIN;
   localparam [6:0] LENGTH_MAX = `WP_PMEM_MAX;
   localparam [15:0] SEAM_BITS = 16'd4;
-  localparam [8:0] PRIME_JUMP = 9'd92;
-  localparam [2:0] RUN_FULL = 3'd5;
 
   localparam [2:0] ENG_IDLE = 3'd0;
   localparam [2:0] ENG_PRIME = 3'd1;
@@ -85,11 +78,7 @@ module wp_sova (
   reg last_window_reg;
   reg job_first_reg;
   reg [10:0] words_expected_reg;
-  reg [10:0] words_accepted_reg;
   reg [2:0] prime_count_reg;
-
-  reg [1:0] outstanding_reg;
-  reg [2:0] out_count_reg;
 
   // Binding fields
   reg [`WP_TARGET_W-1:0] target_reg;
@@ -97,83 +86,25 @@ module wp_sova (
   reg precode_reg;
   reg [3:0] start_state_reg;
   reg [6:0] pmem_reg;
-  reg [`WP_B_SCALE_W-1:0] sdet_reg;
   reg [`WP_B_SCALE_W-1:0] sdec_reg;
-  reg table_enable_reg;
   reg table_bank_reg;
-  reg [`WP_BT_POS_W-1:0] table_length_reg;
-  reg [15:0] coded_reg;
-  reg [`WP_NB_W-1:0] nb_reg;
-  reg [`WP_MB_W-1:0] mb_reg;
-  reg [`WP_B_PPER_W-1:0] pper_reg;
-
-  // Layout walk
-  reg [8:0] offset_reg;
-  reg parity_reg;
-  reg [`WP_NB_W-1:0] sys_count_reg;
-  reg [`WP_MB_W-1:0] par_count_reg;
-  reg [`WP_B_PPER_W-1:0] run_reg;
-  reg [15:0] sys_index_reg;
-  reg [`WP_BT_POS_W-1:0] position_reg;
-  reg [2:0] coded_run_reg;
 
   wire [6:0] start_length = (s_bind[`WP_B_PMEM_LSB+:7] < LENGTH_MIN) ? LENGTH_MIN :
       (s_bind[`WP_B_PMEM_LSB+:7] > LENGTH_MAX) ? LENGTH_MAX : s_bind[`WP_B_PMEM_LSB+:7];
 
-  // Remainder of the prime jump by the table length
-  function automatic [`WP_BT_POS_W-1:0] jump_remainder;
-    input [`WP_BT_POS_W-1:0] length;
-    begin
-      case (length)
-        5'd3, 5'd5, 5'd6, 5'd9, 5'd10, 5'd15, 5'd18: jump_remainder = 5'd2;
-        5'd7, 5'd13: jump_remainder = 5'd1;
-        5'd8, 5'd11: jump_remainder = 5'd4;
-        5'd12, 5'd14: jump_remainder = 5'd8;
-        5'd16, 5'd20: jump_remainder = 5'd12;
-        5'd17: jump_remainder = 5'd7;
-        5'd19: jump_remainder = 5'd16;
-        default: jump_remainder = 5'd0;
-      endcase
-    end
-  endfunction
-
   wire tracking = (state_reg == ENG_PRIME && prime_count_reg != 3'd0) || (state_reg == ENG_RUN);
   wire feeding = (state_reg == ENG_RUN);
+  wire start = (state_reg == ENG_IDLE) && s_start;
   wire advance;
-
-  // Classify the current bit
-  wire is_coded = ~parity_reg & (sys_index_reg < coded_reg);
-  wire [2:0] coded_run_next = is_coded ? ((coded_run_reg == RUN_FULL) ? RUN_FULL :
-      coded_run_reg + 3'd1) : 3'd0;
-  wire constrained = table_enable_reg & (coded_run_next == RUN_FULL);
-
-  // Step the layout walk by one bit
-  wire block_end = (offset_reg == BLOCK_LAST[8:0]);
-  wire [`WP_NB_W-1:0] sys_count_step = sys_count_reg + {{(`WP_NB_W - 1) {1'b0}}, ~parity_reg};
-  wire [`WP_MB_W-1:0] par_count_step = par_count_reg + {{(`WP_MB_W - 1) {1'b0}}, parity_reg};
-  wire [`WP_B_PPER_W-1:0] run_step = parity_reg ? {`WP_B_PPER_W{1'b0}} :
-      run_reg + {{(`WP_B_PPER_W - 1) {1'b0}}, 1'b1};
-  wire next_parity = (par_count_step < mb_reg) &&
-      ((sys_count_step == nb_reg - {3'd0, mb_reg}) ||
-       ((pper_reg != {`WP_B_PPER_W{1'b0}}) && (run_step == pper_reg)));
-  wire [`WP_BT_POS_W-1:0] position_inc = position_reg + {{(`WP_BT_POS_W - 1) {1'b0}}, 1'b1};
-  wire [`WP_BT_POS_W-1:0] position_step = parity_reg ? position_reg :
-      (position_inc == table_length_reg) ? {`WP_BT_POS_W{1'b0}} : position_inc;
-
-  // Jump from the cursor to four bits before the warm-up
-  wire [`WP_BT_POS_W:0] position_jump_sum = {1'b0, position_reg} + {1'b0, jump_remainder(
-      table_length_reg
-  )};
-  wire [`WP_BT_POS_W-1:0] position_jump_wrap = position_jump_sum[`WP_BT_POS_W-1:0] -
-      table_length_reg;
-  wire [`WP_BT_POS_W-1:0] position_jump = parity_reg ? position_reg :
-      (position_jump_sum >= {1'b0, table_length_reg}) ? position_jump_wrap :
-      position_jump_sum[`WP_BT_POS_W-1:0];
+  wire in_empty;
+  wire in_idle;
+  wire out_full;
+  wire out_empty;
+  wire [10:0] words_accepted;
 
   // Control
   wire flush_or_reset = !rst_n || dp_flush;
-  wire clear_pipes = dp_flush || (discard && state_reg != ENG_IDLE) ||
-      (state_reg == ENG_IDLE && s_start);
+  wire clear_pipes = dp_flush || (discard && state_reg != ENG_IDLE) || start;
 
   always @(posedge clk) begin
     if (flush_or_reset) begin
@@ -211,13 +142,13 @@ module wp_sova (
         ENG_TAIL: begin
           if (discard) begin
             state_reg <= ENG_DISCARD;
-          end else if (words_accepted_reg == words_expected_reg) begin
+          end else if (words_accepted == words_expected_reg) begin
             state_reg <= ENG_IDLE;
             m_done    <= 1'b1;
           end
         end
         ENG_DISCARD: begin
-          if (!m_rd_valid && outstanding_reg == 2'd0 && out_count_reg == 3'd0) begin
+          if (in_idle && out_empty) begin
             state_reg <= ENG_IDLE;
           end
         end
@@ -226,11 +157,11 @@ module wp_sova (
     end
   end
 
-  assign m_busy = (state_reg != ENG_IDLE) || (outstanding_reg != 2'd0);
+  assign m_busy = (state_reg != ENG_IDLE) || !in_idle;
 
   // Latch the window and its binding
   always @(posedge clk) begin
-    if (state_reg == ENG_IDLE && s_start) begin
+    if (start) begin
       slot_reg <= s_slot;
       last_step_reg <= s_last_step;
       first_window_reg <= s_first_window;
@@ -244,133 +175,74 @@ module wp_sova (
       precode_reg <= s_bind[`WP_B_PRE_EN_BIT];
       start_state_reg <= s_bind[`WP_B_START_LSB+:4];
       pmem_reg <= start_length;
-      sdet_reg <= s_bind[`WP_B_SDET_LSB+:`WP_B_SCALE_W];
       sdec_reg <= s_bind[`WP_B_SDEC_LSB+:`WP_B_SCALE_W];
-      table_enable_reg <= s_bind[`WP_B_BT_EN_BIT];
       table_bank_reg <= s_bind[`WP_B_BT_BANK_BIT];
-      table_length_reg <= s_bind[`WP_B_BT_LEN_LSB+:`WP_BT_POS_W];
-      coded_reg <= s_bind[`WP_B_CODED_LSB+:`WP_B_CODED_W];
-      nb_reg <= s_bind[`WP_B_NB_LSB+:`WP_NB_W];
-      mb_reg <= s_bind[`WP_B_MB_LSB+:`WP_MB_W];
-      pper_reg <= s_bind[`WP_B_PPER_LSB+:`WP_B_PPER_W];
+    end
+  end
+
+  // Count the steps
+  always @(posedge clk) begin
+    if (start) begin
+      step_reg <= s_first_step;
+    end else if (advance && feeding) begin
+      step_reg <= step_reg + 16'd1;
     end
   end
 
   // Walk the layout
-  always @(posedge clk) begin
-    if (state_reg == ENG_IDLE && s_start) begin
-      offset_reg    <= s_cursor_offset;
-      parity_reg    <= s_cursor_parity;
-      sys_count_reg <= s_cursor_sys_count;
-      par_count_reg <= s_cursor_par_count;
-      run_reg       <= s_cursor_run;
-      sys_index_reg <= s_cursor_sys_index;
-      position_reg  <= s_cursor_position;
-      coded_run_reg <= 3'd0;
-      step_reg      <= s_first_step;
-    end else if (advance && state_reg == ENG_PRIME && prime_count_reg == 3'd5) begin
-      offset_reg    <= offset_reg + PRIME_JUMP;
-      sys_index_reg <= sys_index_reg + (parity_reg ? 16'd0 : {7'd0, PRIME_JUMP});
-      position_reg  <= position_jump;
-    end else if (advance && tracking) begin
-      coded_run_reg <= coded_run_next;
-      sys_index_reg <= sys_index_reg + {15'd0, ~parity_reg};
-      position_reg  <= position_step;
-      if (block_end) begin
-        offset_reg    <= 9'd0;
-        parity_reg    <= next_parity;
-        sys_count_reg <= sys_count_step;
-        par_count_reg <= par_count_step;
-        run_reg       <= run_step;
-      end else begin
-        offset_reg <= offset_reg + 9'd1;
-      end
-      if (feeding) begin
-        step_reg <= step_reg + 16'd1;
-      end
-    end
-  end
+  wire constrained;
 
-  // Input word requests
-  reg [`WP_WORD_IDX_W-1:0] rd_last_reg;
-  reg [2:0] in_count_reg;
-  reg [1:0] in_head_reg;
-  reg [1:0] in_tail_reg;
-  reg [`WP_DWORD_W-1:0] in_word_reg[0:IN_DEPTH-1];
-  reg reading_reg;
+  wp_sova_walk u_walk (
+      .clk               (clk),
+      .s_start           (start),
+      .s_bind            (s_bind),
+      .s_cursor_offset   (s_cursor_offset),
+      .s_cursor_parity   (s_cursor_parity),
+      .s_cursor_sys_count(s_cursor_sys_count),
+      .s_cursor_par_count(s_cursor_par_count),
+      .s_cursor_run      (s_cursor_run),
+      .s_cursor_sys_index(s_cursor_sys_index),
+      .s_cursor_position (s_cursor_position),
+      .jump              (advance && state_reg == ENG_PRIME && prime_count_reg == 3'd5),
+      .step              (advance && tracking),
+      .m_constrained     (constrained),
+      .m_position        (m_table_position)
+  );
 
-  wire rd_fire = m_rd_valid & s_rd_ready;
-  wire in_pop;
-  wire [2:0] in_reserved = in_count_reg + {1'b0, outstanding_reg};
-  wire rd_issue = reading_reg && !m_rd_valid && (outstanding_reg != 2'd2) &&
-      (in_reserved < IN_LIMIT) && !discard;
-  // Keep answers only while the window reads, because answers to reads of an aborted window
-  // can still arrive after the engine has gone idle
-  wire rsp_keep = s_rsp_valid && (state_reg == ENG_PRIME || state_reg == ENG_RUN) && !dp_flush;
+  // Read the input words
+  wire feed = advance & feeding;
+  wire [4:0] lane = step_reg[4:0];
+  wire in_pop = feed & ((lane == 5'd31) | (step_reg == last_step_reg));
+  wire [`WP_DWORD_W-1:0] head_word;
 
   assign m_rd_slot = slot_reg;
 
-  always @(posedge clk) begin
-    if (flush_or_reset) begin
-      m_rd_valid  <= 1'b0;
-      reading_reg <= 1'b0;
-    end else begin
-      if (state_reg == ENG_IDLE && s_start) begin
-        reading_reg <= 1'b1;
-        m_rd_word   <= s_first_step[15:5];
-        rd_last_reg <= s_last_step[15:5];
-      end else if (discard) begin
-        reading_reg <= 1'b0;
-      end
-      if (rd_issue) begin
-        m_rd_valid <= 1'b1;
-      end else if (rd_fire) begin
-        m_rd_valid <= 1'b0;
-        m_rd_word  <= m_rd_word + 1'b1;
-        if (m_rd_word == rd_last_reg) begin
-          reading_reg <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Count reads in flight, which still answer after a flush
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      outstanding_reg <= 2'd0;
-    end else begin
-      outstanding_reg <= outstanding_reg + {1'b0, rd_fire} - {1'b0, s_rsp_valid};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (flush_or_reset || (discard && state_reg != ENG_IDLE) || (state_reg == ENG_DISCARD) ||
-        (state_reg == ENG_IDLE && s_start)) begin
-      in_count_reg <= 3'd0;
-      in_head_reg  <= 2'd0;
-      in_tail_reg  <= 2'd0;
-    end else begin
-      if (rsp_keep) begin
-        in_word_reg[in_tail_reg] <= s_rsp_data;
-        in_tail_reg              <= in_tail_reg + 2'd1;
-      end
-      if (in_pop) begin
-        in_head_reg <= in_head_reg + 2'd1;
-      end
-      in_count_reg <= in_count_reg + {2'd0, rsp_keep} - {2'd0, in_pop};
-    end
-  end
+  wp_sova_in u_in (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .dp_flush    (dp_flush),
+      .discard     (discard),
+      .s_start     (start),
+      .s_first_word(s_first_step[15:5]),
+      .s_last_word (s_last_step[15:5]),
+      .clear       ((discard && state_reg != ENG_IDLE) || (state_reg == ENG_DISCARD) || start),
+      .keep        (state_reg == ENG_PRIME || state_reg == ENG_RUN),
+      .pop         (in_pop),
+      .m_rd_valid  (m_rd_valid),
+      .s_rd_ready  (s_rd_ready),
+      .m_rd_word   (m_rd_word),
+      .s_rsp_valid (s_rsp_valid),
+      .s_rsp_data  (s_rsp_data),
+      .m_empty     (in_empty),
+      .m_idle      (in_idle),
+      .m_head      (head_word)
+  );
 
   // Pick the sample of the current step
-  wire [`WP_DWORD_W-1:0] head_word = in_word_reg[in_head_reg];
-  wire [            4:0] lane = step_reg[4:0];
   wire [`WP_SWORD_W-1:0] sample_word = head_word[`WP_SWORD_W-1:0];
   wire [`WP_LWORD_W-1:0] prior_word = head_word[`WP_DWORD_W-1:`WP_SWORD_W];
-  wire [            8:0] lane_sample = sample_word[9*lane+:9];
-  wire [      LLR_W-1:0] lane_prior = prior_word[LLR_W*lane+:LLR_W];
-  wire                   feed = advance & feeding;
-
-  assign in_pop = feed & ((lane == 5'd31) | (step_reg == last_step_reg));
+  wire [8:0] lane_sample = sample_word[9*lane+:9];
+  wire [LLR_W-1:0] lane_prior = prior_word[LLR_W*lane+:LLR_W];
 
   // Scale the a priori input
   /* verilator lint_off UNUSEDSIGNAL */
@@ -421,18 +293,8 @@ module wp_sova (
     end
   end
 
-  // Keep the a priori and erasure of each step until its output
-  reg [LLR_W:0] ring_reg[0:RING-1];
-
-  always @(posedge clk) begin
-    if (feed) begin
-      ring_reg[step_reg[6:0]] <= {lane_sample[8], prior_scaled};
-    end
-  end
-
-  assign m_table_enable   = advance;
-  assign m_table_bank     = table_bank_reg;
-  assign m_table_position = position_reg;
+  assign m_table_enable = advance;
+  assign m_table_bank   = table_bank_reg;
 
   // Branch metrics
   wire [SIDE_W-1:0] ddnp_side_in = {
@@ -554,158 +416,39 @@ module wp_sova (
   );
 
   // Extrinsic output
-  reg [15:0] out_pos_reg;
-  reg llr1_valid_reg;
-  reg signed [10:0] llr1_value_reg;
-  reg llr1_erase_reg;
-  reg llr2_valid_reg;
-  reg signed [10:0] llr2_value_reg;
-  reg llr2_erase_reg;
-  reg llr3_valid_reg;
-  reg [LLR_W-1:0] llr3_value_reg;
-  reg llr3_low_reg;
-
-  wire [LLR_W:0] ring_entry = ring_reg[out_pos_reg[6:0]];
-  wire signed [10:0] posterior = pm_out_label ? -$signed(
-      {3'd0, pm_out_rel}
-  ) : $signed(
-      {3'd0, pm_out_rel}
+  wp_sova_out #(
+      .REL_W(REL_W)
+  ) u_out (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .dp_flush    (dp_flush),
+      .advance     (advance),
+      .clear       (clear_pipes),
+      .s_start     (start),
+      .s_out_start (s_out_start),
+      .s_sdet      (s_bind[`WP_B_SDET_LSB+:`WP_B_SCALE_W]),
+      .abort       (discard && state_reg != ENG_IDLE && state_reg != ENG_DISCARD),
+      .dropping    (state_reg == ENG_DISCARD),
+      .s_feed      (feed),
+      .s_feed_index(step_reg[6:0]),
+      .s_feed_erase(lane_sample[8]),
+      .s_feed_prior(prior_scaled),
+      .s_valid     (pm_out_valid),
+      .s_label     (pm_out_label),
+      .s_rel       (pm_out_rel),
+      .m_wr_valid  (m_wr_valid),
+      .s_wr_ready  (s_wr_ready),
+      .m_wr_word   (m_wr_word),
+      .m_wr_data   (m_wr_data),
+      .m_lowrel    (m_lowrel),
+      .m_full      (out_full),
+      .m_empty     (out_empty),
+      .m_accepted  (words_accepted)
   );
-  wire signed [10:0] prior_term = {{3{ring_entry[LLR_W-1]}}, ring_entry[LLR_W-1:0], 2'b00};
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The shift by five drops the low product bits
-  wire signed [15:0] llr_product = llr1_value_reg * $signed({1'b0, sdet_reg});
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [10:0] llr_shifted = llr2_value_reg;
-  wire signed [LLR_W-1:0] llr_saturated = (llr_shifted > 31) ? 6'sd31 :
-      (llr_shifted < -31) ? -6'sd31 : llr_shifted[LLR_W-1:0];
-  wire [LLR_W-1:0] llr_final = llr2_erase_reg ? {LLR_W{1'b0}} : llr_saturated;
 
-  always @(posedge clk) begin
-    if (flush_or_reset || clear_pipes) begin
-      llr1_valid_reg <= 1'b0;
-      llr2_valid_reg <= 1'b0;
-      llr3_valid_reg <= 1'b0;
-    end else if (advance) begin
-      llr1_valid_reg <= pm_out_valid;
-      llr2_valid_reg <= llr1_valid_reg;
-      llr3_valid_reg <= llr2_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (state_reg == ENG_IDLE && s_start) begin
-      out_pos_reg <= s_out_start;
-    end else if (advance && pm_out_valid) begin
-      out_pos_reg <= out_pos_reg + 16'd1;
-    end
-    if (advance) begin
-      llr1_value_reg <= posterior - prior_term;
-      llr1_erase_reg <= ring_entry[LLR_W];
-      llr2_value_reg <= llr_product[15:5];
-      llr2_erase_reg <= llr1_erase_reg;
-      llr3_value_reg <= llr_final;
-      llr3_low_reg   <= ($signed(llr_final) > -6'sd4) && ($signed(llr_final) < 6'sd4);
-    end
-  end
-
-  // Assemble output words
-  reg  [                  4:0] asm_lane_reg;
-  reg  [`WP_LWORD_W-LLR_W-1:0] asm_word_reg;
-  reg  [                  5:0] asm_low_reg;
-  reg  [   `WP_WORD_IDX_W-1:0] asm_index_reg;
-
-  wire                         asm_take = advance & llr3_valid_reg;
-  wire                         asm_push = asm_take & (asm_lane_reg == 5'd31);
-  wire [      `WP_LWORD_W-1:0] asm_word_next = {llr3_value_reg, asm_word_reg};
-  wire [                  5:0] asm_low_next = asm_low_reg + {5'd0, llr3_low_reg};
-
-  always @(posedge clk) begin
-    if (flush_or_reset || clear_pipes) begin
-      asm_lane_reg <= 5'd0;
-      asm_low_reg  <= 6'd0;
-    end else if (asm_take) begin
-      asm_lane_reg <= asm_lane_reg + 5'd1;
-      asm_low_reg  <= asm_push ? 6'd0 : asm_low_next;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (state_reg == ENG_IDLE && s_start) begin
-      asm_index_reg <= s_out_start[15:5];
-    end else if (asm_push) begin
-      asm_index_reg <= asm_index_reg + 1'b1;
-    end
-    if (asm_take) begin
-      asm_word_reg <= asm_word_next[`WP_LWORD_W-1:LLR_W];
-    end
-  end
-
-  // Output word buffer
-  reg  [               1:0] out_head_reg;
-  reg  [               1:0] out_tail_reg;
-  reg  [   `WP_LWORD_W-1:0] out_data_reg                      [0:OUT_DEPTH-1];
-  reg  [`WP_WORD_IDX_W-1:0] out_word_reg                      [0:OUT_DEPTH-1];
-  reg  [               5:0] out_low_reg                       [0:OUT_DEPTH-1];
-  reg  [               7:0] low_pending_reg;
-
-  wire                      wr_fire = m_wr_valid & s_wr_ready;
-
-  assign m_wr_valid = (out_count_reg != 3'd0);
-  assign m_wr_slot  = slot_reg;
-  assign m_wr_word  = out_word_reg[out_head_reg];
-  assign m_wr_data  = out_data_reg[out_head_reg];
-
-  // Keep only an offered word when a window is discarded
-  always @(posedge clk) begin
-    if (flush_or_reset) begin
-      out_count_reg <= 3'd0;
-      out_head_reg  <= 2'd0;
-      out_tail_reg  <= 2'd0;
-    end else if (discard && state_reg != ENG_IDLE && state_reg != ENG_DISCARD) begin
-      if (wr_fire) begin
-        out_count_reg <= 3'd0;
-        out_head_reg  <= out_head_reg + 2'd1;
-        out_tail_reg  <= out_head_reg + 2'd1;
-      end else if (out_count_reg != 3'd0) begin
-        out_count_reg <= 3'd1;
-        out_tail_reg  <= out_head_reg + 2'd1;
-      end else begin
-        out_tail_reg <= out_head_reg;
-      end
-    end else begin
-      if (asm_push && state_reg != ENG_DISCARD) begin
-        out_data_reg[out_tail_reg] <= asm_word_next;
-        out_word_reg[out_tail_reg] <= asm_index_reg;
-        out_low_reg[out_tail_reg]  <= asm_low_next;
-        out_tail_reg               <= out_tail_reg + 2'd1;
-      end
-      if (wr_fire) begin
-        out_head_reg <= out_head_reg + 2'd1;
-      end
-      out_count_reg <= out_count_reg + {2'd0, asm_push && state_reg != ENG_DISCARD} -
-          {2'd0, wr_fire};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (flush_or_reset) begin
-      words_accepted_reg <= 11'd0;
-      low_pending_reg    <= 8'd0;
-    end else begin
-      if (state_reg == ENG_IDLE && s_start) begin
-        words_accepted_reg <= 11'd0;
-      end else if (wr_fire) begin
-        words_accepted_reg <= words_accepted_reg + 11'd1;
-      end
-      low_pending_reg <= low_pending_reg + (wr_fire ? {2'd0, out_low_reg[out_head_reg]} : 8'd0) -
-          {7'd0, m_lowrel};
-    end
-  end
-
-  assign m_lowrel = (low_pending_reg != 8'd0);
+  assign m_wr_slot = slot_reg;
 
   // Advance the whole datapath together
-  assign advance  = (out_count_reg != OUT_DEPTH[2:0]) && !(feeding && in_count_reg == 3'd0);
+  assign advance   = !out_full && !(feeding && in_empty);
 
 endmodule

@@ -31,7 +31,11 @@ rtl/wp_branch_table.v
 rtl/wp_ddnp.v
 rtl/wp_acs.v
 rtl/wp_sova_pm.v
+rtl/wp_sova_walk.v
+rtl/wp_sova_in.v
+rtl/wp_sova_out.v
 rtl/wp_sova.v
+rtl/wp_det_jobs.v
 rtl/wp_det.v
 rtl/wp_ldpc_rotate_stage.v
 rtl/wp_ldpc_rotate.v

@@ -8,8 +8,12 @@ step per cycle. Every engine has its own data-dependent noise-predictive branch
 metric unit (``wp_ddnp``) and its own add-compare-select array (``wp_acs``).
 The array splits each detector pass (a job) into windows of 512 output bits,
 hands the windows to free engines oldest job first, and reads and writes the
-sector buffer through one read port and one write port per engine. The
-branch-enable tables (``wp_branch_table``) are shared by all engines.
+sector buffer through one read port and one write port per engine. The job
+table and window dispatch sit in ``wp_det_jobs``. Inside an engine, the layout
+walk (``wp_sova_walk``), the input word reads (``wp_sova_in``), the path memory
+(``wp_sova_pm``) and the extrinsic output (``wp_sova_out``) are separate
+modules. The branch-enable tables (``wp_branch_table``) are shared by all
+engines.
 
 This chapter defines the arithmetic bit for bit. A reference model written
 from it gives the same LLRs as the hardware for every window, whatever the
@@ -229,15 +233,21 @@ windows of the next job start as engines free up.
 
 A window may start when all of the following hold:
 
-* every word it reads has been written (``slot_words`` of its slot is larger
-  than the index of its last word, ``floor(e / 32)``);
+* its job was accepted at least two cycles earlier;
+* every word it reads has been written (``slot_words`` of its slot in the
+  previous cycle is larger than the index of its last word, ``floor(e / 32)``);
 * its job is not being cancelled;
 * the layout cursor of its job has been advanced past the previous window,
   which takes three cycles after window 0 starts and four after any other;
 * the reservation rule allows it. While ``res_active`` is set, a window of a
-  slot other than ``res_slot`` starts only if its cycle estimate is at most
-  ``res_cycles``. The estimate is the window's steps (warm-up and output
-  bits), plus ``L``, plus 64.
+  slot other than ``res_slot`` starts only if its cycle estimate is smaller
+  than the value of ``res_cycles`` in the previous cycle. The estimate is the
+  window's steps (warm-up and output bits), plus ``L``, plus 64.
+
+The word count and the reservation are compared one cycle ahead to keep the
+dispatch within one clock. Because ``res_cycles`` counts down by one, the
+reservation test equals "at most ``res_cycles``" except in the cycle after it
+is loaded, when a newer window waits one more cycle.
 
 A window reads the words ``floor(f / 32)`` to ``floor(e / 32)``, where ``f``
 is its first step, with at most two reads outstanding.

@@ -2,7 +2,11 @@ rtl/wp_branch_table.v
 rtl/wp_ddnp.v
 rtl/wp_acs.v
 rtl/wp_sova_pm.v
+rtl/wp_sova_walk.v
+rtl/wp_sova_in.v
+rtl/wp_sova_out.v
 rtl/wp_sova.v
+rtl/wp_det_jobs.v
 rtl/wp_det.v
 dv/assert/wp_sova_chk.sv
 dv/assert/wp_det_chk.sv
