@@ -38,6 +38,7 @@ module wp_sova_pm #(
   localparam integer STATES = `WP_STATES;
   localparam integer DEPTH = `WP_PMEM_MAX;
   localparam integer COLS = DEPTH + 2;
+  localparam integer REL_COLS = COLS - 1;
   localparam integer OUT_COL = DEPTH;
   localparam integer PREF_COL = DEPTH - 2;
   localparam [REL_W-1:0] REL_MAX = {REL_W{1'b1}};
@@ -73,7 +74,9 @@ module wp_sova_pm #(
 
   // Survivor bits and reliabilities
   reg [COLS-1:0] bits_reg[0:STATES-1];
-  reg [REL_W-1:0] rel_reg[0:STATES-1][0:COLS-2];
+
+  // Each reliability is its own register, gathered here, so that no memory is inferred
+  wire [STATES*REL_COLS*REL_W-1:0] rel_all;
 
   reg [2:0] state_reg;
   reg [6:0] flush_count_reg;
@@ -163,27 +166,32 @@ module wp_sova_pm #(
 
         // Reliability
         if (c < COLS - 1) begin : g_rel
+          reg  [REL_W-1:0] rel_cell_reg;
           wire [REL_W-1:0] rel_new;
           wire [REL_W-1:0] rel_own;
+
+          assign rel_all[(t*REL_COLS+c)*REL_W+:REL_W] = rel_cell_reg;
+
           if (c == 0) begin : g_rel_first
             assign rel_new = REL_MAX;
-            assign rel_own = rel_reg[t][c];
+            assign rel_own = rel_all[(t*REL_COLS+c)*REL_W+:REL_W];
           end else begin : g_rel_next
             wire label_a = bits_reg[PA][c-1] ^ (cfg_precode & bits_reg[PA][c]);
             wire label_b = bits_reg[PB][c-1] ^ (cfg_precode & bits_reg[PB][c]);
-            wire [REL_W-1:0] rel_survivor = pick_b ? rel_reg[PB][c-1] : rel_reg[PA][c-1];
+            wire [REL_W-1:0] rel_survivor = pick_b ? rel_all[(PB*REL_COLS+c-1)*REL_W+:REL_W] :
+                rel_all[(PA*REL_COLS+c-1)*REL_W+:REL_W];
             wire update = s_both[t] & (label_a ^ label_b) & (delta < rel_survivor);
             assign rel_new = insert_col[c] ? REL_MAX : (update ? delta : rel_survivor);
-            assign rel_own = rel_reg[t][c-1];
+            assign rel_own = rel_all[(t*REL_COLS+c-1)*REL_W+:REL_W];
           end
 
           always @(posedge clk) begin
             if (s_load) begin
-              rel_reg[t][c] <= REL_MAX;
+              rel_cell_reg <= REL_MAX;
             end else if (take_step) begin
-              rel_reg[t][c] <= rel_new;
+              rel_cell_reg <= rel_new;
             end else if (shift) begin
-              rel_reg[t][c] <= rel_own;
+              rel_cell_reg <= rel_own;
             end
           end
         end
@@ -360,7 +368,7 @@ module wp_sova_pm #(
       for (tap_index = 0; tap_index < STATES; tap_index = tap_index + 1) begin
         tap_bit_reg[tap_index] <= bits_reg[tap_index][OUT_COL];
         tap_label_reg[tap_index] <= bits_reg[tap_index][OUT_COL] ^ (cfg_precode & bits_reg[tap_index][OUT_COL+1]);
-        tap_rel_reg[tap_index*REL_W+:REL_W] <= rel_reg[tap_index][OUT_COL];
+        tap_rel_reg[tap_index*REL_W+:REL_W] <= rel_all[(tap_index*REL_COLS+OUT_COL)*REL_W+:REL_W];
       end
     end
   end
