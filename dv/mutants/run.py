@@ -1,0 +1,331 @@
+#!/usr/bin/env python3
+# Mutant runner
+"""Apply each row of the mutant table to a copy of the tree and run its bench.
+
+A row is killed when its bench reports a failure that the unmutated bench does
+not: a test that passed now fails, a bound checker fires, or the cycle
+watchdog expires. A build error, a crash or the wall-clock limit is never a
+kill.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+import threading
+import time
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
+COLUMNS = ["id", "unit", "kind", "file", "module", "operator", "bench", "plusargs", "old", "new"]
+TREE_PARTS = ["Makefile", "rtl", "dv", "tests"]
+WHOLE_DESIGN = {"tb_top", "tb_sova"}
+SIM_ARGS = ["+verilator+rand+reset+2", "+verilator+seed+1"]
+
+RESULT_RE = re.compile(r"^TEST\s+(\S+)\s+(PASS|FAIL)\b")
+CLOSING_RE = re.compile(r"^(\S+):\s+(\d+) passed, (\d+) failed")
+CHECKER_RE = re.compile(r"Assertion failed|watchdog", re.IGNORECASE)
+
+print_lock = threading.Lock()
+
+
+def say(text):
+    with print_lock:
+        print(text, flush=True)
+
+
+def read_rows(path):
+    rows = []
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            if line.startswith("#") or not line.strip():
+                continue
+            fields = line.rstrip("\n").split("\t")
+            if fields[0] == "id":
+                continue
+            if len(fields) != len(COLUMNS):
+                raise SystemExit(f"mutants: cannot parse table line: {line.rstrip()}")
+            rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def read_notes(path):
+    """Read 'Mxx reason' lines (waivers or proofs)."""
+    notes = {}
+    if os.path.exists(path):
+        with open(path, encoding="utf-8") as handle:
+            for line in handle:
+                line = line.split("#", 1)[0].strip()
+                if line:
+                    name, _, reason = line.partition(" ")
+                    notes[name] = reason.strip()
+    return notes
+
+
+def read_known(path):
+    known = {}
+    for name, reason in read_notes(path).items():
+        if name.startswith("mutants."):
+            known[name.split(".", 1)[1]] = reason
+    return known
+
+
+def module_spans(lines):
+    """Map each line index to the module that encloses it."""
+    owner = []
+    module = None
+    for line in lines:
+        found = re.match(r"\s*module\s+([A-Za-z_]\w*)", line)
+        if found:
+            module = found.group(1)
+        owner.append(module)
+        if re.match(r"\s*endmodule\b", line):
+            module = None
+    return owner
+
+
+def locate(tree, row):
+    """Find the row's line in the tree. It follows the line if the module moved files."""
+    rtl = os.path.join(tree, "rtl")
+    hits = []
+    for name in sorted(os.listdir(rtl)):
+        if not name.endswith(".v"):
+            continue
+        path = os.path.join(rtl, name)
+        with open(path, encoding="utf-8") as handle:
+            lines = handle.read().split("\n")
+        owners = module_spans(lines)
+        for index, line in enumerate(lines):
+            if line.strip() == row["old"]:
+                hits.append((f"rtl/{name}", index, owners[index]))
+    in_module = [hit for hit in hits if hit[2] == row["module"]]
+    in_file = [hit for hit in in_module if hit[0] == row["file"]]
+    for choice in (in_file, in_module, hits):
+        if len(choice) == 1:
+            return choice[0]
+        if len(choice) > 1:
+            return None
+    return None
+
+
+def copy_tree(source, tree):
+    if os.path.exists(tree):
+        shutil.rmtree(tree)
+    os.makedirs(tree)
+    for part in TREE_PARTS:
+        origin = os.path.join(source, part)
+        if os.path.isdir(origin):
+            shutil.copytree(origin, os.path.join(tree, part))
+        else:
+            shutil.copy2(origin, os.path.join(tree, part))
+
+
+def build(tree, bench, jobs, log, heavy):
+    command = ["make", "--no-print-directory", "-C", tree, "BUILD=build", f"JOBS={jobs}",
+               f"build-{bench}"]
+    with open(log, "w", encoding="utf-8") as handle:
+        if bench in WHOLE_DESIGN:
+            with heavy:
+                done = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
+        else:
+            done = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
+    return done.returncode == 0
+
+
+def simulate(tree, bench, plusargs, timeout, log):
+    """Run a bench and return (outcome, tests, closing, checker lines)."""
+    command = [os.path.join(tree, "build", bench, f"V{bench}")] + SIM_ARGS + plusargs
+    try:
+        done = subprocess.run(command, cwd=tree, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              text=True, errors="replace", timeout=timeout)
+        output, code = done.stdout, done.returncode
+    except subprocess.TimeoutExpired as expired:
+        output = expired.stdout or ""
+        if isinstance(output, bytes):
+            output = output.decode(errors="replace")
+        code = None
+    with open(log, "w", encoding="utf-8") as handle:
+        handle.write(output)
+    tests, closing, checker = {}, None, []
+    for line in output.splitlines():
+        match = RESULT_RE.match(line)
+        if match:
+            tests[match.group(1)] = match.group(2) == "PASS"
+        match = CLOSING_RE.match(line)
+        if match:
+            closing = (int(match.group(2)), int(match.group(3)))
+        if CHECKER_RE.search(line):
+            checker.append(line.strip())
+    if code is None:
+        outcome = "timeout"
+    elif code < 0:
+        outcome = f"signal {-code}"
+    else:
+        outcome = f"exit {code}"
+    return outcome, tests, closing, checker
+
+
+def judge(base, mutant):
+    """Decide a mutant run against the unmutated run of the same bench."""
+    outcome, tests, closing, checker = mutant
+    if outcome == "timeout":
+        return "timeout", "wall-clock limit reached"
+    if outcome.startswith("signal"):
+        return "crash", outcome
+    newly_failed = [name for name, ok in tests.items() if not ok and base[1].get(name, False)]
+    if newly_failed:
+        return "killed", "failed " + ",".join(sorted(newly_failed))
+    seen = {re.sub(r"\d+", "N", line) for line in base[3]}
+    new_checks = [line for line in checker if re.sub(r"\d+", "N", line) not in seen]
+    if new_checks:
+        return "killed", new_checks[0][:120]
+    if closing and base[2] and closing[1] > base[2][1]:
+        return "killed", f"closing count {closing[0]} passed, {closing[1]} failed"
+    if closing is None and base[2] is not None:
+        return "crash", f"no closing count ({outcome})"
+    return "survived", f"{outcome}, all tests as unmutated"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default=os.path.join(HERE, "mutants.tsv"))
+    parser.add_argument("--benches", default="", help="only rows run against these benches")
+    parser.add_argument("--ids", default="", help="only these rows")
+    parser.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--heavy", type=int, default=1,
+                        help="whole-design builds allowed at one time")
+    parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per run")
+    parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_failures.txt"))
+    args = parser.parse_args()
+
+    rows = read_rows(args.table)
+    if args.benches:
+        rows = [row for row in rows if row["bench"] in args.benches.split()]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids.split(",")]
+    waivers = read_notes(os.path.join(HERE, "waivers.txt"))
+    proofs = read_notes(os.path.join(HERE, "proofs.txt"))
+    known = read_known(args.known)
+    if len(waivers) > 2:
+        print(f"mutants: {len(waivers)} waivers, at most 2 are allowed")
+        return 1
+    if not rows:
+        print("mutants: no row selected")
+        return 1
+    os.makedirs(args.work, exist_ok=True)
+    heavy = threading.Semaphore(args.heavy)
+    start = time.time()
+
+    # Build and run every bench unmutated first, once per set of plusargs
+    benches = sorted({(row["bench"], row["plusargs"]) for row in rows})
+    base = {}
+    base_tree = os.path.join(args.work, "base")
+    copy_tree(ROOT, base_tree)
+
+    built = {}
+    built_lock = threading.Lock()
+
+    def run_base(key):
+        bench, plusargs = key
+        with built_lock:
+            if bench not in built:
+                built[bench] = threading.Lock()
+        with built[bench]:
+            binary = os.path.join(base_tree, "build", bench, f"V{bench}")
+            if not os.path.exists(binary):
+                say(f"mutants: building unmutated {bench}")
+                log = os.path.join(args.work, f"base_{bench}_build.log")
+                if not build(base_tree, bench, 2, log, heavy):
+                    return key, None
+        say(f"mutants: running unmutated {bench} {plusargs}")
+        plus = [] if plusargs == "-" else plusargs.split()
+        tag = re.sub(r"\W+", "_", plusargs).strip("_")
+        return key, simulate(base_tree, bench, plus, args.timeout,
+                             os.path.join(args.work, f"base_{bench}{tag}_run.log"))
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+        for (bench, plusargs), result in pool.map(run_base, benches):
+            if result is None:
+                print(f"mutants: unmutated {bench} does not build, so no row can run")
+                print(f"0 passed, {len(rows)} failed")
+                return 1
+            passing = sorted(name for name, ok in result[1].items() if ok)
+            say(f"mutants: unmutated {bench} {result[0]}, {len(passing)} tests pass")
+            if not passing:
+                print(f"mutants: unmutated {bench} passes no test, so it cannot kill a mutant")
+                print(f"0 passed, {len(rows)} failed")
+                return 1
+            base[(bench, plusargs)] = result
+
+    # Run the mutants, each in its own copy
+    def run_row(row):
+        tree = os.path.join(args.work, row["id"])
+        copy_tree(ROOT, tree)
+        hit = locate(tree, row)
+        if hit is None:
+            return row, "gone", "line not found once in the tree", ""
+        relative, index, _ = hit
+        path = os.path.join(tree, relative)
+        with open(path, encoding="utf-8") as handle:
+            lines = handle.read().split("\n")
+        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + row["new"]
+        with open(path, "w", encoding="utf-8") as handle:
+            handle.write("\n".join(lines))
+        say(f"mutants: {row['id']} applied to {relative}:{index + 1}, building {row['bench']}")
+        if not build(tree, row["bench"], 1, os.path.join(args.work, f"{row['id']}_build.log"), heavy):
+            return row, "no build", "bench does not build with the fault", relative
+        plus = [] if row["plusargs"] == "-" else row["plusargs"].split()
+        result = simulate(tree, row["bench"], plus, args.timeout,
+                          os.path.join(args.work, f"{row['id']}_run.log"))
+        status, detail = judge(base[(row["bench"], row["plusargs"])], result)
+        shutil.rmtree(os.path.join(tree, "build"), ignore_errors=True)
+        return row, status, detail, relative
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_row, row) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, status, detail, relative = future.result()
+            say(f"mutants: {row['id']} {status} ({detail})")
+            results.append((row, status, detail, relative))
+
+    # Report the kill table
+    results.sort(key=lambda item: item[0]["id"])
+    passed, failed = 0, 0
+    summary = os.path.join(args.work, "results.tsv")
+    with open(summary, "w", encoding="utf-8") as handle:
+        handle.write("id\tunit\tkind\toperator\tbench\tstatus\tdetail\tfile\n")
+        for row, status, detail, relative in results:
+            handle.write("\t".join([row["id"], row["unit"], row["kind"], row["operator"],
+                                    row["bench"], status, detail, relative or row["file"]]) + "\n")
+    print(f"mutants: wall time {time.time() - start:.0f} s")
+    for row, status, detail, relative in results:
+        name = row["id"]
+        if status == "killed":
+            verdict = "PASS"
+        elif status == "survived" and name in proofs:
+            verdict, detail = "PASS", f"proved equivalent: {proofs[name]}"
+        elif status == "survived" and name in waivers:
+            verdict, detail = "PASS", f"waived: {waivers[name]}"
+        else:
+            verdict = "FAIL"
+        print(f"TEST {name} {verdict} {row['bench']} {row['unit']} {row['kind']} "
+              f"{row['operator']} {status}: {detail}")
+        if verdict == "PASS":
+            passed += 1
+        elif name in known:
+            print(f"mutants: known failure {name}: {known[name]}")
+        else:
+            failed += 1
+    print(f"mutants: kill table in {os.path.relpath(summary, ROOT)}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
