@@ -10,20 +10,35 @@ JOBS         ?= $(shell nproc)
 TOP_F        := rtl/wp_top.f
 RTL_FILES    := $(shell sed -e 's/\#.*//' $(TOP_F))
 BENCHES      := model_selftest tb_ldpc tb_sova tb_timing tb_backend tb_top
-# The benches that compile all eight detector engines build too slowly for the
-# CI time budget, so CI runs the others and test-full runs every bench
-FULL_BENCHES := tb_sova tb_backend tb_top
-CI_BENCHES   ?= $(filter-out $(FULL_BENCHES),$(BENCHES))
+CI_BENCHES   ?= model_selftest tb_ldpc tb_timing tb_sova tb_top
 
-# Build run-once initialization code without optimization to save compile time
+# Top-level test selections
+TOP_CI_ARGS  ?= +test=ci
+TOP_ALL_ARGS ?= +test=all
+
+# Build run-once initialization code without optimization to save compile time.
+# Output groups are off, because a few huge concatenated files compile slowly.
 VFLAGS_BENCH := --binary --timing --assert --x-assign unique --x-initial unique \
-                -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv/model -j $(JOBS) \
+                -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv/model -j $(JOBS) --output-groups 0 \
                 -CFLAGS "-Idv/model -I$(CURDIR)/dv/model" -LDFLAGS -lm \
                 -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0"
 SIM_ARGS     ?= +verilator+rand+reset+2 +verilator+seed+1
 
+# Verilate the detector engine once for its eight instances
+HIER_BENCHES := tb_sova tb_top tb_backend
+VFLAGS_HIER  := --hierarchical dv/verilator/hier.vlt
+
+# Cache objects with ccache where it is installed, so that mutant builds reuse
+# every object their fault does not touch
+OBJCACHE     ?= $(shell command -v ccache 2>/dev/null | sed -e 's|.*/||')
+CCACHE_DIR   ?= $(abspath $(BUILD))/ccache
+export OBJCACHE CCACHE_DIR
+export CCACHE_BASEDIR    := $(CURDIR)
+export CCACHE_NOHASHDIR  := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+
 .PHONY: all lint lint-verilator lint-slang elab test test-full test-long model-selftest accuracy acs-slice formal \
-        clean
+        mutants mutants-ci clean
 
 all: lint elab test
 
@@ -63,7 +78,8 @@ accuracy:
 # Build and run one Verilator bench
 build-tb_%: FORCE
 	@mkdir -p $(BUILD)/tb_$*
-	$(VERILATOR) $(VFLAGS_BENCH) -f dv/tb_$*/files.f --top-module tb_$* -Mdir $(BUILD)/tb_$* > $(BUILD)/tb_$*/build.log 2>&1 \
+	$(VERILATOR) $(VFLAGS_BENCH) $(if $(filter tb_$*,$(HIER_BENCHES)),$(VFLAGS_HIER)) \
+	  -f dv/tb_$*/files.f --top-module tb_$* -Mdir $(BUILD)/tb_$* > $(BUILD)/tb_$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/tb_$*/build.log; exit 1; }
 
 bench-%: build-% FORCE
@@ -72,16 +88,33 @@ bench-%: build-% FORCE
 
 # All self-checking tests of the CI set
 test:
-	@python3 dv/run_tests.py --build $(BUILD) --benches "$(CI_BENCHES)" --known dv/known_failures.txt
+	@python3 dv/run_tests.py --build $(BUILD) --benches "$(CI_BENCHES)" --known dv/known_failures.txt \
+	  --bench-args tb_top "$(TOP_CI_ARGS)"
 
 # Every bench, including those that hold the whole detector array
 test-full:
-	@python3 dv/run_tests.py --build $(BUILD) --benches "$(BENCHES)" --known dv/known_failures.txt
+	@python3 dv/run_tests.py --build $(BUILD) --benches "$(BENCHES)" --known dv/known_failures.txt \
+	  --bench-args tb_top "$(TOP_ALL_ARGS)"
 
 # Longer runs kept out of CI
 test-long:
 	@python3 dv/run_tests.py --build $(BUILD) --benches "tb_top" --plusargs "+test=long" \
 	  --known dv/known_failures.txt
+
+# Deliberate one-line RTL faults, each applied to a copy of the tree and run
+# against its bench. CI runs the rows of the units whose own benches pass.
+MUTANT_JOBS       ?= $(shell nproc)
+MUTANT_HEAVY      ?= 1
+MUTANT_TIMEOUT    ?= 1800
+MUTANT_CI_BENCHES ?= tb_ldpc tb_sova tb_timing
+MUTANT_FLAGS       = --work $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS) \
+                     --heavy $(MUTANT_HEAVY) --timeout $(MUTANT_TIMEOUT)
+
+mutants:
+	@python3 dv/mutants/run.py $(MUTANT_FLAGS)
+
+mutants-ci:
+	@python3 dv/mutants/run.py $(MUTANT_FLAGS) --benches "$(MUTANT_CI_BENCHES)"
 
 # ACS slice synthesis and timing at the slow corner
 acs-slice:

@@ -29,7 +29,7 @@ def run_bench(bench, build, plusargs):
     if built.returncode != 0:
         return None, f"build failed (exit {built.returncode})"
 
-    print(f"[{bench}] running", flush=True)
+    print(f"[{bench}] running {' '.join(plusargs)}".rstrip(), flush=True)
     command = [target]
     if bench.startswith("tb_"):
         command += ["+verilator+rand+reset+2", "+verilator+seed+1"] + plusargs
@@ -58,7 +58,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build")
     parser.add_argument("--benches", required=True)
-    parser.add_argument("--plusargs", default="")
+    parser.add_argument("--plusargs", default="", help="plusargs for every bench")
+    parser.add_argument("--bench-args", nargs=2, action="append", default=[],
+                        metavar=("BENCH", "PLUSARGS"), help="extra plusargs for one bench")
     parser.add_argument("--known", required=True)
     args = parser.parse_args()
 
@@ -67,8 +69,12 @@ def main():
     passed, failed, known_failed, fixed = [], [], [], []
     start = time.time()
 
+    extra = {}
+    for bench, more in args.bench_args:
+        extra[bench] = extra.get(bench, []) + more.split()
+
     for bench in args.benches.split():
-        results, error = run_bench(bench, args.build, plusargs)
+        results, error = run_bench(bench, args.build, plusargs + extra.get(bench, []))
         if error:
             print(f"[{bench}] FAIL: {error}", flush=True)
             failed.append(f"{bench} ({error})")

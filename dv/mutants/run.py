@@ -21,7 +21,7 @@ import time
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 COLUMNS = ["id", "unit", "kind", "file", "module", "operator", "bench", "plusargs", "old", "new"]
-TREE_PARTS = ["Makefile", "rtl", "dv", "tests"]
+TREE_PARTS = ["Makefile", "rtl", "dv", "tests", "syn"]
 WHOLE_DESIGN = {"tb_top", "tb_sova"}
 SIM_ARGS = ["+verilator+rand+reset+2", "+verilator+seed+1"]
 

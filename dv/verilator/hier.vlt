@@ -1,0 +1,4 @@
+`verilator_config
+
+// Verilate the detector engine once for all eight instances
+hier_block -module "wp_sova"
