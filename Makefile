@@ -24,10 +24,6 @@ VFLAGS_BENCH := --binary --timing --assert --x-assign unique --x-initial unique 
                 -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0"
 SIM_ARGS     ?= +verilator+rand+reset+2 +verilator+seed+1
 
-# Verilate the detector engine once for its eight instances
-HIER_BENCHES := tb_sova tb_top tb_backend
-VFLAGS_HIER  := --hierarchical dv/verilator/hier.vlt
-
 # Cache objects with ccache where it is installed, so that mutant builds reuse
 # every object their fault does not touch
 OBJCACHE     ?= $(shell command -v ccache 2>/dev/null | sed -e 's|.*/||')
@@ -78,8 +74,7 @@ accuracy:
 # Build and run one Verilator bench
 build-tb_%: FORCE
 	@mkdir -p $(BUILD)/tb_$*
-	$(VERILATOR) $(VFLAGS_BENCH) $(if $(filter tb_$*,$(HIER_BENCHES)),$(VFLAGS_HIER)) \
-	  -f dv/tb_$*/files.f --top-module tb_$* -Mdir $(BUILD)/tb_$* > $(BUILD)/tb_$*/build.log 2>&1 \
+	$(VERILATOR) $(VFLAGS_BENCH) -f dv/tb_$*/files.f --top-module tb_$* -Mdir $(BUILD)/tb_$* > $(BUILD)/tb_$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/tb_$*/build.log; exit 1; }
 
 bench-%: build-% FORCE
