@@ -363,26 +363,277 @@ its packet, in order, with outcome overrun and zero data.
 Write path
 ----------
 
-.. note::
+The write path takes one sector of user data per ``s_axis`` packet, scrambles
+and block-encodes it, computes the LDPC parity, and hands the written sector to
+the write PHY four NRZ bits at a time with a precompensation code for each bit.
+Sectors are written in packet order. Each rising edge of ``wgate`` writes the
+oldest sector that has not yet been written.
 
-   The write path is specified here but not yet built. Until it is,
-   ``s_axis_tready`` and ``wphy_valid`` stay low.
+A write sector is in flight from its first accepted beat until its last group
+of four bits has been pulled, or until it is drained after a fault, a datapath
+flush or a reset. It holds one of the two write buffers from its first beat
+until all its bits have moved to the rate FIFO or it is drained.
+``s_axis_tready`` is low while both write buffers are held and the intake has
+no packet open, and while ``rst_n`` is low. Otherwise the core may still hold
+TREADY low for some cycles, so you must not assume a fixed intake rate.
 
-Each ``s_axis`` packet is one sector of user data (512 or 64 beats). A sector's
-first beat binds the whole setting set in force when it is accepted (the armed
-set if one is armed, else the active set), and everything that the sector's
-encoding and output use comes from that binding. A sector starts only on the
-first beat after a TLAST, or on the first beat after reset. After a datapath
-flush, the core accepts and discards ``s_axis`` beats up to and including the
-TLAST of the packet that the flush interrupted, so that later sectors stay
-aligned to their packets.
+Packets and binding
+~~~~~~~~~~~~~~~~~~~
 
-The formatter must deliver a sector's data before its write gate. The core
-prefills its rate FIFO with the sector's head, so the PHY may pull from the
-first cycle of the gate. A write gate that rises before its sector is encoded,
-a pull from an empty FIFO while the gate is high, or a gate that falls before
-the sector ends, is a write fault. It raises the WFAULT interrupt, and the
-sector's remaining bits are drained.
+A packet carries a sector of D user bits, 512 beats for a 4 KiB sector and 64
+beats for a 512-byte sector. User bit ``u(64j + b)`` is bit ``b`` of beat
+``j``, the same order as ``m_axis``. A sector starts on the first beat accepted
+after reset, after a beat with TLAST, or after the end of a discard (see
+below).
+
+The first beat of a sector binds the whole zone setting set in force in the
+cycle of its transfer, which is the armed set if one is armed and otherwise
+the active set. Binding a set does not arm or activate anything. The bound
+fields decide the sector's length, scrambler, block code, layout, LDPC code,
+sector framing, precoder and precompensation, whatever is committed later. A
+write sector that holds a write buffer uses the edge-list bank EBANK, and the
+codebook bank BC_BANK if BC_EN is set, in the same way as a read sector, so
+OPEN of either bank is refused until the sector has released its buffer. The write path does not read CODED.
+
+Let L be the sector's length in beats. The packet length is checked against L
+as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Packet
+     - Outcome
+   * - TLAST on beat L - 1
+     - Normal.
+   * - TLAST on beat ``j`` < L - 1 (short)
+     - The sector ends with beat ``j``. Beats ``j + 1`` to L - 1 are taken as
+       zero user data, and the sector is encoded and written normally.
+       WFAULT.SHORT and the WFAULT interrupt are set.
+   * - No TLAST on beat L - 1 (long)
+     - The sector ends with beat L - 1 and is encoded and written normally.
+       The beats that follow are accepted and discarded up to and including
+       the next beat with TLAST. WFAULT.LONG and the WFAULT interrupt are set.
+
+Scrambler and block code
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The user bits are scrambled and block-encoded exactly as defined in `User data,
+scrambler and block code`_, with the bound SCR_EN, SCR_SEED, BC_EN, BC_M, BC_N
+and BC_BANK. The scrambler starts again from its seed for every sector. The
+forward table is the CODEBOOK window of bank BC_BANK: data word ``w`` (its
+first bit as the most significant bit) selects entry ``w``, and the low BC_N
+bits of the entry are the codeword. The number of coded bits is ``D`` with the
+block code bypassed and ``ceil(D / BC_M) x BC_N`` with it. A data word whose
+entry was never loaded gives an unspecified codeword, and BC_M or BC_N outside
+the ranges in `Zone registers`_ gives unspecified coded bits. In every case the
+sector is still written with its full length.
+
+Codeword
+~~~~~~~~
+
+The coded bits fill the systematic region, followed by zero pad, and the
+systematic and parity blocks are placed in media order by the bound NB, MB and
+PPER, as in `Codeword layout`_. Coded bits beyond the end of the systematic
+region are dropped.
+
+The parity blocks are computed from the edge list of bank EBANK and the PSHIFT
+and PROW stored with that bank. Let ``K = NB - MB`` and let ``b_c`` be the 384
+bits of column block ``c``. For every layer ``l`` from 0 to MB - 1 the encoder
+forms the layer sum over the layer's entries whose column is below ``K``:
+
+``lambda_l(r) = XOR over entries (c, s) of layer l with c < K of b_c((r + s) mod 384)``
+
+Entries whose column is ``K`` or more are skipped. The parity columns are then,
+for ``r`` from 0 to 383:
+
+* ``P_0(r) = lambda_0(r) xor lambda_1(r) xor ... xor lambda_(MB-1)(r)``
+* ``P_1(r) = lambda_0(r) xor P_0((r + PSHIFT) mod 384)``
+* ``P_(j+1)(r) = lambda_j(r) xor P_j(r) xor (P_0(r) if j = PROW)``, for ``j``
+  from 1 to MB - 2
+
+``P_j`` is column block ``K + j``. When the parity part of the edge list has
+the dual-diagonal form of `LDPC code conventions`_ with 1 <= PROW <= MB - 2,
+the result satisfies every check. With any other table the parity is still
+computed by these formulas.
+
+Written sector
+~~~~~~~~~~~~~~
+
+The written sector is a sequence of S NRZ bits ``w(0) .. w(S-1)``, built from
+the bound framing fields:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Field
+     - Length
+     - Bits
+   * - Preamble
+     - PRE_LEN
+     - ``w(k) = 1`` for ``k mod 4`` in {0, 1}, else 0.
+   * - Primary sync mark
+     - 16
+     - SYNC_PRI, most significant bit first.
+   * - Gap
+     - G = max(BAK_OFF, 16) - 16
+     - Zeros.
+   * - Backup sync mark
+     - 16
+     - SYNC_BAK, most significant bit first.
+   * - Codeword
+     - NB x 384
+     - ``x(k)``, the codeword bits ``c(k)`` in media order, precoded with
+       PRE_EN as in `User data, scrambler and block code`_, with ``x(-1)``
+       equal to bit 0 of SYNC_BAK.
+   * - Postamble
+     - 16 + T
+     - Bit ``i`` of the postamble is 1 for ``i mod 4`` in {0, 1}, else 0.
+
+T is the number from 0 to 3 that makes S a multiple of 4, that is
+``T = (4 - (PRE_LEN + G) mod 4) mod 4``. The precoder acts on the codeword
+only.
+
+Precompensation
+~~~~~~~~~~~~~~~
+
+Every bit ``w(k)`` of the sector gets a 3-bit precompensation code from the
+bound zone's table of 16 codes in Z_PCOMP0 and Z_PCOMP1. The code of ``w(k)``
+is entry
+
+``i = 8 w(k-2) + 4 w(k-1) + 2 w(k) + w(k+1)``
+
+where ``w(j)`` is taken as 0 for ``j < 0`` and ``j >= S``. Entry ``i`` is at
+bits ``[3i+2:3i]`` of Z_PCOMP0 for ``i`` < 8, and at bits ``[3(i-8)+2:3(i-8)]``
+of Z_PCOMP1 for ``i`` >= 8. The code is passed to the PHY and has no other
+effect.
+
+PHY port
+~~~~~~~~
+
+The sector leaves in S/4 groups. Group ``g`` carries ``w(4g + i)`` on
+``wphy_nrz[i]`` and its code on ``wphy_precomp[3i+2:3i]``. A group transfers
+in a cycle where ``wgate``, ``wphy_valid`` and ``wphy_pull`` are all high.
+``wphy_pull`` is ignored while ``wgate`` is low. While ``wphy_valid`` is low,
+``wphy_nrz`` and ``wphy_precomp`` are zero.
+
+``wphy_valid`` follows these rules.
+
+* Outside a gate it rises once the oldest write sector not yet written has
+  been encoded and its first groups have been prefilled into the rate FIFO,
+  and it then stays high until that sector's gate. The PHY may pull from the
+  first cycle of the gate.
+* During a gate it stays high until the sector's last group has been pulled,
+  as long as no fault has occurred, so the core supplies one group per cycle
+  if the PHY pulls one per cycle.
+* During a gate, after the sector's last group has been pulled or after a
+  fault, it is low in every cycle in which ``wgate`` is still high.
+
+The next sector's ``wphy_valid`` rises no later than the later of these two
+times: 4,000 cycles (1,000 for a 512-byte sector) after its last beat was
+accepted, and 64 cycles after the previous gate fell. You must keep ``wgate``
+low for at least 64 cycles between two sectors, and you should raise it only
+after ``wphy_valid`` has risen or the bounds above have passed.
+
+Write faults
+~~~~~~~~~~~~
+
+A gate has at most one fault. Each fault sets its bit in WFAULT and the
+WFAULT interrupt, no later than 4 cycles after the cycle named below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 40 42
+
+   * - Fault
+     - Cycle
+     - Effect
+   * - EARLY
+     - The first cycle of a gate has ``wphy_valid`` low.
+     - If a write sector is in flight, the oldest one is drained, including
+       any beats of its packet not yet received, which are accepted and
+       discarded up to the end of the packet. The length rules still apply.
+       With no sector in flight, nothing is drained.
+   * - UNDERRUN
+     - A later cycle of the gate has ``wphy_pull`` high and ``wphy_valid``
+       low, before the sector's last group was pulled.
+     - The sector's remaining groups are drained.
+   * - DROP
+     - The gate is low before the sector's last group was pulled.
+     - The sector's remaining groups are drained.
+
+SHORT and LONG are length errors of a packet, not faults of a gate. Their bit
+and the WFAULT interrupt are set no later than 4 cycles after the beat with the
+early TLAST, or beat L - 1 without TLAST.
+
+Draining a sector discards its data and frees its write buffer. After a fault
+``wphy_valid`` stays low, and pulls are ignored, until the gate falls. The
+sectors behind the drained one are not affected, and the next gate writes the
+next one. A gate that stays high after the sector's last group has been pulled
+is not a fault, and pulls in it are ignored.
+
+Flush and reset
+~~~~~~~~~~~~~~~
+
+A datapath flush drains every write sector in flight and empties the rate
+FIFO. The flush cycle is the cycle after the CTRL write takes effect, the same
+cycle in which the read path acts. If a packet is open at the start of the
+flush cycle (its first beat was accepted earlier and its TLAST was not, or
+its beats are being discarded), the beats from the flush cycle on are
+accepted and discarded up to and including the next beat with TLAST, and the
+sector after it starts on the following beat. If no packet is open, a beat in
+the flush cycle starts a new sector that is not flushed. A gate that is high
+in the flush cycle is ignored until it falls, with no output and no fault.
+
+Reset drains every write sector, empties the rate FIFO, ends any discard and
+clears WFAULT and the WSTATUS count. The first beat accepted after reset starts
+a sector. A gate counts as low during reset, so a gate that is high in the
+first cycle after reset is a rising edge with no sector ready, which is an
+EARLY fault.
+
+Write status
+~~~~~~~~~~~~
+
+WSTATUS (0x018) shows the write path's state and WFAULT (0x01C) latches its
+faults, as listed in `Write-path registers`_. STATUS.BUSY covers read sectors
+only.
+
+Requests that meet on the write path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests in the same cycle
+     - Outcome
+   * - First beat of a sector and a gate edge (``rgate`` or ``wgate``)
+     - The beat binds the armed set if one is armed, which is the set that the
+       edge activates, and otherwise the active set.
+   * - First beat of a sector and COMMIT
+     - The beat binds the set armed before the COMMIT, or the active set if
+       none was armed.
+   * - First beat of a sector and OPEN of a bank it would bind
+     - The beat can only bind a bank that the active or armed zone names, and
+       OPEN of such a bank is refused, so the order is free.
+   * - Beat and the flush cycle
+     - Decided by whether a packet was open at the start of the flush cycle,
+       as above. A TLAST beat in the flush cycle ends the discard.
+   * - ``wgate`` edge and the end of the sector's encoding
+     - Decided by ``wphy_valid`` in the gate's first cycle.
+   * - ``wgate`` edge and the flush cycle
+     - The gate is ignored until it falls.
+   * - Last pull and ``wgate`` falling
+     - A pull in a cycle with ``wgate`` low is ignored, so the sector is
+       dropped unless its last group was pulled in an earlier cycle.
+   * - Fault and IRQ_STATUS write clearing WFAULT
+     - The new cause is set, as for every interrupt cause.
+   * - WFAULT write and a new fault of the same bit
+     - The bit stays set.
+   * - Hard reset and any transfer
+     - Reset wins. No beat, pull or APB access is accepted while ``rst_n`` is
+       low.
 
 Zone settings
 -------------

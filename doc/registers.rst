@@ -106,7 +106,7 @@ A transfer ends with PSLVERR, and has no effect, in these cases.
    * - Case
      - Examples
    * - Address not in the map
-     - Gaps at 0x134 to 0x13C, 0x158 to 0x15C, 0x300 to 0x30C, 0x1C50 to
+     - Gaps at 0x134 to 0x13C, 0x300 to 0x30C, 0x1C50 to
        0x1CFC. Any address with bits [1:0] not zero.
    * - Write to a read-only register
      - ID, STATUS, the active set, the metrics.
@@ -374,3 +374,50 @@ Requests that meet
    * - IRQ_STATUS write and a new cause
      - The new cause is set. Writing one clears only causes that are not set
        again in the same cycle.
+
+Write-path registers
+~~~~~~~~~~~~~~~~~~~~
+
+The write path adds two global registers and two words to every zone set.
+The zone words are read/write in the shadow set and read-only in the active
+set (0x258 and 0x25C). The retry set has no copy of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 10 58
+
+   * - Address
+     - Name
+     - Access
+     - Contents
+   * - 0x018
+     - WSTATUS
+     - RO
+     - [0] WBUSY, [2:1] WSECTORS, [3] DISCARD, [31:16] WDONE.
+   * - 0x01C
+     - WFAULT
+     - RW1C
+     - [0] EARLY, [1] UNDERRUN, [2] DROP, [3] SHORT, [4] LONG.
+   * - Zone 0x58
+     - Z_PCOMP0
+     - RW
+     - Precompensation codes 0 to 7, code ``i`` at [3i+2:3i].
+   * - Zone 0x5C
+     - Z_PCOMP1
+     - RW
+     - Precompensation codes 8 to 15, code ``i`` at [3(i-8)+2:3(i-8)].
+
+WSTATUS fields are live. WBUSY is set while any write sector is in flight and
+WSECTORS counts the write buffers held (0 to 2). DISCARD is set while the intake accepts and
+discards the beats of a packet after a flush, a drain or a long packet. WDONE
+counts the sectors whose last group was pulled since reset, wrapping at
+65,536. A flush keeps WDONE.
+
+Each WFAULT bit latches one write fault or packet-length error, as defined in
+the write-path chapter of this specification, and the WFAULT interrupt cause is
+set with it. You clear a bit by writing one to it. A flush keeps WFAULT and
+reset clears it.
+
+EDGE_PARAM is stored with the open edge-list bank, so each bank keeps its own
+PSHIFT and PROW. Like the edge list itself, they are not cleared by reset or by
+OPEN, so you must write EDGE_PARAM in every load of a bank.

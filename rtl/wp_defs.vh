@@ -201,4 +201,29 @@
 // Metrics read port
 `define WP_MET_ADDR_W 4
 
+// Write path
+`define WP_WBUFS 2
+`define WP_WBUF_W 1
+`define WP_BEATS_4K 512
+`define WP_BEATS_512 64
+`define WP_BEAT_CNT_W 10
+`define WP_PCOMP_W 3
+`define WP_PCOMP_CODES 16
+`define WP_PCOMP_TABLE_W 48
+`define WP_GROUP_W 4
+`define WP_GROUP_PCOMP_W 12
+`define WP_POST_LEN 16
+`define WP_EDGE_PARAM_ADDR 10'h3FF
+`define WP_PARAM_PSHIFT_LSB 0
+`define WP_PARAM_PROW_LSB 16
+`define WP_PROW_W 3
+
+// Write faults, WFAULT bit numbers
+`define WP_WFAULT_W 5
+`define WP_WFAULT_EARLY 0
+`define WP_WFAULT_UNDERRUN 1
+`define WP_WFAULT_DROP 2
+`define WP_WFAULT_SHORT 3
+`define WP_WFAULT_LONG 4
+
 `endif

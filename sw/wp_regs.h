@@ -296,4 +296,30 @@
 #define WP_OUTCOME_OVERRUN  4u
 #define WP_OUTCOME_FLUSHED  5u
 
+/* Write-path registers */
+#define WP_REG_WSTATUS      0x0018u
+#define WP_REG_WFAULT       0x001Cu
+
+#define WP_WSTATUS_WBUSY          (1u << 0)
+#define WP_WSTATUS_WSECTORS_SHIFT 1
+#define WP_WSTATUS_WSECTORS_WIDTH 2
+#define WP_WSTATUS_DISCARD        (1u << 3)
+#define WP_WSTATUS_WDONE_SHIFT    16
+#define WP_WSTATUS_WDONE_WIDTH    16
+
+#define WP_WFAULT_EARLY     (1u << 0)
+#define WP_WFAULT_UNDERRUN  (1u << 1)
+#define WP_WFAULT_DROP      (1u << 2)
+#define WP_WFAULT_SHORT     (1u << 3)
+#define WP_WFAULT_LONG      (1u << 4)
+
+/* Write-path zone words, at these offsets in every zone set except retry */
+#define WP_Z_PCOMP0         0x58u
+#define WP_Z_PCOMP1         0x5Cu
+#define WP_PCOMP_CODE_WIDTH 3
+#define WP_PCOMP_CODES      16u
+
+/* Precompensation code of entry i, 0 to 15, in Z_PCOMP0 or Z_PCOMP1 */
+#define WP_PCOMP_SHIFT(i)   (3u * ((i) & 7u))
+
 #endif
