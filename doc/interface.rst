@@ -372,7 +372,8 @@ oldest sector that has not yet been written.
 A write sector is in flight from its first accepted beat until its last group
 of four bits has been pulled, or until it is drained after a fault, a datapath
 flush or a reset. It holds one of the two write buffers from its first beat
-until all its bits have moved to the rate FIFO or it is drained.
+until its codeword has been read out towards the rate FIFO, or until it is
+drained.
 ``s_axis_tready`` is low while both write buffers are held and the intake has
 no packet open, and while ``rst_n`` is low. Otherwise the core may still hold
 TREADY low for some cycles, so you must not assume a fixed intake rate.
@@ -553,8 +554,9 @@ WFAULT interrupt, no later than 4 cycles after the cycle named below.
      - The first cycle of a gate has ``wphy_valid`` low.
      - If a write sector is in flight, the oldest one is drained, including
        any beats of its packet not yet received, which are accepted and
-       discarded up to the end of the packet. The length rules still apply.
-       With no sector in flight, nothing is drained.
+       discarded up to and including the next beat with TLAST. With no sector
+       in flight, nothing is drained. A sector is in flight at the gate if its
+       first beat was accepted before the gate's first cycle.
    * - UNDERRUN
      - A later cycle of the gate has ``wphy_pull`` high and ``wphy_valid``
        low, before the sector's last group was pulled.
@@ -567,7 +569,9 @@ SHORT and LONG are length errors of a packet, not faults of a gate. Their bit
 and the WFAULT interrupt are set no later than 4 cycles after the beat with the
 early TLAST, or beat L - 1 without TLAST.
 
-Draining a sector discards its data and frees its write buffer. After a fault
+Draining a sector discards its data and frees its write buffer. The beats
+discarded while a packet is drained or flushed are not checked for length, so
+they never set SHORT or LONG. After a fault
 ``wphy_valid`` stays low, and pulls are ignored, until the gate falls. The
 sectors behind the drained one are not affected, and the next gate writes the
 next one. A gate that stays high after the sector's last group has been pulled
@@ -622,6 +626,9 @@ Requests that meet on the write path
        as above. A TLAST beat in the flush cycle ends the discard.
    * - ``wgate`` edge and the end of the sector's encoding
      - Decided by ``wphy_valid`` in the gate's first cycle.
+   * - ``wgate`` edge with no sector in flight and the first beat of a sector
+     - The gate is an EARLY fault and drains nothing. The new sector is
+       written by the next gate.
    * - ``wgate`` edge and the flush cycle
      - The gate is ignored until it falls.
    * - Last pull and ``wgate`` falling
