@@ -24,6 +24,14 @@ VFLAGS_BENCH := --binary --timing --assert --x-assign unique --x-initial unique 
                 -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0"
 SIM_ARGS     ?= +verilator+rand+reset+2 +verilator+seed+1
 
+# Verilator emits the detector engine's code once per instance, so the benches
+# that hold all eight engines verilate it once into a library and share it
+ENGINE_BENCHES := tb_sova tb_top
+ENGINE_FILES   := rtl/wp_acs.v rtl/wp_ddnp.v rtl/wp_sova_pm.v rtl/wp_sova.v dv/assert/wp_sova_chk.sv
+VFLAGS_ENGINE  := --cc --build --lib-create wp_sova --top-module wp_sova --assert \
+                  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Irtl \
+                  -j $(JOBS) --output-groups 0 -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0"
+
 # Cache objects with ccache where it is installed, so that mutant builds reuse
 # every object their fault does not touch
 OBJCACHE     ?= $(shell command -v ccache 2>/dev/null | sed -e 's|.*/||')
@@ -74,8 +82,27 @@ accuracy:
 # Build and run one Verilator bench
 build-tb_%: FORCE
 	@mkdir -p $(BUILD)/tb_$*
-	$(VERILATOR) $(VFLAGS_BENCH) -f dv/tb_$*/files.f --top-module tb_$* -Mdir $(BUILD)/tb_$* > $(BUILD)/tb_$*/build.log 2>&1 \
-	  || { tail -40 $(BUILD)/tb_$*/build.log; exit 1; }
+	$(if $(filter tb_$*,$(ENGINE_BENCHES)),$(call engine_build,tb_$*),$(call bench_build,tb_$*,-f dv/tb_$*/files.f))
+
+define bench_build
+	$(VERILATOR) $(VFLAGS_BENCH) $(2) --top-module $(1) -Mdir $(BUILD)/$(1) > $(BUILD)/$(1)/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }
+endef
+
+# Split the bench's file list into the engine's files and the rest, verilate
+# the engine into a library, then build the bench on the library's wrapper
+define engine_build
+	sed -e 's/#.*//' dv/$(1)/files.f | while read -r word path; do \
+	  if [ "$$word" = "-f" ]; then sed -e 's/#.*//' "$$path"; else echo $$word $$path; fi; \
+	done | sed -e 's/[[:space:]]*$$//' -e '/^$$/d' > $(BUILD)/$(1)/all_files.f
+	grep -x -F $(foreach file,$(ENGINE_FILES),-e $(file)) $(BUILD)/$(1)/all_files.f > $(BUILD)/$(1)/engine_files.f
+	grep -v -x -F $(foreach file,$(ENGINE_FILES),-e $(file)) $(BUILD)/$(1)/all_files.f > $(BUILD)/$(1)/bench_files.f
+	@mkdir -p $(BUILD)/$(1)/engine
+	$(VERILATOR) $(VFLAGS_ENGINE) -f $(BUILD)/$(1)/engine_files.f -Mdir $(BUILD)/$(1)/engine \
+	  > $(BUILD)/$(1)/engine.log 2>&1 || { tail -40 $(BUILD)/$(1)/engine.log; exit 1; }
+	$(call bench_build,$(1),$(BUILD)/$(1)/engine/wp_sova.sv -f $(BUILD)/$(1)/bench_files.f \
+	  $(abspath $(BUILD))/$(1)/engine/libwp_sova.a)
+endef
 
 bench-%: build-% FORCE
 	@echo "bench: running $*"
@@ -116,7 +143,7 @@ acs-slice:
 	OUT=$(CURDIR)/$(BUILD)/acs sh syn/acs/run.sh
 
 # Scheduler proofs at reduced size, outside CI
-FORMAL_TASKS ?= queue held order slot work store reach
+FORMAL_TASKS ?= queue held order slot work store reach fullgate
 
 formal:
 	@mkdir -p $(BUILD)/formal

@@ -297,12 +297,20 @@ def main():
     # Report the kill table
     results.sort(key=lambda item: item[0]["id"])
     passed, failed = 0, 0
+    # Keep the earlier results of rows not run this time
     summary = os.path.join(args.work, "results.tsv")
+    table = {}
+    if os.path.exists(summary):
+        with open(summary, encoding="utf-8") as handle:
+            for line in handle.read().splitlines()[1:]:
+                table[line.split("\t", 1)[0]] = line
+    for row, status, detail, relative in results:
+        table[row["id"]] = "\t".join([row["id"], row["unit"], row["kind"], row["operator"],
+                                      row["bench"], status, detail, relative or row["file"]])
     with open(summary, "w", encoding="utf-8") as handle:
         handle.write("id\tunit\tkind\toperator\tbench\tstatus\tdetail\tfile\n")
-        for row, status, detail, relative in results:
-            handle.write("\t".join([row["id"], row["unit"], row["kind"], row["operator"],
-                                    row["bench"], status, detail, relative or row["file"]]) + "\n")
+        for name in sorted(table):
+            handle.write(table[name] + "\n")
     print(f"mutants: wall time {time.time() - start:.0f} s")
     for row, status, detail, relative in results:
         name = row["id"]
