@@ -48,6 +48,9 @@ module wp_ctrl_tables (
   reg [LAYER_EDGE_W-1:0] layer_edges_reg;
   reg last_end_reg;
 
+  // Duplicate found for the previous codebook write, by bank
+  wire [5:0] dup_now;
+
   // Bank addressed by a command
   wire cmd_table_ok = cmd_table != TABLE_NONE;
   wire [1:0] cmd_table_safe = cmd_table_ok ? cmd_table : `WP_TSEL_EDGE;
@@ -58,7 +61,7 @@ module wp_ctrl_tables (
   wire edge_incomplete = cmd_table == `WP_TSEL_EDGE &&
       (edge_count_reg == {COUNT_W{1'b0}} || !last_end_reg);
   wire close_refused = !cmd_table_ok || !open_reg[cmd_index] || error_reg[cmd_index] ||
-      edge_incomplete;
+      dup_now[cmd_index] || edge_incomplete;
 
   // Open bank of the written table
   wire write_table_ok = write_table != TABLE_NONE;
@@ -85,15 +88,19 @@ module wp_ctrl_tables (
   wire entry_layer_full = layer_edges_reg == LAYER_EDGE_LIMIT;
   wire entry_error = entry_out_of_order || entry_too_many_layers || entry_layer_full;
 
-  // A duplicate codeword is reported in the cycle its write is on the bus
+  // A duplicate codeword is reported in the cycle after its write is on the bus
   reg wr_valid_reg;
   reg [`WP_TSEL_W-1:0] wr_sel_reg;
   reg wr_bank_reg;
   reg [`WP_TADDR_W-1:0] wr_addr_reg;
   reg [31:0] wr_data_reg;
-  wire dup_event = wr_valid_reg && wr_sel_reg == `WP_TSEL_CODEBOOK && tbl_dup_err;
-  wire [2:0] dup_index = {2'd1, wr_bank_reg};
+  reg dup_check_reg;
+  reg dup_bank_reg;
+  wire dup_event = dup_check_reg && tbl_dup_err;
+  wire [2:0] dup_index = {2'd1, dup_bank_reg};
   wire edge_event = edge_entry && entry_error;
+
+  assign dup_now = dup_event ? (6'd1 << dup_index) : 6'd0;
 
   // Bank state
   integer bank;
@@ -147,6 +154,16 @@ module wp_ctrl_tables (
   // Table write bus
   always @(posedge clk) begin
     if (!rst_n) begin
+      dup_check_reg <= 1'b0;
+      dup_bank_reg  <= 1'b0;
+    end else begin
+      dup_check_reg <= wr_valid_reg && wr_sel_reg == `WP_TSEL_CODEBOOK;
+      dup_bank_reg  <= wr_bank_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
       wr_valid_reg <= 1'b0;
       wr_sel_reg   <= `WP_TSEL_EDGE;
       wr_bank_reg  <= 1'b0;
@@ -183,7 +200,7 @@ module wp_ctrl_tables (
   end
 
   assign bank_open     = open_reg;
-  assign load_error    = |(open_reg & error_reg);
+  assign load_error    = |(open_reg & (error_reg | dup_now));
   assign error_event   = dup_event || edge_event;
 
   assign tbl_wr_valid  = wr_valid_reg;

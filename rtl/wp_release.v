@@ -53,8 +53,6 @@ module wp_release (
   localparam integer FILL_W = 8;
   localparam integer CW_MAX = `WP_CB_CW_W;
   localparam integer DATA_MAX = `WP_CB_DATA_W;
-  localparam integer INV_INDEX_W = `WP_CB_CW_W + 1;
-  localparam integer INV_FLAGS = 2 * `WP_INV_ENTRIES;
 
   // Packer
   localparam integer PACK_W = WORD_W + DATA_MAX;
@@ -73,12 +71,9 @@ module wp_release (
   localparam [MN_W-1:0] M_MAX = 4'd8;
   localparam [MN_W-1:0] N_MAX = 4'd10;
 
-  // Release jobs use only the format fields of the binding, and a codebook
-  // write carries a 10-bit codeword and an 8-bit entry index
+  // Release jobs use only the format fields of the binding
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`WP_BIND_W-1:0] unused_bind = rel_bind;
-  wire [31:0] unused_table_data = tbl_wr_data;
-  wire [`WP_TADDR_W-1:0] unused_table_addr = tbl_wr_addr;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Job registers
@@ -369,36 +364,28 @@ module wp_release (
     end
   end
 
-  // Inverse codebook with a valid flag per entry
-  reg  [  INV_FLAGS-1:0] inv_valid_reg;
-  wire                   cb_write = tbl_wr_valid && tbl_wr_sel == `WP_TSEL_CODEBOOK;
-  wire [INV_INDEX_W-1:0] cb_index = {tbl_wr_bank, tbl_wr_data[CW_MAX-1:0]};
-  wire                   cb_clear = tbl_open && tbl_open_sel == `WP_TSEL_CODEBOOK;
-  wire [INV_INDEX_W-1:0] lookup_index = {job_bank_reg, item1_data_reg[CW_MAX-1:0]};
-  wire [   DATA_MAX-1:0] lookup_data;
+  // Inverse codebook
+  wire                item2_flag;
+  wire [DATA_MAX-1:0] lookup_data;
 
-  // Flags are table state, so reset keeps them and OPEN clears them
-  always @(posedge clk) begin
-    if (cb_clear) begin
-      inv_valid_reg[tbl_open_bank*`WP_INV_ENTRIES+:`WP_INV_ENTRIES] <= {`WP_INV_ENTRIES{1'b0}};
-    end else if (cb_write) begin
-      inv_valid_reg[cb_index] <= 1'b1;
-    end
-  end
-
-  assign tbl_dup_err = cb_write && inv_valid_reg[cb_index];
-
-  wp_ram_1r1w #(
-      .DEPTH(INV_FLAGS),
-      .WIDTH(DATA_MAX)
-  ) u_inverse (
-      .clk  (clk),
-      .wen  (cb_write),
-      .waddr(cb_index),
-      .wdata(tbl_wr_addr[DATA_MAX-1:0]),
-      .ren  (item1_valid_reg && item1_kind_reg == ITEM_CODE),
-      .raddr(lookup_index),
-      .rdata(lookup_data)
+  wp_release_inverse u_inverse (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tbl_wr_valid (tbl_wr_valid),
+      .tbl_wr_sel   (tbl_wr_sel),
+      .tbl_wr_bank  (tbl_wr_bank),
+      .tbl_wr_addr  (tbl_wr_addr),
+      .tbl_wr_data  (tbl_wr_data),
+      .tbl_open     (tbl_open),
+      .tbl_open_sel (tbl_open_sel),
+      .tbl_open_bank(tbl_open_bank),
+      .tbl_dup_err  (tbl_dup_err),
+      .lookup_ren   (item1_valid_reg && item1_kind_reg == ITEM_CODE),
+      .lookup_take  (item1_valid_reg),
+      .lookup_bank  (job_bank_reg),
+      .lookup_code  (item1_data_reg[CW_MAX-1:0]),
+      .lookup_flag  (item2_flag),
+      .lookup_data  (lookup_data)
   );
 
   // Lookup stage 2: inverse table data
@@ -406,7 +393,6 @@ module wp_release (
   reg [       1:0] item2_kind_reg;
   reg [WORD_W-1:0] item2_data_reg;
   reg              item2_last_reg;
-  reg              item2_flag_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -414,14 +400,12 @@ module wp_release (
       item2_kind_reg  <= ITEM_ZERO;
       item2_data_reg  <= {WORD_W{1'b0}};
       item2_last_reg  <= 1'b0;
-      item2_flag_reg  <= 1'b0;
     end else begin
       item2_valid_reg <= item1_valid_reg;
       if (item1_valid_reg) begin
         item2_kind_reg <= item1_kind_reg;
         item2_data_reg <= item1_data_reg;
         item2_last_reg <= item1_last_reg;
-        item2_flag_reg <= inv_valid_reg[lookup_index];
       end
     end
   end
@@ -432,12 +416,12 @@ module wp_release (
   reg pack_invalid_reg;
 
   wire item2_code = item2_valid_reg && item2_kind_reg == ITEM_CODE;
-  wire [DATA_MAX-1:0] user_bits = item2_flag_reg ? lookup_data : {DATA_MAX{1'b0}};
+  wire [DATA_MAX-1:0] user_bits = item2_flag ? lookup_data : {DATA_MAX{1'b0}};
   wire [DATA_MAX-1:0] user_stream = reverse_data(user_bits) >> (M_MAX - job_m_reg);
   wire [PACK_W-1:0] pack_merged = pack_acc_reg | ({{WORD_W{1'b0}}, user_stream} << pack_fill_reg);
   wire [PACK_FILL_W-1:0] pack_fill_next = pack_fill_reg + {{(PACK_FILL_W - MN_W) {1'b0}}, job_m_reg};
   wire pack_emit = pack_fill_next >= PACK_BEAT || item2_last_reg;
-  wire pack_invalid_next = pack_invalid_reg || !item2_flag_reg;
+  wire pack_invalid_next = pack_invalid_reg || !item2_flag;
 
   // Beat stage
   reg beat_valid_reg;
