@@ -88,8 +88,6 @@ module wp_sched #(
   localparam integer LW = `WP_TU_LOC_W;
   localparam integer UW = `WP_TU_UNSAT_W;
   localparam integer OW = `WP_OUT_W;
-  localparam integer RES_W = 16;
-  localparam integer PROD_W = 20;
 
   localparam [3:0] SL_FREE = 4'd0;
   localparam [3:0] SL_FILL = 4'd1;
@@ -192,7 +190,6 @@ module wp_sched #(
   wire [         QW-1:0] tail;
   wire                   fe_entry_done;
   wire                   run_open;
-  wire                   run_size;
   wire                   head_ready;
   wire                   head_held;
   wire                   head_zero;
@@ -387,10 +384,8 @@ module wp_sched #(
   wire pend_room = !pend_valid_reg || pend_alloc || fd_pend || drop_pend || flush_reg;
   wire gate_park = gate_admit && pend_room;
   wire gate_over = gate_edge_reg && !gate_admit;
-  wire run_match = run_open && run_size == gate_bind_reg[`WP_B_SIZE4K_BIT] && !flush_reg;
-  wire run_merge = gate_over && run_match;
-  wire run_new = gate_over && !run_match && used != QUEUE_FULL;
-  wire run_force = gate_over && !run_match && used == QUEUE_FULL && run_open;
+  wire run_merge = gate_over && run_open;
+  wire run_new = gate_over && !run_open && used != QUEUE_FULL;
   wire entry_create = gate_admit || run_new;
   wire fq_full = (fq_tail_reg - fq_head_reg) == FQ_D[FQ_W:0];
 
@@ -438,7 +433,7 @@ module wp_sched #(
   wire [SW:0] job_pick = oldest(wait_job_mask, slot_age);
   wire job_load = (!job_valid_reg || job_take) && job_pick[SW] && !flush_reg;
   wire [SW:0] cancel_pick = lowest_slot(cancel_mask);
-  wire cancel_issue = !cancel_wait_reg && cancel_pick[SW] && !flush_reg;
+  wire cancel_issue = !cancel_wait_reg && cancel_pick[SW] && !offer_block;
   wire [SW:0] dec_pick = oldest(dec_ok_mask, slot_age);
   wire [STW:0] store_pick = lowest_store(~store_busy_reg);
   wire dec_load = !dec_valid_reg && !dec_busy_reg && dec_pick[SW] && !flush_reg;
@@ -538,12 +533,13 @@ module wp_sched #(
       .clk            (clk),
       .rst_n          (rst_n),
       .flush          (flush_reg),
+      .gate           (gate_edge_reg),
       .create         (entry_create),
       .create_run     (run_new),
       .create_waits   (gate_park),
       .create_seq     (seq_reg),
       .create_size    (gate_bind_reg[`WP_B_SIZE4K_BIT]),
-      .run_add        (run_merge || run_force),
+      .run_add        (run_merge),
       .release_take   (rel_take),
       .fe_entry       (fe_entry),
       .fe_done        (fd_sector),
@@ -571,7 +567,6 @@ module wp_sched #(
       .tail           (tail),
       .fe_entry_done  (fe_entry_done),
       .run_open       (run_open),
-      .run_size       (run_size),
       .head_ready     (head_ready),
       .head_held      (head_held),
       .head_zero      (head_zero),
@@ -788,52 +783,24 @@ module wp_sched #(
   assign dec_stop        = dec_stop_reg;
 
   // Reserve engines for the oldest sector's next pass
-  reg res_active_reg;
-  reg [SW-1:0] res_slot_reg;
-  reg [1:0] res_stage_reg;
-  reg [3:0] res_lbud_reg;
-  reg [`WP_NB_W-1:0] res_nb_reg;
-  reg [PROD_W-1:0] res_prod_reg;
-  reg [RES_W-1:0] res_count_reg;
-  wire [PROD_W-1:0] res_total = res_prod_reg + {{(PROD_W - `WP_NB_W - 1) {1'b0}}, res_nb_reg, 1'b0} +
-      32;
+  wire reserve = dec_busy_reg && oldest_busy[SW] && oldest_busy[SW-1:0] == dec_busy_slot_reg &&
+      !sl_cutting[dec_busy_slot_reg] && !sl_last[dec_busy_slot_reg];
 
-  always @(posedge clk) begin
-    if (!rst_n || flush_reg) begin
-      res_active_reg <= 1'b0;
-      res_stage_reg  <= 2'd0;
-      res_count_reg  <= {RES_W{1'b0}};
-    end else begin
-      res_active_reg <= dec_busy_reg && !dec_done_reg && oldest_busy[SW] &&
-          oldest_busy[SW-1:0] == dec_busy_slot_reg && !sl_cutting[dec_busy_slot_reg] &&
-          !sl_last[dec_busy_slot_reg];
-      if (dec_take) begin
-        res_stage_reg <= 2'd1;
-        res_count_reg <= {RES_W{1'b0}};
-      end else if (res_stage_reg == 2'd1) begin
-        res_stage_reg <= 2'd2;
-      end else if (res_stage_reg == 2'd2) begin
-        res_stage_reg <= 2'd0;
-        res_count_reg <= (res_total[PROD_W-1:RES_W] != {(PROD_W - RES_W) {1'b0}}) ?
-            {RES_W{1'b1}} : res_total[RES_W-1:0];
-      end else if (res_count_reg != {RES_W{1'b0}}) begin
-        res_count_reg <= res_count_reg - 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    res_slot_reg <= dec_busy_slot_reg;
-    if (dec_take) begin
-      res_lbud_reg <= dec_bind_reg[`WP_B_LBUD_LSB+:4];
-      res_nb_reg   <= dec_bind_reg[`WP_B_NB_LSB+:`WP_NB_W];
-    end
-    if (res_stage_reg == 2'd1) res_prod_reg <= res_lbud_reg * dec_iter_cycles;
-  end
-
-  assign res_active = res_active_reg;
-  assign res_slot   = res_slot_reg;
-  assign res_cycles = res_count_reg;
+  wp_sched_reserve u_reserve (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush_reg),
+      .dec_take       (dec_take),
+      .dec_done       (dec_done_reg),
+      .dec_lbud       (dec_bind_reg[`WP_B_LBUD_LSB+:4]),
+      .dec_nb         (dec_bind_reg[`WP_B_NB_LSB+:`WP_NB_W]),
+      .dec_iter_cycles(dec_iter_cycles),
+      .reserve        (reserve),
+      .dec_busy_slot  (dec_busy_slot_reg),
+      .res_active     (res_active),
+      .res_slot       (res_slot),
+      .res_cycles     (res_cycles)
+  );
 
   // Offer the head of the queue to the release
   reg [BW-1:0] head_bind;
@@ -890,121 +857,56 @@ module wp_sched #(
   assign rel_bind   = rel_bind_reg;
   assign rel_status = rel_status_reg;
 
-  // Report each packet to the metrics
-  reg          met_valid_reg;
-  reg [GW-1:0] met_glob_reg;
-  reg [LW-1:0] met_loc_reg;
-  reg          met_fail_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      met_valid_reg <= 1'b0;
-    end else begin
-      met_valid_reg <= rel_take;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rel_take) begin
-      met_glob_reg <= rel_status_reg[`WP_TU_GLOB_LSB+:GW];
-      met_loc_reg  <= rel_status_reg[`WP_TU_LOC_LSB+:LW];
-      met_fail_reg <= rel_status_reg[`WP_TU_OUT_LSB+:OW] != `WP_OUT_GOOD;
-    end
-  end
-
-  assign met_sec_valid = met_valid_reg;
-  assign met_sec_glob  = met_glob_reg;
-  assign met_sec_loc   = met_loc_reg;
-  assign met_sec_fail  = met_fail_reg;
-
-  // Answer firmware commands
-  reg             cmd_done_reg;
-  reg             cmd_ok_reg;
-  reg             held_reg;
-  reg [SEQ_W-1:0] held_seq_reg;
-  reg             busy_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cmd_done_reg <= 1'b0;
-      cmd_ok_reg   <= 1'b0;
-      held_reg     <= 1'b0;
-      held_seq_reg <= {SEQ_W{1'b0}};
-      busy_reg     <= 1'b0;
-    end else begin
-      cmd_done_reg <= cmd_reg;
-      cmd_ok_reg   <= cmd_reg && cmd_ok;
-      held_reg     <= head_held && !flush_reg && !retry_go && !release_go;
-      held_seq_reg <= head_seq;
-      busy_reg     <= used != {(QW + 1) {1'b0}} || rel_busy_reg || pend_valid_reg;
-    end
-  end
-
-  assign sch_cmd_done = cmd_done_reg;
-  assign sch_cmd_ok   = cmd_ok_reg;
-  assign sch_held     = held_reg;
-  assign sch_held_seq = held_seq_reg;
-  assign sch_busy     = busy_reg;
-
-  // Mark the table banks in use
-  reg [5:0] bank_use_reg;
-  reg [5:0] bank_use_next;
-
-  // Only the bank fields of the format record are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic [5:0] banks_of;
-    input [FMT_W-1:0] fmt;
-    begin
-      banks_of = 6'd0;
-      banks_of[{2'd0, fmt[`WP_B_EBANK_BIT]}] = 1'b1;
-      if (fmt[`WP_B_BC_EN_BIT]) banks_of[{2'd1, fmt[`WP_B_BC_BANK_BIT]}] = 1'b1;
-      if (fmt[`WP_B_BT_EN_BIT]) banks_of[{2'd2, fmt[`WP_B_BT_BANK_BIT]}] = 1'b1;
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Flatten the format records
+  reg [NS*FMT_W-1:0] slot_fmt;
+  reg [NST*FMT_W-1:0] store_fmt_all;
 
   always @(*) begin
-    bank_use_next = 6'd0;
-    for (s = 0; s < NS; s = s + 1) begin
-      if (!slot_free[s]) bank_use_next = bank_use_next | banks_of(sl_bind[s*BW+:FMT_W]);
-    end
-    for (t = 0; t < NST; t = t + 1) begin
-      if (store_busy_reg[t]) bank_use_next = bank_use_next | banks_of(store_fmt[t]);
-    end
-    if (pend_valid_reg) bank_use_next = bank_use_next | banks_of(pend_bind_reg[FMT_W-1:0]);
+    for (s = 0; s < NS; s = s + 1) slot_fmt[s*FMT_W+:FMT_W] = sl_bind[s*BW+:FMT_W];
+    for (t = 0; t < NST; t = t + 1) store_fmt_all[t*FMT_W+:FMT_W] = store_fmt[t];
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      bank_use_reg <= 6'd0;
-    end else begin
-      bank_use_reg <= bank_use_next;
-    end
-  end
-
-  assign bank_use = bank_use_reg;
-
-  // Raise interrupt causes
-  reg [`WP_IRQ_W-1:0] events_reg;
-  reg                 held_seen_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      events_reg    <= {`WP_IRQ_W{1'b0}};
-      held_seen_reg <= 1'b0;
-    end else begin
-      held_seen_reg <= held_reg;
-      events_reg <= {`WP_IRQ_W{1'b0}};
-      events_reg[`WP_IRQ_DONE] <= rel_done_reg && rel_busy_reg;
-      events_reg[`WP_IRQ_FAIL] <= rel_done_reg && rel_busy_reg && rel_busy_fail_reg;
-      events_reg[`WP_IRQ_HOLD] <= held_reg && !held_seen_reg;
-      events_reg[`WP_IRQ_OVERRUN]  <= beat_drop || gate_over || (gate_admit && !gate_park) ||
-          (fd_pend && !fd_nosync && !fd_trunc);
-      events_reg[`WP_IRQ_NOSYNC] <= fe_done_reg && fd_nosync;
-      events_reg[`WP_IRQ_FLUSH] <= flush_reg;
-    end
-  end
-
-  assign sch_events = events_reg;
+  // Report status, events and packets
+  wp_sched_report #(
+      .NS   (NS),
+      .NST  (NST),
+      .FMT_W(FMT_W)
+  ) u_report (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush_reg),
+      .cmd          (cmd_reg),
+      .cmd_ok       (cmd_ok),
+      .cmd_applied  (retry_go || release_go),
+      .head_held    (head_held),
+      .head_seq     (head_seq),
+      .busy         (used != {(QW + 1) {1'b0}} || rel_busy_reg || pend_valid_reg),
+      .slot_used    (~slot_free),
+      .slot_fmt     (slot_fmt),
+      .store_used   (store_busy_reg),
+      .store_fmt    (store_fmt_all),
+      .pend_used    (pend_valid_reg),
+      .pend_fmt     (pend_bind_reg[FMT_W-1:0]),
+      .packet_take  (rel_take),
+      .packet_glob  (rel_status_reg[`WP_TU_GLOB_LSB+:GW]),
+      .packet_loc   (rel_status_reg[`WP_TU_LOC_LSB+:LW]),
+      .packet_bad   (rel_status_reg[`WP_TU_OUT_LSB+:OW] != `WP_OUT_GOOD),
+      .packet_done  (rel_done_reg && rel_busy_reg),
+      .packet_fail  (rel_busy_fail_reg),
+      .overrun      (beat_drop || gate_over || (gate_admit && !gate_park) ||
+                     (fd_pend && !fd_nosync && !fd_trunc)),
+      .nosync       (fe_done_reg && fd_nosync),
+      .sch_cmd_done (sch_cmd_done),
+      .sch_cmd_ok   (sch_cmd_ok),
+      .sch_held     (sch_held),
+      .sch_held_seq (sch_held_seq),
+      .sch_busy     (sch_busy),
+      .bank_use     (bank_use),
+      .sch_events   (sch_events),
+      .met_sec_valid(met_sec_valid),
+      .met_sec_glob (met_sec_glob),
+      .met_sec_loc  (met_sec_loc),
+      .met_sec_fail (met_sec_fail)
+  );
 
 endmodule

@@ -9,6 +9,7 @@ module wp_sched_queue #(
     input  wire                         clk,
     input  wire                         rst_n,
     input  wire                         flush,
+    input  wire                         gate,
     input  wire                         create,
     input  wire                         create_run,
     input  wire                         create_waits,
@@ -42,7 +43,6 @@ module wp_sched_queue #(
     output wire [               QW-1:0] tail,
     output wire                         fe_entry_done,
     output wire                         run_open,
-    output wire                         run_size,
     output wire                         head_ready,
     output wire                         head_held,
     output wire                         head_zero,
@@ -60,6 +60,7 @@ module wp_sched_queue #(
   localparam integer UW = `WP_TU_UNSAT_W;
   localparam integer OW = `WP_OUT_W;
   localparam integer STW = `WP_STORE_W;
+  localparam integer QSIZE = 1 << `WP_TU_SEQ_W;
 
   integer             i;
   integer             s;
@@ -68,6 +69,7 @@ module wp_sched_queue #(
   reg     [     QW:0] tail_reg;
   reg     [   QD-1:0] e_run;
   reg     [RUN_W-1:0] e_count                           [0:QD-1];
+  reg     [RUN_W-1:0] e_flushed                         [0:QD-1];
   reg     [SEQ_W-1:0] e_seq                             [0:QD-1];
   reg     [   QD-1:0] e_size;
   reg     [   QD-1:0] e_fe_seen;
@@ -88,6 +90,8 @@ module wp_sched_queue #(
   wire                empty = used == {(QW + 1) {1'b0}};
   wire    [RUN_W-1:0] head_count_next;
   wire                head_retire;
+  wire                head_flushed = e_flushed[head] != {RUN_W{1'b0}};
+  reg     [ QSIZE-1:0] size_map;
 
   assign used = tail_reg - head_reg;
   assign head = head_reg[QW-1:0];
@@ -95,21 +99,22 @@ module wp_sched_queue #(
   assign fe_entry_done = e_done[fe_entry];
 
   // Describe the newest run for merging
-  assign run_open = !empty && e_run[newest] && e_outcome[newest] == `WP_OUT_OVERRUN &&
-      e_count[newest] != RUN_MAX;
-  assign run_size = e_size[newest];
+  assign run_open = !empty && e_run[newest] && e_count[newest] != RUN_MAX;
 
   // Describe the head for release and commands
   assign head_ready = !empty && (e_run[head] || (e_done[head] && e_fe_seen[head] && !e_hold[head]));
   assign head_held = !empty && !e_run[head] && e_done[head] && e_hold[head] && e_fe_seen[head];
   assign head_zero = e_run[head] || !e_store_valid[head];
   assign head_store = e_store[head];
-  assign head_size = e_size[head];
+  assign head_size = e_run[head] ? size_map[e_seq[head]] : e_size[head];
   assign head_seq = e_seq[head];
 
   always @(*) begin
     head_status = {`WP_TUSER_W{1'b0}};
     head_status[`WP_TU_OUT_LSB+:OW] = e_outcome[head];
+    if (e_run[head]) begin
+      head_status[`WP_TU_OUT_LSB+:OW] = head_flushed ? `WP_OUT_FLUSHED : `WP_OUT_OVERRUN;
+    end
     head_status[`WP_TU_CUT_BIT] = e_cut[head];
     head_status[`WP_TU_BACKUP_BIT] = e_backup[head] && !e_run[head];
     head_status[`WP_TU_TA_BIT] = e_ta[head] && !e_run[head];
@@ -133,6 +138,11 @@ module wp_sched_queue #(
       head_reg <= head_reg + {{QW{1'b0}}, head_retire};
       tail_reg <= tail_reg + {{QW{1'b0}}, create};
     end
+  end
+
+  // Record the sector size of every read gate by its sequence number
+  always @(posedge clk) begin
+    if (gate) size_map[create_seq] <= create_size;
   end
 
   // Update the entries
@@ -210,10 +220,18 @@ module wp_sched_queue #(
           e_count[i] <= e_count[i] + 1'b1;
         end
 
+        // Keep the flushed sectors of a run ahead of later overruns
+        if (flush) begin
+          e_flushed[i] <= e_run[i] ? e_count[i] : {RUN_W{1'b0}};
+        end else if (head == i[QW-1:0] && release_take && head_flushed) begin
+          e_flushed[i] <= e_flushed[i] - 1'b1;
+        end
+
         // Open a new entry at the tail
         if (create && tail == i[QW-1:0]) begin
           e_run[i]         <= create_run;
           e_count[i]       <= {{(RUN_W - 1) {1'b0}}, 1'b1};
+          e_flushed[i]     <= {RUN_W{1'b0}};
           e_seq[i]         <= create_seq;
           e_size[i]        <= create_size;
           e_fe_seen[i]     <= create_run;

@@ -24,6 +24,8 @@ rtl/wp_frame_deliver.v
 rtl/wp_frame.v
 rtl/wp_sched_slot.v
 rtl/wp_sched_queue.v
+rtl/wp_sched_reserve.v
+rtl/wp_sched_report.v
 rtl/wp_sched.v
 rtl/wp_sbuf_arb.v
 rtl/wp_sbuf.v
@@ -43,5 +45,6 @@ rtl/wp_ldpc_popcount.v
 rtl/wp_ldpc_final.v
 rtl/wp_ldpc_dec.v
 rtl/wp_release_fetch.v
+rtl/wp_release_inverse.v
 rtl/wp_release.v
 rtl/wp_top.v

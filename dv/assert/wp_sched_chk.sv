@@ -49,6 +49,7 @@ module wp_sched_chk #(
     input wire [           NST-1:0] store_busy_reg,
     input wire                      rgate,
     input wire                      size4k,
+    input wire                      rel_size4k,
     input wire                      fe_beat_valid,
     input wire                      fe_wr_en,
     input wire [    `WP_SLOT_W-1:0] fe_wr_slot,
@@ -56,10 +57,8 @@ module wp_sched_chk #(
     input wire                      job_done_valid,
     input wire [    `WP_SLOT_W-1:0] job_done_slot,
     input wire [    `WP_SLOT_W-1:0] det_cancel_slot,
-    input wire                      cancel_wait_reg,
     input wire [    `WP_SLOT_W-1:0] dec_slot,
     input wire                      run_merge,
-    input wire                      run_force,
     input wire [            QW-1:0] head,
     input wire [            QW-1:0] tail,
     input wire [            NS-1:0] fin_valid,
@@ -223,7 +222,6 @@ module wp_sched_chk #(
   // Track work handed to the detector and the decoder
   reg [NS-1:0] job_open;
   reg cancel_live;
-  reg cancel_stale;
   reg [`WP_SLOT_W-1:0] cancel_live_slot;
   reg [`WP_SLOT_W-1:0] dec_open_slot;
   integer outstanding;
@@ -233,7 +231,6 @@ module wp_sched_chk #(
     if (!rst_n) begin
       job_open     <= '0;
       cancel_live  <= 1'b0;
-      cancel_stale <= 1'b0;
       outstanding  <= 0;
       head_wait    <= 0;
     end else begin
@@ -247,8 +244,7 @@ module wp_sched_chk #(
       if (dp_flush || det_cancel_done) begin
         cancel_live <= 1'b0;
       end else if (det_cancel) begin
-        cancel_live  <= 1'b1;
-        cancel_stale <= flush_reg;
+        cancel_live <= 1'b1;
       end
       outstanding <= outstanding + (gate_edge_reg ? 1 : 0) - (rel_take ? 1 : 0);
       head_wait   <= (used == '0 || rel_take) ? 0 : head_wait + 1;
@@ -275,12 +271,28 @@ module wp_sched_chk #(
   // Every gate is recorded once and leaves once, in order
   a_one_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gate_edge_reg |-> entry_create != (run_merge || run_force));
-  a_run_size :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      run_merge |-> e_size[QW'(tail - 1'b1)] == size4k);
+      gate_edge_reg |-> entry_create != run_merge);
   a_accounting :
   assert property (@(posedge clk) disable iff (!rst_n) outstanding == queued);
+
+  // Remember the sector size of each read gate by its sequence number
+  logic [SEQ_W-1:0] gate_seq;
+  logic gate_size[1 << SEQ_W];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gate_seq <= '0;
+    end else if (gate_edge_reg) begin
+      gate_seq <= gate_seq + 1'b1;
+      gate_size[gate_seq] <= size4k;
+    end
+  end
+
+  // A zero-payload packet has its own sector's length
+  a_packet_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_take && rel_zero && outstanding <= (1 << SEQ_W) |->
+      rel_size4k == gate_size[rel_status[`WP_TU_SEQ_LSB+:SEQ_W]]);
   a_head_seq :
   assert property (@(posedge clk) disable iff (!rst_n) used != '0 |-> e_seq[head] == next_seq);
 
@@ -317,10 +329,9 @@ module wp_sched_chk #(
       pend_valid_reg |-> in_queue[pend_entry_reg] && !e_run[pend_entry_reg]);
   a_cancel_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cancel_live && !cancel_stale |-> sl_state[cancel_live_slot*4+:4] == SL_CANCEL_WAIT);
-  a_cancel_stale :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cancel_live && cancel_stale |-> !cancel_wait_reg && !det_cancel);
+      cancel_live |-> sl_state[cancel_live_slot*4+:4] == SL_CANCEL_WAIT);
+  a_cancel_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_reg |-> !det_cancel);
   a_dec_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
       dec_open |-> sl_state[dec_open_slot*4+:4] == SL_DECODE);
@@ -438,6 +449,7 @@ bind wp_sched wp_sched_chk #(
     .store_busy_reg          (store_busy_reg),
     .rgate                   (rgate),
     .size4k                  (gate_bind_reg[`WP_B_SIZE4K_BIT]),
+    .rel_size4k              (rel_bind[`WP_B_SIZE4K_BIT]),
     .fe_beat_valid           (fe_beat_valid),
     .fe_wr_en                (fe_wr_en),
     .fe_wr_slot              (fe_wr_slot),
@@ -445,10 +457,8 @@ bind wp_sched wp_sched_chk #(
     .job_done_valid          (job_done_valid),
     .job_done_slot           (job_done_slot),
     .det_cancel_slot         (det_cancel_slot),
-    .cancel_wait_reg         (cancel_wait_reg),
     .dec_slot                (dec_slot),
     .run_merge               (run_merge),
-    .run_force               (run_force),
     .head                    (head),
     .tail                    (tail),
     .fin_valid               (fin_valid),

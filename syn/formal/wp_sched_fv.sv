@@ -40,13 +40,13 @@ module wp_sched_fv #(
     input wire                      rel_ready,
     input wire [   `WP_STORE_W-1:0] rel_store,
     input wire                      rel_zero,
+    input wire                      rel_size4k,
     input wire [   `WP_TUSER_W-1:0] rel_status,
     input wire                      rel_done,
     input wire                      gate_edge_reg,
     input wire                      flush_reg,
     input wire                      entry_create,
     input wire                      run_merge,
-    input wire                      run_force,
     input wire                      cut_go,
     input wire [              QW:0] used,
     input wire [            QW-1:0] head,
@@ -55,7 +55,6 @@ module wp_sched_fv #(
     input wire [            QW-1:0] pend_entry_reg,
     input wire [            QW-1:0] fe_entry,
     input wire                      fe_sector,
-    input wire                      cancel_wait_reg,
     input wire [            NS-1:0] sl_cut,
     input wire [          NS*4-1:0] sl_state,
     input wire [         NS*QW-1:0] sl_entry,
@@ -180,7 +179,6 @@ module wp_sched_fv #(
   // Detector, decoder and release: work handed out and not yet answered
   reg [NS-1:0] job_open_reg;
   reg          cancel_open_reg;
-  reg          cancel_stale_reg;
   reg [SW-1:0] cancel_slot_reg;
   reg          dec_open_reg;
   reg [SW-1:0] dec_open_slot_reg;
@@ -190,7 +188,6 @@ module wp_sched_fv #(
     if (!rst_n) begin
       job_open_reg    <= {NS{1'b0}};
       cancel_open_reg <= 1'b0;
-      cancel_stale_reg <= 1'b0;
       dec_open_reg    <= 1'b0;
       rel_open_reg    <= 1'b0;
     end else begin
@@ -208,8 +205,7 @@ module wp_sched_fv #(
       if (dp_flush || det_cancel_done) begin
         cancel_open_reg <= 1'b0;
       end else if (det_cancel) begin
-        cancel_open_reg  <= 1'b1;
-        cancel_stale_reg <= flush_reg;
+        cancel_open_reg <= 1'b1;
       end
       if (dp_flush || dec_done_valid) begin
         dec_open_reg <= 1'b0;
@@ -221,17 +217,6 @@ module wp_sched_fv #(
       end else if (rel_take) begin
         rel_open_reg <= 1'b1;
       end
-    end
-  end
-
-  // Age a cancel that left after a flush
-  reg [2:0] stale_age_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || !(cancel_open_reg && cancel_stale_reg)) begin
-      stale_age_reg <= 3'd0;
-    end else if (stale_age_reg != 3'd7) begin
-      stale_age_reg <= stale_age_reg + 1'b1;
     end
   end
 
@@ -252,18 +237,30 @@ module wp_sched_fv #(
       if (job_done_valid && fe_sector && !e_fe_seen[fe_entry])
         assume (sl_entry[job_done_slot*QW+:QW] != fe_entry);
       if (det_cancel_done) assume (cancel_open_reg);
-
-      // A cancel that arrives after a flush finds no work left
-      if (cancel_open_reg && cancel_stale_reg && stale_age_reg >= 3'd4) assume (det_cancel_done);
       if (dec_done_valid) assume (dec_open_reg);
       if (rel_done) assume (rel_open_reg);
     end
   end
 
 `ifndef WP_FV_FULL_GATE
-  // Leave out the known loss of a gate at a completely full queue
+  // Keep to the limit of the overrun count, which a full queue cannot exceed
   always @(*) begin
-    if (rst_n && gate_edge_reg && used == QD[QW:0]) assume (entry_create || run_merge || run_force);
+    if (rst_n && gate_edge_reg && used == QD[QW:0]) assume (run_merge);
+  end
+`endif
+
+`ifdef WP_FV_SIZE
+  // Remember the sector size of each read gate by its sequence number
+  reg [SEQ_W-1:0] gate_seq_reg;
+  reg [(1<<SEQ_W)-1:0] gate_size_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gate_seq_reg <= {SEQ_W{1'b0}};
+    end else if (gate_edge_reg) begin
+      gate_seq_reg <= gate_seq_reg + 1'b1;
+      gate_size_reg[gate_seq_reg] <= size4k;
+    end
   end
 `endif
 
@@ -340,11 +337,15 @@ module wp_sched_fv #(
 `ifdef WP_FV_QUEUE
       // Order queue: one record per gate, none lost or doubled
       if (gate_edge_reg)
-        `WP_FV_CHECK(a_one_record, (entry_create ? 1 : 0) + (run_merge || run_force ? 1 : 0) == 1)
-      if (run_merge) `WP_FV_CHECK(a_run_size, e_size[tail-1'b1] == size4k)
+        `WP_FV_CHECK(a_one_record, (entry_create ? 1 : 0) + (run_merge ? 1 : 0) == 1)
       `WP_FV_CHECK(a_queue_bound, used <= QD)
       `WP_FV_CHECK(a_accounting, outstanding_reg == queued)
       if (rel_valid) `WP_FV_CHECK(a_one_release, !rel_open_reg)
+`ifdef WP_FV_SIZE
+      if (rel_take && rel_zero)
+        `WP_FV_CHECK(a_packet_size,
+                     rel_size4k == gate_size_reg[rel_status[`WP_TU_SEQ_LSB+:SEQ_W]])
+`endif
       for (i = 0; i < QD; i = i + 1) begin
         if (in_queue[i] && e_run[i]) `WP_FV_CHECK_EACH(e_count[i] != 0 && e_fe_seen[i])
       end
@@ -395,10 +396,9 @@ module wp_sched_fv #(
               sl_state[i*4+:4] == SL_DETECT || sl_state[i*4+:4] == SL_CANCEL_REQ ||
                   sl_state[i*4+:4] == SL_CANCEL_WAIT)
       end
-      if (cancel_open_reg && !cancel_stale_reg)
+      if (cancel_open_reg)
         `WP_FV_CHECK(a_cancel_owned, sl_state[cancel_slot_reg*4+:4] == SL_CANCEL_WAIT)
-      if (cancel_open_reg && cancel_stale_reg)
-        `WP_FV_CHECK(a_cancel_stale, !cancel_wait_reg && !det_cancel)
+      if (flush_reg) `WP_FV_CHECK(a_cancel_after_flush, !det_cancel)
       if (dec_open_reg) `WP_FV_CHECK(a_dec_owned, sl_state[dec_open_slot_reg*4+:4] == SL_DECODE)
       if (job_valid) `WP_FV_CHECK(a_job_offer, sl_state[job_slot*4+:4] == SL_JOB_OFFER)
       if (dec_start_valid) `WP_FV_CHECK(a_dec_offer, sl_state[dec_slot*4+:4] == SL_DEC_OFFER)
@@ -570,13 +570,13 @@ bind wp_sched wp_sched_fv #(
     .rel_ready               (rel_ready),
     .rel_store               (rel_store),
     .rel_zero                (rel_zero),
+    .rel_size4k              (rel_bind[`WP_B_SIZE4K_BIT]),
     .rel_status              (rel_status),
     .rel_done                (rel_done),
     .gate_edge_reg           (gate_edge_reg),
     .flush_reg               (flush_reg),
     .entry_create            (entry_create),
     .run_merge               (run_merge),
-    .run_force               (run_force),
     .cut_go                  (cut_go),
     .used                    (used),
     .head                    (head),
@@ -585,7 +585,6 @@ bind wp_sched wp_sched_fv #(
     .pend_entry_reg          (pend_entry_reg),
     .fe_entry                (fe_entry),
     .fe_sector               (fe_sector),
-    .cancel_wait_reg         (cancel_wait_reg),
     .sl_cut                  (sl_cut),
     .sl_state                (sl_state),
     .sl_entry                (sl_entry),

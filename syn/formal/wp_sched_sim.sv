@@ -357,7 +357,7 @@ module wp_sched_sim;
       end
       if (sch_events[`WP_IRQ_HOLD]) n_holds = n_holds + 1;
       if (sch_events[`WP_IRQ_OVERRUN]) n_overruns = n_overruns + 1;
-      if (u_sched.run_merge || u_sched.run_force) n_runs = n_runs + 1;
+      if (u_sched.run_merge) n_runs = n_runs + 1;
       if (dp_flush) n_flushes = n_flushes + 1;
       if (u_sched.u_wp_sched_chk.head_wait > max_wait) max_wait = u_sched.u_wp_sched_chk.head_wait;
     end
