@@ -77,12 +77,10 @@ module wp_sched #(
   // Keep the last quarter of the queue for overrun runs
   localparam [QW:0] QUEUE_FULL = {1'b1, {QW{1'b0}}};
   localparam [QW:0] ADMIT_LIMIT = QUEUE_FULL - (QUEUE_FULL >> 2);
-  localparam integer FQ_D = 1 << FQ_W;
   localparam integer SW = `WP_SLOT_W;
   localparam integer STW = `WP_STORE_W;
   localparam integer BW = `WP_BIND_W;
   localparam integer FMT_W = `WP_B_TUNE_LSB;
-  localparam integer WCW = `WP_WORD_IDX_W + 1;
   localparam integer SEQ_W = `WP_TU_SEQ_W;
   localparam integer GW = `WP_TU_GLOB_W;
   localparam integer LW = `WP_TU_LOC_W;
@@ -105,10 +103,6 @@ module wp_sched #(
   reg                      rgate_reg;
   reg                      gate_edge_reg;
   reg [            BW-1:0] gate_bind_reg;
-  reg                      fe_done_reg;
-  reg [               1:0] fe_status_reg;
-  reg                      fe_backup_reg;
-  reg                      fe_ta_reg;
   reg                      fe_lead_reg;
   reg                      job_done_reg;
   reg [            SW-1:0] job_done_slot_reg;
@@ -122,19 +116,11 @@ module wp_sched #(
   reg [    `WP_SCMD_W-1:0] cmd_op_reg;
   reg [    `WP_TUNE_W-1:0] retry_tune_reg;
   reg                      flush_reg;
-  reg                      beat_valid_reg;
-  reg                      beat_end_reg;
-  reg [`WP_WORD_IDX_W-1:0] beat_word_reg;
-  reg                      beat_en_reg;
-  reg [            SW-1:0] beat_slot_reg;
-  reg                      fe_wr_en_reg;
-  reg [            SW-1:0] fe_wr_slot_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rgate_reg       <= 1'b0;
       gate_edge_reg   <= 1'b0;
-      fe_done_reg     <= 1'b0;
       fe_lead_reg     <= 1'b0;
       job_done_reg    <= 1'b0;
       cancel_done_reg <= 1'b0;
@@ -142,11 +128,9 @@ module wp_sched #(
       rel_done_reg    <= 1'b0;
       cmd_reg         <= 1'b0;
       flush_reg       <= 1'b0;
-      beat_valid_reg  <= 1'b0;
     end else begin
       rgate_reg       <= rgate;
       gate_edge_reg   <= rgate && !rgate_reg;
-      fe_done_reg     <= fe_done_valid;
       fe_lead_reg     <= fe_lead;
       job_done_reg    <= job_done_valid;
       cancel_done_reg <= det_cancel_done;
@@ -154,18 +138,12 @@ module wp_sched #(
       rel_done_reg    <= rel_done;
       cmd_reg         <= sch_cmd_valid;
       flush_reg       <= dp_flush;
-      beat_valid_reg  <= fe_beat_valid;
     end
   end
 
   // Take the binding in the cycle of the gate edge
   always @(posedge clk) begin
     if (rgate && !rgate_reg) gate_bind_reg <= zone_bind;
-    if (fe_done_valid) begin
-      fe_status_reg <= fe_done_status;
-      fe_backup_reg <= fe_done_backup;
-      fe_ta_reg     <= fe_done_ta;
-    end
     if (job_done_valid) job_done_slot_reg <= job_done_slot;
     if (dec_done_valid) begin
       dec_conv_reg  <= dec_done_conv;
@@ -175,12 +153,6 @@ module wp_sched #(
     if (sch_cmd_valid) begin
       cmd_op_reg     <= sch_cmd_op;
       retry_tune_reg <= retry_tune;
-    end
-    if (fe_beat_valid) begin
-      beat_end_reg  <= fe_beat_index[2:0] == 3'd7 || fe_beat_last;
-      beat_word_reg <= fe_beat_index[`WP_BEAT_IDX_W-1:3];
-      beat_en_reg   <= fe_wr_en_reg;
-      beat_slot_reg <= fe_wr_slot_reg;
     end
   end
 
@@ -198,15 +170,17 @@ module wp_sched #(
   wire [      SEQ_W-1:0] head_seq;
   wire [`WP_TUSER_W-1:0] head_status;
 
-  // Front-end sectors waiting for their end status
-  reg  [         QW-1:0] fq_entry                                     [0:FQ_D-1];
-  reg  [       FQ_D-1:0] fq_ignore;
-  reg  [         FQ_W:0] fq_head_reg;
-  reg  [         FQ_W:0] fq_tail_reg;
-  wire                   fq_empty = fq_head_reg == fq_tail_reg;
-  wire [         QW-1:0] fe_entry = fq_entry[fq_head_reg[FQ_W-1:0]];
-  wire                   fe_ignore = fq_ignore[fq_head_reg[FQ_W-1:0]];
-  wire                   fe_sector = !fq_empty && !fe_ignore;
+  // Front-end sector and its reports
+  wire [         QW-1:0] fe_entry;
+  wire                   fe_sector;
+  wire                   fe_done_seen;
+  wire                   fd_sector;
+  wire [  `WP_FE_ST_W-1:0] fe_status;
+  wire                   fe_backup;
+  wire                   fe_ta;
+  wire                   beat_valid;
+  wire                   beat_en;
+  wire [           SW-1:0] beat_slot;
 
   // Sector waiting for a slot
   reg                    pend_valid_reg;
@@ -365,14 +339,12 @@ module wp_sched #(
   wire rel_take = rel_valid_reg && !offer_block && rel_ready;
 
   // Front-end end status
-  wire fd = fe_done_reg && !fq_empty;
-  wire fd_sector = fd && !fe_ignore;
-  wire fd_nosync = fe_status_reg == `WP_FE_ST_NOSYNC;
-  wire fd_trunc = fe_status_reg == `WP_FE_ST_TRUNC;
+  wire fd_nosync = fe_status == `WP_FE_ST_NOSYNC;
+  wire fd_trunc = fe_status == `WP_FE_ST_TRUNC;
   wire fd_pend = fd_sector && pend_valid_reg && pend_entry_reg == fe_entry;
 
   // A beat that found no slot makes its sector an overrun
-  wire beat_drop = beat_valid_reg && !beat_en_reg && fe_sector && !fe_entry_done && !flush_reg;
+  wire beat_drop = beat_valid && !beat_en && fe_sector && !fe_entry_done && !flush_reg;
   wire drop_pend = beat_drop && pend_valid_reg && pend_entry_reg == fe_entry;
 
   // Give a free slot to the waiting sector
@@ -387,7 +359,6 @@ module wp_sched #(
   wire run_merge = gate_over && run_open;
   wire run_new = gate_over && !run_open && used != QUEUE_FULL;
   wire entry_create = gate_admit || run_new;
-  wire fq_full = (fq_tail_reg - fq_head_reg) == FQ_D[FQ_W:0];
 
   // Held sector at the head
   reg [NS-1:0] held_mask;
@@ -447,7 +418,7 @@ module wp_sched #(
   always @(*) begin
     for (s = 0; s < NS; s = s + 1) begin
       sl_alloc[s] = pend_alloc && free_pick[SW-1:0] == s[SW-1:0];
-      sl_first_beat[s] = beat_valid_reg && beat_en_reg && beat_slot_reg == s[SW-1:0];
+      sl_first_beat[s] = beat_valid && beat_en && beat_slot == s[SW-1:0];
       sl_drop[s] = beat_drop && sl_entry[s*QW+:QW] == fe_entry;
       sl_fe_done[s] = fd_sector && slot_busy[s] && sl_entry[s*QW+:QW] == fe_entry;
       sl_nosync[s] = sl_fe_done[s] && fd_nosync;
@@ -546,8 +517,8 @@ module wp_sched #(
       .fe_nosync      (fd_nosync),
       .fe_trunc       (fd_trunc),
       .fe_pend        (fd_pend),
-      .fe_backup      (fe_backup_reg),
-      .fe_ta          (fe_ta_reg),
+      .fe_backup      (fe_backup),
+      .fe_ta          (fe_ta),
       .fe_drop        (beat_drop),
       .fin_valid      (fin_valid),
       .fin_entry      (fin_entry),
@@ -576,23 +547,12 @@ module wp_sched #(
       .head_status    (head_status)
   );
 
-  // Advance the front-end list and the sequence number
+  // Advance the sequence number
   always @(posedge clk) begin
     if (!rst_n) begin
-      fq_head_reg <= {(FQ_W + 1) {1'b0}};
-      fq_tail_reg <= {(FQ_W + 1) {1'b0}};
-      seq_reg     <= {SEQ_W{1'b0}};
+      seq_reg <= {SEQ_W{1'b0}};
     end else begin
-      fq_head_reg <= fq_head_reg + {{FQ_W{1'b0}}, fd};
-      fq_tail_reg <= fq_tail_reg + {{FQ_W{1'b0}}, gate_edge_reg && !fq_full};
-      seq_reg     <= seq_reg + {{(SEQ_W - 1) {1'b0}}, gate_edge_reg};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (gate_edge_reg && !fq_full) begin
-      fq_entry[fq_tail_reg[FQ_W-1:0]]  <= tail;
-      fq_ignore[fq_tail_reg[FQ_W-1:0]] <= !gate_admit;
+      seq_reg <= seq_reg + {{(SEQ_W - 1) {1'b0}}, gate_edge_reg};
     end
   end
 
@@ -615,53 +575,43 @@ module wp_sched #(
     end
   end
 
-  // Count the words written to each slot
-  reg [NS*WCW-1:0] slot_words_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || flush_reg) begin
-      slot_words_reg <= {NS * WCW{1'b0}};
-    end else begin
-      for (s = 0; s < NS; s = s + 1) begin
-        if (sl_alloc[s]) begin
-          slot_words_reg[s*WCW+:WCW] <= {WCW{1'b0}};
-        end else if (beat_valid_reg && beat_en_reg && beat_end_reg &&
-                     beat_slot_reg == s[SW-1:0]) begin
-          slot_words_reg[s*WCW+:WCW] <= {1'b0, beat_word_reg} + 1'b1;
-        end
-      end
-    end
-  end
-
-  assign slot_words = slot_words_reg;
-
-  // Steer front-end beats to the receiving slot
-  reg          fe_slot_found;
-  reg [SW-1:0] fe_slot_pick;
-
-  always @(*) begin
-    fe_slot_found = 1'b0;
-    fe_slot_pick  = {SW{1'b0}};
-    for (s = 0; s < NS; s = s + 1) begin
-      if (slot_filling[s] && sl_entry[s*QW+:QW] == fe_entry) begin
-        fe_slot_found = 1'b1;
-        fe_slot_pick  = s[SW-1:0];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fe_wr_en_reg   <= 1'b0;
-      fe_wr_slot_reg <= {SW{1'b0}};
-    end else begin
-      fe_wr_en_reg   <= fe_sector && fe_slot_found && !fe_entry_done && !flush_reg;
-      fe_wr_slot_reg <= fe_slot_pick;
-    end
-  end
-
-  assign fe_wr_en   = fe_wr_en_reg;
-  assign fe_wr_slot = fe_wr_slot_reg;
+  // Track the front-end sector
+  wp_sched_front #(
+      .QW  (QW),
+      .NS  (NS),
+      .FQ_W(FQ_W)
+  ) u_front (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush_reg),
+      .gate          (gate_edge_reg),
+      .gate_admit    (gate_admit),
+      .gate_entry    (tail),
+      .fe_beat_valid (fe_beat_valid),
+      .fe_beat_index (fe_beat_index),
+      .fe_beat_last  (fe_beat_last),
+      .fe_done_valid (fe_done_valid),
+      .fe_done_status(fe_done_status),
+      .fe_done_backup(fe_done_backup),
+      .fe_done_ta    (fe_done_ta),
+      .slot_filling  (slot_filling),
+      .slot_entry    (sl_entry),
+      .slot_alloc    (sl_alloc),
+      .entry_done    (fe_entry_done),
+      .fe_entry      (fe_entry),
+      .fe_sector     (fe_sector),
+      .done_seen     (fe_done_seen),
+      .done_sector   (fd_sector),
+      .done_status   (fe_status),
+      .done_backup   (fe_backup),
+      .done_ta       (fe_ta),
+      .beat_valid    (beat_valid),
+      .beat_en       (beat_en),
+      .beat_slot     (beat_slot),
+      .slot_words    (slot_words),
+      .fe_wr_en      (fe_wr_en),
+      .fe_wr_slot    (fe_wr_slot)
+  );
 
   // Track the decision stores
   always @(posedge clk) begin
@@ -895,7 +845,7 @@ module wp_sched #(
       .packet_fail  (rel_busy_fail_reg),
       .overrun      (beat_drop || gate_over || (gate_admit && !gate_park) ||
                      (fd_pend && !fd_nosync && !fd_trunc)),
-      .nosync       (fe_done_reg && fd_nosync),
+      .nosync       (fe_done_seen && fd_nosync),
       .sch_cmd_done (sch_cmd_done),
       .sch_cmd_ok   (sch_cmd_ok),
       .sch_held     (sch_held),

@@ -24,6 +24,7 @@ rtl/wp_frame_deliver.v
 rtl/wp_frame.v
 rtl/wp_sched_slot.v
 rtl/wp_sched_queue.v
+rtl/wp_sched_front.v
 rtl/wp_sched_reserve.v
 rtl/wp_sched_report.v
 rtl/wp_sched.v

@@ -434,7 +434,7 @@ bind wp_sched wp_sched_chk #(
     .rel_store               (rel_store),
     .rel_status              (rel_status),
     .rel_done                (rel_done),
-    .fq_full                 (fq_full),
+    .fq_full                 (u_front.fq_full),
     .used                    (used),
     .entry_create            (entry_create),
     .cut_go                  (cut_go),
