@@ -55,9 +55,9 @@ is zero unless the table says otherwise.
      - Retry set
      - RW
      - Z_DDNP0 to Z_DDNP7 and Z_DET, at the shadow offsets plus 0x200.
-   * - 0x400 to 0x43C
+   * - 0x400 to 0x47C
      - Metrics
-     - RO
+     - RO, MET_CTRL WO
      - See `Metrics`_.
    * - 0x1000 to 0x17FC
      - EDGE window
@@ -109,7 +109,7 @@ A transfer ends with PSLVERR, and has no effect, in these cases.
      - Gaps at 0x134 to 0x13C, 0x158 to 0x15C, 0x300 to 0x30C, 0x1C50 to
        0x1CFC. Any address with bits [1:0] not zero.
    * - Write to a read-only register
-     - ID, STATUS, the active set, the metrics.
+     - ID, STATUS, the active set, the metrics other than MET_CTRL.
    * - Write with PSTRB not all ones
      - Any partial write.
    * - Unknown CMD operation
@@ -289,60 +289,136 @@ holds unknown data and must be opened and loaded before a zone names it.
 Metrics
 ~~~~~~~
 
-The metrics are read-only and cleared only by reset. A datapath flush keeps
-them. Every counter saturates at its largest value. Addresses 0x42C to 0x43C
-read as zero.
+The metrics describe the channel quality that you use to tune a zone. They
+come in three groups, and each group has its own update rule so that the
+values you read together always belong together.
+
+* The front-end values describe the last sector that the front end finished.
+  All of them are updated in the same cycle, a few cycles after the sector's
+  front-end done report, so they always describe one sector.
+* The decode values describe the last sector released on ``m_axis`` and the
+  last decode. MET_ITER is updated when the scheduler hands a packet to the
+  release.
+* The event counters count since the previous snapshot. You read them as a
+  snapshot: writing one to MET_CTRL.SNAP copies every counter into its
+  snapshot register and restarts every counter from zero in the same cycle,
+  so no event is lost or counted twice. An event in the cycle of the copy is
+  counted in the new interval. The snapshot is taken at the clock edge that
+  ends the access phase of the write, so a read in any later transfer returns
+  it.
+
+Every sum and counter is 32 bits wide and saturates at 0xFFFF_FFFF. Reset
+clears every metric and every snapshot. A datapath flush keeps them.
+Addresses 0x448 to 0x478 read as zero, and MET_CTRL reads as zero.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 20 70
+   :widths: 10 20 12 58
 
    * - Address
      - Name
+     - Group
      - Contents
    * - 0x400
      - MET_EQ_ERR_SUM
-     - Squared equalizer error of the last sector, the sum of
-       ``(eq_data - eq_ideal)^2`` over its non-erased equalized samples.
+     - front end
+     - Sum of ``(eq_data - eq_ideal)^2`` over the non-erased equalized samples
+       of the sector.
    * - 0x404
      - MET_EQ_ERR_COUNT
+     - front end
      - Number of samples in MET_EQ_ERR_SUM. The mean-square error is the sum
        divided by this count.
    * - 0x408
      - MET_SYNC_ERR
-     - [3:0] bit mismatches of the sync mark used by the last sector.
+     - front end
+     - [3:0] bit mismatches of the sync mark that the sector used.
    * - 0x40C
      - MET_FREQ
-     - [15:0] timing loop frequency offset at the end of the last sector.
+     - front end
+     - [15:0] ``tl_freq`` at the sector's front-end done report, the timing
+       loop's frequency correction.
    * - 0x410
      - MET_AGC_GAIN
-     - [11:0] AGC gain at the end of the last sector.
-   * - 0x414
-     - MET_LOWREL
-     - Low-reliability detector LLRs counted since reset.
+     - front end
+     - [11:0] AGC gain at the sector's front-end done report.
+   * - 0x42C
+     - MET_PHASE_ERR_SUM
+     - front end
+     - Sum of ``|E|`` over the counted beats of the sector, where ``E`` is the
+       timing-detector output defined below.
+   * - 0x430
+     - MET_PHASE_ERR_COUNT
+     - front end
+     - Number of beats in MET_PHASE_ERR_SUM.
    * - 0x418
      - MET_ITER
-     - [2:0] global iterations and [11:8] local iterations of the last
-       decode of the last sector released.
-   * - 0x41C
-     - MET_SECTORS
-     - Sectors released since reset.
-   * - 0x420
-     - MET_FAILS
-     - Sectors released with an outcome other than good since reset.
+     - decode
+     - [2:0] global iterations, [11:8] local iterations and [27:16]
+       unsatisfied checks of the last sector released, as in its TUSER.
    * - 0x424
      - MET_STALL_LAST
+     - decode
      - [15:0] LDPC interlock stall cycles of the last decode.
+   * - 0x414
+     - MET_LOWREL
+     - counter
+     - Low-reliability detector LLRs.
+   * - 0x41C
+     - MET_SECTORS
+     - counter
+     - Packets handed to the release.
+   * - 0x420
+     - MET_FAILS
+     - counter
+     - Packets with an outcome other than good.
+   * - 0x434
+     - MET_CUTS
+     - counter
+     - Packets with the CUT bit.
+   * - 0x438
+     - MET_OVERRUNS
+     - counter
+     - Packets with outcome overrun.
+   * - 0x43C
+     - MET_SYNC_MISS
+     - counter
+     - Front-end done reports with status no sync.
+   * - 0x440
+     - MET_SYNC_BACKUP
+     - counter
+     - Front-end done reports with the backup flag.
+   * - 0x444
+     - MET_TA
+     - counter
+     - Front-end done reports with the TA flag (sectors with a thermal
+       asperity).
    * - 0x428
      - MET_STALL_TOTAL
-     - LDPC interlock stall cycles since reset.
+     - counter
+     - LDPC interlock stall cycles.
+   * - 0x47C
+     - MET_CTRL
+     - control
+     - [0] SNAP, write one to take a snapshot of the counters.
 
-A front-end sector ends with its front-end done report. The four front-end
-metrics (0x400 to 0x410) are all updated at that report, so they always
-describe the same sector. MET_EQ_ERR_SUM and MET_EQ_ERR_COUNT cover every
-equalized beat since the previous report, which includes the preamble and sync
-marks. MET_ITER, MET_SECTORS and MET_FAILS are updated when the scheduler
-retires a sector.
+The front-end sums cover every equalized beat from the previous front-end done
+report to this one, which includes the preamble and the sync marks, and they
+start again from zero after each report. The counted beats of
+MET_PHASE_ERR_SUM are the beats with ``eq_gate`` high whose four samples and
+the last sample of the previous gated beat are not erased, where that previous
+beat must be in the same gate high period. For such a beat with equalized
+samples ``y_0`` to ``y_3``, ideal values ``z_0`` to ``z_3`` and the previous
+beat's last sample ``y_-1``, ``z_-1``,
+
+.. code-block:: text
+
+   E = sum over j = 0..3 of (y_j * z_(j-1) - y_(j-1) * z_j)
+
+which is the timing-detector output of the timing loop, taken on every counted
+beat whether or not the loop is locked. A beat presented in or before the
+cycle of a front-end done report counts into that report's sector. The decode values and counters change
+only on the events named, and MET_ITER reads zero until the first packet.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~

@@ -40,6 +40,7 @@ module wp_ctrl (
     output wire [    `WP_TSEL_W-1:0] tbl_open_sel,
     output wire                      tbl_open_bank,
     input  wire                      tbl_dup_err,
+    output wire                      met_snap,
     output wire [`WP_MET_ADDR_W-1:0] met_rd_addr,
     input  wire [              31:0] met_rd_data
 );
@@ -74,6 +75,10 @@ module wp_ctrl (
 
   localparam integer BRANCH_POSITIONS = `WP_BT_POS;
 
+  // Metrics control word and its snapshot bit
+  localparam [4:0] MET_CTRL_WORD = 5'd31;
+  localparam integer MET_CTRL_SNAP = 0;
+
   // PPROT carries no meaning for this block
   /* verilator lint_off UNUSEDSIGNAL */
   wire [2:0] unused_pprot = s_apb_pprot;
@@ -94,7 +99,8 @@ module wp_ctrl (
   wire in_shadow = addr[15:7] == 9'h002 && ZONE_WORD_MAP[zone_word];
   wire in_active = addr[15:7] == 9'h004 && ZONE_WORD_MAP[zone_word];
   wire in_retry = addr[15:7] == 9'h006 && RETRY_WORD_MAP[zone_word];
-  wire in_metrics = addr[15:6] == 10'h010;
+  wire in_metrics = addr[15:7] == 9'h008;
+  wire in_met_ctrl = in_metrics && addr[6:2] == MET_CTRL_WORD;
   wire in_edge = addr[15:11] == 5'b00010;
   wire in_codebook = addr[15:10] == 6'b000110;
   wire in_branch = addr[15:7] == 9'h038 && addr[6:2] < BRANCH_POSITIONS[4:0];
@@ -104,7 +110,7 @@ module wp_ctrl (
       in_window);
   wire [3:0] global_reg = {1'b0, addr[4:2]};
   wire global_read_only = global_reg == REG_ID || global_reg == REG_STATUS;
-  wire read_only = (in_global && global_read_only) || in_active || in_metrics;
+  wire read_only = (in_global && global_read_only) || in_active || (in_metrics && !in_met_ctrl);
 
   // Faults that do not depend on state
   wire access_fault = !mapped || (write && (read_only || !strobe_ok));
@@ -223,6 +229,7 @@ module wp_ctrl (
   reg [`WP_IRQ_W-1:0] irq_status_reg;
   reg [`WP_IRQ_W-1:0] irq_enable_reg;
   reg irq_reg;
+  reg met_snap_reg;
 
   wire global_write = do_write && in_global && !cmd_fault;
   wire ctrl_write = global_write && global_reg == REG_CTRL;
@@ -241,8 +248,10 @@ module wp_ctrl (
       irq_status_reg <= {`WP_IRQ_W{1'b0}};
       irq_enable_reg <= {`WP_IRQ_W{1'b0}};
       irq_reg        <= 1'b0;
+      met_snap_reg   <= 1'b0;
     end else begin
       flush_reg <= ctrl_write && wdata[CTRL_FLUSH];
+      met_snap_reg <= do_write && in_met_ctrl && wdata[MET_CTRL_SNAP];
       if (ctrl_write) begin
         hold_en_reg <= wdata[CTRL_HOLD_EN];
       end
@@ -337,11 +346,12 @@ module wp_ctrl (
   assign s_apb_pready  = !rst_n || (access && ready_int);
   assign s_apb_pslverr = !rst_n || (access && ready_int && answer_error);
   assign s_apb_prdata  = metrics_sel_reg ? met_rd_data : rdata_reg;
-  assign met_rd_addr   = addr[5:2];
+  assign met_rd_addr   = addr[6:2];
 
   assign irq           = irq_reg && rst_n;
   assign hold_en       = hold_en_reg;
   assign dp_flush      = flush_reg;
+  assign met_snap      = met_snap_reg;
   assign sch_cmd_valid = cmd_valid_reg;
   assign sch_cmd_op    = cmd_op_reg;
 

@@ -199,6 +199,6 @@
 `define WP_IRQ_FLUSH 7
 
 // Metrics read port
-`define WP_MET_ADDR_W 4
+`define WP_MET_ADDR_W 5
 
 `endif

@@ -70,7 +70,10 @@ module wp_sched #(
     output wire                             met_sec_valid,
     output wire [        `WP_TU_GLOB_W-1:0] met_sec_glob,
     output wire [         `WP_TU_LOC_W-1:0] met_sec_loc,
-    output wire                             met_sec_fail
+    output wire                             met_sec_fail,
+    output wire                             met_sec_cut,
+    output wire                             met_sec_overrun,
+    output wire [       `WP_TU_UNSAT_W-1:0] met_sec_unsat
 );
 
 
@@ -100,22 +103,22 @@ module wp_sched #(
   genvar g;
 
   // Register the inputs
-  reg                      rgate_reg;
-  reg                      gate_edge_reg;
-  reg [            BW-1:0] gate_bind_reg;
-  reg                      fe_lead_reg;
-  reg                      job_done_reg;
-  reg [            SW-1:0] job_done_slot_reg;
-  reg                      cancel_done_reg;
-  reg                      dec_done_reg;
-  reg                      dec_conv_reg;
-  reg [            LW-1:0] dec_iters_reg;
-  reg [            UW-1:0] dec_unsat_reg;
-  reg                      rel_done_reg;
-  reg                      cmd_reg;
-  reg [    `WP_SCMD_W-1:0] cmd_op_reg;
-  reg [    `WP_TUNE_W-1:0] retry_tune_reg;
-  reg                      flush_reg;
+  reg                  rgate_reg;
+  reg                  gate_edge_reg;
+  reg [        BW-1:0] gate_bind_reg;
+  reg                  fe_lead_reg;
+  reg                  job_done_reg;
+  reg [        SW-1:0] job_done_slot_reg;
+  reg                  cancel_done_reg;
+  reg                  dec_done_reg;
+  reg                  dec_conv_reg;
+  reg [        LW-1:0] dec_iters_reg;
+  reg [        UW-1:0] dec_unsat_reg;
+  reg                  rel_done_reg;
+  reg                  cmd_reg;
+  reg [`WP_SCMD_W-1:0] cmd_op_reg;
+  reg [`WP_TUNE_W-1:0] retry_tune_reg;
+  reg                  flush_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -175,12 +178,12 @@ module wp_sched #(
   wire                   fe_sector;
   wire                   fe_done_seen;
   wire                   fd_sector;
-  wire [  `WP_FE_ST_W-1:0] fe_status;
+  wire [`WP_FE_ST_W-1:0] fe_status;
   wire                   fe_backup;
   wire                   fe_ta;
   wire                   beat_valid;
   wire                   beat_en;
-  wire [           SW-1:0] beat_slot;
+  wire [         SW-1:0] beat_slot;
 
   // Sector waiting for a slot
   reg                    pend_valid_reg;
@@ -808,7 +811,7 @@ module wp_sched #(
   assign rel_status = rel_status_reg;
 
   // Flatten the format records
-  reg [NS*FMT_W-1:0] slot_fmt;
+  reg [ NS*FMT_W-1:0] slot_fmt;
   reg [NST*FMT_W-1:0] store_fmt_all;
 
   always @(*) begin
@@ -817,46 +820,54 @@ module wp_sched #(
   end
 
   // Report status, events and packets
+  wire overrun_event = beat_drop || gate_over || (gate_admit && !gate_park) ||
+      (fd_pend && !fd_nosync && !fd_trunc);
+
   wp_sched_report #(
       .NS   (NS),
       .NST  (NST),
       .FMT_W(FMT_W)
   ) u_report (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .flush        (flush_reg),
-      .cmd          (cmd_reg),
-      .cmd_ok       (cmd_ok),
-      .cmd_applied  (retry_go || release_go),
-      .head_held    (head_held),
-      .head_seq     (head_seq),
-      .busy         (used != {(QW + 1) {1'b0}} || rel_busy_reg || pend_valid_reg),
-      .slot_used    (~slot_free),
-      .slot_fmt     (slot_fmt),
-      .store_used   (store_busy_reg),
-      .store_fmt    (store_fmt_all),
-      .pend_used    (pend_valid_reg),
-      .pend_fmt     (pend_bind_reg[FMT_W-1:0]),
-      .packet_take  (rel_take),
-      .packet_glob  (rel_status_reg[`WP_TU_GLOB_LSB+:GW]),
-      .packet_loc   (rel_status_reg[`WP_TU_LOC_LSB+:LW]),
-      .packet_bad   (rel_status_reg[`WP_TU_OUT_LSB+:OW] != `WP_OUT_GOOD),
-      .packet_done  (rel_done_reg && rel_busy_reg),
-      .packet_fail  (rel_busy_fail_reg),
-      .overrun      (beat_drop || gate_over || (gate_admit && !gate_park) ||
-                     (fd_pend && !fd_nosync && !fd_trunc)),
-      .nosync       (fe_done_seen && fd_nosync),
-      .sch_cmd_done (sch_cmd_done),
-      .sch_cmd_ok   (sch_cmd_ok),
-      .sch_held     (sch_held),
-      .sch_held_seq (sch_held_seq),
-      .sch_busy     (sch_busy),
-      .bank_use     (bank_use),
-      .sch_events   (sch_events),
-      .met_sec_valid(met_sec_valid),
-      .met_sec_glob (met_sec_glob),
-      .met_sec_loc  (met_sec_loc),
-      .met_sec_fail (met_sec_fail)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush_reg),
+      .cmd            (cmd_reg),
+      .cmd_ok         (cmd_ok),
+      .cmd_applied    (retry_go || release_go),
+      .head_held      (head_held),
+      .head_seq       (head_seq),
+      .busy           (used != {(QW + 1) {1'b0}} || rel_busy_reg || pend_valid_reg),
+      .slot_used      (~slot_free),
+      .slot_fmt       (slot_fmt),
+      .store_used     (store_busy_reg),
+      .store_fmt      (store_fmt_all),
+      .pend_used      (pend_valid_reg),
+      .pend_fmt       (pend_bind_reg[FMT_W-1:0]),
+      .packet_take    (rel_take),
+      .packet_glob    (rel_status_reg[`WP_TU_GLOB_LSB+:GW]),
+      .packet_loc     (rel_status_reg[`WP_TU_LOC_LSB+:LW]),
+      .packet_bad     (rel_status_reg[`WP_TU_OUT_LSB+:OW] != `WP_OUT_GOOD),
+      .packet_cut     (rel_status_reg[`WP_TU_CUT_BIT]),
+      .packet_overrun (rel_status_reg[`WP_TU_OUT_LSB+:OW] == `WP_OUT_OVERRUN),
+      .packet_unsat   (rel_status_reg[`WP_TU_UNSAT_LSB+:UW]),
+      .packet_done    (rel_done_reg && rel_busy_reg),
+      .packet_fail    (rel_busy_fail_reg),
+      .overrun        (overrun_event),
+      .nosync         (fe_done_seen && fd_nosync),
+      .sch_cmd_done   (sch_cmd_done),
+      .sch_cmd_ok     (sch_cmd_ok),
+      .sch_held       (sch_held),
+      .sch_held_seq   (sch_held_seq),
+      .sch_busy       (sch_busy),
+      .bank_use       (bank_use),
+      .sch_events     (sch_events),
+      .met_sec_valid  (met_sec_valid),
+      .met_sec_glob   (met_sec_glob),
+      .met_sec_loc    (met_sec_loc),
+      .met_sec_fail   (met_sec_fail),
+      .met_sec_cut    (met_sec_cut),
+      .met_sec_overrun(met_sec_overrun),
+      .met_sec_unsat  (met_sec_unsat)
   );
 
 endmodule

@@ -25,6 +25,9 @@ module wp_sched_report #(
     input  wire [ `WP_TU_GLOB_W-1:0] packet_glob,
     input  wire [  `WP_TU_LOC_W-1:0] packet_loc,
     input  wire                      packet_bad,
+    input  wire                      packet_cut,
+    input  wire                      packet_overrun,
+    input  wire [`WP_TU_UNSAT_W-1:0] packet_unsat,
     input  wire                      packet_done,
     input  wire                      packet_fail,
     input  wire                      overrun,
@@ -39,21 +42,27 @@ module wp_sched_report #(
     output wire                      met_sec_valid,
     output wire [ `WP_TU_GLOB_W-1:0] met_sec_glob,
     output wire [  `WP_TU_LOC_W-1:0] met_sec_loc,
-    output wire                      met_sec_fail
+    output wire                      met_sec_fail,
+    output wire                      met_sec_cut,
+    output wire                      met_sec_overrun,
+    output wire [`WP_TU_UNSAT_W-1:0] met_sec_unsat
 );
 
   localparam integer SEQ_W = `WP_TU_SEQ_W;
   localparam integer GW = `WP_TU_GLOB_W;
   localparam integer LW = `WP_TU_LOC_W;
 
-  integer s;
-  integer t;
+  integer                      s;
+  integer                      t;
 
   // Report each packet to the metrics
-  reg          met_valid_reg;
-  reg [GW-1:0] met_glob_reg;
-  reg [LW-1:0] met_loc_reg;
-  reg          met_fail_reg;
+  reg                          met_valid_reg;
+  reg     [            GW-1:0] met_glob_reg;
+  reg     [            LW-1:0] met_loc_reg;
+  reg                          met_fail_reg;
+  reg                          met_cut_reg;
+  reg                          met_overrun_reg;
+  reg     [`WP_TU_UNSAT_W-1:0] met_unsat_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -66,15 +75,21 @@ module wp_sched_report #(
   always @(posedge clk) begin
     if (packet_take) begin
       met_glob_reg <= packet_glob;
-      met_loc_reg  <= packet_loc;
+      met_loc_reg <= packet_loc;
       met_fail_reg <= packet_bad;
+      met_cut_reg <= packet_cut;
+      met_overrun_reg <= packet_overrun;
+      met_unsat_reg <= packet_unsat;
     end
   end
 
   assign met_sec_valid = met_valid_reg;
-  assign met_sec_glob  = met_glob_reg;
-  assign met_sec_loc   = met_loc_reg;
-  assign met_sec_fail  = met_fail_reg;
+  assign met_sec_glob = met_glob_reg;
+  assign met_sec_loc = met_loc_reg;
+  assign met_sec_fail = met_fail_reg;
+  assign met_sec_cut = met_cut_reg;
+  assign met_sec_overrun = met_overrun_reg;
+  assign met_sec_unsat = met_unsat_reg;
 
   // Answer firmware commands
   reg             cmd_done_reg;

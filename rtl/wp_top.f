@@ -3,6 +3,7 @@ rtl/wp_ram_1r1w.v
 rtl/wp_ctrl_zone.v
 rtl/wp_ctrl_tables.v
 rtl/wp_ctrl.v
+rtl/wp_metrics_count.v
 rtl/wp_metrics.v
 rtl/wp_cond.v
 rtl/wp_interp_coef.v

@@ -199,6 +199,10 @@ module wp_top (
   wire [               `WP_TU_GLOB_W-1:0] met_sec_glob;
   wire [                `WP_TU_LOC_W-1:0] met_sec_loc;
   wire                                    met_sec_fail;
+  wire                                    met_sec_cut;
+  wire                                    met_sec_overrun;
+  wire [              `WP_TU_UNSAT_W-1:0] met_sec_unsat;
+  wire                                    met_snap;
   wire [              `WP_MET_ADDR_W-1:0] met_rd_addr;
   wire [                            31:0] met_rd_data;
 
@@ -242,6 +246,7 @@ module wp_top (
       .tbl_open_sel (tbl_open_sel),
       .tbl_open_bank(tbl_open_bank),
       .tbl_dup_err  (tbl_dup_err),
+      .met_snap     (met_snap),
       .met_rd_addr  (met_rd_addr),
       .met_rd_data  (met_rd_data)
   );
@@ -254,7 +259,11 @@ module wp_top (
       .eq_data        (eq_data),
       .eq_ideal       (eq_ideal),
       .eq_erase       (eq_erase),
+      .eq_gate        (eq_gate),
       .fe_done_valid  (fe_done_valid),
+      .fe_done_status (fe_done_status),
+      .fe_done_backup (fe_done_backup),
+      .fe_done_ta     (fe_done_ta),
       .fe_sync_err    (fe_sync_err),
       .tl_freq        (tl_freq),
       .agc_gain       (agc_gain),
@@ -265,6 +274,10 @@ module wp_top (
       .met_sec_glob   (met_sec_glob),
       .met_sec_loc    (met_sec_loc),
       .met_sec_fail   (met_sec_fail),
+      .met_sec_cut    (met_sec_cut),
+      .met_sec_overrun(met_sec_overrun),
+      .met_sec_unsat  (met_sec_unsat),
+      .met_snap       (met_snap),
       .met_rd_addr    (met_rd_addr),
       .met_rd_data    (met_rd_data)
   );
@@ -440,7 +453,10 @@ module wp_top (
       .met_sec_valid  (met_sec_valid),
       .met_sec_glob   (met_sec_glob),
       .met_sec_loc    (met_sec_loc),
-      .met_sec_fail   (met_sec_fail)
+      .met_sec_fail   (met_sec_fail),
+      .met_sec_cut    (met_sec_cut),
+      .met_sec_overrun(met_sec_overrun),
+      .met_sec_unsat  (met_sec_unsat)
   );
 
   wp_sbuf u_sbuf (

@@ -230,11 +230,23 @@
 #define WP_REG_MET_FAILS        0x0420u
 #define WP_REG_MET_STALL_LAST   0x0424u
 #define WP_REG_MET_STALL_TOTAL  0x0428u
+#define WP_REG_MET_PHASE_ERR_SUM   0x042Cu
+#define WP_REG_MET_PHASE_ERR_COUNT 0x0430u
+#define WP_REG_MET_CUTS         0x0434u
+#define WP_REG_MET_OVERRUNS     0x0438u
+#define WP_REG_MET_SYNC_MISS    0x043Cu
+#define WP_REG_MET_SYNC_BACKUP  0x0440u
+#define WP_REG_MET_TA           0x0444u
+#define WP_REG_MET_CTRL         0x047Cu
+
+#define WP_MET_CTRL_SNAP        (1u << 0)
 
 #define WP_MET_ITER_GLOBAL_SHIFT 0
 #define WP_MET_ITER_GLOBAL_WIDTH 3
 #define WP_MET_ITER_LOCAL_SHIFT  8
 #define WP_MET_ITER_LOCAL_WIDTH  4
+#define WP_MET_ITER_UNSAT_SHIFT  16
+#define WP_MET_ITER_UNSAT_WIDTH  12
 
 /* Table windows */
 #define WP_TBL_EDGE_BASE      0x1000u

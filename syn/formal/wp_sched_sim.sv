@@ -101,6 +101,9 @@ module wp_sched_sim;
   wire [        `WP_TU_GLOB_W-1:0] met_sec_glob;
   wire [         `WP_TU_LOC_W-1:0] met_sec_loc;
   wire                             met_sec_fail;
+  wire                             met_sec_cut;
+  wire                             met_sec_overrun;
+  wire [       `WP_TU_UNSAT_W-1:0] met_sec_unsat;
 
   wp_sched #(
       .QW   (QW),
@@ -171,7 +174,10 @@ module wp_sched_sim;
       .met_sec_valid  (met_sec_valid),
       .met_sec_glob   (met_sec_glob),
       .met_sec_loc    (met_sec_loc),
-      .met_sec_fail   (met_sec_fail)
+      .met_sec_fail   (met_sec_fail),
+      .met_sec_cut    (met_sec_cut),
+      .met_sec_overrun(met_sec_overrun),
+      .met_sec_unsat  (met_sec_unsat)
   );
 
   // Neighbour state, kept to the interface rules of the formal harness
