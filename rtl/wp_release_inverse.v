@@ -2,22 +2,22 @@
 `include "wp_defs.vh"
 
 module wp_release_inverse (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   tbl_wr_valid,
-    input  wire [ `WP_TSEL_W-1:0] tbl_wr_sel,
-    input  wire                   tbl_wr_bank,
-    input  wire [`WP_TADDR_W-1:0] tbl_wr_addr,
-    input  wire [           31:0] tbl_wr_data,
-    input  wire                   tbl_open,
-    input  wire [ `WP_TSEL_W-1:0] tbl_open_sel,
-    input  wire                   tbl_open_bank,
-    output wire                   tbl_dup_err,
-    input  wire                   lookup_ren,
-    input  wire                   lookup_take,
-    input  wire                   lookup_bank,
-    input  wire [`WP_CB_CW_W-1:0] lookup_code,
-    output wire                   lookup_flag,
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     tbl_wr_valid,
+    input  wire [   `WP_TSEL_W-1:0] tbl_wr_sel,
+    input  wire                     tbl_wr_bank,
+    input  wire [  `WP_TADDR_W-1:0] tbl_wr_addr,
+    input  wire [             31:0] tbl_wr_data,
+    input  wire                     tbl_open,
+    input  wire [   `WP_TSEL_W-1:0] tbl_open_sel,
+    input  wire                     tbl_open_bank,
+    output wire                     tbl_dup_err,
+    input  wire                     lookup_ren,
+    input  wire                     lookup_take,
+    input  wire                     lookup_bank,
+    input  wire [  `WP_CB_CW_W-1:0] lookup_code,
+    output wire                     lookup_flag,
     output wire [`WP_CB_DATA_W-1:0] lookup_data
 );
 
@@ -28,7 +28,7 @@ module wp_release_inverse (
 
   // A codebook write carries a 10-bit codeword and an 8-bit entry index
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] unused_table_data = tbl_wr_data;
+  wire [           31:0] unused_table_data = tbl_wr_data;
   wire [`WP_TADDR_W-1:0] unused_table_addr = tbl_wr_addr;
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -2,8 +2,8 @@
 `include "wp_defs.vh"
 
 module wp_sched_front #(
-    parameter integer QW = 4,
-    parameter integer NS = `WP_SLOTS,
+    parameter integer QW   = 4,
+    parameter integer NS   = `WP_SLOTS,
     parameter integer FQ_W = 3
 ) (
     input  wire                             clk,
@@ -42,20 +42,20 @@ module wp_sched_front #(
   localparam integer SW = `WP_SLOT_W;
   localparam integer WCW = `WP_WORD_IDX_W + 1;
 
-  integer s;
+  integer                      s;
 
   // Register the front-end reports
-  reg                      done_reg;
-  reg [ `WP_FE_ST_W-1:0] status_reg;
-  reg                      backup_reg;
-  reg                      ta_reg;
-  reg                      beat_valid_reg;
-  reg                      beat_end_reg;
-  reg [`WP_WORD_IDX_W-1:0] beat_word_reg;
-  reg                      beat_en_reg;
-  reg [            SW-1:0] beat_slot_reg;
-  reg                      wr_en_reg;
-  reg [            SW-1:0] wr_slot_reg;
+  reg                          done_reg;
+  reg     [   `WP_FE_ST_W-1:0] status_reg;
+  reg                          backup_reg;
+  reg                          ta_reg;
+  reg                          beat_valid_reg;
+  reg                          beat_end_reg;
+  reg     [`WP_WORD_IDX_W-1:0] beat_word_reg;
+  reg                          beat_en_reg;
+  reg     [            SW-1:0] beat_slot_reg;
+  reg                          wr_en_reg;
+  reg     [            SW-1:0] wr_slot_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -82,7 +82,7 @@ module wp_sched_front #(
   end
 
   // Read gates waiting for their end status
-  reg  [  QW-1:0] fq_entry    [0:FQ_D-1];
+  reg  [  QW-1:0] fq_entry                                              [0:FQ_D-1];
   reg  [FQ_D-1:0] fq_ignore;
   reg  [  FQ_W:0] fq_head_reg;
   reg  [  FQ_W:0] fq_tail_reg;

@@ -21,14 +21,14 @@ module wp_sched_reserve (
   localparam integer PROD_W = 20;
 
   // Decode budget of the running decode
-  reg                 active_reg;
-  reg [`WP_SLOT_W-1:0] slot_reg;
-  reg [          1:0] stage_reg;
-  reg [          3:0] lbud_reg;
-  reg [ `WP_NB_W-1:0] nb_reg;
-  reg [   PROD_W-1:0] prod_reg;
-  reg [    RES_W-1:0] count_reg;
-  wire [PROD_W-1:0] total = prod_reg + {{(PROD_W - `WP_NB_W - 1) {1'b0}}, nb_reg, 1'b0} + 32;
+  reg                   active_reg;
+  reg  [`WP_SLOT_W-1:0] slot_reg;
+  reg  [           1:0] stage_reg;
+  reg  [           3:0] lbud_reg;
+  reg  [  `WP_NB_W-1:0] nb_reg;
+  reg  [    PROD_W-1:0] prod_reg;
+  reg  [     RES_W-1:0] count_reg;
+  wire [    PROD_W-1:0] total = prod_reg + {{(PROD_W - `WP_NB_W - 1) {1'b0}}, nb_reg, 1'b0} + 32;
 
   // Load the estimate three cycles after the start and count it down
   always @(posedge clk) begin
