@@ -199,7 +199,7 @@
 `define WP_IRQ_FLUSH 7
 
 // Metrics read port
-`define WP_MET_ADDR_W 4
+`define WP_MET_ADDR_W 5
 
 // Write path
 `define WP_WBUFS 2

@@ -70,26 +70,25 @@ module wp_sched #(
     output wire                             met_sec_valid,
     output wire [        `WP_TU_GLOB_W-1:0] met_sec_glob,
     output wire [         `WP_TU_LOC_W-1:0] met_sec_loc,
-    output wire                             met_sec_fail
+    output wire                             met_sec_fail,
+    output wire                             met_sec_cut,
+    output wire                             met_sec_overrun,
+    output wire [       `WP_TU_UNSAT_W-1:0] met_sec_unsat
 );
 
 
   // Keep the last quarter of the queue for overrun runs
   localparam [QW:0] QUEUE_FULL = {1'b1, {QW{1'b0}}};
   localparam [QW:0] ADMIT_LIMIT = QUEUE_FULL - (QUEUE_FULL >> 2);
-  localparam integer FQ_D = 1 << FQ_W;
   localparam integer SW = `WP_SLOT_W;
   localparam integer STW = `WP_STORE_W;
   localparam integer BW = `WP_BIND_W;
   localparam integer FMT_W = `WP_B_TUNE_LSB;
-  localparam integer WCW = `WP_WORD_IDX_W + 1;
   localparam integer SEQ_W = `WP_TU_SEQ_W;
   localparam integer GW = `WP_TU_GLOB_W;
   localparam integer LW = `WP_TU_LOC_W;
   localparam integer UW = `WP_TU_UNSAT_W;
   localparam integer OW = `WP_OUT_W;
-  localparam integer RES_W = 16;
-  localparam integer PROD_W = 20;
 
   localparam [3:0] SL_FREE = 4'd0;
   localparam [3:0] SL_FILL = 4'd1;
@@ -104,39 +103,27 @@ module wp_sched #(
   genvar g;
 
   // Register the inputs
-  reg                      rgate_reg;
-  reg                      gate_edge_reg;
-  reg [            BW-1:0] gate_bind_reg;
-  reg                      fe_done_reg;
-  reg [               1:0] fe_status_reg;
-  reg                      fe_backup_reg;
-  reg                      fe_ta_reg;
-  reg                      fe_lead_reg;
-  reg                      job_done_reg;
-  reg [            SW-1:0] job_done_slot_reg;
-  reg                      cancel_done_reg;
-  reg                      dec_done_reg;
-  reg                      dec_conv_reg;
-  reg [            LW-1:0] dec_iters_reg;
-  reg [            UW-1:0] dec_unsat_reg;
-  reg                      rel_done_reg;
-  reg                      cmd_reg;
-  reg [    `WP_SCMD_W-1:0] cmd_op_reg;
-  reg [    `WP_TUNE_W-1:0] retry_tune_reg;
-  reg                      flush_reg;
-  reg                      beat_valid_reg;
-  reg                      beat_end_reg;
-  reg [`WP_WORD_IDX_W-1:0] beat_word_reg;
-  reg                      beat_en_reg;
-  reg [            SW-1:0] beat_slot_reg;
-  reg                      fe_wr_en_reg;
-  reg [            SW-1:0] fe_wr_slot_reg;
+  reg                  rgate_reg;
+  reg                  gate_edge_reg;
+  reg [        BW-1:0] gate_bind_reg;
+  reg                  fe_lead_reg;
+  reg                  job_done_reg;
+  reg [        SW-1:0] job_done_slot_reg;
+  reg                  cancel_done_reg;
+  reg                  dec_done_reg;
+  reg                  dec_conv_reg;
+  reg [        LW-1:0] dec_iters_reg;
+  reg [        UW-1:0] dec_unsat_reg;
+  reg                  rel_done_reg;
+  reg                  cmd_reg;
+  reg [`WP_SCMD_W-1:0] cmd_op_reg;
+  reg [`WP_TUNE_W-1:0] retry_tune_reg;
+  reg                  flush_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rgate_reg       <= 1'b0;
       gate_edge_reg   <= 1'b0;
-      fe_done_reg     <= 1'b0;
       fe_lead_reg     <= 1'b0;
       job_done_reg    <= 1'b0;
       cancel_done_reg <= 1'b0;
@@ -144,11 +131,9 @@ module wp_sched #(
       rel_done_reg    <= 1'b0;
       cmd_reg         <= 1'b0;
       flush_reg       <= 1'b0;
-      beat_valid_reg  <= 1'b0;
     end else begin
       rgate_reg       <= rgate;
       gate_edge_reg   <= rgate && !rgate_reg;
-      fe_done_reg     <= fe_done_valid;
       fe_lead_reg     <= fe_lead;
       job_done_reg    <= job_done_valid;
       cancel_done_reg <= det_cancel_done;
@@ -156,18 +141,12 @@ module wp_sched #(
       rel_done_reg    <= rel_done;
       cmd_reg         <= sch_cmd_valid;
       flush_reg       <= dp_flush;
-      beat_valid_reg  <= fe_beat_valid;
     end
   end
 
   // Take the binding in the cycle of the gate edge
   always @(posedge clk) begin
     if (rgate && !rgate_reg) gate_bind_reg <= zone_bind;
-    if (fe_done_valid) begin
-      fe_status_reg <= fe_done_status;
-      fe_backup_reg <= fe_done_backup;
-      fe_ta_reg     <= fe_done_ta;
-    end
     if (job_done_valid) job_done_slot_reg <= job_done_slot;
     if (dec_done_valid) begin
       dec_conv_reg  <= dec_done_conv;
@@ -178,12 +157,6 @@ module wp_sched #(
       cmd_op_reg     <= sch_cmd_op;
       retry_tune_reg <= retry_tune;
     end
-    if (fe_beat_valid) begin
-      beat_end_reg  <= fe_beat_index[2:0] == 3'd7 || fe_beat_last;
-      beat_word_reg <= fe_beat_index[`WP_BEAT_IDX_W-1:3];
-      beat_en_reg   <= fe_wr_en_reg;
-      beat_slot_reg <= fe_wr_slot_reg;
-    end
   end
 
   // Order queue
@@ -192,7 +165,6 @@ module wp_sched #(
   wire [         QW-1:0] tail;
   wire                   fe_entry_done;
   wire                   run_open;
-  wire                   run_size;
   wire                   head_ready;
   wire                   head_held;
   wire                   head_zero;
@@ -201,15 +173,17 @@ module wp_sched #(
   wire [      SEQ_W-1:0] head_seq;
   wire [`WP_TUSER_W-1:0] head_status;
 
-  // Front-end sectors waiting for their end status
-  reg  [         QW-1:0] fq_entry                                     [0:FQ_D-1];
-  reg  [       FQ_D-1:0] fq_ignore;
-  reg  [         FQ_W:0] fq_head_reg;
-  reg  [         FQ_W:0] fq_tail_reg;
-  wire                   fq_empty = fq_head_reg == fq_tail_reg;
-  wire [         QW-1:0] fe_entry = fq_entry[fq_head_reg[FQ_W-1:0]];
-  wire                   fe_ignore = fq_ignore[fq_head_reg[FQ_W-1:0]];
-  wire                   fe_sector = !fq_empty && !fe_ignore;
+  // Front-end sector and its reports
+  wire [         QW-1:0] fe_entry;
+  wire                   fe_sector;
+  wire                   fe_done_seen;
+  wire                   fd_sector;
+  wire [`WP_FE_ST_W-1:0] fe_status;
+  wire                   fe_backup;
+  wire                   fe_ta;
+  wire                   beat_valid;
+  wire                   beat_en;
+  wire [         SW-1:0] beat_slot;
 
   // Sector waiting for a slot
   reg                    pend_valid_reg;
@@ -368,14 +342,12 @@ module wp_sched #(
   wire rel_take = rel_valid_reg && !offer_block && rel_ready;
 
   // Front-end end status
-  wire fd = fe_done_reg && !fq_empty;
-  wire fd_sector = fd && !fe_ignore;
-  wire fd_nosync = fe_status_reg == `WP_FE_ST_NOSYNC;
-  wire fd_trunc = fe_status_reg == `WP_FE_ST_TRUNC;
+  wire fd_nosync = fe_status == `WP_FE_ST_NOSYNC;
+  wire fd_trunc = fe_status == `WP_FE_ST_TRUNC;
   wire fd_pend = fd_sector && pend_valid_reg && pend_entry_reg == fe_entry;
 
   // A beat that found no slot makes its sector an overrun
-  wire beat_drop = beat_valid_reg && !beat_en_reg && fe_sector && !fe_entry_done && !flush_reg;
+  wire beat_drop = beat_valid && !beat_en && fe_sector && !fe_entry_done && !flush_reg;
   wire drop_pend = beat_drop && pend_valid_reg && pend_entry_reg == fe_entry;
 
   // Give a free slot to the waiting sector
@@ -387,12 +359,9 @@ module wp_sched #(
   wire pend_room = !pend_valid_reg || pend_alloc || fd_pend || drop_pend || flush_reg;
   wire gate_park = gate_admit && pend_room;
   wire gate_over = gate_edge_reg && !gate_admit;
-  wire run_match = run_open && run_size == gate_bind_reg[`WP_B_SIZE4K_BIT] && !flush_reg;
-  wire run_merge = gate_over && run_match;
-  wire run_new = gate_over && !run_match && used != QUEUE_FULL;
-  wire run_force = gate_over && !run_match && used == QUEUE_FULL && run_open;
+  wire run_merge = gate_over && run_open;
+  wire run_new = gate_over && !run_open && used != QUEUE_FULL;
   wire entry_create = gate_admit || run_new;
-  wire fq_full = (fq_tail_reg - fq_head_reg) == FQ_D[FQ_W:0];
 
   // Held sector at the head
   reg [NS-1:0] held_mask;
@@ -438,7 +407,7 @@ module wp_sched #(
   wire [SW:0] job_pick = oldest(wait_job_mask, slot_age);
   wire job_load = (!job_valid_reg || job_take) && job_pick[SW] && !flush_reg;
   wire [SW:0] cancel_pick = lowest_slot(cancel_mask);
-  wire cancel_issue = !cancel_wait_reg && cancel_pick[SW] && !flush_reg;
+  wire cancel_issue = !cancel_wait_reg && cancel_pick[SW] && !offer_block;
   wire [SW:0] dec_pick = oldest(dec_ok_mask, slot_age);
   wire [STW:0] store_pick = lowest_store(~store_busy_reg);
   wire dec_load = !dec_valid_reg && !dec_busy_reg && dec_pick[SW] && !flush_reg;
@@ -452,7 +421,7 @@ module wp_sched #(
   always @(*) begin
     for (s = 0; s < NS; s = s + 1) begin
       sl_alloc[s] = pend_alloc && free_pick[SW-1:0] == s[SW-1:0];
-      sl_first_beat[s] = beat_valid_reg && beat_en_reg && beat_slot_reg == s[SW-1:0];
+      sl_first_beat[s] = beat_valid && beat_en && beat_slot == s[SW-1:0];
       sl_drop[s] = beat_drop && sl_entry[s*QW+:QW] == fe_entry;
       sl_fe_done[s] = fd_sector && slot_busy[s] && sl_entry[s*QW+:QW] == fe_entry;
       sl_nosync[s] = sl_fe_done[s] && fd_nosync;
@@ -538,20 +507,21 @@ module wp_sched #(
       .clk            (clk),
       .rst_n          (rst_n),
       .flush          (flush_reg),
+      .gate           (gate_edge_reg),
       .create         (entry_create),
       .create_run     (run_new),
       .create_waits   (gate_park),
       .create_seq     (seq_reg),
       .create_size    (gate_bind_reg[`WP_B_SIZE4K_BIT]),
-      .run_add        (run_merge || run_force),
+      .run_add        (run_merge),
       .release_take   (rel_take),
       .fe_entry       (fe_entry),
       .fe_done        (fd_sector),
       .fe_nosync      (fd_nosync),
       .fe_trunc       (fd_trunc),
       .fe_pend        (fd_pend),
-      .fe_backup      (fe_backup_reg),
-      .fe_ta          (fe_ta_reg),
+      .fe_backup      (fe_backup),
+      .fe_ta          (fe_ta),
       .fe_drop        (beat_drop),
       .fin_valid      (fin_valid),
       .fin_entry      (fin_entry),
@@ -571,7 +541,6 @@ module wp_sched #(
       .tail           (tail),
       .fe_entry_done  (fe_entry_done),
       .run_open       (run_open),
-      .run_size       (run_size),
       .head_ready     (head_ready),
       .head_held      (head_held),
       .head_zero      (head_zero),
@@ -581,23 +550,12 @@ module wp_sched #(
       .head_status    (head_status)
   );
 
-  // Advance the front-end list and the sequence number
+  // Advance the sequence number
   always @(posedge clk) begin
     if (!rst_n) begin
-      fq_head_reg <= {(FQ_W + 1) {1'b0}};
-      fq_tail_reg <= {(FQ_W + 1) {1'b0}};
-      seq_reg     <= {SEQ_W{1'b0}};
+      seq_reg <= {SEQ_W{1'b0}};
     end else begin
-      fq_head_reg <= fq_head_reg + {{FQ_W{1'b0}}, fd};
-      fq_tail_reg <= fq_tail_reg + {{FQ_W{1'b0}}, gate_edge_reg && !fq_full};
-      seq_reg     <= seq_reg + {{(SEQ_W - 1) {1'b0}}, gate_edge_reg};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (gate_edge_reg && !fq_full) begin
-      fq_entry[fq_tail_reg[FQ_W-1:0]]  <= tail;
-      fq_ignore[fq_tail_reg[FQ_W-1:0]] <= !gate_admit;
+      seq_reg <= seq_reg + {{(SEQ_W - 1) {1'b0}}, gate_edge_reg};
     end
   end
 
@@ -620,53 +578,43 @@ module wp_sched #(
     end
   end
 
-  // Count the words written to each slot
-  reg [NS*WCW-1:0] slot_words_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || flush_reg) begin
-      slot_words_reg <= {NS * WCW{1'b0}};
-    end else begin
-      for (s = 0; s < NS; s = s + 1) begin
-        if (sl_alloc[s]) begin
-          slot_words_reg[s*WCW+:WCW] <= {WCW{1'b0}};
-        end else if (beat_valid_reg && beat_en_reg && beat_end_reg &&
-                     beat_slot_reg == s[SW-1:0]) begin
-          slot_words_reg[s*WCW+:WCW] <= {1'b0, beat_word_reg} + 1'b1;
-        end
-      end
-    end
-  end
-
-  assign slot_words = slot_words_reg;
-
-  // Steer front-end beats to the receiving slot
-  reg          fe_slot_found;
-  reg [SW-1:0] fe_slot_pick;
-
-  always @(*) begin
-    fe_slot_found = 1'b0;
-    fe_slot_pick  = {SW{1'b0}};
-    for (s = 0; s < NS; s = s + 1) begin
-      if (slot_filling[s] && sl_entry[s*QW+:QW] == fe_entry) begin
-        fe_slot_found = 1'b1;
-        fe_slot_pick  = s[SW-1:0];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fe_wr_en_reg   <= 1'b0;
-      fe_wr_slot_reg <= {SW{1'b0}};
-    end else begin
-      fe_wr_en_reg   <= fe_sector && fe_slot_found && !fe_entry_done && !flush_reg;
-      fe_wr_slot_reg <= fe_slot_pick;
-    end
-  end
-
-  assign fe_wr_en   = fe_wr_en_reg;
-  assign fe_wr_slot = fe_wr_slot_reg;
+  // Track the front-end sector
+  wp_sched_front #(
+      .QW  (QW),
+      .NS  (NS),
+      .FQ_W(FQ_W)
+  ) u_front (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush_reg),
+      .gate          (gate_edge_reg),
+      .gate_admit    (gate_admit),
+      .gate_entry    (tail),
+      .fe_beat_valid (fe_beat_valid),
+      .fe_beat_index (fe_beat_index),
+      .fe_beat_last  (fe_beat_last),
+      .fe_done_valid (fe_done_valid),
+      .fe_done_status(fe_done_status),
+      .fe_done_backup(fe_done_backup),
+      .fe_done_ta    (fe_done_ta),
+      .slot_filling  (slot_filling),
+      .slot_entry    (sl_entry),
+      .slot_alloc    (sl_alloc),
+      .entry_done    (fe_entry_done),
+      .fe_entry      (fe_entry),
+      .fe_sector     (fe_sector),
+      .done_seen     (fe_done_seen),
+      .done_sector   (fd_sector),
+      .done_status   (fe_status),
+      .done_backup   (fe_backup),
+      .done_ta       (fe_ta),
+      .beat_valid    (beat_valid),
+      .beat_en       (beat_en),
+      .beat_slot     (beat_slot),
+      .slot_words    (slot_words),
+      .fe_wr_en      (fe_wr_en),
+      .fe_wr_slot    (fe_wr_slot)
+  );
 
   // Track the decision stores
   always @(posedge clk) begin
@@ -788,52 +736,24 @@ module wp_sched #(
   assign dec_stop        = dec_stop_reg;
 
   // Reserve engines for the oldest sector's next pass
-  reg res_active_reg;
-  reg [SW-1:0] res_slot_reg;
-  reg [1:0] res_stage_reg;
-  reg [3:0] res_lbud_reg;
-  reg [`WP_NB_W-1:0] res_nb_reg;
-  reg [PROD_W-1:0] res_prod_reg;
-  reg [RES_W-1:0] res_count_reg;
-  wire [PROD_W-1:0] res_total = res_prod_reg + {{(PROD_W - `WP_NB_W - 1) {1'b0}}, res_nb_reg, 1'b0} +
-      32;
+  wire reserve = dec_busy_reg && oldest_busy[SW] && oldest_busy[SW-1:0] == dec_busy_slot_reg &&
+      !sl_cutting[dec_busy_slot_reg] && !sl_last[dec_busy_slot_reg];
 
-  always @(posedge clk) begin
-    if (!rst_n || flush_reg) begin
-      res_active_reg <= 1'b0;
-      res_stage_reg  <= 2'd0;
-      res_count_reg  <= {RES_W{1'b0}};
-    end else begin
-      res_active_reg <= dec_busy_reg && !dec_done_reg && oldest_busy[SW] &&
-          oldest_busy[SW-1:0] == dec_busy_slot_reg && !sl_cutting[dec_busy_slot_reg] &&
-          !sl_last[dec_busy_slot_reg];
-      if (dec_take) begin
-        res_stage_reg <= 2'd1;
-        res_count_reg <= {RES_W{1'b0}};
-      end else if (res_stage_reg == 2'd1) begin
-        res_stage_reg <= 2'd2;
-      end else if (res_stage_reg == 2'd2) begin
-        res_stage_reg <= 2'd0;
-        res_count_reg <= (res_total[PROD_W-1:RES_W] != {(PROD_W - RES_W) {1'b0}}) ?
-            {RES_W{1'b1}} : res_total[RES_W-1:0];
-      end else if (res_count_reg != {RES_W{1'b0}}) begin
-        res_count_reg <= res_count_reg - 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    res_slot_reg <= dec_busy_slot_reg;
-    if (dec_take) begin
-      res_lbud_reg <= dec_bind_reg[`WP_B_LBUD_LSB+:4];
-      res_nb_reg   <= dec_bind_reg[`WP_B_NB_LSB+:`WP_NB_W];
-    end
-    if (res_stage_reg == 2'd1) res_prod_reg <= res_lbud_reg * dec_iter_cycles;
-  end
-
-  assign res_active = res_active_reg;
-  assign res_slot   = res_slot_reg;
-  assign res_cycles = res_count_reg;
+  wp_sched_reserve u_reserve (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush_reg),
+      .dec_take       (dec_take),
+      .dec_done       (dec_done_reg),
+      .dec_lbud       (dec_bind_reg[`WP_B_LBUD_LSB+:4]),
+      .dec_nb         (dec_bind_reg[`WP_B_NB_LSB+:`WP_NB_W]),
+      .dec_iter_cycles(dec_iter_cycles),
+      .reserve        (reserve),
+      .dec_busy_slot  (dec_busy_slot_reg),
+      .res_active     (res_active),
+      .res_slot       (res_slot),
+      .res_cycles     (res_cycles)
+  );
 
   // Offer the head of the queue to the release
   reg [BW-1:0] head_bind;
@@ -890,121 +810,64 @@ module wp_sched #(
   assign rel_bind   = rel_bind_reg;
   assign rel_status = rel_status_reg;
 
-  // Report each packet to the metrics
-  reg          met_valid_reg;
-  reg [GW-1:0] met_glob_reg;
-  reg [LW-1:0] met_loc_reg;
-  reg          met_fail_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      met_valid_reg <= 1'b0;
-    end else begin
-      met_valid_reg <= rel_take;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rel_take) begin
-      met_glob_reg <= rel_status_reg[`WP_TU_GLOB_LSB+:GW];
-      met_loc_reg  <= rel_status_reg[`WP_TU_LOC_LSB+:LW];
-      met_fail_reg <= rel_status_reg[`WP_TU_OUT_LSB+:OW] != `WP_OUT_GOOD;
-    end
-  end
-
-  assign met_sec_valid = met_valid_reg;
-  assign met_sec_glob  = met_glob_reg;
-  assign met_sec_loc   = met_loc_reg;
-  assign met_sec_fail  = met_fail_reg;
-
-  // Answer firmware commands
-  reg             cmd_done_reg;
-  reg             cmd_ok_reg;
-  reg             held_reg;
-  reg [SEQ_W-1:0] held_seq_reg;
-  reg             busy_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cmd_done_reg <= 1'b0;
-      cmd_ok_reg   <= 1'b0;
-      held_reg     <= 1'b0;
-      held_seq_reg <= {SEQ_W{1'b0}};
-      busy_reg     <= 1'b0;
-    end else begin
-      cmd_done_reg <= cmd_reg;
-      cmd_ok_reg   <= cmd_reg && cmd_ok;
-      held_reg     <= head_held && !flush_reg && !retry_go && !release_go;
-      held_seq_reg <= head_seq;
-      busy_reg     <= used != {(QW + 1) {1'b0}} || rel_busy_reg || pend_valid_reg;
-    end
-  end
-
-  assign sch_cmd_done = cmd_done_reg;
-  assign sch_cmd_ok   = cmd_ok_reg;
-  assign sch_held     = held_reg;
-  assign sch_held_seq = held_seq_reg;
-  assign sch_busy     = busy_reg;
-
-  // Mark the table banks in use
-  reg [5:0] bank_use_reg;
-  reg [5:0] bank_use_next;
-
-  // Only the bank fields of the format record are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic [5:0] banks_of;
-    input [FMT_W-1:0] fmt;
-    begin
-      banks_of = 6'd0;
-      banks_of[{2'd0, fmt[`WP_B_EBANK_BIT]}] = 1'b1;
-      if (fmt[`WP_B_BC_EN_BIT]) banks_of[{2'd1, fmt[`WP_B_BC_BANK_BIT]}] = 1'b1;
-      if (fmt[`WP_B_BT_EN_BIT]) banks_of[{2'd2, fmt[`WP_B_BT_BANK_BIT]}] = 1'b1;
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Flatten the format records
+  reg [ NS*FMT_W-1:0] slot_fmt;
+  reg [NST*FMT_W-1:0] store_fmt_all;
 
   always @(*) begin
-    bank_use_next = 6'd0;
-    for (s = 0; s < NS; s = s + 1) begin
-      if (!slot_free[s]) bank_use_next = bank_use_next | banks_of(sl_bind[s*BW+:FMT_W]);
-    end
-    for (t = 0; t < NST; t = t + 1) begin
-      if (store_busy_reg[t]) bank_use_next = bank_use_next | banks_of(store_fmt[t]);
-    end
-    if (pend_valid_reg) bank_use_next = bank_use_next | banks_of(pend_bind_reg[FMT_W-1:0]);
+    for (s = 0; s < NS; s = s + 1) slot_fmt[s*FMT_W+:FMT_W] = sl_bind[s*BW+:FMT_W];
+    for (t = 0; t < NST; t = t + 1) store_fmt_all[t*FMT_W+:FMT_W] = store_fmt[t];
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      bank_use_reg <= 6'd0;
-    end else begin
-      bank_use_reg <= bank_use_next;
-    end
-  end
+  // Report status, events and packets
+  wire overrun_event = beat_drop || gate_over || (gate_admit && !gate_park) ||
+      (fd_pend && !fd_nosync && !fd_trunc);
 
-  assign bank_use = bank_use_reg;
-
-  // Raise interrupt causes
-  reg [`WP_IRQ_W-1:0] events_reg;
-  reg                 held_seen_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      events_reg    <= {`WP_IRQ_W{1'b0}};
-      held_seen_reg <= 1'b0;
-    end else begin
-      held_seen_reg <= held_reg;
-      events_reg <= {`WP_IRQ_W{1'b0}};
-      events_reg[`WP_IRQ_DONE] <= rel_done_reg && rel_busy_reg;
-      events_reg[`WP_IRQ_FAIL] <= rel_done_reg && rel_busy_reg && rel_busy_fail_reg;
-      events_reg[`WP_IRQ_HOLD] <= held_reg && !held_seen_reg;
-      events_reg[`WP_IRQ_OVERRUN]  <= beat_drop || gate_over || (gate_admit && !gate_park) ||
-          (fd_pend && !fd_nosync && !fd_trunc);
-      events_reg[`WP_IRQ_NOSYNC] <= fe_done_reg && fd_nosync;
-      events_reg[`WP_IRQ_FLUSH] <= flush_reg;
-    end
-  end
-
-  assign sch_events = events_reg;
+  wp_sched_report #(
+      .NS   (NS),
+      .NST  (NST),
+      .FMT_W(FMT_W)
+  ) u_report (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush_reg),
+      .cmd            (cmd_reg),
+      .cmd_ok         (cmd_ok),
+      .cmd_applied    (retry_go || release_go),
+      .head_held      (head_held),
+      .head_seq       (head_seq),
+      .busy           (used != {(QW + 1) {1'b0}} || rel_busy_reg || pend_valid_reg),
+      .slot_used      (~slot_free),
+      .slot_fmt       (slot_fmt),
+      .store_used     (store_busy_reg),
+      .store_fmt      (store_fmt_all),
+      .pend_used      (pend_valid_reg),
+      .pend_fmt       (pend_bind_reg[FMT_W-1:0]),
+      .packet_take    (rel_take),
+      .packet_glob    (rel_status_reg[`WP_TU_GLOB_LSB+:GW]),
+      .packet_loc     (rel_status_reg[`WP_TU_LOC_LSB+:LW]),
+      .packet_bad     (rel_status_reg[`WP_TU_OUT_LSB+:OW] != `WP_OUT_GOOD),
+      .packet_cut     (rel_status_reg[`WP_TU_CUT_BIT]),
+      .packet_overrun (rel_status_reg[`WP_TU_OUT_LSB+:OW] == `WP_OUT_OVERRUN),
+      .packet_unsat   (rel_status_reg[`WP_TU_UNSAT_LSB+:UW]),
+      .packet_done    (rel_done_reg && rel_busy_reg),
+      .packet_fail    (rel_busy_fail_reg),
+      .overrun        (overrun_event),
+      .nosync         (fe_done_seen && fd_nosync),
+      .sch_cmd_done   (sch_cmd_done),
+      .sch_cmd_ok     (sch_cmd_ok),
+      .sch_held       (sch_held),
+      .sch_held_seq   (sch_held_seq),
+      .sch_busy       (sch_busy),
+      .bank_use       (bank_use),
+      .sch_events     (sch_events),
+      .met_sec_valid  (met_sec_valid),
+      .met_sec_glob   (met_sec_glob),
+      .met_sec_loc    (met_sec_loc),
+      .met_sec_fail   (met_sec_fail),
+      .met_sec_cut    (met_sec_cut),
+      .met_sec_overrun(met_sec_overrun),
+      .met_sec_unsat  (met_sec_unsat)
+  );
 
 endmodule
