@@ -41,7 +41,10 @@ module wp_ctrl (
     output wire                      tbl_open_bank,
     input  wire                      tbl_dup_err,
     output wire [`WP_MET_ADDR_W-1:0] met_rd_addr,
-    input  wire [              31:0] met_rd_data
+    input  wire [              31:0] met_rd_data,
+    output wire [   `WP_WBIND_W-1:0] write_bind,
+    input  wire [              31:0] wr_status,
+    input  wire [  `WP_WFAULT_W-1:0] wr_fault_set
 );
 
   localparam integer ZONE_WORDS = 28;
@@ -57,6 +60,10 @@ module wp_ctrl (
   localparam [3:0] REG_IRQ_STATUS = 4'd4;
   localparam [3:0] REG_IRQ_ENABLE = 4'd5;
 
+  // Write-path global registers
+  localparam [3:0] REG_WSTATUS = 4'd6;
+  localparam [3:0] REG_WFAULT = 4'd7;
+
   // CTRL bits
   localparam integer CTRL_HOLD_EN = 0;
   localparam integer CTRL_FLUSH = 1;
@@ -69,7 +76,7 @@ module wp_ctrl (
   localparam [3:0] OP_RELEASE = 4'd5;
 
   // Zone words present in a set
-  localparam [31:0] ZONE_WORD_MAP = 32'h0F3F_1FFF;
+  localparam [31:0] ZONE_WORD_MAP = 32'h0FFF_1FFF;
   localparam [31:0] RETRY_WORD_MAP = 32'h0000_1FF0;
 
   localparam integer BRANCH_POSITIONS = `WP_BT_POS;
@@ -90,7 +97,7 @@ module wp_ctrl (
   // Decode address regions
   wire aligned = addr[1:0] == 2'b00;
   wire strobe_ok = s_apb_pstrb == 4'hF;
-  wire in_global = addr[15:5] == 11'd0 && addr[4:2] <= 3'd5;
+  wire in_global = addr[15:5] == 11'd0;
   wire in_shadow = addr[15:7] == 9'h002 && ZONE_WORD_MAP[zone_word];
   wire in_active = addr[15:7] == 9'h004 && ZONE_WORD_MAP[zone_word];
   wire in_retry = addr[15:7] == 9'h006 && RETRY_WORD_MAP[zone_word];
@@ -103,7 +110,8 @@ module wp_ctrl (
   wire mapped = aligned && (in_global || in_shadow || in_active || in_retry || in_metrics ||
       in_window);
   wire [3:0] global_reg = {1'b0, addr[4:2]};
-  wire global_read_only = global_reg == REG_ID || global_reg == REG_STATUS;
+  wire global_read_only = global_reg == REG_ID || global_reg == REG_STATUS ||
+      global_reg == REG_WSTATUS;
   wire read_only = (in_global && global_read_only) || in_active || in_metrics;
 
   // Faults that do not depend on state
@@ -175,7 +183,8 @@ module wp_ctrl (
       .armed_uses  (armed_uses),
       .fe_cfg      (fe_cfg),
       .zone_bind   (zone_bind),
-      .retry_tune  (retry_tune)
+      .retry_tune  (retry_tune),
+      .write_bind  (write_bind)
   );
 
   // Table banks
@@ -231,7 +240,7 @@ module wp_ctrl (
 
   // Collect interrupt causes
   wire [`WP_IRQ_W-1:0] irq_set = sch_events | ({{(`WP_IRQ_W-1){1'b0}}, table_error_event} <<
-      `WP_IRQ_TBLERR);
+      `WP_IRQ_TBLERR) | ({{(`WP_IRQ_W-1){1'b0}}, |wr_fault_set} << `WP_IRQ_WFAULT);
   wire [`WP_IRQ_W-1:0] irq_clear_mask = irq_clear ? wdata[`WP_IRQ_W-1:0] : {`WP_IRQ_W{1'b0}};
 
   always @(posedge clk) begin
@@ -256,6 +265,20 @@ module wp_ctrl (
     end
   end
 
+  // Write fault bits, set wins over a clear
+  reg  [`WP_WFAULT_W-1:0] wfault_reg;
+  wire                    wfault_clear = global_write && global_reg == REG_WFAULT;
+  wire [`WP_WFAULT_W-1:0] wfault_clear_mask =
+      wfault_clear ? wdata[`WP_WFAULT_W-1:0] : {`WP_WFAULT_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wfault_reg <= {`WP_WFAULT_W{1'b0}};
+    end else begin
+      wfault_reg <= (wfault_reg & ~wfault_clear_mask) | wr_fault_set;
+    end
+  end
+
   // Select read data
   reg [31:0] read_value;
   wire [`WP_TU_SEQ_W-1:0] held_seq = sch_held ? sch_held_seq : {`WP_TU_SEQ_W{1'b0}};
@@ -271,6 +294,8 @@ module wp_ctrl (
         end
         REG_IRQ_STATUS: read_value = {{(32 - `WP_IRQ_W) {1'b0}}, irq_status_reg};
         REG_IRQ_ENABLE: read_value = {{(32 - `WP_IRQ_W) {1'b0}}, irq_enable_reg};
+        REG_WSTATUS:    read_value = wr_status;
+        REG_WFAULT:     read_value = {{(32 - `WP_WFAULT_W) {1'b0}}, wfault_reg};
         default:        read_value = 32'd0;
       endcase
     end else if (in_shadow) begin

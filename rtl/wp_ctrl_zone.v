@@ -24,7 +24,8 @@ module wp_ctrl_zone #(
     output wire [            5:0] armed_uses,
     output wire [`WP_FECFG_W-1:0] fe_cfg,
     output wire [ `WP_BIND_W-1:0] zone_bind,
-    output wire [ `WP_TUNE_W-1:0] retry_tune
+    output wire [ `WP_TUNE_W-1:0] retry_tune,
+    output wire [`WP_WBIND_W-1:0] write_bind
 );
 
   localparam integer IMAGE_W = 32 * ZONE_WORDS;
@@ -44,6 +45,10 @@ module wp_ctrl_zone #(
   localparam integer W_FRAME = 25;
   localparam integer W_LEAD = 26;
   localparam integer W_START = 27;
+
+  // Write-path zone words
+  localparam integer W_PCOMP0 = 22;
+  localparam integer W_PCOMP1 = 23;
 
   localparam integer DDNP_SETS = 8;
 
@@ -128,6 +133,9 @@ module wp_ctrl_zone #(
   assign zone_bind    = armed_valid_reg ? bind_of(armed_reg) : bind_of(active_reg);
   assign retry_tune   = tune_of(retry_reg);
 
+  // Write binding, taken like a read binding
+  assign write_bind   = armed_valid_reg ? write_of(armed_reg) : write_of(active_reg);
+
   // Each record takes only the implemented fields of an image
   /* verilator lint_off UNUSEDSIGNAL */
 
@@ -150,6 +158,7 @@ module wp_ctrl_zone #(
       else if (index == W_FRAME) word_mask = 32'h07FF_FFFF;
       else if (index == W_LEAD) word_mask = 32'h0000_FFFF;
       else if (index == W_START) word_mask = 32'h0000_000F;
+      else if (index == W_PCOMP0 || index == W_PCOMP1) word_mask = 32'h00FF_FFFF;
       else word_mask = 32'h0000_0000;
     end
   endfunction
@@ -269,6 +278,40 @@ module wp_ctrl_zone #(
       fe_of[`WP_F_BAK_OFF_LSB+:8]           = frame[26:19];
       fe_of[`WP_F_LEAD_LSB+:16]             = image[32*W_LEAD+:16];
       fe_of[`WP_F_NB_LSB+:`WP_NB_W]         = image[32*W_FORMAT+1+:`WP_NB_W];
+    end
+  endfunction
+
+  // Write binding record
+  function automatic [`WP_WBIND_W-1:0] write_of;
+    input [IMAGE_W-1:0] image;
+    reg [31:0] format;
+    reg [31:0] bcode;
+    reg [31:0] sync;
+    reg [31:0] frame;
+    begin
+      format                               = image[32*W_FORMAT+:32];
+      bcode                                = image[32*W_BCODE+:32];
+      sync                                 = image[32*W_SYNC+:32];
+      frame                                = image[32*W_FRAME+:32];
+      write_of                             = {`WP_WBIND_W{1'b0}};
+      write_of[`WP_W_SIZE4K_BIT]           = format[0];
+      write_of[`WP_W_NB_LSB+:`WP_NB_W]     = format[7:1];
+      write_of[`WP_W_MB_LSB+:`WP_MB_W]     = format[11:8];
+      write_of[`WP_W_PPER_LSB+:`WP_B_PPER_W] = format[18:12];
+      write_of[`WP_W_EBANK_BIT]            = format[19];
+      write_of[`WP_W_BC_EN_BIT]            = format[20];
+      write_of[`WP_W_BC_BANK_BIT]          = format[21];
+      write_of[`WP_W_SCR_EN_BIT]           = format[24];
+      write_of[`WP_W_PRE_EN_BIT]           = format[25];
+      write_of[`WP_W_BC_M_LSB+:`WP_B_BC_MN_W] = bcode[3:0];
+      write_of[`WP_W_BC_N_LSB+:`WP_B_BC_MN_W] = bcode[7:4];
+      write_of[`WP_W_SCR_SEED_LSB+:16]     = bcode[31:16];
+      write_of[`WP_W_PRE_LEN_LSB+:8]       = frame[7:0];
+      write_of[`WP_W_SYNC_PRI_LSB+:16]     = sync[15:0];
+      write_of[`WP_W_SYNC_BAK_LSB+:16]     = sync[31:16];
+      write_of[`WP_W_BAK_OFF_LSB+:8]       = frame[26:19];
+      write_of[`WP_W_PCOMP_LSB+:24]        = image[32*W_PCOMP0+:24];
+      write_of[`WP_W_PCOMP_LSB+24+:24]     = image[32*W_PCOMP1+:24];
     end
   endfunction
 

@@ -218,6 +218,26 @@
 `define WP_PARAM_PROW_LSB 16
 `define WP_PROW_W 3
 
+// Write binding record
+`define WP_W_SIZE4K_BIT 0
+`define WP_W_NB_LSB 1
+`define WP_W_MB_LSB 8
+`define WP_W_PPER_LSB 12
+`define WP_W_EBANK_BIT 19
+`define WP_W_BC_EN_BIT 20
+`define WP_W_BC_BANK_BIT 21
+`define WP_W_BC_M_LSB 22
+`define WP_W_BC_N_LSB 26
+`define WP_W_SCR_EN_BIT 30
+`define WP_W_PRE_EN_BIT 31
+`define WP_W_SCR_SEED_LSB 32
+`define WP_W_PRE_LEN_LSB 48
+`define WP_W_SYNC_PRI_LSB 56
+`define WP_W_SYNC_BAK_LSB 72
+`define WP_W_BAK_OFF_LSB 88
+`define WP_W_PCOMP_LSB 96
+`define WP_WBIND_W 144
+
 // Write faults, WFAULT bit numbers
 `define WP_WFAULT_W 5
 `define WP_WFAULT_EARLY 0

@@ -44,4 +44,10 @@ rtl/wp_ldpc_final.v
 rtl/wp_ldpc_dec.v
 rtl/wp_release_fetch.v
 rtl/wp_release.v
+rtl/wp_wenc_intake.v
+rtl/wp_wenc.v
+rtl/wp_ldpc_enc.v
+rtl/wp_wout_emit.v
+rtl/wp_wout_phy.v
+rtl/wp_wout.v
 rtl/wp_top.v

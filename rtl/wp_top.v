@@ -57,6 +57,13 @@ module wp_top (
   wire [                             5:0] bank_use;
   wire [                   `WP_IRQ_W-1:0] sch_events;
 
+  // Write-path control
+  wire [                 `WP_WBIND_W-1:0] write_bind;
+  wire [                            31:0] wr_status;
+  wire [                `WP_WFAULT_W-1:0] wr_fault_set;
+  wire [                             5:0] write_bank_use;
+  wire [                             5:0] ctrl_bank_use;
+
   // Table load bus
   wire                                    tbl_wr_valid;
   wire [                  `WP_TSEL_W-1:0] tbl_wr_sel;
@@ -231,7 +238,7 @@ module wp_top (
       .sch_held     (sch_held),
       .sch_held_seq (sch_held_seq),
       .sch_busy     (sch_busy),
-      .bank_use     (bank_use),
+      .bank_use     (ctrl_bank_use),
       .sch_events   (sch_events),
       .tbl_wr_valid (tbl_wr_valid),
       .tbl_wr_sel   (tbl_wr_sel),
@@ -243,7 +250,10 @@ module wp_top (
       .tbl_open_bank(tbl_open_bank),
       .tbl_dup_err  (tbl_dup_err),
       .met_rd_addr  (met_rd_addr),
-      .met_rd_data  (met_rd_data)
+      .met_rd_data  (met_rd_data),
+      .write_bind   (write_bind),
+      .wr_status    (wr_status),
+      .wr_fault_set (wr_fault_set)
   );
 
   wp_metrics u_metrics (
@@ -598,10 +608,139 @@ module wp_top (
       .m_axis_tready(m_axis_tready)
   );
 
-  // Write path idle until its encoders are in
-  assign s_axis_tready = 1'b0;
-  assign wphy_valid    = 1'b0;
-  assign wphy_nrz      = 4'd0;
-  assign wphy_precomp  = 12'd0;
+  // Write path
+  wire                     enc_start;
+  wire [     `WP_NB_W-1:0] enc_nb;
+  wire [     `WP_MB_W-1:0] enc_mb;
+  wire                     enc_ebank;
+  wire                     enc_abort;
+  wire                     enc_busy;
+  wire                     enc_done;
+  wire                     enc_buf_en;
+  wire                     enc_buf_we;
+  wire [    `WP_BLK_W-1:0] enc_buf_addr;
+  wire [        `WP_Z-1:0] enc_buf_wdata;
+  wire [        `WP_Z-1:0] enc_buf_rdata;
+  wire                     out_start;
+  wire [  `WP_WBIND_W-1:0] out_bind;
+  wire [              1:0] out_seq;
+  wire                     out_busy;
+  wire                     out_release;
+  wire                     out_rd_en;
+  wire [    `WP_BLK_W-1:0] out_rd_addr;
+  wire [        `WP_Z-1:0] out_rd_data;
+  wire [              3:0] write_killed;
+  wire [              1:0] write_next_seq;
+  wire                     drain_valid;
+  wire [              1:0] drain_seq;
+  wire [              1:0] phy_seq;
+  wire [             15:0] wdone;
+  wire                     fault_short;
+  wire                     fault_long;
+  wire                     fault_early;
+  wire                     fault_underrun;
+  wire                     fault_drop;
+
+  // Write faults by WFAULT bit
+  assign wr_fault_set = {fault_long, fault_short, fault_drop, fault_underrun, fault_early};
+
+  // Banks in use by read and write sectors
+  assign ctrl_bank_use = bank_use | write_bank_use;
+
+  wp_wenc u_wenc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axis_tdata  (s_axis_tdata),
+      .s_axis_tlast  (s_axis_tlast),
+      .s_axis_tvalid (s_axis_tvalid),
+      .s_axis_tready (s_axis_tready),
+      .write_bind    (write_bind),
+      .tbl_wr_valid  (tbl_wr_valid),
+      .tbl_wr_sel    (tbl_wr_sel),
+      .tbl_wr_bank   (tbl_wr_bank),
+      .tbl_wr_addr   (tbl_wr_addr),
+      .tbl_wr_data   (tbl_wr_data),
+      .dp_flush      (dp_flush),
+      .enc_start     (enc_start),
+      .enc_nb        (enc_nb),
+      .enc_mb        (enc_mb),
+      .enc_ebank     (enc_ebank),
+      .enc_abort     (enc_abort),
+      .enc_busy      (enc_busy),
+      .enc_done      (enc_done),
+      .enc_buf_en    (enc_buf_en),
+      .enc_buf_we    (enc_buf_we),
+      .enc_buf_addr  (enc_buf_addr),
+      .enc_buf_wdata (enc_buf_wdata),
+      .enc_buf_rdata (enc_buf_rdata),
+      .out_start     (out_start),
+      .out_bind      (out_bind),
+      .out_seq       (out_seq),
+      .out_busy      (out_busy),
+      .out_release   (out_release),
+      .out_rd_en     (out_rd_en),
+      .out_rd_addr   (out_rd_addr),
+      .out_rd_data   (out_rd_data),
+      .killed        (write_killed),
+      .next_seq      (write_next_seq),
+      .drain_valid   (drain_valid),
+      .drain_seq     (drain_seq),
+      .phy_seq       (phy_seq),
+      .wdone         (wdone),
+      .wr_status     (wr_status),
+      .write_bank_use(write_bank_use),
+      .fault_short   (fault_short),
+      .fault_long    (fault_long)
+  );
+
+  wp_ldpc_enc u_ldpc_enc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .tbl_wr_valid(tbl_wr_valid),
+      .tbl_wr_sel  (tbl_wr_sel),
+      .tbl_wr_bank (tbl_wr_bank),
+      .tbl_wr_addr (tbl_wr_addr),
+      .tbl_wr_data (tbl_wr_data),
+      .enc_start   (enc_start),
+      .enc_nb      (enc_nb),
+      .enc_mb      (enc_mb),
+      .enc_ebank   (enc_ebank),
+      .enc_abort   (enc_abort),
+      .enc_busy    (enc_busy),
+      .enc_done    (enc_done),
+      .buf_en      (enc_buf_en),
+      .buf_we      (enc_buf_we),
+      .buf_addr    (enc_buf_addr),
+      .buf_wdata   (enc_buf_wdata),
+      .buf_rdata   (enc_buf_rdata)
+  );
+
+  wp_wout u_wout (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wgate         (wgate),
+      .wphy_pull     (wphy_pull),
+      .wphy_valid    (wphy_valid),
+      .wphy_nrz      (wphy_nrz),
+      .wphy_precomp  (wphy_precomp),
+      .out_start     (out_start),
+      .out_bind      (out_bind),
+      .out_seq       (out_seq),
+      .out_busy      (out_busy),
+      .out_release   (out_release),
+      .out_rd_en     (out_rd_en),
+      .out_rd_addr   (out_rd_addr),
+      .out_rd_data   (out_rd_data),
+      .killed        (write_killed),
+      .next_seq      (write_next_seq),
+      .dp_flush      (dp_flush),
+      .drain_valid   (drain_valid),
+      .drain_seq     (drain_seq),
+      .phy_seq       (phy_seq),
+      .wdone         (wdone),
+      .fault_early   (fault_early),
+      .fault_underrun(fault_underrun),
+      .fault_drop    (fault_drop)
+  );
 
 endmodule
