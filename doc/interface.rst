@@ -565,6 +565,11 @@ WFAULT interrupt, no later than 4 cycles after the cycle named below.
      - The gate is low before the sector's last group was pulled.
      - The sector's remaining groups are drained.
 
+UNDERRUN guards the core itself. Because ``wphy_valid`` rises only once the
+sector can be supplied at one group per cycle, a pull with ``wphy_valid`` low
+inside a gate can only follow an earlier fault, in which case it is ignored, so
+a correctly working core never raises UNDERRUN from any sequence at its ports.
+
 SHORT and LONG are length errors of a packet, not faults of a gate. Their bit
 and the WFAULT interrupt are set no later than 4 cycles after the beat with the
 early TLAST, or beat L - 1 without TLAST.
