@@ -283,6 +283,7 @@ module wp_eq_fdts #(
   end
 
   // Stage 5: resolve the feedback chain and form ideal samples
+  reg                    primed_reg;
   reg  [  `WP_LANES-1:0] hist_reg;
   reg                    f5_valid_reg;
   reg  [ `WP_BEAT_W-1:0] f5_data_reg;
@@ -306,7 +307,12 @@ module wp_eq_fdts #(
           (bits[gl+3] ? gz[1] : -gz[1]) + (bits[gl+2] ? gz[2] : -gz[2]) +
           (bits[gl+1] ? gz[3] : -gz[3]) + (bits[gl] ? gz[4] : -gz[4]);
 
-      assign bits[gl+4] = lane_cand[pattern];
+      // Samples before the first input beat after reset decide 0
+      if (gl < 2) begin : g_first
+        assign bits[gl+4] = lane_cand[pattern] & primed_reg;
+      end else begin : g_rest
+        assign bits[gl+4] = lane_cand[pattern];
+      end
       assign ideal[gl*SMP_W+:SMP_W] = (ideal_sum > IDEAL_MAX) ? IDEAL_MAX[SMP_W-1:0] :
           (ideal_sum < IDEAL_MIN) ? IDEAL_MIN[SMP_W-1:0] : ideal_sum[SMP_W-1:0];
     end
@@ -315,9 +321,11 @@ module wp_eq_fdts #(
   always @(posedge clk) begin
     if (!rst_n) begin
       f5_valid_reg <= 1'b0;
+      primed_reg   <= 1'b0;
       hist_reg     <= {`WP_LANES{1'b0}};
     end else begin
       f5_valid_reg <= f4_valid_reg;
+      if (f4_valid_reg) primed_reg <= 1'b1;
       if (f4_valid_reg) hist_reg <= bits[2*`WP_LANES-1:`WP_LANES];
     end
   end

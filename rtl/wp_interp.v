@@ -230,7 +230,18 @@ module wp_interp (
       .done      (ip_zps_valid)
   );
 
-  assign ip_zps_bit  = main_count;
+  // Hold the bit count of the cycle after the jump for the report
+  reg [COUNT_W-1:0] zps_bit_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      zps_bit_reg <= {COUNT_W{1'b0}};
+    end else begin
+      zps_bit_reg <= main_count;
+    end
+  end
+
+  assign ip_zps_bit  = zps_bit_reg;
   assign ip_zps_freq = zps_freq;
 
 endmodule

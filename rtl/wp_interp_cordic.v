@@ -37,11 +37,11 @@ module wp_interp_cordic (
   // Fold into the right half-plane
   wire signed [W-1:0] x_in = s_x;
   wire signed [W-1:0] y_in = s_y;
-  reg signed [W-1:0] x_reg[0:STAGES];
-  reg signed [W-1:0] y_reg[0:STAGES];
-  reg signed [W-1:0] z_reg[0:STAGES];
-  reg [ID_W-1:0] id_reg[0:STAGES];
-  reg [STAGES:0] valid_reg;
+  reg signed [W-1:0] x_reg[0:STAGES-1];
+  reg signed [W-1:0] y_reg[0:STAGES-1];
+  reg signed [W-1:0] z_reg[0:STAGES-1];
+  reg [ID_W-1:0] id_reg[0:STAGES-1];
+  reg [STAGES-1:0] valid_reg;
 
   always @(posedge clk) begin
     if (!x_in[W-1]) begin
@@ -64,7 +64,7 @@ module wp_interp_cordic (
   genvar i;
 
   generate
-    for (i = 0; i < STAGES; i = i + 1) begin : g_stage
+    for (i = 0; i < STAGES - 1; i = i + 1) begin : g_stage
       wire signed [W-1:0] x_shift = x_reg[i] >>> i;
       wire signed [W-1:0] y_shift = y_reg[i] >>> i;
       wire                positive = ~y_reg[i][W-1];
@@ -84,17 +84,23 @@ module wp_interp_cordic (
     end
   endgenerate
 
+  // Finish the last rotation on the angle alone
+  // The last step only moves z, so it is left unregistered to keep the
+  // angle inside the cycle budget of the zero-phase start.
+  wire signed [W-1:0] z_last = y_reg[STAGES-1][W-1] ? z_reg[STAGES-1] - step_angle(STAGES - 1) :
+      z_reg[STAGES-1] + step_angle(STAGES - 1);
+
   // Valid chain, dropped when the gate falls
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_reg <= {(STAGES + 1) {1'b0}};
+      valid_reg <= {STAGES{1'b0}};
     end else begin
-      valid_reg <= {valid_reg[STAGES-1:0], s_valid} & {(STAGES + 1) {keep}};
+      valid_reg <= {valid_reg[STAGES-2:0], s_valid} & {STAGES{keep}};
     end
   end
 
-  assign m_valid = valid_reg[STAGES];
-  assign m_id    = id_reg[STAGES];
-  assign m_angle = z_reg[STAGES];
+  assign m_valid = valid_reg[STAGES-1];
+  assign m_id    = id_reg[STAGES-1];
+  assign m_angle = z_last;
 
 endmodule

@@ -270,17 +270,17 @@ module wp_interp_zps (
   end
 
   // Step sequence
-  reg [5:0] seq_reg;
+  reg [6:0] seq_reg;
   reg       done_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      seq_reg     <= 6'd0;
+      seq_reg     <= 7'd0;
       freq_on_reg <= 1'b0;
       done_reg    <= 1'b0;
     end else begin
-      seq_reg  <= {seq_reg[4:0], b_done} & {6{ip_gate}};
-      done_reg <= seq_reg[5] & ip_gate;
+      seq_reg  <= {seq_reg[5:0], b_done} & {7{ip_gate}};
+      done_reg <= seq_reg[6] & ip_gate;
       if (start) begin
         freq_on_reg <= 1'b0;
       end else if (seq_reg[0] && ip_gate) begin

@@ -92,7 +92,7 @@ module wp_timing_loop (
   // Take the start values of the sector
   reg              lock_reg;
   reg  [POS_W-1:0] start_pos_reg;
-  wire             load = ip_zps_valid & eq_gate & ~lock_reg & ~restart;
+  wire             load = ip_zps_valid & eq_gate & (~lock_reg | rise);
 
   // Keep the previous sample
   reg  [SMP_W-1:0] last_data_reg;
@@ -225,15 +225,15 @@ module wp_timing_loop (
       start_pos_reg <= {POS_W{1'b0}};
       freq_reg      <= {NCO_W{1'b0}};
       prop_reg      <= {NCO_W{1'b0}};
-    end else if (restart) begin
-      lock_reg <= 1'b0;
-      freq_reg <= {NCO_W{1'b0}};
-      prop_reg <= {NCO_W{1'b0}};
     end else if (load) begin
       lock_reg      <= 1'b1;
       start_pos_reg <= {1'b0, ip_zps_bit};
       freq_reg      <= ip_zps_freq;
       prop_reg      <= {NCO_W{1'b0}};
+    end else if (restart) begin
+      lock_reg <= 1'b0;
+      freq_reg <= {NCO_W{1'b0}};
+      prop_reg <= {NCO_W{1'b0}};
     end else if (active_reg[3]) begin
       if (held_reg[3]) begin
         prop_reg <= {NCO_W{1'b0}};
@@ -247,18 +247,23 @@ module wp_timing_loop (
   // Drive the interpolator
   wire signed [   NCO_W:0] adj_sum = {freq_reg[NCO_W-1], freq_reg} + {prop_reg[NCO_W-1], prop_reg};
   reg         [ NCO_W-1:0] adj_reg;
-  reg                      lock_out_reg;
   reg         [FREQ_W-1:0] freq_out_reg;
   wire signed [ NCO_W-1:0] freq_scaled = freq_reg >>> FREQ_SHIFT;
 
+  wire signed [ NCO_W-1:0] zps_scaled = $signed(ip_zps_freq) >>> FREQ_SHIFT;
+
+  // Show a load or a clear in the next cycle, ahead of the filter path
   always @(posedge clk) begin
     if (!rst_n) begin
       adj_reg      <= {NCO_W{1'b0}};
-      lock_out_reg <= 1'b0;
       freq_out_reg <= {FREQ_W{1'b0}};
+    end else if (load) begin
+      adj_reg      <= ip_zps_freq;
+      freq_out_reg <= sat_freq(zps_scaled);
+    end else if (restart) begin
+      adj_reg <= {NCO_W{1'b0}};
     end else begin
-      adj_reg      <= sat_nco({{(WIDE_W - NCO_W - 1) {adj_sum[NCO_W]}}, adj_sum});
-      lock_out_reg <= lock_reg;
+      adj_reg <= sat_nco({{(WIDE_W - NCO_W - 1) {adj_sum[NCO_W]}}, adj_sum});
       if (lock_reg) begin
         freq_out_reg <= sat_freq(freq_scaled);
       end
@@ -266,7 +271,7 @@ module wp_timing_loop (
   end
 
   assign tl_adj  = adj_reg;
-  assign tl_lock = lock_out_reg;
+  assign tl_lock = lock_reg;
   assign tl_freq = freq_out_reg;
 
   function automatic signed [PAIR_W-1:0] sext_prod;

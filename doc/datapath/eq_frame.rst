@@ -93,7 +93,9 @@ beat ``n`` holds ``y``, ``z``, the decision ``d`` and ``e`` of sample
 two samples past each decision, and it keeps the latency fixed in cycles. The
 framer and the timing loop treat the output as a plain stream of samples, so
 the grouping does not matter to them. Output beat ``n`` carries the gate level
-of input beat ``n``.
+of input beat ``n``. Samples -2 and -1, in lanes 0 and 1 of output beat 0, are
+not decided. They carry ``y = 0``, ``e = 0`` and ``d = 0``, and their ideal
+samples follow from those decisions like any other.
 
 FIR
 ~~~

@@ -392,9 +392,13 @@ Sector start
 
 At the ``eq_gate`` rising edge the loop clears its state: integrator ``f = 0``,
 proportional term ``r = 0``, ``tl_adj = 0`` and ``tl_lock = 0``. When
-``ip_zps_valid`` arrives while ``eq_gate`` is high and the loop is not locked,
-the loop loads ``f = ip_zps_freq`` and ``B = ip_zps_bit``, and sets
-``tl_lock``. The equalizer shifts its output by two samples, so position ``p``
+``ip_zps_valid`` arrives in cycle ``v`` while ``eq_gate`` is high and the loop
+is not locked, the loop loads ``f = ip_zps_freq``, ``r = 0`` and
+``B = ip_zps_bit``. At 2.2 Gb/s the pulse comes in the cycle of the rising
+edge itself, and it is then taken after the clearing. From cycle ``v + 1`` on,
+``tl_lock`` is set, ``tl_adj`` shows ``sat_24(f + r)``, which is ``F``, and
+``tl_freq`` shows ``sat_16(F >>> 5)``, so the NCO keeps the ZPS correction
+until the first update. The equalizer shifts its output by two samples, so position ``p``
 holds sector bit ``p - 2``. The detector runs on a gated beat whose first
 position ``4b`` satisfies ``4b >= B + 12``, which leaves the equalizer ten bits
 to flush the samples from before the jump.
@@ -426,7 +430,10 @@ updates from an eq beat presented in cycle ``v`` appear on ``tl_adj`` in cycle
 ADC samples per bit times 2^16.
 
 At the ``eq_gate`` falling edge the loop clears ``f``, ``r``, ``tl_adj`` and
-``tl_lock`` again. ``tl_freq`` keeps the last sector's value until the next
+``tl_lock`` again. An edge in cycle ``v`` shows the cleared ``tl_adj`` and
+``tl_lock`` from cycle ``v + 1``, and drops every update still in the loop
+(those that would appear in cycle ``v + 1`` or later). ``tl_freq`` therefore
+keeps the value it shows in the cycle of the falling edge until the next
 lock.
 
 Ports

@@ -21,9 +21,9 @@ module wp_timing_loop_chk (
     @(posedge clk) disable iff (!rst_n) $rose(
         tl_lock
     ) |-> $past(
-        ip_zps_valid, 2
+        ip_zps_valid
     ) && $past(
-        eq_gate, 2
+        eq_gate
     );
   endproperty
   a_lock_cause :
@@ -34,7 +34,7 @@ module wp_timing_loop_chk (
   property p_lock_gate;
     @(posedge clk) disable iff (!rst_n) $fell(
         eq_gate
-    ) |-> ##2 !tl_lock;
+    ) |-> ##1 !tl_lock;
   endproperty
   a_lock_gate :
   assert property (p_lock_gate)

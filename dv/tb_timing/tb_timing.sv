@@ -248,6 +248,7 @@ module tb_timing;
   int ki_trk = 11;
   int acq_len = 112;
   int sync_trials = SYNC_TRIALS;
+  int show_mismatches = 0;
   int target_taps[5];
   bit [63:0] eq_low;
   bit [15:0] eq_high;
@@ -357,6 +358,9 @@ module tb_timing;
             dut
         );
       end
+      // Print the first mismatches when asked
+      if (show_mismatches > result.mismatches)
+        $display("tb_timing: mismatch cycle %0d %s expected %08h seen %08h", cycle, name, model, dut);
       result.mismatches++;
     end
   endtask
@@ -457,9 +461,32 @@ module tb_timing;
         if (ag_valid) compare(result, "ag_data", int'(ag_data), tb_fe_out(11), cycle, word, rgate);
         compare(result, "agc_gain", int'(agc_gain), tb_fe_out(14), cycle, word, rgate);
         compare(result, "eq_valid", int'(eq_valid), tb_fe_out(15), cycle, word, rgate);
+        compare(result, "ag_gate", int'(ag_gate), tb_fe_out(13), cycle, word, rgate);
+        compare(result, "eq_gate", int'(eq_gate), tb_fe_out(20), cycle, word, rgate);
+        compare(result, "eq_tone", int'(eq_tone), tb_fe_out(38), cycle, word, rgate);
+        if (ag_valid) compare(result, "ag_erase", int'(ag_erase), tb_fe_out(12), cycle, word, rgate);
         if (eq_valid) begin
           compare(result, "eq_data", int'(eq_data), tb_fe_out(16), cycle, word, rgate);
           compare(result, "eq_ideal", int'(eq_ideal), tb_fe_out(17), cycle, word, rgate);
+          compare(result, "eq_dec", int'(eq_dec), tb_fe_out(18), cycle, word, rgate);
+          compare(result, "eq_erase", int'(eq_erase), tb_fe_out(19), cycle, word, rgate);
+        end
+        compare(result, "fe_beat_valid", int'(fe_beat_valid), tb_fe_out(24), cycle, word, rgate);
+        if (fe_beat_valid) begin
+          for (int j = 0; j < 4; j++)
+            compare(result, $sformatf("fe_beat_data[%0d]", j), int'($signed(fe_beat_data[8*j+:8])),
+                    tb_fe_out(25 + j), cycle, word, rgate);
+          compare(result, "fe_beat_erase", int'(fe_beat_erase), tb_fe_out(29), cycle, word, rgate);
+          compare(result, "fe_beat_index", int'(fe_beat_index), tb_fe_out(30), cycle, word, rgate);
+          compare(result, "fe_beat_last", int'(fe_beat_last), tb_fe_out(31), cycle, word, rgate);
+          compare(result, "fe_lead", int'(fe_lead), tb_fe_out(37), cycle, word, rgate);
+        end
+        compare(result, "fe_done_valid", int'(fe_done_valid), tb_fe_out(32), cycle, word, rgate);
+        if (fe_done_valid) begin
+          compare(result, "fe_done_status", int'(fe_done_status), tb_fe_out(33), cycle, word, rgate);
+          compare(result, "fe_done_backup", int'(fe_done_backup), tb_fe_out(34), cycle, word, rgate);
+          compare(result, "fe_done_ta", int'(fe_done_ta), tb_fe_out(35), cycle, word, rgate);
+          compare(result, "fe_sync_err", int'(fe_sync_err), tb_fe_out(36), cycle, word, rgate);
         end
         compare(result, "tl_adj", int'({{8{tl_adj[23]}}, tl_adj}), tb_fe_out(21), cycle, word,
                 rgate);
@@ -581,7 +608,7 @@ module tb_timing;
   endtask
 
   // Bit-exact comparison against the front-end model
-  task automatic test_bitexact(input int trials);
+  task automatic test_bitexact(input string name, input int trials);
     int steps[4] = '{17873, 20480, 26214, 43691};
     int bad = 0;
     string first = "";
@@ -590,13 +617,13 @@ module tb_timing;
       int step = steps[trial%4];
       real phase = real'($urandom_range(0, 999)) / 1000.0 * real'(step) / 16384.0;
       run_trial(3000 + trial, step, 0.003, phase, snr_db, LOCK_DATA_BITS, 1, r);
-      $display("tb_timing: bitexact trial %0d STEP %0d: %0d mismatches", trial, step, r.mismatches);
+      $display("tb_timing: %s trial %0d STEP %0d: %0d mismatches", name, trial, step, r.mismatches);
       if (r.mismatches != 0 || r.hung) begin
         if (bad == 0) first = $sformatf("trial %0d %s", trial, r.first_mismatch);
         bad++;
       end
     end
-    report("bitexact", bad == 0, (bad == 0) ? $sformatf("%0d trials", trials) : $sformatf(
+    report(name, bad == 0, (bad == 0) ? $sformatf("%0d trials", trials) : $sformatf(
            "%0d of %0d trials differ, first at %s", bad, trials, first));
   endtask
 
@@ -636,12 +663,14 @@ module tb_timing;
     void'($value$plusargs("ki_trk=%d", ki_trk));
     void'($value$plusargs("sync_trials=%d", sync_trials));
     void'($value$plusargs("acq_len=%d", acq_len));
+    void'($value$plusargs("show=%d", show_mismatches));
 
     set_channel(0);
-    test_bitexact(4);
+    test_bitexact("bitexact", 4);
     test_lock("lock_noiseless", NOISELESS, 24);
     test_lock("lock_noisy", snr_db, 24);
     set_channel(1);
+    test_bitexact("bitexact_eepr4", 4);
     test_sync("sync_2g2", 17873);
     test_sync("sync_1g5", 26214);
     test_sync("sync_0g9", 43691);
