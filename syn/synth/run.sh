@@ -40,9 +40,28 @@ case ${TERM:-dumb} in dumb) TERM=xterm ;; esac
 export TERM
 unset TMPDIR
 
+# Name the last commit of a unit's sources, marked when the tree differs from it
+unit_revision() {
+  files=$(sed -n 's/^  *\([A-Za-z0-9_]*\).*/rtl\/\1.v/p' "$1/modules.txt" 2>/dev/null | sort -u |
+    while read -r file; do [ -f "$ROOT/$file" ] && echo "$file"; done)
+  [ -n "$files" ] || { echo unknown; return; }
+  files="$files rtl/wp_defs.vh rtl/wp_top.f"
+  rev=$(cd "$ROOT" && git log -1 --format=%h -- $files 2>/dev/null)
+  if [ -n "$(cd "$ROOT" && git status --porcelain -- $files 2>/dev/null)" ]; then
+    rev="$rev+"
+  fi
+  echo "${rev:-unknown}"
+}
+
 failed=0
 for unit in $UNITS; do
   out=$OUT_BASE/$unit
+  # Keep the hierarchy for a per-module cell breakdown, without timing
+  if [ -n "${SYNTH_HIER:-}" ]; then
+    out=$OUT_BASE/$unit.hier
+  fi
+  WP_KEEP_HIERARCHY=${SYNTH_HIER:-}
+  export WP_KEEP_HIERARCHY
   if [ "${SYNTH_STEP:-all}" != sta ]; then
     rm -rf "$out"
   fi
@@ -70,6 +89,12 @@ for unit in $UNITS; do
     echo $(($(date +%s) - start)) >"$out/synth_seconds"
   fi
 
+  if [ -n "${SYNTH_HIER:-}" ]; then
+    echo "synth: $unit cells by module ($out/stat.txt)"
+    awk '/=== design hierarchy ===/ {show = 1} show' "$out/stat.txt"
+    continue
+  fi
+
   echo "synth: $unit timing"
   (ulimit -v "$MEM_LIMIT_KB" && timeout "$UNIT_TIMEOUT" sta -no_init -no_splash -exit "$SCRIPTS/sta.tcl") \
     >"$out/sta.log" 2>&1
@@ -89,9 +114,12 @@ for unit in $UNITS; do
   wns=$(awk '/^worst slack max/ {print $NF}' "$out/sta.log" | tail -1)
   tns=$(awk '/^tns max/ {print $NF}' "$out/sta.log" | tail -1)
   worst=$(awk '/^PATH/ {print $3 " -> " $4; exit}' "$out/sta.log" | sed -E 's/_[A-Za-z0-9]+_ASAP7_75t_R[^ ]*//g')
-  echo "$unit ok $seconds ${cells:-?} ${area:-?} ${wns:-?} ${tns:-?} $worst" >"$out/result.txt"
-  echo "synth: $unit cells ${cells:-?} area ${area:-?} worst slack ${wns:-?} ps tns ${tns:-?} ps ($seconds s)"
-  if [ -z "$cells" ] || [ -z "$area" ] || [ -z "$wns" ]; then
+  memory=$(sed -n 's/.*MEM: \([0-9.]*\) MB peak.*/\1/p' "$out/yosys.log" | tail -1)
+  revision=$(unit_revision "$out")
+  echo "$unit ok $seconds ${cells:-?} ${area:-?} ${wns:-?} ${tns:-?} ${memory:-?} $revision $worst" >"$out/result.txt"
+  echo "synth: $unit rtl $revision cells ${cells:-?} area ${area:-?} worst slack ${wns:-?} ps tns ${tns:-?} ps" \
+    "($seconds s, ${memory:-?} MB)"
+  if [ -z "$cells" ] || [ -z "$area" ] || [ -z "$wns" ] || [ -z "$memory" ]; then
     echo "synth: $unit FAILED, a report line could not be parsed"
     failed=1
   fi

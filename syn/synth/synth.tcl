@@ -29,6 +29,7 @@ foreach line [split [read [open $root/rtl/wp_top.f]] "\n"] {
 }
 read_slang {*}$slang_args {*}$sources
 hierarchy -check -top $top
+tee -q -o $out/modules.txt ls
 
 # Turn black-boxed engines into unit ports
 if {[llength $black_boxes] > 0} {
@@ -37,8 +38,35 @@ if {[llength $black_boxes] > 0} {
   }
 }
 
-# Generic synthesis
-synth -top $top -flatten
+# Generic synthesis, flattened unless a per-module breakdown is asked for
+set flatten_args {-flatten}
+if {[info exists ::env(WP_KEEP_HIERARCHY)] && $::env(WP_KEEP_HIERARCHY) ne ""} {
+  set flatten_args {}
+}
+synth -top $top {*}$flatten_args -run :fine
+
+# Refuse an array over 4,096 bits that did not reach a macro wrapper
+set max_memory_bits 4096
+set large_memories 0
+set memories [tee -q -s result.string select -list t:\$mem_v2]
+foreach path [split [string trim $memories] "\n"] {
+  if {$path eq ""} {
+    continue
+  }
+  set index [string first "/" $path]
+  set module [string range $path 0 [expr {$index - 1}]]
+  set instance [string range $path [expr {$index + 1}] end]
+  set bits [expr {[rtlil::get_param -uint $module $instance WIDTH] * [rtlil::get_param -uint $module $instance SIZE]}]
+  puts "synth: memory $path holds $bits bits"
+  if {$bits > $max_memory_bits} {
+    incr large_memories
+  }
+}
+if {$large_memories > 0} {
+  error "synth: $large_memories memories exceed $max_memory_bits bits outside the RAM wrappers"
+}
+
+synth -top $top {*}$flatten_args -run fine:
 opt -purge
 
 # Map flops and logic
