@@ -119,6 +119,12 @@ for unit in $UNITS; do
   echo "$unit ok $seconds ${cells:-?} ${area:-?} ${wns:-?} ${tns:-?} ${memory:-?} $revision $worst" >"$out/result.txt"
   echo "synth: $unit rtl $revision cells ${cells:-?} area ${area:-?} worst slack ${wns:-?} ps tns ${tns:-?} ps" \
     "($seconds s, ${memory:-?} MB)"
+  if [ -s "$out/large_memories.txt" ]; then
+    echo "synth: $unit FAILED, arrays over 4,096 bits are outside the RAM wrappers:"
+    sed 's/^/  /' "$out/large_memories.txt"
+    sed -i 's/^\([^ ]*\) ok /\1 large_memory /' "$out/result.txt"
+    failed=1
+  fi
   if [ -z "$cells" ] || [ -z "$area" ] || [ -z "$wns" ] || [ -z "$memory" ]; then
     echo "synth: $unit FAILED, a report line could not be parsed"
     failed=1

@@ -22,6 +22,26 @@ report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 -fields
 report_worst_slack -max -digits 1
 report_tns -digits 1
 
+# Split the worst slack by path class, because port paths carry the assumed port budget
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+foreach {class from to} [list \
+  reg2reg [all_registers] [all_registers] \
+  in2reg $data_inputs [all_registers] \
+  reg2out [all_registers] [all_outputs] \
+  in2out $data_inputs [all_outputs]] {
+  set path_end [find_timing_paths -path_delay max -from $from -to $to -group_path_count 1]
+  if {[llength $path_end] == 0} {
+    puts "CLASS $class none"
+    continue
+  }
+  set start [get_full_name [get_property $path_end startpoint]]
+  set end [get_full_name [get_property $path_end endpoint]]
+  puts [format "CLASS %s %s %s %s" $class [get_property $path_end slack] $start $end]
+  if {$class eq "reg2reg"} {
+    report_checks -path_delay max -from $from -to $to -fields {fanout} -digits 1
+  }
+}
+
 # List up to 200 worst endpoints, one line each
 puts "sta: path list"
 set paths [find_timing_paths -path_delay max -group_path_count 200 -endpoint_path_count 1 -sort_by_slack]

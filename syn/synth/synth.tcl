@@ -45,9 +45,11 @@ if {[info exists ::env(WP_KEEP_HIERARCHY)] && $::env(WP_KEEP_HIERARCHY) ne ""} {
 }
 synth -top $top {*}$flatten_args -run :fine
 
-# Refuse an array over 4,096 bits that did not reach a macro wrapper
+# List every array over 4,096 bits that did not reach a macro wrapper. The
+# place-and-route flow refuses such an array, so the run fails after timing it
+# as flops.
 set max_memory_bits 4096
-set large_memories 0
+set large_memories [open $out/large_memories.txt w]
 set memories [tee -q -s result.string select -list t:\$mem_v2]
 foreach path [split [string trim $memories] "\n"] {
   if {$path eq ""} {
@@ -56,14 +58,19 @@ foreach path [split [string trim $memories] "\n"] {
   set index [string first "/" $path]
   set module [string range $path 0 [expr {$index - 1}]]
   set instance [string range $path [expr {$index + 1}] end]
-  set bits [expr {[rtlil::get_param -uint $module $instance WIDTH] * [rtlil::get_param -uint $module $instance SIZE]}]
-  puts "synth: memory $path holds $bits bits"
+  set width [rtlil::get_param -uint $module $instance WIDTH]
+  set size [rtlil::get_param -uint $module $instance SIZE]
+  set bits [expr {$width * $size}]
+  puts "synth: memory $path is $size x $width ($bits bits)"
   if {$bits > $max_memory_bits} {
-    incr large_memories
+    puts $large_memories "$path $size x $width ($bits bits)"
   }
 }
-if {$large_memories > 0} {
-  error "synth: $large_memories memories exceed $max_memory_bits bits outside the RAM wrappers"
+close $large_memories
+
+# Count word-level cells per module for the breakdown
+if {$flatten_args eq {}} {
+  tee -q -o $out/coarse_stat.txt stat -width
 }
 
 synth -top $top {*}$flatten_args -run fine:
