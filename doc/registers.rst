@@ -43,6 +43,14 @@ is zero unless the table says otherwise.
      - IRQ_ENABLE
      - RW
      - [7:0] one enable per interrupt cause.
+   * - 0x018
+     - WSTATUS
+     - RO
+     - Write-path state. See `Write-path registers`_.
+   * - 0x01C
+     - WFAULT
+     - RW1C
+     - Write faults and packet-length errors. See `Write-path registers`_.
    * - 0x100 to 0x16C
      - Zone shadow set
      - RW
@@ -109,7 +117,7 @@ A transfer ends with PSLVERR, and has no effect, in these cases.
      - Gaps at 0x134 to 0x13C, 0x300 to 0x30C, 0x1C50 to
        0x1CFC. Any address with bits [1:0] not zero.
    * - Write to a read-only register
-     - ID, STATUS, the active set, the metrics other than MET_CTRL.
+     - ID, STATUS, WSTATUS, the active set, the metrics other than MET_CTRL.
    * - Write with PSTRB not all ones
      - Any partial write.
    * - Unknown CMD operation
