@@ -108,7 +108,7 @@ typedef struct {
   int fr_gate_prev, fr_active, fr_ended;
   long long fr_pos;
   int fr_run, fr_qual;
-  long long fr_q, fr_start;
+  long long fr_q, fr_start, fr_k;
   int fr_found, fr_backup, fr_mism, fr_ta, fr_beat;
   unsigned int fr_dec;
   int fr_y[HIST], fr_e[HIST];
@@ -787,6 +787,7 @@ static void frame_done(fe_t *fe, long long cycle, int status)
   out[WP_FO_DONE_BACKUP] = status == WP_FE_OK || status == WP_FE_TRUNC ? fe->fr_backup : 0;
   out[WP_FO_DONE_TA] = fe->fr_ta;
   out[WP_FO_SYNC_ERR] = fe->fr_found ? fe->fr_mism : 0;
+  out[WP_FO_SYNC_K] = fe->fr_found ? (int)fe->fr_k : -1;
   fe->fr_ended = 1;
 }
 
@@ -912,11 +913,13 @@ static void frame_step(fe_t *fe, long long v)
         fe->fr_found = 1;
         fe->fr_mism = mismatches(decisions, set[WP_FC_SYNC_PRI]);
         fe->fr_start = p + bak_off + 1;
+        fe->fr_k = k;
       } else if (k >= bak_off + 1 && k <= bak_off + win && mark_hits(fe, 1, p)) {
         fe->fr_found = 1;
         fe->fr_backup = 1;
         fe->fr_mism = mismatches(decisions, set[WP_FC_SYNC_BAK]);
         fe->fr_start = p + 1;
+        fe->fr_k = k;
       } else if (k >= limit) {
         frame_done(fe, v + FRAME_DELAY, WP_FE_NOSYNC);
       }

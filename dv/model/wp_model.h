@@ -297,7 +297,8 @@ void wp_det_cfg_from_bind(const unsigned int *bind, int first, const unsigned in
 #define WP_FO_SYNC_ERR 36
 #define WP_FO_LEAD 37
 #define WP_FO_EQ_TONE 38
-#define WP_FO_COUNT 39
+#define WP_FO_SYNC_K 39
+#define WP_FO_COUNT 40
 
 /* Front-end sector end status */
 #define WP_FE_OK 0

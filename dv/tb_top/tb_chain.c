@@ -46,13 +46,6 @@ static tb_record_t current;
 static int record_count;
 static int delivering;
 
-/* Primary-mark search replayed on the model's decisions */
-static int search_gate;
-static int search_position;
-static int search_run;
-static int search_qualified;
-static unsigned int search_history;
-
 /* Device beats and first-pass LLRs, indexed by delivering sector */
 static char dut_sample[TB_LLR_SECTORS][WP_CW_BITS_MAX];
 static char dut_erase[TB_LLR_SECTORS][WP_CW_BITS_MAX];
@@ -257,37 +250,6 @@ int tb_fe_cycle(int adc_word, int rgate)
   if (fe < 0) return -1;
   wp_fe_cycle(fe, fe_cfg, adc_word, rgate, fe_out);
 
-  /* Find the position of the primary mark within its window */
-  if (fe_out[WP_FO_EQ_GATE] && !search_gate) {
-    search_position = 0;
-    search_run = 0;
-    search_qualified = -1;
-    search_history = 0;
-    current.primary_k = -1;
-  }
-  search_gate = fe_out[WP_FO_EQ_GATE];
-  if (fe_out[WP_FO_EQ_VALID] && fe_out[WP_FO_EQ_GATE]) {
-    for (int j = 0; j < 4; j++) {
-      unsigned int d = (unsigned int)(fe_out[WP_FO_EQ_DEC] >> j) & 1u;
-      int p = search_position++;
-      int like = p >= 2 && d != ((search_history >> 1) & 1u);
-      search_history = (search_history << 1) | d;
-      search_run = like ? search_run + 1 : 0;
-      if (search_qualified < 0 && (search_run >= (fe_cfg[WP_FC_PRE_LEN] >> 3) || (fe_cfg[WP_FC_PRE_LEN] >> 3) == 0))
-        search_qualified = p;
-      else if (search_qualified >= 0 && current.primary_k < 0) {
-        int k = p - search_qualified;
-        unsigned int diff = (search_history ^ (unsigned int)fe_cfg[WP_FC_SYNC_PRI]) & 0xFFFFu;
-        int mism = 0;
-        while (diff) {
-          mism += (int)(diff & 1u);
-          diff >>= 1;
-        }
-        if (k >= 1 && p >= 15 && mism <= fe_cfg[WP_FC_SYNC_TOL]) current.primary_k = k;
-      }
-    }
-  }
-
   /* Collect codeword beats */
   if (fe_out[WP_FO_BEAT_VALID]) {
     int b = fe_out[WP_FO_BEAT_INDEX];
@@ -306,6 +268,7 @@ int tb_fe_cycle(int adc_word, int rgate)
     current.backup = fe_out[WP_FO_DONE_BACKUP];
     current.ta = fe_out[WP_FO_DONE_TA];
     current.sync_err = fe_out[WP_FO_SYNC_ERR];
+    current.primary_k = current.backup ? -1 : fe_out[WP_FO_SYNC_K];
     memcpy(r, &current, sizeof(*r));
     memset(&current, 0, sizeof(current));
     current.ordinal = -1;
