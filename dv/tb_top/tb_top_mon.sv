@@ -24,7 +24,31 @@ module tb_top_mon (
     input logic                                  dec_stop,
     input logic                                  dec_start_valid,
     input logic                                  dec_start_ready,
-    input logic                                  dec_done_valid
+    input logic                                  dec_done_valid,
+    input logic [                `WP_BEAT_W-1:0] cnd_data,
+    input logic [                 `WP_LANES-1:0] cnd_erase,
+    input logic                                  cnd_gate,
+    input logic                                  ip_valid,
+    input logic [                `WP_BEAT_W-1:0] ip_data,
+    input logic [                 `WP_LANES-1:0] ip_erase,
+    input logic                                  ip_gate,
+    input logic                                  ip_zps_valid,
+    input logic [                          15:0] ip_zps_bit,
+    input logic [                 `WP_NCO_W-1:0] ip_zps_freq,
+    input logic                                  ag_valid,
+    input logic [                `WP_BEAT_W-1:0] ag_data,
+    input logic [                 `WP_LANES-1:0] ag_erase,
+    input logic                                  ag_gate,
+    input logic [                          11:0] agc_gain,
+    input logic                                  eq_valid,
+    input logic [                `WP_BEAT_W-1:0] eq_data,
+    input logic [                `WP_BEAT_W-1:0] eq_ideal,
+    input logic [                 `WP_LANES-1:0] eq_dec,
+    input logic [                 `WP_LANES-1:0] eq_erase,
+    input logic                                  eq_gate,
+    input logic [                 `WP_NCO_W-1:0] tl_adj,
+    input logic                                  tl_lock,
+    input logic [                          15:0] tl_freq
 );
   import tb_pkg::*;
 
@@ -102,6 +126,103 @@ module tb_top_mon (
       if (decoding) decode_cycles <= decode_cycles + 1;
     end
   end
+
+  // Front-end stage outputs against the model, in flow order
+  localparam int STAGES = 22;
+  localparam int STAGE_PRINTS = 24;
+  string stage_name[STAGES] = '{
+      "cnd_data",
+      "cnd_erase",
+      "cnd_gate",
+      "ip_valid",
+      "ip_data",
+      "ip_erase",
+      "ip_gate",
+      "ip_zps_valid",
+      "ip_zps_bit",
+      "ip_zps_freq",
+      "ag_valid",
+      "ag_data",
+      "ag_erase",
+      "ag_gate",
+      "agc_gain",
+      "eq_valid",
+      "eq_data",
+      "eq_ideal",
+      "eq_erase",
+      "eq_gate",
+      "tl_adj",
+      "tl_lock"
+  };
+  localparam int STAGE_MODEL[STAGES] = '{
+      0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 19, 20, 21, 22
+  };
+  int stage_errors[STAGES];
+  bit stage_seen[STAGES];
+  int stage_prints;
+  int stage_gate;
+  bit stage_gate_previous;
+
+  function automatic void stage_clear();
+    foreach (stage_errors[i]) begin
+      stage_errors[i] = 0;
+      stage_seen[i] = 0;
+    end
+    stage_prints = 0;
+    stage_gate = -1;
+    stage_gate_previous = 0;
+  endfunction
+
+  initial stage_clear();
+
+  // Note the first departure of each output in each sector
+  function automatic void stage_compare(int index, bit enable, int device);
+    int model;
+    if (!enable) return;
+    model = tb_fe_out(STAGE_MODEL[index]);
+    if (model == device) return;
+    stage_errors[index]++;
+    if (stage_seen[index]) return;
+    stage_seen[index] = 1;
+    if (stage_prints < STAGE_PRINTS)
+      $display("tb_top:     %s departs from the model at cycle %0d of gate %0d: model 0x%0h, device 0x%0h",
+               stage_name[index], cycle, stage_gate, model, device);
+    stage_prints++;
+  endfunction
+
+  always @(negedge clk) begin
+    #3;
+    if (rst_n !== 1'b1) stage_clear();
+    else if (stage_check) begin
+      if (cnd_gate === 1'b1 && !stage_gate_previous) begin
+        stage_gate++;
+        foreach (stage_seen[i]) stage_seen[i] = 0;
+      end
+      stage_gate_previous = (cnd_gate === 1'b1);
+      stage_compare(0, 1, int'(cnd_data));
+      stage_compare(1, 1, int'(cnd_erase));
+      stage_compare(2, 1, int'(cnd_gate));
+      stage_compare(3, 1, int'(ip_valid));
+      stage_compare(4, ip_valid === 1'b1, int'(ip_data));
+      stage_compare(5, ip_valid === 1'b1, int'(ip_erase));
+      stage_compare(6, 1, int'(ip_gate));
+      stage_compare(7, 1, int'(ip_zps_valid));
+      stage_compare(8, ip_zps_valid === 1'b1, int'(ip_zps_bit));
+      stage_compare(9, ip_zps_valid === 1'b1, int'({{8{ip_zps_freq[23]}}, ip_zps_freq}));
+      stage_compare(10, 1, int'(ag_valid));
+      stage_compare(11, ag_valid === 1'b1, int'(ag_data));
+      stage_compare(12, ag_valid === 1'b1, int'(ag_erase));
+      stage_compare(13, 1, int'(ag_gate));
+      stage_compare(14, 1, int'(agc_gain));
+      stage_compare(15, 1, int'(eq_valid));
+      stage_compare(16, eq_valid === 1'b1, int'(eq_data));
+      stage_compare(17, eq_valid === 1'b1, int'(eq_ideal));
+      stage_compare(18, eq_valid === 1'b1, int'(eq_erase));
+      stage_compare(19, 1, int'(eq_gate));
+      stage_compare(20, 1, int'({{8{tl_adj[23]}}, tl_adj}));
+      stage_compare(21, 1, int'(tl_lock));
+    end
+  end
 endmodule
 
 bind wp_top tb_top_mon u_tb_top_mon (
@@ -127,5 +248,29 @@ bind wp_top tb_top_mon u_tb_top_mon (
     .dec_stop       (dec_stop),
     .dec_start_valid(dec_start_valid),
     .dec_start_ready(dec_start_ready),
-    .dec_done_valid (dec_done_valid)
+    .dec_done_valid (dec_done_valid),
+    .cnd_data       (cnd_data),
+    .cnd_erase      (cnd_erase),
+    .cnd_gate       (cnd_gate),
+    .ip_valid       (ip_valid),
+    .ip_data        (ip_data),
+    .ip_erase       (ip_erase),
+    .ip_gate        (ip_gate),
+    .ip_zps_valid   (ip_zps_valid),
+    .ip_zps_bit     (ip_zps_bit),
+    .ip_zps_freq    (ip_zps_freq),
+    .ag_valid       (ag_valid),
+    .ag_data        (ag_data),
+    .ag_erase       (ag_erase),
+    .ag_gate        (ag_gate),
+    .agc_gain       (agc_gain),
+    .eq_valid       (eq_valid),
+    .eq_data        (eq_data),
+    .eq_ideal       (eq_ideal),
+    .eq_dec         (eq_dec),
+    .eq_erase       (eq_erase),
+    .eq_gate        (eq_gate),
+    .tl_adj         (tl_adj),
+    .tl_lock        (tl_lock),
+    .tl_freq        (tl_freq)
 );
