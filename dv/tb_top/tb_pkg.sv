@@ -212,10 +212,15 @@ package tb_pkg;
   // Register header values
   import "DPI-C" function int tb_header_value(int index);
 
+  // Failed bound assertions
+  import "DPI-C" function void tb_assert_keep_going();
+  import "DPI-C" function int tb_assert_failures();
+
   // Check counters of the running test
   int unsigned checks_passed;
   int unsigned checks_failed;
   bit verbose = 0;
+  bit stage_check = 1;
 
   function automatic string outcome_name(int code);
     case (code)
@@ -809,6 +814,7 @@ package tb_pkg;
     logic [63:0] data[];
     bit [7:0] outcomes_allowed = 8'hFF;
     bit model_check = 1;
+    bit retried = 0;
 
     // Front-end record and what was seen
     bit registered = 0;
@@ -1131,6 +1137,10 @@ package tb_pkg;
       check_eq($sformatf("%s sequence number", sector.name),
                last_user[`WP_TU_SEQ_LSB+:`WP_TU_SEQ_W], sector.seq);
       check_eq($sformatf("%s status bits 39:35", sector.name), last_user[39:35], 0);
+      check_eq($sformatf("%s retry bit", sector.name), last_user[`WP_TU_RETRY_BIT], sector.retried);
+      if (outcome == OUT_GOOD)
+        check_eq($sformatf("%s reported good with zero syndrome", sector.name),
+                 last_user[`WP_TU_UNSAT_LSB+:`WP_TU_UNSAT_W], 0);
       check(!$isunknown(last_user), $sformatf("%s status is known", sector.name));
       foreach (packet.user[i]) begin
         if ((packet.user[i] & ~TUSER_BEAT_MASK) !== (last_user & ~TUSER_BEAT_MASK)) bad_status++;

@@ -123,6 +123,8 @@ task automatic test_long_use_case_1();
   int sectors = 16;
   longint start;
   real sector_time = 10105.0;
+  real lead_cycles = real'(zone.lead) * 0.6 / 2.2;
+  real deadline = 4.0 - lead_cycles / sector_time;
   open_track(2.2, CH_TANH, 1.5, 0, 22.0, 0.10, 0.15);
   setup_read(zone);
   start = bus.cycle;
@@ -132,20 +134,26 @@ task automatic test_long_use_case_1();
   end
   drain(sectors * 12000 + 80000);
 
-  // Report the hard sectors against the cut and the engine load
+  // Report the hard sectors against the earliest cut and the engine load
+  void'(report_iterations("use case 1"));
   foreach (scoreboard.done[i]) begin
     tb_sector sector = scoreboard.done[i];
     if (sector.name.substr(0, 3) == "hard" && sector.seen) begin
+      real release_start = real'(sector.first_cycle - sector.gate_cycle) / sector_time;
       real finish = real'(sector.last_cycle - sector.gate_cycle) / sector_time;
-      $display("tb_top:   %s: G %0d, finished %0.2f sector times after its gate, cut %0d",
-               sector.name, sector.status_seen[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W], finish,
+      $display({"tb_top:   %s: G %0d, release starts %0.2f T and ends %0.2f T after its gate, ",
+                "earliest cut %0.2f T, cut bit %0d"}, sector.name,
+               sector.status_seen[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W], release_start, finish, deadline,
                sector.status_seen[`WP_TU_CUT_BIT]);
+      check_eq($sformatf("%s needs four global iterations", sector.name),
+               sector.status_seen[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W], 4);
       check(!sector.status_seen[`WP_TU_CUT_BIT], $sformatf("%s absorbed without a cut", sector.name
             ));
     end
   end
   report_utilization(bus.cycle - start);
   check_cuts("use case 1");
+  check_eq("no cut action in use case 1", u_dut.u_tb_top_mon.cut_cycles.size(), 0);
 endtask
 
 task automatic report_utilization(longint cycles);
@@ -239,37 +247,50 @@ task automatic test_sync_marks();
                   32'h1 << `WP_IRQ_NOSYNC);
 endtask
 
+// Play one track from reset: a sector to settle the gain, then the measured one
+task automatic mark_window_run(tb_zone zone, string name, bit found, output tb_sector sector);
+  hard_reset();
+  open_track(2.2, CH_TANH, 1.5, 1, 30.0, 0.0, 0.0, 0.0, 0.0, 5);
+  sector_seed = 500;
+  fw.program_and_commit(zone);
+  send_sector(zone, {name, "_settle"}, 1);
+  sector = make_sector(zone, name);
+  sector.exact = found;
+  if (!found) sector.outcomes_allowed = 8'h04;
+  place_sector(sector);
+  drain(40000);
+endtask
+
 // The primary mark on the last position of its window
 task automatic test_mark_last_window();
   tb_zone zone = default_zone(2.2);
   tb_zone tight;
-  tb_sector probe;
-  tb_sector last;
+  tb_sector sector;
   int k;
-  open_track(2.2);
-  setup_read(zone);
+  load_code_file("tests/cases/code_512.code", 0);
 
-  // Measure where the mark lands with a wide window, after one sector to settle the gain
-  send_sector(zone, "window_settle");
-  probe = make_sector(zone, "window_probe");
-  place_sector(probe, 66, 11);
-  drain(40000);
-  k = tb_record_field(probe.record, REC_PRIMARY_K);
-  $display("tb_top:   primary mark ends %0d positions after qualification", k);
-  check(k > 0 && k < 256, "primary mark position measured on the model");
+  // Measure where the mark ends with the default window
+  mark_window_run(zone, "window_probe", 1, sector);
+  k = tb_record_field(sector.record, REC_PRIMARY_K);
+  $display("tb_top:   primary mark ends %0d positions after qualification (SYNC_WIN %0d)", k,
+           zone.sync_win);
+  check(k >= 1 && k <= zone.sync_win, "primary mark found inside the default window by the model");
 
-  // Repeat the sector with the window ending on the mark
+  // Replay the same track from reset with the window ending on the mark
   tight = zone.copy();
   tight.sync_win = k;
-  fw.program_and_commit(tight);
-  last = make_sector(tight, "window_last");
-  last.exact = 1;
-  place_sector(last, 66, 11);
-  drain(40000);
-  check_eq("mark found on the last window position by the model", tb_record_field(
-           last.record, REC_PRIMARY_K), k);
-  if (last.seen)
-    check(!last.status_seen[`WP_TU_BACKUP_BIT], "primary mark used on the last position");
+  mark_window_run(tight, "window_last", 1, sector);
+  check_eq("model finds the primary mark on the last window position", tb_record_field(
+           sector.record, REC_PRIMARY_K), k);
+  if (sector.seen)
+    check(!sector.status_seen[`WP_TU_BACKUP_BIT], "primary mark used on the last position");
+  else fail("no packet for the sector with the mark on the last position");
+
+  // One position less leaves both marks outside their windows
+  tight.sync_win = k - 1;
+  mark_window_run(tight, "window_short", 0, sector);
+  check_eq("model finds no mark with the window one position short", tb_record_field(
+           sector.record, REC_STATUS), FE_NOSYNC);
 endtask
 
 // The read gate dropped in the middle of a sector
@@ -334,6 +355,7 @@ task automatic test_retry_hold();
   held = make_sector(zone, "held_retry");
   damage_sector(zone, 150, 5);
   held.tune = retry;
+  held.retried = 1;
   place_sector(held);
   wait_irq(50000);
   apb.read(REG_STATUS, status);
@@ -420,42 +442,82 @@ function automatic void check_flushed_tail(tb_sector sector, int from);
   check(bad == 0, $sformatf("%s zero data after the flush (%0d beats nonzero)", sector.name, bad));
 endfunction
 
-// Hard reset under traffic, with an access in the first cycle after it
+// Settings after reset, before any COMMIT
+function automatic tb_zone blank_zone();
+  tb_zone zone = new();
+  zone.nb = 0;
+  zone.mb = 0;
+  zone.scr_en = 0;
+  zone.scr_seed = 0;
+  zone.coded = 0;
+  zone.target = '{0, 0, 0, 0, 0};
+  foreach (zone.ddnp_weight[c]) zone.ddnp_weight[c] = 0;
+  zone.pmem = 0;
+  zone.sdet = 0;
+  zone.sdec = 0;
+  zone.gbud = 0;
+  zone.lbud = 0;
+  zone.dc_shift = 0;
+  zone.pre_len = 0;
+  return zone;
+endfunction
+
+// Hard reset under traffic, with an APB access and a read gate in the first cycle after it
 task automatic test_reset_traffic();
   tb_zone zone = default_zone(2.2);
+  tb_sector first;
   logic [31:0] data;
   bit error;
   bit done;
+  int waited = 0;
   open_track(2.2);
   setup_read(zone);
-  for (int i = 0; i < 4; i++) send_sector(zone, $sformatf("before_reset_%0d", i));
-  wait_gate_count(3, 40000);
+  sink.ready_percent = 70;
+  for (int i = 0; i < 5; i++) send_sector(zone, $sformatf("before_reset_%0d", i));
+  wait_gate_count(4, 40000);
+  repeat (700) @(negedge clk);
 
-  // Reset the device alone and read in the first cycle after
-  $display("tb_top:   resetting under traffic");
+  // Reset the device alone with sectors in flight
+  $display("tb_top:   resetting with %0d gates raised and %0d packets out", formatter.gate_count,
+           scoreboard.packets_seen);
   @(negedge clk);
   bus.rst_n <= 1'b0;
   repeat (8) @(negedge clk);
   formatter.reset();
   scoreboard.reset();
+
+  // Place a sector whose gate is high in the first cycle after reset
+  open_track(2.2);
+  first = make_sector(zone, "gate_at_reset_end");
+  first.zone = blank_zone();
+  first.outcomes_allowed = 8'h04;
+  place_sector(first);
+  while (formatter.track_cycle < first.rise_cycle && waited < 2000) begin
+    @(negedge clk);
+    waited++;
+  end
+  check_eq("gate placed on the first cycle after reset", formatter.track_cycle, first.rise_cycle);
+
+  // Leave reset with the gate high and an APB read starting in that cycle
   reset_cycle = bus.cycle + 1;
   bus.rst_n <= 1'b1;
-  apb.access(1'b0, REG_STATUS, 32'h0, data, error, done, 1);
-  check(done && !error, "STATUS read in the first cycle after reset");
-  check_eq("STATUS clear after reset under traffic", data, 32'h0);
-  check_eq("m_axis_tvalid low after reset", bus.m_axis_tvalid, 1'b0);
+  apb.access(1'b0, REG_ID, 32'h0, data, error, done, 1);
+  check(done && !error, "ID read in the first cycle after reset accepted");
+  check_eq("ID read in the first cycle after reset", data, 32'h5750_0100);
+  check_eq("m_axis_tvalid low after reset under traffic", bus.m_axis_tvalid, 1'b0);
+  check_eq("gate of the first cycle counted as a rising edge", formatter.gate_count, 1);
 
   // Commit again and read on with the tables loaded before the reset
-  open_track(2.2);
   fw.program_and_commit(zone);
   for (int i = 0; i < 3; i++) send_sector(zone, $sformatf("after_reset_%0d", i), 1);
   drain(60000);
+  apb.read(REG_STATUS, data);
+  check_eq("STATUS idle after the sectors left", data[STATUS_BUSY], 1'b0);
 endtask
 
 // Sync-mark statistic over random phase and frequency offset
-task automatic test_long_sync_statistic();
+task automatic test_sync_statistic(int trials);
   tb_zone zone = default_zone(2.2);
-  int trials = 1000;
   int first = 0;
   real phase;
   real offset;

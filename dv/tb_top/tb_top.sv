@@ -63,6 +63,15 @@ module tb_top;
   int tests_failed = 0;
   string failed_names[$];
 
+  // Track and sector builder state
+  int code_nb[2] = '{0, 0};
+  int hard_flips = 40;
+  longint reset_cycle = 0;
+  real track_ratio = 2.4 / 2.2;
+  int sector_seed = 0;
+  localparam int POSTAMBLE_BITS = 32;
+  localparam int GAP_CYCLES = 48;
+
   // Hold reset and clear every bench component
   task automatic hard_reset(int cycles = RESET_CYCLES);
     @(negedge clk);
@@ -232,15 +241,6 @@ module tb_top;
     if (!refused) bank_branch[bank] = handle;
   endtask
 
-  // Track and sector builder state
-  int code_nb[2] = '{0, 0};
-  int hard_flips = 40;
-  longint reset_cycle = 0;
-  real track_ratio = 2.4 / 2.2;
-  int sector_seed = 0;
-  localparam int POSTAMBLE_BITS = 32;
-  localparam int GAP_CYCLES = 48;
-
   // Open a channel and start playing it from the next cycle
   task automatic open_track(real rate_gbps, int kind = CH_TANH, real density = 1.5,
                             bit noiseless = 1, real snr_db = 30.0, real dc_frac = 0.0,
@@ -268,13 +268,15 @@ module tb_top;
   endtask
 
   // Build a sector of random user data for a zone
-  function automatic tb_sector make_sector(tb_zone zone, string name, int pattern = 0);
+  function automatic tb_sector make_sector(tb_zone zone, string name, int pattern = 0,
+                                          int book_h = -2);
     tb_sector sector = new(name, zone);
     int bits;
     sector_seed++;
+    if (book_h == -2) book_h = zone.bc_en ? bank_book[zone.bc_bank] : -1;
     bits = tb_sector_build(
         bank_code[zone.ebank],
-        zone.bc_en ? bank_book[zone.bc_bank] : -1,
+        book_h,
         zone.pper,
         int'(zone.size4k),
         int'(zone.scr_en),
@@ -357,6 +359,7 @@ module tb_top;
 
   `include "tb_tests_apb.svh"
   `include "tb_tests_read.svh"
+  `include "tb_tests_sched.svh"
 
   // Run one test by name
   task automatic dispatch(string name, output bit known);
@@ -382,11 +385,19 @@ module tb_top;
       "retry_hold": test_retry_hold();
       "flush_beat_200": test_flush_beat_200();
       "reset_traffic": test_reset_traffic();
+      "noisy_512": test_noisy_512();
+      "hold_release": test_hold_release();
+      "hold_retry": test_hold_retry();
+      "hold_cut": test_hold_cut();
+      "mtr_invalid": test_mtr_invalid();
+      "recovery_traffic": test_recovery_traffic();
+      "overrun_sizes": test_overrun_sizes();
+      "sync_statistic": test_sync_statistic(40);
       "long_clean_0g9_4k": test_long_clean_0g9_4k();
       "long_clean_1g5_4k": test_long_clean_1g5_4k();
       "long_clean_eepr4": test_long_clean_eepr4();
       "long_use_case_1": test_long_use_case_1();
-      "long_sync_statistic": test_long_sync_statistic();
+      "long_sync_statistic": test_sync_statistic(1000);
       default: known = 0;
     endcase
   endtask
@@ -401,6 +412,7 @@ module tb_top;
     bit timed_out = 0;
     int limit = test_cycle_limit(name);
     longint started;
+    int assertions_before = tb_assert_failures();
     checks_passed = 0;
     checks_failed = 0;
     $display("tb_top: test %s started", name);
@@ -419,6 +431,8 @@ module tb_top;
     if (!known) fail($sformatf("no test named %s", name));
     if (timed_out) fail($sformatf("watchdog: test did not finish in %0d cycles", limit));
     if (checks_passed + checks_failed == 0) fail("the test ran no check");
+    check(tb_assert_failures() == assertions_before, $sformatf(
+          "no bound assertion failed (%0d failed)", tb_assert_failures() - assertions_before));
     if (checks_failed == 0) begin
       tests_passed++;
       $display("TEST %s PASS (%0d checks, %0d cycles)", name, checks_passed, bus.cycle - started);
@@ -440,19 +454,29 @@ module tb_top;
         "apb_reset_edges",
         "clean_2g2_512",
         "clean_2g2_4k",
+        "noisy_512",
+        "cut_pressure",
+        "overrun",
+        "flush_beat_200",
+        "hold_release",
+        "reset_traffic",
+        "sync_statistic"
+    };
+    string more_set[$] = '{
         "clean_1g5_512",
         "clean_0g9_512",
         "zone_change",
-        "cut_pressure",
         "never_converge",
         "thermal_asperity",
         "sync_marks",
         "mark_last_window",
         "gate_drop",
-        "overrun",
         "retry_hold",
-        "flush_beat_200",
-        "reset_traffic"
+        "hold_retry",
+        "hold_cut",
+        "mtr_invalid",
+        "recovery_traffic",
+        "overrun_sizes"
     };
     string long_set[$] = '{
         "long_clean_0g9_4k",
@@ -468,14 +492,19 @@ module tb_top;
       if (i == selection.len() || selection[i] == ",") begin
         item  = selection.substr(start, i - 1);
         start = i + 1;
-        if (item == "all") begin
+        if (item == "ci") begin
           foreach (ci_set[k]) list.push_back(ci_set[k]);
+        end else if (item == "all") begin
+          foreach (ci_set[k]) list.push_back(ci_set[k]);
+          foreach (more_set[k]) list.push_back(more_set[k]);
         end else if (item == "long" || item == "long_*") begin
           foreach (long_set[k]) list.push_back(long_set[k]);
         end else if (item.len() > 0 && item[item.len()-1] == "*") begin
           string prefix = item.substr(0, item.len() - 2);
           foreach (ci_set[k])
           if (ci_set[k].substr(0, prefix.len() - 1) == prefix) list.push_back(ci_set[k]);
+          foreach (more_set[k])
+          if (more_set[k].substr(0, prefix.len() - 1) == prefix) list.push_back(more_set[k]);
           foreach (long_set[k])
           if (long_set[k].substr(0, prefix.len() - 1) == prefix) list.push_back(long_set[k]);
         end else if (item.len() > 0) begin
@@ -510,6 +539,7 @@ module tb_top;
     string list[$];
     if (!$value$plusargs("test=%s", selection)) selection = "all";
     if ($test$plusargs("verbose")) verbose = 1;
+    tb_assert_keep_going();
     select_tests(selection, list);
     #1;
     $display("tb_top: running %0d tests (%s)", list.size(), selection);

@@ -1,0 +1,303 @@
+// Scheduler and recovery tests
+
+// Print the global iterations of the sectors with a codeword
+function automatic int report_iterations(string what);
+  int histogram[8];
+  int most = 0;
+  string line = "";
+  foreach (histogram[g]) histogram[g] = 0;
+  foreach (scoreboard.done[i]) begin
+    tb_sector sector = scoreboard.done[i];
+    int glob;
+    if (!sector.seen) continue;
+    glob = int'(sector.status_seen[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W]);
+    histogram[glob]++;
+    if (glob > most) most = glob;
+  end
+  foreach (histogram[g]) if (histogram[g] != 0) line = {line, $sformatf(" G%0d:%0d", g, histogram[g])};
+  $display("tb_top:   %s: sectors by global iterations%s", what, line);
+  return most;
+endfunction
+
+function automatic int count_outcome(int outcome);
+  int count = 0;
+  foreach (scoreboard.done[i])
+  if (scoreboard.done[i].seen && scoreboard.done[i].status_seen[`WP_TU_OUT_LSB+:`WP_OUT_W] == outcome)
+    count++;
+  return count;
+endfunction
+
+// Wait for the HOLD interrupt and check STATUS against the held sector
+task automatic expect_held(tb_sector sector, string what);
+  logic [31:0] status;
+  wait_irq(200000);
+  apb.read(REG_STATUS, status);
+  check(status[STATUS_HELD] === 1'b1, {what, ": STATUS.HELD set"});
+  check_eq({what, ": held sequence number"}, status[STATUS_SEQ_LSB+:8], sector.seq);
+  apb.write(REG_IRQ_STATUS, 32'h1 << `WP_IRQ_HOLD);
+endtask
+
+// Noisy 512-byte sectors at the full sector rate with TREADY low on a fifth of the cycles
+task automatic test_noisy_512();
+  tb_zone zone = default_zone(2.2);
+  int most;
+  open_track(2.2, CH_TANH, 1.5, 0, 21.0, 0.10, 0.15);
+  setup_read(zone);
+  sink.ready_percent = 80;
+  for (int i = 0; i < 10; i++) send_sector(zone, $sformatf("noisy_%0d", i));
+  drain(150000);
+  most = report_iterations("noisy_512");
+  check(most >= 2, $sformatf("some sector needed several global iterations (most %0d)", most));
+  check_cuts("noisy_512");
+endtask
+
+// Retry hold: a held sector blocks the release until RELEASE
+task automatic test_hold_release();
+  tb_zone zone = default_zone(2.2);
+  tb_sector failing;
+  int left;
+  zone.gbud = 2;
+  zone.lbud = 3;
+  open_track(2.2);
+  setup_read(zone);
+  apb.write(REG_CTRL, 32'h1 << CTRL_HOLD_EN);
+  apb.write(REG_IRQ_ENABLE, 32'h1 << `WP_IRQ_HOLD);
+  fw.expect_command(OP_RELEASE, 0, 0, 1, "RELEASE with no sector held");
+
+  // Hold a hopeless sector with two clean sectors behind it
+  failing = make_sector(zone, "failing");
+  damage_sector(zone, 1200, 31);
+  failing.outcomes_allowed = 8'h02;
+  place_sector(failing);
+  for (int i = 0; i < 2; i++) send_sector(zone, $sformatf("behind_%0d", i), 1);
+  expect_held(failing, "hold_release");
+  wait_gate_count(3, 20000);
+  repeat (4000) @(negedge clk);
+  left = scoreboard.packets_seen;
+  check_eq("nothing leaves while the head sector is held", left, 0);
+  fw.expect_command(OP_RELEASE, 0, 0, 0, "RELEASE of the held sector");
+  drain(60000);
+  if (failing.seen)
+    check_eq("released sector leaves with G at the budget",
+             failing.status_seen[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W], zone.gbud);
+endtask
+
+// RETRY with the retry set while five followers wait and a 4 KiB zone is armed
+task automatic test_hold_retry();
+  tb_zone zone = default_zone(2.2);
+  tb_zone retry = default_zone(2.2);
+  tb_zone long_zone = zone_4k(2.2);
+  tb_sector failing;
+  zone.gbud = 2;
+  zone.lbud = 3;
+  long_zone.ebank = 1;
+  open_track(2.2);
+  load_code_file("tests/cases/code_4k.code", 1);
+  setup_read(zone);
+  apb.write(REG_CTRL, 32'h1 << CTRL_HOLD_EN);
+  apb.write(REG_IRQ_ENABLE, 32'h1 << `WP_IRQ_HOLD);
+
+  // Hold a hopeless sector with five clean followers
+  failing = make_sector(zone, "retried");
+  damage_sector(zone, 1200, 41);
+  failing.outcomes_allowed = 8'h02;
+  place_sector(failing);
+  for (int i = 0; i < 5; i++) send_sector(zone, $sformatf("follower_%0d", i), 1);
+  expect_held(failing, "hold_retry");
+  wait_gate_count(6, 40000);
+  repeat (6000) @(negedge clk);
+
+  // Arm a 4 KiB zone and retry with other tuning
+  retry.gbud = 3;
+  retry.lbud = 9;
+  retry.pmem = 48;
+  retry.sdec = 6;
+  foreach (retry.ddnp_weight[c]) retry.ddnp_weight[c] = 24;
+  fw.program_retry(retry);
+  fw.program_and_commit(long_zone);
+  failing.tune = retry;
+  failing.retried = 1;
+  fw.expect_command(OP_RETRY, 0, 0, 0, "RETRY of the held sector");
+  expect_held(failing, "hold_retry after the retry");
+  fw.expect_command(OP_RELEASE, 0, 0, 0, "RELEASE after the retry");
+  drain(80000);
+  if (failing.seen) begin
+    check_eq("retried sector keeps its 512-byte length", failing.data_seen.size(), 64);
+    check_eq("retried sector runs the retry budget",
+             failing.status_seen[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W], retry.gbud);
+  end
+endtask
+
+// With hold on, the cut takes the oldest sector that is not held
+task automatic test_hold_cut();
+  tb_zone zone = default_zone(2.2);
+  tb_zone hard = default_zone(2.2);
+  tb_sector failing;
+  logic [31:0] status;
+  zone.gbud = 2;
+  zone.lbud = 3;
+  hard.gbud = 7;
+  hard.lbud = 15;
+  hard.lead = 300;
+  open_track(2.2);
+  setup_read(zone);
+  apb.write(REG_CTRL, 32'h1 << CTRL_HOLD_EN);
+  apb.write(REG_IRQ_ENABLE, 32'h1 << `WP_IRQ_HOLD);
+  failing = make_sector(zone, "held");
+  damage_sector(zone, 1200, 51);
+  failing.outcomes_allowed = 8'h02;
+  place_sector(failing);
+  expect_held(failing, "hold_cut");
+
+  // Stream hard sectors behind the held one
+  fw.program_and_commit(hard);
+  for (int i = 0; i < 5; i++) send_damaged(hard, $sformatf("hard_%0d", i), hard_flips * 2);
+  wait_gate_count(6, 40000);
+  repeat (12000) @(negedge clk);
+  apb.write(REG_CTRL, 32'h0);
+  fw.expect_command(OP_RELEASE, 0, 0, 0, "RELEASE of the held sector");
+
+  // Release followers that failed while the hold was still on
+  for (int round = 0; round < 40 && scoreboard.outstanding() > 0; round++) begin
+    repeat (2000) @(negedge clk);
+    apb.read(REG_STATUS, status);
+    if (status[STATUS_HELD] === 1'b1)
+      fw.expect_command(OP_RELEASE, 0, 0, 0, "RELEASE of a follower held before the hold ended");
+  end
+  drain(200000);
+  if (failing.seen) check(!failing.status_seen[`WP_TU_CUT_BIT], "held sector never cut");
+  void'(report_iterations("hold_cut"));
+  check_cuts("hold_cut");
+  check(u_dut.u_tb_top_mon.cut_cycles.size() > 0, "a cut acted while a sector was held");
+endtask
+
+// Block-coded MTR sectors read through a codebook bank reloaded with the other codebook
+task automatic test_mtr_invalid();
+  tb_zone zone = default_zone(2.2);
+  int book_a;
+  int invalid = 0;
+  tb_sector sector;
+  zone.nb = 20;
+  zone.mb = 4;
+  zone.bc_en = 1;
+  zone.bc_m = 6;
+  zone.bc_n = 8;
+  zone.coded = ((4096 + 5) / 6) * 8;
+  zone.bt_en = 1;
+  zone.bt_len = 8;
+  zone.pre_en = 1;
+  open_track(2.2);
+  load_code_file("tests/cases/code_mtr.code", 0);
+  code_nb[0] = zone.nb;
+  load_branch_file("tests/cases/mtr_branch.bt", 0);
+  load_codebook_file("tests/cases/mtr_a.cb", 0);
+  book_a = bank_book[0];
+  load_codebook_file("tests/cases/mtr_b.cb", 0);
+  fw.program_and_commit(zone);
+
+  // Sectors written with the loaded codebook and with the earlier one
+  send_sector(zone, "book_b_clean", 1);
+  sector = make_sector(zone, "book_a_clean", 0, book_a);
+  place_sector(sector);
+  sector = make_sector(zone, "book_a_damaged", 0, book_a);
+  damage_sector(zone, 1200, 61);
+  place_sector(sector);
+  send_sector(zone, "book_b_after", 1);
+  drain(80000);
+  foreach (scoreboard.done[i])
+  if (scoreboard.done[i].seen && scoreboard.done[i].status_seen[`WP_TU_INVALID_BIT]) invalid++;
+  check(invalid >= 2, $sformatf("sectors from the earlier codebook flagged invalid (%0d)", invalid));
+endtask
+
+// Recovery cases in one stream, with clean sectors before, between and after
+task automatic test_recovery_traffic();
+  tb_zone zone = default_zone(2.2);
+  tb_sector sector;
+  int primary = zone.pre_len;
+  zone.gbud = 2;
+  zone.lbud = 3;
+  zone.ta_thr = 30;
+  zone.ta_ext = 16;
+  open_track(2.2);
+  setup_read(zone);
+  sink.ready_percent = 80;
+  for (int i = 0; i < 2; i++) send_sector(zone, $sformatf("lead_%0d", i), 1);
+
+  // Thermal asperity in the middle of a sector
+  sector = make_sector(zone, "asperity");
+  place_sector(sector, GAP_CYCLES, 0, 1.5);
+  send_sector(zone, "after_asperity", 1);
+
+  // Primary mark damaged beyond the tolerance
+  sector = make_sector(zone, "backup_only");
+  for (int i = 0; i < 6; i++) tb_sector_flip(primary + 2 * i);
+  sector.exact = 1;
+  place_sector(sector);
+  send_sector(zone, "after_backup", 1);
+
+  // A sector that never converges
+  sector = make_sector(zone, "hopeless");
+  damage_sector(zone, 1200, 71);
+  sector.outcomes_allowed = 8'h02;
+  place_sector(sector);
+  send_sector(zone, "after_hopeless", 1);
+
+  // Read gate dropped in the middle of the codeword
+  sector = make_sector(zone, "dropped");
+  place_sector(sector);
+  sector.fall_cycle = (sector.rise_cycle + sector.fall_cycle) / 2;
+  sector.outcomes_allowed = 8'h08;
+  for (int i = 0; i < 3; i++) send_sector(zone, $sformatf("tail_%0d", i), 1);
+  drain(150000);
+
+  // Flags of the special sectors
+  foreach (scoreboard.done[i]) begin
+    tb_sector done = scoreboard.done[i];
+    if (!done.seen) continue;
+    if (done.name == "asperity") check(done.status_seen[`WP_TU_TA_BIT], "TA flag of the asperity");
+    if (done.name == "backup_only")
+      check(done.status_seen[`WP_TU_BACKUP_BIT], "backup flag of the missed primary");
+  end
+  check_eq("every read gate gave one packet", scoreboard.done.size(), 12);
+endtask
+
+// Overruns of both sector sizes across a zone change under long backpressure
+task automatic test_overrun_sizes();
+  tb_zone short_zone = default_zone(2.2);
+  tb_zone long_zone = zone_4k(2.2);
+  int overruns_small = 0;
+  int overruns_large = 0;
+  long_zone.ebank = 1;
+  open_track(2.2);
+  load_code_file("tests/cases/code_4k.code", 1);
+  setup_read(short_zone);
+  apb.write(REG_IRQ_ENABLE, 32'h1 << `WP_IRQ_OVERRUN);
+  sink.stall_from  = bus.cycle;
+  sink.stall_until = 64'h7FFF_FFFF_FFFF;
+  for (int i = 0; i < 12; i++) begin
+    tb_sector sector = make_sector(short_zone, $sformatf("stalled_512_%0d", i));
+    sector.outcomes_allowed = 8'h13;
+    place_sector(sector);
+  end
+  wait_gate_count(12, 60000);
+  fw.program_and_commit(long_zone);
+  for (int i = 0; i < 2; i++) begin
+    tb_sector sector = make_sector(long_zone, $sformatf("stalled_4k_%0d", i));
+    sector.outcomes_allowed = 8'h13;
+    place_sector(sector);
+  end
+  wait_gate_count(14, 60000);
+  repeat (2000) @(negedge clk);
+  check(bus.irq === 1'b1, "OVERRUN interrupt raised");
+  sink.stall_from = -1;
+  drain(200000);
+  foreach (scoreboard.done[i])
+  if (scoreboard.done[i].seen &&
+      scoreboard.done[i].status_seen[`WP_TU_OUT_LSB+:`WP_OUT_W] == OUT_OVERRUN) begin
+    if (scoreboard.done[i].zone.size4k) overruns_large++;
+    else overruns_small++;
+  end
+  $display("tb_top:   %0d overruns of 512 bytes, %0d of 4 KiB", overruns_small, overruns_large);
+  check(overruns_small > 0 && overruns_large > 0,
+        "overruns of both sector sizes recorded across the zone change");
+endtask
