@@ -8,6 +8,7 @@
 #define CODE_HANDLES 16
 
 static wp_code_t *code_handle[CODE_HANDLES];
+static char code_path[CODE_HANDLES][256];
 
 int wp_code_load(wp_code_t *code, const char *path)
 {
@@ -235,10 +236,15 @@ int wp_ldpc_syndrome(const wp_code_t *code, const unsigned char *bits_media)
   return unsat;
 }
 
+/* Open a code file, reusing the handle of a file opened before, so that
+   benches which reload a code in every test do not run out of handles */
 int wp_dpi_code_open(const char *path)
 {
   int h;
 
+  for (h = 0; h < CODE_HANDLES; h++)
+    if (code_handle[h] && strcmp(code_path[h], path) == 0)
+      return h;
   for (h = 0; h < CODE_HANDLES; h++)
     if (!code_handle[h])
       break;
@@ -250,6 +256,7 @@ int wp_dpi_code_open(const char *path)
     code_handle[h] = NULL;
     return -1;
   }
+  snprintf(code_path[h], sizeof(code_path[h]), "%s", path);
   return h;
 }
 

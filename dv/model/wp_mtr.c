@@ -94,11 +94,18 @@ void wp_branch_positions(const wp_code_t *code, int coded_bits, int bt_len, int 
 static wp_branch_table_t branch_handle[TABLE_HANDLES];
 static wp_codebook_t book_handle[TABLE_HANDLES];
 static int branch_used, book_used;
+static char branch_path[TABLE_HANDLES][256];
+static char book_path[TABLE_HANDLES][256];
 
+/* Table files are opened once, and a second open of a path returns its handle */
 int wp_dpi_branch_open(const char *path)
 {
+  for (int h = 0; h < branch_used; h++)
+    if (strcmp(branch_path[h], path) == 0)
+      return h;
   if (branch_used >= TABLE_HANDLES || wp_branch_load(&branch_handle[branch_used], path) != 0)
     return -1;
+  snprintf(branch_path[branch_used], sizeof(branch_path[0]), "%s", path);
   return branch_used++;
 }
 
@@ -113,8 +120,12 @@ int wp_dpi_branch_word(int h, int pos)
 
 int wp_dpi_codebook_open(const char *path)
 {
+  for (int h = 0; h < book_used; h++)
+    if (strcmp(book_path[h], path) == 0)
+      return h;
   if (book_used >= TABLE_HANDLES || wp_codebook_load(&book_handle[book_used], path) != 0)
     return -1;
+  snprintf(book_path[book_used], sizeof(book_path[0]), "%s", path);
   return book_used++;
 }
 
