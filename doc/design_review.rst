@@ -28,18 +28,15 @@ plainly that nothing covers it yet.
        stops after its current local iteration, and a sector in a detector
        pass leaves with its last completed decode. Decisions move to the pool
        of six stores, so release is out of the cut path.
-     - ``tb_backend`` test ``cut_pressure`` and ``tb_top`` test
-       ``cut_pressure``. The top-level test fails its model comparison (see the
-       known issues).
+     - ``tb_top`` tests ``cut_pressure`` and ``hold_cut``.
    * - DR-2
      - high
      - With retry hold, the pressure rule could release a held sector that a
        later retry names. Long backpressure adds overrun entries without bound.
      - A held sector is never cut. RETRY or RELEASE without a held sector ends
        with PSLVERR. A run of overruns is a count on one order-queue entry.
-     - ``tb_backend`` tests ``overrun`` and ``hold_release``, ``tb_top`` tests
-       ``overrun`` and ``retry_hold``, and the ``queue`` proof of ``make
-       formal``.
+     - ``tb_top`` tests ``overrun``, ``overrun_sizes``, ``hold_release`` and
+       ``retry_hold``, and the ``queue`` proof of ``make formal``.
    * - DR-3
      - medium
      - Retry settings through the zone shadow would also reach streaming
@@ -47,7 +44,7 @@ plainly that nothing covers it yet.
        would decode the held sector with the wrong code.
      - A separate retry register set holds the tuning fields and is bound at
        the command. The format fields keep the sector's binding.
-     - ``tb_backend`` test ``hold_retry`` and ``tb_top`` test ``retry_hold``.
+     - ``tb_top`` tests ``hold_retry`` and ``retry_hold``.
    * - DR-4
      - medium
      - A gate rises while a table is half loaded, and its sector binds a torn
@@ -55,8 +52,7 @@ plainly that nothing covers it yet.
      - Two banks per table, named per zone and bound per sector. OPEN is
        refused while any sector or zone uses the bank, and a COMMIT naming an
        open bank is refused.
-     - ``tb_top`` test ``apb_bank_in_use``. The bank rules hold, and the test
-       fails only its front-end comparison.
+     - ``tb_top`` test ``apb_bank_in_use``.
    * - DR-5
      - medium
      - A flush at beat 200 with TREADY low drops TVALID without TLAST, so the
@@ -65,8 +61,7 @@ plainly that nothing covers it yet.
      - The flush completes the open packet to full length as flushed, and
        every other discarded sector leaves as a zero-payload flushed packet.
        Reset drops TVALID, and the receiver drops a partial packet.
-     - ``tb_backend`` test ``flush_200`` and ``tb_top`` test
-       ``flush_beat_200``.
+     - ``tb_top`` tests ``flush_beat_200`` and ``reset_traffic``.
    * - DR-6
      - high
      - A zone change between encoding and the write gate frames a sector with
@@ -86,16 +81,14 @@ plainly that nothing covers it yet.
      - A valid flag per inverse entry in flops, cleared at OPEN. A duplicate
        codeword is a load error. An invalid word decodes to zeros and is
        flagged.
-     - ``tb_backend`` test ``mtr_invalid``, which still fails (see the known
-       issues).
+     - ``tb_top`` test ``mtr_invalid``.
    * - DR-9
      - high
      - Later detector passes of a hard sector wait for engines that run newer
        windows, so it finishes at about 3.97 sector times against a cut at 4.
      - While the oldest sector decodes, an engine takes a newer window only if
        it ends before that decode could end with its full budget.
-     - ``tb_backend`` and ``tb_top`` test ``long_use_case_1`` (``make
-       test-long``).
+     - ``tb_top`` test ``long_use_case_1`` (``make test-long``).
    * - DR-10
      - medium
      - Interlock stalls depend on the loaded edge order, and a bad order gives
@@ -138,7 +131,7 @@ plainly that nothing covers it yet.
        waits for a store. A retry of the held sector then deadlocks.
      - A decode starts only with a reserved decision store, and one store is
        kept for the head sector.
-     - ``tb_backend`` test ``hold_retry``.
+     - ``tb_top`` test ``hold_retry``.
    * - R-2
      - medium
      - A flush in the middle of an ``s_axis`` packet shifts the data of every
@@ -153,7 +146,7 @@ plainly that nothing covers it yet.
        next sector overruns and the cut condition stays false.
      - Cut when no working slot is free, cut the oldest sector that is not
        held, and release a sector cut for pressure without holding it.
-     - ``tb_backend`` test ``hold_cut`` and the ``held`` proof of ``make
+     - ``tb_top`` test ``hold_cut`` and the ``held`` proof of ``make
        formal``.
    * - R-4
      - high
@@ -178,5 +171,4 @@ plainly that nothing covers it yet.
      - The gate edge travels with the samples, and each stage takes its new
        settings when the edge reaches it.
      - The ``wp_interp`` checker asserts the gate spacing, and ``tb_top`` test
-       ``zone_change`` changes zones between sectors. That test fails its model
-       comparison.
+       ``zone_change`` changes zones between sectors.

@@ -11,7 +11,10 @@ Testbench
 ---------
 
 The bench is plain SystemVerilog classes connected by mailboxes. It runs in
-Verilator with assertions on, from random initial state, on a fixed seed.
+Verilator from random initial state, on a fixed seed, with every bound checker
+of ``dv/assert`` compiled in. The bench raises Verilator's error limit so that
+a failed assertion does not end the run, and a test fails if any assertion
+failed while it ran.
 
 .. list-table::
    :header-rows: 1
@@ -39,7 +42,12 @@ Verilator with assertions on, from random initial state, on a fixed seed.
    * - Buffer monitor
      - Bound to ``wp_top``. It captures the codeword beats the framer hands to
        the buffer, the first-pass detector LLR words on ``dwr_*``, lead points,
-       cut actions and decoder occupancy.
+       cut actions and decoder occupancy. It also compares the outputs of the
+       front-end stages (``cnd_*``, ``ip_*``, ``ag_*``, ``eq_*``, ``tl_adj``
+       and ``tl_lock``) with the front-end model cycle by cycle, and prints
+       the first cycle at which each output departs in each sector, so a
+       mismatch is traced to the first stage that causes it. These prints are
+       diagnostics and do not fail a test by themselves.
    * - Sink
      - Takes ``m_axis`` with random or scheduled backpressure, checks that the
        payload holds while TREADY is low, and drops a partial packet on reset.
@@ -59,6 +67,8 @@ Every packet is checked for the following.
 
 * It belongs to the oldest read gate without a packet, and its sequence number
   is that gate's count since reset, modulo 256.
+* RETRY is set exactly for the sectors that the test retried, and a sector
+  reported good has UNSAT = 0.
 * It has 512 beats for a 4 KiB sector and 64 for a 512-byte sector.
 * TUSER is known, bits 39 to 35 are zero, and every beat carries the TLAST
   beat's status apart from OUTCOME and INVALID.
@@ -77,8 +87,9 @@ Tests
 -----
 
 Run one test with ``+test=NAME``, several with a comma-separated list, a group
-with a trailing ``*``, the CI set with ``+test=all`` (the default) and the long
-tests with ``+test=long``.
+with a trailing ``*``, the CI set with ``+test=ci``, every directed test with
+``+test=all`` (the default) and the long tests with ``+test=long``. The CI set
+runs mostly at 2.2 Gb/s on 512-byte sectors.
 
 .. list-table::
    :header-rows: 1
@@ -116,11 +127,14 @@ tests with ``+test=long``.
        whose setup phase fell in reset.
      - DR-5
      - CI
-   * - ``clean_2g2_512``, ``clean_2g2_4k``, ``clean_1g5_512``,
-       ``clean_0g9_512``
+   * - ``clean_2g2_512``, ``clean_2g2_4k``
      - Noiseless tanh channel, PR(12321), data back exactly.
      -
      - CI
+   * - ``clean_1g5_512``, ``clean_0g9_512``
+     - The same at 1.5 and 0.9 Gb/s.
+     -
+     - all
    * - ``long_clean_0g9_4k``, ``long_clean_1g5_4k``, ``long_clean_eepr4``
      - The rest of the zone table, EEPR4 on the Lorentzian channel at density
        2.5.
@@ -130,12 +144,20 @@ tests with ``+test=long``.
      - Alternating 512-byte and 4 KiB zones on two edge banks, changed through
        the shadow set between sectors.
      - DR-4
+     - all
+   * - ``noisy_512``
+     - Ten 512-byte sectors back to back on the tanh channel at 21 dB with
+       10% DC offset and 15% jitter, TREADY high on 80% of cycles. Prints the
+       global iterations of every sector and expects some sector to need more
+       than one.
+     -
      - CI
    * - ``long_use_case_1``
-     - Sixteen back-to-back 4 KiB sectors at 2.2 Gb/s with noise, a damaged
-       sector every eighth. Prints each hard sector's finish time in sector
-       times and the detector and decoder utilization, and checks that no hard
-       sector was cut.
+     - Sixteen back-to-back 4 KiB sectors at 2.2 Gb/s at 22 dB with 10% DC
+       offset and 15% jitter, a damaged sector every eighth. Prints each hard
+       sector's release times in sector times against the earliest time a cut
+       could reach it, and the detector and decoder utilization. Each hard
+       sector must need four global iterations, and no sector may be cut.
      - DR-9
      - long
    * - ``cut_pressure``
@@ -149,38 +171,80 @@ tests with ``+test=long``.
      - A sector beyond repair leaves not converged with G and L at their
        budgets, and the next sector is unharmed.
      -
-     - CI
+     - all
    * - ``thermal_asperity``
      - An asperity in the middle of a sector sets TA and decodes bit-exact.
      -
-     - CI
+     - all
    * - ``sync_marks``
      - A damaged primary mark is found by the backup, and a sector with both
        marks damaged leaves as no sync with the NOSYNC interrupt.
      -
-     - CI
+     - all
    * - ``mark_last_window``
-     - The primary mark position is measured on the model, then SYNC_WIN is
-       set so that the mark ends on the last position of the window.
+     - Plays one track from reset and measures on the model where the primary
+       mark ends (``k``). Plays the same track from reset with SYNC_WIN = k,
+       where the mark must be found on the last window position and the
+       sector decoded, and again with SYNC_WIN = k - 1, where the model and
+       the device must both report no sync.
      -
-     - CI
+     - all
    * - ``gate_drop``
      - The gate falls in the middle of a codeword, the sector leaves
        truncated, and the next one decodes.
      -
-     - CI
+     - all
+   * - ``recovery_traffic``
+     - Twelve back-to-back sectors with backpressure: two clean sectors, then a
+       thermal asperity, a damaged primary mark, a sector that never
+       converges and a gate dropped mid-codeword, each followed by clean
+       sectors. Every gate gives one packet in order, good sectors have zero
+       syndrome, and every sector matches the model.
+     -
+     - all
    * - ``overrun``
      - TREADY held low for 40,000 cycles under 16 sectors. Overruns are
        recorded, every gate still gives one packet in order, OVERRUN is
        raised.
      - DR-2
      - CI
-   * - ``retry_hold``
-     - HOLD_EN with a failing sector, STATUS.HELD and HELD_SEQ, RETRY with a
-       different retry set replayed by the model, RELEASE of a second held
-       sector, RELEASE with nothing held refused.
-     - DR-2, DR-3, R-1
+   * - ``overrun_sizes``
+     - TREADY held low while twelve 512-byte sectors and, after a zone change,
+       two 4 KiB sectors arrive. Overruns of both sizes leave in order with
+       their own lengths.
+     - DR-2
+     - all
+   * - ``hold_release``
+     - HOLD_EN with a failing sector and two clean sectors behind it. RELEASE
+       with nothing held is refused, HOLD, STATUS.HELD and HELD_SEQ are
+       checked, nothing leaves while the sector is held, and RELEASE lets it
+       leave as not converged.
+     - DR-2
      - CI
+   * - ``retry_hold``
+     - HOLD_EN with a failing sector, RETRY with a different retry set
+       replayed by the model, RELEASE of a second held sector, RELEASE with
+       nothing held refused.
+     - DR-2, DR-3, R-1
+     - all
+   * - ``hold_retry``
+     - A held sector with five followers waiting is retried with a different
+       retry set while a 4 KiB zone is armed. It keeps its 512-byte format,
+       carries RETRY and matches the replay with the retry tuning.
+     - DR-3
+     - all
+   * - ``hold_cut``
+     - A held sector with hard sectors streaming behind it. The held sector is
+       never cut, and cuts act under buffer pressure.
+     - DR-2
+     - all
+   * - ``mtr_invalid``
+     - MTR zone (block code m = 6, n = 8, branch table, precoder) with
+       codebook bank 0 loaded with the first MTR codebook and then with the
+       second. Sectors written with the first codebook are flagged invalid and
+       match the model's release through the second.
+     - DR-8
+     - all
    * - ``flush_beat_200``
      - FLUSH while beat 200 of a 4 KiB packet waits with TREADY low. The packet
        completes with TLAST and zero data, every other sector leaves flushed,
@@ -188,16 +252,20 @@ tests with ``+test=long``.
      - DR-5
      - CI
    * - ``reset_traffic``
-     - Hard reset with sectors in flight, a STATUS read in the first cycle
-       after it, then decoding with the tables loaded before the reset.
+     - Hard reset with five sectors in flight and TREADY high on 70% of cycles.
+       A sector's gate is high in the first cycle after reset and an ID read
+       starts in that cycle. The gate counts as a rising edge, binds the
+       all-zero settings and leaves as no sync with sequence number 0. Three
+       sectors then decode with the tables loaded before the reset.
      - DR-5
      - CI
-   * - ``long_sync_statistic``
-     - 1,000 trials on a 128-bit preamble with random phase and a frequency
-       offset within 0.3%. Each gate falls soon after the codeword starts. At
-       least 99% must find the primary mark, and every miss is printed.
+   * - ``sync_statistic``, ``long_sync_statistic``
+     - 40 (CI) or 1,000 (long) trials on a 128-bit preamble with random phase
+       and a frequency offset within 0.3%. Each gate falls soon after the
+       codeword starts. At least 99% must find the primary mark, and every
+       miss is printed.
      -
-     - long
+     - CI, long
 
 Cover points
 ------------
@@ -213,8 +281,8 @@ Cover points
        truncated in ``gate_drop`` and ``long_sync_statistic``, overrun in
        ``overrun``, flushed in ``flush_beat_200``.
    * - BACKUP, TA, RETRY, CUT and INVALID bits
-     - ``sync_marks``, ``thermal_asperity``, ``retry_hold``, ``cut_pressure``.
-       INVALID needs a block-coded zone, which no test uses yet.
+     - ``sync_marks``, ``thermal_asperity``, ``retry_hold``, ``cut_pressure``,
+       ``mtr_invalid``.
    * - Cut in a decode and in a detector pass
      - ``cut_pressure`` counts both kinds of cut action.
    * - Both sector sizes and three rates
@@ -227,169 +295,16 @@ Known limits
 
 The front-end settings in the bench (timing loop gains, AGC target and
 equalizer taps) are starting values, not tuned presets. They give exact
-decoding on the noiseless channels, but the damage levels of the hard sectors
-in ``long_use_case_1`` and ``cut_pressure`` are not yet matched to a target
-number of global iterations. The cut check is a necessary condition only. It
-confirms a lead point just before each cut action and at least four sectors
-with a codeword in flight, but it cannot see which of them still hold a
-working slot. The write path is not built, so no test covers DR-6 and DR-7,
-and use case 3 (MTR format) is not covered by this bench.
-
-Back-end testbench
-------------------
-
-The back-end testbench (``tb_backend``) tests the scheduler, sector buffer,
-detector array, LDPC decoder, release and control at the top level while the
-front end is still being tuned. Its tests enter after the framer. The bench
-instantiates the real ``wp_top`` and forces the framer outputs inside it
-(``fe_beat_*``, ``fe_done_*``, ``fe_sync_err`` and ``fe_lead``), so the
-conditioning, timing, equalizer and framing units run but their results are
-not used. You drive ``rgate`` at the top port as the formatter would, and
-program zones and load every table over APB as firmware would.
-
-Stimulus
-~~~~~~~~
-
-Each sector is built by the reference model: random user data, scrambler,
-optional block code, LDPC parity and, with PRE_EN, the precoder. The
-equalized samples are the ideal response of the zone's target taps to the
-NRZ bits, with the bits before media bit 0 taken from the detector start
-state, plus white Gaussian noise of a chosen deviation, rounded and saturated
-to 8 bits. The DDNP weights are set to 128 divided by that deviation.
-
-The framer stand-in follows the framer interface at 2.2 Gb/s.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Item
-     - Value
-   * - Gate period
-     - 1,726 cycles for a 512-byte sector and 10,105 cycles for a 4 KiB
-       sector, longer only where the codeword does not fit
-   * - Gate low time
-     - 32 cycles before the next rising edge
-   * - First codeword beat
-     - 40 cycles after the gate rises
-   * - Beat rate
-     - 11 beats in 12 cycles, beat ``b`` carrying media bits ``4b`` to
-       ``4b + 3``
-   * - ``fe_lead``
-     - with the beat that holds bit ``nb x 384 - LEAD``
-   * - ``fe_done_valid``
-     - 3 cycles after the last beat, status ok, no sync or truncated
-   * - ``fe_done_backup``
-     - set on every second sector, to check that it reaches TUSER
-
-The sink takes ``m_axis`` with TREADY high on 80% of cycles, or stalls it on
-a schedule. The bench is built with ``--x-assign unique --x-initial unique``
-and runs from random initial state with the bound checkers of the scheduler,
-sector buffer, detector, SOVA engine, LDPC decoder, release and control.
-
-Checks
-~~~~~~
-
-Every packet must belong to the oldest read gate without a packet, carry that
-gate's sequence number, have the full length of its sector and repeat the
-TLAST beat's status on every beat apart from OUTCOME and INVALID. A sector
-with a codeword is replayed by the model with the G and L that its TUSER
-reports. The replay must agree with those counts, and the outcome, the
-unsatisfied-check count, the invalid-codeword flag and every data beat must
-match. A sector that failed without a cut must report G = GBUD and L = LBUD.
-The detector LLR words written on ``dwr_*`` are matched to their sector and
-pass through ``job_seq`` and ``job_first``, and every pass up to G must have
-written every LLR of the codeword, equal to the model's pass. An aborted pass
-of a cut sector is compared where it was written.
-
-Every cut action (``det_cancel`` or a rising ``dec_stop``) must follow an
-``fe_lead`` pulse within 16 cycles, find at least four unfinished sectors
-holding working slots, take the oldest unfinished sector that is not held and
-end in a packet with the CUT bit. A sector counts as unfinished from its gate
-until the decode that TUSER reports as its last, or until its cut.
-
-Every test runs under a cycle watchdog (600,000 cycles, 4,000,000 for the
-long test) and fails if it ran no check. The bench prints ``TEST name PASS``
-or ``FAIL`` per test and ends with ``tb_backend: N passed, N failed``. Run one
-test with ``+test=NAME``, the CI set with ``+test=all`` (the default) and the
-long test with ``+test=long``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 58 12 10
-
-   * - Test
-     - Stimulus and checks
-     - Review rows
-     - Set
-   * - ``clean``
-     - Three noiseless 512-byte sectors, then two 4 KiB sectors after a zone
-       change, back to back. Each is good in one global and one local
-       iteration and returns the written data.
-     -
-     - CI
-   * - ``noisy_512``
-     - Ten noisy 512-byte sectors at the full sector rate. Some need several
-       global iterations, every packet matches the replay.
-     -
-     - CI
-   * - ``cut_pressure``
-     - Fourteen hard 512-byte sectors with GBUD 7 and LBUD 15. Expects cuts
-       both in a decode and in a detector pass, each under buffer pressure.
-     - DR-1
-     - CI
-   * - ``overrun``
-     - TREADY low while sixteen 512-byte sectors and, after a zone change,
-       three 4 KiB sectors arrive. Overruns of both sizes are recorded, leave
-       in order with their own lengths, and OVERRUN is raised.
-     - DR-2
-     - CI
-   * - ``hold_release``
-     - With HOLD_EN, a failing sector is held (HOLD, STATUS.HELD,
-       HELD_SEQ), nothing leaves behind it, and RELEASE lets it leave as not
-       converged. RELEASE with nothing held is refused.
-     - DR-2
-     - CI
-   * - ``hold_retry``
-     - A held sector with five followers in the other decision stores is
-       retried with a different retry set while a 4 KiB zone is armed. It
-       keeps its 512-byte format, carries RETRY and matches the replay with
-       the retry tuning.
-     - DR-3
-     - CI
-   * - ``hold_cut``
-     - A held sector with hard sectors streaming behind it. Cuts take the
-       oldest sector that is not held, and the held sector is never cut.
-     - DR-2
-     - CI
-   * - ``flush_200``
-     - FLUSH while beat 200 of a 4 KiB packet waits with TREADY low. That
-       packet completes with TLAST and zero data from the flush on, the other
-       sector in flight leaves as a zero-payload flushed packet, FLUSH is
-       raised and a later sector decodes.
-     - DR-5
-     - CI
-   * - ``mtr_invalid``
-     - MTR zone (block code m = 6, n = 8, branch table) with codebook bank 0
-       loaded with the first MTR codebook and then with the second. Sectors
-       encoded with the first codebook are flagged invalid and decode to
-       zeros where their words are not in the second, including a failed
-       sector.
-     - DR-8
-     - CI
-   * - ``reset_traffic``
-     - Hard reset with sectors in flight, an ID read whose setup phase is in
-       the first cycle after reset, then traffic with the tables loaded before
-       the reset and sequence numbers from zero.
-     - DR-5
-     - CI
-   * - ``long_use_case_1``
-     - Sixteen back-to-back 4 KiB sectors at 2.2 Gb/s, sectors 3 and 11
-       chosen by the model to need four global iterations. No sector may be
-       cut. Prints each hard sector's finish time in sector times and the
-       detector and decoder utilization.
-     - DR-9
-     - long
+decoding on the noiseless channels. The damage of the hard sectors in
+``long_use_case_1`` is a fixed number of flipped media bits, and the test
+checks, rather than arranges, that each hard sector needs four global
+iterations. The cut check is a necessary condition only. It confirms a lead
+point just before each cut action and at least four sectors with a codeword in
+flight, but it cannot see which of them still hold a working slot. The write
+path is not built, so no test covers DR-6 and DR-7. Use case 3 is covered at
+the top level only by ``mtr_invalid``, which decodes MTR sectors through the
+branch table but does not run the path-memory comparison (that runs in the
+model self-test).
 
 Planned write-path tests
 ------------------------

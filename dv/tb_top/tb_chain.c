@@ -92,6 +92,15 @@ int tb_nrz_bit(int i)
   return i >= 0 && i < nrz_len ? nrz[i] : 0;
 }
 
+/* Replace the built sector by an NRZ stream given as a string of 0 and 1 characters */
+int tb_sector_set_nrz(const char *bits, int n)
+{
+  if (n < 0 || n > TB_NRZ_MAX) return -1;
+  for (int i = 0; i < n; i++) nrz[i] = (char)(bits[i] & 1);
+  nrz_len = n;
+  return n;
+}
+
 /* Flip one media bit of the built sector, for damaged marks */
 void tb_sector_flip(int i)
 {

@@ -76,6 +76,7 @@ module tb_top;
   task automatic hard_reset(int cycles = RESET_CYCLES);
     @(negedge clk);
     bus.rst_n <= 1'b0;
+    bus.wgate <= 1'b0;
     apb.idle();
     formatter.reset();
     bus.s_axis_tdata <= '0;
@@ -518,6 +519,7 @@ module tb_top;
   initial begin
     bus.cycle = 0;
     bus.rst_n = 1'b0;
+    bus.wgate = 1'b0;
     bus.m_axis_tready = 1'b0;
     apb = new(bus);
     fw = new(apb);
