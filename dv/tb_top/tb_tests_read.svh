@@ -203,9 +203,11 @@ endtask
 task automatic test_thermal_asperity();
   tb_zone   zone = default_zone(2.2);
   tb_sector sector;
-  zone.ta_thr = 30;
+  zone.ta_thr = 60;
   zone.ta_ext = 16;
-  open_track(2.2);
+
+  // Keep the signal below the highest threshold the field can hold
+  open_track(2.2, CH_TANH, 1.5, 1, 30.0, 0.0, 0.0, 0.0, 0.0, 1, 12.0);
   setup_read(zone);
   sector = make_sector(zone, "asperity");
   place_sector(sector, GAP_CYCLES, 0, 1.5);

@@ -246,7 +246,7 @@ module tb_top;
   task automatic open_track(real rate_gbps, int kind = CH_TANH, real density = 1.5,
                             bit noiseless = 1, real snr_db = 30.0, real dc_frac = 0.0,
                             real jitter_frac = 0.0, real freq_offset = 0.0, real phase = 0.0,
-                            int seed = 1);
+                            int seed = 1, real adc_scale = 16.0);
     track_ratio = 2.4 / rate_gbps;
     if (tb_track_open(
             kind,
@@ -258,7 +258,7 @@ module tb_top;
             int'(noiseless),
             freq_offset,
             phase,
-            16.0,
+            adc_scale,
             seed
         ) < 0)
       fail("channel model refused the track settings");

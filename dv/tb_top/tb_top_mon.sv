@@ -128,7 +128,7 @@ module tb_top_mon (
   end
 
   // Front-end stage outputs against the model, in flow order
-  localparam int STAGES = 22;
+  localparam int STAGES = 23;
   localparam int STAGE_PRINTS = 24;
   string stage_name[STAGES] = '{
       "cnd_data",
@@ -152,10 +152,11 @@ module tb_top_mon (
       "eq_erase",
       "eq_gate",
       "tl_adj",
-      "tl_lock"
+      "tl_lock",
+      "eq_dec"
   };
   localparam int STAGE_MODEL[STAGES] = '{
-      0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 19, 20, 21, 22
+      0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 19, 20, 21, 22, 18
   };
   int stage_errors[STAGES];
   bit stage_seen[STAGES];
@@ -221,6 +222,7 @@ module tb_top_mon (
       stage_compare(19, 1, int'(eq_gate));
       stage_compare(20, 1, int'({{8{tl_adj[23]}}, tl_adj}));
       stage_compare(21, 1, int'(tl_lock));
+      stage_compare(22, eq_valid === 1'b1, int'(eq_dec));
     end
   end
 endmodule
