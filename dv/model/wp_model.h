@@ -397,6 +397,25 @@ int wp_dpi_codebook_word(int h, int data);
 /* Codebook record of a handle, or NULL */
 const wp_codebook_t *wp_codebook_of(int h);
 
+/* ---- Write chain (begin) ---- */
+
+/* Scrambler bits s(0) .. s(n-1) for a seed, from the sequence recurrence */
+void wp_write_scrambler_sequence(int seed, int n, unsigned char *s);
+/* Scrambled, block-coded systematic region with zero pad; returns CODED or -1 */
+int wp_write_region(const wp_codebook_t *book, int scr_en, int scr_seed,
+                    const unsigned char *u, int d, int region_bits, unsigned char *region);
+/* Parity columns solved by elimination over GF(2) from column-ordered systematic bits */
+int wp_write_parity(const wp_code_t *code, const unsigned char *columns, unsigned char *parity);
+/* Codeword in media order from user bits with the elimination encoder; returns CODED or -1 */
+int wp_write_codeword_gf2(const wp_code_t *code, const wp_codebook_t *book, int scr_en,
+                          int scr_seed, const unsigned char *u, int d, unsigned char *c_media);
+/* Unsatisfied check rows of a media-order codeword, summed row by row from the edge list */
+int wp_write_syndrome_rows(const wp_code_t *code, const unsigned char *c_media);
+/* Write chain self-test; adds to the pass and fail counts */
+int wp_write_selftest(const char *dir, int *passed, int *failed);
+
+/* ---- Write chain (end) ---- */
+
 #ifdef __cplusplus
 }
 #endif

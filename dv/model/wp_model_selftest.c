@@ -1418,6 +1418,9 @@ int main(int argc, char **argv)
   test_front_end();
   test_apriori();
   test_tuser();
+  /* Write chain (begin) */
+  wp_write_selftest(case_dir, &passed, &failed);
+  /* Write chain (end) */
 
   printf("model_selftest: %d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
