@@ -411,6 +411,34 @@ int wp_write_codeword_gf2(const wp_code_t *code, const wp_codebook_t *book, int 
                           int scr_seed, const unsigned char *u, int d, unsigned char *c_media);
 /* Unsatisfied check rows of a media-order codeword, summed row by row from the edge list */
 int wp_write_syndrome_rows(const wp_code_t *code, const unsigned char *c_media);
+/* Bound settings of a written sector, indices into the settings array */
+#define WP_WS_SIZE4K 0
+#define WP_WS_PPER 1
+#define WP_WS_SCR_EN 2
+#define WP_WS_SCR_SEED 3
+#define WP_WS_PRE_EN 4
+#define WP_WS_PRE_LEN 5
+#define WP_WS_SYNC_PRI 6
+#define WP_WS_SYNC_BAK 7
+#define WP_WS_BAK_OFF 8
+#define WP_WS_PCOMP0 9
+#define WP_WS_PCOMP1 10
+#define WP_WS_COUNT 11
+
+/* NRZ bits of a written sector and its codeword in media order; returns S or -1 */
+int wp_write_sector_bits(const wp_code_t *code, const wp_codebook_t *book, const int *settings,
+                         const unsigned char *u, unsigned char *w, unsigned char *c_media);
+/* Precompensation code of every bit of a written sector from the 16-entry table */
+void wp_write_precomp(const unsigned char *w, int s, unsigned int pcomp0, unsigned int pcomp1,
+                      unsigned char *codes);
+/* Set user beat j of the bench's next written sector */
+void wp_dpi_write_user(int beat, long long data);
+/* Build the expected written sector with code and codebook handles; returns S or -1 */
+int wp_dpi_write_sector(int code_h, int book_h, const int *settings);
+/* Written bit, precompensation code and codeword bit i of the last built sector, -1 past the end */
+int wp_dpi_write_nrz(int i);
+int wp_dpi_write_precomp(int i);
+int wp_dpi_write_codeword_bit(int i);
 /* Write chain self-test; adds to the pass and fail counts */
 int wp_write_selftest(const char *dir, int *passed, int *failed);
 

@@ -270,3 +270,116 @@ int wp_write_syndrome_rows(const wp_code_t *code, const unsigned char *c_media)
   }
   return unsat;
 }
+
+int wp_write_sector_bits(const wp_code_t *code, const wp_codebook_t *book, const int *settings,
+                         const unsigned char *u, unsigned char *w, unsigned char *c_media)
+{
+  static const unsigned char pattern[4] = {1, 1, 0, 0};
+  wp_code_t bound;
+  int d = settings[WP_WS_SIZE4K] ? WP_D_4K : WP_D_512;
+  int pre_len = settings[WP_WS_PRE_LEN], bak_off = settings[WP_WS_BAK_OFF];
+  int gap = (bak_off > 16 ? bak_off : 16) - 16;
+  int tail = (4 - (pre_len + gap) % 4) % 4;
+  int n, k = 0, i, x;
+
+  /* Codeword with the bound layout */
+  memcpy(&bound, code, sizeof(bound));
+  bound.pper = settings[WP_WS_PPER];
+  if (wp_write_codeword_gf2(&bound, book, settings[WP_WS_SCR_EN], settings[WP_WS_SCR_SEED], u, d,
+                            c_media) < 0)
+    return -1;
+  n = bound.nb * WP_Z;
+
+  /* Preamble, primary mark, gap and backup mark */
+  for (i = 0; i < pre_len; i++)
+    w[k++] = pattern[i % 4];
+  for (i = 15; i >= 0; i--)
+    w[k++] = (unsigned char)((settings[WP_WS_SYNC_PRI] >> i) & 1);
+  for (i = 0; i < gap; i++)
+    w[k++] = 0;
+  for (i = 15; i >= 0; i--)
+    w[k++] = (unsigned char)((settings[WP_WS_SYNC_BAK] >> i) & 1);
+
+  /* Codeword, precoded from bit 0 of the backup mark */
+  x = settings[WP_WS_SYNC_BAK] & 1;
+  for (i = 0; i < n; i++) {
+    x = settings[WP_WS_PRE_EN] ? (c_media[i] ^ x) & 1 : c_media[i] & 1;
+    w[k++] = (unsigned char)x;
+  }
+
+  /* Postamble to a whole number of groups */
+  for (i = 0; i < 16 + tail; i++)
+    w[k++] = pattern[i % 4];
+  return k;
+}
+
+void wp_write_precomp(const unsigned char *w, int s, unsigned int pcomp0, unsigned int pcomp1,
+                      unsigned char *codes)
+{
+  int k;
+
+  for (k = 0; k < s; k++) {
+    int before2 = k >= 2 ? w[k - 2] : 0;
+    int before1 = k >= 1 ? w[k - 1] : 0;
+    int after = k + 1 < s ? w[k + 1] : 0;
+    int entry = 8 * before2 + 4 * before1 + 2 * w[k] + after;
+    unsigned int table = entry < 8 ? pcomp0 : pcomp1;
+    codes[k] = (unsigned char)((table >> (3 * (entry % 8))) & 7u);
+  }
+}
+
+/* Expected write stream for the bench */
+static unsigned char stream_nrz[WP_CW_BITS_MAX + 4096];
+static unsigned char stream_precomp[WP_CW_BITS_MAX + 4096];
+static unsigned char stream_codeword[WP_CW_BITS_MAX];
+static unsigned char stream_user[WP_D_4K];
+static int stream_length;
+
+void wp_dpi_write_user(int beat, long long data)
+{
+  int i;
+
+  if (beat < 0 || beat >= WP_D_4K / 64)
+    return;
+  for (i = 0; i < 64; i++)
+    stream_user[64 * beat + i] = (unsigned char)(((unsigned long long)data >> i) & 1u);
+}
+
+int wp_dpi_write_sector(int code_h, int book_h, const int *settings)
+{
+  static wp_code_t code;
+  const wp_codebook_t *book = NULL;
+
+  stream_length = 0;
+  if (wp_dpi_code_copy(code_h, &code) != 0)
+    return -1;
+  if (book_h >= 0) {
+    book = wp_codebook_of(book_h);
+    if (!book)
+      return -1;
+  }
+  stream_length = wp_write_sector_bits(&code, book, settings, stream_user, stream_nrz,
+                                       stream_codeword);
+  if (stream_length < 0) {
+    stream_length = 0;
+    return -1;
+  }
+  wp_write_precomp(stream_nrz, stream_length, (unsigned int)settings[WP_WS_PCOMP0],
+                   (unsigned int)settings[WP_WS_PCOMP1], stream_precomp);
+  return stream_length;
+}
+
+int wp_dpi_write_nrz(int i)
+{
+  return i >= 0 && i < stream_length ? stream_nrz[i] : -1;
+}
+
+int wp_dpi_write_precomp(int i)
+{
+  return i >= 0 && i < stream_length ? stream_precomp[i] : -1;
+}
+
+int wp_dpi_write_codeword_bit(int i)
+{
+  return i >= 0 && i < WP_CW_BITS_MAX ? stream_codeword[i] : -1;
+}

@@ -130,6 +130,94 @@ static void encode_case(const char *dir, const char *code_name, const char *book
   }
 }
 
+/* Written sector framing against the channel model's sector builder */
+static void test_sector_stream(const char *dir)
+{
+  static wp_code_t code;
+  static unsigned char u[WP_D_512], w[WP_CW_BITS_MAX + 1024], c[WP_CW_BITS_MAX];
+  static char c_text[WP_CW_BITS_MAX], nrz[WP_CW_BITS_MAX + 1024];
+  int settings[WP_WS_COUNT];
+  char path[512];
+  int pre_len, bak_off, pre_en, s, n, i, bad_length = 0, bad_bits = 0, cases = 0;
+
+  printf("model_selftest: write sector stream\n");
+  snprintf(path, sizeof(path), "%s/code_512.code", dir);
+  if (wp_code_load(&code, path) != 0) {
+    check(0, "write_stream_load", "cannot load code_512 (%d)", -1);
+    return;
+  }
+  for (i = 0; i < WP_D_512; i++)
+    u[i] = (unsigned char)(next_random() & 1);
+  memset(settings, 0, sizeof(settings));
+  settings[WP_WS_PPER] = 3;
+  settings[WP_WS_SCR_EN] = 1;
+  settings[WP_WS_SCR_SEED] = 0x2468;
+  settings[WP_WS_SYNC_PRI] = 0xfcb3;
+  settings[WP_WS_SYNC_BAK] = 0xd61f;
+
+  /* Every preamble and gap length gives whole groups and the same bits as the builder */
+  for (pre_len = 124; pre_len < 132; pre_len++)
+    for (bak_off = 16; bak_off < 24; bak_off++)
+      for (pre_en = 0; pre_en < 2; pre_en++) {
+        int gap = bak_off - 16, tail = (4 - (pre_len + gap) % 4) % 4;
+        settings[WP_WS_PRE_LEN] = pre_len;
+        settings[WP_WS_BAK_OFF] = bak_off;
+        settings[WP_WS_PRE_EN] = pre_en;
+        s = wp_write_sector_bits(&code, NULL, settings, u, w, c);
+        cases++;
+        if (s % 4 != 0 || s != pre_len + bak_off + 16 + code.nb * WP_Z + 16 + tail)
+          bad_length++;
+        for (i = 0; i < code.nb * WP_Z; i++)
+          c_text[i] = (char)c[i];
+        n = wp_sector_nrz(pre_len, 0xfcb3, 0xd61f, bak_off, c_text, code.nb * WP_Z, pre_en,
+                          16 + tail, nrz);
+        if (n != s)
+          bad_bits++;
+        else
+          for (i = 0; i < s; i++)
+            if (nrz[i] != (char)w[i]) {
+              bad_bits++;
+              break;
+            }
+      }
+  check(bad_length == 0, "write_stream_length", "%d framings give a wrong length", bad_length);
+  check(bad_bits == 0 && cases == 128, "write_stream_bits",
+        "%d framings differ from the channel model's builder", bad_bits);
+
+  /* The precoder starts from bit 0 of the backup mark */
+  settings[WP_WS_PRE_LEN] = 128;
+  settings[WP_WS_BAK_OFF] = 32;
+  settings[WP_WS_PRE_EN] = 1;
+  s = wp_write_sector_bits(&code, NULL, settings, u, w, c);
+  check(s > 0 && w[176] == ((c[0] ^ 1) & 1) && w[177] == ((c[1] ^ w[176]) & 1),
+        "write_stream_precoder_start", "first codeword bit %d", s > 0 ? w[176] : -1);
+}
+
+/* Precompensation codes worked by hand */
+static void test_precomp(void)
+{
+  static const unsigned char w[6] = {1, 0, 1, 1, 0, 0};
+  static const unsigned char expected_entry[6] = {2, 5, 11, 6, 12, 8};
+  unsigned char codes[6];
+  unsigned int pcomp0 = 0, pcomp1 = 0;
+  int i, bad = 0;
+
+  printf("model_selftest: write precompensation\n");
+
+  /* Code i for entries below 8 and 15 - i above, so that no two entries here share one */
+  for (i = 0; i < 8; i++) {
+    pcomp0 |= (unsigned int)i << (3 * i);
+    pcomp1 |= (unsigned int)(7 - i) << (3 * i);
+  }
+  wp_write_precomp(w, 6, pcomp0, pcomp1, codes);
+  for (i = 0; i < 6; i++) {
+    int e = expected_entry[i];
+    if (codes[i] != (e >= 8 ? 15 - e : e))
+      bad++;
+  }
+  check(bad == 0, "write_precomp_entries", "%d codes differ from the worked entries", bad);
+}
+
 int wp_write_selftest(const char *dir, int *passed, int *failed)
 {
   static const int ppers_4k[] = {0, 11, 7};
@@ -139,6 +227,8 @@ int wp_write_selftest(const char *dir, int *passed, int *failed)
   passed_count = passed;
   failed_count = failed;
   test_scrambler_sequence();
+  test_sector_stream(dir);
+  test_precomp();
   encode_case(dir, "code_4k", NULL, "", WP_D_4K, ppers_4k, 3);
   encode_case(dir, "code_4k_bad", NULL, "", WP_D_4K, ppers_4k, 1);
   encode_case(dir, "code_512", NULL, "", WP_D_512, ppers_512, 3);
