@@ -8,6 +8,7 @@ dv/model/wp_fe.c
 dv/model/wp_ldpc.c
 dv/model/wp_mtr.c
 dv/model/wp_replay.c
+dv/model/wp_write.c
 dv/tb_top/tb_chain.c
 dv/tb_top/tb_regs.c
 dv/tb_top/tb_if.sv

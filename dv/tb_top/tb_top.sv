@@ -357,6 +357,9 @@ module tb_top;
 
   `include "tb_tests_apb.svh"
   `include "tb_tests_read.svh"
+  // Write-path tests (begin)
+  `include "tb_tests_write.svh"
+  // Write-path tests (end)
 
   // Run one test by name
   task automatic dispatch(string name, output bit known);
@@ -387,7 +390,9 @@ module tb_top;
       "long_clean_eepr4": test_long_clean_eepr4();
       "long_use_case_1": test_long_use_case_1();
       "long_sync_statistic": test_long_sync_statistic();
-      default: known = 0;
+      // Write-path tests (begin)
+      default: dispatch_write(name, known);
+      // Write-path tests (end)
     endcase
   endtask
 
@@ -463,6 +468,9 @@ module tb_top;
     };
     string item;
     int start = 0;
+    // Write-path tests (begin)
+    write_selection(ci_set, long_set);
+    // Write-path tests (end)
     list.delete();
     for (int i = 0; i <= selection.len(); i++) begin
       if (i == selection.len() || selection[i] == ",") begin

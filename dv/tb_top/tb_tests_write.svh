@@ -1,0 +1,938 @@
+// Write-path tests
+
+// Write-path registers
+localparam logic [15:0] REG_WSTATUS = 16'h018;
+localparam logic [15:0] REG_WFAULT = 16'h01C;
+localparam logic [15:0] REG_Z_PCOMP0 = 16'h158;
+localparam logic [15:0] REG_Z_PCOMP1 = 16'h15C;
+localparam int WFAULT_EARLY = 0;
+localparam int WFAULT_UNDERRUN = 1;
+localparam int WFAULT_DROP = 2;
+localparam int WFAULT_SHORT = 3;
+localparam int WFAULT_LONG = 4;
+localparam int WSTATUS_WBUSY = 0;
+localparam int WSTATUS_DISCARD = 3;
+localparam int WSTATUS_WDONE_LSB = 16;
+localparam int WRITE_GATE_SPACING = 64;
+
+// Write-chain model and the sector builder's bits
+localparam int WS_COUNT = 11;
+import "DPI-C" function void wp_dpi_write_user(
+  int beat,
+  longint data
+);
+import "DPI-C" function int wp_dpi_write_sector(
+  int code_h,
+  int book_h,
+  input int settings[WS_COUNT]
+);
+import "DPI-C" function int wp_dpi_write_nrz(int i);
+import "DPI-C" function int wp_dpi_write_precomp(int i);
+import "DPI-C" function int tb_nrz_bit(int i);
+
+// Zone with its precompensation table
+class wr_zone;
+  tb_zone zone;
+  logic [23:0] pcomp0 = 24'o76543210;
+  logic [23:0] pcomp1 = 24'o01234567;
+  string code_path;
+
+  function new(tb_zone zone, string code_path);
+    this.zone = zone;
+    this.code_path = code_path;
+  endfunction
+
+  function automatic void settings(output int values[WS_COUNT]);
+    values[0]  = int'(zone.size4k);
+    values[1]  = zone.pper;
+    values[2]  = int'(zone.scr_en);
+    values[3]  = int'(zone.scr_seed);
+    values[4]  = int'(zone.pre_en);
+    values[5]  = zone.pre_len;
+    values[6]  = int'(zone.sync_pri);
+    values[7]  = int'(zone.sync_bak);
+    values[8]  = zone.bak_off;
+    values[9]  = int'(pcomp0);
+    values[10] = int'(pcomp1);
+  endfunction
+
+  // First media bit of the codeword
+  function automatic int codeword_start();
+    return zone.pre_len + (zone.bak_off > 16 ? zone.bak_off : 16) + 16;
+  endfunction
+endclass
+
+// One written sector: data sent, stream expected and stream seen
+class wr_sector;
+  string name;
+  wr_zone wz;
+  int seed;
+  logic [63:0] data[];
+  int tlast_beat;
+  int extra_beats = 0;
+  int next_beat = 0;
+  bit model_w[$];
+  bit [2:0] model_code[$];
+  bit seen_w[$];
+  bit [2:0] seen_code[$];
+  int empty_pulls = 0;
+  int idle_nonzero = 0;
+  bit valid_first = 0;
+  int gate_cycles = 0;
+  int valid_after_end = 0;
+  longint first_beat_cycle = -1;
+  longint tlast_cycle = -1;
+  longint gate_rise_cycle = -1;
+
+  function new(string name, wr_zone wz, int seed);
+    this.name = name;
+    this.wz = wz;
+    this.seed = seed;
+    this.tlast_beat = wz.zone.beats() - 1;
+  endfunction
+
+  function automatic int groups();
+    return model_w.size() / 4;
+  endfunction
+endclass
+
+// LDPC codes loaded per edge bank, read from their files for the syndrome check
+tb_code wr_codes[2];
+int wr_seed = 1000;
+bit wr_abort = 0;
+
+initial bus.wgate = 1'b0;
+
+// Load a code into a bank for both the device and the syndrome check
+task automatic wr_load_code(string path, int bank);
+  tb_code code = new();
+  void'(code.load(path));
+  load_code_file(path, bank);
+  wr_codes[bank] = code;
+endtask
+
+// Program the shadow set with its precompensation table and commit it
+task automatic wr_program(wr_zone wz);
+  bit refused;
+  fw.program_zone(wz.zone);
+  apb.write(REG_Z_PCOMP0, 32'(wz.pcomp0));
+  apb.write(REG_Z_PCOMP1, 32'(wz.pcomp1));
+  fw.commit(refused);
+  check(!refused, "write zone commit accepted");
+endtask
+
+// Draw a sector's user data and compute its expected stream
+function automatic wr_sector wr_make(wr_zone wz, string name);
+  wr_sector ws;
+  tb_zone zone = wz.zone;
+  int settings[WS_COUNT];
+  int length;
+  wr_seed++;
+  ws = new(name, wz, wr_seed);
+  if (tb_sector_build(
+          bank_code[zone.ebank],
+          zone.bc_en ? bank_book[zone.bc_bank] : -1,
+          zone.pper,
+          int'(zone.size4k),
+          int'(zone.scr_en),
+          int'(zone.scr_seed),
+          int'(zone.pre_en),
+          zone.pre_len,
+          int'(zone.sync_pri),
+          int'(zone.sync_bak),
+          zone.bak_off,
+          16,
+          0,
+          ws.seed
+      ) <= 0)
+    fail($sformatf("%s: the model could not draw the sector", name));
+  ws.data = new[zone.beats()];
+  foreach (ws.data[i]) ws.data[i] = tb_user_beat(i);
+  wr_expect(ws);
+  return ws;
+endfunction
+
+// Expected stream of a sector from its data, with beats after an early TLAST as zero
+function automatic void wr_expect(wr_sector ws);
+  int settings[WS_COUNT];
+  int length;
+  tb_zone zone = ws.wz.zone;
+  foreach (ws.data[i]) wp_dpi_write_user(i, i <= ws.tlast_beat ? longint'(ws.data[i]) : 64'h0);
+  ws.wz.settings(settings);
+  length = wp_dpi_write_sector(
+      bank_code[zone.ebank], zone.bc_en ? bank_book[zone.bc_bank] : -1, settings
+  );
+  if (length <= 0) fail($sformatf("%s: the write model refused the sector", ws.name));
+  ws.model_w.delete();
+  ws.model_code.delete();
+  for (int i = 0; i < length; i++) begin
+    ws.model_w.push_back(1'(wp_dpi_write_nrz(i)));
+    ws.model_code.push_back(3'(wp_dpi_write_precomp(i)));
+  end
+endfunction
+
+// Send a packet on s_axis with random gaps in TVALID, from the next unsent beat
+task automatic wr_send(wr_sector ws, int gap_percent = 0, int stop_after = -1);
+  int last = (ws.extra_beats > 0) ? ws.data.size() + ws.extra_beats - 1 : ws.tlast_beat;
+  int stop = (stop_after >= 0) ? stop_after : last + 1;
+  int i;
+  for (i = ws.next_beat; i < stop && !wr_abort; i++) begin
+    @(negedge clk);
+    while (gap_percent > 0 && $urandom_range(99) < gap_percent && !wr_abort) begin
+      bus.s_axis_tvalid <= 1'b0;
+      @(negedge clk);
+    end
+    bus.s_axis_tdata <= (i < ws.data.size()) ? ws.data[i] : {32'hDEAD_0000 | 32'(i), 32'(ws.seed)};
+    bus.s_axis_tlast <= (i == last);
+    bus.s_axis_tvalid <= 1'b1;
+    forever begin
+      #1;
+      if (bus.s_axis_tready === 1'b1 || wr_abort) break;
+      @(negedge clk);
+    end
+    if (wr_abort) break;
+    if (i == 0) ws.first_beat_cycle = bus.cycle;
+    if (i == last) ws.tlast_cycle = bus.cycle;
+  end
+  ws.next_beat = i;
+  @(negedge clk);
+  bus.s_axis_tvalid <= 1'b0;
+  bus.s_axis_tlast <= 1'b0;
+endtask
+
+function automatic bit wr_sent_all(wr_sector ws);
+  return ws.next_beat == ((ws.extra_beats > 0) ? ws.data.size() + ws.extra_beats : ws.tlast_beat + 1);
+endfunction
+
+// Wait at a falling edge until wphy_valid is high
+task automatic wr_wait_valid(int max_cycles, output bit seen);
+  seen = 0;
+  for (int i = 0; i < max_cycles; i++) begin
+    @(negedge clk);
+    #1;
+    if (bus.wphy_valid === 1'b1) begin
+      seen = 1;
+      return;
+    end
+  end
+endtask
+
+// Raise a write gate and pull at the bit rate until every group is taken or the gate drops
+task automatic wr_gate(wr_sector ws, real rate_gbps, int drop_after = -1, int extra_cycles = 0);
+  real credit = 2.4;
+  int pulled = 0;
+  int cycles = 0;
+  int wanted = ws.groups();
+  int limit = (drop_after >= 0) ? drop_after : 4 * wanted + 64;
+  bit pull;
+  @(negedge clk);
+  bus.wgate <= 1'b1;
+  ws.gate_rise_cycle = bus.cycle;
+  while (cycles < limit && !wr_abort && (pulled < wanted || drop_after >= 0)) begin
+    if (credit >= 2.4) begin
+      pull = 1;
+      credit -= 2.4;
+    end else pull = 0;
+    credit += rate_gbps;
+    bus.wphy_pull <= pull;
+    #1;
+    if (cycles == 0) ws.valid_first = (bus.wphy_valid === 1'b1);
+    if (bus.wphy_valid !== 1'b1 && (bus.wphy_nrz !== 4'h0 || bus.wphy_precomp !== 12'h0))
+      ws.idle_nonzero++;
+    if (pull && bus.wphy_valid === 1'b1) begin
+      for (int i = 0; i < 4; i++) begin
+        ws.seen_w.push_back(bus.wphy_nrz[i]);
+        ws.seen_code.push_back(bus.wphy_precomp[3*i+:3]);
+      end
+      pulled++;
+    end else if (pull) ws.empty_pulls++;
+    cycles++;
+    @(negedge clk);
+  end
+
+  // Hold the gate a little after the last group when asked
+  repeat (extra_cycles) begin
+    bus.wphy_pull <= 1'b1;
+    #1;
+    if (bus.wphy_valid === 1'b1) ws.valid_after_end++;
+    @(negedge clk);
+  end
+  bus.wgate <= 1'b0;
+  bus.wphy_pull <= 1'b0;
+  ws.gate_cycles = cycles;
+endtask
+
+// Wait for the sector's prefill, then write it and keep the gate spacing
+task automatic wr_write(wr_sector ws, real rate_gbps);
+  bit seen;
+  wr_wait_valid(ws.wz.zone.size4k ? 20000 : 6000, seen);
+  check(seen, $sformatf("%s: wphy_valid rises before its gate", ws.name));
+  wr_gate(ws, rate_gbps);
+  repeat (WRITE_GATE_SPACING) @(negedge clk);
+endtask
+
+// Compare the stream seen at the PHY with the model, bit for bit
+function automatic void wr_compare(wr_sector ws);
+  int bad_w = 0;
+  int bad_code = 0;
+  int first_w = -1;
+  int first_code = -1;
+  check_eq($sformatf("%s bits pulled", ws.name), ws.seen_w.size(), ws.model_w.size());
+  for (int i = 0; i < ws.seen_w.size() && i < ws.model_w.size(); i++) begin
+    if (ws.seen_w[i] !== ws.model_w[i]) begin
+      if (first_w < 0) first_w = i;
+      bad_w++;
+    end
+    if (ws.seen_code[i] !== ws.model_code[i]) begin
+      if (first_code < 0) first_code = i;
+      bad_code++;
+    end
+  end
+  if (first_w >= 0)
+    $display("tb_top:     %s: first NRZ difference at bit %0d of %0d (codeword starts at %0d)",
+             ws.name, first_w, ws.model_w.size(), ws.wz.codeword_start());
+  if (first_code >= 0)
+    $display("tb_top:     %s: first precompensation difference at bit %0d: model %0d, device %0d",
+             ws.name, first_code, ws.model_code[first_code], ws.seen_code[first_code]);
+  check(bad_w == 0, $sformatf("%s NRZ bits match the model (%0d differ)", ws.name, bad_w));
+  check(bad_code == 0, $sformatf(
+        "%s precompensation codes match the model (%0d differ)", ws.name, bad_code));
+  check(ws.empty_pulls == 0, $sformatf(
+        "%s no pull found wphy_valid low in the gate (%0d did)", ws.name, ws.empty_pulls));
+  check(ws.valid_after_end == 0, $sformatf(
+        "%s wphy_valid low while the gate stays high after the last group (%0d cycles not)",
+        ws.name, ws.valid_after_end));
+  check(ws.idle_nonzero == 0, $sformatf(
+        "%s wphy_nrz and wphy_precomp zero while wphy_valid is low (%0d cycles not)",
+        ws.name, ws.idle_nonzero));
+endfunction
+
+// Unsatisfied checks of the written codeword, from the loaded base matrix
+function automatic int wr_syndrome(wr_sector ws);
+  tb_zone zone = ws.wz.zone;
+  tb_code code = wr_codes[zone.ebank];
+  int start = ws.wz.codeword_start();
+  int systematic = code.nb - code.mb;
+  int column[] = new[code.nb];
+  bit bits[] = new[code.nb * `WP_Z];
+  bit parity[`WP_Z];
+  int placed_sys = 0;
+  int placed_par = 0;
+  int run = 0;
+  int unsat = 0;
+  bit previous;
+
+  // Column of each media block
+  for (int b = 0; b < code.nb; b++) begin
+    bit take_parity = placed_par < code.mb &&
+        (placed_sys == systematic || (zone.pper > 0 && run == zone.pper));
+    column[b] = take_parity ? systematic + placed_par : placed_sys;
+    if (take_parity) begin
+      placed_par++;
+      run = 0;
+    end else begin
+      placed_sys++;
+      run++;
+    end
+  end
+
+  // Codeword bits by column, undoing the precoder
+  if (ws.seen_w.size() < start + code.nb * `WP_Z) return -1;
+  previous = ws.seen_w[start-1];
+  for (int k = 0; k < code.nb * `WP_Z; k++) begin
+    bit x = ws.seen_w[start+k];
+    bit c = zone.pre_en ? (x ^ previous) : x;
+    previous = x;
+    bits[column[k/`WP_Z]*`WP_Z+k%`WP_Z] = c;
+  end
+
+  // Sum each check row over the layer's circulants
+  foreach (parity[r]) parity[r] = 0;
+  foreach (code.columns[e]) begin
+    for (int r = 0; r < `WP_Z; r++)
+      parity[r] ^= bits[code.columns[e]*`WP_Z+(r+code.shifts[e])%`WP_Z];
+    if (code.layer_end[e]) begin
+      foreach (parity[r]) begin
+        unsat += int'(parity[r]);
+        parity[r] = 0;
+      end
+    end
+  end
+  return unsat;
+endfunction
+
+function automatic void wr_check_syndrome(wr_sector ws);
+  int unsat = wr_syndrome(ws);
+  check(unsat == 0, $sformatf("%s written codeword has zero syndrome (%0d unsatisfied)", ws.name,
+                              unsat));
+endfunction
+
+// Put the written stream on the track and expect its data back through the read path
+function automatic tb_sector wr_place_readback(wr_sector ws, int gap_cycles = GAP_CYCLES);
+  tb_zone zone = ws.wz.zone;
+  tb_sector sector = new({ws.name, "_read"}, zone);
+  int head = ws.wz.codeword_start() + zone.nb * `WP_Z;
+  int post = ws.seen_w.size() - head;
+  int bits;
+  if (post < 0) begin
+    fail($sformatf("%s: only %0d bits written, nothing to read back", ws.name, ws.seen_w.size()));
+    return null;
+  end
+  bits = tb_sector_build(
+      bank_code[zone.ebank],
+      zone.bc_en ? bank_book[zone.bc_bank] : -1,
+      zone.pper,
+      int'(zone.size4k),
+      int'(zone.scr_en),
+      int'(zone.scr_seed),
+      int'(zone.pre_en),
+      zone.pre_len,
+      int'(zone.sync_pri),
+      int'(zone.sync_bak),
+      zone.bak_off,
+      post,
+      0,
+      ws.seed
+  );
+  if (bits != ws.seen_w.size()) begin
+    fail($sformatf("%s: track sector of %0d bits for %0d written", ws.name, bits, ws.seen_w.size()));
+    return null;
+  end
+
+  // Replace the builder's bits with the written ones
+  for (int i = 0; i < bits; i++) if (tb_nrz_bit(i) != int'(ws.seen_w[i])) tb_sector_flip(i);
+  sector.media_bits = bits;
+  sector.data = new[ws.data.size()];
+  foreach (sector.data[i]) sector.data[i] = (i <= ws.tlast_beat) ? ws.data[i] : 64'h0;
+  sector.exact = 1;
+  sector.model_check = 0;
+  place_sector(sector, gap_cycles);
+  return sector;
+endfunction
+
+// Read WFAULT and the WFAULT interrupt, then clear both
+task automatic wr_expect_faults(logic [4:0] expected, string what);
+  logic [31:0] data;
+  apb.read(REG_WFAULT, data);
+  check_eq($sformatf("%s: WFAULT", what), data[4:0], expected);
+  apb.read(REG_IRQ_STATUS, data);
+  check_eq($sformatf("%s: WFAULT interrupt", what), data[`WP_IRQ_WFAULT], expected != 0);
+  apb.write(REG_WFAULT, 32'h1F);
+  apb.write(REG_IRQ_STATUS, 32'h1 << `WP_IRQ_WFAULT);
+endtask
+
+task automatic wr_expect_wdone(int expected, string what);
+  logic [31:0] data;
+  apb.read(REG_WSTATUS, data);
+  check_eq($sformatf("%s: WDONE", what), data[WSTATUS_WDONE_LSB+:16], expected);
+  check_eq($sformatf("%s: WBUSY", what), data[WSTATUS_WBUSY], 1'b0);
+endtask
+
+// Zones used by the write tests
+function automatic wr_zone wr_zone_512(real rate_gbps = 2.2, int pper = 0);
+  tb_zone zone = default_zone(rate_gbps);
+  wr_zone wz = new(zone, "tests/cases/code_512.code");
+  zone.pper = pper;
+  return wz;
+endfunction
+
+function automatic wr_zone wr_zone_4k(real rate_gbps = 2.2, int pper = 0);
+  tb_zone zone = zone_4k(rate_gbps);
+  wr_zone wz = new(zone, "tests/cases/code_4k.code");
+  zone.pper = pper;
+  return wz;
+endfunction
+
+// Settings of the Lorentzian channel with the EEPR4 target
+function automatic wr_zone wr_zone_eepr4(real rate_gbps);
+  wr_zone wz = wr_zone_512(rate_gbps);
+  wz.zone.target = '{12, 24, 0, -24, -12};
+  return wz;
+endfunction
+
+// Load the zone's tables and make it the armed set
+task automatic wr_setup(wr_zone wz);
+  if (bank_code[wz.zone.ebank] < 0 || wz.zone.nb != code_nb[wz.zone.ebank] ||
+      wr_codes[wz.zone.ebank] == null || wr_codes[wz.zone.ebank].path != wz.code_path)
+    wr_load_code(wz.code_path, wz.zone.ebank);
+  wr_program(wz);
+endtask
+
+// Write sectors one after the other, then read them all back
+task automatic wr_write_and_read(wr_zone wz, int sectors, string stem, int gap_percent = 0);
+  wr_sector list[$];
+  for (int i = 0; i < sectors; i++) list.push_back(wr_make(wz, $sformatf("%s_%0d", stem, i)));
+  fork
+    foreach (list[i]) wr_send(list[i], gap_percent);
+    foreach (list[i]) wr_write(list[i], wz.zone.rate_gbps);
+  join
+  foreach (list[i]) begin
+    wr_compare(list[i]);
+    wr_check_syndrome(list[i]);
+  end
+  wr_expect_faults(5'h0, stem);
+  foreach (list[i]) void'(wr_place_readback(list[i]));
+  drain(sectors * (wz.zone.size4k ? 60000 : 12000) + 20000);
+endtask
+
+// One 512-byte sector at 2.2 Gb/s, bit for bit, syndrome and read back
+task automatic test_write_encode_512();
+  wr_zone wz = wr_zone_512(2.2, 3);
+  wr_setup(wz);
+  wr_write_and_read(wz, 1, "encode_512");
+  wr_expect_wdone(1, "one sector written");
+endtask
+
+// 4 KiB sectors at 2.2 Gb/s on the tanh channel
+task automatic test_write_readback_4k();
+  wr_zone wz = wr_zone_4k(2.2, 11);
+  wr_setup(wz);
+  wr_write_and_read(wz, 2, "readback_4k");
+endtask
+
+// 512-byte sectors with the precoder and layout at the end
+task automatic test_write_readback_512();
+  wr_zone wz = wr_zone_512(2.2);
+  wz.zone.pre_en = 1;
+  wr_setup(wz);
+  wr_write_and_read(wz, 3, "readback_512");
+endtask
+
+// 0.9 Gb/s on the Lorentzian channel with the EEPR4 target
+task automatic test_write_eepr4_0g9();
+  wr_zone wz = wr_zone_eepr4(0.9);
+  open_track(0.9, CH_LORENTZ, 2.5);
+  wr_setup(wz);
+  wr_write_and_read(wz, 1, "eepr4_0g9");
+endtask
+
+// MTR block code with its branch table, precoded
+task automatic test_write_mtr();
+  wr_zone wz = new(default_zone(2.2), "tests/cases/code_mtr.code");
+  wz.zone.nb = 20;
+  wz.zone.mb = 4;
+  wz.zone.bc_en = 1;
+  wz.zone.bc_m = 6;
+  wz.zone.bc_n = 8;
+  wz.zone.coded = ((4096 + 5) / 6) * 8;
+  wz.zone.bt_en = 1;
+  wz.zone.bt_len = 8;
+  wz.zone.pre_en = 1;
+  wz.zone.pper = 4;
+  wr_load_code(wz.code_path, 0);
+  load_branch_file("tests/cases/mtr_branch.bt", 0);
+  load_codebook_file("tests/cases/mtr_a.cb", 0);
+  wr_program(wz);
+  wr_write_and_read(wz, 2, "mtr");
+endtask
+
+// Back-to-back writes at the bit rate with random gaps in TVALID
+task automatic test_write_back_to_back();
+  wr_zone wz = wr_zone_512(2.2, 5);
+  wr_setup(wz);
+  wr_write_and_read(wz, 6, "b2b_512", 30);
+  wz = wr_zone_4k(2.2);
+  wr_setup(wz);
+  wr_write_and_read(wz, 3, "b2b_4k", 20);
+endtask
+
+// A commit between a sector's first beat and its gate does not change the sector
+task automatic test_write_zone_change();
+  wr_zone zone_a = wr_zone_512(2.2, 3);
+  wr_zone zone_b = wr_zone_4k(2.2, 11);
+  wr_sector first;
+  wr_sector second;
+  tb_sector read_first;
+  zone_b.zone.ebank = 1;
+  zone_b.zone.scr_seed = 16'h1357;
+  zone_b.pcomp0 = 24'o12345670;
+  wr_load_code(zone_a.code_path, 0);
+  wr_load_code(zone_b.code_path, 1);
+  wr_program(zone_a);
+  first = wr_make(zone_a, "zone_a");
+  second = wr_make(zone_b, "zone_b");
+
+  // Commit the next zone after the first sector's first beat
+  fork
+    wr_send(first, 10);
+    begin
+      wait (first.first_beat_cycle >= 0);
+      wr_program(zone_b);
+    end
+  join
+  wr_write(first, 2.2);
+  wr_send(second, 10);
+  wr_write(second, 2.2);
+  wr_compare(first);
+  wr_check_syndrome(first);
+  wr_compare(second);
+  wr_check_syndrome(second);
+  wr_expect_faults(5'h0, "zone change");
+
+  // Read each back under its own zone
+  wr_program(zone_a);
+  read_first = wr_place_readback(first);
+  wait_gate_count(1, 40000);
+  wr_program(zone_b);
+  void'(wr_place_readback(second));
+  drain(100000);
+endtask
+
+// Pull from the first cycle of back-to-back gates, and drop one gate mid-sector
+task automatic test_write_gate_pull();
+  wr_zone wz = wr_zone_512(2.2);
+  wr_sector list[$];
+  wr_setup(wz);
+  for (int i = 0; i < 4; i++) list.push_back(wr_make(wz, $sformatf("gate_pull_%0d", i)));
+  fork
+    foreach (list[i]) wr_send(list[i]);
+    begin
+      // Wait out the spec's prefill bound, never looking at wphy_valid
+      wait (list[0].tlast_cycle >= 0);
+      repeat (1001) @(negedge clk);
+      for (int i = 0; i < 4; i++) begin
+        if (i == 2) wr_gate(list[i], 2.2, 100);
+        else wr_gate(list[i], 2.4);
+        repeat (WRITE_GATE_SPACING) @(negedge clk);
+        if (i < 3) begin
+          wait (list[i+1].tlast_cycle >= 0);
+          repeat (1001) @(negedge clk);
+        end
+      end
+    end
+  join
+  foreach (list[i]) check(list[i].valid_first, $sformatf(
+                          "%s wphy_valid high in the first gate cycle", list[i].name));
+  foreach (list[i]) begin
+    if (i == 2) continue;
+    wr_compare(list[i]);
+    wr_check_syndrome(list[i]);
+  end
+  check(list[2].seen_w.size() < list[2].model_w.size(), "dropped sector was not written whole");
+  wr_expect_faults(5'h1 << WFAULT_DROP, "gate dropped mid-sector");
+  wr_expect_wdone(3, "three whole sectors");
+  foreach (list[i]) if (i != 2) void'(wr_place_readback(list[i]));
+  drain(60000);
+endtask
+
+// A gate before the sector is encoded, with and without a sector in flight
+task automatic test_write_fault_early();
+  wr_zone wz = wr_zone_512(2.2);
+  wr_sector early;
+  wr_sector half;
+  wr_sector after;
+  bit seen;
+  wr_setup(wz);
+
+  // Gate with no sector in flight
+  early = wr_make(wz, "early_empty");
+  wr_gate(early, 2.2, 40);
+  check(!early.valid_first, "no valid data for a gate with no sector");
+  repeat (WRITE_GATE_SPACING) @(negedge clk);
+  wr_expect_faults(5'h1 << WFAULT_EARLY, "gate with no sector");
+
+  // Gate two cycles after the last beat; a core that has already encoded the sector writes it
+  early = wr_make(wz, "early_encoding");
+  wr_send(early);
+  wr_gate(early, 2.2);
+  $display("tb_top:   wphy_valid %s in the first cycle of the early gate",
+           early.valid_first ? "high" : "low");
+  repeat (WRITE_GATE_SPACING) @(negedge clk);
+  if (early.valid_first) begin
+    wr_compare(early);
+    wr_expect_faults(5'h0, "gate after an encoded sector");
+  end else begin
+    check(early.seen_w.size() == 0, "nothing written after an early gate");
+    wr_expect_faults(5'h1 << WFAULT_EARLY, "gate before the sector is encoded");
+  end
+
+  // Gate in the middle of a packet; the rest of the packet is discarded
+  half = wr_make(wz, "early_half");
+  wr_send(half, 0, 20);
+  wr_gate(half, 2.2, 40);
+  repeat (WRITE_GATE_SPACING) @(negedge clk);
+  wr_send(half);
+  check(wr_sent_all(half), "rest of the drained packet accepted");
+  check(half.seen_w.size() == 0, "nothing written for the drained packet");
+  wr_expect_faults(5'h1 << WFAULT_EARLY, "gate in the middle of a packet");
+
+  // The next sector is unharmed
+  after = wr_make(wz, "after_early");
+  wr_send(after, 20);
+  wr_write(after, 2.2);
+  wr_compare(after);
+  wr_check_syndrome(after);
+  wr_expect_faults(5'h0, "sector after the early gates");
+  wr_expect_wdone(early.valid_first ? 2 : 1, "sectors written whole");
+  void'(wr_place_readback(after));
+  drain(40000);
+endtask
+
+// The PHY pulls every cycle, so the core must supply a group per cycle with no underrun
+task automatic test_write_full_rate();
+  wr_zone wz = wr_zone_4k(2.2);
+  wr_sector ws;
+  wr_sector after;
+  wr_setup(wz);
+  ws = wr_make(wz, "full_rate");
+  after = wr_make(wz, "after_full_rate");
+  fork
+    begin
+      wr_send(ws, 0);
+      wr_send(after, 25);
+    end
+    begin
+      wr_write(ws, 2.4);
+      wr_write(after, 2.2);
+    end
+  join
+  check(ws.gate_cycles == ws.groups(), $sformatf(
+        "full-rate sector pulled in %0d cycles for %0d groups", ws.gate_cycles, ws.groups()));
+  wr_compare(ws);
+  wr_compare(after);
+  wr_check_syndrome(after);
+  wr_expect_faults(5'h0, "full-rate pulling");
+  void'(wr_place_readback(ws));
+  void'(wr_place_readback(after));
+  drain(120000);
+endtask
+
+// A gate dropped mid-sector, and a gate held after the last group
+task automatic test_write_fault_drop();
+  wr_zone wz = wr_zone_512(2.2);
+  wr_sector dropped;
+  wr_sector held;
+  wr_sector after;
+  bit seen;
+  wr_setup(wz);
+  dropped = wr_make(wz, "dropped");
+  held = wr_make(wz, "held_gate");
+  after = wr_make(wz, "after_drop");
+  fork
+    begin
+      wr_send(dropped);
+      wr_send(held, 15);
+      wr_send(after, 15);
+    end
+    begin
+      wr_wait_valid(6000, seen);
+      wr_gate(dropped, 2.2, 300);
+      repeat (WRITE_GATE_SPACING) @(negedge clk);
+      wr_wait_valid(6000, seen);
+      wr_gate(held, 2.2, -1, 40);
+      repeat (WRITE_GATE_SPACING) @(negedge clk);
+      wr_write(after, 2.2);
+    end
+  join
+  check(dropped.seen_w.size() > 0 && dropped.seen_w.size() < dropped.model_w.size(),
+        $sformatf("dropped sector wrote %0d of %0d bits", dropped.seen_w.size(),
+                  dropped.model_w.size()));
+  wr_compare(held);
+  wr_compare(after);
+  wr_check_syndrome(after);
+  wr_expect_faults(5'h1 << WFAULT_DROP, "gate dropped mid-sector");
+  wr_expect_wdone(2, "sectors written whole");
+  void'(wr_place_readback(held));
+  void'(wr_place_readback(after));
+  drain(40000);
+endtask
+
+// A flush after beat 200 of a 4 KiB packet discards the rest of that packet
+task automatic test_write_flush_mid_packet();
+  wr_zone wz = wr_zone_4k(2.2);
+  wr_sector flushed;
+  wr_sector after;
+  logic [31:0] data;
+  wr_setup(wz);
+  flushed = wr_make(wz, "flushed");
+  after = wr_make(wz, "after_flush");
+  wr_send(flushed, 0, 200);
+  apb.write(REG_CTRL, 32'h1 << CTRL_FLUSH);
+  apb.read(REG_WSTATUS, data);
+  check(data[WSTATUS_DISCARD] === 1'b1, "DISCARD set while the flushed packet is open");
+  wr_send(flushed, 10);
+  check(wr_sent_all(flushed), "rest of the flushed packet accepted");
+  apb.read(REG_WSTATUS, data);
+  check(data[WSTATUS_DISCARD] === 1'b0, "DISCARD clear after the flushed packet's TLAST");
+  check(data[WSTATUS_WBUSY] === 1'b0, "no write sector in flight after the flush");
+  wr_send(after, 10);
+  wr_write(after, 2.2);
+  wr_compare(after);
+  wr_check_syndrome(after);
+  wr_expect_faults(5'h0, "flush in mid-packet");
+  apb.expect_read(REG_IRQ_STATUS, 32'h1 << `WP_IRQ_FLUSH, "FLUSH interrupt",
+                  32'h1 << `WP_IRQ_FLUSH);
+  wr_expect_wdone(1, "only the sector after the flush");
+  void'(wr_place_readback(after));
+  drain(80000);
+endtask
+
+// Short and long packets as the specification defines them
+task automatic test_write_wrong_length();
+  wr_zone wz = wr_zone_512(2.2);
+  wr_sector short_packet;
+  wr_sector long_packet;
+  wr_sector after;
+  wr_setup(wz);
+
+  // TLAST early: the rest of the sector is zero user data
+  short_packet = wr_make(wz, "short_packet");
+  short_packet.tlast_beat = 40;
+  wr_expect(short_packet);
+  wr_send(short_packet, 10);
+  wr_write(short_packet, 2.2);
+  wr_compare(short_packet);
+  wr_check_syndrome(short_packet);
+  wr_expect_faults(5'h1 << WFAULT_SHORT, "short packet");
+
+  // No TLAST on the last beat: six more beats are discarded
+  long_packet = wr_make(wz, "long_packet");
+  long_packet.extra_beats = 6;
+  after = wr_make(wz, "after_long");
+  wr_send(long_packet, 10);
+  wr_send(after, 10);
+  wr_write(long_packet, 2.2);
+  wr_write(after, 2.2);
+  wr_compare(long_packet);
+  wr_compare(after);
+  wr_check_syndrome(after);
+  wr_expect_faults(5'h1 << WFAULT_LONG, "long packet");
+  void'(wr_place_readback(short_packet));
+  void'(wr_place_readback(long_packet));
+  void'(wr_place_readback(after));
+  drain(60000);
+endtask
+
+// Reset in the middle of a write gate and a packet, with an access in the first cycle after
+task automatic test_write_reset_traffic();
+  wr_zone wz = wr_zone_512(2.2);
+  wr_sector cut_short;
+  wr_sector pending;
+  wr_sector after;
+  logic [31:0] data;
+  bit error;
+  bit done;
+  bit seen;
+  int busy_ready = 0;
+  int busy_valid = 0;
+  wr_setup(wz);
+  cut_short = wr_make(wz, "reset_writing");
+  pending = wr_make(wz, "reset_pending");
+  wr_send(cut_short);
+  wr_wait_valid(6000, seen);
+
+  // Reset while a gate is open and the next packet is half sent
+  fork
+    wr_gate(cut_short, 2.2, 400);
+    wr_send(pending, 50);
+  join_none
+  repeat (100) @(negedge clk);
+  $display("tb_top:   resetting under write traffic");
+  bus.rst_n <= 1'b0;
+  wr_abort = 1;
+  wait fork;
+  wr_abort = 0;
+  check(pending.next_beat > 0 && !wr_sent_all(pending), $sformatf(
+        "reset came in the middle of a packet (beat %0d)", pending.next_beat));
+  check(cut_short.seen_w.size() > 0 && cut_short.seen_w.size() < cut_short.model_w.size(),
+        "reset came in the middle of a gate");
+
+  // Offer a beat and a pull in every reset cycle
+  @(negedge clk);
+  bus.wgate <= 1'b0;
+  bus.s_axis_tvalid <= 1'b1;
+  bus.s_axis_tdata <= 64'h0;
+  bus.wphy_pull <= 1'b1;
+  repeat (8) begin
+    @(negedge clk);
+    #1;
+    if (bus.s_axis_tready !== 1'b0) busy_ready++;
+    if (bus.wphy_valid !== 1'b0) busy_valid++;
+  end
+  check(busy_ready == 0, $sformatf("s_axis_tready low during reset (%0d cycles not)", busy_ready));
+  check(busy_valid == 0, $sformatf("wphy_valid low during reset (%0d cycles not)", busy_valid));
+  bus.s_axis_tvalid <= 1'b0;
+  bus.wphy_pull <= 1'b0;
+  formatter.reset();
+  scoreboard.reset();
+  reset_cycle = bus.cycle + 1;
+  bus.rst_n <= 1'b1;
+  apb.access(1'b0, REG_WSTATUS, 32'h0, data, error, done, 1);
+  check(done && !error, "WSTATUS read in the first cycle after reset");
+  check_eq("WSTATUS clear after reset under write traffic", data, 32'h0);
+  apb.expect_read(REG_WFAULT, 32'h0, "WFAULT clear after reset");
+
+  // Tables survive the reset; commit again and write a whole sector
+  open_track(2.2);
+  wr_program(wz);
+  after = wr_make(wz, "after_reset");
+  wr_send(after, 10);
+  wr_write(after, 2.2);
+  wr_compare(after);
+  wr_check_syndrome(after);
+  wr_expect_faults(5'h0, "after reset");
+  wr_expect_wdone(1, "one sector since reset");
+  void'(wr_place_readback(after));
+  drain(40000);
+endtask
+
+// Write sectors, then read them among sectors built by the model
+task automatic test_write_then_read();
+  wr_zone wz = wr_zone_512(2.2);
+  wr_sector list[$];
+  wr_setup(wz);
+  for (int i = 0; i < 2; i++) list.push_back(wr_make(wz, $sformatf("written_%0d", i)));
+  fork
+    foreach (list[i]) wr_send(list[i], 20);
+    foreach (list[i]) wr_write(list[i], 2.2);
+  join
+  foreach (list[i]) wr_compare(list[i]);
+  send_sector(wz.zone, "model_0", 1);
+  void'(wr_place_readback(list[0]));
+  send_sector(wz.zone, "model_1", 1);
+  void'(wr_place_readback(list[1]));
+  drain(60000);
+endtask
+
+// Run one write-path test by name
+task automatic dispatch_write(string name, output bit known);
+  known = 1;
+  wr_abort = 0;
+  case (name)
+    "write_encode_512": test_write_encode_512();
+    "write_gate_pull": test_write_gate_pull();
+    "write_readback_4k": test_write_readback_4k();
+    "write_readback_512": test_write_readback_512();
+    "write_eepr4_0g9": test_write_eepr4_0g9();
+    "write_mtr": test_write_mtr();
+    "write_back_to_back": test_write_back_to_back();
+    "write_zone_change": test_write_zone_change();
+    "write_fault_early": test_write_fault_early();
+    "write_full_rate": test_write_full_rate();
+    "write_fault_drop": test_write_fault_drop();
+    "write_flush_mid_packet": test_write_flush_mid_packet();
+    "write_wrong_length": test_write_wrong_length();
+    "write_reset_traffic": test_write_reset_traffic();
+    "write_then_read": test_write_then_read();
+    default: known = 0;
+  endcase
+endtask
+
+// Write-path tests of the CI and long selections
+function automatic void write_selection(ref string ci_set[$], ref string long_set[$]);
+  ci_set.push_back("write_encode_512");
+  ci_set.push_back("write_gate_pull");
+  long_set.push_back("write_readback_4k");
+  long_set.push_back("write_readback_512");
+  long_set.push_back("write_eepr4_0g9");
+  long_set.push_back("write_mtr");
+  long_set.push_back("write_back_to_back");
+  long_set.push_back("write_zone_change");
+  long_set.push_back("write_fault_early");
+  long_set.push_back("write_full_rate");
+  long_set.push_back("write_fault_drop");
+  long_set.push_back("write_flush_mid_packet");
+  long_set.push_back("write_wrong_length");
+  long_set.push_back("write_reset_traffic");
+  long_set.push_back("write_then_read");
+endfunction
