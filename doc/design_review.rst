@@ -72,13 +72,13 @@ plainly that nothing covers it yet.
      - A zone change between encoding and the write gate frames a sector with
        a layout it was not encoded for.
      - Each write buffer binds the whole setting set at its first beat.
-     - Not built yet (write path). Planned as ``write_zone_change``.
+     - ``tb_top`` test ``write_zone_change``.
    * - DR-7
      - medium
      - The rate FIFO fills only on the write gate, so a PHY pulling from the
        first cycle faults on every sector.
      - The FIFO is prefilled before the gate and tagged by sector.
-     - Not built yet (write path). Planned as ``write_gate_pull``.
+     - ``tb_top`` tests ``write_gate_pull`` and ``write_fault_drop``.
    * - DR-8
      - medium
      - Unwritten inverse-table entries read X after reset, and words of an
@@ -145,8 +145,7 @@ plainly that nothing covers it yet.
        later written sector.
      - After a flush the write path discards beats up to the interrupted
        packet's TLAST, and a sector starts only after a TLAST.
-     - Not built yet (write path). The rule is in the interface specification
-       and the case is planned as ``write_flush_mid_packet``.
+     - ``tb_top`` test ``write_flush_mid_packet``.
    * - R-3
      - high
      - With retry hold, a cut sector fails, is held and keeps its slot, so the

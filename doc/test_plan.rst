@@ -391,29 +391,128 @@ long test with ``+test=long``.
      - DR-9
      - long
 
-Planned write-path tests
-------------------------
+Write-path tests
+----------------
 
-The write path is specified but not built. These cases are planned for it.
+The write-path tests (``tb_tests_write.svh``) send user data on ``s_axis``,
+raise ``wgate`` and pull ``wphy_*`` as the write PHY does, and compare the
+written stream with the reference model's write chain. The PHY model pulls at
+the zone's bit rate (a pull in a fraction rate/2.4 of the cycles, from the
+first cycle of the gate) or in every cycle, and it keeps ``wgate`` low for 64
+cycles between sectors. The s_axis driver inserts random gaps in TVALID.
+
+Every written sector is checked for the following.
+
+* Its NRZ bits and precompensation codes at the PHY port match the model bit
+  for bit. The model computes the parity by Gaussian elimination over GF(2) on
+  the expanded parity part, not by the dual-diagonal recursion, and its
+  self-test compares the two.
+* The codeword taken from the written stream (precoder undone) has zero
+  syndrome. The bench computes H·c itself from the edge list in the code file
+  that was loaded and from the layout rule, independently of both encoders.
+* No pull in the gate finds ``wphy_valid`` low, ``wphy_valid`` is low in
+  every cycle the gate stays high after the last group, and ``wphy_nrz`` and
+  ``wphy_precomp`` are zero while ``wphy_valid`` is low.
+* The written stream is put on the track through the channel model and read
+  back through the ADC and the whole read path, and the packet must carry the
+  user data sent, with outcome good. These read-backs check the data only and
+  do not compare the read path with the model.
+
+WFAULT, the WFAULT interrupt and WSTATUS are read after each step.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 55 20
+   :widths: 25 55 10 10
 
    * - Test
      - What it checks
      - Covers
-   * - ``write_flush_mid_packet``
-     - FLUSH after beat 200 of a 4 KiB ``s_axis`` packet. The remaining 312
-       beats are accepted and discarded up to their TLAST, and the next packet
-       starts a new sector whose data reads back exactly.
-     - R-2
-   * - ``write_zone_change``
-     - A zone change between a sector's first accepted beat and its write
-       gate. The sector is encoded and framed with the settings bound at its
-       first beat and reads back through the channel model.
-     - DR-6
+     - Set
+   * - ``write_encode_512``
+     - One 512-byte sector at 2.2 Gb/s with PPER 3 and a precompensation
+       table that uses every code. WDONE counts it.
+     - use case 6
+     - CI
    * - ``write_gate_pull``
-     - The PHY pulls from the first cycle of back-to-back write gates without
-       a fault, and a gate dropped mid-sector discards only its own sector.
+     - Four 512-byte sectors. Each gate rises when the specification's prefill
+       bound has passed, without looking at ``wphy_valid``, and the PHY pulls
+       from the gate's first cycle. ``wphy_valid`` must be high in that cycle.
+       The third gate is dropped after 100 cycles, which must give DROP and
+       leave the fourth sector whole.
      - DR-7
+     - CI
+   * - ``write_readback_4k``
+     - Two 4 KiB sectors at 2.2 Gb/s, tanh channel, PR(12321), PPER 11.
+     - use case 6
+     - long
+   * - ``write_readback_512``
+     - Three 512-byte sectors at 2.2 Gb/s with the precoder on.
+     - use case 6
+     - long
+   * - ``write_eepr4_0g9``
+     - A 512-byte sector at 0.9 Gb/s on the Lorentzian channel at density 2.5
+       with the EEPR4 target.
+     - use case 6
+     - long
+   * - ``write_mtr``
+     - Two precoded 512-byte sectors with the MTR codebook, branch table and
+       PPER 4.
+     - use case 6
+     - long
+   * - ``write_back_to_back``
+     - Six 512-byte and three 4 KiB sectors back to back at the bit rate, with
+       20 to 30% gaps in TVALID.
+     - use case 6
+     - long
+   * - ``write_zone_change``
+     - A COMMIT of a 4 KiB zone (other edge bank, seed and precompensation)
+       after the first beat of a 512-byte sector and before its gate. The
+       sector is written with the 512-byte settings and both sectors read back
+       under their own zones.
+     - DR-6
+     - long
+   * - ``write_fault_early``
+     - A gate with no sector (EARLY), a gate two cycles after a TLAST (EARLY
+       if ``wphy_valid`` was low, else a normal write), and a gate in the
+       middle of a packet, whose remaining beats must be accepted and
+       discarded. The next sector is written and read back exactly.
+     - faults
+     - long
+   * - ``write_full_rate``
+     - A 4 KiB sector pulled in every cycle, which must take S/4 cycles with
+       no fault, then a sector at the bit rate.
+     - faults
+     - long
+   * - ``write_fault_drop``
+     - A gate dropped after 300 cycles (DROP), a gate held 40 cycles after the
+       last group with pulls (no fault), and a normal sector after them.
+     - DR-7, faults
+     - long
+   * - ``write_flush_mid_packet``
+     - FLUSH after beat 200 of a 4 KiB packet. DISCARD is set, the other 312
+       beats are accepted and discarded, and the next packet is written and
+       read back exactly.
+     - R-2
+     - long
+   * - ``write_wrong_length``
+     - A packet with TLAST on beat 40 of 64 (SHORT, the rest written as zero
+       data) and one with six beats past the end (LONG, the extra beats
+       discarded), then a normal sector.
+     - length rules
+     - long
+   * - ``write_reset_traffic``
+     - Reset in the middle of a gate and of a packet. TREADY and
+       ``wphy_valid`` stay low in reset with a beat and a pull offered, a
+       WSTATUS read in the first cycle after reset returns zero, and a sector
+       written afterwards with the tables loaded before the reset reads back.
+     - reset
+     - long
+   * - ``write_then_read``
+     - Two written sectors read back among two sectors built by the model.
+     - use case 6
+     - long
+
+UNDERRUN cannot be reached from the ports as the specification stands,
+because ``wphy_valid`` stays high in a gate until the last group unless a
+fault has already occurred. ``write_full_rate`` checks that pulling in every
+cycle raises no fault.
