@@ -98,6 +98,7 @@ endclass
 
 // LDPC codes loaded per edge bank, read from their files for the syndrome check
 tb_code wr_codes[2];
+int wr_code_handle[string];
 int wr_seed = 1000;
 bit wr_abort = 0;
 
@@ -106,8 +107,19 @@ initial bus.wgate = 1'b0;
 // Load a code into a bank for both the device and the syndrome check
 task automatic wr_load_code(string path, int bank);
   tb_code code = new();
+  logic [31:0] entries[$];
+  bit refused;
   void'(code.load(path));
-  load_code_file(path, bank);
+  code.entries(entries);
+  $display("tb_top:   loading %s into edge bank %0d", path, bank);
+  fw.load_table(TABLE_EDGE, bank, entries, code.param(), refused);
+  check(!refused, $sformatf("load of %s into edge bank %0d", path, bank));
+
+  // Open each code file in the model once, because model handles are never released
+  if (!wr_code_handle.exists(path)) wr_code_handle[path] = wp_dpi_code_open(path);
+  if (wr_code_handle[path] < 0) fail($sformatf("the model cannot open %s", path));
+  bank_code[bank] = wr_code_handle[path];
+  code_nb[bank] = code.nb;
   wr_codes[bank] = code;
 endtask
 
