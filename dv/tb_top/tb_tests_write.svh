@@ -14,6 +14,7 @@ localparam int WSTATUS_WBUSY = 0;
 localparam int WSTATUS_DISCARD = 3;
 localparam int WSTATUS_WDONE_LSB = 16;
 localparam int WRITE_GATE_SPACING = 64;
+localparam int WRITE_READY_LIMIT = 20000;
 
 // Write-chain model and the sector builder's bits
 localparam int WS_COUNT = 11;
@@ -187,6 +188,7 @@ endfunction
 task automatic wr_send(wr_sector ws, int gap_percent = 0, int stop_after = -1);
   int last = (ws.extra_beats > 0) ? ws.data.size() + ws.extra_beats - 1 : ws.tlast_beat;
   int stop = (stop_after >= 0) ? stop_after : last + 1;
+  int waited = 0;
   int i;
   for (i = ws.next_beat; i < stop && !wr_abort; i++) begin
     @(negedge clk);
@@ -200,8 +202,14 @@ task automatic wr_send(wr_sector ws, int gap_percent = 0, int stop_after = -1);
     forever begin
       #1;
       if (bus.s_axis_tready === 1'b1 || wr_abort) break;
+      if (++waited > WRITE_READY_LIMIT) begin
+        fail($sformatf("%s: s_axis_tready low for %0d cycles at beat %0d", ws.name, waited, i));
+        wr_abort = 1;
+        break;
+      end
       @(negedge clk);
     end
+    waited = 0;
     if (wr_abort) break;
     if (i == 0) ws.first_beat_cycle = bus.cycle;
     if (i == last) ws.tlast_cycle = bus.cycle;
@@ -219,7 +227,7 @@ endfunction
 // Wait at a falling edge until wphy_valid is high
 task automatic wr_wait_valid(int max_cycles, output bit seen);
   seen = 0;
-  for (int i = 0; i < max_cycles; i++) begin
+  for (int i = 0; i < max_cycles && !wr_abort; i++) begin
     @(negedge clk);
     #1;
     if (bus.wphy_valid === 1'b1) begin
@@ -279,6 +287,10 @@ task automatic wr_write(wr_sector ws, real rate_gbps);
   bit seen;
   wr_wait_valid(ws.wz.zone.size4k ? 20000 : 6000, seen);
   check(seen, $sformatf("%s: wphy_valid rises before its gate", ws.name));
+  if (!seen) begin
+    wr_abort = 1;
+    return;
+  end
   wr_gate(ws, rate_gbps);
   repeat (WRITE_GATE_SPACING) @(negedge clk);
 endtask
@@ -568,7 +580,7 @@ task automatic test_write_zone_change();
   fork
     wr_send(first, 10);
     begin
-      wait (first.first_beat_cycle >= 0);
+      wait (first.first_beat_cycle >= 0 || wr_abort);
       wr_program(zone_b);
     end
   join
@@ -600,14 +612,14 @@ task automatic test_write_gate_pull();
     foreach (list[i]) wr_send(list[i]);
     begin
       // Wait out the spec's prefill bound, never looking at wphy_valid
-      wait (list[0].tlast_cycle >= 0);
+      wait (list[0].tlast_cycle >= 0 || wr_abort);
       repeat (1001) @(negedge clk);
       for (int i = 0; i < 4; i++) begin
         if (i == 2) wr_gate(list[i], 2.2, 100);
         else wr_gate(list[i], 2.4);
         repeat (WRITE_GATE_SPACING) @(negedge clk);
         if (i < 3) begin
-          wait (list[i+1].tlast_cycle >= 0);
+          wait (list[i+1].tlast_cycle >= 0 || wr_abort);
           repeat (1001) @(negedge clk);
         end
       end
