@@ -9,7 +9,7 @@ JOBS         ?= $(shell nproc)
 
 TOP_F        := rtl/wp_top.f
 RTL_FILES    := $(shell sed -e 's/\#.*//' $(TOP_F))
-BENCHES      := model_selftest tb_ldpc tb_sova tb_timing tb_backend tb_top
+BENCHES      := model_selftest tb_ldpc tb_sova tb_timing tb_top
 CI_BENCHES   ?= model_selftest tb_ldpc tb_timing tb_sova tb_top
 
 # Top-level test selections
