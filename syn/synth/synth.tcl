@@ -29,6 +29,7 @@ foreach line [split [read [open $root/rtl/wp_top.f]] "\n"] {
 }
 read_slang {*}$slang_args {*}$sources
 hierarchy -check -top $top
+tee -q -o $out/modules.txt ls
 
 # Turn black-boxed engines into unit ports
 if {[llength $black_boxes] > 0} {
@@ -37,8 +38,42 @@ if {[llength $black_boxes] > 0} {
   }
 }
 
-# Generic synthesis
-synth -top $top -flatten
+# Generic synthesis, flattened unless a per-module breakdown is asked for
+set flatten_args {-flatten}
+if {[info exists ::env(WP_KEEP_HIERARCHY)] && $::env(WP_KEEP_HIERARCHY) ne ""} {
+  set flatten_args {}
+}
+synth -top $top {*}$flatten_args -run :fine
+
+# List every array over 4,096 bits that did not reach a macro wrapper. The
+# place-and-route flow refuses such an array, so the run fails after timing it
+# as flops.
+set max_memory_bits 4096
+set large_memories [open $out/large_memories.txt w]
+set memories [tee -q -s result.string select -list t:\$mem_v2]
+foreach path [split [string trim $memories] "\n"] {
+  if {$path eq ""} {
+    continue
+  }
+  set index [string first "/" $path]
+  set module [string range $path 0 [expr {$index - 1}]]
+  set instance [string range $path [expr {$index + 1}] end]
+  set width [rtlil::get_param -uint $module $instance WIDTH]
+  set size [rtlil::get_param -uint $module $instance SIZE]
+  set bits [expr {$width * $size}]
+  puts "synth: memory $path is $size x $width ($bits bits)"
+  if {$bits > $max_memory_bits} {
+    puts $large_memories "$path $size x $width ($bits bits)"
+  }
+}
+close $large_memories
+
+# Count word-level cells per module for the breakdown
+if {$flatten_args eq {}} {
+  tee -q -o $out/coarse_stat.txt stat -width
+}
+
+synth -top $top {*}$flatten_args -run fine:
 opt -purge
 
 # Map flops and logic
