@@ -270,6 +270,8 @@ def main():
     parser.add_argument("--seed", default="waipu-mutants-1")
     parser.add_argument("--per-unit", type=int, default=2,
                         help="at most this many lines of one kind from one unit")
+    parser.add_argument("--control", type=int, default=None,
+                        help="control lines among them (half by default)")
     parser.add_argument("--dry-run", action="store_true", help="print the draw, leave the table")
     args = parser.parse_args()
 
@@ -279,7 +281,8 @@ def main():
     print(f"draw: {len(pool)} candidate lines, {len(rows)} rows already in the table")
 
     # Draw half control and half data lines, spread over the units
-    wanted = {"control": args.count // 2, "data": args.count - args.count // 2}
+    control = args.count // 2 if args.control is None else args.control
+    wanted = {"control": control, "data": args.count - control}
     per_unit = {}
     chosen = []
     for item in shuffled(pool, args.seed):
