@@ -72,9 +72,7 @@ so the proofs cover every behaviour of those units that keeps to the rules.
    * - Detector
      - ``job_done_valid`` names a slot with an accepted job that has not ended.
        ``det_cancel_done`` answers a ``det_cancel`` issued after the last
-       ``dp_flush``, and no ``job_done_valid`` of that slot follows it. A
-       ``det_cancel`` that leaves in the cycle after a flush is answered within
-       four cycles, because the detector has no work left. A pass
+       ``dp_flush``, and no ``job_done_valid`` of that slot follows it. A pass
        of the sector that the front end is still delivering does not end,
        because its last window reads the last word.
    * - Decoder
@@ -104,9 +102,10 @@ Properties
      - Every read-gate rising edge either creates exactly one queue entry or
        joins exactly one overrun run.
      - queue
-   * - ``a_run_size``
-     - An overrun joins only a run of its own sector size.
-     - queue
+   * - ``a_packet_size``
+     - A zero-payload packet carries the sector size of the read gate with its
+       sequence number.
+     - fullgate
    * - ``a_accounting``
      - The sectors recorded in the queue, counting each run by its length,
        equal the read gates seen minus the packets taken.
@@ -134,9 +133,10 @@ Properties
    * - ``a_job_offer``, ``a_dec_offer``
      - A job or decode is offered only for a slot waiting for that offer.
      - work
-   * - ``a_cancel_stale``
-     - A cancel pulse that leaves in the cycle after a flush is answered while
-       no new cancel waits, so its answer cannot close another one.
+   * - ``a_cancel_after_flush``
+     - No cancel pulse leaves in the cycle after ``dp_flush``, so every cancel
+       reaches the detector after the flush and its answer closes only that
+       cancel.
      - work
    * - ``a_fe_write_owner``
      - A front-end beat is written only into a free slot or the slot of the
@@ -180,50 +180,53 @@ that was running other jobs, so expect shorter wall-clock times on an idle one.
      - abc pdr
      - proved
      - unbounded
-     - 428 s
-     - 173 s
+     - 741 s
+     - 82 s
    * - order
      - smtbmc yices
      - passed
      - 28 cycles
-     - 286 s
-     - 121 s
+     - 688 s
+     - 87 s
    * - slot
      - smtbmc yices
      - passed
      - 20 cycles
-     - 81 s
-     - 45 s
+     - 313 s
+     - 40 s
    * - held
      - abc pdr
      - proved
      - unbounded
-     - 14 s
+     - 40 s
      - 5 s
    * - work
      - smtbmc yices
      - passed
      - 32 cycles
-     - 19 s
-     - 18 s
+     - 14 s
+     - 8 s
    * - store
      - smtbmc yices
      - passed
      - 26 cycles
-     - 259 s
-     - 97 s
+     - 54 s
+     - 47 s
    * - reach
      - smtbmc yices (cover)
      - all 8 covers reached
      - 25 cycles
-     - 40 s
-     - 39 s
+     - 25 s
+     - 22 s
    * - fullgate
      - smtbmc yices
-     - fails, known issue below
-     - 12 cycles
-     - 8 s
-     - 8 s
+     - passed
+     - 24 cycles
+     - 1,134 s
+     - 265 s
+
+The fullgate task is run with ``sby -f syn/formal/sched.sby fullgate`` and is
+not yet part of ``make formal``.
 
 The order, slot, work and store tasks are bounded. Their unbounded forms
 (``order_pdr``, ``slot_pdr``, ``work_pdr``, ``store_pdr``) and the progress
@@ -267,33 +270,17 @@ reachable within the bounded depth: a packet with payload, a cut, a held sector
 and its retry, an overrun joining a run, a flush while a packet with a store is
 out, two slots in use at once and a completed cancel.
 
-Known issues
-------------
+Limits
+------
 
-The queue proof holds under one extra assumption, that no read gate rises while
-the queue is completely full and its newest entry cannot take another overrun.
-Without it the fullgate task fails in 12 cycles on this case:
-
-#. Three sectors take the three normal entries and a fourth starts an overrun
-   run, so the queue is full.
-#. A datapath flush in the same cycle marks every entry flushed, which closes
-   the run to further overruns.
-#. The next read gate rises before any packet has left. It finds no free entry
-   and no open run, so it is recorded nowhere and never produces a packet.
-
-At production size the same happens to a read gate that follows a flush of a
-full queue (12 sectors and 4 runs) before its first packet leaves, and to an
-overrun that meets a full queue whose newest run already counts 65,535
-sectors. In both cases the rule that every read gate gives exactly one packet
-is broken.
-
-The scheduler also sends ``det_cancel`` in the cycle after ``dp_flush`` when
-the cancel was chosen in the flush cycle. The detector answers it, and the
-scheduler drops the answer because no cancel waits. If that answer came after
-a new cancel had been issued, it would close the new one early. The work task
-fails in 28 cycles when the late answer is allowed, so the harness assumes the
-four-cycle answer above. Suppressing ``cancel_issue`` in the ``dp_flush`` cycle
-removes the case.
+The queue and order proofs assume that no read gate rises while the queue is
+completely full and its newest run already counts ``2**RUN_W - 1`` sectors.
+This is the specification's limit of 4 x 65,535 waiting overruns, and the
+scheduler has no entry for a further gate. The fullgate task drops the
+assumption and widens the count to four bits, which puts the limit beyond its
+depth. It then checks that every read gate is recorded, including a gate that
+follows a flush of a full queue and overruns of both sizes at a full queue,
+and that every zero-payload packet carries the size of its own read gate.
 
 Planted faults
 --------------
@@ -330,7 +317,8 @@ against random neighbours that keep to the rules above with
 
    verilator --binary --timing --assert --x-assign unique --x-initial unique \
      -Wno-fatal -Wno-lint -Wno-style -Irtl -DWP_SCHED_CHK_HEAD_WAIT=200 \
-     rtl/wp_sched_slot.v rtl/wp_sched_queue.v rtl/wp_sched.v \
+     rtl/wp_sched_slot.v rtl/wp_sched_queue.v rtl/wp_sched_front.v \
+     rtl/wp_sched_reserve.v rtl/wp_sched_report.v rtl/wp_sched.v \
      dv/assert/wp_sched_chk.sv syn/formal/wp_sched_sim.sv \
      --top-module wp_sched_sim -Mdir build/formal/sim
    build/formal/sim/Vwp_sched_sim +verilator+rand+reset+2 +verilator+seed+1
@@ -360,16 +348,16 @@ stalls, which fill the queue.
      - 257
      - 222
      - 103
-     - 38
+     - 42
      - 49
      - pass
    * - production
      - 4,622
      - 4,622
      - 9
-     - 263
-     - 99
-     - 99
+     - 264
+     - 100
+     - 148
      - 50
      - pass
 

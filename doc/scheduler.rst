@@ -95,13 +95,13 @@ overruns, a count.
 
 A sector is admitted as a normal entry while fewer than 12 entries are in use.
 Beyond that it is an overrun, and the last four entries are kept for runs of
-overruns. An overrun joins the newest entry if that entry is an overrun run of
-the same sector size that has not been flushed and holds fewer than 65,535
-sectors. Otherwise it starts a new run entry. Note that the queue can record
-only four size changes while it is nearly full. When it is completely full, a
-further overrun is counted on the newest run with that run's size, so its
-packet length can be wrong. This is the one case in which a packet does not
-have its own sector's length.
+overruns. An overrun joins the newest entry if that entry is a run that holds
+fewer than 65,535 sectors. Otherwise it starts a new run entry. The four newest
+entries of a full queue are always runs, so an overrun is recorded whenever
+fewer than 4 x 65,535 overruns wait. A run can mix sector sizes, because the
+scheduler records the size of every read gate by its sequence number. Each
+packet of a run therefore has its own sector's length as long as fewer than 256
+sectors are outstanding, which is the range of the sequence number.
 
 Slots and the front end
 -----------------------
@@ -270,10 +270,14 @@ Datapath flush
 ``dp_flush`` ends every sector in flight. The packet that the release has
 accepted finishes as flushed in the release, and its store stays taken until
 ``rel_done``. Every other sector in the queue, runs included, becomes a
-zero-payload flushed packet and still waits for its ``fe_done_valid``. Slots,
+zero-payload flushed packet and still waits for its ``fe_done_valid``. A run
+keeps the number of its flushed sectors, and overruns that join it after the
+flush leave behind them as overrun packets. Slots,
 stores, the waiting sector, holds, cancels and ``slot_words`` are cleared, and
 any offer on ``job``, ``dec_start`` or ``rel`` is withdrawn without a
-handshake, so none completes in the flush cycle or the cycle after. A sector
+handshake, so none completes in the flush cycle or the cycle after. No
+``det_cancel`` is sent in those two cycles either, so every cancel pulse reaches
+the detector after the flush has cleared it and is answered. A sector
 whose read gate rises in the flush cycle is not flushed. A command in the flush
 cycle is answered with ``sch_cmd_ok`` low.
 
@@ -337,6 +341,15 @@ Cases settled in review
      - fixed
    * - The queue fills with no-sync sectors, and merged overruns lose their
        size
-     - Normal entries stop at 12 of 16, and a run only takes overruns of its
-       own size.
-     - fixed for up to four size changes while the queue is full, open beyond
+     - Normal entries stop at 12 of 16, and the size of every sector is kept
+       by sequence number.
+     - fixed
+   * - A flush of a full queue closes its runs, and the next read gate finds
+       no entry
+     - A run keeps a count of its flushed sectors and takes overruns after
+       the flush.
+     - fixed
+   * - A cancel chosen in the ``dp_flush`` cycle leaves in the cycle after,
+       and its late answer closes a newer cancel
+     - No cancel is issued in the ``dp_flush`` cycle.
+     - fixed
