@@ -323,9 +323,11 @@ against random neighbours that keep to the rules above with
      --top-module wp_sched_sim -Mdir build/formal/sim
    build/formal/sim/Vwp_sched_sim +verilator+rand+reset+2 +verilator+seed+1
 
-The bench runs 200,000 cycles and then drains the queue. It fails if any twin
-fires, if the packet count differs from the read-gate count, or if a cut, a
-hold, a retry, an overrun run, a flush or a good sector was never seen. Add
+The bench runs 200,000 cycles and then drains the queue. Firmware retries a
+held sector up to three times before it releases it. The bench fails if any
+twin fires, if the packet count differs from the read-gate count, or if a cut,
+a hold, a retry, a repeated retry, an overrun run, a flush or a good sector was
+never seen. Add
 ``-DWP_SIM_NS=4 -DWP_SIM_QW=4 -DWP_SIM_NST=6 -DWP_SIM_FQ_W=3 -DWP_SIM_RUN_W=16
 -DWP_SIM_STALL=4000`` to run it at the production size with long release
 stalls, which fill the queue.
@@ -346,17 +348,17 @@ stalls, which fill the queue.
      - 4,589
      - 4,589
      - 257
-     - 222
-     - 103
-     - 42
+     - 224
+     - 104 (31 repeated)
+     - 45
      - 49
      - pass
    * - production
      - 4,622
      - 4,622
      - 9
-     - 264
-     - 100
+     - 272
+     - 101 (26 repeated)
      - 148
      - 50
      - pass
@@ -365,7 +367,7 @@ stalls, which fill the queue.
 non-empty queue goes that many cycles without a packet being taken. It is off
 (zero) unless defined, because a bench that holds a sector for firmware can
 wait for as long as it likes. The reduced run above sets it to 200 cycles, and
-the longest wait seen was 167 cycles.
+the longest wait seen was 193 cycles.
 
 What the proofs leave out
 -------------------------

@@ -196,7 +196,8 @@ module wp_sched_sim;
   reg rel_open;
   integer rel_age;
   integer held_age;
-  reg retried;
+  integer retries;
+  integer n_repeat;
   integer wait_job;
   integer wait_dec;
   integer wait_rel;
@@ -293,7 +294,7 @@ module wp_sched_sim;
 
       // Firmware
       sch_cmd_valid = sch_held && (held_age >= ANSWER || chance(20));
-      sch_cmd_op = (!retried && chance(50)) ? `WP_SCMD_RETRY : `WP_SCMD_RELEASE;
+      sch_cmd_op = (retries < 3 && chance(50)) ? `WP_SCMD_RETRY : `WP_SCMD_RELEASE;
       if (!sch_held && chance(1)) begin
         sch_cmd_valid = 1'b1;
         sch_cmd_op    = `WP_SCMD_RELEASE;
@@ -350,8 +351,12 @@ module wp_sched_sim;
       wait_dec = (dec_start_valid && !dec_start_ready) ? wait_dec + 1 : 0;
       wait_rel = (rel_valid && !rel_ready) ? wait_rel + 1 : 0;
       held_age = (sch_held && !sch_cmd_valid) ? held_age + 1 : 0;
-      if (rel_take) retried = 1'b0;
-      else if (sch_held && sch_cmd_valid && sch_cmd_op == `WP_SCMD_RETRY) retried = 1'b1;
+      if (rel_take || dp_flush) begin
+        retries = 0;
+      end else if (sch_held && sch_cmd_valid && sch_cmd_op == `WP_SCMD_RETRY) begin
+        retries = retries + 1;
+        if (retries > 1) n_repeat = n_repeat + 1;
+      end
 
       // Count events
       if (rel_take) begin
@@ -417,7 +422,8 @@ module wp_sched_sim;
     rel_open = 1'b0;
     rel_age = 0;
     held_age = 0;
-    retried = 1'b0;
+    retries = 0;
+    n_repeat = 0;
     wait_job = 0;
     wait_dec = 0;
     wait_rel = 0;
@@ -466,13 +472,14 @@ module wp_sched_sim;
              n_good, n_failed);
     $display("wp_sched_sim: longest wait for a packet %0d cycles", max_wait);
     $display(
-        "wp_sched_sim: %0d cut, %0d held, %0d retried, %0d overrun events, %0d run joins, %0d flushes",
-        n_cuts, n_holds, n_retries, n_overruns, n_runs, n_flushes);
+        "wp_sched_sim: %0d cut, %0d held, %0d retried (%0d repeated), %0d overrun events, %0d run joins, %0d flushes",
+        n_cuts, n_holds, n_retries, n_repeat, n_overruns, n_runs, n_flushes);
     if (n_packets != n_gates) begin
       $display("wp_sched_sim: FAIL %0d gates but %0d packets", n_gates, n_packets);
       failures = failures + 1;
     end
-    if (n_cuts == 0 || n_holds == 0 || n_retries == 0 || n_overruns == 0 || n_runs == 0 ||
+    if (n_cuts == 0 || n_holds == 0 || n_retries == 0 || n_repeat == 0 || n_overruns == 0 ||
+        n_runs == 0 ||
         n_flushes == 0 || n_good == 0) begin
       $display("wp_sched_sim: FAIL an event class was never reached");
       failures = failures + 1;
