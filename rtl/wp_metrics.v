@@ -156,23 +156,45 @@ module wp_metrics (
     end
   end
 
-  // Stage 1: timing-detector terms against the previous gated sample
+  // Stage 1: register the equalized beat
+  reg                   in_gated_reg;
+  reg                   in_gate_reg;
+  reg [LANES*SMP_W-1:0] in_data_reg;
+  reg [LANES*SMP_W-1:0] in_ideal_reg;
+  reg [      LANES-1:0] in_erase_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_gated_reg <= 1'b0;
+      in_gate_reg  <= 1'b0;
+    end else begin
+      in_gated_reg <= eq_valid && eq_gate;
+      in_gate_reg  <= eq_gate;
+    end
+  end
+
+  always @(posedge clk) begin
+    in_data_reg  <= eq_data;
+    in_ideal_reg <= eq_ideal;
+    in_erase_reg <= eq_erase;
+  end
+
+  // Stage 2: timing-detector terms against the previous gated sample
   reg                     prev_valid_reg;
   reg  [       SMP_W-1:0] prev_data_reg;
   reg  [       SMP_W-1:0] prev_ideal_reg;
   reg                     prev_erase_reg;
   reg  [LANES*TERM_W-1:0] term_reg;
   reg                     term_valid_reg;
-  wire                    gated = eq_valid && eq_gate;
-  wire [ LANES*SMP_W-1:0] y_before = {eq_data[(LANES-1)*SMP_W-1:0], prev_data_reg};
-  wire [ LANES*SMP_W-1:0] z_before = {eq_ideal[(LANES-1)*SMP_W-1:0], prev_ideal_reg};
+  wire [ LANES*SMP_W-1:0] y_before = {in_data_reg[(LANES-1)*SMP_W-1:0], prev_data_reg};
+  wire [ LANES*SMP_W-1:0] z_before = {in_ideal_reg[(LANES-1)*SMP_W-1:0], prev_ideal_reg};
   wire [LANES*TERM_W-1:0] term_next;
 
   genvar j;
   generate
     for (j = 0; j < LANES; j = j + 1) begin : g_term
-      wire signed [ SMP_W-1:0] y_now = eq_data[j*SMP_W+:SMP_W];
-      wire signed [ SMP_W-1:0] z_now = eq_ideal[j*SMP_W+:SMP_W];
+      wire signed [ SMP_W-1:0] y_now = in_data_reg[j*SMP_W+:SMP_W];
+      wire signed [ SMP_W-1:0] z_now = in_ideal_reg[j*SMP_W+:SMP_W];
       wire signed [ SMP_W-1:0] y_last = y_before[j*SMP_W+:SMP_W];
       wire signed [ SMP_W-1:0] z_last = z_before[j*SMP_W+:SMP_W];
       wire signed [TERM_W-1:0] cross_a = y_now * z_last;
@@ -186,51 +208,50 @@ module wp_metrics (
       prev_valid_reg <= 1'b0;
       term_valid_reg <= 1'b0;
     end else begin
-      prev_valid_reg <= gated || (prev_valid_reg && eq_gate);
-      term_valid_reg <= gated && prev_valid_reg && !prev_erase_reg && eq_erase == {LANES{1'b0}};
+      prev_valid_reg <= in_gated_reg || (prev_valid_reg && in_gate_reg);
+      term_valid_reg <= in_gated_reg && prev_valid_reg && !prev_erase_reg &&
+          in_erase_reg == {LANES{1'b0}};
     end
   end
 
   always @(posedge clk) begin
-    if (gated) begin
-      prev_data_reg  <= eq_data[(LANES-1)*SMP_W+:SMP_W];
-      prev_ideal_reg <= eq_ideal[(LANES-1)*SMP_W+:SMP_W];
-      prev_erase_reg <= eq_erase[LANES-1];
+    if (in_gated_reg) begin
+      prev_data_reg  <= in_data_reg[(LANES-1)*SMP_W+:SMP_W];
+      prev_ideal_reg <= in_ideal_reg[(LANES-1)*SMP_W+:SMP_W];
+      prev_erase_reg <= in_erase_reg[LANES-1];
       term_reg       <= term_next;
     end
   end
 
-  // Stages 2 to 4: beat sum, its magnitude, alignment
+  // Stages 3 and 4: beat sum and its magnitude
   reg signed [TED_W-1:0] ted_reg;
-  reg                    ted_valid_reg;
-  reg        [TED_W-1:0] ted_abs_reg;
-  reg                    ted_abs_valid_reg;
-  reg        [TED_W-1:0] phase_beat_reg;
-  reg                    phase_beat_valid_reg;
+  reg ted_valid_reg;
+  reg [TED_W-1:0] phase_beat_reg;
+  reg phase_beat_valid_reg;
+  wire signed [TED_W-1:0] term_0 = {{(TED_W - TERM_W) {term_reg[TERM_W-1]}}, term_reg[0+:TERM_W]};
+  wire signed [TED_W-1:0] term_1 = {
+    {(TED_W - TERM_W) {term_reg[2*TERM_W-1]}}, term_reg[TERM_W+:TERM_W]
+  };
+  wire signed [TED_W-1:0] term_2 = {
+    {(TED_W - TERM_W) {term_reg[3*TERM_W-1]}}, term_reg[2*TERM_W+:TERM_W]
+  };
+  wire signed [TED_W-1:0] term_3 = {
+    {(TED_W - TERM_W) {term_reg[4*TERM_W-1]}}, term_reg[3*TERM_W+:TERM_W]
+  };
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ted_valid_reg        <= 1'b0;
-      ted_abs_valid_reg    <= 1'b0;
       phase_beat_valid_reg <= 1'b0;
       ted_reg              <= {TED_W{1'b0}};
-      ted_abs_reg          <= {TED_W{1'b0}};
       phase_beat_reg       <= {TED_W{1'b0}};
     end else begin
       ted_valid_reg <= term_valid_reg;
-      ted_abs_valid_reg <= ted_valid_reg;
-      phase_beat_valid_reg <= ted_abs_valid_reg;
-      ted_reg <= widen_term(
-          term_reg[0+:TERM_W]
-      ) + widen_term(
-          term_reg[TERM_W+:TERM_W]
-      ) + widen_term(
-          term_reg[2*TERM_W+:TERM_W]
-      ) + widen_term(
-          term_reg[3*TERM_W+:TERM_W]
-      );
-      ted_abs_reg <= ted_reg[TED_W-1] ? -ted_reg : ted_reg;
-      phase_beat_reg <= ted_abs_valid_reg ? ted_abs_reg : {TED_W{1'b0}};
+      phase_beat_valid_reg <= ted_valid_reg;
+      ted_reg <= (term_0 + term_1) + (term_2 + term_3);
+      if (!ted_valid_reg) phase_beat_reg <= {TED_W{1'b0}};
+      else if (ted_reg[TED_W-1]) phase_beat_reg <= -ted_reg;
+      else phase_beat_reg <= ted_reg;
     end
   end
 
@@ -476,14 +497,6 @@ module wp_metrics (
     begin
       product   = value * value;
       square_of = product[SQ_W-1:0];
-    end
-  endfunction
-
-  // Sign-extend one timing-detector term
-  function automatic signed [TED_W-1:0] widen_term;
-    input signed [TERM_W-1:0] value;
-    begin
-      widen_term = {{(TED_W - TERM_W) {value[TERM_W-1]}}, value};
     end
   endfunction
 
