@@ -215,6 +215,13 @@ no effect.
      - The held sector leaves with its decisions and status, and its slot is
        freed.
 
+A retried sector that ends not converged at the retry's global budget is held
+again if HOLD_EN is set at that moment, and raises HOLD again. You can then
+retry it with another retry set or release it. Because the format part and the
+table banks of a held sector stay bound to it, and stay marked in
+``bank_use``, a zone change to another sector size or another bank while a
+retry is pending does not reach the held sector.
+
 Later sectors keep running while a sector is held. They finish into the
 decision stores and wait there, so you should stop reading on the HOLD
 interrupt.
