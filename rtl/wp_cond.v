@@ -73,8 +73,6 @@ module wp_cond (
     end
   endgenerate
 
-  integer i;
-
   always @(posedge clk) begin
     if (!rst_n) begin
       b1_reg    <= {SMP_W * LANES{1'b0}};
@@ -94,13 +92,13 @@ module wp_cond (
   reg signed [      SUM_W-1:0] pair2_high_reg;
   reg                          gate2_reg;
   reg                          rise2_reg;
-  reg        [ SQ_W*LANES-1:0] sq2_next;
+  wire       [ SQ_W*LANES-1:0] sq2_next;
 
-  always @(*) begin
-    for (i = 0; i < LANES; i = i + 1) begin
-      sq2_next[i*SQ_W+:SQ_W] = square8(b1_reg[i*SMP_W+:SMP_W]);
+  generate
+    for (g = 0; g < LANES; g = g + 1) begin : g_square
+      assign sq2_next[g*SQ_W+:SQ_W] = square8(b1_reg[g*SMP_W+:SMP_W]);
     end
-  end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -173,12 +171,16 @@ module wp_cond (
   wire ta_hit = (ta_thr_used != {THR_W{1'b0}}) && ((sum3_reg > ta_limit) || (sum3_reg < -ta_limit));
   reg [EXT_W-1:0] ta_count_reg;
   reg [EXT_W-1:0] ta_count_next;
-  reg [LANES-1:0] flag_next;
+  wire [LANES-1:0] flag_next;
+
+  generate
+    for (g = 0; g < LANES; g = g + 1) begin : g_flag
+      localparam [EXT_W-1:0] LANE = g;
+      assign flag_next[g] = ta_hit || (ta_count_reg > LANE);
+    end
+  endgenerate
 
   always @(*) begin
-    for (i = 0; i < LANES; i = i + 1) begin
-      flag_next[i] = ta_hit || (ta_count_reg > i[EXT_W-1:0]);
-    end
     if (ta_hit) begin
       ta_count_next = ta_ext_used;
     end else if (ta_count_reg > LANES[EXT_W-1:0]) begin
