@@ -249,6 +249,9 @@ module tb_timing;
   int acq_len = 112;
   int sync_trials = SYNC_TRIALS;
   int show_mismatches = 0;
+  int trace_seed = -1;
+  int eq_mu = 2;
+  bit eq_freeze = 0;
   int target_taps[5];
   bit [63:0] eq_low;
   bit [15:0] eq_high;
@@ -305,7 +308,8 @@ module tb_timing;
     fe_cfg[`WP_F_ACQ_LEN_LSB+:8] = acq_len[7:0];
     fe_cfg[`WP_F_AGC_TGT_LSB+:7] = agc_target[6:0];
     fe_cfg[`WP_F_AGC_SHIFT_LSB+:4] = 4'd4;
-    fe_cfg[`WP_F_EQ_MU_LSB+:4] = 4'd2;
+    fe_cfg[`WP_F_EQ_MU_LSB+:4] = eq_mu[3:0];
+    fe_cfg[`WP_F_EQ_FREEZE_BIT] = eq_freeze;
     fe_cfg[`WP_F_EQ_TAPS_LSB+:64] = eq_low;
     fe_cfg[`WP_F_EQ_TAPS_LSB+64+:16] = eq_high;
     for (int i = 0; i < 5; i++) fe_cfg[`WP_F_TARGET_LSB+6*i+:6] = target_taps[i][5:0];
@@ -510,6 +514,9 @@ module tb_timing;
               default: t_samples = real'(u_interp.u_main.t3) / NCO_ONE;
             endcase
             bit_time = (4.0 * (cycle - NCO_OFFSET) + t_samples + phase) / period;
+            if (trace_seed == seed && bit_index % 4 == 0)
+              $display("tb_timing: trace bit %0d phase %0.3f adj %0d lock %0d", bit_index,
+                       bit_time - LEAD_BITS - GATE_BITS - bit_index, $signed(tl_adj), tl_lock);
             if (bit_index >= PRE_BITS - GATE_BITS && bit_index < PRE_BITS - GATE_BITS + MARK_BITS)
               sync_phase.push_back(bit_time);
             if (bit_index >= TRACK_FIRST && bit_index < code_first - LEAD_BITS + data_bits - 40) begin
@@ -664,6 +671,9 @@ module tb_timing;
     void'($value$plusargs("sync_trials=%d", sync_trials));
     void'($value$plusargs("acq_len=%d", acq_len));
     void'($value$plusargs("show=%d", show_mismatches));
+    void'($value$plusargs("trace=%d", trace_seed));
+    void'($value$plusargs("eq_mu=%d", eq_mu));
+    if ($test$plusargs("eq_freeze")) eq_freeze = 1;
 
     set_channel(0);
     test_bitexact("bitexact", 4);
