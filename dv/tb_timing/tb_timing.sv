@@ -56,7 +56,10 @@ module tb_timing;
   localparam int CODE_BITS = 384 * NB;
   localparam int LOCK_DATA_BITS = 900;
   localparam int TAIL_BITS = 120;
-  localparam int CYCLE_LIMIT = 4000;
+  localparam int CYCLE_LIMIT = 12000;
+  localparam int ERR_WINDOW = 4096;
+  localparam int ERR_WINDOWS = 10;
+  localparam int DRIFT_BITS = 36864;
   localparam int AMPLITUDE = 64;
   localparam int SYNC_TRIALS = 1000;
   localparam real SYNC_RATE_MIN = 0.99;
@@ -345,6 +348,8 @@ module tb_timing;
     real worst_track;
     int track_count;
     int zps_bit;
+    real err_sum[ERR_WINDOWS];
+    int err_count[ERR_WINDOWS];
   } trial_t;
 
   // Compare one output with the model
@@ -395,6 +400,8 @@ module tb_timing;
     real ref_phase;
     int agree = 0;
     int judged = 0;
+    int eq_position = 0;
+    bit eq_gate_seen = 0;
 
     result = '{default: 0, first_mismatch: ""};
     set_cfg(step);
@@ -548,6 +555,21 @@ module tb_timing;
         end
       end
       if (ip_zps_valid) result.zps_bit = int'(ip_zps_bit);
+
+      // Accumulate the equalizer error by position window
+      if (eq_gate && !eq_gate_seen) eq_position = 0;
+      eq_gate_seen = eq_gate;
+      if (eq_valid && eq_gate) begin
+        int window = eq_position / ERR_WINDOW;
+        if (window < ERR_WINDOWS && eq_position >= 2 * PRE_BITS) begin
+          for (int j = 0; j < 4; j++) begin
+            real e = real'($signed(eq_data[8*j+:8])) - real'($signed(eq_ideal[8*j+:8]));
+            result.err_sum[window] += e * e;
+          end
+          result.err_count[window] += 4;
+        end
+        eq_position += 4;
+      end
       if (fe_done_valid && !result.done) begin
         result.done     = 1;
         result.status   = int'(fe_done_status);
@@ -611,6 +633,40 @@ module tb_timing;
            SYNC_TOL_BITS,
            TRACK_TOL_BITS,
            why
+           ));
+  endtask
+
+  // Equalizer and timing loop together on one long noiseless sector with adaptation on
+  task automatic test_drift(input string name, input int step, input int mu);
+    trial_t r;
+    real first_rms;
+    real last_rms;
+    int last;
+    int saved_mu = eq_mu;
+    bit saved_freeze = eq_freeze;
+    string windows = "";
+    eq_mu = mu;
+    eq_freeze = $test$plusargs("drift_freeze");
+    run_trial(5000, step, 0.0, 0.3, NOISELESS, DRIFT_BITS, 0, r);
+    eq_mu = saved_mu;
+    eq_freeze = saved_freeze;
+    last = 0;
+    for (int w = 0; w < ERR_WINDOWS; w++) begin
+      if (r.err_count[w] > 0) begin
+        windows = {windows, $sformatf(" %0.2f", $sqrt(r.err_sum[w] / r.err_count[w]))};
+        last = w;
+      end
+    end
+    first_rms = (r.err_count[0] > 0) ? $sqrt(r.err_sum[0] / r.err_count[0]) : 0.0;
+    last_rms = (r.err_count[last] > 0) ? $sqrt(r.err_sum[last] / r.err_count[last]) : 0.0;
+    $display("tb_timing: %s EQ_MU %0d, error rms per %0d positions:%s, tracking error %0.3f bit",
+             name, mu, ERR_WINDOW, windows, r.worst_track);
+    report(name, !r.hung && last > 0 && last_rms <= 1.25 * first_rms + 0.25
+           && r.worst_track <= TRACK_TOL_BITS, $sformatf(
+           "error rms %0.2f in the first window and %0.2f in the last, tracking error %0.3f bit",
+           first_rms,
+           last_rms,
+           r.worst_track
            ));
   endtask
 
@@ -679,6 +735,7 @@ module tb_timing;
     test_bitexact("bitexact", 4);
     test_lock("lock_noiseless", NOISELESS, 24);
     test_lock("lock_noisy", snr_db, 24);
+    test_drift("lms_drift", 17873, 4);
     set_channel(1);
     test_bitexact("bitexact_eepr4", 4);
     test_sync("sync_2g2", 17873);
