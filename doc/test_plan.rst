@@ -146,7 +146,7 @@ runs mostly at 2.2 Gb/s on 512-byte sectors.
      - DR-4
      - all
    * - ``noisy_512``
-     - Ten 512-byte sectors back to back on the tanh channel at 21 dB with
+     - Six 512-byte sectors back to back on the tanh channel at 21 dB with
        10% DC offset and 15% jitter, TREADY high on 80% of cycles. Prints the
        global iterations of every sector and expects some sector to need more
        than one.
@@ -203,7 +203,7 @@ runs mostly at 2.2 Gb/s on 512-byte sectors.
      -
      - all
    * - ``overrun``
-     - TREADY held low for 40,000 cycles under 16 sectors. Overruns are
+     - TREADY held low for 30,000 cycles under 15 sectors. Overruns are
        recorded, every gate still gives one packet in order, OVERRUN is
        raised.
      - DR-2

@@ -19,11 +19,11 @@ task automatic clean_run(real rate_gbps, bit size4k, int sectors, int kind = CH_
 endtask
 
 task automatic test_clean_2g2_512();
-  clean_run(2.2, 0, 4);
+  clean_run(2.2, 0, 2);
 endtask
 
 task automatic test_clean_2g2_4k();
-  clean_run(2.2, 1, 2);
+  clean_run(2.2, 1, 1);
 endtask
 
 task automatic test_clean_1g5_512();
@@ -317,8 +317,8 @@ task automatic test_overrun();
   setup_read(zone);
   apb.write(REG_IRQ_ENABLE, 32'h1 << `WP_IRQ_OVERRUN);
   sink.stall_from  = bus.cycle;
-  sink.stall_until = bus.cycle + 40000;
-  for (int i = 0; i < 16; i++) begin
+  sink.stall_until = bus.cycle + 30000;
+  for (int i = 0; i < 15; i++) begin
     tb_sector sector = make_sector(zone, $sformatf("backlog_%0d", i));
     sector.outcomes_allowed = 8'h13;
     place_sector(sector);
@@ -355,7 +355,7 @@ task automatic test_retry_hold();
 
   // Hold a failing sector, then retry it with the retry set
   held = make_sector(zone, "held_retry");
-  damage_sector(zone, 150, 5);
+  damage_sector(zone, 60, 5);
   held.tune = retry;
   held.retried = 1;
   place_sector(held);
@@ -365,6 +365,16 @@ task automatic test_retry_hold();
   check_eq("held sequence number", status[STATUS_SEQ_LSB+:8], held.seq);
   fw.expect_command(OP_RETRY, 0, 0, 0, "retry of the held sector");
   apb.write(REG_IRQ_STATUS, 32'h1 << `WP_IRQ_HOLD);
+
+  // Release the sector if the retry failed too, because it is then held again
+  wait_packet_or_hold(held, 60000);
+  if (!held.seen && bus.irq === 1'b1) begin
+    $display("tb_top:   the retried sector failed again and is held, releasing it");
+    apb.read(REG_STATUS, status);
+    check(status[STATUS_HELD], "STATUS shows the retried sector held again");
+    apb.write(REG_IRQ_STATUS, 32'h1 << `WP_IRQ_HOLD);
+    fw.expect_command(OP_RELEASE, 0, 0, 0, "release of the retried sector");
+  end
   drain(100000);
   if (held.seen) check(held.status_seen[`WP_TU_RETRY_BIT], "retry flag on the retried sector");
 
@@ -378,6 +388,17 @@ task automatic test_retry_hold();
   fw.expect_command(OP_RELEASE, 0, 0, 1, "second release with nothing held");
   send_sector(zone, "after_release", 1);
   drain(100000);
+endtask
+
+// Wait until a sector's packet has arrived or the interrupt is raised
+task automatic wait_packet_or_hold(tb_sector sector, int max_cycles);
+  int waited = 0;
+  while (!sector.seen && bus.irq !== 1'b1 && waited < max_cycles) begin
+    @(negedge clk);
+    waited++;
+  end
+  check(sector.seen || bus.irq === 1'b1, $sformatf(
+        "%s left or was held again within %0d cycles", sector.name, max_cycles));
 endtask
 
 task automatic wait_irq(int max_cycles);

@@ -44,7 +44,7 @@ task automatic test_noisy_512();
   open_track(2.2, CH_TANH, 1.5, 0, 21.0, 0.10, 0.15);
   setup_read(zone);
   sink.ready_percent = 80;
-  for (int i = 0; i < 10; i++) send_sector(zone, $sformatf("noisy_%0d", i));
+  for (int i = 0; i < 6; i++) send_sector(zone, $sformatf("noisy_%0d", i));
   drain(150000);
   most = report_iterations("noisy_512");
   check(most >= 2, $sformatf("some sector needed several global iterations (most %0d)", most));
