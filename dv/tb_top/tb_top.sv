@@ -361,6 +361,7 @@ module tb_top;
   `include "tb_tests_apb.svh"
   `include "tb_tests_read.svh"
   `include "tb_tests_sched.svh"
+  `include "tb_tests_write.svh"
 
   // Run one test by name
   task automatic dispatch(string name, output bit known);
@@ -399,7 +400,7 @@ module tb_top;
       "long_clean_eepr4": test_long_clean_eepr4();
       "long_use_case_1": test_long_use_case_1();
       "long_sync_statistic": test_sync_statistic(1000);
-      default: known = 0;
+      default: dispatch_write(name, known);
     endcase
   endtask
 
@@ -488,6 +489,7 @@ module tb_top;
     };
     string item;
     int start = 0;
+    write_selection(ci_set, long_set);
     list.delete();
     for (int i = 0; i <= selection.len(); i++) begin
       if (i == selection.len() || selection[i] == ",") begin
