@@ -720,15 +720,18 @@ static void tl_step(fe_t *fe, long long v)
     fe->tl_locked = 0;
     fe->tl_beat = 0;
     memset(fe->adj_pend_valid, 0, sizeof(fe->adj_pend_valid));
+    memset(fe->freq_pend_valid, 0, sizeof(fe->freq_pend_valid));
     tl_post(fe->adj_pend, fe->adj_pend_valid, v + 1, 0);
   }
   fe->tl_gate_prev = in->gate;
 
-  /* Lock on the ZPS result */
+  /* Lock on the ZPS result, showing F on tl_adj from the next cycle */
   if (fe->zps_valid[slot(v)] && in->gate && !fe->tl_locked) {
     fe->tl_f = (long long)fe->zps_freq[slot(v)];
     fe->tl_b = fe->zps_bit_out[slot(v)];
+    fe->tl_r = 0;
     fe->tl_locked = 1;
+    tl_post(fe->adj_pend, fe->adj_pend_valid, v + 1, (int)sat(fe->tl_f, 24));
     tl_post(fe->freq_pend, fe->freq_pend_valid, v + 1, (int)sat(floor_shift(fe->tl_f, 5), 16));
   }
 

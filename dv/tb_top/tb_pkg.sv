@@ -1266,7 +1266,8 @@ package tb_pkg;
           cut ? glob : (tune.gbud == 0 ? 1 : tune.gbud),
           cut ? loc : -1
       );
-      check_replay(name, packet, result, cut, 1);
+      // Compare LLRs here only when the model ran on the samples the device saw
+      check_replay(name, packet, result, cut, bad == 0);
     endfunction
 
     // Compare a packet with the last replay

@@ -429,7 +429,7 @@ task automatic register_map_errors();
       16'h300,
       16'h30C,
       16'h334,
-      16'h440,
+      16'h480,
       16'h0800,
       16'h1C50,
       16'h1CFC,

@@ -301,3 +301,89 @@ task automatic test_overrun_sizes();
   check(overruns_small > 0 && overruns_large > 0,
         "overruns of both sector sizes recorded across the zone change");
 endtask
+
+// A held sector retried twice with growing retry sets, then released
+task automatic test_retry_repeat();
+  tb_zone zone = default_zone(2.2);
+  tb_zone first = default_zone(2.2);
+  tb_zone second = default_zone(2.2);
+  tb_sector held;
+  zone.gbud = 1;
+  zone.lbud = 2;
+  first.gbud = 1;
+  first.lbud = 4;
+  second.gbud = 2;
+  second.lbud = 6;
+  open_track(2.2);
+  setup_read(zone);
+  apb.write(REG_CTRL, 32'h1 << CTRL_HOLD_EN);
+  apb.write(REG_IRQ_ENABLE, 32'h1 << `WP_IRQ_HOLD);
+  held = make_sector(zone, "retried_twice");
+  damage_sector(zone, 1200, 91);
+  held.outcomes_allowed = 8'h02;
+  held.retried = 1;
+  held.tune = second;
+  place_sector(held);
+  expect_held(held, "retry_repeat");
+
+  // Each failed retry holds the sector again
+  fw.program_retry(first);
+  fw.expect_command(OP_RETRY, 0, 0, 0, "first RETRY");
+  expect_held(held, "retry_repeat after the first retry");
+  fw.program_retry(second);
+  fw.expect_command(OP_RETRY, 0, 0, 0, "second RETRY");
+  expect_held(held, "retry_repeat after the second retry");
+  fw.expect_command(OP_RELEASE, 0, 0, 0, "RELEASE after the second retry");
+  drain(60000);
+  fw.expect_command(OP_RELEASE, 0, 0, 1, "RELEASE with nothing held");
+  if (held.seen) begin
+    check_eq("G of the last retry alone", held.status_seen[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W],
+             second.gbud);
+    check_eq("L of the last retry alone", held.status_seen[`WP_TU_LOC_LSB+:`WP_TU_LOC_W],
+             second.lbud);
+  end
+endtask
+
+// RETRY and RELEASE with nothing held, after reset and around a flush
+task automatic test_retry_pslverr();
+  tb_zone zone = default_zone(2.2);
+  tb_sector held;
+  logic [31:0] data;
+  bit error;
+  bit done;
+  zone.gbud = 1;
+  zone.lbud = 2;
+  open_track(2.2);
+  setup_read(zone);
+  fw.expect_command(OP_RETRY, 0, 0, 1, "RETRY with nothing held");
+  fw.expect_command(OP_RELEASE, 0, 0, 1, "RELEASE with nothing held");
+
+  // Command in the first cycle after a reset
+  @(negedge clk);
+  bus.rst_n <= 1'b0;
+  repeat (8) @(negedge clk);
+  formatter.reset();
+  scoreboard.reset();
+  reset_cycle = bus.cycle + 1;
+  bus.rst_n <= 1'b1;
+  apb.access(1'b1, REG_CMD, fw.cmd_word(OP_RETRY), data, error, done, 1);
+  check(done && error, "RETRY in the first cycle after reset ends with PSLVERR");
+  fw.expect_command(OP_RELEASE, 0, 0, 1, "RELEASE just after reset");
+
+  // Flush a held sector, then retry it
+  open_track(2.2);
+  fw.program_and_commit(zone);
+  apb.write(REG_CTRL, 32'h1 << CTRL_HOLD_EN);
+  apb.write(REG_IRQ_ENABLE, 32'h1 << `WP_IRQ_HOLD);
+  held = make_sector(zone, "held_then_flushed");
+  damage_sector(zone, 1200, 101);
+  held.outcomes_allowed = 8'h20;
+  place_sector(held);
+  expect_held(held, "retry_pslverr");
+  apb.write(REG_CTRL, (32'h1 << CTRL_HOLD_EN) | (32'h1 << CTRL_FLUSH));
+  fw.expect_command(OP_RETRY, 0, 0, 1, "RETRY just after the flush of the held sector");
+  drain(40000);
+  fw.expect_command(OP_RETRY, 0, 0, 1, "RETRY after the held sector left flushed");
+  send_sector(zone, "after_flush", 1);
+  drain(40000);
+endtask

@@ -394,6 +394,8 @@ module tb_top;
       "mtr_invalid": test_mtr_invalid();
       "recovery_traffic": test_recovery_traffic();
       "overrun_sizes": test_overrun_sizes();
+      "retry_repeat": test_retry_repeat();
+      "retry_pslverr": test_retry_pslverr();
       "sync_statistic": test_sync_statistic(40);
       "long_clean_0g9_4k": test_long_clean_0g9_4k();
       "long_clean_1g5_4k": test_long_clean_1g5_4k();
@@ -478,7 +480,9 @@ module tb_top;
         "hold_cut",
         "mtr_invalid",
         "recovery_traffic",
-        "overrun_sizes"
+        "overrun_sizes",
+        "retry_repeat",
+        "retry_pslverr"
     };
     string long_set[$] = '{
         "long_clean_0g9_4k",
