@@ -81,6 +81,10 @@ Every packet is checked for the following.
   outcome, the invalid-codeword flag and every data beat must match.
 * Every first-pass LLR of the sector was written to the buffer and matches the
   model.
+* If the framer's beats differ from the model's, the model also replays the
+  sector on the samples the device delivered. Data, counts and first-pass LLRs
+  must match that replay too, which tells a back-end fault from a front-end
+  one. The LLRs are then compared with that replay only.
 * In the clean tests the data must also equal the user data that was written.
 
 Tests
@@ -236,6 +240,20 @@ runs mostly at 2.2 Gb/s on 512-byte sectors.
    * - ``hold_cut``
      - A held sector with hard sectors streaming behind it. The held sector is
        never cut, and cuts act under buffer pressure.
+     - DR-2
+     - all
+   * - ``retry_repeat``
+     - A held sector is retried with one retry set, fails and is held again,
+       and is retried with a larger set. After RELEASE it leaves with RETRY
+       and the G and L of the last retry alone, and RELEASE with nothing held
+       is refused.
+     -
+     - all
+   * - ``retry_pslverr``
+     - RETRY and RELEASE with nothing held, RETRY in the first cycle after a
+       reset, and RETRY after a flush has discarded the held sector all end
+       with PSLVERR. The flushed sector leaves as flushed and a later sector
+       decodes.
      - DR-2
      - all
    * - ``mtr_invalid``
