@@ -942,10 +942,10 @@ task automatic dispatch_write(string name, output bit known);
   endcase
 endtask
 
-// Write-path tests of the CI and long selections
-function automatic void write_selection(ref string ci_set[$], ref string long_set[$]);
-  ci_set.push_back("write_encode_512");
-  ci_set.push_back("write_gate_pull");
+// Write-path tests of the default and long selections
+function automatic void write_selection(ref string all_set[$], ref string long_set[$]);
+  all_set.push_back("write_encode_512");
+  all_set.push_back("write_gate_pull");
   long_set.push_back("write_readback_4k");
   long_set.push_back("write_readback_512");
   long_set.push_back("write_eepr4_0g9");
