@@ -204,6 +204,8 @@
 // Write path
 `define WP_WBUFS 2
 `define WP_WBUF_W 1
+`define WP_WSEQ_W 3
+`define WP_WSEQS 8
 `define WP_BEATS_4K 512
 `define WP_BEATS_512 64
 `define WP_BEAT_CNT_W 10

@@ -29,17 +29,17 @@ module wp_wenc (
     output wire [       `WP_Z-1:0] enc_buf_rdata,
     output wire                    out_start,
     output wire [ `WP_WBIND_W-1:0] out_bind,
-    output wire [             1:0] out_seq,
+    output wire [ `WP_WSEQ_W-1:0] out_seq,
     input  wire                    out_busy,
     input  wire                    out_release,
     input  wire                    out_rd_en,
     input  wire [   `WP_BLK_W-1:0] out_rd_addr,
     output wire [       `WP_Z-1:0] out_rd_data,
-    output wire [             3:0] killed,
-    output wire [             1:0] next_seq,
+    output wire [ `WP_WSEQS-1:0] killed,
+    output wire [ `WP_WSEQ_W-1:0] next_seq,
     input  wire                    drain_valid,
-    input  wire [             1:0] drain_seq,
-    input  wire [             1:0] phy_seq,
+    input  wire [ `WP_WSEQ_W-1:0] drain_seq,
+    input  wire [ `WP_WSEQ_W-1:0] phy_seq,
     input  wire [            15:0] wdone,
     output wire [            31:0] wr_status,
     output wire [             5:0] write_bank_use,
@@ -60,13 +60,13 @@ module wp_wenc (
 
   // Sector sequence and buffer ownership
   reg  [       3*BUFS-1:0] buf_state_reg;
-  reg  [       2*BUFS-1:0] buf_seq_reg;
+  reg  [`WP_WSEQ_W*BUFS-1:0] buf_seq_reg;
   reg  [`WP_WBIND_W*BUFS-1:0] buf_bind_reg;
-  reg  [              1:0] next_seq_reg;
-  reg  [              1:0] fill_seq_reg;
-  reg  [              1:0] enc_seq_reg;
-  reg  [              1:0] out_seq_reg;
-  reg  [              3:0] killed_reg;
+  reg  [`WP_WSEQ_W-1:0] next_seq_reg;
+  reg  [`WP_WSEQ_W-1:0] fill_seq_reg;
+  reg  [`WP_WSEQ_W-1:0] enc_seq_reg;
+  reg  [`WP_WSEQ_W-1:0] out_seq_reg;
+  reg  [`WP_WSEQS-1:0] killed_reg;
   reg                      enc_running_reg;
   reg                      out_buf_reg;
 
@@ -115,10 +115,10 @@ module wp_wenc (
   wire       enc_exists = enc_seq_reg != next_seq_reg;
   wire       out_exists = out_seq_reg != next_seq_reg;
   wire       enc_go = enc_exists && !killed_reg[enc_seq_reg] && !enc_running_reg && !enc_busy &&
-      buf_state_reg[3*(enc_buf)+:3] == BUF_ENCQ && buf_seq_reg[2*(enc_buf)+:2] == enc_seq_reg;
+      buf_state_reg[3*(enc_buf)+:3] == BUF_ENCQ && buf_seq_reg[`WP_WSEQ_W*enc_buf+:`WP_WSEQ_W] == enc_seq_reg;
   wire       enc_skip = enc_exists && killed_reg[enc_seq_reg];
   wire       out_go = out_exists && !killed_reg[out_seq_reg] && !out_busy &&
-      buf_state_reg[3*(out_buf)+:3] == BUF_READY && buf_seq_reg[2*(out_buf)+:2] == out_seq_reg;
+      buf_state_reg[3*(out_buf)+:3] == BUF_READY && buf_seq_reg[`WP_WSEQ_W*out_buf+:`WP_WSEQ_W] == out_seq_reg;
   wire       out_skip = out_exists && killed_reg[out_seq_reg];
   wire       out_free = out_release && buf_state_reg[3*(out_buf)+:3] == BUF_OUT &&
       !killed_reg[out_seq_reg];
@@ -129,20 +129,20 @@ module wp_wenc (
     if (!rst_n) begin
       for (b = 0; b < BUFS; b = b + 1) begin
         buf_state_reg[3*b+:3] <= BUF_FREE;
-        buf_seq_reg[2*b+:2]   <= 2'd0;
+        buf_seq_reg[`WP_WSEQ_W*b+:`WP_WSEQ_W] <= {`WP_WSEQ_W{1'b0}};
         buf_bind_reg[`WP_WBIND_W*b+:`WP_WBIND_W]  <= {`WP_WBIND_W{1'b0}};
       end
-      next_seq_reg    <= 2'd0;
-      fill_seq_reg    <= 2'd0;
-      enc_seq_reg     <= 2'd0;
-      out_seq_reg     <= 2'd0;
-      killed_reg      <= 4'd0;
+      next_seq_reg    <= {`WP_WSEQ_W{1'b0}};
+      fill_seq_reg    <= {`WP_WSEQ_W{1'b0}};
+      enc_seq_reg     <= {`WP_WSEQ_W{1'b0}};
+      out_seq_reg     <= {`WP_WSEQ_W{1'b0}};
+      killed_reg      <= {`WP_WSEQS{1'b0}};
       enc_running_reg <= 1'b0;
       out_buf_reg     <= 1'b0;
     end else begin
       // Drained sectors free their buffers
       for (b = 0; b < BUFS; b = b + 1) begin
-        if (buf_state_reg[3*b+:3] != BUF_FREE && killed_reg[buf_seq_reg[2*b+:2]]) begin
+        if (buf_state_reg[3*b+:3] != BUF_FREE && killed_reg[buf_seq_reg[`WP_WSEQ_W*b+:`WP_WSEQ_W]]) begin
           buf_state_reg[3*b+:3] <= BUF_FREE;
         end
       end
@@ -180,7 +180,7 @@ module wp_wenc (
 
       // Kills from the PHY port and the flush, a new sector is never killed
       if (dp_flush) begin
-        killed_reg      <= 4'hF;
+        killed_reg      <= {`WP_WSEQS{1'b1}};
         enc_seq_reg     <= next_seq_reg;
         out_seq_reg     <= next_seq_reg;
         enc_running_reg <= 1'b0;
@@ -191,7 +191,7 @@ module wp_wenc (
       // First beat of a sector takes the next buffer
       if (alloc) begin
         buf_state_reg[3*(next_buf)+:3] <= BUF_FILL;
-        buf_seq_reg[2*(next_buf)+:2]   <= next_seq_reg;
+        buf_seq_reg[`WP_WSEQ_W*next_buf+:`WP_WSEQ_W]   <= next_seq_reg;
         buf_bind_reg[`WP_WBIND_W*(next_buf)+:`WP_WBIND_W]  <= write_bind;
         killed_reg[next_seq_reg]       <= 1'b0;
         fill_seq_reg                   <= next_seq_reg;

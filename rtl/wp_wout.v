@@ -11,18 +11,18 @@ module wp_wout (
     output wire [`WP_GROUP_PCOMP_W-1:0] wphy_precomp,
     input  wire                         out_start,
     input  wire [      `WP_WBIND_W-1:0] out_bind,
-    input  wire [                  1:0] out_seq,
+    input  wire [  `WP_WSEQ_W-1:0] out_seq,
     output wire                         out_busy,
     output wire                         out_release,
     output wire                         out_rd_en,
     output wire [        `WP_BLK_W-1:0] out_rd_addr,
     input  wire [            `WP_Z-1:0] out_rd_data,
-    input  wire [                  3:0] killed,
-    input  wire [                  1:0] next_seq,
+    input  wire [  `WP_WSEQS-1:0] killed,
+    input  wire [  `WP_WSEQ_W-1:0] next_seq,
     input  wire                         dp_flush,
     output wire                         drain_valid,
-    output wire [                  1:0] drain_seq,
-    output wire [                  1:0] phy_seq,
+    output wire [  `WP_WSEQ_W-1:0] drain_seq,
+    output wire [  `WP_WSEQ_W-1:0] phy_seq,
     output wire [                 15:0] wdone,
     output wire                         fault_early,
     output wire                         fault_underrun,
@@ -32,7 +32,7 @@ module wp_wout (
   wire                         grp_valid;
   wire [      `WP_GROUP_W-1:0] grp_nrz;
   wire [`WP_GROUP_PCOMP_W-1:0] grp_pcomp;
-  wire [                  1:0] grp_tag;
+  wire [`WP_WSEQ_W-1:0] grp_tag;
   wire                         grp_first;
   wire                         grp_last;
   wire [                  5:0] fifo_count;

@@ -6,10 +6,10 @@ module wp_wout_emit (
     input  wire                        rst_n,
     input  wire                        out_start,
     input  wire [     `WP_WBIND_W-1:0] out_bind,
-    input  wire [                 1:0] out_seq,
+    input  wire [  `WP_WSEQ_W-1:0] out_seq,
     output wire                        out_busy,
     output wire                        out_release,
-    input  wire [                 3:0] killed,
+    input  wire [  `WP_WSEQS-1:0] killed,
     output wire                        rd_en,
     output wire [       `WP_BLK_W-1:0] rd_addr,
     input  wire [           `WP_Z-1:0] rd_data,
@@ -17,7 +17,7 @@ module wp_wout_emit (
     output wire                        grp_valid,
     output wire [      `WP_GROUP_W-1:0] grp_nrz,
     output wire [`WP_GROUP_PCOMP_W-1:0] grp_pcomp,
-    output wire [                 1:0] grp_tag,
+    output wire [  `WP_WSEQ_W-1:0] grp_tag,
     output wire                        grp_first,
     output wire                        grp_last
 );
@@ -41,7 +41,7 @@ module wp_wout_emit (
 
   // Sector settings
   reg  [                  2:0] state_reg;
-  reg  [                  1:0] tag_reg;
+  reg  [`WP_WSEQ_W-1:0] tag_reg;
   reg  [         `WP_NB_W-1:0] nb_reg;
   reg  [         `WP_NB_W-1:0] nsys_reg;
   reg  [         `WP_MB_W-1:0] mb_reg;
@@ -100,7 +100,7 @@ module wp_wout_emit (
   reg  [                  3:0] g1_nrz_reg;
   reg                          g1_first_reg;
   reg                          g1_last_reg;
-  reg  [                  1:0] g1_tag_reg;
+  reg  [`WP_WSEQ_W-1:0] g1_tag_reg;
   reg  [`WP_PCOMP_TABLE_W-1:0] g1_table_reg;
   reg                          pend_valid_reg;
 
@@ -162,7 +162,7 @@ module wp_wout_emit (
   reg  [                  3:0] pend_nrz_reg;
   reg                          pend_first_reg;
   reg                          pend_last_reg;
-  reg  [                  1:0] pend_tag_reg;
+  reg  [`WP_WSEQ_W-1:0] pend_tag_reg;
   reg  [                  1:0] pend_hist_reg;
   reg  [`WP_PCOMP_TABLE_W-1:0] pend_table_reg;
 
@@ -187,7 +187,7 @@ module wp_wout_emit (
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg         <= ST_IDLE;
-      tag_reg           <= 2'd0;
+      tag_reg           <= {`WP_WSEQ_W{1'b0}};
       nb_reg            <= {`WP_NB_W{1'b0}};
       nsys_reg          <= {`WP_NB_W{1'b0}};
       mb_reg            <= {`WP_MB_W{1'b0}};
@@ -224,13 +224,13 @@ module wp_wout_emit (
       g1_nrz_reg        <= 4'd0;
       g1_first_reg      <= 1'b0;
       g1_last_reg       <= 1'b0;
-      g1_tag_reg        <= 2'd0;
+      g1_tag_reg        <= {`WP_WSEQ_W{1'b0}};
       g1_table_reg      <= {`WP_PCOMP_TABLE_W{1'b0}};
       pend_valid_reg    <= 1'b0;
       pend_nrz_reg      <= 4'd0;
       pend_first_reg    <= 1'b0;
       pend_last_reg     <= 1'b0;
-      pend_tag_reg      <= 2'd0;
+      pend_tag_reg      <= {`WP_WSEQ_W{1'b0}};
       pend_hist_reg     <= 2'd0;
       pend_table_reg    <= {`WP_PCOMP_TABLE_W{1'b0}};
     end else begin

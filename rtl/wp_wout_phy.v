@@ -12,16 +12,16 @@ module wp_wout_phy (
     input  wire                         grp_valid,
     input  wire [      `WP_GROUP_W-1:0] grp_nrz,
     input  wire [`WP_GROUP_PCOMP_W-1:0] grp_pcomp,
-    input  wire [                  1:0] grp_tag,
+    input  wire [  `WP_WSEQ_W-1:0] grp_tag,
     input  wire                         grp_first,
     input  wire                         grp_last,
     output wire [                  5:0] fifo_count,
-    input  wire [                  3:0] killed,
-    input  wire [                  1:0] next_seq,
+    input  wire [  `WP_WSEQS-1:0] killed,
+    input  wire [  `WP_WSEQ_W-1:0] next_seq,
     input  wire                         dp_flush,
     output wire                         drain_valid,
-    output wire [                  1:0] drain_seq,
-    output wire [                  1:0] phy_seq,
+    output wire [  `WP_WSEQ_W-1:0] drain_seq,
+    output wire [  `WP_WSEQ_W-1:0] phy_seq,
     output wire [                 15:0] wdone,
     output wire                         fault_early,
     output wire                         fault_underrun,
@@ -30,13 +30,13 @@ module wp_wout_phy (
 
   localparam integer DEPTH = 32;
   localparam integer PTR_W = 5;
-  localparam integer ENTRY_W = `WP_GROUP_W + `WP_GROUP_PCOMP_W + 4;
+  localparam integer ENTRY_W = `WP_GROUP_W + `WP_GROUP_PCOMP_W + `WP_WSEQ_W + 2;
   localparam [5:0] PREFILL = 6'd16;
 
   // Entry fields
   localparam integer E_PCOMP_LSB = `WP_GROUP_W;
   localparam integer E_TAG_LSB = E_PCOMP_LSB + `WP_GROUP_PCOMP_W;
-  localparam integer E_FIRST_BIT = E_TAG_LSB + 2;
+  localparam integer E_FIRST_BIT = E_TAG_LSB + `WP_WSEQ_W;
   localparam integer E_LAST_BIT = E_FIRST_BIT + 1;
 
   // Port states
@@ -51,7 +51,7 @@ module wp_wout_phy (
   reg  [        5:0] count_reg;
 
   wire [ENTRY_W-1:0] head = mem[rd_ptr_reg];
-  wire [        1:0] head_tag = head[E_TAG_LSB+:2];
+  wire [`WP_WSEQ_W-1:0] head_tag = head[E_TAG_LSB+:`WP_WSEQ_W];
   wire               head_first = head[E_FIRST_BIT];
   wire               head_last = head[E_LAST_BIT];
   wire               head_killed = count_reg != 6'd0 && killed[head_tag];
@@ -59,14 +59,14 @@ module wp_wout_phy (
 
   // Port state
   reg  [        1:0] state_reg;
-  reg  [        1:0] phy_seq_reg;
+  reg  [`WP_WSEQ_W-1:0] phy_seq_reg;
   reg                wgate_reg;
   reg  [       15:0] wdone_reg;
   reg                early_reg;
   reg                underrun_reg;
   reg                drop_reg;
   reg                drain_valid_reg;
-  reg  [        1:0] drain_seq_reg;
+  reg  [`WP_WSEQ_W-1:0] drain_seq_reg;
 
   wire               gate_edge = wgate && !wgate_reg;
   wire               head_ours = count_reg != 6'd0 && head_tag == phy_seq_reg && !killed[head_tag];
@@ -102,14 +102,14 @@ module wp_wout_phy (
       rd_ptr_reg      <= {PTR_W{1'b0}};
       count_reg       <= 6'd0;
       state_reg       <= ST_IDLE;
-      phy_seq_reg     <= 2'd0;
+      phy_seq_reg     <= {`WP_WSEQ_W{1'b0}};
       wgate_reg       <= 1'b0;
       wdone_reg       <= 16'd0;
       early_reg       <= 1'b0;
       underrun_reg    <= 1'b0;
       drop_reg        <= 1'b0;
       drain_valid_reg <= 1'b0;
-      drain_seq_reg   <= 2'd0;
+      drain_seq_reg   <= {`WP_WSEQ_W{1'b0}};
     end else begin
       wgate_reg       <= wgate;
       early_reg       <= early_now;

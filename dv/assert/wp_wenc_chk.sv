@@ -1,0 +1,75 @@
+// Write encoder checker
+`include "wp_defs.vh"
+
+module wp_wenc_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       s_axis_tvalid,
+    input logic       s_axis_tready,
+    input logic       dp_flush,
+    input logic       alloc,
+    input logic       alloc_ok,
+    input logic       in_wr_en,
+    input logic [5:0] buf_state_reg,
+    input logic [`WP_WSEQ_W-1:0] next_seq_reg,
+    input logic       enc_start,
+    input logic       enc_busy,
+    input logic       enc_done,
+    input logic       out_start,
+    input logic       out_busy,
+    input logic [`WP_WSEQ_W-1:0] phy_seq
+);
+
+  localparam logic [2:0] BUF_FILL = 3'd1;
+  localparam logic [2:0] BUF_ENC = 3'd3;
+  localparam logic [2:0] BUF_OUT = 3'd5;
+
+  wire [2:0] state0 = buf_state_reg[2:0];
+  wire [2:0] state1 = buf_state_reg[5:3];
+
+  // No transfer during reset
+  a_tready_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
+
+  // A sector starts only in a free buffer
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> alloc_ok);
+
+  // Each stage holds at most one buffer
+  a_one_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) !(state0 == BUF_FILL && state1 == BUF_FILL));
+
+  a_one_enc :
+  assert property (@(posedge clk) disable iff (!rst_n) !(state0 == BUF_ENC && state1 == BUF_ENC));
+
+  a_one_out :
+  assert property (@(posedge clk) disable iff (!rst_n) !(state0 == BUF_OUT && state1 == BUF_OUT));
+
+  // Intake writes only into the buffer being filled
+  a_fill_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_wr_en |-> state0 == BUF_FILL || state1 == BUF_FILL);
+
+  // Stages start only when idle
+  a_enc_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) enc_start |-> !enc_busy);
+
+  a_out_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) out_start |-> !out_busy);
+
+  // A new sector owns a filling buffer from the next cycle
+  a_alloc_fill :
+  assert property (@(posedge clk) disable iff (!rst_n || dp_flush)
+      alloc |=> state0 == BUF_FILL || state1 == BUF_FILL);
+
+  // Sectors in flight never exceed what the sequence numbers can tell apart
+  wire [`WP_WSEQ_W-1:0] phy_lag = next_seq_reg - phy_seq;
+
+  a_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) phy_lag <= `WP_WSEQ_W'(`WP_WSEQS - 2));
+
+  wire unused_chk = s_axis_tvalid ^ enc_done;
+
+endmodule
+
+bind wp_wenc wp_wenc_chk u_wp_wenc_chk (.*);
