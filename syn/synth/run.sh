@@ -45,7 +45,7 @@ unit_revision() {
   files=$(sed -n 's/^  *\([A-Za-z0-9_]*\).*/rtl\/\1.v/p' "$1/modules.txt" 2>/dev/null | sort -u |
     while read -r file; do [ -f "$ROOT/$file" ] && echo "$file"; done)
   [ -n "$files" ] || { echo unknown; return; }
-  files="$files rtl/wp_defs.vh rtl/wp_top.f"
+  files="$files rtl/wp_defs.vh"
   rev=$(cd "$ROOT" && git log -1 --format=%h -- $files 2>/dev/null)
   if [ -n "$(cd "$ROOT" && git status --porcelain -- $files 2>/dev/null)" ]; then
     rev="$rev+"
@@ -80,7 +80,11 @@ for unit in $UNITS; do
     (ulimit -v "$MEM_LIMIT_KB" && timeout "$UNIT_TIMEOUT" yosys -q -l "$out/yosys.log" -c "$SCRIPTS/synth.tcl") \
       >"$out/yosys.out" 2>&1
     rc=$?
-    if [ $rc -ne 0 ] || [ ! -s "$out/$unit.v" ]; then
+    product=$out/$unit.v
+    if [ -n "${SYNTH_HIER:-}" ]; then
+      product=$out/coarse_stat.txt
+    fi
+    if [ $rc -ne 0 ] || [ ! -s "$product" ]; then
       echo "synth: $unit FAILED in synthesis (exit $rc, see $out/yosys.log)"
       echo "$unit synth_failed $(($(date +%s) - start))" >"$out/result.txt"
       failed=1
@@ -90,8 +94,9 @@ for unit in $UNITS; do
   fi
 
   if [ -n "${SYNTH_HIER:-}" ]; then
-    echo "synth: $unit cells by module ($out/stat.txt)"
-    awk '/=== design hierarchy ===/ {show = 1} show' "$out/stat.txt"
+    echo "synth: $unit word-level cells by module in $out/coarse_stat.txt"
+    awk '/^=== / {print} /[0-9] +(cells|\$[a-z_]+)$/ && $NF ~ /cells|mul|add|sub|alu|macc|dff|mux/ {print}' \
+      "$out/coarse_stat.txt"
     continue
   fi
 

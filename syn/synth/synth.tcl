@@ -68,9 +68,10 @@ foreach path [split [string trim $memories] "\n"] {
 }
 close $large_memories
 
-# Count word-level cells per module for the breakdown
+# Stop at word-level cells per module for the breakdown
 if {$flatten_args eq {}} {
   tee -q -o $out/coarse_stat.txt stat -width
+  return
 }
 
 synth -top $top {*}$flatten_args -run fine:
