@@ -199,6 +199,51 @@
 `define WP_IRQ_FLUSH 7
 
 // Metrics read port
-`define WP_MET_ADDR_W 4
+`define WP_MET_ADDR_W 5
+
+// Write path
+`define WP_WBUFS 2
+`define WP_WBUF_W 1
+`define WP_BEATS_4K 512
+`define WP_BEATS_512 64
+`define WP_BEAT_CNT_W 10
+`define WP_PCOMP_W 3
+`define WP_PCOMP_CODES 16
+`define WP_PCOMP_TABLE_W 48
+`define WP_GROUP_W 4
+`define WP_GROUP_PCOMP_W 12
+`define WP_POST_LEN 16
+`define WP_EDGE_PARAM_ADDR 10'h3FF
+`define WP_PARAM_PSHIFT_LSB 0
+`define WP_PARAM_PROW_LSB 16
+`define WP_PROW_W 3
+
+// Write binding record
+`define WP_W_SIZE4K_BIT 0
+`define WP_W_NB_LSB 1
+`define WP_W_MB_LSB 8
+`define WP_W_PPER_LSB 12
+`define WP_W_EBANK_BIT 19
+`define WP_W_BC_EN_BIT 20
+`define WP_W_BC_BANK_BIT 21
+`define WP_W_BC_M_LSB 22
+`define WP_W_BC_N_LSB 26
+`define WP_W_SCR_EN_BIT 30
+`define WP_W_PRE_EN_BIT 31
+`define WP_W_SCR_SEED_LSB 32
+`define WP_W_PRE_LEN_LSB 48
+`define WP_W_SYNC_PRI_LSB 56
+`define WP_W_SYNC_BAK_LSB 72
+`define WP_W_BAK_OFF_LSB 88
+`define WP_W_PCOMP_LSB 96
+`define WP_WBIND_W 144
+
+// Write faults, WFAULT bit numbers
+`define WP_WFAULT_W 5
+`define WP_WFAULT_EARLY 0
+`define WP_WFAULT_UNDERRUN 1
+`define WP_WFAULT_DROP 2
+`define WP_WFAULT_SHORT 3
+`define WP_WFAULT_LONG 4
 
 `endif
