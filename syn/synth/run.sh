@@ -9,7 +9,7 @@ LIB_DIR=${FLOW_HOME:?set FLOW_HOME to the OpenROAD flow directory}/platforms/asa
 UNIT_TIMEOUT=${UNIT_TIMEOUT:-3600}
 MEM_LIMIT_KB=${MEM_LIMIT_KB:-12000000}
 ALL_UNITS="wp_ctrl wp_metrics wp_cond wp_interp wp_agc wp_timing_loop wp_eq wp_frame wp_sched wp_sbuf
-  wp_sova wp_det wp_ldpc_dec wp_release"
+  wp_sova wp_det wp_ldpc_dec wp_release wp_wenc wp_ldpc_enc wp_wout"
 UNITS=${*:-$ALL_UNITS}
 
 mkdir -p "$OUT_BASE/lib"

@@ -17,6 +17,9 @@ foreach lib $macro_libs {
 
 # Elaborate the unit with macros mapped
 set slang_args [list -D WP_ASAP7_MACROS -I $root/rtl --top $top --ignore-assertions]
+if {[info exists ::env(WP_KEEP_HIERARCHY)] && $::env(WP_KEEP_HIERARCHY) ne ""} {
+  lappend slang_args --best-effort-hierarchy
+}
 foreach module $black_boxes {
   lappend slang_args --blackboxed-module $module
 }
