@@ -40,8 +40,12 @@ module wp_ctrl (
     output wire [    `WP_TSEL_W-1:0] tbl_open_sel,
     output wire                      tbl_open_bank,
     input  wire                      tbl_dup_err,
+    output wire                      met_snap,
     output wire [`WP_MET_ADDR_W-1:0] met_rd_addr,
-    input  wire [              31:0] met_rd_data
+    input  wire [              31:0] met_rd_data,
+    output wire [   `WP_WBIND_W-1:0] write_bind,
+    input  wire [              31:0] wr_status,
+    input  wire [  `WP_WFAULT_W-1:0] wr_fault_set
 );
 
   localparam integer ZONE_WORDS = 28;
@@ -57,6 +61,10 @@ module wp_ctrl (
   localparam [3:0] REG_IRQ_STATUS = 4'd4;
   localparam [3:0] REG_IRQ_ENABLE = 4'd5;
 
+  // Write-path global registers
+  localparam [3:0] REG_WSTATUS = 4'd6;
+  localparam [3:0] REG_WFAULT = 4'd7;
+
   // CTRL bits
   localparam integer CTRL_HOLD_EN = 0;
   localparam integer CTRL_FLUSH = 1;
@@ -69,10 +77,14 @@ module wp_ctrl (
   localparam [3:0] OP_RELEASE = 4'd5;
 
   // Zone words present in a set
-  localparam [31:0] ZONE_WORD_MAP = 32'h0F3F_1FFF;
+  localparam [31:0] ZONE_WORD_MAP = 32'h0FFF_1FFF;
   localparam [31:0] RETRY_WORD_MAP = 32'h0000_1FF0;
 
   localparam integer BRANCH_POSITIONS = `WP_BT_POS;
+
+  // Metrics control word and its snapshot bit
+  localparam [4:0] MET_CTRL_WORD = 5'd31;
+  localparam integer MET_CTRL_SNAP = 0;
 
   // PPROT carries no meaning for this block
   /* verilator lint_off UNUSEDSIGNAL */
@@ -90,11 +102,12 @@ module wp_ctrl (
   // Decode address regions
   wire aligned = addr[1:0] == 2'b00;
   wire strobe_ok = s_apb_pstrb == 4'hF;
-  wire in_global = addr[15:5] == 11'd0 && addr[4:2] <= 3'd5;
+  wire in_global = addr[15:5] == 11'd0;
   wire in_shadow = addr[15:7] == 9'h002 && ZONE_WORD_MAP[zone_word];
   wire in_active = addr[15:7] == 9'h004 && ZONE_WORD_MAP[zone_word];
   wire in_retry = addr[15:7] == 9'h006 && RETRY_WORD_MAP[zone_word];
-  wire in_metrics = addr[15:6] == 10'h010;
+  wire in_metrics = addr[15:7] == 9'h008;
+  wire in_met_ctrl = in_metrics && addr[6:2] == MET_CTRL_WORD;
   wire in_edge = addr[15:11] == 5'b00010;
   wire in_codebook = addr[15:10] == 6'b000110;
   wire in_branch = addr[15:7] == 9'h038 && addr[6:2] < BRANCH_POSITIONS[4:0];
@@ -103,8 +116,9 @@ module wp_ctrl (
   wire mapped = aligned && (in_global || in_shadow || in_active || in_retry || in_metrics ||
       in_window);
   wire [3:0] global_reg = {1'b0, addr[4:2]};
-  wire global_read_only = global_reg == REG_ID || global_reg == REG_STATUS;
-  wire read_only = (in_global && global_read_only) || in_active || in_metrics;
+  wire global_read_only = global_reg == REG_ID || global_reg == REG_STATUS ||
+      global_reg == REG_WSTATUS;
+  wire read_only = (in_global && global_read_only) || in_active || (in_metrics && !in_met_ctrl);
 
   // Faults that do not depend on state
   wire access_fault = !mapped || (write && (read_only || !strobe_ok));
@@ -175,7 +189,8 @@ module wp_ctrl (
       .armed_uses  (armed_uses),
       .fe_cfg      (fe_cfg),
       .zone_bind   (zone_bind),
-      .retry_tune  (retry_tune)
+      .retry_tune  (retry_tune),
+      .write_bind  (write_bind)
   );
 
   // Table banks
@@ -223,6 +238,7 @@ module wp_ctrl (
   reg [`WP_IRQ_W-1:0] irq_status_reg;
   reg [`WP_IRQ_W-1:0] irq_enable_reg;
   reg irq_reg;
+  reg met_snap_reg;
 
   wire global_write = do_write && in_global && !cmd_fault;
   wire ctrl_write = global_write && global_reg == REG_CTRL;
@@ -231,7 +247,7 @@ module wp_ctrl (
 
   // Collect interrupt causes
   wire [`WP_IRQ_W-1:0] irq_set = sch_events | ({{(`WP_IRQ_W-1){1'b0}}, table_error_event} <<
-      `WP_IRQ_TBLERR);
+      `WP_IRQ_TBLERR) | ({{(`WP_IRQ_W-1){1'b0}}, |wr_fault_set} << `WP_IRQ_WFAULT);
   wire [`WP_IRQ_W-1:0] irq_clear_mask = irq_clear ? wdata[`WP_IRQ_W-1:0] : {`WP_IRQ_W{1'b0}};
 
   always @(posedge clk) begin
@@ -241,8 +257,10 @@ module wp_ctrl (
       irq_status_reg <= {`WP_IRQ_W{1'b0}};
       irq_enable_reg <= {`WP_IRQ_W{1'b0}};
       irq_reg        <= 1'b0;
+      met_snap_reg   <= 1'b0;
     end else begin
       flush_reg <= ctrl_write && wdata[CTRL_FLUSH];
+      met_snap_reg <= do_write && in_met_ctrl && wdata[MET_CTRL_SNAP];
       if (ctrl_write) begin
         hold_en_reg <= wdata[CTRL_HOLD_EN];
       end
@@ -253,6 +271,20 @@ module wp_ctrl (
       // Set wins over a clear in the same cycle
       irq_status_reg <= (irq_status_reg & ~irq_clear_mask) | irq_set;
       irq_reg        <= |(irq_status_reg & irq_enable_reg);
+    end
+  end
+
+  // Write fault bits, set wins over a clear
+  reg  [`WP_WFAULT_W-1:0] wfault_reg;
+  wire                    wfault_clear = global_write && global_reg == REG_WFAULT;
+  wire [`WP_WFAULT_W-1:0] wfault_clear_mask =
+      wfault_clear ? wdata[`WP_WFAULT_W-1:0] : {`WP_WFAULT_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wfault_reg <= {`WP_WFAULT_W{1'b0}};
+    end else begin
+      wfault_reg <= (wfault_reg & ~wfault_clear_mask) | wr_fault_set;
     end
   end
 
@@ -271,6 +303,8 @@ module wp_ctrl (
         end
         REG_IRQ_STATUS: read_value = {{(32 - `WP_IRQ_W) {1'b0}}, irq_status_reg};
         REG_IRQ_ENABLE: read_value = {{(32 - `WP_IRQ_W) {1'b0}}, irq_enable_reg};
+        REG_WSTATUS:    read_value = wr_status;
+        REG_WFAULT:     read_value = {{(32 - `WP_WFAULT_W) {1'b0}}, wfault_reg};
         default:        read_value = 32'd0;
       endcase
     end else if (in_shadow) begin
@@ -337,11 +371,12 @@ module wp_ctrl (
   assign s_apb_pready  = !rst_n || (access && ready_int);
   assign s_apb_pslverr = !rst_n || (access && ready_int && answer_error);
   assign s_apb_prdata  = metrics_sel_reg ? met_rd_data : rdata_reg;
-  assign met_rd_addr   = addr[5:2];
+  assign met_rd_addr   = addr[6:2];
 
   assign irq           = irq_reg && rst_n;
   assign hold_en       = hold_en_reg;
   assign dp_flush      = flush_reg;
+  assign met_snap      = met_snap_reg;
   assign sch_cmd_valid = cmd_valid_reg;
   assign sch_cmd_op    = cmd_op_reg;
 

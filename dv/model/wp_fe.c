@@ -108,7 +108,7 @@ typedef struct {
   int fr_gate_prev, fr_active, fr_ended;
   long long fr_pos;
   int fr_run, fr_qual;
-  long long fr_q, fr_start;
+  long long fr_q, fr_start, fr_k;
   int fr_found, fr_backup, fr_mism, fr_ta, fr_beat;
   unsigned int fr_dec;
   int fr_y[HIST], fr_e[HIST];
@@ -720,15 +720,18 @@ static void tl_step(fe_t *fe, long long v)
     fe->tl_locked = 0;
     fe->tl_beat = 0;
     memset(fe->adj_pend_valid, 0, sizeof(fe->adj_pend_valid));
+    memset(fe->freq_pend_valid, 0, sizeof(fe->freq_pend_valid));
     tl_post(fe->adj_pend, fe->adj_pend_valid, v + 1, 0);
   }
   fe->tl_gate_prev = in->gate;
 
-  /* Lock on the ZPS result */
+  /* Lock on the ZPS result, showing F on tl_adj from the next cycle */
   if (fe->zps_valid[slot(v)] && in->gate && !fe->tl_locked) {
     fe->tl_f = (long long)fe->zps_freq[slot(v)];
     fe->tl_b = fe->zps_bit_out[slot(v)];
+    fe->tl_r = 0;
     fe->tl_locked = 1;
+    tl_post(fe->adj_pend, fe->adj_pend_valid, v + 1, (int)sat(fe->tl_f, 24));
     tl_post(fe->freq_pend, fe->freq_pend_valid, v + 1, (int)sat(floor_shift(fe->tl_f, 5), 16));
   }
 
@@ -787,6 +790,7 @@ static void frame_done(fe_t *fe, long long cycle, int status)
   out[WP_FO_DONE_BACKUP] = status == WP_FE_OK || status == WP_FE_TRUNC ? fe->fr_backup : 0;
   out[WP_FO_DONE_TA] = fe->fr_ta;
   out[WP_FO_SYNC_ERR] = fe->fr_found ? fe->fr_mism : 0;
+  out[WP_FO_SYNC_K] = fe->fr_found ? (int)fe->fr_k : -1;
   fe->fr_ended = 1;
 }
 
@@ -912,11 +916,13 @@ static void frame_step(fe_t *fe, long long v)
         fe->fr_found = 1;
         fe->fr_mism = mismatches(decisions, set[WP_FC_SYNC_PRI]);
         fe->fr_start = p + bak_off + 1;
+        fe->fr_k = k;
       } else if (k >= bak_off + 1 && k <= bak_off + win && mark_hits(fe, 1, p)) {
         fe->fr_found = 1;
         fe->fr_backup = 1;
         fe->fr_mism = mismatches(decisions, set[WP_FC_SYNC_BAK]);
         fe->fr_start = p + 1;
+        fe->fr_k = k;
       } else if (k >= limit) {
         frame_done(fe, v + FRAME_DELAY, WP_FE_NOSYNC);
       }
