@@ -415,7 +415,7 @@ The bench results below were measured with ``make bench-tb_sova`` (seed 1).
      - pass
    * - ``pass_4k``
      - A 96-block pass of 72 windows with an always-ready buffer
-     - 5,964 cycles against the budget of about 5,700
+     - 5,958 cycles against the budget of about 5,700
 
 The 4 KiB pass takes about 5% more than the dispatch budget, because the last
 window of each round of eight waits for the seam state of the first window of
