@@ -64,6 +64,11 @@ foreach path [split [string trim $memories] "\n"] {
   set width [rtlil::get_param -uint $module $instance WIDTH]
   set size [rtlil::get_param -uint $module $instance SIZE]
   set bits [expr {$width * $size}]
+  # A table without a write port is a constant table and maps to logic
+  if {[rtlil::get_param -uint $module $instance WR_PORTS] == 0} {
+    puts "synth: table $path is $size x $width ($bits bits), mapped to logic"
+    continue
+  }
   puts "synth: memory $path is $size x $width ($bits bits)"
   if {$bits > $max_memory_bits} {
     puts $large_memories "$path $size x $width ($bits bits)"
