@@ -152,77 +152,77 @@ branch.
      - 127
      - ``s_apb_penable`` to ``s_apb_pready``, 5 cells
    * - ``wp_metrics``
-     - b90d186
-     - 3,830
-     - 560
-     - 436.8
+     - 89fbaf9
+     - 10,827
+     - 1,512
+     - 151.9
      - 0.0
-     - 52
-     - 108
-     - ``det_lowrel_inc[0]`` to ``lowrel_reg[28]``, 15 cells
+     - 81
+     - 128
+     - ``met_snap`` to ``u_fails.live_reg[20]``, 23 cells
    * - ``wp_cond``
-     - see note
-     - 4,028
-     - 526
-     - 302.0
+     - 89fbaf9
+     - 4,077
+     - 530
+     - 233.8
      - 0.0
-     - 11
-     - 108
-     - ``fe_cfg[0]`` to ``dc_offset[0]``, 19 cells
+     - 39
+     - 112
+     - ``fe_cfg[0]`` to ``dc_shift_reg[2]``, 20 cells
    * - ``wp_interp``
-     - see note
-     - 39,392
-     - 5,597
-     - 151.1
+     - 89fbaf9
+     - 39,608
+     - 5,619
+     - 237.2
      - 0.0
-     - 123
-     - 328
-     - ``fe_cfg[24]`` to ``adj_reg[3]``, 24 cells
+     - 350
+     - 330
+     - ``fe_cfg[25]`` to ``adj_reg[1]``, 23 cells
    * - ``wp_agc``
-     - see note
+     - 89fbaf9
      - 6,403
      - 837
      - 182.8
      - 0.0
-     - 16
-     - 113
+     - 55
+     - 114
      - ``ip_data[28]`` to ``g_gain[3].product[18]``, 21 cells
    * - ``wp_timing_loop``
-     - see note
-     - 5,686
-     - 739
-     - 323.3
+     - 89fbaf9
+     - 5,624
+     - 730
+     - 285.1
      - 0.0
-     - 14
-     - 111
-     - ``eq_data[18]`` to ``g_ted[3].late[15]``, 18 cells
+     - 43
+     - 115
+     - ``eq_data[10]`` to ``g_ted[2].late[12]``, 19 cells
    * - ``wp_eq``
-     - see note
-     - 161,994
-     - 21,537
-     - 328.1
+     - 89fbaf9
+     - 162,213
+     - 21,507
+     - 267.9
      - 0.0
-     - 452
-     - 1240
-     - ``u_fdts.bits[2]`` to ``target_delay_reg[6][4]``, 29 cells
+     - 1227
+     - 1253
+     - ``u_fdts.bits[1]`` to ``target_delay_reg[6][2]``, 29 cells
    * - ``wp_frame``
-     - see note
+     - 89fbaf9
      - 107,347
      - 13,717
      - 230.7
      - 0.0
-     - 373
-     - 587
+     - 708
+     - 584
      - ``fe_cfg[251]`` to ``lead_index_reg[6]``, 20 cells
    * - ``wp_sched``
-     - see note
-     - 25,755
-     - 3,701
-     - 235.3
+     - 89fbaf9
+     - 30,218
+     - 4,230
+     - 291.5
      - 0.0
-     - 76
-     - 178
-     - ``dec_iter_cycles[0]`` to ``res_lbud_reg[1]``, 21 cells
+     - 233
+     - 190
+     - ``dec_iter_cycles[0]`` to ``u_reserve.lbud_reg[0]``, 19 cells
    * - ``wp_sbuf``
      - b90d186
      - 291,807
@@ -249,17 +249,16 @@ branch.
      - 0.0
      - 2357
      - 2068
-     - ``s_bind[255]`` to ``emit_from_reg[14]``, 19 cells. Fails the
-       memory rule (see below).
+     - ``s_bind[255]`` to ``emit_from_reg[14]``, 19 cells. Fails the memory rule (see below).
    * - ``wp_ldpc_dec``
-     -
-     - not measured
-     -
-     -
-     -
-     -
-     -
-     - See below.
+     - 7611062
+     - 473,696
+     - 110,431
+     - -4,071.8
+     - -1,063,959
+     - 2625
+     - 2932
+     - ``u_read.sweep_reg[1]`` to ``u_read.layer_valid_reg``, 6 cells. Fails the memory rule (see below).
    * - ``wp_release``
      - 7611062
      - 27,516
@@ -270,14 +269,14 @@ branch.
      - 501
      - ``tbl_wr_data[0]`` to ``tbl_dup_err``, 15 cells
    * - ``wp_wenc``
-     - 7611062
-     - 10,652
-     - 6,533
-     - 557.5
+     - 89fbaf9
+     - 10,864
+     - 6,557
+     - 509.7
      - 0.0
-     - 85
+     - 102
      - 142
-     - ``dp_flush`` to ``enc_abort``, 3 cells
+     - ``dp_flush`` to ``enc_abort``, 4 cells
    * - ``wp_ldpc_enc``
      - 7611062
      - 21,248
@@ -286,24 +285,22 @@ branch.
      - 0.0
      - 94
      - 156
-     - ``enc_abort`` to ``buf_en``
+     - ``enc_abort`` to ``buf_en``, 4 cells
    * - ``wp_wout``
-     - 7611062
-     - 11,425
-     - 1,520
-     - 312.7
+     - 89fbaf9
+     - 11,501
+     - 1,543
+     - 318.8
      - 0.0
-     - 69
-     - 126
-     - ``killed[3]`` to ``wphy_precomp[10]``, 9 cells
+     - 72
+     - 127
+     - ``killed[3]`` to ``wphy_precomp[0]``, 9 cells
 
-The rows marked "see note" come from an earlier run of the same flow,
-recorded with the revision at c541d15, and were not run again on the revision
-above. ``wp_cond``, ``wp_agc`` and ``wp_frame`` have not changed since then
-except for shared definitions. ``wp_interp``, ``wp_timing_loop``, ``wp_eq``
-(its tentative detector) and ``wp_sched`` have changed since, so their rows
-describe the earlier RTL. The ``wp_metrics`` row was measured on b90d186,
-before the metrics unit was extended, so it also describes earlier RTL.
+The revisions differ because the units were run as their sources landed.
+``wp_sbuf``, ``wp_det`` and ``wp_sova`` were run before later changes to the
+shared definitions, and ``wp_ctrl``, ``wp_release``, ``wp_ldpc_enc`` and
+``wp_ldpc_dec`` before the last change to the write path, which does not touch
+their own files.
 
 Area is the cell area from Yosys, with flops mapped to ``DFFHQx4_ASAP7_75t_R``
 and macros at their Liberty area. A register name in the worst path column is
@@ -320,6 +317,9 @@ line and marked ``PATH``.
      - Macros
    * - ``wp_sbuf``
      - 280 ``fakeram7_128x64``, 160 ``fakeram7_64x256``
+   * - ``wp_ldpc_dec``
+     - 86 ``fakeregfile_128x64``, 61 ``fakeregfile_64x64``, 134
+       ``fakeregfile_32x46``
    * - ``wp_release``
      - 16 ``fakeregfile_128x64``
    * - ``wp_wenc``
@@ -331,7 +331,8 @@ Core cell count
 ---------------
 
 The core is the sum of its units, with ``wp_det`` counted once for the array
-logic and ``wp_sova`` counted eight times.
+logic and ``wp_sova`` counted eight times. Every figure is from the results
+table above (``make synth``), so the total mixes the revisions given there.
 
 .. list-table:: Cells of the core (make synth)
    :header-rows: 1
@@ -342,50 +343,56 @@ logic and ``wp_sova`` counted eight times.
      - Share
    * - Eight detector engines (8 x 226,857)
      - 1,814,856
-     - 70.3%
+     - 59.2%
+   * - ``wp_ldpc_dec``
+     - 473,696
+     - 15.4%
    * - ``wp_sbuf``
      - 291,807
-     - 11.3%
+     - 9.5%
    * - ``wp_eq``
-     - 161,994
-     - 6.3%
+     - 162,213
+     - 5.3%
    * - ``wp_frame``
      - 107,347
-     - 4.2%
+     - 3.5%
    * - ``wp_interp``
-     - 39,392
-     - 1.5%
+     - 39,608
+     - 1.3%
    * - ``wp_det`` array logic
      - 37,361
-     - 1.4%
+     - 1.2%
+   * - ``wp_sched``
+     - 30,218
+     - 1.0%
    * - ``wp_release``
      - 27,516
-     - 1.1%
-   * - ``wp_sched``
-     - 25,755
-     - 1.0%
+     - 0.9%
    * - ``wp_ldpc_enc``
      - 21,248
-     - 0.8%
+     - 0.7%
    * - ``wp_ctrl``
      - 11,591
      - 0.4%
    * - ``wp_wout``
-     - 11,425
+     - 11,501
      - 0.4%
    * - ``wp_wenc``
-     - 10,652
+     - 10,864
      - 0.4%
-   * - ``wp_agc``, ``wp_timing_loop``, ``wp_cond``, ``wp_metrics``
-     - 19,947
-     - 0.8%
-   * - Total without ``wp_ldpc_dec``
-     - 2,580,891
+   * - ``wp_metrics``
+     - 10,827
+     - 0.4%
+   * - ``wp_agc``, ``wp_timing_loop``, ``wp_cond``
+     - 16,104
+     - 0.5%
+   * - Total
+     - 3,066,757
      - 100%
 
-``wp_ldpc_dec`` is missing from the total (see below), so the total is a lower
-bound. The figures mix the revisions of the results table, and the rows marked
-there "see note" describe earlier RTL.
+The eight detector engines are about three fifths of the core. Each engine
+holds 22,725 flops, most of them in the path memory and its reliabilities,
+and the branch-metric and ACS arithmetic of a 16-state trellis.
 
 Equalizer and framing size
 --------------------------
@@ -437,16 +444,17 @@ unit, because logic on the boundary merges in the flat run.
      - Codeword delivery.
 
 Synthesized on their own, the tentative detector and its thresholds come to
-158,000 cells, against 162,000 for the whole equalizer in its last flat run,
-so the FIR, LMS and tone test are a small part of the unit. They have not been
-measured on their own. The detector must be large. A decision needs the four decisions before it, and
-with one beat per cycle the newest of them are formed only two stages later
-than the thresholds are compared. Every lane therefore evaluates all 16
+158,094 cells, against 162,213 for the whole equalizer, so the FIR, LMS and
+tone test are a small part of the unit. They have not been measured on their
+own.
+
+The detector must be large. A decision needs the four decisions before it,
+and with one beat per cycle the newest of them are formed only two stages
+later than the thresholds are compared. Every lane therefore evaluates all 16
 feedback patterns with four hypotheses each, which is 256 pattern and
 hypothesis pairs per beat, each needing two subtractions, a pair test and a
-sum. Savings that keep the decisions bit-exact have been sent to the
-equalizer design. They are to test signs with comparators instead of full
-differences, to narrow the 21-bit metrics to 19 bits (which the tap and
+sum. Savings that keep the decisions bit-exact are still possible. They are
+to test signs with comparators instead of full differences, to narrow the 21-bit metrics to 19 bits (which the tap and
 sample ranges allow), to keep only the four distinct pair thresholds, and to
 drop the reset from the per-sector constants. Together they are expected to
 save 30,000 to 40,000 cells, not to change the order of the unit.
@@ -455,9 +463,9 @@ In the framer the two mark correlators take about 83,000 cells and their
 references about 21,000. Each correlator multiplies 64 samples by the
 reference every cycle. The square term of the score is the same for both
 marks and can be formed once per lane, the products can be factored through
-the five target taps, and the reference squares change only at the gate edge.
-These changes have also been sent to the framing design. Neither unit has
-been changed yet, and the results table gives their last measured size.
+the five target taps, and the reference squares change only at the gate edge,
+so one multiplier could form them in turn. Neither unit has been changed for
+these savings yet.
 
 Failing paths
 -------------
@@ -495,10 +503,26 @@ slack at the slow corner and the logic on the path.
        grants, and the grant leaves as the engine ready in the same cycle.
        The register-to-register form ends at a macro address pin and fails by
        217.2 ps. Two gates that drive 21 macro enable pins and 15 macro
-       address pins take 1,030 ps of it, because ABC sizes gates without the
-       macro pin loads. 128 of the 200 worst endpoints fail. Registering each
-       bank's macro controls, and taking the ready from flops only, is
-       expected to remove both paths.
+       address pins take 1,030 ps of it. 128 of the 200 worst endpoints fail.
+       Registering each bank's macro controls, and taking the ready from
+       flops only, is expected to remove both paths.
+   * - ``wp_ldpc_dec``
+     - ``u_read.sweep_reg[1]``
+     - ``u_read.layer_valid_reg``
+     - -4,071.8
+     - Six cells, but one AND3 drives the read enables of 136 message-memory
+       macros and takes 4,325 ps. 180 of the 200 worst endpoints are macro
+       pins, and every one of the 200 fails. The worst input path
+       (``dld_rsp_valid`` to an APP macro read enable) fails by 825.8 ps for
+       the same reason. Driving each group of macro enables from its own
+       register copy is expected to remove these paths.
+
+ABC sizes gates without the load of the macro pins, because a macro is a black
+box to it, so a net into many macro pins gets a small driver and no buffer
+tree. The ``wp_sbuf`` and ``wp_ldpc_dec`` figures therefore overstate these
+paths, and buffering at placement will recover part of them. The logic that
+remains is listed above, and these units count as failing until a placed run
+shows otherwise.
 
 .. list-table:: Arrays over 4,096 bits outside the RAM wrappers (make synth)
    :header-rows: 1
@@ -519,15 +543,18 @@ slack at the slow corner and the logic on the path.
      - 6 x 2,695 bits
      - The output queue of the final pass, read asynchronously at its head.
 
+Constant tables without a write port are not counted as memories, because
+they map to logic. ``wp_interp`` holds eight such tables of 64 x 66 bits (its
+polyphase coefficients). The OpenROAD flow may count them against its own
+memory limit, which has to be checked when the design is placed.
+
 What was not done
 -----------------
 
-* ``wp_ldpc_dec`` has not been measured. Its coarse synthesis took about
-  19 minutes on the shared machine before the memory check, and the full run
-  was not finished for this revision.
-* ``wp_interp``, ``wp_timing_loop``, ``wp_eq``, ``wp_frame``, ``wp_sched``,
-  ``wp_metrics``, ``wp_cond`` and ``wp_agc`` were not run again on the
-  revision of the other units. Their rows are from earlier runs, as noted.
+* The units were not all run on one revision, as the results table shows.
+  The final-pass queue of ``wp_ldpc_dec`` was rewritten as flop rows (eb1d72a)
+  after its run and has not been synthesized since, so its entry in the
+  memory table describes the earlier source.
 * The top level is not synthesized as a whole, because it needs more than
   13 GB flattened.
 * Only the slow corner is timed. Hold, the fast corner, wire parasitics and
