@@ -175,8 +175,8 @@ branch.
      - 5,619
      - 237.2
      - 0.0
-     - 350
-     - 330
+     - 300
+     - 327
      - ``fe_cfg[25]`` to ``adj_reg[1]``, 23 cells
    * - ``wp_agc``
      - 89fbaf9
