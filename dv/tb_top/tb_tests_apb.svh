@@ -416,13 +416,11 @@ task automatic register_map_errors();
       REG_EDGE_PARAM
   };
   logic [15:0] unmapped[$] = '{
-      16'h018,
+      16'h020,
       16'h0FC,
       16'h134,
       16'h138,
       16'h13C,
-      16'h158,
-      16'h15C,
       16'h170,
       16'h1FC,
       16'h270,
