@@ -236,10 +236,10 @@ module wp_eq (
   wire [                31:0] coef_s2;
   wire [PATTERNS*HYPS*KW-1:0] km;
   wire [PATTERNS*HYPS*KW-1:0] kp;
-  wire [     PATTERNS*KW-1:0] cm01;
-  wire [     PATTERNS*KW-1:0] cp01;
-  wire [     PATTERNS*KW-1:0] cm23;
-  wire [     PATTERNS*KW-1:0] cp23;
+  wire [             4*KW-1:0] cm01;
+  wire [             4*KW-1:0] cp01;
+  wire [             4*KW-1:0] cm23;
+  wire [             4*KW-1:0] cp23;
   wire                        dec_valid;
   wire [      `WP_BEAT_W-1:0] dec_data;
   wire [      `WP_BEAT_W-1:0] dec_ideal;
@@ -251,7 +251,6 @@ module wp_eq (
       .KW      (KW)
   ) u_const (
       .clk    (clk),
-      .rst_n  (rst_n),
       .target (target_reg),
       .coef_s0(coef_s0),
       .coef_s1(coef_s1),

@@ -7,17 +7,16 @@ module wp_eq_const #(
     parameter integer KW       = 18
 ) (
     input  wire                        clk,
-    input  wire                        rst_n,
     input  wire [    `WP_TARGET_W-1:0] target,
     output wire [                 7:0] coef_s0,
     output wire [                15:0] coef_s1,
     output wire [                31:0] coef_s2,
     output wire [PATTERNS*HYPS*KW-1:0] km,
     output wire [PATTERNS*HYPS*KW-1:0] kp,
-    output wire [     PATTERNS*KW-1:0] cm01,
-    output wire [     PATTERNS*KW-1:0] cp01,
-    output wire [     PATTERNS*KW-1:0] cm23,
-    output wire [     PATTERNS*KW-1:0] cp23
+    output wire [         4*KW-1:0] cm01,
+    output wire [         4*KW-1:0] cp01,
+    output wire [         4*KW-1:0] cm23,
+    output wire [         4*KW-1:0] cp23
 );
 
   localparam integer GW = `WP_TAP_W;
@@ -36,6 +35,8 @@ module wp_eq_const #(
   endgenerate
 
   // Stage 1: sample weights of the hypotheses with b0 = +1
+  // These registers carry no reset. They are recomputed from the target in every cycle
+  // and settle within five cycles, long before a beat can reach the detector after reset.
   reg signed [SW-1:0] s0_reg;
   reg signed [SW-1:0] s1_reg[0:1];
   reg signed [SW-1:0] s2_reg[0:HYPS-1];
@@ -44,21 +45,14 @@ module wp_eq_const #(
   always @(posedge clk) begin : p_loop_1
     integer q;
 
-    if (!rst_n) begin
-      s0_reg <= {SW{1'b0}};
-      for (q = 0; q < 2; q = q + 1) s1_reg[q] <= {SW{1'b0}};
-      for (q = 0; q < HYPS; q = q + 1) s2_reg[q] <= {SW{1'b0}};
-      for (q = 0; q < 5; q = q + 1) g_reg[q] <= {SW{1'b0}};
-    end else begin
-      s0_reg <= g[0];
-      for (q = 0; q < 2; q = q + 1) begin
-        s1_reg[q] <= (q != 0) ? g[1] + g[0] : g[1] - g[0];
-      end
-      for (q = 0; q < HYPS; q = q + 1) begin
-        s2_reg[q] <= g[2] + (((q & 2) != 0) ? g[1] : -g[1]) + (((q & 1) != 0) ? g[0] : -g[0]);
-      end
-      for (q = 0; q < 5; q = q + 1) g_reg[q] <= g[q];
+    s0_reg <= g[0];
+    for (q = 0; q < 2; q = q + 1) begin
+      s1_reg[q] <= (q != 0) ? g[1] + g[0] : g[1] - g[0];
     end
+    for (q = 0; q < HYPS; q = q + 1) begin
+      s2_reg[q] <= g[2] + (((q & 2) != 0) ? g[1] : -g[1]) + (((q & 1) != 0) ? g[0] : -g[0]);
+    end
+    for (q = 0; q < 5; q = q + 1) g_reg[q] <= g[q];
   end
 
   // Delay weights to meet their beat
@@ -70,21 +64,12 @@ module wp_eq_const #(
   reg [31:0] s2_out_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      s0_delay_reg <= 8'd0;
-      s1_delay_reg <= 16'd0;
-      s2_delay_reg <= 32'd0;
-      s0_out_reg   <= 8'd0;
-      s1_out_reg   <= 16'd0;
-      s2_out_reg   <= 32'd0;
-    end else begin
-      s0_delay_reg <= s0_reg;
-      s1_delay_reg <= {s1_reg[1], s1_reg[0]};
-      s2_delay_reg <= {s2_reg[3], s2_reg[2], s2_reg[1], s2_reg[0]};
-      s0_out_reg   <= s0_delay_reg;
-      s1_out_reg   <= s1_delay_reg;
-      s2_out_reg   <= s2_delay_reg;
-    end
+    s0_delay_reg <= s0_reg;
+    s1_delay_reg <= {s1_reg[1], s1_reg[0]};
+    s2_delay_reg <= {s2_reg[3], s2_reg[2], s2_reg[1], s2_reg[0]};
+    s0_out_reg   <= s0_delay_reg;
+    s1_out_reg   <= s1_delay_reg;
+    s2_out_reg   <= s2_delay_reg;
   end
 
   assign coef_s0 = s0_out_reg;
@@ -128,40 +113,21 @@ module wp_eq_const #(
   always @(posedge clk) begin : p_loop_2
     integer q;
 
-    if (!rst_n) begin
-      g1s0_reg  <= {PW{1'b0}};
-      g2s0_reg  <= {PW{1'b0}};
-      g3s0_reg  <= {PW{1'b0}};
-      g4s0_reg  <= {PW{1'b0}};
-      sq_s0_reg <= {PW{1'b0}};
-      for (q = 0; q < 2; q = q + 1) begin
-        g2s1_reg[q]  <= {PW{1'b0}};
-        g3s1_reg[q]  <= {PW{1'b0}};
-        g4s1_reg[q]  <= {PW{1'b0}};
-        sq_s1_reg[q] <= {PW{1'b0}};
-      end
-      for (q = 0; q < HYPS; q = q + 1) begin
-        g3s2_reg[q]  <= {PW{1'b0}};
-        g4s2_reg[q]  <= {PW{1'b0}};
-        sq_s2_reg[q] <= {PW{1'b0}};
-      end
-    end else begin
-      g1s0_reg  <= gw[1] * s0w;
-      g2s0_reg  <= gw[2] * s0w;
-      g3s0_reg  <= gw[3] * s0w;
-      g4s0_reg  <= gw[4] * s0w;
-      sq_s0_reg <= s0w * s0w;
-      for (q = 0; q < 2; q = q + 1) begin
-        g2s1_reg[q]  <= gw[2] * s1w[q];
-        g3s1_reg[q]  <= gw[3] * s1w[q];
-        g4s1_reg[q]  <= gw[4] * s1w[q];
-        sq_s1_reg[q] <= s1w[q] * s1w[q];
-      end
-      for (q = 0; q < HYPS; q = q + 1) begin
-        g3s2_reg[q]  <= gw[3] * s2w[q];
-        g4s2_reg[q]  <= gw[4] * s2w[q];
-        sq_s2_reg[q] <= s2w[q] * s2w[q];
-      end
+    g1s0_reg  <= gw[1] * s0w;
+    g2s0_reg  <= gw[2] * s0w;
+    g3s0_reg  <= gw[3] * s0w;
+    g4s0_reg  <= gw[4] * s0w;
+    sq_s0_reg <= s0w * s0w;
+    for (q = 0; q < 2; q = q + 1) begin
+      g2s1_reg[q]  <= gw[2] * s1w[q];
+      g3s1_reg[q]  <= gw[3] * s1w[q];
+      g4s1_reg[q]  <= gw[4] * s1w[q];
+      sq_s1_reg[q] <= s1w[q] * s1w[q];
+    end
+    for (q = 0; q < HYPS; q = q + 1) begin
+      g3s2_reg[q]  <= gw[3] * s2w[q];
+      g4s2_reg[q]  <= gw[4] * s2w[q];
+      sq_s2_reg[q] <= s2w[q] * s2w[q];
     end
   end
 
@@ -212,32 +178,17 @@ module wp_eq_const #(
   always @(posedge clk) begin : p_loop_3
     integer q;
 
-    if (!rst_n) begin
-      phi4_reg <= {KW{1'b0}};
-      for (q = 0; q < 2; q = q + 1) begin
-        phi3_reg[q]    <= {KW{1'b0}};
-        dphi1_reg[q]   <= {KW{1'b0}};
-        dphi2_reg[q]   <= {KW{1'b0}};
-        denergy_reg[q] <= {KW{1'b0}};
-      end
-      for (q = 0; q < HYPS; q = q + 1) begin
-        phi1_reg[q]   <= {KW{1'b0}};
-        phi2_reg[q]   <= {KW{1'b0}};
-        energy_reg[q] <= {KW{1'b0}};
-      end
-    end else begin
-      phi4_reg <= g4s0_w;
-      for (q = 0; q < 2; q = q + 1) begin
-        phi3_reg[q]    <= g3s0_w + g4s1_w[q];
-        dphi1_reg[q]   <= g3s2_w[2*q+1] - g3s2_w[2*q];
-        dphi2_reg[q]   <= g4s2_w[2*q+1] - g4s2_w[2*q];
-        denergy_reg[q] <= sq_s2_w[2*q+1] - sq_s2_w[2*q];
-      end
-      for (q = 0; q < HYPS; q = q + 1) begin
-        phi1_reg[q]   <= g1s0_w + g2s1_w[q>>1] + g3s2_w[q];
-        phi2_reg[q]   <= g2s0_w + g3s1_w[q>>1] + g4s2_w[q];
-        energy_reg[q] <= sq_s0_w + sq_s1_w[q>>1] + sq_s2_w[q];
-      end
+    phi4_reg <= g4s0_w;
+    for (q = 0; q < 2; q = q + 1) begin
+      phi3_reg[q]    <= g3s0_w + g4s1_w[q];
+      dphi1_reg[q]   <= g3s2_w[2*q+1] - g3s2_w[2*q];
+      dphi2_reg[q]   <= g4s2_w[2*q+1] - g4s2_w[2*q];
+      denergy_reg[q] <= sq_s2_w[2*q+1] - sq_s2_w[2*q];
+    end
+    for (q = 0; q < HYPS; q = q + 1) begin
+      phi1_reg[q]   <= g1s0_w + g2s1_w[q>>1] + g3s2_w[q];
+      phi2_reg[q]   <= g2s0_w + g3s1_w[q>>1] + g4s2_w[q];
+      energy_reg[q] <= sq_s0_w + sq_s1_w[q>>1] + sq_s2_w[q];
     end
   end
 
@@ -252,66 +203,49 @@ module wp_eq_const #(
     integer q;
     integer p;
 
-    if (!rst_n) begin
-      for (q = 0; q < HYPS * 4; q = q + 1) begin
-        near_reg[q] <= {KW{1'b0}};
-        far_reg[q]  <= {KW{1'b0}};
+    for (q = 0; q < HYPS; q = q + 1) begin
+      for (p = 0; p < 4; p = p + 1) begin
+        near_reg[4*q+p] <= (((p & 1) != 0) ? phi1_reg[q] : -phi1_reg[q]) +
+            (((p & 2) != 0) ? phi2_reg[q] : -phi2_reg[q]);
+        far_reg[4*q+p] <= (((p & 1) != 0) ? phi3_reg[q>>1] : -phi3_reg[q>>1]) +
+            (((p & 2) != 0) ? phi4_reg : -phi4_reg);
       end
-      for (q = 0; q < 8; q = q + 1) dnear_reg[q] <= {KW{1'b0}};
-      for (q = 0; q < HYPS; q = q + 1) energy_d_reg[q] <= {KW{1'b0}};
-      for (q = 0; q < 2; q = q + 1) denergy_d_reg[q] <= {KW{1'b0}};
-    end else begin
-      for (q = 0; q < HYPS; q = q + 1) begin
-        for (p = 0; p < 4; p = p + 1) begin
-          near_reg[4*q+p] <= (((p & 1) != 0) ? phi1_reg[q] : -phi1_reg[q]) +
-              (((p & 2) != 0) ? phi2_reg[q] : -phi2_reg[q]);
-          far_reg[4*q+p] <= (((p & 1) != 0) ? phi3_reg[q>>1] : -phi3_reg[q>>1]) +
-              (((p & 2) != 0) ? phi4_reg : -phi4_reg);
-        end
-        energy_d_reg[q] <= energy_reg[q];
+      energy_d_reg[q] <= energy_reg[q];
+    end
+    for (q = 0; q < 2; q = q + 1) begin
+      for (p = 0; p < 4; p = p + 1) begin
+        dnear_reg[4*q+p] <= (((p & 1) != 0) ? dphi1_reg[q] : -dphi1_reg[q]) +
+            (((p & 2) != 0) ? dphi2_reg[q] : -dphi2_reg[q]);
       end
-      for (q = 0; q < 2; q = q + 1) begin
-        for (p = 0; p < 4; p = p + 1) begin
-          dnear_reg[4*q+p] <= (((p & 1) != 0) ? dphi1_reg[q] : -dphi1_reg[q]) +
-              (((p & 2) != 0) ? dphi2_reg[q] : -dphi2_reg[q]);
-        end
-        denergy_d_reg[q] <= denergy_reg[q];
-      end
+      denergy_d_reg[q] <= denergy_reg[q];
     end
   end
 
   // Stage 5: per-pattern thresholds
   reg [PATTERNS*HYPS*KW-1:0] km_reg;
   reg [PATTERNS*HYPS*KW-1:0] kp_reg;
-  reg [     PATTERNS*KW-1:0] cm01_reg;
-  reg [     PATTERNS*KW-1:0] cp01_reg;
-  reg [     PATTERNS*KW-1:0] cm23_reg;
-  reg [     PATTERNS*KW-1:0] cp23_reg;
+  reg [         4*KW-1:0] cm01_reg;
+  reg [         4*KW-1:0] cp01_reg;
+  reg [         4*KW-1:0] cm23_reg;
+  reg [         4*KW-1:0] cp23_reg;
 
   always @(posedge clk) begin : p_loop_5
     integer q;
     integer p;
 
-    if (!rst_n) begin
-      km_reg   <= {(PATTERNS * HYPS * KW) {1'b0}};
-      kp_reg   <= {(PATTERNS * HYPS * KW) {1'b0}};
-      cm01_reg <= {(PATTERNS * KW) {1'b0}};
-      cp01_reg <= {(PATTERNS * KW) {1'b0}};
-      cm23_reg <= {(PATTERNS * KW) {1'b0}};
-      cp23_reg <= {(PATTERNS * KW) {1'b0}};
-    end else begin
-      for (p = 0; p < PATTERNS; p = p + 1) begin
-        for (q = 0; q < HYPS; q = q + 1) begin
-          km_reg[(p*HYPS+q)*KW+:KW] <=
-              ((near_reg[4*q+(p&3)] + far_reg[4*q+(p>>2)]) <<< 1) + energy_d_reg[q];
-          kp_reg[(p*HYPS+q)*KW+:KW] <=
-              ((near_reg[4*q+(p&3)] + far_reg[4*q+(p>>2)]) <<< 1) - energy_d_reg[q];
-        end
-        cm01_reg[p*KW+:KW] <= (dnear_reg[p&3] <<< 1) + denergy_d_reg[0];
-        cp01_reg[p*KW+:KW] <= (dnear_reg[p&3] <<< 1) - denergy_d_reg[0];
-        cm23_reg[p*KW+:KW] <= (dnear_reg[4+(p&3)] <<< 1) + denergy_d_reg[1];
-        cp23_reg[p*KW+:KW] <= (dnear_reg[4+(p&3)] <<< 1) - denergy_d_reg[1];
+    for (p = 0; p < PATTERNS; p = p + 1) begin
+      for (q = 0; q < HYPS; q = q + 1) begin
+        km_reg[(p*HYPS+q)*KW+:KW] <=
+            ((near_reg[4*q+(p&3)] + far_reg[4*q+(p>>2)]) <<< 1) + energy_d_reg[q];
+        kp_reg[(p*HYPS+q)*KW+:KW] <=
+            ((near_reg[4*q+(p&3)] + far_reg[4*q+(p>>2)]) <<< 1) - energy_d_reg[q];
       end
+    end
+    for (p = 0; p < 4; p = p + 1) begin
+      cm01_reg[p*KW+:KW] <= (dnear_reg[p] <<< 1) + denergy_d_reg[0];
+      cp01_reg[p*KW+:KW] <= (dnear_reg[p] <<< 1) - denergy_d_reg[0];
+      cm23_reg[p*KW+:KW] <= (dnear_reg[4+p] <<< 1) + denergy_d_reg[1];
+      cp23_reg[p*KW+:KW] <= (dnear_reg[4+p] <<< 1) - denergy_d_reg[1];
     end
   end
 

@@ -15,10 +15,10 @@ module wp_eq_fdts #(
     input  wire [                31:0] coef_s2,
     input  wire [PATTERNS*HYPS*KW-1:0] km,
     input  wire [PATTERNS*HYPS*KW-1:0] kp,
-    input  wire [     PATTERNS*KW-1:0] cm01,
-    input  wire [     PATTERNS*KW-1:0] cp01,
-    input  wire [     PATTERNS*KW-1:0] cm23,
-    input  wire [     PATTERNS*KW-1:0] cp23,
+    input  wire [         4*KW-1:0] cm01,
+    input  wire [         4*KW-1:0] cp01,
+    input  wire [         4*KW-1:0] cm23,
+    input  wire [         4*KW-1:0] cp23,
     input  wire [    `WP_TARGET_W-1:0] target,
     output wire                        m_valid,
     output wire [      `WP_BEAT_W-1:0] m_data,
@@ -34,6 +34,9 @@ module wp_eq_fdts #(
   localparam integer YW = 18;
   localparam integer TW = 21;
   localparam integer ZW = 10;
+  localparam integer NEAR = 4;
+  localparam integer NEAR_BITS = 2;
+  localparam integer PATTERN_BITS = 4;
   localparam signed [ZW-1:0] IDEAL_MAX = 127;
   localparam signed [ZW-1:0] IDEAL_MIN = -128;
 
@@ -162,10 +165,10 @@ module wp_eq_fdts #(
   wire signed [TW-1:0] d23x2[0:LANES-1];
   wire signed [TW-1:0] kmw[0:PATTERNS*HYPS-1];
   wire signed [TW-1:0] kpw[0:PATTERNS*HYPS-1];
-  wire signed [TW-1:0] cm01w[0:PATTERNS-1];
-  wire signed [TW-1:0] cp01w[0:PATTERNS-1];
-  wire signed [TW-1:0] cm23w[0:PATTERNS-1];
-  wire signed [TW-1:0] cp23w[0:PATTERNS-1];
+  wire signed [TW-1:0] cm01w[0:NEAR-1];
+  wire signed [TW-1:0] cp01w[0:NEAR-1];
+  wire signed [TW-1:0] cm23w[0:NEAR-1];
+  wire signed [TW-1:0] cp23w[0:NEAR-1];
 
   generate
     for (gl = 0; gl < HYPS * LANES; gl = gl + 1) begin : g_corr2
@@ -179,7 +182,7 @@ module wp_eq_fdts #(
       assign kmw[gl] = {{(TW - KW) {km[gl*KW+KW-1]}}, km[gl*KW+:KW]};
       assign kpw[gl] = {{(TW - KW) {kp[gl*KW+KW-1]}}, kp[gl*KW+:KW]};
     end
-    for (gl = 0; gl < PATTERNS; gl = gl + 1) begin : g_cw
+    for (gl = 0; gl < NEAR; gl = gl + 1) begin : g_cw
       assign cm01w[gl] = {{(TW - KW) {cm01[gl*KW+KW-1]}}, cm01[gl*KW+:KW]};
       assign cp01w[gl] = {{(TW - KW) {cp01[gl*KW+KW-1]}}, cp01[gl*KW+:KW]};
       assign cm23w[gl] = {{(TW - KW) {cm23[gl*KW+KW-1]}}, cm23[gl*KW+:KW]};
@@ -197,25 +200,29 @@ module wp_eq_fdts #(
 
   wire signed [        TW-1:0] tm           [0:PATTERNS*LANES*HYPS-1];
   wire signed [        TW-1:0] tp           [0:PATTERNS*LANES*HYPS-1];
-  wire        [           3:0] pick         [     0:PATTERNS*LANES-1];
+  wire        [           3:0] pick         [     0:NEAR*LANES-1];
 
   genvar gp, gq;
   generate
     for (gl = 0; gl < LANES; gl = gl + 1) begin : g_lane
-      for (gp = 0; gp < PATTERNS; gp = gp + 1) begin : g_pat
+      // Pick the larger metric of each pair for the maximum, the smaller for the minimum
+      // The pair thresholds depend only on the two newest fed-back bits, so four
+      // tests per lane serve all sixteen patterns.
+      for (gp = 0; gp < NEAR; gp = gp + 1) begin : g_near
         wire signed [TW-1:0] sel_m01 = d01x2[gl] - cm01w[gp];
         wire signed [TW-1:0] sel_m23 = d23x2[gl] - cm23w[gp];
         wire signed [TW-1:0] sel_p01 = d01x2[gl] - cp01w[gp];
         wire signed [TW-1:0] sel_p23 = d23x2[gl] - cp23w[gp];
 
-        // Pick the larger metric of each pair for the maximum, the smaller for the minimum
-        assign pick[gl*PATTERNS+gp] = {
+        assign pick[gl*NEAR+gp] = {
           sel_p23[TW-1],
           sel_p01[TW-1],
           !sel_m23[TW-1] && (sel_m23 != 0),
           !sel_m01[TW-1] && (sel_m01 != 0)
         };
+      end
 
+      for (gp = 0; gp < PATTERNS; gp = gp + 1) begin : g_pat
         for (gq = 0; gq < HYPS; gq = gq + 1) begin : g_hyp
           assign tm[(gl*PATTERNS+gp)*HYPS+gq] = corr2[HYPS*gl+gq] - kmw[gp*HYPS+gq];
           assign tp[(gl*PATTERNS+gp)*HYPS+gq] = corr2[HYPS*gl+gq] - kpw[gp*HYPS+gq];
@@ -238,10 +245,10 @@ module wp_eq_fdts #(
     if (f2_valid_reg) begin
       f3_data_reg <= f2_data_reg;
       for (p = 0; p < PATTERNS * LANES; p = p + 1) begin
-        f3_max01_reg[p] <= pick[p][0] ? tm[p*HYPS+1] : tm[p*HYPS];
-        f3_max23_reg[p] <= pick[p][1] ? tm[p*HYPS+3] : tm[p*HYPS+2];
-        f3_min01_reg[p] <= pick[p][2] ? tp[p*HYPS+1] : tp[p*HYPS];
-        f3_min23_reg[p] <= pick[p][3] ? tp[p*HYPS+3] : tp[p*HYPS+2];
+        f3_max01_reg[p] <= pick[near_index(p)][0] ? tm[p*HYPS+1] : tm[p*HYPS];
+        f3_max23_reg[p] <= pick[near_index(p)][1] ? tm[p*HYPS+3] : tm[p*HYPS+2];
+        f3_min01_reg[p] <= pick[near_index(p)][2] ? tp[p*HYPS+1] : tp[p*HYPS];
+        f3_min23_reg[p] <= pick[near_index(p)][3] ? tp[p*HYPS+3] : tp[p*HYPS+2];
       end
     end
   end
@@ -342,5 +349,13 @@ module wp_eq_fdts #(
   assign m_data  = f5_data_reg;
   assign m_ideal = f5_ideal_reg;
   assign m_dec   = f5_dec_reg;
+
+  // Pair-test index of a lane and pattern
+  function automatic integer near_index;
+    input integer lane_pattern;
+    begin
+      near_index = ((lane_pattern >> PATTERN_BITS) << NEAR_BITS) | (lane_pattern & (NEAR - 1));
+    end
+  endfunction
 
 endmodule
