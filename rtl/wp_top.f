@@ -3,6 +3,7 @@ rtl/wp_ram_1r1w.v
 rtl/wp_ctrl_zone.v
 rtl/wp_ctrl_tables.v
 rtl/wp_ctrl.v
+rtl/wp_metrics_count.v
 rtl/wp_metrics.v
 rtl/wp_cond.v
 rtl/wp_interp_coef.v
@@ -24,6 +25,9 @@ rtl/wp_frame_deliver.v
 rtl/wp_frame.v
 rtl/wp_sched_slot.v
 rtl/wp_sched_queue.v
+rtl/wp_sched_front.v
+rtl/wp_sched_reserve.v
+rtl/wp_sched_report.v
 rtl/wp_sched.v
 rtl/wp_sbuf_arb.v
 rtl/wp_sbuf.v
@@ -43,5 +47,12 @@ rtl/wp_ldpc_popcount.v
 rtl/wp_ldpc_final.v
 rtl/wp_ldpc_dec.v
 rtl/wp_release_fetch.v
+rtl/wp_release_inverse.v
 rtl/wp_release.v
+rtl/wp_wenc_intake.v
+rtl/wp_wenc.v
+rtl/wp_ldpc_enc.v
+rtl/wp_wout_emit.v
+rtl/wp_wout_phy.v
+rtl/wp_wout.v
 rtl/wp_top.v
