@@ -97,6 +97,8 @@ class wr_sector;
   endfunction
 endclass
 
+// Waits below poll at the falling edge, because this Verilator evaluates a wait on a class
+// member from time zero, before the object exists
 // LDPC codes loaded per edge bank, read from their files for the syndrome check
 tb_code wr_codes[2];
 int wr_code_handle[string];
@@ -580,7 +582,7 @@ task automatic test_write_zone_change();
   fork
     wr_send(first, 10);
     begin
-      wait (first.first_beat_cycle >= 0 || wr_abort);
+      while (first.first_beat_cycle < 0 && !wr_abort) @(negedge clk);
       wr_program(zone_b);
     end
   join
@@ -612,14 +614,14 @@ task automatic test_write_gate_pull();
     foreach (list[i]) wr_send(list[i]);
     begin
       // Wait out the spec's prefill bound, never looking at wphy_valid
-      wait (list[0].tlast_cycle >= 0 || wr_abort);
+      while (list[0].tlast_cycle < 0 && !wr_abort) @(negedge clk);
       repeat (1001) @(negedge clk);
       for (int i = 0; i < 4; i++) begin
         if (i == 2) wr_gate(list[i], 2.2, 100);
         else wr_gate(list[i], 2.4);
         repeat (WRITE_GATE_SPACING) @(negedge clk);
         if (i < 3) begin
-          wait (list[i+1].tlast_cycle >= 0 || wr_abort);
+          while (list[i+1].tlast_cycle < 0 && !wr_abort) @(negedge clk);
           repeat (1001) @(negedge clk);
         end
       end
