@@ -13,6 +13,9 @@ dv/assert/wp_sova_chk.sv
 dv/assert/wp_ldpc_dec_chk.sv
 dv/assert/wp_release_chk.sv
 dv/assert/wp_ctrl_chk.sv
+dv/assert/wp_wenc_chk.sv
+dv/assert/wp_ldpc_enc_chk.sv
+dv/assert/wp_wout_chk.sv
 dv/model/wp_chain.c
 dv/model/wp_channel.c
 dv/model/wp_code.c

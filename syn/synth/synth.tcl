@@ -17,6 +17,9 @@ foreach lib $macro_libs {
 
 # Elaborate the unit with macros mapped
 set slang_args [list -D WP_ASAP7_MACROS -I $root/rtl --top $top --ignore-assertions]
+if {[info exists ::env(WP_KEEP_HIERARCHY)] && $::env(WP_KEEP_HIERARCHY) ne ""} {
+  lappend slang_args --best-effort-hierarchy
+}
 foreach module $black_boxes {
   lappend slang_args --blackboxed-module $module
 }
@@ -68,9 +71,10 @@ foreach path [split [string trim $memories] "\n"] {
 }
 close $large_memories
 
-# Count word-level cells per module for the breakdown
+# Stop at word-level cells per module for the breakdown
 if {$flatten_args eq {}} {
   tee -q -o $out/coarse_stat.txt stat -width
+  return
 }
 
 synth -top $top {*}$flatten_args -run fine:
