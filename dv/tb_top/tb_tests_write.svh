@@ -97,6 +97,8 @@ class wr_sector;
   endfunction
 endclass
 
+// Waits below poll at the falling edge, because this Verilator evaluates a wait on a class
+// member from time zero, before the object exists
 // LDPC codes loaded per edge bank, read from their files for the syndrome check
 tb_code wr_codes[2];
 int wr_code_handle[string];
