@@ -17,6 +17,11 @@ to AXI4-Stream.
                                         wp_sched (order queue,             ▼ │
                                         jobs, budgets, cut, hold)     wp_ldpc_dec (384 lanes)
 
+   s_axis ─► wp_wenc (scrambler, block encoder, 2 write buffers) ◄──► wp_ldpc_enc (dual-diagonal parity)
+                  │
+                  ▼
+             wp_wout (layout, precoder, precompensation, rate FIFO) ─► wphy_nrz, wphy_precomp
+
    wp_ctrl (APB4, zone shadow, table banks, interrupt) and wp_metrics sit beside the datapath.
 
 Between the interpolator and the sector buffer the samples travel in beats of
@@ -67,6 +72,14 @@ Units
    * - Release
      - ``wp_release``
      - One 64-bit beat, or one codeword with the block code.
+   * - Write encoders
+     - ``wp_wenc``, ``wp_ldpc_enc``
+     - One ``s_axis`` beat with the block code bypassed, one codeword with it.
+       Two write buffers in media order, parity blocks from the edge list.
+   * - Write output
+     - ``wp_wout``
+     - Sector layout, optional precoder, a precompensation code per bit, and
+       the rate FIFO that the PHY pulls four bits at a time.
    * - Control
      - ``wp_ctrl``, ``wp_metrics``
      - APB4 registers, zone shadow and binding, table banks, interrupt,

@@ -318,8 +318,8 @@ decoding on the noiseless channels. The damage of the hard sectors in
 checks, rather than arranges, that each hard sector needs four global
 iterations. The cut check is a necessary condition only. It confirms a lead
 point just before each cut action and at least four sectors with a codeword in
-flight, but it cannot see which of them still hold a working slot. The write
-path is not built, so no test covers DR-6 and DR-7. Use case 3 is covered at
+flight, but it cannot see which of them still hold a working slot. DR-6 and DR-7
+are covered by the write-path tests below. Use case 3 is covered at
 the top level only by ``mtr_invalid``, which decodes MTR sectors through the
 branch table but does not run the path-memory comparison (that runs in the
 model self-test).

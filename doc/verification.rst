@@ -399,8 +399,9 @@ What the model does not cover
 * The floating-point chain and the loss sweep use known bit instants and a
   fixed gain, and the equalizer does not adapt. The loss of timing recovery,
   AGC and LMS is not measured, and the sweep runs 512-byte sectors only.
-* The write path is modelled up to NRZ bits. Precompensation, the rate FIFO
-  and write faults are not modelled.
+* The write path is modelled up to the PHY stream of NRZ bits and
+  precompensation codes. The rate FIFO and the write faults are not modelled,
+  and the testbench checks them from the specification.
 * Where the specification leaves a choice open, the model takes the reading
   below. Each is a question for the owner of the chapter.
 
