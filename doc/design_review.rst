@@ -67,15 +67,14 @@ plainly that nothing covers it yet.
      - A zone change between encoding and the write gate frames a sector with
        a layout it was not encoded for.
      - Each write buffer binds the whole setting set at its first beat.
-     - ``tb_top`` test ``write_zone_change``, not yet run on the built write
-       path (see the known issues).
+     - ``tb_top`` test ``write_zone_change``.
    * - DR-7
      - medium
      - The rate FIFO fills only on the write gate, so a PHY pulling from the
        first cycle faults on every sector.
      - The FIFO is prefilled before the gate and tagged by sector.
-     - ``tb_top`` tests ``write_gate_pull`` and ``write_fault_drop``, not yet
-       run on the built write path (see the known issues).
+     - ``tb_top`` tests ``write_gate_pull`` and ``write_fault_drop``. The
+       second has not yet been run.
    * - DR-8
      - medium
      - Unwritten inverse-table entries read X after reset, and words of an
@@ -140,8 +139,8 @@ plainly that nothing covers it yet.
        later written sector.
      - After a flush the write path discards beats up to the interrupted
        packet's TLAST, and a sector starts only after a TLAST.
-     - ``tb_top`` test ``write_flush_mid_packet``, not yet run on the built
-       write path (see the known issues).
+     - ``tb_top`` test ``write_flush_mid_packet``, which fails (see the known
+       issues).
    * - R-3
      - high
      - With retry hold, a cut sector fails, is held and keeps its slot, so the
