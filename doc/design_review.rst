@@ -104,7 +104,8 @@ plainly that nothing covers it yet.
      - Decision from the sign of the summed differences through a 3:2
        compressor, valid flags, registered decisions, path memory one step
        behind, and a slice synthesis before the engine is written.
-     - ``make acs-slice``. The whole engine has not been synthesized yet.
+     - ``make acs-slice``, and ``make synth`` of one whole engine
+       (``wp_sova``), which meets 1,667 ps at the slow corner.
    * - DR-12
      - low
      - Release cannot decode two codewords per cycle from a one-port inverse
