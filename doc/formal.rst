@@ -225,8 +225,7 @@ that was running other jobs, so expect shorter wall-clock times on an idle one.
      - 1,134 s
      - 265 s
 
-The fullgate task is run with ``sby -f syn/formal/sched.sby fullgate`` and is
-not yet part of ``make formal``.
+``make formal`` runs every task of the table, fullgate included.
 
 The order, slot, work and store tasks are bounded. Their unbounded forms
 (``order_pdr``, ``slot_pdr``, ``work_pdr``, ``store_pdr``) and the progress
