@@ -99,7 +99,7 @@ revision column says where a figure was not measured on this revision.
 
 | Item | Measured | Target or budget | Make target |
 | --- | --- | --- | --- |
-| `.ci/run` on a clean clone, 8 cores | CI_TIME | about 10 minutes | `.ci/run` |
+| `.ci/run` on a clean clone, 8 cores | 55 minutes: `make test` 40 minutes, `make mutants-ci` 7 minutes, lint and elaboration the rest | about 10 minutes | `.ci/run` |
 | ACS slice worst path at the slow corner | 1,143 ps (slack +491 ps), earlier revision | 1,667 ps | `make acs-slice` |
 | LDPC local iteration, 4 KiB code | 285 cycles, 0.5 stall cycles per layer | | `make bench-tb_ldpc` |
 | LDPC local iteration, 512-byte code | 76 cycles, 7.8 stall cycles per layer | | `make bench-tb_ldpc` |
@@ -107,7 +107,7 @@ revision column says where a figure was not measured on this revision.
 | LDPC global iteration, 4 KiB, five local iterations | 1,960 cycles | about 2,600 | `make bench-tb_ldpc` |
 | Detector pass, 4 KiB | 5,958 cycles | about 5,700 | `make bench-tb_sova` |
 | Sync mark at first opportunity, Lorentzian 2.5 with EEPR4, 26 dB, random phase, +-0.3% | 1,000 of 1,000 at 0.9, 1.5 and 2.2 Gb/s | 99% | `make bench-tb_timing` |
-| Sync mark at first opportunity at the top level, 2.2 Gb/s | SYNC_TOP | 99% | `make test` (`tb_top` `sync_statistic`) |
+| Sync mark at first opportunity at the top level, 2.2 Gb/s | 40 of 40 trials, tanh channel at density 1.5, noiseless, random phase | 99% | `make test` (`tb_top` `sync_statistic`) |
 | Fixed-point loss at detector BER 1e-3 | 0.05 dB, earlier revision | 0.3 dB | `make accuracy` |
 | Fixed-point loss at sector failure rate 1e-2 | -0.11 dB, earlier revision | 0.3 dB | `make accuracy` |
 | BER cost of path memory 24 against 64 (300 MTR sectors) | 4.1% (95% interval upper bound 6.1%) | 5% | `make model-selftest` |
@@ -115,7 +115,7 @@ revision column says where a figure was not measured on this revision.
 | Core size, eight engines counted | 3,066,757 cells (engines 59%), units at mixed revisions | | `make synth` |
 | Scheduler proofs, all eight tasks pass in 7 minutes | queue and hold rules unbounded, order, slot, work and store bounded at depth 28, 20, 32 and 26, all eight covers reached | | `make formal` |
 | Gate after a flush of a full queue, mixed sizes | proved to depth 24 | | `make formal` (task `fullgate`) |
-| Mutants killed | MUT_KILLS | 30 rows, at most two waived | `make mutants-ci`, `make mutants` |
+| Mutants killed | 19 of the 23 rows caught by `tb_ldpc`, `tb_sova` and `tb_timing`; the 7 rows caught by `tb_top` not run | 30 rows, at most two waived | `make mutants-ci` |
 
 The fixed-point loss sweep uses known bit instants, a fixed gain and frozen
 equalizer taps on 512-byte sectors, so it does not include the loss of timing
@@ -136,16 +136,24 @@ Features not yet complete:
 
 Failing tests:
 
-FAILING_TESTS
+- `tb_timing.lock_noisy`: 15 of 24 noisy trials on the tanh channel at 26 dB settle within the limit. The tracking gains do not pull in the remaining frequency error of the zero-phase start.
+- `tb_timing.lms_drift`: with LMS on (EQ_MU 4) the equalizer and the timing loop drift together on a noiseless 4 KiB sector at 2.2 Gb/s, the error growing from 2.6 to 5.3 rms and the phase by 0.5 bit.
+- `tb_top.write_flush_mid_packet` and `tb_top.write_fault_early`: after a flush or an EARLY write fault in mid-packet, the write path takes the rest of the interrupted packet as a new, SHORT sector instead of discarding it up to its TLAST, so the next written sector is shifted (R-2 not met).
+- `tb_top.write_back_to_back`: the test reloads edge bank 0 while the active zone names it, so OPEN is refused as specified and the 4 KiB sectors run on the 512-byte code. The test must load the other bank.
+- `tb_top.overrun_sizes`: a 4 KiB overrun packet leaves before the front-end model has finished its sector, and the run records no 512-byte overrun, so the check for overruns of both sizes fails. Not yet traced to the test or the design.
+- Mutant survivors M04, M07, M14 and M26 of the table in `dv/mutants/mutants.tsv`, which lists deliberate test bugs. Each is listed as `mutants.Mxx` in `dv/known_failures.txt` with its reason, and none has yet a new test or an equivalence proof.
 
 Tests not yet run on this revision:
 
-NOT_RUN
+- The long selection (`make test-long`): 4 KiB sectors at 0.9 and 1.5 Gb/s, EEPR4 on the Lorentzian channel, use case 1 and the 1,000-trial sync statistic. The DR-9 finish time and the detector and decoder utilization are therefore not measured.
+- The seven mutant rows caught by `tb_top` (`make mutants`).
+- `make accuracy`, `make acs-slice` and, for the units changed since, `make synth`.
+- The tests of `+test=all` outside the CI set and the write-path tests were run once on this revision from one `tb_top` build, in groups of up to four tests per run: 27 of 31 pass, with the four failures listed above. `write_full_rate` and `write_fault_drop` pass on their own but fail when they follow `write_back_to_back` in one run, because the LDPC decoder's stall assertion (`a_stall_bound`) keeps firing across the hard reset that starts each test. Whether reset leaves decoder or checker state behind has not been traced.
 
 Targets missed:
 
 - With the committed zone files at 20 dB, the C reference finds the sync mark at its first opportunity in 58.7% to 99.1% of 1,000 trials per zone (tanh 0.9 Gb/s 58.7%, tanh 1.5 Gb/s 74.6%, tanh 2.2 Gb/s 83.1%, Lorentzian 0.9, 1.5 and 2.2 Gb/s 91.8%, 97.3% and 99.1%), against the 99% required. The misses are a missed primary mark or a one-bit slip just after the mark at that noise level (`gen_zones --check`). The 1,000-trial top-level statistic (`long_sync_statistic`) has not been run.
-- CI takes longer than its ten-minute aim (CI_TIME on 8 cores), mostly in building the whole-design benches and in Yosys elaboration.
+- CI takes 55 minutes on 8 cores against its ten-minute aim (measured while other simulations shared the machine for part of the run). Most of it is one generated file of `tb_top`: Verilator turns the bench's test tasks into one coroutine of about 77,000 lines, which GCC compiles in about 30 minutes at -O2 and in 1.5 minutes at -O0. Yosys elaboration of the whole design takes several minutes more.
 - `wp_det` misses 1,667 ps by 499.8 ps (register to register -103.8 ps) on the window dispatch path, `wp_sbuf` by 233.3 ps and `wp_ldpc_dec` by 4,071.8 ps, the last two mostly on unbuffered nets into macro pins, which ABC sizes without the macro pin loads (`make synth`). The dispatch path has since been restructured in the RTL and the final-pass queue of `wp_ldpc_dec` moved into flops, but neither has been synthesized again.
 - `wp_sova` holds an 8,320-bit array in its path memory in the synthesized revision, above the flow's 4,096-bit limit for arrays outside the RAM wrappers. The RTL now keeps each reliability in its own register, which has not been synthesized again.
 - The detector pass takes 5,958 cycles against the budget of about 5,700. The last window of the first round waits for the seam of the next round's first window, and that lag of about 180 cycles carries to the end of the pass.
