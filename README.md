@@ -94,8 +94,8 @@ share, because Verilator otherwise emits the engine's code once per instance.
 
 ## Measured results
 
-Targets are those of the requirements and the architecture budgets. The
-revision column says where a figure was not measured on this revision.
+Targets are those of the requirements and the architecture budgets. A figure
+that was not measured on this revision says so.
 
 | Item | Measured | Target or budget | Make target |
 | --- | --- | --- | --- |
@@ -137,7 +137,7 @@ Features not yet complete:
 Failing tests:
 
 - `tb_timing.lock_noisy`: 15 of 24 noisy trials on the tanh channel at 26 dB settle within the limit. The tracking gains do not pull in the remaining frequency error of the zero-phase start.
-- `tb_timing.lms_drift`: with LMS on (EQ_MU 4) the equalizer and the timing loop drift together on a noiseless 4 KiB sector at 2.2 Gb/s, the error growing from 2.6 to 5.3 rms and the phase by 0.5 bit.
+- `tb_timing.lms_drift`: with LMS on (EQ_MU 4) the equalizer and the timing loop drift together on a noiseless 4 KiB sector at 2.2 Gb/s, the error growing from 2.6 to 5.3 rms and the phase by 0.5 bit. Freezing the taps holds the error at 2.9 rms, so the adaptation is what drifts.
 - `tb_top.write_flush_mid_packet` and `tb_top.write_fault_early`: after a flush or an EARLY write fault in mid-packet, the write path takes the rest of the interrupted packet as a new, SHORT sector instead of discarding it up to its TLAST, so the next written sector is shifted (R-2 not met).
 - `tb_top.write_back_to_back`: the test reloads edge bank 0 while the active zone names it, so OPEN is refused as specified and the 4 KiB sectors run on the 512-byte code. The test must load the other bank.
 - `tb_top.overrun_sizes`: a 4 KiB overrun packet leaves before the front-end model has finished its sector, and the run records no 512-byte overrun, so the check for overruns of both sizes fails. Not yet traced to the test or the design.
@@ -163,12 +163,10 @@ Targets missed:
 Design weaknesses found by review, proof or probe:
 
 - The equalizer's decision feedback is not trained on the known preamble. With PR(12321) its tentative decisions can lock onto 0101 during the preamble, which feeds the timing loop, AGC and LMS there.
-- With LMS on (EQ_MU 4), the equalizer and the timing loop drift together on a noiseless 4 KiB sector at 2.2 Gb/s (`tb_timing.lms_drift`). Freezing the taps holds the error at 2.9 rms, so the adaptation is what drifts.
 - The 6-bit TA_THR field reaches only about 15.75 ADC steps, while ordinary long runs at an ADC scale of 16 reach about 16, so no threshold separates an asperity from data at that scale. The asperity tests run at ADC scale 12.
-- After a flush in mid-packet, or an EARLY write fault in mid-packet, the write path takes the rest of the interrupted packet as a new sector instead of discarding it up to its TLAST, so the next written sector is shifted (`write_flush_mid_packet`, `write_fault_early`).
 - With the block code on, write intake runs at one codeword per cycle, so a 64-bit beat takes about 64/m cycles. `wphy_valid`, `wphy_nrz` and `wphy_precomp` come combinationally from the rate FIFO head, and the write-path units have no placed timing.
 - The write path keeps its own copy of the edge list (about 17 kbit) beside the decoder's.
 - A read gate is lost only once more than 4 x 65,535 overruns wait at a full order queue, and overrun packet lengths are exact only while fewer than 256 sectors are outstanding.
 - The TBLERR interrupt bit now sets one cycle after the duplicate codeword is written, which the specification leaves open.
-- The long runs (use case 1 and the 1,000-trial sync statistic) have not been run, so the DR-9 finish time and the detector and decoder utilization are not measured. The release rate (DR-12) is measured in no committed test.
+- The release rate (DR-12) is measured in no committed test.
 - The unbounded forms of the order, slot, store and work proofs and the progress proof did not finish, so those properties hold only to the stated depths.
