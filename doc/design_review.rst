@@ -73,8 +73,7 @@ plainly that nothing covers it yet.
      - The rate FIFO fills only on the write gate, so a PHY pulling from the
        first cycle faults on every sector.
      - The FIFO is prefilled before the gate and tagged by sector.
-     - ``tb_top`` tests ``write_gate_pull`` and ``write_fault_drop``. The
-       second has not yet been run.
+     - ``tb_top`` tests ``write_gate_pull`` and ``write_fault_drop``.
    * - DR-8
      - medium
      - Unwritten inverse-table entries read X after reset, and words of an
