@@ -20,13 +20,15 @@ import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
+
+# Share the bench output format and the note parser with the test runner
+sys.path.insert(0, os.path.dirname(HERE))
+from run_tests import CLOSING_RE, RESULT_RE, load_known  # noqa: E402
 COLUMNS = ["id", "unit", "kind", "file", "module", "operator", "bench", "plusargs", "old", "new"]
 TREE_PARTS = ["Makefile", "rtl", "dv", "tests", "syn"]
 WHOLE_DESIGN = {"tb_top", "tb_sova"}
 SIM_ARGS = ["+verilator+rand+reset+2", "+verilator+seed+1"]
 
-RESULT_RE = re.compile(r"^TEST\s+(\S+)\s+(PASS|FAIL)\b")
-CLOSING_RE = re.compile(r"^(\S+):\s+(\d+) passed, (\d+) failed")
 CHECKER_RE = re.compile(r"Assertion failed|watchdog", re.IGNORECASE)
 
 print_lock = threading.Lock()
@@ -54,15 +56,7 @@ def read_rows(path):
 
 def read_notes(path):
     """Read 'Mxx reason' lines (waivers or proofs)."""
-    notes = {}
-    if os.path.exists(path):
-        with open(path, encoding="utf-8") as handle:
-            for line in handle:
-                line = line.split("#", 1)[0].strip()
-                if line:
-                    name, _, reason = line.partition(" ")
-                    notes[name] = reason.strip()
-    return notes
+    return load_known(path) if os.path.exists(path) else {}
 
 
 def read_known(path):
