@@ -16,12 +16,14 @@ CI_BENCHES   ?= model_selftest tb_ldpc tb_timing tb_sova tb_top
 TOP_CI_ARGS  ?= +test=ci
 TOP_ALL_ARGS ?= +test=all
 
-# Build run-once initialization code without optimization to save compile time.
-# Output groups are off, because a few huge concatenated files compile slowly.
-VFLAGS_BENCH := --binary --timing --assert --x-assign unique --x-initial unique \
+# Verilate without building, then compile the generated code with dv/bench.mk.
+# That file compiles the bench's own classes at -O0 and the design at -O2,
+# because the bench's test tasks become one huge coroutine that GCC takes half
+# an hour to optimize. Output groups are off, because a few huge concatenated
+# files compile slowly.
+VFLAGS_BENCH := --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
                 -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv/model -j $(JOBS) --output-groups 0 \
-                -CFLAGS "-Idv/model -I$(CURDIR)/dv/model" -LDFLAGS -lm \
-                -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0"
+                -CFLAGS "-Idv/model -I$(CURDIR)/dv/model" -LDFLAGS -lm dv/bench.vlt
 SIM_ARGS     ?= +verilator+rand+reset+2 +verilator+seed+1
 
 # Verilator emits the detector engine's code once per instance, so the benches
@@ -87,6 +89,8 @@ build-tb_%: FORCE
 define bench_build
 	$(VERILATOR) $(VFLAGS_BENCH) $(2) --top-module $(1) -Mdir $(BUILD)/$(1) > $(BUILD)/$(1)/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }
+	$(MAKE) --no-print-directory -C $(BUILD)/$(1) -f V$(1).mk -f $(CURDIR)/dv/bench.mk -j $(JOBS) V$(1) \
+	  >> $(BUILD)/$(1)/build.log 2>&1 || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }
 endef
 
 # Split the bench's file list into the engine's files and the rest, verilate
