@@ -261,8 +261,12 @@ module wp_wenc_intake (
       if (accept) begin
         pkt_open_reg <= !s_axis_tlast;
       end
+      // An aborted sector with its packet still open discards up to TLAST, even
+      // when no beat arrives in the abort cycle
       if (accept && discard_now) begin
         discard_reg <= !s_axis_tlast;
+      end else if (abort && pkt_open_reg) begin
+        discard_reg <= 1'b1;
       end else if (long_now) begin
         discard_reg <= 1'b1;
       end

@@ -6,6 +6,8 @@ module wp_wenc_chk (
     input logic       rst_n,
     input logic       s_axis_tvalid,
     input logic       s_axis_tready,
+    input logic       s_axis_tlast,
+    input logic       discard,
     input logic       dp_flush,
     input logic       alloc,
     input logic       alloc_ok,
@@ -68,7 +70,40 @@ module wp_wenc_chk (
   a_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) phy_lag <= `WP_WSEQ_W'(`WP_WSEQS - 2));
 
-  wire unused_chk = s_axis_tvalid ^ enc_done;
+  // Packet framing seen at the port
+  wire  beat = s_axis_tvalid && s_axis_tready;
+  logic packet_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) packet_open <= 1'b0;
+    else if (beat) packet_open <= !s_axis_tlast;
+  end
+
+  // A sector starts exactly on the first beat after TLAST or reset
+  a_start_on_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> beat && !packet_open);
+
+  a_boundary_starts :
+  assert property (@(posedge clk) disable iff (!rst_n) beat && !packet_open |-> alloc);
+
+  // An open packet is either filling its buffer or being discarded
+  a_open_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      packet_open && !discard |-> state0 == BUF_FILL || state1 == BUF_FILL);
+
+  a_discard_open :
+  assert property (@(posedge clk) disable iff (!rst_n) discard |-> packet_open);
+
+  // Discard runs up to and including the next TLAST
+  a_discard_to_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      discard && !(beat && s_axis_tlast) |=> discard);
+
+  a_flush_discards :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dp_flush && packet_open && !(beat && s_axis_tlast) |=> discard);
+
+  wire unused_chk = enc_done;
 
 endmodule
 
