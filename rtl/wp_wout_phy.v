@@ -163,8 +163,8 @@ module wp_wout_phy (
   end
 
   assign wphy_valid     = rst_n && valid_int;
-  assign wphy_nrz       = valid_int ? head[0+:`WP_GROUP_W] : {`WP_GROUP_W{1'b0}};
-  assign wphy_precomp   = valid_int ? head[E_PCOMP_LSB+:`WP_GROUP_PCOMP_W] :
+  assign wphy_nrz       = wphy_valid ? head[0+:`WP_GROUP_W] : {`WP_GROUP_W{1'b0}};
+  assign wphy_precomp   = wphy_valid ? head[E_PCOMP_LSB+:`WP_GROUP_PCOMP_W] :
       {`WP_GROUP_PCOMP_W{1'b0}};
   assign fifo_count     = count_reg;
   assign drain_valid    = drain_valid_reg;

@@ -27,6 +27,9 @@ module wp_wout_chk (
   a_valid_reset :
   assert property (@(posedge clk) !rst_n |-> !wphy_valid);
 
+  a_data_reset :
+  assert property (@(posedge clk) !rst_n |-> wphy_nrz == '0 && wphy_precomp == '0);
+
   // FIFO bounds
   a_fifo_bound :
   assert property (@(posedge clk) disable iff (!rst_n) count_reg <= DEPTH);
