@@ -269,38 +269,40 @@ branch.
      - 501
      - ``tbl_wr_data[0]`` to ``tbl_dup_err``, 15 cells
    * - ``wp_wenc``
-     - 89fbaf9
-     - 10,864
-     - 6,557
-     - 509.7
+     - d58c21a
+     - 11,099
+     - 6,586
+     - 510.4
      - 0.0
-     - 102
-     - 142
-     - ``dp_flush`` to ``enc_abort``, 4 cells
+     - 426
+     - 143
+     - ``enc_busy`` to ``enc_start``, 5 cells
    * - ``wp_ldpc_enc``
-     - 7611062
+     - d58c21a
      - 21,248
      - 5,042
      - 539.0
      - 0.0
-     - 94
-     - 156
+     - 100
+     - 157
      - ``enc_abort`` to ``buf_en``, 4 cells
    * - ``wp_wout``
-     - 89fbaf9
-     - 11,501
-     - 1,543
-     - 318.8
+     - d58c21a
+     - 11,604
+     - 1,551
+     - 291.6
      - 0.0
-     - 72
+     - 64
      - 127
-     - ``killed[3]`` to ``wphy_precomp[0]``, 9 cells
+     - ``killed[2]`` to ``wphy_nrz[1]``, 9 cells
 
 The revisions differ because the units were run as their sources landed.
 ``wp_sbuf``, ``wp_det`` and ``wp_sova`` were run before later changes to the
-shared definitions, and ``wp_ctrl``, ``wp_release``, ``wp_ldpc_enc`` and
-``wp_ldpc_dec`` before the last change to the write path, which does not touch
-their own files.
+shared definitions, and ``wp_ctrl``, ``wp_release`` and ``wp_ldpc_dec``
+before the last change to the write path, which does not touch their own
+files. The rule above sees only a unit's top file, so for the three write units,
+whose last changes are in their submodules, the column gives the commit that
+was synthesized.
 
 Area is the cell area from Yosys, with flops mapped to ``DFFHQx4_ASAP7_75t_R``
 and macros at their Liberty area. A register name in the worst path column is
@@ -375,10 +377,10 @@ table above (``make synth``), so the total mixes the revisions given there.
      - 11,591
      - 0.4%
    * - ``wp_wout``
-     - 11,501
+     - 11,604
      - 0.4%
    * - ``wp_wenc``
-     - 10,864
+     - 11,099
      - 0.4%
    * - ``wp_metrics``
      - 10,827
@@ -387,7 +389,7 @@ table above (``make synth``), so the total mixes the revisions given there.
      - 16,104
      - 0.5%
    * - Total
-     - 3,066,757
+     - 3,067,095
      - 100%
 
 The eight detector engines are about three fifths of the core. Each engine
