@@ -30,6 +30,14 @@ module wp_wout_chk (
   a_data_reset :
   assert property (@(posedge clk) !rst_n |-> wphy_nrz == '0 && wphy_precomp == '0);
 
+  // A gate high in the first cycle after reset is an edge with no sector ready
+  logic reset_seen;
+
+  always_ff @(posedge clk) reset_seen <= !rst_n;
+
+  a_gate_after_reset :
+  assert property (@(posedge clk) reset_seen && rst_n && wgate |-> early_now);
+
   // FIFO bounds
   a_fifo_bound :
   assert property (@(posedge clk) disable iff (!rst_n) count_reg <= DEPTH);
