@@ -717,6 +717,8 @@ module tb_timing;
            ));
   endtask
 
+  `include "dv/tb_timing/tb_timing_extra.svh"
+
   initial begin
     $display("tb_timing: start");
     void'($value$plusargs("snr=%f", snr_db));
@@ -741,6 +743,8 @@ module tb_timing;
     test_sync("sync_2g2", 17873);
     test_sync("sync_1g5", 26214);
     test_sync("sync_0g9", 43691);
+    test_reset_mid_sector("reset_mid_sector", 17873);
+    test_sync_err_all_mismatch("sync_err_all_mismatch", 17873);
 
     $display(
         "tb_timing: instants per cycle 0:%0d 1:%0d 2:%0d 3:%0d 4:%0d, instants on a cycle edge %0d",
