@@ -346,6 +346,20 @@ void wp_float_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud,
                           const double *llr_media, double *ext_media, unsigned char *hard_media,
                           wp_ldpc_result_t *res);
 
+/* Points of the bit-true front end that the floating-point front end copies */
+typedef struct {
+  int zps_bit;           /* sector bit at which the ZPS correction lands */
+  double loop_cycles;    /* timing loop latency from an equalized beat to the NCO */
+  double agc_acq_cycles; /* AGC latency from a gain-corrected beat to the gain stage */
+  double agc_trk_cycles; /* AGC latency from an equalized beat to the gain stage */
+} wp_float_fe_t;
+
+/* Floating-point front end of one sector: timing recovery with zero-phase start, AGC, LMS
+   equalizer and mark search on ADC values, with the read gate rising in gate_cycle; writes
+   n_bits codeword samples and returns 0, 1 without a mark, or -1 */
+int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *analog, int count,
+                       int gate_cycle, int n_bits, double *out);
+
 /* ---- Sector replay ---- */
 
 /* Replay status fields */
