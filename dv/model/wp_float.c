@@ -416,3 +416,275 @@ void wp_float_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud,
   res->unsat = wp_ldpc_syndrome(code, hard_media);
   res->converged = res->unsat == 0;
 }
+
+/* ---- Front end with timing recovery, AGC and LMS ---- */
+
+#define FE_BITS_MAX 65536
+#define FE_EQ_TAPS 10
+#define ZPS_FIRST_A 1
+#define ZPS_FIRST_B 17
+#define ZPS_BEATS 8
+#define ZPS_CENTRE 83.5
+#define ZPS_SPAN 64.0
+#define MARK_BITS 16
+
+/* Sample of the conditioned stream at time t, in ADC sample periods */
+static double interp_at(const double *x, int count, double t)
+{
+  double weight[INTERP_TAPS], y = 0.0;
+  long long m = (long long)floor(t);
+  int q;
+
+  interp_weights(t - (double)m, weight);
+  for (q = 0; q < INTERP_TAPS; q++) {
+    long long index = m - 3 + q;
+    if (index >= 0 && index < count)
+      y += weight[q] * x[index];
+  }
+  return y;
+}
+
+/* Angle of a vector in bits of the period-4 tone, reduced to one bit */
+static double tone_angle(double i, double q)
+{
+  return atan2(q, i) * 2.0 / PI;
+}
+
+static double wrap_bit(double v)
+{
+  return v - floor(v + 0.5);
+}
+
+/* Fixed-delay tree search: decision of sample k from y[k..k+2] and four older decisions */
+static int float_fdts(const double *g, const double *a, double y0, double y1, double y2)
+{
+  double r0 = y0 - (g[1] * a[0] + g[2] * a[1] + g[3] * a[2] + g[4] * a[3]);
+  double r1 = y1 - (g[2] * a[0] + g[3] * a[1] + g[4] * a[2]);
+  double r2 = y2 - (g[3] * a[0] + g[4] * a[1]);
+  double best[2] = {HUGE_VAL, HUGE_VAL};
+  int h;
+
+  for (h = 0; h < 8; h++) {
+    double b0 = (h & 4) ? 1.0 : -1.0, b1 = (h & 2) ? 1.0 : -1.0, b2 = (h & 1) ? 1.0 : -1.0;
+    double s0 = g[0] * b0, s1 = g[1] * b0 + g[0] * b1, s2 = g[2] * b0 + g[1] * b1 + g[0] * b2;
+    double d = (r0 - s0) * (r0 - s0) + (r1 - s1) * (r1 - s1) + (r2 - s2) * (r2 - s2);
+    if (d < best[h >> 2])
+      best[h >> 2] = d;
+  }
+  return best[1] < best[0];
+}
+
+/* Mark reference: target response of the mark after its four written predecessors */
+static void mark_reference(const double *g, int mark, int before, double *ref, double *energy)
+{
+  int a[MARK_BITS + 4], i, j;
+
+  for (i = 0; i < 4; i++)
+    a[i] = 2 * ((before >> (3 - i)) & 1) - 1;
+  for (i = 0; i < MARK_BITS; i++)
+    a[4 + i] = 2 * ((mark >> (MARK_BITS - 1 - i)) & 1) - 1;
+  *energy = 0.0;
+  for (i = 0; i < MARK_BITS; i++) {
+    ref[i] = 0.0;
+    for (j = 0; j < 5; j++)
+      ref[i] += g[j] * a[4 + i - j];
+    *energy += ref[i] * ref[i];
+  }
+}
+
+static double mark_score(const double *y, int bits, const double *ref, int p)
+{
+  double s = 0.0;
+  int i;
+
+  if (p < MARK_BITS - 1 || p >= bits)
+    return 0.0;
+  for (i = 0; i < MARK_BITS; i++) {
+    double v = y[p - MARK_BITS + 1 + i];
+    s += 2.0 * ref[i] * v - v * v;
+  }
+  return s;
+}
+
+/* First position of a window where the mark fits and its score is a clear local maximum */
+static int mark_search(const double *y, int bits, const double *ref, double energy, int tol,
+                       int first, int last)
+{
+  int p;
+
+  for (p = first; p <= last && p + 2 < bits; p++) {
+    double s = mark_score(y, bits, ref, p);
+    if (8.0 * s >= (8 - tol) * energy && s > mark_score(y, bits, ref, p - 1) &&
+        s > mark_score(y, bits, ref, p - 2) && s >= mark_score(y, bits, ref, p + 1) &&
+        s >= mark_score(y, bits, ref, p + 2))
+      return p;
+  }
+  return -1;
+}
+
+int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *analog, int count,
+                       int gate_cycle, int n_bits, double *out)
+{
+  static double cond[4 * 65536], y[FE_BITS_MAX], ag[FE_BITS_MAX], z[FE_BITS_MAX];
+  static double f_state[FE_BITS_MAX], r_state[FE_BITS_MAX], gain_step[FE_BITS_MAX];
+  static signed char a[FE_BITS_MAX];
+  double g[5], w[FE_EQ_TAPS], dc[4] = {0.0, 0.0, 0.0, 0.0}, ref[MARK_BITS], energy;
+  double period = cfg[WP_FC_STEP] / 16384.0, t, f = 0.0, gain = 1.0, jump = 0.0;
+  double bits_per_cycle = 4.0 / period, lms_step = ldexp(1.0, cfg[WP_FC_EQ_MU] - 21);
+  int loop_delay = (int)lrint(lat->loop_cycles * bits_per_cycle);
+  int acq_delay = (int)lrint(lat->agc_acq_cycles * bits_per_cycle);
+  int trk_delay = (int)lrint(lat->agc_trk_cycles * bits_per_cycle);
+  int s0 = 4 * gate_cycle, lock_bit = lat->zps_bit, acq_beats = cfg[WP_FC_ACQ_LEN] >> 2;
+  int agc_shift = cfg[WP_FC_AGC_SHIFT];
+  int bits, n, i, k, p, qual, start;
+
+  if (count > 4 * 65536 || gate_cycle < 0 || s0 >= count)
+    return -1;
+  for (i = 0; i < 5; i++)
+    g[i] = cfg[WP_FC_G0 + i];
+  for (i = 0; i < FE_EQ_TAPS; i++)
+    w[i] = cfg[WP_FC_EQ_TAP0 + i] / 32.0;
+
+  /* Condition the stream, the DC estimate lagging by four cycles */
+  for (n = 0; n < count / 4; n++) {
+    double s = 0.0, old = dc[n % 4], prev = dc[(n + 3) % 4];
+    for (i = 0; i < 4; i++) {
+      cond[4 * n + i] = 4.0 * analog[4 * n + i] - old;
+      s += cond[4 * n + i];
+    }
+    dc[n % 4] = cfg[WP_FC_DC_SHIFT] != 0 ? prev + s * ldexp(1.0, -4 - cfg[WP_FC_DC_SHIFT]) : prev;
+  }
+
+  /* Zero-phase start from the preamble tone at the nominal instants */
+  {
+    double ia = 0.0, qa = 0.0, ib = 0.0, qb = 0.0, hr = g[0] - g[2] + g[4], hi = g[3] - g[1];
+    double nt, nd, u;
+    int b;
+    for (b = 0; b < ZPS_BEATS; b++) {
+      double ya[4], yb[4];
+      for (i = 0; i < 4; i++) {
+        ya[i] = interp_at(cond, count, s0 + (4 * (ZPS_FIRST_A + b) + i) * period);
+        yb[i] = interp_at(cond, count, s0 + (4 * (ZPS_FIRST_B + b) + i) * period);
+      }
+      ia += ya[0] - ya[2];
+      qa += ya[3] - ya[1];
+      ib += yb[0] - yb[2];
+      qb += yb[3] - yb[1];
+    }
+    nt = wrap_bit(tone_angle(hr + hi, hi - hr) - tone_angle(ib, qb));
+    nd = wrap_bit(tone_angle(ia, qa) - tone_angle(ib, qb));
+    f = period * nd / ZPS_SPAN;
+    u = nt + nd * (lock_bit - ZPS_CENTRE) / ZPS_SPAN;
+    jump = (u - floor(u)) * period;
+  }
+
+  /* Main path: NCO, interpolator, AGC, equalizer, decisions and both loops, bit by bit */
+  bits = (int)((count - s0) / period) - 8;
+  if (bits > FE_BITS_MAX)
+    bits = FE_BITS_MAX;
+  memset(gain_step, 0, sizeof(double) * (size_t)bits);
+  t = s0;
+  for (k = 0; k < bits; k++) {
+    double step = period;
+
+    /* Loop and gain registers as they reach the NCO and the gain stage */
+    if (k > lock_bit) {
+      int used = k - loop_delay > lock_bit ? k - loop_delay : lock_bit;
+      step += f_state[used] + r_state[used];
+    }
+    gain += gain_step[k];
+    gain = gain < 0.25 ? 0.25 : (gain > 16.0 ? 16.0 : gain);
+    ag[k] = interp_at(cond, count, t) * gain;
+    t += step + (k == lock_bit ? jump : 0.0);
+    if (k == lock_bit) {
+      f_state[k] = f;
+      r_state[k] = 0.0;
+    } else if (k > lock_bit) {
+      f_state[k] = f_state[k - 1];
+      r_state[k] = r_state[k - 1];
+    }
+
+    /* Equalizer output of sample k and the decision two samples back */
+    y[k] = 0.0;
+    for (i = 0; i < FE_EQ_TAPS && i <= k; i++)
+      y[k] += w[i] * ag[k - i];
+    a[k] = -1;
+    z[k] = 0.0;
+    if (k >= 2) {
+      double hist[4];
+      int d = k - 2;
+      for (i = 0; i < 4; i++)
+        hist[i] = d - 1 - i >= 0 ? a[d - 1 - i] : -1.0;
+      a[d] = float_fdts(g, hist, y[d], y[d + 1], y[k]) ? 1 : -1;
+      z[d] = g[0] * a[d] + g[1] * hist[0] + g[2] * hist[1] + g[3] * hist[2] + g[4] * hist[3];
+    }
+
+    /* Gain acquisition on the mean square of each beat of four gain-corrected samples */
+    if (k % 4 == 3 && k / 4 < acq_beats) {
+      double power = 0.0, tgt = cfg[WP_FC_AGC_TGT];
+      for (i = 0; i < 4; i++)
+        power += ag[k - i] * ag[k - i];
+      if (k + acq_delay < bits)
+        gain_step[k + acq_delay] += (4.0 * tgt * tgt - power) * ldexp(1.0, -agc_shift - 16);
+    }
+
+    /* Every fourth sample closes a beat of decided samples k-5 .. k-2 */
+    if (k >= 5 && (k - 1) % 4 == 0) {
+      int first = k - 5, beat = first / 4, j;
+      double e = 0.0, err = 0.0, adapt[FE_EQ_TAPS];
+
+      for (j = 0; j < 4; j++) {
+        int s = first + j;
+        e += y[s] * (s > 0 ? z[s - 1] : 0.0) - (s > 0 ? y[s - 1] : 0.0) * z[s];
+        err += z[s] * (z[s] - y[s]);
+      }
+
+      /* Timing loop, with the acquisition gains over the first ACQ_LEN positions */
+      if (k > lock_bit && first >= lock_bit + 12) {
+        int acq = 4 * beat < cfg[WP_FC_ACQ_LEN];
+        int kp = acq ? cfg[WP_FC_KP_ACQ] : cfg[WP_FC_KP_TRK];
+        int ki = acq ? cfg[WP_FC_KI_ACQ] : cfg[WP_FC_KI_TRK];
+        r_state[k] = e * ldexp(1.0, 8 - kp - 21);
+        f_state[k] += e * ldexp(1.0, 4 - ki - 21);
+      }
+
+      /* Gain tracking from the equalized error */
+      if (beat >= acq_beats + 1 && k + trk_delay < bits)
+        gain_step[k + trk_delay] += err * ldexp(1.0, -agc_shift - 16);
+
+      /* Sign-error LMS toward the target */
+      if (!cfg[WP_FC_EQ_FREEZE]) {
+        for (i = 0; i < FE_EQ_TAPS; i++)
+          adapt[i] = 0.0;
+        for (j = 0; j < 4; j++) {
+          int s = first + j;
+          double e_lms = y[s] - z[s], sgn = e_lms > 0.0 ? 1.0 : (e_lms < 0.0 ? -1.0 : 0.0);
+          for (i = 0; i < FE_EQ_TAPS && i <= s; i++)
+            adapt[i] += sgn * ag[s - i];
+        }
+        for (i = 0; i < FE_EQ_TAPS; i++)
+          w[i] -= adapt[i] * lms_step;
+      }
+    }
+  }
+
+  /* Find the primary mark, else the backup, and cut the codeword out */
+  qual = 4 * (cfg[WP_FC_PRE_LEN] >> 5) + 11 - 2;
+  mark_reference(g, cfg[WP_FC_SYNC_PRI], 0xc, ref, &energy);
+  p = mark_search(y, bits, ref, energy, cfg[WP_FC_SYNC_TOL], qual + 1, qual + cfg[WP_FC_SYNC_WIN]);
+  if (p >= 0) {
+    start = p + cfg[WP_FC_BAK_OFF] + 1;
+  } else {
+    mark_reference(g, cfg[WP_FC_SYNC_BAK], 0x0, ref, &energy);
+    p = mark_search(y, bits, ref, energy, cfg[WP_FC_SYNC_TOL], qual + cfg[WP_FC_BAK_OFF] + 1,
+                    qual + cfg[WP_FC_BAK_OFF] + cfg[WP_FC_SYNC_WIN]);
+    if (p < 0)
+      return 1;
+    start = p + 1;
+  }
+  if (start + n_bits > bits)
+    return 1;
+  for (i = 0; i < n_bits; i++)
+    out[i] = y[start + i];
+  return 0;
+}
