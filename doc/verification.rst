@@ -312,15 +312,26 @@ Fixed-point loss
 ----------------
 
 ``make accuracy`` builds the sweep program and measures how far the bit-true
-chain falls behind a floating-point chain of the same structure. Both chains
-run the same sectors with the same noise, so the comparison is paired. The
-floating-point chain has no saturation and no rounding. It uses the same
-windows, path memory, emission rule, layer schedule, stop rule and
-normalization (three quarters of the minimum), and the same metric weight
-without rounding.
+chain falls behind a floating-point chain of the same structure, from the ADC
+to the released data. Both chains run the same sectors with the same noise, so
+the comparison is paired.
 
-The settings follow use case 1 of the requirements, on 512-byte sectors to
-keep the run short.
+The fixed-point chain is the bit-true model: the front-end model (``wp_fe``)
+run cycle by cycle on the ADC codes with the read gate, then the detector and
+the LDPC decoder. The floating-point chain (``wp_float_front_end``,
+``wp_float_det_pass`` and ``wp_float_ldpc_decode``) runs the same algorithms in
+double precision with no saturation and no rounding. Its front end has the
+DC loop, the zero-phase start from the same two preamble windows (with
+``atan2`` in place of the CORDIC), the NCO with the windowed-sinc
+interpolator evaluated at the exact instant, the Mueller and Muller loop with
+the zone's gains, the AGC in acquisition and tracking, sign-error LMS with the
+zone's step, the tentative tree search and the mark search. It works bit by
+bit rather than cycle by cycle, so it copies the pipeline latencies of the
+bit-true front end in the table below. Its ZPS correction lands at bit 66,
+where the bit-true model lands at bit 63 on this zone. The floating-point
+chain runs twice, once on the ADC codes and once on the values before the
+ADC, so you can tell the loss of the datapath from the loss of the 6-bit ADC.
+The fixed-point loss is the gap to the first of them.
 
 .. list-table::
    :header-rows: 1
@@ -329,66 +340,104 @@ keep the run short.
    * - Setting
      - Value
    * - Channel
-     - tanh, density 1.5, 2.2 Gb/s on the 2.4 GS/s ADC, ADC scale 16, 10%
-       DC offset, 15% of the rest jitter, ADC phase 0.3
+     - tanh, density 1.5, 2.2 Gb/s on the 2.4 GS/s ADC, 10% DC offset, 15%
+       of the rest jitter, ADC phase 0.3
+   * - Front end
+     - every field of ``tests/cases/zones/tanh_2200_512.zone`` (ADC scale
+       8.3596, DC_SHIFT 0, EQ_MU 4, the zone's loop gains, marks and
+       equalizer taps), with TA detection off
+   * - Floating-point latencies
+     - timing loop 26 cycles, AGC acquisition 6 cycles, AGC tracking 16
+       cycles, converted to bits at 4/STEP bits a cycle
    * - Sector
-     - ``code_512.code``, PPER 0, scrambler on, no block code, no precoder
-   * - Sample path
-     - DC loop with DC_SHIFT 10, interpolator at the bit centres, unit gain,
-       10-tap equalizer to PR(12321) frozen at the least-squares taps
+     - ``code_512.code``, PPER 0, scrambler on, no block code, no precoder,
+       300 random bits on either side
    * - Detector
-     - path memory 32, flat prediction, weight 112 over the noise of a
-       calibration sector, SDET 8, SDEC 8
+     - path memory 32, flat prediction, weight 112 over the median noise of
+       five calibration sectors of the floating-point chain, SDET 8, SDEC 8
    * - Iterations
      - global budget 4, local budget 5
    * - Sample size
-     - 1,200 sectors at 20.0 to 22.0 dB and 250 sectors at 25.0 to 27.0 dB,
-       in 0.5 dB steps, fixed before the run
+     - 160 sectors at each of 26 to 44 dB in 2 dB steps (1,600 sectors),
+       fixed before the run from a pilot of 20 sectors a point
 
-The sample path replaces timing recovery and AGC by the known bit instants
-and a fixed gain, so their loops take no part. The equalizer taps are the
-least-squares design for the channel. The fixed-point chain holds them in the
-adapted 10-bit form (W, gain W/128) that LMS reaches, and the floating-point
-chain unrounded. The floating-point chain runs twice, once on the ADC codes
-and once on the values before the ADC, so you can tell the loss of the
-datapath from the loss of the 6-bit ADC. The fixed-point loss is the gap to
-the first of them.
-
-The SNR at each target is interpolated in the logarithm of the rate between
-the two grid points that bracket it. The spread given with it is the Poisson
-spread of the rarer of the two counts, carried through the slope.
+A sector whose front end finds no mark counts as failed with half of its bits
+wrong. The detector BER is that of the first detector pass. The SNR at each
+target is interpolated in the logarithm of the rate between the two grid
+points that bracket it. The spread given with it is the Poisson spread of the
+rarer of the two counts, carried through the slope. Run
+``build/accuracy/wp_accuracy tests/cases 1 frozen`` to hold the equalizer taps
+at the zone's values in both chains.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 16 14 14 14 14 14 14
 
-   * - Target
-     - Fixed point
-     - Floating point
-     - Gap
-     - Before the ADC
-   * - Detector BER 1e-3
-     - 26.00 dB (0.02)
-     - 25.95 dB (0.03)
-     - 0.05 dB
-     - 25.54 dB (0.03)
-   * - Sector failure rate 1e-2
-     - 20.85 dB (0.13)
-     - 20.96 dB (0.13)
-     - -0.11 dB
-     - 20.83 dB (0.15)
+   * - SNR
+     - FER fixed
+     - FER float
+     - FER before ADC
+     - BER fixed
+     - BER float
+     - BER before ADC
+   * - 26 dB
+     - 0.575
+     - 0.469
+     - 0.325
+     - 0.195
+     - 0.185
+     - 0.117
+   * - 30 dB
+     - 0.388
+     - 0.206
+     - 0.056
+     - 0.111
+     - 0.075
+     - 0.018
+   * - 34 dB
+     - 0.319
+     - 0.100
+     - 0.006
+     - 0.077
+     - 0.034
+     - 1.6e-3
+   * - 38 dB
+     - 0.281
+     - 0.100
+     - 0
+     - 0.076
+     - 0.039
+     - 1.0e-6
+   * - 40 dB
+     - 0.369
+     - 0.038
+     - 0
+     - 0.065
+     - 0.013
+     - 0
+   * - 44 dB
+     - 0.481
+     - 0.050
+     - 0
+     - 0.073
+     - 0.016
+     - 0
 
-Both gaps are within the target of 0.3 dB. The run took 13.5 minutes on two
-cores.
+Neither chain on the ADC codes reaches detector BER 1e-3 or sector failure
+rate 1e-2 anywhere in the sweep, so the loss against the 0.3 dB target cannot
+be given and both checks of ``make accuracy`` fail. Before the ADC the
+floating-point chain reaches BER 1e-3 at 34.1 dB (0.27) and sector failure
+rate 1e-2 at 32.6 dB (2.9). The run took 18.5 minutes on two cores.
 
-The floating-point chain is not a strict bound on the iterative chain. At
-20 dB it failed 98 of 1,200 sectors against 63 for the fixed-point chain, and
-41 sectors failed in floating point alone against 6 in fixed point alone. The
-saturation of the detector LLRs and APP values limits the overconfident
-soft outputs of the max-log detector, which helps the global iterations. The
-6-bit ADC at scale 16 costs about 0.45 dB at detector BER 1e-3. The failure
-rate also flattens near 3e-3 at 21.5 and 22 dB on this code, so the 1e-2
-crossing rests on the steep part of the curve between 20.5 and 21 dB.
+Most failed sectors of both chains on the ADC codes slip late in the sector.
+In a pilot at 36 dB with the taps frozen, the first-pass errors of such
+sectors sit in the last quarter of the codeword. This points to the residual
+frequency error of the zero-phase start that the tracking gains do not pull
+in, the weakness that ``tb_timing.lock_noisy`` shows. The fixed-point chain fails more sectors
+than the floating-point one, and more as the SNR rises above 38 dB. With the
+taps frozen its failure rate at 40 to 44 dB falls from 0.37 to 0.48 to 0.11 to
+0.15, against 0.04 to 0.06 in floating point, so sign-error LMS in fixed point
+accounts for most of the difference (compare ``tb_timing.lms_drift``).
 
 What the model does not cover
 -----------------------------
