@@ -18,6 +18,9 @@ extern "C" {
 #define WP_LLR_MAX 31
 #define WP_APP_MAX 255
 
+/* Detector LLRs of smaller magnitude count as low reliability */
+#define WP_LOWREL_MAG 4
+
 /* User data sizes in bits */
 #define WP_D_4K 32768
 #define WP_D_512 4096
@@ -356,7 +359,8 @@ void wp_float_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud,
 #define WP_RS_CONFLICTS 4
 #define WP_RS_MISMATCH 5
 #define WP_RS_GLOBAL 6
-#define WP_RS_COUNT 7
+#define WP_RS_LOWREL 7
+#define WP_RS_COUNT 8
 
 /* Replay glob globals, the last with loc locals; loc < 0 runs up to glob until convergence */
 int wp_replay_sector(const wp_code_t *code, const wp_codebook_t *book, const int *cfg,

@@ -874,6 +874,21 @@ static void test_replay(void)
         "replay_repeat", "converged %d, mismatch %d", again[WP_RS_CONVERGED],
         again[WP_RS_MISMATCH]);
 
+  /* Count low-reliability LLRs of the first pass by hand */
+  if (status[WP_RS_GLOBAL] == 1) {
+    int low = 0;
+    for (i = 0; i < code.nb * WP_Z; i++)
+      if (abs(llr[i]) < WP_LOWREL_MAG)
+        low++;
+    check(status[WP_RS_LOWREL] == low && again[WP_RS_LOWREL] == low, "replay_lowrel",
+          "replay counts %d and %d, first pass holds %d", status[WP_RS_LOWREL],
+          again[WP_RS_LOWREL], low);
+  } else {
+    check(status[WP_RS_LOWREL] == again[WP_RS_LOWREL] && status[WP_RS_LOWREL] > 0,
+          "replay_lowrel", "replay counts %d and %d over %d passes", status[WP_RS_LOWREL],
+          again[WP_RS_LOWREL], status[WP_RS_GLOBAL]);
+  }
+
   /* A cut before the last local iteration leaves unsatisfied checks */
   for (i = 0; i < code.nb * WP_Z; i++)
     samples[i] = (char)(samples[i] + (int)lrint(14.0 * next_gaussian()));

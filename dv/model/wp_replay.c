@@ -27,6 +27,11 @@ int wp_replay_sector(const wp_code_t *code, const wp_codebook_t *book, const int
   for (g = 1; g <= glob; g++) {
     pass_cfg[WP_DC_FIRST] = g == 1;
     conflicts += wp_det_pass(pass_cfg, samples, erase, ext, llr, NULL);
+
+    /* Count the pass's LLRs below the low-reliability magnitude */
+    for (int i = 0; i < n; i++)
+      if (llr[i] > -WP_LOWREL_MAG && llr[i] < WP_LOWREL_MAG)
+        status[WP_RS_LOWREL]++;
     if (g == 1 && llr_first)
       memcpy(llr_first, llr, (size_t)n);
     wp_ldpc_decode(code, coded, lbud, g == glob ? loc : -1, (const signed char *)llr, ext_next,
