@@ -16,6 +16,16 @@ extern "C" {
 #define TB_GAP_MAX 8192
 #define TB_LLR_SECTORS 16
 
+/* Front-end metrics of a finished sector, in the order of tb_record_metric */
+#define TB_MET_EQ_ERR_SUM 0
+#define TB_MET_EQ_ERR_COUNT 1
+#define TB_MET_SYNC_ERR 2
+#define TB_MET_FREQ 3
+#define TB_MET_AGC_GAIN 4
+#define TB_MET_PHASE_ERR_SUM 5
+#define TB_MET_PHASE_ERR_COUNT 6
+#define TB_MET_COUNT 7
+
 /* Sector being built */
 static unsigned char user_bits[WP_D_4K];
 static unsigned long long user_beats[WP_D_4K / 64];
@@ -34,6 +44,7 @@ static double bit_period;
 /* Front-end model and its finished sectors */
 typedef struct {
   int status, backup, ta, sync_err, beats, ordinal, primary_k;
+  unsigned int metric[TB_MET_COUNT];
   char sample[WP_CW_BITS_MAX];
   char erase[WP_CW_BITS_MAX];
 } tb_record_t;
@@ -45,6 +56,10 @@ static tb_record_t records[TB_RECORDS];
 static tb_record_t current;
 static int record_count;
 static int delivering;
+
+/* Front-end metric sums since the last done report */
+static unsigned long long eq_err_sum, eq_err_count, phase_err_sum, phase_err_count;
+static int previous_valid, previous_y, previous_z, previous_erase;
 
 /* Device beats and first-pass LLRs, indexed by delivering sector */
 static char dut_sample[TB_LLR_SECTORS][WP_CW_BITS_MAX];
@@ -241,6 +256,8 @@ void tb_fe_reset(void)
   memset(&current, 0, sizeof(current));
   record_count = 0;
   delivering = 0;
+  eq_err_sum = eq_err_count = phase_err_sum = phase_err_count = 0;
+  previous_valid = 0;
   current.ordinal = -1;
   memset(dut_beats, 0, sizeof(dut_beats));
   memset(dut_llr_seen, 0, sizeof(dut_llr_seen));
@@ -252,12 +269,63 @@ void tb_fe_config(const int *words)
   wp_fe_cfg_from_words((const unsigned int *)words, fe_cfg);
 }
 
+/* Signed lane of a packed beat */
+static int lane(int beat, int j)
+{
+  return (int)(signed char)((beat >> (8 * j)) & 0xFF);
+}
+
+static unsigned int saturate32(unsigned long long value)
+{
+  return value > 0xFFFFFFFFull ? 0xFFFFFFFFu : (unsigned int)value;
+}
+
+/* Add one cycle's equalized beat to the front-end metric sums */
+static void metric_cycle(const int *out)
+{
+  int gate = out[WP_FO_EQ_GATE] & 1;
+  if (!gate)
+    previous_valid = 0;
+  if (!out[WP_FO_EQ_VALID])
+    return;
+
+  /* Squared error over non-erased samples of every beat */
+  for (int j = 0; j < 4; j++) {
+    int e = lane(out[WP_FO_EQ_DATA], j) - lane(out[WP_FO_EQ_IDEAL], j);
+    if ((out[WP_FO_EQ_ERASE] >> j) & 1)
+      continue;
+    eq_err_sum += (unsigned long long)(e * e);
+    eq_err_count++;
+  }
+  if (!gate)
+    return;
+
+  /* Timing-detector magnitude over gated beats with a clean predecessor */
+  if (previous_valid && !previous_erase && (out[WP_FO_EQ_ERASE] & 0xF) == 0) {
+    long long e = 0;
+    int y_prev = previous_y, z_prev = previous_z;
+    for (int j = 0; j < 4; j++) {
+      int y = lane(out[WP_FO_EQ_DATA], j), z = lane(out[WP_FO_EQ_IDEAL], j);
+      e += (long long)y * z_prev - (long long)y_prev * z;
+      y_prev = y;
+      z_prev = z;
+    }
+    phase_err_sum += (unsigned long long)(e < 0 ? -e : e);
+    phase_err_count++;
+  }
+  previous_valid = 1;
+  previous_y = lane(out[WP_FO_EQ_DATA], 3);
+  previous_z = lane(out[WP_FO_EQ_IDEAL], 3);
+  previous_erase = (out[WP_FO_EQ_ERASE] >> 3) & 1;
+}
+
 /* Run one cycle; returns the record id of a finished sector or -1 */
 int tb_fe_cycle(int adc_word, int rgate)
 {
   int done = -1;
   if (fe < 0) return -1;
   wp_fe_cycle(fe, fe_cfg, adc_word, rgate, fe_out);
+  metric_cycle(fe_out);
 
   /* Collect codeword beats */
   if (fe_out[WP_FO_BEAT_VALID]) {
@@ -278,6 +346,14 @@ int tb_fe_cycle(int adc_word, int rgate)
     current.ta = fe_out[WP_FO_DONE_TA];
     current.sync_err = fe_out[WP_FO_SYNC_ERR];
     current.primary_k = current.backup ? -1 : fe_out[WP_FO_SYNC_K];
+    current.metric[TB_MET_EQ_ERR_SUM] = saturate32(eq_err_sum);
+    current.metric[TB_MET_EQ_ERR_COUNT] = saturate32(eq_err_count);
+    current.metric[TB_MET_SYNC_ERR] = (unsigned int)fe_out[WP_FO_SYNC_ERR] & 0xFu;
+    current.metric[TB_MET_FREQ] = (unsigned int)fe_out[WP_FO_TL_FREQ] & 0xFFFFu;
+    current.metric[TB_MET_AGC_GAIN] = (unsigned int)fe_out[WP_FO_AGC_GAIN] & 0xFFFu;
+    current.metric[TB_MET_PHASE_ERR_SUM] = saturate32(phase_err_sum);
+    current.metric[TB_MET_PHASE_ERR_COUNT] = saturate32(phase_err_count);
+    eq_err_sum = eq_err_count = phase_err_sum = phase_err_count = 0;
     memcpy(r, &current, sizeof(*r));
     memset(&current, 0, sizeof(current));
     current.ordinal = -1;
@@ -306,6 +382,33 @@ int tb_record_field(int id, int what)
     case 5: return r->ordinal;
     default: return r->primary_k;
   }
+}
+
+/* Equalizer register tap of a zone designed for a channel, target and sample amplitude */
+int tb_zone_eq_tap(int kind, double density, int amplitude, int g0, int g1, int g2, int g3,
+                   int g4, int tap)
+{
+  int target[5] = {g0, g1, g2, g3, g4};
+  int taps[10];
+  if (tap < 0 || tap >= 10 || wp_eq_design(kind, density, (double)amplitude, target, taps) < 0)
+    return -1000;
+  return taps[tap];
+}
+
+/* AGC target of a zone: the preamble RMS at the sample amplitude, rounded */
+int tb_zone_agc_target(int kind, double density, int amplitude)
+{
+  return (int)floor(wp_preamble_rms(kind, density, (double)amplitude) + 0.5);
+}
+
+/* Front-end metric of a finished sector, -1 if the record is gone */
+long long tb_record_metric(int id, int what)
+{
+  const tb_record_t *r = &records[id % TB_RECORDS];
+  if (id < 0 || id >= record_count || id + TB_RECORDS < record_count || what < 0 ||
+      what >= TB_MET_COUNT)
+    return -1;
+  return (long long)r->metric[what];
 }
 
 /* Device codeword beat seen at the buffer input */

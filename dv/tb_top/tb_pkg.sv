@@ -27,6 +27,25 @@ package tb_pkg;
   localparam logic [15:0] ACTIVE_OFFSET = 16'h100;
   localparam logic [15:0] RETRY_OFFSET = 16'h200;
   localparam logic [15:0] REG_METRICS = 16'h400;
+  localparam logic [15:0] REG_MET_EQ_ERR_SUM = 16'h400;
+  localparam logic [15:0] REG_MET_EQ_ERR_COUNT = 16'h404;
+  localparam logic [15:0] REG_MET_SYNC_ERR = 16'h408;
+  localparam logic [15:0] REG_MET_FREQ = 16'h40C;
+  localparam logic [15:0] REG_MET_AGC_GAIN = 16'h410;
+  localparam logic [15:0] REG_MET_LOWREL = 16'h414;
+  localparam logic [15:0] REG_MET_ITER = 16'h418;
+  localparam logic [15:0] REG_MET_SECTORS = 16'h41C;
+  localparam logic [15:0] REG_MET_FAILS = 16'h420;
+  localparam logic [15:0] REG_MET_STALL_LAST = 16'h424;
+  localparam logic [15:0] REG_MET_STALL_TOTAL = 16'h428;
+  localparam logic [15:0] REG_MET_PHASE_ERR_SUM = 16'h42C;
+  localparam logic [15:0] REG_MET_PHASE_ERR_COUNT = 16'h430;
+  localparam logic [15:0] REG_MET_CUTS = 16'h434;
+  localparam logic [15:0] REG_MET_OVERRUNS = 16'h438;
+  localparam logic [15:0] REG_MET_SYNC_MISS = 16'h43C;
+  localparam logic [15:0] REG_MET_SYNC_BACKUP = 16'h440;
+  localparam logic [15:0] REG_MET_TA = 16'h444;
+  localparam logic [15:0] REG_MET_CTRL = 16'h47C;
   localparam logic [15:0] WIN_EDGE = 16'h1000;
   localparam logic [15:0] WIN_CODEBOOK = 16'h1800;
   localparam logic [15:0] WIN_BRANCH = 16'h1C00;
@@ -135,6 +154,26 @@ package tb_pkg;
     int id,
     int what
   );
+  import "DPI-C" function longint tb_record_metric(
+    int id,
+    int what
+  );
+  import "DPI-C" function int tb_zone_eq_tap(
+    int kind,
+    real density,
+    int amplitude,
+    int g0,
+    int g1,
+    int g2,
+    int g3,
+    int g4,
+    int tap
+  );
+  import "DPI-C" function int tb_zone_agc_target(
+    int kind,
+    real density,
+    int amplitude
+  );
   import "DPI-C" function void tb_dut_beat(
     int ordinal,
     int index,
@@ -194,6 +233,7 @@ package tb_pkg;
   localparam int RS_INVALID = 3;
   localparam int RS_MISMATCH = 5;
   localparam int RS_GLOBAL = 6;
+  localparam int RS_LOWREL = 7;
   localparam int REC_STATUS = 0;
   localparam int REC_BACKUP = 1;
   localparam int REC_TA = 2;
@@ -816,6 +856,9 @@ package tb_pkg;
     bit model_check = 1;
     bit retried = 0;
 
+    // Low-reliability LLRs of every detector pass, -1 where the model cannot tell
+    int lowrel = -1;
+
     // Front-end record and what was seen
     bit registered = 0;
     int record = -1;
@@ -1210,6 +1253,7 @@ package tb_pkg;
             ));
 
       // Outcomes that the bench forced
+      if (outcome == OUT_OVERRUN) sector.lowrel = 0;
       if (outcome == OUT_OVERRUN || outcome == OUT_FLUSHED) begin
         if (outcome == OUT_OVERRUN) check_zero(sector, packet, 0);
         return;
@@ -1217,6 +1261,7 @@ package tb_pkg;
 
       // Sectors without a codeword
       if (fe_status != FE_OK) begin
+        if (fe_status == FE_NOSYNC) sector.lowrel = 0;
         check_eq($sformatf("%s outcome from the front end", name), outcome,
                  fe_status == FE_NOSYNC ? OUT_NOSYNC : OUT_TRUNC);
         check_zero(sector, packet, 1);
@@ -1268,6 +1313,7 @@ package tb_pkg;
       );
       // Compare LLRs here only when the model ran on the samples the device saw
       check_replay(name, packet, result, cut, bad == 0);
+      if (!cut && result >= 0 && !sector.retried) sector.lowrel = tb_expect_status(RS_LOWREL);
     endfunction
 
     // Compare a packet with the last replay

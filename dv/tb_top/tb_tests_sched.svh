@@ -261,12 +261,16 @@ task automatic test_recovery_traffic();
   check_eq("every read gate gave one packet", scoreboard.done.size(), 12);
 endtask
 
-// Overruns of both sector sizes across a zone change under long backpressure
+// Overruns of both sector sizes across a zone change under long backpressure. With the
+// sink stalled, the cut keeps freeing working slots, so overruns start only once the order
+// queue holds its twelve normal entries. Sixteen 512-byte gates therefore end in a run of
+// overruns that the two 4 KiB gates join.
 task automatic test_overrun_sizes();
   tb_zone short_zone = default_zone(2.2);
   tb_zone long_zone = zone_4k(2.2);
   int overruns_small = 0;
   int overruns_large = 0;
+  int small_gates = 16;
   long_zone.ebank = 1;
   open_track(2.2);
   load_code_file("tests/cases/code_4k.code", 1);
@@ -274,19 +278,19 @@ task automatic test_overrun_sizes();
   apb.write(REG_IRQ_ENABLE, 32'h1 << `WP_IRQ_OVERRUN);
   sink.stall_from  = bus.cycle;
   sink.stall_until = 64'h7FFF_FFFF_FFFF;
-  for (int i = 0; i < 12; i++) begin
+  for (int i = 0; i < small_gates; i++) begin
     tb_sector sector = make_sector(short_zone, $sformatf("stalled_512_%0d", i));
     sector.outcomes_allowed = 8'h13;
     place_sector(sector);
   end
-  wait_gate_count(12, 60000);
+  wait_gate_count(small_gates, 80000);
   fw.program_and_commit(long_zone);
   for (int i = 0; i < 2; i++) begin
     tb_sector sector = make_sector(long_zone, $sformatf("stalled_4k_%0d", i));
     sector.outcomes_allowed = 8'h13;
     place_sector(sector);
   end
-  wait_gate_count(14, 60000);
+  wait_gate_count(small_gates + 2, 60000);
   repeat (2000) @(negedge clk);
   check(bus.irq === 1'b1, "OVERRUN interrupt raised");
   sink.stall_from = -1;
@@ -300,7 +304,27 @@ task automatic test_overrun_sizes();
   $display("tb_top:   %0d overruns of 512 bytes, %0d of 4 KiB", overruns_small, overruns_large);
   check(overruns_small > 0 && overruns_large > 0,
         "overruns of both sector sizes recorded across the zone change");
+  check_release_after_front_end("overrun_sizes");
 endtask
+
+// Every release starts after its sector's front-end done report, runs of overruns included
+function automatic void check_release_after_front_end(string what);
+  int early = 0;
+  foreach (u_dut.u_tb_top_mon.rel_cycles[i]) begin
+    longint released = u_dut.u_tb_top_mon.rel_cycles[i];
+    int seq = u_dut.u_tb_top_mon.rel_seq[i];
+    bit known = i < u_dut.u_tb_top_mon.fe_done_cycles.size();
+    longint done = known ? u_dut.u_tb_top_mon.fe_done_cycles[i] : -1;
+    if (known && done < released) continue;
+    early++;
+    if (early <= 4)
+      $display("tb_top:   %s: release of sequence %0d (%s) accepted at cycle %0d, front-end done %s",
+               what, seq, u_dut.u_tb_top_mon.rel_zero_seen[i] ? "zero payload" : "payload",
+               released, known ? $sformatf("at cycle %0d", done) : "not yet reported");
+  end
+  check(early == 0, $sformatf("%s: %0d releases accepted before their front-end done report",
+                              what, early));
+endfunction
 
 // A held sector retried twice with growing retry sets, then released
 task automatic test_retry_repeat();
@@ -386,4 +410,114 @@ task automatic test_retry_pslverr();
   fw.expect_command(OP_RETRY, 0, 0, 1, "RETRY after the held sector left flushed");
   send_sector(zone, "after_flush", 1);
   drain(40000);
+endtask
+
+// RETRY issued while 512-byte sectors keep arriving at the full 2.2 Gb/s rate
+task automatic test_retry_stream();
+  tb_zone zone = default_zone(2.2);
+  tb_zone retry = default_zone(2.2);
+  tb_sector held;
+  int followers = 8;
+  int good = 0;
+  zone.gbud = 2;
+  zone.lbud = 3;
+  retry.gbud = 2;
+  retry.lbud = 6;
+  retry.pmem = 48;
+  open_track(2.2);
+  setup_read(zone);
+  apb.write(REG_CTRL, 32'h1 << CTRL_HOLD_EN);
+  apb.write(REG_IRQ_ENABLE, 32'h1 << `WP_IRQ_HOLD);
+  fw.program_retry(retry);
+
+  // A hopeless sector, then a run of followers at the sector rate
+  held = make_sector(zone, "stream_held");
+  damage_sector(zone, 1200, 111);
+  held.outcomes_allowed = 8'h02;
+  held.retried = 1;
+  held.tune = retry;
+  place_sector(held);
+  for (int i = 0; i < followers; i++) begin
+    tb_sector sector = make_sector(zone, $sformatf("stream_%0d", i));
+    sector.outcomes_allowed = 8'h13;
+    place_sector(sector);
+  end
+
+  // Retry as soon as the sector is held, with followers still arriving
+  expect_held(held, "retry_stream");
+  check(formatter.pending() > 0, $sformatf(
+        "followers still arriving at the retry (%0d gates raised)", formatter.gate_count));
+  fw.expect_command(OP_RETRY, 0, 0, 0, "RETRY with followers streaming");
+  expect_held(held, "retry_stream after the retry");
+  fw.expect_command(OP_RELEASE, 0, 0, 0, "RELEASE after the retry");
+  drain(200000);
+  if (held.seen) begin
+    check_eq("retried sector leaves first", held.index, 0);
+    check_eq("retried sector runs the retry budget",
+             held.status_seen[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W], retry.gbud);
+  end
+  foreach (scoreboard.done[i])
+  if (scoreboard.done[i].seen &&
+      scoreboard.done[i].status_seen[`WP_TU_OUT_LSB+:`WP_OUT_W] == OUT_GOOD)
+    good++;
+  $display("tb_top:   retry_stream: %0d of %0d followers good, %0d overruns", good, followers,
+           count_outcome(OUT_OVERRUN));
+  check_eq("every read gate gave one packet", scoreboard.done.size(), followers + 1);
+  check_cuts("retry_stream");
+endtask
+
+// A zone change to 4 KiB sectors takes effect on a gate while a 512-byte sector is held,
+// then the held sector is retried
+task automatic test_retry_zone_change();
+  tb_zone zone = default_zone(2.2);
+  tb_zone retry = default_zone(2.2);
+  tb_zone long_zone = zone_4k(2.2);
+  tb_sector held;
+  tb_sector big;
+  logic [31:0] data;
+  zone.gbud = 2;
+  zone.lbud = 3;
+  retry.gbud = 3;
+  retry.lbud = 8;
+  retry.sdec = 6;
+  long_zone.ebank = 1;
+  open_track(2.2);
+  load_code_file("tests/cases/code_4k.code", 1);
+  setup_read(zone);
+  apb.write(REG_CTRL, 32'h1 << CTRL_HOLD_EN);
+  apb.write(REG_IRQ_ENABLE, 32'h1 << `WP_IRQ_HOLD);
+  held = make_sector(zone, "zone_held");
+  damage_sector(zone, 1200, 121);
+  held.outcomes_allowed = 8'h02;
+  held.retried = 1;
+  held.tune = retry;
+  place_sector(held);
+  send_sector(zone, "zone_follower", 1);
+  expect_held(held, "retry_zone_change");
+
+  // Make the 4 KiB zone active with a gate while the sector is held
+  fw.program_and_commit(long_zone);
+  big = make_sector(long_zone, "zone_4k");
+  big.exact = 1;
+  place_sector(big);
+  wait_gate_count(3, 20000);
+  repeat (20) @(negedge clk);
+  apb.read(REG_STATUS, data);
+  check_eq("the 4 KiB zone is active, nothing armed", data[STATUS_ARMED], 1'b0);
+  apb.expect_read(REG_Z_FORMAT + ACTIVE_OFFSET, long_zone.word(REG_Z_FORMAT),
+                  "active format after the zone change");
+  fw.expect_command(OP_OPEN, TABLE_EDGE, 0, 1, "OPEN of the held sector's edge bank");
+
+  // Retry during the 4 KiB sector, with the held sector's own format
+  fw.program_retry(retry);
+  fw.expect_command(OP_RETRY, 0, 0, 0, "RETRY after the zone change");
+  expect_held(held, "retry_zone_change after the retry");
+  fw.expect_command(OP_RELEASE, 0, 0, 0, "RELEASE after the retry");
+  drain(120000);
+  if (held.seen) begin
+    check_eq("retried sector keeps its 512-byte length", held.data_seen.size(), 64);
+    check_eq("retried sector runs the retry budget",
+             held.status_seen[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W], retry.gbud);
+  end
+  check_eq("every read gate gave one packet", scoreboard.done.size(), 3);
 endtask

@@ -362,6 +362,7 @@ module tb_top;
   `include "tb_tests_read.svh"
   `include "tb_tests_sched.svh"
   `include "tb_tests_write.svh"
+  `include "tb_tests_metrics.svh"
 
   // Run one test by name
   task automatic dispatch(string name, output bit known);
@@ -396,12 +397,19 @@ module tb_top;
       "overrun_sizes": test_overrun_sizes();
       "retry_repeat": test_retry_repeat();
       "retry_pslverr": test_retry_pslverr();
+      "retry_stream": test_retry_stream();
+      "retry_zone_change": test_retry_zone_change();
+      "metrics_frontend": test_metrics_frontend();
+      "metrics_events": test_metrics_events();
       "sync_statistic": test_sync_statistic(40);
       "long_clean_0g9_4k": test_long_clean_0g9_4k();
       "long_clean_1g5_4k": test_long_clean_1g5_4k();
       "long_clean_eepr4": test_long_clean_eepr4();
       "long_use_case_1": test_long_use_case_1();
       "long_sync_statistic": test_sync_statistic(1000);
+      "long_sync_0g9": test_sync_zone(0.9, 1000);
+      "long_sync_1g5": test_sync_zone(1.5, 1000);
+      "long_sync_2g2": test_sync_zone(2.2, 1000);
       default: dispatch_write(name, known);
     endcase
   endtask
@@ -464,7 +472,8 @@ module tb_top;
         "flush_beat_200",
         "hold_release",
         "reset_traffic",
-        "sync_statistic"
+        "sync_statistic",
+        "metrics_frontend"
     };
     string more_set[$] = '{
         "clean_1g5_512",
@@ -482,14 +491,20 @@ module tb_top;
         "recovery_traffic",
         "overrun_sizes",
         "retry_repeat",
-        "retry_pslverr"
+        "retry_pslverr",
+        "retry_stream",
+        "retry_zone_change",
+        "metrics_events"
     };
     string long_set[$] = '{
         "long_clean_0g9_4k",
         "long_clean_1g5_4k",
         "long_clean_eepr4",
         "long_use_case_1",
-        "long_sync_statistic"
+        "long_sync_statistic",
+        "long_sync_0g9",
+        "long_sync_1g5",
+        "long_sync_2g2"
     };
     string item;
     int start = 0;

@@ -25,6 +25,11 @@ module tb_top_mon (
     input logic                                  dec_start_valid,
     input logic                                  dec_start_ready,
     input logic                                  dec_done_valid,
+    input logic                                  fe_done_valid,
+    input logic                                  rel_valid,
+    input logic                                  rel_ready,
+    input logic                                  rel_zero,
+    input logic [               `WP_TUSER_W-1:0] rel_status,
     input logic [                `WP_BEAT_W-1:0] cnd_data,
     input logic [                 `WP_LANES-1:0] cnd_erase,
     input logic                                  cnd_gate,
@@ -67,6 +72,12 @@ module tb_top_mon (
   int cancel_cuts;
   bit decoding;
 
+  // Front-end done reports and release handshakes, by read-gate order
+  longint fe_done_cycles[$];
+  longint rel_cycles[$];
+  int rel_seq[$];
+  bit rel_zero_seen[$];
+
   always @(posedge clk) begin
     if (rst_n !== 1'b1) begin
       ordinal <= 0;
@@ -79,6 +90,10 @@ module tb_top_mon (
       decoding <= 1'b0;
       lead_cycles.delete();
       cut_cycles.delete();
+      fe_done_cycles.delete();
+      rel_cycles.delete();
+      rel_seq.delete();
+      rel_zero_seen.delete();
       for (int s = 0; s < `WP_SLOTS; s++) begin
         slot_sector[s] <= -1;
         slot_first[s]  <= 1'b0;
@@ -119,6 +134,14 @@ module tb_top_mon (
       if (det_cancel === 1'b1) cancel_cuts <= cancel_cuts + 1;
       if (dec_stop === 1'b1 && !dec_stop_previous) decode_cuts <= decode_cuts + 1;
       dec_stop_previous <= (dec_stop === 1'b1);
+
+      // Note where each sector's front end ends and its release starts
+      if (fe_done_valid === 1'b1) fe_done_cycles.push_back(cycle);
+      if (rel_valid === 1'b1 && rel_ready === 1'b1) begin
+        rel_cycles.push_back(cycle);
+        rel_seq.push_back(int'(rel_status[`WP_TU_SEQ_LSB+:`WP_TU_SEQ_W]));
+        rel_zero_seen.push_back(rel_zero === 1'b1);
+      end
 
       // Measure decoder occupancy
       if (dec_start_valid === 1'b1 && dec_start_ready === 1'b1) decoding <= 1'b1;
@@ -251,6 +274,11 @@ bind wp_top tb_top_mon u_tb_top_mon (
     .dec_start_valid(dec_start_valid),
     .dec_start_ready(dec_start_ready),
     .dec_done_valid (dec_done_valid),
+    .fe_done_valid  (fe_done_valid),
+    .rel_valid      (rel_valid),
+    .rel_ready      (rel_ready),
+    .rel_zero       (rel_zero),
+    .rel_status     (rel_status),
     .cnd_data       (cnd_data),
     .cnd_erase      (cnd_erase),
     .cnd_gate       (cnd_gate),
