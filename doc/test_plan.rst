@@ -42,7 +42,8 @@ failed while it ran.
    * - Buffer monitor
      - Bound to ``wp_top``. It captures the codeword beats the framer hands to
        the buffer, the first-pass detector LLR words on ``dwr_*``, lead points,
-       cut actions and decoder occupancy. It also compares the outputs of the
+       cut actions, decoder occupancy, the front end's done reports
+       (``fe_done_valid``) and the release handshakes on ``rel_*``. It also compares the outputs of the
        front-end stages (``cnd_*``, ``ip_*``, ``ag_*``, ``eq_*``, ``tl_adj``
        and ``tl_lock``) with the front-end model cycle by cycle, and prints
        the first cycle at which each output departs in each sector, so a
@@ -213,9 +214,13 @@ runs mostly at 2.2 Gb/s on 512-byte sectors.
      - DR-2
      - CI
    * - ``overrun_sizes``
-     - TREADY held low while twelve 512-byte sectors and, after a zone change,
-       two 4 KiB sectors arrive. Overruns of both sizes leave in order with
-       their own lengths.
+     - TREADY held low while sixteen 512-byte sectors and, after a zone
+       change, two 4 KiB sectors arrive. While the sink is stalled the cut
+       keeps freeing working slots, so overruns begin only when the order
+       queue holds its twelve normal entries, and the 4 KiB gates join the
+       same run. Overruns of both sizes leave in order with their own
+       lengths, and the monitor checks that every release handshake follows
+       its sector's front-end done report.
      - DR-2
      - all
    * - ``hold_release``
@@ -249,6 +254,23 @@ runs mostly at 2.2 Gb/s on 512-byte sectors.
        is refused.
      -
      - all
+   * - ``retry_stream``
+     - A held sector with eight 512-byte followers arriving at the full
+       2.2 Gb/s rate. RETRY is issued while followers still arrive, the retry
+       fails and the sector is held again, then RELEASE. Every gate gives one
+       packet in order, the held sector leaves first with RETRY and the retry
+       budget, and the followers match the model whether they decode, are
+       cut or overrun.
+     - R-1, DR-2
+     - all
+   * - ``retry_zone_change``
+     - A 512-byte sector is held, a 4 KiB zone on the other edge bank is
+       committed and made active by the next gate, OPEN of the held sector's
+       bank is refused, and RETRY is issued during the 4 KiB sector. The
+       retried sector keeps its 512-byte format and runs the retry tuning,
+       and the 4 KiB sector decodes exactly.
+     - DR-3
+     - all
    * - ``retry_pslverr``
      - RETRY and RELEASE with nothing held, RETRY in the first cycle after a
        reset, and RETRY after a flush has discarded the held sector all end
@@ -278,12 +300,43 @@ runs mostly at 2.2 Gb/s on 512-byte sectors.
      - DR-5
      - CI
    * - ``sync_statistic``, ``long_sync_statistic``
-     - 40 (CI) or 1,000 (long) trials on a 128-bit preamble with random phase
-       and a frequency offset within 0.3%. Each gate falls soon after the
-       codeword starts. At least 99% must find the primary mark, and every
-       miss is printed.
+     - 40 (CI) or 1,000 (long) trials on a 128-bit preamble of the noiseless
+       tanh channel at 2.2 Gb/s, with random phase and a frequency offset
+       within 0.3%. Each gate falls soon after the codeword starts. At least
+       99% must find the primary mark, and every miss is printed.
      -
      - CI, long
+   * - ``long_sync_0g9``, ``long_sync_1g5``, ``long_sync_2g2``
+     - Use case 2 on each zone rate: 1,000 trials of EEPR4 on the Lorentzian
+       channel at density 2.5 and 26 dB, random phase, a frequency offset of
+       +0.3% or -0.3% in turn, a 128-bit preamble. The zone's equalizer taps
+       and AGC target are designed by the model for the channel, and the
+       timing gains are those of the timing bench. Each gate falls 440 bits
+       after it rises. The fraction found at the first opportunity is printed
+       against 99%, with every miss.
+     -
+     - long
+   * - ``metrics_frontend``
+     - Six 512-byte sectors (two clean, a damaged primary mark, an asperity,
+       both marks damaged, clean). After each front-end done report the
+       front-end metric group is read over APB and compared with the sums the
+       bench computes from the front-end model's equalizer and timing outputs.
+       A snapshot is then compared with the interval's packets and reports
+       (sectors, fails, cuts, overruns, missed marks, backup marks, TA) and
+       with the model's count of low-reliability LLRs over every detector
+       pass. The counters must read the old snapshot while new sectors run,
+       one decode alone must give MET_STALL_TOTAL = MET_STALL_LAST, MET_ITER
+       must equal the last packet's TUSER fields, and an empty interval reads
+       zero.
+     -
+     - CI
+   * - ``metrics_events``
+     - The counter snapshot over three intervals: noisy sectors needing
+       several global iterations, hard sectors forcing cuts, and overruns
+       under long backpressure. MET_LOWREL is compared with the model only
+       in intervals without a cut or a retry.
+     -
+     - all
 
 Cover points
 ------------
@@ -307,6 +360,10 @@ Cover points
      - the clean tests and ``zone_change``.
    * - Every PSLVERR case
      - ``apb_errors`` and ``apb_reset_edges``.
+   * - Every channel-quality metric read against the model
+     - ``metrics_frontend`` and ``metrics_events``. MET_STALL_LAST and
+       MET_STALL_TOTAL are checked only against each other, because the
+       model has no cycle-level decoder.
 
 Known limits
 ------------

@@ -100,7 +100,9 @@ passes and decodes, the last one cut to LOCAL iterations, and returns the user
 data, the status fields and the LLRs of the first pass. With LOCAL = -1 it
 runs freely up to the given global budget, which gives the counts of a sector
 that was never cut. It flags a mismatch when the counts cannot be right, for
-example when an earlier global iteration already converged.
+example when an earlier global iteration already converged. It also counts the
+detector LLRs of magnitude below 4 over every pass it runs
+(``WP_RS_LOWREL``), which is the expected MET_LOWREL of the sector.
 
 TUSER bit 7 changes during a packet. ``wp_release_invalid_beats`` (or
 ``wp_dpi_invalid_beats`` with handles) gives its value on every beat from the
@@ -113,6 +115,12 @@ The front-end model is stepped once per clock with the ``adc_data``,
 the same cycle (``cnd_*``, ``ip_*``, ``ip_zps_*``, ``ag_*``, ``agc_gain``,
 ``eq_*``, ``tl_*`` and the framer outputs) in an int array indexed by the
 ``WP_FO_*`` constants, so a testbench compares each unit port cycle for cycle.
+
+The front-end metric group is not computed by the model itself. The top-level
+bench forms it from these outputs as the register map defines it: the squared
+equalizer error of every non-erased sample from one done report to the next,
+the timing-detector magnitude of every counted gated beat, and ``tl_freq``,
+``agc_gain`` and the sync-mark mismatches in the done report's cycle.
 
 Test inputs
 -----------
@@ -396,6 +404,12 @@ What the model does not cover
 * The scheduler is not modelled. A sector's iteration counts come from its
   TUSER, and the testbench checks separately that a cut happened only under
   buffer pressure.
+* The decoder's cycle timing is not modelled, so the interlock stall metrics
+  (MET_STALL_LAST and MET_STALL_TOTAL) have no expected value. The
+  specification gives no tolerance for them, and the tests check them only
+  against each other. MET_LOWREL has no expected value for a sector that was
+  cut or retried, because cancelled windows and the passes before a retry are
+  not replayed.
 * The floating-point chain and the loss sweep use known bit instants and a
   fixed gain, and the equalizer does not adapt. The loss of timing recovery,
   AGC and LMS is not measured, and the sweep runs 512-byte sectors only.
