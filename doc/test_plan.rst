@@ -94,7 +94,8 @@ Tests
 Run one test with ``+test=NAME``, several with a comma-separated list, a group
 with a trailing ``*``, the CI set with ``+test=ci``, every directed test with
 ``+test=all`` (the default) and the long tests with ``+test=long``. The CI set
-runs mostly at 2.2 Gb/s on 512-byte sectors.
+runs mostly at 2.2 Gb/s on 512-byte sectors. Add ``+list`` to print the
+selected names, one ``TESTLIST name`` line each, without running them.
 
 .. list-table::
    :header-rows: 1

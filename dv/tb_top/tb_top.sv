@@ -564,6 +564,12 @@ module tb_top;
     if ($test$plusargs("verbose")) verbose = 1;
     tb_assert_keep_going();
     select_tests(selection, list);
+
+    // List the selection without running it
+    if ($test$plusargs("list")) begin
+      foreach (list[i]) $display("TESTLIST %s", list[i]);
+      $finish;
+    end
     #1;
     $display("tb_top: running %0d tests (%s)", list.size(), selection);
     foreach (list[i]) run_test(list[i]);
