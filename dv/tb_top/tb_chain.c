@@ -14,7 +14,7 @@ extern "C" {
 #define TB_RECORDS 32
 #define TB_NRZ_MAX (WP_CW_BITS_MAX + 2048)
 #define TB_GAP_MAX 8192
-#define TB_LLR_SECTORS 16
+#define TB_LLR_SECTORS 32
 
 /* Front-end metrics of a finished sector, in the order of tb_record_metric */
 #define TB_MET_EQ_ERR_SUM 0

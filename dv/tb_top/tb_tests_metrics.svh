@@ -129,10 +129,11 @@ task automatic check_counters(string what, output metric_counters_t counters);
   // Snapshot, then read every counter
   apb.write(REG_MET_CTRL, 32'h1);
   read_counters(counters);
-  $display({"tb_top:   %s: snapshot of %0d packets, %0d reports: LOWREL %0d, SECTORS %0d, ",
-            "FAILS %0d, CUTS %0d, OVERRUNS %0d, SYNC_MISS %0d, SYNC_BACKUP %0d, TA %0d, ",
-            "STALL_TOTAL %0d"}, what, sectors, formatter.records_seen - metric_first_record,
-           counters.lowrel, counters.sectors, counters.fails, counters.cuts, counters.overruns,
+  $display("tb_top:   %s: snapshot of %0d packets and %0d reports", what, sectors,
+           formatter.records_seen - metric_first_record);
+  $display("tb_top:   %s: LOWREL %0d, SECTORS %0d, FAILS %0d, CUTS %0d, OVERRUNS %0d", what,
+           counters.lowrel, counters.sectors, counters.fails, counters.cuts, counters.overruns);
+  $display("tb_top:   %s: SYNC_MISS %0d, SYNC_BACKUP %0d, TA %0d, STALL_TOTAL %0d", what,
            counters.sync_miss, counters.sync_backup, counters.ta, counters.stall_total);
   check_eq({what, " MET_SECTORS"}, counters.sectors, sectors);
   check_eq({what, " MET_FAILS"}, counters.fails, fails);

@@ -141,9 +141,10 @@ task automatic test_long_use_case_1();
     if (sector.name.substr(0, 3) == "hard" && sector.seen) begin
       real release_start = real'(sector.first_cycle - sector.gate_cycle) / sector_time;
       real finish = real'(sector.last_cycle - sector.gate_cycle) / sector_time;
-      $display({"tb_top:   %s: G %0d, release starts %0.2f T and ends %0.2f T after its gate, ",
-                "earliest cut %0.2f T, cut bit %0d"}, sector.name,
-               sector.status_seen[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W], release_start, finish, deadline,
+      $display("tb_top:   %s: G %0d, release starts %0.2f T and ends %0.2f T after its gate",
+               sector.name, sector.status_seen[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W], release_start,
+               finish);
+      $display("tb_top:   %s: earliest cut %0.2f T, cut bit %0d", sector.name, deadline,
                sector.status_seen[`WP_TU_CUT_BIT]);
       check_eq($sformatf("%s needs four global iterations", sector.name),
                sector.status_seen[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W], 4);
