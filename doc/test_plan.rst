@@ -371,10 +371,12 @@ Known limits
 
 The front-end settings in the bench (timing loop gains, AGC target and
 equalizer taps) are starting values, not tuned presets. They give exact
-decoding on the noiseless channels. The damage of the hard sectors in
-``long_use_case_1`` is a fixed number of flipped media bits, and the test
-checks, rather than arranges, that each hard sector needs four global
-iterations. The cut check is a necessary condition only. It confirms a lead
+decoding on the noiseless channels, but ``long_use_case_1`` runs them on a
+noisy channel, where most sectors fail to converge. The per-zone sync tests
+design their own equalizer taps and AGC target with the model instead. The
+damage of the hard sectors in ``long_use_case_1`` is a fixed number of flipped
+media bits, and the test checks, rather than arranges, that each hard sector
+needs four global iterations. The cut check is a necessary condition only. It confirms a lead
 point just before each cut action and at least four sectors with a codeword in
 flight, but it cannot see which of them still hold a working slot. DR-6 and DR-7
 are covered by the write-path tests below. Use case 3 is covered at
