@@ -91,7 +91,7 @@ typedef struct {
   int d_hist[HIST];
   long long in_count;
   beat_t eq[RING];
-  int eq_ideal[RING][4], eq_dec[RING][4], eq_tone[RING];
+  int eq_ideal[RING][4], eq_dec[RING][4], eq_tone[RING], eq_quiet[RING];
   long long tone_i[4], tone_q[4], tone_e[4], tone_beats;
 
   /* Timing loop */
@@ -613,6 +613,7 @@ static void eq_step(fe_t *fe, long long c)
   memset(fe->eq_ideal[slot(c + 9)], 0, sizeof(fe->eq_ideal[0]));
   memset(fe->eq_dec[slot(c + 9)], 0, sizeof(fe->eq_dec[0]));
   fe->eq_tone[slot(c + 9)] = 0;
+  fe->eq_quiet[slot(c + 9)] = 0;
   out->gate = in->gate;
   if (!in->valid)
     return;
@@ -680,8 +681,18 @@ static void eq_step(fe_t *fe, long long c)
   }
   out->valid = 1;
 
+  /* Quiet beat: 16 equal decisions over this output beat and the three before it */
+  {
+    int first = k0 - 12 >= 0 ? fe->d_hist[(k0 - 12) % HIST] : 0, quiet = 1;
+    for (long long k = k0 - 12; k <= k0 + 3; k++)
+      if ((k >= 0 ? fe->d_hist[k % HIST] : 0) != first)
+        quiet = 0;
+    fe->eq_quiet[slot(c + 9)] = quiet;
+  }
+
   /* Sign-error LMS update, landing ten cycles after this input beat */
-  if (in->gate && !set[WP_FC_EQ_FREEZE] && fe->tap_pending_n < PENDING) {
+  if (in->gate && !set[WP_FC_EQ_FREEZE] && !fe->eq_quiet[slot(c + 9)] &&
+      fe->tap_pending_n < PENDING) {
     tap_update_t *u = &fe->tap_pending[fe->tap_pending_n++];
     u->presented = (int)c;
     u->effect = (int)(c + 10);
@@ -709,6 +720,7 @@ static void tl_step(fe_t *fe, long long v)
 {
   beat_t *in = &fe->eq[slot(v)];
   int *ideal = fe->eq_ideal[slot(v)];
+  int quiet = fe->eq_quiet[slot(v)];
   int erased = fe->prev_e, i;
   long long e = 0;
 
@@ -759,7 +771,7 @@ static void tl_step(fe_t *fe, long long v)
       any |= in->erase[i];
       err += (long long)ideal[i] * (ideal[i] - in->data[i]);
     }
-    if (!any)
+    if (!any && !quiet)
       gain_push(fe, v + 5, err);
   }
 
@@ -768,7 +780,7 @@ static void tl_step(fe_t *fe, long long v)
     int acq = 4 * fe->tl_beat < fe->tl_set[WP_FC_ACQ_LEN];
     int kp = fe->tl_set[acq ? WP_FC_KP_ACQ : WP_FC_KP_TRK];
     int ki = fe->tl_set[acq ? WP_FC_KI_ACQ : WP_FC_KI_TRK];
-    if (erased) {
+    if (erased || quiet) {
       fe->tl_r = 0;
     } else {
       fe->tl_r = sat(floor_shift(e * 256, kp), 24);
