@@ -125,6 +125,7 @@ task automatic test_long_use_case_1();
   real sector_time = 10105.0;
   real lead_cycles = real'(zone.lead) * 0.6 / 2.2;
   real deadline = 4.0 - lead_cycles / sector_time;
+  design_front_end(zone, CH_TANH, 1.5);
   open_track(2.2, CH_TANH, 1.5, 0, 22.0, 0.10, 0.15);
   setup_read(zone);
   start = bus.cycle;
@@ -579,30 +580,37 @@ task automatic test_sync_statistic(int trials);
   check(first * 100 >= trials * 99, "sync mark found first in at least 99% of trials");
 endtask
 
-// Use case 2 sync statistic on one zone: EEPR4 on the Lorentzian channel at density 2.5
-task automatic test_sync_zone(real rate_gbps, int trials);
-  tb_zone zone = default_zone(rate_gbps);
-  int first = 0;
+// Design a zone's equalizer taps and AGC target for a channel with the model, and take
+// the timing gains of the timing bench
+function automatic void design_front_end(tb_zone zone, int kind, real density);
   int amplitude = 64;
-  int gate_cycles = int'($ceil(440.0 * 0.6 / rate_gbps));
-  real phase;
-  real offset;
   string taps = "";
-  zone.target = '{12, 24, 0, -24, -12};
-  foreach (zone.eq_tap[i])
-    zone.eq_tap[i] = tb_zone_eq_tap(CH_LORENTZ, 2.5, amplitude, 12, 24, 0, -24, -12, i);
-  zone.agc_tgt = tb_zone_agc_target(CH_LORENTZ, 2.5, amplitude);
+  foreach (zone.eq_tap[i]) begin
+    zone.eq_tap[i] = tb_zone_eq_tap(kind, density, amplitude, zone.target[0], zone.target[1],
+                                    zone.target[2], zone.target[3], zone.target[4], i);
+    if (zone.eq_tap[i] == -1000) fail("the model could not design the zone equalizer");
+    taps = {taps, $sformatf(" %0d", zone.eq_tap[i])};
+  end
+  zone.agc_tgt = tb_zone_agc_target(kind, density, amplitude);
   zone.kp_acq = 5;
   zone.ki_acq = 9;
   zone.kp_trk = 6;
   zone.ki_trk = 11;
   zone.acq_len = 112;
-  foreach (zone.eq_tap[i]) begin
-    if (zone.eq_tap[i] == -1000) fail("the model could not design the zone equalizer");
-    taps = {taps, $sformatf(" %0d", zone.eq_tap[i])};
-  end
-  $display("tb_top:   sync zone %0.1f Gb/s: equalizer taps%s, AGC target %0d, gate %0d cycles",
-           rate_gbps, taps, zone.agc_tgt, gate_cycles);
+  $display("tb_top:   zone at %0.1f Gb/s: equalizer taps%s, AGC target %0d", zone.rate_gbps, taps,
+           zone.agc_tgt);
+endfunction
+
+// Use case 2 sync statistic on one zone: EEPR4 on the Lorentzian channel at density 2.5
+task automatic test_sync_zone(real rate_gbps, int trials);
+  tb_zone zone = default_zone(rate_gbps);
+  int first = 0;
+  int gate_cycles = int'($ceil(440.0 * 0.6 / rate_gbps));
+  real phase;
+  real offset;
+  zone.target = '{12, 24, 0, -24, -12};
+  design_front_end(zone, CH_LORENTZ, 2.5);
+  $display("tb_top:   sync zone %0.1f Gb/s: gate %0d cycles", rate_gbps, gate_cycles);
   load_code_file("tests/cases/code_512.code", 0);
   for (int t = 0; t < trials; t++) begin
     tb_sector sector;
