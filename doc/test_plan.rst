@@ -371,9 +371,10 @@ Known limits
 
 The front-end settings in the bench (timing loop gains, AGC target and
 equalizer taps) are starting values, not tuned presets. They give exact
-decoding on the noiseless channels, but ``long_use_case_1`` runs them on a
-noisy channel, where most sectors fail to converge. The per-zone sync tests
-design their own equalizer taps and AGC target with the model instead. The
+decoding on the noiseless channels. ``long_use_case_1`` and the per-zone
+sync tests design their equalizer taps and AGC target with the model and take
+the timing bench's loop gains, but at 22 dB most use case 1 sectors still fail
+to converge. The
 damage of the hard sectors in ``long_use_case_1`` is a fixed number of flipped
 media bits, and the test checks, rather than arranges, that each hard sector
 needs four global iterations. The cut check is a necessary condition only. It confirms a lead
