@@ -534,8 +534,12 @@ Start a zone from these values and trim them on the drive.
      - 5, 9
      - Pulls the residual ZPS error in within about 100 bits.
    * - KP_TRK, KI_TRK
-     - 6, 11
-     - Narrower tracking bandwidth for the data.
+     - 5, 7
+     - The integral gain must pull in the frequency error that the
+       zero-phase start leaves, about 0.1% at 20 dB, within the first few
+       hundred bits. With a weaker integral gain (KI_TRK 11) the phase ramps
+       away, the equalizer adaptation takes up part of the ramp and the two
+       drift together.
    * - ACQ_LEN
      - preamble length minus 16
      - Ends AGC acquisition before the sync mark, because the mean-square
@@ -551,7 +555,7 @@ Measured results
 ----------------
 
 ``make bench-tb_timing`` runs these trials against the channel model at
-26 dB with the default noise mix. The sync trials use the Lorentzian channel
+26 dB with the default noise mix and the recommended loop gains. The sync trials use the Lorentzian channel
 at density 2.5 with the EEPR4 target, random phase and alternating offsets of
 +0.3% and -0.3% on a 128-bit preamble. A trial counts when the framer finds
 the primary mark and the delivered codeword samples agree with the written
@@ -566,7 +570,7 @@ bits.
      - Result
    * - Sync at 2.2 Gb/s, 1,000 trials
      - at least 99%
-     - 100%
+     - 99.8%
    * - Sync at 1.5 Gb/s, 1,000 trials
      - at least 99%
      - 100%
@@ -578,7 +582,12 @@ bits.
      - 24 of 24
    * - Lock, tanh channel, 26 dB, 24 trials
      - mark within 0.15 bit, tracking within 0.2 bit
-     - 14 of 24, not met
+     - 24 of 24 (worst tracking error 0.176 bit)
+   * - Equalizer adaptation (EQ_MU 4) with the loop, noiseless 4 KiB
+       sector at 2.2 Gb/s
+     - error in the last window at most 1.25 times the first plus 0.25,
+       tracking within 0.2 bit
+     - 2.65 and 2.38 rms, 0.082 bit
 
 The phase errors of the lock trials are taken against the mean phase of the
 tracked data, so a trial also fails when the loop settles away from the phase
