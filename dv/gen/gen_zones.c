@@ -34,6 +34,9 @@
 #define TRIAL_FREQ 0.003
 #define TRIAL_CODE_BITS 480
 #define FIRST_OPPORTUNITY 0.99
+#define MARK_SPAN 32
+#define CAL_TRIALS 200
+#define CAL_SEED 50000u
 
 typedef struct {
   const char *name;
@@ -546,21 +549,137 @@ static int write_zone(const char *dir, const channel_t *ch, double rate, const f
   return 0;
 }
 
+/* Ideal target output of a bit stream, zero before its start */
+static void ideal_stream(const int *target, const unsigned char *stream, int n, double *y)
+{
+  for (int p = 0; p < n; p++) {
+    y[p] = 0.0;
+    for (int m = 0; m < 5 && m <= p; m++) y[p] += target[m] * (2 * stream[p - m] - 1);
+  }
+}
+
+/* Smallest squared distance, in units of the reference energy, from a mark reference to the
+   ideal samples of every other position of a stream beyond the local-maximum reach */
+static double reference_distance(const double *ref, double energy, const double *y, int first,
+                                 int n, int skip_end)
+{
+  double best = 1e30;
+
+  for (int p = first; p < n; p++) {
+    double d = 0.0;
+    if (skip_end >= 0 && p >= skip_end - 2 && p <= skip_end + 2) continue;
+    for (int i = 0; i < 16; i++) d += (ref[i] - y[p - 15 + i]) * (ref[i] - y[p - 15 + i]);
+    if (d < best) best = d;
+  }
+  return best / energy;
+}
+
+/* Largest tolerance at which no noiseless position other than the mark itself can hit */
+static int mark_tolerance(unsigned int pri, unsigned int bak)
+{
+  unsigned char stream[160], periodic[48];
+  double y[160], yp[48], worst = 1e30;
+  int pri_end, bak_end, n = head_stream(pri, bak, stream, &pri_end, &bak_end);
+
+  for (int c = 0; c < 2; c++) {
+    const int *target = channels[c].target;
+    ideal_stream(target, stream, n, y);
+    for (int mark = 0; mark < 2; mark++) {
+      int end = mark ? bak_end : pri_end;
+      double ref[16], energy = 0.0;
+      for (int i = 0; i < 16; i++) {
+        ref[i] = y[end - 15 + i];
+        energy += ref[i] * ref[i];
+      }
+      double d = reference_distance(ref, energy, y, 19, n, end);
+      for (int pattern = 0; pattern < 16; pattern++) {
+        for (int p = 0; p < 48; p++) periodic[p] = (unsigned char)((pattern >> (p % 4)) & 1);
+        ideal_stream(target, periodic, 48, yp);
+        double e = reference_distance(ref, energy, yp, 19, 48, -1);
+        if (e < d) d = e;
+      }
+      printf("gen_zones: %s %s mark, nearest other position at %.3f of the reference energy\n",
+             channels[c].name, mark ? "backup" : "primary", d);
+      if (d < worst) worst = d;
+    }
+  }
+  return clamp_int((int)ceil(8.0 * worst) - 1, 1, 7);
+}
+
+typedef struct {
+  int ended, status, backup, sync_err, mark, hold;
+} outcome_t;
+
+static void run_trial(int zone, int *cfg, unsigned int seed, double phase, double freq,
+                      const char *cm, outcome_t *o);
+
+/* Pick the tracking gains with the most trials that find the mark and hold the timing. The
+   proportional gain stays within one step of the acquisition gain, because a stronger one
+   (loop gain times loop delay above 0.6) wins noisy trials but oscillates on a clean sector. */
+static void tune_tracking(const char *path, design_t *d)
+{
+  static char cm[TRIAL_CODE_BITS];
+  int zone = wp_zone_open(path), cfg[WP_FC_COUNT], best = -1;
+
+  if (zone < 0) return;
+  wp_zone_fe_cfg(zone, cfg);
+  cfg[WP_FC_NB] = 1;
+  for (int kp = clamp_int(d->kp_acq - 1, 0, 15); kp <= clamp_int(d->kp_acq + 1, 0, 15); kp++) {
+    for (int ki = kp + 1; ki <= clamp_int(kp + 6, 0, 15); ki++) {
+      unsigned int state = 2463534242u;
+      int good = 0;
+      cfg[WP_FC_KP_TRK] = kp;
+      cfg[WP_FC_KI_TRK] = ki;
+
+      /* Draw the same trials for every pair, apart from the checked ones */
+      for (int t = 0; t < CAL_TRIALS; t++) {
+        outcome_t o;
+        double phase, freq;
+        state = state * 1103515245u + 12345u;
+        phase = 4.0 * (state >> 8) / 16777216.0;
+        state = state * 1103515245u + 12345u;
+        freq = TRIAL_FREQ * (2.0 * (state >> 8) / 16777216.0 - 1.0);
+        for (int i = 0; i < TRIAL_CODE_BITS; i++) {
+          state = state * 1103515245u + 12345u;
+          cm[i] = (char)((state >> 16) & 1);
+        }
+        run_trial(zone, cfg, CAL_SEED + (unsigned int)t, phase, freq, cm, &o);
+        good += o.mark && o.hold;
+      }
+      if (good > best) {
+        best = good;
+        d->kp_trk = kp;
+        d->ki_trk = ki;
+      }
+    }
+  }
+  wp_zone_close(zone);
+  printf("gen_zones: tracking gains %d and %d, %d of %d calibration trials hold\n", d->kp_trk,
+         d->ki_trk, best, CAL_TRIALS);
+}
+
 static int generate(const char *dir)
 {
   unsigned int pri = 0, bak = 0;
-  int distance = choose_marks(&pri, &bak), tol = (distance - 1) / 2;
+  int distance = choose_marks(&pri, &bak), tol = mark_tolerance(pri, bak);
 
   printf("gen_zones: marks 0x%04X and 0x%04X, distance %d, tolerance %d\n", pri, bak, distance,
          tol);
   for (int c = 0; c < 2; c++) {
     for (int r = 0; r < 3; r++) {
       design_t d;
+      char name[64], path[512];
       design_zone(&channels[c], rates[r], &d);
       d.dc_shift = channels[c].kind == WP_CH_LORENTZ ? 6 : 0;
       printf("gen_zones: %s %.1f Gb/s: ADC scale %.3f, peak %.3f, preamble RMS %.3f, Kd %.0f, "
              "residual %.2f, noise %.1f\n",
              channels[c].name, rates[r], d.adc_scale, d.peak, d.rms, d.kd, d.residual, d.mse);
+
+      /* Write the 512-byte zone, tune its tracking gains in the model, then write both */
+      if (write_zone(dir, &channels[c], rates[r], &formats[0], &d, pri, bak, tol) != 0) return 1;
+      zone_name(name, sizeof(name), &channels[c], rates[r], &formats[0]);
+      snprintf(path, sizeof(path), "%s/%s.zone", dir, name);
+      tune_tracking(path, &d);
       for (int s = 0; s < 2; s++)
         if (write_zone(dir, &channels[c], rates[r], &formats[s], &d, pri, bak, tol) != 0)
           return 1;
@@ -641,15 +760,15 @@ static int read_sector(int zone, const int *cfg, const char *c_media, int n, int
   return out->done ? 0 : -1;
 }
 
-/* Codeword offset of the delivered samples against the written bits, -9 if none fits */
-static int alignment(const int *target, const read_t *r, const char *nrz, int n)
+/* Offset of delivered codeword bits first to last - 1 against the written bits */
+static int alignment(const int *target, const read_t *r, const char *nrz, int first, int last)
 {
   double best = -1.0;
   int best_shift = -9;
 
   for (int shift = -3; shift <= 3; shift++) {
     double error = 0.0;
-    for (int i = 8; i < n - 8; i++) {
+    for (int i = first; i < last; i++) {
       double ideal = 0.0;
       for (int m = 0; m < 5; m++) ideal += target[m] * (2 * nrz[i + shift - m] - 1);
       error += (r->samples[i] - ideal) * (r->samples[i] - ideal);
@@ -709,16 +828,40 @@ static void check_noiseless(int zone, const char *name)
   check(status[WP_RS_CONVERGED] && memcmp(u, back, (size_t)d) == 0, what);
 }
 
+/* One sync trial: the mark is found where it was written, and the timing holds after it */
+static void run_trial(int zone, int *cfg, unsigned int seed, double phase, double freq,
+                      const char *cm, outcome_t *o)
+{
+  static read_t r;
+  int target[5], start;
+
+  for (int m = 0; m < 5; m++) target[m] = cfg[WP_FC_G0 + m];
+  memset(o, 0, sizeof(*o));
+  o->ended = read_sector(zone, cfg, cm, TRIAL_CODE_BITS, 0, phase, freq, seed, 200, &r, &start) == 0;
+  if (!o->ended) return;
+  o->status = r.status;
+  o->backup = r.backup;
+  o->sync_err = r.sync_err;
+  if (r.status != WP_FE_OK) return;
+
+  /* The mark sets the start of the codeword, so judge it on the first bits only */
+  {
+    const char *nrz = track_bits + start + cfg[WP_FC_PRE_LEN] + cfg[WP_FC_BAK_OFF] + 16;
+    o->mark = !r.backup && alignment(target, &r, nrz, 8, 8 + MARK_SPAN) == 0;
+    o->hold = 1;
+    for (int first = 8; first + MARK_SPAN <= WP_Z - 8; first += MARK_SPAN)
+      if (alignment(target, &r, nrz, first, first + MARK_SPAN) != 0) o->hold = 0;
+  }
+}
+
 /* The primary mark is found at its first opportunity in random phase and frequency */
 static void check_sync(int zone, const char *name, int trials)
 {
   static char cm[TRIAL_CODE_BITS];
-  static read_t r;
-  int cfg[WP_FC_COUNT], target[5], hits = 0, start;
-  char what[160];
+  int cfg[WP_FC_COUNT], marks = 0, holds = 0;
+  char what[200];
 
   wp_zone_fe_cfg(zone, cfg);
-  for (int m = 0; m < 5; m++) target[m] = cfg[WP_FC_G0 + m];
 
   /* End each trial one block after the mark */
   cfg[WP_FC_NB] = 1;
@@ -726,26 +869,30 @@ static void check_sync(int zone, const char *name, int trials)
     unsigned int seed = 1000u + (unsigned int)t;
     double phase = 4.0 * (rand() / (RAND_MAX + 1.0));
     double freq = TRIAL_FREQ * (2.0 * (rand() / (RAND_MAX + 1.0)) - 1.0);
-    int shift = -9, ended;
+    outcome_t o;
     for (int i = 0; i < TRIAL_CODE_BITS; i++) cm[i] = (char)(rand() & 1);
-    ended = read_sector(zone, cfg, cm, TRIAL_CODE_BITS, 0, phase, freq, seed, 200, &r, &start);
-    if (ended == 0 && r.status == WP_FE_OK)
-      shift = alignment(target, &r, track_bits + start + cfg[WP_FC_PRE_LEN] + cfg[WP_FC_BAK_OFF] + 16,
-                        WP_Z);
-    if (ended == 0 && r.status == WP_FE_OK && !r.backup && shift == 0) {
-      hits++;
-    } else {
-      printf("gen_zones: %s miss in trial %d: phase %.3f, offset %+.4f%%, status %d, backup %d, "
-             "mismatches %d, offset %d\n",
-             name, t, phase, 100.0 * freq, ended == 0 ? r.status : -1, r.backup, r.sync_err,
-             shift);
-    }
-    if ((t + 1) % 250 == 0) printf("gen_zones: %s %d trials, %d hits\n", name, t + 1, hits);
+    run_trial(zone, cfg, seed, phase, freq, cm, &o);
+    marks += o.mark;
+    holds += o.mark && o.hold;
+    if (!o.mark)
+      printf("gen_zones: %s mark miss in trial %d: phase %.3f, offset %+.4f%%, status %d, "
+             "backup %d, mismatches %d\n",
+             name, t, phase, 100.0 * freq, o.ended ? o.status : -1, o.backup, o.sync_err);
+    else if (!o.hold)
+      printf("gen_zones: %s timing slip in trial %d: phase %.3f, offset %+.4f%%\n", name, t, phase,
+             100.0 * freq);
+    if ((t + 1) % 250 == 0)
+      printf("gen_zones: %s %d trials, %d marks, %d held\n", name, t + 1, marks, holds);
   }
   printf("gen_zones: %s primary mark at the first opportunity in %d of %d trials (%.1f%%)\n", name,
-         hits, trials, 100.0 * hits / trials);
+         marks, trials, 100.0 * marks / trials);
+  printf("gen_zones: %s mark found and timing held over the first block in %d of %d trials "
+         "(%.1f%%)\n",
+         name, holds, trials, 100.0 * holds / trials);
   snprintf(what, sizeof(what), "%s: primary mark at the first opportunity in at least 99%%", name);
-  check(hits >= FIRST_OPPORTUNITY * trials, what);
+  check(marks >= FIRST_OPPORTUNITY * trials, what);
+  snprintf(what, sizeof(what), "%s: timing held over the first block in at least 99%%", name);
+  check(holds >= FIRST_OPPORTUNITY * trials, what);
 }
 
 static int check_zones(int count, char **paths, int trials)
