@@ -555,11 +555,13 @@ Measured results
 ----------------
 
 ``make bench-tb_timing`` runs these trials against the channel model at
-26 dB with the default noise mix and the recommended loop gains. The sync trials use the Lorentzian channel
-at density 2.5 with the EEPR4 target, random phase and alternating offsets of
-+0.3% and -0.3% on a 128-bit preamble. A trial counts when the framer finds
-the primary mark and the delivered codeword samples agree with the written
-bits.
+26 dB with the default noise mix, the recommended loop gains and SYNC_TOL 3.
+The sync trials run again at 20 dB, the reference noise of the zone table.
+They use the Lorentzian channel at density 2.5 with the EEPR4 target, random
+phase and alternating offsets of +0.3% and -0.3% on a 128-bit preamble. A
+trial counts when the framer finds the primary mark and the delivered
+codeword samples agree with the written bits, so a timing slip later in the
+codeword also counts as a miss.
 
 .. list-table::
    :header-rows: 1
@@ -568,15 +570,24 @@ bits.
    * - Trial set
      - Requirement
      - Result
-   * - Sync at 2.2 Gb/s, 1,000 trials
+   * - Sync at 2.2 Gb/s, 26 dB, 1,000 trials
      - at least 99%
      - 99.8%
-   * - Sync at 1.5 Gb/s, 1,000 trials
+   * - Sync at 1.5 Gb/s, 26 dB, 1,000 trials
      - at least 99%
      - 100%
-   * - Sync at 0.9 Gb/s, 1,000 trials
+   * - Sync at 0.9 Gb/s, 26 dB, 1,000 trials
      - at least 99%
      - 100%
+   * - Sync at 2.2 Gb/s, 20 dB, 1,000 trials
+     - at least 99%
+     - 98.4%, not met (mark in place in all 1,000, 16 slips later)
+   * - Sync at 1.5 Gb/s, 20 dB, 1,000 trials
+     - at least 99%
+     - 99.4%
+   * - Sync at 0.9 Gb/s, 20 dB, 1,000 trials
+     - at least 99%
+     - 98.2%, not met (mark in place in all 1,000, 18 slips later)
    * - Lock, tanh channel, noiseless, 24 trials
      - mark within 0.15 bit, tracking within 0.2 bit
      - 24 of 24

@@ -72,7 +72,9 @@ module tb_timing;
   localparam int PRIMARY = 16'hFCB3;
   localparam int BACKUP = 16'hD61F;
   localparam real MATCH_MIN = 0.8;
+  localparam int HEAD_BITS = 40;
   localparam real NOISELESS = 200.0;
+  localparam real ZONE_SNR_DB = 20.0;
 
   // Clock and reset
   reg clk = 1'b0;
@@ -250,6 +252,7 @@ module tb_timing;
   int kp_trk = 5;
   int ki_trk = 7;
   int acq_len = 112;
+  int sync_tol = 3;
   int sync_trials = SYNC_TRIALS;
   int show_mismatches = 0;
   int trace_seed = -1;
@@ -319,7 +322,7 @@ module tb_timing;
     fe_cfg[`WP_F_PRE_LEN_LSB+:8] = PRE_BITS[7:0];
     fe_cfg[`WP_F_SYNC_PRI_LSB+:16] = PRIMARY[15:0];
     fe_cfg[`WP_F_SYNC_BAK_LSB+:16] = BACKUP[15:0];
-    fe_cfg[`WP_F_SYNC_TOL_LSB+:3] = 3'd2;
+    fe_cfg[`WP_F_SYNC_TOL_LSB+:3] = sync_tol[2:0];
     fe_cfg[`WP_F_SYNC_WIN_LSB+:8] = 8'd160;
     fe_cfg[`WP_F_BAK_OFF_LSB+:8] = BAK_OFF[7:0];
     fe_cfg[`WP_F_LEAD_LSB+:16] = 16'd100;
@@ -343,6 +346,7 @@ module tb_timing;
     bit backup;
     int sync_err;
     real match;
+    real head_match;
     int sync_count;
     real worst_sync;
     real worst_track;
@@ -400,6 +404,8 @@ module tb_timing;
     real ref_phase;
     int agree = 0;
     int judged = 0;
+    int head_agree = 0;
+    int head_judged = 0;
     int eq_position = 0;
     bit eq_gate_seen = 0;
 
@@ -550,6 +556,10 @@ module tb_timing;
             if (ideal >= 32 || ideal <= -32) begin
               judged++;
               if ((ideal > 0) == ($signed(fe_beat_data[8*j+:8]) > 0)) agree++;
+              if (b < HEAD_BITS) begin
+                head_judged++;
+                if ((ideal > 0) == ($signed(fe_beat_data[8*j+:8]) > 0)) head_agree++;
+              end
             end
           end
         end
@@ -581,6 +591,7 @@ module tb_timing;
 
     // Sum up the trial
     result.match = (judged > 0) ? real'(agree) / real'(judged) : 0.0;
+    result.head_match = (head_judged > 0) ? real'(head_agree) / real'(head_judged) : 0.0;
     ref_phase = $atan2(ref_sum_sin, ref_sum_cos) / 6.283185307;
     result.sync_count = sync_phase.size();
     result.track_count = track_phase.size();
@@ -690,14 +701,22 @@ module tb_timing;
            "%0d of %0d trials differ, first at %s", bad, trials, first));
   endtask
 
+  // Mark at the right place, judged on the first codeword bits only
+  function automatic bit mark_placed(input trial_t result);
+    return !result.hung && result.done && result.status == 0 && !result.backup
+        && result.head_match >= MATCH_MIN;
+  endfunction
+
   // First-opportunity sync rate at one zone rate
-  task automatic test_sync(input string name, input int step);
+  task automatic test_sync(input string name, input int step, input real snr);
     int found = 0;
+    int placed = 0;
     for (int trial = 0; trial < sync_trials; trial++) begin
       trial_t r;
       real offset = (trial % 2 == 0) ? 0.003 : -0.003;
       real phase = real'($urandom_range(0, 9999)) / 10000.0 * real'(step) / 16384.0;
-      run_trial(10000 * step + trial, step, offset, phase, snr_db, CODE_BITS, 0, r);
+      run_trial(10000 * step + trial, step, offset, phase, snr, CODE_BITS, 0, r);
+      if (mark_placed(r)) placed++;
       if (first_opportunity(r)) begin
         found++;
       end else begin
@@ -710,10 +729,11 @@ module tb_timing;
         $display("tb_timing: %s %0d trials, %0d found", name, trial + 1, found);
     end
     report(name, real'(found) >= SYNC_RATE_MIN * real'(sync_trials), $sformatf(
-           "found at the first opportunity in %0d of %0d trials at %0.1f dB",
+           "found at the first opportunity in %0d of %0d trials at %0.1f dB, %0d with the mark in place",
            found,
            sync_trials,
-           snr_db
+           snr,
+           placed
            ));
   endtask
 
@@ -726,6 +746,7 @@ module tb_timing;
     void'($value$plusargs("ki_trk=%d", ki_trk));
     void'($value$plusargs("sync_trials=%d", sync_trials));
     void'($value$plusargs("acq_len=%d", acq_len));
+    void'($value$plusargs("sync_tol=%d", sync_tol));
     void'($value$plusargs("show=%d", show_mismatches));
     void'($value$plusargs("trace=%d", trace_seed));
     void'($value$plusargs("eq_mu=%d", eq_mu));
@@ -738,9 +759,14 @@ module tb_timing;
     test_drift("lms_drift", 17873, 4);
     set_channel(1);
     test_bitexact("bitexact_eepr4", 4);
-    test_sync("sync_2g2", 17873);
-    test_sync("sync_1g5", 26214);
-    test_sync("sync_0g9", 43691);
+    test_sync("sync_2g2", 17873, snr_db);
+    test_sync("sync_1g5", 26214, snr_db);
+    test_sync("sync_0g9", 43691, snr_db);
+
+    // Repeat at the reference noise of the zone table
+    test_sync("sync_2g2_20db", 17873, ZONE_SNR_DB);
+    test_sync("sync_1g5_20db", 26214, ZONE_SNR_DB);
+    test_sync("sync_0g9_20db", 43691, ZONE_SNR_DB);
 
     $display(
         "tb_timing: instants per cycle 0:%0d 1:%0d 2:%0d 3:%0d 4:%0d, instants on a cycle edge %0d",
