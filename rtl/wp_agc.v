@@ -13,6 +13,7 @@ module wp_agc (
     input  wire [ `WP_BEAT_W-1:0] eq_data,
     input  wire [ `WP_BEAT_W-1:0] eq_ideal,
     input  wire [  `WP_LANES-1:0] eq_erase,
+    input  wire [  `WP_LANES-1:0] eq_dec,
     input  wire                   eq_gate,
     output wire                   ag_valid,
     output wire [ `WP_BEAT_W-1:0] ag_data,
@@ -211,13 +212,29 @@ module wp_agc (
   );
 
   // Detect the equalizer gate edge and count its beats
+  // Quiet beat: no transition in the decisions of this eq beat and the three before
+  // On a channel with DC a long run (the zero pad) sits at a level the equalizer was not fitted
+  // to, so tracking there would pull the gain away from the data that follows.
+  localparam integer QUIET_W = 16;
+  reg  [QUIET_W-LANES-1:0] quiet_hist_reg;
+  wire [      QUIET_W-1:0] quiet_bits = {eq_dec, quiet_hist_reg};
+  wire                     eq_quiet = (&quiet_bits) || !(|quiet_bits);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      quiet_hist_reg <= {(QUIET_W - LANES) {1'b0}};
+    end else if (eq_valid) begin
+      quiet_hist_reg <= quiet_bits[QUIET_W-1:LANES];
+    end
+  end
+
   reg eq_gate_prev_reg;
   wire eq_rise = eq_gate & ~eq_gate_prev_reg;
   reg [COUNT_W-1:0] eq_count_reg;
   wire [COUNT_W-1:0] eq_index = eq_rise ? {COUNT_W{1'b0}} : eq_count_reg;
   wire eq_beat = eq_valid & eq_gate;
   wire [LEN_W-1:0] track_first = {2'b00, acq_len_reg[LEN_W-1:2]} + 1'b1;
-  wire eq_track = eq_beat && (eq_index >= track_first) && !(|eq_erase);
+  wire eq_track = eq_beat && (eq_index >= track_first) && !(|eq_erase) && !eq_quiet;
 
   always @(posedge clk) begin
     if (!rst_n) begin

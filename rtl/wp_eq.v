@@ -43,6 +43,7 @@ module wp_eq (
   localparam integer KW = 18;
   localparam integer IDEAL_DELAY = 7;
   localparam integer SIDE_DEPTH = 8;
+  localparam integer QUIET_W = 16;
 
   localparam signed [SUM_W-1:0] ROUND = 64;
   localparam signed [SUM_W-1:0] OUT_MAX = 127;
@@ -508,6 +509,21 @@ module wp_eq (
 
   assign eq_tone = tone_delay_reg[TONE_DELAY-1];
 
+  // Quiet beat: no transition in the decisions of this beat and the three before
+  // A long run (the zero pad before the parity) carries no shape information, and on a
+  // channel with DC the adaptation would bend every tap toward the run level.
+  reg  [QUIET_W-LANES-1:0] quiet_hist_reg;
+  wire [      QUIET_W-1:0] quiet_bits = {dec_bits, quiet_hist_reg};
+  wire                     quiet = (&quiet_bits) || !(|quiet_bits);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      quiet_hist_reg <= {(QUIET_W - LANES) {1'b0}};
+    end else if (dec_valid) begin
+      quiet_hist_reg <= quiet_bits[QUIET_W-1:LANES];
+    end
+  end
+
   // Error signs and input history for the gradient
   reg [LMS_WIN*SMP_W-LANES*SMP_W-1:0] lms_tail_reg;
   wire [LMS_WIN*SMP_W-1:0] lms_win = {out_x, lms_tail_reg};
@@ -536,6 +552,7 @@ module wp_eq (
   reg                      grad_valid_reg;
   reg                      grad_gate_reg;
   reg                      grad_epoch_reg;
+  reg                      grad_quiet_reg;
   wire signed [GRAD_W-1:0] grad           [0:TAPS-1];
 
   generate
@@ -559,10 +576,12 @@ module wp_eq (
       grad_valid_reg <= 1'b0;
       grad_gate_reg  <= 1'b0;
       grad_epoch_reg <= 1'b0;
+      grad_quiet_reg <= 1'b0;
     end else begin
       grad_valid_reg <= dec_valid;
       grad_gate_reg  <= out_gate;
       grad_epoch_reg <= out_epoch;
+      grad_quiet_reg <= quiet;
     end
   end
 
@@ -577,7 +596,8 @@ module wp_eq (
   end
 
   // Tap update, or reload at the gate edge
-  wire apply = grad_valid_reg && grad_gate_reg && !freeze_reg && (grad_epoch_reg == epoch_reg);
+  wire apply = grad_valid_reg && grad_gate_reg && !freeze_reg && !grad_quiet_reg &&
+      (grad_epoch_reg == epoch_reg);
 
   generate
     for (gi = 0; gi < TAPS; gi = gi + 1) begin : g_acc

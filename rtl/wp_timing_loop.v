@@ -9,6 +9,7 @@ module wp_timing_loop (
     input  wire [ `WP_BEAT_W-1:0] eq_data,
     input  wire [ `WP_BEAT_W-1:0] eq_ideal,
     input  wire [  `WP_LANES-1:0] eq_erase,
+    input  wire [  `WP_LANES-1:0] eq_dec,
     input  wire                   eq_gate,
     input  wire                   ip_zps_valid,
     input  wire [           15:0] ip_zps_bit,
@@ -33,6 +34,7 @@ module wp_timing_loop (
   localparam INT_SHIFT = 4;
   localparam FREQ_SHIFT = 5;
   localparam [POS_W-1:0] GUARD = 17'd12;
+  localparam QUIET_W = 16;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The settings record carries the fields of every front-end unit.
@@ -111,9 +113,24 @@ module wp_timing_loop (
     end
   end
 
+  // Quiet beat: no transition in the decisions of this eq beat and the three before
+  // On a long run the settling channel response still moves the samples, which the detector
+  // would read as a phase error, so a run is treated like an erasure.
+  reg  [QUIET_W-LANES-1:0] quiet_hist_reg;
+  wire [      QUIET_W-1:0] quiet_bits = {eq_dec, quiet_hist_reg};
+  wire                     quiet = (&quiet_bits) || !(|quiet_bits);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      quiet_hist_reg <= {(QUIET_W - LANES) {1'b0}};
+    end else if (eq_valid) begin
+      quiet_hist_reg <= quiet_bits[QUIET_W-1:LANES];
+    end
+  end
+
   // Select the beats the detector runs on
   wire active = beat && lock_reg && (pos >= start_pos_reg + GUARD);
-  wire held = (|eq_erase) | last_erase_reg;
+  wire held = (|eq_erase) | last_erase_reg | quiet;
   wire acquire = pos < {{(POS_W - LEN_W) {1'b0}}, acq_len};
 
   // Form the detector products

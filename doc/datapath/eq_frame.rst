@@ -171,6 +171,7 @@ applied only when all of these hold for output beat ``n``:
 
 * its gate level is high,
 * EQ_FREEZE is 0 in the settings in force for the beat,
+* the beat is not quiet (see Quiet beats),
 * no gate rising edge has reached the equalizer input in a cycle after the
   one in which input beat ``n`` was presented.
 
@@ -178,6 +179,19 @@ An update from the input beat presented in cycle ``t`` changes the taps used by
 every input beat presented in cycle ``t + 10`` or later, and by none presented
 earlier. Erased samples keep the decisions and ideal samples running but add
 nothing to ``G``, so the taps hold over an erasure.
+
+Quiet beats
+~~~~~~~~~~~
+
+Output beat ``n`` is quiet when the 16 decisions of output beats ``n - 3`` to
+``n`` (samples ``4n-14`` to ``4n+1``) are all equal. Decisions of samples
+before 0 count as 0, and the test runs on across gate edges like the decision
+history. A quiet beat lies in a run of at least 16 equal bits, such as the
+1,024-bit zero pad of a 4 KiB sector. A run carries neither timing nor shape
+information, and on a channel with DC it sits at a level that the taps were not
+fitted to, so adapting on it bends every tap toward the run level. The
+equalizer adaptation, the AGC tracking and the timing loop therefore skip
+quiet beats. The AGC and the timing loop form the same test from ``eq_dec``.
 
 Settings at the gate edge
 ~~~~~~~~~~~~~~~~~~~~~~~~~

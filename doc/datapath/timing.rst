@@ -364,7 +364,7 @@ value:
 
    acquisition, ag beat b < L of the sector, no erased sample:
        err = 4 * AGC_TGT^2 - (ag_0^2 + ag_1^2 + ag_2^2 + ag_3^2)
-   tracking, gated eq beat b >= L + 1 of the sector, no erased sample:
+   tracking, gated eq beat b >= L + 1 of the sector, no erased sample, not quiet:
        err = sum over lanes of z * (z - y)      (z = eq_ideal, y = eq_data)
    update:
        g = clamp(g + (err >>> AGC_SHIFT), 2^14, 2^20 - 1)
@@ -375,7 +375,11 @@ equalized samples to the ideal ones. Gated eq beats are counted from the
 ``eq_gate`` rising edge like the framer counts them. An acquisition error from
 the ``ag`` beat in cycle ``c`` changes the gain used from cycle ``c + 4`` on,
 and a tracking error from the eq beat in cycle ``v`` from cycle ``v + 5`` on.
-The two kinds never meet in one cycle. ``agc_gain`` is ``g >> 8``.
+The two kinds never meet in one cycle. ``agc_gain`` is ``g >> 8``. A quiet
+eq beat is defined in the equalizer chapter (16 equal decisions on ``eq_dec``
+over the beat and the three eq beats before it). Skipping it keeps a long run
+on a channel with DC, such as the zero pad, from pulling the gain toward the
+run level.
 
 Timing loop
 -----------
@@ -422,8 +426,11 @@ after. A beat on which the detector runs updates the filter:
    f = sat_24(f + ((E * 2^4) >>> KI))
    tl_adj = sat_24(f + r)
 
-A beat with an erased sample in ``y_-1`` to ``y_3`` updates nothing and sets
-``r = 0``, so the loop holds during a thermal asperity. The proportional term
+A beat with an erased sample in ``y_-1`` to ``y_3``, or a quiet beat (see the
+equalizer chapter), updates nothing and sets ``r = 0``, so the loop holds
+during a thermal asperity and over a long run. On a run the settling channel
+response still moves the samples, which the detector would read as a phase
+error. The proportional term
 acts as a step change until the next update, which is about four bits. The
 updates from an eq beat presented in cycle ``v`` appear on ``tl_adj`` in cycle
 ``v + 6``. ``tl_freq`` is ``sat_16(f >>> 5)``, the frequency correction in
@@ -599,6 +606,11 @@ codeword also counts as a miss.
      - error in the last window at most 1.25 times the first plus 0.25,
        tracking within 0.2 bit
      - 2.65 and 2.38 rms, 0.082 bit
+   * - Zero run of 1,024 bits (the 4 KiB pad) in a noiseless sector at
+       2.2 Gb/s, EQ_MU 4, AGC_SHIFT 1, DC loop off
+     - error after the run at most 1.25 times the start plus 0.25, tracking
+       within 0.2 bit
+     - 2.58 and 2.94 rms, 0.105 bit (3.66 rms without the quiet-beat rule)
 
 The phase errors of the lock trials are taken against the mean phase of the
 tracked data, so a trial also fails when the loop settles away from the phase

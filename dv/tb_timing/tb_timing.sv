@@ -73,6 +73,9 @@ module tb_timing;
   localparam int BACKUP = 16'hD61F;
   localparam real MATCH_MIN = 0.8;
   localparam int HEAD_BITS = 40;
+  localparam int PAD_FIRST = 32768;
+  localparam int PAD_BITS = 1024;
+  localparam int CODE_POSITION = PRE_BITS - GATE_BITS + 3 * MARK_BITS + 2;
   localparam real NOISELESS = 200.0;
   localparam real ZONE_SNR_DB = 20.0;
 
@@ -152,6 +155,7 @@ module tb_timing;
       .eq_data (eq_data),
       .eq_ideal(eq_ideal),
       .eq_erase(eq_erase),
+      .eq_dec  (eq_dec),
       .eq_gate (eq_gate),
       .ag_valid(ag_valid),
       .ag_data (ag_data),
@@ -220,6 +224,7 @@ module tb_timing;
       .eq_data     (eq_data),
       .eq_ideal    (eq_ideal),
       .eq_erase    (eq_erase),
+      .eq_dec      (eq_dec),
       .eq_gate     (eq_gate),
       .ip_zps_valid(ip_zps_valid),
       .ip_zps_bit  (ip_zps_bit),
@@ -253,6 +258,11 @@ module tb_timing;
   int ki_trk = 7;
   int acq_len = 112;
   int sync_tol = 3;
+  int dc_shift = 8;
+  int agc_shift = 4;
+  int pad_agc_shift = 1;
+  int run_first = 0;
+  int run_length = 0;
   int sync_trials = SYNC_TRIALS;
   int show_mismatches = 0;
   int trace_seed = -1;
@@ -305,7 +315,7 @@ module tb_timing;
   // Build the settings record
   task automatic set_cfg(input int step);
     fe_cfg = '0;
-    fe_cfg[`WP_F_DC_SHIFT_LSB+:4] = 4'd8;
+    fe_cfg[`WP_F_DC_SHIFT_LSB+:4] = dc_shift[3:0];
     fe_cfg[`WP_F_STEP_LSB+:16] = step[15:0];
     fe_cfg[`WP_F_KP_ACQ_LSB+:4] = kp_acq[3:0];
     fe_cfg[`WP_F_KI_ACQ_LSB+:4] = ki_acq[3:0];
@@ -313,7 +323,7 @@ module tb_timing;
     fe_cfg[`WP_F_KI_TRK_LSB+:4] = ki_trk[3:0];
     fe_cfg[`WP_F_ACQ_LEN_LSB+:8] = acq_len[7:0];
     fe_cfg[`WP_F_AGC_TGT_LSB+:7] = agc_target[6:0];
-    fe_cfg[`WP_F_AGC_SHIFT_LSB+:4] = 4'd4;
+    fe_cfg[`WP_F_AGC_SHIFT_LSB+:4] = agc_shift[3:0];
     fe_cfg[`WP_F_EQ_MU_LSB+:4] = eq_mu[3:0];
     fe_cfg[`WP_F_EQ_FREEZE_BIT] = eq_freeze;
     fe_cfg[`WP_F_EQ_TAPS_LSB+:64] = eq_low;
@@ -354,6 +364,8 @@ module tb_timing;
     int zps_bit;
     real err_sum[ERR_WINDOWS];
     int err_count[ERR_WINDOWS];
+    real after_sum;
+    int after_count;
   } trial_t;
 
   // Compare one output with the model
@@ -424,7 +436,10 @@ module tb_timing;
     for (int i = MARK_BITS; i < BAK_OFF; i++) bits.push_back(0);
     for (int i = 0; i < MARK_BITS; i++) bits.push_back((BACKUP >> (15 - i)) & 1);
     code_first = bits.size();
-    for (int i = 0; i < data_bits + TAIL_BITS; i++) bits.push_back($urandom_range(0, 1));
+    for (int i = 0; i < data_bits + TAIL_BITS; i++) begin
+      int bit_value = $urandom_range(0, 1);
+      bits.push_back((i >= run_first && i < run_first + run_length) ? 0 : bit_value);
+    end
     foreach (bits[i]) void'(tb_ch_push(bits[i]));
 
     // Raise the gate a few bits into the preamble, clear of the lead-in ISI
@@ -578,6 +593,14 @@ module tb_timing;
           end
           result.err_count[window] += 4;
         end
+        if (run_length > 0 && eq_position >= CODE_POSITION + run_first + run_length + 64
+            && eq_position < CODE_POSITION + data_bits) begin
+          for (int j = 0; j < 4; j++) begin
+            real e = real'($signed(eq_data[8*j+:8])) - real'($signed(eq_ideal[8*j+:8]));
+            result.after_sum += e * e;
+          end
+          result.after_count += 4;
+        end
         eq_position += 4;
       end
       if (fe_done_valid && !result.done) begin
@@ -681,6 +704,38 @@ module tb_timing;
            ));
   endtask
 
+  // A zero run like the 4 KiB pad, on a noiseless sector with adaptation on. The DC loop is
+  // off, as in the zones of a channel that carries DC.
+  task automatic test_pad(input string name, input int step);
+    trial_t r;
+    real first_rms;
+    real after_rms;
+    int saved_mu = eq_mu;
+    eq_mu = 4;
+    dc_shift = 0;
+    agc_shift = pad_agc_shift;
+    run_first = PAD_FIRST;
+    run_length = PAD_BITS;
+    run_trial(5100, step, 0.0, 0.3, NOISELESS, DRIFT_BITS, 0, r);
+    run_first = 0;
+    run_length = 0;
+    dc_shift = 8;
+    agc_shift = 4;
+    eq_mu = saved_mu;
+    first_rms = (r.err_count[0] > 0) ? $sqrt(r.err_sum[0] / r.err_count[0]) : 0.0;
+    after_rms = (r.after_count > 0) ? $sqrt(r.after_sum / r.after_count) : 0.0;
+    $display("tb_timing: %s STEP %0d, error rms %0.2f at the start and %0.2f after the run, tracking error %0.3f bit",
+             name, step, first_rms, after_rms, r.worst_track);
+    report(name, !r.hung && r.after_count > 0 && after_rms <= 1.25 * first_rms + 0.25
+           && r.worst_track <= TRACK_TOL_BITS, $sformatf(
+           "error rms %0.2f at the start and %0.2f after a %0d-bit zero run, tracking error %0.3f bit",
+           first_rms,
+           after_rms,
+           PAD_BITS,
+           r.worst_track
+           ));
+  endtask
+
   // Bit-exact comparison against the front-end model
   task automatic test_bitexact(input string name, input int trials);
     int steps[4] = '{17873, 20480, 26214, 43691};
@@ -747,6 +802,7 @@ module tb_timing;
     void'($value$plusargs("sync_trials=%d", sync_trials));
     void'($value$plusargs("acq_len=%d", acq_len));
     void'($value$plusargs("sync_tol=%d", sync_tol));
+    void'($value$plusargs("pad_agc_shift=%d", pad_agc_shift));
     void'($value$plusargs("show=%d", show_mismatches));
     void'($value$plusargs("trace=%d", trace_seed));
     void'($value$plusargs("eq_mu=%d", eq_mu));
@@ -757,6 +813,12 @@ module tb_timing;
     test_lock("lock_noiseless", NOISELESS, 24);
     test_lock("lock_noisy", snr_db, 24);
     test_drift("lms_drift", 17873, 4);
+    test_pad("pad_run", 17873);
+    run_first = 300;
+    run_length = 200;
+    test_bitexact("bitexact_run", 4);
+    run_first = 0;
+    run_length = 0;
     set_channel(1);
     test_bitexact("bitexact_eepr4", 4);
     test_sync("sync_2g2", 17873, snr_db);
