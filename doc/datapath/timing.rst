@@ -579,7 +579,7 @@ codeword also counts as a miss.
      - Result
    * - Sync at 2.2 Gb/s, 26 dB, 1,000 trials
      - at least 99%
-     - 99.8%
+     - 99.9%
    * - Sync at 1.5 Gb/s, 26 dB, 1,000 trials
      - at least 99%
      - 100%
@@ -588,7 +588,7 @@ codeword also counts as a miss.
      - 100%
    * - Sync at 2.2 Gb/s, 20 dB, 1,000 trials
      - at least 99%
-     - 98.4%, not met (mark in place in all 1,000, 16 slips later)
+     - 98.8%, not met (mark in place in all 1,000, 12 slips later)
    * - Sync at 1.5 Gb/s, 20 dB, 1,000 trials
      - at least 99%
      - 99.4%
