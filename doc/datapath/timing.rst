@@ -364,7 +364,7 @@ value:
 
    acquisition, ag beat b < L of the sector, no erased sample:
        err = 4 * AGC_TGT^2 - (ag_0^2 + ag_1^2 + ag_2^2 + ag_3^2)
-   tracking, gated eq beat b >= L + 1 of the sector, no erased sample:
+   tracking, gated eq beat b >= L + 1 of the sector, no erased sample, not quiet:
        err = sum over lanes of z * (z - y)      (z = eq_ideal, y = eq_data)
    update:
        g = clamp(g + (err >>> AGC_SHIFT), 2^14, 2^20 - 1)
@@ -375,7 +375,11 @@ equalized samples to the ideal ones. Gated eq beats are counted from the
 ``eq_gate`` rising edge like the framer counts them. An acquisition error from
 the ``ag`` beat in cycle ``c`` changes the gain used from cycle ``c + 4`` on,
 and a tracking error from the eq beat in cycle ``v`` from cycle ``v + 5`` on.
-The two kinds never meet in one cycle. ``agc_gain`` is ``g >> 8``.
+The two kinds never meet in one cycle. ``agc_gain`` is ``g >> 8``. A quiet
+eq beat is defined in the equalizer chapter (16 equal decisions on ``eq_dec``
+over the beat and the three eq beats before it). Skipping it keeps a long run
+on a channel with DC, such as the zero pad, from pulling the gain toward the
+run level.
 
 Timing loop
 -----------
@@ -422,8 +426,11 @@ after. A beat on which the detector runs updates the filter:
    f = sat_24(f + ((E * 2^4) >>> KI))
    tl_adj = sat_24(f + r)
 
-A beat with an erased sample in ``y_-1`` to ``y_3`` updates nothing and sets
-``r = 0``, so the loop holds during a thermal asperity. The proportional term
+A beat with an erased sample in ``y_-1`` to ``y_3``, or a quiet beat (see the
+equalizer chapter), updates nothing and sets ``r = 0``, so the loop holds
+during a thermal asperity and over a long run. On a run the settling channel
+response still moves the samples, which the detector would read as a phase
+error. The proportional term
 acts as a step change until the next update, which is about four bits. The
 updates from an eq beat presented in cycle ``v`` appear on ``tl_adj`` in cycle
 ``v + 6``. ``tl_freq`` is ``sat_16(f >>> 5)``, the frequency correction in
@@ -534,8 +541,12 @@ Start a zone from these values and trim them on the drive.
      - 5, 9
      - Pulls the residual ZPS error in within about 100 bits.
    * - KP_TRK, KI_TRK
-     - 6, 11
-     - Narrower tracking bandwidth for the data.
+     - 5, 7
+     - The integral gain must pull in the frequency error that the
+       zero-phase start leaves, about 0.1% at 20 dB, within the first few
+       hundred bits. With a weaker integral gain (KI_TRK 11) the phase ramps
+       away, the equalizer adaptation takes up part of the ramp and the two
+       drift together.
    * - ACQ_LEN
      - preamble length minus 16
      - Ends AGC acquisition before the sync mark, because the mean-square
@@ -551,11 +562,13 @@ Measured results
 ----------------
 
 ``make bench-tb_timing`` runs these trials against the channel model at
-26 dB with the default noise mix. The sync trials use the Lorentzian channel
-at density 2.5 with the EEPR4 target, random phase and alternating offsets of
-+0.3% and -0.3% on a 128-bit preamble. A trial counts when the framer finds
-the primary mark and the delivered codeword samples agree with the written
-bits.
+26 dB with the default noise mix, the recommended loop gains and SYNC_TOL 3.
+The sync trials run again at 20 dB, the reference noise of the zone table.
+They use the Lorentzian channel at density 2.5 with the EEPR4 target, random
+phase and alternating offsets of +0.3% and -0.3% on a 128-bit preamble. A
+trial counts when the framer finds the primary mark and the delivered
+codeword samples agree with the written bits, so a timing slip later in the
+codeword also counts as a miss.
 
 .. list-table::
    :header-rows: 1
@@ -564,21 +577,40 @@ bits.
    * - Trial set
      - Requirement
      - Result
-   * - Sync at 2.2 Gb/s, 1,000 trials
+   * - Sync at 2.2 Gb/s, 26 dB, 1,000 trials
+     - at least 99%
+     - 99.9%
+   * - Sync at 1.5 Gb/s, 26 dB, 1,000 trials
      - at least 99%
      - 100%
-   * - Sync at 1.5 Gb/s, 1,000 trials
+   * - Sync at 0.9 Gb/s, 26 dB, 1,000 trials
      - at least 99%
      - 100%
-   * - Sync at 0.9 Gb/s, 1,000 trials
+   * - Sync at 2.2 Gb/s, 20 dB, 1,000 trials
      - at least 99%
-     - 100%
+     - 98.8%, not met (mark in place in all 1,000, 12 slips later)
+   * - Sync at 1.5 Gb/s, 20 dB, 1,000 trials
+     - at least 99%
+     - 99.4%
+   * - Sync at 0.9 Gb/s, 20 dB, 1,000 trials
+     - at least 99%
+     - 98.2%, not met (mark in place in all 1,000, 18 slips later)
    * - Lock, tanh channel, noiseless, 24 trials
      - mark within 0.15 bit, tracking within 0.2 bit
      - 24 of 24
    * - Lock, tanh channel, 26 dB, 24 trials
      - mark within 0.15 bit, tracking within 0.2 bit
-     - 14 of 24, not met
+     - 24 of 24 (worst tracking error 0.176 bit)
+   * - Equalizer adaptation (EQ_MU 4) with the loop, noiseless 4 KiB
+       sector at 2.2 Gb/s
+     - error in the last window at most 1.25 times the first plus 0.25,
+       tracking within 0.2 bit
+     - 2.65 and 2.38 rms, 0.082 bit
+   * - Zero run of 1,024 bits (the 4 KiB pad) in a noiseless sector at
+       2.2 Gb/s, EQ_MU 4, AGC_SHIFT 1, DC loop off
+     - error after the run at most 1.25 times the start plus 0.25, tracking
+       within 0.2 bit
+     - 2.58 and 2.94 rms, 0.105 bit (3.66 rms without the quiet-beat rule)
 
 The phase errors of the lock trials are taken against the mean phase of the
 tracked data, so a trial also fails when the loop settles away from the phase
