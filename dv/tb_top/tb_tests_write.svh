@@ -557,7 +557,10 @@ task automatic test_write_back_to_back();
   wr_zone wz = wr_zone_512(2.2, 5);
   wr_setup(wz);
   wr_write_and_read(wz, 6, "b2b_512", 30);
+
+  // Load the 4 KiB code into the other bank, because OPEN of the active zone's bank is refused
   wz = wr_zone_4k(2.2);
+  wz.zone.ebank = 1;
   wr_setup(wz);
   wr_write_and_read(wz, 3, "b2b_4k", 20);
 endtask
