@@ -81,9 +81,12 @@ class wr_sector;
   bit valid_first = 0;
   int gate_cycles = 0;
   int valid_after_end = 0;
+  // Cycles of the first beat, the TLAST beat, beat L - 1 and the gate, counted in rising edges
   longint first_beat_cycle = -1;
   longint tlast_cycle = -1;
+  longint end_cycle = -1;
   longint gate_rise_cycle = -1;
+  longint gate_fall_cycle = -1;
 
   function new(string name, wr_zone wz, int seed);
     this.name = name;
@@ -106,6 +109,21 @@ int wr_seed = 1000;
 bit wr_abort = 0;
 
 initial bus.wgate = 1'b0;
+
+// Record the cycle in which irq last rose, seen at the falling edge
+longint wr_irq_rise = -1;
+bit wr_irq_level = 0;
+always @(negedge clk) begin
+  if (bus.irq === 1'b1 && !wr_irq_level) wr_irq_rise = bus.cycle;
+  wr_irq_level = (bus.irq === 1'b1);
+end
+
+// Check that irq rose within four cycles of the cycle that raised the fault
+function automatic void wr_check_irq_time(longint fault_cycle, string what);
+  check(wr_irq_rise >= fault_cycle && wr_irq_rise <= fault_cycle + 4, $sformatf(
+        "%s: irq rises within 4 cycles of cycle %0d (rose at %0d)", what, fault_cycle,
+        wr_irq_rise));
+endfunction
 
 // Load a code into a bank for both the device and the syndrome check
 task automatic wr_load_code(string path, int bank);
@@ -213,8 +231,9 @@ task automatic wr_send(wr_sector ws, int gap_percent = 0, int stop_after = -1);
     end
     waited = 0;
     if (wr_abort) break;
-    if (i == 0) ws.first_beat_cycle = bus.cycle;
-    if (i == last) ws.tlast_cycle = bus.cycle;
+    if (i == 0) ws.first_beat_cycle = bus.cycle + 1;
+    if (i == last) ws.tlast_cycle = bus.cycle + 1;
+    if (i == ws.data.size() - 1) ws.end_cycle = bus.cycle + 1;
   end
   ws.next_beat = i;
   @(negedge clk);
@@ -249,7 +268,7 @@ task automatic wr_gate(wr_sector ws, real rate_gbps, int drop_after = -1, int ex
   bit pull;
   @(negedge clk);
   bus.wgate <= 1'b1;
-  ws.gate_rise_cycle = bus.cycle;
+  ws.gate_rise_cycle = bus.cycle + 1;
   while (cycles < limit && !wr_abort && (pulled < wanted || drop_after >= 0)) begin
     if (credit >= 2.4) begin
       pull = 1;
@@ -281,6 +300,7 @@ task automatic wr_gate(wr_sector ws, real rate_gbps, int drop_after = -1, int ex
   end
   bus.wgate <= 1'b0;
   bus.wphy_pull <= 1'b0;
+  ws.gate_fall_cycle = bus.cycle + 1;
   ws.gate_cycles = cycles;
 endtask
 
@@ -482,6 +502,7 @@ task automatic wr_setup(wr_zone wz);
       wr_codes[wz.zone.ebank] == null || wr_codes[wz.zone.ebank].path != wz.code_path)
     wr_load_code(wz.code_path, wz.zone.ebank);
   wr_program(wz);
+  apb.write(REG_IRQ_ENABLE, 32'h1 << `WP_IRQ_WFAULT);
 endtask
 
 // Write sectors one after the other, then read them all back
@@ -623,6 +644,7 @@ task automatic test_write_gate_pull();
         if (i == 2) wr_gate(list[i], 2.2, 100);
         else wr_gate(list[i], 2.4);
         repeat (WRITE_GATE_SPACING) @(negedge clk);
+        if (i == 2) wr_check_irq_time(list[i].gate_fall_cycle, "DROP");
         if (i < 3) begin
           while (!(list[i+1].tlast_cycle >= 0 || wr_abort)) @(negedge clk);
           repeat (1001) @(negedge clk);
@@ -657,6 +679,7 @@ task automatic test_write_fault_early();
   early = wr_make(wz, "early_empty");
   wr_gate(early, 2.2, 40);
   check(!early.valid_first, "no valid data for a gate with no sector");
+  wr_check_irq_time(early.gate_rise_cycle, "EARLY with no sector");
   repeat (WRITE_GATE_SPACING) @(negedge clk);
   wr_expect_faults(5'h1 << WFAULT_EARLY, "gate with no sector");
 
@@ -672,6 +695,7 @@ task automatic test_write_fault_early();
     wr_expect_faults(5'h0, "gate after an encoded sector");
   end else begin
     check(early.seen_w.size() == 0, "nothing written after an early gate");
+    wr_check_irq_time(early.gate_rise_cycle, "EARLY before encoding");
     wr_expect_faults(5'h1 << WFAULT_EARLY, "gate before the sector is encoded");
   end
 
@@ -679,6 +703,7 @@ task automatic test_write_fault_early();
   half = wr_make(wz, "early_half");
   wr_send(half, 0, 20);
   wr_gate(half, 2.2, 40);
+  wr_check_irq_time(half.gate_rise_cycle, "EARLY in mid-packet");
   repeat (WRITE_GATE_SPACING) @(negedge clk);
   wr_send(half);
   check(wr_sent_all(half), "rest of the drained packet accepted");
@@ -747,6 +772,7 @@ task automatic test_write_fault_drop();
       wr_wait_valid(6000, seen);
       wr_gate(dropped, 2.2, 300);
       repeat (WRITE_GATE_SPACING) @(negedge clk);
+      wr_check_irq_time(dropped.gate_fall_cycle, "DROP");
       wr_wait_valid(6000, seen);
       wr_gate(held, 2.2, -1, 40);
       repeat (WRITE_GATE_SPACING) @(negedge clk);
@@ -812,6 +838,7 @@ task automatic test_write_wrong_length();
   wr_write(short_packet, 2.2);
   wr_compare(short_packet);
   wr_check_syndrome(short_packet);
+  wr_check_irq_time(short_packet.tlast_cycle, "SHORT");
   wr_expect_faults(5'h1 << WFAULT_SHORT, "short packet");
 
   // No TLAST on the last beat: six more beats are discarded
@@ -825,6 +852,7 @@ task automatic test_write_wrong_length();
   wr_compare(long_packet);
   wr_compare(after);
   wr_check_syndrome(after);
+  wr_check_irq_time(long_packet.end_cycle, "LONG");
   wr_expect_faults(5'h1 << WFAULT_LONG, "long packet");
   void'(wr_place_readback(short_packet));
   void'(wr_place_readback(long_packet));
