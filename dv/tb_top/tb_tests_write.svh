@@ -951,6 +951,126 @@ task automatic test_write_then_read();
   drain(60000);
 endtask
 
+// Time from a 4 KiB sector's TLAST to wphy_valid, with parity spread and at the end
+task automatic test_write_encode_time();
+  wr_zone zones[2];
+  int worst = 0;
+  zones[0] = wr_zone_4k(2.2, 11);
+  zones[1] = wr_zone_4k(2.2, 0);
+  foreach (zones[z]) begin
+    wr_sector ws;
+    longint ready = -1;
+    int encode;
+    int budget;
+    wr_setup(zones[z]);
+    ws = wr_make(zones[z], $sformatf("encode_time_pper%0d", zones[z].zone.pper));
+
+    // Send the packet at full rate and watch for wphy_valid from its TLAST on
+    fork
+      wr_send(ws);
+      for (int c = 0; c < 40000 && !wr_abort; c++) begin
+        @(negedge clk);
+        #1;
+        if (ws.tlast_cycle >= 0 && bus.wphy_valid === 1'b1) begin
+          ready = bus.cycle;
+          break;
+        end
+      end
+    join
+    check(ready >= 0, $sformatf("%s: wphy_valid rises after TLAST", ws.name));
+    if (ready < 0) return;
+
+    // Budget is half the written sector's time at 2.2 Gb/s (3.67 bits per cycle)
+    encode = int'(ready - ws.tlast_cycle);
+    budget = (ws.model_w.size() * 3) / 22;
+    if (encode > worst) worst = encode;
+    $display("tb_top:   %s: intake %0d cycles for %0d beats, wphy_valid %0d cycles after TLAST",
+             ws.name, ws.tlast_cycle - ws.first_beat_cycle + 1, ws.data.size(), encode);
+    check(encode <= 4000, $sformatf(
+          "%s: wphy_valid within the specification's 4000 cycles of TLAST (%0d)", ws.name, encode));
+    check(encode < budget, $sformatf(
+          "%s: encoding within half a sector time at 2.2 Gb/s (%0d against %0d cycles)", ws.name,
+          encode, budget));
+
+    // Write it and check the stream
+    wr_gate(ws, 2.2);
+    repeat (WRITE_GATE_SPACING) @(negedge clk);
+    wr_compare(ws);
+    wr_check_syndrome(ws);
+  end
+  $display("tb_top:   LDPC encoder, 4 KiB sector at 2.2 Gb/s: %0d cycles from TLAST to wphy_valid",
+           worst);
+  wr_expect_faults(5'h0, "encode time");
+  wr_expect_wdone(2, "two sectors written");
+endtask
+
+// A gate held high through reset is a rising edge with no sector in the first cycle after it
+task automatic test_write_reset_gate();
+  wr_zone wz = wr_zone_512(2.2);
+  wr_sector lost;
+  wr_sector after;
+  logic [31:0] data;
+  bit error;
+  bit done;
+  bit seen;
+  int reset_valid = 0;
+  int gate_valid = 0;
+  longint first_cycle;
+  wr_setup(wz);
+  lost = wr_make(wz, "reset_prefilled");
+  wr_send(lost);
+  wr_wait_valid(6000, seen);
+  check(seen, "sector prefilled before the reset");
+
+  // Raise the gate and pull through the reset
+  @(negedge clk);
+  $display("tb_top:   resetting with the write gate high");
+  bus.rst_n <= 1'b0;
+  bus.wgate <= 1'b1;
+  bus.wphy_pull <= 1'b1;
+  repeat (RESET_CYCLES) begin
+    @(negedge clk);
+    #1;
+    if (bus.wphy_valid !== 1'b0) reset_valid++;
+  end
+  check(reset_valid == 0, $sformatf("wphy_valid low during reset (%0d cycles not)", reset_valid));
+  formatter.reset();
+  scoreboard.reset();
+  reset_cycle = bus.cycle + 1;
+  first_cycle = bus.cycle + 1;
+  bus.rst_n <= 1'b1;
+
+  // Enable the interrupt in the first cycle after reset, then keep the gate and the pulls
+  apb.access(1'b1, REG_IRQ_ENABLE, 32'h1 << `WP_IRQ_WFAULT, data, error, done, 1);
+  check(done && !error, "IRQ_ENABLE write in the first cycle after reset");
+  repeat (40) begin
+    @(negedge clk);
+    #1;
+    if (bus.wphy_valid !== 1'b0) gate_valid++;
+  end
+  bus.wgate <= 1'b0;
+  bus.wphy_pull <= 1'b0;
+  check(gate_valid == 0, $sformatf(
+        "wphy_valid low in the gate that spans the reset (%0d cycles not)", gate_valid));
+  wr_check_irq_time(first_cycle, "EARLY at the end of reset");
+  repeat (WRITE_GATE_SPACING) @(negedge clk);
+  wr_expect_faults(5'h1 << WFAULT_EARLY, "gate high in the first cycle after reset");
+  wr_expect_wdone(0, "no sector written across the reset");
+
+  // Tables survive the reset; commit again and write a whole sector
+  open_track(2.2);
+  wr_program(wz);
+  after = wr_make(wz, "after_reset_gate");
+  wr_send(after, 10);
+  wr_write(after, 2.2);
+  wr_compare(after);
+  wr_check_syndrome(after);
+  wr_expect_faults(5'h0, "sector after the reset");
+  wr_expect_wdone(1, "one sector since reset");
+  void'(wr_place_readback(after));
+  drain(40000);
+endtask
+
 // Run one write-path test by name
 task automatic dispatch_write(string name, output bit known);
   known = 1;
@@ -971,6 +1091,8 @@ task automatic dispatch_write(string name, output bit known);
     "write_wrong_length": test_write_wrong_length();
     "write_reset_traffic": test_write_reset_traffic();
     "write_then_read": test_write_then_read();
+    "write_encode_time": test_write_encode_time();
+    "write_reset_gate": test_write_reset_gate();
     default: known = 0;
   endcase
 endtask
@@ -992,4 +1114,6 @@ function automatic void write_selection(ref string all_set[$], ref string long_s
   long_set.push_back("write_wrong_length");
   long_set.push_back("write_reset_traffic");
   long_set.push_back("write_then_read");
+  long_set.push_back("write_reset_gate");
+  all_set.push_back("write_encode_time");
 endfunction
