@@ -136,6 +136,15 @@ task automatic wr_load_code(string path, int bank);
   fw.load_table(TABLE_EDGE, bank, entries, code.param(), refused);
   check(!refused, $sformatf("load of %s into edge bank %0d", path, bank));
 
+  // Forget the bank after a refused load, because the record outlives the test and a later
+  // test would otherwise skip the load
+  if (refused) begin
+    bank_code[bank] = -1;
+    code_nb[bank] = 0;
+    wr_codes[bank] = null;
+    return;
+  end
+
   // Open each code file in the model once, because model handles are never released
   if (!wr_code_handle.exists(path)) wr_code_handle[path] = wp_dpi_code_open(path);
   if (wr_code_handle[path] < 0) fail($sformatf("the model cannot open %s", path));
@@ -498,8 +507,9 @@ endfunction
 
 // Load the zone's tables and make it the armed set
 task automatic wr_setup(wr_zone wz);
-  if (bank_code[wz.zone.ebank] < 0 || wz.zone.nb != code_nb[wz.zone.ebank] ||
-      wr_codes[wz.zone.ebank] == null || wr_codes[wz.zone.ebank].path != wz.code_path)
+  // Skip the load only if this loader put the same code there, since other tests load banks too
+  if (bank_code[wz.zone.ebank] < 0 || !wr_code_handle.exists(wz.code_path) ||
+      bank_code[wz.zone.ebank] != wr_code_handle[wz.code_path] || wr_codes[wz.zone.ebank] == null)
     wr_load_code(wz.code_path, wz.zone.ebank);
   wr_program(wz);
   apb.write(REG_IRQ_ENABLE, 32'h1 << `WP_IRQ_WFAULT);
