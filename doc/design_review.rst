@@ -67,13 +67,20 @@ plainly that nothing covers it yet.
      - A zone change between encoding and the write gate frames a sector with
        a layout it was not encoded for.
      - Each write buffer binds the whole setting set at its first beat.
-     - ``tb_top`` test ``write_zone_change``.
+     - ``tb_top`` test ``write_zone_change`` (``make test-full``), which
+       commits a 4 KiB zone on the other edge bank after the first beat of a
+       512-byte sector and reads both sectors back under their own zones.
+       It passes.
    * - DR-7
      - medium
      - The rate FIFO fills only on the write gate, so a PHY pulling from the
        first cycle faults on every sector.
      - The FIFO is prefilled before the gate and tagged by sector.
-     - ``tb_top`` tests ``write_gate_pull`` and ``write_fault_drop``.
+     - ``tb_top`` tests ``write_gate_pull`` (gates raised on the
+       specification's prefill bound and pulled from their first cycle, one
+       dropped mid-sector), ``write_fault_drop`` (in CI) and
+       ``write_back_to_back`` (``make test-long``, pulling at the bit rate).
+       All three pass.
    * - DR-8
      - medium
      - Unwritten inverse-table entries read X after reset, and words of an
@@ -139,8 +146,9 @@ plainly that nothing covers it yet.
        later written sector.
      - After a flush the write path discards beats up to the interrupted
        packet's TLAST, and a sector starts only after a TLAST.
-     - ``tb_top`` test ``write_flush_mid_packet``, which fails (see the known
-       issues).
+     - ``tb_top`` tests ``write_flush_mid_packet`` (flush after beat 200 of a
+       4 KiB packet) and ``write_fault_early`` (EARLY gate after beat 20 of a
+       packet), in ``make test-full``. Both pass.
    * - R-3
      - high
      - With retry hold, a cut sector fails, is held and keeps its slot, so the
