@@ -351,7 +351,10 @@ Every written sector is checked for the following.
   user data sent, with outcome good. These read-backs check the data only and
   do not compare the read path with the model.
 
-WFAULT, the WFAULT interrupt and WSTATUS are read after each step.
+WFAULT, the WFAULT interrupt and WSTATUS are read after each step. With the
+WFAULT interrupt enabled, the bench also records the cycle in which ``irq``
+rises and checks that it is no later than 4 cycles after the cycle that the
+specification names for each fault and length error.
 
 .. list-table::
    :header-rows: 1
@@ -365,7 +368,7 @@ WFAULT, the WFAULT interrupt and WSTATUS are read after each step.
      - One 512-byte sector at 2.2 Gb/s with PPER 3 and a precompensation
        table that uses every code. WDONE counts it.
      - use case 6
-     - CI
+     - all
    * - ``write_gate_pull``
      - Four 512-byte sectors. Each gate rises when the specification's prefill
        bound has passed, without looking at ``wphy_valid``, and the PHY pulls
@@ -373,7 +376,7 @@ WFAULT, the WFAULT interrupt and WSTATUS are read after each step.
        The third gate is dropped after 100 cycles, which must give DROP and
        leave the fourth sector whole.
      - DR-7
-     - CI
+     - all
    * - ``write_readback_4k``
      - Two 4 KiB sectors at 2.2 Gb/s, tanh channel, PR(12321), PPER 11.
      - use case 6
@@ -381,20 +384,22 @@ WFAULT, the WFAULT interrupt and WSTATUS are read after each step.
    * - ``write_readback_512``
      - Three 512-byte sectors at 2.2 Gb/s with the precoder on.
      - use case 6
-     - long
+     - all
    * - ``write_eepr4_0g9``
      - A 512-byte sector at 0.9 Gb/s on the Lorentzian channel at density 2.5
        with the EEPR4 target.
      - use case 6
-     - long
+     - all
    * - ``write_mtr``
      - Two precoded 512-byte sectors with the MTR codebook, branch table and
        PPER 4.
      - use case 6
-     - long
+     - all
    * - ``write_back_to_back``
-     - Six 512-byte and three 4 KiB sectors back to back at the bit rate, with
-       20 to 30% gaps in TVALID.
+     - Six 512-byte sectors on edge bank 0, then three 4 KiB sectors on edge
+       bank 1, back to back at the bit rate with 20 to 30% gaps in TVALID.
+       The 4 KiB code goes into the other bank because OPEN of a bank that
+       the active zone names is refused.
      - use case 6
      - long
    * - ``write_zone_change``
@@ -403,14 +408,14 @@ WFAULT, the WFAULT interrupt and WSTATUS are read after each step.
        sector is written with the 512-byte settings and both sectors read back
        under their own zones.
      - DR-6
-     - long
+     - all
    * - ``write_fault_early``
      - A gate with no sector (EARLY), a gate two cycles after a TLAST (EARLY
        if ``wphy_valid`` was low, else a normal write), and a gate in the
        middle of a packet, whose remaining beats must be accepted and
        discarded. The next sector is written and read back exactly.
      - faults
-     - long
+     - all
    * - ``write_full_rate``
      - A 4 KiB sector pulled in every cycle, which must take S/4 cycles with
        no fault, then a sector at the bit rate.
@@ -420,32 +425,51 @@ WFAULT, the WFAULT interrupt and WSTATUS are read after each step.
      - A gate dropped after 300 cycles (DROP), a gate held 40 cycles after the
        last group with pulls (no fault), and a normal sector after them.
      - DR-7, faults
-     - long
+     - CI
    * - ``write_flush_mid_packet``
      - FLUSH after beat 200 of a 4 KiB packet. DISCARD is set, the other 312
        beats are accepted and discarded, and the next packet is written and
        read back exactly.
      - R-2
-     - long
+     - all
    * - ``write_wrong_length``
      - A packet with TLAST on beat 40 of 64 (SHORT, the rest written as zero
        data) and one with six beats past the end (LONG, the extra beats
        discarded), then a normal sector.
      - length rules
-     - long
+     - all
    * - ``write_reset_traffic``
      - Reset in the middle of a gate and of a packet. TREADY and
        ``wphy_valid`` stay low in reset with a beat and a pull offered, a
        WSTATUS read in the first cycle after reset returns zero, and a sector
        written afterwards with the tables loaded before the reset reads back.
      - reset
-     - long
+     - all
    * - ``write_then_read``
      - Two written sectors read back among two sectors built by the model.
      - use case 6
-     - long
+     - all
+   * - ``write_encode_time``
+     - Two 4 KiB sectors at 2.2 Gb/s (PPER 11 and PPER 0), each sent at full
+       rate with no sector waiting. It prints the cycles from the TLAST
+       transfer to the rise of ``wphy_valid`` (encoding and prefill), and
+       checks them against the specification's 4,000 cycles and against the
+       budget of half a sector time at 2.2 Gb/s (S x 3 / 22 cycles, about
+       5,050). Both sectors are then written and checked, without read-back.
+     - encoder budget
+     - CI
+   * - ``write_reset_gate``
+     - A prefilled sector waits while reset is applied with ``wgate`` high
+       and the PHY pulling. ``wphy_valid`` stays low in reset and in the gate
+       that spans it, an IRQ_ENABLE write in the first cycle after reset
+       completes, the gate is an EARLY fault with nothing written, and a
+       sector written afterwards reads back.
+     - reset
+     - all
 
 UNDERRUN cannot be reached from the ports as the specification stands,
 because ``wphy_valid`` stays high in a gate until the last group unless a
 fault has already occurred. ``write_full_rate`` checks that pulling in every
-cycle raises no fault.
+cycle raises no fault, and ``write_fault_early`` and ``write_reset_gate``
+check that pulls with ``wphy_valid`` low after an EARLY fault leave WFAULT at
+EARLY alone.

@@ -1107,23 +1107,24 @@ task automatic dispatch_write(string name, output bit known);
   endcase
 endtask
 
-// Write-path tests of the default and long selections
-function automatic void write_selection(ref string all_set[$], ref string long_set[$]);
+// Write-path tests of the CI, default and long selections
+function automatic void write_selection(ref string ci_set[$], ref string all_set[$],
+                                        ref string long_set[$]);
+  ci_set.push_back("write_encode_time");
+  ci_set.push_back("write_fault_drop");
   all_set.push_back("write_encode_512");
   all_set.push_back("write_gate_pull");
+  all_set.push_back("write_readback_512");
+  all_set.push_back("write_eepr4_0g9");
+  all_set.push_back("write_mtr");
+  all_set.push_back("write_zone_change");
+  all_set.push_back("write_fault_early");
+  all_set.push_back("write_flush_mid_packet");
+  all_set.push_back("write_wrong_length");
+  all_set.push_back("write_reset_traffic");
+  all_set.push_back("write_reset_gate");
+  all_set.push_back("write_then_read");
   long_set.push_back("write_readback_4k");
-  long_set.push_back("write_readback_512");
-  long_set.push_back("write_eepr4_0g9");
-  long_set.push_back("write_mtr");
   long_set.push_back("write_back_to_back");
-  long_set.push_back("write_zone_change");
-  long_set.push_back("write_fault_early");
   long_set.push_back("write_full_rate");
-  long_set.push_back("write_fault_drop");
-  long_set.push_back("write_flush_mid_packet");
-  long_set.push_back("write_wrong_length");
-  long_set.push_back("write_reset_traffic");
-  long_set.push_back("write_then_read");
-  long_set.push_back("write_reset_gate");
-  all_set.push_back("write_encode_time");
 endfunction

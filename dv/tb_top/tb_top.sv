@@ -493,7 +493,7 @@ module tb_top;
     };
     string item;
     int start = 0;
-    write_selection(more_set, long_set);
+    write_selection(ci_set, more_set, long_set);
     list.delete();
     for (int i = 0; i <= selection.len(); i++) begin
       if (i == selection.len() || selection[i] == ",") begin
