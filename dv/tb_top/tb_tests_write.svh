@@ -81,9 +81,12 @@ class wr_sector;
   bit valid_first = 0;
   int gate_cycles = 0;
   int valid_after_end = 0;
+  // Cycles of the first beat, the TLAST beat, beat L - 1 and the gate, counted in rising edges
   longint first_beat_cycle = -1;
   longint tlast_cycle = -1;
+  longint end_cycle = -1;
   longint gate_rise_cycle = -1;
+  longint gate_fall_cycle = -1;
 
   function new(string name, wr_zone wz, int seed);
     this.name = name;
@@ -107,6 +110,21 @@ bit wr_abort = 0;
 
 initial bus.wgate = 1'b0;
 
+// Record the cycle in which irq last rose, seen at the falling edge
+longint wr_irq_rise = -1;
+bit wr_irq_level = 0;
+always @(negedge clk) begin
+  if (bus.irq === 1'b1 && !wr_irq_level) wr_irq_rise = bus.cycle;
+  wr_irq_level = (bus.irq === 1'b1);
+end
+
+// Check that irq rose within four cycles of the cycle that raised the fault
+function automatic void wr_check_irq_time(longint fault_cycle, string what);
+  check(wr_irq_rise >= fault_cycle && wr_irq_rise <= fault_cycle + 4, $sformatf(
+        "%s: irq rises within 4 cycles of cycle %0d (rose at %0d)", what, fault_cycle,
+        wr_irq_rise));
+endfunction
+
 // Load a code into a bank for both the device and the syndrome check
 task automatic wr_load_code(string path, int bank);
   tb_code code = new();
@@ -117,6 +135,15 @@ task automatic wr_load_code(string path, int bank);
   $display("tb_top:   loading %s into edge bank %0d", path, bank);
   fw.load_table(TABLE_EDGE, bank, entries, code.param(), refused);
   check(!refused, $sformatf("load of %s into edge bank %0d", path, bank));
+
+  // Forget the bank after a refused load, because the record outlives the test and a later
+  // test would otherwise skip the load
+  if (refused) begin
+    bank_code[bank] = -1;
+    code_nb[bank] = 0;
+    wr_codes[bank] = null;
+    return;
+  end
 
   // Open each code file in the model once, because model handles are never released
   if (!wr_code_handle.exists(path)) wr_code_handle[path] = wp_dpi_code_open(path);
@@ -213,8 +240,9 @@ task automatic wr_send(wr_sector ws, int gap_percent = 0, int stop_after = -1);
     end
     waited = 0;
     if (wr_abort) break;
-    if (i == 0) ws.first_beat_cycle = bus.cycle;
-    if (i == last) ws.tlast_cycle = bus.cycle;
+    if (i == 0) ws.first_beat_cycle = bus.cycle + 1;
+    if (i == last) ws.tlast_cycle = bus.cycle + 1;
+    if (i == ws.data.size() - 1) ws.end_cycle = bus.cycle + 1;
   end
   ws.next_beat = i;
   @(negedge clk);
@@ -249,7 +277,7 @@ task automatic wr_gate(wr_sector ws, real rate_gbps, int drop_after = -1, int ex
   bit pull;
   @(negedge clk);
   bus.wgate <= 1'b1;
-  ws.gate_rise_cycle = bus.cycle;
+  ws.gate_rise_cycle = bus.cycle + 1;
   while (cycles < limit && !wr_abort && (pulled < wanted || drop_after >= 0)) begin
     if (credit >= 2.4) begin
       pull = 1;
@@ -281,6 +309,7 @@ task automatic wr_gate(wr_sector ws, real rate_gbps, int drop_after = -1, int ex
   end
   bus.wgate <= 1'b0;
   bus.wphy_pull <= 1'b0;
+  ws.gate_fall_cycle = bus.cycle + 1;
   ws.gate_cycles = cycles;
 endtask
 
@@ -478,10 +507,12 @@ endfunction
 
 // Load the zone's tables and make it the armed set
 task automatic wr_setup(wr_zone wz);
-  if (bank_code[wz.zone.ebank] < 0 || wz.zone.nb != code_nb[wz.zone.ebank] ||
-      wr_codes[wz.zone.ebank] == null || wr_codes[wz.zone.ebank].path != wz.code_path)
+  // Skip the load only if this loader put the same code there, since other tests load banks too
+  if (bank_code[wz.zone.ebank] < 0 || !wr_code_handle.exists(wz.code_path) ||
+      bank_code[wz.zone.ebank] != wr_code_handle[wz.code_path] || wr_codes[wz.zone.ebank] == null)
     wr_load_code(wz.code_path, wz.zone.ebank);
   wr_program(wz);
+  apb.write(REG_IRQ_ENABLE, 32'h1 << `WP_IRQ_WFAULT);
 endtask
 
 // Write sectors one after the other, then read them all back
@@ -557,7 +588,10 @@ task automatic test_write_back_to_back();
   wr_zone wz = wr_zone_512(2.2, 5);
   wr_setup(wz);
   wr_write_and_read(wz, 6, "b2b_512", 30);
+
+  // Load the 4 KiB code into the other bank, because OPEN of the active zone's bank is refused
   wz = wr_zone_4k(2.2);
+  wz.zone.ebank = 1;
   wr_setup(wz);
   wr_write_and_read(wz, 3, "b2b_4k", 20);
 endtask
@@ -620,6 +654,7 @@ task automatic test_write_gate_pull();
         if (i == 2) wr_gate(list[i], 2.2, 100);
         else wr_gate(list[i], 2.4);
         repeat (WRITE_GATE_SPACING) @(negedge clk);
+        if (i == 2) wr_check_irq_time(list[i].gate_fall_cycle, "DROP");
         if (i < 3) begin
           while (!(list[i+1].tlast_cycle >= 0 || wr_abort)) @(negedge clk);
           repeat (1001) @(negedge clk);
@@ -654,6 +689,7 @@ task automatic test_write_fault_early();
   early = wr_make(wz, "early_empty");
   wr_gate(early, 2.2, 40);
   check(!early.valid_first, "no valid data for a gate with no sector");
+  wr_check_irq_time(early.gate_rise_cycle, "EARLY with no sector");
   repeat (WRITE_GATE_SPACING) @(negedge clk);
   wr_expect_faults(5'h1 << WFAULT_EARLY, "gate with no sector");
 
@@ -669,6 +705,7 @@ task automatic test_write_fault_early();
     wr_expect_faults(5'h0, "gate after an encoded sector");
   end else begin
     check(early.seen_w.size() == 0, "nothing written after an early gate");
+    wr_check_irq_time(early.gate_rise_cycle, "EARLY before encoding");
     wr_expect_faults(5'h1 << WFAULT_EARLY, "gate before the sector is encoded");
   end
 
@@ -676,6 +713,7 @@ task automatic test_write_fault_early();
   half = wr_make(wz, "early_half");
   wr_send(half, 0, 20);
   wr_gate(half, 2.2, 40);
+  wr_check_irq_time(half.gate_rise_cycle, "EARLY in mid-packet");
   repeat (WRITE_GATE_SPACING) @(negedge clk);
   wr_send(half);
   check(wr_sent_all(half), "rest of the drained packet accepted");
@@ -744,6 +782,7 @@ task automatic test_write_fault_drop();
       wr_wait_valid(6000, seen);
       wr_gate(dropped, 2.2, 300);
       repeat (WRITE_GATE_SPACING) @(negedge clk);
+      wr_check_irq_time(dropped.gate_fall_cycle, "DROP");
       wr_wait_valid(6000, seen);
       wr_gate(held, 2.2, -1, 40);
       repeat (WRITE_GATE_SPACING) @(negedge clk);
@@ -809,6 +848,7 @@ task automatic test_write_wrong_length();
   wr_write(short_packet, 2.2);
   wr_compare(short_packet);
   wr_check_syndrome(short_packet);
+  wr_check_irq_time(short_packet.tlast_cycle, "SHORT");
   wr_expect_faults(5'h1 << WFAULT_SHORT, "short packet");
 
   // No TLAST on the last beat: six more beats are discarded
@@ -822,6 +862,7 @@ task automatic test_write_wrong_length();
   wr_compare(long_packet);
   wr_compare(after);
   wr_check_syndrome(after);
+  wr_check_irq_time(long_packet.end_cycle, "LONG");
   wr_expect_faults(5'h1 << WFAULT_LONG, "long packet");
   void'(wr_place_readback(short_packet));
   void'(wr_place_readback(long_packet));
@@ -920,6 +961,126 @@ task automatic test_write_then_read();
   drain(60000);
 endtask
 
+// Time from a 4 KiB sector's TLAST to wphy_valid, with parity spread and at the end
+task automatic test_write_encode_time();
+  wr_zone zones[2];
+  int worst = 0;
+  zones[0] = wr_zone_4k(2.2, 11);
+  zones[1] = wr_zone_4k(2.2, 0);
+  foreach (zones[z]) begin
+    wr_sector ws;
+    longint ready = -1;
+    int encode;
+    int budget;
+    wr_setup(zones[z]);
+    ws = wr_make(zones[z], $sformatf("encode_time_pper%0d", zones[z].zone.pper));
+
+    // Send the packet at full rate and watch for wphy_valid from its TLAST on
+    fork
+      wr_send(ws);
+      for (int c = 0; c < 40000 && !wr_abort; c++) begin
+        @(negedge clk);
+        #1;
+        if (ws.tlast_cycle >= 0 && bus.wphy_valid === 1'b1) begin
+          ready = bus.cycle;
+          break;
+        end
+      end
+    join
+    check(ready >= 0, $sformatf("%s: wphy_valid rises after TLAST", ws.name));
+    if (ready < 0) return;
+
+    // Budget is half the written sector's time at 2.2 Gb/s (3.67 bits per cycle)
+    encode = int'(ready - ws.tlast_cycle);
+    budget = (ws.model_w.size() * 3) / 22;
+    if (encode > worst) worst = encode;
+    $display("tb_top:   %s: intake %0d cycles for %0d beats, wphy_valid %0d cycles after TLAST",
+             ws.name, ws.tlast_cycle - ws.first_beat_cycle + 1, ws.data.size(), encode);
+    check(encode <= 4000, $sformatf(
+          "%s: wphy_valid within the specification's 4000 cycles of TLAST (%0d)", ws.name, encode));
+    check(encode < budget, $sformatf(
+          "%s: encoding within half a sector time at 2.2 Gb/s (%0d against %0d cycles)", ws.name,
+          encode, budget));
+
+    // Write it and check the stream
+    wr_gate(ws, 2.2);
+    repeat (WRITE_GATE_SPACING) @(negedge clk);
+    wr_compare(ws);
+    wr_check_syndrome(ws);
+  end
+  $display("tb_top:   LDPC encoder, 4 KiB sector at 2.2 Gb/s: %0d cycles from TLAST to wphy_valid",
+           worst);
+  wr_expect_faults(5'h0, "encode time");
+  wr_expect_wdone(2, "two sectors written");
+endtask
+
+// A gate held high through reset is a rising edge with no sector in the first cycle after it
+task automatic test_write_reset_gate();
+  wr_zone wz = wr_zone_512(2.2);
+  wr_sector lost;
+  wr_sector after;
+  logic [31:0] data;
+  bit error;
+  bit done;
+  bit seen;
+  int reset_valid = 0;
+  int gate_valid = 0;
+  longint first_cycle;
+  wr_setup(wz);
+  lost = wr_make(wz, "reset_prefilled");
+  wr_send(lost);
+  wr_wait_valid(6000, seen);
+  check(seen, "sector prefilled before the reset");
+
+  // Raise the gate and pull through the reset
+  @(negedge clk);
+  $display("tb_top:   resetting with the write gate high");
+  bus.rst_n <= 1'b0;
+  bus.wgate <= 1'b1;
+  bus.wphy_pull <= 1'b1;
+  repeat (RESET_CYCLES) begin
+    @(negedge clk);
+    #1;
+    if (bus.wphy_valid !== 1'b0) reset_valid++;
+  end
+  check(reset_valid == 0, $sformatf("wphy_valid low during reset (%0d cycles not)", reset_valid));
+  formatter.reset();
+  scoreboard.reset();
+  reset_cycle = bus.cycle + 1;
+  first_cycle = bus.cycle + 1;
+  bus.rst_n <= 1'b1;
+
+  // Enable the interrupt in the first cycle after reset, then keep the gate and the pulls
+  apb.access(1'b1, REG_IRQ_ENABLE, 32'h1 << `WP_IRQ_WFAULT, data, error, done, 1);
+  check(done && !error, "IRQ_ENABLE write in the first cycle after reset");
+  repeat (40) begin
+    @(negedge clk);
+    #1;
+    if (bus.wphy_valid !== 1'b0) gate_valid++;
+  end
+  bus.wgate <= 1'b0;
+  bus.wphy_pull <= 1'b0;
+  check(gate_valid == 0, $sformatf(
+        "wphy_valid low in the gate that spans the reset (%0d cycles not)", gate_valid));
+  wr_check_irq_time(first_cycle, "EARLY at the end of reset");
+  repeat (WRITE_GATE_SPACING) @(negedge clk);
+  wr_expect_faults(5'h1 << WFAULT_EARLY, "gate high in the first cycle after reset");
+  wr_expect_wdone(0, "no sector written across the reset");
+
+  // Tables survive the reset; commit again and write a whole sector
+  open_track(2.2);
+  wr_program(wz);
+  after = wr_make(wz, "after_reset_gate");
+  wr_send(after, 10);
+  wr_write(after, 2.2);
+  wr_compare(after);
+  wr_check_syndrome(after);
+  wr_expect_faults(5'h0, "sector after the reset");
+  wr_expect_wdone(1, "one sector since reset");
+  void'(wr_place_readback(after));
+  drain(40000);
+endtask
+
 // Run one write-path test by name
 task automatic dispatch_write(string name, output bit known);
   known = 1;
@@ -940,25 +1101,30 @@ task automatic dispatch_write(string name, output bit known);
     "write_wrong_length": test_write_wrong_length();
     "write_reset_traffic": test_write_reset_traffic();
     "write_then_read": test_write_then_read();
+    "write_encode_time": test_write_encode_time();
+    "write_reset_gate": test_write_reset_gate();
     default: known = 0;
   endcase
 endtask
 
-// Write-path tests of the default and long selections
-function automatic void write_selection(ref string all_set[$], ref string long_set[$]);
+// Write-path tests of the CI, default and long selections
+function automatic void write_selection(ref string ci_set[$], ref string all_set[$],
+                                        ref string long_set[$]);
+  ci_set.push_back("write_encode_time");
+  ci_set.push_back("write_fault_drop");
   all_set.push_back("write_encode_512");
   all_set.push_back("write_gate_pull");
+  all_set.push_back("write_readback_512");
+  all_set.push_back("write_eepr4_0g9");
+  all_set.push_back("write_mtr");
+  all_set.push_back("write_zone_change");
+  all_set.push_back("write_fault_early");
+  all_set.push_back("write_flush_mid_packet");
+  all_set.push_back("write_wrong_length");
+  all_set.push_back("write_reset_traffic");
+  all_set.push_back("write_reset_gate");
+  all_set.push_back("write_then_read");
   long_set.push_back("write_readback_4k");
-  long_set.push_back("write_readback_512");
-  long_set.push_back("write_eepr4_0g9");
-  long_set.push_back("write_mtr");
   long_set.push_back("write_back_to_back");
-  long_set.push_back("write_zone_change");
-  long_set.push_back("write_fault_early");
   long_set.push_back("write_full_rate");
-  long_set.push_back("write_fault_drop");
-  long_set.push_back("write_flush_mid_packet");
-  long_set.push_back("write_wrong_length");
-  long_set.push_back("write_reset_traffic");
-  long_set.push_back("write_then_read");
 endfunction
