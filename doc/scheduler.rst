@@ -53,6 +53,13 @@ same cycle, so it waits while either is taken. The front end is never stalled
 and never loses a beat. It gathers eight beats into one 32-sample word and
 writes the word in the cycle after its last beat.
 
+The enable, write enable and address of every macro come straight from flops,
+with one copy per store and bank. The engine arbiters therefore decide one
+cycle ahead of the access. They see the front-end and decoder accesses of the
+next cycle from the ports, and an engine request is granted at the earliest in
+the cycle after it is accepted. Its ready is taken from a flop as well and is
+low while the request waits in its buffer.
+
 The decoder and decision write ports are always ready. The ports have these
 latencies from the accepting cycle to the response:
 
@@ -63,11 +70,11 @@ latencies from the accepting cycle to the response:
      - Ready
      - Response
    * - ``drd`` engine read
-     - one request buffer per engine, ready while it is empty or being served
-     - 3 cycles or more, in order per engine
+     - one request buffer per engine, ready while it is empty
+     - 4 cycles or more, in order per engine
    * - ``dwr`` engine write
      - as ``drd``
-     - written 1 cycle or more after acceptance
+     - written 2 cycles or more after acceptance
    * - ``dld`` block read
      - always
      - exactly 3 cycles
@@ -82,7 +89,14 @@ latencies from the accepting cycle to the response:
      - 3 cycles or more, in order
 
 A read accepted in or after the cycle in which a write to the same word was
-accepted returns the new data.
+written returns the new data.
+
+An engine issues at most one read every second cycle and uses one word in 32
+trellis steps, so the registered ready does not slow the detector. Earlier
+revisions granted a request in the cycle it was accepted, gave the ready while
+the buffer was empty or being served, and answered reads after 3 cycles. That
+ready and the macro controls came through the arbiter in one cycle, which did
+not meet the clock at the slow corner.
 
 Order queue
 -----------

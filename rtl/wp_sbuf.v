@@ -75,12 +75,9 @@ module wp_sbuf (
   integer                      k;
 
   // Front-end gather
-  reg     [            SW-1:0] gather_reg;
-  reg                          fe_word_valid_reg;
-  reg     [`WP_WORD_IDX_W-1:0] fe_word_index_reg;
-  reg     [    `WP_SLOT_W-1:0] fe_word_slot_reg;
-  reg     [     LANE_BITS-1:0] fe_beat_packed;
-  wire                         fe_beat_take;
+  reg [       SW-1:0] gather_reg;
+  reg [LANE_BITS-1:0] fe_beat_packed;
+  wire                fe_beat_take;
 
   assign fe_beat_take = fe_beat_valid && fe_wr_en;
 
@@ -98,26 +95,18 @@ module wp_sbuf (
     end
   end
 
-  // Write a word once its eighth beat is in
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fe_word_valid_reg <= 1'b0;
-    end else begin
-      fe_word_valid_reg <= fe_beat_take && (fe_beat_index[2:0] == 3'd7 || fe_beat_last);
-    end
-  end
+  // Write a word in the cycle after its eighth beat
+  wire fe_word_next = fe_beat_take && (fe_beat_index[2:0] == 3'd7 || fe_beat_last);
+  wire [BANK_W-1:0] fe_bank_next = fe_beat_index[3+:BANK_W];
+  wire [SLOT_ADDR_W-1:0] fe_addr_next = {fe_beat_index[`WP_BEAT_IDX_W-1:3+BANK_W], fe_wr_slot};
 
-  always @(posedge clk) begin
-    if (fe_beat_take) begin
-      fe_word_index_reg <= fe_beat_index[`WP_BEAT_IDX_W-1:3];
-      fe_word_slot_reg  <= fe_wr_slot;
-    end
-  end
+  // Scale a block number to its first word
+  wire [BASE_W-1:0] dld_base = {dld_block, 3'b000} + {1'b0, dld_block, 2'b00};
+  wire [BASE_W-1:0] dext_base = {dext_block, 3'b000} + {1'b0, dext_block, 2'b00};
 
   // Decoder block read stage
   reg                     dld_stage_valid_reg;
-  reg [   `WP_SLOT_W-1:0] dld_stage_slot_reg;
-  reg [       BASE_W-1:0] dld_stage_base_reg;
+  reg [              1:0] dld_stage_turn_reg;
   reg                     dld_read_valid_reg;
   reg [              1:0] dld_read_turn_reg;
   reg                     dld_rsp_valid_reg;
@@ -137,38 +126,25 @@ module wp_sbuf (
     end
   end
 
-  // Scale the block number to its first word
   always @(posedge clk) begin
     if (dld_valid) begin
-      dld_stage_slot_reg <= dld_slot;
-      dld_stage_base_reg <= {dld_block, 3'b000} + {1'b0, dld_block, 2'b00};
+      dld_stage_turn_reg <= dld_base[3:2];
     end
     if (dld_stage_valid_reg) begin
-      dld_read_turn_reg <= dld_stage_base_reg[3:2];
+      dld_read_turn_reg <= dld_stage_turn_reg;
     end
   end
 
   // Decoder block write stage
-  reg                     dext_stage_valid_reg;
-  reg [   `WP_SLOT_W-1:0] dext_stage_slot_reg;
-  reg [       BASE_W-1:0] dext_stage_base_reg;
+  reg [       BANK_W-1:0] dext_stage_first_reg;
   reg [`WP_BLK_LLR_W-1:0] dext_stage_data_reg;
 
   assign dext_ready = 1'b1;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      dext_stage_valid_reg <= 1'b0;
-    end else begin
-      dext_stage_valid_reg <= dext_valid;
-    end
-  end
-
-  always @(posedge clk) begin
     if (dext_valid) begin
-      dext_stage_slot_reg <= dext_slot;
-      dext_stage_base_reg <= {dext_block, 3'b000} + {1'b0, dext_block, 2'b00};
-      dext_stage_data_reg <= dext_data;
+      dext_stage_first_reg <= dext_base[BANK_W-1:0];
+      dext_stage_data_reg  <= dext_data;
     end
   end
 
@@ -194,15 +170,17 @@ module wp_sbuf (
     end
   endfunction
 
-  reg [BANKS-1:0] dld_bank_used;
-  reg [BANKS-1:0] dext_bank_used;
+  // Claim the banks of next cycle's front-end and decoder accesses
+  reg [BANKS-1:0] fe_bank_next_used;
+  reg [BANKS-1:0] dld_bank_next_used;
+  reg [BANKS-1:0] dext_bank_next_used;
 
   always @(*) begin
     for (j = 0; j < BANKS; j = j + 1) begin
-      dld_bank_used[j] = dld_stage_valid_reg &&
-          block_bank_used(j[BANK_W-1:0], dld_stage_base_reg[BANK_W-1:0]);
-      dext_bank_used[j] = dext_stage_valid_reg &&
-          block_bank_used(j[BANK_W-1:0], dext_stage_base_reg[BANK_W-1:0]);
+      fe_bank_next_used[j] = fe_word_next && fe_bank_next == j[BANK_W-1:0];
+      dld_bank_next_used[j] = dld_valid && block_bank_used(j[BANK_W-1:0], dld_base[BANK_W-1:0]);
+      dext_bank_next_used[j] = dext_valid &&
+          block_bank_used(j[BANK_W-1:0], dext_base[BANK_W-1:0]);
     end
   end
 
@@ -213,9 +191,10 @@ module wp_sbuf (
   wire [            NE-1:0] rd_grant;
   wire [         BANKS-1:0] rd_bank_go;
   wire [   BANKS*ENG_W-1:0] rd_bank_sel;
-  reg  [         BANKS-1:0] rd_bank_taken;
+  wire [         BANKS-1:0] rd_bank_taken;
 
-  assign drd_ready = ~rd_req_valid_reg | rd_grant;
+  // Take the ready from flops, so a request waits one cycle in its buffer before it is granted
+  assign drd_ready = ~rd_req_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -237,12 +216,7 @@ module wp_sbuf (
   end
 
   // Reads wait for the front end and the decoder
-  always @(*) begin
-    for (j = 0; j < BANKS; j = j + 1) begin
-      rd_bank_taken[j] = dext_bank_used[j] ||
-          (fe_word_valid_reg && fe_word_index_reg[BANK_W-1:0] == j[BANK_W-1:0]);
-    end
-  end
+  assign rd_bank_taken = fe_bank_next_used | dext_bank_next_used;
 
   wp_sbuf_arb #(
       .REQ_W (ENG_W),
@@ -268,7 +242,7 @@ module wp_sbuf (
   wire [         BANKS-1:0] wr_bank_go;
   wire [   BANKS*ENG_W-1:0] wr_bank_sel;
 
-  assign dwr_ready = ~wr_req_valid_reg | wr_grant;
+  assign dwr_ready = ~wr_req_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -278,6 +252,8 @@ module wp_sbuf (
     end
   end
 
+  // A granted word stays in its buffer through the write cycle, because a new request is taken
+  // only at the end of that cycle
   always @(posedge clk) begin
     for (e = 0; e < NE; e = e + 1) begin
       if (dwr_valid[e] && dwr_ready[e]) begin
@@ -299,16 +275,43 @@ module wp_sbuf (
       .rst_n     (rst_n),
       .req_valid (wr_req_valid_reg),
       .req_bank  (wr_req_bank_reg),
-      .bank_taken(dld_bank_used),
+      .bank_taken(dld_bank_next_used),
       .grant     (wr_grant),
       .bank_go   (wr_bank_go),
       .bank_sel  (wr_bank_sel)
   );
 
   // Slot store banks
-  wire [BANKS*SW-1:0] sample_rdata;
-  wire [BANKS*LW-1:0] det_rdata;
-  wire [BANKS*LW-1:0] ext_rdata;
+  reg  [         BANKS-1:0] sample_en_reg;
+  reg  [         BANKS-1:0] sample_we_reg;
+  reg  [         BANKS-1:0] ext_en_reg;
+  reg  [         BANKS-1:0] ext_we_reg;
+  reg  [         BANKS-1:0] det_en_reg;
+  reg  [         BANKS-1:0] det_we_reg;
+  reg  [   BANKS*ENG_W-1:0] det_sel_reg;
+  wire [      BANKS*SW-1:0] sample_rdata;
+  wire [      BANKS*LW-1:0] det_rdata;
+  wire [      BANKS*LW-1:0] ext_rdata;
+
+  // Register each bank's macro controls, with the enables reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sample_en_reg <= {BANKS{1'b0}};
+      ext_en_reg    <= {BANKS{1'b0}};
+      det_en_reg    <= {BANKS{1'b0}};
+    end else begin
+      sample_en_reg <= fe_bank_next_used | rd_bank_go;
+      ext_en_reg    <= dext_bank_next_used | rd_bank_go;
+      det_en_reg    <= dld_bank_next_used | wr_bank_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    sample_we_reg <= fe_bank_next_used;
+    ext_we_reg    <= dext_bank_next_used;
+    det_we_reg    <= ~dld_bank_next_used;
+    det_sel_reg   <= wr_bank_sel;
+  end
 
   generate
     for (g = 0; g < BANKS; g = g + 1) begin : g_bank
@@ -316,16 +319,21 @@ module wp_sbuf (
       wire [ENG_W-1:0] wr_sel = wr_bank_sel[g*ENG_W+:ENG_W];
       wire [SLOT_ADDR_W-1:0] rd_addr = rd_req_addr_reg[rd_sel*SLOT_ADDR_W+:SLOT_ADDR_W];
       wire [SLOT_ADDR_W-1:0] wr_addr = wr_req_addr_reg[wr_sel*SLOT_ADDR_W+:SLOT_ADDR_W];
-      wire fe_we = fe_word_valid_reg && fe_word_index_reg[BANK_W-1:0] == g;
-      wire [SLOT_ADDR_W-1:0] fe_addr = {
-        fe_word_index_reg[`WP_WORD_IDX_W-1:BANK_W], fe_word_slot_reg
-      };
-      wire [SLOT_ADDR_W-1:0] dld_addr = block_bank_addr(g, dld_stage_base_reg, dld_stage_slot_reg);
-      wire [SLOT_ADDR_W-1:0] dext_addr = block_bank_addr(
-          g, dext_stage_base_reg, dext_stage_slot_reg
-      );
-      wire [BANK_W-1:0] dext_lane = g[BANK_W-1:0] - dext_stage_base_reg[BANK_W-1:0];
+      wire [SLOT_ADDR_W-1:0] dld_addr = block_bank_addr(g, dld_base, dld_slot);
+      wire [SLOT_ADDR_W-1:0] dext_addr = block_bank_addr(g, dext_base, dext_slot);
+      wire [BANK_W-1:0] dext_lane = g[BANK_W-1:0] - dext_stage_first_reg;
       wire [LW-1:0] dext_word = dext_stage_data_reg[dext_lane*LW+:LW];
+      wire [ENG_W-1:0] det_sel = det_sel_reg[g*ENG_W+:ENG_W];
+      reg [SLOT_ADDR_W-1:0] sample_addr_reg;
+      reg [SLOT_ADDR_W-1:0] ext_addr_reg;
+      reg [SLOT_ADDR_W-1:0] det_addr_reg;
+
+      // Give each macro group its own address copy to keep the pin fanout low
+      always @(posedge clk) begin
+        sample_addr_reg <= fe_bank_next_used[g] ? fe_addr_next : rd_addr;
+        ext_addr_reg    <= dext_bank_next_used[g] ? dext_addr : rd_addr;
+        det_addr_reg    <= dld_bank_next_used[g] ? dld_addr : wr_addr;
+      end
 
       // Samples
       wp_ram_sp #(
@@ -333,9 +341,9 @@ module wp_sbuf (
           .WIDTH(SW)
       ) u_sample (
           .clk  (clk),
-          .en   (fe_we || rd_bank_go[g]),
-          .we   (fe_we),
-          .addr (fe_we ? fe_addr : rd_addr),
+          .en   (sample_en_reg[g]),
+          .we   (sample_we_reg[g]),
+          .addr (sample_addr_reg),
           .wdata(gather_reg),
           .rdata(sample_rdata[g*SW+:SW])
       );
@@ -346,10 +354,10 @@ module wp_sbuf (
           .WIDTH(LW)
       ) u_det_llr (
           .clk  (clk),
-          .en   (dld_bank_used[g] || wr_bank_go[g]),
-          .we   (!dld_bank_used[g]),
-          .addr (dld_bank_used[g] ? dld_addr : wr_addr),
-          .wdata(wr_req_data_reg[wr_sel*LW+:LW]),
+          .en   (det_en_reg[g]),
+          .we   (det_we_reg[g]),
+          .addr (det_addr_reg),
+          .wdata(wr_req_data_reg[det_sel*LW+:LW]),
           .rdata(det_rdata[g*LW+:LW])
       );
 
@@ -359,9 +367,9 @@ module wp_sbuf (
           .WIDTH(LW)
       ) u_ext_llr (
           .clk  (clk),
-          .en   (dext_bank_used[g] || rd_bank_go[g]),
-          .we   (dext_bank_used[g]),
-          .addr (dext_bank_used[g] ? dext_addr : rd_addr),
+          .en   (ext_en_reg[g]),
+          .we   (ext_we_reg[g]),
+          .addr (ext_addr_reg),
           .wdata(dext_word),
           .rdata(ext_rdata[g*LW+:LW])
       );
@@ -369,6 +377,8 @@ module wp_sbuf (
   endgenerate
 
   // Engine read responses
+  reg [            NE-1:0] rd_access_reg;
+  reg [     NE*BANK_W-1:0] rd_access_bank_reg;
   reg [            NE-1:0] rd_pipe_valid_reg;
   reg [     NE*BANK_W-1:0] rd_pipe_bank_reg;
   reg [            NE-1:0] rd_rsp_valid_reg;
@@ -388,10 +398,12 @@ module wp_sbuf (
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      rd_access_reg     <= {NE{1'b0}};
       rd_pipe_valid_reg <= {NE{1'b0}};
       rd_rsp_valid_reg  <= {NE{1'b0}};
     end else begin
-      rd_pipe_valid_reg <= rd_grant;
+      rd_access_reg     <= rd_grant;
+      rd_pipe_valid_reg <= rd_access_reg;
       rd_rsp_valid_reg  <= rd_pipe_valid_reg;
     end
   end
@@ -399,7 +411,10 @@ module wp_sbuf (
   always @(posedge clk) begin
     for (e = 0; e < NE; e = e + 1) begin
       if (rd_grant[e]) begin
-        rd_pipe_bank_reg[e*BANK_W+:BANK_W] <= rd_req_bank_reg[e*BANK_W+:BANK_W];
+        rd_access_bank_reg[e*BANK_W+:BANK_W] <= rd_req_bank_reg[e*BANK_W+:BANK_W];
+      end
+      if (rd_access_reg[e]) begin
+        rd_pipe_bank_reg[e*BANK_W+:BANK_W] <= rd_access_bank_reg[e*BANK_W+:BANK_W];
       end
       if (rd_pipe_valid_reg[e]) begin
         rd_rsp_data_reg[e*`WP_DWORD_W+:`WP_DWORD_W] <= rd_rsp_data_next[e*`WP_DWORD_W+:`WP_DWORD_W];

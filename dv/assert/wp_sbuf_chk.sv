@@ -11,8 +11,10 @@ module wp_sbuf_chk #(
     input wire [`WP_BEAT_IDX_W-1:0] fe_beat_index,
     input wire                      fe_beat_last,
     input wire                      fe_wr_en,
-    input wire                      fe_word_valid_reg,
-    input wire [`WP_WORD_IDX_W-1:0] fe_word_index_reg,
+    input wire [         BANKS-1:0] sample_en_reg,
+    input wire [         BANKS-1:0] sample_we_reg,
+    input wire [         BANKS-1:0] ext_en_reg,
+    input wire [         BANKS-1:0] ext_we_reg,
     input wire [            NE-1:0] drd_valid,
     input wire [            NE-1:0] drd_ready,
     input wire [            NE-1:0] drd_rsp_valid,
@@ -36,7 +38,7 @@ module wp_sbuf_chk #(
     input wire [         BANKS-1:0] rd_bank_go,
     input wire [         BANKS-1:0] rd_bank_taken,
     input wire [         BANKS-1:0] wr_bank_go,
-    input wire [         BANKS-1:0] dld_bank_used
+    input wire [         BANKS-1:0] dld_bank_next_used
 );
 
   // Track front-end beats within a word
@@ -68,10 +70,21 @@ module wp_sbuf_chk #(
   a_fe_word_written :
   assert property (@(posedge clk) disable iff (!rst_n)
       fe_beat_valid && fe_wr_en && (fe_beat_index[2:0] == 3'd7 || fe_beat_last) |=>
-      fe_word_valid_reg);
-  a_fe_bank_free :
+      sample_en_reg[$past(fe_beat_index[6:3])] && sample_we_reg[$past(fe_beat_index[6:3])]);
+  a_fe_word_only :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(sample_we_reg) <= 1);
+
+  // An engine read takes the sample and extrinsic banks together, never beside a write
+  a_rd_bank_pair :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fe_word_valid_reg |-> !rd_bank_go[fe_word_index_reg[3:0]]);
+      (sample_en_reg & ~sample_we_reg) == (ext_en_reg & ~ext_we_reg));
+  a_rd_bank_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((sample_en_reg & ~sample_we_reg) & ext_we_reg) == '0 &&
+      ((ext_en_reg & ~ext_we_reg) & sample_we_reg) == '0);
+  a_we_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sample_we_reg & ~sample_en_reg) == '0 && (ext_we_reg & ~ext_en_reg) == '0);
 
   // Beats of one word arrive in order, so none is lost in the gather
   a_fe_beat_order :
@@ -95,7 +108,7 @@ module wp_sbuf_chk #(
   a_rd_bank :
   assert property (@(posedge clk) disable iff (!rst_n) (rd_bank_go & rd_bank_taken) == '0);
   a_wr_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) (wr_bank_go & dld_bank_used) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_bank_go & dld_bank_next_used) == '0);
   a_rrd_bank :
   assert property (@(posedge clk) disable iff (!rst_n) rrd_go |-> !ddec_bank_used[rrd_req_bank_reg]);
   a_grant_count_rd :
@@ -119,6 +132,8 @@ module wp_sbuf_chk #(
       assert property (@(posedge clk) disable iff (!rst_n) rd_open[g] >= 0 && rd_open[g] <= 2);
       a_rd_cause :
       assert property (@(posedge clk) disable iff (!rst_n) drd_rsp_valid[g] |-> rd_open[g] > 0);
+      a_rd_latency :
+      assert property (@(posedge clk) disable iff (!rst_n) rd_grant[g] |-> ##3 drd_rsp_valid[g]);
     end
   endgenerate
   a_rrd_cause :
@@ -133,8 +148,10 @@ bind wp_sbuf wp_sbuf_chk u_wp_sbuf_chk (
     .fe_beat_index    (fe_beat_index),
     .fe_beat_last     (fe_beat_last),
     .fe_wr_en         (fe_wr_en),
-    .fe_word_valid_reg(fe_word_valid_reg),
-    .fe_word_index_reg(fe_word_index_reg),
+    .sample_en_reg    (sample_en_reg),
+    .sample_we_reg    (sample_we_reg),
+    .ext_en_reg       (ext_en_reg),
+    .ext_we_reg       (ext_we_reg),
     .drd_valid        (drd_valid),
     .drd_ready        (drd_ready),
     .drd_rsp_valid    (drd_rsp_valid),
@@ -158,5 +175,5 @@ bind wp_sbuf wp_sbuf_chk u_wp_sbuf_chk (
     .rd_bank_go       (rd_bank_go),
     .rd_bank_taken    (rd_bank_taken),
     .wr_bank_go       (wr_bank_go),
-    .dld_bank_used    (dld_bank_used)
+    .dld_bank_next_used(dld_bank_next_used)
 );
