@@ -28,6 +28,8 @@ rtl/wp_sched_queue.v
 rtl/wp_sched_front.v
 rtl/wp_sched_reserve.v
 rtl/wp_sched_report.v
+rtl/wp_sched_pick.v
+rtl/wp_sched_store.v
 rtl/wp_sched.v
 rtl/wp_sbuf_arb.v
 rtl/wp_sbuf.v
