@@ -317,7 +317,8 @@ against random neighbours that keep to the rules above with
    verilator --binary --timing --assert --x-assign unique --x-initial unique \
      -Wno-fatal -Wno-lint -Wno-style -Irtl -DWP_SCHED_CHK_HEAD_WAIT=200 \
      rtl/wp_sched_slot.v rtl/wp_sched_queue.v rtl/wp_sched_front.v \
-     rtl/wp_sched_reserve.v rtl/wp_sched_report.v rtl/wp_sched.v \
+     rtl/wp_sched_reserve.v rtl/wp_sched_report.v rtl/wp_sched_pick.v \
+     rtl/wp_sched_store.v rtl/wp_sched.v \
      dv/assert/wp_sched_chk.sv syn/formal/wp_sched_sim.sv \
      --top-module wp_sched_sim -Mdir build/formal/sim
    build/formal/sim/Vwp_sched_sim +verilator+rand+reset+2 +verilator+seed+1

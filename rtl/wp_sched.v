@@ -90,16 +90,7 @@ module wp_sched #(
   localparam integer UW = `WP_TU_UNSAT_W;
   localparam integer OW = `WP_OUT_W;
 
-  localparam [3:0] SL_FREE = 4'd0;
-  localparam [3:0] SL_FILL = 4'd1;
-  localparam [3:0] SL_WAIT_JOB = 4'd2;
-  localparam [3:0] SL_DETECT = 4'd4;
-  localparam [3:0] SL_WAIT_DEC = 4'd5;
-  localparam [3:0] SL_CANCEL_REQ = 4'd8;
-  localparam [3:0] SL_HELD = 4'd10;
-
   integer s;
-  integer t;
   genvar g;
 
   // Register the inputs
@@ -234,82 +225,26 @@ module wp_sched #(
   reg  [         NS-1:0] sl_retry;
   reg  [         NS-1:0] sl_release;
 
-  // Slot status
-  reg  [         NS-1:0] slot_free;
-  reg  [         NS-1:0] slot_busy;
-  reg  [         NS-1:0] slot_filling;
-  reg  [         NS-1:0] slot_needs_store;
-  reg  [      NS*QW-1:0] slot_age;
-  reg  [         QW-1:0] age_a;
-  reg  [         QW-1:0] age_b;
+  // Slot status and picks
+  wire [         NS-1:0] slot_free;
+  wire [         NS-1:0] slot_busy;
+  wire [         NS-1:0] slot_filling;
+  wire [           SW:0] free_pick;
+  wire [           SW:0] held_pick;
+  wire [           SW:0] cut_pick;
+  wire [           SW:0] job_pick;
+  wire [           SW:0] cancel_pick;
+  wire [           SW:0] dec_pick;
+  wire [           SW:0] oldest_busy;
 
-  always @(*) begin
-    for (s = 0; s < NS; s = s + 1) begin
-      slot_free[s] = sl_state[s*4+:4] == SL_FREE;
-      slot_busy[s] = !slot_free[s] && sl_state[s*4+:4] != SL_HELD;
-      slot_filling[s] = sl_state[s*4+:4] >= SL_FILL && sl_state[s*4+:4] <= SL_DETECT;
-      slot_needs_store[s] = slot_busy[s] && !sl_store_valid[s];
-      slot_age[s*QW+:QW] = sl_entry[s*QW+:QW] - head;
-    end
-  end
-
-  // Pick the oldest slot of a set
-  function automatic [SW:0] oldest;
-    input [NS-1:0] mask;
-    input [NS*QW-1:0] ages;
-    integer k;
-    reg found;
-    reg [QW-1:0] best;
-    reg [SW-1:0] pick;
-    begin
-      found = 1'b0;
-      best  = {QW{1'b0}};
-      pick  = {SW{1'b0}};
-      for (k = 0; k < NS; k = k + 1) begin
-        if (mask[k] && (!found || ages[k*QW+:QW] < best)) begin
-          found = 1'b1;
-          best  = ages[k*QW+:QW];
-          pick  = k[SW-1:0];
-        end
-      end
-      oldest = {found, pick};
-    end
-  endfunction
-
-  // Pick the lowest set bit
-  function automatic [SW:0] lowest_slot;
-    input [NS-1:0] mask;
-    integer k;
-    begin
-      lowest_slot = {1'b0, {SW{1'b0}}};
-      for (k = NS - 1; k >= 0; k = k - 1) begin
-        if (mask[k]) lowest_slot = {1'b1, k[SW-1:0]};
-      end
-    end
-  endfunction
-
-  function automatic [STW:0] lowest_store;
-    input [NST-1:0] mask;
-    integer k;
-    begin
-      lowest_store = {1'b0, {STW{1'b0}}};
-      for (k = NST - 1; k >= 0; k = k - 1) begin
-        if (mask[k]) lowest_store = {1'b1, k[STW-1:0]};
-      end
-    end
-  endfunction
-
-  // Decision stores
-  reg [NST-1:0] store_busy_reg;
-  reg [FMT_W-1:0] store_fmt[0:NST-1];
-  reg [STW-1:0] free_stores;
-
-  always @(*) begin
-    free_stores = {STW{1'b0}};
-    for (t = 0; t < NST; t = t + 1) begin
-      free_stores = free_stores + {{(STW - 1) {1'b0}}, !store_busy_reg[t]};
-    end
-  end
+  // Decision stores and release
+  wire [        NST-1:0] store_busy;
+  wire [        STW-1:0] free_stores;
+  wire [          STW:0] store_pick;
+  wire [  NST*FMT_W-1:0] store_fmt_all;
+  wire                   rel_take;
+  wire                   rel_busy;
+  wire                   rel_fail;
 
   // Offers and handshakes
   reg job_valid_reg;
@@ -323,15 +258,6 @@ module wp_sched #(
   reg [BW-1:0] dec_bind_reg;
   reg dec_busy_reg;
   reg [SW-1:0] dec_busy_slot_reg;
-  reg rel_valid_reg;
-  reg [STW-1:0] rel_store_reg;
-  reg rel_zero_reg;
-  reg [BW-1:0] rel_bind_reg;
-  reg [`WP_TUSER_W-1:0] rel_status_reg;
-  reg rel_busy_reg;
-  reg rel_busy_store_valid_reg;
-  reg [STW-1:0] rel_busy_store_reg;
-  reg rel_busy_fail_reg;
   reg cancel_wait_reg;
   reg [SW-1:0] cancel_slot_reg;
   reg cancel_pulse_reg;
@@ -339,7 +265,6 @@ module wp_sched #(
   wire offer_block = dp_flush || flush_reg;
   wire job_take = job_valid_reg && !offer_block && job_ready;
   wire dec_take = dec_valid_reg && !offer_block && dec_start_ready;
-  wire rel_take = rel_valid_reg && !offer_block && rel_ready;
 
   // Front-end end status
   wire fd_nosync = fe_status == `WP_FE_ST_NOSYNC;
@@ -351,7 +276,6 @@ module wp_sched #(
   wire drop_pend = beat_drop && pend_valid_reg && pend_entry_reg == fe_entry;
 
   // Give a free slot to the waiting sector
-  wire [SW:0] free_pick = lowest_slot(slot_free);
   wire pend_alloc = pend_valid_reg && free_pick[SW] && !fd_pend && !drop_pend && !flush_reg;
 
   // Admit a new sector at the gate edge
@@ -364,58 +288,40 @@ module wp_sched #(
   wire entry_create = gate_admit || run_new;
 
   // Held sector at the head
-  reg [NS-1:0] held_mask;
-  wire [SW:0] held_pick = lowest_slot(held_mask);
   wire cmd_ok = head_held && held_pick[SW] && !flush_reg;
   wire retry_go = cmd_reg && cmd_ok && cmd_op_reg == `WP_SCMD_RETRY;
   wire release_go = cmd_reg && cmd_ok && cmd_op_reg == `WP_SCMD_RELEASE;
 
   // Cut the oldest unheld sector when every slot is taken
-  wire [SW:0] cut_pick = oldest(sl_cuttable, slot_age);
   wire cut_go = fe_lead_reg && !flush_reg && !(|slot_free) && !(|sl_cutting) && cut_pick[SW];
 
-  // Detector jobs and cancels
-  reg [NS-1:0] wait_job_mask;
-  reg [NS-1:0] cancel_mask;
-  reg [NS-1:0] wait_dec_mask;
-  reg [NS-1:0] dec_ok_mask;
-  reg [NS-1:0] processing_mask;
-  reg [STW:0] older_needers;
-
-  always @(*) begin
-    for (s = 0; s < NS; s = s + 1) begin
-      wait_job_mask[s]   = sl_state[s*4+:4] == SL_WAIT_JOB;
-      cancel_mask[s]     = sl_state[s*4+:4] == SL_CANCEL_REQ;
-      wait_dec_mask[s]   = sl_state[s*4+:4] == SL_WAIT_DEC;
-      held_mask[s]       = sl_state[s*4+:4] == SL_HELD && sl_entry[s*QW+:QW] == head;
-      processing_mask[s] = slot_busy[s];
-
-      // Keep a store for every older sector that still needs one
-      older_needers      = {(STW + 1) {1'b0}};
-      for (t = 0; t < NS; t = t + 1) begin
-        age_a = slot_age[t*QW+:QW];
-        age_b = slot_age[s*QW+:QW];
-        if (t != s && slot_needs_store[t] && age_a < age_b) begin
-          older_needers = older_needers + 1'b1;
-        end
-      end
-      dec_ok_mask[s] = wait_dec_mask[s] &&
-          (sl_store_valid[s] || {1'b0, free_stores} > older_needers);
-    end
-  end
-
-  wire [SW:0] job_pick = oldest(wait_job_mask, slot_age);
+  // Detector jobs, cancels and decodes
   wire job_load = (!job_valid_reg || job_take) && job_pick[SW] && !flush_reg;
-  wire [SW:0] cancel_pick = lowest_slot(cancel_mask);
   wire cancel_issue = !cancel_wait_reg && cancel_pick[SW] && !offer_block;
-  wire [SW:0] dec_pick = oldest(dec_ok_mask, slot_age);
-  wire [STW:0] store_pick = lowest_store(~store_busy_reg);
   wire dec_load = !dec_valid_reg && !dec_busy_reg && dec_pick[SW] && !flush_reg;
   wire dec_new_store = dec_load && !sl_store_valid[dec_pick[SW-1:0]] && store_pick[STW];
-  wire [SW:0] oldest_busy = oldest(processing_mask, slot_age);
 
-  // Release the head when it is ready
-  wire rel_load = !rel_valid_reg && !rel_busy_reg && head_ready && !flush_reg;
+  wp_sched_pick #(
+      .QW(QW),
+      .NS(NS)
+  ) u_pick (
+      .sl_state      (sl_state),
+      .sl_entry      (sl_entry),
+      .sl_store_valid(sl_store_valid),
+      .sl_cuttable   (sl_cuttable),
+      .head          (head),
+      .free_stores   (free_stores),
+      .slot_free     (slot_free),
+      .slot_busy     (slot_busy),
+      .slot_filling  (slot_filling),
+      .free_pick     (free_pick),
+      .held_pick     (held_pick),
+      .cut_pick      (cut_pick),
+      .job_pick      (job_pick),
+      .cancel_pick   (cancel_pick),
+      .dec_pick      (dec_pick),
+      .oldest_busy   (oldest_busy)
+  );
 
   // Drive the slot inputs
   always @(*) begin
@@ -616,30 +522,37 @@ module wp_sched #(
       .fe_wr_slot    (fe_wr_slot)
   );
 
-  // Track the decision stores
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      store_busy_reg <= {NST{1'b0}};
-    end else begin
-      for (t = 0; t < NST; t = t + 1) begin
-        if (flush_reg) begin
-          store_busy_reg[t] <= rel_busy_reg && rel_busy_store_valid_reg && !rel_done_reg &&
-              rel_busy_store_reg == t[STW-1:0];
-        end else if (dec_new_store && store_pick[STW-1:0] == t[STW-1:0]) begin
-          store_busy_reg[t] <= 1'b1;
-        end else if (rel_done_reg && rel_busy_reg && rel_busy_store_valid_reg &&
-                     rel_busy_store_reg == t[STW-1:0]) begin
-          store_busy_reg[t] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (dec_new_store) begin
-      store_fmt[store_pick[STW-1:0]] <= sl_bind[dec_pick[SW-1:0]*BW+:FMT_W];
-    end
-  end
+  // Track the decision stores and offer the head to the release
+  wp_sched_store #(
+      .NST  (NST),
+      .FMT_W(FMT_W)
+  ) u_store (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush_reg),
+      .offer_block  (offer_block),
+      .take_store   (dec_new_store),
+      .take_fmt     (sl_bind[dec_pick[SW-1:0]*BW+:FMT_W]),
+      .head_ready   (head_ready),
+      .head_zero    (head_zero),
+      .head_size    (head_size),
+      .head_store   (head_store),
+      .head_status  (head_status),
+      .rel_ready    (rel_ready),
+      .rel_done     (rel_done_reg),
+      .rel_valid    (rel_valid),
+      .rel_store    (rel_store),
+      .rel_zero     (rel_zero),
+      .rel_bind     (rel_bind),
+      .rel_status   (rel_status),
+      .rel_take     (rel_take),
+      .rel_busy     (rel_busy),
+      .rel_fail     (rel_fail),
+      .store_busy   (store_busy),
+      .free_stores  (free_stores),
+      .store_pick   (store_pick),
+      .store_fmt_all(store_fmt_all)
+  );
 
   // Offer detector jobs
   always @(posedge clk) begin
@@ -755,68 +668,11 @@ module wp_sched #(
       .res_cycles     (res_cycles)
   );
 
-  // Offer the head of the queue to the release
-  reg [BW-1:0] head_bind;
-
-  always @(*) begin
-    head_bind = {BW{1'b0}};
-    if (head_zero) begin
-      head_bind[`WP_B_SIZE4K_BIT] = head_size;
-    end else begin
-      head_bind[FMT_W-1:0] = store_fmt[head_store];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || flush_reg) begin
-      rel_valid_reg <= 1'b0;
-    end else if (rel_load) begin
-      rel_valid_reg <= 1'b1;
-    end else if (rel_take) begin
-      rel_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rel_load) begin
-      rel_store_reg  <= head_store;
-      rel_zero_reg   <= head_zero;
-      rel_bind_reg   <= head_bind;
-      rel_status_reg <= head_status;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rel_busy_reg <= 1'b0;
-    end else if (rel_take) begin
-      rel_busy_reg <= 1'b1;
-    end else if (rel_done_reg) begin
-      rel_busy_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rel_take) begin
-      rel_busy_store_valid_reg <= !rel_zero_reg;
-      rel_busy_store_reg       <= rel_store_reg;
-      rel_busy_fail_reg        <= rel_status_reg[`WP_TU_OUT_LSB+:OW] != `WP_OUT_GOOD;
-    end
-  end
-
-  assign rel_valid  = rel_valid_reg && !offer_block;
-  assign rel_store  = rel_store_reg;
-  assign rel_zero   = rel_zero_reg;
-  assign rel_bind   = rel_bind_reg;
-  assign rel_status = rel_status_reg;
-
   // Flatten the format records
-  reg [ NS*FMT_W-1:0] slot_fmt;
-  reg [NST*FMT_W-1:0] store_fmt_all;
+  reg [NS*FMT_W-1:0] slot_fmt;
 
   always @(*) begin
     for (s = 0; s < NS; s = s + 1) slot_fmt[s*FMT_W+:FMT_W] = sl_bind[s*BW+:FMT_W];
-    for (t = 0; t < NST; t = t + 1) store_fmt_all[t*FMT_W+:FMT_W] = store_fmt[t];
   end
 
   // Report status, events and packets
@@ -836,22 +692,22 @@ module wp_sched #(
       .cmd_applied    (retry_go || release_go),
       .head_held      (head_held),
       .head_seq       (head_seq),
-      .busy           (used != {(QW + 1) {1'b0}} || rel_busy_reg || pend_valid_reg),
+      .busy           (used != {(QW + 1) {1'b0}} || rel_busy || pend_valid_reg),
       .slot_used      (~slot_free),
       .slot_fmt       (slot_fmt),
-      .store_used     (store_busy_reg),
+      .store_used     (store_busy),
       .store_fmt      (store_fmt_all),
       .pend_used      (pend_valid_reg),
       .pend_fmt       (pend_bind_reg[FMT_W-1:0]),
       .packet_take    (rel_take),
-      .packet_glob    (rel_status_reg[`WP_TU_GLOB_LSB+:GW]),
-      .packet_loc     (rel_status_reg[`WP_TU_LOC_LSB+:LW]),
-      .packet_bad     (rel_status_reg[`WP_TU_OUT_LSB+:OW] != `WP_OUT_GOOD),
-      .packet_cut     (rel_status_reg[`WP_TU_CUT_BIT]),
-      .packet_overrun (rel_status_reg[`WP_TU_OUT_LSB+:OW] == `WP_OUT_OVERRUN),
-      .packet_unsat   (rel_status_reg[`WP_TU_UNSAT_LSB+:UW]),
-      .packet_done    (rel_done_reg && rel_busy_reg),
-      .packet_fail    (rel_busy_fail_reg),
+      .packet_glob    (rel_status[`WP_TU_GLOB_LSB+:GW]),
+      .packet_loc     (rel_status[`WP_TU_LOC_LSB+:LW]),
+      .packet_bad     (rel_status[`WP_TU_OUT_LSB+:OW] != `WP_OUT_GOOD),
+      .packet_cut     (rel_status[`WP_TU_CUT_BIT]),
+      .packet_overrun (rel_status[`WP_TU_OUT_LSB+:OW] == `WP_OUT_OVERRUN),
+      .packet_unsat   (rel_status[`WP_TU_UNSAT_LSB+:UW]),
+      .packet_done    (rel_done_reg && rel_busy),
+      .packet_fail    (rel_fail),
       .overrun        (overrun_event),
       .nosync         (fe_done_seen && fd_nosync),
       .sch_cmd_done   (sch_cmd_done),
