@@ -110,8 +110,8 @@ module wp_det_jobs (
   reg                    done_valid_reg;
   reg [  `WP_SLOT_W-1:0] done_slot_reg;
 
-  // Age order of the jobs
-  reg [        JOBS-1:0] older              [0:JOBS-1];
+  // Age order of the jobs, one row per job
+  reg [   JOBS*JOBS-1:0] older_reg;
 
   // Register the order, because a job takes part in no pick or report in the cycle after its
   // acceptance, when its row is still stale
@@ -121,7 +121,8 @@ module wp_det_jobs (
 
     for (j = 0; j < JOBS; j = j + 1) begin
       for (k = 0; k < JOBS; k = k + 1) begin
-        older[j][k] <= (j == k) || (((job_seq_reg[k] - job_seq_reg[j]) & 8'h80) == 8'h00);
+        older_reg[j*JOBS+k] <= (j == k) ||
+            (((job_seq_reg[k] - job_seq_reg[j]) & 8'h80) == 8'h00);
       end
     end
   end
@@ -173,13 +174,25 @@ module wp_det_jobs (
       (offer_pmem > LENGTH_MAX) ? LENGTH_MAX : offer_pmem;
   wire [15:0] offer_last = (offer_end < WINDOW_SPAN) ? offer_end : WINDOW_SPAN;
 
+  // Pick the oldest job of a set, the lowest entry on a tie
+  function automatic [2:0] oldest_job;
+    input [JOBS-1:0] mask;
+    input [JOBS*JOBS-1:0] order;
+    integer j;
+    begin
+      oldest_job = 3'b000;
+      for (j = JOBS - 1; j >= 0; j = j - 1) begin
+        if (mask[j] && ((order[j*JOBS+:JOBS] | ~mask) == {JOBS{1'b1}})) begin
+          oldest_job = {1'b1, j[1:0]};
+        end
+      end
+    end
+  endfunction
+
   // Find the oldest job with a window that may start
   reg [JOBS-1:0] eligible;
-  reg [JOBS-1:0] pick;
-  reg [1:0] pick_index;
-  reg pick_any;
 
-  always @* begin : window_pick
+  always @* begin : window_eligible
     integer j;
 
     for (j = 0; j < JOBS; j = j + 1) begin
@@ -188,18 +201,11 @@ module wp_det_jobs (
           words_ok_reg[j] && (!res_active || (job_slot_reg[j] == res_slot) || cycles_ok_reg[j]) &&
           !(cancel_pending_reg && (job_slot_reg[j] == cancel_slot_reg));
     end
-    pick_any   = 1'b0;
-    pick_index = 2'd0;
-    for (j = 0; j < JOBS; j = j + 1) begin
-      pick[j] = eligible[j] && ((older[j] | ~eligible) == {JOBS{1'b1}});
-    end
-    for (j = JOBS - 1; j >= 0; j = j - 1) begin
-      if (pick[j]) begin
-        pick_any   = 1'b1;
-        pick_index = j[1:0];
-      end
-    end
   end
+
+  wire [2:0] window_pick = oldest_job(eligible, older_reg);
+  wire pick_any = window_pick[2];
+  wire [1:0] pick_index = window_pick[1:0];
 
   assign dispatch = pick_any && engine_free && !dp_flush;
   assign dispatch_job = pick_index;
@@ -257,11 +263,8 @@ module wp_det_jobs (
   // Jobs that have finished or drained after a cancel
   reg [JOBS-1:0] complete;
   reg [JOBS-1:0] drained;
-  reg [JOBS-1:0] report;
-  reg [1:0] report_index;
-  reg report_any;
 
-  always @* begin : report_pick
+  always @* begin : report_ready
     integer j;
 
     for (j = 0; j < JOBS; j = j + 1) begin
@@ -270,18 +273,11 @@ module wp_det_jobs (
           !(cancel_pending_reg && (job_slot_reg[j] == cancel_slot_reg));
       drained[j] = job_valid_reg[j] && job_cancel_reg[j] && (job_running_reg[j] == 4'd0);
     end
-    report_any   = 1'b0;
-    report_index = 2'd0;
-    for (j = 0; j < JOBS; j = j + 1) begin
-      report[j] = complete[j] && ((older[j] | ~complete) == {JOBS{1'b1}});
-    end
-    for (j = JOBS - 1; j >= 0; j = j - 1) begin
-      if (report[j]) begin
-        report_any   = 1'b1;
-        report_index = j[1:0];
-      end
-    end
   end
+
+  wire [2:0] report_pick = oldest_job(complete, older_reg);
+  wire report_any = report_pick[2];
+  wire [1:0] report_index = report_pick[1:0];
 
   // Advance each cursor by a third of a block
   wire [`WP_BT_POS_W-1:0] cursor_position_next [0:JOBS-1];
