@@ -91,12 +91,14 @@ latencies from the accepting cycle to the response:
 A read accepted in or after the cycle in which a write to the same word was
 written returns the new data.
 
-An engine issues at most one read every second cycle and uses one word in 32
-trellis steps, so the registered ready does not slow the detector. Earlier
-revisions granted a request in the cycle it was accepted, gave the ready while
-the buffer was empty or being served, and answered reads after 3 cycles. That
-ready and the macro controls came through the arbiter in one cycle, which did
-not meet the clock at the slow corner.
+An engine issues at most one read every second cycle and uses or fills one
+word in 32 trellis steps. The cycle a request spends in its buffer therefore
+costs a window a few cycles at most, at its first read and at its last writes,
+where the engine's output queue drains at one word every second cycle. Earlier revisions granted a request in the cycle it was
+accepted, gave the ready while the buffer was empty or being served, and
+answered reads after 3 cycles. That ready and the macro controls then came
+through the arbiter in one cycle, which did not meet the clock at the slow
+corner.
 
 Order queue
 -----------
