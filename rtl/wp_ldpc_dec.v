@@ -70,6 +70,12 @@ module wp_ldpc_dec (
   localparam integer COUNT_W = 16;
   localparam [APP_W-1:0] APP_PAD = 9'h0FF;
 
+  // Memory control copies, one per group of up to eight macro columns
+  localparam integer APP_COPIES = 7;
+  localparam integer SIGN_COPIES = 3;
+  localparam integer MESSAGE_COPIES = 17;
+  localparam integer BUFFER_COPIES = 8;
+
   // Decode states
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_LOAD = 3'd1;
@@ -79,6 +85,7 @@ module wp_ldpc_dec (
   localparam [2:0] ST_FINAL = 3'd5;
 
   reg  [2:0] state_reg;
+  reg  [2:0] state_next;
   wire       start;
   wire       st_load;
   wire       st_iter;
@@ -138,6 +145,7 @@ module wp_ldpc_dec (
   wire               head_first;
   wire               head_last;
   wire               head_iter_last;
+  wire [  COL_W-1:0] head_col_next;
   wire               issue;
 
   wp_ldpc_edges u_edges (
@@ -161,12 +169,14 @@ module wp_ldpc_dec (
       .head_first    (head_first),
       .head_last     (head_last),
       .head_iter_last(head_iter_last),
+      .next_col      (head_col_next),
       .head_pop      (issue)
   );
 
   // Media block layout of the load and final passes
   wire             layout_restart;
   wire [COL_W-1:0] layout_col;
+  wire [COL_W-1:0] layout_col_next;
   wire [      8:0] layout_pad_from;
 
   wp_ldpc_layout u_layout (
@@ -179,6 +189,7 @@ module wp_ldpc_dec (
       .parity_period(period_reg),
       .coded_bits   (start ? dec_bind[`WP_B_CODED_LSB+:CODED_W] : coded_reg),
       .column       (layout_col),
+      .next_column  (layout_col_next),
       .pad_from     (layout_pad_from)
   );
 
@@ -239,40 +250,49 @@ module wp_ldpc_dec (
   end
 
   // Layer pipeline
-  wire              read_flush;
-  wire              write_clear;
-  wire              app_ren;
-  wire [ COL_W-1:0] app_raddr;
-  wire [WORD_W-1:0] app_rdata;
-  wire              app_wen;
-  wire [ COL_W-1:0] app_waddr;
-  wire [WORD_W-1:0] app_wdata;
-  wire              wb_valid;
-  wire [  WB_W-1:0] wb_data;
-  wire              wb_pop;
-  wire              ho_valid;
-  wire [ POS_W-1:0] ho_last_pos;
-  wire              ho_iter_last;
-  wire [  CM_W-1:0] ho_message;
-  wire              ho_parity_odd;
-  wire              sweep_valid;
-  wire [ LANES-1:0] sweep_parity;
-  wire              sign_wr_en;
-  wire [ IDX_W-1:0] sign_wr_addr;
-  wire [ LANES-1:0] sign_wr_data;
-  wire              write_en;
-  wire [ COL_W-1:0] write_col;
-  wire [WORD_W-1:0] write_data;
-  wire              event_valid;
-  wire              event_last;
-  wire              event_iter_last;
-  wire              event_change;
-  wire              write_busy;
+  wire                         read_flush;
+  wire                         write_clear;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The APP controls in one copy, as the bound checker sees them
+  wire                         app_ren;
+  wire [            COL_W-1:0] app_raddr;
+  wire                         app_wen;
+  wire [            COL_W-1:0] app_waddr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [           WORD_W-1:0] app_rdata;
+  wire [           WORD_W-1:0] app_wdata;
+  wire                         wb_valid;
+  wire [             WB_W-1:0] wb_data;
+  wire                         wb_pop;
+  wire                         ho_valid;
+  wire [            POS_W-1:0] ho_last_pos;
+  wire                         ho_iter_last;
+  wire [             CM_W-1:0] ho_message;
+  wire                         ho_parity_odd;
+  wire                         sweep_valid;
+  wire [            LANES-1:0] sweep_parity;
+  wire [      SIGN_COPIES-1:0] sign_wr_en;
+  wire [SIGN_COPIES*IDX_W-1:0] sign_wr_addr;
+  wire [            LANES-1:0] sign_wr_data;
+  wire                         write_en;
+  wire [            COL_W-1:0] write_col;
+  wire [           WORD_W-1:0] write_data;
+  wire                         write_en_next;
+  wire [            COL_W-1:0] write_col_next;
+  wire                         wb_valid_next;
+  wire                         ho_valid_next;
+  wire                         event_valid;
+  wire                         event_last;
+  wire                         event_iter_last;
+  wire                         event_change;
+  wire                         write_busy;
 
   wp_ldpc_read #(
-      .LANES(LANES),
-      .WB_W (WB_W),
-      .CM_W (CM_W)
+      .LANES         (LANES),
+      .WB_W          (WB_W),
+      .CM_W          (CM_W),
+      .SIGN_COPIES   (SIGN_COPIES),
+      .MESSAGE_COPIES(MESSAGE_COPIES)
   ) u_read (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -293,8 +313,10 @@ module wp_ldpc_dec (
       .sign_wr_addr   (sign_wr_addr),
       .sign_wr_data   (sign_wr_data),
       .m_wb_valid     (wb_valid),
+      .m_wb_valid_next(wb_valid_next),
       .m_wb_data      (wb_data),
       .m_ho_valid     (ho_valid),
+      .m_ho_valid_next(ho_valid_next),
       .m_ho_last_pos  (ho_last_pos),
       .m_ho_iter_last (ho_iter_last),
       .m_ho_message   (ho_message),
@@ -304,31 +326,37 @@ module wp_ldpc_dec (
   );
 
   wp_ldpc_write #(
-      .LANES(LANES),
-      .WB_W (WB_W),
-      .CM_W (CM_W),
-      .DEPTH(WB_DEPTH)
+      .LANES        (LANES),
+      .WB_W         (WB_W),
+      .CM_W         (CM_W),
+      .DEPTH        (WB_DEPTH),
+      .SIGN_COPIES  (SIGN_COPIES),
+      .BUFFER_COPIES(BUFFER_COPIES)
   ) u_write (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .clear          (write_clear),
-      .s_wb_valid     (wb_valid),
-      .s_wb_data      (wb_data),
-      .s_ho_valid     (ho_valid),
-      .s_ho_last_pos  (ho_last_pos),
-      .s_ho_message   (ho_message),
-      .wb_pop         (wb_pop),
-      .sign_wr_en     (sign_wr_en),
-      .sign_wr_addr   (sign_wr_addr),
-      .sign_wr_data   (sign_wr_data),
-      .app_wr_en      (write_en),
-      .app_wr_addr    (write_col),
-      .app_wr_data    (write_data),
-      .event_valid    (event_valid),
-      .event_last     (event_last),
-      .event_iter_last(event_iter_last),
-      .event_change   (event_change),
-      .busy           (write_busy)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (write_clear),
+      .s_wb_valid      (wb_valid),
+      .s_wb_valid_next (wb_valid_next),
+      .s_wb_data       (wb_data),
+      .s_ho_valid      (ho_valid),
+      .s_ho_valid_next (ho_valid_next),
+      .s_ho_last_pos   (ho_last_pos),
+      .s_ho_message    (ho_message),
+      .wb_pop          (wb_pop),
+      .sign_wr_en      (sign_wr_en),
+      .sign_wr_addr    (sign_wr_addr),
+      .sign_wr_data    (sign_wr_data),
+      .app_wr_en       (write_en),
+      .app_wr_addr     (write_col),
+      .app_wr_data     (write_data),
+      .app_wr_en_next  (write_en_next),
+      .app_wr_addr_next(write_col_next),
+      .event_valid     (event_valid),
+      .event_last      (event_last),
+      .event_iter_last (event_iter_last),
+      .event_change    (event_change),
+      .busy            (write_busy)
   );
 
   // APP memory
@@ -338,16 +366,66 @@ module wp_ldpc_dec (
   assign app_waddr = st_load ? capture_col_reg : write_col;
   assign app_wdata = st_load ? load_word : write_data;
 
+  // Form the APP controls a cycle ahead. The read enable cannot wait for the
+  // issue decision, so it covers every cycle of the states that read and the
+  // read data is used only where a read was issued.
+  wire                        load_next;
+  wire                        read_window_next;
+  wire                        capture_valid_next;
+  wire [           COL_W-1:0] capture_col_next;
+  wire [           COL_W-1:0] app_raddr_next;
+  wire                        app_wen_next;
+  wire [           COL_W-1:0] app_waddr_next;
+  wire [      APP_COPIES-1:0] app_ren_copies;
+  wire [      APP_COPIES-1:0] app_wen_copies;
+  wire [APP_COPIES*COL_W-1:0] app_raddr_copies;
+  wire [APP_COPIES*COL_W-1:0] app_waddr_copies;
+
+  assign load_next = (state_next == ST_LOAD);
+  assign read_window_next = (state_next == ST_ITER) || (state_next == ST_SWEEP) ||
+      (state_next == ST_FINAL);
+  assign capture_valid_next = dld_rsp_valid && !dp_flush && !passes_restart;
+  assign capture_col_next = dld_rsp_valid ? layout_col : capture_col_reg;
+  assign app_raddr_next = (state_next == ST_FINAL) ? layout_col_next : head_col_next;
+  assign app_wen_next = (load_next && capture_valid_next) || write_en_next;
+  assign app_waddr_next = load_next ? capture_col_next : write_col_next;
+
+  genvar copy;
+  for (copy = 0; copy < APP_COPIES; copy = copy + 1) begin : g_app_copy
+    (* keep *)reg             ren_reg;
+    (* keep *)reg             wen_reg;
+    (* keep *)reg [COL_W-1:0] raddr_reg;
+    (* keep *)reg [COL_W-1:0] waddr_reg;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        ren_reg <= 1'b0;
+        wen_reg <= 1'b0;
+      end else begin
+        ren_reg <= read_window_next;
+        wen_reg <= app_wen_next;
+      end
+      raddr_reg <= app_raddr_next;
+      waddr_reg <= app_waddr_next;
+    end
+
+    assign app_ren_copies[copy]                = ren_reg;
+    assign app_wen_copies[copy]                = wen_reg;
+    assign app_raddr_copies[copy*COL_W+:COL_W] = raddr_reg;
+    assign app_waddr_copies[copy*COL_W+:COL_W] = waddr_reg;
+  end
+
   wp_ram_1r1w #(
-      .DEPTH(COLS),
-      .WIDTH(WORD_W)
+      .DEPTH (COLS),
+      .WIDTH (WORD_W),
+      .COPIES(APP_COPIES)
   ) u_app (
       .clk  (clk),
-      .wen  (app_wen),
-      .waddr(app_waddr),
+      .wen  (app_wen_copies),
+      .waddr(app_waddr_copies),
       .wdata(app_wdata),
-      .ren  (app_ren),
-      .raddr(app_raddr),
+      .ren  (app_ren_copies),
+      .raddr(app_raddr_copies),
       .rdata(app_rdata)
   );
 
@@ -502,24 +580,30 @@ module wp_ldpc_dec (
       ({1'b0, response_reg} == {1'b0, blocks_reg}) && (request_reg == blocks_reg) &&
       (credit_reg == CREDITS_LESS_ONE);
 
-  always @(posedge clk) begin
+  always @* begin
+    state_next = state_reg;
     if (!rst_n || dp_flush) begin
-      state_reg <= ST_IDLE;
+      state_next = ST_IDLE;
     end else begin
       case (state_reg)
-        ST_IDLE:  if (start) state_reg <= ST_LOAD;
+        ST_IDLE:  if (start) state_next = ST_LOAD;
         ST_LOAD: begin
           if (response_reg == blocks_reg) begin
-            state_reg <= (budget_reg == {LBUD_W{1'b0}}) ? ST_SWEEP : ST_ITER;
+            state_next = (budget_reg == {LBUD_W{1'b0}}) ? ST_SWEEP : ST_ITER;
           end
         end
-        ST_ITER:  if (decide && stop_now) state_reg <= ST_DRAIN;
-        ST_DRAIN: if (drain_done) state_reg <= converged_reg ? ST_FINAL : ST_SWEEP;
-        ST_SWEEP: if (sweep_done) state_reg <= ST_FINAL;
-        ST_FINAL: if (final_done) state_reg <= ST_IDLE;
-        default:  state_reg <= ST_IDLE;
+        ST_ITER:  if (decide && stop_now) state_next = ST_DRAIN;
+        ST_DRAIN: if (drain_done) state_next = converged_reg ? ST_FINAL : ST_SWEEP;
+        ST_SWEEP: if (sweep_done) state_next = ST_FINAL;
+        ST_FINAL: if (final_done) state_next = ST_IDLE;
+        default:  state_next = ST_IDLE;
       endcase
     end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) state_reg <= ST_IDLE;
+    else state_reg <= state_next;
   end
 
   assign read_flush     = dp_flush || (decide && stop_now);

@@ -25,6 +25,7 @@ module wp_ldpc_edges (
     output wire                        head_first,
     output wire                        head_last,
     output wire                        head_iter_last,
+    output wire [  `WP_EDGE_COL_W-1:0] next_col,
     input  wire                        head_pop
 );
 
@@ -84,6 +85,8 @@ module wp_ldpc_edges (
   wire                  pop;
   wire [   ENTRY_W-1:0] push_entry;
   wire [   ENTRY_W-1:0] head_entry;
+  wire [     PTR_W-1:0] read_ptr_next;
+  wire [     COL_W-1:0] after_head_col;
 
   wp_ram_1r1w #(
       .DEPTH(2 * `WP_EDGE_MAX),
@@ -172,15 +175,21 @@ module wp_ldpc_edges (
     if (push) fifo_reg[write_ptr_reg] <= push_entry;
   end
 
-  assign head_entry     = fifo_reg[read_ptr_reg];
-  assign head_valid     = (count_reg != 0);
-  assign head_col       = head_entry[E_COL_LSB+:COL_W];
-  assign head_shift     = head_entry[E_SHIFT_LSB+:SHIFT_W];
-  assign head_edge      = head_entry[E_IDX_LSB+:IDX_W];
-  assign head_pos       = head_entry[E_POS_LSB+:POS_W];
-  assign head_layer     = head_entry[E_LAYER_LSB+:LAYER_W];
-  assign head_first     = head_entry[E_FIRST_BIT];
-  assign head_last      = head_entry[E_LAST_BIT];
+  assign head_entry = fifo_reg[read_ptr_reg];
+
+  // Give the next cycle's head column, so that the APP read address can be registered
+  assign read_ptr_next = read_ptr_reg + {{(PTR_W - 1) {1'b0}}, pop};
+  assign after_head_col = fifo_reg[read_ptr_next][E_COL_LSB+:COL_W];
+  assign next_col       = (count_reg == {{(COUNT_W - 1) {1'b0}}, pop}) ?
+      push_entry[E_COL_LSB+:COL_W] : after_head_col;
+  assign head_valid = (count_reg != 0);
+  assign head_col = head_entry[E_COL_LSB+:COL_W];
+  assign head_shift = head_entry[E_SHIFT_LSB+:SHIFT_W];
+  assign head_edge = head_entry[E_IDX_LSB+:IDX_W];
+  assign head_pos = head_entry[E_POS_LSB+:POS_W];
+  assign head_layer = head_entry[E_LAYER_LSB+:LAYER_W];
+  assign head_first = head_entry[E_FIRST_BIT];
+  assign head_last = head_entry[E_LAST_BIT];
   assign head_iter_last = head_entry[E_ITER_LAST_BIT];
 
 endmodule

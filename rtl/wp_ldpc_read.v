@@ -3,36 +3,40 @@
 
 module wp_ldpc_read #(
     parameter integer LANES = `WP_Z,
-    parameter integer WB_W  = LANES * (`WP_APP_W + 1) + 27,
-    parameter integer CM_W  = LANES * 17
+    parameter integer WB_W = LANES * (`WP_APP_W + 1) + 27,
+    parameter integer CM_W = LANES * 17,
+    parameter integer SIGN_COPIES = 1,
+    parameter integer MESSAGE_COPIES = 1
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire                        flush,
-    input  wire                        clear_messages,
-    input  wire                        s_valid,
-    input  wire                        s_sweep,
-    input  wire [  `WP_EDGE_COL_W-1:0] s_col,
-    input  wire [`WP_EDGE_SHIFT_W-1:0] s_shift,
-    input  wire [  `WP_EDGE_IDX_W-1:0] s_edge,
-    input  wire [                 5:0] s_pos,
-    input  wire [                 2:0] s_layer,
-    input  wire                        s_first,
-    input  wire                        s_last,
-    input  wire                        s_iter_last,
-    input  wire [ LANES*`WP_APP_W-1:0] app_rdata,
-    input  wire                        sign_wr_en,
-    input  wire [  `WP_EDGE_IDX_W-1:0] sign_wr_addr,
-    input  wire [           LANES-1:0] sign_wr_data,
-    output wire                        m_wb_valid,
-    output wire [            WB_W-1:0] m_wb_data,
-    output wire                        m_ho_valid,
-    output wire [                 5:0] m_ho_last_pos,
-    output wire                        m_ho_iter_last,
-    output wire [            CM_W-1:0] m_ho_message,
-    output wire                        m_ho_parity_odd,
-    output wire                        m_sweep_valid,
-    output wire [           LANES-1:0] m_sweep_parity
+    input  wire                                  clk,
+    input  wire                                  rst_n,
+    input  wire                                  flush,
+    input  wire                                  clear_messages,
+    input  wire                                  s_valid,
+    input  wire                                  s_sweep,
+    input  wire [            `WP_EDGE_COL_W-1:0] s_col,
+    input  wire [          `WP_EDGE_SHIFT_W-1:0] s_shift,
+    input  wire [            `WP_EDGE_IDX_W-1:0] s_edge,
+    input  wire [                           5:0] s_pos,
+    input  wire [                           2:0] s_layer,
+    input  wire                                  s_first,
+    input  wire                                  s_last,
+    input  wire                                  s_iter_last,
+    input  wire [           LANES*`WP_APP_W-1:0] app_rdata,
+    input  wire [               SIGN_COPIES-1:0] sign_wr_en,
+    input  wire [SIGN_COPIES*`WP_EDGE_IDX_W-1:0] sign_wr_addr,
+    input  wire [                     LANES-1:0] sign_wr_data,
+    output wire                                  m_wb_valid,
+    output wire                                  m_wb_valid_next,
+    output wire [                      WB_W-1:0] m_wb_data,
+    output wire                                  m_ho_valid,
+    output wire                                  m_ho_valid_next,
+    output wire [                           5:0] m_ho_last_pos,
+    output wire                                  m_ho_iter_last,
+    output wire [                      CM_W-1:0] m_ho_message,
+    output wire                                  m_ho_parity_odd,
+    output wire                                  m_sweep_valid,
+    output wire [                     LANES-1:0] m_sweep_parity
 );
 
   localparam integer APP_W = `WP_APP_W;
@@ -92,13 +96,16 @@ module wp_ldpc_read #(
   reg  [META_W-1:0] meta5_reg;
   wire [META_W-1:0] s_meta;
 
+  wire [       5:1] valid_next;
+
   assign s_meta = {s_iter_last, s_last, s_first, s_layer, s_pos, s_edge, s_shift, s_col};
+  assign valid_next = flush ? 5'd0 : {valid_reg[4:1], s_valid};
 
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n) begin
       valid_reg <= 5'd0;
     end else begin
-      valid_reg <= {valid_reg[4:1], s_valid};
+      valid_reg <= valid_next;
     end
   end
 
@@ -127,45 +134,103 @@ module wp_ldpc_read #(
   );
 
   // Fetch edge signs and the layer's compressed messages
-  wire               sign_ren;
-  wire [  LANES-1:0] sign_rdata;
-  wire               message_ren;
-  wire               message_wen;
-  reg  [STORE_W-1:0] message_wdata;
-  wire [LAYER_W-1:0] message_raddr;
-  wire [LAYER_W-1:0] message_waddr;
-  wire [STORE_W-1:0] message_rdata;
-  reg  [ LAYERS-1:0] message_valid_reg;
-  reg                layer_valid_reg;
+  wire                              sign_ren;
+  wire [                 LANES-1:0] sign_rdata;
+  wire                              message_ren;
+  wire                              message_wen;
+  reg  [               STORE_W-1:0] message_wdata;
+  wire [               LAYER_W-1:0] message_raddr;
+  wire [               LAYER_W-1:0] message_waddr;
+  wire [               STORE_W-1:0] message_rdata;
+  reg  [                LAYERS-1:0] message_valid_reg;
+  reg                               layer_valid_reg;
+  wire                              sign_ren_next;
+  wire                              message_ren_next;
+  wire                              message_wen_next;
+  wire [           SIGN_COPIES-1:0] sign_ren_copies;
+  wire [     SIGN_COPIES*IDX_W-1:0] sign_raddr_copies;
+  wire [        MESSAGE_COPIES-1:0] message_ren_copies;
+  wire [        MESSAGE_COPIES-1:0] message_wen_copies;
+  wire [MESSAGE_COPIES*LAYER_W-1:0] message_raddr_copies;
+  wire [MESSAGE_COPIES*LAYER_W-1:0] message_waddr_copies;
 
   assign sign_ren    = valid_reg[2] && !sweep_reg[2];
   assign message_ren = sign_ren && meta2_reg[M_FIRST_BIT];
   assign message_raddr = meta2_reg[M_LAYER_LSB+:LAYER_W];
   assign message_waddr = meta5_reg[M_LAYER_LSB+:LAYER_W];
 
+  // Form the memory controls a cycle ahead
+  assign sign_ren_next    = valid_next[2] && !sweep_reg[1];
+  assign message_ren_next = sign_ren_next && meta1_reg[M_FIRST_BIT];
+  assign message_wen_next = valid_next[5] && !sweep_reg[4] && meta4_reg[M_LAST_BIT];
+
+  // Register one copy of the controls per group of macros. Each copy equals
+  // the single control above, and is kept apart so that no net drives more
+  // than one group of macro pins.
+  genvar copy;
+  for (copy = 0; copy < SIGN_COPIES; copy = copy + 1) begin : g_sign_copy
+    (* keep *)reg             ren_reg;
+    (* keep *)reg [IDX_W-1:0] raddr_reg;
+
+    always @(posedge clk) begin
+      if (!rst_n) ren_reg <= 1'b0;
+      else ren_reg <= sign_ren_next;
+      raddr_reg <= meta1_reg[M_EDGE_LSB+:IDX_W];
+    end
+
+    assign sign_ren_copies[copy]                = ren_reg;
+    assign sign_raddr_copies[copy*IDX_W+:IDX_W] = raddr_reg;
+  end
+
+  for (copy = 0; copy < MESSAGE_COPIES; copy = copy + 1) begin : g_message_copy
+    (* keep *)reg               ren_reg;
+    (* keep *)reg               wen_reg;
+    (* keep *)reg [LAYER_W-1:0] raddr_reg;
+    (* keep *)reg [LAYER_W-1:0] waddr_reg;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        ren_reg <= 1'b0;
+        wen_reg <= 1'b0;
+      end else begin
+        ren_reg <= message_ren_next;
+        wen_reg <= message_wen_next;
+      end
+      raddr_reg <= meta1_reg[M_LAYER_LSB+:LAYER_W];
+      waddr_reg <= meta4_reg[M_LAYER_LSB+:LAYER_W];
+    end
+
+    assign message_ren_copies[copy]                    = ren_reg;
+    assign message_wen_copies[copy]                    = wen_reg;
+    assign message_raddr_copies[copy*LAYER_W+:LAYER_W] = raddr_reg;
+    assign message_waddr_copies[copy*LAYER_W+:LAYER_W] = waddr_reg;
+  end
+
   wp_ram_1r1w #(
-      .DEPTH(`WP_EDGE_MAX),
-      .WIDTH(LANES)
+      .DEPTH (`WP_EDGE_MAX),
+      .WIDTH (LANES),
+      .COPIES(SIGN_COPIES)
   ) u_signs (
       .clk  (clk),
       .wen  (sign_wr_en),
       .waddr(sign_wr_addr),
       .wdata(sign_wr_data),
-      .ren  (sign_ren),
-      .raddr(meta2_reg[M_EDGE_LSB+:IDX_W]),
+      .ren  (sign_ren_copies),
+      .raddr(sign_raddr_copies),
       .rdata(sign_rdata)
   );
 
   wp_ram_1r1w #(
-      .DEPTH(LAYERS),
-      .WIDTH(STORE_W)
+      .DEPTH (LAYERS),
+      .WIDTH (STORE_W),
+      .COPIES(MESSAGE_COPIES)
   ) u_messages (
       .clk  (clk),
-      .wen  (message_wen),
-      .waddr(message_waddr),
+      .wen  (message_wen_copies),
+      .waddr(message_waddr_copies),
       .wdata(message_wdata),
-      .ren  (message_ren),
-      .raddr(message_raddr),
+      .ren  (message_ren_copies),
+      .raddr(message_raddr_copies),
       .rdata(message_rdata)
   );
 
@@ -250,6 +315,7 @@ module wp_ldpc_read #(
   end
 
   assign m_wb_valid = valid_reg[4] && !sweep_reg[4];
+  assign m_wb_valid_next = valid_next[4] && !sweep_reg[3];
   assign m_wb_data[WB_T_LSB+:WORD_W] = t_word;
   assign m_wb_data[WB_HARD_LSB+:LANES] = q_hard;
   assign m_wb_data[WB_COL_LSB+:COL_W] = meta4_reg[M_COL_LSB+:COL_W];
@@ -328,6 +394,7 @@ module wp_ldpc_read #(
 
   // Hand the finished layer to the write-back side
   assign m_ho_valid      = cnu_enable && meta5_reg[M_LAST_BIT];
+  assign m_ho_valid_next = message_wen_next;
   assign m_ho_last_pos   = cnu_pos;
   assign m_ho_iter_last  = meta5_reg[M_ITER_LAST_BIT];
   assign m_ho_message    = handover;

@@ -3,30 +3,36 @@
 
 module wp_ldpc_write #(
     parameter integer LANES = `WP_Z,
-    parameter integer WB_W  = LANES * (`WP_APP_W + 1) + 27,
-    parameter integer CM_W  = LANES * 17,
-    parameter integer DEPTH = 64
+    parameter integer WB_W = LANES * (`WP_APP_W + 1) + 27,
+    parameter integer CM_W = LANES * 17,
+    parameter integer DEPTH = 64,
+    parameter integer SIGN_COPIES = 1,
+    parameter integer BUFFER_COPIES = 1
 ) (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire                       clear,
-    input  wire                       s_wb_valid,
-    input  wire [           WB_W-1:0] s_wb_data,
-    input  wire                       s_ho_valid,
-    input  wire [                5:0] s_ho_last_pos,
-    input  wire [           CM_W-1:0] s_ho_message,
-    output wire                       wb_pop,
-    output wire                       sign_wr_en,
-    output wire [ `WP_EDGE_IDX_W-1:0] sign_wr_addr,
-    output wire [          LANES-1:0] sign_wr_data,
-    output wire                       app_wr_en,
-    output wire [ `WP_EDGE_COL_W-1:0] app_wr_addr,
-    output wire [LANES*`WP_APP_W-1:0] app_wr_data,
-    output wire                       event_valid,
-    output wire                       event_last,
-    output wire                       event_iter_last,
-    output wire                       event_change,
-    output wire                       busy
+    input  wire                                  clk,
+    input  wire                                  rst_n,
+    input  wire                                  clear,
+    input  wire                                  s_wb_valid,
+    input  wire                                  s_wb_valid_next,
+    input  wire [                      WB_W-1:0] s_wb_data,
+    input  wire                                  s_ho_valid,
+    input  wire                                  s_ho_valid_next,
+    input  wire [                           5:0] s_ho_last_pos,
+    input  wire [                      CM_W-1:0] s_ho_message,
+    output wire                                  wb_pop,
+    output wire [               SIGN_COPIES-1:0] sign_wr_en,
+    output wire [SIGN_COPIES*`WP_EDGE_IDX_W-1:0] sign_wr_addr,
+    output wire [                     LANES-1:0] sign_wr_data,
+    output wire                                  app_wr_en,
+    output wire [            `WP_EDGE_COL_W-1:0] app_wr_addr,
+    output wire [           LANES*`WP_APP_W-1:0] app_wr_data,
+    output wire                                  app_wr_en_next,
+    output wire [            `WP_EDGE_COL_W-1:0] app_wr_addr_next,
+    output wire                                  event_valid,
+    output wire                                  event_last,
+    output wire                                  event_iter_last,
+    output wire                                  event_change,
+    output wire                                  busy
 );
 
   localparam integer APP_W = `WP_APP_W;
@@ -68,46 +74,87 @@ module wp_ldpc_write #(
   localparam integer META_W = M_ITER_LAST_BIT + 1;
 
   // Buffer pointers and the layer being written back
-  reg  [PTR_W-1:0] write_ptr_reg;
-  reg  [PTR_W-1:0] read_ptr_reg;
-  reg  [POS_W-1:0] left_reg;
-  reg              layer_active_reg;
-  reg  [ CM_W-1:0] held_message_reg;
-  wire [ WB_W-1:0] entry;
+  reg  [              PTR_W-1:0] write_ptr_reg;
+  reg  [              PTR_W-1:0] read_ptr_reg;
+  reg  [              POS_W-1:0] left_reg;
+  reg                            layer_active_reg;
+  reg  [               CM_W-1:0] held_message_reg;
+  wire [               WB_W-1:0] entry;
+  wire [              PTR_W-1:0] write_ptr_next;
+  wire [              PTR_W-1:0] read_ptr_next;
+  wire [              POS_W-1:0] left_next;
+  wire                           layer_active_next;
+  wire                           wb_pop_next;
+  wire [      BUFFER_COPIES-1:0] buffer_wen_copies;
+  wire [      BUFFER_COPIES-1:0] buffer_ren_copies;
+  wire [BUFFER_COPIES*PTR_W-1:0] buffer_waddr_copies;
+  wire [BUFFER_COPIES*PTR_W-1:0] buffer_raddr_copies;
 
   assign wb_pop = s_ho_valid || layer_active_reg;
 
-  wp_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(WB_W)
-  ) u_buffer (
-      .clk  (clk),
-      .wen  (s_wb_valid),
-      .waddr(write_ptr_reg),
-      .wdata(s_wb_data),
-      .ren  (wb_pop),
-      .raddr(read_ptr_reg),
-      .rdata(entry)
-  );
+  assign write_ptr_next = clear ? {PTR_W{1'b0}} : write_ptr_reg + {{(PTR_W - 1) {1'b0}}, s_wb_valid};
+  assign read_ptr_next = clear ? {PTR_W{1'b0}} : read_ptr_reg + {{(PTR_W - 1) {1'b0}}, wb_pop};
+  assign left_next = clear ? {POS_W{1'b0}} : s_ho_valid ? s_ho_last_pos :
+      layer_active_reg ? left_reg - 1'b1 : left_reg;
+  assign layer_active_next = !clear && (s_ho_valid ? (s_ho_last_pos != {POS_W{1'b0}}) :
+      layer_active_reg && (left_reg != 6'd1));
+  assign wb_pop_next = s_ho_valid_next || layer_active_next;
 
   always @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n) begin
       write_ptr_reg    <= {PTR_W{1'b0}};
       read_ptr_reg     <= {PTR_W{1'b0}};
       left_reg         <= {POS_W{1'b0}};
       layer_active_reg <= 1'b0;
     end else begin
-      if (s_wb_valid) write_ptr_reg <= write_ptr_reg + 1'b1;
-      if (wb_pop) read_ptr_reg <= read_ptr_reg + 1'b1;
-      if (s_ho_valid) begin
-        left_reg         <= s_ho_last_pos;
-        layer_active_reg <= (s_ho_last_pos != {POS_W{1'b0}});
-      end else if (layer_active_reg) begin
-        left_reg         <= left_reg - 1'b1;
-        layer_active_reg <= (left_reg != 6'd1);
-      end
+      write_ptr_reg    <= write_ptr_next;
+      read_ptr_reg     <= read_ptr_next;
+      left_reg         <= left_next;
+      layer_active_reg <= layer_active_next;
     end
   end
+
+  // Register one copy of the buffer controls per group of macros
+  genvar copy;
+  for (copy = 0; copy < BUFFER_COPIES; copy = copy + 1) begin : g_buffer_copy
+    (* keep *)reg             wen_reg;
+    (* keep *)reg             ren_reg;
+    (* keep *)reg [PTR_W-1:0] waddr_reg;
+    (* keep *)reg [PTR_W-1:0] raddr_reg;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        wen_reg   <= 1'b0;
+        ren_reg   <= 1'b0;
+        waddr_reg <= {PTR_W{1'b0}};
+        raddr_reg <= {PTR_W{1'b0}};
+      end else begin
+        wen_reg   <= s_wb_valid_next;
+        ren_reg   <= wb_pop_next;
+        waddr_reg <= write_ptr_next;
+        raddr_reg <= read_ptr_next;
+      end
+    end
+
+    assign buffer_wen_copies[copy]                = wen_reg;
+    assign buffer_ren_copies[copy]                = ren_reg;
+    assign buffer_waddr_copies[copy*PTR_W+:PTR_W] = waddr_reg;
+    assign buffer_raddr_copies[copy*PTR_W+:PTR_W] = raddr_reg;
+  end
+
+  wp_ram_1r1w #(
+      .DEPTH (DEPTH),
+      .WIDTH (WB_W),
+      .COPIES(BUFFER_COPIES)
+  ) u_buffer (
+      .clk  (clk),
+      .wen  (buffer_wen_copies),
+      .waddr(buffer_waddr_copies),
+      .wdata(s_wb_data),
+      .ren  (buffer_ren_copies),
+      .raddr(buffer_raddr_copies),
+      .rdata(entry)
+  );
 
   always @(posedge clk) begin
     if (s_ho_valid) held_message_reg <= s_ho_message;
@@ -140,11 +187,15 @@ module wp_ldpc_write #(
   assign entry_meta[M_LAST_BIT] = entry[WB_LAST_BIT];
   assign entry_meta[M_ITER_LAST_BIT] = entry[WB_ITER_LAST_BIT];
 
+  wire [5:1] valid_next;
+
+  assign valid_next = clear ? 5'd0 : {valid_reg[4:1], wb_pop};
+
   always @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n) begin
       valid_reg <= 5'd0;
     end else begin
-      valid_reg <= {valid_reg[4:1], wb_pop};
+      valid_reg <= valid_next;
     end
   end
 
@@ -202,9 +253,21 @@ module wp_ldpc_write #(
     change_any_reg <= |change_reg;
   end
 
-  // Store the new message signs
-  assign sign_wr_en   = valid_reg[2];
-  assign sign_wr_addr = meta2_reg[M_EDGE_LSB+:IDX_W];
+  // Store the new message signs through one control copy per group of macros
+  for (copy = 0; copy < SIGN_COPIES; copy = copy + 1) begin : g_sign_copy
+    (* keep *)reg             wen_reg;
+    (* keep *)reg [IDX_W-1:0] waddr_reg;
+
+    always @(posedge clk) begin
+      if (!rst_n) wen_reg <= 1'b0;
+      else wen_reg <= valid_next[2];
+      waddr_reg <= entry_meta[M_EDGE_LSB+:IDX_W];
+    end
+
+    assign sign_wr_en[copy]                = wen_reg;
+    assign sign_wr_addr[copy*IDX_W+:IDX_W] = waddr_reg;
+  end
+
   assign sign_wr_data = sign_reg;
 
   // Rotate back to column order and write the APP memory
@@ -220,14 +283,16 @@ module wp_ldpc_write #(
       .m_data (app_wr_data)
   );
 
-  assign app_wr_en       = valid_reg[5];
-  assign app_wr_addr     = col5_reg;
+  assign app_wr_en        = valid_reg[5];
+  assign app_wr_addr      = col5_reg;
+  assign app_wr_en_next   = valid_next[5];
+  assign app_wr_addr_next = col4_reg;
 
-  assign event_valid     = valid_reg[3];
-  assign event_last      = meta3_reg[M_LAST_BIT];
-  assign event_iter_last = meta3_reg[M_ITER_LAST_BIT];
-  assign event_change    = change_any_reg;
+  assign event_valid      = valid_reg[3];
+  assign event_last       = meta3_reg[M_LAST_BIT];
+  assign event_iter_last  = meta3_reg[M_ITER_LAST_BIT];
+  assign event_change     = change_any_reg;
 
-  assign busy            = layer_active_reg || (|valid_reg);
+  assign busy             = layer_active_reg || (|valid_reg);
 
 endmodule
