@@ -211,20 +211,88 @@ module wp_frame (
     end
   end
 
+  // Sum the window energy of each lane once for both marks. The squares in
+  // the middle of the window are common to all four lanes.
+  localparam integer ENERGY_W = SQ_W + 4;
+  localparam integer PART_W = SQ_W + 3;
+  localparam integer HEAD_W = SQ_W + 2;
+  localparam integer SPLIT = (LANES - 1 + MARK_W) / 2;
+
+  reg                      energy_valid_reg;
+  reg [        PART_W-1:0] middle_low_reg;
+  reg [        PART_W-1:0] middle_high_reg;
+  reg [  LANES*HEAD_W-1:0] head_reg;
+  reg [LANES*ENERGY_W-1:0] energy_reg;
+  reg [        PART_W-1:0] middle_low;
+  reg [        PART_W-1:0] middle_high;
+  reg [  LANES*HEAD_W-1:0] head;
+
+  always @* begin : p_energy_parts
+    integer w;
+    integer l;
+
+    middle_low  = {PART_W{1'b0}};
+    middle_high = {PART_W{1'b0}};
+    for (w = LANES - 1; w < SPLIT; w = w + 1) begin
+      middle_low = middle_low + {{(PART_W - SQ_W) {1'b0}}, sq_window[w*SQ_W+:SQ_W]};
+    end
+    for (w = SPLIT; w < MARK_W; w = w + 1) begin
+      middle_high = middle_high + {{(PART_W - SQ_W) {1'b0}}, sq_window[w*SQ_W+:SQ_W]};
+    end
+    for (l = 0; l < LANES; l = l + 1) begin
+      head[l*HEAD_W+:HEAD_W] = {HEAD_W{1'b0}};
+      for (w = l; w < LANES - 1; w = w + 1) begin
+        head[l*HEAD_W+:HEAD_W] = head[l*HEAD_W+:HEAD_W] + {2'b00, sq_window[w*SQ_W+:SQ_W]};
+      end
+      for (w = MARK_W; w < MARK_W + l; w = w + 1) begin
+        head[l*HEAD_W+:HEAD_W] = head[l*HEAD_W+:HEAD_W] + {2'b00, sq_window[w*SQ_W+:SQ_W]};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      energy_valid_reg <= 1'b0;
+    end else begin
+      energy_valid_reg <= s1_beat_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_beat_reg) begin
+      middle_low_reg  <= middle_low;
+      middle_high_reg <= middle_high;
+      head_reg        <= head;
+    end
+  end
+
+  // Complete each lane's energy in step with the partial sums of the scores
+  always @(posedge clk) begin : p_energy
+    integer l;
+
+    if (energy_valid_reg) begin
+      for (l = 0; l < LANES; l = l + 1) begin
+        energy_reg[l*ENERGY_W+:ENERGY_W] <= {1'b0, middle_low_reg} + {1'b0, middle_high_reg} +
+            {2'b00, head_reg[l*HEAD_W+:HEAD_W]};
+      end
+    end
+  end
+
   // Fit scores of both marks at the four positions of the beat
   wire [LANES*SCORE_W-1:0] score[0:MARKS-1];
 
   generate
     for (gm = 0; gm < MARKS; gm = gm + 1) begin : g_mark
       wp_frame_score #(
-          .SCORE_W(SCORE_W)
+          .SCORE_W (SCORE_W),
+          .ENERGY_W(ENERGY_W)
       ) u_score (
           .clk     (clk),
           .rst_n   (rst_n),
           .s_valid (s1_beat_reg),
           .s_window(y_window),
-          .s_square(sq_window),
           .ref_resp(ref_resp[gm]),
+          .s_energy(energy_reg),
           .m_score (score[gm])
       );
     end

@@ -19,6 +19,7 @@ module wp_frame_ref #(
   localparam integer TAPS = 5;
   localparam integer BITS = MARK_W + TAPS - 1;
   localparam integer REF_W = 9;
+  localparam integer MAG_W = 8;
   localparam integer SQ_W = 17;
   localparam integer PART_W = SQ_W + 2;
   localparam integer ENERGY_W = SQ_W + 2;
@@ -80,17 +81,20 @@ module wp_frame_ref #(
 
   generate
     for (gi = 0; gi < MARK_W; gi = gi + 1) begin : g_square
-      wire signed [  REF_W-1:0] value = resp_reg[gi*REF_W+:REF_W];
+      wire [  REF_W-1:0] value = resp_reg[gi*REF_W+:REF_W];
+      wire [  REF_W-1:0] negated = -value;
       /* verilator lint_off UNUSEDSIGNAL */
-      // The square of a response of at most 160 fits 17 bits, so the top bit is always zero.
-      wire signed [2*REF_W-1:0] product = value * value;
+      // Square the magnitude as an unsigned 8-bit number, which a response of
+      // at most 160 fits, to halve the sign handling of a signed multiply.
+      wire [  REF_W-1:0] magnitude = value[REF_W-1] ? negated : value;
       /* verilator lint_on UNUSEDSIGNAL */
+      wire [2*MAG_W-1:0] product = magnitude[MAG_W-1:0] * magnitude[MAG_W-1:0];
 
       always @(posedge clk) begin
         if (!rst_n) begin
           square_reg[gi] <= {SQ_W{1'b0}};
         end else begin
-          square_reg[gi] <= product[SQ_W-1:0];
+          square_reg[gi] <= {{(SQ_W - 2 * MAG_W) {1'b0}}, product};
         end
       end
     end

@@ -2,33 +2,31 @@
 `include "wp_defs.vh"
 
 module wp_frame_score #(
-    parameter integer SCORE_W = 22
+    parameter integer SCORE_W  = 22,
+    parameter integer ENERGY_W = 19
 ) (
-    input  wire                                                clk,
-    input  wire                                                rst_n,
-    input  wire                                                s_valid,
-    input  wire [      (`WP_SYNC_W+`WP_LANES-1)*`WP_SMP_W-1:0] s_window,
-    input  wire [(`WP_SYNC_W+`WP_LANES-1)*(2*`WP_SMP_W-1)-1:0] s_square,
-    input  wire [                            `WP_SYNC_W*9-1:0] ref_resp,
-    output wire [                       `WP_LANES*SCORE_W-1:0] m_score
+    input  wire                                          clk,
+    input  wire                                          rst_n,
+    input  wire                                          s_valid,
+    input  wire [(`WP_SYNC_W+`WP_LANES-1)*`WP_SMP_W-1:0] s_window,
+    input  wire [                      `WP_SYNC_W*9-1:0] ref_resp,
+    input  wire [                `WP_LANES*ENERGY_W-1:0] s_energy,
+    output wire [                 `WP_LANES*SCORE_W-1:0] m_score
 );
 
   localparam integer LANES = `WP_LANES;
   localparam integer MARK_W = `WP_SYNC_W;
   localparam integer SMP_W = `WP_SMP_W;
-  localparam integer WIN = MARK_W + LANES - 1;
   localparam integer REF_W = 9;
-  localparam integer SQ_W = 2 * SMP_W - 1;
   localparam integer PROD_W = REF_W + SMP_W;
   localparam integer TERM_W = PROD_W + 1;
   localparam integer PART_W = TERM_W + 2;
   localparam integer GROUPS = 4;
 
 
-  // Stage 1: products with the reference and the squares of the window
+  // Stage 1: products with the reference
   reg                     a_valid_reg;
   reg signed [PROD_W-1:0] a_prod_reg  [0:LANES*MARK_W-1];
-  reg        [  SQ_W-1:0] a_square_reg[         0:WIN-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -52,24 +50,14 @@ module wp_frame_score #(
     end
   endgenerate
 
-  always @(posedge clk) begin : p_square
-    integer w;
-
-    if (s_valid) begin
-      for (w = 0; w < WIN; w = w + 1) a_square_reg[w] <= s_square[w*SQ_W+:SQ_W];
-    end
-  end
-
-  // Fit terms 2*r*y - y*y
+  // Correlation terms 2*r*y. The window energy, the sum of y*y, is taken off
+  // the lane's total once instead of from every term.
   wire signed [TERM_W-1:0] term[0:LANES*MARK_W-1];
 
   generate
     for (gl = 0; gl < LANES; gl = gl + 1) begin : g_term_lane
       for (gi = 0; gi < MARK_W; gi = gi + 1) begin : g_term
-        wire signed [TERM_W-1:0] twice = {a_prod_reg[gl*MARK_W+gi], 1'b0};
-        wire signed [TERM_W-1:0] square = {{(TERM_W - SQ_W) {1'b0}}, a_square_reg[gl+gi]};
-
-        assign term[gl*MARK_W+gi] = twice - square;
+        assign term[gl*MARK_W+gi] = {a_prod_reg[gl*MARK_W+gi], 1'b0};
       end
     end
   endgenerate
@@ -116,9 +104,12 @@ module wp_frame_score #(
       wire signed [SCORE_W-1:0] p3 = {
         {(SCORE_W - PART_W) {b_part_reg[4*gl+3][PART_W-1]}}, b_part_reg[4*gl+3]
       };
+      wire signed [SCORE_W-1:0] energy = {
+        {(SCORE_W - ENERGY_W) {1'b0}}, s_energy[gl*ENERGY_W+:ENERGY_W]
+      };
 
       always @(posedge clk) begin
-        if (b_valid_reg) c_score_reg[gl*SCORE_W+:SCORE_W] <= p0 + p1 + p2 + p3;
+        if (b_valid_reg) c_score_reg[gl*SCORE_W+:SCORE_W] <= p0 + p1 + p2 + p3 - energy;
       end
     end
   endgenerate
