@@ -5,8 +5,8 @@ module wp_ldpc_read #(
     parameter integer LANES = `WP_Z,
     parameter integer WB_W = LANES * (`WP_APP_W + 1) + 27,
     parameter integer CM_W = LANES * 17,
-    parameter integer SIGN_COPIES = 1,
-    parameter integer MESSAGE_COPIES = 1
+    parameter integer SIGN_COPIES = 3,
+    parameter integer MESSAGE_COPIES = 17
 ) (
     input  wire                                  clk,
     input  wire                                  rst_n,

@@ -6,8 +6,8 @@ module wp_ldpc_write #(
     parameter integer WB_W = LANES * (`WP_APP_W + 1) + 27,
     parameter integer CM_W = LANES * 17,
     parameter integer DEPTH = 64,
-    parameter integer SIGN_COPIES = 1,
-    parameter integer BUFFER_COPIES = 1
+    parameter integer SIGN_COPIES = 3,
+    parameter integer BUFFER_COPIES = 8
 ) (
     input  wire                                  clk,
     input  wire                                  rst_n,

@@ -36,8 +36,8 @@ hierarchy -check -top $top
 # Keep the register copies that drive groups of macro pins. The frontend puts
 # the keep attribute on the register's wire only, and opt_merge would fold the
 # copies back into one flop, so the attribute is moved onto the flops.
-proc
-setattr -set keep 1 w:* a:keep %i %ci1:+[Q] c:* %i
+yosys proc
+setattr -set keep 1 w:* a:keep %i {%ci1:+[Q]} c:* %i
 tee -q -o $out/modules.txt ls
 
 # Turn black-boxed engines into unit ports
