@@ -87,6 +87,61 @@ times the netlist.
 ``rtl/wp_top.v`` itself holds only wiring and two small OR terms, which are
 not synthesized.
 
+Macro controls
+--------------
+
+A macro is a black box to ABC, so ABC sizes a gate that drives macro pins as
+if it drove one small load. A control net into a hundred macros then gets a
+weak driver and no buffer tree, and fails by several nanoseconds. Every wide
+memory of the decoder is therefore driven from registered copies of its
+controls. The RAM wrapper ``wp_ram_1r1w`` takes ``COPIES`` copies of its
+enables and addresses, and copy *k* drives the macro columns from
+*k* x ``GROUP`` onward, where ``GROUP`` is the column count divided by
+``COPIES`` and rounded up. The client forms each control a cycle ahead and
+registers it once per copy, so the macros see the same enables and addresses
+in the same cycles as before and the decoder keeps its cycle counts. Write
+data and read data need no copies, because each bit meets one macro pin.
+
+.. list-table:: Control copies of the decoder memories
+   :header-rows: 1
+   :widths: 30 25 15 30
+
+   * - Memory
+     - Macros
+     - Copies
+     - Macro pins per control net
+   * - APP (``u_app``)
+     - 54 ``fakeregfile_128x64``
+     - 7
+     - 8
+   * - Edge signs (``u_read.u_signs``)
+     - 24 ``fakeregfile_128x64`` in 4 rows
+     - 3
+     - 8 (enables 2, after the row decode)
+   * - Check messages (``u_read.u_messages``)
+     - 134 ``fakeregfile_32x46``
+     - 17
+     - 8
+   * - Write-back buffer (``u_write.u_buffer``)
+     - 61 ``fakeregfile_64x64``
+     - 8
+     - 8
+   * - Edge table (``u_edges.u_table``)
+     - 8 ``fakeregfile_128x64`` in 8 rows
+     - 1
+     - 8 (enables 1, after the row decode)
+
+The APP read enable cannot be formed a cycle ahead, because it depends on the
+issue decision of the layer interlock. Its copies are asserted in every cycle
+of the states that read (layer iterations, syndrome sweep and final pass), and
+the read data is used only in the cycles after an issued read. The APP macros
+therefore read in stall cycles too, which costs read power but no cycles.
+
+The copies are marked ``(* keep *)``. The slang frontend attaches the
+attribute to the register's wire only, and Yosys would merge the equal flops
+again, so the synthesis script moves the attribute onto the flops before
+synthesis.
+
 Constraints
 -----------
 
@@ -126,8 +181,7 @@ Results
 
 Every figure below was measured with ``make synth`` (or ``SYNTH_UNITS`` set
 to the unit) at the slow corner and 1,667 ps. The revision column gives the
-source revision as defined above. All revisions named here are on the main
-branch.
+source revision as defined above.
 
 .. list-table:: Unit results at the slow corner, 1,667 ps (make synth)
    :header-rows: 1
@@ -206,14 +260,14 @@ branch.
      - 1253
      - ``u_fdts.bits[1]`` to ``target_delay_reg[6][2]``, 29 cells
    * - ``wp_frame``
-     - 89fbaf9
-     - 107,347
-     - 13,717
-     - 230.7
+     - cb08290
+     - 94,906
+     - 12,233
+     - 228.5
      - 0.0
-     - 708
-     - 584
-     - ``fe_cfg[251]`` to ``lead_index_reg[6]``, 20 cells
+     - 1266
+     - 529
+     - ``fe_cfg[161]`` to a backup mark reference register (net ``g_mark[1].u_score.g_lane[0].g_tap[3].coef[8]``), 22 cells
    * - ``wp_sched``
      - 89fbaf9
      - 30,218
@@ -233,23 +287,23 @@ branch.
      - 1253
      - ``fe_word_index_reg[2]`` to ``drd_ready[3]``, 14 cells
    * - ``wp_det``
-     - b90d186
-     - 37,361
-     - 4,437
-     - -499.8
-     - -33,352
-     - 317
-     - 469
-     - ``res_cycles[7]`` to ``next_cycles_reg[2][15]``, 36 cells
-   * - ``wp_sova``
-     - b90d186
-     - 226,857
-     - 29,696
-     - 435.7
+     - d740679
+     - 38,360
+     - 4,633
+     - 333.5
      - 0.0
-     - 2357
-     - 2068
-     - ``s_bind[255]`` to ``emit_from_reg[14]``, 19 cells. Fails the memory rule (see below).
+     - 347
+     - 495
+     - ``clk`` to the clock pin of a black-boxed engine, which counts as a unit output. The worst data path is ``dp_flush`` to ``job_ready`` (409.2), and register to register 739.9.
+   * - ``wp_sova``
+     - d740679
+     - 233,231
+     - 29,979
+     - 413.6
+     - 0.0
+     - 3677
+     - 1434
+     - ``s_bind[255]`` to ``emit_from_reg[14]``, 19 cells
    * - ``wp_ldpc_dec``
      - 7611062
      - 473,696
@@ -297,10 +351,9 @@ branch.
      - ``killed[3]`` to ``wphy_precomp[0]``, 9 cells
 
 The revisions differ because the units were run as their sources landed.
-``wp_sbuf``, ``wp_det`` and ``wp_sova`` were run before later changes to the
-shared definitions, and ``wp_ctrl``, ``wp_release``, ``wp_ldpc_enc`` and
-``wp_ldpc_dec`` before the last change to the write path, which does not touch
-their own files.
+``wp_sbuf`` was run before later changes to the shared definitions, and
+``wp_ctrl``, ``wp_release`` and ``wp_ldpc_enc`` before the last change to the
+write path, which does not touch their own files.
 
 Area is the cell area from Yosys, with flops mapped to ``DFFHQx4_ASAP7_75t_R``
 and macros at their Liberty area. A register name in the worst path column is
@@ -341,26 +394,26 @@ table above (``make synth``), so the total mixes the revisions given there.
    * - Part
      - Cells
      - Share
-   * - Eight detector engines (8 x 226,857)
-     - 1,814,856
-     - 59.2%
+   * - Eight detector engines (8 x 233,231)
+     - 1,865,848
+     - 60.3%
    * - ``wp_ldpc_dec``
-     - 473,696
-     - 15.4%
+     - 459,322
+     - 14.9%
    * - ``wp_sbuf``
      - 291,807
-     - 9.5%
+     - 9.4%
    * - ``wp_eq``
      - 162,213
-     - 5.3%
+     - 5.2%
    * - ``wp_frame``
-     - 107,347
-     - 3.5%
+     - 94,906
+     - 3.1%
    * - ``wp_interp``
      - 39,608
      - 1.3%
    * - ``wp_det`` array logic
-     - 37,361
+     - 38,360
      - 1.2%
    * - ``wp_sched``
      - 30,218
@@ -387,7 +440,7 @@ table above (``make synth``), so the total mixes the revisions given there.
      - 16,104
      - 0.5%
    * - Total
-     - 3,066,757
+     - 3,091,933
      - 100%
 
 The eight detector engines are about three fifths of the core. Each engine
@@ -426,17 +479,18 @@ unit, because logic on the boundary merges in the flat run.
      - Per-pattern thresholds from the target. 27 multipliers, 288 adders and
        3,728 flops, all with synchronous reset.
    * - ``wp_frame_score``
-     - 7611062
-     - 41,301
-     - 159.2
-     - One mark correlator (two in the unit). 64 products of 9 by 8 bits,
-       64 subtractions and a 16-input adder tree per lane, 1,568 flops.
+     - cb08290
+     - 35,684
+     - 228.0
+     - One mark correlator (two in the unit). 64 products of 9 by 8 bits and
+       a 16-input adder tree per lane, from which the lane's window energy is
+       subtracted once, 1,482 flops.
    * - ``wp_frame_ref``
-     - 7611062
-     - 10,275
-     - 359.7
-     - One mark reference (two in the unit). 16 squares of 9 bits and the
-       threshold product, formed every cycle.
+     - cb08290
+     - 8,461
+     - 312.8
+     - One mark reference (two in the unit). 16 squares of 8-bit magnitudes
+       and the threshold product, formed every cycle.
    * - ``wp_frame_deliver``
      - 7611062
      - 911
@@ -459,13 +513,35 @@ sample ranges allow), to keep only the four distinct pair thresholds, and to
 drop the reset from the per-sector constants. Together they are expected to
 save 30,000 to 40,000 cells, not to change the order of the unit.
 
-In the framer the two mark correlators take about 83,000 cells and their
-references about 21,000. Each correlator multiplies 64 samples by the
-reference every cycle. The square term of the score is the same for both
-marks and can be formed once per lane, the products can be factored through
-the five target taps, and the reference squares change only at the gate edge,
-so one multiplier could form them in turn. Neither unit has been changed for
-these savings yet.
+In the framer the two mark correlators dominate. The word-level breakdown
+(``SYNTH_HIER=1 make synth SYNTH_UNITS=wp_frame``) gives each correlator 84
+multiply-add cells (the 64 products of 9 by 8 bits and the adder tree) and
+each reference 43 multiply-add cells, against 10 in the rest of the unit. At
+revision 89fbaf9 the correlators took about 83,000 of the unit's 107,347
+cells and the references about 21,000.
+
+Two bit-exact savings are in place. The score of a lane is the sum of
+2ry - y² over its 16 window positions, so the sum of y², the window energy,
+is now formed once per lane for both marks and subtracted from each lane's
+total, instead of once per term in each correlator. The 13 squares in the
+middle of the window are common to all four lanes, so the four energies take
+27 additions in place of 128 subtractions. The reference squares are formed
+from 8-bit magnitudes (a response is at most 160), which removes the sign
+handling of a signed multiply. All sums are exact integers within their
+widths, so the scores are unchanged, and ``tb_timing`` passes its bit-exact
+and sync tests as before. The unit went from 107,347 to 94,906 cells.
+
+The 128 products that remain are needed. Each beat brings four new samples,
+and every one of them meets all 16 reference values of both marks, so a
+direct form, a transposed form or a systolic form each makes 128 products per
+cycle. Two bit-exact options remain and have not been tried: a four-parallel
+fast FIR form (two nested two-parallel stages) makes 36 products per mark in place
+of 64, at the cost of pre-additions and post-additions, and
+the reference could be stored in radix-4 Booth digits at the gate edge, so
+that each product needs only the partial-product selection. The references
+change only at the gate edge, so one multiplier could also form their squares
+in turn, provided that the threshold is not needed in the first 16 cycles
+after the gate, which has not been checked.
 
 Failing paths
 -------------
@@ -482,19 +558,6 @@ slack at the slow corner and the logic on the path.
      - End point
      - Slack (ps)
      - Logic on the path
-   * - ``wp_det``
-     - ``res_cycles[7]`` (input)
-     - ``next_cycles_reg[2][15]``
-     - -499.8
-     - Window dispatch. The compare of each job's cycle estimate with
-       ``res_cycles`` feeds the eligibility of each job, the oldest-first
-       pick, the multiplexer of the picked job's window start and end, the
-       next window's start, end and span, and the new cycle estimate, 36
-       cells in all. The register-to-register form of the same path, from
-       ``job_slot_reg[1][1]``, fails by 103.8 ps. 160 of the 200 worst
-       endpoints fail. Preparing each job's next window in its own entry a
-       cycle ahead, and registering the eligibility tests, is expected to
-       remove the path.
    * - ``wp_sbuf``
      - ``fe_word_index_reg[2]``
      - ``drd_ready[3]`` (output)
@@ -506,42 +569,30 @@ slack at the slow corner and the logic on the path.
        address pins take 1,030 ps of it. 128 of the 200 worst endpoints fail.
        Registering each bank's macro controls, and taking the ready from
        flops only, is expected to remove both paths.
-   * - ``wp_ldpc_dec``
-     - ``u_read.sweep_reg[1]``
-     - ``u_read.layer_valid_reg``
-     - -4,071.8
-     - Six cells, but one AND3 drives the read enables of 136 message-memory
-       macros and takes 4,325 ps. 180 of the 200 worst endpoints are macro
-       pins, and every one of the 200 fails. The worst input path
-       (``dld_rsp_valid`` to an APP macro read enable) fails by 825.8 ps for
-       the same reason. Driving each group of macro enables from its own
-       register copy is expected to remove these paths.
 
-ABC sizes gates without the load of the macro pins, because a macro is a black
-box to it, so a net into many macro pins gets a small driver and no buffer
-tree. The ``wp_sbuf`` and ``wp_ldpc_dec`` figures therefore overstate these
-paths, and buffering at placement will recover part of them. The logic that
-remains is listed above, and these units count as failing until a placed run
-shows otherwise.
+ABC sizes gates without the load of the macro pins (see Macro controls), so
+the ``wp_sbuf`` figure overstates this path, and buffering at placement will
+recover part of it. The unit counts as failing until its macro controls are
+registered in copies or a placed run shows otherwise.
 
-.. list-table:: Arrays over 4,096 bits outside the RAM wrappers (make synth)
-   :header-rows: 1
-   :widths: 15 30 15 40
+``wp_ldpc_dec`` failed by 4,076.4 ps at revision 89fbaf9 (460,272 cells), on
+the same kind of path: one AND3 drove the read enables of the 134
+check-message macros, 134 of the 200 worst endpoints were message-macro read
+enables, and the worst input path (``dld_rsp_valid`` to an APP macro read
+enable) failed by 820.4 ps. With the control copies described under Macro
+controls the unit meets the clock with a register-to-register slack of
+670.4 ps, and its cycle counts are unchanged (``make bench-tb_ldpc``: 285
+cycles per local iteration and 1,960 cycles per global iteration on the
+4 KiB code). ``wp_det`` failed by 499.8 ps at revision b90d186 on the window
+dispatch, which has since been restructured, and meets the clock at
+revision d740679.
 
-   * - Unit
-     - Array
-     - Size
-     - Note
-   * - ``wp_sova``
-     - ``u_pm.rel_reg``
-     - 16 x 520 bits
-     - The path memory reliabilities. Every element is written every step
-       with constant indices, so it is flops by nature. Written as an
-       unpacked array, it reaches Yosys as a memory.
-   * - ``wp_ldpc_dec``
-     - ``u_final.queue_reg``
-     - 6 x 2,695 bits
-     - The output queue of the final pass, read asynchronously at its head.
+No unit in the results table holds an array of more than 4,096 bits outside
+the RAM wrappers. The two that did, the path memory reliabilities of
+``wp_sova`` (``u_pm.rel_reg``, 16 x 520 bits, at revision b90d186) and the
+final-pass queue of ``wp_ldpc_dec`` (``u_final.queue_reg``, 6 x 2,695 bits, at
+revision 7611062), are now kept in registers. Neither unit reports a large
+memory at the revisions in the table, nor ``wp_ldpc_dec`` at 89fbaf9.
 
 Constant tables without a write port are not counted as memories, because
 they map to logic. ``wp_interp`` holds eight such tables of 64 x 66 bits (its
@@ -552,9 +603,11 @@ What was not done
 -----------------
 
 * The units were not all run on one revision, as the results table shows.
-  The final-pass queue of ``wp_ldpc_dec`` was rewritten as flop rows (eb1d72a)
-  after its run and has not been synthesized since, so its entry in the
-  memory table describes the earlier source.
+  ``wp_sbuf`` has not been run again since b90d186, and its failing path has
+  not been changed.
+* The simulation model of ``wp_ram_1r1w`` reads only the first control copy,
+  so simulation would not show a copy that differs from the others. The
+  copies are registered from one signal each, and no assertion compares them.
 * The top level is not synthesized as a whole, because it needs more than
   13 GB flattened.
 * Only the slow corner is timed. Hold, the fast corner, wire parasitics and
