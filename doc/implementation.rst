@@ -305,14 +305,14 @@ source revision as defined above.
      - 1434
      - ``s_bind[255]`` to ``emit_from_reg[14]``, 19 cells
    * - ``wp_ldpc_dec``
-     - 7611062
-     - 473,696
-     - 110,431
-     - -4,071.8
-     - -1,063,959
-     - 2625
-     - 2932
-     - ``u_read.sweep_reg[1]`` to ``u_read.layer_valid_reg``, 6 cells. Fails the memory rule (see below).
+     - 1806eea
+     - 459,322
+     - 109,770
+     - 355.1
+     - 0.0
+     - 4401
+     - 2990
+     - ``dec_start_valid`` to ``u_edges.addr_reg[4]``, 17 cells
    * - ``wp_release``
      - 7611062
      - 27,516
