@@ -251,14 +251,14 @@ source revision as defined above.
      - 115
      - ``eq_data[10]`` to ``g_ted[2].late[12]``, 19 cells
    * - ``wp_eq``
-     - 89fbaf9
-     - 162,213
-     - 21,507
-     - 267.9
+     - 456821e
+     - 158,387
+     - 21,186
+     - 332.5
      - 0.0
-     - 1227
-     - 1253
-     - ``u_fdts.bits[1]`` to ``target_delay_reg[6][2]``, 29 cells
+     - 2114
+     - 1084
+     - ``km[0]`` to ``u_fdts.f3_min23_reg[39][19]``, 27 cells
    * - ``wp_frame``
      - cb08290
      - 94,906
@@ -278,13 +278,13 @@ source revision as defined above.
      - 190
      - ``dec_iter_cycles[0]`` to ``u_reserve.lbud_reg[0]``, 19 cells
    * - ``wp_sbuf``
-     - b90d186
+     - 89fbaf9
      - 291,807
      - 368,806
      - -233.3
      - -20,626
-     - 1333
-     - 1253
+     - 3519
+     - 1239
      - ``fe_word_index_reg[2]`` to ``drd_ready[3]``, 14 cells
    * - ``wp_det``
      - d740679
@@ -351,9 +351,8 @@ source revision as defined above.
      - ``killed[3]`` to ``wphy_precomp[0]``, 9 cells
 
 The revisions differ because the units were run as their sources landed.
-``wp_sbuf`` was run before later changes to the shared definitions, and
-``wp_ctrl``, ``wp_release`` and ``wp_ldpc_enc`` before the last change to the
-write path, which does not touch their own files.
+``wp_ctrl``, ``wp_release`` and ``wp_ldpc_enc`` were run before the last
+change to the write path, which does not touch their own files.
 
 Area is the cell area from Yosys, with flops mapped to ``DFFHQx4_ASAP7_75t_R``
 and macros at their Liberty area. A register name in the worst path column is
@@ -396,7 +395,7 @@ table above (``make synth``), so the total mixes the revisions given there.
      - Share
    * - Eight detector engines (8 x 233,231)
      - 1,865,848
-     - 60.3%
+     - 60.4%
    * - ``wp_ldpc_dec``
      - 459,322
      - 14.9%
@@ -404,8 +403,8 @@ table above (``make synth``), so the total mixes the revisions given there.
      - 291,807
      - 9.4%
    * - ``wp_eq``
-     - 162,213
-     - 5.2%
+     - 158,387
+     - 5.1%
    * - ``wp_frame``
      - 94,906
      - 3.1%
@@ -440,7 +439,7 @@ table above (``make synth``), so the total mixes the revisions given there.
      - 16,104
      - 0.5%
    * - Total
-     - 3,091,933
+     - 3,088,107
      - 100%
 
 The eight detector engines are about three fifths of the core. Each engine
@@ -498,7 +497,8 @@ unit, because logic on the boundary merges in the flat run.
      - Codeword delivery.
 
 Synthesized on their own, the tentative detector and its thresholds come to
-158,094 cells, against 162,213 for the whole equalizer, so the FIR, LMS and
+158,094 cells, against 162,213 for the whole equalizer at revision 89fbaf9,
+so the FIR, LMS and
 tone test are a small part of the unit. They have not been measured on their
 own.
 
@@ -580,8 +580,8 @@ the same kind of path: one AND3 drove the read enables of the 134
 check-message macros, 134 of the 200 worst endpoints were message-macro read
 enables, and the worst input path (``dld_rsp_valid`` to an APP macro read
 enable) failed by 820.4 ps. With the control copies described under Macro
-controls the unit meets the clock with a register-to-register slack of
-670.4 ps, and its cycle counts are unchanged (``make bench-tb_ldpc``: 285
+controls the unit meets the clock (worst slack 355.1 ps, on an input path,
+and 670.4 ps from register to register), and its cycle counts are unchanged (``make bench-tb_ldpc``: 285
 cycles per local iteration and 1,960 cycles per global iteration on the
 4 KiB code). ``wp_det`` failed by 499.8 ps at revision b90d186 on the window
 dispatch, which has since been restructured, and meets the clock at
@@ -603,8 +603,7 @@ What was not done
 -----------------
 
 * The units were not all run on one revision, as the results table shows.
-  ``wp_sbuf`` has not been run again since b90d186, and its failing path has
-  not been changed.
+  The failing path of ``wp_sbuf`` has not been changed.
 * The simulation model of ``wp_ram_1r1w`` reads only the first control copy,
   so simulation would not show a copy that differs from the others. The
   copies are registered from one signal each, and no assertion compares them.
