@@ -27,12 +27,19 @@ VFLAGS_BENCH := --cc --exe --main --timing --assert --x-assign unique --x-initia
 SIM_ARGS     ?= +verilator+rand+reset+2 +verilator+seed+1
 
 # Verilator emits the detector engine's code once per instance, so the benches
-# that hold all eight engines verilate it once into a library and share it
+# that hold all eight engines share one library of it. The library is
+# verilated with the headers alone on its search path, so that a module
+# missing from ENGINE_FILES fails the build instead of being found in rtl/.
 ENGINE_BENCHES := tb_sova tb_top
-ENGINE_FILES   := rtl/wp_acs.v rtl/wp_ddnp.v rtl/wp_sova_pm.v rtl/wp_sova.v dv/assert/wp_sova_chk.sv
-VFLAGS_ENGINE  := --cc --build --lib-create wp_sova --top-module wp_sova --assert \
-                  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Irtl \
-                  -j $(JOBS) --output-groups 0 -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0"
+ENGINE_FILES   := rtl/wp_acs.v rtl/wp_ddnp.v rtl/wp_sova_pm.v rtl/wp_sova_walk.v rtl/wp_sova_in.v \
+                  rtl/wp_sova_out.v rtl/wp_sova.v dv/assert/wp_sova_chk.sv
+ENGINE_DIR     := $(BUILD)/engine
+VFLAGS_ENGINE  := --cc --lib-create wp_sova --top-module wp_sova --assert \
+                  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+                  -I$(ENGINE_DIR)/include -j $(JOBS) --output-groups 0
+
+# Sub-makes join the jobserver when make runs with -j, and take JOBS otherwise
+SUB_JOBS      = $(if $(filter -j%,$(MAKEFLAGS)),,-j $(JOBS))
 
 # Cache objects with ccache where it is installed, so that mutant builds reuse
 # every object their fault does not touch
@@ -43,7 +50,7 @@ export CCACHE_BASEDIR    := $(CURDIR)
 export CCACHE_NOHASHDIR  := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
-.PHONY: all lint lint-verilator lint-slang elab test test-full test-long model-selftest accuracy acs-slice formal \
+.PHONY: all build-engine lint lint-verilator lint-slang elab test test-full test-long model-selftest accuracy acs-slice formal \
         mutants mutants-ci clean
 
 all: lint elab test
@@ -81,31 +88,41 @@ accuracy:
 	  dv/model/accuracy/wp_accuracy.c -lm
 	$(BUILD)/accuracy/wp_accuracy
 
-# Build and run one Verilator bench
+# Build and run one Verilator bench. The bench's binary is removed first, so
+# that a failed build leaves none behind.
 build-tb_%: FORCE
 	@mkdir -p $(BUILD)/tb_$*
-	$(if $(filter tb_$*,$(ENGINE_BENCHES)),$(call engine_build,tb_$*),$(call bench_build,tb_$*,-f dv/tb_$*/files.f))
+	@rm -f $(BUILD)/tb_$*/Vtb_$*
+	$(if $(filter tb_$*,$(ENGINE_BENCHES)),$(call engine_bench_build,tb_$*),$(call bench_build,tb_$*,-f dv/tb_$*/files.f))
+	@echo "build: tb_$* built"
 
 define bench_build
 	$(VERILATOR) $(VFLAGS_BENCH) $(2) --top-module $(1) -Mdir $(BUILD)/$(1) > $(BUILD)/$(1)/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }
-	$(MAKE) --no-print-directory -C $(BUILD)/$(1) -f V$(1).mk -f $(CURDIR)/dv/bench.mk -j $(JOBS) V$(1) \
+	$(MAKE) --no-print-directory -C $(BUILD)/$(1) -f V$(1).mk -f $(CURDIR)/dv/bench.mk $(SUB_JOBS) V$(1) \
 	  >> $(BUILD)/$(1)/build.log 2>&1 || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }
 endef
 
-# Split the bench's file list into the engine's files and the rest, verilate
-# the engine into a library, then build the bench on the library's wrapper
-define engine_build
+# Verilate the engine into its library
+build-engine: FORCE
+	@mkdir -p $(ENGINE_DIR)/include
+	cp rtl/*.vh $(ENGINE_DIR)/include/
+	$(VERILATOR) $(VFLAGS_ENGINE) $(ENGINE_FILES) -Mdir $(ENGINE_DIR) > $(ENGINE_DIR)/build.log 2>&1 \
+	  || { tail -40 $(ENGINE_DIR)/build.log; exit 1; }
+	$(MAKE) --no-print-directory -C $(ENGINE_DIR) -f Vwp_sova.mk -f $(CURDIR)/dv/bench.mk $(SUB_JOBS) \
+	  libwp_sova.a >> $(ENGINE_DIR)/build.log 2>&1 || { tail -40 $(ENGINE_DIR)/build.log; exit 1; }
+
+$(addprefix build-,$(ENGINE_BENCHES)): build-engine
+
+# Build the bench from its file list less the engine's files, on the library's
+# wrapper
+define engine_bench_build
 	sed -e 's/#.*//' dv/$(1)/files.f | while read -r word path; do \
 	  if [ "$$word" = "-f" ]; then sed -e 's/#.*//' "$$path"; else echo $$word $$path; fi; \
-	done | sed -e 's/[[:space:]]*$$//' -e '/^$$/d' > $(BUILD)/$(1)/all_files.f
-	grep -x -F $(foreach file,$(ENGINE_FILES),-e $(file)) $(BUILD)/$(1)/all_files.f > $(BUILD)/$(1)/engine_files.f
-	grep -v -x -F $(foreach file,$(ENGINE_FILES),-e $(file)) $(BUILD)/$(1)/all_files.f > $(BUILD)/$(1)/bench_files.f
-	@mkdir -p $(BUILD)/$(1)/engine
-	$(VERILATOR) $(VFLAGS_ENGINE) -f $(BUILD)/$(1)/engine_files.f -Mdir $(BUILD)/$(1)/engine \
-	  > $(BUILD)/$(1)/engine.log 2>&1 || { tail -40 $(BUILD)/$(1)/engine.log; exit 1; }
-	$(call bench_build,$(1),$(BUILD)/$(1)/engine/wp_sova.sv -f $(BUILD)/$(1)/bench_files.f \
-	  $(abspath $(BUILD))/$(1)/engine/libwp_sova.a)
+	done | sed -e 's/[[:space:]]*$$//' -e '/^$$/d' \
+	  | grep -v -x -F $(foreach file,$(ENGINE_FILES),-e $(file)) > $(BUILD)/$(1)/bench_files.f
+	$(call bench_build,$(1),$(ENGINE_DIR)/wp_sova.sv -f $(BUILD)/$(1)/bench_files.f \
+	  $(abspath $(ENGINE_DIR))/libwp_sova.a)
 endef
 
 bench-%: build-% FORCE
