@@ -51,7 +51,7 @@ export CCACHE_NOHASHDIR  := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
 .PHONY: all build-engine lint lint-verilator lint-slang elab test test-full test-long model-selftest accuracy acs-slice formal \
-        mutants mutants-ci clean
+        mutants mutants-ci mutant-proofs clean
 
 all: lint elab test
 
@@ -75,7 +75,9 @@ elab:
 # Bit-true model self-test
 build-model_selftest: FORCE
 	@mkdir -p $(BUILD)/model_selftest
+	@rm -f $(BUILD)/model_selftest/Vmodel_selftest
 	cc -O2 -std=c11 -Idv/model -o $(BUILD)/model_selftest/Vmodel_selftest dv/model/*.c -lm
+	@echo "build: model_selftest built"
 
 model-selftest: build-model_selftest
 	$(BUILD)/model_selftest/Vmodel_selftest
@@ -129,19 +131,20 @@ bench-%: build-% FORCE
 	@echo "bench: running $*"
 	@cd $(CURDIR) && set -o pipefail && $(BUILD)/$*/V$* $(SIM_ARGS) $(PLUSARGS) 2>&1 | tee $(BUILD)/$*/run.log
 
-# All self-checking tests of the CI set
+# All self-checking tests of the CI set. The benches are built by one make
+# that shares JOBS among them, and each runs as soon as it is built.
 test:
-	@python3 dv/run_tests.py --build $(BUILD) --benches "$(CI_BENCHES)" --known dv/known_failures.txt \
+	@python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --benches "$(CI_BENCHES)" --known dv/known_failures.txt \
 	  --bench-args tb_top "$(TOP_CI_ARGS)"
 
 # Every bench, including those that hold the whole detector array
 test-full:
-	@python3 dv/run_tests.py --build $(BUILD) --benches "$(BENCHES)" --known dv/known_failures.txt \
+	@python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --benches "$(BENCHES)" --known dv/known_failures.txt \
 	  --bench-args tb_top "$(TOP_ALL_ARGS)"
 
 # Longer runs kept out of CI
 test-long:
-	@python3 dv/run_tests.py --build $(BUILD) --benches "tb_top" --plusargs "+test=long" \
+	@python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --benches "tb_top" --plusargs "+test=long" \
 	  --known dv/known_failures.txt
 
 # Deliberate one-line RTL faults, each applied to a copy of the tree and run
@@ -150,14 +153,21 @@ MUTANT_JOBS       ?= $(shell nproc)
 MUTANT_HEAVY      ?= 1
 MUTANT_TIMEOUT    ?= 1800
 MUTANT_CI_BENCHES ?= tb_ldpc tb_sova tb_timing
+MUTANT_BUILD_JOBS ?= 1
+MUTANT_WRAPPER    ?=
 MUTANT_FLAGS       = --work $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS) \
-                     --heavy $(MUTANT_HEAVY) --timeout $(MUTANT_TIMEOUT)
+                     --heavy $(MUTANT_HEAVY) --timeout $(MUTANT_TIMEOUT) \
+                     --build-jobs $(MUTANT_BUILD_JOBS) --build-wrapper "$(MUTANT_WRAPPER)"
 
 mutants:
 	@python3 dv/mutants/run.py $(MUTANT_FLAGS)
 
 mutants-ci:
 	@python3 dv/mutants/run.py $(MUTANT_FLAGS) --benches "$(MUTANT_CI_BENCHES)"
+
+# Equivalence proofs of surviving mutant rows, outside CI
+mutant-proofs:
+	@python3 syn/eqy/prove.py $(abspath $(BUILD))
 
 # ACS slice synthesis and timing at the slow corner
 acs-slice:

@@ -2,13 +2,23 @@
 """Build and run the self-checking benches, then print one closing count."""
 
 import argparse
+import concurrent.futures
 import re
 import subprocess
 import sys
+import threading
 import time
 
 RESULT_RE = re.compile(r"^TEST\s+(\S+)\s+(PASS|FAIL)\b(.*)$")
 CLOSING_RE = re.compile(r"^(\S+):\s+(\d+) passed, (\d+) failed")
+BUILT_RE = re.compile(r"^build: (\S+) built$")
+
+print_lock = threading.Lock()
+
+
+def say(text):
+    with print_lock:
+        print(text, flush=True)
 
 
 def load_known(path):
@@ -23,14 +33,10 @@ def load_known(path):
 
 
 def run_bench(bench, build, plusargs):
-    target = f"{build}/{bench}/V{bench}"
-    print(f"[{bench}] building", flush=True)
-    built = subprocess.run(["make", "--no-print-directory", f"BUILD={build}", f"build-{bench}"])
-    if built.returncode != 0:
-        return None, f"build failed (exit {built.returncode})"
-
-    print(f"[{bench}] running {' '.join(plusargs)}".rstrip(), flush=True)
-    command = [target]
+    """Run one built bench and return (results, error)."""
+    started = time.time()
+    say(f"[{bench}] running {' '.join(plusargs)}".rstrip())
+    command = [f"{build}/{bench}/V{bench}"]
     if bench.startswith("tb_"):
         command += ["+verilator+rand+reset+2", "+verilator+seed+1"] + plusargs
     results = {}
@@ -39,13 +45,14 @@ def run_bench(bench, build, plusargs):
                           text=True, errors="replace") as proc:
         for line in proc.stdout:
             line = line.rstrip("\n")
-            print(f"[{bench}] {line}", flush=True)
+            say(f"[{bench}] {line}")
             match = RESULT_RE.match(line)
             if match:
                 results[f"{bench}.{match.group(1)}"] = match.group(2) == "PASS"
             match = CLOSING_RE.match(line)
             if match:
                 closing = (int(match.group(2)), int(match.group(3)))
+    say(f"[{bench}] finished in {time.time() - started:.0f} s")
     if closing is None:
         return results, f"no closing count (exit {proc.returncode})"
     counted_fail = sum(1 for ok in results.values() if not ok)
@@ -54,10 +61,40 @@ def run_bench(bench, build, plusargs):
     return results, None
 
 
+def build_and_run(benches, build, jobs, plusargs):
+    """Build every bench in one make, and run each as soon as it is built."""
+    outcome = {}
+    started = time.time()
+    command = ["make", "--no-print-directory", "-k", f"-j{jobs}", f"BUILD={build}", f"JOBS={jobs}"]
+    command += [f"build-{bench}" for bench in benches]
+    say(f"test: building {' '.join(benches)} with {jobs} jobs")
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(benches))) as pool:
+        runs = {}
+        with subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              text=True, errors="replace") as proc:
+            for line in proc.stdout:
+                line = line.rstrip("\n")
+                say(f"[build] {line}")
+                match = BUILT_RE.match(line)
+                if match and match.group(1) in benches and match.group(1) not in runs:
+                    bench = match.group(1)
+                    say(f"[{bench}] built after {time.time() - started:.0f} s")
+                    runs[bench] = pool.submit(run_bench, bench, build, plusargs[bench])
+        if proc.returncode != 0:
+            say(f"test: make exited {proc.returncode}")
+        for bench in benches:
+            if bench in runs:
+                outcome[bench] = runs[bench].result()
+            else:
+                outcome[bench] = (None, f"build failed (make exit {proc.returncode})")
+    return outcome
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build")
     parser.add_argument("--benches", required=True)
+    parser.add_argument("--jobs", type=int, default=2, help="make jobs shared by every build")
     parser.add_argument("--plusargs", default="", help="plusargs for every bench")
     parser.add_argument("--bench-args", nargs=2, action="append", default=[],
                         metavar=("BENCH", "PLUSARGS"), help="extra plusargs for one bench")
@@ -65,16 +102,18 @@ def main():
     args = parser.parse_args()
 
     known = load_known(args.known)
-    plusargs = args.plusargs.split()
+    benches = args.benches.split()
     passed, failed, known_failed, fixed = [], [], [], []
     start = time.time()
 
-    extra = {}
+    plusargs = {bench: args.plusargs.split() for bench in benches}
     for bench, more in args.bench_args:
-        extra[bench] = extra.get(bench, []) + more.split()
+        if bench in plusargs:
+            plusargs[bench] += more.split()
 
-    for bench in args.benches.split():
-        results, error = run_bench(bench, args.build, plusargs + extra.get(bench, []))
+    outcome = build_and_run(benches, args.build, args.jobs, plusargs)
+    for bench in benches:
+        results, error = outcome[bench]
         if error:
             print(f"[{bench}] FAIL: {error}", flush=True)
             failed.append(f"{bench} ({error})")

@@ -117,13 +117,13 @@ def copy_tree(source, tree):
             shutil.copy2(origin, os.path.join(tree, part))
 
 
-def build(tree, bench, jobs, log, heavy):
+def build(tree, bench, jobs, log, heavy, wrapper):
     command = ["make", "--no-print-directory", "-C", tree, "BUILD=build", f"JOBS={jobs}",
                f"build-{bench}"]
     with open(log, "w", encoding="utf-8") as handle:
         if bench in WHOLE_DESIGN:
             with heavy:
-                done = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
+                done = subprocess.run(wrapper + command, stdout=handle, stderr=subprocess.STDOUT)
         else:
             done = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
     return done.returncode == 0
@@ -193,6 +193,10 @@ def main():
     parser.add_argument("--heavy", type=int, default=1,
                         help="whole-design builds allowed at one time")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per run")
+    parser.add_argument("--build-wrapper", default="",
+                        help="command put in front of each whole-design build, such as a "
+                             "machine's job-slot script")
+    parser.add_argument("--build-jobs", type=int, default=1, help="make jobs of one mutant build")
     parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_failures.txt"))
     args = parser.parse_args()
 
@@ -212,6 +216,7 @@ def main():
         return 1
     os.makedirs(args.work, exist_ok=True)
     heavy = threading.Semaphore(args.heavy)
+    wrapper = args.build_wrapper.split()
     start = time.time()
 
     # Build and run every bench unmutated first, once per set of plusargs
@@ -233,7 +238,7 @@ def main():
             if not os.path.exists(binary):
                 say(f"mutants: building unmutated {bench}")
                 log = os.path.join(args.work, f"base_{bench}_build.log")
-                if not build(base_tree, bench, 2, log, heavy):
+                if not build(base_tree, bench, max(2, args.build_jobs), log, heavy, wrapper):
                     return key, None
         say(f"mutants: running unmutated {bench} {plusargs}")
         plus = [] if plusargs == "-" else plusargs.split()
@@ -271,7 +276,8 @@ def main():
         with open(path, "w", encoding="utf-8") as handle:
             handle.write("\n".join(lines))
         say(f"mutants: {row['id']} applied to {relative}:{index + 1}, building {row['bench']}")
-        if not build(tree, row["bench"], 1, os.path.join(args.work, f"{row['id']}_build.log"), heavy):
+        if not build(tree, row["bench"], args.build_jobs,
+                     os.path.join(args.work, f"{row['id']}_build.log"), heavy, wrapper):
             return row, "no build", "bench does not build with the fault", relative
         plus = [] if row["plusargs"] == "-" else row["plusargs"].split()
         result = simulate(tree, row["bench"], plus, args.timeout,
