@@ -221,7 +221,6 @@ def main():
 
     # Build and run every bench unmutated first, once per set of plusargs
     benches = sorted({(row["bench"], row["plusargs"]) for row in rows})
-    base = {}
     base_tree = os.path.join(args.work, "base")
     copy_tree(ROOT, base_tree)
 
@@ -246,21 +245,16 @@ def main():
         return key, simulate(base_tree, bench, plus, args.timeout,
                              os.path.join(args.work, f"base_{bench}{tag}_run.log"))
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        for (bench, plusargs), result in pool.map(run_base, benches):
-            if result is None:
-                print(f"mutants: unmutated {bench} does not build, so no row can run")
-                print(f"0 passed, {len(rows)} failed")
-                return 1
-            passing = sorted(name for name, ok in result[1].items() if ok)
-            say(f"mutants: unmutated {bench} {result[0]}, {len(passing)} tests pass")
-            if not passing:
-                print(f"mutants: unmutated {bench} passes no test, so it cannot kill a mutant")
-                print(f"0 passed, {len(rows)} failed")
-                return 1
-            base[(bench, plusargs)] = result
+    # Judge a row only against a base run that builds and passes a test
+    def usable_base(key, result):
+        if result is None:
+            return f"unmutated {key[0]} does not build, so no row can run"
+        passing = sorted(name for name, ok in result[1].items() if ok)
+        if not passing:
+            return f"unmutated {key[0]} passes no test, so it cannot kill a mutant"
+        return None
 
-    # Run the mutants, each in its own copy
+    # Run the mutants, each in its own copy, while the unmutated benches run
     def run_row(row):
         tree = os.path.join(args.work, row["id"])
         copy_tree(ROOT, tree)
@@ -282,17 +276,36 @@ def main():
         plus = [] if row["plusargs"] == "-" else row["plusargs"].split()
         result = simulate(tree, row["bench"], plus, args.timeout,
                           os.path.join(args.work, f"{row['id']}_run.log"))
-        status, detail = judge(base[(row["bench"], row["plusargs"])], result)
         shutil.rmtree(os.path.join(tree, "build"), ignore_errors=True)
+        key = (row["bench"], row["plusargs"])
+        _, base_result = base_futures[key].result()
+        problem = usable_base(key, base_result)
+        if problem:
+            return row, "no base", problem, relative
+        status, detail = judge(base_result, result)
         return row, status, detail, relative
 
+    # Start the unmutated runs first, so that they take the first workers
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+    base_problem = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs + len(benches)) as pool:
+        base_futures = {key: pool.submit(run_base, key) for key in benches}
         futures = [pool.submit(run_row, row) for row in rows]
+        for key, future in base_futures.items():
+            result = future.result()[1]
+            base_problem[key] = usable_base(key, result)
+            if base_problem[key]:
+                say(f"mutants: {base_problem[key]}")
+            else:
+                passing = sum(1 for ok in result[1].values() if ok)
+                say(f"mutants: unmutated {key[0]} {result[0]}, {passing} tests pass")
         for future in concurrent.futures.as_completed(futures):
             row, status, detail, relative = future.result()
             say(f"mutants: {row['id']} {status} ({detail})")
             results.append((row, status, detail, relative))
+    if any(base_problem.values()):
+        print(f"0 passed, {len(rows)} failed")
+        return 1
 
     # Report the kill table
     results.sort(key=lambda item: item[0]["id"])
