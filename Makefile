@@ -136,17 +136,17 @@ bench-%: build-% FORCE
 # All self-checking tests of the CI set. The benches are built by one make
 # that shares JOBS among them, and each runs as soon as it is built.
 test:
-	@python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --benches "$(CI_BENCHES)" --known dv/known_failures.txt \
+	@python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --split tb_top --benches "$(CI_BENCHES)" --known dv/known_failures.txt \
 	  --bench-args tb_top "$(TOP_CI_ARGS)"
 
 # Every bench, including those that hold the whole detector array
 test-full:
-	@python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --benches "$(BENCHES)" --known dv/known_failures.txt \
+	@python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --split tb_top --benches "$(BENCHES)" --known dv/known_failures.txt \
 	  --bench-args tb_top "$(TOP_ALL_ARGS)"
 
 # Longer runs kept out of CI
 test-long:
-	@python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --benches "tb_top" --plusargs "+test=long" \
+	@python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --split tb_top --benches "tb_top" --plusargs "+test=long" \
 	  --known dv/known_failures.txt
 
 # Deliberate one-line RTL faults, each applied to a copy of the tree and run

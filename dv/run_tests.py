@@ -12,6 +12,9 @@ import time
 RESULT_RE = re.compile(r"^TEST\s+(\S+)\s+(PASS|FAIL)\b(.*)$")
 CLOSING_RE = re.compile(r"^(\S+):\s+(\d+) passed, (\d+) failed")
 BUILT_RE = re.compile(r"^build: (\S+) built$")
+LISTED_RE = re.compile(r"^TESTLIST\s+(\S+)\s*$")
+RUNNING_RE = re.compile(r"^\S+: running \d+ tests")
+SIM_ARGS = ["+verilator+rand+reset+2", "+verilator+seed+1"]
 
 print_lock = threading.Lock()
 
@@ -32,36 +35,89 @@ def load_known(path):
     return known
 
 
-def run_bench(bench, build, plusargs):
-    """Run one built bench and return (results, error)."""
-    started = time.time()
-    say(f"[{bench}] running {' '.join(plusargs)}".rstrip())
+def bench_command(bench, build, plusargs):
     command = [f"{build}/{bench}/V{bench}"]
     if bench.startswith("tb_"):
-        command += ["+verilator+rand+reset+2", "+verilator+seed+1"] + plusargs
+        command += SIM_ARGS + plusargs
+    return command
+
+
+def run_once(bench, tag, command):
+    """Run one bench process and return (results, closing, exit code)."""
     results = {}
     closing = None
     with subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                           text=True, errors="replace") as proc:
         for line in proc.stdout:
             line = line.rstrip("\n")
-            say(f"[{bench}] {line}")
+            say(f"[{tag}] {line}")
             match = RESULT_RE.match(line)
             if match:
                 results[f"{bench}.{match.group(1)}"] = match.group(2) == "PASS"
             match = CLOSING_RE.match(line)
             if match:
                 closing = (int(match.group(2)), int(match.group(3)))
+    return results, closing, proc.returncode
+
+
+def list_tests(bench, build, plusargs):
+    """Ask the bench for its expanded selection. A bench that starts running
+    tests instead does not list, and is stopped."""
+    names = []
+    command = bench_command(bench, build, plusargs + ["+list"])
+    with subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                          text=True, errors="replace") as proc:
+        for line in proc.stdout:
+            match = LISTED_RE.match(line)
+            if match:
+                names.append(match.group(1))
+            elif RUNNING_RE.match(line):
+                proc.kill()
+                return []
+    return names if proc.returncode == 0 else []
+
+
+def run_bench(bench, build, plusargs, shards):
+    """Run one built bench, split into up to shards processes, and return
+    (results, error)."""
+    started = time.time()
+    groups = []
+    if shards > 1:
+        names = list_tests(bench, build, plusargs)
+        count = min(shards, len(names))
+        groups = [names[index::count] for index in range(count)] if count > 1 else []
+    if groups:
+        say(f"[{bench}] running {len(names)} tests in {len(groups)} processes")
+        rest = [arg for arg in plusargs if not arg.startswith("+test=")]
+        runs = [(f"{bench}.{index}", rest + ["+test=" + ",".join(group)], group)
+                for index, group in enumerate(groups)]
+    else:
+        runs = [(bench, plusargs, None)]
+
+    results, errors = {}, []
+
+    def run_part(part):
+        tag, args, group = part
+        say(f"[{tag}] running {' '.join(args)}".rstrip())
+        found, closing, code = run_once(bench, tag, bench_command(bench, build, args))
+        if closing is None:
+            return found, f"{tag}: no closing count (exit {code})"
+        if code != 0 and all(found.values()):
+            return found, f"{tag}: exit {code} with no failing test named"
+        if group is not None and len(found) != len(group):
+            return found, f"{tag}: {len(found)} of {len(group)} tests reported"
+        return found, None
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(runs)) as pool:
+        for found, error in pool.map(run_part, runs):
+            results.update(found)
+            if error:
+                errors.append(error)
     say(f"[{bench}] finished in {time.time() - started:.0f} s")
-    if closing is None:
-        return results, f"no closing count (exit {proc.returncode})"
-    counted_fail = sum(1 for ok in results.values() if not ok)
-    if proc.returncode != 0 and counted_fail == 0:
-        return results, f"exit {proc.returncode} with no failing test named"
-    return results, None
+    return results, "; ".join(errors) if errors else None
 
 
-def build_and_run(benches, build, jobs, plusargs):
+def build_and_run(benches, build, jobs, plusargs, split):
     """Build every bench in one make, and run each as soon as it is built."""
     outcome = {}
     started = time.time()
@@ -79,7 +135,8 @@ def build_and_run(benches, build, jobs, plusargs):
                 if match and match.group(1) in benches and match.group(1) not in runs:
                     bench = match.group(1)
                     say(f"[{bench}] built after {time.time() - started:.0f} s")
-                    runs[bench] = pool.submit(run_bench, bench, build, plusargs[bench])
+                    shards = jobs if bench in split else 1
+                    runs[bench] = pool.submit(run_bench, bench, build, plusargs[bench], shards)
         if proc.returncode != 0:
             say(f"test: make exited {proc.returncode}")
         for bench in benches:
@@ -98,6 +155,8 @@ def main():
     parser.add_argument("--plusargs", default="", help="plusargs for every bench")
     parser.add_argument("--bench-args", nargs=2, action="append", default=[],
                         metavar=("BENCH", "PLUSARGS"), help="extra plusargs for one bench")
+    parser.add_argument("--split", default="",
+                        help="benches whose selection runs in up to JOBS processes")
     parser.add_argument("--known", required=True)
     args = parser.parse_args()
 
@@ -111,7 +170,7 @@ def main():
         if bench in plusargs:
             plusargs[bench] += more.split()
 
-    outcome = build_and_run(benches, args.build, args.jobs, plusargs)
+    outcome = build_and_run(benches, args.build, args.jobs, plusargs, args.split.split())
     for bench in benches:
         results, error = outcome[bench]
         if error:
