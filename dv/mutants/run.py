@@ -25,7 +25,7 @@ ROOT = os.path.dirname(os.path.dirname(HERE))
 sys.path.insert(0, os.path.dirname(HERE))
 from run_tests import CLOSING_RE, RESULT_RE, load_known  # noqa: E402
 COLUMNS = ["id", "unit", "kind", "file", "module", "operator", "bench", "plusargs", "old", "new"]
-TREE_PARTS = ["Makefile", "rtl", "dv", "tests", "syn"]
+TREE_PARTS = ["Makefile", "rtl", "dv", "sw", "tests", "syn"]
 WHOLE_DESIGN = {"tb_top", "tb_sova"}
 SIM_ARGS = ["+verilator+rand+reset+2", "+verilator+seed+1"]
 
