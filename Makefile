@@ -9,8 +9,9 @@ JOBS         ?= $(shell nproc)
 
 TOP_F        := rtl/wp_top.f
 RTL_FILES    := $(shell sed -e 's/\#.*//' $(TOP_F))
-BENCHES      := model_selftest tb_ldpc tb_sova tb_timing tb_top
-CI_BENCHES   ?= model_selftest tb_ldpc tb_timing tb_sova tb_top
+# Benches in build order, the longest build and run after the short model build
+BENCHES      := model_selftest tb_top tb_sova tb_timing tb_ldpc
+CI_BENCHES   ?= model_selftest tb_top tb_sova tb_timing tb_ldpc
 
 # Top-level test selections
 TOP_CI_ARGS  ?= +test=ci
