@@ -9,8 +9,9 @@ JOBS         ?= $(shell nproc)
 
 TOP_F        := rtl/wp_top.f
 RTL_FILES    := $(shell sed -e 's/\#.*//' $(TOP_F))
-BENCHES      := model_selftest tb_ldpc tb_sova tb_timing tb_top
-CI_BENCHES   ?= model_selftest tb_ldpc tb_timing tb_sova tb_top
+# Benches in build order, the longest build and run after the short model build
+BENCHES      := model_selftest tb_top tb_sova tb_timing tb_ldpc
+CI_BENCHES   ?= model_selftest tb_top tb_sova tb_timing tb_ldpc
 
 # Top-level test selections
 TOP_CI_ARGS  ?= +test=ci
@@ -27,12 +28,19 @@ VFLAGS_BENCH := --cc --exe --main --timing --assert --x-assign unique --x-initia
 SIM_ARGS     ?= +verilator+rand+reset+2 +verilator+seed+1
 
 # Verilator emits the detector engine's code once per instance, so the benches
-# that hold all eight engines verilate it once into a library and share it
+# that hold all eight engines share one library of it. The library is
+# verilated with the headers alone on its search path, so that a module
+# missing from ENGINE_FILES fails the build instead of being found in rtl/.
 ENGINE_BENCHES := tb_sova tb_top
-ENGINE_FILES   := rtl/wp_acs.v rtl/wp_ddnp.v rtl/wp_sova_pm.v rtl/wp_sova.v dv/assert/wp_sova_chk.sv
-VFLAGS_ENGINE  := --cc --build --lib-create wp_sova --top-module wp_sova --assert \
-                  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Irtl \
-                  -j $(JOBS) --output-groups 0 -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0"
+ENGINE_FILES   := rtl/wp_acs.v rtl/wp_ddnp.v rtl/wp_sova_pm.v rtl/wp_sova_walk.v rtl/wp_sova_in.v \
+                  rtl/wp_sova_out.v rtl/wp_sova.v dv/assert/wp_sova_chk.sv
+ENGINE_DIR     := $(BUILD)/engine
+VFLAGS_ENGINE  := --cc --lib-create wp_sova --top-module wp_sova --assert \
+                  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+                  -I$(ENGINE_DIR)/include -j $(JOBS) --output-groups 0
+
+# Sub-makes join the jobserver when make runs with -j, and take JOBS otherwise
+SUB_JOBS      = $(if $(filter -j%,$(MAKEFLAGS)),,-j $(JOBS))
 
 # Cache objects with ccache where it is installed, so that mutant builds reuse
 # every object their fault does not touch
@@ -43,8 +51,8 @@ export CCACHE_BASEDIR    := $(CURDIR)
 export CCACHE_NOHASHDIR  := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
-.PHONY: all lint lint-verilator lint-slang elab test test-full test-long model-selftest accuracy acs-slice formal \
-        mutants mutants-ci clean
+.PHONY: all build-engine lint lint-verilator lint-slang elab test test-full test-long model-selftest accuracy acs-slice formal \
+        mutants mutants-ci mutant-proofs clean
 
 all: lint elab test
 
@@ -59,16 +67,20 @@ lint-slang:
 	@echo "lint: slang on wp_top"
 	$(SLANG) -Irtl --top wp_top -f $(TOP_F)
 
-# Elaborate in Yosys and reject latches, loops, undriven and multiply driven nets
+# Elaborate in Yosys and reject latches, loops, undriven and multiply driven nets.
+# The sources are read with -defer, so that each module is elaborated only with
+# the parameters it is used with and not first with its defaults.
 elab:
 	@mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -p "read_verilog -Irtl $(RTL_FILES); script syn/elab.ys"
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -p "read_verilog -defer -Irtl $(RTL_FILES); script syn/elab.ys"
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
 # Bit-true model self-test
 build-model_selftest: FORCE
 	@mkdir -p $(BUILD)/model_selftest
+	@rm -f $(BUILD)/model_selftest/Vmodel_selftest
 	cc -O2 -std=c11 -Idv/model -o $(BUILD)/model_selftest/Vmodel_selftest dv/model/*.c -lm
+	@echo "build: model_selftest built"
 
 model-selftest: build-model_selftest
 	$(BUILD)/model_selftest/Vmodel_selftest
@@ -81,50 +93,61 @@ accuracy:
 	  dv/model/accuracy/wp_accuracy.c -lm
 	$(BUILD)/accuracy/wp_accuracy
 
-# Build and run one Verilator bench
+# Build and run one Verilator bench. The bench's binary is removed first, so
+# that a failed build leaves none behind.
 build-tb_%: FORCE
 	@mkdir -p $(BUILD)/tb_$*
-	$(if $(filter tb_$*,$(ENGINE_BENCHES)),$(call engine_build,tb_$*),$(call bench_build,tb_$*,-f dv/tb_$*/files.f))
+	@rm -f $(BUILD)/tb_$*/Vtb_$*
+	$(if $(filter tb_$*,$(ENGINE_BENCHES)),$(call engine_bench_build,tb_$*),$(call bench_build,tb_$*,-f dv/tb_$*/files.f))
+	@echo "build: tb_$* built"
 
 define bench_build
 	$(VERILATOR) $(VFLAGS_BENCH) $(2) --top-module $(1) -Mdir $(BUILD)/$(1) > $(BUILD)/$(1)/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }
-	$(MAKE) --no-print-directory -C $(BUILD)/$(1) -f V$(1).mk -f $(CURDIR)/dv/bench.mk -j $(JOBS) V$(1) \
+	$(MAKE) --no-print-directory -C $(BUILD)/$(1) -f V$(1).mk -f $(CURDIR)/dv/bench.mk $(SUB_JOBS) V$(1) \
 	  >> $(BUILD)/$(1)/build.log 2>&1 || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }
 endef
 
-# Split the bench's file list into the engine's files and the rest, verilate
-# the engine into a library, then build the bench on the library's wrapper
-define engine_build
+# Verilate the engine into its library
+build-engine: FORCE
+	@mkdir -p $(ENGINE_DIR)/include
+	cp rtl/*.vh $(ENGINE_DIR)/include/
+	$(VERILATOR) $(VFLAGS_ENGINE) $(ENGINE_FILES) -Mdir $(ENGINE_DIR) > $(ENGINE_DIR)/build.log 2>&1 \
+	  || { tail -40 $(ENGINE_DIR)/build.log; exit 1; }
+	$(MAKE) --no-print-directory -C $(ENGINE_DIR) -f Vwp_sova.mk -f $(CURDIR)/dv/bench.mk $(SUB_JOBS) \
+	  libwp_sova.a >> $(ENGINE_DIR)/build.log 2>&1 || { tail -40 $(ENGINE_DIR)/build.log; exit 1; }
+
+$(addprefix build-,$(ENGINE_BENCHES)): build-engine
+
+# Build the bench from its file list less the engine's files, on the library's
+# wrapper
+define engine_bench_build
 	sed -e 's/#.*//' dv/$(1)/files.f | while read -r word path; do \
 	  if [ "$$word" = "-f" ]; then sed -e 's/#.*//' "$$path"; else echo $$word $$path; fi; \
-	done | sed -e 's/[[:space:]]*$$//' -e '/^$$/d' > $(BUILD)/$(1)/all_files.f
-	grep -x -F $(foreach file,$(ENGINE_FILES),-e $(file)) $(BUILD)/$(1)/all_files.f > $(BUILD)/$(1)/engine_files.f
-	grep -v -x -F $(foreach file,$(ENGINE_FILES),-e $(file)) $(BUILD)/$(1)/all_files.f > $(BUILD)/$(1)/bench_files.f
-	@mkdir -p $(BUILD)/$(1)/engine
-	$(VERILATOR) $(VFLAGS_ENGINE) -f $(BUILD)/$(1)/engine_files.f -Mdir $(BUILD)/$(1)/engine \
-	  > $(BUILD)/$(1)/engine.log 2>&1 || { tail -40 $(BUILD)/$(1)/engine.log; exit 1; }
-	$(call bench_build,$(1),$(BUILD)/$(1)/engine/wp_sova.sv -f $(BUILD)/$(1)/bench_files.f \
-	  $(abspath $(BUILD))/$(1)/engine/libwp_sova.a)
+	done | sed -e 's/[[:space:]]*$$//' -e '/^$$/d' \
+	  | grep -v -x -F $(foreach file,$(ENGINE_FILES),-e $(file)) > $(BUILD)/$(1)/bench_files.f
+	$(call bench_build,$(1),$(ENGINE_DIR)/wp_sova.sv -f $(BUILD)/$(1)/bench_files.f \
+	  $(abspath $(ENGINE_DIR))/libwp_sova.a)
 endef
 
 bench-%: build-% FORCE
 	@echo "bench: running $*"
 	@cd $(CURDIR) && set -o pipefail && $(BUILD)/$*/V$* $(SIM_ARGS) $(PLUSARGS) 2>&1 | tee $(BUILD)/$*/run.log
 
-# All self-checking tests of the CI set
+# All self-checking tests of the CI set. The benches are built by one make
+# that shares JOBS among them, and each runs as soon as it is built.
 test:
-	@python3 dv/run_tests.py --build $(BUILD) --benches "$(CI_BENCHES)" --known dv/known_failures.txt \
+	@python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --split tb_top --benches "$(CI_BENCHES)" --known dv/known_failures.txt \
 	  --bench-args tb_top "$(TOP_CI_ARGS)"
 
 # Every bench, including those that hold the whole detector array
 test-full:
-	@python3 dv/run_tests.py --build $(BUILD) --benches "$(BENCHES)" --known dv/known_failures.txt \
+	@python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --split tb_top --benches "$(BENCHES)" --known dv/known_failures.txt \
 	  --bench-args tb_top "$(TOP_ALL_ARGS)"
 
 # Longer runs kept out of CI
 test-long:
-	@python3 dv/run_tests.py --build $(BUILD) --benches "tb_top" --plusargs "+test=long" \
+	@python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --split tb_top --benches "tb_top" --plusargs "+test=long" \
 	  --known dv/known_failures.txt
 
 # Deliberate one-line RTL faults, each applied to a copy of the tree and run
@@ -133,14 +156,21 @@ MUTANT_JOBS       ?= $(shell nproc)
 MUTANT_HEAVY      ?= 1
 MUTANT_TIMEOUT    ?= 1800
 MUTANT_CI_BENCHES ?= tb_ldpc tb_sova tb_timing
+MUTANT_BUILD_JOBS ?= 1
+MUTANT_WRAPPER    ?=
 MUTANT_FLAGS       = --work $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS) \
-                     --heavy $(MUTANT_HEAVY) --timeout $(MUTANT_TIMEOUT)
+                     --heavy $(MUTANT_HEAVY) --timeout $(MUTANT_TIMEOUT) \
+                     --build-jobs $(MUTANT_BUILD_JOBS) --build-wrapper "$(MUTANT_WRAPPER)"
 
 mutants:
 	@python3 dv/mutants/run.py $(MUTANT_FLAGS)
 
 mutants-ci:
 	@python3 dv/mutants/run.py $(MUTANT_FLAGS) --benches "$(MUTANT_CI_BENCHES)"
+
+# Equivalence proofs of surviving mutant rows, outside CI
+mutant-proofs:
+	@python3 syn/eqy/prove.py $(abspath $(BUILD))
 
 # ACS slice synthesis and timing at the slow corner
 acs-slice:

@@ -25,7 +25,7 @@ ROOT = os.path.dirname(os.path.dirname(HERE))
 sys.path.insert(0, os.path.dirname(HERE))
 from run_tests import CLOSING_RE, RESULT_RE, load_known  # noqa: E402
 COLUMNS = ["id", "unit", "kind", "file", "module", "operator", "bench", "plusargs", "old", "new"]
-TREE_PARTS = ["Makefile", "rtl", "dv", "tests", "syn"]
+TREE_PARTS = ["Makefile", "rtl", "dv", "sw", "tests", "syn"]
 WHOLE_DESIGN = {"tb_top", "tb_sova"}
 SIM_ARGS = ["+verilator+rand+reset+2", "+verilator+seed+1"]
 
@@ -117,13 +117,13 @@ def copy_tree(source, tree):
             shutil.copy2(origin, os.path.join(tree, part))
 
 
-def build(tree, bench, jobs, log, heavy):
+def build(tree, bench, jobs, log, heavy, wrapper):
     command = ["make", "--no-print-directory", "-C", tree, "BUILD=build", f"JOBS={jobs}",
                f"build-{bench}"]
     with open(log, "w", encoding="utf-8") as handle:
         if bench in WHOLE_DESIGN:
             with heavy:
-                done = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
+                done = subprocess.run(wrapper + command, stdout=handle, stderr=subprocess.STDOUT)
         else:
             done = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
     return done.returncode == 0
@@ -193,6 +193,10 @@ def main():
     parser.add_argument("--heavy", type=int, default=1,
                         help="whole-design builds allowed at one time")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per run")
+    parser.add_argument("--build-wrapper", default="",
+                        help="command put in front of each whole-design build, such as a "
+                             "machine's job-slot script")
+    parser.add_argument("--build-jobs", type=int, default=1, help="make jobs of one mutant build")
     parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_failures.txt"))
     args = parser.parse_args()
 
@@ -212,11 +216,11 @@ def main():
         return 1
     os.makedirs(args.work, exist_ok=True)
     heavy = threading.Semaphore(args.heavy)
+    wrapper = args.build_wrapper.split()
     start = time.time()
 
     # Build and run every bench unmutated first, once per set of plusargs
     benches = sorted({(row["bench"], row["plusargs"]) for row in rows})
-    base = {}
     base_tree = os.path.join(args.work, "base")
     copy_tree(ROOT, base_tree)
 
@@ -233,7 +237,7 @@ def main():
             if not os.path.exists(binary):
                 say(f"mutants: building unmutated {bench}")
                 log = os.path.join(args.work, f"base_{bench}_build.log")
-                if not build(base_tree, bench, 2, log, heavy):
+                if not build(base_tree, bench, max(2, args.build_jobs), log, heavy, wrapper):
                     return key, None
         say(f"mutants: running unmutated {bench} {plusargs}")
         plus = [] if plusargs == "-" else plusargs.split()
@@ -241,21 +245,16 @@ def main():
         return key, simulate(base_tree, bench, plus, args.timeout,
                              os.path.join(args.work, f"base_{bench}{tag}_run.log"))
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        for (bench, plusargs), result in pool.map(run_base, benches):
-            if result is None:
-                print(f"mutants: unmutated {bench} does not build, so no row can run")
-                print(f"0 passed, {len(rows)} failed")
-                return 1
-            passing = sorted(name for name, ok in result[1].items() if ok)
-            say(f"mutants: unmutated {bench} {result[0]}, {len(passing)} tests pass")
-            if not passing:
-                print(f"mutants: unmutated {bench} passes no test, so it cannot kill a mutant")
-                print(f"0 passed, {len(rows)} failed")
-                return 1
-            base[(bench, plusargs)] = result
+    # Judge a row only against a base run that builds and passes a test
+    def usable_base(key, result):
+        if result is None:
+            return f"unmutated {key[0]} does not build, so no row can run"
+        passing = sorted(name for name, ok in result[1].items() if ok)
+        if not passing:
+            return f"unmutated {key[0]} passes no test, so it cannot kill a mutant"
+        return None
 
-    # Run the mutants, each in its own copy
+    # Run the mutants, each in its own copy, while the unmutated benches run
     def run_row(row):
         tree = os.path.join(args.work, row["id"])
         copy_tree(ROOT, tree)
@@ -271,22 +270,42 @@ def main():
         with open(path, "w", encoding="utf-8") as handle:
             handle.write("\n".join(lines))
         say(f"mutants: {row['id']} applied to {relative}:{index + 1}, building {row['bench']}")
-        if not build(tree, row["bench"], 1, os.path.join(args.work, f"{row['id']}_build.log"), heavy):
+        if not build(tree, row["bench"], args.build_jobs,
+                     os.path.join(args.work, f"{row['id']}_build.log"), heavy, wrapper):
             return row, "no build", "bench does not build with the fault", relative
         plus = [] if row["plusargs"] == "-" else row["plusargs"].split()
         result = simulate(tree, row["bench"], plus, args.timeout,
                           os.path.join(args.work, f"{row['id']}_run.log"))
-        status, detail = judge(base[(row["bench"], row["plusargs"])], result)
         shutil.rmtree(os.path.join(tree, "build"), ignore_errors=True)
+        key = (row["bench"], row["plusargs"])
+        _, base_result = base_futures[key].result()
+        problem = usable_base(key, base_result)
+        if problem:
+            return row, "no base", problem, relative
+        status, detail = judge(base_result, result)
         return row, status, detail, relative
 
+    # Start the unmutated runs first, so that they take the first workers
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+    base_problem = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs + len(benches)) as pool:
+        base_futures = {key: pool.submit(run_base, key) for key in benches}
         futures = [pool.submit(run_row, row) for row in rows]
+        for key, future in base_futures.items():
+            result = future.result()[1]
+            base_problem[key] = usable_base(key, result)
+            if base_problem[key]:
+                say(f"mutants: {base_problem[key]}")
+            else:
+                passing = sum(1 for ok in result[1].values() if ok)
+                say(f"mutants: unmutated {key[0]} {result[0]}, {passing} tests pass")
         for future in concurrent.futures.as_completed(futures):
             row, status, detail, relative = future.result()
             say(f"mutants: {row['id']} {status} ({detail})")
             results.append((row, status, detail, relative))
+    if any(base_problem.values()):
+        print(f"0 passed, {len(rows)} failed")
+        return 1
 
     # Report the kill table
     results.sort(key=lambda item: item[0]["id"])
