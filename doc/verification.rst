@@ -613,10 +613,14 @@ PW50/T equal to the density), sampled at the bit centres.
    * - EQ_MU
      - A sign-error step of about 1/16 tap unit per beat for the mean input.
    * - KP, KI
-     - The loop delay of 25 cycles in beats sets the proportional gain per
-       beat to 0.3 / delay in acquisition and half that in tracking, with
-       the integral gain at a quarter of its square. The detector slope is
-       measured on the equalized channel.
+     - The loop delay of 25 cycles in beats sets the acquisition gains, with
+       the proportional gain per beat at 0.3 / delay and the integral gain at
+       a quarter of its square. The detector slope is measured on the
+       equalized channel. The tracking gains are picked in the model as the
+       pair that holds the timing in the most of 200 calibration trials at
+       the reference noise, drawn apart from the checked trials, with KP_TRK
+       within one step of KP_ACQ, because a stronger proportional gain
+       oscillated on a noiseless sector.
    * - DDNP sets
      - First-order predictor, weight 128/sigma and bias 8 ln(sigma) about the
        mean, estimated per pattern from 409,600 equalized bits of the noisy
@@ -627,7 +631,11 @@ PW50/T equal to the density), sampled at the bit centres.
    * - Marks, SYNC_TOL
      - The pair with the largest distance to every period-4 stream, to the
        preamble running into the mark and to the other mark at BAK_OFF = 32.
-       The best distance is 5 (0x06B9 and 0x06C2), so SYNC_TOL is 2.
+       The best pair is 0x06B9 and 0x06C2. SYNC_TOL is the largest
+       tolerance below eight times the smallest squared distance, as a
+       fraction of the reference energy, from a mark's reference to any other
+       noiseless position more than two positions away, over both targets,
+       which gives 3.
    * - SYNC_WIN
      - From qualification to the end of the primary mark, plus 8.
    * - LEAD
@@ -642,57 +650,58 @@ Results in the model
 ``gen_zones --check`` runs each zone through the front-end model. A noiseless
 sector must sync on the primary mark and decode exactly through detector,
 decoder and release. For each 512-byte zone it then runs 1,000 trials at the
-reference noise with a random ADC phase and a frequency offset drawn from
--0.3% to +0.3% on a 128-bit preamble. A trial is a hit if the primary mark is
-used and the delivered samples line up with the written codeword. Every miss
-is printed. The 4 KiB zones skip the trials, because the search does not
-depend on the sector size.
+reference noise of 20 dB with a random ADC phase and a frequency offset drawn
+from -0.3% to +0.3% on a 128-bit preamble, and gives two figures. A trial
+finds the mark at the first opportunity if codeword bits 8 to 39 line up with
+the written ones, and it also holds the timing if every 32-bit window up to
+bit 375 lines up. Every miss is printed. The 4 KiB zones skip the trials,
+because the search does not depend on the sector size.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 36 36
+   :widths: 28 24 24 24
 
    * - Zone
-     - Noiseless sector
-     - First opportunity in 1,000 trials
+     - Noiseless sectors
+     - Mark at the first opportunity
+     - Timing held over the first block
    * - tanh 0.9 Gb/s
-     - no sync (both sizes)
-     - 4.7%
+     - exact (both sizes)
+     - 91.5%
+     - 46.7%
    * - tanh 1.5 Gb/s
-     - backup mark, truncated (512), no sync (4 KiB)
-     - 11.1%
+     - exact (both sizes)
+     - 95.7%
+     - 62.0%
    * - tanh 2.2 Gb/s
-     - no sync (both sizes)
-     - 18.8%
+     - exact (both sizes)
+     - 98.6%
+     - 70.0%
    * - Lorentzian 0.9 Gb/s
      - exact (both sizes)
-     - 17.0%
+     - 99.6%
+     - 82.4%
    * - Lorentzian 1.5 Gb/s
      - exact (both sizes)
-     - 26.9%
+     - 100%
+     - 92.6%
    * - Lorentzian 2.2 Gb/s
-     - no sync (both sizes)
-     - 17.3%
+     - exact (both sizes)
+     - 100%
+     - 94.0%
 
-No zone meets the target of 99%. The check ends with 32 passed and 14
-failed. Most misses are sectors whose preamble never qualifies. The rest are
-marks found one or two bits off, because the tentative decisions around the
-mark carry more than SYNC_TOL errors at the reference noise. The known causes
-are these.
+The Lorentzian zones meet the target of 99% for the mark and the tanh zones
+miss it. On both channels the timing slips after the mark in many trials. The
+zero-phase start leaves a frequency error of 0.07% to 0.18% rms at this noise,
+which the tracking loop pulls in too slowly, and with the true frequency forced
+into the model almost every slip disappears. At 0.9 Gb/s the front end also
+resamples without band-limiting, so each bit-rate sample carries about 2.7
+times the noise power that an anti-alias filter at the bit rate would pass.
+The reference noise of 20 dB is a choice of these zones, because the
+specification does not state the noise of the sync-mark statistic.
 
-* With the exact PR(12321) output of the 1100 preamble (a tone of amplitude
-  8 at 135 degrees), the tentative decision rule locks onto 0101 from every
-  start history and every phase. It qualifies only when the tone reaches an
-  amplitude of about 32, so a least-squares equalizer cannot qualify a tanh
-  preamble without noise to knock the decisions loose.
-* At 2.2 Gb/s the zero-phase start lands near bit 120, so the tentative
-  decisions see the preamble at the ADC phase. EEPR4 qualifies at that phase
-  for about half of the phases only.
-* The timing chapter asks for bits 4 to 35 of the sector to be clear of
-  intersymbol interference, and the interface asks for the gate to rise
-  before the preamble. With a gate lead of 4 bits the noiseless Lorentzian
-  zone at 1.5 Gb/s missed 10 of 100 trials, against 2 of 100 with a lead of
-  0, which is why the zones use a lead of 0.
-* The reference noise of 20 dB is a choice of these zones. The
-  specification does not state the noise of the sync-mark statistic. At
-  30 dB the same zones reach 36% to 75%.
+The committed zone files were generated before the quiet-beat rule entered the
+model. Run again with that model, the gain pick chooses KI_TRK 6 on the tanh
+zones at 0.9 and 2.2 Gb/s, and the noiseless tanh sector at 2.2 Gb/s then
+fails, so the files are kept as they are. The gain pick does not yet check
+the noiseless sector.
