@@ -536,7 +536,7 @@ int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *a
   int trk_delay = (int)lrint(lat->agc_trk_cycles * bits_per_cycle);
   int s0 = 4 * gate_cycle, lock_bit = lat->zps_bit, acq_beats = cfg[WP_FC_ACQ_LEN] >> 2;
   int agc_shift = cfg[WP_FC_AGC_SHIFT];
-  int bits, n, i, k, p, qual, start;
+  int bits, n, i, k, p, qual, start, quiet;
 
   if (count > 4 * 65536 || gate_cycle < 0 || s0 >= count)
     return -1;
@@ -639,21 +639,29 @@ int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *a
         err += z[s] * (z[s] - y[s]);
       }
 
+      /* Quiet beat: the 16 decisions up to the end of this beat are equal, decisions before
+         the gate counting as 0, as in the equalizer chapter */
+      quiet = 1;
+      for (j = first - 12; j <= first + 3; j++)
+        if ((j >= 0 ? a[j] : -1) != (first - 12 >= 0 ? a[first - 12] : -1))
+          quiet = 0;
+
       /* Timing loop, with the acquisition gains over the first ACQ_LEN positions */
       if (k > lock_bit && first >= lock_bit + 12) {
         int acq = 4 * beat < cfg[WP_FC_ACQ_LEN];
         int kp = acq ? cfg[WP_FC_KP_ACQ] : cfg[WP_FC_KP_TRK];
         int ki = acq ? cfg[WP_FC_KI_ACQ] : cfg[WP_FC_KI_TRK];
-        r_state[k] = e * ldexp(1.0, 8 - kp - 21);
-        f_state[k] += e * ldexp(1.0, 4 - ki - 21);
+        r_state[k] = quiet ? 0.0 : e * ldexp(1.0, 8 - kp - 21);
+        if (!quiet)
+          f_state[k] += e * ldexp(1.0, 4 - ki - 21);
       }
 
       /* Gain tracking from the equalized error */
-      if (beat >= acq_beats + 1 && k + trk_delay < bits)
+      if (beat >= acq_beats + 1 && !quiet && k + trk_delay < bits)
         gain_step[k + trk_delay] += err * ldexp(1.0, -agc_shift - 16);
 
       /* Sign-error LMS toward the target */
-      if (!cfg[WP_FC_EQ_FREEZE]) {
+      if (!cfg[WP_FC_EQ_FREEZE] && !quiet) {
         for (i = 0; i < FE_EQ_TAPS; i++)
           adapt[i] = 0.0;
         for (j = 0; j < 4; j++) {
