@@ -355,8 +355,9 @@ static void run_worker(int worker, int workers, double scale, counts_t counts)
     double snr = plan_snr[p], sigma, weight_real, noise[CALIBRATION], noise_fixed[CALIBRATION];
     int weight, sectors = (int)lrint(plan_sectors[p] * scale);
 
-    /* Set the metric weight from the median noise of a few calibration sectors, because a
-       sector that slips late gives a noise figure far above the rest */
+    /* Set the metric weight from the quietest of a few calibration sectors, because a
+       sector that slips gives a noise figure far above the rest, and near the failure
+       region more than half of them can slip */
     for (c = 0; c < CALIBRATION; c++) {
       if (make_sector(snr, 7777u + 16u * (unsigned int)p + (unsigned int)c, &s) != 0) {
         printf("accuracy: worker %d cannot build a calibration sector\n", worker);
@@ -367,9 +368,9 @@ static void run_worker(int worker, int workers, double scale, counts_t counts)
     }
     qsort(noise, CALIBRATION, sizeof(double), compare_double);
     qsort(noise_fixed, CALIBRATION, sizeof(double), compare_double);
-    sigma = noise[CALIBRATION / 2];
+    sigma = noise[0];
     if (!isfinite(sigma)) {
-      printf("accuracy: worker %d finds no mark in most calibration sectors\n", worker);
+      printf("accuracy: worker %d finds no mark in any calibration sector\n", worker);
       exit(2);
     }
     weight_real = WEIGHT_SIGMA / sigma;
@@ -377,9 +378,9 @@ static void run_worker(int worker, int workers, double scale, counts_t counts)
       weight_real = WEIGHT_MAX;
     weight = (int)lrint(weight_real);
     if (worker == 0)
-      printf("accuracy: SNR %.2f dB, median sample noise %.2f floating point, %.2f bit-true, "
+      printf("accuracy: SNR %.2f dB, lowest sample noise %.2f floating point, %.2f bit-true, "
              "weight %d (%.2f), bit-true ZPS bit %d\n",
-             snr, sigma, noise_fixed[CALIBRATION / 2], weight, weight_real, zps_bit_seen);
+             snr, sigma, noise_fixed[0], weight, weight_real, zps_bit_seen);
 
     for (k = worker; k < sectors; k += workers) {
       unsigned int seed = 100000u * (unsigned int)(p + 1) + (unsigned int)k;
