@@ -216,17 +216,18 @@ module wp_agc (
   // On a channel with DC a long run (the zero pad) sits at a level the equalizer was not fitted
   // to, so tracking there would pull the gain away from the data that follows.
   localparam integer QUIET_W = 16;
-  reg  [QUIET_W-LANES-1:0] quiet_hist_reg;
-  wire [      QUIET_W-1:0] quiet_bits = {eq_dec, quiet_hist_reg};
-  wire                     eq_quiet = (&quiet_bits) || !(|quiet_bits);
+  wire eq_quiet;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      quiet_hist_reg <= {(QUIET_W - LANES) {1'b0}};
-    end else if (eq_valid) begin
-      quiet_hist_reg <= quiet_bits[QUIET_W-1:LANES];
-    end
-  end
+  wp_quiet #(
+      .LANES  (LANES),
+      .QUIET_W(QUIET_W)
+  ) u_quiet (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .dec_valid(eq_valid),
+      .dec_bits (eq_dec),
+      .quiet    (eq_quiet)
+  );
 
   reg eq_gate_prev_reg;
   wire eq_rise = eq_gate & ~eq_gate_prev_reg;

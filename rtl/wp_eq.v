@@ -512,17 +512,18 @@ module wp_eq (
   // Quiet beat: no transition in the decisions of this beat and the three before
   // A long run (the zero pad before the parity) carries no shape information, and on a
   // channel with DC the adaptation would bend every tap toward the run level.
-  reg  [QUIET_W-LANES-1:0] quiet_hist_reg;
-  wire [      QUIET_W-1:0] quiet_bits = {dec_bits, quiet_hist_reg};
-  wire                     quiet = (&quiet_bits) || !(|quiet_bits);
+  wire quiet;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      quiet_hist_reg <= {(QUIET_W - LANES) {1'b0}};
-    end else if (dec_valid) begin
-      quiet_hist_reg <= quiet_bits[QUIET_W-1:LANES];
-    end
-  end
+  wp_quiet #(
+      .LANES  (LANES),
+      .QUIET_W(QUIET_W)
+  ) u_quiet (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .dec_valid(dec_valid),
+      .dec_bits (dec_bits),
+      .quiet    (quiet)
+  );
 
   // Error signs and input history for the gradient
   reg [LMS_WIN*SMP_W-LANES*SMP_W-1:0] lms_tail_reg;

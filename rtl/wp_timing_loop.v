@@ -116,17 +116,18 @@ module wp_timing_loop (
   // Quiet beat: no transition in the decisions of this eq beat and the three before
   // On a long run the settling channel response still moves the samples, which the detector
   // would read as a phase error, so a run is treated like an erasure.
-  reg  [QUIET_W-LANES-1:0] quiet_hist_reg;
-  wire [      QUIET_W-1:0] quiet_bits = {eq_dec, quiet_hist_reg};
-  wire                     quiet = (&quiet_bits) || !(|quiet_bits);
+  wire quiet;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      quiet_hist_reg <= {(QUIET_W - LANES) {1'b0}};
-    end else if (eq_valid) begin
-      quiet_hist_reg <= quiet_bits[QUIET_W-1:LANES];
-    end
-  end
+  wp_quiet #(
+      .LANES  (LANES),
+      .QUIET_W(QUIET_W)
+  ) u_quiet (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .dec_valid(eq_valid),
+      .dec_bits (eq_dec),
+      .quiet    (quiet)
+  );
 
   // Select the beats the detector runs on
   wire active = beat && lock_reg && (pos >= start_pos_reg + GUARD);

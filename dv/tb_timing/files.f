@@ -7,6 +7,7 @@ rtl/wp_interp_cordic.v
 rtl/wp_interp_zps.v
 rtl/wp_interp.v
 rtl/wp_agc.v
+rtl/wp_quiet.v
 rtl/wp_eq_const.v
 rtl/wp_eq_fdts.v
 rtl/wp_eq.v
