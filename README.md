@@ -107,7 +107,7 @@ that was not measured on this revision says so.
 
 | Item | Measured | Target or budget | Make target |
 | --- | --- | --- | --- |
-| `.ci/run` on a clean clone, 8 cores | 19.5 minutes (1,167 s) while a whole-design mutant run shared the machine: `make test` 556 s (283 passed, 0 failed, 2 known failures) with `make lint` 187 s and `make elab` 598 s beside it, then `make mutants-ci` 569 s. An earlier run of this code before the last documentation and table changes took 1,036 s | about 10 minutes | `.ci/run` |
+| `.ci/run` on a clean clone, 8 cores | 15.7 minutes (942 s) while a whole-design mutant run shared the machine: `make test` 379 s (283 passed, 0 failed, 2 known failures) with `make lint` 136 s and `make elab` 433 s beside it, then `make mutants-ci` 509 s | about 10 minutes | `.ci/run` |
 | `tb_top` C++ compile | 233 s cold, 6 s from ccache, on a shared machine (was about 35 minutes) | | `make build-tb_top` |
 | ACS slice worst path at the slow corner | 1,143 ps (slack +491 ps), earlier revision | 1,667 ps | `make acs-slice` |
 | LDPC local iteration, 4 KiB code | 285 cycles, 0.5 stall cycles per layer | | `make bench-tb_ldpc` |
@@ -128,7 +128,7 @@ that was not measured on this revision says so.
 | Units meeting 1,667 ps at the slow corner | all 17, at mixed revisions (`wp_ldpc_dec` +355.1 ps, `wp_sbuf` +346.7 ps) | all | `make synth` |
 | Core size, eight engines counted | 3,092,446 cells (engines 60%), units at mixed revisions | | `make synth` |
 | Scheduler proofs | all eight tasks pass on the split scheduler (23 minutes on a loaded machine); queue and hold rules unbounded, order, slot, work and store bounded at depth 28, 20, 32 and 26 | | `make formal` |
-| Mutants | The 24 rows caught by `tb_ldpc`, `tb_sova` and `tb_timing`: 22 killed, M14 proved equivalent (`make mutant-proofs`), M07 waived with its reason in `dv/mutants/waivers.txt`. M16 left the table because its line is gone and M35 was drawn in its place. Of the 6 rows caught by `tb_top`, run once outside CI, M01 is killed and M09 survives, and M12, M17, M27 and M30 had not finished | 30 rows, at most two waived | `make mutants-ci`, `make mutant-proofs` |
+| Mutants | The 24 rows caught by `tb_ldpc`, `tb_sova` and `tb_timing`: 22 killed, M14 proved equivalent (`make mutant-proofs`), M07 waived with its reason in `dv/mutants/waivers.txt`. M16 left the table because its line is gone and M35 was drawn in its place. Of the 6 rows caught by `tb_top`, run once outside CI, M01, M12 and M30 are killed, M09 and M27 survive, and M17 had not finished | 30 rows, at most two waived | `make mutants-ci`, `make mutant-proofs` |
 | Top-level tests outside CI | the 42 tests of `+test=all` and `+test=long` outside the CI set, each in its own process: 39 pass, and `hold_cut`, `overrun_sizes` and `long_use_case_1` fail as listed below | | `make test-full`, `make test-long` |
 
 The synthesis figures are per unit, before placement, with the revision of
@@ -143,7 +143,7 @@ without failing.
 Features not yet complete:
 
 - Place and route (`make pnr`), gate-level simulation from X and coverage are not built.
-- The six mutant rows caught by `tb_top` (M01, M09, M12, M17, M27, M30) are not in CI, because each needs a whole-design build and a run of the whole default selection. In their first run M01 was killed and M09 (the release's descrambler enable with OR in place of AND) survived with no new test or proof yet, and the other four had not finished.
+- The six mutant rows caught by `tb_top` (M01, M09, M12, M17, M27, M30) are not in CI, because each needs a whole-design build and a run of the whole default selection. In their first run M01, M12 and M30 were killed and M17 had not finished. M09 (the release's descrambler enable with OR in place of AND) survives with no new test or proof yet, and M27 (a macro depth in the single-port RAM wrapper) survives because simulation does not use the macro mapping, so it needs a synthesis-level check or a waiver. Both are listed in `dv/known_failures.txt`.
 
 Failing tests:
 
