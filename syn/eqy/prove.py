@@ -48,7 +48,8 @@ def prove(row, miter, work):
     if os.path.exists(work):
         shutil.rmtree(work)
     os.makedirs(work)
-    shutil.copy2(os.path.join(ROOT, "rtl", "wp_defs.vh"), work)
+    for shared in ("wp_defs.vh", "wp_quiet.v"):
+        shutil.copy2(os.path.join(ROOT, "rtl", shared), work)
     shutil.copy2(os.path.join(ROOT, row["file"]), work)
     with open(os.path.join(work, f"{row['module']}_mutant.v"), "w", encoding="utf-8") as handle:
         handle.write(mutant_source(row))

@@ -9,6 +9,7 @@ module timing_loop_acq_len (
     input wire [ `WP_BEAT_W-1:0] eq_data,
     input wire [ `WP_BEAT_W-1:0] eq_ideal,
     input wire [  `WP_LANES-1:0] eq_erase,
+    input wire [  `WP_LANES-1:0] eq_dec,
     input wire                   eq_gate,
     input wire                   ip_zps_valid,
     input wire [           15:0] ip_zps_bit,
@@ -30,6 +31,7 @@ module timing_loop_acq_len (
       .eq_data     (eq_data),
       .eq_ideal    (eq_ideal),
       .eq_erase    (eq_erase),
+      .eq_dec      (eq_dec),
       .eq_gate     (eq_gate),
       .ip_zps_valid(ip_zps_valid),
       .ip_zps_bit  (ip_zps_bit),
@@ -47,6 +49,7 @@ module timing_loop_acq_len (
       .eq_data     (eq_data),
       .eq_ideal    (eq_ideal),
       .eq_erase    (eq_erase),
+      .eq_dec      (eq_dec),
       .eq_gate     (eq_gate),
       .ip_zps_valid(ip_zps_valid),
       .ip_zps_bit  (ip_zps_bit),
@@ -132,6 +135,7 @@ module timing_loop_acq_len (
       assert (gold.start_pos_reg == mutant.start_pos_reg);
       assert (gold.lock_reg == mutant.lock_reg);
       assert (gold.held_reg == mutant.held_reg);
+      assert (gold.u_quiet.hist_reg == mutant.u_quiet.hist_reg);
       assert (gold.active_reg == mutant.active_reg);
       assert (since_rise_reg < 3'd4 || gold.int_step_reg == mutant.int_step_reg);
       assert (since_rise_reg < 3'd4 || gold.prop_step_reg == mutant.prop_step_reg);
