@@ -32,7 +32,7 @@ Ports
      - in
      - 272
      - Active front-end settings. The equalizer reads EQ_TAPS, EQ_MU,
-       EQ_FREEZE and TARGET.
+       EQ_FREEZE, TARGET and ACQ_LEN.
    * - ``ag_valid``
      - in
      - 1
@@ -146,6 +146,66 @@ the outcome for all 16 combinations of the four fed-back decisions and picks
 one with the decisions just taken, so four decisions are made per cycle. You
 only need the rule above to model it.
 
+Preamble training
+~~~~~~~~~~~~~~~~~
+
+Over most of the preamble the decisions are not searched. They follow the
+written pattern ``1100``, and only its phase is taken from the equalized
+samples. The reason is the PR(12321) target, which passes the preamble tone at
+a ninth of its peak and gives the tone and the pattern ``0101`` ideal samples
+of the same size. The tree search then often settles on the wrong pattern, and
+its ideal samples would mislead the adaptation and the timing loop just when
+they acquire.
+
+Input beats are numbered ``n`` as in `Sample numbering`_, and the gated input
+beats of a sector ``m = 0, 1, 2, ...`` as in `Tone flag`_. Output beat ``n`` is
+trained when all of these hold for input beat ``n``:
+
+* it is gated beat ``m`` of its sector with ``m >= 4`` and ``4*m < ACQ_LEN``,
+* the target taps in force for the beat give ``Hr`` and ``Hi`` (below) that
+  are not both zero.
+
+The phase comes from the equalized samples of input beats ``n - 3`` to ``n``
+(samples ``4n-12`` to ``4n+3``), whether or not those beats were gated. A
+sample before sample 0 counts as ``y = 0``.
+
+.. code-block:: text
+
+   I  = sum over j = n-3..n of (y[4j]   - y[4j+2])
+   Q  = sum over j = n-3..n of (y[4j+1] - y[4j+3])
+   Hr = g0 - g2 + g4
+   Hi = g3 - g1
+   A  = Hi*I + Hr*Q
+   B  = Hr*I - Hi*Q
+   r  = 0 if A >= 0 and B >= 0
+        1 if A <  0 and B >= 0
+        2 if A <= 0 and B <  0
+        3 if A >  0 and B <  0
+
+All four decisions of a trained output beat (samples ``k = 4n-2`` to
+``4n+1``) are
+
+.. code-block:: text
+
+   d[k] = 1 if (k + r) mod 4 < 2, else 0
+
+This is the rotation of ``1100`` whose unclamped ideal response correlates
+best with the 16 samples, taking the smallest ``r`` when two correlations are
+equal. ``2*A`` and ``2*B`` are the first correlation minus the second and the
+first plus the second. ``Hr`` and ``Hi`` are the reference of the zero-phase
+start in the timing chapter.
+
+Trained decisions are used like searched ones. They give the ideal samples,
+enter the quiet test and are fed back, so the search that follows the last
+trained beat starts from four trained decisions. The other outputs of the beat
+do not change. The rotation can change from beat to beat, for example when the
+zero-phase start skips a preamble bit.
+
+Training needs the read gate placed as in `Read gate placement`_ and ACQ_LEN
+no larger than the preamble length minus 12. The last trained sample then lies
+in the preamble, well before the sync mark. With ACQ_LEN at most 16 no beat is
+trained.
+
 Ideal samples
 ~~~~~~~~~~~~~
 
@@ -204,8 +264,8 @@ first cycle after reset counts as a rising edge.
 At that edge the accumulators are loaded with the EQ_TAPS field,
 ``A[i] = tap_i * 2^16`` (so ``W[i] = 4 * tap_i``, and a register tap of 32 is
 a gain of 1). Every input beat presented in that cycle or later uses the new
-taps. EQ_MU, EQ_FREEZE and the target taps are taken from ``fe_cfg`` in the
-same cycle. Each pipeline stage keeps its own copy and switches when the beat
+taps. EQ_MU, EQ_FREEZE, ACQ_LEN and the target taps are taken from ``fe_cfg``
+in the same cycle. Each pipeline stage keeps its own copy and switches when the beat
 presented in the edge cycle reaches it, so every output beat is computed
 entirely with the settings in force when its input beat was presented. Output
 beat ``n`` thus uses the new target for all four of its samples, although two
@@ -531,6 +591,9 @@ Settings used
    * - EQ_FREEZE
      - Z_GAIN
      - 1 holds the taps at their loaded values.
+   * - ACQ_LEN
+     - Z_GAIN
+     - End of the preamble training, ``4*m < ACQ_LEN``.
    * - TARGET
      - Z_TARGET
      - Taps ``g0`` to ``g4``, 6-bit signed, ``g0`` at the lowest bits.
@@ -581,7 +644,9 @@ their bound checkers are active in every bench that includes them.
      - ``eq_valid`` and ``eq_gate`` follow the input by exactly 9 cycles,
        outputs are known on every beat, the tone flag is clear on the first
        three gated beats of a sector, and the gate holds each level for at
-       least 12 cycles.
+       least 12 cycles. A trained beat is a gated beat ``m`` with ``m >= 4``
+       and ``4*m < ACQ_LEN``, and its four decisions are a rotation of
+       ``1100``.
    * - ``wp_frame_chk``
      - Exactly one done pulse per gate rising edge, each within 9 cycles of
        the gate falling. No beat is delivered before qualification. Beat indices run from 0 without gaps and stay within

@@ -418,7 +418,10 @@ sample ``y_-1``, ``z_-1`` of the previous beat:
    E = sum over j = 0..3 of (y_j * z_(j-1) - y_(j-1) * z_j)
 
 The gains are KP_ACQ and KI_ACQ for ``4b < ACQ_LEN`` and KP_TRK and KI_TRK
-after. A beat on which the detector runs updates the filter:
+after. Over the same beats, from gated beat 4 on, the equalizer takes its
+decisions from the written preamble pattern (see Preamble training in the
+equalizer chapter), so ``z`` is the ideal preamble response during
+acquisition. A beat on which the detector runs updates the filter:
 
 .. code-block:: text
 
@@ -516,8 +519,8 @@ Settings
      - interp
      - Reference phase of the preamble tone for the ZPS.
    * - ACQ_LEN
-     - AGC, loop
-     - Bits of acquisition after the gate edge.
+     - AGC, eq, loop
+     - Bits of acquisition and preamble training after the gate edge.
    * - AGC_TGT, AGC_SHIFT
      - AGC
      - Acquisition amplitude (RMS of ``ag``) and the update shift.
@@ -549,8 +552,9 @@ Start a zone from these values and trim them on the drive.
        drift together.
    * - ACQ_LEN
      - preamble length minus 16
-     - Ends AGC acquisition before the sync mark, because the mean-square
-       rule only holds on the preamble tone.
+     - Ends AGC acquisition and the equalizer's preamble training before the
+       sync mark, because the mean-square rule and the trained pattern only
+       hold on the preamble.
    * - AGC_TGT
      - RMS of the preamble at the equalizer input
      - The equalizer taps then only shape the response.
@@ -611,14 +615,22 @@ codeword also counts as a miss.
      - error after the run at most 1.25 times the start plus 0.25, tracking
        within 0.2 bit
      - 2.58 and 2.94 rms, 0.105 bit (3.66 rms without the quiet-beat rule)
+   * - Preamble decisions, tanh channel with PR(12321), 2.2 Gb/s, 20 dB,
+       40 trials
+     - bit-exact with the model, and at least 90% of the judged trained
+       decisions equal to the written preamble in at least 95% of trials
+     - not yet run on this revision
 
 The phase errors of the lock trials are taken against the mean phase of the
 tracked data, so a trial also fails when the loop settles away from the phase
-the ZPS chose. With the PR(12321) target the preamble tone and the Nyquist
-pattern give ideal samples of the same size, and the tentative decisions can
-stay on the wrong pattern, so the framer often misses the preamble on the tanh
-channel although the timing is right. Use the EEPR4 target where the sync
-figure matters.
+the ZPS chose.
+
+The preamble trials run the tanh channel with the PR(12321) target at
+2.2 Gb/s, 20 dB, random phase and offsets of +0.3% and -0.3%, and compare every
+output with the cycle model. Each trained decision is compared with the
+written bit its sample stands for, found from the instant of the main NCO and
+the cursor delay of the equalizer design. A decision whose instant lies within
+0.2 bit of a bit boundary could stand for either bit and is not judged.
 
 Coefficient table
 -----------------
