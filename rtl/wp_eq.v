@@ -44,6 +44,10 @@ module wp_eq (
   localparam integer IDEAL_DELAY = 7;
   localparam integer SIDE_DEPTH = 8;
   localparam integer QUIET_W = 16;
+  localparam integer LEN_W = 8;
+  localparam integer TRAIN_COUNT_W = 7;
+  localparam [TRAIN_COUNT_W-1:0] TRAIN_FIRST = 4;
+  localparam integer REF_W = 8;
 
   localparam signed [SUM_W-1:0] ROUND = 64;
   localparam signed [SUM_W-1:0] OUT_MAX = 127;
@@ -57,6 +61,7 @@ module wp_eq (
   reg                     epoch_reg;
   reg  [             3:0] mu_reg;
   reg                     freeze_reg;
+  reg  [       LEN_W-1:0] acq_len_reg;
   reg  [`WP_TARGET_W-1:0] target_reg;
   reg  [`WP_TARGET_W-1:0] target_delay_reg[0:IDEAL_DELAY-1];
   wire                    rise;
@@ -71,14 +76,16 @@ module wp_eq (
       epoch_reg     <= 1'b0;
       mu_reg        <= {MU_W{1'b0}};
       freeze_reg    <= 1'b1;
+      acq_len_reg   <= {LEN_W{1'b0}};
       target_reg    <= {`WP_TARGET_W{1'b0}};
     end else begin
       gate_prev_reg <= ag_gate;
       epoch_reg     <= beat_epoch;
       if (rise) begin
-        mu_reg     <= fe_cfg[`WP_F_EQ_MU_LSB+:MU_W];
-        freeze_reg <= fe_cfg[`WP_F_EQ_FREEZE_BIT];
-        target_reg <= fe_cfg[`WP_F_TARGET_LSB+:`WP_TARGET_W];
+        mu_reg      <= fe_cfg[`WP_F_EQ_MU_LSB+:MU_W];
+        freeze_reg  <= fe_cfg[`WP_F_EQ_FREEZE_BIT];
+        acq_len_reg <= fe_cfg[`WP_F_ACQ_LEN_LSB+:LEN_W];
+        target_reg  <= fe_cfg[`WP_F_TARGET_LSB+:`WP_TARGET_W];
       end
     end
   end
@@ -141,6 +148,41 @@ module wp_eq (
     if (ag_valid) begin
       s1_win_reg   <= {ag_data, tail_reg};
       s1_erase_reg <= {ag_erase[1:0], erase_tail_reg};
+    end
+  end
+
+  // Preamble training window: gated beats 4 on, while 4*m < ACQ_LEN
+  reg  [TRAIN_COUNT_W-1:0] train_count_reg;
+  reg                      s2_train_reg;
+  reg                      s3_train_reg;
+  reg                      s4_train_reg;
+  wire                     gated_beat;
+  wire [TRAIN_COUNT_W-1:0] train_count;
+  wire [      2*REF_W-1:0] sector_ref;
+  wire                     train_beat;
+
+  assign gated_beat = s1_valid_reg && s1_gate_reg;
+  assign train_count = s1_rise_reg ? {TRAIN_COUNT_W{1'b0}} : train_count_reg;
+  assign sector_ref = preamble_reference(target_reg);
+  assign train_beat = gated_beat && (train_count >= TRAIN_FIRST) &&
+      ({train_count, 2'b00} < {{(TRAIN_COUNT_W + 2 - LEN_W) {1'b0}}, acq_len_reg}) &&
+      (sector_ref != {(2 * REF_W) {1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      train_count_reg <= {TRAIN_COUNT_W{1'b0}};
+      s2_train_reg    <= 1'b0;
+      s3_train_reg    <= 1'b0;
+      s4_train_reg    <= 1'b0;
+    end else begin
+      if (gated_beat) begin
+        train_count_reg <= train_count[TRAIN_COUNT_W-1] ? train_count : train_count + 1'b1;
+      end else if (s1_rise_reg) begin
+        train_count_reg <= {TRAIN_COUNT_W{1'b0}};
+      end
+      s2_train_reg <= train_beat;
+      s3_train_reg <= s2_train_reg;
+      s4_train_reg <= s3_train_reg;
     end
   end
 
@@ -237,14 +279,19 @@ module wp_eq (
   wire [                31:0] coef_s2;
   wire [PATTERNS*HYPS*KW-1:0] km;
   wire [PATTERNS*HYPS*KW-1:0] kp;
-  wire [             4*KW-1:0] cm01;
-  wire [             4*KW-1:0] cp01;
-  wire [             4*KW-1:0] cm23;
-  wire [             4*KW-1:0] cp23;
+  wire [            4*KW-1:0] cm01;
+  wire [            4*KW-1:0] cp01;
+  wire [            4*KW-1:0] cm23;
+  wire [            4*KW-1:0] cp23;
   wire                        dec_valid;
   wire [      `WP_BEAT_W-1:0] dec_data;
   wire [      `WP_BEAT_W-1:0] dec_ideal;
   wire [       `WP_LANES-1:0] dec_bits;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The training flag of each output beat is read by the bound checker only.
+  wire                        dec_trained;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [         2*REF_W-1:0] beat_ref = preamble_reference(target_delay_reg[2]);
 
   wp_eq_const #(
       .PATTERNS(PATTERNS),
@@ -269,24 +316,28 @@ module wp_eq (
       .HYPS    (HYPS),
       .KW      (KW)
   ) u_fdts (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(s4_valid_reg),
-      .s_data (s4_data_reg),
-      .coef_s0(coef_s0),
-      .coef_s1(coef_s1),
-      .coef_s2(coef_s2),
-      .km     (km),
-      .kp     (kp),
-      .cm01   (cm01),
-      .cp01   (cp01),
-      .cm23   (cm23),
-      .cp23   (cp23),
-      .target (target_delay_reg[IDEAL_DELAY-1]),
-      .m_valid(dec_valid),
-      .m_data (dec_data),
-      .m_ideal(dec_ideal),
-      .m_dec  (dec_bits)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s_valid   (s4_valid_reg),
+      .s_data    (s4_data_reg),
+      .s_train   (s4_train_reg),
+      .s_ref_real(beat_ref[REF_W-1:0]),
+      .s_ref_imag(beat_ref[2*REF_W-1:REF_W]),
+      .coef_s0   (coef_s0),
+      .coef_s1   (coef_s1),
+      .coef_s2   (coef_s2),
+      .km        (km),
+      .kp        (kp),
+      .cm01      (cm01),
+      .cp01      (cp01),
+      .cm23      (cm23),
+      .cp23      (cp23),
+      .target    (target_delay_reg[IDEAL_DELAY-1]),
+      .m_valid   (dec_valid),
+      .m_data    (dec_data),
+      .m_ideal   (dec_ideal),
+      .m_dec     (dec_bits),
+      .m_train   (dec_trained)
   );
 
   // Side information delayed from stage 1 to the output
@@ -621,5 +672,24 @@ module wp_eq (
       end
     end
   endgenerate
+
+  // Preamble tone reference of a target, {g3 - g1, g0 - g2 + g4}
+  function automatic [2*REF_W-1:0] preamble_reference;
+    input [`WP_TARGET_W-1:0] taps;
+    reg signed [REF_W-1:0] g[0:4];
+    reg signed [REF_W-1:0] real_part;
+    reg signed [REF_W-1:0] imag_part;
+    integer i;
+    begin
+      for (i = 0; i < 5; i = i + 1) begin
+        g[i] = {
+          {(REF_W - `WP_TAP_W) {taps[i*`WP_TAP_W+`WP_TAP_W-1]}}, taps[i*`WP_TAP_W+:`WP_TAP_W]
+        };
+      end
+      real_part = g[0] - g[2] + g[4];
+      imag_part = g[3] - g[1];
+      preamble_reference = {imag_part, real_part};
+    end
+  endfunction
 
 endmodule

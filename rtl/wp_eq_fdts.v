@@ -10,20 +10,24 @@ module wp_eq_fdts #(
     input  wire                        rst_n,
     input  wire                        s_valid,
     input  wire [      `WP_BEAT_W-1:0] s_data,
+    input  wire                        s_train,
+    input  wire [                 7:0] s_ref_real,
+    input  wire [                 7:0] s_ref_imag,
     input  wire [                 7:0] coef_s0,
     input  wire [                15:0] coef_s1,
     input  wire [                31:0] coef_s2,
     input  wire [PATTERNS*HYPS*KW-1:0] km,
     input  wire [PATTERNS*HYPS*KW-1:0] kp,
-    input  wire [         4*KW-1:0] cm01,
-    input  wire [         4*KW-1:0] cp01,
-    input  wire [         4*KW-1:0] cm23,
-    input  wire [         4*KW-1:0] cp23,
+    input  wire [            4*KW-1:0] cm01,
+    input  wire [            4*KW-1:0] cp01,
+    input  wire [            4*KW-1:0] cm23,
+    input  wire [            4*KW-1:0] cp23,
     input  wire [    `WP_TARGET_W-1:0] target,
     output wire                        m_valid,
     output wire [      `WP_BEAT_W-1:0] m_data,
     output wire [      `WP_BEAT_W-1:0] m_ideal,
-    output wire [       `WP_LANES-1:0] m_dec
+    output wire [       `WP_LANES-1:0] m_dec,
+    output wire                        m_train
 );
 
   localparam integer LANES = `WP_LANES;
@@ -200,7 +204,7 @@ module wp_eq_fdts #(
 
   wire signed [        TW-1:0] tm           [0:PATTERNS*LANES*HYPS-1];
   wire signed [        TW-1:0] tp           [0:PATTERNS*LANES*HYPS-1];
-  wire        [           3:0] pick         [     0:NEAR*LANES-1];
+  wire        [           3:0] pick         [         0:NEAR*LANES-1];
 
   genvar gp, gq;
   generate
@@ -289,10 +293,135 @@ module wp_eq_fdts #(
     end
   end
 
+  // Preamble phase: quadrature sums of the last four beats
+  localparam integer QW = SMP_W + 1;
+  localparam integer QSUM_W = QW + 2;
+  localparam integer REF_W = 8;
+  localparam integer QPROD_W = QSUM_W + REF_W;
+  localparam integer QCORR_W = QPROD_W + 1;
+
+  reg                       t1_train_reg;
+  reg                       t2_train_reg;
+  reg                       t3_train_reg;
+  reg                       f4_train_reg;
+  reg signed  [     QW-1:0] t1_i_reg;
+  reg signed  [     QW-1:0] t1_q_reg;
+  reg signed  [  REF_W-1:0] t1_ref_real_reg;
+  reg signed  [  REF_W-1:0] t1_ref_imag_reg;
+  reg signed  [     QW-1:0] quad_i_hist_reg [0:2];
+  reg signed  [     QW-1:0] quad_q_hist_reg [0:2];
+  reg signed  [ QSUM_W-1:0] t2_i_reg;
+  reg signed  [ QSUM_W-1:0] t2_q_reg;
+  reg signed  [  REF_W-1:0] t2_ref_real_reg;
+  reg signed  [  REF_W-1:0] t2_ref_imag_reg;
+  reg signed  [QPROD_W-1:0] t3_imag_i_reg;
+  reg signed  [QPROD_W-1:0] t3_real_q_reg;
+  reg signed  [QPROD_W-1:0] t3_real_i_reg;
+  reg signed  [QPROD_W-1:0] t3_imag_q_reg;
+  reg         [  LANES-1:0] f4_pattern_reg;
+
+  wire signed [     QW-1:0] beat_i;
+  wire signed [     QW-1:0] beat_q;
+
+  assign beat_i = {y6[2][SMP_W-1], y6[2]} - {y6[4][SMP_W-1], y6[4]};
+  assign beat_q = {y6[3][SMP_W-1], y6[3]} - {y6[5][SMP_W-1], y6[5]};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t1_train_reg <= 1'b0;
+      t2_train_reg <= 1'b0;
+      t3_train_reg <= 1'b0;
+      f4_train_reg <= 1'b0;
+    end else begin
+      t1_train_reg <= s_valid && s_train;
+      t2_train_reg <= t1_train_reg;
+      t3_train_reg <= t2_train_reg;
+      f4_train_reg <= t3_train_reg;
+    end
+  end
+
+  // Register the beat differences and the target reference
+  always @(posedge clk) begin
+    if (s_valid) begin
+      t1_i_reg        <= beat_i;
+      t1_q_reg        <= beat_q;
+      t1_ref_real_reg <= s_ref_real;
+      t1_ref_imag_reg <= s_ref_imag;
+    end
+  end
+
+  // Sum over this beat and the three before it
+  wire signed [QSUM_W-1:0] quad_i_sum = {{2{t1_i_reg[QW-1]}}, t1_i_reg} +
+      {{2{quad_i_hist_reg[0][QW-1]}}, quad_i_hist_reg[0]} +
+      {{2{quad_i_hist_reg[1][QW-1]}}, quad_i_hist_reg[1]} +
+      {{2{quad_i_hist_reg[2][QW-1]}}, quad_i_hist_reg[2]};
+  wire signed [QSUM_W-1:0] quad_q_sum = {{2{t1_q_reg[QW-1]}}, t1_q_reg} +
+      {{2{quad_q_hist_reg[0][QW-1]}}, quad_q_hist_reg[0]} +
+      {{2{quad_q_hist_reg[1][QW-1]}}, quad_q_hist_reg[1]} +
+      {{2{quad_q_hist_reg[2][QW-1]}}, quad_q_hist_reg[2]};
+
+  always @(posedge clk) begin : p_quad_hist
+    integer j;
+
+    if (!rst_n) begin
+      for (j = 0; j < 3; j = j + 1) begin
+        quad_i_hist_reg[j] <= {QW{1'b0}};
+        quad_q_hist_reg[j] <= {QW{1'b0}};
+      end
+    end else if (f1_valid_reg) begin
+      quad_i_hist_reg[0] <= t1_i_reg;
+      quad_q_hist_reg[0] <= t1_q_reg;
+      for (j = 1; j < 3; j = j + 1) begin
+        quad_i_hist_reg[j] <= quad_i_hist_reg[j-1];
+        quad_q_hist_reg[j] <= quad_q_hist_reg[j-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (f1_valid_reg) begin
+      t2_i_reg        <= quad_i_sum;
+      t2_q_reg        <= quad_q_sum;
+      t2_ref_real_reg <= t1_ref_real_reg;
+      t2_ref_imag_reg <= t1_ref_imag_reg;
+    end
+  end
+
+  // Products with the reference
+  always @(posedge clk) begin
+    if (f2_valid_reg) begin
+      t3_imag_i_reg <= t2_ref_imag_reg * t2_i_reg;
+      t3_real_q_reg <= t2_ref_real_reg * t2_q_reg;
+      t3_real_i_reg <= t2_ref_real_reg * t2_i_reg;
+      t3_imag_q_reg <= t2_ref_imag_reg * t2_q_reg;
+    end
+  end
+
+  // Pick the rotation of 1100 that fits best
+  wire signed [QCORR_W-1:0] corr_a = {t3_imag_i_reg[QPROD_W-1], t3_imag_i_reg} +
+      {t3_real_q_reg[QPROD_W-1], t3_real_q_reg};
+  wire signed [QCORR_W-1:0] corr_b = {t3_real_i_reg[QPROD_W-1], t3_real_i_reg} -
+      {t3_imag_q_reg[QPROD_W-1], t3_imag_q_reg};
+  wire a_neg = corr_a[QCORR_W-1];
+  wire a_zero = corr_a == {QCORR_W{1'b0}};
+  wire b_neg = corr_b[QCORR_W-1];
+  reg [LANES-1:0] rotation_bits;
+
+  // Lane j holds sample 4n-2+j, so rotation r gives bit ((j + 2 + r) mod 4) < 2
+  always @(*) begin
+    if (!b_neg) rotation_bits = a_neg ? 4'b0110 : 4'b1100;
+    else rotation_bits = (a_neg || a_zero) ? 4'b0011 : 4'b1001;
+  end
+
+  always @(posedge clk) begin
+    if (f3_valid_reg) f4_pattern_reg <= rotation_bits;
+  end
+
   // Stage 5: resolve the feedback chain and form ideal samples
   reg                    primed_reg;
   reg  [  `WP_LANES-1:0] hist_reg;
   reg                    f5_valid_reg;
+  reg                    f5_train_reg;
   reg  [ `WP_BEAT_W-1:0] f5_data_reg;
   reg  [ `WP_BEAT_W-1:0] f5_ideal_reg;
   reg  [  `WP_LANES-1:0] f5_dec_reg;
@@ -316,9 +445,9 @@ module wp_eq_fdts #(
 
       // Samples before the first input beat after reset decide 0
       if (gl < 2) begin : g_first
-        assign bits[gl+4] = lane_cand[pattern] & primed_reg;
+        assign bits[gl+4] = f4_train_reg ? f4_pattern_reg[gl] : lane_cand[pattern] & primed_reg;
       end else begin : g_rest
-        assign bits[gl+4] = lane_cand[pattern];
+        assign bits[gl+4] = f4_train_reg ? f4_pattern_reg[gl] : lane_cand[pattern];
       end
       assign ideal[gl*SMP_W+:SMP_W] = (ideal_sum > IDEAL_MAX) ? IDEAL_MAX[SMP_W-1:0] :
           (ideal_sum < IDEAL_MIN) ? IDEAL_MIN[SMP_W-1:0] : ideal_sum[SMP_W-1:0];
@@ -328,10 +457,12 @@ module wp_eq_fdts #(
   always @(posedge clk) begin
     if (!rst_n) begin
       f5_valid_reg <= 1'b0;
+      f5_train_reg <= 1'b0;
       primed_reg   <= 1'b0;
       hist_reg     <= {`WP_LANES{1'b0}};
     end else begin
       f5_valid_reg <= f4_valid_reg;
+      f5_train_reg <= f4_train_reg;
       if (f4_valid_reg) primed_reg <= 1'b1;
       if (f4_valid_reg) hist_reg <= bits[2*`WP_LANES-1:`WP_LANES];
     end
@@ -349,6 +480,7 @@ module wp_eq_fdts #(
   assign m_data  = f5_data_reg;
   assign m_ideal = f5_ideal_reg;
   assign m_dec   = f5_dec_reg;
+  assign m_train = f5_train_reg;
 
   // Pair-test index of a lane and pattern
   function automatic integer near_index;
