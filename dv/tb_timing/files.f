@@ -20,6 +20,7 @@ rtl/wp_timing_loop.v
 dv/assert/wp_cond_chk.sv
 dv/assert/wp_interp_chk.sv
 dv/assert/wp_agc_chk.sv
+dv/assert/wp_eq_chk.sv
 dv/assert/wp_timing_loop_chk.sv
 dv/tb_timing/tb_timing.sv
 dv/tb_timing/tb_timing.c

@@ -85,6 +85,19 @@ int tb_eq_taps_high(int kind, double density, int amplitude, int g0, int g1, int
   return (taps[8] & 0xff) | ((taps[9] & 0xff) << 8);
 }
 
+/* Cursor delay in bits of the equalizer design for a channel and a target */
+int tb_eq_delay(int kind, double density, int amplitude, int g0, int g1, int g2, int g3, int g4)
+{
+  int target[5] = {g0, g1, g2, g3, g4};
+  int taps[10];
+  double gains[10];
+  int delay;
+
+  if (wp_eq_design_real(kind, density, (double)amplitude, target, taps, gains, &delay) < 0)
+    return -1;
+  return delay;
+}
+
 /* RMS of the preamble at the bit centres for a channel */
 double tb_preamble_rms(int kind, double density, int amplitude)
 {

@@ -41,6 +41,16 @@ module tb_timing;
     input int  g3,
     input int  g4
   );
+  import "DPI-C" function int tb_eq_delay(
+    input int  kind,
+    input real density,
+    input int  amplitude,
+    input int  g0,
+    input int  g1,
+    input int  g2,
+    input int  g3,
+    input int  g4
+  );
   import "DPI-C" function real tb_preamble_rms(
     input int  kind,
     input real density,
@@ -78,6 +88,11 @@ module tb_timing;
   localparam int CODE_POSITION = PRE_BITS - GATE_BITS + 3 * MARK_BITS + 2;
   localparam real NOISELESS = 200.0;
   localparam real ZONE_SNR_DB = 20.0;
+  localparam int TRAIN_FIRST = 4;
+  localparam real EDGE_BITS = 0.2;
+  localparam real PRE_AGREE_MIN = 0.9;
+  localparam real PRE_TRIAL_SHARE = 0.95;
+  localparam int PRE_TRIALS = 40;
 
   // Clock and reset
   reg clk = 1'b0;
@@ -272,6 +287,7 @@ module tb_timing;
   bit [63:0] eq_low;
   bit [15:0] eq_high;
   int agc_target;
+  int eq_delay;
   int channel_kind;
   real channel_density;
 
@@ -308,6 +324,16 @@ module tb_timing;
         target_taps[4]
     ));
     agc_target = int'(tb_preamble_rms(kind, channel_density, AMPLITUDE) + 0.5);
+    eq_delay = tb_eq_delay(
+        kind,
+        channel_density,
+        AMPLITUDE,
+        target_taps[0],
+        target_taps[1],
+        target_taps[2],
+        target_taps[3],
+        target_taps[4]
+    );
     $display("tb_timing: %0s channel at density %0.1f, equalizer taps %016h %04h, AGC target %0d",
              kind == 0 ? "tanh" : "Lorentzian", channel_density, eq_low, eq_high, agc_target);
   endtask
@@ -366,6 +392,8 @@ module tb_timing;
     int err_count[ERR_WINDOWS];
     real after_sum;
     int after_count;
+    int pre_agree;
+    int pre_judged;
   } trial_t;
 
   // Compare one output with the model
@@ -385,7 +413,9 @@ module tb_timing;
       end
       // Print the first mismatches when asked
       if (show_mismatches > result.mismatches)
-        $display("tb_timing: mismatch cycle %0d %s expected %08h seen %08h", cycle, name, model, dut);
+        $display(
+            "tb_timing: mismatch cycle %0d %s expected %08h seen %08h", cycle, name, model, dut
+        );
       result.mismatches++;
     end
   endtask
@@ -420,6 +450,8 @@ module tb_timing;
     int head_judged = 0;
     int eq_position = 0;
     bit eq_gate_seen = 0;
+    real instant_time[int];
+    int decision_at[int];
 
     result = '{default: 0, first_mismatch: ""};
     set_cfg(step);
@@ -496,7 +528,8 @@ module tb_timing;
         compare(result, "ag_gate", int'(ag_gate), tb_fe_out(13), cycle, word, rgate);
         compare(result, "eq_gate", int'(eq_gate), tb_fe_out(20), cycle, word, rgate);
         compare(result, "eq_tone", int'(eq_tone), tb_fe_out(38), cycle, word, rgate);
-        if (ag_valid) compare(result, "ag_erase", int'(ag_erase), tb_fe_out(12), cycle, word, rgate);
+        if (ag_valid)
+          compare(result, "ag_erase", int'(ag_erase), tb_fe_out(12), cycle, word, rgate);
         if (eq_valid) begin
           compare(result, "eq_data", int'(eq_data), tb_fe_out(16), cycle, word, rgate);
           compare(result, "eq_ideal", int'(eq_ideal), tb_fe_out(17), cycle, word, rgate);
@@ -506,8 +539,8 @@ module tb_timing;
         compare(result, "fe_beat_valid", int'(fe_beat_valid), tb_fe_out(24), cycle, word, rgate);
         if (fe_beat_valid) begin
           for (int j = 0; j < 4; j++)
-            compare(result, $sformatf("fe_beat_data[%0d]", j), int'($signed(fe_beat_data[8*j+:8])),
-                    tb_fe_out(25 + j), cycle, word, rgate);
+          compare(result, $sformatf("fe_beat_data[%0d]", j), int'($signed(fe_beat_data[8*j+:8])),
+                  tb_fe_out(25 + j), cycle, word, rgate);
           compare(result, "fe_beat_erase", int'(fe_beat_erase), tb_fe_out(29), cycle, word, rgate);
           compare(result, "fe_beat_index", int'(fe_beat_index), tb_fe_out(30), cycle, word, rgate);
           compare(result, "fe_beat_last", int'(fe_beat_last), tb_fe_out(31), cycle, word, rgate);
@@ -515,8 +548,10 @@ module tb_timing;
         end
         compare(result, "fe_done_valid", int'(fe_done_valid), tb_fe_out(32), cycle, word, rgate);
         if (fe_done_valid) begin
-          compare(result, "fe_done_status", int'(fe_done_status), tb_fe_out(33), cycle, word, rgate);
-          compare(result, "fe_done_backup", int'(fe_done_backup), tb_fe_out(34), cycle, word, rgate);
+          compare(result, "fe_done_status", int'(fe_done_status), tb_fe_out(33), cycle, word,
+                  rgate);
+          compare(result, "fe_done_backup", int'(fe_done_backup), tb_fe_out(34), cycle, word,
+                  rgate);
           compare(result, "fe_done_ta", int'(fe_done_ta), tb_fe_out(35), cycle, word, rgate);
           compare(result, "fe_sync_err", int'(fe_sync_err), tb_fe_out(36), cycle, word, rgate);
         end
@@ -542,9 +577,17 @@ module tb_timing;
               default: t_samples = real'(u_interp.u_main.t3) / NCO_ONE;
             endcase
             bit_time = (4.0 * (cycle - NCO_OFFSET) + t_samples + phase) / period;
+            if (!instant_time.exists(bit_index)) instant_time[bit_index] = bit_time;
             if (trace_seed == seed && bit_index % 4 == 0)
-              $display("tb_timing: trace bit %0d phase %0.3f adj %0d lock %0d", bit_index,
-                       bit_time - LEAD_BITS - GATE_BITS - bit_index, $signed(tl_adj), tl_lock);
+              $display(
+                  "tb_timing: trace bit %0d phase %0.3f adj %0d lock %0d",
+                  bit_index,
+                  bit_time - LEAD_BITS - GATE_BITS - bit_index,
+                  $signed(
+                      tl_adj
+                  ),
+                  tl_lock
+              );
             if (bit_index >= PRE_BITS - GATE_BITS && bit_index < PRE_BITS - GATE_BITS + MARK_BITS)
               sync_phase.push_back(bit_time);
             if (bit_index >= TRACK_FIRST && bit_index < code_first - LEAD_BITS + data_bits - 40) begin
@@ -601,6 +644,8 @@ module tb_timing;
           end
           result.after_count += 4;
         end
+        if (eq_position < acq_len)
+          for (int j = 0; j < 4; j++) decision_at[eq_position+j] = int'(eq_dec[j]);
         eq_position += 4;
       end
       if (fe_done_valid && !result.done) begin
@@ -610,6 +655,25 @@ module tb_timing;
         result.sync_err = int'(fe_sync_err);
       end
       @(posedge clk);
+    end
+
+    // Judge the trained decisions against the written bit each sample stands for
+    for (int position = 4 * TRAIN_FIRST; position < acq_len + 3; position++) begin
+      int sector_bit = position - 2;
+      if (4 * (position / 4) < acq_len && decision_at.exists(
+              position
+          ) && instant_time.exists(
+              sector_bit
+          )) begin
+        real t = instant_time[sector_bit];
+        real fraction = t - $floor(t);
+        int  written = int'($floor(t)) - eq_delay;
+        if (fraction >= EDGE_BITS && fraction <= 1.0 - EDGE_BITS && written >= 0
+            && written < bits.size()) begin
+          result.pre_judged++;
+          if (decision_at[position] == bits[written]) result.pre_agree++;
+        end
+      end
     end
 
     // Sum up the trial
@@ -692,11 +756,13 @@ module tb_timing;
       end
     end
     first_rms = (r.err_count[0] > 0) ? $sqrt(r.err_sum[0] / r.err_count[0]) : 0.0;
-    last_rms = (r.err_count[last] > 0) ? $sqrt(r.err_sum[last] / r.err_count[last]) : 0.0;
+    last_rms  = (r.err_count[last] > 0) ? $sqrt(r.err_sum[last] / r.err_count[last]) : 0.0;
     $display("tb_timing: %s EQ_MU %0d, error rms per %0d positions:%s, tracking error %0.3f bit",
              name, mu, ERR_WINDOW, windows, r.worst_track);
-    report(name, !r.hung && last > 0 && last_rms <= 1.25 * first_rms + 0.25
-           && r.worst_track <= TRACK_TOL_BITS, $sformatf(
+    report(name,
+           !r.hung && last > 0 && last_rms <= 1.25 * first_rms + 0.25
+           && r.worst_track <= TRACK_TOL_BITS,
+           $sformatf(
            "error rms %0.2f in the first window and %0.2f in the last, tracking error %0.3f bit",
            first_rms,
            last_rms,
@@ -724,10 +790,13 @@ module tb_timing;
     eq_mu = saved_mu;
     first_rms = (r.err_count[0] > 0) ? $sqrt(r.err_sum[0] / r.err_count[0]) : 0.0;
     after_rms = (r.after_count > 0) ? $sqrt(r.after_sum / r.after_count) : 0.0;
-    $display("tb_timing: %s STEP %0d, error rms %0.2f at the start and %0.2f after the run, tracking error %0.3f bit",
-             name, step, first_rms, after_rms, r.worst_track);
-    report(name, !r.hung && r.after_count > 0 && after_rms <= 1.25 * first_rms + 0.25
-           && r.worst_track <= TRACK_TOL_BITS, $sformatf(
+    $display(
+        "tb_timing: %s STEP %0d, error rms %0.2f at the start and %0.2f after the run, tracking error %0.3f bit",
+        name, step, first_rms, after_rms, r.worst_track);
+    report(name,
+           !r.hung && r.after_count > 0 && after_rms <= 1.25 * first_rms + 0.25
+           && r.worst_track <= TRACK_TOL_BITS,
+           $sformatf(
            "error rms %0.2f at the start and %0.2f after a %0d-bit zero run, tracking error %0.3f bit",
            first_rms,
            after_rms,
@@ -792,6 +861,67 @@ module tb_timing;
            ));
   endtask
 
+  // Trained preamble decisions with PR(12321) on the tanh channel, bit-exact and against the
+  // written preamble
+  task automatic test_preamble(input string name, input int step, input real snr, input int trials);
+    int bad = 0;
+    int good = 0;
+    int agree = 0;
+    int judged = 0;
+    real worst = 1.0;
+    string first = "";
+    set_channel(0);
+    for (int trial = 0; trial < trials; trial++) begin
+      trial_t r;
+      real offset = (trial % 2 == 0) ? 0.003 : -0.003;
+      real spread = 0.5 + 0.6180339887 * real'(trial);
+      real phase = (spread - $floor(spread)) * real'(step) / 16384.0;
+      real share;
+      run_trial(6000 + trial, step, offset, phase, snr, CODE_BITS, 1, r);
+      share = (r.pre_judged > 0) ? real'(r.pre_agree) / real'(r.pre_judged) : 0.0;
+      $display(
+          "tb_timing: %s trial %0d offset %0.4f phase %0.4f: %0d of %0d trained decisions agree with the preamble, %0d model mismatches",
+          name, trial, offset, phase, r.pre_agree, r.pre_judged, r.mismatches);
+      if (r.mismatches != 0 || r.hung) begin
+        if (bad == 0) first = $sformatf("trial %0d %s", trial, r.first_mismatch);
+        bad++;
+      end
+      if (r.pre_judged > 0 && share >= PRE_AGREE_MIN) good++;
+      if (share < worst) worst = share;
+      agree += r.pre_agree;
+      judged += r.pre_judged;
+    end
+    report(name, bad == 0 && real'(good) >= PRE_TRIAL_SHARE * real'(trials), (bad != 0) ? $sformatf(
+           "%0d of %0d trials differ from the model, first at %s", bad, trials, first) : $sformatf(
+           "%0d of %0d trials with at least %0.0f%% of the trained decisions agreeing (%0d of %0d overall, worst trial %0.3f) at %0.1f dB",
+           good,
+           trials,
+           100.0 * PRE_AGREE_MIN,
+           agree,
+           judged,
+           worst,
+           snr
+           ));
+  endtask
+
+  // Tests named by +only=name1,name2 run alone, all of them otherwise
+  string only = "";
+
+  function automatic bit selected(input string name);
+    string list;
+    int start;
+    if (only == "") return 1;
+    list  = {only, ","};
+    start = 0;
+    for (int i = 0; i < list.len(); i++) begin
+      if (list[i] == ",") begin
+        if (list.substr(start, i - 1) == name) return 1;
+        start = i + 1;
+      end
+    end
+    return 0;
+  endfunction
+
   `include "dv/tb_timing/tb_timing_extra.svh"
 
   initial begin
@@ -809,41 +939,46 @@ module tb_timing;
     void'($value$plusargs("trace=%d", trace_seed));
     void'($value$plusargs("eq_mu=%d", eq_mu));
     if ($test$plusargs("eq_freeze")) eq_freeze = 1;
+    void'($value$plusargs("only=%s", only));
 
     set_channel(0);
-    test_bitexact("bitexact", 4);
-    test_lock("lock_noiseless", NOISELESS, 24);
-    test_lock("lock_noisy", snr_db, 24);
-    test_drift("lms_drift", 17873, 4);
-    test_pad("pad_run", 17873);
-    run_first = 300;
+    if (selected("bitexact")) test_bitexact("bitexact", 4);
+    if (selected("lock_noiseless")) test_lock("lock_noiseless", NOISELESS, 24);
+    if (selected("lock_noisy")) test_lock("lock_noisy", snr_db, 24);
+    if (selected("lms_drift")) test_drift("lms_drift", 17873, 4);
+    if (selected("pad_run")) test_pad("pad_run", 17873);
+    run_first  = 300;
     run_length = 200;
-    test_bitexact("bitexact_run", 4);
-    run_first = 0;
+    if (selected("bitexact_run")) test_bitexact("bitexact_run", 4);
+    run_first  = 0;
     run_length = 0;
+    if (selected("preamble_pr12321"))
+      test_preamble("preamble_pr12321", 17873, ZONE_SNR_DB, PRE_TRIALS);
     set_channel(1);
-    test_bitexact("bitexact_eepr4", 4);
-    test_sync("sync_2g2", 17873, snr_db);
-    test_sync("sync_1g5", 26214, snr_db);
-    test_sync("sync_0g9", 43691, snr_db);
+    if (selected("bitexact_eepr4")) test_bitexact("bitexact_eepr4", 4);
+    if (selected("sync_2g2")) test_sync("sync_2g2", 17873, snr_db);
+    if (selected("sync_1g5")) test_sync("sync_1g5", 26214, snr_db);
+    if (selected("sync_0g9")) test_sync("sync_0g9", 43691, snr_db);
 
     // Repeat at the reference noise of the zone table
-    test_sync("sync_2g2_20db", 17873, ZONE_SNR_DB);
-    test_sync("sync_1g5_20db", 26214, ZONE_SNR_DB);
-    test_sync("sync_0g9_20db", 43691, ZONE_SNR_DB);
+    if (selected("sync_2g2_20db")) test_sync("sync_2g2_20db", 17873, ZONE_SNR_DB);
+    if (selected("sync_1g5_20db")) test_sync("sync_1g5_20db", 26214, ZONE_SNR_DB);
+    if (selected("sync_0g9_20db")) test_sync("sync_0g9_20db", 43691, ZONE_SNR_DB);
 
-    test_reset_mid_sector("reset_mid_sector", 17873);
-    test_sync_err_all_mismatch("sync_err_all_mismatch", 17873);
+    if (selected("reset_mid_sector")) test_reset_mid_sector("reset_mid_sector", 17873);
+    if (selected("sync_err_all_mismatch"))
+      test_sync_err_all_mismatch("sync_err_all_mismatch", 17873);
 
     $display(
         "tb_timing: instants per cycle 0:%0d 1:%0d 2:%0d 3:%0d 4:%0d, instants on a cycle edge %0d",
         count_hist[0], count_hist[1], count_hist[2], count_hist[3], count_hist[4], edge_hits);
-    report("instants", count_hist[4] > 0 && count_hist[0] > 0 && edge_hits > 0, $sformatf(
-           "four-instant cycles %0d, empty cycles %0d, instants on a cycle edge %0d",
-           count_hist[4],
-           count_hist[0],
-           edge_hits
-           ));
+    if (selected("instants"))
+      report("instants", count_hist[4] > 0 && count_hist[0] > 0 && edge_hits > 0, $sformatf(
+             "four-instant cycles %0d, empty cycles %0d, instants on a cycle edge %0d",
+             count_hist[4],
+             count_hist[0],
+             edge_hits
+             ));
     $display("tb_timing: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_timing: failures");
     $finish;
