@@ -592,34 +592,36 @@ codeword also counts as a miss.
      - 100%
    * - Sync at 2.2 Gb/s, 20 dB, 1,000 trials
      - at least 99%
-     - 98.8%, not met (mark in place in all 1,000, 12 slips later)
+     - 98.5%, not met (mark in place in all 1,000, 15 slips later)
    * - Sync at 1.5 Gb/s, 20 dB, 1,000 trials
      - at least 99%
-     - 99.4%
+     - 99.5%
    * - Sync at 0.9 Gb/s, 20 dB, 1,000 trials
      - at least 99%
-     - 98.2%, not met (mark in place in all 1,000, 18 slips later)
+     - 98.7%, not met (mark in place in all 1,000, 13 slips later)
    * - Lock, tanh channel, noiseless, 24 trials
      - mark within 0.15 bit, tracking within 0.2 bit
      - 24 of 24
    * - Lock, tanh channel, 26 dB, 24 trials
      - mark within 0.15 bit, tracking within 0.2 bit
-     - 24 of 24 (worst tracking error 0.176 bit)
+     - 24 of 24 (worst tracking error 0.182 bit)
    * - Equalizer adaptation (EQ_MU 4) with the loop, noiseless 4 KiB
        sector at 2.2 Gb/s
      - error in the last window at most 1.25 times the first plus 0.25,
        tracking within 0.2 bit
-     - 2.65 and 2.38 rms, 0.082 bit
+     - 2.63 and 2.44 rms, 0.062 bit
    * - Zero run of 1,024 bits (the 4 KiB pad) in a noiseless sector at
        2.2 Gb/s, EQ_MU 4, AGC_SHIFT 1, DC loop off
      - error after the run at most 1.25 times the start plus 0.25, tracking
        within 0.2 bit
-     - 2.58 and 2.94 rms, 0.105 bit (3.66 rms without the quiet-beat rule)
+     - 2.53 and 2.90 rms, 0.125 bit (3.66 rms without the quiet-beat rule,
+       earlier revision)
    * - Preamble decisions, tanh channel with PR(12321), 2.2 Gb/s, 20 dB,
        40 trials
      - bit-exact with the model, and at least 90% of the judged trained
        decisions equal to the written preamble in at least 95% of trials
-     - not yet run on this revision
+     - bit-exact, 39 of 40 trials (97.7% of 3,080 judged decisions, worst
+       trial 89.4%). Without training 0 of 40 (57.2%)
 
 The phase errors of the lock trials are taken against the mean phase of the
 tracked data, so a trial also fails when the loop settles away from the phase

@@ -952,8 +952,6 @@ module tb_timing;
     if (selected("bitexact_run")) test_bitexact("bitexact_run", 4);
     run_first  = 0;
     run_length = 0;
-    if (selected("preamble_pr12321"))
-      test_preamble("preamble_pr12321", 17873, ZONE_SNR_DB, PRE_TRIALS);
     set_channel(1);
     if (selected("bitexact_eepr4")) test_bitexact("bitexact_eepr4", 4);
     if (selected("sync_2g2")) test_sync("sync_2g2", 17873, snr_db);
@@ -968,6 +966,10 @@ module tb_timing;
     if (selected("reset_mid_sector")) test_reset_mid_sector("reset_mid_sector", 17873);
     if (selected("sync_err_all_mismatch"))
       test_sync_err_all_mismatch("sync_err_all_mismatch", 17873);
+
+    // Last, so that its draws leave the earlier trials as they were
+    if (selected("preamble_pr12321"))
+      test_preamble("preamble_pr12321", 17873, ZONE_SNR_DB, PRE_TRIALS);
 
     $display(
         "tb_timing: instants per cycle 0:%0d 1:%0d 2:%0d 3:%0d 4:%0d, instants on a cycle edge %0d",
