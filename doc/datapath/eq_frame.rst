@@ -191,8 +191,8 @@ All four decisions of a trained output beat (samples ``k = 4n-2`` to
 
 This is the rotation of ``1100`` whose unclamped ideal response correlates
 best with the 16 samples, taking the smallest ``r`` when two correlations are
-equal. ``2*A`` and ``2*B`` are the first correlation minus the second and the
-first plus the second. ``Hr`` and ``Hi`` are the reference of the zero-phase
+equal. With ``C_r`` the correlation of rotation ``r``, ``2*A = C_0 - C_1`` and
+``2*B = C_0 + C_1``. ``Hr`` and ``Hi`` are the reference of the zero-phase
 start in the timing chapter.
 
 Trained decisions are used like searched ones. They give the ideal samples,
