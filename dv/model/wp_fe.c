@@ -593,8 +593,8 @@ static void eq_step(fe_t *fe, long long c)
   beat_t *in = &fe->ag[slot(c)];
   beat_t *out = &fe->eq[slot(c + 9)];
   int *set = fe->eq_set_in;
-  int i, j, kept = 0;
-  long long n, k0;
+  int i, j, kept = 0, trained = 0, rotation = 0;
+  long long n, k0, gated = -1;
 
   /* Load taps and settings at the gate edge, dropping older updates */
   if (in->gate && !fe->eq_gate_prev) {
@@ -621,6 +621,7 @@ static void eq_step(fe_t *fe, long long c)
   /* Tone flag over the last four gated input beats */
   if (in->gate) {
     long long m = fe->tone_beats++, ti = 0, tq = 0, te = 0;
+    gated = m;
     fe->tone_i[m % 4] = in->data[0] - in->data[2];
     fe->tone_q[m % 4] = in->data[1] - in->data[3];
     fe->tone_e[m % 4] = 0;
@@ -658,6 +659,32 @@ static void eq_step(fe_t *fe, long long c)
     fe->y_hist[k % HIST] = (int)clampll(floor_shift(acc + 64, 7), -128, 127);
   }
 
+  /* Preamble training: the rotation of 1100 that fits input beats n-3 .. n best */
+  if (gated >= 4 && 4 * gated < set[WP_FC_ACQ_LEN]) {
+    long long hr = set[WP_FC_G0] - set[WP_FC_G0 + 2] + set[WP_FC_G0 + 4];
+    long long hi = set[WP_FC_G0 + 3] - set[WP_FC_G0 + 1];
+    long long big_i = 0, big_q = 0, a, b;
+    for (j = 0; j < 16; j++) {
+      long long k = 4 * (n - 3) + j;
+      int y = k >= 0 ? fe->y_hist[k % HIST] : 0;
+      if (j % 4 == 0)
+        big_i += y;
+      else if (j % 4 == 2)
+        big_i -= y;
+      else if (j % 4 == 1)
+        big_q += y;
+      else
+        big_q -= y;
+    }
+    a = hi * big_i + hr * big_q;
+    b = hr * big_i - hi * big_q;
+    trained = hr != 0 || hi != 0;
+    if (b >= 0)
+      rotation = a >= 0 ? 0 : 1;
+    else
+      rotation = a <= 0 ? 2 : 3;
+  }
+
   /* Decisions and ideal samples of samples 4n-2 .. 4n+1 */
   k0 = 4 * n - 2;
   for (j = 0; j < 4; j++) {
@@ -668,7 +695,10 @@ static void eq_step(fe_t *fe, long long c)
       a[m] = k - 1 - m >= 0 && fe->d_hist[(k - 1 - m) % HIST] ? 1 : -1;
     for (m = 0; m < 3; m++)
       yy[m] = k + m >= 0 ? fe->y_hist[(k + m) % HIST] : 0;
-    d = k >= 0 ? tree_decision(&set[WP_FC_G0], yy, a) : 0;
+    if (trained)
+      d = (int)((k + rotation) & 3) < 2;
+    else
+      d = k >= 0 ? tree_decision(&set[WP_FC_G0], yy, a) : 0;
     if (k >= 0)
       fe->d_hist[k % HIST] = d;
     z = set[WP_FC_G0] * (d ? 1 : -1);

@@ -1156,6 +1156,179 @@ static int front_end_consistent(const fe_run_t *run, int n)
          run->eq_rise == run->gate_rise + 56 && run->zps == 1;
 }
 
+/* Equalizer output stream of one gated preamble and mark, every valid beat from reset */
+#define TRAIN_BEATS 200
+typedef struct {
+  int beats;
+  int y[4 * TRAIN_BEATS], d[4 * TRAIN_BEATS];
+  int gated[TRAIN_BEATS];
+} eq_stream_t;
+
+static void run_preamble(const int *cfg, double snr, int noiseless, unsigned int seed,
+                         double phase, eq_stream_t *stream)
+{
+  static char nrz[2000], adc[4000];
+  static const char mark[16] = {0, 1, 0, 0, 1, 1, 1, 0, 0, 0, 1, 1, 0, 1, 0, 1};
+  int out[WP_FO_COUNT], len = 300, count, h, fe, cycle, m = -1, gate_before = 0, j;
+
+  /* Gap, 128-bit preamble 1100, a mark and random bits */
+  memset(nrz, 0, (size_t)len);
+  for (j = 0; j < 128; j++)
+    nrz[len++] = (char)((j & 3) < 2);
+  memcpy(nrz + len, mark, sizeof(mark));
+  len += (int)sizeof(mark);
+  for (j = 0; j < 400; j++)
+    nrz[len++] = (char)(next_random() & 1);
+  h = open_channel(seed, WP_CH_TANH, 2.4 / 2.2, snr, 0.0, 0.15, noiseless);
+  wp_ch_set(h, WP_CHP_PHASE, phase);
+  wp_ch_set(h, WP_CHP_ADC_SCALE, FE_ADC_SCALE);
+  wp_ch_push(h, nrz, len);
+  count = wp_ch_drain(h, adc, (int)sizeof(adc));
+  wp_ch_close(h);
+
+  /* Gate from the first preamble bit to the end, then record each valid eq beat */
+  memset(stream, 0, sizeof(*stream));
+  fe = wp_fe_open();
+  for (cycle = 0; cycle < count / 4 + 40; cycle++) {
+    double bit = cycle * 4.0 / (2.4 / 2.2);
+    int gate = bit >= 300.0 && bit < 300.0 + 128 + 16 + 300;
+    int word = cycle < count / 4 ? wp_adc_word(adc + 4 * cycle) : 0;
+    wp_fe_cycle(fe, cfg, word, gate, out);
+    if (out[WP_FO_EQ_GATE] && !gate_before)
+      m = 0;
+    gate_before = out[WP_FO_EQ_GATE];
+    if (!out[WP_FO_EQ_VALID] || stream->beats >= TRAIN_BEATS)
+      continue;
+    for (j = 0; j < 4; j++) {
+      stream->y[4 * stream->beats + j] = (signed char)((out[WP_FO_EQ_DATA] >> (8 * j)) & 0xff);
+      stream->d[4 * stream->beats + j] = (out[WP_FO_EQ_DEC] >> j) & 1;
+    }
+    stream->gated[stream->beats] = out[WP_FO_EQ_GATE] && m >= 0 ? m++ : -1;
+    stream->beats++;
+  }
+  wp_fe_close(fe);
+}
+
+/* Tree-search decision of sample k written out from the rule, samples before 0 as zero */
+static int search_decision(const int *g, const eq_stream_t *s, int k)
+{
+  long long best[2] = {-1, -1};
+  int a[5], h, i;
+
+  for (i = 1; i <= 4; i++)
+    a[i] = k - i >= 0 && s->d[k - i + 2] ? 1 : -1;
+  for (h = 0; h < 8; h++) {
+    int b[3] = {(h & 4) ? 1 : -1, (h & 2) ? 1 : -1, (h & 1) ? 1 : -1};
+    long long dist = 0;
+    for (i = 0; i < 3; i++) {
+      long long r = s->y[k + i + 2], t;
+      int q;
+      for (q = 0; q <= 4; q++) {
+        int step = i - q;
+        t = step >= 0 ? b[step] : a[-step];
+        r -= g[q] * t;
+      }
+      dist += r * r;
+    }
+    if (best[b[0] > 0] < 0 || dist < best[b[0] > 0])
+      best[b[0] > 0] = dist;
+  }
+  return best[1] < best[0];
+}
+
+/* Rotation of 1100 whose unclamped ideal response correlates best with samples k0..k0+15 */
+static int best_rotation(const int *g, const eq_stream_t *s, int k0)
+{
+  long long best = 0;
+  int r, k, i, pick = -1;
+
+  for (r = 0; r < 4; r++) {
+    long long total = 0;
+    for (k = k0; k < k0 + 16; k++) {
+      long long z = 0;
+      for (i = 0; i <= 4; i++)
+        z += g[i] * (((k - i + r) & 3) < 2 ? 1 : -1);
+      total += z * (k >= 0 ? s->y[k + 2] : 0);
+    }
+    if (pick < 0 || total > best) {
+      best = total;
+      pick = r;
+    }
+  }
+  return pick;
+}
+
+/* Check every gated beat's decisions against the training and search rules; returns trained */
+static int check_decisions(const int *cfg, const eq_stream_t *s, int *wrong)
+{
+  int n, j, trained = 0;
+  const int *g = &cfg[WP_FC_G0];
+  int hr = g[0] - g[2] + g[4], hi = g[3] - g[1];
+
+  *wrong = 0;
+  for (n = 0; n + 1 < s->beats; n++) {
+    int m = s->gated[n], train = m >= 4 && 4 * m < cfg[WP_FC_ACQ_LEN] && (hr || hi), r = 0;
+    if (m < 0)
+      continue;
+    if (train) {
+      r = best_rotation(g, s, 4 * n - 12);
+      trained++;
+    }
+    for (j = 0; j < 4; j++) {
+      int k = 4 * n - 2 + j;
+      int expected = k < 0 ? 0 : train ? ((k + r) & 3) < 2 : search_decision(g, s, k);
+      *wrong += expected != s->d[k + 2];
+    }
+  }
+  return trained;
+}
+
+/* Preamble training of the equalizer decisions */
+static void test_preamble_training(void)
+{
+  static eq_stream_t stream;
+  static const int flat[5] = {8, 0, 8, 0, 0};
+  int cfg[WP_FC_COUNT], trained, wrong, total_trained, total_wrong, i;
+
+  printf("model_selftest: preamble training\n");
+  front_end_cfg(cfg, 16, 0x4e35, 0x9a6d, 40);
+  cfg[WP_FC_EQ_MU] = 8;
+
+  /* Trained beats follow the best rotation, the others the tree search */
+  run_preamble(cfg, 30.0, 1, 23, 0.6, &stream);
+  trained = check_decisions(cfg, &stream, &wrong);
+  check(trained == 28 && wrong == 0, "eq_train_noiseless",
+        "%d trained beats of 28, %d decisions differ from the rules", trained, wrong);
+
+  /* The same with noise at several phases, where the rotation can change from beat to beat */
+  total_trained = total_wrong = 0;
+  for (i = 0; i < 12; i++) {
+    run_preamble(cfg, 8.0, 0, 100 + (unsigned int)i, 0.083 * i, &stream);
+    trained = check_decisions(cfg, &stream, &wrong);
+    total_trained += trained;
+    total_wrong += wrong;
+  }
+  check(total_trained == 12 * 28 && total_wrong == 0, "eq_train_noisy",
+        "%d trained beats of %d, %d decisions differ from the rules", total_trained, 12 * 28,
+        total_wrong);
+
+  /* ACQ_LEN 16 trains no beat */
+  cfg[WP_FC_ACQ_LEN] = 16;
+  run_preamble(cfg, 14.0, 0, 31, 0.2, &stream);
+  trained = check_decisions(cfg, &stream, &wrong);
+  check(trained == 0 && wrong == 0, "eq_train_short",
+        "%d trained beats, %d decisions differ from the search", trained, wrong);
+
+  /* A target with Hr = Hi = 0 has no phase reference and trains no beat */
+  cfg[WP_FC_ACQ_LEN] = 128;
+  for (i = 0; i < 5; i++)
+    cfg[WP_FC_G0 + i] = flat[i];
+  run_preamble(cfg, 30.0, 1, 23, 0.6, &stream);
+  trained = check_decisions(cfg, &stream, &wrong);
+  check(trained == 0 && wrong == 0, "eq_train_no_reference",
+        "%d trained beats, %d decisions differ from the search", trained, wrong);
+}
+
 /* Read noiseless sectors through channel, front end, detector and decoder */
 static void test_front_end(void)
 {
@@ -1431,6 +1604,7 @@ int main(int argc, char **argv)
   test_replay();
   test_float_chain();
   test_front_end();
+  test_preamble_training();
   test_apriori();
   test_tuser();
   /* Write chain (begin) */
