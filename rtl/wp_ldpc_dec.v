@@ -145,6 +145,7 @@ module wp_ldpc_dec (
   wire               head_first;
   wire               head_last;
   wire               head_iter_last;
+  wire               head_error;
   wire [  COL_W-1:0] head_col_next;
   wire               issue;
 
@@ -160,6 +161,7 @@ module wp_ldpc_dec (
       .halt          (edges_halt),
       .bank          (start ? dec_bind[`WP_B_EBANK_BIT] : bank_reg),
       .layers        (start ? dec_bind[`WP_B_MB_LSB+:MB_W] : layers_reg),
+      .blocks        (blocks_reg),
       .head_valid    (head_valid),
       .head_col      (head_col),
       .head_shift    (head_shift),
@@ -169,6 +171,7 @@ module wp_ldpc_dec (
       .head_first    (head_first),
       .head_last     (head_last),
       .head_iter_last(head_iter_last),
+      .head_error    (head_error),
       .next_col      (head_col_next),
       .head_pop      (issue)
   );
@@ -453,9 +456,9 @@ module wp_ldpc_dec (
       (issue_iter_reg != {1'b0, iters_reg}) && !decision_near;
   assign buffer_full = (wb_used_reg == WB_DEPTH[WB_USED_W-1:0]);
 
-  assign issue_iter     = st_iter && head_valid && !head_pending && !hold_layer_end &&
-      !hold_iteration && !buffer_full;
-  assign issue_sweep = st_sweep && head_valid && !sweep_issued_reg;
+  assign issue_iter     = st_iter && head_valid && !head_error && !head_pending &&
+      !hold_layer_end && !hold_iteration && !buffer_full;
+  assign issue_sweep = st_sweep && head_valid && !head_error && !sweep_issued_reg;
   assign issue = issue_iter || issue_sweep;
 
   assign pending_set = issue_iter ? ({{(COLS - 1) {1'b0}}, 1'b1} << head_col) : {COLS{1'b0}};
@@ -573,6 +576,19 @@ module wp_ldpc_dec (
     end
   end
 
+  // Edge-list error ends the decode at once and reloads the input for the final pass
+  reg  list_error_reg;
+  wire list_error;
+  wire reload_done;
+
+  assign list_error  = (st_iter || st_sweep) && head_valid && head_error;
+  assign reload_done = st_load && list_error_reg && (response_reg == blocks_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n || start) list_error_reg <= 1'b0;
+    else if (list_error) list_error_reg <= 1'b1;
+  end
+
   // State sequence
   assign drain_done = st_drain && !write_busy;
   assign sweep_done = st_sweep && count_valid && (sweep_layers_reg == layers_reg - 1'b1);
@@ -589,12 +605,20 @@ module wp_ldpc_dec (
         ST_IDLE:  if (start) state_next = ST_LOAD;
         ST_LOAD: begin
           if (response_reg == blocks_reg) begin
-            state_next = (budget_reg == {LBUD_W{1'b0}}) ? ST_SWEEP : ST_ITER;
+            if (list_error_reg) state_next = ST_FINAL;
+            else if (budget_reg == {LBUD_W{1'b0}}) state_next = ST_SWEEP;
+            else state_next = ST_ITER;
           end
         end
-        ST_ITER:  if (decide && stop_now) state_next = ST_DRAIN;
+        ST_ITER: begin
+          if (list_error) state_next = ST_LOAD;
+          else if (decide && stop_now) state_next = ST_DRAIN;
+        end
         ST_DRAIN: if (drain_done) state_next = converged_reg ? ST_FINAL : ST_SWEEP;
-        ST_SWEEP: if (sweep_done) state_next = ST_FINAL;
+        ST_SWEEP: begin
+          if (list_error) state_next = ST_LOAD;
+          else if (sweep_done) state_next = ST_FINAL;
+        end
         ST_FINAL: if (final_done) state_next = ST_IDLE;
         default:  state_next = ST_IDLE;
       endcase
@@ -606,11 +630,12 @@ module wp_ldpc_dec (
     else state_reg <= state_next;
   end
 
-  assign read_flush     = dp_flush || (decide && stop_now);
-  assign write_clear    = dp_flush || start || drain_done;
+  assign read_flush     = dp_flush || (decide && stop_now) || list_error;
+  assign write_clear    = dp_flush || start || drain_done || list_error;
   assign edges_restart  = start || (drain_done && !converged_reg);
-  assign edges_halt     = dp_flush || (decide && stop_now) || sweep_done;
-  assign passes_restart = start || (drain_done && converged_reg) || sweep_done;
+  assign edges_halt     = dp_flush || (decide && stop_now) || sweep_done || list_error;
+  assign passes_restart = start || (drain_done && converged_reg) || sweep_done || list_error ||
+      reload_done;
   assign layout_restart = passes_restart;
 
   // Final pass
@@ -673,9 +698,9 @@ module wp_ldpc_dec (
   end
 
   assign dec_done_valid  = done_reg;
-  assign dec_done_conv   = (unsat_reg == {UNSAT_W{1'b0}});
+  assign dec_done_conv   = !list_error_reg && (unsat_reg == {UNSAT_W{1'b0}});
   assign dec_done_iters  = iters_reg;
-  assign dec_done_unsat  = unsat_reg;
+  assign dec_done_unsat  = list_error_reg ? {UNSAT_W{1'b1}} : unsat_reg;
   assign dec_done_stalls = stall_reg;
   assign dec_iter_cycles = iter_cycles_reg;
 

@@ -16,6 +16,7 @@ module wp_ldpc_edges (
     input  wire                        halt,
     input  wire                        bank,
     input  wire [        `WP_MB_W-1:0] layers,
+    input  wire [        `WP_NB_W-1:0] blocks,
     output wire                        head_valid,
     output wire [  `WP_EDGE_COL_W-1:0] head_col,
     output wire [`WP_EDGE_SHIFT_W-1:0] head_shift,
@@ -25,6 +26,7 @@ module wp_ldpc_edges (
     output wire                        head_first,
     output wire                        head_last,
     output wire                        head_iter_last,
+    output wire                        head_error,
     output wire [  `WP_EDGE_COL_W-1:0] next_col,
     input  wire                        head_pop
 );
@@ -39,7 +41,13 @@ module wp_ldpc_edges (
   localparam integer DEPTH = 4;
   localparam integer PTR_W = 2;
   localparam integer COUNT_W = 3;
-  localparam integer ENTRY_W = COL_W + SHIFT_W + IDX_W + POS_W + LAYER_W + 3;
+  localparam integer ENTRY_W = COL_W + SHIFT_W + IDX_W + POS_W + LAYER_W + 4;
+  localparam integer COLUMNS = 1 << COL_W;
+  localparam integer LAST_ENTRY_INDEX = `WP_EDGE_MAX - 1;
+  localparam integer LAST_POS_INDEX = `WP_LAYER_EDGE_MAX - 1;
+  localparam [IDX_W-1:0] LAST_ENTRY = LAST_ENTRY_INDEX[IDX_W-1:0];
+  localparam [POS_W-1:0] LAST_POS = LAST_POS_INDEX[POS_W-1:0];
+  localparam [COL_W-1:0] MARKER_COL = {COL_W{1'b1}};
 
   // Entry fields
   localparam integer E_COL_LSB = 0;
@@ -50,17 +58,41 @@ module wp_ldpc_edges (
   localparam integer E_FIRST_BIT = E_LAYER_LSB + LAYER_W;
   localparam integer E_LAST_BIT = E_FIRST_BIT + 1;
   localparam integer E_ITER_LAST_BIT = E_LAST_BIT + 1;
+  localparam integer E_ERROR_BIT = E_ITER_LAST_BIT + 1;
 
   // Table writes
+  wire                  entry_wen;
+  wire [RAM_ADDR_W-1:0] entry_waddr;
+  wire [    EDGE_W-1:0] entry_wdata;
   wire                  table_wen;
   wire [RAM_ADDR_W-1:0] table_waddr;
   wire [    EDGE_W-1:0] table_wdata;
+  wire [    EDGE_W-1:0] marker_wdata;
+  reg                   marker_valid_reg;
+  reg  [RAM_ADDR_W-1:0] marker_addr_reg;
 
-  assign table_wen = tbl_wr_valid && (tbl_wr_sel == `WP_TSEL_EDGE) && (tbl_wr_addr < `WP_EDGE_MAX);
-  assign table_waddr = {tbl_wr_bank, tbl_wr_addr[IDX_W-1:0]};
-  assign table_wdata[`WP_EDGE_SHIFT_LSB+:SHIFT_W] = tbl_wr_data[`WP_TEDGE_SHIFT_LSB+:SHIFT_W];
-  assign table_wdata[`WP_EDGE_COL_LSB+:COL_W] = tbl_wr_data[`WP_TEDGE_COL_LSB+:COL_W];
-  assign table_wdata[`WP_EDGE_END_BIT] = tbl_wr_data[`WP_TEDGE_END_BIT];
+  assign entry_wen = tbl_wr_valid && (tbl_wr_sel == `WP_TSEL_EDGE) && (tbl_wr_addr < `WP_EDGE_MAX);
+  assign entry_waddr = {tbl_wr_bank, tbl_wr_addr[IDX_W-1:0]};
+  assign entry_wdata[`WP_EDGE_SHIFT_LSB+:SHIFT_W] = tbl_wr_data[`WP_TEDGE_SHIFT_LSB+:SHIFT_W];
+  assign entry_wdata[`WP_EDGE_COL_LSB+:COL_W] = tbl_wr_data[`WP_TEDGE_COL_LSB+:COL_W];
+  assign entry_wdata[`WP_EDGE_END_BIT] = tbl_wr_data[`WP_TEDGE_END_BIT];
+
+  assign marker_wdata[`WP_EDGE_SHIFT_LSB+:SHIFT_W] = {SHIFT_W{1'b0}};
+  assign marker_wdata[`WP_EDGE_COL_LSB+:COL_W] = MARKER_COL;
+  assign marker_wdata[`WP_EDGE_END_BIT] = 1'b0;
+
+  // Mark the entry after each written entry as the end of the list. Entries are
+  // loaded in ascending order, so the next write replaces the marker. The
+  // marker valid bit is cleared in every cycle without an entry write and has
+  // no reset term, so a marker still lands when reset follows its entry write.
+  always @(posedge clk) begin
+    marker_valid_reg <= entry_wen && (tbl_wr_addr[IDX_W-1:0] != LAST_ENTRY);
+    if (entry_wen) marker_addr_reg <= entry_waddr + 1'b1;
+  end
+
+  assign table_wen   = entry_wen || marker_valid_reg;
+  assign table_waddr = entry_wen ? entry_waddr : marker_addr_reg;
+  assign table_wdata = entry_wen ? entry_wdata : marker_wdata;
 
   // Prefetch state
   reg                   run_reg;
@@ -74,6 +106,7 @@ module wp_ldpc_edges (
   reg  [     PTR_W-1:0] write_ptr_reg;
   reg  [     PTR_W-1:0] read_ptr_reg;
   reg  [   COUNT_W-1:0] count_reg;
+  reg  [   COLUMNS-1:0] layer_columns_reg;
 
   wire                  ram_ren;
   wire [RAM_ADDR_W-1:0] ram_raddr;
@@ -87,6 +120,8 @@ module wp_ldpc_edges (
   wire [   ENTRY_W-1:0] head_entry;
   wire [     PTR_W-1:0] read_ptr_next;
   wire [     COL_W-1:0] after_head_col;
+  wire [     COL_W-1:0] data_col;
+  wire                  data_error;
 
   wp_ram_1r1w #(
       .DEPTH(2 * `WP_EDGE_MAX),
@@ -114,7 +149,12 @@ module wp_ldpc_edges (
   assign push = read_valid_reg;
   assign pop = head_pop && (count_reg != 0);
 
-  assign push_entry[E_COL_LSB+:COL_W] = ram_rdata[`WP_EDGE_COL_LSB+:COL_W];
+  // Flag an entry that no valid list of the bound code holds
+  assign data_col = ram_rdata[`WP_EDGE_COL_LSB+:COL_W];
+  assign data_error = (data_col >= blocks) || layer_columns_reg[data_col] ||
+      ((pos_reg == LAST_POS) && !data_end) || ((pos_reg == {POS_W{1'b0}}) && data_end);
+
+  assign push_entry[E_COL_LSB+:COL_W] = data_col;
   assign push_entry[E_SHIFT_LSB+:SHIFT_W] = ram_rdata[`WP_EDGE_SHIFT_LSB+:SHIFT_W];
   assign push_entry[E_IDX_LSB+:IDX_W] = read_addr_reg;
   assign push_entry[E_POS_LSB+:POS_W] = pos_reg;
@@ -122,6 +162,7 @@ module wp_ldpc_edges (
   assign push_entry[E_FIRST_BIT] = (pos_reg == {POS_W{1'b0}});
   assign push_entry[E_LAST_BIT] = data_end;
   assign push_entry[E_ITER_LAST_BIT] = data_iter_last;
+  assign push_entry[E_ERROR_BIT] = data_error;
 
   // Address, position and layer counters
   always @(posedge clk) begin
@@ -158,6 +199,16 @@ module wp_ldpc_edges (
     end
   end
 
+  // Columns read so far in the current layer
+  always @(posedge clk) begin
+    if (!rst_n || halt || restart) begin
+      layer_columns_reg <= {COLUMNS{1'b0}};
+    end else if (read_valid_reg) begin
+      if (data_end) layer_columns_reg <= {COLUMNS{1'b0}};
+      else layer_columns_reg[data_col] <= 1'b1;
+    end
+  end
+
   // Edge queue
   always @(posedge clk) begin
     if (!rst_n || halt || restart) begin
@@ -191,5 +242,6 @@ module wp_ldpc_edges (
   assign head_first = head_entry[E_FIRST_BIT];
   assign head_last = head_entry[E_LAST_BIT];
   assign head_iter_last = head_entry[E_ITER_LAST_BIT];
+  assign head_error = head_entry[E_ERROR_BIT];
 
 endmodule

@@ -59,11 +59,40 @@ module wp_ldpc_dec_chk (
     input logic                     table_ren,
     input logic [              9:0] table_raddr,
     input logic                     table_wen,
-    input logic [              9:0] table_waddr
+    input logic [              9:0] table_waddr,
+    input logic                     tbl_wr_valid,
+    input logic [   `WP_TSEL_W-1:0] tbl_wr_sel,
+    input logic                     tbl_wr_bank,
+    input logic [  `WP_TADDR_W-1:0] tbl_wr_addr,
+    input logic [   `WP_EDGE_IDX_W-1:0] head_edge,
+    input logic                     head_error,
+    input logic                     issue_sweep,
+    input logic [`WP_TU_LOC_W-1:0]  dec_done_iters,
+    input logic [`WP_TU_UNSAT_W-1:0] dec_done_unsat,
+    input logic                     dec_done_conv,
+    // Registered control copies of the macros
+    input logic [              6:0] app_ren_copies,
+    input logic [             48:0] app_raddr_copies,
+    input logic [              6:0] app_wen_copies,
+    input logic [             48:0] app_waddr_copies,
+    input logic [              2:0] sign_ren_copies,
+    input logic [             26:0] sign_raddr_copies,
+    input logic [              2:0] sign_wen_copies,
+    input logic [             26:0] sign_waddr_copies,
+    input logic [             16:0] message_ren_copies,
+    input logic [             50:0] message_raddr_copies,
+    input logic [             16:0] message_wen_copies,
+    input logic [             50:0] message_waddr_copies,
+    input logic [              7:0] buffer_ren_copies,
+    input logic [             47:0] buffer_raddr_copies,
+    input logic [              7:0] buffer_wen_copies,
+    input logic [             47:0] buffer_waddr_copies
 );
 
   localparam logic [2:0] ST_IDLE = 3'd0;
+  localparam logic [2:0] ST_LOAD = 3'd1;
   localparam logic [2:0] ST_ITER = 3'd2;
+  localparam logic [2:0] ST_SWEEP = 3'd4;
   localparam int COLS = `WP_NB_MAX;
 
   default clocking cb @(posedge clk);
@@ -118,9 +147,80 @@ module wp_ldpc_dec_chk (
                    dec_bind[`WP_B_MB_LSB+:`WP_MB_W] < dec_bind[`WP_B_NB_LSB+:`WP_NB_W])
   else $error("wp_ldpc_dec: binding outside the code limits");
 
+  // Edge-list rules, rebuilt from the issued edges and the table bus
+  logic [`WP_NB_W-1:0] bound_blocks;
+  logic bound_bank;
+  bit [127:0] layer_columns;
+  bit list_error;
+  int last_written[2] = '{-1, -1};
+
+  always_ff @(posedge clk) begin
+    if (dec_start_valid && dec_start_ready) begin
+      bound_blocks <= dec_bind[`WP_B_NB_LSB+:`WP_NB_W];
+      bound_bank   <= dec_bind[`WP_B_EBANK_BIT];
+    end
+  end
+
+  // Table contents survive reset, so the record of the last entry written does too
+  always_ff @(posedge clk) begin
+    if (tbl_wr_valid && tbl_wr_sel == `WP_TSEL_EDGE && tbl_wr_addr < `WP_EDGE_MAX)
+      last_written[tbl_wr_bank] <= int'(tbl_wr_addr);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || dp_flush || (dec_start_valid && dec_start_ready) || read_flush) begin
+      layer_columns <= '0;
+    end else if (issue_iter) begin
+      if (head_last) layer_columns <= '0;
+      else layer_columns[head_col] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (dec_start_valid && dec_start_ready)) list_error <= 1'b0;
+    else if ((state == ST_ITER || state == ST_SWEEP) && head_valid && head_error) list_error <= 1'b1;
+  end
+
   a_layer_edges :
   assert property (issue_iter && !head_last |-> head_pos != 6'd63)
   else $error("wp_ldpc_dec: layer with more than 64 edges");
+
+  a_layer_two_edges :
+  assert property (issue_iter && head_last |-> head_pos != 6'd0)
+  else $error("wp_ldpc_dec: layer of one edge");
+
+  a_column_bound :
+  assert property (issue_iter || issue_sweep |-> head_col < bound_blocks)
+  else $error("wp_ldpc_dec: edge of column %0d issued with NB %0d", head_col, bound_blocks);
+
+  a_column_once :
+  assert property (issue_iter |-> !layer_columns[head_col])
+  else $error("wp_ldpc_dec: column %0d issued twice in one layer", head_col);
+
+  a_within_list :
+  assert property (issue_iter || issue_sweep |->
+                   last_written[bound_bank] < 0 || int'(head_edge) <= last_written[bound_bank])
+  else $error("wp_ldpc_dec: edge %0d issued beyond the last entry written (%0d)", head_edge,
+              last_written[bound_bank]);
+
+  a_error_no_issue :
+  assert property (head_valid && head_error |-> !issue_iter && !issue_sweep)
+  else $error("wp_ldpc_dec: an entry flagged as a list error was issued");
+
+  a_error_reload :
+  assert property ((state == ST_ITER || state == ST_SWEEP) && head_valid && head_error |=>
+                   state == ST_LOAD)
+  else $error("wp_ldpc_dec: a list error did not end the decode at once");
+
+  a_error_report :
+  assert property (dec_done_valid && list_error |->
+                   dec_done_unsat == '1 && dec_done_iters == '0 && !dec_done_conv)
+  else $error("wp_ldpc_dec: list error reported as unsat %0d iterations %0d", dec_done_unsat,
+              dec_done_iters);
+
+  a_unsat_marker :
+  assert property (dec_done_valid && !list_error |-> dec_done_unsat != '1)
+  else $error("wp_ldpc_dec: list error value reported for a decode without a list error");
 
   // Load responses only for requests in flight
   int outstanding;
@@ -225,6 +325,38 @@ module wp_ldpc_dec_chk (
   assert property (final_count <= 3'd6)
   else $error("wp_ldpc_dec: final pass queue over its depth");
 
+  // Every macro column group sees the same controls. The simulation model of the
+  // wrapper reads only the first copy, so a copy that differs would go unseen.
+  a_app_copies :
+  assert property (app_ren_copies == {7{app_ren_copies[0]}} &&
+                   app_wen_copies == {7{app_wen_copies[0]}} &&
+                   (!app_ren_copies[0] || app_raddr_copies == {7{app_raddr_copies[6:0]}}) &&
+                   (!app_wen_copies[0] || app_waddr_copies == {7{app_waddr_copies[6:0]}}))
+  else $error("wp_ldpc_dec: APP control copies differ");
+
+  a_sign_copies :
+  assert property (sign_ren_copies == {3{sign_ren_copies[0]}} &&
+                   sign_wen_copies == {3{sign_wen_copies[0]}} &&
+                   (!sign_ren_copies[0] || sign_raddr_copies == {3{sign_raddr_copies[8:0]}}) &&
+                   (!sign_wen_copies[0] || sign_waddr_copies == {3{sign_waddr_copies[8:0]}}))
+  else $error("wp_ldpc_dec: message sign control copies differ");
+
+  a_message_copies :
+  assert property (message_ren_copies == {17{message_ren_copies[0]}} &&
+                   message_wen_copies == {17{message_wen_copies[0]}} &&
+                   (!message_ren_copies[0] ||
+                    message_raddr_copies == {17{message_raddr_copies[2:0]}}) &&
+                   (!message_wen_copies[0] ||
+                    message_waddr_copies == {17{message_waddr_copies[2:0]}}))
+  else $error("wp_ldpc_dec: check message control copies differ");
+
+  a_buffer_copies :
+  assert property (buffer_ren_copies == {8{buffer_ren_copies[0]}} &&
+                   buffer_wen_copies == {8{buffer_wen_copies[0]}} &&
+                   (!buffer_ren_copies[0] || buffer_raddr_copies == {8{buffer_raddr_copies[5:0]}}) &&
+                   (!buffer_wen_copies[0] || buffer_waddr_copies == {8{buffer_waddr_copies[5:0]}}))
+  else $error("wp_ldpc_dec: write-back buffer control copies differ");
+
   // Cases the tests must reach
   c_scoreboard_stall :
   cover property (state == ST_ITER && !issue_iter && head_last == 1'b0 && awaiting_write[head_col]);
@@ -234,6 +366,8 @@ module wp_ldpc_dec_chk (
   cover property (dec_done_valid && dec_start_valid);
   c_output_stall :
   cover property (dext_valid && !dext_ready && ddec_valid && ddec_ready);
+  c_list_error :
+  cover property (dec_done_valid && list_error);
 
 endmodule
 
@@ -295,5 +429,31 @@ bind wp_ldpc_dec wp_ldpc_dec_chk u_wp_ldpc_dec_chk (
     .table_ren      (u_edges.u_table.ren),
     .table_raddr    (u_edges.u_table.raddr),
     .table_wen      (u_edges.u_table.wen),
-    .table_waddr    (u_edges.u_table.waddr)
+    .table_waddr    (u_edges.u_table.waddr),
+    .tbl_wr_valid   (tbl_wr_valid),
+    .tbl_wr_sel     (tbl_wr_sel),
+    .tbl_wr_bank    (tbl_wr_bank),
+    .tbl_wr_addr    (tbl_wr_addr),
+    .head_edge      (head_edge),
+    .head_error     (head_error),
+    .issue_sweep    (issue_sweep),
+    .dec_done_iters (dec_done_iters),
+    .dec_done_unsat (dec_done_unsat),
+    .dec_done_conv  (dec_done_conv),
+    .app_ren_copies      (app_ren_copies),
+    .app_raddr_copies    (app_raddr_copies),
+    .app_wen_copies      (app_wen_copies),
+    .app_waddr_copies    (app_waddr_copies),
+    .sign_ren_copies     (u_read.u_signs.ren),
+    .sign_raddr_copies   (u_read.u_signs.raddr),
+    .sign_wen_copies     (u_read.u_signs.wen),
+    .sign_waddr_copies   (u_read.u_signs.waddr),
+    .message_ren_copies  (u_read.u_messages.ren),
+    .message_raddr_copies(u_read.u_messages.raddr),
+    .message_wen_copies  (u_read.u_messages.wen),
+    .message_waddr_copies(u_read.u_messages.waddr),
+    .buffer_ren_copies   (u_write.u_buffer.ren),
+    .buffer_raddr_copies (u_write.u_buffer.raddr),
+    .buffer_wen_copies   (u_write.u_buffer.wen),
+    .buffer_waddr_copies (u_write.u_buffer.waddr)
 );

@@ -56,6 +56,7 @@ module tb_ldpc;
   localparam int KIND_RANDOM = 2;
   localparam int D_4K = 32768;
   localparam int D_512 = 4096;
+  localparam int UNSAT_LIST_ERROR = (1 << `WP_TU_UNSAT_W) - 1;
 
   logic   clk = 1'b0;
   logic   rst_n = 1'b0;
@@ -662,6 +663,170 @@ module tb_ldpc;
     run_decode("mtr code from the new bank", d, KIND_CODEWORD, 0.45, 6.0, -1, r);
   endtask
 
+  // Edge lists that break the code rules
+  function automatic int edge_word(input int column, input int shift, input bit layer_end);
+    return (int'(layer_end) << `WP_TEDGE_END_BIT) | (column << `WP_TEDGE_COL_LSB) |
+        (shift << `WP_TEDGE_SHIFT_LSB);
+  endfunction
+
+  function automatic int word_column(input int word);
+    return (word >> `WP_TEDGE_COL_LSB) & ((1 << `WP_EDGE_COL_W) - 1);
+  endfunction
+
+  function automatic bit word_end(input int word);
+    return word[`WP_TEDGE_END_BIT];
+  endfunction
+
+  // Entries of a test code up to and including its given layer end
+  task automatic code_words(input string name, input int layers, ref int words[$]);
+    int h = code_h[name];
+    int ends = 0;
+    words.delete();
+    for (int i = 0; i < tb_code_info(h, 0) && ends < layers; i++) begin
+      words.push_back(tb_code_word(h, i));
+      ends += word_end(words[i]);
+    end
+  endtask
+
+  task automatic load_words(input string name, input bit bank, input int words[$]);
+    $display("tb_ldpc: loading %0d entries derived from %s into edge bank %0d", words.size(), name,
+             bank);
+    foreach (words[i]) table_write(bank, i, words[i]);
+    table_write(bank, 'h3FF, tb_code_word(code_h[name], -1));
+  endtask
+
+  // A decode ended by a list error gives the outputs of a decode with no local iteration
+  task automatic run_list_error(input string name, input decode_t d, output result_t r);
+    longint started;
+    int m_iters, m_unsat, missing, bad;
+    void'(tb_case(d.h, d.pper, d.coded, KIND_CODEWORD, 0.45, 6.0));
+    started = cycle;
+    start_decode(d);
+    wait_done(d, started, r);
+    check(r.done, $sformatf("%s: decode finished within %0d cycles", name, DECODE_LIMIT));
+    if (!r.done) return;
+    void'(tb_model(d.h, d.pper, d.coded, 0, -1, m_iters, m_unsat));
+    check(r.conv == 0, $sformatf("%s: converged %0d, expected 0", name, r.conv));
+    check(r.iters == 0, $sformatf("%s: iterations %0d, expected 0", name, r.iters));
+    check(r.unsat == UNSAT_LIST_ERROR, $sformatf(
+          "%s: unsatisfied %0d, expected the list error value %0d", name, r.unsat,
+          UNSAT_LIST_ERROR));
+    missing = 0;
+    for (int b = 0; b < tb_code_info(d.h, 1); b++)
+      missing += (ext_seen[b] != 1) + (dec_seen[b] != 1);
+    check(missing == 0, $sformatf("%s: every block written once on each port (%0d misses)", name,
+                                  missing));
+    bad = tb_compare(d.h);
+    check(bad == 0, $sformatf(
+          "%s: outputs match the model's decode with no local iteration (%0d lanes differ)", name,
+          bad));
+    check(port_errors == 0, $sformatf("slot and store on the ports (%0d errors)", port_errors));
+    port_errors = 0;
+    $display("tb_ldpc:   %s: conv %0d iters %0d unsat %0d, %0d cycles (%0d load, %0d iterate, %0d syndrome, %0d final)",
+             name, r.conv, r.iters, r.unsat, r.cycles, phase_cycles[1], phase_cycles[2],
+             phase_cycles[4], phase_cycles[5]);
+  endtask
+
+  // Lists with fewer layers than MB, over the rest of an older list
+  task automatic test_list_short();
+    result_t r;
+    decode_t d;
+    int words[$];
+
+    // The rest of the bank still holds the same code
+    code_words("code_512", 2, words);
+    load_words("code_512", 1'b1, words);
+    d = make_decode("code_512", 1'b1, 3, D_512, 8);
+    run_list_error("512 list of two layers for MB 4", d, r);
+    d = make_decode("code_512", 1'b1, 3, D_512, 0);
+    run_list_error("512 list of two layers, zero budget", d, r);
+
+    // The rest of the bank holds a 4 KiB list with columns beyond NB
+    code_words("code_512", 3, words);
+    load_words("code_512", 1'b0, words);
+    d = make_decode("code_512", 1'b0, 3, D_512, 8);
+    run_list_error("512 list of three layers over a 4k list", d, r);
+
+    // Reset in the cycle after the last entry write, over the rest of the full 4k list
+    code_words("code_4k", 6, words);
+    foreach (words[i]) table_write(1'b0, i, words[i]);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    d = make_decode("code_4k", 1'b0, 11, D_4K, 8);
+    run_list_error("4k list of six layers cut by reset", d, r);
+
+    // The full lists decode again
+    load_code("code_4k", 1'b0);
+    load_code("code_512", 1'b1);
+    d = make_decode("code_4k", 1'b0, 11, D_4K, 8);
+    run_decode("4k decode after list errors", d, KIND_CODEWORD, 0.40, 6.0, 1, r);
+    d = make_decode("code_512", 1'b1, 3, D_512, 8);
+    run_decode("512 decode after list errors", d, KIND_CODEWORD, 0.50, 6.0, 1, r);
+  endtask
+
+  // Columns at or beyond NB
+  task automatic test_list_column();
+    result_t r;
+    decode_t d;
+    int words[$];
+
+    code_words("code_512", 4, words);
+    words[20] = edge_word(16, 5, word_end(words[20]));
+    load_words("code_512", 1'b1, words);
+    d = make_decode("code_512", 1'b1, 3, D_512, 8);
+    run_list_error("512 list naming column 16 for NB 16", d, r);
+
+    code_words("code_4k", 8, words);
+    words[words.size() - 1] = edge_word(100, 7, 1'b1);
+    load_words("code_4k", 1'b0, words);
+    d = make_decode("code_4k", 1'b0, 11, D_4K, 8);
+    run_list_error("4k list naming column 100 in its last entry", d, r);
+
+    load_code("code_4k", 1'b0);
+    load_code("code_512", 1'b1);
+    d = make_decode("code_512", 1'b1, 3, D_512, 8);
+    run_decode("512 decode after column errors", d, KIND_CODEWORD, 0.50, 6.0, 1, r);
+  endtask
+
+  // Layers that break the code rules
+  task automatic test_list_layers();
+    result_t r;
+    decode_t d;
+    int words[$];
+    int first_end;
+
+    // A column twice in the second layer
+    code_words("code_512", 4, words);
+    first_end = 0;
+    while (!word_end(words[first_end])) first_end++;
+    words[first_end + 3] = edge_word(word_column(words[first_end + 1]), 9,
+                                     word_end(words[first_end + 3]));
+    load_words("code_512", 1'b1, words);
+    d = make_decode("code_512", 1'b1, 3, D_512, 8);
+    run_list_error("512 list with a column twice in a layer", d, r);
+
+    // A layer of one edge
+    code_words("code_512", 4, words);
+    words[0] = edge_word(word_column(words[0]), 0, 1'b1);
+    load_words("code_512", 1'b1, words);
+    d = make_decode("code_512", 1'b1, 3, D_512, 8);
+    run_list_error("512 list with a layer of one edge", d, r);
+
+    // A first layer of 65 edges
+    words.delete();
+    for (int i = 0; i < 65; i++) words.push_back(edge_word(i, (i * 37) % 384, i == 64));
+    load_words("code_4k", 1'b0, words);
+    d = make_decode("code_4k", 1'b0, 11, D_4K, 8);
+    run_list_error("4k list with a layer of 65 edges", d, r);
+
+    load_code("code_4k", 1'b0);
+    load_code("code_512", 1'b1);
+    d = make_decode("code_4k", 1'b0, 11, D_4K, 8);
+    run_decode("4k decode after layer errors", d, KIND_CODEWORD, 0.40, 6.0, 1, r);
+  endtask
+
   // Main sequence
   string  selection;
   int     case_seed;
@@ -786,6 +951,24 @@ module tb_ldpc;
       test_noisy("code_4k_bad", 1'b0, 11, D_4K, 0.40, 2);
       test_noisy("code_512_bad", 1'b1, 3, D_512, 0.50, 2);
       finish_test("bad_order", started);
+    end
+
+    if (selected("list_short")) begin
+      begin_test("edge lists with fewer layers than MB");
+      test_list_short();
+      finish_test("list_short", started);
+    end
+
+    if (selected("list_column")) begin
+      begin_test("edge lists naming a column at or beyond NB");
+      test_list_column();
+      finish_test("list_column", started);
+    end
+
+    if (selected("list_layers")) begin
+      begin_test("edge lists with a column twice, a one-edge layer or a 65-edge layer");
+      test_list_layers();
+      finish_test("list_layers", started);
     end
 
     $display("tb_ldpc: %0d passed, %0d failed", tests_passed, tests_failed);
