@@ -226,7 +226,15 @@ The base matrix is loaded as an edge list in layer order, one entry per
 non-zero circulant. Layer ``l`` is block row ``l``. Each entry holds the column
 (0 to ``nb - 1``), the shift and a layer-end flag, which is set on the last
 entry of each layer. A code has at most 512 edges, at most 64 edges in one
-layer and at most ``mb`` = 8 layers.
+layer and at most ``mb`` = 8 layers. Every layer has at least two edges, and a
+column appears at most once in a layer.
+
+The decoder uses the first MB layers of the list in bank EBANK. The end of a
+bank's list is the entry after the one written last, so the entries of an
+earlier, longer load never extend a shorter list. If the list has fewer than
+MB layers, or its first MB layers name a column at or beyond NB, list a column
+twice in one layer or hold a layer of one edge or of more than 64 edges, every
+decode that uses the list ends with an edge-list error (see `Error cases`_).
 
 The parity part is dual-diagonal in the IEEE 802.11n form. Column ``nb - mb``
 has weight 3 with the same shift PSHIFT in the first and last block rows and
@@ -342,7 +350,8 @@ from its TLAST beat.
      - Local iterations of the last decode.
    * - [34:23]
      - UNSAT
-     - Unsatisfied checks after the last decode.
+     - Unsatisfied checks after the last decode, or 4,095 if that decode
+       ended with an edge-list error.
    * - [39:35]
      -
      - Zero.
@@ -809,6 +818,13 @@ Error cases
    * - Never converges
      - Outcome not converged after the global budget, data from the last
        decode, UNSAT nonzero.
+   * - Edge-list error (the list of bank EBANK does not fit the zone, see
+       `LDPC code conventions`_)
+     - Every decode of the sector ends in its first local iteration and passes
+       on the detector's LLRs as a decode with an LBUD of zero would. The
+       sector leaves as not converged, with the hard decisions of the last
+       detector pass, LOCAL = 0 and UNSAT = 4,095, after its global budget or
+       when it is cut. FAIL interrupt. Other sectors are not affected.
    * - Buffer-pressure cut
      - CUT set. The sector leaves with its last completed decode, or with zero
        data and outcome not converged if it was cut before any decode.

@@ -252,7 +252,10 @@ armed set if one is armed, otherwise the active set.
 
 The retry set has only Z_DDNP0 to Z_DDNP7 and Z_DET. The block code must have
 BC_M from 1 to 8 and BC_N from BC_M to 10. Other values give wrong data but
-never stall the release.
+never stall the release. The LDPC code must have MB from 3 to 8 and NB from
+MB + 1 to 96. An edge list in bank EBANK that does not fit MB and NB gives an
+edge-list error in each decode, as the interface chapter describes under
+Error cases.
 
 Tables
 ~~~~~~
@@ -291,7 +294,9 @@ interrupt.
 
 Reset closes every bank and clears the load errors and entry counts. It does
 not clear the table memories, nor the valid flags of the inverse codebook, so
-the tables loaded before a reset stay usable. After power-up every table bank
+the tables loaded before a reset stay usable. An edge-list load cut short by
+reset keeps the entries written before it, and the bank's list ends after the
+last of them. After power-up every table bank
 holds unknown data and must be opened and loaded before a zone names it.
 
 Metrics

@@ -66,6 +66,9 @@ LBUD, and clears its check messages. It then runs the following phases.
    writes ``sat6(APP - LLR)`` (+31 on pad bits) on ``dext_*`` and the signs of
    the APP values on ``ddec_*``, block by block in media order.
 
+An entry of the edge list that the bound code cannot use ends the decode
+early, as described in `Edge-list errors`_.
+
 ``dec_done_valid`` pulses once in the cycle after the last block has been taken
 on both output ports, and ``dec_start_ready`` is high again in that cycle, so
 a waiting start is taken at once.
@@ -97,7 +100,8 @@ Ports
    * - ``dec_done_conv``, ``dec_done_iters``, ``dec_done_unsat``
      - out
      - Converged (unsatisfied rows equal zero), local iterations run, number
-       of unsatisfied rows. Valid from the done pulse until the next start.
+       of unsatisfied rows, or 4,095 after an edge-list error. Valid from the
+       done pulse until the next start.
    * - ``dec_done_stalls``
      - out
      - Interlock stall cycles of the decode, saturating at 65,535.
@@ -208,9 +212,8 @@ checker asserts this order.
 The ordering rule of the edge list (the column a layer shares with the next
 layer first, the column it shares with the previous layer last) keeps the
 scoreboard stalls of the dual-diagonal part at zero. Each column may appear
-only once in a layer. The decoder does not check this, and a column listed
-twice in one layer stalls the decode until ``dp_flush`` or reset, because its
-second read waits for a write-back that needs the whole layer to be read.
+only once in a layer. A column listed twice is an edge-list error, because its
+second read would wait for a write-back that needs the whole layer to be read.
 
 Stop rule and cut
 -----------------
@@ -265,6 +268,42 @@ the decoder needs neither PSHIFT nor PROW. The prefetch reads entries from 0
 and counts layer ends, and after the MB-th layer end it continues from entry
 0, so entries beyond the last layer are never read. The control unit keeps a
 bank from being loaded while a decode uses it.
+
+In the cycle after each edge-list write to entry ``k`` below 511, the decoder
+writes an end marker (column 127, shift 0, no layer-end flag) to entry
+``k + 1`` of the same bank. Entries are loaded in ascending order, so the next
+write of the load replaces the marker, and a loaded list is followed by a
+marker unless it fills the bank. A list with fewer layers than MB therefore
+ends on the marker and not on the entries of an older, longer list. The
+marker's valid bit has no reset term, so the marker is still written when
+reset starts in the cycle after its entry.
+
+Edge-list errors
+----------------
+
+The prefetch checks every entry it reads against the bound NB and the
+entries before it in the same layer. The entry is an edge-list error when
+
+* its column is NB or more (the end marker included),
+* its column was read earlier in the same layer,
+* it is the 64th entry of its layer and has no layer-end flag, or
+* it ends a layer of one entry.
+
+These are the lists with which the decoder would otherwise stall for good or
+read messages out of order. Because MB is at most 8 and a layer is cut at 64
+entries, the walk meets an error before it could pass the end of the bank.
+
+A flagged entry is never issued. When it reaches the head of the prefetch
+queue in the iteration or syndrome phase, the decoder ends the decode at once.
+It drops the reads in the layer pipeline and the write half, reloads the
+slot's LLRs into the APP memory and runs the final pass on them. The outputs
+on ``dext_*`` and ``ddec_*`` are those of a decode with an LBUD of zero, and
+``dec_done`` reports not converged, zero local iterations and 4,095
+unsatisfied rows. No decode can reach that count, which is at most
+8 x 384 = 3,072. The error entry lies ahead of the last edge of the first
+iteration, so the decode always ends in its first local iteration. The list
+does not change while a zone uses its bank, so every decode of the sector
+ends in the same way.
 
 Measured figures
 ----------------
@@ -334,14 +373,27 @@ decodes, a flush and a reset in mid-decode followed by a start in the first
 cycle after them, other parity periods and pad lengths, a slow buffer, an
 edge-list load into the other bank during a decode, both badly ordered codes,
 and a code at the edge limits (eight layers of 64 edges, 512 edges) that the
-bench builds itself. The checker ``wp_ldpc_dec_chk`` asserts the handshakes, a single done pulse, the binding
+bench builds itself.
+
+Three tests load lists that break the rules of `Edge-list errors`_ and
+compare the outputs with the model's decode with an LBUD of zero.
+``list_short`` loads lists of fewer layers than MB over an older list of the
+same code and over a 4 KiB list, with a zero and a nonzero budget, and a list
+cut by reset in the cycle after its last entry write. ``list_column`` names
+column NB in a middle layer of the 512-byte code and column 100 in the last
+entry of the 4 KiB code. ``list_layers`` lists a column twice in a layer, a
+layer of one edge and a layer of 65 edges. Each test then reloads the test
+codes and decodes a sector normally. The checker ``wp_ldpc_dec_chk`` asserts the handshakes, a single done pulse, the binding
 limits, the scoreboard (no column read before its write-back), the order of
 message writes and reads, the write-back handover, the buffer and queue
-bounds and the absence of read-write collisions in the memories. The bench
+bounds and the absence of read-write collisions in the memories. It rebuilds
+the edge-list rules from the issued edges, checks that no issued edge lies
+beyond the entry last written to its bank on the table bus, and checks the
+report of an edge-list error. It also asserts that the registered control
+copies of the APP, sign, message and write-back buffer macros agree, because
+the simulation model of the RAM wrapper uses only the first copy. The bench
 also writes the other tables during a decode and checks that the edge lists
 are unchanged.
 
-The bench does not cover edge lists that break the code rules, such as a
-column listed twice in one layer, a layer of more than 64 edges or fewer than
-three layers. The reference model rejects such codes, and the checker flags a
-layer of more than 64 edges and a binding outside the limits.
+The bench does not cover a binding outside the limits (MB below 3 or above 8,
+NB above 96 or not above MB). The checker flags such a binding.
