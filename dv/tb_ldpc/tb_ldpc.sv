@@ -747,15 +747,23 @@ module tb_ldpc;
     d = make_decode("code_512", 1'b0, 3, D_512, 8);
     run_list_error("512 list of three layers over a 4k list", d, r);
 
-    // Reset in the cycle after the last entry write, over the rest of the full 4k list
+    // Reset starts with the last entry write on the bus, over the rest of the full 4k list
     code_words("code_4k", 6, words);
-    foreach (words[i]) table_write(1'b0, i, words[i]);
-    rst_n <= 1'b0;
-    repeat (3) @(posedge clk);
+    for (int i = 0; i + 1 < words.size(); i++) table_write(1'b0, i, words[i]);
+    @(posedge clk);
+    tbl_wr_valid <= 1'b1;
+    tbl_wr_sel   <= `WP_TSEL_EDGE;
+    tbl_wr_bank  <= 1'b0;
+    tbl_wr_addr  <= `WP_TADDR_W'(words.size() - 1);
+    tbl_wr_data  <= words[words.size()-1];
+    rst_n        <= 1'b0;
+    @(posedge clk);
+    tbl_wr_valid <= 1'b0;
+    repeat (2) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
     d = make_decode("code_4k", 1'b0, 11, D_4K, 8);
-    run_list_error("4k list of six layers cut by reset", d, r);
+    run_list_error("4k list of six layers, reset at its last write", d, r);
 
     // The full lists decode again
     load_code("code_4k", 1'b0);
