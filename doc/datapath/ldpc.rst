@@ -201,7 +201,22 @@ holds.
 * Buffer full. The write-back buffer (64 entries) holds an entry for every
   edge issued and not yet taken by the write half. It holds at most about ten
   entries more than the longest layer, so this stall only occurs in layers of
-  more than about 54 edges.
+  more than about 54 edges. An entry counts from the end of its issue cycle
+  to the end of the cycle in which the write half reads it, and the stall
+  holds in a cycle that starts with 64 entries counted.
+
+``dec_done_stalls`` counts the cycles of the iteration phase in which the
+entry at the head of the prefetch queue is not issued. The iteration phase
+starts two cycles after the last load response and ends with the cycle of the
+stop decision, both included. Reads of the next iteration that wait and are
+then dropped by the stop therefore count up to and including the decision
+cycle. The load, the drain and the syndrome pass count nothing, and the first
+reads after the load never wait on its APP writes, which have all landed. In
+a decode that ends with an edge-list error, the cycle in which the error entry
+is at the head counts once. A decode ended by ``dp_flush`` or reset has no
+done pulse and reports nothing, and a decode ended by ``dec_stop`` reports its
+stalls with its done pulse. The metrics MET_STALL_LAST and MET_STALL_TOTAL take
+``dec_done_stalls`` in the cycle of the done pulse.
 
 The messages of a layer are stored five cycles after its last edge is issued
 and read again two cycles after its next first edge. Every layer has at least
