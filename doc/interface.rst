@@ -229,12 +229,13 @@ entry of each layer. A code has at most 512 edges, at most 64 edges in one
 layer and at most ``mb`` = 8 layers. Every layer has at least two edges, and a
 column appears at most once in a layer.
 
-The decoder uses the first MB layers of the list in bank EBANK. The end of a
-bank's list is the entry after the one written last, so the entries of an
-earlier, longer load never extend a shorter list. If the list has fewer than
-MB layers, or its first MB layers name a column at or beyond NB, list a column
-twice in one layer or hold a layer of one edge or of more than 64 edges, every
-decode that uses the list ends with an edge-list error (see `Error cases`_).
+To decode a read sector, the decoder uses the first MB layers of the list in
+bank EBANK. For the decoder the list ends at the entry after the one written
+last, so the entries of an earlier, longer load never extend a shorter list.
+If the list has fewer than MB layers, or its first MB layers name a column at
+or beyond NB, list a column twice in one layer or hold a layer of one edge or
+of more than 64 edges, every decode that uses the list ends with an edge-list
+error (see `Error cases`_).
 
 The parity part is dual-diagonal in the IEEE 802.11n form. Column ``nb - mb``
 has weight 3 with the same shift PSHIFT in the first and last block rows and
