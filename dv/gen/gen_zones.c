@@ -32,7 +32,6 @@
 /* Trials of the sync-mark statistic */
 #define TRIALS 1000
 #define TRIAL_FREQ 0.003
-#define TRIAL_CODE_BITS 480
 #define FIRST_OPPORTUNITY 0.99
 #define MARK_SPAN 32
 #define CAL_TRIALS 200
@@ -606,89 +605,7 @@ static int mark_tolerance(unsigned int pri, unsigned int bak)
   return clamp_int((int)ceil(8.0 * worst) - 1, 1, 7);
 }
 
-typedef struct {
-  int ended, status, backup, sync_err, mark, hold;
-} outcome_t;
-
-static void run_trial(int zone, int *cfg, unsigned int seed, double phase, double freq,
-                      const char *cm, outcome_t *o);
-
-/* Pick the tracking gains with the most trials that find the mark and hold the timing. The
-   proportional gain stays within one step of the acquisition gain, because a stronger one
-   (loop gain times loop delay above 0.6) wins noisy trials but oscillates on a clean sector. */
-static void tune_tracking(const char *path, design_t *d)
-{
-  static char cm[TRIAL_CODE_BITS];
-  int zone = wp_zone_open(path), cfg[WP_FC_COUNT], best = -1;
-
-  if (zone < 0) return;
-  wp_zone_fe_cfg(zone, cfg);
-  cfg[WP_FC_NB] = 1;
-  for (int kp = clamp_int(d->kp_acq - 1, 0, 15); kp <= clamp_int(d->kp_acq + 1, 0, 15); kp++) {
-    for (int ki = kp + 1; ki <= clamp_int(kp + 6, 0, 15); ki++) {
-      unsigned int state = 2463534242u;
-      int good = 0;
-      cfg[WP_FC_KP_TRK] = kp;
-      cfg[WP_FC_KI_TRK] = ki;
-
-      /* Draw the same trials for every pair, apart from the checked ones */
-      for (int t = 0; t < CAL_TRIALS; t++) {
-        outcome_t o;
-        double phase, freq;
-        state = state * 1103515245u + 12345u;
-        phase = 4.0 * (state >> 8) / 16777216.0;
-        state = state * 1103515245u + 12345u;
-        freq = TRIAL_FREQ * (2.0 * (state >> 8) / 16777216.0 - 1.0);
-        for (int i = 0; i < TRIAL_CODE_BITS; i++) {
-          state = state * 1103515245u + 12345u;
-          cm[i] = (char)((state >> 16) & 1);
-        }
-        run_trial(zone, cfg, CAL_SEED + (unsigned int)t, phase, freq, cm, &o);
-        good += o.mark && o.hold;
-      }
-      if (good > best) {
-        best = good;
-        d->kp_trk = kp;
-        d->ki_trk = ki;
-      }
-    }
-  }
-  wp_zone_close(zone);
-  printf("gen_zones: tracking gains %d and %d, %d of %d calibration trials hold\n", d->kp_trk,
-         d->ki_trk, best, CAL_TRIALS);
-}
-
-static int generate(const char *dir)
-{
-  unsigned int pri = 0, bak = 0;
-  int distance = choose_marks(&pri, &bak), tol = mark_tolerance(pri, bak);
-
-  printf("gen_zones: marks 0x%04X and 0x%04X, distance %d, tolerance %d\n", pri, bak, distance,
-         tol);
-  for (int c = 0; c < 2; c++) {
-    for (int r = 0; r < 3; r++) {
-      design_t d;
-      char name[64], path[512];
-      design_zone(&channels[c], rates[r], &d);
-      d.dc_shift = channels[c].kind == WP_CH_LORENTZ ? 6 : 0;
-      printf("gen_zones: %s %.1f Gb/s: ADC scale %.3f, peak %.3f, preamble RMS %.3f, Kd %.0f, "
-             "residual %.2f, noise %.1f\n",
-             channels[c].name, rates[r], d.adc_scale, d.peak, d.rms, d.kd, d.residual, d.mse);
-
-      /* Write the 512-byte zone, tune its tracking gains in the model, then write both */
-      if (write_zone(dir, &channels[c], rates[r], &formats[0], &d, pri, bak, tol) != 0) return 1;
-      zone_name(name, sizeof(name), &channels[c], rates[r], &formats[0]);
-      snprintf(path, sizeof(path), "%s/%s.zone", dir, name);
-      tune_tracking(path, &d);
-      for (int s = 0; s < 2; s++)
-        if (write_zone(dir, &channels[c], rates[r], &formats[s], &d, pri, bak, tol) != 0)
-          return 1;
-    }
-  }
-  return 0;
-}
-
-/* ---- Checks in the model ---- */
+/* ---- Sectors through the model ---- */
 
 typedef struct {
   int done, status, backup, sync_err, beats;
@@ -697,6 +614,7 @@ typedef struct {
 
 static char track_bits[WP_CW_BITS_MAX + 4096];
 static char track_samples[4 * (WP_CW_BITS_MAX + 4096)];
+static double snr_override = -1.0;
 
 /* Write a sector behind a random gap and read it through the front-end model */
 static int read_sector(int zone, const int *cfg, const char *c_media, int n, int noiseless,
@@ -704,6 +622,7 @@ static int read_sector(int zone, const int *cfg, const char *c_media, int n, int
                        int *sector_start)
 {
   double rate = wp_zone_channel(zone, "CH_RATE"), ratio = ADC_RATE / rate;
+  double snr = snr_override > 0.0 ? snr_override : wp_zone_channel(zone, "CH_SNR_DB");
   int lead = (int)wp_zone_channel(zone, "CH_GATE_LEAD"), len = 0, count, h, fe, fe_out[WP_FO_COUNT];
   unsigned int state = seed * 2654435761u + 1u;
   long long cycle, limit;
@@ -721,7 +640,7 @@ static int read_sector(int zone, const int *cfg, const char *c_media, int n, int
   wp_ch_set(h, WP_CHP_KIND, wp_zone_channel(zone, "CH_KIND"));
   wp_ch_set(h, WP_CHP_DENSITY, wp_zone_channel(zone, "CH_DENSITY"));
   wp_ch_set(h, WP_CHP_RATIO, ratio);
-  wp_ch_set(h, WP_CHP_SNR_DB, wp_zone_channel(zone, "CH_SNR_DB"));
+  wp_ch_set(h, WP_CHP_SNR_DB, snr);
   wp_ch_set(h, WP_CHP_DC_FRAC, wp_zone_channel(zone, "CH_DC_FRAC"));
   wp_ch_set(h, WP_CHP_JITTER_FRAC, wp_zone_channel(zone, "CH_JITTER_FRAC"));
   wp_ch_set(h, WP_CHP_ADC_SCALE, wp_zone_channel(zone, "CH_ADC_SCALE"));
@@ -760,84 +679,114 @@ static int read_sector(int zone, const int *cfg, const char *c_media, int n, int
   return out->done ? 0 : -1;
 }
 
-/* Offset of delivered codeword bits first to last - 1 against the written bits */
+/* Offset of delivered codeword bits first to last - 1 against the written bits. A window
+   in which another offset fits no better than none, such as the zero pad, counts as 0. */
 static int alignment(const int *target, const read_t *r, const char *nrz, int first, int last)
 {
-  double best = -1.0;
-  int best_shift = -9;
+  double error[7];
+  int best_shift = 0;
 
   for (int shift = -3; shift <= 3; shift++) {
-    double error = 0.0;
+    error[shift + 3] = 0.0;
     for (int i = first; i < last; i++) {
       double ideal = 0.0;
       for (int m = 0; m < 5; m++) ideal += target[m] * (2 * nrz[i + shift - m] - 1);
-      error += (r->samples[i] - ideal) * (r->samples[i] - ideal);
-    }
-    if (best < 0.0 || error < best) {
-      best = error;
-      best_shift = shift;
+      error[shift + 3] += (r->samples[i] - ideal) * (r->samples[i] - ideal);
     }
   }
+  for (int shift = -3; shift <= 3; shift++)
+    if (error[shift + 3] < error[best_shift + 3]) best_shift = shift;
   return best_shift;
 }
 
-/* A noiseless sector qualifies, syncs on the primary mark and decodes exactly */
-static void check_noiseless(int zone, const char *name)
+/* Code of a zone's sector size, loaded once */
+static const wp_code_t *zone_code(int zone)
 {
-  static wp_code_t code;
-  static unsigned char u[WP_D_4K], c[WP_CW_BITS_MAX], back[WP_D_4K];
-  static char cm[WP_CW_BITS_MAX];
-  static read_t r;
-  char path[256], what[400];
-  int cfg[WP_FC_COUNT], det[WP_DC_COUNT], status[WP_RS_COUNT], start, n, d, coded;
-  int size4k = wp_zone_field(zone, "SIZE4K"), seed = wp_zone_field(zone, "SCR_SEED");
+  static wp_code_t codes[2];
+  static int loaded[2];
+  int size4k = wp_zone_field(zone, "SIZE4K") != 0;
+  char path[256];
 
-  snprintf(path, sizeof(path), "tests/cases/%s.code", size4k ? "code_4k" : "code_512");
-  if (wp_code_load(&code, path) != 0) {
-    snprintf(what, sizeof(what), "%s: code %s loads", name, path);
-    check(0, what);
-    return;
+  if (!loaded[size4k]) {
+    snprintf(path, sizeof(path), "tests/cases/%s.code", size4k ? "code_4k" : "code_512");
+    if (wp_code_load(&codes[size4k], path) != 0) {
+      printf("gen_zones: cannot load %s\n", path);
+      return NULL;
+    }
+    loaded[size4k] = 1;
   }
-  code.pper = wp_zone_field(zone, "PPER");
-  n = code.nb * WP_Z;
-  d = size4k ? WP_D_4K : WP_D_512;
-  for (int i = 0; i < d; i++) u[i] = (unsigned char)(rand() & 1);
-  coded = wp_write_codeword(&code, NULL, wp_zone_field(zone, "SCR_EN"), seed, u, d, c);
-  for (int i = 0; i < n; i++) cm[i] = (char)c[i];
-  wp_zone_fe_cfg(zone, cfg);
-  wp_zone_det_cfg(zone, 1, NULL, det);
-
-  if (read_sector(zone, cfg, cm, n, 1, 0.3, 0.0, 5u, 300, &r, &start) != 0) {
-    snprintf(what, sizeof(what), "%s: noiseless sector ends", name);
-    check(0, what);
-    return;
-  }
-  printf("gen_zones: %s noiseless status %d, backup %d, mark mismatches %d, %d beats\n", name,
-         r.status, r.backup, r.sync_err, r.beats);
-  snprintf(what, sizeof(what), "%s: CODED matches the write chain", name);
-  check(coded == wp_zone_field(zone, "CODED"), what);
-  snprintf(what, sizeof(what), "%s: noiseless sector syncs on the primary mark", name);
-  check(r.status == WP_FE_OK && !r.backup && r.beats == n / 4, what);
-  if (r.status != WP_FE_OK) return;
-  wp_replay_sector(&code, NULL, det, wp_zone_field(zone, "SCR_EN"), seed, d,
-                   wp_zone_field(zone, "LBUD"), wp_zone_field(zone, "GBUD"), -1, r.samples,
-                   r.erase, back, NULL, status);
-  printf("gen_zones: %s noiseless decode converged %d in %d global, %d local iterations\n", name,
-         status[WP_RS_CONVERGED], status[WP_RS_GLOBAL], status[WP_RS_ITERS]);
-  snprintf(what, sizeof(what), "%s: noiseless sector decodes exactly", name);
-  check(status[WP_RS_CONVERGED] && memcmp(u, back, (size_t)d) == 0, what);
+  codes[size4k].pper = wp_zone_field(zone, "PPER");
+  return &codes[size4k];
 }
 
-/* One sync trial: the mark is found where it was written, and the timing holds after it */
-static void run_trial(int zone, int *cfg, unsigned int seed, double phase, double freq,
-                      const char *cm, outcome_t *o)
+/* Codeword of random user data as the zone writes it; returns its length in bits */
+static int zone_codeword(int zone, const wp_code_t *code, unsigned int seed, unsigned char *u,
+                         char *cm, int *coded)
+{
+  static unsigned char c[WP_CW_BITS_MAX];
+  int d = wp_zone_field(zone, "SIZE4K") ? WP_D_4K : WP_D_512, n = code->nb * WP_Z;
+
+  for (int i = 0; i < d; i++) {
+    seed = seed * 1103515245u + 12345u;
+    u[i] = (unsigned char)((seed >> 16) & 1);
+  }
+  *coded = wp_write_codeword(code, NULL, wp_zone_field(zone, "SCR_EN"),
+                             wp_zone_field(zone, "SCR_SEED"), u, d, c);
+  for (int i = 0; i < n; i++) cm[i] = (char)c[i];
+  return n;
+}
+
+typedef struct {
+  int ended, status, backup, sync_err, beats, coded, synced, converged, global, iters, exact;
+} noiseless_t;
+
+/* A noiseless sector qualifies, syncs on the primary mark and decodes exactly */
+static int noiseless_sector(int zone, const int *cfg, noiseless_t *res)
+{
+  static unsigned char u[WP_D_4K], back[WP_D_4K];
+  static char cm[WP_CW_BITS_MAX];
+  static read_t r;
+  const wp_code_t *code = zone_code(zone);
+  int det[WP_DC_COUNT], status[WP_RS_COUNT], start, n, d;
+
+  memset(res, 0, sizeof(*res));
+  if (!code) return 0;
+  d = wp_zone_field(zone, "SIZE4K") ? WP_D_4K : WP_D_512;
+  n = zone_codeword(zone, code, 4242u, u, cm, &res->coded);
+  wp_zone_det_cfg(zone, 1, NULL, det);
+  res->ended = read_sector(zone, cfg, cm, n, 1, 0.3, 0.0, 5u, 300, &r, &start) == 0;
+  if (!res->ended) return 0;
+  res->status = r.status;
+  res->backup = r.backup;
+  res->sync_err = r.sync_err;
+  res->beats = r.beats;
+  res->synced = r.status == WP_FE_OK && !r.backup && r.beats == n / 4;
+  if (r.status != WP_FE_OK) return 0;
+  wp_replay_sector(code, NULL, det, wp_zone_field(zone, "SCR_EN"), wp_zone_field(zone, "SCR_SEED"),
+                   d, wp_zone_field(zone, "LBUD"), wp_zone_field(zone, "GBUD"), -1, r.samples,
+                   r.erase, back, NULL, status);
+  res->converged = status[WP_RS_CONVERGED];
+  res->global = status[WP_RS_GLOBAL];
+  res->iters = status[WP_RS_ITERS];
+  res->exact = res->synced && res->converged && memcmp(u, back, (size_t)d) == 0;
+  return res->exact;
+}
+
+typedef struct {
+  int ended, status, backup, sync_err, mark, hold_first, hold;
+} outcome_t;
+
+/* One sync trial on a whole codeword: the mark is found where it was written, and the timing
+   holds after it over the first block and over the whole codeword */
+static void run_trial(int zone, const int *cfg, unsigned int seed, double phase, double freq,
+                      const char *cm, int n, outcome_t *o)
 {
   static read_t r;
   int target[5], start;
 
   for (int m = 0; m < 5; m++) target[m] = cfg[WP_FC_G0 + m];
   memset(o, 0, sizeof(*o));
-  o->ended = read_sector(zone, cfg, cm, TRIAL_CODE_BITS, 0, phase, freq, seed, 200, &r, &start) == 0;
+  o->ended = read_sector(zone, cfg, cm, n, 0, phase, freq, seed, 200, &r, &start) == 0;
   if (!o->ended) return;
   o->status = r.status;
   o->backup = r.backup;
@@ -847,51 +796,230 @@ static void run_trial(int zone, int *cfg, unsigned int seed, double phase, doubl
   /* The mark sets the start of the codeword, so judge it on the first bits only */
   {
     const char *nrz = track_bits + start + cfg[WP_FC_PRE_LEN] + cfg[WP_FC_BAK_OFF] + 16;
+    int first;
     o->mark = !r.backup && alignment(target, &r, nrz, 8, 8 + MARK_SPAN) == 0;
-    o->hold = 1;
-    for (int first = 8; first + MARK_SPAN <= WP_Z - 8; first += MARK_SPAN)
+    o->hold_first = o->hold = o->mark;
+    for (first = 8; o->hold && first + MARK_SPAN <= n - 8; first += MARK_SPAN) {
       if (alignment(target, &r, nrz, first, first + MARK_SPAN) != 0) o->hold = 0;
+      if (!o->hold && first + MARK_SPAN <= WP_Z - 8) o->hold_first = 0;
+    }
   }
+}
+
+/* ---- Tracking gains ---- */
+
+/* Smallest and largest KI_TRK tried above KP_TRK */
+#define KI_ABOVE_MIN 1
+#define KI_ABOVE_MAX 9
+
+typedef struct {
+  int kp, ki, noiseless, holds;
+} candidate_t;
+
+/* Calibration trials of one gain pair on whole 512-byte codewords at the reference noise */
+static int calibrate(int zone, const int *cfg)
+{
+  static unsigned char u[WP_D_512];
+  static char cm[WP_CW_BITS_MAX];
+  const wp_code_t *code = zone_code(zone);
+  unsigned int state = 2463534242u;
+  int holds = 0, coded;
+
+  for (int t = 0; t < CAL_TRIALS; t++) {
+    outcome_t o;
+    double phase, freq;
+    int n;
+    state = state * 1103515245u + 12345u;
+    phase = 4.0 * (state >> 8) / 16777216.0;
+    state = state * 1103515245u + 12345u;
+    freq = TRIAL_FREQ * (2.0 * (state >> 8) / 16777216.0 - 1.0);
+    state = state * 1103515245u + 12345u;
+    n = zone_codeword(zone, code, state, u, cm, &coded);
+    run_trial(zone, cfg, CAL_SEED + (unsigned int)t, phase, freq, cm, n, &o);
+    holds += o.hold;
+  }
+  return holds;
+}
+
+/* Pick the tracking gains. A pair qualifies when the noiseless sector of both sizes syncs and
+   decodes exactly with it and its calibration trials hold the timing over the whole codeword
+   within two binomial deviations of the best pair. The pick is the middle of the qualifying
+   integral gains around the best pair, because the edge next to a failing gain has no margin
+   for the loop delay or the noise. The proportional gain stays within one step of the
+   acquisition gain, because a stronger one oscillated on a clean sector. */
+static int tune_tracking(const char *path_512, const char *path_4k, design_t *d)
+{
+  candidate_t list[3 * (KI_ABOVE_MAX - KI_ABOVE_MIN + 1)];
+  int zones[2] = {wp_zone_open(path_512), wp_zone_open(path_4k)}, count = 0, best = -1;
+  int lo, hi, pick;
+  double margin;
+
+  if (zones[0] < 0 || zones[1] < 0) return -1;
+  for (int kp = clamp_int(d->kp_acq - 1, 0, 15); kp <= clamp_int(d->kp_acq + 1, 0, 15); kp++) {
+    for (int ki = kp + KI_ABOVE_MIN; ki <= clamp_int(kp + KI_ABOVE_MAX, 0, 15); ki++) {
+      candidate_t *c = &list[count++];
+      noiseless_t res[2];
+      int cfg[2][WP_FC_COUNT];
+      c->kp = kp;
+      c->ki = ki;
+      c->holds = -1;
+      for (int s = 0; s < 2; s++) {
+        wp_zone_fe_cfg(zones[s], cfg[s]);
+        cfg[s][WP_FC_KP_TRK] = kp;
+        cfg[s][WP_FC_KI_TRK] = ki;
+        noiseless_sector(zones[s], cfg[s], &res[s]);
+      }
+      c->noiseless = res[0].exact && res[1].exact;
+
+      /* Run the trials only for pairs that keep a clean sector */
+      if (c->noiseless) c->holds = calibrate(zones[0], cfg[0]);
+      printf("gen_zones: KP_TRK %2d KI_TRK %2d: noiseless 512-byte %s, 4 KiB %s", kp, ki,
+             res[0].exact ? "exact" : "FAILS", res[1].exact ? "exact" : "FAILS");
+      if (c->noiseless)
+        printf(", %d of %d calibration trials hold\n", c->holds, CAL_TRIALS);
+      else
+        printf(" (status %d and %d, converged %d and %d)\n", res[0].status, res[1].status,
+               res[0].converged, res[1].converged);
+      fflush(stdout);
+      if (c->noiseless && (best < 0 || c->holds > list[best].holds)) best = count - 1;
+    }
+  }
+  wp_zone_close(zones[0]);
+  wp_zone_close(zones[1]);
+  if (best < 0) {
+    printf("gen_zones: no tracking gains keep the noiseless sectors exact\n");
+    return -1;
+  }
+
+  /* Qualifying range of integral gains around the best pair */
+  margin = 2.0 * sqrt(list[best].holds * (double)(CAL_TRIALS - list[best].holds) / CAL_TRIALS);
+  if (margin < 2.0) margin = 2.0;
+  lo = hi = best;
+  while (lo > 0 && list[lo - 1].kp == list[best].kp && list[lo - 1].noiseless &&
+         list[lo - 1].holds >= list[best].holds - margin)
+    lo--;
+  while (hi + 1 < count && list[hi + 1].kp == list[best].kp && list[hi + 1].noiseless &&
+         list[hi + 1].holds >= list[best].holds - margin)
+    hi++;
+
+  /* Round toward the weaker integral gain */
+  pick = lo + (hi - lo + 1) / 2;
+  d->kp_trk = list[pick].kp;
+  d->ki_trk = list[pick].ki;
+  printf("gen_zones: tracking gains %d and %d: best pair %d and %d holds %d of %d, KI_TRK %d to "
+         "%d qualify within %.1f\n",
+         d->kp_trk, d->ki_trk, list[best].kp, list[best].ki, list[best].holds, CAL_TRIALS,
+         list[lo].ki, list[hi].ki, margin);
+  return 0;
+}
+
+static int generate(const char *dir)
+{
+  unsigned int pri = 0, bak = 0;
+  int distance = choose_marks(&pri, &bak), tol = mark_tolerance(pri, bak);
+
+  printf("gen_zones: marks 0x%04X and 0x%04X, distance %d, tolerance %d\n", pri, bak, distance,
+         tol);
+  for (int c = 0; c < 2; c++) {
+    for (int r = 0; r < 3; r++) {
+      design_t d;
+      char name[2][64], path[2][512];
+      design_zone(&channels[c], rates[r], &d);
+      d.dc_shift = channels[c].kind == WP_CH_LORENTZ ? 6 : 0;
+      printf("gen_zones: %s %.1f Gb/s: ADC scale %.3f, peak %.3f, preamble RMS %.3f, Kd %.0f, "
+             "residual %.2f, noise %.1f\n",
+             channels[c].name, rates[r], d.adc_scale, d.peak, d.rms, d.kd, d.residual, d.mse);
+
+      /* Write both zones, tune their tracking gains in the model, then write them again */
+      for (int s = 0; s < 2; s++) {
+        if (write_zone(dir, &channels[c], rates[r], &formats[s], &d, pri, bak, tol) != 0)
+          return 1;
+        zone_name(name[s], sizeof(name[s]), &channels[c], rates[r], &formats[s]);
+        snprintf(path[s], sizeof(path[s]), "%s/%s.zone", dir, name[s]);
+      }
+      if (tune_tracking(path[0], path[1], &d) != 0) return 1;
+      for (int s = 0; s < 2; s++)
+        if (write_zone(dir, &channels[c], rates[r], &formats[s], &d, pri, bak, tol) != 0)
+          return 1;
+    }
+  }
+  return 0;
+}
+
+/* ---- Checks in the model ---- */
+
+static void check_noiseless(int zone, const char *name)
+{
+  noiseless_t res;
+  int cfg[WP_FC_COUNT];
+  char what[400];
+
+  wp_zone_fe_cfg(zone, cfg);
+  noiseless_sector(zone, cfg, &res);
+  snprintf(what, sizeof(what), "%s: noiseless sector ends", name);
+  check(res.ended, what);
+  if (!res.ended) return;
+  printf("gen_zones: %s noiseless status %d, backup %d, mark mismatches %d, %d beats\n", name,
+         res.status, res.backup, res.sync_err, res.beats);
+  snprintf(what, sizeof(what), "%s: CODED matches the write chain", name);
+  check(res.coded == wp_zone_field(zone, "CODED"), what);
+  snprintf(what, sizeof(what), "%s: noiseless sector syncs on the primary mark", name);
+  check(res.synced, what);
+  if (res.status != WP_FE_OK) return;
+  printf("gen_zones: %s noiseless decode converged %d in %d global, %d local iterations\n", name,
+         res.converged, res.global, res.iters);
+  snprintf(what, sizeof(what), "%s: noiseless sector decodes exactly", name);
+  check(res.exact, what);
 }
 
 /* The primary mark is found at its first opportunity in random phase and frequency */
 static void check_sync(int zone, const char *name, int trials)
 {
-  static char cm[TRIAL_CODE_BITS];
-  int cfg[WP_FC_COUNT], marks = 0, holds = 0;
+  static unsigned char u[WP_D_512];
+  static char cm[WP_CW_BITS_MAX];
+  const wp_code_t *code = zone_code(zone);
+  int cfg[WP_FC_COUNT], marks = 0, firsts = 0, holds = 0, coded;
+  double snr = snr_override > 0.0 ? snr_override : wp_zone_channel(zone, "CH_SNR_DB");
   char what[200];
 
+  if (!code) {
+    snprintf(what, sizeof(what), "%s: code loads", name);
+    check(0, what);
+    return;
+  }
   wp_zone_fe_cfg(zone, cfg);
-
-  /* End each trial one block after the mark */
-  cfg[WP_FC_NB] = 1;
+  printf("gen_zones: %s %d sync trials at %.1f dB\n", name, trials, snr);
   for (int t = 0; t < trials; t++) {
     unsigned int seed = 1000u + (unsigned int)t;
     double phase = 4.0 * (rand() / (RAND_MAX + 1.0));
     double freq = TRIAL_FREQ * (2.0 * (rand() / (RAND_MAX + 1.0)) - 1.0);
+    int n = zone_codeword(zone, code, (unsigned int)rand(), u, cm, &coded);
     outcome_t o;
-    for (int i = 0; i < TRIAL_CODE_BITS; i++) cm[i] = (char)(rand() & 1);
-    run_trial(zone, cfg, seed, phase, freq, cm, &o);
+    run_trial(zone, cfg, seed, phase, freq, cm, n, &o);
     marks += o.mark;
-    holds += o.mark && o.hold;
+    firsts += o.hold_first;
+    holds += o.hold;
     if (!o.mark)
       printf("gen_zones: %s mark miss in trial %d: phase %.3f, offset %+.4f%%, status %d, "
              "backup %d, mismatches %d\n",
              name, t, phase, 100.0 * freq, o.ended ? o.status : -1, o.backup, o.sync_err);
     else if (!o.hold)
-      printf("gen_zones: %s timing slip in trial %d: phase %.3f, offset %+.4f%%\n", name, t, phase,
-             100.0 * freq);
+      printf("gen_zones: %s timing slip in trial %d (%s): phase %.3f, offset %+.4f%%\n", name, t,
+             o.hold_first ? "after the first block" : "in the first block", phase, 100.0 * freq);
     if ((t + 1) % 250 == 0)
-      printf("gen_zones: %s %d trials, %d marks, %d held\n", name, t + 1, marks, holds);
+      printf("gen_zones: %s %d trials, %d marks, %d held over the first block, %d over the "
+             "codeword\n",
+             name, t + 1, marks, firsts, holds);
   }
-  printf("gen_zones: %s primary mark at the first opportunity in %d of %d trials (%.1f%%)\n", name,
-         marks, trials, 100.0 * marks / trials);
-  printf("gen_zones: %s mark found and timing held over the first block in %d of %d trials "
+  printf("gen_zones: %s at %.1f dB: primary mark at the first opportunity in %d of %d trials "
          "(%.1f%%)\n",
-         name, holds, trials, 100.0 * holds / trials);
+         name, snr, marks, trials, 100.0 * marks / trials);
+  printf("gen_zones: %s at %.1f dB: timing also held over the first block in %d (%.1f%%), over "
+         "the whole codeword in %d (%.1f%%)\n",
+         name, snr, firsts, 100.0 * firsts / trials, holds, 100.0 * holds / trials);
   snprintf(what, sizeof(what), "%s: primary mark at the first opportunity in at least 99%%", name);
   check(marks >= FIRST_OPPORTUNITY * trials, what);
-  snprintf(what, sizeof(what), "%s: timing held over the first block in at least 99%%", name);
+  snprintf(what, sizeof(what), "%s: timing held over the codeword in at least 99%%", name);
   check(holds >= FIRST_OPPORTUNITY * trials, what);
 }
 
@@ -920,14 +1048,21 @@ int main(int argc, char **argv)
   srand(1);
   if (argc >= 3 && strcmp(argv[1], "--check") == 0) {
     int trials = TRIALS, first = 2;
-    if (argc >= 4 && strcmp(argv[2], "--trials") == 0) {
-      trials = atoi(argv[3]);
-      first = 4;
+    while (first + 1 < argc && argv[first][0] == '-') {
+      if (strcmp(argv[first], "--trials") == 0) {
+        trials = atoi(argv[first + 1]);
+      } else if (strcmp(argv[first], "--snr") == 0) {
+        snr_override = atof(argv[first + 1]);
+      } else {
+        fprintf(stderr, "gen_zones: unknown option %s\n", argv[first]);
+        return 2;
+      }
+      first += 2;
     }
     return check_zones(argc - first, argv + first, trials);
   }
   if (argc != 2) {
-    fprintf(stderr, "usage: gen_zones DIR | gen_zones --check [--trials N] ZONE...\n");
+    fprintf(stderr, "usage: gen_zones DIR | gen_zones --check [--trials N] [--snr DB] ZONE...\n");
     return 2;
   }
   return generate(argv[1]);
