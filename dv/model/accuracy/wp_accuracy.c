@@ -35,15 +35,16 @@
 #define WEIGHT_MAX 63
 #define SCR_SEED 0x2b2b
 
-/* Sweep plan, fixed before the run from a pilot of 20 sectors a point, in which both chains
-   on ADC codes still failed sectors from timing slips late in the sector at 38 dB */
-#define POINTS 10
+/* Sweep plan, fixed before the run from two pilots of 20 sectors a point (26 to 44 dB and
+   14 to 32 dB). No chain failed a sector above 28 dB, and most failures from 24 dB up were
+   timing slips that every chain shared, so the points near both targets get the most sectors. */
+#define POINTS 8
 #define GRID_STEP 2.0
 #define WORKERS 2
 #define CALIBRATION 5
 
-static const double plan_snr[POINTS] = {26.0, 28.0, 30.0, 32.0, 34.0, 36.0, 38.0, 40.0, 42.0, 44.0};
-static const int plan_sectors[POINTS] = {160, 160, 160, 160, 160, 160, 160, 160, 160, 160};
+static const double plan_snr[POINTS] = {20.0, 22.0, 24.0, 26.0, 28.0, 30.0, 32.0, 34.0};
+static const int plan_sectors[POINTS] = {100, 200, 400, 400, 400, 400, 300, 200};
 
 /* Targets */
 #define BER_TARGET 1e-3
