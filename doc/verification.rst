@@ -336,10 +336,15 @@ the zone's gains, the AGC in acquisition and tracking, sign-error LMS with the
 zone's step, the tentative tree search and the mark search. It works bit by
 bit rather than cycle by cycle, so it copies the pipeline latencies of the
 bit-true front end in the table below. Its ZPS correction lands at bit 66,
-where the bit-true model lands at bit 63 on this zone. The floating-point
-chain runs twice, once on the ADC codes and once on the values before the
-ADC, so you can tell the loss of the datapath from the loss of the 6-bit ADC.
-The fixed-point loss is the gap to the first of them.
+where the bit-true model lands at bit 63 on this zone.
+
+The floating-point back end runs three times on each sector: on the
+floating-point front end's output from the ADC codes, on its output from the
+values before the ADC, and on the bit-true front end's output (the split
+chain). The fixed-point loss is the gap between the bit-true chain and the
+first of them. The split chain divides that gap between the front end and the
+detector and decoder, and the chain before the ADC shows the cost of the 6-bit
+ADC, which both chains share.
 
 .. list-table::
    :header-rows: 1
@@ -352,8 +357,8 @@ The fixed-point loss is the gap to the first of them.
        of the rest jitter, ADC phase 0.3
    * - Front end
      - every field of ``tests/cases/zones/tanh_2200_512.zone`` (ADC scale
-       8.3596, DC_SHIFT 0, EQ_MU 4, the zone's loop gains, marks and
-       equalizer taps), with TA detection off
+       8.3596, DC_SHIFT 0, EQ_MU 4, KP_TRK 5, KI_TRK 10, the zone's
+       acquisition gains, marks and equalizer taps), with TA detection off
    * - Floating-point latencies
      - timing loop 26 cycles, AGC acquisition 6 cycles, AGC tracking 16
        cycles, converted to bits at 4/STEP bits a cycle
@@ -361,91 +366,162 @@ The fixed-point loss is the gap to the first of them.
      - ``code_512.code``, PPER 0, scrambler on, no block code, no precoder,
        300 random bits on either side
    * - Detector
-     - path memory 32, flat prediction, weight 112 over the median noise of
+     - path memory 32, flat prediction, weight 112 over the lowest noise of
        five calibration sectors of the floating-point chain, SDET 8, SDEC 8
    * - Iterations
      - global budget 4, local budget 5
    * - Sample size
-     - 160 sectors at each of 26 to 44 dB in 2 dB steps (1,600 sectors),
-       fixed before the run from a pilot of 20 sectors a point
+     - 2,400 sectors at 20 to 34 dB in 2 dB steps (100, 200, 400, 400, 400,
+       400, 300 and 200 sectors), fixed before the run from two pilots of 20
+       sectors a point at 14 to 32 dB and 26 to 44 dB
 
-A sector whose front end finds no mark counts as failed with half of its bits
-wrong. The detector BER is that of the first detector pass. The SNR at each
-target is interpolated in the logarithm of the rate between the two grid
-points that bracket it. The spread given with it is the Poisson spread of the
-rarer of the two counts, carried through the slope. Run
-``build/accuracy/wp_accuracy tests/cases 1 frozen`` to hold the equalizer taps
-at the zone's values in both chains.
+The SNR is that of the channel model (see Channel). A sector whose front end
+finds no mark counts as failed with half of its bits wrong. The detector BER
+is that of the first detector pass. The SNR at each target is interpolated in
+the logarithm of the rate between the two grid points that bracket it. The
+spread given with it is the Poisson spread of the rarer of the two counts,
+carried through the slope. Run ``build/accuracy/wp_accuracy tests/cases 1
+frozen`` to hold the equalizer taps at the zone's values in every chain.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 14 14 14 14 14 14
+   :widths: 10 10 10 10 10 10 10 10 10 10
 
    * - SNR
+     - Sectors
      - FER fixed
      - FER float
      - FER before ADC
+     - FER split
      - BER fixed
      - BER float
      - BER before ADC
+     - BER split
+   * - 20 dB
+     - 100
+     - 0.860
+     - 0.820
+     - 0.670
+     - 0.870
+     - 0.268
+     - 0.256
+     - 0.246
+     - 0.268
+   * - 22 dB
+     - 200
+     - 0.290
+     - 0.290
+     - 0.190
+     - 0.280
+     - 0.134
+     - 0.130
+     - 0.091
+     - 0.133
+   * - 24 dB
+     - 400
+     - 0.145
+     - 0.125
+     - 0.043
+     - 0.145
+     - 7.2e-2
+     - 6.2e-2
+     - 2.3e-2
+     - 7.2e-2
    * - 26 dB
-     - 0.575
-     - 0.469
-     - 0.325
-     - 0.195
-     - 0.185
-     - 0.117
-   * - 30 dB
-     - 0.388
-     - 0.206
-     - 0.056
-     - 0.111
-     - 0.075
-     - 0.018
-   * - 34 dB
-     - 0.319
-     - 0.100
-     - 0.006
-     - 0.077
-     - 0.034
-     - 1.6e-3
-   * - 38 dB
-     - 0.281
-     - 0.100
-     - 0
-     - 0.076
-     - 0.039
-     - 1.0e-6
-   * - 40 dB
-     - 0.369
-     - 0.038
-     - 0
-     - 0.065
+     - 400
+     - 0.063
+     - 0.045
      - 0.013
+     - 0.063
+     - 3.0e-2
+     - 2.2e-2
+     - 5.7e-3
+     - 3.0e-2
+   * - 28 dB
+     - 400
+     - 0.023
+     - 0.015
      - 0
-   * - 44 dB
-     - 0.481
-     - 0.050
+     - 0.023
+     - 1.1e-2
+     - 7.3e-3
+     - 7.3e-5
+     - 1.1e-2
+   * - 30 dB
+     - 400
+     - 0.0075
+     - 0.0025
      - 0
-     - 0.073
-     - 0.016
+     - 0.0075
+     - 3.3e-3
+     - 1.2e-3
+     - 1.9e-5
+     - 3.3e-3
+   * - 32 dB
+     - 300
      - 0
+     - 0
+     - 0
+     - 0
+     - 1.9e-4
+     - 8.5e-5
+     - 2.2e-6
+     - 2.0e-4
+   * - 34 dB
+     - 200
+     - 0
+     - 0
+     - 0
+     - 0
+     - 1.1e-4
+     - 4.3e-5
+     - 8.1e-7
+     - 1.0e-4
 
-Neither chain on the ADC codes reaches detector BER 1e-3 or sector failure
-rate 1e-2 anywhere in the sweep, so the loss against the 0.3 dB target cannot
-be given and both checks of ``make accuracy`` fail. Before the ADC the
-floating-point chain reaches BER 1e-3 at 34.1 dB (0.27) and sector failure
-rate 1e-2 at 32.6 dB (2.9). The run took 18.5 minutes on two cores.
+.. list-table::
+   :header-rows: 1
+   :widths: 24 19 19 19 19
 
-Most failed sectors of both chains on the ADC codes slip late in the sector.
-In a pilot at 36 dB with the taps frozen, the first-pass errors of such
-sectors sit in the last quarter of the codeword. This points to the residual
-frequency error of the zero-phase start that the tracking gains do not pull
-in, the weakness that ``tb_timing.lock_noisy`` shows. The fixed-point chain fails more sectors
-than the floating-point one, and more as the SNR rises above 38 dB. With the
-taps frozen its failure rate at 40 to 44 dB falls from 0.37 to 0.48 to 0.11 to
-0.15, against 0.04 to 0.06 in floating point, so sign-error LMS in fixed point
-accounts for most of the difference (compare ``tb_timing.lms_drift``).
+   * - Target
+     - Bit-true
+     - Floating point
+     - Gap (target 0.3 dB)
+     - Before the ADC
+   * - Detector BER 1e-3
+     - 30.85 dB (0.04)
+     - 30.16 dB (0.06)
+     - 0.69 dB
+     - 26.80 dB (0.03)
+   * - Sector failure rate 1e-2
+     - 29.48 dB (1.05)
+     - 28.45 dB (1.12)
+     - 1.02 dB
+     - 26.19 dB (2.00)
+
+The bit-true chain misses the target by 0.39 dB at detector BER 1e-3 and by
+0.72 dB at sector failure rate 1e-2, so both checks of ``make accuracy``
+fail. The BER crossing rests on 700 sectors at 30 and 32 dB and the failure
+crossing on 800 sectors at 28 and 30 dB, where the bit-true chain failed 9 and
+3 sectors and the floating-point chain 6 and 1. The spread of the failure
+crossing is about 1 dB, so that gap is not resolved to the target. The run
+took 16.6 minutes on two workers on a shared machine.
+
+The split chain places the whole gap in the front end. On the bit-true front
+end's samples the floating-point detector and decoder cross both targets
+within 0.01 dB of the bit-true back end. Between 24 and 30 dB the bit-true
+chain failed 29 sectors that the floating-point chain decoded, against 9 the
+other way. The failed sectors at these SNRs carry first-pass errors in about
+half of their bits on average, which is a timing slip rather than detector
+noise, and the sync trials at 28.45 dB show the same slips (see
+`Results in the model`_). Above 30 dB, where no sector slipped, the bit-true
+first-pass BER is still about twice the floating-point one.
+
+The 6-bit ADC costs more than the datapath. Before the ADC the floating-point
+chain reaches BER 1e-3 3.4 dB earlier and the failure rate 2.3 dB earlier.
+The zone's ADC scale of 8.36 steps per unit puts the tanh saturation level at
+about a quarter of the ADC range, because the TA threshold field must clear
+the largest normal level, so the quantization noise alone is near 29 dB in
+the SNR of the channel model.
 
 What the model does not cover
 -----------------------------
@@ -459,9 +535,7 @@ What the model does not cover
   against each other. MET_LOWREL has no expected value for a sector that was
   cut or retried, because cancelled windows and the passes before a retry are
   not replayed.
-* The floating-point chain and the loss sweep use known bit instants and a
-  fixed gain, and the equalizer does not adapt. The loss of timing recovery,
-  AGC and LMS is not measured, and the sweep runs 512-byte sectors only.
+* The loss sweep runs one zone (tanh, 2.2 Gb/s) and 512-byte sectors only.
 * The write path is modelled up to the PHY stream of NRZ bits and
   precompensation codes. The rate FIFO and the write faults are not modelled,
   and the testbench checks them from the specification.
@@ -616,11 +690,18 @@ PW50/T equal to the density), sampled at the bit centres.
      - The loop delay of 25 cycles in beats sets the acquisition gains, with
        the proportional gain per beat at 0.3 / delay and the integral gain at
        a quarter of its square. The detector slope is measured on the
-       equalized channel. The tracking gains are picked in the model as the
-       pair that holds the timing in the most of 200 calibration trials at
-       the reference noise, drawn apart from the checked trials, with KP_TRK
-       within one step of KP_ACQ, because a stronger proportional gain
-       oscillated on a noiseless sector.
+       equalized channel. The tracking gains are picked in the model from
+       KP_TRK within one step of KP_ACQ and KI_TRK from KP_TRK + 1 to
+       KP_TRK + 9. A pair qualifies when the noiseless sector of both sizes
+       syncs and decodes exactly with it, and when its 200 calibration trials
+       at the reference noise (whole 512-byte codewords, drawn apart from the
+       checked trials) hold the timing over the whole codeword within two
+       binomial deviations of the best pair. The pick keeps the proportional
+       gain of the best pair and takes the middle of the qualifying integral
+       gains next to it, rounded toward the weaker gain. A gain at the edge
+       of that range leaves no margin for the loop delay of the timing
+       chapter (26 cycles), and a stronger proportional gain oscillated on a
+       noiseless sector.
    * - DDNP sets
      - First-order predictor, weight 128/sigma and bias 8 ln(sigma) about the
        mean, estimated per pattern from 409,600 equalized bits of the noisy
@@ -649,59 +730,127 @@ Results in the model
 
 ``gen_zones --check`` runs each zone through the front-end model. A noiseless
 sector must sync on the primary mark and decode exactly through detector,
-decoder and release. For each 512-byte zone it then runs 1,000 trials at the
-reference noise of 20 dB with a random ADC phase and a frequency offset drawn
-from -0.3% to +0.3% on a 128-bit preamble, and gives two figures. A trial
-finds the mark at the first opportunity if codeword bits 8 to 39 line up with
-the written ones, and it also holds the timing if every 32-bit window up to
-bit 375 lines up. Every miss is printed. The 4 KiB zones skip the trials,
-because the search does not depend on the sector size.
+decoder and release. For each 512-byte zone it then writes 1,000 sectors of
+random data through the zone's code, with a random ADC phase and a frequency
+offset drawn from -0.3% to +0.3% on a 128-bit preamble, and gives three
+figures. A trial finds the mark at the first opportunity if codeword bits 8 to
+39 line up with the written ones. It holds the timing over the first block if
+every 32-bit window up to bit 375 also lines up, and over the codeword if every
+window up to the last bit does. A window in which another offset fits no
+better, such as one inside the zero pad, counts as lined up. Every miss and
+slip is printed. The 4 KiB zones skip the trials, because the search does not
+depend on the sector size. ``--snr`` replaces the zone's reference noise in
+the trials.
+
+The SNR is that of the channel model, 10 log10 of 1 over the total noise power
+(DC offset, jitter and white noise together) with the tanh saturation level or
+the Lorentzian pulse peak as 1. The requirements give no noise level for the
+sync statistic, so the table gives it at the zone files' reference noise of
+20 dB and at 28.45 dB, where the floating-point chain of the loss sweep reaches
+a sector failure rate of 1e-2 on the tanh channel at 2.2 Gb/s (see
+`Fixed-point loss`_). The second figure uses that SNR for every zone, although
+it was found on one zone only.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 24 24 24
+   :widths: 22 14 16 16 16 16
 
    * - Zone
-     - Noiseless sectors
-     - Mark at the first opportunity
-     - Timing held over the first block
+     - KP_TRK, KI_TRK
+     - Mark at 20 dB
+     - Held over the codeword at 20 dB (first block)
+     - Mark at 28.45 dB
+     - Held over the codeword at 28.45 dB (first block)
    * - tanh 0.9 Gb/s
-     - exact (both sizes)
-     - 91.5%
-     - 46.7%
+     - 4, 10
+     - 90.0%
+     - 2.9% (41.1%)
+     - 100%
+     - 89.4% (97.4%)
    * - tanh 1.5 Gb/s
-     - exact (both sizes)
-     - 95.7%
-     - 62.0%
+     - 5, 10
+     - 95.6%
+     - 17.4% (56.3%)
+     - 100%
+     - 95.2% (98.8%)
    * - tanh 2.2 Gb/s
-     - exact (both sizes)
-     - 98.6%
-     - 70.0%
+     - 5, 10
+     - 98.7%
+     - 34.4% (68.5%)
+     - 100%
+     - 98.3% (99.3%)
    * - Lorentzian 0.9 Gb/s
-     - exact (both sizes)
-     - 99.6%
-     - 82.4%
+     - 6, 10
+     - 99.9%
+     - 34.3% (78.0%)
+     - 100%
+     - 99.9% (100%)
    * - Lorentzian 1.5 Gb/s
-     - exact (both sizes)
+     - 7, 10
      - 100%
-     - 92.6%
+     - 75.7% (90.5%)
+     - 100%
+     - 99.9% (100%)
    * - Lorentzian 2.2 Gb/s
-     - exact (both sizes)
+     - 8, 10
      - 100%
-     - 94.0%
+     - 81.4% (93.1%)
+     - 100%
+     - 99.9% (100%)
 
-The Lorentzian zones meet the target of 99% for the mark and the tanh zones
-miss it. On both channels the timing slips after the mark in many trials. The
-zero-phase start leaves a frequency error of 0.07% to 0.18% rms at this noise,
-which the tracking loop pulls in too slowly, and with the true frequency forced
-into the model almost every slip disappears. At 0.9 Gb/s the front end also
-resamples without band-limiting, so each bit-rate sample carries about 2.7
-times the noise power that an anti-alias filter at the bit rate would pass.
-The reference noise of 20 dB is a choice of these zones, because the
-specification does not state the noise of the sync-mark statistic.
+The noiseless sectors of all twelve zones sync on the primary mark and decode
+exactly in one global and one local iteration. At 20 dB the check fails the
+mark on the three tanh zones and the hold over the codeword on all six, which
+is 9 failures against 63 passes. At 28.45 dB every zone finds the mark at its
+first opportunity in all 1,000 trials, and only the hold over the codeword on
+the tanh zones fails (3 failures against 39 passes). Most trials that fail at
+20 dB find the mark and slip later. The zero-phase start leaves a frequency
+error of 0.07% to 0.18% rms at that noise, which the tracking loop pulls in
+too slowly, and
+at 0.9 Gb/s the front end resamples without band-limiting, so each bit-rate
+sample carries about 2.7 times the noise power that an anti-alias filter at
+the bit rate would pass. The same slips set the sector failure rate of the
+tanh zone at 2.2 Gb/s near 1e-2 (see `Fixed-point loss`_).
 
-The committed zone files were generated before the quiet-beat rule entered the
-model. Run again with that model, the gain pick chooses KI_TRK 6 on the tanh
-zones at 0.9 and 2.2 Gb/s, and the noiseless tanh sector at 2.2 Gb/s then
-fails, so the files are kept as they are. The gain pick does not yet check
-the noiseless sector.
+The tracking-gain pick gave these ranges. A range that starts at KP_TRK + 1
+starts at the edge of the search. Above each range of exact noiseless sectors
+the 4 KiB sector fails to converge, and on the tanh zone at 2.2 Gb/s KI_TRK 6
+also loses the 512-byte sector and the 4 KiB sync.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 24 36
+
+   * - Zone
+     - Best pair (trials held of 200)
+     - KI_TRK with exact noiseless sectors at the picked KP_TRK
+     - KI_TRK within two deviations of the best
+   * - tanh 0.9 Gb/s
+     - 4, 8 (9)
+     - 5 to 12
+     - 8 to 12
+   * - tanh 1.5 Gb/s
+     - 5, 9 (39)
+     - 6 to 12
+     - 8 to 11
+   * - tanh 2.2 Gb/s
+     - 5, 9 (68)
+     - 7 to 11
+     - 9 to 11
+   * - Lorentzian 0.9 Gb/s
+     - 6, 9 (77)
+     - 7 to 13
+     - 9 to 10
+   * - Lorentzian 1.5 Gb/s
+     - 7, 9 (162)
+     - 8 to 13
+     - 9 to 10
+   * - Lorentzian 2.2 Gb/s
+     - 8, 10 (171)
+     - 9 to 13
+     - 10
+
+On the tanh zone at 0.9 Gb/s at most 9 of 200 calibration trials hold over the
+codeword at 20 dB, so its pick rests on a few trials. Note that no testbench
+loads these files. ``tb_top`` and ``tb_timing`` program their own settings,
+and only the loss sweep reads ``tanh_2200_512.zone``.

@@ -51,7 +51,8 @@ static const int plan_sectors[POINTS] = {100, 200, 400, 400, 400, 400, 300, 200}
 #define FER_TARGET 1e-2
 #define GAP_TARGET 0.3
 
-enum { FIXED, REAL, ANALOG, CHAINS };
+/* The split chain runs the floating-point back end on the bit-true front end's samples */
+enum { FIXED, REAL, ANALOG, SPLIT, CHAINS };
 enum { BITS, BIT_ERRORS, SECTORS_RUN, FAILURES, GLOBALS, ALONE, NO_SYNC, COUNTS };
 
 typedef long long counts_t[POINTS][CHAINS][COUNTS];
@@ -90,7 +91,7 @@ typedef struct {
   unsigned char u[WP_D_512], c[WP_CW_BITS_MAX];
   char nrz[LEAD_BITS + 512 + WP_CW_BITS_MAX + TAIL_BITS];
   char fixed[WP_CW_BITS_MAX];
-  double real[WP_CW_BITS_MAX], analog[WP_CW_BITS_MAX];
+  double real[WP_CW_BITS_MAX], analog[WP_CW_BITS_MAX], split[WP_CW_BITS_MAX];
   int coded, start, n, sync[CHAINS];
 } sector_t;
 
@@ -223,6 +224,9 @@ static int make_sector(double snr, unsigned int seed, sector_t *s)
   for (i = 0; i < count; i++)
     codes[i] = adc[i];
   s->sync[FIXED] = run_fixed_front_end(adc, count, gate_cycle, s) == WP_FE_OK;
+  s->sync[SPLIT] = s->sync[FIXED];
+  for (i = 0; i < s->n; i++)
+    s->split[i] = s->fixed[i];
   s->sync[REAL] = wp_float_front_end(fe_cfg, &latency, codes, count, gate_cycle, s->n, s->real) == 0;
   s->sync[ANALOG] =
       wp_float_front_end(fe_cfg, &latency, analog, count, gate_cycle, s->n, s->analog) == 0;
@@ -398,11 +402,13 @@ static void run_worker(int worker, int workers, double scale, counts_t counts)
       counts[p][FIXED][ALONE] += fail_fixed && !fail_real;
       counts[p][REAL][ALONE] += fail_real && !fail_fixed;
       counts[p][ANALOG][FAILURES] += run_real(&s, ANALOG, s.analog, weight_real, counts[p][ANALOG]);
+      counts[p][SPLIT][FAILURES] += run_real(&s, SPLIT, s.split, weight_real, counts[p][SPLIT]);
     }
     printf("accuracy: worker %d SNR %.2f dB, %lld sectors, failures %lld fixed %lld real "
-           "%lld analog, marks missed %lld fixed %lld real %lld analog\n",
+           "%lld analog %lld split, marks missed %lld fixed %lld real %lld analog\n",
            worker, snr, counts[p][FIXED][SECTORS_RUN], counts[p][FIXED][FAILURES],
-           counts[p][REAL][FAILURES], counts[p][ANALOG][FAILURES], counts[p][FIXED][NO_SYNC],
+           counts[p][REAL][FAILURES], counts[p][ANALOG][FAILURES], counts[p][SPLIT][FAILURES],
+           counts[p][FIXED][NO_SYNC],
            counts[p][REAL][NO_SYNC], counts[p][ANALOG][NO_SYNC]);
     fflush(stdout);
   }
@@ -447,6 +453,10 @@ static void judge(const counts_t counts, const char *name, int event, int base, 
   printf("accuracy: %s %.0e at %.2f dB (+-%.2f) in floating point before the ADC, "
          "so the fixed-point chain with its ADC loses %.2f dB\n",
          name, target, at[ANALOG], spread[ANALOG], at[FIXED] - at[ANALOG]);
+  printf("accuracy: %s %.0e at %.2f dB (+-%.2f) with the bit-true front end and the "
+         "floating-point back end, so the front end accounts for %.2f dB and the back end for "
+         "%.2f dB of the gap\n",
+         name, target, at[SPLIT], spread[SPLIT], at[SPLIT] - at[REAL], at[FIXED] - at[SPLIT]);
   if (isnan(gap))
     snprintf(why, sizeof(why), "the sweep does not bracket %s %.0e", name, target);
   else
@@ -523,8 +533,8 @@ int main(int argc, char **argv)
     ;
 
   /* Print the sweep and the gaps */
-  printf("accuracy:   SNR  sectors      bits   BER fixed    BER real  BER analog   FER fixed  "
-         " FER real  FER analog  globals  alone fixed real\n");
+  printf("accuracy:   SNR  sectors      bits   BER fixed    BER real  BER analog   BER split"
+         "   FER fixed    FER real  FER analog   FER split  globals  alone fixed real\n");
   for (p = 0; p < POINTS; p++) {
     printf("accuracy: %5.2f %8lld %9lld", plan_snr[p], total[p][FIXED][SECTORS_RUN],
            total[p][FIXED][BITS]);
