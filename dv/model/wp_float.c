@@ -444,6 +444,29 @@ static double interp_at(const double *x, int count, double t)
   return y;
 }
 
+/* Rotation of 1100 whose ideal response correlates best with the 16 samples ending at y[k],
+   the smallest on a tie, as the preamble training of the equalizer chapter */
+static int preamble_rotation(const double *g, const double *y, int k)
+{
+  double best = 0.0;
+  int rotation = 0, r, s, m;
+
+  for (r = 0; r < 4; r++) {
+    double c = 0.0;
+    for (s = k - 15; s <= k; s++) {
+      double ideal = 0.0;
+      for (m = 0; m < 5; m++)
+        ideal += g[m] * ((((s - m + r) % 4 + 4) % 4) < 2 ? 1.0 : -1.0);
+      c += (s >= 0 ? y[s] : 0.0) * ideal;
+    }
+    if (r == 0 || c > best) {
+      best = c;
+      rotation = r;
+    }
+  }
+  return rotation;
+}
+
 /* Angle of a vector in bits of the period-4 tone, reduced to one bit */
 static double tone_angle(double i, double q)
 {
@@ -536,7 +559,9 @@ int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *a
   int trk_delay = (int)lrint(lat->agc_trk_cycles * bits_per_cycle);
   int s0 = 4 * gate_cycle, lock_bit = lat->zps_bit, acq_beats = cfg[WP_FC_ACQ_LEN] >> 2;
   int agc_shift = cfg[WP_FC_AGC_SHIFT];
-  int bits, n, i, k, p, qual, start, quiet;
+  int bits, n, i, k, p, qual, start, quiet, rotation = 0;
+  int trained = cfg[WP_FC_G0] - cfg[WP_FC_G0 + 2] + cfg[WP_FC_G0 + 4] != 0 ||
+                cfg[WP_FC_G0 + 3] - cfg[WP_FC_G0 + 1] != 0;
 
   if (count > 4 * 65536 || gate_cycle < 0 || s0 >= count)
     return -1;
@@ -612,10 +637,18 @@ int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *a
     z[k] = 0.0;
     if (k >= 2) {
       double hist[4];
-      int d = k - 2;
+      int d = k - 2, beat = d / 4;
       for (i = 0; i < 4; i++)
         hist[i] = d - 1 - i >= 0 ? a[d - 1 - i] : -1.0;
-      a[d] = float_fdts(g, hist, y[d], y[d + 1], y[k]) ? 1 : -1;
+
+      /* Follow the preamble pattern over the acquisition beats, the search elsewhere */
+      if (trained && beat >= 4 && 4 * beat < cfg[WP_FC_ACQ_LEN]) {
+        if (d % 4 == 0)
+          rotation = preamble_rotation(g, y, k);
+        a[d] = (d + rotation) % 4 < 2 ? 1 : -1;
+      } else {
+        a[d] = float_fdts(g, hist, y[d], y[d + 1], y[k]) ? 1 : -1;
+      }
       z[d] = g[0] * a[d] + g[1] * hist[0] + g[2] * hist[1] + g[3] * hist[2] + g[4] * hist[3];
     }
 
