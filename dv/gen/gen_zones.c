@@ -1,8 +1,11 @@
 /* Zone settings for the test channels */
+#define _POSIX_C_SOURCE 200809L
 #include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
+#include <sys/wait.h>
+#include <unistd.h>
 
 #include "../model/wp_model.h"
 #include "wp_zone.h"
@@ -35,6 +38,7 @@
 #define FIRST_OPPORTUNITY 0.99
 #define MARK_SPAN 32
 #define CAL_TRIALS 200
+#define CAL_SNR_DB 26.0
 #define CAL_SEED 50000u
 
 typedef struct {
@@ -816,15 +820,19 @@ typedef struct {
   int kp, ki, noiseless, holds;
 } candidate_t;
 
-/* Calibration trials of one gain pair on whole 512-byte codewords at the reference noise */
+/* Calibration trials of one gain pair on whole 512-byte codewords */
 static int calibrate(int zone, const int *cfg)
 {
   static unsigned char u[WP_D_512];
   static char cm[WP_CW_BITS_MAX];
   const wp_code_t *code = zone_code(zone);
   unsigned int state = 2463534242u;
+  double reference = snr_override;
   int holds = 0, coded;
 
+  /* Judge the gains near the noise where sectors start to decode, because at the reference
+     noise so few trials hold that the pick would rest on a handful of them */
+  snr_override = CAL_SNR_DB;
   for (int t = 0; t < CAL_TRIALS; t++) {
     outcome_t o;
     double phase, freq;
@@ -838,6 +846,7 @@ static int calibrate(int zone, const int *cfg)
     run_trial(zone, cfg, CAL_SEED + (unsigned int)t, phase, freq, cm, n, &o);
     holds += o.hold;
   }
+  snr_override = reference;
   return holds;
 }
 
@@ -851,6 +860,7 @@ static int tune_tracking(const char *path_512, const char *path_4k, design_t *d)
 {
   candidate_t list[3 * (KI_ABOVE_MAX - KI_ABOVE_MIN + 1)];
   int zones[2] = {wp_zone_open(path_512), wp_zone_open(path_4k)}, count = 0, best = -1;
+  const char *name = strrchr(path_512, '/') ? strrchr(path_512, '/') + 1 : path_512;
   int lo, hi, pick;
   double margin;
 
@@ -873,7 +883,7 @@ static int tune_tracking(const char *path_512, const char *path_4k, design_t *d)
 
       /* Run the trials only for pairs that keep a clean sector */
       if (c->noiseless) c->holds = calibrate(zones[0], cfg[0]);
-      printf("gen_zones: KP_TRK %2d KI_TRK %2d: noiseless 512-byte %s, 4 KiB %s", kp, ki,
+      printf("gen_zones: %s KP_TRK %2d KI_TRK %2d: noiseless 512-byte %s, 4 KiB %s", name, kp, ki,
              res[0].exact ? "exact" : "FAILS", res[1].exact ? "exact" : "FAILS");
       if (c->noiseless)
         printf(", %d of %d calibration trials hold\n", c->holds, CAL_TRIALS);
@@ -906,9 +916,9 @@ static int tune_tracking(const char *path_512, const char *path_4k, design_t *d)
   pick = lo + (hi - lo + 1) / 2;
   d->kp_trk = list[pick].kp;
   d->ki_trk = list[pick].ki;
-  printf("gen_zones: tracking gains %d and %d: best pair %d and %d holds %d of %d, KI_TRK %d to "
-         "%d qualify within %.1f\n",
-         d->kp_trk, d->ki_trk, list[best].kp, list[best].ki, list[best].holds, CAL_TRIALS,
+  printf("gen_zones: %s tracking gains %d and %d: best pair %d and %d holds %d of %d, KI_TRK %d "
+         "to %d qualify within %.1f\n",
+         name, d->kp_trk, d->ki_trk, list[best].kp, list[best].ki, list[best].holds, CAL_TRIALS,
          list[lo].ki, list[hi].ki, margin);
   return 0;
 }
@@ -920,7 +930,10 @@ static int generate(const char *dir)
 
   printf("gen_zones: marks 0x%04X and 0x%04X, distance %d, tolerance %d\n", pri, bak, distance,
          tol);
+  /* Design each channel's zones in a process of its own */
+  fflush(stdout);
   for (int c = 0; c < 2; c++) {
+    if (fork() != 0) continue;
     for (int r = 0; r < 3; r++) {
       design_t d;
       char name[2][64], path[2][512];
@@ -933,17 +946,23 @@ static int generate(const char *dir)
       /* Write both zones, tune their tracking gains in the model, then write them again */
       for (int s = 0; s < 2; s++) {
         if (write_zone(dir, &channels[c], rates[r], &formats[s], &d, pri, bak, tol) != 0)
-          return 1;
+          _exit(1);
         zone_name(name[s], sizeof(name[s]), &channels[c], rates[r], &formats[s]);
         snprintf(path[s], sizeof(path[s]), "%s/%s.zone", dir, name[s]);
       }
-      if (tune_tracking(path[0], path[1], &d) != 0) return 1;
+      if (tune_tracking(path[0], path[1], &d) != 0) _exit(1);
       for (int s = 0; s < 2; s++)
         if (write_zone(dir, &channels[c], rates[r], &formats[s], &d, pri, bak, tol) != 0)
-          return 1;
+          _exit(1);
+      fflush(stdout);
     }
+    _exit(0);
   }
-  return 0;
+  for (int c = 0; c < 2; c++) {
+    int status;
+    if (wait(&status) < 0 || !WIFEXITED(status) || WEXITSTATUS(status) != 0) failed++;
+  }
+  return failed ? 1 : 0;
 }
 
 /* ---- Checks in the model ---- */
