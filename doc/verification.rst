@@ -336,7 +336,9 @@ the zone's gains, the AGC in acquisition and tracking, sign-error LMS with the
 zone's step, the tentative tree search and the mark search. It works bit by
 bit rather than cycle by cycle, so it copies the pipeline latencies of the
 bit-true front end in the table below. Its ZPS correction lands at bit 66,
-where the bit-true model lands at bit 63 on this zone.
+where the bit-true model lands at bit 63 on this zone. Over the acquisition
+beats both front ends take their decisions from the preamble pattern, as the
+equalizer chapter prescribes.
 
 The floating-point back end runs three times on each sector: on the
 floating-point front end's output from the ADC codes, on its output from the
@@ -357,7 +359,7 @@ ADC, which both chains share.
        of the rest jitter, ADC phase 0.3
    * - Front end
      - every field of ``tests/cases/zones/tanh_2200_512.zone`` (ADC scale
-       8.3596, DC_SHIFT 0, EQ_MU 4, KP_TRK 5, KI_TRK 10, the zone's
+       8.3596, DC_SHIFT 0, EQ_MU 4, KP_TRK 5, KI_TRK 9, the zone's
        acquisition gains, marks and equalizer taps), with TA detection off
    * - Floating-point latencies
      - timing loop 26 cycles, AGC acquisition 6 cycles, AGC tracking 16
@@ -373,7 +375,8 @@ ADC, which both chains share.
    * - Sample size
      - 2,400 sectors at 20 to 34 dB in 2 dB steps (100, 200, 400, 400, 400,
        400, 300 and 200 sectors), fixed before the run from two pilots of 20
-       sectors a point at 14 to 32 dB and 26 to 44 dB
+       sectors a point at 14 to 32 dB and 26 to 44 dB, which were run
+       without the preamble training and with KI_TRK 10
 
 The SNR is that of the channel model (see Channel). A sector whose front end
 finds no mark counts as failed with half of its bits wrong. The detector BER
@@ -399,82 +402,82 @@ frozen`` to hold the equalizer taps at the zone's values in every chain.
      - BER split
    * - 20 dB
      - 100
-     - 0.860
-     - 0.820
-     - 0.670
-     - 0.870
-     - 0.268
-     - 0.256
+     - 0.810
+     - 0.790
+     - 0.620
+     - 0.790
      - 0.246
-     - 0.268
+     - 0.241
+     - 0.230
+     - 0.246
    * - 22 dB
      - 200
      - 0.290
-     - 0.290
-     - 0.190
+     - 0.285
+     - 0.165
      - 0.280
-     - 0.134
-     - 0.130
-     - 0.091
-     - 0.133
+     - 0.129
+     - 0.127
+     - 8.4e-2
+     - 0.127
    * - 24 dB
      - 400
-     - 0.145
-     - 0.125
-     - 0.043
-     - 0.145
-     - 7.2e-2
-     - 6.2e-2
-     - 2.3e-2
-     - 7.2e-2
+     - 0.100
+     - 0.090
+     - 0.038
+     - 0.100
+     - 5.6e-2
+     - 5.0e-2
+     - 1.9e-2
+     - 5.6e-2
    * - 26 dB
      - 400
-     - 0.063
-     - 0.045
-     - 0.013
-     - 0.063
-     - 3.0e-2
+     - 0.043
+     - 0.028
+     - 0.0025
+     - 0.043
      - 2.2e-2
-     - 5.7e-3
-     - 3.0e-2
+     - 1.5e-2
+     - 1.6e-3
+     - 2.2e-2
    * - 28 dB
      - 400
-     - 0.023
-     - 0.015
+     - 0.018
+     - 0.010
      - 0
-     - 0.023
-     - 1.1e-2
-     - 7.3e-3
-     - 7.3e-5
-     - 1.1e-2
+     - 0.018
+     - 8.8e-3
+     - 5.1e-3
+     - 6.8e-5
+     - 8.7e-3
    * - 30 dB
      - 400
-     - 0.0075
+     - 0.0025
      - 0.0025
      - 0
-     - 0.0075
-     - 3.3e-3
+     - 0.0025
+     - 1.5e-3
      - 1.2e-3
      - 1.9e-5
-     - 3.3e-3
+     - 1.5e-3
    * - 32 dB
      - 300
+     - 0.0033
      - 0
      - 0
-     - 0
-     - 0
-     - 1.9e-4
-     - 8.5e-5
+     - 0.0033
+     - 1.5e-3
+     - 8.9e-5
      - 2.2e-6
-     - 2.0e-4
+     - 1.5e-3
    * - 34 dB
      - 200
      - 0
      - 0
      - 0
      - 0
-     - 1.1e-4
-     - 4.3e-5
+     - 1.0e-4
+     - 4.2e-5
      - 8.1e-7
      - 1.0e-4
 
@@ -488,36 +491,49 @@ frozen`` to hold the equalizer taps at the zone's values in every chain.
      - Gap (target 0.3 dB)
      - Before the ADC
    * - Detector BER 1e-3
-     - 30.85 dB (0.04)
-     - 30.16 dB (0.06)
-     - 0.69 dB
-     - 26.80 dB (0.03)
+     - 32.31 dB (0.07)
+     - 30.14 dB (0.06)
+     - 2.17 dB
+     - 26.30 dB (0.05)
    * - Sector failure rate 1e-2
-     - 29.48 dB (1.05)
-     - 28.45 dB (1.12)
-     - 1.02 dB
-     - 26.19 dB (2.00)
+     - 28.58 dB (1.03)
+     - 28.00 dB (0.99)
+     - 0.58 dB
+     - 24.98 dB (0.74)
 
-The bit-true chain misses the target by 0.39 dB at detector BER 1e-3 and by
-0.72 dB at sector failure rate 1e-2, so both checks of ``make accuracy``
-fail. The BER crossing rests on 700 sectors at 30 and 32 dB and the failure
-crossing on 800 sectors at 28 and 30 dB, where the bit-true chain failed 9 and
-3 sectors and the floating-point chain 6 and 1. The spread of the failure
-crossing is about 1 dB, so that gap is not resolved to the target. The run
-took 16.6 minutes on two workers on a shared machine.
+Both checks of ``make accuracy`` fail. The bit-true chain misses the target
+by 0.28 dB at sector failure rate 1e-2 and by 1.87 dB at detector BER 1e-3.
+The bit-true failure crossing rests on 800 sectors at 28 and 30 dB, of which
+7 and 1 failed, and the floating-point one on 800 sectors at 26 and 28 dB, of
+which 11 and 4 failed. Their spread of about 1 dB means that this gap is not
+resolved to the target. The run took
+13.2 minutes on two workers on a shared machine.
+
+The BER gap is set by one sector. At 32 dB the bit-true chain slipped on one
+of 300 sectors, which alone holds nearly all of its 1.5e-3 first-pass bit
+errors, so its BER first falls through 1e-3 between 32 and 34 dB, while at
+30 dB it was already 1.5e-3. The detector BER of this sweep counts about half
+the bits of every slipped sector, so near 1e-3 it measures the slip rate of
+the front end more than the detector. Without that sector the crossing would
+lie between 30 and 32 dB, as that of the floating-point chain does.
 
 The split chain places the whole gap in the front end. On the bit-true front
 end's samples the floating-point detector and decoder cross both targets
-within 0.01 dB of the bit-true back end. Between 24 and 30 dB the bit-true
-chain failed 29 sectors that the floating-point chain decoded, against 9 the
-other way. The failed sectors at these SNRs carry first-pass errors in about
-half of their bits on average, which is a timing slip rather than detector
-noise, and the sync trials at 28.45 dB show the same slips (see
-`Results in the model`_). Above 30 dB, where no sector slipped, the bit-true
-first-pass BER is still about twice the floating-point one.
+within 0.01 dB of the bit-true back end. From 24 to 32 dB the bit-true chain
+failed 24 sectors that the floating-point chain decoded, against 10 the other
+way. The failed sectors carry first-pass errors in about half of their bits
+on average, which is a timing slip rather than detector noise, and the sync
+trials show the same slips (see `Results in the model`_). At 34 dB, where no
+sector failed, the bit-true first-pass BER is still 2.4 times the
+floating-point one. Without the preamble training and with KI_TRK 10, a run
+of 2,400 sectors gave gaps of 0.69 dB at BER 1e-3 and 1.02 dB at sector
+failure rate 1e-2, and a run of 1,200 sectors with the taps held (the
+``frozen`` option) gave 0.27 and 0.21 dB. Most of the front-end gap therefore
+comes with the equalizer adaptation, whose bit-true taps move in whole
+register units of 1/32.
 
 The 6-bit ADC costs more than the datapath. Before the ADC the floating-point
-chain reaches BER 1e-3 3.4 dB earlier and the failure rate 2.3 dB earlier.
+chain reaches BER 1e-3 3.8 dB earlier and the failure rate 3.0 dB earlier.
 The zone's ADC scale of 8.36 steps per unit puts the tanh saturation level at
 about a quarter of the ADC range, because the TA threshold field must clear
 the largest normal level, so the quantization noise alone is near 29 dB in
@@ -694,9 +710,11 @@ PW50/T equal to the density), sampled at the bit centres.
        KP_TRK within one step of KP_ACQ and KI_TRK from KP_TRK + 1 to
        KP_TRK + 9. A pair qualifies when the noiseless sector of both sizes
        syncs and decodes exactly with it, and when its 200 calibration trials
-       at the reference noise (whole 512-byte codewords, drawn apart from the
-       checked trials) hold the timing over the whole codeword within two
-       binomial deviations of the best pair. The pick keeps the proportional
+       at 26 dB (whole 512-byte codewords, drawn apart from the checked
+       trials) hold the timing over the whole codeword within two binomial
+       deviations of the best pair. The trials run at 26 dB, near the noise
+       where sectors start to decode, because at the reference noise so few
+       tanh trials hold that the pick rested on a handful of them. The pick keeps the proportional
        gain of the best pair and takes the middle of the qualifying integral
        gains next to it, rounded toward the weaker gain. A gain at the edge
        of that range leaves no margin for the loop delay of the timing
@@ -746,7 +764,7 @@ The SNR is that of the channel model, 10 log10 of 1 over the total noise power
 (DC offset, jitter and white noise together) with the tanh saturation level or
 the Lorentzian pulse peak as 1. The requirements give no noise level for the
 sync statistic, so the table gives it at the zone files' reference noise of
-20 dB and at 28.45 dB, where the floating-point chain of the loss sweep reaches
+20 dB and at 28 dB, where the floating-point chain of the loss sweep reaches
 a sector failure rate of 1e-2 on the tanh channel at 2.2 Gb/s (see
 `Fixed-point loss`_). The second figure uses that SNR for every zone, although
 it was found on one zone only.
@@ -759,98 +777,97 @@ it was found on one zone only.
      - KP_TRK, KI_TRK
      - Mark at 20 dB
      - Held over the codeword at 20 dB (first block)
-     - Mark at 28.45 dB
-     - Held over the codeword at 28.45 dB (first block)
+     - Mark at 28 dB
+     - Held over the codeword at 28 dB (first block)
    * - tanh 0.9 Gb/s
-     - 4, 10
-     - 90.0%
-     - 2.9% (41.1%)
+     - 3, 8
+     - 93.2%
+     - 0.6% (47.2%)
      - 100%
-     - 89.4% (97.4%)
+     - 97.8% (99.3%)
    * - tanh 1.5 Gb/s
-     - 5, 10
-     - 95.6%
-     - 17.4% (56.3%)
+     - 4, 8
+     - 95.3%
+     - 12.1% (61.3%)
      - 100%
-     - 95.2% (98.8%)
+     - 99.3% (99.8%)
    * - tanh 2.2 Gb/s
-     - 5, 10
-     - 98.7%
-     - 34.4% (68.5%)
+     - 5, 9
+     - 99.0%
+     - 37.8% (71.9%)
      - 100%
-     - 98.3% (99.3%)
+     - 98.9% (99.1%)
    * - Lorentzian 0.9 Gb/s
-     - 6, 10
+     - 5, 9
      - 99.9%
-     - 34.3% (78.0%)
+     - 28.7% (84.7%)
      - 100%
      - 99.9% (100%)
    * - Lorentzian 1.5 Gb/s
      - 7, 10
      - 100%
-     - 75.7% (90.5%)
+     - 77.5% (91.5%)
      - 100%
-     - 99.9% (100%)
+     - 99.8% (100%)
    * - Lorentzian 2.2 Gb/s
-     - 8, 10
+     - 8, 11
      - 100%
-     - 81.4% (93.1%)
+     - 75.3% (93.0%)
      - 100%
-     - 99.9% (100%)
+     - 99.8% (100%)
 
 The noiseless sectors of all twelve zones sync on the primary mark and decode
-exactly in one global and one local iteration. At 20 dB the check fails the
-mark on the three tanh zones and the hold over the codeword on all six, which
-is 9 failures against 63 passes. At 28.45 dB every zone finds the mark at its
+exactly in one global iteration. At 20 dB the check fails the mark on the
+tanh zones at 0.9 and 1.5 Gb/s and the hold over the codeword on all six
+zones (34 passes, 8 failures). At 28 dB every zone finds the mark at its
 first opportunity in all 1,000 trials, and only the hold over the codeword on
-the tanh zones fails (3 failures against 39 passes). Most trials that fail at
-20 dB find the mark and slip later. The zero-phase start leaves a frequency
-error of 0.07% to 0.18% rms at that noise, which the tracking loop pulls in
-too slowly, and
-at 0.9 Gb/s the front end resamples without band-limiting, so each bit-rate
-sample carries about 2.7 times the noise power that an anti-alias filter at
-the bit rate would pass. The same slips set the sector failure rate of the
-tanh zone at 2.2 Gb/s near 1e-2 (see `Fixed-point loss`_).
+the tanh zones at 0.9 and 2.2 Gb/s misses 99% (40 passes, 2 failures). Most
+trials that fail at 20 dB find the mark and slip later. The zero-phase start
+leaves a frequency error of 0.07% to 0.18% rms at that noise, which the
+tracking loop pulls in too slowly, and at 0.9 Gb/s the front end resamples
+without band-limiting, so each bit-rate sample carries about 2.7 times the
+noise power that an anti-alias filter at the bit rate would pass. The same
+slips set the sector failure rate of the tanh zone at 2.2 Gb/s near 1e-2 (see
+`Fixed-point loss`_).
 
 The tracking-gain pick gave these ranges. A range that starts at KP_TRK + 1
-starts at the edge of the search. Above each range of exact noiseless sectors
-the 4 KiB sector fails to converge, and on the tanh zone at 2.2 Gb/s KI_TRK 6
-also loses the 512-byte sector and the 4 KiB sync.
+or ends at KP_TRK + 9 is cut by the search. Above each range of exact
+noiseless sectors the 4 KiB sector fails to converge, and on the tanh zone at
+2.2 Gb/s KI_TRK 6 also fails to decode both noiseless sectors.
 
 .. list-table::
    :header-rows: 1
    :widths: 22 18 24 36
 
    * - Zone
-     - Best pair (trials held of 200)
+     - Best pair (trials held of 200 at 26 dB)
      - KI_TRK with exact noiseless sectors at the picked KP_TRK
      - KI_TRK within two deviations of the best
    * - tanh 0.9 Gb/s
-     - 4, 8 (9)
-     - 5 to 12
-     - 8 to 12
+     - 3, 7 (188)
+     - 4 to 12
+     - 7 to 8
    * - tanh 1.5 Gb/s
-     - 5, 9 (39)
-     - 6 to 12
-     - 8 to 11
+     - 4, 8 (194)
+     - 6 to 11
+     - 7 to 9
    * - tanh 2.2 Gb/s
-     - 5, 9 (68)
+     - 5, 8 (195)
      - 7 to 11
-     - 9 to 11
+     - 8 to 10
    * - Lorentzian 0.9 Gb/s
-     - 6, 9 (77)
-     - 7 to 13
-     - 9 to 10
+     - 5, 8 (200)
+     - 6 to 13
+     - 7 to 10
    * - Lorentzian 1.5 Gb/s
-     - 7, 9 (162)
+     - 7, 9 (200)
      - 8 to 13
-     - 9 to 10
+     - 9 to 11
    * - Lorentzian 2.2 Gb/s
-     - 8, 10 (171)
-     - 9 to 13
-     - 10
+     - 8, 10 (199)
+     - 9 to 14
+     - 10 to 11
 
-On the tanh zone at 0.9 Gb/s at most 9 of 200 calibration trials hold over the
-codeword at 20 dB, so its pick rests on a few trials. Note that no testbench
-loads these files. ``tb_top`` and ``tb_timing`` program their own settings,
-and only the loss sweep reads ``tanh_2200_512.zone``.
+Note that no testbench loads these files. ``tb_top`` and ``tb_timing``
+program their own settings, and only the loss sweep reads
+``tanh_2200_512.zone``.
