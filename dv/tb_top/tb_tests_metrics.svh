@@ -271,3 +271,357 @@ task automatic test_metrics_events();
   check_counters("overrun interval", counters);
   check(counters.overruns > 0, "the overrun interval counted overruns");
 endtask
+
+// MET_LOWREL of lone sectors that need several global iterations
+task automatic test_metrics_lowrel_globals();
+  tb_zone zone = default_zone(2.2);
+  metric_counters_t counters;
+  int flips[8] = '{20, 30, 40, 50, 60, 70, 80, 100};
+  int several = 0;
+  int converged = 0;
+  zone.gbud = 6;
+  zone.lbud = 1;
+
+  // Noise keeps many LLRs small, flips force more global iterations
+  open_track(2.2, CH_TANH, 1.5, 0, 24.0, 0.10, 0.15);
+  setup_read(zone);
+  metric_interval_start();
+  foreach (flips[i]) begin
+    string name = $sformatf("lowrel_%0d_flips", flips[i]);
+    tb_sector sector;
+    int glob;
+
+    // Send one sector alone, so no cut can act on it
+    send_damaged(zone, name, flips[i]);
+    drain(80000);
+    check_counters(name, counters);
+    if (scoreboard.done.size() == 0 || !scoreboard.done[$].seen) begin
+      fail($sformatf("%s: no packet", name));
+      continue;
+    end
+    sector = scoreboard.done[$];
+    glob = int'(sector.status_seen[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W]);
+    $display("tb_top:   %s: %0d global iterations, MET_LOWREL %0d, model %0d", name, glob,
+             counters.lowrel, sector.lowrel);
+    check(!sector.status_seen[`WP_TU_CUT_BIT], {name, " was not cut"});
+    check(sector.lowrel >= 0, {name, " has a model count of low-reliability LLRs"});
+    if (glob >= 2 && sector.lowrel >= 0 && !sector.status_seen[`WP_TU_CUT_BIT]) begin
+      several++;
+      if (sector.status_seen[`WP_TU_OUT_LSB+:`WP_OUT_W] == OUT_GOOD) converged++;
+    end
+  end
+  void'(report_iterations("metrics_lowrel_globals"));
+  $display("tb_top:   MET_LOWREL compared on %0d sectors of two or more global iterations, %0d of them converged",
+           several, converged);
+  check(several >= 2, $sformatf("MET_LOWREL compared on %0d sectors of two or more global iterations",
+                                several));
+endtask
+
+// Front-end reports from record first on whose done cycle is before a limit
+function automatic void count_reports(int first, int last, longint limit, output int miss,
+                                      output int backup, output int ta);
+  miss = 0;
+  backup = 0;
+  ta = 0;
+  for (int r = first; r < last; r++) begin
+    if (formatter.gated[r].done_cycle >= limit) continue;
+    if (tb_record_field(r, REC_STATUS) == FE_NOSYNC) miss++;
+    if (tb_record_field(r, REC_BACKUP) == 1) backup++;
+    if (tb_record_field(r, REC_TA) == 1) ta++;
+  end
+endfunction
+
+// Write MET_CTRL.SNAP with the access phase in a given cycle of the bench's count
+task automatic snapshot_at(longint access_cycle, output bit on_time);
+  on_time = 0;
+  while (bus.cycle < access_cycle - 1) @(negedge clk);
+  if (bus.cycle != access_cycle - 1) begin
+    fail($sformatf("snapshot for cycle %0d asked for too late (cycle %0d)", access_cycle,
+                   bus.cycle));
+    return;
+  end
+
+  // Setup phase, then the access phase whose closing edge takes the copy
+  bus.psel <= 1'b1;
+  bus.penable <= 1'b0;
+  bus.pwrite <= 1'b1;
+  bus.paddr <= REG_MET_CTRL;
+  bus.pwdata <= 32'h1;
+  bus.pstrb <= 4'hF;
+  bus.pprot <= 3'b000;
+  @(negedge clk);
+  bus.penable <= 1'b1;
+  #1;
+  on_time = bus.pready === 1'b1 && bus.pslverr === 1'b0 && bus.cycle == access_cycle;
+  for (int i = 0; i < 64 && bus.pready !== 1'b1; i++) begin
+    @(negedge clk);
+    #1;
+  end
+  @(negedge clk);
+  apb.idle();
+  check(on_time, $sformatf("SNAP write completed without wait state in cycle %0d", access_cycle));
+endtask
+
+// Index of eq_gate in the front-end model's outputs (WP_FO_EQ_GATE)
+localparam int FE_OUT_EQ_GATE = 20;
+
+// The framer reports a falling gate 7 cycles after eq_gate falls, so the model shows it early
+task automatic predict_gate_report(int max_cycles, output longint report_cycle);
+  bit previous = 0;
+  report_cycle = -1;
+  for (int waited = 0; waited < max_cycles; waited++) begin
+    @(negedge clk);
+    #3;
+    if (previous && tb_fe_out(FE_OUT_EQ_GATE) == 0) begin
+      report_cycle = bus.cycle + 7;
+      return;
+    end
+    previous = tb_fe_out(FE_OUT_EQ_GATE) != 0;
+  end
+endtask
+
+// A snapshot taken near a front-end done report, then one at a quiet time
+task automatic snapshot_around_report(string what, int offset, int expect_miss,
+                                      int expect_backup, int expect_ta);
+  metric_counters_t edge_counters;
+  metric_counters_t rest;
+  longint report_cycle;
+  longint copy_cycle;
+  int first_record = metric_first_record;
+  int first_packet = metric_first_packet;
+  int miss;
+  int backup;
+  int ta;
+  int packets = 0;
+  bit on_time;
+  tb_sector gated;
+
+  // Time the copy from the model's equalizer gate
+  predict_gate_report(200000, report_cycle);
+  if (report_cycle < 0) begin
+    fail({what, ": the gate never fell in the model"});
+    return;
+  end
+  copy_cycle = report_cycle + offset;
+  snapshot_at(copy_cycle, on_time);
+  read_counters(edge_counters);
+  check(formatter.records_seen > first_record, {what, ": the model reported the sector"});
+  if (formatter.records_seen <= first_record) return;
+  gated = formatter.gated[formatter.records_seen-1];
+  $display("tb_top:   %s: report in cycle %0d, copy in cycle %0d, %0d after the report", what,
+           gated.done_cycle, copy_cycle, copy_cycle - gated.done_cycle);
+  check_eq({what, ": report cycle predicted from the gate"}, gated.done_cycle, report_cycle);
+
+  // Reports before the copy cycle belong to the closed interval
+  count_reports(first_record, formatter.records_seen, copy_cycle, miss, backup, ta);
+  $display("tb_top:   %s: closed interval SYNC_MISS %0d, SYNC_BACKUP %0d, TA %0d (model %0d, %0d, %0d)",
+           what, edge_counters.sync_miss, edge_counters.sync_backup, edge_counters.ta, miss, backup,
+           ta);
+  check_eq({what, ": MET_SYNC_MISS of the closed interval"}, edge_counters.sync_miss, miss);
+  check_eq({what, ": MET_SYNC_BACKUP of the closed interval"}, edge_counters.sync_backup, backup);
+  check_eq({what, ": MET_TA of the closed interval"}, edge_counters.ta, ta);
+  check_eq({what, ": report has the expected flags"}, {
+           tb_record_field(formatter.records_seen - 1, REC_STATUS) == FE_NOSYNC,
+           tb_record_field(formatter.records_seen - 1, REC_BACKUP) == 1,
+           tb_record_field(formatter.records_seen - 1, REC_TA) == 1},
+           {expect_miss[0], expect_backup[0], expect_ta[0]});
+
+  // The rest of the events land in the next interval
+  drain(60000);
+  apb.write(REG_MET_CTRL, 32'h1);
+  read_counters(rest);
+  check_eq({what, ": MET_SYNC_MISS of the next interval"}, rest.sync_miss,
+           (offset <= 0 ? expect_miss : 0));
+  check_eq({what, ": MET_SYNC_BACKUP of the next interval"}, rest.sync_backup,
+           (offset <= 0 ? expect_backup : 0));
+  check_eq({what, ": MET_TA of the next interval"}, rest.ta, (offset <= 0 ? expect_ta : 0));
+
+  // Packet counters are split at an unknown cycle, so check their sum
+  for (int i = first_packet; i < scoreboard.done.size(); i++) if (scoreboard.done[i].seen) packets++;
+  check_eq({what, ": MET_SECTORS over both intervals"}, edge_counters.sectors + rest.sectors,
+           packets);
+  check_eq({what, ": MET_FAILS over both intervals"}, edge_counters.fails + rest.fails, packets);
+  metric_first_packet = scoreboard.done.size();
+  metric_first_record = formatter.records_seen;
+endtask
+
+// Counter events in the cycle of a snapshot and in the cycles beside it
+task automatic test_metrics_snapshot_edge();
+  tb_zone zone = default_zone(2.2);
+  metric_counters_t counters;
+  tb_sector sector;
+  int primary = zone.pre_len;
+  int offsets[3] = '{0, -1, 1};
+  zone.ta_thr = 60;
+  zone.ta_ext = 16;
+
+  // Keep the signal below the highest asperity threshold the field holds
+  open_track(2.2, CH_TANH, 1.5, 1, 30.0, 0.0, 0.0, 0.0, 0.0, 1, 12.0);
+  setup_read(zone);
+  metric_interval_start();
+  send_sector(zone, "edge_clean", 1);
+  drain(20000);
+  check_counters("edge baseline", counters);
+
+  // A gate with no preamble ends in a no-sync report at its falling edge
+  foreach (offsets[k]) begin
+    string what = $sformatf("no-sync report, copy %0d cycles from it", offsets[k]);
+    send_empty_gate(zone, $sformatf("edge_empty_%0d", k), 400);
+    snapshot_around_report(what, offsets[k], 1, 0, 0);
+  end
+
+  // A truncated sector on its backup mark with an asperity before the gate falls
+  sector = make_sector(zone, "edge_backup_asperity");
+  for (int i = 0; i < 6; i++) tb_sector_flip(primary + 2 * i);
+  place_sector(sector, GAP_CYCLES, 0, 1.5);
+  sector.fall_cycle = sector.rise_cycle + (sector.fall_cycle - sector.rise_cycle) * 3 / 4;
+  sector.outcomes_allowed = 8'h08;
+  snapshot_around_report("truncated report with backup and TA, copy in its cycle", 0, 0, 1, 1);
+endtask
+
+// Interlock stall cycles of a decode of a number of local iterations, from the edge order.
+// The layer interlock rules of the LDPC chapter are applied edge by edge. Two points the
+// chapter leaves open are read as follows: stalls of the next iteration's reads count until
+// the stop decision drops them, and the syndrome pass counts none. Layers of more than 54
+// edges would need the buffer-full rule, which is not modelled, so they return -1.
+function automatic int interlock_stalls(tb_code code, int iterations);
+  int first_edge[$];
+  int size[$];
+  longint ready_at[int];
+  longint cycle = 0;
+  longint previous_last = -1;
+  longint last;
+  longint decision_read = -1;
+  longint decision = -1;
+  int previous_size = 0;
+  int stalls = 0;
+  int start = 0;
+  if (iterations <= 0) return 0;
+
+  // Split the edge list into its first MB layers
+  for (int e = 0; e < code.columns.size() && size.size() < code.mb; e++) begin
+    if (code.layer_end[e]) begin
+      first_edge.push_back(start);
+      size.push_back(e - start + 1);
+      start = e + 1;
+    end
+  end
+  if (size.size() != code.mb) return -1;
+  foreach (size[k]) if (size[k] > 54) return -1;
+
+  // Issue every edge at its earliest cycle, through one extra iteration that the decision ends
+  for (int iteration = 0; iteration <= iterations; iteration++) begin
+    foreach (size[k]) begin
+      for (int p = 0; p < size[k]; p++) begin
+        int column = code.columns[first_edge[k]+p];
+        longint earliest = cycle;
+        if (ready_at.exists(column) && ready_at[column] > earliest) earliest = ready_at[column];
+        if (p == size[k] - 1 && previous_last >= 0 && previous_last + previous_size > earliest)
+          earliest = previous_last + previous_size;
+        if (p == size[k] - 1 && k == 0 && decision_read >= 0 && decision_read - 1 > earliest)
+          earliest = decision_read - 1;
+
+        // The stop decision drops the reads of the iteration after the last
+        if (iteration == iterations && earliest >= decision) return stalls + int'(decision - cycle);
+        stalls += int'(earliest - cycle);
+        cycle = earliest;
+        if (p == size[k] - 1) last = cycle;
+        cycle++;
+      end
+
+      // Write-back of edge p lands 10 + p cycles after the layer's last edge
+      for (int p = 0; p < size[k]; p++) ready_at[code.columns[first_edge[k]+p]] = last + 11 + p;
+      previous_last = last;
+      previous_size = size[k];
+      if (k == size.size() - 1) begin
+        decision_read = last + 4 + size[k];
+        decision = decision_read + 3;
+      end
+    end
+  end
+  return stalls;
+endfunction
+
+// Compare the stall metrics of lone sectors with the stalls computed from the edge order
+task automatic stall_sectors(tb_zone zone, tb_code code, int count, int flips, string what,
+                             ref int compared);
+  metric_counters_t counters;
+  logic [31:0] stall_last;
+  for (int i = 0; i < count; i++) begin
+    string name = $sformatf("%s_%0d", what, i);
+    tb_sector sector;
+    int glob;
+    int loc;
+    int last_expected;
+    int total_expected;
+    if (flips > 0) send_damaged(zone, name, flips);
+    else send_sector(zone, name);
+    drain(zone.size4k ? 80000 : 40000);
+    check_counters(name, counters);
+    apb.read(REG_MET_STALL_LAST, stall_last);
+    if (scoreboard.done.size() == 0 || !scoreboard.done[$].seen) begin
+      fail($sformatf("%s: no packet", name));
+      continue;
+    end
+    sector = scoreboard.done[$];
+    glob = int'(sector.status_seen[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W]);
+    loc = int'(sector.status_seen[`WP_TU_LOC_LSB+:`WP_TU_LOC_W]);
+    if (glob < 1 || sector.status_seen[`WP_TU_CUT_BIT]) begin
+      fail($sformatf("%s: %0d global iterations, cut %0d, so no decode to compare", name, glob,
+                     sector.status_seen[`WP_TU_CUT_BIT]));
+      continue;
+    end
+
+    // Every decode before the last ran the whole local budget
+    last_expected = interlock_stalls(code, loc);
+    total_expected = last_expected + (glob - 1) * interlock_stalls(code, zone.lbud);
+    $display("tb_top:   %s: G %0d, L %0d, MET_STALL_LAST %0d (computed %0d), MET_STALL_TOTAL %0d (computed %0d)",
+             name, glob, loc, stall_last, last_expected, counters.stall_total, total_expected);
+    check_eq({name, " MET_STALL_LAST against the edge order"}, stall_last, last_expected);
+    check_eq({name, " MET_STALL_TOTAL against the edge order"}, counters.stall_total,
+             total_expected);
+    compared++;
+  end
+endtask
+
+// Stall metrics of the ordered and the badly ordered 512-byte code and of the 4 KiB code
+task automatic test_metrics_stalls();
+  tb_zone zone = default_zone(2.2);
+  tb_zone bad = default_zone(2.2);
+  tb_code ordered = new();
+  tb_code disordered = new();
+  tb_code big = new();
+  tb_zone large = zone_4k(2.2);
+  bit refused;
+  int compared = 0;
+  zone.lbud = 4;
+  zone.gbud = 5;
+  bad.lbud = 4;
+  bad.gbud = 5;
+  bad.ebank = 1;
+  large.lbud = 4;
+  void'(ordered.load("tests/cases/code_512.code"));
+  void'(disordered.load("tests/cases/code_512_bad.code"));
+  check(interlock_stalls(ordered, 1) >= 0 && interlock_stalls(disordered, 1) >= 0,
+        "both codes have layers the computation covers");
+
+  // Clean and damaged sectors on the ordered code
+  open_track(2.2, CH_TANH, 1.5, 0, 26.0, 0.10, 0.15);
+  setup_read(zone);
+  metric_interval_start();
+  stall_sectors(zone, ordered, 2, 0, "stall_ordered_clean", compared);
+  stall_sectors(zone, ordered, 2, 60, "stall_ordered_damaged", compared);
+
+  // The same on the badly ordered code in the other bank
+  load_code(disordered, 1, refused);
+  check(!refused, "badly ordered code loaded into edge bank 1");
+  fw.program_and_commit(bad);
+  stall_sectors(bad, disordered, 2, 0, "stall_bad_clean", compared);
+  stall_sectors(bad, disordered, 2, 60, "stall_bad_damaged", compared);
+
+  // One 4 KiB sector, whose layers differ in length
+  void'(big.load("tests/cases/code_4k.code"));
+  setup_read(large);
+  stall_sectors(large, big, 1, 0, "stall_4k_clean", compared);
+  check(compared == 9, $sformatf("stall metrics compared on %0d of 9 sectors", compared));
+endtask

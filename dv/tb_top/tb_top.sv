@@ -401,6 +401,9 @@ module tb_top;
       "retry_zone_change": test_retry_zone_change();
       "metrics_frontend": test_metrics_frontend();
       "metrics_events": test_metrics_events();
+      "metrics_lowrel_globals": test_metrics_lowrel_globals();
+      "metrics_snapshot_edge": test_metrics_snapshot_edge();
+      "metrics_stalls": test_metrics_stalls();
       "sync_statistic": test_sync_statistic(40);
       "long_clean_0g9_4k": test_long_clean_0g9_4k();
       "long_clean_1g5_4k": test_long_clean_1g5_4k();
@@ -494,7 +497,10 @@ module tb_top;
         "retry_pslverr",
         "retry_stream",
         "retry_zone_change",
-        "metrics_events"
+        "metrics_events",
+        "metrics_lowrel_globals",
+        "metrics_snapshot_edge",
+        "metrics_stalls"
     };
     string long_set[$] = '{
         "long_clean_0g9_4k",
