@@ -453,12 +453,29 @@ What the model does not cover
 * The scheduler is not modelled. A sector's iteration counts come from its
   TUSER, and the testbench checks separately that a cut happened only under
   buffer pressure.
-* The decoder's cycle timing is not modelled, so the interlock stall metrics
-  (MET_STALL_LAST and MET_STALL_TOTAL) have no expected value. The
-  specification gives no tolerance for them, and the tests check them only
-  against each other. MET_LOWREL has no expected value for a sector that was
-  cut or retried, because cancelled windows and the passes before a retry are
-  not replayed.
+* The C model has no cycle-level decoder. For the interlock stall metrics
+  (MET_STALL_LAST and MET_STALL_TOTAL) the top-level bench computes the stalls
+  of a decode itself, edge by edge from the loaded edge list, with the
+  scoreboard, layer-end and iteration-decision rules of the LDPC chapter. Those
+  rules fix the stalls of every local iteration. They do not say how the reads
+  of the next iteration end when the stop decision drops them, whether the
+  syndrome pass and the first reads after the load count stalls, or when
+  MET_STALL_TOTAL adds a decode. The bench counts the waits of the dropped
+  reads up to the cycle before the decision, nothing in the syndrome pass or
+  after the load, and each decode in the interval of its packet. Layers of more
+  than 54 edges, where the buffer-full rule applies, are not computed.
+  ``metrics_stalls`` compares lone sectors only, and elsewhere the two stall
+  metrics are checked against each other.
+* MET_LOWREL has no expected value for a sector that was cut or retried,
+  because cancelled windows and the passes before a retry are not replayed.
+  ``metrics_lowrel_globals`` compares it on lone sectors of up to six global
+  iterations, which no cut can reach.
+* Of the counter events, only the front-end done reports happen in a cycle
+  that the bench knows from the model, so the snapshot rule for an event in
+  the cycle of the copy is tested on them (``metrics_snapshot_edge``). A packet
+  is handed to the release in a cycle that the ports do not show. For those
+  counters the bench checks that two neighbouring intervals together hold
+  every packet once.
 * The floating-point chain and the loss sweep use known bit instants and a
   fixed gain, and the equalizer does not adapt. The loss of timing recovery,
   AGC and LMS is not measured, and the sweep runs 512-byte sectors only.
