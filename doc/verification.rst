@@ -456,16 +456,14 @@ What the model does not cover
 * The C model has no cycle-level decoder. For the interlock stall metrics
   (MET_STALL_LAST and MET_STALL_TOTAL) the top-level bench computes the stalls
   of a decode itself, edge by edge from the loaded edge list, with the
-  scoreboard, layer-end and iteration-decision rules of the LDPC chapter. Those
-  rules fix the stalls of every local iteration. They do not say how the reads
-  of the next iteration end when the stop decision drops them, whether the
-  syndrome pass and the first reads after the load count stalls, or when
-  MET_STALL_TOTAL adds a decode. The bench counts the waits of the dropped
-  reads up to the cycle before the decision, nothing in the syndrome pass or
-  after the load, and each decode in the interval of its packet. Layers of more
-  than 54 edges, where the buffer-full rule applies, are not computed.
-  ``metrics_stalls`` compares lone sectors only, and elsewhere the two stall
-  metrics are checked against each other.
+  scoreboard, layer-end and iteration-decision rules and the count of
+  ``dec_done_stalls`` given in the LDPC chapter. Layers of more than 54 edges,
+  where the buffer-full rule applies, are not computed, and neither is a decode
+  that was cut, flushed or ended by an edge-list error. ``metrics_stalls``
+  compares lone sectors only. It also takes a snapshot every 300 cycles while
+  one sector runs several decodes, and checks that every interval holds whole
+  decodes and that together they hold the sector's stalls. Elsewhere the two
+  stall metrics are checked against each other.
 * MET_LOWREL has no expected value for a sector that was cut or retried,
   because cancelled windows and the passes before a retry are not replayed.
   ``metrics_lowrel_globals`` compares it on lone sectors of up to six global

@@ -272,11 +272,37 @@ task automatic test_metrics_events();
   check(counters.overruns > 0, "the overrun interval counted overruns");
 endtask
 
+// Send one damaged sector alone, so no cut can act on it, and compare MET_LOWREL
+task automatic lowrel_sector(tb_zone zone, string name, int flips, ref int several,
+                             ref int converged);
+  metric_counters_t counters;
+  tb_sector sector;
+  int glob;
+  send_damaged(zone, name, flips);
+  drain(80000);
+  check_counters(name, counters);
+  if (scoreboard.done.size() == 0 || !scoreboard.done[$].seen) begin
+    fail($sformatf("%s: no packet", name));
+    return;
+  end
+  sector = scoreboard.done[$];
+  glob = int'(sector.status_seen[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W]);
+  $display("tb_top:   %s: %0d global iterations, MET_LOWREL %0d, model %0d", name, glob,
+           counters.lowrel, sector.lowrel);
+  check(!sector.status_seen[`WP_TU_CUT_BIT], {name, " was not cut"});
+  check(sector.lowrel >= 0, {name, " has a model count of low-reliability LLRs"});
+  if (glob >= 2 && sector.lowrel >= 0 && !sector.status_seen[`WP_TU_CUT_BIT]) begin
+    several++;
+    if (sector.status_seen[`WP_TU_OUT_LSB+:`WP_OUT_W] == OUT_GOOD) converged++;
+  end
+endtask
+
 // MET_LOWREL of lone sectors that need several global iterations
 task automatic test_metrics_lowrel_globals();
   tb_zone zone = default_zone(2.2);
-  metric_counters_t counters;
-  int flips[8] = '{20, 30, 40, 50, 60, 70, 80, 100};
+  int noisy_flips[4] = '{20, 40, 60, 100};
+  int clean_flips[4] = '{40, 80, 120, 160};
+  int mild_flips[4] = '{10, 20, 30, 40};
   int several = 0;
   int converged = 0;
   zone.gbud = 6;
@@ -286,30 +312,23 @@ task automatic test_metrics_lowrel_globals();
   open_track(2.2, CH_TANH, 1.5, 0, 24.0, 0.10, 0.15);
   setup_read(zone);
   metric_interval_start();
-  foreach (flips[i]) begin
-    string name = $sformatf("lowrel_%0d_flips", flips[i]);
-    tb_sector sector;
-    int glob;
+  foreach (noisy_flips[i])
+    lowrel_sector(zone, $sformatf("lowrel_noisy_%0d_flips", noisy_flips[i]), noisy_flips[i],
+                  several, converged);
 
-    // Send one sector alone, so no cut can act on it
-    send_damaged(zone, name, flips[i]);
-    drain(80000);
-    check_counters(name, counters);
-    if (scoreboard.done.size() == 0 || !scoreboard.done[$].seen) begin
-      fail($sformatf("%s: no packet", name));
-      continue;
-    end
-    sector = scoreboard.done[$];
-    glob = int'(sector.status_seen[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W]);
-    $display("tb_top:   %s: %0d global iterations, MET_LOWREL %0d, model %0d", name, glob,
-             counters.lowrel, sector.lowrel);
-    check(!sector.status_seen[`WP_TU_CUT_BIT], {name, " was not cut"});
-    check(sector.lowrel >= 0, {name, " has a model count of low-reliability LLRs"});
-    if (glob >= 2 && sector.lowrel >= 0 && !sector.status_seen[`WP_TU_CUT_BIT]) begin
-      several++;
-      if (sector.status_seen[`WP_TU_OUT_LSB+:`WP_OUT_W] == OUT_GOOD) converged++;
-    end
-  end
+  // Without noise the flipped bits alone set the global iterations
+  open_track(2.2);
+  foreach (clean_flips[i])
+    lowrel_sector(zone, $sformatf("lowrel_clean_%0d_flips", clean_flips[i]), clean_flips[i],
+                  several, converged);
+
+  // Milder noise and two local iterations per global let some sectors converge late
+  zone.lbud = 2;
+  open_track(2.2, CH_TANH, 1.5, 0, 27.0);
+  fw.program_and_commit(zone);
+  foreach (mild_flips[i])
+    lowrel_sector(zone, $sformatf("lowrel_mild_%0d_flips", mild_flips[i]), mild_flips[i],
+                  several, converged);
   void'(report_iterations("metrics_lowrel_globals"));
   $display("tb_top:   MET_LOWREL compared on %0d sectors of two or more global iterations, %0d of them converged",
            several, converged);
@@ -480,10 +499,10 @@ task automatic test_metrics_snapshot_edge();
 endtask
 
 // Interlock stall cycles of a decode of a number of local iterations, from the edge order.
-// The layer interlock rules of the LDPC chapter are applied edge by edge. Two points the
-// chapter leaves open are read as follows: stalls of the next iteration's reads count until
-// the stop decision drops them, and the syndrome pass counts none. Layers of more than 54
-// edges would need the buffer-full rule, which is not modelled, so they return -1.
+// The layer interlock rules of the LDPC chapter are applied edge by edge. The iteration phase
+// ends with the cycle of the stop decision, so a read of the next iteration that still waits
+// in that cycle counts it as a stall. Layers of more than 54 edges would need the buffer-full
+// rule, which is not modelled, so they return -1.
 function automatic int interlock_stalls(tb_code code, int iterations);
   int first_edge[$];
   int size[$];
@@ -522,7 +541,9 @@ function automatic int interlock_stalls(tb_code code, int iterations);
           earliest = decision_read - 1;
 
         // The stop decision drops the reads of the iteration after the last
-        if (iteration == iterations && earliest >= decision) return stalls + int'(decision - cycle);
+        if (iteration == iterations && cycle > decision) return stalls;
+        if (iteration == iterations && earliest > decision)
+          return stalls + int'(decision - cycle) + 1;
         stalls += int'(earliest - cycle);
         cycle = earliest;
         if (p == size[k] - 1) last = cycle;
@@ -584,22 +605,84 @@ task automatic stall_sectors(tb_zone zone, tb_code code, int count, int flips, s
   end
 endtask
 
+// Snapshots every few hundred cycles while one sector decodes. The stalls of a decode enter
+// MET_STALL_TOTAL at its done pulse, so each interval holds whole decodes only.
+task automatic stall_snapshots(tb_zone zone, tb_code code, int flips, string name,
+                               output int decodes);
+  metric_counters_t counters;
+  longint sum = 0;
+  longint seen[$];
+  int per_decode = interlock_stalls(code, zone.lbud);
+  int intervals = 0;
+  int partial = 0;
+  int waited = 0;
+  int glob;
+  int loc;
+  int last;
+  tb_sector sector;
+  decodes = 0;
+  send_damaged(zone, name, flips);
+  while ((formatter.pending() > 0 || scoreboard.outstanding() > 0) && waited < 80000) begin
+    repeat (300) @(negedge clk);
+    waited += 300;
+    apb.write(REG_MET_CTRL, 32'h1);
+    read_counters(counters);
+    seen.push_back(counters.stall_total);
+  end
+  drain(20000);
+  apb.write(REG_MET_CTRL, 32'h1);
+  read_counters(counters);
+  seen.push_back(counters.stall_total);
+  metric_interval_start();
+  if (scoreboard.done.size() == 0 || !scoreboard.done[$].seen) begin
+    fail($sformatf("%s: no packet", name));
+    return;
+  end
+  sector = scoreboard.done[$];
+  glob = int'(sector.status_seen[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W]);
+  loc = int'(sector.status_seen[`WP_TU_LOC_LSB+:`WP_TU_LOC_W]);
+  last = interlock_stalls(code, loc);
+
+  // An interval holds some decodes of the whole budget, and perhaps the last decode
+  foreach (seen[i]) begin
+    longint value = seen[i];
+    sum += value;
+    if (value == 0) continue;
+    intervals++;
+    if (per_decode <= 0 || (value % per_decode != 0 && (value < last || (value - last) % per_decode != 0)))
+      partial++;
+  end
+  $display("tb_top:   %s: G %0d, L %0d, %0d stall cycles over %0d intervals, %0d intervals not whole decodes",
+           name, glob, loc, sum, intervals, partial);
+  check(!sector.status_seen[`WP_TU_CUT_BIT], {name, " was not cut"});
+  if (glob >= 2)
+    check(intervals >= 2, $sformatf("%s: its decodes fell into %0d intervals", name, intervals));
+  decodes = glob;
+  check_eq({name, " MET_STALL_TOTAL summed over the intervals"}, sum,
+           (glob - 1) * per_decode + last);
+  check_eq({name, " intervals holding part of a decode"}, partial, 0);
+endtask
+
 // Stall metrics of the ordered and the badly ordered 512-byte code and of the 4 KiB code
 task automatic test_metrics_stalls();
   tb_zone zone = default_zone(2.2);
   tb_zone bad = default_zone(2.2);
+  tb_zone single = default_zone(2.2);
   tb_code ordered = new();
   tb_code disordered = new();
-  tb_code big = new();
-  tb_zone large = zone_4k(2.2);
+  tb_code code_big = new();
+  tb_zone zone_big = zone_4k(2.2);
   bit refused;
   int compared = 0;
+  int decodes = 0;
   zone.lbud = 4;
   zone.gbud = 5;
   bad.lbud = 4;
   bad.gbud = 5;
   bad.ebank = 1;
-  large.lbud = 4;
+  zone_big.lbud = 4;
+  single.lbud = 1;
+  single.gbud = 5;
   void'(ordered.load("tests/cases/code_512.code"));
   void'(disordered.load("tests/cases/code_512_bad.code"));
   check(interlock_stalls(ordered, 1) >= 0 && interlock_stalls(disordered, 1) >= 0,
@@ -612,6 +695,14 @@ task automatic test_metrics_stalls();
   stall_sectors(zone, ordered, 2, 0, "stall_ordered_clean", compared);
   stall_sectors(zone, ordered, 2, 60, "stall_ordered_damaged", compared);
 
+  // One local iteration per global spreads a sector over several short decodes
+  fw.program_and_commit(single);
+  for (int attempt = 0; attempt < 3 && decodes < 2; attempt++)
+    stall_snapshots(single, ordered, 60 + 20 * attempt,
+                    $sformatf("stall_ordered_snapshots_%0d", attempt), decodes);
+  check(decodes >= 2, $sformatf("a sector of several decodes met the snapshots (%0d decodes)",
+                                decodes));
+
   // The same on the badly ordered code in the other bank
   load_code(disordered, 1, refused);
   check(!refused, "badly ordered code loaded into edge bank 1");
@@ -620,8 +711,8 @@ task automatic test_metrics_stalls();
   stall_sectors(bad, disordered, 2, 60, "stall_bad_damaged", compared);
 
   // One 4 KiB sector, whose layers differ in length
-  void'(big.load("tests/cases/code_4k.code"));
-  setup_read(large);
-  stall_sectors(large, big, 1, 0, "stall_4k_clean", compared);
+  void'(code_big.load("tests/cases/code_4k.code"));
+  setup_read(zone_big);
+  stall_sectors(zone_big, code_big, 1, 0, "stall_4k_clean", compared);
   check(compared == 9, $sformatf("stall metrics compared on %0d of 9 sectors", compared));
 endtask
