@@ -545,12 +545,27 @@ What the model does not cover
 * The scheduler is not modelled. A sector's iteration counts come from its
   TUSER, and the testbench checks separately that a cut happened only under
   buffer pressure.
-* The decoder's cycle timing is not modelled, so the interlock stall metrics
-  (MET_STALL_LAST and MET_STALL_TOTAL) have no expected value. The
-  specification gives no tolerance for them, and the tests check them only
-  against each other. MET_LOWREL has no expected value for a sector that was
-  cut or retried, because cancelled windows and the passes before a retry are
-  not replayed.
+* The C model has no cycle-level decoder. For the interlock stall metrics
+  (MET_STALL_LAST and MET_STALL_TOTAL) the top-level bench computes the stalls
+  of a decode itself, edge by edge from the loaded edge list, with the
+  scoreboard, layer-end and iteration-decision rules and the count of
+  ``dec_done_stalls`` given in the LDPC chapter. Layers of more than 54 edges,
+  where the buffer-full rule applies, are not computed, and neither is a decode
+  that was cut, flushed or ended by an edge-list error. ``metrics_stalls``
+  compares lone sectors only. It also takes a snapshot every 300 cycles while
+  one sector runs several decodes, and checks that every interval holds whole
+  decodes and that together they hold the sector's stalls. Elsewhere the two
+  stall metrics are checked against each other.
+* MET_LOWREL has no expected value for a sector that was cut or retried,
+  because cancelled windows and the passes before a retry are not replayed.
+  ``metrics_lowrel_globals`` compares it on lone sectors of up to six global
+  iterations, which no cut can reach.
+* Of the counter events, only the front-end done reports happen in a cycle
+  that the bench knows from the model, so the snapshot rule for an event in
+  the cycle of the copy is tested on them (``metrics_snapshot_edge``). A packet
+  is handed to the release in a cycle that the ports do not show. For those
+  counters the bench checks that two neighbouring intervals together hold
+  every packet once.
 * The loss sweep runs one zone (tanh, 2.2 Gb/s) and 512-byte sectors only.
 * The write path is modelled up to the PHY stream of NRZ bits and
   precompensation codes. The rate FIFO and the write faults are not modelled,
