@@ -169,6 +169,7 @@ module wp_sched #(
   wire                   fe_sector;
   wire                   fe_done_seen;
   wire                   fd_sector;
+  wire                   fd_run;
   wire [`WP_FE_ST_W-1:0] fe_status;
   wire                   fe_backup;
   wire                   fe_ta;
@@ -286,6 +287,8 @@ module wp_sched #(
   wire run_merge = gate_over && run_open;
   wire run_new = gate_over && !run_open && used != QUEUE_FULL;
   wire entry_create = gate_admit || run_new;
+  wire gate_run = run_new || run_merge;
+  wire [QW-1:0] gate_entry = run_merge ? tail - 1'b1 : tail;
 
   // Held sector at the head
   wire cmd_ok = head_held && held_pick[SW] && !flush_reg;
@@ -429,6 +432,7 @@ module wp_sched #(
       .fe_backup      (fe_backup),
       .fe_ta          (fe_ta),
       .fe_drop        (beat_drop),
+      .fe_run_done    (fd_run),
       .fin_valid      (fin_valid),
       .fin_entry      (fin_entry),
       .fin_outcome    (fin_outcome),
@@ -495,7 +499,8 @@ module wp_sched #(
       .flush         (flush_reg),
       .gate          (gate_edge_reg),
       .gate_admit    (gate_admit),
-      .gate_entry    (tail),
+      .gate_run      (gate_run),
+      .gate_entry    (gate_entry),
       .fe_beat_valid (fe_beat_valid),
       .fe_beat_index (fe_beat_index),
       .fe_beat_last  (fe_beat_last),
@@ -511,6 +516,7 @@ module wp_sched #(
       .fe_sector     (fe_sector),
       .done_seen     (fe_done_seen),
       .done_sector   (fd_sector),
+      .done_run      (fd_run),
       .done_status   (fe_status),
       .done_backup   (fe_backup),
       .done_ta       (fe_ta),

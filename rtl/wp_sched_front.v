@@ -11,6 +11,7 @@ module wp_sched_front #(
     input  wire                             flush,
     input  wire                             gate,
     input  wire                             gate_admit,
+    input  wire                             gate_run,
     input  wire [                   QW-1:0] gate_entry,
     input  wire                             fe_beat_valid,
     input  wire [       `WP_BEAT_IDX_W-1:0] fe_beat_index,
@@ -27,6 +28,7 @@ module wp_sched_front #(
     output wire                             fe_sector,
     output wire                             done_seen,
     output wire                             done_sector,
+    output wire                             done_run,
     output wire [          `WP_FE_ST_W-1:0] done_status,
     output wire                             done_backup,
     output wire                             done_ta,
@@ -84,6 +86,7 @@ module wp_sched_front #(
   // Read gates waiting for their end status
   reg  [  QW-1:0] fq_entry                                              [0:FQ_D-1];
   reg  [FQ_D-1:0] fq_ignore;
+  reg  [FQ_D-1:0] fq_run;
   reg  [  FQ_W:0] fq_head_reg;
   reg  [  FQ_W:0] fq_tail_reg;
   wire            fq_empty = fq_head_reg == fq_tail_reg;
@@ -104,10 +107,12 @@ module wp_sched_front #(
     end
   end
 
+  // Point a gate that joins a run at the run's entry, which counts its end status
   always @(posedge clk) begin
     if (gate && !fq_full) begin
       fq_entry[fq_tail_reg[FQ_W-1:0]]  <= gate_entry;
       fq_ignore[fq_tail_reg[FQ_W-1:0]] <= !gate_admit;
+      fq_run[fq_tail_reg[FQ_W-1:0]]    <= gate_run;
     end
   end
 
@@ -156,6 +161,7 @@ module wp_sched_front #(
 
   assign done_seen   = done_reg;
   assign done_sector = done && !fe_ignore;
+  assign done_run    = done && fq_run[fq_head_reg[FQ_W-1:0]];
   assign done_status = status_reg;
   assign done_backup = backup_reg;
   assign done_ta     = ta_reg;

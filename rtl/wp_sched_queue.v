@@ -25,6 +25,7 @@ module wp_sched_queue #(
     input  wire                         fe_backup,
     input  wire                         fe_ta,
     input  wire                         fe_drop,
+    input  wire                         fe_run_done,
     input  wire [               NS-1:0] fin_valid,
     input  wire [            NS*QW-1:0] fin_entry,
     input  wire [     NS*`WP_OUT_W-1:0] fin_outcome,
@@ -70,6 +71,7 @@ module wp_sched_queue #(
   reg     [   QD-1:0] e_run;
   reg     [RUN_W-1:0] e_count                                         [0:QD-1];
   reg     [RUN_W-1:0] e_flushed                                       [0:QD-1];
+  reg     [RUN_W-1:0] e_ended                                         [0:QD-1];
   reg     [SEQ_W-1:0] e_seq                                           [0:QD-1];
   reg     [   QD-1:0] e_size;
   reg     [   QD-1:0] e_fe_seen;
@@ -89,6 +91,7 @@ module wp_sched_queue #(
   wire    [   QW-1:0] newest = tail - 1'b1;
   wire                empty = used == {(QW + 1) {1'b0}};
   wire    [RUN_W-1:0] head_count_next;
+  wire    [RUN_W-1:0] head_ended_next;
   wire                head_retire;
   wire                head_flushed = e_flushed[head] != {RUN_W{1'b0}};
   reg     [QSIZE-1:0] size_map;
@@ -102,7 +105,8 @@ module wp_sched_queue #(
   assign run_open = !empty && e_run[newest] && e_count[newest] != RUN_MAX;
 
   // Describe the head for release and commands
-  assign head_ready = !empty && (e_run[head] || (e_done[head] && e_fe_seen[head] && !e_hold[head]));
+  assign head_ready = !empty && (e_run[head] ? e_ended[head] != {RUN_W{1'b0}} :
+      e_done[head] && e_fe_seen[head] && !e_hold[head]);
   assign head_held = !empty && !e_run[head] && e_done[head] && e_hold[head] && e_fe_seen[head];
   assign head_zero = e_run[head] || !e_store_valid[head];
   assign head_store = e_store[head];
@@ -128,6 +132,8 @@ module wp_sched_queue #(
   // Retire the head once its last sector is taken
   assign head_count_next = e_count[head] - {{(RUN_W - 1) {1'b0}}, release_take} +
       {{(RUN_W - 1) {1'b0}}, run_add && newest == head};
+  assign head_ended_next = e_ended[head] - {{(RUN_W - 1) {1'b0}}, release_take} +
+      {{(RUN_W - 1) {1'b0}}, fe_run_done && fe_entry == head};
   assign head_retire = release_take && (!e_run[head] || head_count_next == {RUN_W{1'b0}});
 
   always @(posedge clk) begin
@@ -220,6 +226,13 @@ module wp_sched_queue #(
           e_count[i] <= e_count[i] + 1'b1;
         end
 
+        // Count the sectors of a run that the front end has ended
+        if (head == i[QW-1:0] && e_run[i]) begin
+          e_ended[i] <= head_ended_next;
+        end else if (fe_run_done && fe_entry == i[QW-1:0]) begin
+          e_ended[i] <= e_ended[i] + 1'b1;
+        end
+
         // Keep the flushed sectors of a run ahead of later overruns
         if (flush) begin
           e_flushed[i] <= e_run[i] ? e_count[i] : {RUN_W{1'b0}};
@@ -232,9 +245,10 @@ module wp_sched_queue #(
           e_run[i]         <= create_run;
           e_count[i]       <= {{(RUN_W - 1) {1'b0}}, 1'b1};
           e_flushed[i]     <= {RUN_W{1'b0}};
+          e_ended[i]       <= {RUN_W{1'b0}};
           e_seq[i]         <= create_seq;
           e_size[i]        <= create_size;
-          e_fe_seen[i]     <= create_run;
+          e_fe_seen[i]     <= 1'b0;
           e_done[i]        <= create_run || !create_waits;
           e_hold[i]        <= 1'b0;
           e_store_valid[i] <= 1'b0;

@@ -51,6 +51,7 @@ module wp_sched_chk #(
     input wire                      size4k,
     input wire                      rel_size4k,
     input wire                      fe_beat_valid,
+    input wire                      fe_done_valid,
     input wire                      fe_wr_en,
     input wire [    `WP_SLOT_W-1:0] fe_wr_slot,
     input wire [            QW-1:0] fe_entry,
@@ -72,6 +73,7 @@ module wp_sched_chk #(
     input wire [   `WP_STORE_W-1:0] rel_busy_store_reg,
     input wire [       (1<<QW)-1:0] e_run,
     input wire [         RUN_W-1:0] e_count                 [(1<<QW)],
+    input wire [         RUN_W-1:0] e_ended                 [(1<<QW)],
     input wire [  `WP_TU_SEQ_W-1:0] e_seq                   [(1<<QW)],
     input wire [       (1<<QW)-1:0] e_size,
     input wire [       (1<<QW)-1:0] e_fe_seen,
@@ -225,6 +227,7 @@ module wp_sched_chk #(
   reg [`WP_SLOT_W-1:0] cancel_live_slot;
   reg [`WP_SLOT_W-1:0] dec_open_slot;
   integer outstanding;
+  integer ended_ahead;
   integer head_wait;
 
   always @(posedge clk) begin
@@ -232,6 +235,7 @@ module wp_sched_chk #(
       job_open     <= '0;
       cancel_live  <= 1'b0;
       outstanding  <= 0;
+      ended_ahead  <= 0;
       head_wait    <= 0;
     end else begin
       for (int k = 0; k < NS; k++) begin
@@ -247,6 +251,7 @@ module wp_sched_chk #(
         cancel_live <= 1'b1;
       end
       outstanding <= outstanding + (gate_edge_reg ? 1 : 0) - (rel_take ? 1 : 0);
+      ended_ahead <= ended_ahead + (fe_done_valid ? 1 : 0) - (rel_take ? 1 : 0);
       head_wait   <= (used == '0 || rel_take) ? 0 : head_wait + 1;
     end
   end
@@ -293,6 +298,10 @@ module wp_sched_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rel_take && rel_zero && outstanding <= (1 << SEQ_W) |->
       rel_size4k == gate_size[rel_status[`WP_TU_SEQ_LSB+:SEQ_W]]);
+
+  // A packet leaves only after its sector's end report, in a run as well
+  a_release_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_take |-> ended_ahead > 0);
   a_head_seq :
   assert property (@(posedge clk) disable iff (!rst_n) used != '0 |-> e_seq[head] == next_seq);
 
@@ -305,7 +314,7 @@ module wp_sched_chk #(
           e_seq[NEXT] == e_seq[s] + (e_run[s] ? SEQ_W'(e_count[s]) : SEQ_W'(1)));
       a_run_counted :
       assert property (@(posedge clk) disable iff (!rst_n)
-          in_queue[s] && e_run[s] |-> e_count[s] != '0 && e_fe_seen[s]);
+          in_queue[s] && e_run[s] |-> e_count[s] != '0 && e_ended[s] <= e_count[s]);
     end
   endgenerate
 
@@ -451,6 +460,7 @@ bind wp_sched wp_sched_chk #(
     .size4k                  (gate_bind_reg[`WP_B_SIZE4K_BIT]),
     .rel_size4k              (rel_bind[`WP_B_SIZE4K_BIT]),
     .fe_beat_valid           (fe_beat_valid),
+    .fe_done_valid           (fe_done_valid),
     .fe_wr_en                (fe_wr_en),
     .fe_wr_slot              (fe_wr_slot),
     .fe_entry                (fe_entry),
@@ -472,6 +482,7 @@ bind wp_sched wp_sched_chk #(
     .rel_busy_store_reg      (u_store.rel_busy_store_reg),
     .e_run                   (u_queue.e_run),
     .e_count                 (u_queue.e_count),
+    .e_ended                 (u_queue.e_ended),
     .e_seq                   (u_queue.e_seq),
     .e_size                  (u_queue.e_size),
     .e_fe_seen               (u_queue.e_fe_seen),

@@ -72,6 +72,7 @@ module wp_sched_fv #(
     input wire [   `WP_STORE_W-1:0] rel_busy_store_reg,
     input wire [       (1<<QW)-1:0] e_run,
     input wire [         RUN_W-1:0] e_count                 [0:(1<<QW)-1],
+    input wire [         RUN_W-1:0] e_ended                 [0:(1<<QW)-1],
     input wire [  `WP_TU_SEQ_W-1:0] e_seq                   [0:(1<<QW)-1],
     input wire [       (1<<QW)-1:0] e_size,
     input wire [       (1<<QW)-1:0] e_fe_seen,
@@ -347,8 +348,15 @@ module wp_sched_fv #(
                      rel_size4k == gate_size_reg[rel_status[`WP_TU_SEQ_LSB+:SEQ_W]])
 `endif
       for (i = 0; i < QD; i = i + 1) begin
-        if (in_queue[i] && e_run[i]) `WP_FV_CHECK_EACH(e_count[i] != 0 && e_fe_seen[i])
+        if (in_queue[i] && e_run[i]) `WP_FV_CHECK_EACH(e_count[i] != 0 && e_ended[i] <= e_count[i])
       end
+
+      // A packet leaves only after its sector's end report. The end reports
+      // received less the packets taken equal the sectors recorded less the
+      // gates still waiting for their report, the newest gate edge included.
+      if (rel_take)
+        `WP_FV_CHECK(a_release_after_done,
+                     {1'b0, outstanding_reg} + gate_edge_reg > {{(CNT_W - FQ_W) {1'b0}}, fe_pending_reg})
 `endif
 
 `ifdef WP_FV_ORDER
@@ -602,6 +610,7 @@ bind wp_sched wp_sched_fv #(
     .rel_busy_store_reg      (u_store.rel_busy_store_reg),
     .e_run                   (u_queue.e_run),
     .e_count                 (u_queue.e_count),
+    .e_ended                 (u_queue.e_ended),
     .e_seq                   (u_queue.e_seq),
     .e_size                  (u_queue.e_size),
     .e_fe_seen               (u_queue.e_fe_seen),
