@@ -119,6 +119,11 @@ scheduler records the size of every read gate by its sequence number. Each
 packet of a run therefore has its own sector's length as long as fewer than 256
 sectors are outstanding, which is the range of the sequence number.
 
+A sector of a run still waits for its own ``fe_done_valid``, like every other
+sector. Each ``fe_done_valid`` of a gate that joined a run is counted on the
+run's entry, and the run offers its next packet only while that count is above
+zero. Each packet taken lowers both the count and the length of the run.
+
 Slots and the front end
 -----------------------
 
@@ -246,7 +251,9 @@ Packets
 -------
 
 A sector leaves when it is at the head of the queue, has finished, has had its
-``fe_done_valid`` and is not held. The release is given one job at a time and
+``fe_done_valid`` and is not held. Every sector of an overrun run is finished
+from its gate, so a run gives one packet for each ``fe_done_valid`` counted on
+it, in read-gate order. The release is given one job at a time and
 the next is offered after ``rel_done``. ``rel_zero`` is set for every sector
 without a decision store. A packet with a payload carries the format part of
 its binding on ``rel_bind``, and a zero-payload packet carries only SIZE4K.
@@ -375,4 +382,10 @@ Cases settled in review
    * - A cancel chosen in the ``dp_flush`` cycle leaves in the cycle after,
        and its late answer closes a newer cancel
      - No cancel is issued in the ``dp_flush`` cycle.
+     - fixed
+   * - A run of overruns reaches the head while its sectors are still on the
+       media, and a 4 KiB packet of the run is released before its
+       ``fe_done_valid``
+     - A run counts the ``fe_done_valid`` reports of its gates, and each of its
+       packets waits for its own.
      - fixed

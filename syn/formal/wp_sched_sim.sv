@@ -203,6 +203,7 @@ module wp_sched_sim;
   integer wait_rel;
   integer gate_low;
   integer stall;
+  integer media_hold;
   integer k;
   integer cycle;
 
@@ -215,6 +216,8 @@ module wp_sched_sim;
   integer n_overruns;
   integer n_runs;
   integer n_flushes;
+  integer n_run_waits;
+  integer n_run_flushed;
   integer n_good;
   integer max_wait;
   integer n_failed;
@@ -244,10 +247,17 @@ module wp_sched_sim;
       dp_flush = ($urandom % 4000) == 0;
       fe_lead = chance(2);
 
+      // Keep a sector on the media now and then, as a 4 KiB sector at a slow zone would
+      if (media_hold > 0) begin
+        media_hold = media_hold - 1;
+      end else if (`WP_SIM_STALL > 0 && ($urandom % `WP_SIM_STALL) == 0) begin
+        media_hold = $urandom % (`WP_SIM_STALL / 4);
+      end
+
       // Front-end beats and end status
       fe_done_valid = 1'b0;
       fe_beat_valid = 1'b0;
-      if (settled > 0 && (fe_age >= ANSWER * 8 || chance(4))) begin
+      if (settled > 0 && media_hold == 0 && (fe_age >= ANSWER * 8 || chance(4))) begin
         fe_done_valid = 1'b1;
         fe_done_status = fe_beats ? ($urandom % 2 ? `WP_FE_ST_OK : `WP_FE_ST_TRUNC) :
             ($urandom % 2 ? `WP_FE_ST_NOSYNC : `WP_FE_ST_TRUNC);
@@ -370,6 +380,12 @@ module wp_sched_sim;
       if (sch_events[`WP_IRQ_OVERRUN]) n_overruns = n_overruns + 1;
       if (u_sched.run_merge) n_runs = n_runs + 1;
       if (dp_flush) n_flushes = n_flushes + 1;
+      if (rel_take && u_sched.u_queue.e_run[u_sched.head] &&
+          rel_status[`WP_TU_OUT_LSB+:`WP_OUT_W] == `WP_OUT_FLUSHED)
+        n_run_flushed = n_run_flushed + 1;
+      if (u_sched.used != 0 && u_sched.u_queue.e_run[u_sched.head] &&
+          u_sched.u_queue.e_ended[u_sched.head] == 0 && !rel_open)
+        n_run_waits = n_run_waits + 1;
       if (u_sched.u_wp_sched_chk.head_wait > max_wait) max_wait = u_sched.u_wp_sched_chk.head_wait;
     end
   endtask
@@ -429,6 +445,7 @@ module wp_sched_sim;
     wait_rel = 0;
     gate_low = 0;
     stall = 0;
+    media_hold = 0;
     n_gates = 0;
     n_packets = 0;
     n_cuts = 0;
@@ -437,6 +454,8 @@ module wp_sched_sim;
     n_overruns = 0;
     n_runs = 0;
     n_flushes = 0;
+    n_run_waits = 0;
+    n_run_flushed = 0;
     n_good = 0;
     max_wait = 0;
     n_failed = 0;
@@ -474,13 +493,15 @@ module wp_sched_sim;
     $display(
         "wp_sched_sim: %0d cut, %0d held, %0d retried (%0d repeated), %0d overrun events, %0d run joins, %0d flushes",
         n_cuts, n_holds, n_retries, n_repeat, n_overruns, n_runs, n_flushes);
+    $display("wp_sched_sim: %0d cycles with a run at the head waiting for an end report, %0d flushed run packets",
+             n_run_waits, n_run_flushed);
     if (n_packets != n_gates) begin
       $display("wp_sched_sim: FAIL %0d gates but %0d packets", n_gates, n_packets);
       failures = failures + 1;
     end
     if (n_cuts == 0 || n_holds == 0 || n_retries == 0 || n_repeat == 0 || n_overruns == 0 ||
         n_runs == 0 ||
-        n_flushes == 0 || n_good == 0) begin
+        n_flushes == 0 || n_good == 0 || n_run_waits == 0 || n_run_flushed == 0) begin
       $display("wp_sched_sim: FAIL an event class was never reached");
       failures = failures + 1;
     end
