@@ -314,7 +314,10 @@ module wp_sched_chk #(
           e_seq[NEXT] == e_seq[s] + (e_run[s] ? SEQ_W'(e_count[s]) : SEQ_W'(1)));
       a_run_counted :
       assert property (@(posedge clk) disable iff (!rst_n)
-          in_queue[s] && e_run[s] |-> e_count[s] != '0 && e_ended[s] <= e_count[s]);
+          in_queue[s] && e_run[s] |-> e_count[s] != '0);
+      a_run_ended :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          in_queue[s] && e_run[s] |-> e_ended[s] <= e_count[s]);
     end
   endgenerate
 

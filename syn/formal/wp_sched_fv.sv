@@ -348,12 +348,18 @@ module wp_sched_fv #(
                      rel_size4k == gate_size_reg[rel_status[`WP_TU_SEQ_LSB+:SEQ_W]])
 `endif
       for (i = 0; i < QD; i = i + 1) begin
-        if (in_queue[i] && e_run[i]) `WP_FV_CHECK_EACH(e_count[i] != 0 && e_ended[i] <= e_count[i])
+        if (in_queue[i] && e_run[i]) `WP_FV_CHECK_EACH(e_count[i] != 0)
       end
+`endif
 
-      // A packet leaves only after its sector's end report. The end reports
-      // received less the packets taken equal the sectors recorded less the
-      // gates still waiting for their report, the newest gate edge included.
+`ifdef WP_FV_RELEASE
+      // Runs: a packet leaves only after its own sector's end report. The end
+      // reports received less the packets taken equal the sectors recorded
+      // less the gates still waiting for their report, the newest gate edge
+      // included.
+      for (i = 0; i < QD; i = i + 1) begin
+        if (in_queue[i] && e_run[i]) `WP_FV_CHECK_EACH(e_ended[i] <= e_count[i])
+      end
       if (rel_take)
         `WP_FV_CHECK(a_release_after_done,
                      {1'b0, outstanding_reg} + gate_edge_reg > {{(CNT_W - FQ_W) {1'b0}}, fe_pending_reg})
@@ -444,6 +450,7 @@ module wp_sched_fv #(
       c_held : cover (sch_held);
       c_retry : cover (sch_cmd_valid && sch_held && sch_cmd_op == `WP_SCMD_RETRY);
       c_run : cover (run_merge);
+      c_run_packet : cover (rel_take && e_run[head] && e_count[head] != 1);
       c_flush_store : cover (flush_reg && rel_busy_reg && rel_busy_store_valid_reg);
       c_two_slots : cover (sl_state[3:0] != SL_FREE && sl_state[7:4] != SL_FREE);
       c_cancel : cover (det_cancel_done && cancel_open_reg);
