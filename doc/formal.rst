@@ -113,6 +113,9 @@ Properties
    * - ``a_one_release``
      - The release is offered a packet only while no packet is out.
      - queue
+   * - ``a_run_counted``
+     - An overrun run in the queue holds at least one sector.
+     - queue
    * - ``a_seq_order``
      - The n-th packet taken carries sequence number n, modulo 256.
      - order
@@ -120,6 +123,14 @@ Properties
      - The head holds the next sequence number and every entry follows its
        predecessor by the predecessor's sector count.
      - order
+   * - ``a_release_after_done``
+     - A packet is taken only after the ``fe_done_valid`` of its own sector,
+       overrun runs included. It is counted at the ports, as the end reports
+       received less the packets taken.
+     - order, fullgate
+   * - ``a_run_ended``
+     - An overrun run has counted no more end reports than it holds sectors.
+     - order, fullgate
    * - ``a_slot_owner``, ``a_pend_owner``
      - No two slots, and no slot and the waiting sector, hold the same entry.
      - slot
@@ -180,50 +191,50 @@ that was running other jobs, so expect shorter wall-clock times on an idle one.
      - abc pdr
      - proved
      - unbounded
-     - 741 s
-     - 82 s
+     - 191 s
+     - 108 s
    * - order
      - smtbmc yices
      - passed
      - 28 cycles
-     - 688 s
-     - 87 s
+     - 3,411 s
+     - 1,980 s
    * - slot
      - smtbmc yices
      - passed
      - 20 cycles
-     - 313 s
-     - 40 s
+     - 77 s
+     - 37 s
    * - held
      - abc pdr
      - proved
      - unbounded
-     - 40 s
+     - 13 s
      - 5 s
    * - work
      - smtbmc yices
      - passed
      - 32 cycles
-     - 14 s
-     - 8 s
+     - 35 s
+     - 16 s
    * - store
      - smtbmc yices
      - passed
      - 26 cycles
-     - 54 s
-     - 47 s
+     - 272 s
+     - 76 s
    * - reach
      - smtbmc yices (cover)
-     - all 8 covers reached
-     - 25 cycles
-     - 25 s
-     - 22 s
+     - all 9 covers reached
+     - 26 cycles
+     - 110 s
+     - 55 s
    * - fullgate
      - smtbmc yices
      - passed
      - 24 cycles
-     - 1,134 s
-     - 265 s
+     - 2,041 s
+     - 861 s
 
 ``make formal`` runs every task of the table, fullgate included.
 
@@ -241,7 +252,8 @@ results and should not be run in a time-limited target.
      - Status
    * - order_pdr
      - abc pdr
-     - undecided, stopped after 18 minutes
+     - undecided, stopped after 18 minutes, before the run release checks
+       joined it (not run since)
    * - slot_pdr
      - abc pdr
      - undecided, stopped after 24 minutes (with the held and work checks
@@ -264,10 +276,18 @@ answers within two cycles, one global iteration and no retry
 (``-DWP_FV_ANSWER=2 -DWP_FV_ONE_GLOBAL`` and a bound of 60 cycles), was also
 stopped undecided after 12 minutes.
 
+The run release checks (``a_release_after_done`` and ``a_run_ended``) were
+first placed in the queue task. The unbounded proof then no longer closed,
+and it was stopped undecided after about an hour (15 minutes of process time).
+The likely reason is that the count of end reports ahead of the packets is a
+sum over the whole queue. The checks were moved to the bounded order and fullgate tasks,
+and the queue task without them is proved as listed above.
+
 The reach task shows that the neighbour rules leave the interesting cases
 reachable within the bounded depth: a packet with payload, a cut, a held sector
-and its retry, an overrun joining a run, a flush while a packet with a store is
-out, two slots in use at once and a completed cancel.
+and its retry, an overrun joining a run, a packet taken from a run of two or
+more sectors (at step 26), a flush while a packet with a store is out, two
+slots in use at once and a completed cancel.
 
 Limits
 ------
@@ -304,6 +324,11 @@ named, to show that the checks can fail.
      - slot
      - passes. The busy slot ignores the allocation, so ownership holds. The
        sector is lost to an overrun, which these checks do not cover.
+   * - An overrun run is offered to the release as soon as it reaches the
+       head, without waiting for its end reports
+     - order
+     - fails ``a_release_after_done`` in 25 cycles. The random bench fails
+       the same twin at both sizes.
 
 Simulation twins
 ----------------
@@ -326,8 +351,11 @@ against random neighbours that keep to the rules above with
 The bench runs 200,000 cycles and then drains the queue. Firmware retries a
 held sector up to three times before it releases it. The bench fails if any
 twin fires, if the packet count differs from the read-gate count, or if a cut,
-a hold, a retry, a repeated retry, an overrun run, a flush or a good sector was
-never seen. Add
+a hold, a retry, a repeated retry, an overrun run, a flush, a good sector, a run
+at the head waiting for an end report or a flushed packet of a run was never
+seen. When release stalls are enabled, the front end also holds back its end
+reports now and then, as it does while a long sector is still on the media, so
+that a run can reach the head before its sectors have ended. Add
 ``-DWP_SIM_NS=4 -DWP_SIM_QW=4 -DWP_SIM_NST=6 -DWP_SIM_FQ_W=3 -DWP_SIM_RUN_W=16
 -DWP_SIM_STALL=4000`` to run it at the production size with long release
 stalls, which fill the queue.
@@ -343,6 +371,8 @@ stalls, which fill the queue.
      - Retried
      - Run joins
      - Flushes
+     - Run waits (cycles)
+     - Flushed run packets
      - Result
    * - reduced
      - 4,589
@@ -350,17 +380,21 @@ stalls, which fill the queue.
      - 257
      - 224
      - 104 (31 repeated)
-     - 45
+     - 47
      - 49
+     - 674
+     - 1
      - pass
    * - production
-     - 4,622
-     - 4,622
+     - 4,475
+     - 4,475
+     - 18
+     - 251
+     - 119 (26 repeated)
+     - 154
+     - 43
+     - 132
      - 9
-     - 272
-     - 101 (26 repeated)
-     - 148
-     - 50
      - pass
 
 ``WP_SCHED_CHK_HEAD_WAIT`` sets the progress twin, which fails when a
@@ -380,5 +414,8 @@ What the proofs leave out
   right binding, only that it leaves once and in order.
 * The reservation for the oldest sector (``res_active``, ``res_cycles``) and
   ``slot_words`` are outputs to the detector and are not checked.
+* The rule that every packet of a run waits for its own end report is
+  checked only to the depths of the order and fullgate tasks and by the
+  random bench, not for every depth.
 * Progress is not proved. The simulation twin checks it against random
   neighbours only.
