@@ -1,0 +1,199 @@
+// MTR read tests
+
+// Rate-6/8 MTR zone on the 20-block code, with the branch table and precoder
+function automatic tb_zone mtr_zone(int book_bank, int pper);
+  tb_zone zone = default_zone(2.2);
+  zone.nb = 20;
+  zone.mb = 4;
+  zone.pper = pper;
+  zone.bc_en = 1;
+  zone.bc_bank = book_bank;
+  zone.bc_m = 6;
+  zone.bc_n = 8;
+  zone.coded = ((4096 + 5) / 6) * 8;
+  zone.bt_en = 1;
+  zone.bt_bank = 0;
+  zone.bt_len = 8;
+  zone.pre_en = 1;
+  return zone;
+endfunction
+
+// Load the MTR code, the branch table and one codebook in each bank
+task automatic mtr_load_tables();
+  load_code_file("tests/cases/code_mtr.code", 0);
+  load_branch_file("tests/cases/mtr_branch.bt", 0);
+  load_codebook_file("tests/cases/mtr_a.cb", 0);
+  load_codebook_file("tests/cases/mtr_b.cb", 1);
+endtask
+
+// Media blocks with a parity block on both sides of coded bits
+function automatic int mtr_inner_parity(tb_zone zone);
+  int systematic = 0;
+  int parity = 0;
+  int since_parity = 0;
+  int inner = 0;
+  for (int b = 0; b < zone.nb; b++) begin
+    if (systematic < zone.nb - zone.mb && !(zone.pper > 0 && since_parity == zone.pper &&
+                                             parity < zone.mb)) begin
+      systematic++;
+      since_parity++;
+    end else begin
+      parity++;
+      since_parity = 0;
+      if (systematic > 0 && systematic * `WP_Z < zone.coded) inner++;
+    end
+  end
+  return inner;
+endfunction
+
+// Send sectors of one zone and wait until their gates have risen
+task automatic mtr_send(tb_zone zone, string name, int sectors, bit exact);
+  int first = formatter.gate_count + formatter.schedule.size();
+  for (int i = 0; i < sectors; i++) send_sector(zone, $sformatf("%s_%0d", name, i), exact);
+  wait_gate_count(first + sectors, sectors * 12000 + 20000);
+endtask
+
+// Report the branch-table checker's totals and check them
+function automatic void mtr_checker_report(string what, int jobs, real decided_share);
+  longint unsigned total = wp_mtr_chk_pkg::bits_decided + wp_mtr_chk_pkg::bits_open;
+  real share = total > 0 ? real'(wp_mtr_chk_pkg::bits_decided) / real'(total) : 0.0;
+  $display("tb_top:   %s: branch checker ran %0d first passes, %0d constrained steps, %0d decided and %0d zero LLRs, %0d violations",
+           what, wp_mtr_chk_pkg::jobs_checked, wp_mtr_chk_pkg::steps_constrained,
+           wp_mtr_chk_pkg::bits_decided, wp_mtr_chk_pkg::bits_open, wp_mtr_chk_pkg::violations);
+  check(wp_mtr_chk_pkg::jobs_checked >= jobs, $sformatf(
+        "%s: branch checker ran on %0d first passes (at least %0d)", what,
+        wp_mtr_chk_pkg::jobs_checked, jobs));
+  check(share >= decided_share, $sformatf(
+        "%s: %0.2f%% of the checked LLRs decided (at least %0.0f%%)", what, 100.0 * share,
+        100.0 * decided_share));
+  check_eq($sformatf("%s: branch checker violations", what), wp_mtr_chk_pkg::violations, 0);
+endfunction
+
+// Clean MTR sectors with each codebook, changing codebook bank between sectors
+task automatic test_mtr_clean();
+  tb_zone zone_a = mtr_zone(0, 4);
+  tb_zone zone_b = mtr_zone(1, 0);
+  wp_mtr_chk_pkg::clear();
+  open_track(2.2);
+  mtr_load_tables();
+  fw.program_and_commit(zone_a);
+  mtr_send(zone_a, "book_a", 2, 1);
+  fw.program_and_commit(zone_b);
+  mtr_send(zone_b, "book_b", 2, 1);
+  drain(60000);
+  mtr_checker_report("mtr_clean", 4, 0.99);
+endtask
+
+// Noisy MTR sectors with each codebook, checked against the model bit for bit
+task automatic test_mtr_noisy();
+  tb_zone zone_a = mtr_zone(0, 3);
+  tb_zone zone_b = mtr_zone(1, 5);
+  int most;
+  wp_mtr_chk_pkg::clear();
+  open_track(2.2, CH_TANH, 1.5, 0, 21.0, 0.10, 0.15, 0.0, 0.0, 23);
+  mtr_load_tables();
+  sink.ready_percent = 80;
+  fw.program_and_commit(zone_a);
+  mtr_send(zone_a, "noisy_a", 3, 0);
+  fw.program_and_commit(zone_b);
+  mtr_send(zone_b, "noisy_b", 3, 0);
+  drain(150000);
+  most = report_iterations("mtr_noisy");
+  check(most >= 2, $sformatf("some MTR sector needed several global iterations (most %0d)", most));
+  check_cuts("mtr_noisy");
+  mtr_checker_report("mtr_noisy", 6, 0.90);
+endtask
+
+// The checker fails on a sequence its table forbids. It is given a reference
+// table that also forbids runs of three transitions ending at y7, which only
+// codebook A writes, while the detector keeps the table of the documents.
+task automatic test_mtr_checker_catch();
+  tb_zone zone_a = mtr_zone(0, 4);
+  tb_zone zone_b = mtr_zone(1, 4);
+  int handle;
+  int caught;
+  wp_mtr_chk_pkg::clear();
+  open_track(2.2);
+  mtr_load_tables();
+  handle = bank_branch[0];
+  for (int p = 0; p < `WP_BT_POS; p++)
+    wp_mtr_chk_pkg::reference_enable[0][p] = p < 8 ? 32'(wp_dpi_branch_word(handle, p)) : 32'h0;
+  wp_mtr_chk_pkg::reference_enable[0][0] &= 32'(wp_dpi_branch_word(handle, 3));
+  wp_mtr_chk_pkg::reference_valid[0] = 1;
+
+  // Codebook A against the narrower reference, as an expected failure
+  $display("tb_top:   codebook A sectors against a reference table that forbids their y7 runs");
+  wp_mtr_chk_pkg::expect_violations = 1;
+  fw.program_and_commit(zone_a);
+  mtr_send(zone_a, "catch_a", 2, 1);
+  drain(40000);
+  caught = wp_mtr_chk_pkg::violations;
+  $display("tb_top:   branch checker found %0d violations in %0d of %0d first passes",
+           caught, wp_mtr_chk_pkg::violating_jobs, wp_mtr_chk_pkg::jobs_checked);
+  check(wp_mtr_chk_pkg::jobs_checked >= 2 && wp_mtr_chk_pkg::violating_jobs == wp_mtr_chk_pkg::jobs_checked,
+        $sformatf("the checker fails every codebook A first pass against the narrower table (%0d of %0d)",
+                  wp_mtr_chk_pkg::violating_jobs, wp_mtr_chk_pkg::jobs_checked));
+
+  // Codebook B obeys the narrower table, so nothing may be reported
+  $display("tb_top:   codebook B sectors against the same reference table");
+  wp_mtr_chk_pkg::expect_violations = 0;
+  wp_mtr_chk_pkg::clear();
+  fw.program_and_commit(zone_b);
+  mtr_send(zone_b, "pass_b", 2, 1);
+  drain(40000);
+  mtr_checker_report("codebook B, narrower table", 2, 0.99);
+
+  // Codebook A against the loaded table
+  $display("tb_top:   codebook A sectors against the loaded table");
+  wp_mtr_chk_pkg::release_reference();
+  wp_mtr_chk_pkg::clear();
+  fw.program_and_commit(zone_a);
+  mtr_send(zone_a, "pass_a", 2, 1);
+  drain(40000);
+  mtr_checker_report("codebook A, loaded table", 2, 0.99);
+endtask
+
+// Many noisy sectors across window seams, with parity blocks between codewords
+task automatic test_long_mtr_noisy();
+  tb_zone zone_a = mtr_zone(0, 1);
+  tb_zone zone_b = mtr_zone(1, 2);
+  int most;
+  wp_mtr_chk_pkg::clear();
+  check(mtr_inner_parity(zone_a) == 4 && mtr_inner_parity(zone_b) == 4, $sformatf(
+        "every parity block sits between coded bits (%0d and %0d of 4)", mtr_inner_parity(zone_a),
+        mtr_inner_parity(zone_b)));
+  open_track(2.2, CH_TANH, 1.5, 0, 22.0, 0.10, 0.15, 0.0, 0.0, 41);
+  mtr_load_tables();
+  sink.ready_percent = 80;
+  for (int round = 0; round < 3; round++) begin
+    fw.program_and_commit(zone_a);
+    mtr_send(zone_a, $sformatf("long_a%0d", round), 4, 0);
+    fw.program_and_commit(zone_b);
+    mtr_send(zone_b, $sformatf("long_b%0d", round), 4, 0);
+  end
+  drain(300000);
+  most = report_iterations("long_mtr_noisy");
+  check_cuts("long_mtr_noisy");
+  mtr_checker_report("long_mtr_noisy", 24, 0.90);
+endtask
+
+// MTR tests by name
+task automatic dispatch_mtr(string name, output bit known);
+  known = 1;
+  case (name)
+    "mtr_clean": test_mtr_clean();
+    "mtr_noisy": test_mtr_noisy();
+    "mtr_checker_catch": test_mtr_checker_catch();
+    "long_mtr_noisy": test_long_mtr_noisy();
+    default: known = 0;
+  endcase
+endtask
+
+// MTR tests of the CI, default and long selections
+function automatic void mtr_selection(ref string ci_set[$], ref string all_set[$],
+                                      ref string long_set[$]);
+  all_set.push_back("mtr_clean");
+  all_set.push_back("mtr_noisy");
+  all_set.push_back("mtr_checker_catch");
+  long_set.push_back("long_mtr_noisy");
+endfunction
