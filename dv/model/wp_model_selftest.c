@@ -4,6 +4,7 @@
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
+#include <time.h>
 
 #include "wp_model.h"
 
@@ -674,11 +675,16 @@ static int llr_errors(const char *llr, const unsigned char *c, int n)
   return errors;
 }
 
-/* Path memory comparison: sample size fixed before the run, noise in sample units */
+/* Path memory comparison: sample sizes fixed before the run, noise in sample units.
+   The long run's size comes from the 300-sector run (cost 4.1%, standard error
+   1.2%): 4,000 sectors give a standard error near 0.33%, enough for the upper
+   bound to fall under 5% with about 90% probability if the cost is near 4%. */
 #define PMEM_SECTORS 300
+#define PMEM_LONG_SECTORS 4000
 #define PMEM_SIGMA 7.0
 #define PMEM_TARGET 0.05
 #define Z_95_ONE_SIDED 1.645
+#define Z_95_TWO_SIDED 1.960
 
 /* Check the detector on noiseless, noisy, erased and MTR-constrained input */
 static void test_detector(void)
@@ -767,7 +773,7 @@ static void test_detector(void)
 }
 
 /* Bit error rate of path memory 24 against 64 on the MTR format near 2e-3 */
-static void test_path_memory(void)
+static void test_path_memory(int sectors, unsigned int seed, int bound_check)
 {
   static wp_code_t code;
   static wp_codebook_t book;
@@ -775,14 +781,21 @@ static void test_path_memory(void)
   static unsigned char u[WP_D_512], c[WP_CW_BITS_MAX], x[WP_CW_BITS_MAX];
   static char samples[WP_CW_BITS_MAX], erase[WP_CW_BITS_MAX], ext[WP_CW_BITS_MAX];
   static char llr[WP_CW_BITS_MAX], nrz[WP_CW_BITS_MAX];
-  static int short_errors[PMEM_SECTORS], long_errors[PMEM_SECTORS];
+  static int short_errors[PMEM_LONG_SECTORS], long_errors[PMEM_LONG_SECTORS];
   int cfg[WP_DC_COUNT], n, i, coded, trial;
   long errors_short = 0, errors_long = 0, bits = 0;
-  double ratio, spread = 0.0, error, upper, confidence;
+  double ratio, spread = 0.0, error, upper, lower, two_sided, confidence;
+  time_t started, ended;
 
   printf("model_selftest: path memory, %d sectors fixed in advance, noise sigma %.1f\n",
-         PMEM_SECTORS, PMEM_SIGMA);
-  rng_state = 24064u;
+         sectors, PMEM_SIGMA);
+  if (sectors > PMEM_LONG_SECTORS) {
+    check(0, "path_memory_size", "%d sectors exceed the largest run of %d", sectors,
+          PMEM_LONG_SECTORS);
+    return;
+  }
+  started = time(NULL);
+  rng_state = seed;
   if (load_case_code(&code, "code_mtr") != 0 || load_case_book(&book, "mtr_a.cb") != 0 ||
       load_case_table(&table, "mtr_branch.bt") != 0) {
     check(0, "path_memory_load", "cannot load the MTR inputs");
@@ -794,7 +807,7 @@ static void test_path_memory(void)
   memset(ext, 0, sizeof(ext));
 
   /* Detect every sector at both memories from the same samples */
-  for (trial = 0; trial < PMEM_SECTORS; trial++) {
+  for (trial = 0; trial < sectors; trial++) {
     for (i = 0; i < WP_D_512; i++)
       u[i] = (unsigned char)(next_random() & 1);
     coded = wp_write_codeword(&code, &book, 1, 0, u, WP_D_512, c);
@@ -808,30 +821,41 @@ static void test_path_memory(void)
     errors_short += short_errors[trial];
     errors_long += long_errors[trial];
     bits += n;
-    if ((trial + 1) % 100 == 0)
+    if ((trial + 1) % 100 == 0) {
       printf("model_selftest: path memory %d sectors, %ld and %ld errors\n", trial + 1,
              errors_short, errors_long);
+      fflush(stdout);
+    }
   }
 
   /* Bound the ratio with the sector as the unit, because errors come in bursts */
   ratio = errors_long > 0 ? (double)errors_short / errors_long : 0.0;
-  for (trial = 0; trial < PMEM_SECTORS; trial++) {
+  for (trial = 0; trial < sectors; trial++) {
     double z = short_errors[trial] - ratio * long_errors[trial];
     spread += z * z;
   }
-  spread = sqrt(spread / (PMEM_SECTORS - 1));
-  error = errors_long > 0 ? spread * sqrt((double)PMEM_SECTORS) / errors_long : 1.0;
+  spread = sqrt(spread / (sectors - 1));
+  error = errors_long > 0 ? spread * sqrt((double)sectors) / errors_long : 1.0;
   upper = ratio + Z_95_ONE_SIDED * error;
+  lower = ratio - Z_95_TWO_SIDED * error;
+  two_sided = ratio + Z_95_TWO_SIDED * error;
   confidence = 0.5 * erfc(-(1.0 + PMEM_TARGET - ratio) / (error * sqrt(2.0)));
+  ended = time(NULL);
   printf("model_selftest: %ld bits, BER %.3e at memory 24, %.3e at 64\n", bits,
          (double)errors_short / bits, (double)errors_long / bits);
-  printf("model_selftest: cost %.1f%%, standard error %.1f%%, 95%% upper bound %.1f%%, "
-         "confidence %.0f%% that the cost is at most %.0f%%\n",
-         100.0 * (ratio - 1.0), 100.0 * error, 100.0 * (upper - 1.0), 100.0 * confidence,
-         100.0 * PMEM_TARGET);
-  check(errors_long > 100 && ratio <= 1.0 + PMEM_TARGET, "path_memory_cost",
+  printf("model_selftest: cost %.2f%%, 95%% interval %.2f%% to %.2f%%, standard error %.2f%%, "
+         "one-sided 95%% upper bound %.2f%%, confidence %.1f%% that the cost is at most %.0f%%\n",
+         100.0 * (ratio - 1.0), 100.0 * (lower - 1.0), 100.0 * (two_sided - 1.0), 100.0 * error,
+         100.0 * (upper - 1.0), 100.0 * confidence, 100.0 * PMEM_TARGET);
+  printf("model_selftest: path memory run took %.0f s\n", difftime(ended, started));
+  check(errors_long > 100 && ratio <= 1.0 + PMEM_TARGET,
+        bound_check ? "path_memory_long_cost" : "path_memory_cost",
         "memory 24 costs %.1f%% against a target of %.0f%% (%ld and %ld errors)",
         100.0 * (ratio - 1.0), 100.0 * PMEM_TARGET, errors_short, errors_long);
+  if (bound_check)
+    check(errors_long > 100 && upper <= 1.0 + PMEM_TARGET, "path_memory_long_bound",
+          "one-sided 95%% upper bound %.2f%% against a target of %.0f%%", 100.0 * (upper - 1.0),
+          100.0 * PMEM_TARGET);
 }
 
 /* Replay sectors end to end from noisy samples to user data */
@@ -1406,6 +1430,15 @@ int main(int argc, char **argv)
   static const int ppers_512[] = {0, 3, 5};
   static const int ppers_mtr[] = {0, 4};
 
+  /* Run only the long path-memory comparison when asked */
+  if (argc > 1 && strcmp(argv[1], "--path-memory") == 0) {
+    if (argc > 2)
+      case_dir = argv[2];
+    printf("model_selftest: test inputs from %s\n", case_dir);
+    test_path_memory(PMEM_LONG_SECTORS, 40961u, 1);
+    printf("model_selftest: %d passed, %d failed\n", passed, failed);
+    return failed ? 1 : 0;
+  }
   if (argc > 1)
     case_dir = argv[1];
   printf("model_selftest: test inputs from %s\n", case_dir);
@@ -1427,7 +1460,7 @@ int main(int argc, char **argv)
   test_channel();
   test_sector_nrz();
   test_detector();
-  test_path_memory();
+  test_path_memory(PMEM_SECTORS, 24064u, 0);
   test_replay();
   test_float_chain();
   test_front_end();
