@@ -51,7 +51,7 @@ export CCACHE_BASEDIR    := $(CURDIR)
 export CCACHE_NOHASHDIR  := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
-.PHONY: all build-engine lint lint-verilator lint-slang elab test test-full test-long model-selftest accuracy acs-slice formal \
+.PHONY: all build-engine lint lint-verilator lint-slang elab test test-full test-long model-selftest path-memory accuracy acs-slice formal \
         mutants mutants-ci mutant-proofs clean
 
 all: lint elab test
@@ -84,6 +84,10 @@ build-model_selftest: FORCE
 
 model-selftest: build-model_selftest
 	$(BUILD)/model_selftest/Vmodel_selftest
+
+# Long path-memory comparison of the model, kept out of CI
+path-memory: build-model_selftest
+	$(BUILD)/model_selftest/Vmodel_selftest --path-memory
 
 # Fixed-point loss sweep of the model, kept out of CI
 accuracy:
