@@ -67,10 +67,10 @@ module wp_mtr_bound_chk (
   import wp_mtr_chk_pkg::*;
 
   localparam int SPAN = 5;
-  localparam int LABEL_ZERO = 0;
-  localparam int LABEL_ONE = 1;
-  localparam int LABEL_OPEN = 2;
-  localparam int LABEL_MISSING = 3;
+  localparam byte unsigned LABEL_ZERO = 8'd0;
+  localparam byte unsigned LABEL_ONE = 8'd1;
+  localparam byte unsigned LABEL_OPEN = 8'd2;
+  localparam byte unsigned LABEL_MISSING = 8'd3;
 
   // Branch tables as loaded through the table bus
   logic [31:0] loaded_enable[2][`WP_BT_POS];
@@ -106,20 +106,20 @@ module wp_mtr_bound_chk (
   endfunction
 
   // Record a first-pass job and the table it runs under
-  function automatic void start_job(int slot, logic [`WP_BIND_W-1:0] bind);
-    bit bank = bind[`WP_B_BT_BANK_BIT];
+  function automatic void start_job(int slot, logic [`WP_BIND_W-1:0] binding);
+    bit bank = binding[`WP_B_BT_BANK_BIT];
     tracked[slot] = 0;
-    if (!bind[`WP_B_BT_EN_BIT]) begin
+    if (!binding[`WP_B_BT_EN_BIT]) begin
       jobs_unconstrained++;
       return;
     end
-    job_nb[slot] = int'(bind[`WP_B_NB_LSB+:`WP_NB_W]);
-    job_len[slot] = int'(bind[`WP_B_BT_LEN_LSB+:`WP_BT_POS_W]);
-    job_coded[slot] = int'(bind[`WP_B_CODED_LSB+:`WP_B_CODED_W]);
-    job_precoded[slot] = bind[`WP_B_PRE_EN_BIT];
-    job_start[slot] = bind[`WP_B_START_LSB+:4];
-    lay_out(slot, job_nb[slot], int'(bind[`WP_B_MB_LSB+:`WP_MB_W]),
-            int'(bind[`WP_B_PPER_LSB+:`WP_B_PPER_W]));
+    job_nb[slot] = int'(binding[`WP_B_NB_LSB+:`WP_NB_W]);
+    job_len[slot] = int'(binding[`WP_B_BT_LEN_LSB+:`WP_BT_POS_W]);
+    job_coded[slot] = int'(binding[`WP_B_CODED_LSB+:`WP_B_CODED_W]);
+    job_precoded[slot] = binding[`WP_B_PRE_EN_BIT];
+    job_start[slot] = binding[`WP_B_START_LSB+:4];
+    lay_out(slot, job_nb[slot], int'(binding[`WP_B_MB_LSB+:`WP_MB_W]),
+            int'(binding[`WP_B_PPER_LSB+:`WP_B_PPER_W]));
     for (int p = 0; p < `WP_BT_POS; p++)
       job_enable[slot][p] = reference_valid[bank] ? reference_enable[bank][p] : loaded_enable[bank][p];
     for (int i = 0; i < job_nb[slot] * `WP_Z; i++) label[slot][i] = LABEL_MISSING;
@@ -185,7 +185,7 @@ module wp_mtr_bound_chk (
           for (int x = 0; x < 2; x++) begin
             branch = {t[3:0], x[0]};
             if (pass == 0 && constrained && !job_enable[slot][position][branch]) continue;
-            u = job_precoded[slot] ? (x ^ t[0]) : x;
+            u = job_precoded[slot] ? (x ^ int'(t[0])) : x;
             if (label[slot][k] <= LABEL_ONE && u != int'(label[slot][k])) continue;
             next[branch[3:0]] = 1'b1;
           end
@@ -235,13 +235,14 @@ module wp_mtr_bound_chk (
     end else begin
       // Copy branch-table writes
       if (tbl_wr_valid === 1'b1 && tbl_wr_sel == `WP_TSEL_BRANCH && tbl_wr_addr < `WP_BT_POS)
-        loaded_enable[tbl_wr_bank][tbl_wr_addr] = tbl_wr_data;
+        loaded_enable[tbl_wr_bank][tbl_wr_addr[`WP_BT_POS_W-1:0]] = tbl_wr_data;
 
       // Collect the accepted LLR words of tracked jobs
       for (int e = 0; e < `WP_ENGINES; e++) begin
-        int slot = int'(dwr_slot[e*`WP_SLOT_W+:`WP_SLOT_W]);
-        if (dwr_valid[e] === 1'b1 && dwr_ready[e] === 1'b1 && tracked[slot])
-          take_word(slot, int'(dwr_word[e*`WP_WORD_IDX_W+:`WP_WORD_IDX_W]),
+        if (dwr_valid[e] === 1'b1 && dwr_ready[e] === 1'b1 &&
+            tracked[dwr_slot[e*`WP_SLOT_W+:`WP_SLOT_W]])
+          take_word(int'(dwr_slot[e*`WP_SLOT_W+:`WP_SLOT_W]),
+                    int'(dwr_word[e*`WP_WORD_IDX_W+:`WP_WORD_IDX_W]),
                     dwr_data[e*`WP_LWORD_W+:`WP_LWORD_W]);
       end
 
