@@ -844,7 +844,7 @@ static void test_path_memory(int sectors, unsigned int seed, int bound_check)
   printf("model_selftest: %ld bits, BER %.3e at memory 24, %.3e at 64\n", bits,
          (double)errors_short / bits, (double)errors_long / bits);
   printf("model_selftest: cost %.2f%%, 95%% interval %.2f%% to %.2f%%, standard error %.2f%%, "
-         "one-sided 95%% upper bound %.2f%%, confidence %.1f%% that the cost is at most %.0f%%\n",
+         "one-sided 95%% upper bound %.2f%%, confidence %.2f%% that the cost is at most %.0f%%\n",
          100.0 * (ratio - 1.0), 100.0 * (lower - 1.0), 100.0 * (two_sided - 1.0), 100.0 * error,
          100.0 * (upper - 1.0), 100.0 * confidence, 100.0 * PMEM_TARGET);
   printf("model_selftest: path memory run took %.0f s\n", difftime(ended, started));
