@@ -273,7 +273,8 @@ the lines as ``model_selftest.<name>``. A run takes about 35 seconds.
    * - Detector output against the MTR table, noisy
      - no violation
    * - Detector BER at path memory 24 and 64, MTR format, 300 sectors
-     - 2.251e-3 and 2.164e-3, 4.1% higher at 24 (target at most 5%)
+     - 2.251e-3 and 2.164e-3, 4.1% higher at 24 (target at most 5%), see
+       `Path memory`_
    * - Floating-point detector and decoder, noiseless and noisy
      - exact, and 99.5% or more of the decisions equal to the fixed-point
        detector's
@@ -287,18 +288,50 @@ the lines as ``model_selftest.<name>``. A run takes about 35 seconds.
 Path memory
 ~~~~~~~~~~~
 
-The path memory check runs 300 MTR sectors (2,304,000 bits), a number fixed
-before the run, of PR(12321) samples with white noise of 7 sample units, flat
-noise prediction and the MTR table. Both memories see the same samples. The
-bit error rate is near 2e-3, and path memory 24 costs 4.1% against 64, which
-meets the target of 5%.
+The path-memory comparison of use case 3 detects MTR sectors (codebook A, PPER
+4) of PR(12321) samples with white noise of 7 sample units, flat noise
+prediction and the MTR table, at path memory 24 and 64 on the same samples.
+The bit error rate is near 2e-3. Errors come in bursts, so the comparison
+takes the sector as the unit. The cost is the ratio of the two error counts
+less one, its standard error is that of a ratio estimate over sectors, and the
+bounds are normal bounds on it.
 
-Errors come in bursts, so the check takes the sector as the unit of its
-confidence bound. The standard error of the cost is 1.2%, the one-sided 95%
-upper bound is 6.1%, and the confidence that the cost is at most 5% is 78%.
-The first 100 sectors alone give 6.6%, which shows how much a sample of that
-size moves the figure. You should read the pass as a point estimate that
-meets the target, not as a proof at 95% confidence.
+``make model-selftest`` runs 300 sectors and checks the point estimate only.
+``make path-memory`` runs 4,000 other sectors (a different seed), a size fixed
+before the run from the 300-sector figures so that the upper bound would
+fall under 5% with about 90% probability if the cost were near 4%. It checks
+both the point estimate and the one-sided 95% upper bound against the target
+of 5%.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 13 13 13 13 13 13
+
+   * - Run
+     - Bits
+     - BER at 24
+     - BER at 64
+     - Cost
+     - 95% interval
+     - 95% upper bound
+   * - ``make model-selftest``, 300 sectors
+     - 2,304,000
+     - 2.251e-3
+     - 2.164e-3
+     - 4.1%
+     - 1.6% to 6.5%
+     - 6.1%
+   * - ``make path-memory``, 4,000 sectors
+     - 30,720,000
+     - 2.365e-3
+     - 2.278e-3
+     - 3.85%
+     - 3.21% to 4.49%
+     - 4.39%
+
+The 4,000-sector run meets the target with its upper bound, and its interval
+lies inside that of the 300-sector run. The run took 14 minutes on a shared
+machine, 6.7 minutes of it on the processor.
 
 Front end
 ~~~~~~~~~
@@ -446,6 +479,58 @@ than the floating-point one, and more as the SNR rises above 38 dB. With the
 taps frozen its failure rate at 40 to 44 dB falls from 0.37 to 0.48 to 0.11 to
 0.15, against 0.04 to 0.06 in floating point, so sign-error LMS in fixed point
 accounts for most of the difference (compare ``tb_timing.lms_drift``).
+
+Branch-table checker
+--------------------
+
+Use case 3 needs evidence that the detector never emits a bit sequence that
+the loaded branch-enable table forbids. The checker ``wp_mtr_bound_chk`` in
+``dv/assert`` gives it at the top level. It is bound to the detector array
+(``wp_det``) and only samples the array's ports: the table bus, the job
+handshake with the job's binding, cancels, done reports and the LLR writes on
+``dwr_*``. It has no expected values of its own, so it also runs in tests
+that are not compared with the model.
+
+The array's output is an LLR, not a decision, so the checker reads
+decisions only where the detector chapter makes them visible. In a first
+pass (``job_first``) the a priori term is zero, the output is
+``sat6((P x SDET) >>> 5)`` with ``P = r`` for label 0 and ``P = -r`` for
+label 1, and the rounding toward minus infinity keeps the sign. The checker
+therefore applies the following rule.
+
+* A first pass of a job bound with BT_EN = 1 is checked when it reports done.
+  Later passes are not checked, because their output is extrinsic and its
+  sign is not the decision.
+* A negative LLR decides label 1 and a positive LLR label 0. A zero LLR
+  leaves the label open, because it comes from an erased sample, from a
+  label 0 whose reliability is below 32 / SDET, or from a reliability of
+  zero.
+* The table is the checker's copy of the branch-table writes on the table
+  bus. Bank, BT_LEN, CODED, layout (NB, MB, PPER), PRE_EN and START come from
+  the binding of the job when it is accepted.
+* The checker walks the codeword in media order from state START and keeps
+  the set of states that an NRZ sequence can reach on enabled branches while
+  its labels equal every decided label. The label of a branch is ``x(k)``,
+  or ``x(k) xor x(k-1)`` with PRE_EN = 1. A step is constrained exactly where
+  the detector chapter constrains it (bits ``k-4`` to ``k`` all coded), at
+  position ``s(k) mod BT_LEN``, and every other step has all 32 branches
+  enabled.
+* If the set becomes empty at bit ``k``, no sequence with the decided labels
+  up to ``k`` obeys the table. The checker reports a violation there with
+  the labels before it, restarts from the states that the label alone allows
+  and carries on.
+* A job that reports done with an LLR still unwritten is an error. A job that
+  is cancelled, flushed or reset is dropped without a check.
+
+Where every label is decided the check is exact. An open label can hide a
+forbidden branch, because the checker fails only if no value of the open
+labels gives an allowed sequence, so every MTR test prints the share of
+decided labels next to the result.
+
+To show that the checker can fail, a test can give it a reference table of
+its own for a bank, used in place of the copy from the table bus, and switch
+it to counting violations instead of raising errors. ``mtr_checker_catch``
+in the test plan uses this with a table that the loaded data breaks.
 
 What the model does not cover
 -----------------------------
