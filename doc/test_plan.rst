@@ -381,9 +381,8 @@ needs four global iterations. The cut check is a necessary condition only. It co
 point just before each cut action and at least four sectors with a codeword in
 flight, but it cannot see which of them still hold a working slot. DR-6 and DR-7
 are covered by the write-path tests below. Use case 3 is covered at
-the top level only by ``mtr_invalid``, which decodes MTR sectors through the
-branch table but does not run the path-memory comparison (that runs in the
-model self-test).
+the top level by the MTR format tests below and by ``mtr_invalid``. The
+path-memory comparison runs in the model, not at the top level.
 
 Write-path tests
 ----------------
@@ -534,3 +533,64 @@ fault has already occurred. ``write_full_rate`` checks that pulling in every
 cycle raises no fault, and ``write_fault_early`` and ``write_reset_gate``
 check that pulls with ``wphy_valid`` low after an EARLY fault leave WFAULT at
 EARLY alone.
+
+MTR format tests
+----------------
+
+The MTR tests (``tb_tests_mtr.svh``) read 512-byte sectors in the rate-6/8
+MTR format of use case 3 through the ADC at 2.2 Gb/s. The zone uses the
+20-block code in edge bank 0, the block code with m = 6 and n = 8, the
+branch table of the j = 2/j = 3 rule in branch bank 0 with BT_LEN = 8, and
+the precoder. Codebook A is loaded in codebook bank 0 and codebook B in bank
+1, and the tests change between them through the shadow set between sectors.
+Every packet gets the full packet checks above, so data, status and the
+first-pass LLRs are compared with the model bit for bit.
+
+The branch-table checker (``wp_mtr_bound_chk``, described in the
+verification chapter) runs in every test. The MTR tests clear its totals at
+the start and check at the end that it ran on every first pass, that most of
+the LLRs it saw were decided, and that it found no violation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 10 10
+
+   * - Test
+     - What it checks
+     - Covers
+     - Set
+   * - ``mtr_clean``
+     - Two sectors with codebook A (PPER 4), then two with codebook B (PPER
+       0), on the noiseless tanh channel. Data back exactly, at least 95% of
+       the checked LLRs decided.
+     - use case 3
+     - all
+   * - ``mtr_noisy``
+     - Three sectors with codebook A (PPER 3) and three with codebook B (PPER
+       5) back to back on the tanh channel at 21 dB with 10% DC offset and 15%
+       jitter, TREADY high on 80% of cycles. Some sector must need more than
+       one global iteration, and cuts may act only under buffer pressure.
+     - use case 3
+     - all
+   * - ``mtr_checker_catch``
+     - Shows that the checker can fail. It is given a reference table for
+       branch bank 0 that also disables, at y7, the runs of three transitions
+       that only codebook A writes, while the detector keeps the loaded
+       table. Two clean codebook A sectors must then fail the checker in
+       every first pass, counted as expected failures. Two codebook B sectors
+       against the same reference table and two codebook A sectors against
+       the loaded table must give no violation.
+     - use case 3
+     - all
+   * - ``long_mtr_noisy``
+     - Twenty-four sectors at 22 dB, alternating four with codebook A (PPER
+       1) and four with codebook B (PPER 2). Each sector crosses 14 window
+       seams, and each of its four parity blocks sits between coded bits, so
+       codewords meet the suspended table on both sides of a parity block.
+     - use case 3, parity between codewords
+     - long
+
+With 8-bit codewords and 384-bit blocks a parity block always starts on a
+codeword boundary, so at the top level a parity block lies between two
+codewords and never splits one. Codewords split by parity are run by the
+``mtr_parity_split`` case of ``tb_sova``.
