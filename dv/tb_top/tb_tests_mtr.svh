@@ -26,7 +26,7 @@ task automatic mtr_load_tables();
   load_codebook_file("tests/cases/mtr_b.cb", 1);
 endtask
 
-// Media blocks with a parity block on both sides of coded bits
+// Count the parity blocks that have coded bits on both sides
 function automatic int mtr_inner_parity(tb_zone zone);
   int systematic = 0;
   int parity = 0;
@@ -136,8 +136,10 @@ task automatic test_mtr_checker_catch();
   mtr_send(zone_a, "catch_a", 2, 1);
   drain(40000);
   caught = wp_mtr_chk_pkg::violations;
-  $display("tb_top:   branch checker found %0d violations in %0d of %0d first passes",
-           caught, wp_mtr_chk_pkg::violating_jobs, wp_mtr_chk_pkg::jobs_checked);
+  $display("tb_top:   branch checker found %0d violations in %0d of %0d first passes, %0d constrained steps, %0d decided and %0d zero LLRs",
+           caught, wp_mtr_chk_pkg::violating_jobs, wp_mtr_chk_pkg::jobs_checked,
+           wp_mtr_chk_pkg::steps_constrained, wp_mtr_chk_pkg::bits_decided,
+           wp_mtr_chk_pkg::bits_open);
   check(wp_mtr_chk_pkg::jobs_checked >= 2 && wp_mtr_chk_pkg::violating_jobs == wp_mtr_chk_pkg::jobs_checked,
         $sformatf("the checker fails every codebook A first pass against the narrower table (%0d of %0d)",
                   wp_mtr_chk_pkg::violating_jobs, wp_mtr_chk_pkg::jobs_checked));
