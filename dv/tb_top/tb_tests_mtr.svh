@@ -77,6 +77,23 @@ function automatic void mtr_checker_report(string what, int jobs, real decided_s
   check_eq($sformatf("%s: branch checker violations", what), wp_mtr_chk_pkg::violations, 0);
 endfunction
 
+// Measure each packet's release against one codeword per cycle, with TREADY
+// always high
+function automatic void mtr_release_rate(tb_zone zone);
+  int codewords = (zone.user_bits() + zone.bc_m - 1) / zone.bc_m;
+  foreach (scoreboard.done[i]) begin
+    tb_sector sector = scoreboard.done[i];
+    longint span;
+    if (!sector.seen) continue;
+    span = sector.last_cycle - sector.first_cycle + 1;
+    $display("tb_top:   %s: 64 beats released in %0d cycles, %0d codewords", sector.name, span,
+             codewords);
+    check(span <= longint'(codewords), $sformatf(
+          "%s released at one codeword per cycle or faster (%0d cycles for %0d codewords)",
+          sector.name, span, codewords));
+  end
+endfunction
+
 // Clean MTR sectors with each codebook, changing codebook bank between sectors
 task automatic test_mtr_clean();
   tb_zone zone_a = mtr_zone(0, 4);
@@ -90,6 +107,7 @@ task automatic test_mtr_clean();
   mtr_send(zone_b, "book_b", 2, 1);
   drain(60000);
   mtr_checker_report("mtr_clean", 4, 0.95);
+  mtr_release_rate(zone_a);
 endtask
 
 // Noisy MTR sectors with each codebook, checked against the model bit for bit
