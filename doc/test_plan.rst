@@ -562,8 +562,9 @@ the LLRs it saw were decided, and that it found no violation.
    * - ``mtr_clean``
      - Two sectors with codebook A (PPER 4), then two with codebook B (PPER
        0), on the noiseless tanh channel. Data back exactly, at least 95% of
-       the checked LLRs decided.
-     - use case 3
+       the checked LLRs decided. With TREADY always high, each packet's 64
+       beats must leave within 683 cycles, one block codeword per cycle.
+     - use case 3, DR-12
      - all
    * - ``mtr_noisy``
      - Three sectors with codebook A (PPER 3) and three with codebook B (PPER
