@@ -72,6 +72,13 @@ module wp_mtr_bound_chk (
   localparam byte unsigned LABEL_OPEN = 8'd2;
   localparam byte unsigned LABEL_MISSING = 8'd3;
 
+  // Job and window trace for locating a report of another checker
+  bit trace;
+  longint cycle;
+  int engine_slot[`WP_ENGINES];
+  int engine_word[`WP_ENGINES];
+  initial trace = $test$plusargs("mtr_chk_trace");
+
   // Branch tables as loaded through the table bus
   logic [31:0] loaded_enable[2][`WP_BT_POS];
 
@@ -227,12 +234,35 @@ module wp_mtr_bound_chk (
   endfunction
 
   always @(posedge clk) begin
+    if (rst_n !== 1'b1) cycle = 0;
     if (rst_n !== 1'b1 || dp_flush === 1'b1) begin
       for (int slot = 0; slot < `WP_SLOTS; slot++) begin
         if (tracked[slot]) jobs_dropped++;
         tracked[slot] = 0;
       end
     end else begin
+      cycle++;
+
+      // Trace jobs and the windows engines write
+      if (trace) begin
+        if (job_valid === 1'b1 && job_ready === 1'b1)
+          $display("wp_mtr: [%0t] cycle %0d job accepted, slot %0d, first %0d, BT_EN %0d", $time, cycle,
+                   job_slot, job_first, job_bind[`WP_B_BT_EN_BIT]);
+        if (job_done_valid === 1'b1)
+          $display("wp_mtr: [%0t] cycle %0d job done, slot %0d", $time, cycle, job_done_slot);
+        for (int e = 0; e < `WP_ENGINES; e++) begin
+          if (dwr_valid[e] === 1'b1 && dwr_ready[e] === 1'b1) begin
+            if (int'(dwr_slot[e*`WP_SLOT_W+:`WP_SLOT_W]) != engine_slot[e] ||
+                int'(dwr_word[e*`WP_WORD_IDX_W+:`WP_WORD_IDX_W]) != engine_word[e] + 1)
+              $display("wp_mtr: [%0t] cycle %0d engine %0d writes slot %0d from word %0d", $time, cycle, e,
+                       dwr_slot[e*`WP_SLOT_W+:`WP_SLOT_W],
+                       dwr_word[e*`WP_WORD_IDX_W+:`WP_WORD_IDX_W]);
+            engine_slot[e] = int'(dwr_slot[e*`WP_SLOT_W+:`WP_SLOT_W]);
+            engine_word[e] = int'(dwr_word[e*`WP_WORD_IDX_W+:`WP_WORD_IDX_W]);
+          end
+        end
+      end
+
       // Copy branch-table writes
       if (tbl_wr_valid === 1'b1 && tbl_wr_sel == `WP_TSEL_BRANCH && tbl_wr_addr < `WP_BT_POS)
         loaded_enable[tbl_wr_bank][tbl_wr_addr[`WP_BT_POS_W-1:0]] = tbl_wr_data;
