@@ -111,12 +111,12 @@ task automatic test_mtr_clean();
 endtask
 
 // Noisy MTR sectors with each codebook, checked against the model bit for bit
-task automatic test_mtr_noisy();
+task automatic test_mtr_noisy(real snr_db);
   tb_zone zone_a = mtr_zone(0, 3);
   tb_zone zone_b = mtr_zone(1, 5);
   int most;
   wp_mtr_chk_pkg::clear();
-  open_track(2.2, CH_TANH, 1.5, 0, mtr_snr(21.0), 0.10, 0.15, 0.0, 0.0, 23);
+  open_track(2.2, CH_TANH, 1.5, 0, mtr_snr(snr_db), 0.10, 0.15, 0.0, 0.0, 23);
   mtr_load_tables();
   sink.ready_percent = 80;
   fw.program_and_commit(zone_a);
@@ -210,7 +210,8 @@ task automatic dispatch_mtr(string name, output bit known);
   known = 1;
   case (name)
     "mtr_clean": test_mtr_clean();
-    "mtr_noisy": test_mtr_noisy();
+    "mtr_noisy": test_mtr_noisy(21.0);
+    "mtr_noisy_25db": test_mtr_noisy(25.0);
     "mtr_checker_catch": test_mtr_checker_catch();
     "long_mtr_noisy": test_long_mtr_noisy();
     default: known = 0;
@@ -222,6 +223,7 @@ function automatic void mtr_selection(ref string ci_set[$], ref string all_set[$
                                       ref string long_set[$]);
   all_set.push_back("mtr_clean");
   all_set.push_back("mtr_noisy");
+  all_set.push_back("mtr_noisy_25db");
   all_set.push_back("mtr_checker_catch");
   long_set.push_back("long_mtr_noisy");
 endfunction
