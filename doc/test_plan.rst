@@ -546,8 +546,9 @@ the precoder. Codebook A is loaded in codebook bank 0 and codebook B in bank
 Every packet gets the full packet checks above, so data, status and the
 first-pass LLRs are compared with the model bit for bit.
 
-The branch-table checker (``wp_mtr_bound_chk``, described in the
-verification chapter) runs in every test. The MTR tests clear its totals at
+The noise of ``mtr_noisy`` and ``long_mtr_noisy`` can be changed with
+``+mtr_snr=DB``. The branch-table checker (``wp_mtr_bound_chk``, described in
+the verification chapter) runs in every test. The MTR tests clear its totals at
 the start and check at the end that it ran on every first pass, that most of
 the LLRs it saw were decided, and that it found no violation.
 
@@ -571,6 +572,14 @@ the LLRs it saw were decided, and that it found no violation.
        5) back to back on the tanh channel at 21 dB with 10% DC offset and 15%
        jitter, TREADY high on 80% of cycles. Some sector must need more than
        one global iteration, and cuts may act only under buffer pressure.
+     - use case 3
+     - all
+   * - ``mtr_noisy_25db``
+     - The same sectors at 25 dB. Known failure: the seam-conflict
+       assertions of ``wp_det_chk`` and ``wp_sova_chk`` fail once, in the
+       second detector pass of a sector that does not converge, although the
+       detector chapter says the loaded table cannot cause a seam conflict.
+       Data, status and first-pass LLRs match the model.
      - use case 3
      - all
    * - ``mtr_checker_catch``

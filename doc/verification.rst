@@ -532,6 +532,72 @@ its own for a bank, used in place of the copy from the table bus, and switch
 it to counting violations instead of raising errors. ``mtr_checker_catch``
 in the test plan uses this with a table that the loaded data breaks.
 
+The results below were measured with the MTR format tests of the test plan,
+each run on its own (``+test=NAME``, seed 1). A decided LLR is a nonzero one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 16 18 14
+
+   * - Run
+     - First passes
+     - Constrained steps
+     - Decided and zero LLRs
+     - Violations
+   * - ``mtr_clean``
+     - 4
+     - 21,816
+     - 30,709 and 11
+     - 0
+   * - ``mtr_noisy`` (21 dB)
+     - 6
+     - 32,688
+     - 45,806 and 274
+     - 0
+   * - ``mtr_noisy_25db``
+     - 6
+     - 32,688
+     - 45,935 and 145
+     - 0
+   * - ``long_mtr_noisy`` (22 dB)
+     - 24
+     - 130,656
+     - 183,502 and 818
+     - 0
+   * - ``mtr_checker_catch``, codebook A against the narrower reference
+       table
+     - 2
+     - 10,896
+     - not counted
+     - 94 expected, in both passes
+   * - ``mtr_checker_catch``, codebook B against the narrower reference
+       table
+     - 2
+     - 10,896
+     - 15,355 and 5
+     - 0
+   * - ``mtr_checker_catch``, codebook A against the loaded table
+     - 2
+     - 10,896
+     - 15,358 and 2
+     - 0
+
+The checker cannot see the later passes, and that is where the detector
+reported seam conflicts. In ``mtr_noisy_25db``, and in ``mtr_noisy`` run with
+``+mtr_snr=28``, one window of a second pass of a sector that did not converge
+found the seam state of the next window invalid, which the detector chapter
+says the table cannot cause. Each state keeps a single survivor, and the
+survivor into the seam state can disagree with bits already emitted, so
+reachability alone does not prevent the conflict. The window then ends in its
+own best state, and the decisions of that pass can take a disabled branch at
+the seam. No first pass of the MTR tests raised a conflict, and neither did
+the model's first or later passes on 420 synthetic sectors.
+
+Every expected violation in ``mtr_checker_catch`` lies at position 0 (y7)
+and ends the labels in ``0111``, the run of three transitions ``x1 x0 y7``
+that only codebook A writes. The checker also ran, with no violation, in
+``mtr_invalid`` and ``write_mtr``, whose totals are not printed.
+
 What the model does not cover
 -----------------------------
 
