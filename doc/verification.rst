@@ -590,8 +590,7 @@ says the table cannot cause. Each state keeps a single survivor, and the
 survivor into the seam state can disagree with bits already emitted, so
 reachability alone does not prevent the conflict. The window then ends in its
 own best state, and the decisions of that pass can take a disabled branch at
-the seam. No first pass of the MTR tests raised a conflict, and neither did
-the model's first or later passes on 420 synthetic sectors.
+the seam. No first pass of the MTR tests raised a conflict.
 
 Every expected violation in ``mtr_checker_catch`` lies at position 0 (y7)
 and ends the labels in ``0111``, the run of three transitions ``x1 x0 y7``
