@@ -530,7 +530,10 @@ decided labels next to the result.
 To show that the checker can fail, a test can give it a reference table of
 its own for a bank, used in place of the copy from the table bus, and switch
 it to counting violations instead of raising errors. ``mtr_checker_catch``
-in the test plan uses this with a table that the loaded data breaks.
+in the test plan uses this with a table that the loaded data breaks. With
+``+mtr_chk_trace`` the checker also prints every job it sees accepted and
+done, and the first word of each window an engine writes, which places a
+report of another detector checker in its job and window.
 
 The results below were measured with the MTR format tests of the test plan,
 each run on its own (``+test=NAME``, seed 1). A decided LLR is a nonzero one.
