@@ -33,7 +33,7 @@ package wp_mtr_chk_pkg;
   endfunction
 
   function automatic void release_reference();
-    expect_violations = 0;
+    expect_violations  = 0;
     reference_valid[0] = 0;
     reference_valid[1] = 0;
   endfunction
@@ -41,28 +41,28 @@ package wp_mtr_chk_pkg;
 endpackage
 
 module wp_mtr_bound_chk (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic                                   dp_flush,
-    input logic                                   tbl_wr_valid,
-    input logic [                 `WP_TSEL_W-1:0] tbl_wr_sel,
-    input logic                                   tbl_wr_bank,
-    input logic [                `WP_TADDR_W-1:0] tbl_wr_addr,
-    input logic [                           31:0] tbl_wr_data,
-    input logic                                   job_valid,
-    input logic                                   job_ready,
-    input logic [                 `WP_SLOT_W-1:0] job_slot,
-    input logic                                   job_first,
-    input logic [                 `WP_BIND_W-1:0] job_bind,
-    input logic                                   det_cancel,
-    input logic [                 `WP_SLOT_W-1:0] det_cancel_slot,
-    input logic                                   job_done_valid,
-    input logic [                 `WP_SLOT_W-1:0] job_done_slot,
-    input logic [                `WP_ENGINES-1:0] dwr_valid,
-    input logic [                `WP_ENGINES-1:0] dwr_ready,
-    input logic [     `WP_ENGINES*`WP_SLOT_W-1:0] dwr_slot,
-    input logic [ `WP_ENGINES*`WP_WORD_IDX_W-1:0] dwr_word,
-    input logic [    `WP_ENGINES*`WP_LWORD_W-1:0] dwr_data
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  dp_flush,
+    input logic                                  tbl_wr_valid,
+    input logic [                `WP_TSEL_W-1:0] tbl_wr_sel,
+    input logic                                  tbl_wr_bank,
+    input logic [               `WP_TADDR_W-1:0] tbl_wr_addr,
+    input logic [                          31:0] tbl_wr_data,
+    input logic                                  job_valid,
+    input logic                                  job_ready,
+    input logic [                `WP_SLOT_W-1:0] job_slot,
+    input logic                                  job_first,
+    input logic [                `WP_BIND_W-1:0] job_bind,
+    input logic                                  det_cancel,
+    input logic [                `WP_SLOT_W-1:0] det_cancel_slot,
+    input logic                                  job_done_valid,
+    input logic [                `WP_SLOT_W-1:0] job_done_slot,
+    input logic [               `WP_ENGINES-1:0] dwr_valid,
+    input logic [               `WP_ENGINES-1:0] dwr_ready,
+    input logic [    `WP_ENGINES*`WP_SLOT_W-1:0] dwr_slot,
+    input logic [`WP_ENGINES*`WP_WORD_IDX_W-1:0] dwr_word,
+    input logic [   `WP_ENGINES*`WP_LWORD_W-1:0] dwr_data
 );
   import wp_mtr_chk_pkg::*;
 
@@ -127,8 +127,10 @@ module wp_mtr_bound_chk (
     job_start[slot] = binding[`WP_B_START_LSB+:4];
     lay_out(slot, job_nb[slot], int'(binding[`WP_B_MB_LSB+:`WP_MB_W]),
             int'(binding[`WP_B_PPER_LSB+:`WP_B_PPER_W]));
-    for (int p = 0; p < `WP_BT_POS; p++)
-      job_enable[slot][p] = reference_valid[bank] ? reference_enable[bank][p] : loaded_enable[bank][p];
+    for (int p = 0; p < `WP_BT_POS; p++) begin
+      job_enable[slot][p] = reference_valid[bank] ? reference_enable[bank][p]
+                                                  : loaded_enable[bank][p];
+    end
     for (int i = 0; i < job_nb[slot] * `WP_Z; i++) label[slot][i] = LABEL_MISSING;
     tracked[slot] = 1;
   endfunction
@@ -207,15 +209,29 @@ module wp_mtr_bound_chk (
         violations++;
         found++;
         history = "";
-        for (int i = (k >= 11 ? k - 11 : 0); i <= k; i++)
-          history = {history, label[slot][i] == LABEL_ZERO ? "0" : label[slot][i] == LABEL_ONE ? "1" : "?"};
+        for (int i = (k >= 11 ? k - 11 : 0); i <= k; i++) begin
+          history = {
+            history, label[slot][i] == LABEL_ZERO ? "0" : (label[slot][i] == LABEL_ONE ? "1" : "?")
+          };
+        end
         if (found <= 4) begin
           if (expect_violations)
-            $display("wp_mtr: expected violation, slot %0d bit %0d, position %0d, labels %s",
-                     slot, k, position, history);
+            $display(
+                "wp_mtr: expected violation, slot %0d bit %0d, position %0d, labels %s",
+                slot,
+                k,
+                position,
+                history
+            );
           else
-            $error("wp_mtr: detector output of slot %0d takes a disabled branch at bit %0d (systematic %0d, position %0d), labels up to it %s",
-                   slot, k, s, position, history);
+            $error(
+                "wp_mtr: detector output of slot %0d takes a disabled branch at bit %0d (systematic %0d, position %0d), labels up to it %s",
+                slot,
+                k,
+                s,
+                position,
+                history
+            );
         end
       end
       reach = next;
@@ -246,17 +262,28 @@ module wp_mtr_bound_chk (
       // Trace jobs and the windows engines write
       if (trace) begin
         if (job_valid === 1'b1 && job_ready === 1'b1)
-          $display("wp_mtr: [%0t] cycle %0d job accepted, slot %0d, first %0d, BT_EN %0d", $time, cycle,
-                   job_slot, job_first, job_bind[`WP_B_BT_EN_BIT]);
+          $display(
+              "wp_mtr: [%0t] cycle %0d job accepted, slot %0d, first %0d, BT_EN %0d",
+              $time,
+              cycle,
+              job_slot,
+              job_first,
+              job_bind[`WP_B_BT_EN_BIT]
+          );
         if (job_done_valid === 1'b1)
           $display("wp_mtr: [%0t] cycle %0d job done, slot %0d", $time, cycle, job_done_slot);
         for (int e = 0; e < `WP_ENGINES; e++) begin
           if (dwr_valid[e] === 1'b1 && dwr_ready[e] === 1'b1) begin
             if (int'(dwr_slot[e*`WP_SLOT_W+:`WP_SLOT_W]) != engine_slot[e] ||
                 int'(dwr_word[e*`WP_WORD_IDX_W+:`WP_WORD_IDX_W]) != engine_word[e] + 1)
-              $display("wp_mtr: [%0t] cycle %0d engine %0d writes slot %0d from word %0d", $time, cycle, e,
-                       dwr_slot[e*`WP_SLOT_W+:`WP_SLOT_W],
-                       dwr_word[e*`WP_WORD_IDX_W+:`WP_WORD_IDX_W]);
+              $display(
+                  "wp_mtr: [%0t] cycle %0d engine %0d writes slot %0d from word %0d",
+                  $time,
+                  cycle,
+                  e,
+                  dwr_slot[e*`WP_SLOT_W+:`WP_SLOT_W],
+                  dwr_word[e*`WP_WORD_IDX_W+:`WP_WORD_IDX_W]
+              );
             engine_slot[e] = int'(dwr_slot[e*`WP_SLOT_W+:`WP_SLOT_W]);
             engine_word[e] = int'(dwr_word[e*`WP_WORD_IDX_W+:`WP_WORD_IDX_W]);
           end

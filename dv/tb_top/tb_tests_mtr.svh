@@ -65,15 +65,22 @@ endfunction
 function automatic void mtr_checker_report(string what, int jobs, real decided_share);
   longint unsigned total = wp_mtr_chk_pkg::bits_decided + wp_mtr_chk_pkg::bits_open;
   real share = total > 0 ? real'(wp_mtr_chk_pkg::bits_decided) / real'(total) : 0.0;
-  $display("tb_top:   %s: branch checker ran %0d first passes, %0d constrained steps, %0d decided and %0d zero LLRs, %0d violations",
-           what, wp_mtr_chk_pkg::jobs_checked, wp_mtr_chk_pkg::steps_constrained,
-           wp_mtr_chk_pkg::bits_decided, wp_mtr_chk_pkg::bits_open, wp_mtr_chk_pkg::violations);
+  $display(
+      "tb_top:   %s: branch checker ran %0d first passes, %0d constrained steps, %0d decided and %0d zero LLRs, %0d violations",
+      what, wp_mtr_chk_pkg::jobs_checked, wp_mtr_chk_pkg::steps_constrained,
+      wp_mtr_chk_pkg::bits_decided, wp_mtr_chk_pkg::bits_open, wp_mtr_chk_pkg::violations);
   check(wp_mtr_chk_pkg::jobs_checked >= jobs, $sformatf(
-        "%s: branch checker ran on %0d first passes (at least %0d)", what,
-        wp_mtr_chk_pkg::jobs_checked, jobs));
+        "%s: branch checker ran on %0d first passes (at least %0d)",
+        what,
+        wp_mtr_chk_pkg::jobs_checked,
+        jobs
+        ));
   check(share >= decided_share, $sformatf(
-        "%s: %0.2f%% of the checked LLRs decided (at least %0.0f%%)", what, 100.0 * share,
-        100.0 * decided_share));
+        "%s: %0.2f%% of the checked LLRs decided (at least %0.0f%%)",
+        what,
+        100.0 * share,
+        100.0 * decided_share
+        ));
   check_eq($sformatf("%s: branch checker violations", what), wp_mtr_chk_pkg::violations, 0);
 endfunction
 
@@ -83,14 +90,17 @@ function automatic void mtr_release_rate(tb_zone zone);
   int codewords = (zone.user_bits() + zone.bc_m - 1) / zone.bc_m;
   foreach (scoreboard.done[i]) begin
     tb_sector sector = scoreboard.done[i];
-    longint span;
+    longint   span;
     if (!sector.seen) continue;
     span = sector.last_cycle - sector.first_cycle + 1;
     $display("tb_top:   %s: 64 beats released in %0d cycles, %0d codewords", sector.name, span,
              codewords);
     check(span <= longint'(codewords), $sformatf(
           "%s released at one codeword per cycle or faster (%0d cycles for %0d codewords)",
-          sector.name, span, codewords));
+          sector.name,
+          span,
+          codewords
+          ));
   end
 endfunction
 
@@ -154,13 +164,17 @@ task automatic test_mtr_checker_catch();
   mtr_send(zone_a, "catch_a", 2, 1);
   drain(40000);
   caught = wp_mtr_chk_pkg::violations;
-  $display("tb_top:   branch checker found %0d violations in %0d of %0d first passes, %0d constrained steps, %0d decided and %0d zero LLRs",
-           caught, wp_mtr_chk_pkg::violating_jobs, wp_mtr_chk_pkg::jobs_checked,
-           wp_mtr_chk_pkg::steps_constrained, wp_mtr_chk_pkg::bits_decided,
-           wp_mtr_chk_pkg::bits_open);
-  check(wp_mtr_chk_pkg::jobs_checked >= 2 && wp_mtr_chk_pkg::violating_jobs == wp_mtr_chk_pkg::jobs_checked,
-        $sformatf("the checker fails every codebook A first pass against the narrower table (%0d of %0d)",
-                  wp_mtr_chk_pkg::violating_jobs, wp_mtr_chk_pkg::jobs_checked));
+  $display(
+      "tb_top:   branch checker found %0d violations in %0d of %0d first passes, %0d constrained steps, %0d decided and %0d zero LLRs",
+      caught, wp_mtr_chk_pkg::violating_jobs, wp_mtr_chk_pkg::jobs_checked,
+      wp_mtr_chk_pkg::steps_constrained, wp_mtr_chk_pkg::bits_decided, wp_mtr_chk_pkg::bits_open);
+  check(
+      wp_mtr_chk_pkg::jobs_checked >= 2 && wp_mtr_chk_pkg::violating_jobs == wp_mtr_chk_pkg::jobs_checked,
+      $sformatf(
+      "the checker fails every codebook A first pass against the narrower table (%0d of %0d)",
+      wp_mtr_chk_pkg::violating_jobs,
+      wp_mtr_chk_pkg::jobs_checked
+      ));
 
   // Codebook B obeys the narrower table, so nothing may be reported
   $display("tb_top:   codebook B sectors against the same reference table");
@@ -188,8 +202,14 @@ task automatic test_long_mtr_noisy();
   int most;
   wp_mtr_chk_pkg::clear();
   check(mtr_inner_parity(zone_a) == 4 && mtr_inner_parity(zone_b) == 4, $sformatf(
-        "every parity block sits between coded bits (%0d and %0d of 4)", mtr_inner_parity(zone_a),
-        mtr_inner_parity(zone_b)));
+        "every parity block sits between coded bits (%0d and %0d of 4)",
+        mtr_inner_parity(
+            zone_a
+        ),
+        mtr_inner_parity(
+            zone_b
+        )
+        ));
   open_track(2.2, CH_TANH, 1.5, 0, mtr_snr(22.0), 0.10, 0.15, 0.0, 0.0, 41);
   mtr_load_tables();
   sink.ready_percent = 80;
