@@ -61,6 +61,14 @@ function automatic real mtr_snr(real default_db);
   return snr_db;
 endfunction
 
+// Start every MTR test from the same sector seed and clear the checker's
+// totals. The seed otherwise carries over from the tests run before in the
+// same process, which changes the sectors.
+function automatic void mtr_start();
+  sector_seed = 0;
+  wp_mtr_chk_pkg::clear();
+endfunction
+
 // Report the branch-table checker's totals and check them
 function automatic void mtr_checker_report(string what, int jobs, real decided_share);
   longint unsigned total = wp_mtr_chk_pkg::bits_decided + wp_mtr_chk_pkg::bits_open;
@@ -108,7 +116,7 @@ endfunction
 task automatic test_mtr_clean();
   tb_zone zone_a = mtr_zone(0, 4);
   tb_zone zone_b = mtr_zone(1, 0);
-  wp_mtr_chk_pkg::clear();
+  mtr_start();
   open_track(2.2);
   mtr_load_tables();
   fw.program_and_commit(zone_a);
@@ -125,7 +133,7 @@ task automatic test_mtr_noisy(real snr_db);
   tb_zone zone_a = mtr_zone(0, 3);
   tb_zone zone_b = mtr_zone(1, 5);
   int most;
-  wp_mtr_chk_pkg::clear();
+  mtr_start();
   open_track(2.2, CH_TANH, 1.5, 0, mtr_snr(snr_db), 0.10, 0.15, 0.0, 0.0, 23);
   mtr_load_tables();
   sink.ready_percent = 80;
@@ -148,7 +156,7 @@ task automatic test_mtr_checker_catch();
   tb_zone zone_b = mtr_zone(1, 4);
   int handle;
   int caught;
-  wp_mtr_chk_pkg::clear();
+  mtr_start();
   open_track(2.2);
   mtr_load_tables();
   handle = bank_branch[0];
@@ -200,7 +208,7 @@ task automatic test_long_mtr_noisy();
   tb_zone zone_a = mtr_zone(0, 1);
   tb_zone zone_b = mtr_zone(1, 2);
   int most;
-  wp_mtr_chk_pkg::clear();
+  mtr_start();
   check(mtr_inner_parity(zone_a) == 4 && mtr_inner_parity(zone_b) == 4, $sformatf(
         "every parity block sits between coded bits (%0d and %0d of 4)",
         mtr_inner_parity(
