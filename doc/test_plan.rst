@@ -546,8 +546,9 @@ the precoder. Codebook A is loaded in codebook bank 0 and codebook B in bank
 Every packet gets the full packet checks above, so data, status and the
 first-pass LLRs are compared with the model bit for bit.
 
-The noise of ``mtr_noisy`` and ``long_mtr_noisy`` can be changed with
-``+mtr_snr=DB``. The branch-table checker (``wp_mtr_bound_chk``, described in
+Every MTR test starts from the same sector seed, so it builds the same
+sectors whichever tests ran before it in the process. The noise of
+``mtr_noisy`` and ``long_mtr_noisy`` can be changed with ``+mtr_snr=DB``. The branch-table checker (``wp_mtr_bound_chk``, described in
 the verification chapter) runs in every test. The MTR tests clear its totals at
 the start and check at the end that it ran on every first pass, that most of
 the LLRs it saw were decided, and that it found no violation.
