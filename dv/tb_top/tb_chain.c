@@ -521,6 +521,114 @@ int tb_compare_llr(int id, int n, int *seen)
   return bad;
 }
 
+/* Model-only run of a planned track: gates, front end and replay to convergence */
+#define TB_PLAN_MAX 128
+#define TB_PLAN_STATUS 0
+#define TB_PLAN_GLOBAL 1
+#define TB_PLAN_LOCAL 2
+#define TB_PLAN_CONVERGED 3
+#define TB_PLAN_UNSAT 4
+#define TB_PLAN_FIELDS 5
+
+static long long plan_rise[TB_PLAN_MAX], plan_fall[TB_PLAN_MAX];
+static int plan_result[TB_PLAN_MAX][TB_PLAN_FIELDS];
+static int plan_gates;
+
+void tb_plan_reset(void)
+{
+  plan_gates = 0;
+  memset(plan_result, 0, sizeof(plan_result));
+}
+
+int tb_plan_gate(long long rise, long long fall)
+{
+  if (plan_gates == TB_PLAN_MAX) return -1;
+  plan_rise[plan_gates] = rise;
+  plan_fall[plan_gates] = fall;
+  return plan_gates++;
+}
+
+/* Step a fresh front-end model over the track as the formatter plays it from cycle 0, taking
+   the zone settings from the cycle after each rising edge, and replay every sector with a
+   codeword up to gbud global iterations; returns the number of sectors the front end finished */
+int tb_plan_run_cfg(const int *zone_cfg, const int *det_cfg, int code_h, int book_h, int scr_en,
+                    int scr_seed, int d, int lbud, int gbud)
+{
+  static char sample[WP_CW_BITS_MAX], erase[WP_CW_BITS_MAX];
+  static long long beats[WP_D_4K / 64];
+  static char llr[WP_CW_BITS_MAX];
+  int cfg[WP_FC_COUNT], out[WP_FO_COUNT];
+  int status[WP_RS_COUNT];
+  int h = wp_fe_open(), gate = 0, finished = 0, previous = 0, configure = 0, current = -1;
+  long long end, c;
+
+  if (h < 0 || plan_gates == 0) return -1;
+  memset(cfg, 0, sizeof(cfg));
+  end = plan_fall[plan_gates - 1] + 4096;
+
+  for (c = 0; c < end && finished < plan_gates; c++) {
+    int level;
+
+    /* Raise and drop the gates as the formatter does */
+    if (current < 0 && gate < plan_gates && plan_rise[gate] <= c) current = gate++;
+    level = current >= 0 && c < plan_fall[current];
+    if (current >= 0 && c >= plan_fall[current]) current = -1;
+    if (level && !previous) configure = 1;
+    previous = level;
+
+    wp_fe_cycle(h, cfg, tb_track_word(c), level, out);
+    if (configure && level) {
+      memcpy(cfg, zone_cfg, sizeof(cfg));
+      configure = 0;
+    }
+
+    /* Collect the codeword and replay it when the sector is done */
+    if (out[WP_FO_BEAT_VALID]) {
+      int b = out[WP_FO_BEAT_INDEX];
+      for (int j = 0; j < 4 && 4 * b + j < WP_CW_BITS_MAX; j++) {
+        sample[4 * b + j] = (char)out[WP_FO_BEAT_DATA0 + j];
+        erase[4 * b + j] = (char)((out[WP_FO_BEAT_ERASE] >> j) & 1);
+      }
+    }
+    if (out[WP_FO_DONE_VALID]) {
+      int *r = plan_result[finished];
+      r[TB_PLAN_STATUS] = out[WP_FO_DONE_STATUS];
+      if (r[TB_PLAN_STATUS] == 0 &&
+          wp_dpi_replay(code_h, book_h, det_cfg, scr_en, scr_seed, d, lbud, gbud, -1, sample,
+                        erase, beats, llr, status) >= 0) {
+        r[TB_PLAN_GLOBAL] = status[WP_RS_GLOBAL];
+        r[TB_PLAN_LOCAL] = status[WP_RS_ITERS];
+        r[TB_PLAN_CONVERGED] = status[WP_RS_CONVERGED];
+        r[TB_PLAN_UNSAT] = status[WP_RS_UNSAT];
+      }
+      memset(sample, 0, sizeof(sample));
+      memset(erase, 0, sizeof(erase));
+      finished++;
+    }
+  }
+  wp_fe_close(h);
+  return finished;
+}
+
+/* The same with the settings as fe_cfg and binding-record words */
+int tb_plan_run(const int *fe_words, const int *bind, int code_h, int book_h, int bt_h,
+                int scr_en, int scr_seed, int d, int lbud, int gbud)
+{
+  unsigned int table[WP_BT_POS];
+  int zone_cfg[WP_FC_COUNT], det_cfg[WP_DC_COUNT];
+  wp_fe_cfg_from_words((const unsigned int *)fe_words, zone_cfg);
+  for (int p = 0; p < WP_BT_POS; p++) table[p] = bt_h >= 0 ? (unsigned int)wp_dpi_branch_word(bt_h, p) : 0;
+  wp_det_cfg_from_bind((const unsigned int *)bind, 1, bt_h >= 0 ? table : NULL, det_cfg);
+  return tb_plan_run_cfg(zone_cfg, det_cfg, code_h, book_h, scr_en, scr_seed, d, lbud, gbud);
+}
+
+/* Field of a planned sector: front-end status, global and local iterations, converged, unsatisfied */
+int tb_plan_result(int i, int what)
+{
+  if (i < 0 || i >= plan_gates || what < 0 || what >= TB_PLAN_FIELDS) return -1;
+  return plan_result[i][what];
+}
+
 #ifdef __cplusplus
 }
 #endif

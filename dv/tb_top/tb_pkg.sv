@@ -220,6 +220,33 @@ package tb_pkg;
     output int seen
   );
 
+  // Model run alone over a planned track
+  import "DPI-C" function void tb_plan_reset();
+  import "DPI-C" function int tb_plan_gate(
+    longint rise,
+    longint fall
+  );
+  import "DPI-C" function int tb_plan_run(
+    input int fe_words[9],
+    input int bind_words[9],
+    int code_h,
+    int book_h,
+    int bt_h,
+    int scr_en,
+    int scr_seed,
+    int d,
+    int lbud,
+    int gbud
+  );
+  import "DPI-C" function int tb_plan_result(
+    int i,
+    int what
+  );
+  localparam int PLAN_STATUS = 0;
+  localparam int PLAN_GLOBAL = 1;
+  localparam int PLAN_LOCAL = 2;
+  localparam int PLAN_CONVERGED = 3;
+
   // Channel kinds and replay status fields of the model
   localparam int CH_TANH = 0;
   localparam int CH_LORENTZ = 1;
@@ -346,6 +373,11 @@ package tb_pkg;
     int lead = 0;
     int start = 0;
 
+    // Channel lines of a zone file
+    real adc_scale = 16.0;
+    real dc_frac = 0.0;
+    real jitter_frac = 0.0;
+
     function new();
       foreach (ddnp_weight[c]) begin
         ddnp_pred[c]   = 0;
@@ -361,6 +393,108 @@ package tb_pkg;
 
     function automatic int user_bits();
       return size4k ? 32768 : 4096;
+    endfunction
+
+    // Read the settings of a zone file, one name and value per line
+    function automatic bit load(string path);
+      int fd;
+      int fields = 0;
+      string line;
+      string name;
+      string text;
+      int value;
+      real number;
+      fd = $fopen(path, "r");
+      if (fd == 0) begin
+        fail($sformatf("cannot open zone file %s", path));
+        return 0;
+      end
+      while ($fgets(
+          line, fd
+      ) > 0) begin
+        if (line.len() == 0 || line[0] == "#") continue;
+        if ($sscanf(line, "%s %s", name, text) != 2) continue;
+        if (name.substr(0, 2) == "CH_") begin
+          number = text.atoreal();
+          case (name)
+            "CH_RATE": rate_gbps = number;
+            "CH_ADC_SCALE": adc_scale = number;
+            "CH_DC_FRAC": dc_frac = number;
+            "CH_JITTER_FRAC": jitter_frac = number;
+            default: ;
+          endcase
+          continue;
+        end
+        value = (text.substr(0, 1) == "0x") ? int'(text.substr(2, text.len() - 1).atohex())
+                                            : text.atoi();
+        fields++;
+        case (name)
+          "SIZE4K": size4k = value[0];
+          "NB": nb = value;
+          "MB": mb = value;
+          "PPER": pper = value;
+          "EBANK": ebank = value[0];
+          "BC_EN": bc_en = value[0];
+          "BC_BANK": bc_bank = value[0];
+          "BT_EN": bt_en = value[0];
+          "BT_BANK": bt_bank = value[0];
+          "SCR_EN": scr_en = value[0];
+          "PRE_EN": pre_en = value[0];
+          "BC_M": bc_m = value;
+          "BC_N": bc_n = value;
+          "BT_LEN": bt_len = value;
+          "SCR_SEED": scr_seed = value[15:0];
+          "CODED": coded = value;
+          "PMEM": pmem = value;
+          "SDET": sdet = value;
+          "SDEC": sdec = value;
+          "GBUD": gbud = value;
+          "LBUD": lbud = value;
+          "DC_SHIFT": dc_shift = value;
+          "MRA": mra = value;
+          "TA_THR": ta_thr = value;
+          "TA_EXT": ta_ext = value;
+          "STEP": step = value;
+          "KP_ACQ": kp_acq = value;
+          "KI_ACQ": ki_acq = value;
+          "KP_TRK": kp_trk = value;
+          "KI_TRK": ki_trk = value;
+          "ACQ_LEN": acq_len = value;
+          "AGC_TGT": agc_tgt = value;
+          "AGC_SHIFT": agc_shift = value;
+          "EQ_MU": eq_mu = value;
+          "EQ_FREEZE": eq_freeze = value[0];
+          "SYNC_PRI": sync_pri = value[15:0];
+          "SYNC_BAK": sync_bak = value[15:0];
+          "PRE_LEN": pre_len = value;
+          "SYNC_TOL": sync_tol = value;
+          "SYNC_WIN": sync_win = value;
+          "BAK_OFF": bak_off = value;
+          "LEAD": lead = value;
+          "START": start = value;
+          default: begin
+            int position;
+            if ($sscanf(name, "TARGET_G%d", position) == 1 && position >= 0 && position < 5)
+              target[position] = value;
+            else if ($sscanf(name, "EQ_TAP%d", position) == 1 && position >= 0 && position < 10)
+              eq_tap[position] = value;
+            else if (name.substr(0, 3) == "DDNP" && name.len() > 6 &&
+                     $sscanf(name.substr(4, 4), "%d", position) == 1 && position >= 0 && position < 8) begin
+              string field = name.substr(6, name.len() - 1);
+              if (field == "PRED") ddnp_pred[position] = value;
+              else if (field == "WEIGHT") ddnp_weight[position] = value;
+              else if (field == "BIAS") ddnp_bias[position] = value;
+              else fields--;
+            end else begin
+              fail($sformatf("unknown line %s in zone file %s", name, path));
+              fields--;
+            end
+          end
+        endcase
+      end
+      $fclose(fd);
+      if (fields < 80) fail($sformatf("zone file %s gave only %0d settings", path, fields));
+      return fields >= 80;
     endfunction
 
     // Pack one register of the zone set
@@ -582,6 +716,9 @@ package tb_pkg;
       other.bak_off = bak_off;
       other.lead = lead;
       other.start = start;
+      other.adc_scale = adc_scale;
+      other.dc_frac = dc_frac;
+      other.jitter_frac = jitter_frac;
       return other;
     endfunction
   endclass

@@ -117,46 +117,121 @@ function automatic int in_flight_at(longint at);
   return count;
 endfunction
 
-// Use case 1: back-to-back 4 KiB sectors with a hard sector every eighth
-task automatic test_long_use_case_1();
-  tb_zone zone = zone_4k(2.2);
-  int sectors = 16;
-  longint start;
-  real sector_time = 10105.0;
-  real lead_cycles = real'(zone.lead) * 0.6 / 2.2;
-  real deadline = 4.0 - lead_cycles / sector_time;
-  design_front_end(zone, CH_TANH, 1.5);
-  open_track(2.2, CH_TANH, 1.5, 0, 22.0, 0.10, 0.15);
-  setup_read(zone);
-  start = bus.cycle;
-  for (int i = 0; i < sectors; i++) begin
-    if (i % 8 == 3) send_damaged(zone, $sformatf("hard_%0d", i), hard_flips);
-    else send_sector(zone, $sformatf("uc1_%0d", i));
-  end
-  drain(sectors * 12000 + 80000);
+// Use case 1: back-to-back 4 KiB sectors on the outer zone with a hard sector every eighth.
+// The SNR, the asperity and the hard sectors' seeds were chosen by running the model alone
+// over this track, and the test repeats that model run before the first gate.
+localparam int UC1_SECTORS = 16;
+localparam real UC1_SNR_DB = 32.0;
+localparam int UC1_TRACK_SEED = 11;
+localparam int UC1_SEED_BASE = 100;
+localparam real UC1_ASPERITY = 6.0;
+localparam int UC1_LEAD_BITS = 20000;
+int uc1_hard_seed[2] = '{4023, 5001};
 
-  // Report the hard sectors against the earliest cut and the engine load
+function automatic bit uc1_hard(int i);
+  return i % 8 == 3;
+endfunction
+
+task automatic test_long_use_case_1();
+  tb_zone zone = new();
+  real sector_time = 10105.0;
+  longint start;
+  longint first_rise;
+  longint last_rise;
+  if (!zone.load("tests/cases/zones/tanh_2200_4k.zone")) return;
+  open_track(zone.rate_gbps, CH_TANH, 1.5, 0, UC1_SNR_DB, zone.dc_frac, zone.jitter_frac, 0.0, 0.0,
+             UC1_TRACK_SEED, zone.adc_scale);
+
+  // Lay out the whole track before the first gate
+  tb_track_skip(UC1_LEAD_BITS, 1, 3);
+  for (int i = 0; i < UC1_SECTORS; i++) begin
+    tb_sector sector;
+    sector_seed = uc1_hard(i) ? uc1_hard_seed[i/8] - 1 : UC1_SEED_BASE + i;
+    sector = make_sector(zone, $sformatf("%s_%0d", uc1_hard(i) ? "hard" : "uc1", i));
+    place_sector(sector, GAP_CYCLES, 0, uc1_hard(i) ? UC1_ASPERITY : 0.0);
+  end
+  first_rise = formatter.schedule[0].rise_cycle;
+  last_rise  = formatter.schedule[UC1_SECTORS-1].rise_cycle;
+  uc1_model_plan(zone);
+
+  // Program the zone, then read the track
+  setup_read(zone);
+  check(formatter.gate_count == 0, "use case 1 zone committed before the first gate");
+  start = bus.cycle;
+  drain(UC1_SECTORS * 12000 + 80000);
+  $display("tb_top:   use case 1: gates every %0.0f cycles (sector time %0.0f)",
+           real'(last_rise - first_rise) / real'(UC1_SECTORS - 1), sector_time);
   void'(report_iterations("use case 1"));
+
+  // Every sector decoded as the model did, hard sectors in four global iterations
   foreach (scoreboard.done[i]) begin
     tb_sector sector = scoreboard.done[i];
-    if (sector.name.substr(0, 3) == "hard" && sector.seen) begin
-      real release_start = real'(sector.first_cycle - sector.gate_cycle) / sector_time;
-      real finish = real'(sector.last_cycle - sector.gate_cycle) / sector_time;
-      $display("tb_top:   %s: G %0d, release starts %0.2f T and ends %0.2f T after its gate",
-               sector.name, sector.status_seen[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W], release_start,
-               finish);
-      $display("tb_top:   %s: earliest cut %0.2f T, cut bit %0d", sector.name, deadline,
-               sector.status_seen[`WP_TU_CUT_BIT]);
-      check_eq($sformatf("%s needs four global iterations", sector.name),
-               sector.status_seen[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W], 4);
-      check(!sector.status_seen[`WP_TU_CUT_BIT], $sformatf("%s absorbed without a cut", sector.name
-            ));
-    end
+    int glob;
+    if (!sector.seen) continue;
+    glob = int'(sector.status_seen[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W]);
+    check_eq($sformatf("%s outcome", sector.name), sector.status_seen[`WP_TU_OUT_LSB+:`WP_OUT_W],
+             OUT_GOOD);
+    check_eq($sformatf("%s global iterations", sector.name), glob,
+             sector.name.substr(0, 3) == "hard" ? 4 : 1);
+    check(!sector.status_seen[`WP_TU_CUT_BIT], $sformatf("%s not cut", sector.name));
   end
+  check_eq("use case 1 packets", scoreboard.done.size(), UC1_SECTORS);
+  uc1_report_hard(sector_time);
   report_utilization(bus.cycle - start);
   check_cuts("use case 1");
   check_eq("no cut action in use case 1", u_dut.u_tb_top_mon.cut_cycles.size(), 0);
+  check_eq("no overrun in use case 1", count_outcome(OUT_OVERRUN), 0);
 endtask
+
+// Run the model alone over the laid-out track and check the plan of the test
+function automatic void uc1_model_plan(tb_zone zone);
+  int fe[9];
+  int binding[9];
+  int finished;
+  tb_plan_reset();
+  foreach (formatter.schedule[i])
+    void'(tb_plan_gate(formatter.schedule[i].rise_cycle, formatter.schedule[i].fall_cycle));
+  zone.fe_words(fe);
+  zone.bind_words(binding);
+  finished = tb_plan_run(fe, binding, wp_dpi_code_open("tests/cases/code_4k.code"), -1, -1,
+                         int'(zone.scr_en), int'(zone.scr_seed), zone.user_bits(), zone.lbud,
+                         zone.gbud);
+  check_eq("model finished every planned sector", finished, UC1_SECTORS);
+  foreach (formatter.schedule[i]) begin
+    int glob = tb_plan_result(i, PLAN_GLOBAL);
+    int loc = tb_plan_result(i, PLAN_LOCAL);
+    bit converged = tb_plan_result(i, PLAN_CONVERGED) == 1;
+    $display("tb_top:   model alone: %s front end %0d, G %0d L %0d%s", formatter.schedule[i].name,
+             tb_plan_result(i, PLAN_STATUS), glob, loc, converged ? "" : " not converged");
+    check(tb_plan_result(i, PLAN_STATUS) == FE_OK && converged &&
+          glob == (uc1_hard(i) ? 4 : 1) && loc <= zone.lbud, $sformatf(
+          "model decodes %s in %0d global iterations", formatter.schedule[i].name,
+          uc1_hard(i) ? 4 : 1));
+  end
+endfunction
+
+// Print each hard sector's finish against the lead pulse of its third follower. A cut can take
+// the hard sector there if its first two followers still wait for the decoder, because the
+// third then takes the last working slot.
+function automatic void uc1_report_hard(real sector_time);
+  foreach (scoreboard.done[i]) begin
+    tb_sector sector = scoreboard.done[i];
+    int follower = int'(sector.index) + 3;
+    real release_start;
+    real finish;
+    real deadline = -1.0;
+    if (!sector.seen || sector.name.substr(0, 3) != "hard") continue;
+    release_start = real'(sector.first_cycle - sector.gate_cycle) / sector_time;
+    finish = real'(sector.last_cycle - sector.gate_cycle) / sector_time;
+    if (follower < u_dut.u_tb_top_mon.lead_cycles.size())
+      deadline = real'(u_dut.u_tb_top_mon.lead_cycles[follower] + reset_cycle - sector.gate_cycle) /
+          sector_time;
+    $display("tb_top:   DR-9 %s: G %0d, release starts %0.2f T and ends %0.2f T after its gate, third follower's lead pulse at %0.2f T",
+             sector.name, sector.status_seen[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W], release_start, finish,
+             deadline);
+    check(deadline > 0.0, $sformatf("%s has a third follower with a lead pulse", sector.name));
+  end
+endfunction
 
 task automatic report_utilization(longint cycles);
   real detector = real'(u_dut.u_tb_top_mon.llr_words) * 32.0 / (real'(`WP_ENGINES) * real'(cycles));
