@@ -159,11 +159,17 @@ selected names, one ``TESTLIST name`` line each, without running them.
      -
      - CI
    * - ``long_use_case_1``
-     - Sixteen back-to-back 4 KiB sectors at 2.2 Gb/s at 22 dB with 10% DC
-       offset and 15% jitter, a damaged sector every eighth. Prints each hard
-       sector's release times in sector times against the earliest time a cut
-       could reach it, and the detector and decoder utilization. Each hard
-       sector must need four global iterations, and no sector may be cut.
+     - Use case 1 on the outer zone of the zone table
+       (``tanh_2200_4k.zone``): sixteen back-to-back 4 KiB sectors at
+       2.2 Gb/s on the tanh channel at 32 dB with 10% DC offset and 15%
+       jitter, and a hard sector every eighth. A hard sector carries a thermal
+       asperity in its middle. Before the first gate the model runs alone over
+       the whole track and must decode every normal sector in one global
+       iteration within the local budget and every hard sector in exactly
+       four. The device must then match the model bit for bit, decode the same
+       way, cut nothing and lose no sector. The run prints each hard sector's
+       release time against the lead pulse of its third follower, and the
+       detector and decoder utilization.
      - DR-9
      - long
    * - ``cut_pressure``
@@ -244,9 +250,20 @@ selected names, one ``TESTLIST name`` line each, without running them.
      - DR-3
      - all
    * - ``hold_cut``
-     - A held sector with hard sectors streaming behind it. The held sector is
-       never cut, and cuts act under buffer pressure.
+     - A held sector with five sectors beyond repair streaming behind it on a
+       zone with budgets of 7 and 15. The held sector is never cut, and a cut
+       acts under buffer pressure before the held sector is released. The
+       test sets its own sector seeds.
      - DR-2
+     - all
+   * - ``edge_list_short``
+     - Edge bank 1 holds the first two layers of the 512-byte code, and a
+       zone with MB 4 names it, between sectors of a zone on a full list.
+       The affected sector leaves once, in order, not converged with LOCAL 0,
+       UNSAT 4,095, G at the budget and the FAIL interrupt, and its data are
+       the model's replay with a local budget of zero. The sectors around it
+       decode exactly. Bank 1 is then loaded in full and the zone decodes.
+     -
      - all
    * - ``retry_repeat``
      - A held sector is retried with one retry set, fails and is held again,
@@ -371,13 +388,29 @@ Known limits
 
 The front-end settings in the bench (timing loop gains, AGC target and
 equalizer taps) are starting values, not tuned presets. They give exact
-decoding on the noiseless channels. ``long_use_case_1`` and the per-zone
-sync tests design their equalizer taps and AGC target with the model and take
-the timing bench's loop gains, but at 22 dB most use case 1 sectors still fail
-to converge. The
-damage of the hard sectors in ``long_use_case_1`` is a fixed number of flipped
-media bits, and the test checks, rather than arranges, that each hard sector
-needs four global iterations. The cut check is a necessary condition only. It confirms a lead
+decoding on the noiseless channels. ``long_use_case_1`` reads its settings from
+the zone file, and the per-zone sync tests design their equalizer taps and AGC
+target with the model and take the timing bench's loop gains.
+
+The operating point of ``long_use_case_1`` was chosen with the model alone,
+running the channel, the front end and the back end over the test's own track
+layout. On the outer zone file, 352 normal 4 KiB sectors at 32 dB (three
+tracks) all decoded in one global iteration with at most two local
+iterations. One sector in 96 failed at 30 dB, 1 in 128 at 31 dB and 1 in 256
+at 34 dB, each after the full budget of global iterations. The channel
+shows no range of SNR in which sectors need several global iterations: a sector
+either decodes in the first or fails. A hard sector therefore carries a thermal
+asperity of six times the settled signal level in its middle (rising over 20
+bits, decaying over 200), which the zone's asperity threshold turns into
+erasures. Of 280 such sectors at 32 dB the model decoded 47% in one global
+iteration, 29% in two, 3% in three and fewer than 1% in four or more, and
+failed 20%. The seeds of the two hard sectors were searched in the model until
+it decoded each in exactly four global iterations on this track. The test
+repeats the model run before its first gate, so a change of the model or of the
+zone file that moves the plan shows up as a failed check and not as a silent
+change of load.
+
+The cut check is a necessary condition only. It confirms a lead
 point just before each cut action and at least four sectors with a codeword in
 flight, but it cannot see which of them still hold a working slot. DR-6 and DR-7
 are covered by the write-path tests below. Use case 3 is covered at

@@ -128,12 +128,17 @@ task automatic test_hold_retry();
   end
 endtask
 
-// With hold on, the cut takes the oldest sector that is not held
+// With hold on, the cut takes the oldest sector that is not held. The followers are damaged
+// beyond repair, so each runs its whole budget of seven global iterations whatever its seed, and
+// the four working slots fill while the first sector is held.
 task automatic test_hold_cut();
   tb_zone zone = default_zone(2.2);
   tb_zone hard = default_zone(2.2);
   tb_sector failing;
   logic [31:0] status;
+  longint release_cycle;
+  int cuts_while_held = 0;
+  sector_seed = 600;
   zone.gbud = 2;
   zone.lbud = 3;
   hard.gbud = 7;
@@ -151,10 +156,15 @@ task automatic test_hold_cut();
 
   // Stream hard sectors behind the held one
   fw.program_and_commit(hard);
-  for (int i = 0; i < 5; i++) send_damaged(hard, $sformatf("hard_%0d", i), hard_flips * 2);
+  for (int i = 0; i < 5; i++) begin
+    tb_sector sector = make_sector(hard, $sformatf("hard_%0d", i));
+    damage_sector(hard, 1200, 610 + i);
+    place_sector(sector);
+  end
   wait_gate_count(6, 40000);
   repeat (12000) @(negedge clk);
   apb.write(REG_CTRL, 32'h0);
+  release_cycle = bus.cycle;
   fw.expect_command(OP_RELEASE, 0, 0, 0, "RELEASE of the held sector");
 
   // Release followers that failed while the hold was still on
@@ -168,7 +178,10 @@ task automatic test_hold_cut();
   if (failing.seen) check(!failing.status_seen[`WP_TU_CUT_BIT], "held sector never cut");
   void'(report_iterations("hold_cut"));
   check_cuts("hold_cut");
-  check(u_dut.u_tb_top_mon.cut_cycles.size() > 0, "a cut acted while a sector was held");
+  foreach (u_dut.u_tb_top_mon.cut_cycles[i])
+  if (u_dut.u_tb_top_mon.cut_cycles[i] + reset_cycle < release_cycle) cuts_while_held++;
+  check(cuts_while_held > 0, $sformatf("a cut acted while a sector was held (%0d cut actions)",
+                                       cuts_while_held));
 endtask
 
 // Block-coded MTR sectors read through a codebook bank reloaded with the other codebook
@@ -521,3 +534,98 @@ task automatic test_retry_zone_change();
   end
   check_eq("every read gate gave one packet", scoreboard.done.size(), 3);
 endtask
+
+// A zone whose MB exceeds the layers of the edge list in its bank, between good sectors. Bank 1
+// holds the first two layers of the 512-byte code and the zone asks for four, so every decode of
+// that sector ends with an edge-list error. Then bank 1 is loaded in full and the zone reads well.
+task automatic test_edge_list_short();
+  tb_zone good = default_zone(2.2);
+  tb_zone short_zone = default_zone(2.2);
+  tb_code code = new();
+  tb_sector affected;
+  logic [31:0] entries[$];
+  logic [31:0] status;
+  int layers = 0;
+  bit refused;
+  short_zone.ebank = 1;
+  open_track(2.2, CH_TANH, 1.5, 0, 30.0, 0.10, 0.15);
+  load_code_file("tests/cases/code_512.code", 0);
+
+  // Load the first two layers of the code into bank 1
+  void'(code.load("tests/cases/code_512.code"));
+  foreach (code.columns[i]) begin
+    if (layers == 2) break;
+    entries.push_back(code.entry(i));
+    if (code.layer_end[i]) layers++;
+  end
+  $display("tb_top:   loading %0d edges (two layers) of %s into edge bank 1", entries.size(),
+           code.path);
+  fw.load_table(TABLE_EDGE, 1, entries, code.param(), refused);
+  check(!refused, "short edge list accepted into bank 1");
+
+  // The media carry the full code, which the model uses for the layout
+  bank_code[1] = wp_dpi_code_open(code.path);
+  code_nb[1] = code.nb;
+  apb.write(REG_IRQ_STATUS, 32'hFF);
+
+  // Good, short, good, good, with zone changes between the sectors
+  fw.program_and_commit(good);
+  send_sector(good, "before_0", 1);
+  wait_gate_count(1, 20000);
+  fw.program_and_commit(short_zone);
+  affected = make_sector(short_zone, "short_list");
+  affected.model_check = 0;
+  affected.outcomes_allowed = 8'h02;
+  place_sector(affected);
+  wait_gate_count(2, 20000);
+  fw.program_and_commit(good);
+  send_sector(good, "after_0", 1);
+  send_sector(good, "after_1", 1);
+  drain(60000);
+  check_edge_list_error(affected, short_zone);
+  apb.read(REG_IRQ_STATUS, status);
+  check(status[`WP_IRQ_FAIL] === 1'b1, "FAIL interrupt after the edge-list error");
+
+  // Load the whole code into bank 1, then read the zone again
+  load_code_file("tests/cases/code_512.code", 1);
+  fw.program_and_commit(short_zone);
+  send_sector(short_zone, "full_list", 1);
+  wait_gate_count(5, 20000);
+  fw.program_and_commit(good);
+  send_sector(good, "after_reload", 1);
+  drain(60000);
+endtask
+
+// Check a sector that met an edge-list error: not converged, LOCAL 0, UNSAT 4,095, its global
+// budget, and the hard decisions of the last detector pass, which the model gives by replaying
+// every global iteration with a local budget of zero
+function automatic void check_edge_list_error(tb_sector sector, tb_zone zone);
+  logic [`WP_TUSER_W-1:0] user = sector.status_seen;
+  int words[9];
+  int bad = 0;
+  int seen;
+  int result;
+  if (!sector.seen) begin
+    fail($sformatf("%s left no packet", sector.name));
+    return;
+  end
+  check_eq($sformatf("%s outcome", sector.name), user[`WP_TU_OUT_LSB+:`WP_OUT_W], OUT_NOCONV);
+  check_eq($sformatf("%s cut bit", sector.name), user[`WP_TU_CUT_BIT], 0);
+  check_eq($sformatf("%s global iterations", sector.name), user[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W],
+           zone.gbud);
+  check_eq($sformatf("%s local iterations", sector.name), user[`WP_TU_LOC_LSB+:`WP_TU_LOC_W], 0);
+  check_eq($sformatf("%s UNSAT", sector.name), user[`WP_TU_UNSAT_LSB+:`WP_TU_UNSAT_W], 4095);
+  check_eq($sformatf("%s front-end beats match the model", sector.name), tb_compare_beats(
+           sector.record), 0);
+  zone.bind_words(words);
+  result = tb_expect(sector.record, bank_code[zone.ebank], -1, -1, words, zone.scr_en,
+                     zone.scr_seed, zone.user_bits(), 0, zone.gbud, 0);
+  check(result >= 0, $sformatf("%s: model replay accepted the sector", sector.name));
+  foreach (sector.data_seen[i])
+  if (sector.data_seen[i] !== 64'(tb_expect_beat(i))) bad++;
+  check(bad == 0, $sformatf(
+        "%s data are the last detector pass's decisions (%0d beats differ)", sector.name, bad));
+  bad = tb_compare_llr(sector.record, zone.nb * `WP_Z, seen);
+  check(bad == 0 && seen == zone.nb * `WP_Z, $sformatf(
+        "%s first-pass LLRs match the model (%0d of %0d differ)", sector.name, bad, seen));
+endfunction

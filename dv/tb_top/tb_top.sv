@@ -401,6 +401,7 @@ module tb_top;
       "retry_zone_change": test_retry_zone_change();
       "metrics_frontend": test_metrics_frontend();
       "metrics_events": test_metrics_events();
+      "edge_list_short": test_edge_list_short();
       "sync_statistic": test_sync_statistic(40);
       "long_clean_0g9_4k": test_long_clean_0g9_4k();
       "long_clean_1g5_4k": test_long_clean_1g5_4k();
@@ -427,6 +428,10 @@ module tb_top;
     int assertions_before = tb_assert_failures();
     checks_passed = 0;
     checks_failed = 0;
+
+    // Start every test from the same sector seed, so that its stimulus does not depend on the
+    // tests run before it in the same process
+    sector_seed = 0;
     $display("tb_top: test %s started", name);
     hard_reset();
     open_track(2.2);
@@ -494,7 +499,8 @@ module tb_top;
         "retry_pslverr",
         "retry_stream",
         "retry_zone_change",
-        "metrics_events"
+        "metrics_events",
+        "edge_list_short"
     };
     string long_set[$] = '{
         "long_clean_0g9_4k",
