@@ -138,7 +138,14 @@ task automatic test_long_use_case_1();
   longint start;
   longint first_rise;
   longint last_rise;
+  string seeds;
   if (!zone.load("tests/cases/zones/tanh_2200_4k.zone")) return;
+
+  // Take other hard-sector seeds when the model no longer decodes the committed ones as planned
+  if ($value$plusargs("uc1_hard_seeds=%s", seeds) &&
+      $sscanf(seeds, "%d,%d", uc1_hard_seed[0], uc1_hard_seed[1]) == 2)
+    $display("tb_top:   use case 1 hard sector seeds %0d and %0d", uc1_hard_seed[0],
+             uc1_hard_seed[1]);
   open_track(zone.rate_gbps, CH_TANH, 1.5, 0, UC1_SNR_DB, zone.dc_frac, zone.jitter_frac, 0.0, 0.0,
              UC1_TRACK_SEED, zone.adc_scale);
 
