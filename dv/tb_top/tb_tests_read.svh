@@ -149,8 +149,10 @@ task automatic test_long_use_case_1();
   open_track(zone.rate_gbps, CH_TANH, 1.5, 0, UC1_SNR_DB, zone.dc_frac, zone.jitter_frac, 0.0, 0.0,
              UC1_TRACK_SEED, zone.adc_scale);
 
-  // Lay out the whole track before the first gate
+  // Load the code, then lay out the whole track before the first gate. The load ends well
+  // inside the lead stretch, so the layout does not depend on how long it takes.
   tb_track_skip(UC1_LEAD_BITS, 1, 3);
+  load_code_file("tests/cases/code_4k.code", zone.ebank);
   for (int i = 0; i < UC1_SECTORS; i++) begin
     tb_sector sector;
     sector_seed = uc1_hard(i) ? uc1_hard_seed[i/8] - 1 : UC1_SEED_BASE + i;
