@@ -169,7 +169,9 @@ selected names, one ``TESTLIST name`` line each, without running them.
        four. The device must then match the model bit for bit, decode the same
        way, cut nothing and lose no sector. The run prints each hard sector's
        release time against the lead pulse of its third follower, and the
-       detector and decoder utilization.
+       detector and decoder utilization. The release time is printed, not
+       checked, because the decision stores keep the cut away from a hard
+       sector whose followers finish.
      - DR-9
      - long
    * - ``cut_pressure``
