@@ -396,20 +396,22 @@ target with the model and take the timing bench's loop gains.
 
 The operating point of ``long_use_case_1`` was chosen with the model alone,
 running the channel, the front end and the back end over the test's own track
-layout. On the outer zone file, 352 normal 4 KiB sectors at 32 dB (three
+layout. On the outer zone file, 384 normal 4 KiB sectors at 32 dB (three
 tracks) all decoded in one global iteration with at most two local
-iterations. One sector in 96 failed at 30 dB, 1 in 128 at 31 dB and 1 in 256
-at 34 dB, each after the full budget of global iterations. At every SNR
-tried, a normal sector either decoded in the first global iteration or failed,
-so the load of four global iterations cannot come from noise alone. A hard
-sector therefore carries a thermal
-asperity of six times the settled signal level in its middle (rising over 20
-bits, decaying over 200), which the zone's asperity threshold turns into
-erasures. Of 455 such sectors at 32 dB, searched on this track, the model
-decoded 39% in one global iteration, 25% in two, 1.5% in three, 1.1% in four
-and 1.5% in five to eight, and failed 32% within eight. The seeds of the two
-hard sectors were found by that search, the second with the first already in
-place, because the front end carries its state from sector to sector. The test
+iterations. With an earlier revision of the zone file (KI_TRK 10, no preamble
+training), 1 sector in 96 failed at 30 dB, 1 in 128 at 31 dB and 1 in 256 at
+34 dB, each after the full budget of global iterations. At every SNR tried, a
+normal sector either decoded in the first global iteration or failed, so the
+load of four global iterations cannot come from noise alone. A hard sector
+therefore carries a thermal asperity of six times the settled signal level in
+its middle (rising over 20 bits, decaying over 200), which the zone's asperity
+threshold turns into erasures. Of 212 such sectors at 32 dB, searched on this
+track, the model decoded 52% in one global iteration, 16% in two, 1.4% in
+three, 1.4% in four and 0.5% in five to eight, and failed 29% within eight.
+The seeds of the two hard sectors were found by that search, the second with
+the first already in place, because the front end carries its state from
+sector to sector.
+The test
 repeats the model run before its first gate, so a change of the model or of the
 zone file that moves the plan shows up as a failed check and not as a silent
 change of load.
