@@ -251,14 +251,14 @@ source revision as defined above.
      - 115
      - ``eq_data[10]`` to ``g_ted[2].late[12]``, 19 cells
    * - ``wp_eq``
-     - 456821e
-     - 158,387
-     - 21,186
-     - 332.5
+     - dce85db
+     - 163,805
+     - 21,882
+     - 366.0
      - 0.0
-     - 2114
-     - 1084
-     - ``km[0]`` to ``u_fdts.f3_min23_reg[39][19]``, 27 cells
+     - 1967
+     - 1092
+     - ``u_fdts.bits[3]`` to ``u_fdts.f4_cand_reg[57]``
    * - ``wp_frame``
      - cb08290
      - 94,906
@@ -269,14 +269,14 @@ source revision as defined above.
      - 529
      - ``fe_cfg[161]`` to a backup mark reference register (net ``g_mark[1].u_score.g_lane[0].g_tap[3].coef[8]``), 22 cells
    * - ``wp_sched``
-     - 89fbaf9
-     - 30,218
-     - 4,230
-     - 291.5
+     - a38f924
+     - 32,302
+     - 4,514
+     - 241.2
      - 0.0
-     - 233
-     - 190
-     - ``dec_iter_cycles[0]`` to ``u_reserve.lbud_reg[0]``, 19 cells
+     - 667
+     - 205
+     - ``dec_iter_cycles[2]`` to ``u_reserve.prod_reg[2]``
    * - ``wp_sbuf``
      - 4e984d5
      - 294,812
@@ -305,14 +305,14 @@ source revision as defined above.
      - 1434
      - ``s_bind[255]`` to ``emit_from_reg[14]``, 19 cells
    * - ``wp_ldpc_dec``
-     - 1806eea
-     - 459,322
-     - 109,770
-     - 355.1
+     - dc7abac
+     - 460,276
+     - 109,882
+     - 451.9
      - 0.0
-     - 4401
-     - 2990
-     - ``dec_start_valid`` to ``u_edges.addr_reg[4]``, 17 cells
+     - 4572
+     - 3065
+     - ``dec_start_valid`` to ``u_edges.addr_reg[8]``
    * - ``wp_release``
      - 7611062
      - 27,516
@@ -397,16 +397,16 @@ table above (``make synth``), so the total mixes the revisions given there.
      - Share
    * - Eight detector engines (8 x 233,231)
      - 1,865,848
-     - 60.3%
+     - 60.2%
    * - ``wp_ldpc_dec``
-     - 459,322
-     - 14.9%
+     - 460,276
+     - 14.8%
    * - ``wp_sbuf``
      - 294,812
      - 9.5%
    * - ``wp_eq``
-     - 158,387
-     - 5.1%
+     - 163,805
+     - 5.3%
    * - ``wp_frame``
      - 94,906
      - 3.1%
@@ -417,7 +417,7 @@ table above (``make synth``), so the total mixes the revisions given there.
      - 39,356
      - 1.3%
    * - ``wp_sched``
-     - 30,218
+     - 32,302
      - 1.0%
    * - ``wp_release``
      - 27,516
@@ -436,12 +436,12 @@ table above (``make synth``), so the total mixes the revisions given there.
      - 0.4%
    * - ``wp_metrics``
      - 10,827
-     - 0.4%
+     - 0.3%
    * - ``wp_agc``, ``wp_timing_loop``, ``wp_cond``
      - 16,104
      - 0.5%
    * - Total
-     - 3,092,446
+     - 3,100,902
      - 100%
 
 The eight detector engines are about three fifths of the core. Each engine
