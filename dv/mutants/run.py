@@ -27,6 +27,8 @@ from run_tests import CLOSING_RE, RESULT_RE, load_known  # noqa: E402
 COLUMNS = ["id", "unit", "kind", "file", "module", "operator", "bench", "plusargs", "old", "new"]
 TREE_PARTS = ["Makefile", "rtl", "dv", "sw", "tests", "syn"]
 WHOLE_DESIGN = {"tb_top", "tb_sova"}
+# Checks that run as scripts of the tree and need no build
+SCRIPT_BENCHES = {"ram_macros": ["python3", "syn/eqy/ram_macros.py", "build/ram_macros"]}
 SIM_ARGS = ["+verilator+rand+reset+2", "+verilator+seed+1"]
 
 CHECKER_RE = re.compile(r"Assertion failed|watchdog", re.IGNORECASE)
@@ -118,6 +120,10 @@ def copy_tree(source, tree):
 
 
 def build(tree, bench, jobs, log, heavy, wrapper):
+    if bench in SCRIPT_BENCHES:
+        with open(log, "w", encoding="utf-8") as handle:
+            handle.write(f"{bench} is a script and needs no build\n")
+        return True
     command = ["make", "--no-print-directory", "-C", tree, "BUILD=build", f"JOBS={jobs}",
                f"build-{bench}"]
     with open(log, "w", encoding="utf-8") as handle:
@@ -131,7 +137,10 @@ def build(tree, bench, jobs, log, heavy, wrapper):
 
 def simulate(tree, bench, plusargs, timeout, log):
     """Run a bench and return (outcome, tests, closing, checker lines)."""
-    command = [os.path.join(tree, "build", bench, f"V{bench}")] + SIM_ARGS + plusargs
+    if bench in SCRIPT_BENCHES:
+        command = SCRIPT_BENCHES[bench] + plusargs
+    else:
+        command = [os.path.join(tree, "build", bench, f"V{bench}")] + SIM_ARGS + plusargs
     try:
         done = subprocess.run(command, cwd=tree, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                               text=True, errors="replace", timeout=timeout)
@@ -234,7 +243,7 @@ def main():
                 built[bench] = threading.Lock()
         with built[bench]:
             binary = os.path.join(base_tree, "build", bench, f"V{bench}")
-            if not os.path.exists(binary):
+            if bench not in SCRIPT_BENCHES and not os.path.exists(binary):
                 say(f"mutants: building unmutated {bench}")
                 log = os.path.join(args.work, f"base_{bench}_build.log")
                 if not build(base_tree, bench, max(2, args.build_jobs), log, heavy, wrapper):
