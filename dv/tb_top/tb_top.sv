@@ -363,6 +363,7 @@ module tb_top;
   `include "tb_tests_sched.svh"
   `include "tb_tests_write.svh"
   `include "tb_tests_metrics.svh"
+  `include "tb_tests_format.svh"
 
   // Run one test by name
   task automatic dispatch(string name, output bit known);
@@ -410,7 +411,10 @@ module tb_top;
       "long_sync_0g9": test_sync_zone(0.9, 1000);
       "long_sync_1g5": test_sync_zone(1.5, 1000);
       "long_sync_2g2": test_sync_zone(2.2, 1000);
-      default: dispatch_write(name, known);
+      default: begin
+        dispatch_format(name, known);
+        if (!known) dispatch_write(name, known);
+      end
     endcase
   endtask
 
@@ -509,6 +513,7 @@ module tb_top;
     string item;
     int start = 0;
     write_selection(ci_set, more_set, long_set);
+    format_selection(ci_set, more_set);
     list.delete();
     for (int i = 0; i <= selection.len(); i++) begin
       if (i == selection.len() || selection[i] == ",") begin
