@@ -52,7 +52,7 @@ export CCACHE_NOHASHDIR  := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
 .PHONY: all build-engine lint lint-verilator lint-slang elab test test-full test-long model-selftest accuracy acs-slice formal \
-        mutants mutants-ci mutant-proofs clean
+        mutants mutants-ci mutant-proofs ram-macros clean
 
 all: lint elab test
 
@@ -151,16 +151,19 @@ test-long:
 	  --known dv/known_failures.txt
 
 # Deliberate one-line RTL faults, each applied to a copy of the tree and run
-# against its bench. CI runs the rows of the units whose own benches pass.
+# against the bench and tests its row names. The unmutated benches are taken
+# from BUILD when they are newer than every source, as they are after make test.
 MUTANT_JOBS       ?= $(shell nproc)
-MUTANT_HEAVY      ?= 1
+MUTANT_HEAVY      ?= 2
 MUTANT_TIMEOUT    ?= 1800
-MUTANT_CI_BENCHES ?= tb_ldpc tb_sova tb_timing
+MUTANT_CI_BENCHES ?= tb_ldpc tb_sova tb_timing tb_top ram_macros
 MUTANT_BUILD_JOBS ?= 1
+MUTANT_HEAVY_JOBS ?= 2
 MUTANT_WRAPPER    ?=
 MUTANT_FLAGS       = --work $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS) \
                      --heavy $(MUTANT_HEAVY) --timeout $(MUTANT_TIMEOUT) \
-                     --build-jobs $(MUTANT_BUILD_JOBS) --build-wrapper "$(MUTANT_WRAPPER)"
+                     --build-jobs $(MUTANT_BUILD_JOBS) --heavy-build-jobs $(MUTANT_HEAVY_JOBS) \
+                     --build-wrapper "$(MUTANT_WRAPPER)" --base-build $(abspath $(BUILD))
 
 mutants:
 	@python3 dv/mutants/run.py $(MUTANT_FLAGS)
@@ -171,6 +174,10 @@ mutants-ci:
 # Equivalence proofs of surviving mutant rows, outside CI
 mutant-proofs:
 	@python3 syn/eqy/prove.py $(abspath $(BUILD))
+
+# Bounded checks of every single-port RAM shape, macro-mapped and behavioural
+ram-macros:
+	@python3 syn/eqy/ram_macros.py $(abspath $(BUILD))/ram_macros
 
 # ACS slice synthesis and timing at the slow corner
 acs-slice:

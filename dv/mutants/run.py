@@ -119,19 +119,52 @@ def copy_tree(source, tree):
             shutil.copy2(origin, os.path.join(tree, part))
 
 
-def build(tree, bench, jobs, log, heavy, wrapper):
+def newest_source(root):
+    """Return the latest modification time of the files that a copy takes."""
+    latest = 0.0
+    for part in TREE_PARTS:
+        origin = os.path.join(root, part)
+        if os.path.isfile(origin):
+            latest = max(latest, os.path.getmtime(origin))
+            continue
+        for folder, _, names in os.walk(origin):
+            for name in names:
+                latest = max(latest, os.path.getmtime(os.path.join(folder, name)))
+    return latest
+
+
+def reuse_binary(build_dir, bench, tree):
+    """Copy a bench binary built from this tree into the base copy, if it is newer
+    than every source file. Returns True when it was taken."""
+    if not build_dir or bench in SCRIPT_BENCHES:
+        return False
+    binary = os.path.join(build_dir, bench, f"V{bench}")
+    if not os.path.exists(binary) or os.path.getmtime(binary) < newest_source(ROOT):
+        return False
+    target = os.path.join(tree, "build", bench)
+    os.makedirs(target, exist_ok=True)
+    shutil.copy2(binary, target)
+    return True
+
+
+def build(tree, bench, jobs, log, heavy, wrapper, extra=()):
     if bench in SCRIPT_BENCHES:
         with open(log, "w", encoding="utf-8") as handle:
             handle.write(f"{bench} is a script and needs no build\n")
         return True
     command = ["make", "--no-print-directory", "-C", tree, "BUILD=build", f"JOBS={jobs}",
-               f"build-{bench}"]
+               *extra, f"build-{bench}"]
+    queued = time.time()
     with open(log, "w", encoding="utf-8") as handle:
         if bench in WHOLE_DESIGN:
             with heavy:
+                start = time.time()
                 done = subprocess.run(wrapper + command, stdout=handle, stderr=subprocess.STDOUT)
         else:
+            start = time.time()
             done = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
+        handle.write(f"build: {bench} make took {time.time() - start:.0f} s after "
+                     f"{start - queued:.0f} s in the queue\n")
     return done.returncode == 0
 
 
@@ -206,7 +239,15 @@ def main():
                         help="command put in front of each whole-design build, such as a "
                              "machine's job-slot script")
     parser.add_argument("--build-jobs", type=int, default=1, help="make jobs of one mutant build")
+    parser.add_argument("--heavy-build-jobs", type=int, default=0,
+                        help="make jobs of one whole-design build, --build-jobs if 0")
+    parser.add_argument("--heavy-build-args", default="",
+                        help="make variables of the mutated whole-design builds, such as a "
+                             "lower optimization level for short runs")
     parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_failures.txt"))
+    parser.add_argument("--base-build", default="",
+                        help="build folder of this tree whose bench binaries may serve as the "
+                             "unmutated benches when they are newer than every source")
     args = parser.parse_args()
 
     rows = read_rows(args.table)
@@ -226,6 +267,8 @@ def main():
     os.makedirs(args.work, exist_ok=True)
     heavy = threading.Semaphore(args.heavy)
     wrapper = args.build_wrapper.split()
+    heavy_jobs = args.heavy_build_jobs or args.build_jobs
+    heavy_args = args.heavy_build_args.split()
     start = time.time()
 
     # Build and run every bench unmutated first, once per set of plusargs
@@ -243,6 +286,8 @@ def main():
                 built[bench] = threading.Lock()
         with built[bench]:
             binary = os.path.join(base_tree, "build", bench, f"V{bench}")
+            if not os.path.exists(binary) and reuse_binary(args.base_build, bench, base_tree):
+                say(f"mutants: unmutated {bench} taken from {args.base_build}")
             if bench not in SCRIPT_BENCHES and not os.path.exists(binary):
                 say(f"mutants: building unmutated {bench}")
                 log = os.path.join(args.work, f"base_{bench}_build.log")
@@ -279,8 +324,10 @@ def main():
         with open(path, "w", encoding="utf-8") as handle:
             handle.write("\n".join(lines))
         say(f"mutants: {row['id']} applied to {relative}:{index + 1}, building {row['bench']}")
-        if not build(tree, row["bench"], args.build_jobs,
-                     os.path.join(args.work, f"{row['id']}_build.log"), heavy, wrapper):
+        whole = row["bench"] in WHOLE_DESIGN
+        if not build(tree, row["bench"], heavy_jobs if whole else args.build_jobs,
+                     os.path.join(args.work, f"{row['id']}_build.log"), heavy, wrapper,
+                     heavy_args if whole else ()):
             return row, "no build", "bench does not build with the fault", relative
         plus = [] if row["plusargs"] == "-" else row["plusargs"].split()
         result = simulate(tree, row["bench"], plus, args.timeout,
@@ -297,9 +344,15 @@ def main():
     # Start the unmutated runs first, so that they take the first workers
     results = []
     base_problem = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs + len(benches)) as pool:
+    # Give the whole-design rows their own workers, so that rows waiting for a
+    # whole-design build never hold up the others
+    whole = [row for row in rows if row["bench"] in WHOLE_DESIGN]
+    other = [row for row in rows if row["bench"] not in WHOLE_DESIGN]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs + len(benches)) as pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(whole))) as whole_pool:
         base_futures = {key: pool.submit(run_base, key) for key in benches}
-        futures = [pool.submit(run_row, row) for row in rows]
+        futures = [whole_pool.submit(run_row, row) for row in whole]
+        futures += [pool.submit(run_row, row) for row in other]
         for key, future in base_futures.items():
             result = future.result()[1]
             base_problem[key] = usable_base(key, result)
