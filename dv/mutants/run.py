@@ -127,7 +127,9 @@ def newest_source(root):
         if os.path.isfile(origin):
             latest = max(latest, os.path.getmtime(origin))
             continue
-        for folder, _, names in os.walk(origin):
+        for folder, folders, names in os.walk(origin):
+            # Skip Python's byte code, which this runner itself writes
+            folders[:] = [name for name in folders if name != "__pycache__"]
             for name in names:
                 latest = max(latest, os.path.getmtime(os.path.join(folder, name)))
     return latest
