@@ -149,13 +149,13 @@ def reuse_binary(build_dir, bench, tree):
     return True
 
 
-def build(tree, bench, jobs, log, heavy, wrapper, extra=()):
+def build(tree, bench, jobs, log, heavy, wrapper):
     if bench in SCRIPT_BENCHES:
         with open(log, "w", encoding="utf-8") as handle:
             handle.write(f"{bench} is a script and needs no build\n")
         return True
     command = ["make", "--no-print-directory", "-C", tree, "BUILD=build", f"JOBS={jobs}",
-               *extra, f"build-{bench}"]
+               f"build-{bench}"]
     queued = time.time()
     with open(log, "w", encoding="utf-8") as handle:
         if bench in WHOLE_DESIGN:
@@ -243,9 +243,6 @@ def main():
     parser.add_argument("--build-jobs", type=int, default=1, help="make jobs of one mutant build")
     parser.add_argument("--heavy-build-jobs", type=int, default=0,
                         help="make jobs of one whole-design build, --build-jobs if 0")
-    parser.add_argument("--heavy-build-args", default="",
-                        help="make variables of the mutated whole-design builds, such as a "
-                             "lower optimization level for short runs")
     parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_failures.txt"))
     parser.add_argument("--base-build", default="",
                         help="build folder of this tree whose bench binaries may serve as the "
@@ -270,7 +267,6 @@ def main():
     heavy = threading.Semaphore(args.heavy)
     wrapper = args.build_wrapper.split()
     heavy_jobs = args.heavy_build_jobs or args.build_jobs
-    heavy_args = args.heavy_build_args.split()
     start = time.time()
 
     # Build and run every bench unmutated first, once per set of plusargs
@@ -328,8 +324,7 @@ def main():
         say(f"mutants: {row['id']} applied to {relative}:{index + 1}, building {row['bench']}")
         whole = row["bench"] in WHOLE_DESIGN
         if not build(tree, row["bench"], heavy_jobs if whole else args.build_jobs,
-                     os.path.join(args.work, f"{row['id']}_build.log"), heavy, wrapper,
-                     heavy_args if whole else ()):
+                     os.path.join(args.work, f"{row['id']}_build.log"), heavy, wrapper):
             return row, "no build", "bench does not build with the fault", relative
         plus = [] if row["plusargs"] == "-" else row["plusargs"].split()
         result = simulate(tree, row["bench"], plus, args.timeout,
