@@ -117,18 +117,27 @@ def main():
         print("ram_macros: 0 passed, 1 failed")
         return 1
     jobs = [(d, w, variant, defines) for d, w in shapes for variant, defines in VARIANTS]
-    passed, failed = 0, 0
+    passed, failed, broken = 0, 0, 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(check, args.work, *job) for job in jobs]
         for future in concurrent.futures.as_completed(futures):
             name, verdict, seconds = future.result()
-            ok = verdict == "PASS"
-            print(f"TEST {name} {'PASS' if ok else 'FAIL'} SymbiYosys {verdict} at depth {DEPTH} "
+            # Report a check that did not finish apart from a counterexample,
+            # so that the mutant runner never counts it as a kill
+            if verdict not in ("PASS", "FAIL"):
+                print(f"ram_macros: {name} did not finish (SymbiYosys {verdict}), see "
+                      f"{os.path.join(args.work, name, 'sby.log')}", flush=True)
+                broken += 1
+                continue
+            print(f"TEST {name} {verdict} SymbiYosys {verdict} at depth {DEPTH} "
                   f"in {seconds:.0f} s", flush=True)
-            if ok:
+            if verdict == "PASS":
                 passed += 1
             else:
                 failed += 1
+    if broken:
+        print(f"ram_macros: {broken} checks did not finish, so there is no result")
+        return 2
     print(f"ram_macros: {passed} passed, {failed} failed")
     return 1 if failed else 0
 
