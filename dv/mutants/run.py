@@ -10,6 +10,7 @@ kill.
 
 import argparse
 import concurrent.futures
+import errno
 import os
 import re
 import shutil
@@ -145,7 +146,13 @@ def reuse_binary(build_dir, bench, tree):
         return False
     target = os.path.join(tree, "build", bench)
     os.makedirs(target, exist_ok=True)
-    shutil.copy2(binary, target)
+    # Link rather than copy where possible, because a write handle of this
+    # process can leak into a child that another worker forks, and the binary
+    # then cannot be started
+    try:
+        os.link(binary, os.path.join(target, f"V{bench}"))
+    except OSError:
+        shutil.copy2(binary, target)
     return True
 
 
@@ -177,8 +184,17 @@ def simulate(tree, bench, plusargs, timeout, log):
     else:
         command = [os.path.join(tree, "build", bench, f"V{bench}")] + SIM_ARGS + plusargs
     try:
-        done = subprocess.run(command, cwd=tree, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              text=True, errors="replace", timeout=timeout)
+        for attempt in range(5):
+            # Wait out a binary still held open for writing by a forked child
+            try:
+                done = subprocess.run(command, cwd=tree, stdout=subprocess.PIPE,
+                                      stderr=subprocess.STDOUT, text=True, errors="replace",
+                                      timeout=timeout)
+                break
+            except OSError as error:
+                if error.errno != errno.ETXTBSY or attempt == 4:
+                    raise
+                time.sleep(1)
         output, code = done.stdout, done.returncode
     except subprocess.TimeoutExpired as expired:
         output = expired.stdout or ""
