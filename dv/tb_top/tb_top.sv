@@ -364,6 +364,7 @@ module tb_top;
   `include "tb_tests_write.svh"
   `include "tb_tests_metrics.svh"
   `include "tb_tests_mtr.svh"
+  `include "tb_tests_format.svh"
 
   // Run one test by name
   task automatic dispatch(string name, output bit known);
@@ -417,6 +418,7 @@ module tb_top;
       "long_sync_2g2": test_sync_zone(2.2, 1000);
       default: begin
         dispatch_mtr(name, known);
+        if (!known) dispatch_format(name, known);
         if (!known) dispatch_write(name, known);
       end
     endcase
@@ -526,6 +528,7 @@ module tb_top;
     int start = 0;
     write_selection(ci_set, more_set, long_set);
     mtr_selection(ci_set, more_set, long_set);
+    format_selection(ci_set, more_set);
     list.delete();
     for (int i = 0; i <= selection.len(); i++) begin
       if (i == selection.len() || selection[i] == ",") begin
