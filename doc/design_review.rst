@@ -117,15 +117,18 @@ plainly that nothing covers it yet.
      - Release cannot decode two codewords per cycle from a one-port inverse
        table.
      - One codeword per cycle is budgeted.
-     - No committed test measures the release rate yet.
+     - ``tb_top`` ``mtr_clean`` measures the release of a 512-byte MTR
+       packet with TREADY high.
    * - DR-13
      - medium
      - The rate-7/8 MTR code of the reference cannot be a block code under its
        own rule.
      - The tests build two 64-word codebooks by enumeration and load the exact
        branch exclusions.
-     - ``model_selftest`` codebook and branch-table checks, and the ``tb_sova``
-       MTR tests with the bound checker.
+     - ``model_selftest`` codebook and branch-table checks, the ``tb_sova``
+       MTR tests, and ``tb_top`` ``mtr_clean``, ``mtr_noisy``,
+       ``mtr_checker_catch`` and ``long_mtr_noisy`` with the branch-table
+       checker on the detector output.
    * - DR-14
      - low
      - Full 4 KiB sectors at 0.9 Gb/s cost about 25 M simulated cycles.

@@ -357,6 +357,50 @@ selected names, one ``TESTLIST name`` line each, without running them.
        in intervals without a cut or a retry.
      -
      - all
+   * - ``metrics_lowrel_globals``
+     - Lone 512-byte sectors with a local budget of one or two and a global
+       budget of six, on a noisy, a noiseless and a mildly noisy track.
+       MET_LOWREL of each sector's interval is compared with the model's count
+       over every detector pass, and at least two sectors of two or more
+       global iterations must be compared.
+     -
+     - all
+   * - ``metrics_snapshot_edge``
+     - A SNAP write whose access phase falls in the cycle of a front-end done
+       report (a no-sync report, and a truncated report with the backup mark
+       and TA), and one cycle before and after it. The report must count in
+       the new interval when it is in the copy cycle or later, and in the
+       closed one otherwise. Packet counters are checked over both intervals
+       together, because the ports do not show the cycle of a packet event.
+     -
+     - all
+   * - ``metrics_stalls``
+     - MET_STALL_LAST and MET_STALL_TOTAL of lone sectors on the ordered and
+       badly ordered 512-byte codes and the 4 KiB code, against the bench's
+       own stall count from the edge list and the interlock rules of the LDPC
+       chapter. Snapshots every 300 cycles during a sector of five decodes
+       must each hold whole decodes.
+     -
+     - all
+   * - ``format_scrambler_off``
+     - Two noiseless 512-byte sectors at 2.2 Gb/s on PR(12321) with the
+       scrambler bypassed (SCR_EN 0). Data, status and LLRs bit-exact with the
+       model.
+     -
+     - CI
+   * - ``format_scrambler_off_noisy``
+     - Four 512-byte sectors with SCR_EN 0 on the tanh channel at 21 dB with
+       10% DC offset and 15% jitter, TREADY high in 80% of cycles, bit-exact
+       with the model's replay.
+     -
+     - all
+   * - ``format_scrambler_switch``
+     - Four clean sectors whose zone changes SCR_EN and SCR_SEED between
+       sectors through the shadow set (off, on with a zero seed that loads
+       0xFFFF, on with 0xFFFF, off with a zero seed), each bound to its own
+       setting.
+     -
+     - all
 
 Cover points
 ------------
@@ -381,9 +425,8 @@ Cover points
    * - Every PSLVERR case
      - ``apb_errors`` and ``apb_reset_edges``.
    * - Every channel-quality metric read against the model
-     - ``metrics_frontend`` and ``metrics_events``. MET_STALL_LAST and
-       MET_STALL_TOTAL are checked only against each other, because the
-       model has no cycle-level decoder.
+     - ``metrics_frontend``, ``metrics_events``, ``metrics_lowrel_globals``
+       and, for MET_STALL_LAST and MET_STALL_TOTAL, ``metrics_stalls``.
 
 Known limits
 ------------
