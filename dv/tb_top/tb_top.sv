@@ -365,6 +365,7 @@ module tb_top;
   `include "tb_tests_metrics.svh"
   `include "tb_tests_mtr.svh"
   `include "tb_tests_format.svh"
+  `include "tb_tests_sync.svh"
 
   // Run one test by name
   task automatic dispatch(string name, output bit known);
@@ -419,6 +420,7 @@ module tb_top;
       default: begin
         dispatch_mtr(name, known);
         if (!known) dispatch_format(name, known);
+        if (!known) dispatch_sync(name, known);
         if (!known) dispatch_write(name, known);
       end
     endcase
@@ -529,6 +531,7 @@ module tb_top;
     write_selection(ci_set, more_set, long_set);
     mtr_selection(ci_set, more_set, long_set);
     format_selection(ci_set, more_set);
+    sync_selection(long_set);
     list.delete();
     for (int i = 0; i <= selection.len(); i++) begin
       if (i == selection.len() || selection[i] == ",") begin
