@@ -336,6 +336,19 @@ selected names, one ``TESTLIST name`` line each, without running them.
        against 99%, with every miss.
      -
      - long
+   * - ``long_sync_tanh_0g9_20db``, ``long_sync_tanh_1g5_20db``,
+       ``long_sync_tanh_2g2_20db``, ``long_sync_tanh_0g9``,
+       ``long_sync_tanh_1g5``, ``long_sync_tanh_2g2``
+     - Use case 2 on the committed 512-byte tanh zone files at 0.9, 1.5 and
+       2.2 Gb/s: 1,000 trials of PR(12321) on the tanh channel at density 1.5
+       with the zone's ADC scale, 10% DC offset and 15% jitter, at the zone
+       table's reference noise of 20 dB (``_20db``) and at 28 dB. Each trial
+       has a random phase, a frequency offset of +0.3% or -0.3% in turn and a
+       128-bit preamble, and its gate falls 440 bits after it rises. The
+       fraction found at the first opportunity is printed against 99%, with
+       every miss, and every packet is checked against the model.
+     -
+     - long
    * - ``metrics_frontend``
      - Six 512-byte sectors (two clean, a damaged primary mark, an asperity,
        both marks damaged, clean). After each front-end done report the
