@@ -688,41 +688,8 @@ endfunction
 // Use case 2 sync statistic on one zone: EEPR4 on the Lorentzian channel at density 2.5
 task automatic test_sync_zone(real rate_gbps, int trials);
   tb_zone zone = default_zone(rate_gbps);
-  int first = 0;
-  int gate_cycles = int'($ceil(440.0 * 0.6 / rate_gbps));
-  real phase;
-  real offset;
   zone.target = '{12, 24, 0, -24, -12};
   design_front_end(zone, CH_LORENTZ, 2.5);
-  $display("tb_top:   sync zone %0.1f Gb/s: gate %0d cycles", rate_gbps, gate_cycles);
-  load_code_file("tests/cases/code_512.code", 0);
-  for (int t = 0; t < trials; t++) begin
-    tb_sector sector;
-    phase  = real'($urandom_range(999)) / 1000.0;
-    offset = (t % 2 == 0) ? 0.003 : -0.003;
-    open_track(rate_gbps, CH_LORENTZ, 2.5, 0, 26.0, 0.0, 0.0, offset, phase, 7000 + t);
-    if (t == 0) fw.program_and_commit(zone);
-    sector = make_sector(zone, $sformatf("zone_trial_%0d", t));
-    place_sector(sector);
-
-    // End the gate soon after the backup mark has passed
-    sector.fall_cycle = sector.rise_cycle + gate_cycles;
-    sector.outcomes_allowed = 8'h0C;
-    drain(6000);
-    if (sector.seen && sector.status_seen[`WP_TU_OUT_LSB+:`WP_OUT_W] == OUT_TRUNC &&
-        !sector.status_seen[`WP_TU_BACKUP_BIT])
-      first++;
-    else
-      $display("tb_top:   sync miss at %0.1f Gb/s in trial %0d: phase %0.3f, offset %0.2f%%, %s%s",
-               rate_gbps, t, phase, 100.0 * offset, sector.seen ? outcome_name(
-               sector.status_seen[`WP_TU_OUT_LSB+:`WP_OUT_W]) : "no packet",
-               sector.seen && sector.status_seen[`WP_TU_BACKUP_BIT] ? " from the backup" : "");
-    if (t % 100 == 99)
-      $display("tb_top:   sync zone %0.1f Gb/s: %0d trials, %0d first", rate_gbps, t + 1, first);
-    scoreboard.done.delete();
-  end
-  $display("tb_top:   sync zone %0.1f Gb/s: mark found at its first opportunity in %0d of %0d trials (%0.1f%%)",
-           rate_gbps, first, trials, 100.0 * real'(first) / real'(trials));
-  check(first * 100 >= trials * 99, $sformatf(
-        "sync mark found first in at least 99%% of trials at %0.1f Gb/s", rate_gbps));
+  sync_zone_trials(zone, $sformatf("zone %0.1f Gb/s", rate_gbps), CH_LORENTZ, 2.5, 26.0, 7000,
+                   trials);
 endtask
