@@ -127,7 +127,7 @@ that was not measured on this revision says so.
 | 1,024-bit zero pad run, 2.2 Gb/s | error 2.53 rms before, 2.90 after | | `make bench-tb_timing` |
 | Trained preamble decisions, tanh channel with PR(12321), 2.2 Gb/s, 20 dB, 40 trials | bit-exact with the model; 39 of 40 trials with at least 90% of the judged decisions equal to the written preamble (97.7% overall), against 0 of 40 (57.2%) without training | | `make bench-tb_timing` |
 | Sync mark at first opportunity, Lorentzian 2.5 with EEPR4, random phase, +-0.3% | 999, 1,000 and 1,000 of 1,000 at 2.2, 1.5 and 0.9 Gb/s at 26 dB; 985, 995 and 987 at 20 dB | 99% | `make bench-tb_timing` |
-| Sync mark at first opportunity at the top level | 1,000 of 1,000 on the noiseless tanh channel at 2.2 Gb/s (`long_sync_statistic`); 1,000 of 1,000 on each Lorentzian zone with EEPR4 at 26 dB (`long_sync_0g9`, `_1g5`, `_2g2`) | 99% | `make test-long` |
+| Sync mark at first opportunity at the top level | 1,000 of 1,000 on the noiseless tanh channel at 2.2 Gb/s (`long_sync_statistic`); 1,000 of 1,000 on each Lorentzian zone with EEPR4 at 26 dB (`long_sync_0g9`, `_1g5`, `_2g2`); 1,000 of 1,000 on each tanh zone file with PR(12321) at 28 dB (`long_sync_tanh_0g9`, `_1g5`, `_2g2`), and 985, 986 and 999 at the zone table's 20 dB (`long_sync_tanh_*_20db`) | 99% | `make test-long` |
 | Sync mark at first opportunity with the zone files, model | at 28 dB 100% on all six zones, timing held over the whole codeword in 97.8%, 99.3%, 98.9% (tanh) and 99.9%, 99.8%, 99.8% (Lorentzian) at 0.9, 1.5, 2.2 Gb/s; at the 20 dB reference noise the mark in 93.2%, 95.3%, 99.0% (tanh) and 99.9%, 100%, 100% (Lorentzian) | 99% | `gen_zones --check` (see the verification chapter) |
 | Use case 1 at 32 dB on the outer zone file, a four-iteration sector every eighth | 16 of 16 sectors bit-exact, no stall, no cut; the hard sectors start their release 4.51 and 4.52 sector times after their gates, against the third follower's lead point at 3.95; detector utilization 59.2%, decoder 15.0% over 171,275 cycles | hard sector about 3.8 sector times (DR-9) | `make test-long` (`long_use_case_1`) |
 | Fixed-point loss, front end included, tanh 2.2 Gb/s, 512 bytes, 2,400 sectors | 0.58 dB at sector failure rate 1e-2 (spread about +-1 dB, 800 sectors at each crossing); 2.17 dB at detector BER 1e-3 (700 and 400 sectors), set by one slipped sector | 0.3 dB | `make accuracy` |
@@ -137,7 +137,7 @@ that was not measured on this revision says so.
 | Scheduler proofs | queue and held proved unbounded; order to depth 28, slot 20, work 32, store 26 and fullgate 24; all nine covers reached (each task of `make formal` run on its own with sby) | | `make formal` |
 | RAM wrapper shapes | the four `wp_ram_sp` shapes of `wp_top`, macro-mapped and behavioural, each match a reference memory (8 of 8, bounded at six cycles from any contents) | | `make ram-macros` |
 | Mutants | All 30 rows run in `make mutants-ci`: 28 killed, M14 proved equivalent (`make mutant-proofs`), M07 waived with its reason in `dv/mutants/waivers.txt`. The `tb_top` rows run the test their row names, and M27 is killed by the RAM wrapper check. M16 left the table because its line is gone and M35 was drawn in its place | 30 rows, at most two waived | `make mutants-ci`, `make mutant-proofs` |
-| Top-level tests outside CI | the 53 tests of `+test=all` and `+test=long` outside the CI set, each in its own process from the CI build: 52 pass, and `metrics_stalls` fails as listed below | | `make test-full`, `make test-long` |
+| Top-level tests outside CI | the 53 tests of `+test=all` and `+test=long` outside the CI set, each in its own process from the CI build: 52 pass, and `metrics_stalls` fails as listed below. The six tanh-zone sync tests, added after that run, were run each in its own process: 4 pass, and the 20 dB runs at 0.9 and 1.5 Gb/s fail as listed | | `make test-full`, `make test-long` |
 
 The synthesis figures are per unit, before placement, with the revision of
 each unit given in `doc/implementation.rst`. The SNR of the channel model is
@@ -157,11 +157,12 @@ Features not yet complete:
 Failing tests:
 
 - `tb_timing.sync_2g2_20db` and `tb_timing.sync_0g9_20db`: 985 and 987 of 1,000 at the zone table's 20 dB. The mark is in place in every trial, but the timing slips later in the codeword, because the zero-phase start leaves 0.07% to 0.18% rms frequency error at this noise, which the loop pulls in too slowly.
+- `tb_top.long_sync_tanh_0g9_20db` and `tb_top.long_sync_tanh_1g5_20db`: 985 and 986 of 1,000 marks at the first opportunity on the tanh zone files at the zone table's 20 dB. 29 of the 30 misses are syncs on the backup mark and one is a no-sync, for the frequency-error reason above. At 28 dB every tanh zone finds all 1,000.
 - `tb_top.metrics_stalls`: the detector's seam-conflict assertions (`wp_det_chk.a_seam`, `wp_sova_chk.a_no_conflict`) fire once in a later detector pass of a noisy 4 KiB sector that does not converge. `mtr_noisy_25db` showed the same with the MTR table when it inherited its sector seeds from the tests run before it, and passes from its own seed. The detector chapter says a conflict cannot occur with a table that meets its reachability rule, but each state keeps one survivor, and the survivor into the seam state can disagree with bits already emitted. Data, status and first-pass LLRs match the model, which takes the same fallback. Every stall metric of the test matches.
 
 Targets missed:
 
-- Sync at the zone table's 20 dB: the tanh zones miss 99% for the mark (93.2%, 95.3%, 99.0% in the model), and on both channels the timing slips after the mark in many trials, for the reason above. At 28 dB, where the floating-point chain reaches a sector failure rate of 1e-2, every zone finds the mark in every trial. The requirements give no noise level for this statistic, and 20 dB is kept as the reference. At 0.9 Gb/s the bit-rate samples also carry about 2.7 times the noise an anti-alias filter at the bit rate would pass.
+- Sync at the zone table's 20 dB: the tanh zones miss 99% for the mark (985 and 986 of 1,000 at 0.9 and 1.5 Gb/s at the top level, 93.2%, 95.3%, 99.0% in the model's own trials), and on both channels the timing slips after the mark in many trials, for the reason above. At 28 dB, where the floating-point chain reaches a sector failure rate of 1e-2, every zone finds the mark in every trial. The requirements give no noise level for this statistic, and 20 dB is kept as the reference. At 0.9 Gb/s the bit-rate samples also carry about 2.7 times the noise an anti-alias filter at the bit rate would pass.
 - The fixed-point loss misses 0.3 dB at both points. A split chain (floating-point detector and decoder on the bit-true front end's samples) puts the whole gap in the front end, where the failed sectors are timing slips. With the equalizer taps frozen the gap fell to 0.27 and 0.21 dB on an earlier zone revision, so sign-error LMS in fixed point is the main cause. The failure-rate gap is not resolved within about 1 dB at this sample size.
 - The hard sector of use case 1 finishes at about 4.5 sector times against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
 - The top-level bench's share of CI was not measured on two cores, against the aim of about six minutes there. On 8 cores its eight shards simulate for 220 s together, and its build comes on top.
