@@ -111,7 +111,7 @@ that was not measured on this revision says so.
 
 | Item | Measured | Target or budget | Make target |
 | --- | --- | --- | --- |
-| `.ci/run` on a clean clone, 8 cores | 17.2 minutes (1,030 s) on an otherwise idle machine: `make test` 416 s (292 passed, 0 failed, 2 known failures) with `make lint` 97 s and `make elab` 431 s beside it, then `make mutants-ci` 599 s | about 10 minutes | `.ci/run` |
+| `.ci/run` on a clean clone, 8 cores | 18.4 minutes (1,106 s) on an otherwise idle machine: `make test` 447 s (292 passed, 0 failed, 2 known failures) with `make lint` 97 s and `make elab` 381 s beside it, then `make mutants-ci` 659 s | about 10 minutes | `.ci/run` |
 | `tb_top` C++ compile | 233 s cold, 6 s from ccache, earlier revision (was about 35 minutes) | | `make build-tb_top` |
 | ACS slice worst path at the slow corner | 1,143 ps (slack +491 ps), earlier revision | 1,667 ps | `make acs-slice` |
 | LDPC local iteration, 4 KiB code | 285 cycles, 0.5 stall cycles per layer | | `make bench-tb_ldpc` |
@@ -166,7 +166,7 @@ Targets missed:
 - The fixed-point loss misses 0.3 dB at both points. A split chain (floating-point detector and decoder on the bit-true front end's samples) puts the whole gap in the front end, where the failed sectors are timing slips. With the equalizer taps frozen the gap fell to 0.27 and 0.21 dB on an earlier zone revision, so sign-error LMS in fixed point is the main cause. The failure-rate gap is not resolved within about 1 dB at this sample size.
 - The hard sector of use case 1 finishes at about 4.5 sector times against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
 - The top-level bench's share of CI was not measured on two cores, against the aim of about six minutes there. On 8 cores its eight shards simulate for 220 s together, and its build comes on top.
-- CI takes 17.2 minutes against its ten-minute aim. `make mutants-ci` is the longest step, because each `tb_sova` row rebuilds the detector engine and each `tb_top` row rebuilds the whole design.
+- CI takes 18.4 minutes against its ten-minute aim. `make mutants-ci` is the longest step, because each `tb_sova` row rebuilds the detector engine and each `tb_top` row rebuilds the whole design.
 - The detector pass takes 5,958 cycles against the budget of about 5,700. The last window of the first round waits for the seam of the next round's first window, and that lag of about 180 cycles carries to the end of the pass.
 
 Design weaknesses found by review, proof or probe:
