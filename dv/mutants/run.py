@@ -177,30 +177,42 @@ def build(tree, bench, jobs, log, heavy, wrapper):
     return done.returncode == 0
 
 
-def simulate(tree, bench, plusargs, timeout, log):
-    """Run a bench and return (outcome, tests, closing, checker lines)."""
+def simulate(tree, bench, plusargs, timeout, log, stop=None):
+    """Run a bench and return (outcome, tests, closing, checker lines). Where
+    stop is given, the run ends at the first output line for which it is true."""
     if bench in SCRIPT_BENCHES:
         command = SCRIPT_BENCHES[bench] + plusargs
     else:
         command = [os.path.join(tree, "build", bench, f"V{bench}")] + SIM_ARGS + plusargs
-    try:
-        for attempt in range(5):
-            # Wait out a binary still held open for writing by a forked child
-            try:
-                done = subprocess.run(command, cwd=tree, stdout=subprocess.PIPE,
-                                      stderr=subprocess.STDOUT, text=True, errors="replace",
-                                      timeout=timeout)
-                break
-            except OSError as error:
-                if error.errno != errno.ETXTBSY or attempt == 4:
-                    raise
-                time.sleep(1)
-        output, code = done.stdout, done.returncode
-    except subprocess.TimeoutExpired as expired:
-        output = expired.stdout or ""
-        if isinstance(output, bytes):
-            output = output.decode(errors="replace")
-        code = None
+    for attempt in range(5):
+        # Wait out a binary still held open for writing by a forked child
+        try:
+            proc = subprocess.Popen(command, cwd=tree, stdout=subprocess.PIPE,
+                                    stderr=subprocess.STDOUT, text=True, errors="replace")
+            break
+        except OSError as error:
+            if error.errno != errno.ETXTBSY or attempt == 4:
+                raise
+            time.sleep(1)
+    expired = threading.Event()
+
+    # Kill the run at the wall-clock limit
+    def expire():
+        expired.set()
+        proc.kill()
+
+    timer = threading.Timer(timeout, expire)
+    timer.start()
+    lines, stopped = [], False
+    with proc:
+        for line in proc.stdout:
+            lines.append(line)
+            if stop is not None and not stopped and stop(line.rstrip("\n")):
+                stopped = True
+                proc.kill()
+    timer.cancel()
+    code = proc.returncode
+    output = "".join(lines)
     with open(log, "w", encoding="utf-8") as handle:
         handle.write(output)
     tests, closing, checker = {}, None, []
@@ -213,13 +225,32 @@ def simulate(tree, bench, plusargs, timeout, log):
             closing = (int(match.group(2)), int(match.group(3)))
         if CHECKER_RE.search(line):
             checker.append(line.strip())
-    if code is None:
+    if stopped:
+        outcome = "stopped at the first new failure"
+    elif expired.is_set():
         outcome = "timeout"
     elif code < 0:
         outcome = f"signal {-code}"
     else:
         outcome = f"exit {code}"
     return outcome, tests, closing, checker
+
+
+def first_kill(base):
+    """Return a test of a mutant run's output line that is true where the line
+    shows a failure that the unmutated run did not have."""
+    passed = {name for name, ok in base[1].items() if ok}
+    seen = {re.sub(r"\d+", "N", line) for line in base[3]}
+
+    def stop(line):
+        match = RESULT_RE.match(line)
+        if match:
+            return match.group(2) == "FAIL" and match.group(1) in passed
+        if CHECKER_RE.search(line):
+            return re.sub(r"\d+", "N", line.strip()) not in seen
+        return False
+
+    return stop
 
 
 def judge(base, mutant):
@@ -229,6 +260,7 @@ def judge(base, mutant):
         return "timeout", "wall-clock limit reached"
     if outcome.startswith("signal"):
         return "crash", outcome
+    # A run stopped early ends on a failure the checks below name
     newly_failed = [name for name, ok in tests.items() if not ok and base[1].get(name, False)]
     if newly_failed:
         return "killed", "failed " + ",".join(sorted(newly_failed))
@@ -342,15 +374,17 @@ def main():
         if not build(tree, row["bench"], heavy_jobs if whole else args.build_jobs,
                      os.path.join(args.work, f"{row['id']}_build.log"), heavy, wrapper):
             return row, "no build", "bench does not build with the fault", relative
-        plus = [] if row["plusargs"] == "-" else row["plusargs"].split()
-        result = simulate(tree, row["bench"], plus, args.timeout,
-                          os.path.join(args.work, f"{row['id']}_run.log"))
-        shutil.rmtree(os.path.join(tree, "build"), ignore_errors=True)
+        # Wait for the unmutated run, and stop the mutant run at its first new failure
         key = (row["bench"], row["plusargs"])
         _, base_result = base_futures[key].result()
         problem = usable_base(key, base_result)
         if problem:
+            shutil.rmtree(os.path.join(tree, "build"), ignore_errors=True)
             return row, "no base", problem, relative
+        plus = [] if row["plusargs"] == "-" else row["plusargs"].split()
+        result = simulate(tree, row["bench"], plus, args.timeout,
+                          os.path.join(args.work, f"{row['id']}_run.log"), first_kill(base_result))
+        shutil.rmtree(os.path.join(tree, "build"), ignore_errors=True)
         status, detail = judge(base_result, result)
         return row, status, detail, relative
 
