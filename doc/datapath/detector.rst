@@ -98,9 +98,15 @@ code" (section 3), BT_LEN is 8, position 0 is the first bit of a codeword, and
 the table disables the six j = 2 branches at every position except 0, 1 and 2,
 where it enables the extra branches of equations (1) to (8).
 
-The table must not leave a valid state without an enabled outgoing branch, and
-every state must be able to reach every other state within 12 steps. Both hold
-for every table built from run-length limits on transitions.
+The table must not leave a valid state without an enabled outgoing branch,
+and it must meet the reachability rule of the seams. For every step ``k``,
+every state of step ``k - 8`` from which a path of eight enabled branches
+leaves must reach, over exactly eight enabled branches of steps ``k - 7`` to
+``k``, every state that a path of enabled branches reaches at step ``k``. A
+table with every branch enabled meets the rule, because any four steps lead
+from any state to any state. The rate-6/8 table of the test format meets it
+at every position and across the switches between constrained and
+unconstrained steps, where six steps are already enough.
 
 Add-compare-select
 ------------------
@@ -143,16 +149,24 @@ Emission rule
 -------------
 
 At step ``k`` the engine emits bit ``i = k - L``. Emission starts with the
-first bit of the window for window 0, and with the fourth bit before the
-window for every other window. Before that, ``V' = V``.
+first bit of the window for window 0 and for a carried window (see Windows),
+and with the fourth bit before the window for every other window. Before
+that, ``V' = V``, except at the last warm-up step of a carried window.
 
 #. The preferred value is bit ``i`` of the survivor of the best state of step
    ``k - 2``.
-#. If some valid state of step ``k`` has bit ``i`` equal to the preferred
-   value, the emitted bit is the preferred value, and otherwise its inverse.
+#. If some valid state of step ``k`` in the seam mask ``Q(k)`` has bit ``i``
+   equal to the preferred value, the emitted bit is the preferred value, and
+   otherwise its inverse.
 #. Every valid state whose survivor disagrees with the emitted bit is
    invalidated: ``V'(t) = V(t)`` and bit ``i`` of ``t`` equals the emitted
    bit.
+
+The seam mask ``Q(k)`` is the end mask of the step (see Windows) where the
+window applies one and at least one valid state of step ``k`` lies in it.
+Otherwise ``Q(k)`` holds all 16 states. The mask only steers the choice of
+the emitted bit. It invalidates nothing by itself, so states outside it keep
+competing in the add-compare-select and in the flush.
 
 The emitted bits are then a prefix of every valid survivor, so the emitted
 sequence follows enabled branches only. The soft output of bit ``i`` is the
@@ -164,26 +178,70 @@ Windows
 -------
 
 A codeword of ``N = 384 x NB`` bits has ``ceil(N / 512)`` windows. Window
-``w`` outputs bits ``512w`` to ``min(512w + 512, N) - 1``. Its last step ``e``
-is its last output bit.
+``w`` outputs bits ``s = 512w`` to ``min(512w + 512, N) - 1``. Its last step
+``e`` is its last output bit.
 
 * Window 0 starts at step 0 from the state START of the binding, with START as
   the only valid state and metric 0. START holds the last four bits of the
   sync mark, with the last one as bit 0.
-* Every other window starts a warm-up of W = 32 steps before its first bit,
+* Every other window starts a warm-up of W = 32 steps at step ``s - 32``,
   with all 16 states valid and equal metrics (zero).
-* After the emission of step ``e`` the state of step ``e`` is fixed to the
-  seam state ``sigma`` and every other state is invalidated. The remaining
-  ``L`` bits ``e - L + 1`` to ``e`` are then read from the survivor of
-  ``sigma`` over ``L`` flush steps. No sample after step ``e`` is read.
+* After the emission of step ``e`` the state of step ``e`` is fixed to the end
+  state ``sigma`` and every other state is invalidated. The remaining ``L``
+  bits ``e - L + 1`` to ``e`` are then read from the survivor of ``sigma``
+  over ``L`` flush steps. No sample after step ``e`` is read.
 
-For the last window of a sector ``sigma`` is the best state of step ``e``. For
-every other window ``w``, ``sigma`` is the seam state reported by window
-``w + 1``: the four bits that window ``w + 1`` emitted just before its own
-first output bit, with the latest as bit 0. If that state is not valid after
-the emission of step ``e``, window ``w`` uses its own best state instead and
-the array reports a seam conflict (this cannot occur with a table that meets
-the reachability rule above).
+In a job without ``job_first``, every window ``w`` > 0 whose index is a
+multiple of 8 is a carried window. A first pass has no carried windows. The
+end state ``sigma`` of a window is found as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - End
+     - ``sigma``
+   * - Last window of the sector
+     - free
+     - best state of step ``e``
+   * - Window just before a carried window
+     - free
+     - best state of step ``e``
+   * - Every other window
+     - given
+     - seam state reported by window ``w + 1``
+
+The seam state of a window that is neither window 0 nor carried is the four
+bits it emitted for bits ``s - 4`` to ``s - 1``, with bit ``s - 1`` as bit 0.
+Carried windows and window 0 report no seam state.
+
+End mask
+~~~~~~~~
+
+A window with a given end applies an end mask to its last eight steps,
+``e - 7`` to ``e``. The mask of step ``e`` holds ``sigma`` alone. The mask of
+step ``k - 1`` holds every state ``a`` with an enabled branch of step ``k``
+into a state of the mask of step ``k``, where branch ``j = 2a + x`` (``x`` =
+0 or 1) leads from ``a`` into state ``j mod 16``. The mask enters only the
+emission rule, as ``Q(k)``. If ``sigma`` is not valid after the emission of
+step ``e``, the window ends in its own best state instead and the array
+reports a seam conflict. This cannot occur with a table that meets the
+reachability rule.
+
+Carried start
+~~~~~~~~~~~~~
+
+The start state ``rho`` of a carried window is the end state ``sigma`` of
+window ``w - 1``, which is that window's best state of step ``e``. The carried
+window runs its warm-up like any other window and emits nothing before bit
+``s``. After the add-compare-select of its last warm-up step ``s - 1``, every
+state other than ``rho`` is invalidated. If ``rho`` is not valid at that
+step, no state is invalidated and the array reports a seam conflict. This
+cannot occur, because window ``w - 1`` reached ``rho`` over enabled branches
+that cover the whole warm-up.
+
+Flush reliability
+~~~~~~~~~~~~~~~~~
 
 Over the flush, each bit takes as its reliability the smaller of its own
 reliability in the survivor of ``sigma`` and, for every other state ``t``
@@ -197,14 +255,41 @@ Two engines that decide the two sides of a window boundary independently can
 emit a forbidden sequence between them. With the j = 2/j = 3 table and 8-bit
 codewords, the seam at bit 512 is a codeword boundary, where a run of three
 transitions is legal and four is not. Window 0 might end in ``...011`` and
-window 1 start with ``110...``, giving ``011110``. The seam rule above removes
-this case. The later window decides the four bits before the boundary during
-its warm-up and emits them like any other bits, so its output is consistent
-with them. The earlier window fixes its end state to the same four bits, so
-its output ends in a state from which the later window's output continues on
-enabled branches. The rule depends on no timing, so a window that reaches its
-last step before its neighbour has reported waits for it. Inside a window the
-emission rule gives the same guarantee.
+window 1 start with ``110...``, giving ``011110``.
+
+At a given end, the later window decides the four bits before the boundary
+during its warm-up and emits them like any other bits, so its output is
+consistent with them. The earlier window must then end in the same four bits.
+Fixing its end state is not enough on its own, because each state keeps one
+survivor and the emission rule invalidates every survivor that disagrees with
+an emitted bit. The survivor into ``sigma`` can lose to a path that the
+emission rule later drops, and ``sigma`` is then invalid at step ``e`` although
+a path into it agrees with every emitted bit. A priori LLRs of later passes
+make this more likely, and ``tb_top`` saw it in later passes of noisy 4 KiB
+and MTR sectors.
+
+The end mask closes this gap by construction. By the reachability rule, every
+valid state of step ``e - 8`` reaches ``sigma`` over enabled branches of steps
+``e - 7`` to ``e``, so its successor on that path is a valid state of step
+``e - 7`` in its mask. Each emission then picks a bit that a masked valid state holds, so
+that state stays valid, and its successor on the way to ``sigma`` is valid and
+masked at the next step. At step ``e`` this leaves ``sigma`` valid. The mask
+steers only the emitted bits, so the add-compare-select, the Hagenauer update
+and the flush see every valid state as before.
+
+At a carried start, the earlier window ends free and the later window
+continues from its end state. Every output survivor of the carried window
+passes through ``rho`` at step ``s - 1``, so its output continues on enabled
+branches from the earlier window's last four bits. Inside a window the
+emission rule gives the same guarantee. Neither rule depends on timing. A
+window with a given end waits for its seam state before it reads the last
+step, and a carried window waits for ``rho`` before its last warm-up step.
+
+The carried windows cost detection quality at one seam in eight of a later
+pass. The last bits of the window before a carried window are decided from
+the samples up to step ``e`` only, as at the end of a sector, and the carried
+window cannot correct them. They remove the wait of the last window of each
+round of eight (see Pass time).
 
 Output
 ------
@@ -284,7 +369,12 @@ Engine pipeline
 
 Each engine advances its whole datapath by one step per cycle, or holds it
 all when its input word buffer is empty, its output buffer is full or it
-waits for a seam state. The stages are:
+waits for a seam state. A window with a given end holds before it feeds step
+``e`` until its seam state has arrived, because the end masks of steps
+``e - 7`` to ``e`` are formed in the cycles in which those steps move from
+the differences stage to the path memory, from the seam state and the enables
+of the steps behind them. A carried window holds before it feeds step ``s -
+1`` until ``rho`` has arrived. The stages are:
 
 .. list-table::
    :header-rows: 1
@@ -307,6 +397,25 @@ waits for a seam state. The stages are:
      - Pairwise compare, then one-hot select
    * - Output
      - Soft-output select, flush minimum, scaling and saturation
+
+Pass time
+---------
+
+A later pass of a 4 KiB sector has 72 windows, which run in nine rounds of
+eight. The windows of a round start four cycles apart, as the layout cursor
+advances. Inside a round every seam is a given end, and the window after the
+seam reports its seam state about ``W + L`` plus 15 cycles after it starts,
+long before its neighbour reaches step ``e``. The last window of a round ends
+free, because the first window of the next round is carried. That carried
+window starts when the first window of the round frees its engine, after the
+last window of the round has reached step ``e``, so ``rho`` is ready when it
+is needed. No engine waits in a later pass, and a round takes about one window
+time, which is the warm-up, the 512 steps, the ``L`` flush steps and the
+pipeline.
+
+In a first pass the windows start as their sample words arrive, so the window
+after a seam starts well before its neighbour reaches step ``e``, and the
+given ends do not wait either.
 
 Slice timing
 ------------
@@ -417,6 +526,4 @@ The bench results below were measured with ``make bench-tb_sova`` (seed 1).
      - A 96-block pass of 72 windows with an always-ready buffer
      - 5,958 cycles against the budget of about 5,700
 
-The 4 KiB pass takes about 5% more than the dispatch budget, because the last
-window of each round of eight waits for the seam state of the first window of
-the next round. The bench fails the test above 6,270 cycles.
+The bench fails ``pass_4k`` above 6,270 cycles.
