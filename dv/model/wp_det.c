@@ -8,6 +8,9 @@
 #define WINDOW 512
 #define WARMUP 32
 #define SEAM_BITS 4
+#define MASK_STEPS 8
+#define CARRY_EVERY 8
+#define WINDOWS_MAX ((WP_CW_BITS_MAX + WINDOW - 1) / WINDOW)
 #define REL_MAX 255
 #define MEMORY_MAX (64 + 2)
 
@@ -162,23 +165,54 @@ static char output_llr(const int *cfg, int label, int rel, int apriori, int eras
   return (char)clamp(floor_shift(x * cfg[WP_DC_SDET], 5), -WP_LLR_MAX, WP_LLR_MAX);
 }
 
-int wp_det_window(const int *cfg, const char *samples, const char *erase, const char *ext,
-                  int window, int sigma_in, char *llr_out, char *nrz_out, int *seam_out)
+/* End masks of steps e - 7 to e, formed backward from the end state sigma */
+static void end_masks(const int *cfg, const int *sys, int last, int sigma, unsigned int *mask)
+{
+  int m, a, x;
+
+  mask[MASK_STEPS - 1] = 1u << sigma;
+  for (m = MASK_STEPS - 1; m > 0; m--) {
+    unsigned int enables = wp_det_step_enables(cfg, sys, last - (MASK_STEPS - 1) + m);
+    unsigned int before = 0;
+    for (a = 0; a < STATES; a++)
+      for (x = 0; x < 2; x++) {
+        int j = (a << 1) | x;
+        if (((enables >> j) & 1) && ((mask[m] >> (j & 15)) & 1))
+          before |= 1u << a;
+      }
+    mask[m - 1] = before;
+  }
+}
+
+/* Is window w of a pass carried: a later pass, and w a nonzero multiple of eight */
+static int carried_window(const int *cfg, int window)
+{
+  return !cfg[WP_DC_FIRST] && window > 0 && window % CARRY_EVERY == 0;
+}
+
+int wp_det_window_run(const int *cfg, const char *samples, const char *erase, const char *ext,
+                      int window, int sigma_in, int rho_in, char *llr_out, char *nrz_out,
+                      int *seam_out, int *end_out)
 {
   static trellis_t tr;
   static int sys[WP_CW_BITS_MAX];
+  unsigned int mask[MASK_STEPS];
   int n = cfg[WP_DC_NB] * WP_Z;
   int depth = cfg[WP_DC_PMEM];
   int out_first = window * WINDOW;
   int last = (out_first + WINDOW < n ? out_first + WINDOW : n) - 1;
   int first = window == 0 ? 0 : out_first - WARMUP;
-  int emit_first = window == 0 ? 0 : out_first - SEAM_BITS;
+  int carried = window > 0 && rho_in >= 0;
+  int emit_first = window == 0 || carried ? out_first : out_first - SEAM_BITS;
+  int given = sigma_in >= 0 && sigma_in < STATES;
   int pref_hist[2] = {0, 0};
-  int seam = 0, conflict = 0, sigma, k, t, j, m;
+  int seam = 0, conflicts = 0, sigma, k, t, j, m;
 
-  if (depth < 16 || depth > 64 || out_first >= n || window < 0)
+  if (depth < 16 || depth > 64 || out_first >= n || window < 0 || rho_in >= STATES)
     return -1;
   wp_det_systematic_index(cfg, sys);
+  if (given)
+    end_masks(cfg, sys, last, sigma_in, mask);
 
   /* Start from START alone in window 0, from every state elsewhere */
   memset(&tr, 0, sizeof(tr));
@@ -204,11 +238,29 @@ int wp_det_window(const int *cfg, const char *samples, const char *erase, const 
     }
     acs_step(cfg, &tr, wp_det_step_enables(cfg, sys, k), bm0, bm1, depth);
 
-    /* Emission rule */
+    /* Continue a carried window from the end state of the window before */
+    if (carried && k == out_first - 1) {
+      if (tr.valid[rho_in]) {
+        for (t = 0; t < STATES; t++)
+          if (t != rho_in)
+            tr.valid[t] = 0;
+      } else {
+        conflicts++;
+      }
+    }
+
+    /* Emission rule, steered by the end mask over the last eight steps */
     if (i >= emit_first) {
+      unsigned int steer = 0xffffu;
       int pref = pref_hist[0], agree = 0, bit, best;
+      if (given && k > last - MASK_STEPS) {
+        unsigned int masked = mask[k - (last - MASK_STEPS + 1)];
+        for (t = 0; t < STATES; t++)
+          if (tr.valid[t] && ((masked >> t) & 1))
+            steer = masked;
+      }
       for (t = 0; t < STATES; t++)
-        if (tr.valid[t] && tr.bits[t][depth] == pref)
+        if (tr.valid[t] && ((steer >> t) & 1) && tr.bits[t][depth] == pref)
           agree = 1;
       bit = agree ? pref : !pref;
       for (t = 0; t < STATES; t++)
@@ -233,8 +285,8 @@ int wp_det_window(const int *cfg, const char *samples, const char *erase, const 
 
   /* Fix the end state and flush the last bits from its survivor */
   sigma = sigma_in;
-  if (sigma < 0 || sigma >= STATES || !tr.valid[sigma]) {
-    conflict = sigma >= 0;
+  if (!given || !tr.valid[sigma]) {
+    conflicts += given;
     sigma = best_state(&tr);
   }
   for (m = depth - 1; m >= 0; m--) {
@@ -258,24 +310,55 @@ int wp_det_window(const int *cfg, const char *samples, const char *erase, const 
       nrz_out[i] = (char)tr.bits[sigma][m];
   }
   if (seam_out)
-    *seam_out = window == 0 ? -1 : seam;
-  return conflict;
+    *seam_out = window == 0 || carried ? -1 : seam;
+  if (end_out)
+    *end_out = sigma;
+  return conflicts;
+}
+
+int wp_det_window(const int *cfg, const char *samples, const char *erase, const char *ext,
+                  int window, int sigma_in, char *llr_out, char *nrz_out, int *seam_out)
+{
+  int result = wp_det_window_run(cfg, samples, erase, ext, window, sigma_in, -1, llr_out, nrz_out,
+                                 seam_out, NULL);
+  return result < 0 ? -1 : result > 0;
 }
 
 int wp_det_pass(const int *cfg, const char *samples, const char *erase, const char *ext,
                 char *llr_out, char *nrz_out)
 {
   int n = cfg[WP_DC_NB] * WP_Z;
-  int windows = (n + WINDOW - 1) / WINDOW, sigma = -1, conflicts = 0, w;
+  int windows = (n + WINDOW - 1) / WINDOW, conflicts = 0, w;
+  int seam[WINDOWS_MAX], end[WINDOWS_MAX], done[WINDOWS_MAX];
 
-  /* Run windows from the end so that each knows its neighbour's seam state */
-  for (w = windows - 1; w >= 0; w--) {
-    int seam = -1;
-    int result = wp_det_window(cfg, samples, erase, ext, w, sigma, llr_out, nrz_out, &seam);
+  if (windows > WINDOWS_MAX)
+    return -1;
+  memset(done, 0, sizeof(done));
+
+  /* The window before a carried window ends free, and its end state starts the carried one */
+  for (w = 0; w + 1 < windows; w++) {
+    if (!carried_window(cfg, w + 1))
+      continue;
+    int result = wp_det_window_run(cfg, samples, erase, ext, w, -1, -1, llr_out, nrz_out,
+                                   &seam[w], &end[w]);
     if (result < 0)
       return -1;
     conflicts += result;
-    sigma = seam;
+    done[w] = 1;
+  }
+
+  /* Run the others from the end, so that each knows its neighbour's seam state */
+  for (w = windows - 1; w >= 0; w--) {
+    int sigma = w == windows - 1 || carried_window(cfg, w + 1) ? -1 : seam[w + 1];
+    int rho = carried_window(cfg, w) ? end[w - 1] : -1;
+    int result;
+    if (done[w])
+      continue;
+    result = wp_det_window_run(cfg, samples, erase, ext, w, sigma, rho, llr_out, nrz_out, &seam[w],
+                               &end[w]);
+    if (result < 0)
+      return -1;
+    conflicts += result;
   }
   return conflicts;
 }

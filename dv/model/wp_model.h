@@ -227,7 +227,13 @@ unsigned int wp_det_step_enables(const int *cfg, const int *sys, int k);
 /* One detector window over sector arrays (N bits); returns the seam conflict flag or -1 */
 int wp_det_window(const int *cfg, const char *samples, const char *erase, const char *ext,
                   int window, int sigma_in, char *llr_out, char *nrz_out, int *seam_out);
-/* A whole detector pass, windows chained by their seam states; returns seam conflicts */
+/* The same with a carried start from rho_in (-1 for none), giving the end state used; returns
+   the conflicts at its end and start or -1 */
+int wp_det_window_run(const int *cfg, const char *samples, const char *erase, const char *ext,
+                      int window, int sigma_in, int rho_in, char *llr_out, char *nrz_out,
+                      int *seam_out, int *end_out);
+/* A whole detector pass, windows chained by their seam states and carried starts; returns seam
+   conflicts */
 int wp_det_pass(const int *cfg, const char *samples, const char *erase, const char *ext,
                 char *llr_out, char *nrz_out);
 /* Fill the detector settings from a binding record given as 32-bit words, bit 0 first */

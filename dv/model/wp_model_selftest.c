@@ -675,6 +675,83 @@ static int llr_errors(const char *llr, const unsigned char *c, int n)
   return errors;
 }
 
+/* Later passes with a noisy a priori: seams and carried starts join without a conflict */
+static void test_detector_seams(void)
+{
+  static wp_code_t code;
+  static wp_codebook_t book;
+  static wp_branch_table_t table;
+  static unsigned char u[WP_D_4K], c[WP_CW_BITS_MAX], x[WP_CW_BITS_MAX];
+  static char samples[WP_CW_BITS_MAX], erase[WP_CW_BITS_MAX], ext[WP_CW_BITS_MAX];
+  static char llr[WP_CW_BITS_MAX], nrz[WP_CW_BITS_MAX];
+  static int pos[WP_CW_BITS_MAX];
+  int cfg[WP_DC_COUNT], n, i, coded, trial, conflicts = 0, violations = 0, passes = 0;
+  int seams = 0, carried = 0, first_bad = -1;
+
+  printf("model_selftest: detector seams in later passes\n");
+  rng_state = 90210u;
+  if (load_case_code(&code, "code_mtr") != 0 || load_case_book(&book, "mtr_a.cb") != 0 ||
+      load_case_table(&table, "mtr_branch.bt") != 0) {
+    check(0, "detector_seams_load", "cannot load the MTR inputs");
+    return;
+  }
+  memset(erase, 0, sizeof(erase));
+
+  /* MTR sectors at high noise with an a priori that is often wrong */
+  for (trial = 0; trial < 40; trial++) {
+    int windows, result, bad;
+    code.pper = trial % 2 ? 4 : 0;
+    n = code.nb * WP_Z;
+    for (i = 0; i < WP_D_512; i++)
+      u[i] = (unsigned char)(next_random() & 1);
+    coded = wp_write_codeword(&code, &book, 1, 0, u, WP_D_512, c);
+    detector_cfg(cfg, &code, coded, 24 + 8 * (trial % 3), 0, 11, &table);
+    cfg[WP_DC_FIRST] = 0;
+    detector_samples(cfg, c, n, 13.0, x, samples);
+    for (i = 0; i < n; i++) {
+      int a = (int)lrint((c[i] ? -4.0 : 4.0) + 9.0 * next_gaussian());
+      ext[i] = (char)(a > WP_LLR_MAX ? WP_LLR_MAX : (a < -WP_LLR_MAX ? -WP_LLR_MAX : a));
+    }
+    result = wp_det_pass(cfg, samples, erase, ext, llr, nrz);
+    wp_branch_positions(&code, coded, table.len, pos);
+    bad = wp_branch_violation(&table, (const unsigned char *)nrz, pos, n);
+    windows = (n + 511) / 512;
+    conflicts += result != 0;
+    violations += bad != -1;
+    if (bad != -1 && first_bad < 0)
+      first_bad = trial;
+    passes++;
+    seams += windows - 1 - (windows - 1) / 8;
+    carried += (windows - 1) / 8;
+  }
+  printf("model_selftest: %d MTR later passes, %d given ends, %d carried starts\n", passes, seams,
+         carried);
+  check(conflicts == 0 && violations == 0 && carried > 0, "detector_seams_mtr",
+        "%d passes with a conflict, %d with a forbidden branch (first in trial %d)", conflicts,
+        violations, first_bad);
+
+  /* A 4 KiB later pass has a carried window every eighth */
+  if (load_case_code(&code, "code_4k") != 0) {
+    check(0, "detector_seams_4k", "cannot load the 4 KiB code");
+    return;
+  }
+  n = code.nb * WP_Z;
+  for (i = 0; i < WP_D_4K; i++)
+    u[i] = (unsigned char)(next_random() & 1);
+  coded = wp_write_codeword(&code, NULL, 1, 0, u, WP_D_4K, c);
+  detector_cfg(cfg, &code, coded, 32, 0, 11, NULL);
+  cfg[WP_DC_FIRST] = 0;
+  detector_samples(cfg, c, n, 0.0, x, samples);
+  memset(ext, 0, sizeof(ext));
+  conflicts = wp_det_pass(cfg, samples, erase, ext, llr, nrz);
+  first_bad = -1;
+  for (i = 0; i < n && first_bad < 0; i++)
+    if (nrz[i] != x[i])
+      first_bad = i;
+  check(conflicts == 0 && first_bad < 0 && llr_errors(llr, c, n) == 0, "detector_seams_4k",
+        "%d conflicts, first wrong bit %d, %d errors", conflicts, first_bad, llr_errors(llr, c, n));
+}
+
 /* Path memory comparison: sample sizes fixed before the run, noise in sample units.
    The long run's size comes from the 300-sector run (cost 4.1%, standard error
    1.2%): 4,000 sectors give a standard error near 0.33%, enough for the upper
@@ -1633,6 +1710,7 @@ int main(int argc, char **argv)
   test_channel();
   test_sector_nrz();
   test_detector();
+  test_detector_seams();
   test_path_memory(PMEM_SECTORS, 24064u, 0);
   test_replay();
   test_float_chain();
