@@ -32,7 +32,7 @@ SIM_ARGS     ?= +verilator+rand+reset+2 +verilator+seed+1
 # verilated with the headers alone on its search path, so that a module
 # missing from ENGINE_FILES fails the build instead of being found in rtl/.
 ENGINE_BENCHES := tb_sova tb_top
-ENGINE_FILES   := rtl/wp_acs.v rtl/wp_ddnp.v rtl/wp_sova_pm.v rtl/wp_sova_walk.v rtl/wp_sova_in.v \
+ENGINE_FILES   := rtl/wp_acs.v rtl/wp_ddnp.v rtl/wp_sova_mask.v rtl/wp_sova_pm.v rtl/wp_sova_walk.v rtl/wp_sova_in.v \
                   rtl/wp_sova_out.v rtl/wp_sova.v dv/assert/wp_sova_chk.sv
 ENGINE_DIR     := $(BUILD)/engine
 VFLAGS_ENGINE  := --cc --lib-create wp_sova --top-module wp_sova --assert \

@@ -20,7 +20,8 @@ module wp_acs #(
     output wire [         `WP_STATES-1:0] m_valid,
     output wire [         `WP_STATES-1:0] m_decision,
     output wire [`WP_STATES*METRIC_W-1:0] m_diff,
-    output wire [         `WP_STATES-1:0] m_both
+    output wire [         `WP_STATES-1:0] m_both,
+    output wire                           m_next_step
 );
 
   localparam integer STATES = `WP_STATES;
@@ -154,5 +155,8 @@ module wp_acs #(
   assign m_decision = decision_reg;
   assign m_diff     = diff_reg;
   assign m_both     = both_reg;
+
+  // Step waiting in the difference stage, for the end mask
+  assign m_next_step = step_reg;
 
 endmodule

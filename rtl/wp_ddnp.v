@@ -20,12 +20,14 @@ module wp_ddnp #(
     input  wire [           SIDE_W-1:0] s_side,
     output wire                         m_step,
     output wire [4*`WP_STATES*BM_W-1:0] m_bm,
-    output wire [           SIDE_W-1:0] m_side
+    output wire [           SIDE_W-1:0] m_side,
+    output wire [`WP_DDNP_STAGES*SIDE_W-1:0] m_side_stages,
+    output wire [  `WP_DDNP_STAGES-1:0] m_step_stages
 );
 
   localparam integer BRANCHES = 2 * `WP_STATES;
   localparam integer CANDIDATES = 2 * BRANCHES;
-  localparam integer STAGES = 7;
+  localparam integer STAGES = `WP_DDNP_STAGES;
   localparam integer IDEAL_W = 9;
   localparam integer ERROR_W = 10;
   localparam integer PRODUCT_W = 16;
@@ -196,5 +198,12 @@ module wp_ddnp #(
   assign m_step = step_pipe_reg[STAGES-1];
   assign m_bm   = bm_reg;
   assign m_side = side_pipe_reg[STAGES-1];
+  assign m_step_stages = step_pipe_reg;
+
+  generate
+    for (i = 0; i < STAGES; i = i + 1) begin : g_side_stage
+      assign m_side_stages[i*SIDE_W+:SIDE_W] = side_pipe_reg[i];
+    end
+  endgenerate
 
 endmodule

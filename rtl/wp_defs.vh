@@ -48,6 +48,9 @@
 `define WP_PMEM_MIN 16
 `define WP_PMEM_MAX 64
 `define WP_STATES 16
+`define WP_DDNP_STAGES 7
+`define WP_END_MASK_STEPS 8
+`define WP_CARRY_GROUP_W 3
 `define WP_BT_POS 20
 `define WP_BT_POS_W 5
 

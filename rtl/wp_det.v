@@ -61,6 +61,10 @@ module wp_det (
   wire [  ENGINES-1:0] eng_conflict;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [  ENGINES-1:0] eng_lowrel;
+  wire [  ENGINES-1:0] eng_end_valid;
+  wire [4*ENGINES-1:0] eng_end_state;
+  reg  [  ENGINES-1:0] eng_carry_valid_reg;
+  reg  [          3:0] eng_carry_state_reg[0:ENGINES-1];
   wire [  ENGINES-1:0] eng_discard;
 
   // Find a free engine
@@ -113,6 +117,8 @@ module wp_det (
   wire [            15:0] desc_last;
   wire                    desc_first_window;
   wire                    desc_last_window;
+  wire                    desc_carried;
+  wire                    desc_end_given;
   wire                    desc_job_first;
   wire [  `WP_BIND_W-1:0] desc_bind;
   wire [             8:0] desc_offset;
@@ -154,6 +160,8 @@ module wp_det (
       .desc_last        (desc_last),
       .desc_first_window(desc_first_window),
       .desc_last_window (desc_last_window),
+      .desc_carried     (desc_carried),
+      .desc_end_given   (desc_end_given),
       .desc_job_first   (desc_job_first),
       .desc_bind        (desc_bind),
       .desc_offset      (desc_offset),
@@ -252,6 +260,73 @@ module wp_det (
     end
   end
 
+  // Keep each job's free end state for its carried window
+  reg  [JOBS-1:0] carry_valid_reg;
+  reg  [     6:0] carry_window_reg[0:JOBS-1];
+  reg  [     3:0] carry_state_reg [0:JOBS-1];
+
+  always @(posedge clk) begin : carry_store
+    integer j;
+    integer k;
+
+    if (!rst_n || dp_flush) begin
+      carry_valid_reg <= {JOBS{1'b0}};
+    end else begin
+      for (j = 0; j < JOBS; j = j + 1) begin
+        if (dispatch && dispatch_job == j[1:0] && dispatch_window == 7'd0) begin
+          carry_valid_reg[j] <= 1'b0;
+        end
+        for (k = 0; k < ENGINES; k = k + 1) begin
+          if (eng_end_valid[k] && eng_active_reg[k] && eng_job_reg[k] == j[1:0]) begin
+            carry_valid_reg[j] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : carry_fields
+    integer j;
+    integer k;
+
+    for (j = 0; j < JOBS; j = j + 1) begin
+      for (k = 0; k < ENGINES; k = k + 1) begin
+        if (eng_end_valid[k] && eng_active_reg[k] && eng_job_reg[k] == j[1:0]) begin
+          carry_window_reg[j] <= eng_window_reg[k];
+          carry_state_reg[j]  <= eng_end_state[4*k+:4];
+        end
+      end
+    end
+  end
+
+  // Give each carried window the end state of the window before it
+  always @(posedge clk) begin : carry_route
+    integer k;
+
+    if (!rst_n || dp_flush) begin
+      eng_carry_valid_reg <= {ENGINES{1'b0}};
+    end else begin
+      for (k = 0; k < ENGINES; k = k + 1) begin
+        if (dispatch && free_engine == k[`WP_ENG_W-1:0]) begin
+          eng_carry_valid_reg[k] <= 1'b0;
+        end else if (eng_active_reg[k] && carry_valid_reg[eng_job_reg[k]] &&
+                     carry_window_reg[eng_job_reg[k]] + 7'd1 == eng_window_reg[k]) begin
+          eng_carry_valid_reg[k] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : carry_state_track
+    integer k;
+
+    for (k = 0; k < ENGINES; k = k + 1) begin
+      if (!eng_carry_valid_reg[k]) begin
+        eng_carry_state_reg[k] <= carry_state_reg[eng_job_reg[k]];
+      end
+    end
+  end
+
   // Count low-reliability LLRs
   reg [3:0] lowrel_reg;
   reg [3:0] lowrel_sum;
@@ -313,6 +388,8 @@ module wp_det (
           .s_last_step       (desc_last),
           .s_first_window    (desc_first_window),
           .s_last_window     (desc_last_window),
+          .s_carried         (desc_carried),
+          .s_end_given       (desc_end_given),
           .s_job_first       (desc_job_first),
           .s_bind            (desc_bind),
           .s_cursor_offset   (desc_offset),
@@ -328,6 +405,10 @@ module wp_det (
           .m_seam_state      (eng_seam_state[4*e+:4]),
           .s_seam_valid      (eng_seam_valid_reg[e]),
           .s_seam_state      (eng_seam_state_reg[e]),
+          .s_carry_valid     (eng_carry_valid_reg[e]),
+          .s_carry_state     (eng_carry_state_reg[e]),
+          .m_end_valid       (eng_end_valid[e]),
+          .m_end_state       (eng_end_state[4*e+:4]),
           .m_conflict        (eng_conflict[e]),
           .m_table_enable    (table_enable[e]),
           .m_table_bank      (table_bank[e]),

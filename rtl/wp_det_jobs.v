@@ -32,6 +32,8 @@ module wp_det_jobs (
     output wire [                            15:0] desc_last,
     output wire                                    desc_first_window,
     output wire                                    desc_last_window,
+    output wire                                    desc_carried,
+    output wire                                    desc_end_given,
     output wire                                    desc_job_first,
     output wire [                  `WP_BIND_W-1:0] desc_bind,
     output wire [                             8:0] desc_offset,
@@ -390,6 +392,15 @@ module wp_det_jobs (
     end
   end
 
+  // Carried windows of a later pass, one in every group of eight
+  wire [6:0] pick_window = job_window_reg[pick_index];
+  wire [`WP_CARRY_GROUP_W-1:0] pick_following = pick_window[`WP_CARRY_GROUP_W-1:0] + 1'b1;
+  wire pick_later = !job_first_reg[pick_index];
+  wire pick_carried = pick_later && (pick_window != 7'd0) &&
+      (pick_window[`WP_CARRY_GROUP_W-1:0] == {`WP_CARRY_GROUP_W{1'b0}});
+  wire pick_before_carried = pick_later &&
+      (pick_following == {`WP_CARRY_GROUP_W{1'b0}});
+
   // Describe the dispatched window
   reg [  `WP_SLOT_W-1:0] desc_slot_reg;
   reg [            15:0] desc_first_reg;
@@ -397,6 +408,8 @@ module wp_det_jobs (
   reg [            15:0] desc_last_reg;
   reg                    desc_first_window_reg;
   reg                    desc_last_window_reg;
+  reg                    desc_carried_reg;
+  reg                    desc_end_given_reg;
   reg                    desc_job_first_reg;
   reg [  `WP_BIND_W-1:0] desc_bind_reg;
   reg [             8:0] desc_offset_reg;
@@ -415,6 +428,9 @@ module wp_det_jobs (
       desc_last_reg         <= next_last_reg[pick_index];
       desc_first_window_reg <= (job_window_reg[pick_index] == 7'd0);
       desc_last_window_reg  <= (job_window_reg[pick_index] == job_last_reg[pick_index]);
+      desc_carried_reg      <= pick_carried;
+      desc_end_given_reg    <= (job_window_reg[pick_index] != job_last_reg[pick_index]) &&
+          !pick_before_carried;
       desc_job_first_reg    <= job_first_reg[pick_index];
       desc_bind_reg         <= job_bind_reg[pick_index];
       desc_offset_reg       <= {cur_third_reg[pick_index], 7'd0};
@@ -480,6 +496,8 @@ module wp_det_jobs (
   assign desc_last = desc_last_reg;
   assign desc_first_window = desc_first_window_reg;
   assign desc_last_window = desc_last_window_reg;
+  assign desc_carried = desc_carried_reg;
+  assign desc_end_given = desc_end_given_reg;
   assign desc_job_first = desc_job_first_reg;
   assign desc_bind = desc_bind_reg;
   assign desc_offset = desc_offset_reg;

@@ -13,6 +13,8 @@ module wp_sova (
     input  wire [              15:0] s_last_step,
     input  wire                      s_first_window,
     input  wire                      s_last_window,
+    input  wire                      s_carried,
+    input  wire                      s_end_given,
     input  wire                      s_job_first,
     /* verilator lint_off UNUSEDSIGNAL */
     // The engine takes only the detector fields of the binding
@@ -31,6 +33,10 @@ module wp_sova (
     output wire [               3:0] m_seam_state,
     input  wire                      s_seam_valid,
     input  wire [               3:0] s_seam_state,
+    input  wire                      s_carry_valid,
+    input  wire [               3:0] s_carry_state,
+    output wire                      m_end_valid,
+    output wire [               3:0] m_end_state,
     output wire                      m_conflict,
     output wire                      m_table_enable,
     output wire                      m_table_bank,
@@ -55,7 +61,7 @@ module wp_sova (
   localparam integer BM_W = 12;
   localparam integer REL_W = 8;
   localparam integer LLR_W = `WP_LLR_W;
-  localparam integer FLAG_W = 4;
+  localparam integer FLAG_W = 5;
   localparam integer SIDE_W = BRANCHES + FLAG_W;
   localparam [6:0] LENGTH_MIN = `WP_PMEM_MIN;
   localparam [6:0] LENGTH_MAX = `WP_PMEM_MAX;
@@ -76,6 +82,11 @@ module wp_sova (
   reg [15:0] out_from_reg;
   reg first_window_reg;
   reg last_window_reg;
+  reg carried_reg;
+  reg end_given_reg;
+  reg [15:0] join_step_reg;
+  reg at_last_reg;
+  reg at_join_reg;
   reg job_first_reg;
   reg [10:0] words_expected_reg;
   reg [2:0] prime_count_reg;
@@ -166,8 +177,12 @@ module wp_sova (
       last_step_reg <= s_last_step;
       first_window_reg <= s_first_window;
       last_window_reg <= s_last_window;
+      carried_reg <= s_carried;
+      end_given_reg <= s_end_given;
+      join_step_reg <= s_out_start - 16'd1;
       job_first_reg <= s_job_first;
-      emit_from_reg <= (s_first_window ? 16'd0 : s_out_start - SEAM_BITS) + {9'd0, start_length};
+      emit_from_reg <= ((s_first_window || s_carried) ? s_out_start : s_out_start - SEAM_BITS) +
+          {9'd0, start_length};
       out_from_reg <= s_out_start + {9'd0, start_length};
       words_expected_reg <= s_last_step[15:5] + 11'd1 - s_out_start[15:5];
       target_reg <= s_bind[`WP_B_TARGET_LSB+:`WP_TARGET_W];
@@ -181,13 +196,33 @@ module wp_sova (
   end
 
   // Count the steps
+  wire [15:0] step_following = step_reg + 16'd1;
+
   always @(posedge clk) begin
     if (start) begin
       step_reg <= s_first_step;
     end else if (advance && feeding) begin
-      step_reg <= step_reg + 16'd1;
+      step_reg <= step_following;
     end
   end
+
+  // Mark the last step and the last warm-up step of a carried window one step ahead
+  always @(posedge clk) begin
+    if (flush_or_reset) begin
+      at_last_reg <= 1'b0;
+      at_join_reg <= 1'b0;
+    end else if (start) begin
+      at_last_reg <= (s_first_step == s_last_step);
+      at_join_reg <= (s_first_step == s_out_start - 16'd1);
+    end else if (advance && feeding) begin
+      at_last_reg <= (step_following == last_step_reg);
+      at_join_reg <= (step_following == join_step_reg);
+    end
+  end
+
+  // Hold the feed until the end state or the carried start state has arrived
+  wire seam_hold = (at_last_reg & end_given_reg & ~s_seam_valid) |
+      (at_join_reg & carried_reg & ~s_carry_valid);
 
   // Walk the layout
   wire constrained;
@@ -258,7 +293,8 @@ module wp_sova (
   wire flag_emit = (step_reg >= emit_from_reg);
   wire flag_out = (step_reg >= out_from_reg);
   wire flag_seam = ~first_window_reg & flag_emit & ~flag_out;
-  wire flag_last = (step_reg == last_step_reg);
+  wire flag_last = at_last_reg;
+  wire flag_join = carried_reg & at_join_reg;
 
   // Feed stage
   reg feed_valid_reg;
@@ -288,7 +324,7 @@ module wp_sova (
       feed_prev_reg        <= first_feed_reg ? {`WP_SMP_W{1'b0}} : feed_sample_reg;
       feed_erase_reg       <= lane_sample[8];
       feed_prior_reg       <= prior_scaled;
-      feed_flags_reg       <= {flag_last, flag_seam, flag_out, flag_emit};
+      feed_flags_reg       <= {flag_join, flag_last, flag_seam, flag_out, flag_emit};
       feed_constrained_reg <= constrained;
     end
   end
@@ -303,6 +339,8 @@ module wp_sova (
   wire ddnp_step;
   wire [4*STATES*BM_W-1:0] ddnp_bm;
   wire [SIDE_W-1:0] ddnp_side;
+  wire [`WP_DDNP_STAGES*SIDE_W-1:0] ddnp_side_stages;
+  wire [`WP_DDNP_STAGES-1:0] ddnp_step_stages;
 
   wp_ddnp #(
       .SIDE_W(SIDE_W),
@@ -323,7 +361,9 @@ module wp_sova (
       .s_side       (ddnp_side_in),
       .m_step       (ddnp_step),
       .m_bm         (ddnp_bm),
-      .m_side       (ddnp_side)
+      .m_side       (ddnp_side),
+      .m_side_stages(ddnp_side_stages),
+      .m_step_stages(ddnp_step_stages)
   );
 
   // Add-compare-select
@@ -338,6 +378,7 @@ module wp_sova (
   wire [STATES-1:0] acs_decision;
   wire [STATES*16-1:0] acs_diff;
   wire [STATES-1:0] acs_both;
+  wire acs_next_step;
 
   wp_acs #(
       .METRIC_W(16),
@@ -358,7 +399,8 @@ module wp_sova (
       .m_valid     (acs_valid),
       .m_decision  (acs_decision),
       .m_diff      (acs_diff),
-      .m_both      (acs_both)
+      .m_both      (acs_both),
+      .m_next_step (acs_next_step)
   );
 
   // Align the step flags with the ACS results
@@ -372,8 +414,48 @@ module wp_sova (
     end
   end
 
+  // End mask from the seam state and the steps behind it
+  localparam integer MASK_STEPS = `WP_END_MASK_STEPS;
+  localparam integer LAST_FLAG = BRANCHES + 3;
+
+  reg [MASK_STEPS-1:0] stage_valid;
+  reg [MASK_STEPS-1:0] stage_last;
+  reg [(MASK_STEPS-1)*BRANCHES-1:0] stage_enable;
+  integer stage_index;
+
+  // Order the stages from the difference stage back toward the feed
+  always @* begin
+    stage_valid[0] = acs_next_step;
+    stage_last[0]  = flags_stage1_reg[3];
+    for (stage_index = 1; stage_index < MASK_STEPS; stage_index = stage_index + 1) begin
+      stage_valid[stage_index] = ddnp_step_stages[`WP_DDNP_STAGES-stage_index];
+      stage_last[stage_index] =
+          ddnp_side_stages[(`WP_DDNP_STAGES-stage_index)*SIDE_W+LAST_FLAG];
+      stage_enable[(stage_index-1)*BRANCHES+:BRANCHES] =
+          ddnp_side_stages[(`WP_DDNP_STAGES-stage_index)*SIDE_W+:BRANCHES];
+    end
+  end
+
+  wire [STATES-1:0] end_mask;
+  wire end_mask_on;
+
+  wp_sova_mask u_mask (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .advance       (advance),
+      .clear         (clear_pipes),
+      .cfg_end_given (end_given_reg),
+      .seam_state    (s_seam_state),
+      .s_stage_valid (stage_valid),
+      .s_stage_last  (stage_last),
+      .s_stage_enable(stage_enable),
+      .m_mask        (end_mask),
+      .m_mask_on     (end_mask_on)
+  );
+
   // Path memory
   wire             pm_out_valid;
+  wire             pm_end_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // Observed by the bound checker only
   wire             pm_out_bit;
@@ -402,10 +484,16 @@ module wp_sova (
       .s_out        (flags_stage2_reg[1]),
       .s_seam       (flags_stage2_reg[2]),
       .s_last       (flags_stage2_reg[3]),
-      .seam_need    (~last_window_reg),
+      .s_join       (flags_stage2_reg[4]),
+      .s_mask       (end_mask),
+      .s_mask_on    (end_mask_on),
+      .join_state   (s_carry_state),
+      .seam_need    (end_given_reg),
       .seam_in_valid(s_seam_valid),
       .seam_in_state(s_seam_state),
       .m_keep       (keep),
+      .m_end_valid  (pm_end_valid),
+      .m_end_state  (m_end_state),
       .m_seam_valid (m_seam_valid),
       .m_seam_state (m_seam_state),
       .m_out_valid  (pm_out_valid),
@@ -414,6 +502,14 @@ module wp_sova (
       .m_out_bit    (pm_out_bit),
       .m_conflict   (m_conflict)
   );
+
+  // Hand the free end state to a carried window
+  assign m_end_valid = pm_end_valid & ~last_window_reg & ~end_given_reg;
+
+  // Observed by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire join_taken = advance & acs_step & flags_stage2_reg[4];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Extrinsic output
   wp_sova_out #(
@@ -449,6 +545,6 @@ module wp_sova (
   assign m_wr_slot = slot_reg;
 
   // Advance the whole datapath together
-  assign advance   = !out_full && !(feeding && in_empty);
+  assign advance   = !out_full && !(feeding && (in_empty || seam_hold));
 
 endmodule

@@ -22,10 +22,16 @@ module wp_sova_pm #(
     input  wire                           s_out,
     input  wire                           s_seam,
     input  wire                           s_last,
+    input  wire                           s_join,
+    input  wire [         `WP_STATES-1:0] s_mask,
+    input  wire                           s_mask_on,
+    input  wire [                    3:0] join_state,
     input  wire                           seam_need,
     input  wire                           seam_in_valid,
     input  wire [                    3:0] seam_in_state,
     output wire [         `WP_STATES-1:0] m_keep,
+    output reg                            m_end_valid,
+    output reg  [                    3:0] m_end_state,
     output reg                            m_seam_valid,
     output reg  [                    3:0] m_seam_state,
     output wire                           m_out_valid,
@@ -105,14 +111,23 @@ module wp_sova_pm #(
   reg [STATES-1:0] pref_tap_reg;
   wire preferred = |(best_reg & pref_tap_reg);
 
+  // Steer the emission toward the end state with the end mask
+  wire mask_hit = |(s_valid & s_mask);
+  wire [STATES-1:0] steer = (s_mask_on & mask_hit) ? s_mask : {STATES{1'b1}};
+
   // Choose the emitted bit and invalidate disagreeing survivors
-  wire exists_one = |(s_valid & out_bits);
-  wire exists_zero = |(s_valid & ~out_bits);
+  wire exists_one = |(s_valid & steer & out_bits);
+  wire exists_zero = |(s_valid & steer & ~out_bits);
   wire emitted = preferred ? exists_one : ~exists_zero;
   wire [STATES-1:0] agree = ~(out_bits ^{STATES{emitted}});
   wire filter = s_step & s_emit & (state_reg == PM_RUN);
 
-  assign m_keep = filter ? agree : {STATES{1'b1}};
+  // Keep only the carried start state after the last warm-up step
+  wire [STATES-1:0] join_onehot = {{(STATES - 1) {1'b0}}, 1'b1} << join_state;
+  wire join_step = s_step & s_join & (state_reg == PM_RUN);
+  wire join_ok = |(s_valid & join_onehot);
+
+  assign m_keep = (join_step & join_ok) ? join_onehot : (filter ? agree : {STATES{1'b1}});
 
   wire [STATES-1:0] valid_kept = s_valid & m_keep;
 
@@ -271,7 +286,7 @@ module wp_sova_pm #(
       flush_count_reg <= 7'd0;
       m_conflict      <= 1'b0;
     end else begin
-      m_conflict <= 1'b0;
+      m_conflict <= advance & join_step & ~join_ok;
       if (advance) begin
         case (state_reg)
           PM_RUN: begin
@@ -332,6 +347,24 @@ module wp_sova_pm #(
       end
     end
   endgenerate
+
+  // Report the end state once it is fixed
+  integer end_index;
+
+  always @(posedge clk) begin
+    if (!rst_n || discard) begin
+      m_end_valid <= 1'b0;
+    end else begin
+      m_end_valid <= advance && state_reg == PM_WAIT && wait_count_reg == 2'd2 && seam_ready;
+    end
+  end
+
+  always @* begin
+    m_end_state = 4'd0;
+    for (end_index = 0; end_index < STATES; end_index = end_index + 1) begin
+      m_end_state = m_end_state | ({4{sigma_reg[end_index]}} & end_index[3:0]);
+    end
+  end
 
   // Export the seam state of a warm-up window
   reg [1:0] seam_count_reg;

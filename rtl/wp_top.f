@@ -37,6 +37,7 @@ rtl/wp_sbuf.v
 rtl/wp_branch_table.v
 rtl/wp_ddnp.v
 rtl/wp_acs.v
+rtl/wp_sova_mask.v
 rtl/wp_sova_pm.v
 rtl/wp_sova_walk.v
 rtl/wp_sova_in.v

@@ -30,7 +30,9 @@ module wp_sova_chk (
     input logic [               3:0] m_seam_state,
     input logic [              15:0] out_from_reg,
     input logic [               6:0] pmem_reg,
-    input logic                      m_conflict
+    input logic                      m_conflict,
+    input logic                      join_taken,
+    input logic [               3:0] join_state
 );
 
   localparam int SPAN = 1024;
@@ -58,6 +60,11 @@ module wp_sova_chk (
     if (m_seam_valid) begin
       for (int i = 1; i <= 4; i++) begin
         bit_seen[(int'(out_from_reg)-int'(pmem_reg)-i+SPAN)%SPAN] <= m_seam_state[i-1];
+      end
+    end
+    if (join_taken) begin
+      for (int i = 1; i <= 4; i++) begin
+        bit_seen[(int'(out_from_reg)-int'(pmem_reg)-i+SPAN)%SPAN] <= join_state[i-1];
       end
     end
     if (advance && pm_out_valid) begin
@@ -173,5 +180,7 @@ bind wp_sova wp_sova_chk u_wp_sova_chk (
     .m_seam_state   (m_seam_state),
     .out_from_reg   (out_from_reg),
     .pmem_reg       (pmem_reg),
-    .m_conflict     (m_conflict)
+    .m_conflict     (m_conflict),
+    .join_taken     (join_taken),
+    .join_state     (s_carry_state)
 );
