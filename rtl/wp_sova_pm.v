@@ -268,6 +268,10 @@ module wp_sova_pm #(
   wire [STATES-1:0] seam_onehot = {{(STATES - 1) {1'b0}}, 1'b1} << seam_in_state;
   wire seam_ok = |(seam_onehot & final_valid_reg);
   wire seam_ready = ~seam_need | seam_in_valid;
+
+  // A valid given end needs no best state, which is ready one cycle after the last step
+  wire end_fixed = (seam_need & seam_in_valid & seam_ok) |
+      ((wait_count_reg != 2'd0) & seam_ready);
   reg [METRIC_W-1:0] sigma_metric;
   integer m;
 
@@ -296,9 +300,9 @@ module wp_sova_pm #(
             end
           end
           PM_WAIT: begin
-            if (wait_count_reg != 2'd2) begin
-              wait_count_reg <= wait_count_reg + 2'd1;
-            end else if (seam_ready) begin
+            if (!end_fixed) begin
+              wait_count_reg <= 2'd1;
+            end else begin
               state_reg  <= PM_SIGMA;
               m_conflict <= seam_need & ~seam_ok;
             end
@@ -327,7 +331,7 @@ module wp_sova_pm #(
     if (take_step && s_last) begin
       final_valid_reg <= valid_kept;
     end
-    if (advance && state_reg == PM_WAIT && wait_count_reg == 2'd2 && seam_ready) begin
+    if (advance && state_reg == PM_WAIT && end_fixed) begin
       sigma_reg <= (seam_need && seam_ok) ? seam_onehot : best_reg;
     end
     if (advance && state_reg == PM_SIGMA) begin
@@ -355,7 +359,7 @@ module wp_sova_pm #(
     if (!rst_n || discard) begin
       m_end_valid <= 1'b0;
     end else begin
-      m_end_valid <= advance && state_reg == PM_WAIT && wait_count_reg == 2'd2 && seam_ready;
+      m_end_valid <= advance && state_reg == PM_WAIT && end_fixed;
     end
   end
 

@@ -493,9 +493,22 @@ module tb_sova;
       bad = ok ? tb_check(0) : -1;
       $display("pass: 4 KiB pass of 72 windows took %0d cycles against a budget of about 5700",
                cycle - started);
-      report("pass_4k", ok && bad == 0 && (cycle - started) <= 6270, $sformatf(
+      report("pass_4k", ok && bad == 0 && (cycle - started) <= 5900, $sformatf(
              "(%0d cycles, %0d mismatches)", cycle - started, bad));
+      read_ready_percent  = 70;
+      write_ready_percent = 80;
     end
+
+    // Later passes whose window 1 found its seam state invalid under the unmasked seam rule
+    tb_seed(2597);
+    run_case("seam_later_noisy", 1, KIND_NOISY, 12, 1, 0, 16, 1, 0, 0, 9.0, 4, 1'b0);
+    report("seam_later_noisy_model", tb_model_conflicts(1) == 0,
+           $sformatf("(model seam conflicts %0d)", tb_model_conflicts(1)));
+    tb_seed(2184);
+    run_case("seam_later_mtr", 2, KIND_MTR, 12, 1, 0, 24, 1, 0, 0, 10.0, 4, 1'b0);
+    report("seam_later_mtr_model", tb_model_conflicts(2) == 0 && tb_model_violation(2) < 0,
+           $sformatf("(model seam conflicts %0d, first forbidden step %0d)",
+                     tb_model_conflicts(2), tb_model_violation(2)));
 
     $display("lowrel: %0d low-reliability LLRs counted", lowrel_total);
     report("lowrel_counted", lowrel_total > 0, "(the low-reliability count moved)");
