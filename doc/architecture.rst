@@ -171,6 +171,13 @@ at the codeword end and decides from the best state. A dispatcher hands windows
 to free engines, oldest job first, so engines work on two sectors at once near
 a sector boundary.
 
+Neighbouring windows must join on enabled branches. The later window reports
+the four bits it decided before the boundary, and the earlier window steers its
+last eight decisions toward that state. In a later pass every eighth window
+instead continues from the end state of the window before it, which ends free,
+so the last window of a round of eight never waits for the next round. The
+detector chapter gives both rules.
+
 Each engine has its own data-dependent noise-predictive branch-metric unit. The
 ACS loop takes each decision from the sign of ``(m_a - m_b) + (bm_a - bm_b)``,
 formed through a 3:2 compressor in parallel with the two new metrics, so the

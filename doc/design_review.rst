@@ -167,9 +167,15 @@ plainly that nothing covers it yet.
      - high
      - Two independently decided windows can join into a sequence the branch
        table forbids at their seam.
-     - The window decided second is constrained to the seam state of its
-       neighbour.
-     - ``tb_sova`` test ``seam_case``.
+     - The later window reports the four bits before the boundary, and the
+       earlier window steers its last eight emissions toward that state with
+       an end mask, so the state is always valid at its last step. In later
+       passes every eighth window continues from the free end state of the
+       window before it.
+     - ``tb_sova`` tests ``seam_case``, ``seam_later_noisy``,
+       ``seam_later_mtr`` and ``pass_4k``, and the seam checkers in every
+       ``tb_top`` test (``metrics_stalls`` and ``mtr_noisy_25db`` found
+       conflicts under the rule without the mask).
    * - R-5
      - medium
      - Entries that take neither slot nor store overflow a bounded order

@@ -671,11 +671,10 @@ the LLRs it saw were decided, and that it found no violation.
      - use case 3
      - all
    * - ``mtr_noisy_25db``
-     - The same sectors at 25 dB. Known failure: the seam-conflict
-       assertions of ``wp_det_chk`` and ``wp_sova_chk`` fail once, in the
-       second detector pass of a sector that does not converge, although the
-       detector chapter says the loaded table cannot cause a seam conflict.
-       Data, status and first-pass LLRs match the model.
+     - The same sectors at 25 dB. A second detector pass of a sector that
+       does not converge found a seam state invalid here under the seam rule
+       without the end mask, so the seam assertions of ``wp_det_chk`` and
+       ``wp_sova_chk`` must hold in every pass.
      - use case 3
      - all
    * - ``mtr_checker_catch``

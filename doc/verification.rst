@@ -652,7 +652,7 @@ each run on its own (``+test=NAME``, seed 1). A decided LLR is a nonzero one.
    * - ``mtr_noisy_25db``
      - 6
      - 32,688
-     - 45,935 and 145
+     - 45,979 and 101
      - 0
    * - ``long_mtr_noisy`` (22 dB)
      - 24
@@ -677,15 +677,19 @@ each run on its own (``+test=NAME``, seed 1). A decided LLR is a nonzero one.
      - 15,358 and 2
      - 0
 
-The checker cannot see the later passes, and that is where the detector
-reported seam conflicts. In ``mtr_noisy_25db``, and in ``mtr_noisy`` run with
-``+mtr_snr=28``, one window of a second pass of a sector that did not converge
-found the seam state of the next window invalid, which the detector chapter
-says the table cannot cause. Each state keeps a single survivor, and the
-survivor into the seam state can disagree with bits already emitted, so
-reachability alone does not prevent the conflict. The window then ends in its
-own best state, and the decisions of that pass can take a disabled branch at
-the seam. No first pass of the MTR tests raised a conflict.
+The ``mtr_noisy_25db`` row was measured with the end mask of the detector
+chapter in place, and the other rows on the revision before it, whose
+first-pass LLRs differ near the window seams.
+
+The checker cannot see the later passes. There the detector's own seam
+checkers (``a_seam`` and ``a_no_conflict``) stand in for it, because a pass
+without a seam conflict joins its windows on enabled branches. Under the seam
+rule without the end mask, one window of a second pass in ``mtr_noisy_25db``,
+and in ``mtr_noisy`` run with ``+mtr_snr=28``, found the seam state of the
+next window invalid, because each state keeps a single survivor and the
+survivor into the seam state can disagree with bits already emitted. The end
+mask and the carried windows of the detector chapter remove this case, and
+both tests pass with the seam checkers on.
 
 Every expected violation in ``mtr_checker_catch`` lies at position 0 (y7)
 and ends the labels in ``0111``, the run of three transitions ``x1 x0 y7``

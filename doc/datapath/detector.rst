@@ -481,8 +481,12 @@ and checks that each bit is written exactly once. You run it with
 Two bound checkers run in every test. ``wp_sova_chk`` records the enables of
 every step an engine takes and fails if an emitted decision, joined with the
 decisions before it in the window and the seam or start state, takes a
-disabled branch. It also fails on a seam conflict, an unstable read or write
-offer, more than two reads in flight or a word buffer overflow.
+disabled branch. The start state is START for window 0, the reported seam
+state for a window with a seam, and ``rho`` for a carried window. It also
+fails on a seam conflict (``a_no_conflict``, at a given end or a carried
+start), an unstable read or write offer, more than two reads in flight or a
+word buffer overflow. ``wp_det_chk`` fails on a conflict of any engine
+(``a_seam``).
 ``wp_det_chk`` checks the job handshake, the cancel protocol, that windows go
 only to idle engines and the range of ``det_lowrel_inc``.
 
@@ -523,7 +527,21 @@ The bench results below were measured with ``make bench-tb_sova`` (seed 1).
      - No report after a flush, the next job is clean
      - pass
    * - ``pass_4k``
-     - A 96-block pass of 72 windows with an always-ready buffer
-     - 5,958 cycles against the budget of about 5,700
+     - A later pass of 96 blocks (72 windows, eight of them carried) with an
+       always-ready buffer
+     - pass, 5,824 cycles against the budget of about 5,700
+   * - ``seam_later_noisy``, ``seam_later_mtr``
+     - Later passes of 12 blocks (seeds 2597 and 2184, without and with the MTR
+       table) in which window 1 found the seam state of window 2 invalid
+       under the seam rule without the end mask, found by a search over
+       seeds of the model of that rule
+     - pass, 0 mismatches, no conflict in the design or the model, and the
+       MTR decisions obey the table
 
-The bench fails ``pass_4k`` above 6,270 cycles.
+The bench fails ``pass_4k`` above 5,900 cycles, which a wait of the last
+window of a round for the next round would exceed (the pass took 5,958 cycles
+with that wait). The pass still takes about 2% more than the budget. Every
+window spends about 31 cycles beyond its steps and its flush (the prime and
+the first read, the pipeline to the path memory, the end state, the output
+pipeline and the next dispatch) against the 25 of the budget, and the first
+round starts its eight windows five cycles apart.

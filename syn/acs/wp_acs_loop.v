@@ -10,7 +10,10 @@ module wp_acs_loop (
     input  wire [4*`WP_STATES*12-1:0] s_bm,
     input  wire [   2*`WP_STATES-1:0] s_enable,
     input  wire [                6:0] s_pmem,
-    input  wire [                3:0] s_flags,
+    input  wire [                4:0] s_flags,
+    input  wire [     `WP_STATES-1:0] s_mask,
+    input  wire                       s_mask_on,
+    input  wire [                3:0] s_join_state,
     input  wire                       s_seam_valid,
     input  wire [                3:0] s_seam_state,
     output wire                       m_out_valid,
@@ -19,7 +22,9 @@ module wp_acs_loop (
     output wire                       m_out_bit,
     output wire                       m_seam_valid,
     output wire [                3:0] m_seam_state,
-    output wire                       m_conflict
+    output wire                       m_conflict,
+    output wire                       m_end_valid,
+    output wire [                3:0] m_end_state
 );
 
   // Register every input
@@ -29,7 +34,10 @@ module wp_acs_loop (
   reg [4*`WP_STATES*12-1:0] bm_reg;
   reg [   2*`WP_STATES-1:0] enable_reg;
   reg [                6:0] pmem_reg;
-  reg [                3:0] flags_reg;
+  reg [                4:0] flags_reg;
+  reg [     `WP_STATES-1:0] mask_reg;
+  reg                       mask_on_reg;
+  reg [                3:0] join_state_reg;
   reg                       seam_valid_reg;
   reg [                3:0] seam_state_reg;
 
@@ -41,6 +49,9 @@ module wp_acs_loop (
     enable_reg     <= s_enable;
     pmem_reg       <= s_pmem;
     flags_reg      <= s_flags;
+    mask_reg       <= s_mask;
+    mask_on_reg    <= s_mask_on;
+    join_state_reg <= s_join_state;
     seam_valid_reg <= s_seam_valid;
     seam_state_reg <= s_seam_state;
   end
@@ -70,7 +81,8 @@ module wp_acs_loop (
       .m_valid     (acs_valid),
       .m_decision  (acs_decision),
       .m_diff      (acs_diff),
-      .m_both      (acs_both)
+      .m_both      (acs_both),
+      .m_next_step ()
   );
 
   wp_sova_pm u_pm (
@@ -91,10 +103,16 @@ module wp_acs_loop (
       .s_out        (flags_reg[1]),
       .s_seam       (flags_reg[2]),
       .s_last       (flags_reg[3]),
+      .s_join       (flags_reg[4]),
+      .s_mask       (mask_reg),
+      .s_mask_on    (mask_on_reg),
+      .join_state   (join_state_reg),
       .seam_need    (1'b1),
       .seam_in_valid(seam_valid_reg),
       .seam_in_state(seam_state_reg),
       .m_keep       (keep),
+      .m_end_valid  (m_end_valid),
+      .m_end_state  (m_end_state),
       .m_seam_valid (m_seam_valid),
       .m_seam_state (m_seam_state),
       .m_out_valid  (m_out_valid),

@@ -52,7 +52,8 @@ module wp_acs_slice (
       .m_valid     (m_valid),
       .m_decision  (m_decision),
       .m_diff      (m_diff),
-      .m_both      (m_both)
+      .m_both      (m_both),
+      .m_next_step ()
   );
 
 endmodule

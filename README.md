@@ -120,7 +120,7 @@ that was not measured on this revision says so.
 | LDPC global iteration, 4 KiB, five local iterations | 1,960 cycles | about 2,600 | `make bench-tb_ldpc` |
 | LDPC decode ending on an edge-list error | 86 to 727 cycles with random buffer ports, no hang | | `make bench-tb_ldpc` |
 | LDPC encoder, 4 KiB sector at 2.2 Gb/s, TLAST to `wphy_valid` (encoding and FIFO prefill) | 377 cycles, parity spread and parity at the end | under half a sector time (about 5,050 cycles) | `make test` (`tb_top` `write_encode_time`) |
-| Detector pass, 4 KiB | 5,958 cycles, earlier revision | about 5,700 | `make bench-tb_sova` |
+| Detector pass, 4 KiB | 5,824 cycles for a later pass, no engine waiting for a seam (5,958 before carried windows) | about 5,700 | `make bench-tb_sova` (`pass_4k`) |
 | Release of a 512-byte MTR packet, TREADY high | 673 cycles from first to last beat for 683 block codewords | one codeword per cycle | `make test-full` (`tb_top` `mtr_clean`) |
 | Timing lock on the tanh channel at 26 dB, random phase, +-0.3% | 24 of 24 trials within 0.15 bit at the mark and 0.2 bit tracking | all | `make bench-tb_timing` |
 | Equalizer and timing with LMS on, noiseless 4 KiB at 2.2 Gb/s | error 2.63 rms in the first window, 2.44 in the last | no drift | `make bench-tb_timing` |
@@ -137,7 +137,7 @@ that was not measured on this revision says so.
 | Scheduler proofs | queue and held proved unbounded; order to depth 28, slot 20, work 32, store 26 and fullgate 24; all nine covers reached (each task of `make formal` run on its own with sby) | | `make formal` |
 | RAM wrapper shapes | the four `wp_ram_sp` shapes of `wp_top`, macro-mapped and behavioural, each match a reference memory (8 of 8, bounded at six cycles from any contents) | | `make ram-macros` |
 | Mutants | All 30 rows run in `make mutants-ci`: 28 killed, M14 proved equivalent (`make mutant-proofs`), M07 waived with its reason in `dv/mutants/waivers.txt`. The `tb_top` rows run the test their row names, and M27 is killed by the RAM wrapper check. M16 left the table because its line is gone and M35 was drawn in its place | 30 rows, at most two waived | `make mutants-ci`, `make mutant-proofs` |
-| Top-level tests outside CI | the 53 tests of `+test=all` and `+test=long` outside the CI set, each in its own process from the CI build: 52 pass, and `metrics_stalls` fails as listed below. The six tanh-zone sync tests, added after that run, were run each in its own process: 4 pass, and the 20 dB runs at 0.9 and 1.5 Gb/s fail as listed | | `make test-full`, `make test-long` |
+| Top-level tests outside CI | the 53 tests of `+test=all` and `+test=long` outside the CI set, each in its own process from the CI build: 52 pass, and `metrics_stalls` failed on the seam conflict that the end mask has since removed. On this revision `metrics_stalls` and `mtr_noisy_25db` pass, each run on its own (`make bench-tb_top PLUSARGS=+test=NAME`), and the other tests outside CI were not rerun. The six tanh-zone sync tests, added after that run, were run each in its own process: 4 pass, and the 20 dB runs at 0.9 and 1.5 Gb/s fail as listed | | `make test-full`, `make test-long` |
 
 The synthesis figures are per unit, before placement, with the revision of
 each unit given in `doc/implementation.rst`. The SNR of the channel model is
@@ -158,7 +158,6 @@ Failing tests:
 
 - `tb_timing.sync_2g2_20db` and `tb_timing.sync_0g9_20db`: 985 and 987 of 1,000 at the zone table's 20 dB. The mark is in place in every trial, but the timing slips later in the codeword, because the zero-phase start leaves 0.07% to 0.18% rms frequency error at this noise, which the loop pulls in too slowly.
 - `tb_top.long_sync_tanh_0g9_20db` and `tb_top.long_sync_tanh_1g5_20db`: 985 and 986 of 1,000 marks at the first opportunity on the tanh zone files at the zone table's 20 dB. 29 of the 30 misses are syncs on the backup mark and one is a no-sync, for the frequency-error reason above. At 28 dB every tanh zone finds all 1,000.
-- `tb_top.metrics_stalls`: the detector's seam-conflict assertions (`wp_det_chk.a_seam`, `wp_sova_chk.a_no_conflict`) fire once in a later detector pass of a noisy 4 KiB sector that does not converge. `mtr_noisy_25db` showed the same with the MTR table when it inherited its sector seeds from the tests run before it, and passes from its own seed. The detector chapter says a conflict cannot occur with a table that meets its reachability rule, but each state keeps one survivor, and the survivor into the seam state can disagree with bits already emitted. Data, status and first-pass LLRs match the model, which takes the same fallback. Every stall metric of the test matches.
 
 Targets missed:
 
@@ -167,11 +166,12 @@ Targets missed:
 - The hard sector of use case 1 finishes at about 4.5 sector times against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
 - The top-level bench's share of CI was not measured on two cores, against the aim of about six minutes there. On 8 cores its eight shards simulate for 220 s together, and its build comes on top.
 - CI takes 18.4 minutes against its ten-minute aim. `make mutants-ci` is the longest step, because each `tb_sova` row rebuilds the detector engine and each `tb_top` row rebuilds the whole design.
-- The detector pass takes 5,958 cycles against the budget of about 5,700. The last window of the first round waits for the seam of the next round's first window, and that lag of about 180 cycles carries to the end of the pass.
+- The detector pass takes 5,824 cycles against the budget of about 5,700. No window waits for a seam any more, but every window spends about 31 cycles beyond its steps and its flush, against the 25 of the budget, and the first round starts its eight windows five cycles apart.
 
 Design weaknesses found by review, proof or probe:
 
-- In a later detector pass a seam conflict (see the failing tests) lets the joined decisions take a disabled branch at the seam. The branch-table checker sees first passes only, because later outputs are extrinsic.
+- The last bits of the window before a carried window (one seam in eight of a later pass) are decided from the samples up to the seam only, as at the end of a sector, which costs some detection quality there. Its effect on the error rate was not measured.
+- The end mask relies on the branch table's reachability rule of the detector chapter (every state reaches every reachable state in exactly eight steps). It was checked for the rate-6/8 test table and holds for any table with every branch enabled, but the core does not check a loaded table against it. A table that breaks it can still give a seam conflict, which the array reports.
 - The 6-bit ADC costs 3.0 to 3.8 dB in the loss sweep. The zone's ADC scale puts the tanh saturation level at about a quarter of the ADC range, because the TA_THR field must clear the largest normal level.
 - The DC loop of the conditioning stage has no decisions and is not held over long runs of equal bits, so zones on a channel with DC content must keep DC_SHIFT at 0 or small.
 - The 6-bit TA_THR field reaches only about 15.75 ADC steps, while ordinary long runs at an ADC scale of 16 reach about 16, so no threshold separates an asperity from data at that scale. The asperity tests run at ADC scale 12.
