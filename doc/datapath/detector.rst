@@ -106,7 +106,8 @@ leaves must reach, over exactly eight enabled branches of steps ``k - 7`` to
 table with every branch enabled meets the rule, because any four steps lead
 from any state to any state. The rate-6/8 table of the test format meets it
 at every position and across the switches between constrained and
-unconstrained steps, where six steps are already enough.
+unconstrained steps, where six steps are already enough, and its generator
+(``dv/gen/gen_mtr.py``) checks this.
 
 Add-compare-select
 ------------------
@@ -402,10 +403,10 @@ Pass time
 ---------
 
 A later pass of a 4 KiB sector has 72 windows, which run in nine rounds of
-eight. The windows of a round start four cycles apart, as the layout cursor
-advances. Inside a round every seam is a given end, and the window after the
-seam reports its seam state about ``W + L`` plus 15 cycles after it starts,
-long before its neighbour reaches step ``e``. The last window of a round ends
+eight. The windows of the first round start five cycles apart, as the layout
+cursor advances. Inside a round every seam is a given end, and the window
+after the seam reports its seam state about ``W + L`` plus 18 cycles after it
+starts, long before its neighbour reaches step ``e``. The last window of a round ends
 free, because the first window of the next round is carried. That carried
 window starts when the first window of the round frees its engine, after the
 last window of the round has reached step ``e``, so ``rho`` is ready when it

@@ -133,6 +133,67 @@ def write_table(path, command, table):
             out.write("%d %08x\n" % (pos, enable))
 
 
+def successors(states, enable):
+    """States entered on enabled branches from a set of states."""
+    after = 0
+    for branch in range(1 << SPAN):
+        if (enable >> branch) & 1 and (states >> (branch >> 1)) & 1:
+            after |= 1 << (branch & 15)
+    return after
+
+
+def predecessors(states, enable):
+    """States with an enabled branch into a set of states."""
+    before = 0
+    for branch in range(1 << SPAN):
+        if (enable >> branch) & 1 and (states >> (branch & 15)) & 1:
+            before |= 1 << (branch >> 1)
+    return before
+
+
+def check_reach(table, steps=8, history=12):
+    """Check the seam reachability rule of the detector chapter.
+
+    Every state of step k - steps with a path of steps enabled branches must
+    reach every state that a path reaches at step k. Step runs cover every
+    start position, all constrained or switching once between all branches
+    enabled and the table, as around a parity block or the coded limit.
+    Returns the number of breaches.
+    """
+    every = (1 << (1 << SPAN)) - 1
+    total = history + steps
+    runs = []
+    for start in range(len(table)):
+        runs.append([table[(start + i) % len(table)] for i in range(total)])
+        for cut in range(1, total):
+            runs.append([table[(start + i) % len(table)] if i < cut else every
+                         for i in range(total)])
+            runs.append([every if i < cut else table[(start + i - cut) % len(table)]
+                         for i in range(total)])
+    breaches = 0
+    for run in runs:
+        head, tail = run[:history], run[history:]
+        valid = 0xffff
+        for enable in head:
+            valid = successors(valid, enable)
+        future = 0xffff
+        for enable in reversed(tail):
+            future = predecessors(future, enable)
+        valid &= future
+        reached = valid
+        for enable in tail:
+            reached = successors(reached, enable)
+        for sigma in range(16):
+            if not (reached >> sigma) & 1:
+                continue
+            mask = 1 << sigma
+            for enable in reversed(tail):
+                mask = predecessors(mask, enable)
+            if valid & ~mask:
+                breaches += 1
+    return breaches
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default="tests/cases")
@@ -145,6 +206,10 @@ def main():
     path = os.path.join(args.out, "mtr_branch.bt")
     write_table(path, command, table)
     print("gen_mtr: wrote %s, %d positions" % (path, len(table)))
+    breaches = check_reach(table)
+    if breaches:
+        sys.exit("gen_mtr: the table breaks the seam reachability rule %d times" % breaches)
+    print("gen_mtr: every state with eight steps ahead reaches every reachable state")
 
     for kind in ("a", "b"):
         pool = candidates(kind)
