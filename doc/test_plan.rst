@@ -699,3 +699,12 @@ With 8-bit codewords and 384-bit blocks a parity block always starts on a
 codeword boundary, so at the top level a parity block lies between two
 codewords and never splits one. Codewords split by parity are run by the
 ``mtr_parity_split`` case of ``tb_sova``.
+
+The seam rule of the detector is covered below the top level as well. The
+``tb_sova`` cases ``seam_later_noisy`` and ``seam_later_mtr`` run later passes
+in which a window found its seam state invalid under the rule without the end
+mask, and ``pass_4k`` runs a later pass of 72 windows with eight carried
+windows. The detector chapter lists them with their results. At the top level
+the seam checkers hold in every test, and ``mtr_noisy_25db`` and
+``metrics_stalls`` each ran a later pass that had raised a seam conflict
+before the end mask.
