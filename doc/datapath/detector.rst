@@ -269,12 +269,13 @@ a path into it agrees with every emitted bit. A priori LLRs of later passes
 make this more likely, and ``tb_top`` saw it in later passes of noisy 4 KiB
 and MTR sectors.
 
-The end mask closes this gap by construction. By the reachability rule, every
-valid state of step ``e - 8`` reaches ``sigma`` over enabled branches of steps
-``e - 7`` to ``e``, so its successor on that path is a valid state of step
-``e - 7`` in its mask. Each emission then picks a bit that a masked valid state holds, so
-that state stays valid, and its successor on the way to ``sigma`` is valid and
-masked at the next step. At step ``e`` this leaves ``sigma`` valid. The mask
+The end mask closes this gap by construction. By the reachability rule, a
+valid state of step ``e - 8`` with eight enabled steps ahead of it reaches
+``sigma`` over enabled branches of steps ``e - 7`` to ``e``, so its successor
+on that path is a valid state of step ``e - 7`` in its mask. Each emission
+then picks a bit that a masked valid state holds, so that state stays valid,
+and its successor on the way to ``sigma`` is valid and masked at the next
+step. At step ``e`` this leaves ``sigma`` valid. The mask
 steers only the emitted bits, so the add-compare-select, the Hagenauer update
 and the flush see every valid state as before.
 
@@ -406,8 +407,8 @@ A later pass of a 4 KiB sector has 72 windows, which run in nine rounds of
 eight. The windows of the first round start five cycles apart, as the layout
 cursor advances. Inside a round every seam is a given end, and the window
 after the seam reports its seam state about ``W + L`` plus 18 cycles after it
-starts, long before its neighbour reaches step ``e``. The last window of a round ends
-free, because the first window of the next round is carried. That carried
+starts, long before its neighbour reaches step ``e``. The last window of a
+round ends free, because the first window of the next round is carried. That carried
 window starts when the first window of the round frees its engine, after the
 last window of the round has reached step ``e``, so ``rho`` is ready when it
 is needed. No engine waits in a later pass, and a round takes about one window
@@ -486,10 +487,9 @@ disabled branch. The start state is START for window 0, the reported seam
 state for a window with a seam, and ``rho`` for a carried window. It also
 fails on a seam conflict (``a_no_conflict``, at a given end or a carried
 start), an unstable read or write offer, more than two reads in flight or a
-word buffer overflow. ``wp_det_chk`` fails on a conflict of any engine
-(``a_seam``).
-``wp_det_chk`` checks the job handshake, the cancel protocol, that windows go
-only to idle engines and the range of ``det_lowrel_inc``.
+word buffer overflow. ``wp_det_chk`` checks the job handshake, the cancel
+protocol, that windows go only to idle engines and the range of
+``det_lowrel_inc``, and fails on a seam conflict of any engine (``a_seam``).
 
 The bench results below were measured with ``make bench-tb_sova`` (seed 1).
 
@@ -537,7 +537,8 @@ The bench results below were measured with ``make bench-tb_sova`` (seed 1).
        under the seam rule without the end mask, found by a search over
        seeds of the model of that rule
      - pass, 0 mismatches, no conflict in the design or the model, and the
-       MTR decisions obey the table
+       MTR decisions obey the table. The design before the end mask stopped
+       on ``a_seam`` in ``seam_later_noisy``.
 
 The bench fails ``pass_4k`` above 5,900 cycles, which a wait of the last
 window of a round for the next round would exceed (the pass took 5,958 cycles
