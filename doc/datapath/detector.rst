@@ -448,9 +448,13 @@ under the build folder.
 A second harness (``wp_acs_loop``, run with ``TOP=wp_acs_loop``) closes the
 real loop. It connects ``wp_acs`` to the path memory ``wp_sova_pm`` with a
 path memory of up to 64, so the emission mask reaches the compare through the
-survivor exchange, the existence test and the filter. The worst path starts at
-a decision register, fans out through the survivor select and ends in the
-reliability update.
+survivor exchange, the existence test and the filter. The end mask and the
+carried start state enter the existence test and the filter from registers of
+the harness. On the revision before the end mask the worst path started at a
+decision register, fanned out through the survivor select and ended in the
+reliability update. The figures below are from the revision with the end mask
+(``TOP=wp_acs_loop make acs-slice``), whose worst path was not traced to its
+registers.
 
 .. list-table::
    :header-rows: 1
@@ -458,13 +462,13 @@ reliability update.
    * - Measure
      - Result
    * - Worst path
-     - 1,277 ps
+     - 1,206 ps
    * - Worst setup slack at 1,667 ps
-     - +360 ps
+     - +428 ps
    * - Cells (flip-flops)
-     - 114,093 (12,828)
+     - 114,745 (12,850)
    * - Area (Yosys ``stat``)
-     - 12,226 um2
+     - 12,261 um2
 
 Neither run places or routes the design, so wire load and the buffer tree of
 the step enable are not in these figures.
