@@ -287,14 +287,14 @@ source revision as defined above.
      - 1244
      - ``dext_block[1]`` to ``rd_req_bank_reg[3]``
    * - ``wp_det``
-     - c37856b
-     - 39,356
-     - 4,686
+     - 5f6d9ff
+     - 40,406
+     - 4,824
      - 333.5
      - 0.0
-     - 1702
-     - 498
-     - ``clk`` to the clock pin of a black-boxed engine, which counts as a unit output. The worst data input path has 459.9 ps of slack and register to register 733.5.
+     - 745
+     - 511
+     - ``clk`` to the clock pin of a black-boxed engine, which counts as a unit output. The worst data input path has 420.3 ps of slack and register to register 686.3.
    * - ``wp_sova``
      - d740679
      - 233,231
@@ -414,7 +414,7 @@ table above (``make synth``), so the total mixes the revisions given there.
      - 39,608
      - 1.3%
    * - ``wp_det`` array logic
-     - 39,356
+     - 40,406
      - 1.3%
    * - ``wp_sched``
      - 32,302
@@ -441,7 +441,7 @@ table above (``make synth``), so the total mixes the revisions given there.
      - 16,104
      - 0.5%
    * - Total
-     - 3,100,902
+     - 3,101,952
      - 100%
 
 The eight detector engines are about three fifths of the core. Each engine
