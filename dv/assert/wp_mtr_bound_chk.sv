@@ -14,6 +14,15 @@ package wp_mtr_chk_pkg;
   int unsigned violations;
   int unsigned violating_jobs;
 
+  // Totals of the decision check, which covers every pass
+  int unsigned passes_checked;
+  int unsigned later_passes_checked;
+  longint unsigned decisions_checked;
+  int unsigned path_violations;
+  int unsigned path_violating_jobs;
+  int unsigned path_incomplete;
+  int unsigned label_mismatches;
+
   // A test that proves the checker can fail gives it a reference table of its
   // own for a bank and turns violations into counts instead of errors
   bit expect_violations;
@@ -30,6 +39,13 @@ package wp_mtr_chk_pkg;
     steps_constrained = 0;
     violations = 0;
     violating_jobs = 0;
+    passes_checked = 0;
+    later_passes_checked = 0;
+    decisions_checked = 0;
+    path_violations = 0;
+    path_violating_jobs = 0;
+    path_incomplete = 0;
+    label_mismatches = 0;
   endfunction
 
   function automatic void release_reference();
@@ -66,6 +82,13 @@ module wp_mtr_bound_chk (
 );
   import wp_mtr_chk_pkg::*;
 
+  import "DPI-C" function void wp_det_path_clear(input int slot);
+  import "DPI-C" function int wp_det_path_get(
+    input int slot,
+    input int position
+  );
+  import "DPI-C" function int wp_det_path_extra(input int slot);
+
   localparam int SPAN = 5;
   localparam byte unsigned LABEL_ZERO = 8'd0;
   localparam byte unsigned LABEL_ONE = 8'd1;
@@ -82,8 +105,10 @@ module wp_mtr_bound_chk (
   // Branch tables as loaded through the table bus
   logic [31:0] loaded_enable[2][`WP_BT_POS];
 
-  // First-pass jobs under a branch table, by slot
+  // Jobs by slot
   bit tracked[`WP_SLOTS];
+  bit job_first_pass[`WP_SLOTS];
+  bit job_table[`WP_SLOTS];
   int job_nb[`WP_SLOTS];
   int job_len[`WP_SLOTS];
   int job_coded[`WP_SLOTS];
@@ -112,14 +137,14 @@ module wp_mtr_bound_chk (
     end
   endfunction
 
-  // Record a first-pass job and the table it runs under
-  function automatic void start_job(int slot, logic [`WP_BIND_W-1:0] binding);
+  // Record a job and the table it runs under
+  function automatic void start_job(int slot, bit first, logic [`WP_BIND_W-1:0] binding);
     bit bank = binding[`WP_B_BT_BANK_BIT];
     tracked[slot] = 0;
-    if (!binding[`WP_B_BT_EN_BIT]) begin
-      jobs_unconstrained++;
-      return;
-    end
+    job_first_pass[slot] = first;
+    job_table[slot] = binding[`WP_B_BT_EN_BIT];
+    wp_det_path_clear(slot);
+    if (!job_table[slot] && first) jobs_unconstrained++;
     job_nb[slot] = int'(binding[`WP_B_NB_LSB+:`WP_NB_W]);
     job_len[slot] = int'(binding[`WP_B_BT_LEN_LSB+:`WP_BT_POS_W]);
     job_coded[slot] = int'(binding[`WP_B_CODED_LSB+:`WP_B_CODED_W]);
@@ -145,6 +170,83 @@ module wp_mtr_bound_chk (
     for (int p = 0; p < 32; p++) begin
       llr = data[`WP_LLR_W*p+:`WP_LLR_W];
       label[slot][32*word+p] = llr == 0 ? LABEL_OPEN : (llr < 0 ? LABEL_ONE : LABEL_ZERO);
+    end
+  endfunction
+
+  // Walk the decisions the engines emitted from START, joined across every
+  // window seam, and check each branch against the table. In a first pass the
+  // sign of each written LLR must also agree with the label of the decisions.
+  function automatic void finish_path(int slot);
+    int n = job_nb[slot] * `WP_Z;
+    int len = job_len[slot];
+    logic [3:0] history = job_start[slot];
+    logic [4:0] branch;
+    int run = 0;
+    int missing = 0;
+    int twice = 0;
+    int found = 0;
+    int mismatched = 0;
+    int decision;
+    int rank;
+    int s;
+    int position;
+    int u;
+
+    for (int k = 0; k < n; k++) begin
+      rank = job_block_rank[slot][k/`WP_Z];
+      s = rank * `WP_Z + k % `WP_Z;
+      if (rank >= 0 && s < job_coded[slot]) run++;
+      else run = 0;
+      position = len > 0 && s >= 0 ? s % len : 0;
+      decision = wp_det_path_get(slot, k);
+      if (decision > 1) begin
+        if (decision == 2) missing++;
+        else twice++;
+        decision = 0;
+      end
+      branch = {history, decision[0]};
+
+      // Branch against the table
+      if (job_table[slot] && run >= SPAN && !job_enable[slot][position][branch]) begin
+        found++;
+        if (found <= 4) begin
+          if (expect_violations)
+            $display("wp_mtr: expected violation in the decisions of slot %0d, bit %0d, branch %0d",
+                     slot, k, branch);
+          else
+            $error(
+                "wp_mtr: decisions of slot %0d (%s pass) take disabled branch %0d at bit %0d (systematic %0d, position %0d)",
+                slot,
+                job_first_pass[slot] ? "first" : "later",
+                branch,
+                k,
+                s,
+                position
+            );
+        end
+      end
+
+      // Label against the written LLR
+      u = job_precoded[slot] ? (decision ^ int'(history[0])) : decision;
+      if (job_first_pass[slot] && label[slot][k] <= LABEL_ONE && u != int'(label[slot][k])) begin
+        mismatched++;
+        if (mismatched <= 4)
+          $error("wp_mtr: decision of slot %0d bit %0d has label %0d but its LLR has the other sign",
+                 slot, k, u);
+      end
+      history = branch[3:0];
+    end
+
+    passes_checked++;
+    if (!job_first_pass[slot]) later_passes_checked++;
+    decisions_checked += longint'(n - missing - twice);
+    path_violations += found;
+    label_mismatches += mismatched;
+    if (found > 0) path_violating_jobs++;
+    if (missing > 0 || twice > 0 || wp_det_path_extra(slot) > 0) begin
+      path_incomplete++;
+      $error("wp_mtr: pass of slot %0d left %0d of %0d bits undecided, %0d decided twice, %0d outside",
+             slot, missing, n, twice, wp_det_path_extra(slot));
     end
   endfunction
 
@@ -294,10 +396,11 @@ module wp_mtr_bound_chk (
       if (tbl_wr_valid === 1'b1 && tbl_wr_sel == `WP_TSEL_BRANCH && tbl_wr_addr < `WP_BT_POS)
         loaded_enable[tbl_wr_bank][tbl_wr_addr[`WP_BT_POS_W-1:0]] = tbl_wr_data;
 
-      // Collect the accepted LLR words of tracked jobs
+      // Collect the accepted LLR words of tracked first passes
       for (int e = 0; e < `WP_ENGINES; e++) begin
         if (dwr_valid[e] === 1'b1 && dwr_ready[e] === 1'b1 &&
-            tracked[dwr_slot[e*`WP_SLOT_W+:`WP_SLOT_W]])
+            tracked[dwr_slot[e*`WP_SLOT_W+:`WP_SLOT_W]] &&
+            job_first_pass[dwr_slot[e*`WP_SLOT_W+:`WP_SLOT_W]])
           take_word(int'(dwr_slot[e*`WP_SLOT_W+:`WP_SLOT_W]),
                     int'(dwr_word[e*`WP_WORD_IDX_W+:`WP_WORD_IDX_W]),
                     dwr_data[e*`WP_LWORD_W+:`WP_LWORD_W]);
@@ -305,7 +408,9 @@ module wp_mtr_bound_chk (
 
       // Check a job when it reports done, and drop a cancelled one
       if (job_done_valid === 1'b1 && tracked[job_done_slot]) begin
-        finish_job(int'(job_done_slot));
+        if (job_first_pass[job_done_slot] && job_table[job_done_slot])
+          finish_job(int'(job_done_slot));
+        finish_path(int'(job_done_slot));
         tracked[job_done_slot] = 0;
       end
       if (det_cancel === 1'b1 && tracked[det_cancel_slot]) begin
@@ -313,11 +418,9 @@ module wp_mtr_bound_chk (
         tracked[det_cancel_slot] = 0;
       end
 
-      // Start tracking a first pass
-      if (job_valid === 1'b1 && job_ready === 1'b1) begin
-        if (job_first === 1'b1) start_job(int'(job_slot), job_bind);
-        else tracked[job_slot] = 0;
-      end
+      // Start tracking a pass
+      if (job_valid === 1'b1 && job_ready === 1'b1)
+        start_job(int'(job_slot), job_first === 1'b1, job_bind);
     end
   end
 

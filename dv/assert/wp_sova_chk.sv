@@ -6,7 +6,9 @@ module wp_sova_chk (
     input logic                      rst_n,
     input logic                      dp_flush,
     input logic                      s_start,
+    input logic [    `WP_SLOT_W-1:0] s_slot,
     input logic [              15:0] s_first_step,
+    input logic [              15:0] s_out_start,
     input logic                      s_first_window,
     input logic [               3:0] start_state_reg,
     input logic                      m_rd_valid,
@@ -35,6 +37,12 @@ module wp_sova_chk (
 
   localparam int SPAN = 1024;
 
+  import "DPI-C" function void wp_det_path_bit(
+    input int slot,
+    input int position,
+    input int value
+  );
+
   // Record the enables of every fed step and every emitted bit
   logic [31:0] enables_seen[SPAN];
   logic        bit_seen    [SPAN];
@@ -62,6 +70,20 @@ module wp_sova_chk (
     end
     if (advance && pm_out_valid) begin
       bit_seen[out_pos_reg%SPAN] <= pm_out_bit;
+    end
+  end
+
+  // Hand each output decision to the sector checker of wp_det. The slot and
+  // first output bit are taken after the call, so that a window that starts
+  // in the cycle of its predecessor's last bit does not take that bit.
+  int window_slot;
+  int window_out_start;
+  always @(posedge clk) begin
+    if (rst_n && !dp_flush && advance && pm_out_valid && int'(out_pos_reg) >= window_out_start)
+      wp_det_path_bit(window_slot, int'(out_pos_reg), int'(pm_out_bit));
+    if (s_start) begin
+      window_slot = int'(s_slot);
+      window_out_start = int'(s_out_start);
     end
   end
 
@@ -149,7 +171,9 @@ bind wp_sova wp_sova_chk u_wp_sova_chk (
     .rst_n          (rst_n),
     .dp_flush       (dp_flush),
     .s_start        (s_start),
+    .s_slot         (s_slot),
     .s_first_step   (s_first_step),
+    .s_out_start    (s_out_start),
     .s_first_window (s_first_window),
     .start_state_reg(start_state_reg),
     .m_rd_valid     (m_rd_valid),

@@ -10,6 +10,7 @@ dv/assert/wp_sbuf_chk.sv
 dv/assert/wp_sched_chk.sv
 dv/assert/wp_det_chk.sv
 dv/assert/wp_mtr_bound_chk.sv
+dv/assert/wp_det_path.c
 dv/assert/wp_sova_chk.sv
 dv/assert/wp_ldpc_dec_chk.sv
 dv/assert/wp_release_chk.sv
