@@ -101,6 +101,71 @@ function automatic void check_cuts(string what);
   end
   $display("tb_top:   %s: %0d cut sectors, %0d cut actions", what, cuts,
            u_dut.u_tb_top_mon.cut_cycles.size());
+  check_cut_accounting(what, cuts);
+endfunction
+
+// Match every cut sector with its cut. A sector cut in a detector pass has one
+// det_cancel and one cut in a decode has one rising dec_stop, while a sector
+// cut as it waits for the decoder has no action at all (scheduler chapter,
+// Cut). Such a sector must have waited at a lead point, and its packet must
+// carry the decisions of its last decode.
+function automatic void check_cut_accounting(string what, int cuts);
+  int cancels = 0;
+  int stops = 0;
+  int waiting = 0;
+  int unmatched = 0;
+  foreach (u_dut.u_tb_top_mon.cut_seq[i]) begin
+    int seq = u_dut.u_tb_top_mon.cut_seq[i];
+    bit found = 0;
+    foreach (scoreboard.done[j]) begin
+      tb_sector sector = scoreboard.done[j];
+      if (sector.seen && int'(sector.seq) == seq && sector.status_seen[`WP_TU_CUT_BIT]) found = 1;
+    end
+    if (!found) unmatched++;
+    check(found, $sformatf("%s: cut action %0d acts on sector seq %0d, which leaves with the cut bit",
+                           what, i, seq));
+  end
+  foreach (scoreboard.done[j]) begin
+    tb_sector sector = scoreboard.done[j];
+    int actions = 0;
+    int in_decode = 0;
+    if (!sector.seen || !sector.status_seen[`WP_TU_CUT_BIT]) continue;
+    foreach (u_dut.u_tb_top_mon.cut_seq[i]) begin
+      if (u_dut.u_tb_top_mon.cut_seq[i] != int'(sector.seq)) continue;
+      actions++;
+      if (u_dut.u_tb_top_mon.cut_in_decode[i]) in_decode++;
+    end
+    check(actions <= 1, $sformatf("%s: %s has %0d cut actions (at most one)", what, sector.name,
+                                  actions));
+    if (actions > 0) begin
+      if (in_decode > 0) stops++;
+      else cancels++;
+      continue;
+    end
+
+    // Cut with no action: it waited for the decoder at a lead point
+    begin
+      bit lead_waiting = 0;
+      int glob = int'(sector.status_seen[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W]);
+      int decodes = u_dut.u_tb_top_mon.decodes_started.exists(int'(sector.seq)) ?
+          u_dut.u_tb_top_mon.decodes_started[int'(sector.seq)] : 0;
+      foreach (u_dut.u_tb_top_mon.lead_waiting_seq[i])
+      if (u_dut.u_tb_top_mon.lead_waiting_seq[i] == int'(sector.seq)) lead_waiting = 1;
+      waiting++;
+      $display("tb_top:   %s: %s cut while it waited for the decoder, G %0d after %0d decodes",
+               what, sector.name, glob, decodes);
+      check(lead_waiting, $sformatf("%s: %s, cut with no action, waited for the decoder at a lead point",
+                                    what, sector.name));
+      check(glob == decodes, $sformatf(
+            "%s: %s, cut while waiting, reports its %0d decodes as G %0d", what, sector.name,
+            decodes, glob));
+    end
+  end
+  $display("tb_top:   %s: cut sectors %0d = %0d in a detector pass + %0d in a decode + %0d waiting for the decoder",
+           what, cuts, cancels, stops, waiting);
+  check_eq($sformatf("%s: cut sectors against their cuts", what), cuts, cancels + stops + waiting);
+  check_eq($sformatf("%s: cut actions against the sectors they cut", what),
+           u_dut.u_tb_top_mon.cut_cycles.size(), cancels + stops + unmatched);
 endfunction
 
 // Sectors with a codeword whose packet had not started at a device cycle

@@ -13,7 +13,10 @@ module tb_top_mon (
     input logic                                  job_valid,
     input logic                                  job_ready,
     input logic [                `WP_SLOT_W-1:0] job_slot,
+    input logic [              `WP_TU_SEQ_W-1:0] job_seq,
     input logic                                  job_first,
+    input logic                                  job_done_valid,
+    input logic [                `WP_SLOT_W-1:0] job_done_slot,
     input logic [               `WP_ENGINES-1:0] dwr_valid,
     input logic [               `WP_ENGINES-1:0] dwr_ready,
     input logic [    `WP_ENGINES*`WP_SLOT_W-1:0] dwr_slot,
@@ -21,9 +24,11 @@ module tb_top_mon (
     input logic [   `WP_ENGINES*`WP_LWORD_W-1:0] dwr_data,
     input logic                                  fe_lead,
     input logic                                  det_cancel,
+    input logic [                `WP_SLOT_W-1:0] det_cancel_slot,
     input logic                                  dec_stop,
     input logic                                  dec_start_valid,
     input logic                                  dec_start_ready,
+    input logic [                `WP_SLOT_W-1:0] dec_slot,
     input logic                                  dec_done_valid,
     input logic                                  fe_done_valid,
     input logic                                  rel_valid,
@@ -72,6 +77,18 @@ module tb_top_mon (
   int cancel_cuts;
   bit decoding;
 
+  // Cut actions by the sequence number of the sector they act on, and the
+  // sectors that wait for the decoder at each lead point, which a cut takes
+  // without any action at the ports
+  int slot_seq[`WP_SLOTS];
+  bit slot_waiting[`WP_SLOTS];
+  int decoding_seq;
+  int cut_seq[$];
+  bit cut_in_decode[$];
+  int lead_waiting_seq[$];
+  longint lead_waiting_cycle[$];
+  int decodes_started[int];
+
   // Front-end done reports and release handshakes, by read-gate order
   longint fe_done_cycles[$];
   longint rel_cycles[$];
@@ -90,6 +107,16 @@ module tb_top_mon (
       decoding <= 1'b0;
       lead_cycles.delete();
       cut_cycles.delete();
+      cut_seq.delete();
+      cut_in_decode.delete();
+      lead_waiting_seq.delete();
+      lead_waiting_cycle.delete();
+      decodes_started.delete();
+      decoding_seq <= -1;
+      for (int s = 0; s < `WP_SLOTS; s++) begin
+        slot_seq[s] <= -1;
+        slot_waiting[s] <= 1'b0;
+      end
       fe_done_cycles.delete();
       rel_cycles.delete();
       rel_seq.delete();
@@ -131,6 +158,35 @@ module tb_top_mon (
       if (fe_lead === 1'b1) lead_cycles.push_back(cycle);
       if (det_cancel === 1'b1 || (dec_stop === 1'b1 && !dec_stop_previous))
         cut_cycles.push_back(cycle);
+      if (det_cancel === 1'b1) begin
+        cut_seq.push_back(slot_seq[det_cancel_slot]);
+        cut_in_decode.push_back(1'b0);
+      end
+      if (dec_stop === 1'b1 && !dec_stop_previous) begin
+        cut_seq.push_back(decoding ? decoding_seq : slot_seq[dec_slot]);
+        cut_in_decode.push_back(1'b1);
+      end
+
+      // Follow each slot from its detector pass to its decode
+      if (job_valid === 1'b1 && job_ready === 1'b1) begin
+        slot_seq[job_slot] <= int'(job_seq);
+        slot_waiting[job_slot] <= 1'b0;
+      end
+      if (job_done_valid === 1'b1) slot_waiting[job_done_slot] <= 1'b1;
+      if (dec_start_valid === 1'b1 && dec_start_ready === 1'b1) begin
+        slot_waiting[dec_slot] <= 1'b0;
+        decoding_seq <= slot_seq[dec_slot];
+        if (decodes_started.exists(slot_seq[dec_slot])) decodes_started[slot_seq[dec_slot]]++;
+        else decodes_started[slot_seq[dec_slot]] = 1;
+      end
+      if (fe_lead === 1'b1) begin
+        for (int s = 0; s < `WP_SLOTS; s++) begin
+          if (slot_waiting[s] && !(dec_start_valid === 1'b1 && dec_slot == s)) begin
+            lead_waiting_seq.push_back(slot_seq[s]);
+            lead_waiting_cycle.push_back(cycle);
+          end
+        end
+      end
       if (det_cancel === 1'b1) cancel_cuts <= cancel_cuts + 1;
       if (dec_stop === 1'b1 && !dec_stop_previous) decode_cuts <= decode_cuts + 1;
       dec_stop_previous <= (dec_stop === 1'b1);
@@ -262,7 +318,10 @@ bind wp_top tb_top_mon u_tb_top_mon (
     .job_valid      (job_valid),
     .job_ready      (job_ready),
     .job_slot       (job_slot),
+    .job_seq        (job_seq),
     .job_first      (job_first),
+    .job_done_valid (job_done_valid),
+    .job_done_slot  (job_done_slot),
     .dwr_valid      (dwr_valid),
     .dwr_ready      (dwr_ready),
     .dwr_slot       (dwr_slot),
@@ -270,9 +329,11 @@ bind wp_top tb_top_mon u_tb_top_mon (
     .dwr_data       (dwr_data),
     .fe_lead        (fe_lead),
     .det_cancel     (det_cancel),
+    .det_cancel_slot(det_cancel_slot),
     .dec_stop       (dec_stop),
     .dec_start_valid(dec_start_valid),
     .dec_start_ready(dec_start_ready),
+    .dec_slot       (dec_slot),
     .dec_done_valid (dec_done_valid),
     .fe_done_valid  (fe_done_valid),
     .rel_valid      (rel_valid),
