@@ -64,13 +64,14 @@ endfunction
 // Start every MTR test from the same sector seed and clear the checker's
 // totals. The seed otherwise carries over from the tests run before in the
 // same process, which changes the sectors.
-function automatic void mtr_start();
-  sector_seed = 0;
+function automatic void mtr_start(int start_seed = 0);
+  sector_seed = start_seed;
   wp_mtr_chk_pkg::clear();
 endfunction
 
 // Report the branch-table checker's totals and check them
-function automatic void mtr_checker_report(string what, int jobs, real decided_share);
+function automatic void mtr_checker_report(string what, int jobs, real decided_share,
+                                           int later_passes = 0);
   longint unsigned total = wp_mtr_chk_pkg::bits_decided + wp_mtr_chk_pkg::bits_open;
   real share = total > 0 ? real'(wp_mtr_chk_pkg::bits_decided) / real'(total) : 0.0;
   $display(
@@ -90,6 +91,29 @@ function automatic void mtr_checker_report(string what, int jobs, real decided_s
         100.0 * decided_share
         ));
   check_eq($sformatf("%s: branch checker violations", what), wp_mtr_chk_pkg::violations, 0);
+  mtr_path_report(what, jobs, later_passes);
+endfunction
+
+// Report the decision check of every pass and check it
+function automatic void mtr_path_report(string what, int passes, int later_passes);
+  $display(
+      "tb_top:   %s: decision checker ran %0d passes (%0d later), %0d decisions, %0d violations, %0d label mismatches",
+      what, wp_mtr_chk_pkg::passes_checked, wp_mtr_chk_pkg::later_passes_checked,
+      wp_mtr_chk_pkg::decisions_checked, wp_mtr_chk_pkg::path_violations,
+      wp_mtr_chk_pkg::label_mismatches);
+  check(wp_mtr_chk_pkg::passes_checked >= passes && wp_mtr_chk_pkg::later_passes_checked >= later_passes,
+        $sformatf(
+        "%s: decision checker ran on %0d passes, %0d of them later (at least %0d and %0d)",
+        what,
+        wp_mtr_chk_pkg::passes_checked,
+        wp_mtr_chk_pkg::later_passes_checked,
+        passes,
+        later_passes
+        ));
+  check_eq($sformatf("%s: decision checker violations", what), wp_mtr_chk_pkg::path_violations, 0);
+  check_eq($sformatf("%s: decisions against first-pass LLR signs", what),
+           wp_mtr_chk_pkg::label_mismatches, 0);
+  check_eq($sformatf("%s: passes with undecided bits", what), wp_mtr_chk_pkg::path_incomplete, 0);
 endfunction
 
 // Measure each packet's release against one codeword per cycle, with TREADY
@@ -129,11 +153,11 @@ task automatic test_mtr_clean();
 endtask
 
 // Noisy MTR sectors with each codebook, checked against the model bit for bit
-task automatic test_mtr_noisy(real snr_db);
+task automatic test_mtr_noisy(real snr_db, int start_seed = 0);
   tb_zone zone_a = mtr_zone(0, 3);
   tb_zone zone_b = mtr_zone(1, 5);
   int most;
-  mtr_start();
+  mtr_start(start_seed);
   open_track(2.2, CH_TANH, 1.5, 0, mtr_snr(snr_db), 0.10, 0.15, 0.0, 0.0, 23);
   mtr_load_tables();
   sink.ready_percent = 80;
@@ -145,7 +169,7 @@ task automatic test_mtr_noisy(real snr_db);
   most = report_iterations("mtr_noisy");
   check(most >= 2, $sformatf("some MTR sector needed several global iterations (most %0d)", most));
   check_cuts("mtr_noisy");
-  mtr_checker_report("mtr_noisy", 6, 0.90);
+  mtr_checker_report("mtr_noisy", 6, 0.90, 1);
 endtask
 
 // The checker fails on a sequence its table forbids. It is given a reference
@@ -182,6 +206,16 @@ task automatic test_mtr_checker_catch();
       "the checker fails every codebook A first pass against the narrower table (%0d of %0d)",
       wp_mtr_chk_pkg::violating_jobs,
       wp_mtr_chk_pkg::jobs_checked
+      ));
+  $display("tb_top:   decision checker found %0d violations in %0d of %0d passes",
+           wp_mtr_chk_pkg::path_violations, wp_mtr_chk_pkg::path_violating_jobs,
+           wp_mtr_chk_pkg::passes_checked);
+  check(
+      wp_mtr_chk_pkg::passes_checked >= 2 && wp_mtr_chk_pkg::path_violating_jobs == wp_mtr_chk_pkg::passes_checked,
+      $sformatf(
+      "the decision checker fails every codebook A pass against the narrower table (%0d of %0d)",
+      wp_mtr_chk_pkg::path_violating_jobs,
+      wp_mtr_chk_pkg::passes_checked
       ));
 
   // Codebook B obeys the narrower table, so nothing may be reported
@@ -233,6 +267,80 @@ task automatic test_long_mtr_noisy();
   mtr_checker_report("long_mtr_noisy", 24, 0.90);
 endtask
 
+// The 25 dB run from the sector seeds it inherits when other tests run before
+// it in one process without a reset of the seed, each run after a device reset
+localparam int MTR_INHERITED_SEEDS[8] = '{4, 6, 10, 16, 24, 36, 52, 76};
+
+task automatic test_long_mtr_noisy_25db_seeds();
+  foreach (MTR_INHERITED_SEEDS[i]) begin
+    int failed_before = checks_failed;
+    if (i > 0) hard_reset();
+    $display("tb_top:   mtr_noisy_25db from sector seed %0d", MTR_INHERITED_SEEDS[i]);
+    test_mtr_noisy(25.0, MTR_INHERITED_SEEDS[i]);
+    $display("tb_top:   mtr_noisy_25db from sector seed %0d: %0d checks failed",
+             MTR_INHERITED_SEEDS[i], checks_failed - failed_before);
+  end
+endtask
+
+// A long noisy MTR run with several global iterations per sector. Each 20-block
+// pass has 15 windows and so 14 seams.
+task automatic test_long_mtr_seams();
+  tb_zone zone_a = mtr_zone(0, 3);
+  tb_zone zone_b = mtr_zone(1, 5);
+  int most;
+  int several = 0;
+  mtr_start(200);
+  open_track(2.2, CH_TANH, 1.5, 0, mtr_snr(21.0), 0.10, 0.15, 0.0, 0.0, 57);
+  mtr_load_tables();
+  sink.ready_percent = 80;
+  for (int round = 0; round < 4; round++) begin
+    fw.program_and_commit(zone_a);
+    mtr_send(zone_a, $sformatf("seams_a%0d", round), 3, 0);
+    fw.program_and_commit(zone_b);
+    mtr_send(zone_b, $sformatf("seams_b%0d", round), 3, 0);
+  end
+  drain(400000);
+  most = report_iterations("long_mtr_seams");
+  foreach (scoreboard.done[i])
+  if (scoreboard.done[i].seen && scoreboard.done[i].status_seen[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W] >= 2)
+    several++;
+  $display("tb_top:   long_mtr_seams: %0d sectors with several global iterations, %0d passes over %0d seams",
+           several, wp_mtr_chk_pkg::passes_checked, 14 * wp_mtr_chk_pkg::passes_checked);
+  check(several >= 4, $sformatf("at least 4 sectors needed several global iterations (%0d)", several));
+  check_cuts("long_mtr_seams");
+  mtr_checker_report("long_mtr_seams", 24, 0.90, 12);
+endtask
+
+// A long noisy run with the EEPR4 target on the Lorentzian 4 KiB zone file,
+// whose branch table enables every branch. Each 96-block pass has 72 windows.
+task automatic test_long_eepr4_seams();
+  tb_zone zone = new();
+  real snr_db = 20.0;
+  int most;
+  int several = 0;
+  if (!zone.load("tests/cases/zones/lorentz_2200_4k.zone")) begin
+    fail("Lorentzian zone file did not load");
+    return;
+  end
+  void'($value$plusargs("eepr4_snr=%f", snr_db));
+  mtr_start(300);
+  open_track(zone.rate_gbps, CH_LORENTZ, 2.5, 0, snr_db, zone.dc_frac, zone.jitter_frac, 0.0, 0.0,
+             61, zone.adc_scale);
+  tb_track_skip(UC1_LEAD_BITS, 1, 5);
+  setup_read(zone);
+  for (int i = 0; i < 8; i++) send_sector(zone, $sformatf("eepr4_%0d", i));
+  drain(8 * 60000 + 80000);
+  most = report_iterations("long_eepr4_seams");
+  foreach (scoreboard.done[i])
+  if (scoreboard.done[i].seen && scoreboard.done[i].status_seen[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W] >= 2)
+    several++;
+  $display("tb_top:   long_eepr4_seams at %0.1f dB: %0d sectors with several global iterations, %0d passes over %0d seams",
+           snr_db, several, wp_mtr_chk_pkg::passes_checked, 71 * wp_mtr_chk_pkg::passes_checked);
+  check(several >= 2, $sformatf("at least 2 sectors needed several global iterations (%0d)", several));
+  check_cuts("long_eepr4_seams");
+  mtr_path_report("long_eepr4_seams", 8, 4);
+endtask
+
 // MTR tests by name
 task automatic dispatch_mtr(string name, output bit known);
   known = 1;
@@ -242,6 +350,9 @@ task automatic dispatch_mtr(string name, output bit known);
     "mtr_noisy_25db": test_mtr_noisy(25.0);
     "mtr_checker_catch": test_mtr_checker_catch();
     "long_mtr_noisy": test_long_mtr_noisy();
+    "long_mtr_noisy_25db_seeds": test_long_mtr_noisy_25db_seeds();
+    "long_mtr_seams": test_long_mtr_seams();
+    "long_eepr4_seams": test_long_eepr4_seams();
     default: known = 0;
   endcase
 endtask
@@ -254,4 +365,7 @@ function automatic void mtr_selection(ref string ci_set[$], ref string all_set[$
   all_set.push_back("mtr_noisy_25db");
   all_set.push_back("mtr_checker_catch");
   long_set.push_back("long_mtr_noisy");
+  long_set.push_back("long_mtr_noisy_25db_seeds");
+  long_set.push_back("long_mtr_seams");
+  long_set.push_back("long_eepr4_seams");
 endfunction

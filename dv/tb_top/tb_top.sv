@@ -366,6 +366,7 @@ module tb_top;
   `include "tb_tests_mtr.svh"
   `include "tb_tests_format.svh"
   `include "tb_tests_sync.svh"
+  `include "tb_tests_uc1.svh"
 
   // Run one test by name
   task automatic dispatch(string name, output bit known);
@@ -413,6 +414,9 @@ module tb_top;
       "long_clean_1g5_4k": test_long_clean_1g5_4k();
       "long_clean_eepr4": test_long_clean_eepr4();
       "long_use_case_1": test_long_use_case_1();
+      "long_use_case_1_full": test_long_use_case_1_full();
+      "long_use_case_1_op": test_long_use_case_1_op();
+      "uc1_search": test_uc1_search();
       "long_sync_statistic": test_sync_statistic(1000);
       "long_sync_0g9": test_sync_zone(0.9, 1000);
       "long_sync_1g5": test_sync_zone(1.5, 1000);
@@ -521,6 +525,8 @@ module tb_top;
         "long_clean_1g5_4k",
         "long_clean_eepr4",
         "long_use_case_1",
+        "long_use_case_1_full",
+        "long_use_case_1_op",
         "long_sync_statistic",
         "long_sync_0g9",
         "long_sync_1g5",

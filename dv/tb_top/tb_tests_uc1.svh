@@ -1,0 +1,262 @@
+// Use case 1 under full load and at the operating point
+
+// Full load: every normal sector is damaged so that it needs all five local
+// iterations of its one global iteration, and every eighth sector carries the
+// asperity of long_use_case_1 and needs four global iterations. The seeds come
+// from uc1_search, which runs the model alone over this layout.
+localparam int UC1F_SECTORS = 16;
+localparam int UC1F_FLIPS = 120;
+localparam int UC1F_SEED_BASE = 3000;
+localparam int UC1F_HARD_BASE = 9000;
+int uc1f_seed[UC1F_SECTORS] = '{
+    3000, 3100, 3200, 7415, 3400, 3500, 3600, 3700,
+    3800, 3900, 4000, 8223, 4200, 4300, 4400, 4500
+};
+
+// Operating point: the SNR at which the floating-point chain reaches a sector
+// failure rate of 1e-2 on this channel (verification chapter, Fixed-point loss)
+localparam int UC1P_SECTORS = 24;
+localparam real UC1P_SNR_DB = 28.0;
+localparam int UC1P_TRACK_SEED = 11;
+localparam int UC1P_SEED_BASE = 500;
+
+// Sector plan of a use case 1 track
+class uc1_layout;
+  int seed[$];
+  int flips[$];
+  bit hard[$];
+  real snr_db;
+  int track_seed;
+
+  function automatic void add(int sector_seed, int damage, bit is_hard);
+    seed.push_back(sector_seed);
+    flips.push_back(damage);
+    hard.push_back(is_hard);
+  endfunction
+
+  function automatic void drop_last();
+    void'(seed.pop_back());
+    void'(flips.pop_back());
+    void'(hard.pop_back());
+  endfunction
+
+  function automatic int size();
+    return seed.size();
+  endfunction
+endclass
+
+// Open the channel and skip the lead stretch before the first sector
+task automatic uc1_open(tb_zone zone, uc1_layout layout);
+  open_track(zone.rate_gbps, CH_TANH, 1.5, 0, layout.snr_db, zone.dc_frac, zone.jitter_frac, 0.0,
+             0.0, layout.track_seed, zone.adc_scale);
+  tb_track_skip(UC1_LEAD_BITS, 1, 3);
+endtask
+
+// Lay the planned sectors on the track after the lead stretch
+function automatic void uc1_place(tb_zone zone, uc1_layout layout);
+  formatter.schedule.delete();
+  for (int i = 0; i < layout.size(); i++) begin
+    tb_sector sector;
+    sector_seed = layout.seed[i] - 1;
+    sector = make_sector(zone, $sformatf("%s_%0d", layout.hard[i] ? "hard" : "uc1", i));
+    if (layout.flips[i] > 0) damage_sector(zone, layout.flips[i], layout.seed[i]);
+    place_sector(sector, GAP_CYCLES, 0, layout.hard[i] ? UC1_ASPERITY : 0.0);
+  end
+endfunction
+
+// Run the model alone over the laid-out track; returns the sectors it finished
+function automatic int uc1_plan(tb_zone zone);
+  int fe[9];
+  int binding[9];
+  tb_plan_reset();
+  foreach (formatter.schedule[i])
+    void'(tb_plan_gate(formatter.schedule[i].rise_cycle, formatter.schedule[i].fall_cycle));
+  zone.fe_words(fe);
+  zone.bind_words(binding);
+  return tb_plan_run(fe, binding, bank_code[zone.ebank], -1, -1, int'(zone.scr_en),
+                     int'(zone.scr_seed), zone.user_bits(), zone.lbud, zone.gbud);
+endfunction
+
+// Does the model decode sector i as the full-load plan needs
+function automatic bit uc1_full_target(tb_zone zone, uc1_layout layout, int i);
+  int glob = tb_plan_result(i, PLAN_GLOBAL);
+  int loc = tb_plan_result(i, PLAN_LOCAL);
+  bit converged = tb_plan_result(i, PLAN_CONVERGED) == 1;
+  if (tb_plan_result(i, PLAN_STATUS) != FE_OK || !converged) return 0;
+  return layout.hard[i] ? glob == 4 : (glob == 1 && loc == zone.lbud);
+endfunction
+
+function automatic string uc1_plan_line(int i);
+  return $sformatf("front end %0d, G %0d L %0d%s", tb_plan_result(i, PLAN_STATUS),
+                   tb_plan_result(i, PLAN_GLOBAL), tb_plan_result(i, PLAN_LOCAL),
+                   tb_plan_result(i, PLAN_CONVERGED) == 1 ? "" : " not converged");
+endfunction
+
+function automatic tb_zone uc1_zone();
+  tb_zone zone = new();
+  if (!zone.load("tests/cases/zones/tanh_2200_4k.zone")) begin
+    fail("use case 1 zone file did not load");
+    return null;
+  end
+  return zone;
+endfunction
+
+function automatic uc1_layout uc1_full_layout();
+  uc1_layout layout = new();
+  layout.snr_db = UC1_SNR_DB;
+  layout.track_seed = UC1_TRACK_SEED;
+  for (int i = 0; i < UC1F_SECTORS; i++)
+    layout.add(uc1f_seed[i], uc1_hard(i) ? 0 : UC1F_FLIPS, uc1_hard(i));
+  return layout;
+endfunction
+
+// Pick the full-load seeds one sector at a time, each with the sectors before
+// it in place, because the front end carries its state from sector to sector.
+// This is a tool run (+test=uc1_search), not part of any selection.
+task automatic test_uc1_search();
+  tb_zone zone = uc1_zone();
+  uc1_layout layout = new();
+  int flips = UC1F_FLIPS;
+  int trials = 400;
+  int sectors = UC1F_SECTORS;
+  string seeds = "";
+  if (zone == null) return;
+  void'($value$plusargs("uc1_flips=%d", flips));
+  void'($value$plusargs("uc1_trials=%d", trials));
+  void'($value$plusargs("uc1_sectors=%d", sectors));
+  layout.snr_db = UC1_SNR_DB;
+  layout.track_seed = UC1_TRACK_SEED;
+  uc1_open(zone, layout);
+  load_code_file("tests/cases/code_4k.code", zone.ebank);
+  for (int i = 0; i < sectors; i++) begin
+    bit found = 0;
+    for (int t = 0; t < trials && !found; t++) begin
+      int seed;
+      if (uc1_hard(i)) seed = t == 0 ? uc1f_seed[i] : UC1F_HARD_BASE + 1000 * (i / 8) + t;
+      else seed = t == 0 ? uc1f_seed[i] : UC1F_SEED_BASE + 100 * i + t;
+      layout.add(seed, uc1_hard(i) ? 0 : flips, uc1_hard(i));
+      uc1_open(zone, layout);
+      uc1_place(zone, layout);
+      if (uc1_plan(zone) == layout.size() && uc1_full_target(zone, layout, i)) found = 1;
+      $display("tb_top:   search sector %0d seed %0d: %s%s", i, seed, uc1_plan_line(i),
+               found ? ", taken" : "");
+      if (!found) layout.drop_last();
+    end
+    check(found, $sformatf("search found a seed for sector %0d in %0d trials", i, trials));
+    if (!found) return;
+    seeds = {seeds, $sformatf(" %0d", layout.seed[i])};
+  end
+  $display("tb_top:   use case 1 full-load seeds:%s", seeds);
+endtask
+
+// Play a laid-out use case 1 track through the device
+task automatic uc1_device_run(tb_zone zone, string what, output longint cycles);
+  longint start;
+  longint first_rise = formatter.schedule[0].rise_cycle;
+  longint last_rise = formatter.schedule[formatter.schedule.size()-1].rise_cycle;
+  int sectors = formatter.schedule.size();
+  setup_read(zone);
+  check(formatter.gate_count == 0, $sformatf("%s zone committed before the first gate", what));
+  start = bus.cycle;
+  drain(sectors * 12000 + 80000);
+  cycles = bus.cycle - start;
+  $display("tb_top:   %s: gates every %0.0f cycles", what,
+           real'(last_rise - first_rise) / real'(sectors - 1));
+  void'(report_iterations(what));
+  check_eq($sformatf("%s packets", what), scoreboard.done.size(), sectors);
+  foreach (scoreboard.done[i])
+  check_eq($sformatf("%s packet %0d in gate order", what, i), scoreboard.done[i].index, i);
+endtask
+
+// Use case 1 with every sector at its full iteration load
+task automatic test_long_use_case_1_full();
+  tb_zone zone = uc1_zone();
+  uc1_layout layout;
+  longint cycles;
+  bit planned = 1;
+  if (zone == null) return;
+  layout = uc1_full_layout();
+  uc1_open(zone, layout);
+  load_code_file("tests/cases/code_4k.code", zone.ebank);
+  uc1_place(zone, layout);
+
+  // The model must decode every sector with the planned load
+  check_eq("model finished every planned sector", uc1_plan(zone), layout.size());
+  for (int i = 0; i < layout.size(); i++) begin
+    $display("tb_top:   model alone: %s %s", formatter.schedule[i].name, uc1_plan_line(i));
+    if (!uc1_full_target(zone, layout, i)) planned = 0;
+  end
+  check(planned, "model decodes normal sectors in G 1 L 5 and hard sectors in G 4");
+
+  uc1_device_run(zone, "use case 1 full load", cycles);
+  foreach (scoreboard.done[i]) begin
+    tb_sector sector = scoreboard.done[i];
+    bit is_hard = sector.name.substr(0, 3) == "hard";
+    if (!sector.seen) continue;
+    check_eq($sformatf("%s outcome", sector.name), sector.status_seen[`WP_TU_OUT_LSB+:`WP_OUT_W],
+             OUT_GOOD);
+    check_eq($sformatf("%s global iterations", sector.name),
+             sector.status_seen[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W], is_hard ? 4 : 1);
+    if (!is_hard)
+      check_eq($sformatf("%s local iterations", sector.name),
+               sector.status_seen[`WP_TU_LOC_LSB+:`WP_TU_LOC_W], zone.lbud);
+    check(!sector.status_seen[`WP_TU_CUT_BIT], $sformatf("%s not cut", sector.name));
+  end
+  uc1_report_hard(10105.0);
+  report_utilization(cycles);
+  check_cuts("use case 1 full load");
+  check_eq("no cut action in use case 1 full load", u_dut.u_tb_top_mon.cut_cycles.size(), 0);
+  check_eq("no overrun in use case 1 full load", count_outcome(OUT_OVERRUN), 0);
+endtask
+
+// Use case 1 at the operating point, where some sectors fail
+task automatic test_long_use_case_1_op();
+  tb_zone zone = uc1_zone();
+  uc1_layout layout = new();
+  longint cycles;
+  int failing = 0;
+  int track_seed = UC1P_TRACK_SEED;
+  if (zone == null) return;
+  void'($value$plusargs("uc1_track_seed=%d", track_seed));
+  layout.snr_db = UC1P_SNR_DB;
+  layout.track_seed = track_seed;
+  for (int i = 0; i < UC1P_SECTORS; i++) layout.add(UC1P_SEED_BASE + i, 0, 0);
+  uc1_open(zone, layout);
+  load_code_file("tests/cases/code_4k.code", zone.ebank);
+  uc1_place(zone, layout);
+
+  // The model alone must fail some sectors here
+  check_eq("model finished every planned sector", uc1_plan(zone), layout.size());
+  for (int i = 0; i < layout.size(); i++) begin
+    $display("tb_top:   model alone: %s %s", formatter.schedule[i].name, uc1_plan_line(i));
+    if (tb_plan_result(i, PLAN_STATUS) != FE_OK || tb_plan_result(i, PLAN_CONVERGED) != 1)
+      failing++;
+  end
+  check(failing > 0, $sformatf("model fails %0d of %0d sectors at %0.1f dB (at least one)",
+                               failing, layout.size(), UC1P_SNR_DB));
+
+  // Failed sectors leave once and flagged, and the rest decode as the model did
+  uc1_device_run(zone, "use case 1 operating point", cycles);
+  foreach (scoreboard.done[i]) begin
+    tb_sector sector = scoreboard.done[i];
+    int index = int'(sector.index);
+    int outcome;
+    if (!sector.seen || index >= layout.size()) continue;
+    outcome = int'(sector.status_seen[`WP_TU_OUT_LSB+:`WP_OUT_W]);
+    if (tb_plan_result(index, PLAN_STATUS) != FE_OK) continue;
+    if (tb_plan_result(index, PLAN_CONVERGED) != 1) begin
+      check(outcome == OUT_NOCONV, $sformatf("%s leaves flagged not converged (%s)", sector.name,
+                                             outcome_name(outcome)));
+      continue;
+    end
+    check_eq($sformatf("%s outcome", sector.name), outcome, OUT_GOOD);
+    check_eq($sformatf("%s global iterations as planned", sector.name),
+             sector.status_seen[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W], tb_plan_result(index, PLAN_GLOBAL));
+    check(!sector.status_seen[`WP_TU_CUT_BIT], $sformatf("%s not cut", sector.name));
+  end
+  $display("tb_top:   use case 1 operating point: %0d of %0d sectors failed (model %0d)",
+           count_outcome(OUT_NOCONV), scoreboard.done.size(), failing);
+  report_utilization(cycles);
+  check_cuts("use case 1 operating point");
+  check_eq("no overrun at the operating point", count_outcome(OUT_OVERRUN), 0);
+endtask
