@@ -5,18 +5,21 @@
 // asperity of long_use_case_1 and needs four global iterations. The seeds come
 // from uc1_search, which runs the model alone over this layout.
 localparam int UC1F_SECTORS = 16;
-localparam int UC1F_FLIPS = 120;
+localparam int UC1F_FLIPS = 75;
 localparam int UC1F_SEED_BASE = 3000;
 localparam int UC1F_HARD_BASE = 9000;
 int uc1f_seed[UC1F_SECTORS] = '{
-    3000, 3100, 3200, 7415, 3400, 3500, 3600, 3700,
-    3800, 3900, 4000, 8223, 4200, 4300, 4400, 4500
+    3001, 3101, 3200, 9231, 3402, 3501, 3600, 3703,
+    3800, 3900, 4002, 8223, 4200, 4300, 4400, 4500
 };
 
 // Operating point: the SNR at which the floating-point chain reaches a sector
-// failure rate of 1e-2 on this channel (verification chapter, Fixed-point loss)
+// failure rate of 1e-2 on this channel (verification chapter, Fixed-point loss).
+// The model decodes every sector of this track there, so the test steps the
+// noise up by 1 dB until the model fails a sector.
 localparam int UC1P_SECTORS = 24;
 localparam real UC1P_SNR_DB = 28.0;
+localparam real UC1P_SNR_LOWEST = 18.0;
 localparam int UC1P_TRACK_SEED = 11;
 localparam int UC1P_SEED_BASE = 500;
 
@@ -118,12 +121,14 @@ task automatic test_uc1_search();
   uc1_layout layout = new();
   int flips = UC1F_FLIPS;
   int trials = 400;
+  int first_trial = 0;
   int sectors = UC1F_SECTORS;
   string seeds = "";
   if (zone == null) return;
   void'($value$plusargs("uc1_flips=%d", flips));
   void'($value$plusargs("uc1_trials=%d", trials));
   void'($value$plusargs("uc1_sectors=%d", sectors));
+  void'($value$plusargs("uc1_first_trial=%d", first_trial));
   layout.snr_db = UC1_SNR_DB;
   layout.track_seed = UC1_TRACK_SEED;
   uc1_open(zone, layout);
@@ -132,8 +137,9 @@ task automatic test_uc1_search();
     bit found = 0;
     for (int t = 0; t < trials && !found; t++) begin
       int seed;
-      if (uc1_hard(i)) seed = t == 0 ? uc1f_seed[i] : UC1F_HARD_BASE + 1000 * (i / 8) + t;
-      else seed = t == 0 ? uc1f_seed[i] : UC1F_SEED_BASE + 100 * i + t;
+      int trial = t == 0 ? 0 : t + first_trial;
+      if (uc1_hard(i)) seed = trial == 0 ? uc1f_seed[i] : UC1F_HARD_BASE + 1000 * (i / 8) + trial;
+      else seed = trial == 0 ? uc1f_seed[i] : UC1F_SEED_BASE + 100 * i + trial;
       layout.add(seed, uc1_hard(i) ? 0 : flips, uc1_hard(i));
       uc1_open(zone, layout);
       uc1_place(zone, layout);
@@ -223,17 +229,24 @@ task automatic test_long_use_case_1_op();
   for (int i = 0; i < UC1P_SECTORS; i++) layout.add(UC1P_SEED_BASE + i, 0, 0);
   uc1_open(zone, layout);
   load_code_file("tests/cases/code_4k.code", zone.ebank);
-  uc1_place(zone, layout);
 
-  // The model alone must fail some sectors here
-  check_eq("model finished every planned sector", uc1_plan(zone), layout.size());
-  for (int i = 0; i < layout.size(); i++) begin
-    $display("tb_top:   model alone: %s %s", formatter.schedule[i].name, uc1_plan_line(i));
+  // Lower the SNR until the model alone fails some sector
+  while (failing == 0 && layout.snr_db >= UC1P_SNR_LOWEST) begin
+    uc1_open(zone, layout);
+    uc1_place(zone, layout);
+    check_eq($sformatf("model finished every planned sector at %0.1f dB", layout.snr_db),
+             uc1_plan(zone), layout.size());
+    for (int i = 0; i < layout.size(); i++)
     if (tb_plan_result(i, PLAN_STATUS) != FE_OK || tb_plan_result(i, PLAN_CONVERGED) != 1)
       failing++;
+    $display("tb_top:   use case 1 at %0.1f dB: model fails %0d of %0d sectors", layout.snr_db,
+             failing, layout.size());
+    if (failing == 0) layout.snr_db -= 1.0;
   end
+  for (int i = 0; i < layout.size(); i++)
+    $display("tb_top:   model alone: %s %s", formatter.schedule[i].name, uc1_plan_line(i));
   check(failing > 0, $sformatf("model fails %0d of %0d sectors at %0.1f dB (at least one)",
-                               failing, layout.size(), UC1P_SNR_DB));
+                               failing, layout.size(), layout.snr_db));
 
   // Failed sectors leave once and flagged, and the rest decode as the model did
   uc1_device_run(zone, "use case 1 operating point", cycles);
@@ -254,8 +267,8 @@ task automatic test_long_use_case_1_op();
              sector.status_seen[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W], tb_plan_result(index, PLAN_GLOBAL));
     check(!sector.status_seen[`WP_TU_CUT_BIT], $sformatf("%s not cut", sector.name));
   end
-  $display("tb_top:   use case 1 operating point: %0d of %0d sectors failed (model %0d)",
-           count_outcome(OUT_NOCONV), scoreboard.done.size(), failing);
+  $display("tb_top:   use case 1 at %0.1f dB: %0d of %0d sectors failed (model %0d)",
+           layout.snr_db, count_outcome(OUT_NOCONV), scoreboard.done.size(), failing);
   report_utilization(cycles);
   check_cuts("use case 1 operating point");
   check_eq("no overrun at the operating point", count_outcome(OUT_OVERRUN), 0);
