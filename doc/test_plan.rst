@@ -174,11 +174,34 @@ selected names, one ``TESTLIST name`` line each, without running them.
        sector whose followers finish.
      - DR-9
      - long
+   * - ``long_use_case_1_full``
+     - Use case 1 at full load on the same zone file, track and SNR. Every
+       normal sector has 75 media bits flipped, so that it needs all five
+       local iterations of its one global iteration, and the sector every
+       eighth carries the asperity and needs four global iterations. The
+       model runs alone over the track first and must decode every sector
+       that way. The device must then match the model bit for bit (data,
+       status and first-pass LLRs), decode the same way, leave every sector
+       once and in order, cut nothing and overrun nothing. The run prints
+       detector and decoder utilization and each hard sector's finish against
+       its third follower's lead point.
+     - DR-9
+     - long
+   * - ``long_use_case_1_op``
+     - Use case 1 at 28 dB, where the floating-point chain reaches a sector
+       failure rate of 1e-2: 24 undamaged 4 KiB sectors on the outer zone
+       file. The model alone must fail at least one of them. Every failed
+       sector must leave once, in order, flagged not converged, and every
+       other sector must decode as the model did, with its planned global
+       iterations and no cut.
+     - DR-9
+     - long
    * - ``cut_pressure``
      - Damaged 512-byte sectors back to back with large budgets. Expects cuts
        in a decode and in a detector pass, replays each cut sector with its
        reported counts, and checks that every cut action follows a lead point
-       with four sectors in flight.
+       with four sectors in flight. Every cut sector must be matched with its
+       cut (see the cut accounting below).
      - DR-1
      - CI
    * - ``never_converge``
@@ -474,7 +497,21 @@ change of load.
 
 The cut check is a necessary condition only. It confirms a lead
 point just before each cut action and at least four sectors with a codeword in
-flight, but it cannot see which of them still hold a working slot. DR-6 and DR-7
+flight, but it cannot see which of them still hold a working slot.
+
+Every test that checks cuts also accounts for them. The buffer monitor notes
+the sequence number of the sector that each cut action acts on, from the slot
+of ``det_cancel`` or of the decode that ``dec_stop`` stops, and the sectors that
+wait for the decoder (their pass has reported done and their decode has not
+started) at each lead point. The scheduler chapter gives a cut of a sector
+that waits for the decoder no action at the ports. The count of cut sectors
+therefore equals the cuts in a detector pass, plus the cuts in a decode, plus
+the cuts of waiting sectors, and the test checks this. Every cut action must
+act on a sector that leaves with the cut bit, no sector may take two, and a
+sector cut with no action must have waited at a lead point and report as G
+exactly the decodes it started. This explains the count of ``long_mtr_noisy``,
+which reported one cut sector more than cut actions. That sector was cut while
+it waited for the decoder. DR-6 and DR-7
 are covered by the write-path tests below. Use case 3 is covered at
 the top level by the MTR format tests below and by ``mtr_invalid``. The
 path-memory comparison runs in the model, not at the top level.
@@ -694,6 +731,29 @@ the LLRs it saw were decided, and that it found no violation.
        seams, and each of its four parity blocks sits between coded bits, so
        codewords meet the suspended table on both sides of a parity block.
      - use case 3, parity between codewords
+     - long
+   * - ``long_mtr_noisy_25db_seeds``
+     - ``mtr_noisy_25db`` from eight other sector seeds (4, 6, 10, 16, 24,
+       36, 52 and 76), each after a device reset. These are the seeds the
+       test inherits when tests run before it in one process without a reset
+       of the seed.
+     - use case 3
+     - long
+   * - ``long_mtr_seams``
+     - Twenty-four sectors at 21 dB, three with codebook A (PPER 3) and three
+       with codebook B (PPER 5) in each of four rounds, TREADY high on 80% of
+       cycles. At least four sectors must need several global iterations,
+       and the decision check must cover at least twelve later passes with
+       no violation and no assertion firing.
+     - use case 3, detector seams
+     - long
+   * - ``long_eepr4_seams``
+     - Eight 4 KiB sectors at 20 dB on the Lorentzian zone file at 2.2 Gb/s
+       with the EEPR4 target, whose table enables every branch. Each pass
+       has 72 windows with a carried window every eighth in later passes. At
+       least two sectors must need several global iterations, and no
+       assertion may fire.
+     - detector seams
      - long
 
 With 8-bit codewords and 384-bit blocks a parity block always starts on a

@@ -90,9 +90,13 @@ iteration.
 The detector calls take their settings as an int array indexed by the
 ``WP_DC_*`` constants. You can fill it from a binding record and a
 branch-table bank with ``wp_det_cfg_from_bind``. ``wp_det_window`` runs one
-window with the seam state reported by the next window (or -1 for the last
-window) and returns the seam state of its own, so a unit bench can check any
-window in any order. ``wp_det_pass`` runs a whole pass, last window first.
+window with the seam state reported by the next window (or -1 for a free
+end) and returns the seam state of its own, so a unit bench can check any
+window in any order. ``wp_det_window_run`` also takes the start state of a
+carried window and returns the end state it used. ``wp_det_pass`` runs a
+whole pass. It first runs the windows that end before a carried window,
+because their end states start the carried windows, and then the others from
+the last window back.
 
 ``wp_replay_sector`` is the model of the back end for one sector. With the
 GLOBAL and LOCAL counts of the sector's TUSER it runs that many detector
@@ -591,8 +595,8 @@ label 1, and the rounding toward minus infinity keeps the sign. The checker
 therefore applies the following rule.
 
 * A first pass of a job bound with BT_EN = 1 is checked when it reports done.
-  Later passes are not checked, because their output is extrinsic and its
-  sign is not the decision.
+  Later passes are checked on their decisions instead (see below), because
+  their output is extrinsic and its sign is not the decision.
 * A negative LLR decides label 1 and a positive LLR label 0. A zero LLR
   leaves the label open, because it comes from an erased sample, from a
   label 0 whose reliability is below 32 / SDET, or from a reliability of
@@ -677,15 +681,46 @@ each run on its own (``+test=NAME``, seed 1). A decided LLR is a nonzero one.
      - 15,358 and 2
      - 0
 
-The checker cannot see the later passes, and that is where the detector
-reported seam conflicts. In ``mtr_noisy_25db``, and in ``mtr_noisy`` run with
-``+mtr_snr=28``, one window of a second pass of a sector that did not converge
-found the seam state of the next window invalid, which the detector chapter
-says the table cannot cause. Each state keeps a single survivor, and the
-survivor into the seam state can disagree with bits already emitted, so
-reachability alone does not prevent the conflict. The window then ends in its
-own best state, and the decisions of that pass can take a disabled branch at
-the seam. No first pass of the MTR tests raised a conflict.
+Decision check of every pass
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The LLRs of a later pass are extrinsic, so their signs are not decisions. The
+decision check therefore takes the decisions where the engines form them. The
+engine checker ``wp_sova_chk`` samples each engine's path-memory output
+(``pm_out_valid`` and ``pm_out_bit`` with the output position) and hands every
+emitted output bit, with the slot of the window, to a small C store
+(``dv/assert/wp_det_path.c``). It only observes, and it drives nothing. The
+store is C because the engine is verilated into a library of its own and
+shares no package with the bench.
+
+``wp_mtr_bound_chk`` clears the slot's store when a job is accepted and
+checks the store when the job reports done, for first and later passes alike:
+
+* Every bit of the codeword must have been decided exactly once. A bit left
+  undecided, decided twice or placed outside the codeword is an error.
+* With BT_EN = 1 the decisions, joined across every window seam and started
+  from START, are walked in media order, and each constrained step must take
+  an enabled branch of the job's table. This is exact, because every
+  decision is known.
+* In a first pass the label of each decision must agree with the sign of its
+  written LLR (a negative LLR needs label 1, a positive one label 0). This
+  ties the sampled decisions to the array's output, so a wrong position or
+  slot in the sampling shows up as an error.
+
+A job that is cancelled, flushed or reset is dropped as before. Jobs with
+BT_EN = 0 get the first and third checks only. ``mtr_checker_catch`` also
+requires the decision check to fail every codebook A pass against the
+narrower reference table, which shows that it can fail. Each MTR test prints
+the decision totals beside those of the label walk.
+
+Later passes are where the detector reported seam conflicts on the revision
+before the end mask and carried windows of the detector chapter. In
+``mtr_noisy_25db``, and in ``mtr_noisy`` run with ``+mtr_snr=28``, one window
+of a second pass of a sector that did not converge found the seam state of
+the next window invalid. Each state keeps a single survivor, and the survivor
+into the seam state can disagree with bits already emitted, so reachability
+alone did not prevent the conflict. No first pass of the MTR tests raised a
+conflict.
 
 Every expected violation in ``mtr_checker_catch`` lies at position 0 (y7)
 and ends the labels in ``0111``, the run of three transitions ``x1 x0 y7``
