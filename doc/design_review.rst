@@ -28,7 +28,9 @@ plainly that nothing covers it yet.
        stops after its current local iteration, and a sector in a detector
        pass leaves with its last completed decode. Decisions move to the pool
        of six stores, so release is out of the cut path.
-     - ``tb_top`` tests ``cut_pressure`` and ``hold_cut``.
+     - ``tb_top`` tests ``cut_pressure`` and ``hold_cut``, and the cut
+       accounting of every test that checks cuts, which matches each cut
+       sector with its cancel, its stop or its wait for the decoder.
    * - DR-2
      - high
      - With retry hold, the pressure rule could release a held sector that a
@@ -131,7 +133,7 @@ plainly that nothing covers it yet.
      - ``model_selftest`` codebook and branch-table checks, the ``tb_sova``
        MTR tests, and ``tb_top`` ``mtr_clean``, ``mtr_noisy``,
        ``mtr_checker_catch`` and ``long_mtr_noisy`` with the branch-table
-       checker on the detector output.
+       checker on the detector output and the decision check of every pass.
    * - DR-14
      - low
      - Full 4 KiB sectors at 0.9 Gb/s cost about 25 M simulated cycles.
@@ -169,7 +171,10 @@ plainly that nothing covers it yet.
        table forbids at their seam.
      - The window decided second is constrained to the seam state of its
        neighbour.
-     - ``tb_sova`` test ``seam_case``.
+     - ``tb_sova`` test ``seam_case``, the ``model_selftest`` later-pass seam
+       checks, and the decision check of every pass in ``tb_top``
+       (``long_mtr_seams``, ``long_eepr4_seams``, ``mtr_noisy_25db`` and
+       ``long_mtr_noisy_25db_seeds``).
    * - R-5
      - medium
      - Entries that take neither slot nor store overflow a bounded order

@@ -708,11 +708,11 @@ the LLRs it saw were decided, and that it found no violation.
      - use case 3
      - all
    * - ``mtr_noisy_25db``
-     - The same sectors at 25 dB. Known failure: the seam-conflict
-       assertions of ``wp_det_chk`` and ``wp_sova_chk`` fail once, in the
-       second detector pass of a sector that does not converge, although the
-       detector chapter says the loaded table cannot cause a seam conflict.
-       Data, status and first-pass LLRs match the model.
+     - The same sectors at 25 dB. Before the end mask and carried windows of
+       the detector chapter, the seam-conflict assertions of ``wp_det_chk``
+       and ``wp_sova_chk`` failed here once, in the second detector pass of a
+       sector that did not converge, when the test inherited other sector
+       seeds (see ``long_mtr_noisy_25db_seeds``).
      - use case 3
      - all
    * - ``mtr_checker_catch``

@@ -104,8 +104,26 @@ function automatic tb_zone uc1_zone();
   return zone;
 endfunction
 
+// Take other full-load seeds, given as a comma-separated list, when a change
+// of the model or zone file moves the plan
+function automatic void uc1_full_seeds_plusarg();
+  string list;
+  int start = 0;
+  int index = 0;
+  if (!$value$plusargs("uc1_full_seeds=%s", list)) return;
+  for (int i = 0; i <= list.len() && index < UC1F_SECTORS; i++) begin
+    if (i == list.len() || list[i] == ",") begin
+      uc1f_seed[index] = list.substr(start, i - 1).atoi();
+      index++;
+      start = i + 1;
+    end
+  end
+  $display("tb_top:   use case 1 full-load seeds from +uc1_full_seeds: %0d given", index);
+endfunction
+
 function automatic uc1_layout uc1_full_layout();
   uc1_layout layout = new();
+  uc1_full_seeds_plusarg();
   layout.snr_db = UC1_SNR_DB;
   layout.track_seed = UC1_TRACK_SEED;
   for (int i = 0; i < UC1F_SECTORS; i++)
@@ -129,6 +147,7 @@ task automatic test_uc1_search();
   void'($value$plusargs("uc1_trials=%d", trials));
   void'($value$plusargs("uc1_sectors=%d", sectors));
   void'($value$plusargs("uc1_first_trial=%d", first_trial));
+  uc1_full_seeds_plusarg();
   layout.snr_db = UC1_SNR_DB;
   layout.track_seed = UC1_TRACK_SEED;
   uc1_open(zone, layout);

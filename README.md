@@ -158,7 +158,6 @@ Failing tests:
 
 - `tb_timing.sync_2g2_20db` and `tb_timing.sync_0g9_20db`: 985 and 987 of 1,000 at the zone table's 20 dB. The mark is in place in every trial, but the timing slips later in the codeword, because the zero-phase start leaves 0.07% to 0.18% rms frequency error at this noise, which the loop pulls in too slowly.
 - `tb_top.long_sync_tanh_0g9_20db` and `tb_top.long_sync_tanh_1g5_20db`: 985 and 986 of 1,000 marks at the first opportunity on the tanh zone files at the zone table's 20 dB. 29 of the 30 misses are syncs on the backup mark and one is a no-sync, for the frequency-error reason above. At 28 dB every tanh zone finds all 1,000.
-- `tb_top.metrics_stalls`: the detector's seam-conflict assertions (`wp_det_chk.a_seam`, `wp_sova_chk.a_no_conflict`) fire once in a later detector pass of a noisy 4 KiB sector that does not converge. `mtr_noisy_25db` showed the same with the MTR table when it inherited its sector seeds from the tests run before it, and passes from its own seed. The detector chapter says a conflict cannot occur with a table that meets its reachability rule, but each state keeps one survivor, and the survivor into the seam state can disagree with bits already emitted. Data, status and first-pass LLRs match the model, which takes the same fallback. Every stall metric of the test matches.
 
 Targets missed:
 
@@ -171,7 +170,7 @@ Targets missed:
 
 Design weaknesses found by review, proof or probe:
 
-- In a later detector pass a seam conflict (see the failing tests) lets the joined decisions take a disabled branch at the seam. The branch-table checker sees first passes only, because later outputs are extrinsic.
+- The model self-test runs 40 noisy MTR later passes and a 4 KiB later pass through the end mask and carried windows without a seam conflict, but with the end mask taken out of a copy of the model, 400 such passes gave no conflict either. The need for the mask is therefore shown only by the top-level runs that saw conflicts before it (`metrics_stalls`, `mtr_noisy_25db`), not by a case of the self-test.
 - The 6-bit ADC costs 3.0 to 3.8 dB in the loss sweep. The zone's ADC scale puts the tanh saturation level at about a quarter of the ADC range, because the TA_THR field must clear the largest normal level.
 - The DC loop of the conditioning stage has no decisions and is not held over long runs of equal bits, so zones on a channel with DC content must keep DC_SHIFT at 0 or small.
 - The 6-bit TA_THR field reaches only about 15.75 ADC steps, while ordinary long runs at an ADC scale of 16 reach about 16, so no threshold separates an asperity from data at that scale. The asperity tests run at ADC scale 12.
@@ -188,6 +187,5 @@ Design weaknesses found by review, proof or probe:
 - The TBLERR interrupt bit sets one cycle after the duplicate codeword is written, which the specification leaves open.
 - `make elab` keeps the hierarchy and checks module by module, so a combinational loop that passes through module ports would not be found.
 - MET_LOWREL is compared over several global iterations only on lone sectors, which all ran their full budget. The snapshot rule for packet events cannot be seen from the ports, so those counters are checked over two neighbouring intervals together. The bench's stall count does not cover layers of more than 54 edges or decodes that were cut, flushed or ended by an edge-list error.
-- `long_mtr_noisy` reports 17 cut sectors against 16 cut actions. This was not analysed.
 - The unbounded forms of the order, slot, store and work proofs and the progress proof did not finish, so those properties hold only to the stated depths. The shared oldest-first picker of the detector array is checked by the benches, not by an equivalence proof.
 - The RAM wrapper check covers the single-port wrapper only. The one-read one-write wrapper's register-file mapping is not checked.
