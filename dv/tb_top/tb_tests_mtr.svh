@@ -313,9 +313,13 @@ endtask
 
 // A long noisy run with the EEPR4 target on the Lorentzian 4 KiB zone file,
 // whose branch table enables every branch. Each 96-block pass has 72 windows.
+// At lower SNR the front end loses the sync of the sectors after a noisy one,
+// and at this SNR sectors decode in one global iteration, so media bits are
+// flipped to give the later passes a strong a priori that is often wrong.
 task automatic test_long_eepr4_seams();
   tb_zone zone = new();
-  real snr_db = 20.0;
+  real snr_db = 26.0;
+  int flips = 110;
   int most;
   int several = 0;
   if (!zone.load("tests/cases/zones/lorentz_2200_4k.zone")) begin
@@ -323,19 +327,20 @@ task automatic test_long_eepr4_seams();
     return;
   end
   void'($value$plusargs("eepr4_snr=%f", snr_db));
+  void'($value$plusargs("eepr4_flips=%d", flips));
   mtr_start(300);
   open_track(zone.rate_gbps, CH_LORENTZ, 2.5, 0, snr_db, zone.dc_frac, zone.jitter_frac, 0.0, 0.0,
              61, zone.adc_scale);
   tb_track_skip(UC1_LEAD_BITS, 1, 5);
   setup_read(zone);
-  for (int i = 0; i < 8; i++) send_sector(zone, $sformatf("eepr4_%0d", i));
+  for (int i = 0; i < 8; i++) send_damaged(zone, $sformatf("eepr4_%0d", i), flips);
   drain(8 * 60000 + 80000);
   most = report_iterations("long_eepr4_seams");
   foreach (scoreboard.done[i])
   if (scoreboard.done[i].seen && scoreboard.done[i].status_seen[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W] >= 2)
     several++;
-  $display("tb_top:   long_eepr4_seams at %0.1f dB: %0d sectors with several global iterations, %0d passes over %0d seams",
-           snr_db, several, wp_mtr_chk_pkg::passes_checked, 71 * wp_mtr_chk_pkg::passes_checked);
+  $display("tb_top:   long_eepr4_seams at %0.1f dB, %0d flips: %0d sectors with several global iterations, %0d passes over %0d seams",
+           snr_db, flips, several, wp_mtr_chk_pkg::passes_checked, 71 * wp_mtr_chk_pkg::passes_checked);
   check(several >= 2, $sformatf("at least 2 sectors needed several global iterations (%0d)", several));
   check_cuts("long_eepr4_seams");
   mtr_path_report("long_eepr4_seams", 8, 4);
