@@ -172,7 +172,7 @@ Design weaknesses found by review, proof or probe:
 
 - The last bits of the window before a carried window (one seam in eight of a later pass) are decided from the samples up to the seam only, as at the end of a sector, which costs some detection quality there. Its effect on the error rate was not measured.
 - The end mask relies on the branch table's reachability rule of the detector chapter (every state reaches every reachable state in exactly eight steps). Its generator checks it for the rate-6/8 test table, and it holds for any table with every branch enabled, but the core does not check a loaded table against it. A table that breaks it can still give a seam conflict, which the array reports.
-- The model self-test runs 40 noisy MTR later passes and a 4 KiB later pass through the end mask and carried windows without a seam conflict, but with the end mask taken out of a copy of the model, 400 such passes gave no conflict either. The need for the mask is therefore shown not by the self-test but by the top-level runs that saw conflicts before it (`metrics_stalls`, `mtr_noisy_25db`) and by the `tb_sova` cases `seam_later_noisy` and `seam_later_mtr`. A search over 3,000 seeds of the model without the end mask found those two (about one seed in 750 conflicts), and the design before the mask stopped on `a_seam` in the first of them.
+- The model self-test runs 40 noisy MTR later passes and a 4 KiB later pass through the end mask and carried windows without a seam conflict, but with the end mask taken out of a copy of the model, 400 such passes gave no conflict either. The need for the mask is therefore shown not by the self-test but by the top-level runs that saw conflicts before it (`metrics_stalls`, `mtr_noisy_25db`) and by the `tb_sova` cases `seam_later_noisy` and `seam_later_mtr`. A search of the model without the end mask found them among four conflicting seeds in 3,000 without the table and two in 3,000 with it, and the design before the mask stopped on `a_seam` in the first of them.
 - The 6-bit ADC costs 3.0 to 3.8 dB in the loss sweep. The zone's ADC scale puts the tanh saturation level at about a quarter of the ADC range, because the TA_THR field must clear the largest normal level.
 - The DC loop of the conditioning stage has no decisions and is not held over long runs of equal bits, so zones on a channel with DC content must keep DC_SHIFT at 0 or small.
 - The 6-bit TA_THR field reaches only about 15.75 ADC steps, while ordinary long runs at an ADC scale of 16 reach about 16, so no threshold separates an asperity from data at that scale. The asperity tests run at ADC scale 12.
