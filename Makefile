@@ -95,7 +95,7 @@ accuracy:
 	cc -O2 -std=c11 -Idv/model -o $(BUILD)/accuracy/wp_accuracy \
 	  $(filter-out dv/model/wp_model_selftest.c,$(wildcard dv/model/*.c)) \
 	  dv/model/accuracy/wp_accuracy.c -lm
-	$(BUILD)/accuracy/wp_accuracy
+	$(BUILD)/accuracy/wp_accuracy tests/cases $(ACCURACY_ARGS)
 
 # Build and run one Verilator bench. The bench's binary is removed first, so
 # that a failed build leaves none behind.

@@ -1,23 +1,26 @@
 /* Fixed-point loss sweep */
-#define _POSIX_C_SOURCE 200809L
+#define _DEFAULT_SOURCE
 #include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
+#include <sys/mman.h>
 #include <sys/wait.h>
+#include <time.h>
 #include <unistd.h>
 
 #include "wp_model.h"
 
-/* Channel of use case 1 at 2.2 Gb/s; the zone file gives the ADC scale and front end */
-#define DENSITY 1.5
-#define DC_FRAC 0.10
-#define JITTER_FRAC 0.15
-#define CHANNEL_PHASE 0.3
+/* Sector framing around the written sector */
 #define LEAD_BITS 300
 #define TAIL_BITS 300
 #define POST_BITS 64
-#define ZONE_FILE "zones/tanh_2200_512.zone"
+#define SECTOR_BITS_MAX (LEAD_BITS + 1024 + WP_CW_BITS_MAX + TAIL_BITS)
+#define SAMPLES_MAX (4 * 65536)
+
+/* Random start of every sector: ADC phase over one cycle and the written bit period's offset */
+#define PHASE_RANGE 4.0
+#define OFFSET_RANGE 0.003
 
 /* Bit-true front-end latencies that the floating-point front end copies (timing chapter) */
 #define ZPS_BIT 66
@@ -25,7 +28,7 @@
 #define AGC_ACQ_CYCLES 6.0
 #define AGC_TRK_CYCLES 16.0
 
-/* Receiver settings shared by both chains */
+/* Receiver settings shared by every chain */
 #define PMEM 32
 #define GBUD 4
 #define LBUD 5
@@ -34,36 +37,74 @@
 #define WEIGHT_SIGMA 112.0
 #define WEIGHT_MAX 63
 #define SCR_SEED 0x2b2b
-
-/* Sweep plan, fixed before the run from two pilots of 20 sectors a point (26 to 44 dB and
-   14 to 32 dB). No chain failed a sector above 28 dB, and most failures from 24 dB up were
-   timing slips that every chain shared, so the points near both targets get the most sectors. */
-#define POINTS 8
-#define GRID_STEP 2.0
-#define WORKERS 2
 #define CALIBRATION 5
 
-static const double plan_snr[POINTS] = {20.0, 22.0, 24.0, 26.0, 28.0, 30.0, 32.0, 34.0};
-static const int plan_sectors[POINTS] = {100, 200, 400, 400, 400, 400, 300, 200};
-
-/* Targets */
+/* Targets and the resolution asked of every gap */
 #define BER_TARGET 1e-3
 #define FER_TARGET 1e-2
 #define GAP_TARGET 0.3
+#define RESOLUTION 0.3
+#define Z95 1.96
+
+/* Planning limits */
+#define POINTS_MAX 24
+#define SLOPE_MIN 0.5
+#define SLOPE_MAX 3.0
+#define MAIN_MIN 100
+#define MAIN_MAX 40000
+#define BOOTSTRAP 1000
 
 /* The split chain runs the floating-point back end on the bit-true front end's samples */
 enum { FIXED, REAL, ANALOG, SPLIT, CHAINS };
-enum { BITS, BIT_ERRORS, SECTORS_RUN, FAILURES, GLOBALS, ALONE, NO_SYNC, COUNTS };
+enum { BER_METRIC, FER_METRIC, METRICS };
 
-typedef long long counts_t[POINTS][CHAINS][COUNTS];
+static const char *chain_name[CHAINS] = {"fixed", "real", "analog", "split"};
+static const char *metric_name[METRICS] = {"detector BER", "sector failure rate"};
+static const char *metric_test[METRICS] = {"detector_ber", "sector_failure"};
+static const double metric_target[METRICS] = {BER_TARGET, FER_TARGET};
 
-static const int pr12321[5] = {8, 16, 24, 16, 8};
+/* One zone of the sweep and the SNR range of its pilot */
+typedef struct {
+  const char *name, *zone_file, *code_file;
+  int user_bits;
+  double pilot_low, pilot_high, pilot_step;
+  int pilot_sectors;
+} sweep_t;
+
+static const sweep_t sweeps[] = {
+    {"tanh_2g2_512", "zones/tanh_2200_512.zone", "code_512.code", WP_D_512, 18.0, 34.0, 2.0, 60},
+    {"tanh_2g2_4k", "zones/tanh_2200_4k.zone", "code_4k.code", WP_D_4K, 18.0, 34.0, 2.0, 16},
+    {"lorentz_2g2_512", "zones/lorentz_2200_512.zone", "code_512.code", WP_D_512, 18.0, 34.0, 2.0,
+     60},
+};
+#define SWEEPS ((int)(sizeof(sweeps) / sizeof(sweeps[0])))
+
+/* Result of one sector in every chain, written by the workers into shared memory */
+typedef struct {
+  int errors[CHAINS];
+  unsigned char fail[CHAINS], nosync[CHAINS];
+  double noise_real, noise_fixed, seconds;
+  int status;
+} record_t;
+
+/* A stage of the sweep: points, sectors per point, seeds and metric weights */
+typedef struct {
+  int points;
+  double snr[POINTS_MAX];
+  int sectors[POINTS_MAX], first[POINTS_MAX];
+  double weight[POINTS_MAX];
+  unsigned int seed_base;
+  int calibrating;
+} stage_t;
+
+/* Zone settings of the current sweep */
 static wp_code_t code;
-static int fe_cfg[WP_FC_COUNT];
-static double adc_scale, bit_period;
-static int sync_bak, zps_bit_seen = -1;
+static int fe_cfg[WP_FC_COUNT], target[5], channel_kind, user_bits;
+static double adc_scale, bit_period, density, dc_frac, jitter_frac;
+static int sync_bak;
 static const wp_float_fe_t latency = {ZPS_BIT, LOOP_CYCLES, AGC_ACQ_CYCLES, AGC_TRK_CYCLES};
-static int passed, failed;
+static int workers = 0, frozen = 0, passed, failed;
+static double budget_seconds = 4000.0;
 
 /* Small deterministic generator per sector */
 static unsigned long long rng_state;
@@ -76,6 +117,27 @@ static unsigned int next_random(void)
   return (unsigned int)(rng_state >> 32);
 }
 
+static double next_uniform(void)
+{
+  return (next_random() + 0.5) / 4294967296.0;
+}
+
+static double now_seconds(void)
+{
+  struct timespec ts;
+
+  clock_gettime(CLOCK_MONOTONIC, &ts);
+  return ts.tv_sec + 1e-9 * ts.tv_nsec;
+}
+
+static double cpu_seconds(void)
+{
+  struct timespec ts;
+
+  clock_gettime(CLOCK_PROCESS_CPUTIME_ID, &ts);
+  return ts.tv_sec + 1e-9 * ts.tv_nsec;
+}
+
 static void report(int ok, const char *name, const char *why)
 {
   if (ok)
@@ -86,16 +148,18 @@ static void report(int ok, const char *name, const char *why)
   fflush(stdout);
 }
 
-/* Written bits, channel run and the three sample streams of one sector */
+/* Written bits, channel run and the sample streams of one sector */
 typedef struct {
-  unsigned char u[WP_D_512], c[WP_CW_BITS_MAX];
-  char nrz[LEAD_BITS + 512 + WP_CW_BITS_MAX + TAIL_BITS];
+  unsigned char u[WP_D_4K], c[WP_CW_BITS_MAX];
+  char nrz[SECTOR_BITS_MAX];
   char fixed[WP_CW_BITS_MAX];
   double real[WP_CW_BITS_MAX], analog[WP_CW_BITS_MAX], split[WP_CW_BITS_MAX];
   int coded, start, n, sync[CHAINS];
 } sector_t;
 
-/* Read the front-end settings of a zone file, KEY VALUE a line */
+static sector_t sector;
+
+/* Read the channel and front-end settings of a zone file, KEY VALUE a line */
 static int load_zone(const char *file)
 {
   static const struct {
@@ -116,18 +180,34 @@ static int load_zone(const char *file)
       {"LEAD", WP_FC_LEAD},         {"NB", WP_FC_NB}};
   FILE *in = fopen(file, "r");
   char line[256], key[64], value[64];
-  int seen = 0, f;
+  int seen = 0, channel = 0, f;
 
   if (!in) {
     printf("accuracy: cannot open %s\n", file);
     return -1;
   }
   memset(fe_cfg, 0, sizeof(fe_cfg));
+  adc_scale = density = -1.0;
+  dc_frac = jitter_frac = -1.0;
+  channel_kind = -1;
   while (fgets(line, sizeof(line), in)) {
     if (line[0] == '#' || sscanf(line, "%63s %63s", key, value) != 2)
       continue;
     if (strcmp(key, "CH_ADC_SCALE") == 0)
       adc_scale = atof(value);
+    else if (strcmp(key, "CH_DENSITY") == 0)
+      density = atof(value);
+    else if (strcmp(key, "CH_DC_FRAC") == 0)
+      dc_frac = atof(value);
+    else if (strcmp(key, "CH_JITTER_FRAC") == 0)
+      jitter_frac = atof(value);
+    else if (strcmp(key, "CH_KIND") == 0)
+      channel_kind = strcmp(value, "lorentz") == 0 ? WP_CH_LORENTZ
+                     : strcmp(value, "tanh") == 0  ? WP_CH_TANH
+                                                   : -1;
+    else
+      channel--;
+    channel++;
     for (f = 0; f < (int)(sizeof(fields) / sizeof(fields[0])); f++)
       if (strcmp(key, fields[f].key) == 0) {
         fe_cfg[fields[f].index] = (int)strtol(value, NULL, 0);
@@ -135,14 +215,17 @@ static int load_zone(const char *file)
       }
   }
   fclose(in);
-  if (seen != (int)(sizeof(fields) / sizeof(fields[0])) || adc_scale <= 0.0) {
-    printf("accuracy: %s gives %d of %d front-end fields\n", file, seen,
-           (int)(sizeof(fields) / sizeof(fields[0])));
+  if (seen != (int)(sizeof(fields) / sizeof(fields[0])) || channel != 5 || adc_scale <= 0.0 ||
+      density <= 0.0 || dc_frac < 0.0 || jitter_frac < 0.0 || channel_kind < 0) {
+    printf("accuracy: %s gives %d of %d front-end fields and %d of 5 channel fields\n", file, seen,
+           (int)(sizeof(fields) / sizeof(fields[0])), channel);
     return -1;
   }
 
-  /* No asperity in the sweep, so detection stays off in both chains */
+  /* No asperity in the sweep, so detection stays off in every chain */
   fe_cfg[WP_FC_TA_THR] = 0;
+  for (f = 0; f < 5; f++)
+    target[f] = fe_cfg[WP_FC_G0 + f];
   bit_period = fe_cfg[WP_FC_STEP] / 16384.0;
   sync_bak = fe_cfg[WP_FC_SYNC_BAK];
   return 0;
@@ -160,8 +243,6 @@ static int run_fixed_front_end(const char *adc, int count, int gate_cycle, secto
   for (cycle = 0; cycle < count / 4 + 200 && !done; cycle++) {
     int word = cycle < count / 4 ? wp_adc_word(adc + 4 * cycle) : 0;
     wp_fe_cycle(fe, fe_cfg, word, cycle >= gate_cycle && cycle < count / 4, out);
-    if (out[WP_FO_ZPS_VALID] && zps_bit_seen < 0)
-      zps_bit_seen = out[WP_FO_ZPS_BIT];
     if (out[WP_FO_BEAT_VALID])
       for (i = 0; i < 4 && 4 * out[WP_FO_BEAT_INDEX] + i < s->n; i++)
         s->fixed[4 * out[WP_FO_BEAT_INDEX] + i] = (char)out[WP_FO_BEAT_DATA0 + i];
@@ -174,17 +255,21 @@ static int run_fixed_front_end(const char *adc, int count, int gate_cycle, secto
   return status;
 }
 
+/* Write, record and read one sector in every front end */
 static int make_sector(double snr, unsigned int seed, sector_t *s)
 {
-  static char adc[4 * 65536];
-  static double analog[4 * 65536], codes[4 * 65536];
+  static char adc[SAMPLES_MAX];
+  static double analog[SAMPLES_MAX], codes[SAMPLES_MAX];
+  double phase, offset, period;
   int total, count, length, gate_cycle, h, i;
 
   rng_state = 0x9e3779b97f4a7c15ull ^ ((unsigned long long)seed << 20 | 1);
+  phase = PHASE_RANGE * next_uniform();
+  offset = OFFSET_RANGE * (2.0 * next_uniform() - 1.0);
   s->n = code.nb * WP_Z;
-  for (i = 0; i < WP_D_512; i++)
+  for (i = 0; i < user_bits; i++)
     s->u[i] = (unsigned char)(next_random() & 1);
-  s->coded = wp_write_codeword(&code, NULL, 1, SCR_SEED, s->u, WP_D_512, s->c);
+  s->coded = wp_write_codeword(&code, NULL, 1, SCR_SEED, s->u, user_bits, s->c);
 
   /* Random lead, the sector with its preamble and marks, random tail, no precoder */
   for (i = 0; i < LEAD_BITS; i++)
@@ -194,7 +279,7 @@ static int make_sector(double snr, unsigned int seed, sector_t *s)
   length = wp_sector_nrz(fe_cfg[WP_FC_PRE_LEN], fe_cfg[WP_FC_SYNC_PRI], sync_bak,
                          fe_cfg[WP_FC_BAK_OFF], (const char *)s->c, s->n, 0, POST_BITS,
                          s->nrz + LEAD_BITS);
-  if (length < 0)
+  if (length < 0 || LEAD_BITS + length + TAIL_BITS > SECTOR_BITS_MAX)
     return -1;
   total = LEAD_BITS + length + TAIL_BITS;
   for (i = LEAD_BITS + length; i < total; i++)
@@ -204,20 +289,22 @@ static int make_sector(double snr, unsigned int seed, sector_t *s)
   h = wp_ch_open(seed);
   if (h < 0)
     return -1;
-  wp_ch_set(h, WP_CHP_KIND, WP_CH_TANH);
-  wp_ch_set(h, WP_CHP_DENSITY, DENSITY);
+  wp_ch_set(h, WP_CHP_KIND, channel_kind);
+  wp_ch_set(h, WP_CHP_DENSITY, density);
   wp_ch_set(h, WP_CHP_SNR_DB, snr);
-  wp_ch_set(h, WP_CHP_DC_FRAC, DC_FRAC);
-  wp_ch_set(h, WP_CHP_JITTER_FRAC, JITTER_FRAC);
+  wp_ch_set(h, WP_CHP_DC_FRAC, dc_frac);
+  wp_ch_set(h, WP_CHP_JITTER_FRAC, jitter_frac);
   wp_ch_set(h, WP_CHP_RATIO, bit_period);
-  wp_ch_set(h, WP_CHP_PHASE, CHANNEL_PHASE);
+  wp_ch_set(h, WP_CHP_FREQ_OFFSET, offset);
+  wp_ch_set(h, WP_CHP_PHASE, phase);
   wp_ch_set(h, WP_CHP_ADC_SCALE, adc_scale);
   wp_ch_push(h, s->nrz, total);
   count = wp_ch_drain_analog(h, adc, analog, (int)sizeof(adc));
   wp_ch_close(h);
 
-  /* Raise the gate over the first four bits of the preamble */
-  gate_cycle = (int)ceil((LEAD_BITS + 1) * bit_period / 4.0);
+  /* Raise the gate in the cycle whose first sample falls in the first four preamble bits */
+  period = bit_period * (1.0 + offset);
+  gate_cycle = (int)ceil((LEAD_BITS * period - phase) / 4.0);
 
   /* The bit-true front end sees the ADC codes, the floating-point one the codes and the
      values before the ADC */
@@ -243,7 +330,7 @@ static double stream_sigma(const sector_t *s, const double *real, const char *fi
     double ideal = 0.0, v = real ? real[k] : (double)fixed[k];
     for (i = 0; i < 5; i++) {
       int bit = k - i >= 0 ? s->c[k - i] : (sync_bak >> (i - k - 1)) & 1;
-      ideal += pr12321[i] * (2.0 * bit - 1.0);
+      ideal += target[i] * (2.0 * bit - 1.0);
     }
     power += (v - ideal) * (v - ideal);
   }
@@ -256,7 +343,7 @@ static void detector_cfg(int *cfg, int start, int weight)
 
   memset(cfg, 0, sizeof(int) * WP_DC_COUNT);
   for (i = 0; i < 5; i++)
-    cfg[WP_DC_G0 + i] = pr12321[i];
+    cfg[WP_DC_G0 + i] = target[i];
   for (i = 0; i < 8; i++)
     cfg[WP_DC_DDNP + 3 * i + 1] = weight;
   cfg[WP_DC_START] = start;
@@ -266,23 +353,22 @@ static void detector_cfg(int *cfg, int start, int weight)
   cfg[WP_DC_NB] = code.nb;
   cfg[WP_DC_MB] = code.mb;
   cfg[WP_DC_PPER] = code.pper;
-  cfg[WP_DC_CODED] = WP_D_512;
+  cfg[WP_DC_CODED] = user_bits;
   cfg[WP_DC_BT_LEN] = 1;
 }
 
 /* Global iterations of the fixed-point chain; returns 1 on a failed sector */
-static int run_fixed(const sector_t *s, int weight, long long *counts)
+static int run_fixed(const sector_t *s, int weight, int *errors)
 {
   static char llr[WP_CW_BITS_MAX], ext[WP_CW_BITS_MAX], erase[WP_CW_BITS_MAX];
   static signed char ext_next[WP_CW_BITS_MAX];
-  static unsigned char hard[WP_CW_BITS_MAX], back[WP_D_512];
+  static unsigned char hard[WP_CW_BITS_MAX], back[WP_D_4K];
   int cfg[WP_DC_COUNT], g, k;
   wp_ldpc_result_t res;
 
+  *errors = 0;
   if (!s->sync[FIXED]) {
-    counts[NO_SYNC]++;
-    counts[BIT_ERRORS] += s->n / 2;
-    counts[GLOBALS] += GBUD;
+    *errors = s->n / 2;
     return 1;
   }
   detector_cfg(cfg, s->start, weight);
@@ -292,32 +378,30 @@ static int run_fixed(const sector_t *s, int weight, long long *counts)
     wp_det_pass(cfg, s->fixed, erase, ext, llr, NULL);
     if (g == 1)
       for (k = 0; k < s->n; k++)
-        counts[BIT_ERRORS] += (llr[k] < 0) != s->c[k];
+        *errors += (llr[k] < 0) != s->c[k];
     wp_ldpc_decode(&code, s->coded, LBUD, -1, (const signed char *)llr, ext_next, hard, &res);
     memcpy(ext, ext_next, (size_t)s->n);
     if (res.converged)
       break;
   }
-  counts[GLOBALS] += g > GBUD ? GBUD : g;
-  wp_release_data(&code, NULL, 1, SCR_SEED, s->coded, hard, WP_D_512, back);
-  return !res.converged || memcmp(back, s->u, WP_D_512) != 0;
+  wp_release_data(&code, NULL, 1, SCR_SEED, s->coded, hard, user_bits, back);
+  return !res.converged || memcmp(back, s->u, (size_t)user_bits) != 0;
 }
 
 /* The same global iterations in double precision */
 static int run_real(const sector_t *s, int chain, const double *samples, double weight,
-                    long long *counts)
+                    int *errors)
 {
   static double llr[WP_CW_BITS_MAX], ext[WP_CW_BITS_MAX];
   static char erase[WP_CW_BITS_MAX];
-  static unsigned char hard[WP_CW_BITS_MAX], back[WP_D_512];
+  static unsigned char hard[WP_CW_BITS_MAX], back[WP_D_4K];
   double ddnp[24];
   int cfg[WP_DC_COUNT], g, k;
   wp_ldpc_result_t res;
 
+  *errors = 0;
   if (!s->sync[chain]) {
-    counts[NO_SYNC]++;
-    counts[BIT_ERRORS] += s->n / 2;
-    counts[GLOBALS] += GBUD;
+    *errors = s->n / 2;
     return 1;
   }
   detector_cfg(cfg, s->start, 0);
@@ -332,14 +416,131 @@ static int run_real(const sector_t *s, int chain, const double *samples, double 
     wp_float_det_pass(cfg, ddnp, samples, erase, ext, llr, NULL);
     if (g == 1)
       for (k = 0; k < s->n; k++)
-        counts[BIT_ERRORS] += (llr[k] < 0.0) != s->c[k];
+        *errors += (llr[k] < 0.0) != s->c[k];
     wp_float_ldpc_decode(&code, s->coded, LBUD, llr, ext, hard, &res);
     if (res.converged)
       break;
   }
-  counts[GLOBALS] += g > GBUD ? GBUD : g;
-  wp_release_data(&code, NULL, 1, SCR_SEED, s->coded, hard, WP_D_512, back);
-  return !res.converged || memcmp(back, s->u, WP_D_512) != 0;
+  wp_release_data(&code, NULL, 1, SCR_SEED, s->coded, hard, user_bits, back);
+  return !res.converged || memcmp(back, s->u, (size_t)user_bits) != 0;
+}
+
+/* One sector of a stage: a calibration sector gives its noise, any other every chain's result */
+static void run_sector(const stage_t *stage, int point, int index, record_t *r)
+{
+  double start = cpu_seconds(), weight_real;
+  int weight, c;
+
+  memset(r, 0, sizeof(*r));
+  if (make_sector(stage->snr[point], stage->seed_base + 1000u * (unsigned int)point + (unsigned int)index,
+                  &sector) != 0) {
+    r->status = -1;
+    return;
+  }
+  if (stage->calibrating) {
+    r->noise_real = sector.sync[REAL] ? stream_sigma(&sector, sector.real, NULL) : HUGE_VAL;
+    r->noise_fixed = sector.sync[FIXED] ? stream_sigma(&sector, NULL, sector.fixed) : HUGE_VAL;
+  } else {
+    weight_real = stage->weight[point];
+    weight = (int)lrint(weight_real);
+    r->fail[FIXED] = (unsigned char)run_fixed(&sector, weight, &r->errors[FIXED]);
+    r->fail[REAL] = (unsigned char)run_real(&sector, REAL, sector.real, weight_real, &r->errors[REAL]);
+    r->fail[ANALOG] =
+        (unsigned char)run_real(&sector, ANALOG, sector.analog, weight_real, &r->errors[ANALOG]);
+    r->fail[SPLIT] =
+        (unsigned char)run_real(&sector, SPLIT, sector.split, weight_real, &r->errors[SPLIT]);
+    for (c = 0; c < CHAINS; c++)
+      r->nosync[c] = (unsigned char)!sector.sync[c];
+  }
+  r->seconds = cpu_seconds() - start;
+  r->status = 1;
+}
+
+/* Run every sector of a stage on the workers, each taking the next sector as it frees up */
+static record_t *run_stage(const char *label, stage_t *stage)
+{
+  record_t *records;
+  long *next;
+  int total = 0, w, p, bad = 0, last = -1;
+  double begun = now_seconds(), printed = begun;
+  pid_t pid;
+
+  for (p = 0; p < stage->points; p++) {
+    stage->first[p] = total;
+    total += stage->sectors[p];
+  }
+  records = mmap(NULL, sizeof(record_t) * (size_t)total + 64, PROT_READ | PROT_WRITE,
+                 MAP_SHARED | MAP_ANONYMOUS, -1, 0);
+  if (records == MAP_FAILED) {
+    printf("accuracy: cannot map %d records\n", total);
+    return NULL;
+  }
+  next = (long *)(records + total);
+  *next = 0;
+  printf("accuracy: %s, %d sectors on %d workers\n", label, total, workers);
+  fflush(stdout);
+
+  for (w = 0; w < workers; w++) {
+    pid = fork();
+    if (pid < 0) {
+      printf("accuracy: cannot start worker %d\n", w);
+      return NULL;
+    }
+    if (pid == 0) {
+      for (;;) {
+        long task = __atomic_fetch_add(next, 1, __ATOMIC_RELAXED);
+        if (task >= total)
+          break;
+        for (p = stage->points - 1; p > 0 && stage->first[p] > task; p--)
+          ;
+        run_sector(stage, p, (int)(task - stage->first[p]), &records[task]);
+        __atomic_thread_fence(__ATOMIC_RELEASE);
+      }
+      _exit(0);
+    }
+  }
+
+  /* Wait for the workers and print progress every minute */
+  for (w = 0; w < workers;) {
+    int status;
+    pid = waitpid(-1, &status, WNOHANG);
+    if (pid > 0) {
+      if (!WIFEXITED(status) || WEXITSTATUS(status) != 0)
+        bad++;
+      w++;
+      continue;
+    }
+    if (pid < 0)
+      break;
+    sleep(1);
+    if (now_seconds() - printed >= 60.0) {
+      long done = __atomic_load_n(next, __ATOMIC_RELAXED);
+      if (done != last)
+        printf("accuracy: %s, %ld of %d sectors started after %.0f s\n", label,
+               done < total ? done : total, total, now_seconds() - begun);
+      fflush(stdout);
+      last = (int)done;
+      printed = now_seconds();
+    }
+  }
+  __atomic_thread_fence(__ATOMIC_ACQUIRE);
+  for (p = 0; p < total; p++)
+    if (records[p].status != 1)
+      bad++;
+  if (bad) {
+    printf("accuracy: %s, %d workers or sectors failed\n", label, bad);
+    return NULL;
+  }
+  printf("accuracy: %s done in %.0f s\n", label, now_seconds() - begun);
+  fflush(stdout);
+  return records;
+}
+
+static void free_stage(const stage_t *stage, record_t *records)
+{
+  int total = stage->first[stage->points - 1] + stage->sectors[stage->points - 1];
+
+  munmap(records, sizeof(record_t) * (size_t)total + 64);
 }
 
 static int compare_double(const void *a, const void *b)
@@ -349,204 +550,431 @@ static int compare_double(const void *a, const void *b)
   return x < y ? -1 : (x > y ? 1 : 0);
 }
 
-/* One worker's share of every point */
-static void run_worker(int worker, int workers, double scale, counts_t counts)
+/* Metric weight of every point from the quietest of a few calibration sectors, because a
+   sector that slips gives a noise figure far above the rest */
+static int calibrate(const char *name, stage_t *stage)
 {
-  static sector_t s;
-  int p, k, c, fail_fixed, fail_real;
+  stage_t calibration = *stage;
+  record_t *records;
+  char label[96];
+  int p, c;
 
-  memset(counts, 0, sizeof(counts_t));
-  for (p = 0; p < POINTS; p++) {
-    double snr = plan_snr[p], sigma, weight_real, noise[CALIBRATION], noise_fixed[CALIBRATION];
-    int weight, sectors = (int)lrint(plan_sectors[p] * scale);
-
-    /* Set the metric weight from the quietest of a few calibration sectors, because a
-       sector that slips gives a noise figure far above the rest, and near the failure
-       region more than half of them can slip */
+  calibration.calibrating = 1;
+  calibration.seed_base = stage->seed_base + 500u;
+  for (p = 0; p < stage->points; p++)
+    calibration.sectors[p] = CALIBRATION;
+  snprintf(label, sizeof(label), "%s calibration", name);
+  records = run_stage(label, &calibration);
+  if (!records)
+    return -1;
+  for (p = 0; p < stage->points; p++) {
+    double noise[CALIBRATION], noise_fixed[CALIBRATION], weight;
     for (c = 0; c < CALIBRATION; c++) {
-      if (make_sector(snr, 7777u + 16u * (unsigned int)p + (unsigned int)c, &s) != 0) {
-        printf("accuracy: worker %d cannot build a calibration sector\n", worker);
-        exit(2);
-      }
-      noise[c] = s.sync[REAL] ? stream_sigma(&s, s.real, NULL) : HUGE_VAL;
-      noise_fixed[c] = s.sync[FIXED] ? stream_sigma(&s, NULL, s.fixed) : HUGE_VAL;
+      noise[c] = records[calibration.first[p] + c].noise_real;
+      noise_fixed[c] = records[calibration.first[p] + c].noise_fixed;
     }
     qsort(noise, CALIBRATION, sizeof(double), compare_double);
     qsort(noise_fixed, CALIBRATION, sizeof(double), compare_double);
-    sigma = noise[0];
-    if (!isfinite(sigma)) {
-      printf("accuracy: worker %d finds no mark in any calibration sector\n", worker);
-      exit(2);
+    if (!isfinite(noise[0])) {
+      printf("accuracy: %s finds no mark in any calibration sector at %.1f dB\n", name,
+             stage->snr[p]);
+      free_stage(&calibration, records);
+      return -1;
     }
-    weight_real = WEIGHT_SIGMA / sigma;
-    if (weight_real > WEIGHT_MAX)
-      weight_real = WEIGHT_MAX;
-    weight = (int)lrint(weight_real);
-    if (worker == 0)
-      printf("accuracy: SNR %.2f dB, lowest sample noise %.2f floating point, %.2f bit-true, "
-             "weight %d (%.2f), bit-true ZPS bit %d\n",
-             snr, sigma, noise_fixed[0], weight, weight_real, zps_bit_seen);
-
-    for (k = worker; k < sectors; k += workers) {
-      unsigned int seed = 100000u * (unsigned int)(p + 1) + (unsigned int)k;
-      if (make_sector(snr, seed, &s) != 0)
-        exit(2);
-      for (c = 0; c < CHAINS; c++) {
-        counts[p][c][BITS] += s.n;
-        counts[p][c][SECTORS_RUN]++;
-      }
-      fail_fixed = run_fixed(&s, weight, counts[p][FIXED]);
-      fail_real = run_real(&s, REAL, s.real, weight_real, counts[p][REAL]);
-      counts[p][FIXED][FAILURES] += fail_fixed;
-      counts[p][REAL][FAILURES] += fail_real;
-      counts[p][FIXED][ALONE] += fail_fixed && !fail_real;
-      counts[p][REAL][ALONE] += fail_real && !fail_fixed;
-      counts[p][ANALOG][FAILURES] += run_real(&s, ANALOG, s.analog, weight_real, counts[p][ANALOG]);
-      counts[p][SPLIT][FAILURES] += run_real(&s, SPLIT, s.split, weight_real, counts[p][SPLIT]);
-    }
-    printf("accuracy: worker %d SNR %.2f dB, %lld sectors, failures %lld fixed %lld real "
-           "%lld analog %lld split, marks missed %lld fixed %lld real %lld analog\n",
-           worker, snr, counts[p][FIXED][SECTORS_RUN], counts[p][FIXED][FAILURES],
-           counts[p][REAL][FAILURES], counts[p][ANALOG][FAILURES], counts[p][SPLIT][FAILURES],
-           counts[p][FIXED][NO_SYNC],
-           counts[p][REAL][NO_SYNC], counts[p][ANALOG][NO_SYNC]);
-    fflush(stdout);
+    weight = WEIGHT_SIGMA / noise[0];
+    stage->weight[p] = weight > WEIGHT_MAX ? WEIGHT_MAX : weight;
+    printf("accuracy: %s SNR %.1f dB, lowest sample noise %.2f floating point, %.2f bit-true, "
+           "weight %.2f\n",
+           name, stage->snr[p], noise[0], noise_fixed[0], stage->weight[p]);
   }
+  free_stage(&calibration, records);
+  return 0;
 }
 
-/* SNR at which a rate falls through the target, interpolated in log10 between grid points */
-static double crossing(const counts_t counts, int chain, int event, int base, double target,
-                       double *spread)
+/* Event count and trials of one chain and metric at a point, over a list of sector indices */
+static void point_counts(const stage_t *stage, const record_t *records, int point, const int *pick,
+                         int chain, int metric, double *events, double *trials)
+{
+  int k, n = stage->sectors[point];
+  double e = 0.0;
+
+  for (k = 0; k < n; k++) {
+    const record_t *r = &records[stage->first[point] + (pick ? pick[k] : k)];
+    e += metric == BER_METRIC ? r->errors[chain] : r->fail[chain];
+  }
+  *events = e;
+  *trials = metric == BER_METRIC ? (double)n * code.nb * WP_Z : (double)n;
+}
+
+/* SNR at which a rate falls through the target, interpolated in log10 between neighbouring
+   points; NAN if no pair of points brackets it */
+static double crossing(const stage_t *stage, const double *events, const double *trials,
+                       double goal, double *slope_out)
 {
   int p;
 
-  for (p = 1; p < POINTS; p++) {
-    double step = plan_snr[p] - plan_snr[p - 1];
-    double before = (double)counts[p - 1][chain][event], after = (double)counts[p][chain][event];
-    double n0 = (double)counts[p - 1][chain][base], n1 = (double)counts[p][chain][base];
-    double r0 = (before > 0 ? before : 0.5) / n0, r1 = (after > 0 ? after : 0.5) / n1;
-    if (step <= GRID_STEP + 1e-9 && r0 > target && r1 <= target) {
-      double slope = (log10(r1) - log10(r0)) / step;
-      double events = before < after ? before : after;
-
-      /* Poisson spread of the rarer end, carried through the slope */
-      *spread = events > 0 ? 0.434 / sqrt(events) / fabs(slope) : step;
-      return plan_snr[p - 1] + (log10(target) - log10(r0)) / slope;
+  for (p = 1; p < stage->points; p++) {
+    double r0 = (events[p - 1] > 0 ? events[p - 1] : 0.5) / trials[p - 1];
+    double r1 = (events[p] > 0 ? events[p] : 0.5) / trials[p];
+    if (r0 > goal && r1 <= goal && stage->snr[p] - stage->snr[p - 1] <= 2.0 + 1e-9) {
+      double slope = (log10(r1) - log10(r0)) / (stage->snr[p] - stage->snr[p - 1]);
+      if (slope_out)
+        *slope_out = -slope;
+      return stage->snr[p - 1] + (log10(goal) - log10(r0)) / slope;
     }
   }
-  *spread = 0.0;
   return NAN;
 }
 
-static void judge(const counts_t counts, const char *name, int event, int base, double target)
+static double chain_crossing(const stage_t *stage, const record_t *records, int chain, int metric,
+                             int **picks, double *slope)
 {
-  double spread[CHAINS], at[CHAINS], gap;
-  char why[160];
-  int c;
+  double events[POINTS_MAX], trials[POINTS_MAX];
+  int p;
+
+  for (p = 0; p < stage->points; p++)
+    point_counts(stage, records, p, picks ? picks[p] : NULL, chain, metric, &events[p], &trials[p]);
+  return crossing(stage, events, trials, metric_target[metric], slope);
+}
+
+/* Print the rates of every point */
+static void print_table(const char *name, const stage_t *stage, const record_t *records)
+{
+  int p, c, k;
+
+  printf("accuracy: %s   SNR  sectors   BER fixed    BER real  BER analog   BER split   FER fixed"
+         "    FER real  FER analog   FER split  no sync fixed real\n",
+         name);
+  for (p = 0; p < stage->points; p++) {
+    double events, trials;
+    int nosync[2] = {0, 0};
+    printf("accuracy: %s %5.1f %8d", name, stage->snr[p], stage->sectors[p]);
+    for (c = 0; c < CHAINS; c++) {
+      point_counts(stage, records, p, NULL, c, BER_METRIC, &events, &trials);
+      printf("  %10.3e", events / trials);
+    }
+    for (c = 0; c < CHAINS; c++) {
+      point_counts(stage, records, p, NULL, c, FER_METRIC, &events, &trials);
+      printf("  %10.3e", events / trials);
+    }
+    for (k = 0; k < stage->sectors[p]; k++) {
+      nosync[0] += records[stage->first[p] + k].nosync[FIXED];
+      nosync[1] += records[stage->first[p] + k].nosync[REAL];
+    }
+    printf("  %5d %5d\n", nosync[0], nosync[1]);
+  }
+  fflush(stdout);
+}
+
+/* Squared coefficient of variation of the per-sector event count of a chain at the point
+   nearest an SNR, scaled to the target rate as for Poisson events */
+static double event_spread(const stage_t *stage, const record_t *records, int chain, int metric,
+                           double snr)
+{
+  double best = 1e9, mean = 0.0, square = 0.0, rate, trials_per_sector;
+  int p, k, near = -1, n;
+
+  if (metric == FER_METRIC)
+    return (1.0 - FER_TARGET) / FER_TARGET;
+  for (p = 0; p < stage->points; p++) {
+    double events, trials;
+    point_counts(stage, records, p, NULL, chain, metric, &events, &trials);
+    if (events > 0 && fabs(stage->snr[p] - snr) < best) {
+      best = fabs(stage->snr[p] - snr);
+      near = p;
+    }
+  }
+  if (near < 0)
+    return 1.0 / BER_TARGET;
+  n = stage->sectors[near];
+  for (k = 0; k < n; k++) {
+    double e = records[stage->first[near] + k].errors[chain];
+    mean += e;
+    square += e * e;
+  }
+  mean /= n;
+  square = square / n - mean * mean;
+  trials_per_sector = (double)code.nb * WP_Z;
+  rate = mean / trials_per_sector;
+  return square / (mean * mean) * (rate / BER_TARGET);
+}
+
+/* Points and sector counts of the main run from the pilot, fixed before it starts */
+static int plan_main(const char *name, const stage_t *pilot, const record_t *records,
+                     double sector_seconds, stage_t *plan)
+{
+  int need[POINTS_MAX * 4];
+  double low = 1e9, high = -1e9, cost = 0.0, scale = 1.0;
+  int c, m, p, k;
+
+  memset(plan, 0, sizeof(*plan));
+  memset(need, 0, sizeof(need));
+  for (c = 0; c < CHAINS; c++)
+    for (m = 0; m < METRICS; m++) {
+      double slope = 1.0, at = chain_crossing(pilot, records, c, m, NULL, &slope), width, cv2, n;
+      if (isnan(at)) {
+        printf("accuracy: %s pilot does not bracket %s %.0e in the %s chain\n", name,
+               metric_name[m], metric_target[m], chain_name[c]);
+        if (c == FIXED || c == REAL)
+          return -1;
+        continue;
+      }
+      if (slope < SLOPE_MIN)
+        slope = SLOPE_MIN;
+      if (slope > SLOPE_MAX)
+        slope = SLOPE_MAX;
+
+      /* The gaps of the fixed-point and floating-point chains get the full resolution, those
+         of the diagnostic chains half of it. Each crossing carries half the gap's variance. */
+      width = (c == FIXED || c == REAL ? RESOLUTION : 2.0 * RESOLUTION) / sqrt(2.0);
+      cv2 = event_spread(pilot, records, c, m, at);
+      n = cv2 * pow(Z95 * 0.4343 / (width * slope), 2.0);
+      printf("accuracy: %s pilot: %s %.0e at %.2f dB in the %s chain, slope %.2f decades a dB, "
+             "%.0f sectors a point for +-%.2f dB\n",
+             name, metric_name[m], metric_target[m], at, chain_name[c], slope, n, width);
+
+      /* One-dB points from below the crossing to above it */
+      for (k = (int)floor(at) - 1; k <= (int)floor(at) + 2; k++) {
+        int index = k - (int)floor(pilot->snr[0]) + POINTS_MAX;
+        if (index < 0 || index >= POINTS_MAX * 4)
+          continue;
+        if (n > need[index])
+          need[index] = (int)ceil(n);
+        if (k < low)
+          low = k;
+        if (k > high)
+          high = k;
+      }
+    }
+
+  /* Points between the lowest and highest needed, at 1 dB */
+  for (k = (int)low; k <= (int)high && plan->points < POINTS_MAX; k++) {
+    int index = k - (int)floor(pilot->snr[0]) + POINTS_MAX, n = need[index];
+    if (n < MAIN_MIN)
+      n = MAIN_MIN;
+    if (n > MAIN_MAX)
+      n = MAIN_MAX;
+    plan->snr[plan->points] = k;
+    plan->sectors[plan->points] = n;
+    cost += n * sector_seconds;
+    plan->points++;
+  }
+  if (plan->points < 2)
+    return -1;
+
+  /* Shrink every point alike when the budget cannot carry the plan */
+  if (cost > budget_seconds) {
+    scale = budget_seconds / cost;
+    printf("accuracy: %s plan needs %.0f CPU seconds against a budget of %.0f, so every point "
+           "keeps %.0f%% of its sectors and each interval widens about %.2f times\n",
+           name, cost, budget_seconds, 100.0 * scale, 1.0 / sqrt(scale));
+    for (p = 0; p < plan->points; p++) {
+      plan->sectors[p] = (int)ceil(plan->sectors[p] * scale);
+      if (plan->sectors[p] < MAIN_MIN)
+        plan->sectors[p] = MAIN_MIN;
+    }
+  }
+  printf("accuracy: %s plan:", name);
+  for (p = 0; p < plan->points; p++)
+    printf(" %.0f dB x %d", plan->snr[p], plan->sectors[p]);
+  printf(" (%.0f CPU seconds at %.2f s a sector)\n", cost * (scale < 1.0 ? scale : 1.0),
+         sector_seconds);
+  return 0;
+}
+
+/* Paired bootstrap over the sectors of every point: 95% interval of a chain difference */
+static void bootstrap(const stage_t *stage, const record_t *records, int metric, int a, int b,
+                      double *low, double *high, int *open)
+{
+  static double gaps[BOOTSTRAP];
+  int *picks[POINTS_MAX];
+  int run, p, k, valid = 0;
+
+  rng_state = 0x5851f42d4c957f2dull;
+  for (p = 0; p < stage->points; p++)
+    picks[p] = malloc(sizeof(int) * (size_t)stage->sectors[p]);
+  for (run = 0; run < BOOTSTRAP; run++) {
+    double at_a, at_b;
+    for (p = 0; p < stage->points; p++)
+      for (k = 0; k < stage->sectors[p]; k++)
+        picks[p][k] = (int)(next_random() % (unsigned int)stage->sectors[p]);
+    at_a = chain_crossing(stage, records, a, metric, picks, NULL);
+    at_b = chain_crossing(stage, records, b, metric, picks, NULL);
+    gaps[run] = isnan(at_a) || isnan(at_b) ? HUGE_VAL : at_a - at_b;
+    valid += !isnan(at_a) && !isnan(at_b);
+  }
+  for (p = 0; p < stage->points; p++)
+    free(picks[p]);
+  qsort(gaps, BOOTSTRAP, sizeof(double), compare_double);
+
+  /* A resample without a crossing counts as an unbounded gap, so an interval that reaches one
+     is open */
+  *open = valid < BOOTSTRAP;
+  *low = gaps[(int)(0.025 * BOOTSTRAP)];
+  *high = gaps[(int)(0.975 * BOOTSTRAP) - 1];
+}
+
+/* Gaps of one metric with their intervals, and the checks of the fixed-point loss */
+static void judge(const char *name, const stage_t *stage, const record_t *records, int metric)
+{
+  double at[CHAINS], low, high;
+  char test[96], why[200];
+  int c, open;
 
   for (c = 0; c < CHAINS; c++)
-    at[c] = crossing(counts, c, event, base, target, &spread[c]);
-  gap = at[FIXED] - at[REAL];
-  printf("accuracy: %s %.0e at %.2f dB fixed point (+-%.2f), %.2f dB floating point (+-%.2f), "
-         "gap %.2f dB\n",
-         name, target, at[FIXED], spread[FIXED], at[REAL], spread[REAL], gap);
-  printf("accuracy: %s %.0e at %.2f dB (+-%.2f) in floating point before the ADC, "
-         "so the fixed-point chain with its ADC loses %.2f dB\n",
-         name, target, at[ANALOG], spread[ANALOG], at[FIXED] - at[ANALOG]);
-  printf("accuracy: %s %.0e at %.2f dB (+-%.2f) with the bit-true front end and the "
-         "floating-point back end, so the front end accounts for %.2f dB and the back end for "
-         "%.2f dB of the gap\n",
-         name, target, at[SPLIT], spread[SPLIT], at[SPLIT] - at[REAL], at[FIXED] - at[SPLIT]);
-  if (isnan(gap))
-    snprintf(why, sizeof(why), "the sweep does not bracket %s %.0e", name, target);
+    at[c] = chain_crossing(stage, records, c, metric, NULL, NULL);
+  printf("accuracy: %s %s %.0e at %.2f dB fixed point, %.2f dB floating point, %.2f dB before "
+         "the ADC, %.2f dB split\n",
+         name, metric_name[metric], metric_target[metric], at[FIXED], at[REAL], at[ANALOG],
+         at[SPLIT]);
+
+  bootstrap(stage, records, metric, SPLIT, REAL, &low, &high, &open);
+  printf("accuracy: %s %s front-end share %.2f dB (95%% interval %.2f to %.2f%s)\n", name,
+         metric_name[metric], at[SPLIT] - at[REAL], low, high, open ? ", open" : "");
+  bootstrap(stage, records, metric, FIXED, SPLIT, &low, &high, &open);
+  printf("accuracy: %s %s back-end share %.2f dB (95%% interval %.2f to %.2f%s)\n", name,
+         metric_name[metric], at[FIXED] - at[SPLIT], low, high, open ? ", open" : "");
+  bootstrap(stage, records, metric, REAL, ANALOG, &low, &high, &open);
+  printf("accuracy: %s %s ADC cost %.2f dB (95%% interval %.2f to %.2f%s)\n", name,
+         metric_name[metric], at[REAL] - at[ANALOG], low, high, open ? ", open" : "");
+
+  bootstrap(stage, records, metric, FIXED, REAL, &low, &high, &open);
+  printf("accuracy: %s %s gap %.2f dB (95%% interval %.2f to %.2f%s)\n", name,
+         metric_name[metric], at[FIXED] - at[REAL], low, high, open ? ", open" : "");
+
+  snprintf(test, sizeof(test), "%s_%s_gap", name, metric_test[metric]);
+  if (isnan(at[FIXED]) || isnan(at[REAL]))
+    snprintf(why, sizeof(why), "the sweep does not bracket %s %.0e", metric_name[metric],
+             metric_target[metric]);
   else
-    snprintf(why, sizeof(why), "gap %.2f dB against a target of %.1f dB", gap, GAP_TARGET);
-  report(!isnan(gap) && fabs(gap) <= GAP_TARGET,
-         event == BIT_ERRORS ? "detector_ber_gap" : "sector_failure_gap", why);
+    snprintf(why, sizeof(why), "gap %.2f dB against a target of %.1f dB", at[FIXED] - at[REAL],
+             GAP_TARGET);
+  report(!isnan(at[FIXED]) && !isnan(at[REAL]) && fabs(at[FIXED] - at[REAL]) <= GAP_TARGET, test,
+         why);
+
+  snprintf(test, sizeof(test), "%s_%s_resolution", name, metric_test[metric]);
+  snprintf(why, sizeof(why), "95%% interval %.2f to %.2f dB%s is wider than +-%.1f dB", low, high,
+           open ? " (open)" : "", RESOLUTION);
+  report(!open && high - low <= 2.0 * RESOLUTION, test, why);
+}
+
+/* Pilot, plan, main run and gaps of one zone */
+static int run_sweep(const char *case_dir, const sweep_t *sweep, int pilot_only)
+{
+  stage_t pilot, plan;
+  record_t *records;
+  char file[512], label[96];
+  double seconds = 0.0;
+  int p, total;
+
+  snprintf(file, sizeof(file), "%s/%s", case_dir, sweep->code_file);
+  if (wp_code_load(&code, file) != 0)
+    return -1;
+  code.pper = 0;
+  snprintf(file, sizeof(file), "%s/%s", case_dir, sweep->zone_file);
+  if (load_zone(file) != 0)
+    return -1;
+  fe_cfg[WP_FC_NB] = code.nb;
+  user_bits = sweep->user_bits;
+  if (frozen)
+    fe_cfg[WP_FC_EQ_FREEZE] = 1;
+  printf("accuracy: %s, %s and %s, ADC scale %.4f, DC_SHIFT %d, EQ_MU %d, EQ_FREEZE %d, "
+         "target %d %d %d %d %d\n",
+         sweep->name, sweep->zone_file, sweep->code_file, adc_scale, fe_cfg[WP_FC_DC_SHIFT],
+         fe_cfg[WP_FC_EQ_MU], fe_cfg[WP_FC_EQ_FREEZE], target[0], target[1], target[2], target[3],
+         target[4]);
+
+  /* Pilot over a wide range */
+  memset(&pilot, 0, sizeof(pilot));
+  for (p = 0; sweep->pilot_low + p * sweep->pilot_step <= sweep->pilot_high + 1e-9; p++) {
+    pilot.snr[p] = sweep->pilot_low + p * sweep->pilot_step;
+    pilot.sectors[p] = sweep->pilot_sectors;
+  }
+  pilot.points = p;
+  pilot.seed_base = 1000000u;
+  if (calibrate(sweep->name, &pilot) != 0)
+    return -1;
+  snprintf(label, sizeof(label), "%s pilot", sweep->name);
+  records = run_stage(label, &pilot);
+  if (!records)
+    return -1;
+  total = pilot.first[pilot.points - 1] + pilot.sectors[pilot.points - 1];
+  for (p = 0; p < total; p++)
+    seconds += records[p].seconds;
+  print_table(label, &pilot, records);
+  if (pilot_only) {
+    snprintf(label, sizeof(label), "%s_pilot", sweep->name);
+    judge(label, &pilot, records, BER_METRIC);
+    judge(label, &pilot, records, FER_METRIC);
+    free_stage(&pilot, records);
+    return 0;
+  }
+  if (plan_main(sweep->name, &pilot, records, seconds / total, &plan) != 0) {
+    free_stage(&pilot, records);
+    printf("accuracy: %s cannot plan the main run from its pilot\n", sweep->name);
+    report(0, sweep->name, "the pilot does not bracket a target");
+    return 0;
+  }
+  free_stage(&pilot, records);
+
+  /* Main run on new seeds */
+  plan.seed_base = 2000000u;
+  if (calibrate(sweep->name, &plan) != 0)
+    return -1;
+  snprintf(label, sizeof(label), "%s main", sweep->name);
+  records = run_stage(label, &plan);
+  if (!records)
+    return -1;
+  print_table(sweep->name, &plan, records);
+  judge(sweep->name, &plan, records, BER_METRIC);
+  judge(sweep->name, &plan, records, FER_METRIC);
+  free_stage(&plan, records);
+  return 0;
 }
 
 int main(int argc, char **argv)
 {
-  static counts_t total, part;
-  const char *case_dir = argc > 1 ? argv[1] : "tests/cases";
-  double scale = argc > 2 ? atof(argv[2]) : 1.0;
-  int frozen = argc > 3 && strcmp(argv[3], "frozen") == 0;
-  int pipes[WORKERS][2], w, p, c, e;
-  char file[512];
+  const char *case_dir = "tests/cases", *only = NULL;
+  int pilot_only = 0, ran = 0, i;
 
-  /* Code and zone settings shared by every sector */
-  snprintf(file, sizeof(file), "%s/code_512.code", case_dir);
-  if (wp_code_load(&code, file) != 0)
-    return 2;
-  code.pper = 0;
-  snprintf(file, sizeof(file), "%s/" ZONE_FILE, case_dir);
-  if (load_zone(file) != 0)
-    return 2;
-  fe_cfg[WP_FC_NB] = code.nb;
-
-  /* On request hold the equalizer taps at their loaded values in both chains */
-  if (frozen)
-    fe_cfg[WP_FC_EQ_FREEZE] = 1;
-  printf("accuracy: 512-byte sectors, %d workers, plan:", WORKERS);
-  for (p = 0; p < POINTS; p++)
-    printf(" %.1f dB x %d", plan_snr[p], (int)lrint(plan_sectors[p] * scale));
-  printf("\n");
-  printf("accuracy: global budget %d, local budget %d, path memory %d, ADC scale %.4f, "
-         "EQ_MU %d, EQ_FREEZE %d, ZPS correction at bit %d in the floating-point front end\n",
-         GBUD, LBUD, PMEM, adc_scale, fe_cfg[WP_FC_EQ_MU], fe_cfg[WP_FC_EQ_FREEZE], latency.zps_bit);
-
-  /* Split the sectors of every point over the workers */
-  fflush(stdout);
-  for (w = 0; w < WORKERS; w++) {
-    if (pipe(pipes[w]) != 0)
+  for (i = 1; i < argc; i++) {
+    if (strcmp(argv[i], "--workers") == 0 && i + 1 < argc)
+      workers = atoi(argv[++i]);
+    else if (strcmp(argv[i], "--budget") == 0 && i + 1 < argc)
+      budget_seconds = atof(argv[++i]);
+    else if (strcmp(argv[i], "--zone") == 0 && i + 1 < argc)
+      only = argv[++i];
+    else if (strcmp(argv[i], "--frozen") == 0)
+      frozen = 1;
+    else if (strcmp(argv[i], "--pilot") == 0)
+      pilot_only = 1;
+    else if (argv[i][0] != '-')
+      case_dir = argv[i];
+    else {
+      printf("accuracy: unknown option %s\n", argv[i]);
       return 2;
-    if (fork() == 0) {
-      close(pipes[w][0]);
-      run_worker(w, WORKERS, scale, part);
-      if (write(pipes[w][1], part, sizeof(part)) != (ssize_t)sizeof(part))
-        _exit(2);
-      _exit(0);
     }
-    close(pipes[w][1]);
   }
-  memset(total, 0, sizeof(total));
-  for (w = 0; w < WORKERS; w++) {
-    size_t have = 0;
-    while (have < sizeof(part)) {
-      ssize_t got = read(pipes[w][0], (char *)part + have, sizeof(part) - have);
-      if (got <= 0)
-        break;
-      have += (size_t)got;
-    }
-    if (have != sizeof(part)) {
-      printf("accuracy: worker %d returned no counts\n", w);
-      report(0, "workers", "a worker failed");
-      printf("accuracy: %d passed, %d failed\n", passed, failed);
-      return 1;
-    }
-    for (p = 0; p < POINTS; p++)
-      for (c = 0; c < CHAINS; c++)
-        for (e = 0; e < COUNTS; e++)
-          total[p][c][e] += part[p][c][e];
-  }
-  while (wait(NULL) > 0)
-    ;
+  if (workers <= 0)
+    workers = (int)sysconf(_SC_NPROCESSORS_ONLN);
+  if (workers <= 0)
+    workers = 1;
+  printf("accuracy: %d workers, budget %.0f CPU seconds a zone, random ADC phase over %.0f "
+         "samples, bit period offset within +-%.1f%%, global budget %d, local budget %d, path "
+         "memory %d\n",
+         workers, budget_seconds, PHASE_RANGE, 100.0 * OFFSET_RANGE, GBUD, LBUD, PMEM);
+  fflush(stdout);
 
-  /* Print the sweep and the gaps */
-  printf("accuracy:   SNR  sectors      bits   BER fixed    BER real  BER analog   BER split"
-         "   FER fixed    FER real  FER analog   FER split  globals  alone fixed real\n");
-  for (p = 0; p < POINTS; p++) {
-    printf("accuracy: %5.2f %8lld %9lld", plan_snr[p], total[p][FIXED][SECTORS_RUN],
-           total[p][FIXED][BITS]);
-    for (c = 0; c < CHAINS; c++)
-      printf("  %10.3e", (double)total[p][c][BIT_ERRORS] / total[p][c][BITS]);
-    for (c = 0; c < CHAINS; c++)
-      printf("  %10.3e", (double)total[p][c][FAILURES] / total[p][c][SECTORS_RUN]);
-    printf("  %7.2f  %5lld %5lld\n", (double)total[p][FIXED][GLOBALS] / total[p][FIXED][SECTORS_RUN],
-           total[p][FIXED][ALONE], total[p][REAL][ALONE]);
+  for (i = 0; i < SWEEPS; i++) {
+    if (only && strcmp(only, sweeps[i].name) != 0)
+      continue;
+    ran++;
+    if (run_sweep(case_dir, &sweeps[i], pilot_only) != 0) {
+      report(0, sweeps[i].name, "the sweep could not run");
+    }
   }
-  judge(total, "detector BER", BIT_ERRORS, BITS, BER_TARGET);
-  judge(total, "sector failure rate", FAILURES, SECTORS_RUN, FER_TARGET);
+  if (!ran)
+    report(0, "zones", "no zone matches the request");
   printf("accuracy: %d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
