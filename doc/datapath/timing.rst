@@ -137,17 +137,26 @@ Thermal asperity
 ~~~~~~~~~~~~~~~~
 
 A cycle hits when the mean of its four corrected samples exceeds the threshold
-TA_THR (6-bit unsigned). TA_THR = 0 turns detection off. Each hit flags its own
-samples and the next TA_EXT samples. ``cnt`` is an 8-bit counter, zero after
-reset:
+TA_THR, a 6-bit unsigned count of half ADC steps. TA_THR = 0 turns detection
+off. Each hit flags its own samples and the next TA_EXT samples. ``cnt`` is an
+8-bit counter, zero after reset:
 
 .. code-block:: text
 
-   hit[n]     = (TA_THR != 0) and (|s[n]| > 4*TA_THR)
+   hit[n]     = (TA_THR != 0) and (|s[n]| > 8*TA_THR)
    flag[n][i] = hit[n] or (i < cnt[n])
    cnt[n+1]   = TA_EXT                  if hit[n]
               = max(cnt[n] - 4, 0)      otherwise
    hold[n]    = flag[n][0] or flag[n][1] or flag[n][2] or flag[n][3]
+
+Because ``s`` is 16 times the cycle mean in ADC steps, the largest threshold
+(TA_THR = 63, a mean of 31.5 steps) lies above the ADC's largest output, and
+every threshold the ADC can reach is available. Choose the zone's AFE scale so
+that the largest normal cycle mean (the saturation level plus three deviations
+of the noise on a four-sample mean) lies near 26 ADC steps, and TA_THR about
+15% above it (about 60). An asperity then drives the samples into the ADC
+limit and the cycle mean above the threshold until it has decayed to about the
+saturation level.
 
 ``flag`` is the erase bit (``cnd_erase``). It travels with the sample through
 every later stage and holds the DC loop, the AGC, the timing loop and the
@@ -510,8 +519,8 @@ Settings
      - Quadratic asymmetry coefficient, value/2^14.
    * - TA_THR, TA_EXT
      - cond
-     - TA threshold on the cycle mean, 0 turns detection off, and the flag
-       extension in samples.
+     - TA threshold on the cycle mean in half ADC steps, 0 turns detection
+       off, and the flag extension in samples.
    * - STEP
      - interp
      - ADC samples per bit, U2.14.
