@@ -224,7 +224,8 @@ armed set if one is armed, otherwise the active set.
      - [6:0] PMEM, [10:7] SDET, [14:11] SDEC, [17:15] GBUD, [21:18] LBUD.
    * - 0x40
      - Z_COND
-     - [3:0] DC_SHIFT, [9:4] MRA, [15:10] TA_THR, [23:16] TA_EXT.
+     - [3:0] DC_SHIFT, [9:4] MRA, [15:10] TA_THR, [23:16] TA_EXT,
+       [27:24] BLC_SHIFT.
    * - 0x44
      - Z_TIMING
      - [15:0] STEP, [19:16] KP_ACQ, [23:20] KI_ACQ, [27:24] KP_TRK,

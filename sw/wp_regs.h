@@ -158,14 +158,16 @@
 #define WP_DET_LBUD_WIDTH 4
 
 /* Z_COND */
-#define WP_COND_DC_SHIFT_SHIFT 0
-#define WP_COND_DC_SHIFT_WIDTH 4
-#define WP_COND_MRA_SHIFT      4
-#define WP_COND_MRA_WIDTH      6
-#define WP_COND_TA_THR_SHIFT   10
-#define WP_COND_TA_THR_WIDTH   6
-#define WP_COND_TA_EXT_SHIFT   16
-#define WP_COND_TA_EXT_WIDTH   8
+#define WP_COND_DC_SHIFT_SHIFT    0
+#define WP_COND_DC_SHIFT_WIDTH    4
+#define WP_COND_MRA_SHIFT         4
+#define WP_COND_MRA_WIDTH         6
+#define WP_COND_TA_THR_SHIFT      10
+#define WP_COND_TA_THR_WIDTH      6
+#define WP_COND_TA_EXT_SHIFT      16
+#define WP_COND_TA_EXT_WIDTH      8
+#define WP_COND_BLC_SHIFT_SHIFT   24
+#define WP_COND_BLC_SHIFT_WIDTH   4
 
 /* Z_TIMING */
 #define WP_TIMING_STEP_SHIFT   0

@@ -77,6 +77,15 @@ Ports
      - out
      - 1
      - Read-gate level, delayed with the data.
+   * - ``eq_base_valid``
+     - out
+     - 1
+     - The baseline error is valid (see Baseline error), one cycle after its
+       output beat.
+   * - ``eq_base_error``
+     - out
+     - 11
+     - Baseline error ``E``, signed, 0 when not valid.
 
 Sample numbering
 ~~~~~~~~~~~~~~~~
@@ -239,6 +248,31 @@ An update from the input beat presented in cycle ``t`` changes the taps used by
 every input beat presented in cycle ``t + 10`` or later, and by none presented
 earlier. Erased samples keep the decisions and ideal samples running but add
 nothing to ``G``, so the taps hold over an erasure.
+
+Baseline error
+~~~~~~~~~~~~~~
+
+The equalizer reports a decision-directed measure of the DC left in its
+output, which the conditioning stage integrates into its baseline loop (see
+DC and baseline correction in the timing chapter). For output beat ``n``
+
+.. code-block:: text
+
+   E = sum over the four k of (y[k] - z[k])
+
+with the clamped 8-bit ``y`` and ``z``. ``E`` is valid when all of these
+hold for output beat ``n``:
+
+* its gate level is high,
+* the beat is not quiet,
+* no sample of the beat is erased,
+* input beat ``n`` is gated beat ``m`` of its sector with ``4*m >= ACQ_LEN``,
+  in the settings in force for the beat.
+
+The acquisition beats are left out, because the gain and the timing are still
+settling there. ``eq_base_valid`` and ``eq_base_error`` carry ``E`` of the
+output beat presented in cycle ``t`` in cycle ``t + 1``, and are 0 in every
+other cycle.
 
 Quiet beats
 ~~~~~~~~~~~

@@ -106,21 +106,47 @@ the ``rgate`` level. All state below is reset to zero.
 DC and baseline correction
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A 24-bit signed accumulator ``D`` holds the DC estimate times 2^16. Cycle ``n``
-is corrected with the value that includes the updates from cycles up to
-``n - 4``:
+A 24-bit signed accumulator ``D`` holds the DC estimate times 2^16. Two loops
+add to it. The mean loop integrates the corrected samples themselves and suits
+a channel without DC response, such as the Lorentzian channel with EEPR4. The
+baseline loop integrates the equalizer's decision-directed error (see Baseline
+error in the equalizer chapter) and suits a channel that passes DC, such as
+the tanh channel with PR(12321), whose data carries DC content of its own.
+Cycle ``n`` is corrected with the value that includes the updates from cycles
+up to ``n - 4``:
 
 .. code-block:: text
 
    b[n][i] = sat_8(4*a[n][i] - (D[n-4] >>> 16))
    s[n]    = b[n][0] + b[n][1] + b[n][2] + b[n][3]
-   D[n]    = D[n-1]                                      if DC_SHIFT = 0 or hold[n]
-           = sat_24(D[n-1] + ((s[n] * 2^12) >>> DC_SHIFT)) otherwise
+   u[n]    = (s[n] * 2^12) >>> DC_SHIFT     if DC_SHIFT != 0 and not hold[n]
+           = 0                              otherwise
+   v[n]    = (E[n] * 2^12) >>> BLC_SHIFT    if BLC_SHIFT != 0 and E[n] is valid
+           = 0                              otherwise
+   D[n]    = sat_24(D[n-1] + u[n] + v[n])
 
 ``D[n]`` is the value after the update from cycle ``n``, and ``D[n] = 0`` for
 ``n`` before reset. ``hold[n]`` is set if any sample of cycle ``n`` is flagged
-by the TA detector. DC_SHIFT = 0 freezes the accumulator at its value (zero
-after reset), and DC_SHIFT = ``k`` gives a loop gain of 2^-(k+2) per cycle.
+by the TA detector. ``E[n]`` is the baseline error that the equalizer presents
+with its output beat in cycle ``n + 2``, an 11-bit signed sum of four
+equalized errors. It is valid only if the equalizer marks it so, and the
+equalizer already leaves out erased, quiet and acquisition beats, so ``hold``
+does not apply to it. With both shifts 0 the accumulator keeps its value (zero
+after reset). DC_SHIFT = ``k`` gives the mean loop a gain of 2^-(k+2) per
+cycle. BLC_SHIFT = ``k`` moves the correction by ``E/2^(k+4)`` of a sample
+step per valid beat.
+
+The baseline loop closes through the interpolator, the AGC and the equalizer,
+and a change of ``D`` reaches ``E`` about 56 cycles later. Its loop gain per
+beat is 2^-(BLC_SHIFT+4) times the DC gain from ``b`` to the equalized samples
+(the AGC gain times the sum of the equalizer taps). On the tanh channel a long
+run reaches the saturation level, so with PR(12321) that gain is about
+72 / (4 * ADC scale), where the ADC scale is the saturation level in ADC
+steps. Choose BLC_SHIFT for a loop gain near 2^-8 per beat, which settles in
+a few hundred beats, and never above 2^-7, to avoid overshoot. A target
+without DC response (EEPR4) gives the baseline loop nothing to measure, so set
+BLC_SHIFT to 0 there. Both loops run on across the gate edges, because the
+offset of a head and its preamplifier changes slowly from sector to sector.
 
 MR asymmetry
 ~~~~~~~~~~~~
@@ -159,16 +185,18 @@ limit and the cycle mean above the threshold until it has decayed to about the
 saturation level.
 
 ``flag`` is the erase bit (``cnd_erase``). It travels with the sample through
-every later stage and holds the DC loop, the AGC, the timing loop and the
+every later stage and holds the mean loop, the AGC, the timing loop and the
 equalizer adaptation.
 
 Settings
 ~~~~~~~~
 
-MRA, DC_SHIFT, TA_THR and TA_EXT are taken at the marked cycle, the first
-cycle ``n`` with ``G[n] = 1`` after ``G[n-1] = 0``. Cycle ``n`` and all later
-cycles use the new values, and earlier cycles the old ones. ``D`` and ``cnt``
-run on across the edge. ``cnd_gate`` of beat ``n`` is ``G[n]``.
+MRA, DC_SHIFT, BLC_SHIFT, TA_THR and TA_EXT are taken at the marked cycle,
+the first cycle ``n`` with ``G[n] = 1`` after ``G[n-1] = 0``. Cycle ``n`` and
+all later cycles use the new values, and earlier cycles the old ones. An error
+``E[n]`` uses the BLC_SHIFT in force for cycle ``n``, even when it comes from
+a beat of the previous sector. ``D`` and ``cnt`` run on across the edge.
+``cnd_gate`` of beat ``n`` is ``G[n]``.
 
 Interpolator
 ------------
@@ -472,6 +500,10 @@ The four units share ``clk``, ``rst_n`` and ``fe_cfg``.
      - cond in
      - 24, 1
      - Four ADC samples and the read gate, every cycle.
+   * - ``eq_base_valid``, ``eq_base_error``
+     - cond in
+     - 1, 11
+     - Baseline error from the equalizer, one cycle after its output beat.
    * - ``cnd_data``, ``cnd_erase``, ``cnd_gate``
      - cond out
      - 32, 4, 1
@@ -513,7 +545,11 @@ Settings
      - Use
    * - DC_SHIFT
      - cond
-     - DC loop gain 2^-(DC_SHIFT+2) per cycle, 0 freezes the loop.
+     - Mean loop gain 2^-(DC_SHIFT+2) per cycle, 0 turns the loop off.
+   * - BLC_SHIFT
+     - cond
+     - Baseline loop step 2^-(BLC_SHIFT+4) of the baseline error, 0 turns the
+       loop off.
    * - MRA
      - cond
      - Quadratic asymmetry coefficient, value/2^14.
