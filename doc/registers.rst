@@ -114,7 +114,7 @@ A transfer ends with PSLVERR, and has no effect, in these cases.
    * - Case
      - Examples
    * - Address not in the map
-     - Gaps at 0x134 to 0x13C, 0x300 to 0x30C, 0x1C50 to
+     - Gaps at 0x138 to 0x13C, 0x300 to 0x30C, 0x1C50 to
        0x1CFC. Any address with bits [1:0] not zero.
    * - Write to a read-only register
      - ID, STATUS, WSTATUS, the active set, the metrics other than MET_CTRL.
@@ -222,6 +222,9 @@ armed set if one is armed, otherwise the active set.
    * - 0x30
      - Z_DET
      - [6:0] PMEM, [10:7] SDET, [14:11] SDEC, [17:15] GBUD, [21:18] LBUD.
+   * - 0x34
+     - Z_ADAPT
+     - [1:0] EQ_GEAR, [7:2] EQ_GLEN.
    * - 0x40
      - Z_COND
      - [3:0] DC_SHIFT, [9:4] MRA, [15:10] TA_THR, [23:16] TA_EXT,

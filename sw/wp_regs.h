@@ -82,6 +82,7 @@
 #define WP_Z_TARGET   0x0Cu
 #define WP_Z_DDNP(c)  (0x10u + 4u * (c))
 #define WP_Z_DET      0x30u
+#define WP_Z_ADAPT    0x34u
 #define WP_Z_COND     0x40u
 #define WP_Z_TIMING   0x44u
 #define WP_Z_GAIN     0x48u
@@ -168,6 +169,12 @@
 #define WP_COND_TA_EXT_WIDTH      8
 #define WP_COND_BLC_SHIFT_SHIFT   24
 #define WP_COND_BLC_SHIFT_WIDTH   4
+
+/* Z_ADAPT */
+#define WP_ADAPT_EQ_GEAR_SHIFT 0
+#define WP_ADAPT_EQ_GEAR_WIDTH 2
+#define WP_ADAPT_EQ_GLEN_SHIFT 2
+#define WP_ADAPT_EQ_GLEN_WIDTH 6
 
 /* Z_TIMING */
 #define WP_TIMING_STEP_SHIFT   0

@@ -30,9 +30,9 @@ Ports
      - Meaning
    * - ``fe_cfg``
      - in
-     - 272
+     - 284
      - Active front-end settings. The equalizer reads EQ_TAPS, EQ_MU,
-       EQ_FREEZE, TARGET and ACQ_LEN.
+       EQ_FREEZE, EQ_GEAR, EQ_GLEN, TARGET and ACQ_LEN.
    * - ``ag_valid``
      - in
      - 1
@@ -225,15 +225,24 @@ Ideal samples
 Adaptation
 ~~~~~~~~~~
 
-The taps adapt by sign-error LMS toward the target. Each tap has a 24-bit
-signed accumulator ``A[i]``, and ``W[i] = A[i] >>> 14``. For output beat ``n``
-the update is computed from its four samples ``k = 4n-2 .. 4n+1``:
+The taps adapt by sign-error LMS toward the target. Each tap has a 28-bit
+signed accumulator ``A[i]``, and ``W[i] = A[i] >>> 18``, so the accumulator
+carries 18 fraction bits below the applied tap. For output beat ``n`` the
+update is computed from its four samples ``k = 4n-2 .. 4n+1``:
 
 .. code-block:: text
 
    sgn[k] = 0 if e[k] = 1, else sign(y[k] - z[k])   (sign is -1, 0 or +1)
    G[i]   = sum over the four k of sgn[k] * x[k-i]
-   A[i]   = clamp(A[i] - G[i] * 2^EQ_MU, -2^23, 2^23 - 1)
+   h      = EQ_GEAR if output beat n tracks, else 0
+   A[i]   = clamp(A[i] - G[i] * 2^(EQ_MU + 4 - h), -2^27, 2^27 - 1)
+
+Output beat ``n`` tracks when input beat ``n`` is gated beat ``m`` of its
+sector (numbered as in `Tone flag`_) with ``m >= 32*EQ_GLEN``. The step
+therefore shifts down by EQ_GEAR (0 to 3) once the taps have converged, which
+lowers the tap noise of sign-error LMS by the same factor. EQ_GEAR = 0 keeps
+one step for the whole sector, and EQ_GLEN = 0 with EQ_GEAR set uses the small
+step from the gate edge.
 
 ``x[k-i]`` is the same input sample that produced ``acc[k]``. An update is
 applied only when all of these hold for output beat ``n``:
@@ -296,10 +305,10 @@ The previous level is taken as low after reset, so a gate that is high in the
 first cycle after reset counts as a rising edge.
 
 At that edge the accumulators are loaded with the EQ_TAPS field,
-``A[i] = tap_i * 2^16`` (so ``W[i] = 4 * tap_i``, and a register tap of 32 is
+``A[i] = tap_i * 2^20`` (so ``W[i] = 4 * tap_i``, and a register tap of 32 is
 a gain of 1). Every input beat presented in that cycle or later uses the new
-taps. EQ_MU, EQ_FREEZE, ACQ_LEN and the target taps are taken from ``fe_cfg``
-in the same cycle. Each pipeline stage keeps its own copy and switches when the beat
+taps. EQ_MU, EQ_FREEZE, EQ_GEAR, EQ_GLEN, ACQ_LEN and the target taps are
+taken from ``fe_cfg`` in the same cycle. Each pipeline stage keeps its own copy and switches when the beat
 presented in the edge cycle reaches it, so every output beat is computed
 entirely with the settings in force when its input beat was presented. Output
 beat ``n`` thus uses the new target for all four of its samples, although two
@@ -389,7 +398,7 @@ Ports
      - Meaning
    * - ``fe_cfg``
      - in
-     - 272
+     - 284
      - Active front-end settings. The framer reads PRE_LEN, SYNC_PRI,
        SYNC_BAK, SYNC_TOL, SYNC_WIN, BAK_OFF, LEAD, NB and TARGET.
    * - ``eq_*``
