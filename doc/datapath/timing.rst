@@ -573,6 +573,10 @@ Settings
      - loop
      - Shifts of the proportional and integral gains.
 
+``fe_cfg`` is 284 bits wide. The fields added for the baseline loop and the
+LMS gear sit after those of earlier revisions: BLC_SHIFT at [275:272],
+EQ_GEAR at [277:276] and EQ_GLEN at [283:278].
+
 Recommended zone values
 -----------------------
 
