@@ -7,6 +7,8 @@ module wp_cond (
     input  wire [`WP_ADC_BUS_W-1:0] adc_data,
     input  wire                     rgate,
     input  wire [  `WP_FECFG_W-1:0] fe_cfg,
+    input  wire                     eq_base_valid,
+    input  wire [   `WP_BASE_W-1:0] eq_base_error,
     output wire [   `WP_BEAT_W-1:0] cnd_data,
     output wire [    `WP_LANES-1:0] cnd_erase,
     output wire                     cnd_gate
@@ -25,6 +27,9 @@ module wp_cond (
   localparam SHIFT_W = 4;
   localparam THR_W = 6;
   localparam EXT_W = 8;
+  localparam BASE_W = `WP_BASE_W;
+  localparam signed [DC_W+1:0] DC_MAX = (1 <<< (DC_W - 1)) - 1;
+  localparam signed [DC_W+1:0] DC_MIN = -(1 <<< (DC_W - 1));
 
   // Settings fields
   /* verilator lint_off UNUSEDSIGNAL */
@@ -35,6 +40,7 @@ module wp_cond (
   wire [        MRA_W-1:0] cfg_mra = cfg[`WP_F_MRA_LSB+:MRA_W];
   wire [        THR_W-1:0] cfg_ta_thr = cfg[`WP_F_TA_THR_LSB+:THR_W];
   wire [        EXT_W-1:0] cfg_ta_ext = cfg[`WP_F_TA_EXT_LSB+:EXT_W];
+  wire [      SHIFT_W-1:0] cfg_blc_shift = cfg[`WP_F_BLC_SHIFT_LSB+:SHIFT_W];
 
   // Input register
   reg  [`WP_ADC_BUS_W-1:0] adc_reg;
@@ -118,6 +124,30 @@ module wp_cond (
     end
   end
 
+  // Scale the baseline error
+  // The error is scaled one stage ahead of the accumulator, with its own copy of the
+  // setting, which keeps the shifter out of the accumulator loop.
+  reg [SHIFT_W-1:0] blc_shift_reg;
+  reg signed [DC_W-1:0] base_step_reg;
+  wire [SHIFT_W-1:0] blc_shift_used = rise2_reg ? cfg_blc_shift : blc_shift_reg;
+  wire signed [DC_W-1:0] base_scaled = {
+    {(DC_W - BASE_W - DC_STEP_SHIFT) {eq_base_error[BASE_W-1]}},
+    eq_base_error,
+    {DC_STEP_SHIFT{1'b0}}
+  };
+  wire signed [DC_W-1:0] base_step = base_scaled >>> blc_shift_used;
+  wire base_use = eq_base_valid && (blc_shift_used != {SHIFT_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      blc_shift_reg <= {SHIFT_W{1'b0}};
+      base_step_reg <= {DC_W{1'b0}};
+    end else begin
+      blc_shift_reg <= blc_shift_used;
+      base_step_reg <= base_use ? base_step : {DC_W{1'b0}};
+    end
+  end
+
   // Asymmetry product and cycle sum
   reg        [      MRA_W-1:0] mra_reg;
   wire       [      MRA_W-1:0] mra_used = rise2_reg ? cfg_mra : mra_reg;
@@ -167,7 +197,7 @@ module wp_cond (
   wire [EXT_W-1:0] ta_ext_used = rise3_reg ? cfg_ta_ext : ta_ext_reg;
 
   // Detect thermal asperity
-  wire signed [SUM_W-1:0] ta_limit = $signed({2'b00, ta_thr_used, 2'b00});
+  wire signed [SUM_W-1:0] ta_limit = $signed({1'b0, ta_thr_used, 3'b000});
   wire ta_hit = (ta_thr_used != {THR_W{1'b0}}) && ((sum3_reg > ta_limit) || (sum3_reg < -ta_limit));
   reg [EXT_W-1:0] ta_count_reg;
   reg [EXT_W-1:0] ta_count_next;
@@ -190,20 +220,22 @@ module wp_cond (
     end
   end
 
-  // Update the DC estimate
+  // Update the DC estimate from both loops
   wire signed [DC_W-1:0] dc_scaled = {
     {(DC_W - SUM_W - DC_STEP_SHIFT) {sum3_reg[SUM_W-1]}}, sum3_reg, {DC_STEP_SHIFT{1'b0}}
   };
   wire signed [DC_W-1:0] dc_step = dc_scaled >>> dc_shift_used;
-  wire signed [DC_W:0] dc_sum = {dc_reg[DC_W-1], dc_reg} + {dc_step[DC_W-1], dc_step};
-  wire dc_hold = (dc_shift_used == {SHIFT_W{1'b0}}) || (|flag_next);
+  wire mean_hold = (dc_shift_used == {SHIFT_W{1'b0}}) || (|flag_next);
+  wire signed [DC_W-1:0] mean_step = mean_hold ? {DC_W{1'b0}} : dc_step;
+  wire signed [DC_W+1:0] dc_sum = {{2{dc_reg[DC_W-1]}}, dc_reg} +
+      {{2{mean_step[DC_W-1]}}, mean_step} + {{2{base_step_reg[DC_W-1]}}, base_step_reg};
   reg signed [DC_W-1:0] dc_next;
 
   always @(*) begin
-    if (dc_hold) begin
-      dc_next = dc_reg;
-    end else if (dc_sum[DC_W] != dc_sum[DC_W-1]) begin
-      dc_next = dc_sum[DC_W] ? {1'b1, {(DC_W - 1) {1'b0}}} : {1'b0, {(DC_W - 1) {1'b1}}};
+    if (dc_sum > DC_MAX) begin
+      dc_next = DC_MAX[DC_W-1:0];
+    end else if (dc_sum < DC_MIN) begin
+      dc_next = DC_MIN[DC_W-1:0];
     end else begin
       dc_next = dc_sum[DC_W-1:0];
     end

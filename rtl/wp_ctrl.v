@@ -77,7 +77,7 @@ module wp_ctrl (
   localparam [3:0] OP_RELEASE = 4'd5;
 
   // Zone words present in a set
-  localparam [31:0] ZONE_WORD_MAP = 32'h0FFF_1FFF;
+  localparam [31:0] ZONE_WORD_MAP = 32'h0FFF_3FFF;
   localparam [31:0] RETRY_WORD_MAP = 32'h0000_1FF0;
 
   localparam integer BRANCH_POSITIONS = `WP_BT_POS;

@@ -37,6 +37,7 @@ module wp_ctrl_zone #(
   localparam integer W_TARGET = 3;
   localparam integer W_DDNP = 4;
   localparam integer W_DET = 12;
+  localparam integer W_ADAPT = 13;
   localparam integer W_COND = 16;
   localparam integer W_TIMING = 17;
   localparam integer W_GAIN = 18;
@@ -149,7 +150,8 @@ module wp_ctrl_zone #(
       else if (index == W_TARGET) word_mask = 32'h3FFF_FFFF;
       else if (index >= W_DDNP && index < W_DDNP + DDNP_SETS) word_mask = 32'h0003_FFFF;
       else if (index == W_DET) word_mask = 32'h003F_FFFF;
-      else if (index == W_COND) word_mask = 32'h00FF_FFFF;
+      else if (index == W_ADAPT) word_mask = 32'h0000_00FF;
+      else if (index == W_COND) word_mask = 32'h0FFF_FFFF;
       else if (index == W_TIMING) word_mask = 32'hFFFF_FFFF;
       else if (index == W_GAIN) word_mask = 32'h00FF_FFFF;
       else if (index == W_EQTAP || index == W_EQTAP + 1) word_mask = 32'hFFFF_FFFF;
@@ -239,6 +241,7 @@ module wp_ctrl_zone #(
   function automatic [`WP_FECFG_W-1:0] fe_of;
     input [IMAGE_W-1:0] image;
     reg [31:0] cond;
+    reg [31:0] adapt;
     reg [31:0] timing;
     reg [31:0] gain;
     reg [31:0] sync;
@@ -246,6 +249,7 @@ module wp_ctrl_zone #(
     integer tap;
     begin
       cond                                = image[32*W_COND+:32];
+      adapt                               = image[32*W_ADAPT+:32];
       timing                              = image[32*W_TIMING+:32];
       gain                                = image[32*W_GAIN+:32];
       sync                                = image[32*W_SYNC+:32];
@@ -278,6 +282,9 @@ module wp_ctrl_zone #(
       fe_of[`WP_F_BAK_OFF_LSB+:8]           = frame[26:19];
       fe_of[`WP_F_LEAD_LSB+:16]             = image[32*W_LEAD+:16];
       fe_of[`WP_F_NB_LSB+:`WP_NB_W]         = image[32*W_FORMAT+1+:`WP_NB_W];
+      fe_of[`WP_F_BLC_SHIFT_LSB+:4]         = cond[27:24];
+      fe_of[`WP_F_EQ_GEAR_LSB+:2]           = adapt[1:0];
+      fe_of[`WP_F_EQ_GLEN_LSB+:6]           = adapt[7:2];
     end
   endfunction
 

@@ -180,7 +180,11 @@
 `define WP_F_BAK_OFF_LSB 241
 `define WP_F_LEAD_LSB 249
 `define WP_F_NB_LSB 265
-`define WP_FECFG_W 272
+`define WP_F_BLC_SHIFT_LSB 272
+`define WP_F_EQ_GEAR_LSB 276
+`define WP_F_EQ_GLEN_LSB 278
+`define WP_FECFG_W 284
+`define WP_BASE_W 11
 
 // Commands from control to the scheduler
 `define WP_SCMD_W 1

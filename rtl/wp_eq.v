@@ -18,7 +18,9 @@ module wp_eq (
     output wire [  `WP_LANES-1:0] eq_dec,
     output wire [  `WP_LANES-1:0] eq_erase,
     output wire                   eq_tone,
-    output wire                   eq_gate
+    output wire                   eq_gate,
+    output wire                   eq_base_valid,
+    output wire [ `WP_BASE_W-1:0] eq_base_error
 );
 
   localparam integer LANES = `WP_LANES;
@@ -26,18 +28,24 @@ module wp_eq (
   localparam integer TAPS = `WP_EQ_TAPS;
   localparam integer REG_TAP_W = `WP_EQ_TAP_W;
   localparam integer TAP_W = 10;
-  localparam integer ACC_W = 24;
+  localparam integer ACC_W = 28;
   localparam integer ACC_FRAC = ACC_W - TAP_W;
   localparam integer LOAD_SHIFT = ACC_FRAC + TAP_W - REG_TAP_W;
   localparam integer PROD_W = TAP_W + SMP_W;
   localparam integer SUM_W = PROD_W + 4;
   localparam integer OUT_SHIFT = 7;
   localparam integer GRAD_W = SMP_W + 3;
-  localparam integer STEP_W = GRAD_W + 15;
+  localparam integer STEP_W = GRAD_W + 19;
   localparam integer UPD_W = ACC_W + 3;
   localparam integer WIN = TAPS + LANES - 1;
   localparam integer LMS_WIN = TAPS + LANES + 2;
   localparam integer MU_W = 4;
+  localparam integer SHIFT_W = 5;
+  localparam integer GEAR_W = 2;
+  localparam integer GLEN_W = 6;
+  localparam integer GLEN_UNIT = 5;
+  localparam [SHIFT_W-1:0] FRAC_EXTRA = 4;
+  localparam integer BASE_W = `WP_BASE_W;
   localparam integer PATTERNS = 16;
   localparam integer HYPS = 4;
   localparam integer KW = 18;
@@ -45,7 +53,7 @@ module wp_eq (
   localparam integer SIDE_DEPTH = 8;
   localparam integer QUIET_W = 16;
   localparam integer LEN_W = 8;
-  localparam integer TRAIN_COUNT_W = 7;
+  localparam integer TRAIN_COUNT_W = 12;
   localparam [TRAIN_COUNT_W-1:0] TRAIN_FIRST = 4;
   localparam integer REF_W = 8;
 
@@ -59,7 +67,9 @@ module wp_eq (
   // Gate edge and sector settings
   reg                     gate_prev_reg;
   reg                     epoch_reg;
-  reg  [             3:0] mu_reg;
+  reg  [        MU_W-1:0] mu_reg;
+  reg  [      GEAR_W-1:0] gear_reg;
+  reg  [      GLEN_W-1:0] glen_reg;
   reg                     freeze_reg;
   reg  [       LEN_W-1:0] acq_len_reg;
   reg  [`WP_TARGET_W-1:0] target_reg;
@@ -75,6 +85,8 @@ module wp_eq (
       gate_prev_reg <= 1'b0;
       epoch_reg     <= 1'b0;
       mu_reg        <= {MU_W{1'b0}};
+      gear_reg      <= {GEAR_W{1'b0}};
+      glen_reg      <= {GLEN_W{1'b0}};
       freeze_reg    <= 1'b1;
       acq_len_reg   <= {LEN_W{1'b0}};
       target_reg    <= {`WP_TARGET_W{1'b0}};
@@ -83,6 +95,8 @@ module wp_eq (
       epoch_reg     <= beat_epoch;
       if (rise) begin
         mu_reg      <= fe_cfg[`WP_F_EQ_MU_LSB+:MU_W];
+        gear_reg    <= fe_cfg[`WP_F_EQ_GEAR_LSB+:GEAR_W];
+        glen_reg    <= fe_cfg[`WP_F_EQ_GLEN_LSB+:GLEN_W];
         freeze_reg  <= fe_cfg[`WP_F_EQ_FREEZE_BIT];
         acq_len_reg <= fe_cfg[`WP_F_ACQ_LEN_LSB+:LEN_W];
         target_reg  <= fe_cfg[`WP_F_TARGET_LSB+:`WP_TARGET_W];
@@ -151,7 +165,7 @@ module wp_eq (
     end
   end
 
-  // Preamble training window: gated beats 4 on, while 4*m < ACQ_LEN
+  // Beat classes by gated beat number: training, past acquisition, step gear
   reg  [TRAIN_COUNT_W-1:0] train_count_reg;
   reg                      s2_train_reg;
   reg                      s3_train_reg;
@@ -160,6 +174,8 @@ module wp_eq (
   wire [TRAIN_COUNT_W-1:0] train_count;
   wire [      2*REF_W-1:0] sector_ref;
   wire                     train_beat;
+  wire                     settled_beat;
+  wire                     track_beat;
 
   assign gated_beat = s1_valid_reg && s1_gate_reg;
   assign train_count = s1_rise_reg ? {TRAIN_COUNT_W{1'b0}} : train_count_reg;
@@ -167,6 +183,10 @@ module wp_eq (
   assign train_beat = gated_beat && (train_count >= TRAIN_FIRST) &&
       ({train_count, 2'b00} < {{(TRAIN_COUNT_W + 2 - LEN_W) {1'b0}}, acq_len_reg}) &&
       (sector_ref != {(2 * REF_W) {1'b0}});
+  assign settled_beat = gated_beat &&
+      ({train_count, 2'b00} >= {{(TRAIN_COUNT_W + 2 - LEN_W) {1'b0}}, acq_len_reg});
+  assign track_beat = gated_beat &&
+      (train_count >= {{(TRAIN_COUNT_W - GLEN_W - GLEN_UNIT) {1'b0}}, glen_reg, {GLEN_UNIT{1'b0}}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -343,16 +363,22 @@ module wp_eq (
   // Side information delayed from stage 1 to the output
   reg [           SIDE_DEPTH-1:0] side_gate_reg;
   reg [           SIDE_DEPTH-1:0] side_epoch_reg;
+  reg [           SIDE_DEPTH-1:0] side_settled_reg;
+  reg [           SIDE_DEPTH-1:0] side_track_reg;
   reg [ `WP_LANES*SIDE_DEPTH-1:0] side_erase_reg;
   reg [`WP_BEAT_W*SIDE_DEPTH-1:0] side_x_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      side_gate_reg  <= {SIDE_DEPTH{1'b0}};
-      side_epoch_reg <= {SIDE_DEPTH{1'b0}};
+      side_gate_reg    <= {SIDE_DEPTH{1'b0}};
+      side_epoch_reg   <= {SIDE_DEPTH{1'b0}};
+      side_settled_reg <= {SIDE_DEPTH{1'b0}};
+      side_track_reg   <= {SIDE_DEPTH{1'b0}};
     end else begin
-      side_gate_reg  <= {side_gate_reg[SIDE_DEPTH-2:0], s1_gate_reg};
-      side_epoch_reg <= {side_epoch_reg[SIDE_DEPTH-2:0], s1_epoch_reg};
+      side_gate_reg    <= {side_gate_reg[SIDE_DEPTH-2:0], s1_gate_reg};
+      side_epoch_reg   <= {side_epoch_reg[SIDE_DEPTH-2:0], s1_epoch_reg};
+      side_settled_reg <= {side_settled_reg[SIDE_DEPTH-2:0], settled_beat};
+      side_track_reg   <= {side_track_reg[SIDE_DEPTH-2:0], track_beat};
     end
   end
 
@@ -367,6 +393,8 @@ module wp_eq (
   wire [`WP_BEAT_W-1:0] out_x = side_x_reg[`WP_BEAT_W*SIDE_DEPTH-1-:`WP_BEAT_W];
   wire                  out_gate = side_gate_reg[SIDE_DEPTH-1];
   wire                  out_epoch = side_epoch_reg[SIDE_DEPTH-1];
+  wire                  out_settled = side_settled_reg[SIDE_DEPTH-1];
+  wire                  out_track = side_track_reg[SIDE_DEPTH-1];
 
   assign eq_valid = dec_valid;
   assign eq_data  = dec_data;
@@ -599,6 +627,36 @@ module wp_eq (
     end
   endgenerate
 
+  // Baseline error of the beat
+  wire signed [BASE_W-1:0] base_diff[0:LANES-1];
+  wire signed [BASE_W-1:0] base_sum = base_diff[0] + base_diff[1] + base_diff[2] + base_diff[3];
+  wire base_take = dec_valid && out_gate && out_settled && !quiet && !(|out_erase);
+  reg base_valid_reg;
+  reg signed [BASE_W-1:0] base_error_reg;
+
+  generate
+    for (gi = 0; gi < LANES; gi = gi + 1) begin : g_base
+      wire signed [SMP_W-1:0] y = dec_data[gi*SMP_W+:SMP_W];
+      wire signed [SMP_W-1:0] z = dec_ideal[gi*SMP_W+:SMP_W];
+
+      assign base_diff[gi] = {{(BASE_W - SMP_W) {y[SMP_W-1]}}, y} -
+          {{(BASE_W - SMP_W) {z[SMP_W-1]}}, z};
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      base_valid_reg <= 1'b0;
+      base_error_reg <= {BASE_W{1'b0}};
+    end else begin
+      base_valid_reg <= base_take;
+      base_error_reg <= base_take ? base_sum : {BASE_W{1'b0}};
+    end
+  end
+
+  assign eq_base_valid = base_valid_reg;
+  assign eq_base_error = base_error_reg;
+
   // Stage 10: scaled gradient per tap
   reg signed  [STEP_W-1:0] grad_reg       [0:TAPS-1];
   reg                      grad_valid_reg;
@@ -637,12 +695,16 @@ module wp_eq (
     end
   end
 
+  // Step exponent, geared down once the beat tracks
+  wire [SHIFT_W-1:0] step_shift = {1'b0, mu_reg} + FRAC_EXTRA -
+      (out_track ? {{(SHIFT_W - GEAR_W) {1'b0}}, gear_reg} : {SHIFT_W{1'b0}});
+
   always @(posedge clk) begin : p_loop_3
     integer i;
 
     if (dec_valid) begin
       for (i = 0; i < TAPS; i = i + 1) begin
-        grad_reg[i] <= {{(STEP_W - GRAD_W) {grad[i][GRAD_W-1]}}, grad[i]} <<< mu_reg;
+        grad_reg[i] <= {{(STEP_W - GRAD_W) {grad[i][GRAD_W-1]}}, grad[i]} <<< step_shift;
       end
     end
   end

@@ -125,19 +125,23 @@ module tb_timing;
   wire [    `WP_LANES-1:0] eq_erase;
   wire                     eq_tone;
   wire                     eq_gate;
+  wire                     eq_base_valid;
+  wire [   `WP_BASE_W-1:0] eq_base_error;
   wire [    `WP_NCO_W-1:0] tl_adj;
   wire                     tl_lock;
   wire [             15:0] tl_freq;
 
   wp_cond u_cond (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .adc_data (adc_data),
-      .rgate    (rgate),
-      .fe_cfg   (fe_cfg),
-      .cnd_data (cnd_data),
-      .cnd_erase(cnd_erase),
-      .cnd_gate (cnd_gate)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .adc_data     (adc_data),
+      .rgate        (rgate),
+      .fe_cfg       (fe_cfg),
+      .eq_base_valid(eq_base_valid),
+      .eq_base_error(eq_base_error),
+      .cnd_data     (cnd_data),
+      .cnd_erase    (cnd_erase),
+      .cnd_gate     (cnd_gate)
   );
 
   wp_interp u_interp (
@@ -180,20 +184,22 @@ module tb_timing;
   );
 
   wp_eq u_eq (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .fe_cfg  (fe_cfg),
-      .ag_valid(ag_valid),
-      .ag_data (ag_data),
-      .ag_erase(ag_erase),
-      .ag_gate (ag_gate),
-      .eq_valid(eq_valid),
-      .eq_data (eq_data),
-      .eq_ideal(eq_ideal),
-      .eq_dec  (eq_dec),
-      .eq_erase(eq_erase),
-      .eq_tone (eq_tone),
-      .eq_gate (eq_gate)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fe_cfg       (fe_cfg),
+      .ag_valid     (ag_valid),
+      .ag_data      (ag_data),
+      .ag_erase     (ag_erase),
+      .ag_gate      (ag_gate),
+      .eq_valid     (eq_valid),
+      .eq_data      (eq_data),
+      .eq_ideal     (eq_ideal),
+      .eq_dec       (eq_dec),
+      .eq_erase     (eq_erase),
+      .eq_tone      (eq_tone),
+      .eq_gate      (eq_gate),
+      .eq_base_valid(eq_base_valid),
+      .eq_base_error(eq_base_error)
   );
 
   wire                      fe_beat_valid;
