@@ -205,7 +205,7 @@ Let ``x[4n+i]``, ``e[4n+i]`` and ``H[n]`` be lane ``i`` of ``cnd_data``, of
 ``cnd_erase`` and the ``cnd_gate`` level of beat ``n`` (the beat present in
 cycle ``n``).
 
-The interpolator has two identical NCO and FIR paths. The preview path takes
+The interpolator has two NCO and FIR paths of the same structure. The preview path takes
 ``cnd`` beat ``n`` in cycle ``n`` and feeds only the ZPS. The main path takes
 the same beat from the delay line in cycle ``n + 32`` and drives ``ip_*``. The
 rules below are written for one path on its own input beats. The preview path
@@ -213,7 +213,8 @@ never has a step correction or a jump (``C = J = 0``), so it samples the
 preamble at the nominal step. Both paths start with ``p = 0`` on the same
 sample, so the main path repeats the preview's instants exactly until it takes
 the first correction. The preview path takes STEP and the target taps at its
-marked beat, and the main path takes STEP at its own.
+marked beat, and the main path takes STEP at its own. The two paths differ
+only in the coefficient table of a slow zone (see Polyphase FIR).
 
 Sector start
 ~~~~~~~~~~~~
@@ -285,6 +286,33 @@ one. Phase 0 is the pure delay ``(0, 0, 0, 256, 0, 0, 0, 0)``. The table is
 generated in double precision by ``rtl/gen/gen_interp_coef.py``, which also
 writes it out in full in `Coefficient table`_. No value lies within 10^-6 of a
 rounding tie.
+
+The preview path of a zone with STEP >= 24576 (1.5 ADC samples per bit or
+more) filters with a second table ``hb`` in place of ``h``. The choice follows
+the STEP that the preview path took at its marked beat. ``hb`` is built like
+``h``, with the same window, scaling, rounding and residue rule, but with the
+sinc stretched to half the ADC bandwidth:
+
+.. code-block:: text
+
+   w_q = sinc(d_q / 2) * (0.5 + 0.5 * cos(pi * d_q / 4)),  sinc(x) = sin(pi x) / (pi x), sinc(0) = 1
+   hb[phi][q] = round(256 * w_q / (w_0 + ... + w_7))     (halves away from zero)
+
+Phase 0 of ``hb`` is ``(-4, 0, 69, 126, 69, 0, -4, 0)``, and no value lies
+within 10^-6 of a rounding tie. The same script generates it and lists it in
+`Coefficient table`_. The main path always uses ``h``.
+
+The ZPS measures a tone at a quarter of the bit rate, and the noise in its
+samples is that of the band the FIR passes. With ``h`` that is the whole ADC
+band, which is 2.7 times the bit rate at 0.9 Gb/s, so the slow zones lose
+preamble SNR to noise that a bit-rate channel never sees. ``hb`` passes the
+tone with a gain of 0.95 at 0.9 Gb/s and 0.82 at 1.5 Gb/s, with a phase error
+below 0.006 rad, and lets through 0.39 of the white noise power against 0.79
+to 1 with ``h``. The preamble SNR of the ZPS rises by about 3 dB at 0.9 Gb/s
+and 2 dB at 1.5 Gb/s. The two 32-bit windows 64 bits apart are already the
+best split of the 96 usable preamble bits for a two-window estimate, and a
+least-squares slope over all of them would gain less than 5% in variance, so
+the windows stay as they are.
 
 Packer
 ~~~~~~
