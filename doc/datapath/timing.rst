@@ -95,7 +95,10 @@ rules.
    * - ``ip_data`` to ``ag_data``
      - 2 cycles, with ``ag_gate`` and ``ag_erase`` delayed alike.
    * - ``eq_*`` to ``tl_adj``
-     - 6 cycles (see Timing loop).
+     - 5 cycles (see Timing loop).
+   * - ``tl_adj`` to main NCO
+     - The main NCO uses ``tl_adj`` of the cycle in which the beat enters
+       the path (see NCO).
 
 Sample conditioning
 -------------------
@@ -250,13 +253,18 @@ gate is low or when a ZPS jump has left ``p`` at or beyond ``4 * 2^21``.
 The step correction ``C[n]`` is zero until the ZPS frequency estimate ``F`` is
 known. From the beat ``n_F`` given below on, it is ``tl_adj`` if the timing
 loop signals ``tl_lock``, and otherwise ``F``. Both ports are sampled in cycle
-``n - 1``:
+``n``, the cycle in which beat ``n`` is present at the path input:
 
 .. code-block:: text
 
    C[n] = 0                         for n < n_F
-        = tl_adj(cycle n-1)         for n >= n_F, if tl_lock(cycle n-1) = 1
+        = tl_adj(cycle n)           for n >= n_F, if tl_lock(cycle n) = 1
         = F                         for n >= n_F, otherwise
+
+Earlier revisions registered the two ports once more inside the interpolator
+and sampled them in cycle ``n - 1``. The step sum now takes ``tl_adj``
+straight from the timing loop's output register, which removes one cycle
+from the loop delay.
 
 Polyphase FIR
 ~~~~~~~~~~~~~
@@ -500,9 +508,14 @@ during a thermal asperity and over a long run. On a run the settling channel
 response still moves the samples, which the detector would read as a phase
 error. The proportional term
 acts as a step change until the next update, which is about four bits. The
-updates from an eq beat presented in cycle ``v`` appear on ``tl_adj`` in cycle
-``v + 6``. ``tl_freq`` is ``sat_16(f >>> 5)``, the frequency correction in
-ADC samples per bit times 2^16.
+updates from an eq beat presented in cycle ``v`` appear on ``tl_adj`` and
+``tl_freq`` in cycle ``v + 5`` (one cycle earlier than in earlier revisions).
+``tl_freq`` is ``sat_16(f >>> 5)``, the frequency correction in ADC samples
+per bit times 2^16.
+
+From an NCO instant to the step correction its sample causes, the loop delay
+is 24 cycles: 7 to the FIR output beat, 2 through the AGC, 9 through the
+equalizer, 5 in the loop and 1 into the NCO step register.
 
 At the ``eq_gate`` falling edge the loop clears ``f``, ``r``, ``tl_adj`` and
 ``tl_lock`` again. An edge in cycle ``v`` shows the cleared ``tl_adj`` and
