@@ -236,7 +236,7 @@ armed set if one is armed, otherwise the active set.
    * - 0x48
      - Z_GAIN
      - [7:0] ACQ_LEN, [14:8] AGC_TGT, [18:15] AGC_SHIFT, [22:19] EQ_MU,
-       [23] EQ_FREEZE.
+       [23] EQ_FREEZE, [27:24] MRK_LEN.
    * - 0x4C to 0x54
      - Z_EQTAP0 to Z_EQTAP2
      - Equalizer taps, 8-bit signed, tap ``4i + j`` at [8j+7:8j] of

@@ -199,6 +199,8 @@
 #define WP_GAIN_EQ_MU_WIDTH     4
 #define WP_GAIN_EQ_FREEZE_SHIFT 23
 #define WP_GAIN_EQ_FREEZE_WIDTH 1
+#define WP_GAIN_MRK_LEN_SHIFT   24
+#define WP_GAIN_MRK_LEN_WIDTH   4
 
 /* Z_EQTAP0..2, tap 4 * i + j at 8 * j of Z_EQTAP(i) */
 #define WP_EQTAP_TAP_WIDTH 8

@@ -9,9 +9,11 @@ stream at the bit instants given by its numerically controlled oscillator
 (NCO), 0 to 4 samples per cycle, and packs them into beats. A preview copy of
 the NCO and FIR runs on the undelayed stream and measures the phase and
 frequency of the preamble, and the main NCO, which runs 32 cycles behind it,
-takes the correction before it reaches the sync mark (zero-phase start, ZPS). The AGC (``wp_agc``) scales the beats, and the timing
-loop (``wp_timing_loop``) corrects the NCO from the equalized samples. None of
-these units can stall.
+takes the correction before it reaches the sync mark (zero-phase start, ZPS).
+The AGC (``wp_agc``) scales the beats, and the timing loop
+(``wp_timing_loop``) corrects the NCO from the equalized samples, with its
+gains shifted in three gears from the preamble through the sync mark to the
+data. None of these units can stall.
 
 This chapter defines all four units bit-true. Every number is a
 two's-complement integer. ``>>>`` is an arithmetic shift right, which rounds
@@ -461,8 +463,8 @@ The timing loop is a second-order loop driven by a decision-directed
 Mueller and Muller detector on the equalized samples ``y`` (``eq_data``) and
 their ideal values ``z`` (``eq_ideal``). It counts positions from the
 ``eq_gate`` rising edge like the framer, so position ``p`` is lane ``p mod 4``
-of gated beat ``p >> 2``, and it loads KP_ACQ, KI_ACQ, KP_TRK, KI_TRK and
-ACQ_LEN at that edge.
+of gated beat ``p >> 2``, and it loads KP_ACQ, KI_ACQ, KP_TRK, KI_TRK,
+ACQ_LEN and MRK_LEN at that edge.
 
 Sector start
 ~~~~~~~~~~~~
@@ -490,11 +492,22 @@ sample ``y_-1``, ``z_-1`` of the previous beat:
 
    E = sum over j = 0..3 of (y_j * z_(j-1) - y_(j-1) * z_j)
 
-The gains are KP_ACQ and KI_ACQ for ``4b < ACQ_LEN`` and KP_TRK and KI_TRK
-after. Over the same beats, from gated beat 4 on, the equalizer takes its
-decisions from the written preamble pattern (see Preamble training in the
-equalizer chapter), so ``z`` is the ideal preamble response during
-acquisition. A beat on which the detector runs updates the filter:
+The gains ``KP`` and ``KI`` of a beat are shifted in three gears by the
+position ``4b`` of its first sample:
+
+.. code-block:: text
+
+   gear          positions                               KP                    KI
+   acquisition   4b < ACQ_LEN                            KP_ACQ                KI_ACQ
+   mark          ACQ_LEN <= 4b < ACQ_LEN + 64*MRK_LEN    max(KP_TRK - 1, 0)    max(KI_TRK - 2, 0)
+   tracking      ACQ_LEN + 64*MRK_LEN <= 4b              KP_TRK                KI_TRK
+
+MRK_LEN (4-bit unsigned) is the length of the mark gear in units of 64 bits,
+and MRK_LEN = 0 leaves the mark gear out. Over the acquisition beats, from
+gated beat 4 on, the equalizer takes its decisions from the written preamble
+pattern (see Preamble training in the equalizer chapter), so ``z`` is the
+ideal preamble response during acquisition. A beat on which the detector runs
+updates the filter:
 
 .. code-block:: text
 
@@ -512,6 +525,14 @@ updates from an eq beat presented in cycle ``v`` appear on ``tl_adj`` and
 ``tl_freq`` in cycle ``v + 5`` (one cycle earlier than in earlier revisions).
 ``tl_freq`` is ``sat_16(f >>> 5)``, the frequency correction in ADC samples
 per bit times 2^16.
+
+The mark gear doubles the proportional gain of tracking and quadruples its
+integral gain, which keeps the damping of the loop. It is meant for the
+frequency error that the ZPS leaves (about 0.1% rms at 20 dB), which the
+tracking gains pull in only over thousands of bits while the phase runs ahead
+by more than half a bit. The stronger gear pulls it in while the sync mark
+and the first codeword bits pass, and the weaker tracking gear then keeps the
+phase noise of the long data run low.
 
 From an NCO instant to the step correction its sample causes, the loop delay
 is 24 cycles: 7 to the FIR output beat, 2 through the AGC, 9 through the
@@ -613,10 +634,14 @@ Settings
    * - KP_ACQ, KI_ACQ, KP_TRK, KI_TRK
      - loop
      - Shifts of the proportional and integral gains.
+   * - MRK_LEN
+     - loop
+     - Length of the mark gear in units of 64 bits, 0 leaves it out.
 
-``fe_cfg`` is 284 bits wide. The fields added for the baseline loop and the
-LMS gear sit after those of earlier revisions: BLC_SHIFT at [275:272],
-EQ_GEAR at [277:276] and EQ_GLEN at [283:278].
+``fe_cfg`` is 288 bits wide. The fields added for the baseline loop, the
+LMS gear and the mark gear sit after those of earlier revisions: BLC_SHIFT at
+[275:272], EQ_GEAR at [277:276], EQ_GLEN at [283:278] and MRK_LEN at
+[287:284].
 
 Recommended zone values
 -----------------------
@@ -640,6 +665,13 @@ Start a zone from these values and trim them on the drive.
        hundred bits. With a weaker integral gain (KI_TRK 11) the phase ramps
        away, the equalizer adaptation takes up part of the ramp and the two
        drift together.
+   * - MRK_LEN
+     - 4 where sync trials show fewer slips, otherwise 0
+     - Choose it per zone from sync trials at the reference noise. In the
+       model at 20 dB a mark gear of 256 bits removed about a third of the
+       slips after the mark on the Lorentzian zones at 1.5 and 2.2 Gb/s and
+       on the tanh zone at 2.2 Gb/s, and added slips on the tanh zones at
+       0.9 and 1.5 Gb/s.
    * - ACQ_LEN
      - preamble length minus 16
      - Ends AGC acquisition and the equalizer's preamble training before the
