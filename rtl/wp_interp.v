@@ -33,6 +33,7 @@ module wp_interp (
   localparam LINE_W = BEAT_W + LANES + 1;
   localparam [SUM_W-1:0] S_MIN = 26'd2097152;
   localparam [SUM_W-1:0] S_MAX = 26'd8388607;
+  localparam [STEP_W-1:0] BAND_STEP = 16'd24576;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The settings record carries the fields of every front-end unit.
@@ -71,6 +72,7 @@ module wp_interp (
   wire                preview_start = cnd_gate & ~preview_prev_reg;
   wire                main_start = main_gate & ~main_prev_reg;
   reg  [  STEP_W-1:0] preview_step_reg;
+  reg                 preview_band_reg;
   reg  [  STEP_W-1:0] step_reg;
   reg  [TARGET_W-1:0] target_reg;
 
@@ -79,6 +81,7 @@ module wp_interp (
       preview_prev_reg <= 1'b0;
       main_prev_reg    <= 1'b0;
       preview_step_reg <= {STEP_W{1'b0}};
+      preview_band_reg <= 1'b0;
       step_reg         <= {STEP_W{1'b0}};
       target_reg       <= {TARGET_W{1'b0}};
     end else begin
@@ -86,6 +89,7 @@ module wp_interp (
       main_prev_reg    <= main_gate;
       if (preview_start) begin
         preview_step_reg <= cfg_step;
+        preview_band_reg <= cfg_step >= BAND_STEP;
         target_reg       <= cfg_target;
       end
       if (main_start) begin
@@ -111,21 +115,9 @@ module wp_interp (
     end
   end
 
-  // Register the loop correction
-  reg                    lock_reg;
-  reg signed [NCO_W-1:0] adj_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      lock_reg <= 1'b0;
-      adj_reg  <= {NCO_W{1'b0}};
-    end else begin
-      lock_reg <= tl_lock;
-      adj_reg  <= tl_adj;
-    end
-  end
-
   // Form the main step
+  // The loop correction comes straight from the timing loop's output
+  // register, so the step sum is the only logic on that path.
   wire                    freq_on;
   wire       [ NCO_W-1:0] zps_freq;
   wire       [STEP_W-1:0] step_used = main_start ? cfg_step : step_reg;
@@ -134,8 +126,8 @@ module wp_interp (
   always @(*) begin
     if (main_start || !freq_on) begin
       correction = {NCO_W{1'b0}};
-    end else if (lock_reg) begin
-      correction = adj_reg;
+    end else if (tl_lock) begin
+      correction = tl_adj;
     end else begin
       correction = zps_freq;
     end
@@ -176,6 +168,7 @@ module wp_interp (
       .s_erase   (cnd_erase),
       .s_gate    (cnd_gate),
       .s_start   (preview_start),
+      .band      (preview_band_reg),
       .step      (preview_nco_step_reg),
       .jump_valid(1'b0),
       .jump      ({JUMP_W{1'b0}}),
@@ -200,6 +193,7 @@ module wp_interp (
       .s_erase   (main_erase),
       .s_gate    (main_gate),
       .s_start   (main_start),
+      .band      (1'b0),
       .step      (step_reg_nco),
       .jump_valid(jump_valid),
       .jump      (jump),

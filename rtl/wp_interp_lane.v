@@ -4,6 +4,7 @@
 module wp_interp_lane (
     input  wire                    clk,
     input  wire                    rst_n,
+    input  wire                    band,
     input  wire                    s_valid,
     input  wire [             1:0] s_offset,
     input  wire [             5:0] s_phase,
@@ -28,6 +29,7 @@ module wp_interp_lane (
   wire [COEF_W*TAPS-1:0] coef;
 
   wp_interp_coef u_coef (
+      .band (band),
       .phase(s_phase),
       .coef (coef)
   );

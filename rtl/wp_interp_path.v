@@ -10,6 +10,7 @@ module wp_interp_path #(
     input  wire        [ `WP_LANES-1:0] s_erase,
     input  wire                         s_gate,
     input  wire                         s_start,
+    input  wire                         band,
     input  wire        [          22:0] step,
     input  wire                         jump_valid,
     input  wire        [          22:0] jump,
@@ -166,6 +167,7 @@ module wp_interp_path #(
       wp_interp_lane u_lane (
           .clk     (clk),
           .rst_n   (rst_n),
+          .band    (band),
           .s_valid (lane_valid_reg[g]),
           .s_offset(lane_offset_reg[2*g+:2]),
           .s_phase (lane_phase_reg[6*g+:6]),
