@@ -24,6 +24,9 @@ module wp_timing_loop (
   localparam NCO_W = `WP_NCO_W;
   localparam GAIN_W = 4;
   localparam LEN_W = 8;
+  localparam MARK_W = 4;
+  localparam END_W = 11;
+  localparam MARK_UNIT = 6;
   localparam POS_W = 17;
   localparam PROD_W = 16;
   localparam PAIR_W = 18;
@@ -45,6 +48,9 @@ module wp_timing_loop (
   wire [     GAIN_W-1:0] cfg_kp_trk = cfg[`WP_F_KP_TRK_LSB+:GAIN_W];
   wire [     GAIN_W-1:0] cfg_ki_trk = cfg[`WP_F_KI_TRK_LSB+:GAIN_W];
   wire [      LEN_W-1:0] cfg_acq_len = cfg[`WP_F_ACQ_LEN_LSB+:LEN_W];
+  wire [     MARK_W-1:0] cfg_mrk_len = cfg[`WP_F_MRK_LEN_LSB+:MARK_W];
+  wire [      END_W-1:0] cfg_mark_end = {{(END_W - LEN_W) {1'b0}}, cfg_acq_len}
+                                        + {1'b0, cfg_mrk_len, {MARK_UNIT{1'b0}}};
 
   // Detect the gate edges and load the settings
   reg                    gate_prev_reg;
@@ -56,11 +62,13 @@ module wp_timing_loop (
   reg  [     GAIN_W-1:0] kp_trk_reg;
   reg  [     GAIN_W-1:0] ki_trk_reg;
   reg  [      LEN_W-1:0] acq_len_reg;
+  reg  [      END_W-1:0] mark_end_reg;
   wire [     GAIN_W-1:0] kp_acq = rise ? cfg_kp_acq : kp_acq_reg;
   wire [     GAIN_W-1:0] ki_acq = rise ? cfg_ki_acq : ki_acq_reg;
   wire [     GAIN_W-1:0] kp_trk = rise ? cfg_kp_trk : kp_trk_reg;
   wire [     GAIN_W-1:0] ki_trk = rise ? cfg_ki_trk : ki_trk_reg;
   wire [      LEN_W-1:0] acq_len = rise ? cfg_acq_len : acq_len_reg;
+  wire [      END_W-1:0] mark_end = rise ? cfg_mark_end : mark_end_reg;
 
   // Count the positions of the sector
   reg  [      POS_W-1:0] pos_reg;
@@ -75,6 +83,7 @@ module wp_timing_loop (
       kp_trk_reg    <= {GAIN_W{1'b0}};
       ki_trk_reg    <= {GAIN_W{1'b0}};
       acq_len_reg   <= {LEN_W{1'b0}};
+      mark_end_reg  <= {END_W{1'b0}};
       pos_reg       <= {POS_W{1'b0}};
     end else begin
       gate_prev_reg <= eq_gate;
@@ -83,6 +92,7 @@ module wp_timing_loop (
       kp_trk_reg    <= kp_trk;
       ki_trk_reg    <= ki_trk;
       acq_len_reg   <= acq_len;
+      mark_end_reg  <= mark_end;
       if (beat && pos != {{(POS_W - 2) {1'b1}}, 2'b00}) begin
         pos_reg <= pos + 17'd4;
       end else begin
@@ -133,6 +143,7 @@ module wp_timing_loop (
   wire active = beat && lock_reg && (pos >= start_pos_reg + GUARD);
   wire held = (|eq_erase) | last_erase_reg | quiet;
   wire acquire = pos < {{(POS_W - LEN_W) {1'b0}}, acq_len};
+  wire mark = pos < {{(POS_W - END_W) {1'b0}}, mark_end};
 
   // Form the detector products
   wire [SMP_W*(LANES+1)-1:0] data_all = {eq_data, last_data_reg};
@@ -189,6 +200,27 @@ module wp_timing_loop (
     err_reg <= {pair_low_reg[PAIR_W-1], pair_low_reg} + {pair_high_reg[PAIR_W-1], pair_high_reg};
   end
 
+  // Shift the gears
+  // The mark gear doubles the proportional and quadruples the integral gain
+  // of tracking, so the damping stays that of the tracking gains.
+  wire [GAIN_W-1:0] kp_mark = (kp_trk == {GAIN_W{1'b0}}) ? {GAIN_W{1'b0}} : kp_trk - 1'b1;
+  wire [GAIN_W-1:0] ki_mark = (ki_trk < 4'd2) ? {GAIN_W{1'b0}} : ki_trk - 4'd2;
+  reg  [GAIN_W-1:0] kp_gear;
+  reg  [GAIN_W-1:0] ki_gear;
+
+  always @(*) begin
+    if (acquire) begin
+      kp_gear = kp_acq;
+      ki_gear = ki_acq;
+    end else if (mark) begin
+      kp_gear = kp_mark;
+      ki_gear = ki_mark;
+    end else begin
+      kp_gear = kp_trk;
+      ki_gear = ki_trk;
+    end
+  end
+
   // Scale by the loop gains
   reg [GAIN_W-1:0] kp_reg;
   reg [GAIN_W-1:0] ki_reg;
@@ -196,8 +228,8 @@ module wp_timing_loop (
   reg [GAIN_W-1:0] ki_stage_reg[0:1];
 
   always @(posedge clk) begin
-    kp_stage_reg[0] <= acquire ? kp_acq : kp_trk;
-    ki_stage_reg[0] <= acquire ? ki_acq : ki_trk;
+    kp_stage_reg[0] <= kp_gear;
+    ki_stage_reg[0] <= ki_gear;
     kp_stage_reg[1] <= kp_stage_reg[0];
     ki_stage_reg[1] <= ki_stage_reg[0];
     kp_reg          <= kp_stage_reg[1];
@@ -210,32 +242,29 @@ module wp_timing_loop (
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [WIDE_W-1:0] int_wide = (err_wide >>> (WIDE_W - ERR_W - INT_SHIFT)) >>> ki_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg signed  [ NCO_W-1:0] prop_step_reg;
-  reg signed  [ NCO_W-1:0] int_step_reg;
-
-  always @(posedge clk) begin
-    prop_step_reg <= sat_nco(prop_wide);
-    int_step_reg  <= int_wide[NCO_W-1:0];
-  end
+  wire signed [ NCO_W-1:0] prop_step = sat_nco(prop_wide);
+  wire signed [ NCO_W-1:0] int_step = int_wide[NCO_W-1:0];
 
   // Pipeline valid chain
-  reg [3:0] active_reg;
-  reg [3:0] held_reg;
+  reg [2:0] active_reg;
+  reg [2:0] held_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      active_reg <= 4'd0;
-      held_reg   <= 4'd0;
+      active_reg <= 3'd0;
+      held_reg   <= 3'd0;
     end else begin
-      active_reg <= {active_reg[2:0], active} & {4{~restart}};
-      held_reg   <= {held_reg[2:0], held};
+      active_reg <= {active_reg[1:0], active} & {3{~restart}};
+      held_reg   <= {held_reg[1:0], held};
     end
   end
 
   // Integrate and hold the proportional term
+  // The gain shift and the integration share one stage to save a cycle of
+  // loop delay.
   reg signed [NCO_W-1:0] freq_reg;
   reg signed [NCO_W-1:0] prop_reg;
-  wire signed [NCO_W:0] freq_sum = {freq_reg[NCO_W-1], freq_reg} + {int_step_reg[NCO_W-1], int_step_reg};
+  wire signed [NCO_W:0] freq_sum = {freq_reg[NCO_W-1], freq_reg} + {int_step[NCO_W-1], int_step};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -252,11 +281,11 @@ module wp_timing_loop (
       lock_reg <= 1'b0;
       freq_reg <= {NCO_W{1'b0}};
       prop_reg <= {NCO_W{1'b0}};
-    end else if (active_reg[3]) begin
-      if (held_reg[3]) begin
+    end else if (active_reg[2]) begin
+      if (held_reg[2]) begin
         prop_reg <= {NCO_W{1'b0}};
       end else begin
-        prop_reg <= prop_step_reg;
+        prop_reg <= prop_step;
         freq_reg <= sat_nco({{(WIDE_W - NCO_W - 1) {freq_sum[NCO_W]}}, freq_sum});
       end
     end
