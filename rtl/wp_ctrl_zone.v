@@ -153,7 +153,7 @@ module wp_ctrl_zone #(
       else if (index == W_ADAPT) word_mask = 32'h0000_00FF;
       else if (index == W_COND) word_mask = 32'h0FFF_FFFF;
       else if (index == W_TIMING) word_mask = 32'hFFFF_FFFF;
-      else if (index == W_GAIN) word_mask = 32'h00FF_FFFF;
+      else if (index == W_GAIN) word_mask = 32'h0FFF_FFFF;
       else if (index == W_EQTAP || index == W_EQTAP + 1) word_mask = 32'hFFFF_FFFF;
       else if (index == W_EQTAP + 2) word_mask = 32'h0000_FFFF;
       else if (index == W_SYNC) word_mask = 32'hFFFF_FFFF;
@@ -285,6 +285,7 @@ module wp_ctrl_zone #(
       fe_of[`WP_F_BLC_SHIFT_LSB+:4]         = cond[27:24];
       fe_of[`WP_F_EQ_GEAR_LSB+:2]           = adapt[1:0];
       fe_of[`WP_F_EQ_GLEN_LSB+:6]           = adapt[7:2];
+      fe_of[`WP_F_MRK_LEN_LSB+:4]           = gain[27:24];
     end
   endfunction
 

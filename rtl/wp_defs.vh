@@ -183,7 +183,8 @@
 `define WP_F_BLC_SHIFT_LSB 272
 `define WP_F_EQ_GEAR_LSB 276
 `define WP_F_EQ_GLEN_LSB 278
-`define WP_FECFG_W 284
+`define WP_F_MRK_LEN_LSB 284
+`define WP_FECFG_W 288
 `define WP_BASE_W 11
 
 // Commands from control to the scheduler

@@ -278,6 +278,7 @@ module tb_timing;
   int kp_trk = 5;
   int ki_trk = 7;
   int acq_len = 112;
+  int mrk_len = 0;
   int sync_tol = 3;
   int dc_shift = 8;
   int agc_shift = 4;
@@ -369,12 +370,13 @@ module tb_timing;
     fe_cfg[`WP_F_BAK_OFF_LSB+:8] = BAK_OFF[7:0];
     fe_cfg[`WP_F_LEAD_LSB+:16] = 16'd100;
     fe_cfg[`WP_F_NB_LSB+:7] = NB[6:0];
+    fe_cfg[`WP_F_MRK_LEN_LSB+:4] = mrk_len[3:0];
   endtask
 
   task automatic send_cfg_to_model();
     int words[9];
     for (int i = 0; i < 8; i++) words[i] = int'(fe_cfg[i*32+:32]);
-    words[8] = int'({16'd0, fe_cfg[`WP_FECFG_W-1:256]});
+    words[8] = int'(fe_cfg[`WP_FECFG_W-1:256]);
     tb_fe_cfg(words);
   endtask
 
@@ -939,6 +941,7 @@ module tb_timing;
     void'($value$plusargs("ki_trk=%d", ki_trk));
     void'($value$plusargs("sync_trials=%d", sync_trials));
     void'($value$plusargs("acq_len=%d", acq_len));
+    void'($value$plusargs("mrk_len=%d", mrk_len));
     void'($value$plusargs("sync_tol=%d", sync_tol));
     void'($value$plusargs("pad_agc_shift=%d", pad_agc_shift));
     void'($value$plusargs("show=%d", show_mismatches));
