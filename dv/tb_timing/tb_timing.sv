@@ -980,6 +980,16 @@ module tb_timing;
     if (selected("preamble_pr12321"))
       test_preamble("preamble_pr12321", 17873, ZONE_SNR_DB, PRE_TRIALS);
 
+    // Frequency acquisition and the mark gear, last for the same reason
+    if (selected("freq_acq_worst_phase")) test_freq_acquisition("freq_acq_worst_phase", snr_db);
+    set_channel(1);
+    if (selected("bitexact_gear")) begin
+      int saved = mrk_len;
+      mrk_len = 2;
+      test_bitexact("bitexact_gear", 4);
+      mrk_len = saved;
+    end
+
     $display(
         "tb_timing: instants per cycle 0:%0d 1:%0d 2:%0d 3:%0d 4:%0d, instants on a cycle edge %0d",
         count_hist[0], count_hist[1], count_hist[2], count_hist[3], count_hist[4], edge_hits);

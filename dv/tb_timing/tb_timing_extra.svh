@@ -217,3 +217,58 @@
            r.sync_err
            ));
   endtask
+
+  // Frequency acquisition from every starting phase
+  localparam int ACQ_PHASES = 16;
+
+  // Sweep the ADC phase over one bit in steps of 1/16 bit at +0.3% and -0.3% on the three zone
+  // rates, so that the starting phase farthest from the ideal instant is met within 1/32 bit.
+  // Every trial also runs against the model.
+  task automatic test_freq_acquisition(input string name, input real snr);
+    int steps[3] = '{17873, 26214, 43691};
+    real offsets[2] = '{0.003, -0.003};
+    int bad = 0;
+    int trial = 0;
+    real worst = 0.0;
+    string worst_at = "";
+    string why = "";
+    set_channel(0);
+    foreach (steps[s]) begin
+      foreach (offsets[o]) begin
+        for (int k = 0; k < ACQ_PHASES; k++) begin
+          trial_t r;
+          real phase = (real'(k) + 0.5) / real'(ACQ_PHASES) * real'(steps[s]) / 16384.0;
+          run_trial(8000 + trial, steps[s], offsets[o], phase, snr, LOCK_DATA_BITS, 1, r);
+          $display(
+              "tb_timing: %s STEP %0d offset %0.4f phase %0.3f: mark phase error %0.3f, tracking error %0.3f bit, %0d model mismatches, sync %0s",
+              name, steps[s], offsets[o], phase, r.worst_sync, r.worst_track, r.mismatches,
+              first_opportunity(r) ? "first opportunity" : "missed");
+          if (r.worst_sync > worst) begin
+            worst = r.worst_sync;
+            worst_at = $sformatf("STEP %0d offset %0.4f phase %0.3f", steps[s], offsets[o], phase);
+          end
+          if (r.hung || r.mismatches != 0 || !first_opportunity(r) || r.sync_count != MARK_BITS
+              || r.worst_sync > SYNC_TOL_BITS || r.track_count == 0
+              || r.worst_track > TRACK_TOL_BITS) begin
+            if (bad == 0)
+              why = (r.mismatches != 0) ? $sformatf(", first at %s", r.first_mismatch) :
+                  $sformatf(", first failure STEP %0d offset %0.4f phase %0.3f", steps[s],
+                            offsets[o], phase);
+            bad++;
+          end
+          trial++;
+        end
+      end
+    end
+    report(name, bad == 0, $sformatf(
+           "%0d of %0d trials bit-exact, synced at the first opportunity, within %0.2f bit at the mark and %0.2f bit tracking at %0.1f dB; worst mark error %0.3f bit at %s%s",
+           trial - bad,
+           trial,
+           SYNC_TOL_BITS,
+           TRACK_TOL_BITS,
+           snr,
+           worst,
+           worst_at,
+           why
+           ));
+  endtask
