@@ -92,6 +92,7 @@ typedef struct {
   long long in_count;
   beat_t eq[RING];
   int eq_ideal[RING][4], eq_dec[RING][4], eq_tone[RING], eq_quiet[RING];
+  int eq_base_valid[RING], eq_base_error[RING];
   long long tone_i[4], tone_q[4], tone_e[4], tone_beats;
 
   /* Timing loop */
@@ -219,6 +220,9 @@ void wp_fe_cfg_from_words(const unsigned int *words, int *cfg)
   cfg[WP_FC_BAK_OFF] = field(words, 241, 8);
   cfg[WP_FC_LEAD] = field(words, 249, 16);
   cfg[WP_FC_NB] = field(words, 265, 7);
+  cfg[WP_FC_BLC_SHIFT] = field(words, 272, 4);
+  cfg[WP_FC_EQ_GEAR] = field(words, 276, 2);
+  cfg[WP_FC_EQ_GLEN] = field(words, 278, 6);
 }
 
 int wp_fe_open(void)
@@ -259,6 +263,7 @@ static void cond_step(fe_t *fe, long long n)
   int gate = fe->gate_hist[slot(n)], gate_before = n > 0 ? fe->gate_hist[slot(n - 1)] : 0;
   long long dc_old = n >= 4 ? fe->dc[slot(n - 4)] : 0, dc_prev = n >= 1 ? fe->dc[slot(n - 1)] : 0;
   int b[4], s = 0, hit, hold = 0, i;
+  long long mean_step = 0, base_step = 0;
   beat_t *out = &fe->cnd[slot(n + 5)];
 
   /* Take the settings at the marked cycle from the port one cycle later */
@@ -270,19 +275,22 @@ static void cond_step(fe_t *fe, long long n)
     s += b[i];
   }
 
-  /* Thermal asperity flags */
-  hit = set[WP_FC_TA_THR] != 0 && abs(s) > 4 * set[WP_FC_TA_THR];
+  /* Thermal asperity flags, the threshold in half ADC steps of the cycle mean */
+  hit = set[WP_FC_TA_THR] != 0 && abs(s) > 8 * set[WP_FC_TA_THR];
   for (i = 0; i < 4; i++) {
     out->erase[i] = hit || i < fe->ta_count;
     hold |= out->erase[i];
   }
   fe->ta_count = hit ? set[WP_FC_TA_EXT] : (fe->ta_count > 4 ? fe->ta_count - 4 : 0);
 
-  /* DC loop and MR asymmetry */
-  if (set[WP_FC_DC_SHIFT] == 0 || hold)
-    fe->dc[slot(n)] = dc_prev;
-  else
-    fe->dc[slot(n)] = sat(dc_prev + floor_shift((long long)s << 12, set[WP_FC_DC_SHIFT]), 24);
+  /* Mean loop and baseline loop, the baseline error from the output beat of cycle n + 2 */
+  if (set[WP_FC_DC_SHIFT] != 0 && !hold)
+    mean_step = floor_shift((long long)s << 12, set[WP_FC_DC_SHIFT]);
+  if (set[WP_FC_BLC_SHIFT] != 0 && fe->eq_base_valid[slot(n + 2)])
+    base_step = floor_shift((long long)fe->eq_base_error[slot(n + 2)] << 12, set[WP_FC_BLC_SHIFT]);
+  fe->dc[slot(n)] = sat(dc_prev + mean_step + base_step, 24);
+
+  /* MR asymmetry */
   for (i = 0; i < 4; i++)
     out->data[i] = (int)sat(b[i] - floor_shift((long long)set[WP_FC_MRA] * b[i] * b[i], 14), 8);
   out->gate = gate;
@@ -601,7 +609,7 @@ static void eq_step(fe_t *fe, long long c)
     fe->tone_beats = 0;
     memcpy(set, fe->cfg[slot(c)], sizeof(fe->eq_set_in));
     for (i = 0; i < EQ_TAPS; i++)
-      fe->acc[i] = (long long)set[WP_FC_EQ_TAP0 + i] << 16;
+      fe->acc[i] = (long long)set[WP_FC_EQ_TAP0 + i] << 20;
     for (i = 0; i < fe->tap_pending_n; i++)
       if (fe->tap_pending[i].presented >= c)
         fe->tap_pending[kept++] = fe->tap_pending[i];
@@ -614,6 +622,8 @@ static void eq_step(fe_t *fe, long long c)
   memset(fe->eq_dec[slot(c + 9)], 0, sizeof(fe->eq_dec[0]));
   fe->eq_tone[slot(c + 9)] = 0;
   fe->eq_quiet[slot(c + 9)] = 0;
+  fe->eq_base_valid[slot(c + 9)] = 0;
+  fe->eq_base_error[slot(c + 9)] = 0;
   out->gate = in->gate;
   if (!in->valid)
     return;
@@ -641,7 +651,7 @@ static void eq_step(fe_t *fe, long long c)
     tap_update_t *u = &fe->tap_pending[i];
     if (u->effect <= c) {
       for (j = 0; j < EQ_TAPS; j++)
-        fe->acc[j] = clampll(fe->acc[j] - u->delta[j], -(1LL << 23), (1LL << 23) - 1);
+        fe->acc[j] = clampll(fe->acc[j] - u->delta[j], -(1LL << 27), (1LL << 27) - 1);
     } else {
       fe->tap_pending[kept++] = *u;
     }
@@ -655,7 +665,7 @@ static void eq_step(fe_t *fe, long long c)
     fe->x_hist[k % HIST] = in->data[j];
     fe->e_hist[k % HIST] = in->erase[j];
     for (i = 0; i < EQ_TAPS; i++)
-      acc += floor_shift(fe->acc[i], 14) * (k - i >= 0 ? fe->x_hist[(k - i) % HIST] : 0);
+      acc += floor_shift(fe->acc[i], 18) * (k - i >= 0 ? fe->x_hist[(k - i) % HIST] : 0);
     fe->y_hist[k % HIST] = (int)clampll(floor_shift(acc + 64, 7), -128, 127);
   }
 
@@ -720,10 +730,26 @@ static void eq_step(fe_t *fe, long long c)
     fe->eq_quiet[slot(c + 9)] = quiet;
   }
 
-  /* Sign-error LMS update, landing ten cycles after this input beat */
+  /* Baseline error of the output beat, left out over acquisition, quiet and erased beats */
+  if (in->gate && !fe->eq_quiet[slot(c + 9)] && 4 * gated >= set[WP_FC_ACQ_LEN]) {
+    int error = 0, erased = 0;
+    for (j = 0; j < 4; j++) {
+      error += out->data[j] - fe->eq_ideal[slot(c + 9)][j];
+      erased |= out->erase[j];
+    }
+    if (!erased) {
+      fe->eq_base_valid[slot(c + 9)] = 1;
+      fe->eq_base_error[slot(c + 9)] = error;
+    }
+  }
+
+  /* Sign-error LMS update, landing ten cycles after this input beat, with the step geared
+     down once the beat tracks */
   if (in->gate && !set[WP_FC_EQ_FREEZE] && !fe->eq_quiet[slot(c + 9)] &&
       fe->tap_pending_n < PENDING) {
     tap_update_t *u = &fe->tap_pending[fe->tap_pending_n++];
+    int step = set[WP_FC_EQ_MU] + 4 -
+               (gated >= 32LL * set[WP_FC_EQ_GLEN] ? set[WP_FC_EQ_GEAR] : 0);
     u->presented = (int)c;
     u->effect = (int)(c + 10);
     for (i = 0; i < EQ_TAPS; i++) {
@@ -734,7 +760,7 @@ static void eq_step(fe_t *fe, long long c)
         int sgn = out->erase[j] ? 0 : (diff > 0) - (diff < 0);
         sum += (long long)sgn * (k - i >= 0 ? fe->x_hist[(k - i) % HIST] : 0);
       }
-      u->delta[i] = sum << set[WP_FC_EQ_MU];
+      u->delta[i] = sum * (1LL << step);
     }
   }
 }
@@ -1039,6 +1065,8 @@ static void publish(fe_t *fe, long long c, int *out)
     out[WP_FO_EQ_ERASE] |= b->erase[i] << i;
   }
   out[WP_FO_EQ_TONE] = fe->eq_tone[slot(c)];
+  out[WP_FO_EQ_BASE_VALID] = c >= 1 ? fe->eq_base_valid[slot(c - 1)] : 0;
+  out[WP_FO_EQ_BASE_ERROR] = c >= 1 ? fe->eq_base_error[slot(c - 1)] : 0;
   out[WP_FO_TL_ADJ] = fe->tl_adj[slot(c)];
   out[WP_FO_TL_LOCK] = fe->tl_lock[slot(c)];
   out[WP_FO_TL_FREQ] = fe->tl_freq_out[slot(c)];

@@ -261,7 +261,10 @@ void wp_det_cfg_from_bind(const unsigned int *bind, int first, const unsigned in
 #define WP_FC_BAK_OFF 34
 #define WP_FC_LEAD 35
 #define WP_FC_NB 36
-#define WP_FC_COUNT 37
+#define WP_FC_BLC_SHIFT 37
+#define WP_FC_EQ_GEAR 38
+#define WP_FC_EQ_GLEN 39
+#define WP_FC_COUNT 40
 
 /* Front-end outputs of one cycle; packed beats hold lane i at bits 8i+7:8i */
 #define WP_FO_CND_DATA 0
@@ -301,7 +304,9 @@ void wp_det_cfg_from_bind(const unsigned int *bind, int first, const unsigned in
 #define WP_FO_LEAD 37
 #define WP_FO_EQ_TONE 38
 #define WP_FO_SYNC_K 39
-#define WP_FO_COUNT 40
+#define WP_FO_EQ_BASE_VALID 40
+#define WP_FO_EQ_BASE_ERROR 41
+#define WP_FO_COUNT 42
 
 /* Front-end sector end status */
 #define WP_FE_OK 0

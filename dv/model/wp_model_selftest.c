@@ -1438,8 +1438,8 @@ static void test_front_end(void)
   check(run.status == WP_FE_TRUNC && run.beats > 0, "fe_trunc", "status %d, %d beats", run.status,
         run.beats);
 
-  /* A thermal asperity is flagged, erased and still decodes */
-  cfg[WP_FC_TA_THR] = 60;
+  /* A thermal asperity is flagged, erased and still decodes (a mean of 15 ADC steps) */
+  cfg[WP_FC_TA_THR] = 30;
   cfg[WP_FC_TA_EXT] = 16;
   run_front_end(cfg, cm, n, pri, bak, 128 + 56 + n + 40, 1500.0, &run);
   ok = 0;
@@ -1455,6 +1455,273 @@ static void test_front_end(void)
             memcmp(u, back, WP_D_512) == 0,
         "fe_ta_decode", "status %d, TA %d, %d erased in the codeword, converged %d", run.status,
         run.ta, ok, status[WP_RS_CONVERGED]);
+}
+
+/* Per-cycle outputs of one front-end run over an ADC stream */
+#define RULE_CYCLES 3000
+typedef struct {
+  int cycles;
+  char adc[4 * RULE_CYCLES];
+  int out[RULE_CYCLES][WP_FO_COUNT];
+} fe_trace_t;
+
+/* ADC stream of a 512-byte sector on the tanh channel, with an optional offset in ADC steps */
+static int rule_stream(const int *cfg, const char *c, int n, double snr, int noiseless,
+                       double offset, fe_trace_t *trace)
+{
+  static char nrz[60000], adc[4 * RULE_CYCLES + 64];
+  static double analog[4 * RULE_CYCLES + 64];
+  int len = 300, sector, h, count, i;
+
+  memset(nrz, 0, 300);
+  sector = wp_sector_nrz(128, cfg[WP_FC_SYNC_PRI], cfg[WP_FC_SYNC_BAK], cfg[WP_FC_BAK_OFF], c, n,
+                         0, 64, nrz + len);
+  len += sector + 300;
+  memset(nrz + len - 300, 0, 300);
+  h = wp_ch_open(77);
+  wp_ch_set(h, WP_CHP_NOISELESS, noiseless);
+  wp_ch_set(h, WP_CHP_SNR_DB, snr);
+  wp_ch_set(h, WP_CHP_DC_FRAC, 0.0);
+  wp_ch_set(h, WP_CHP_PHASE, 0.3);
+  wp_ch_set(h, WP_CHP_ADC_SCALE, FE_ADC_SCALE);
+  wp_ch_push(h, nrz, len);
+  count = wp_ch_drain_analog(h, adc, analog, (int)sizeof(adc));
+  wp_ch_close(h);
+  if (count > 4 * RULE_CYCLES)
+    count = 4 * RULE_CYCLES;
+
+  /* Add the offset before the ADC's rounding and clipping */
+  for (i = 0; i < count; i++) {
+    double v = floor(analog[i] + offset + 0.5);
+    trace->adc[i] = (char)(v > 31 ? 31 : (v < -32 ? -32 : v));
+  }
+  trace->cycles = count / 4;
+  return count / 4;
+}
+
+/* Run the front-end model over a trace's ADC words with the gate over the sector */
+static void rule_run(const int *cfg, fe_trace_t *trace)
+{
+  int fe = wp_fe_open(), cycle;
+  double ratio = 2.4 / 2.2;
+
+  for (cycle = 0; cycle < trace->cycles; cycle++) {
+    double bit = cycle * 4.0 / ratio;
+    int gate = bit >= FE_GATE_BIT && bit < FE_GATE_BIT + 128 + 56 + 4096 + 40;
+    wp_fe_cycle(fe, cfg, wp_adc_word(trace->adc + 4 * cycle), gate, trace->out[cycle]);
+  }
+  wp_fe_close(fe);
+}
+
+static int lane8(int word, int i)
+{
+  return (signed char)((word >> (8 * i)) & 0xff);
+}
+
+/* Settings, asperity threshold, baseline loop and LMS gear of the conditioning and
+   equalizer chapters, each checked from the unit outputs */
+static void test_front_end_rules(void)
+{
+  static wp_code_t code;
+  static unsigned char u[WP_D_512], c[WP_CW_BITS_MAX];
+  static char cm[WP_CW_BITS_MAX];
+  static fe_trace_t trace, other;
+  static long long dc_ref[RULE_CYCLES];
+  unsigned int words[9];
+  int cfg[WP_FC_COUNT], out[WP_FO_COUNT], n, i, t, fe, bad, first_bad, count, flagged[2];
+  int quiet_hist[16], history = 0, gated = -1, valid_seen = 0, gate_prev = 0;
+  double late[2];
+
+  printf("model_selftest: front-end rules\n");
+
+  /* Fields after NB: BLC_SHIFT [275:272], EQ_GEAR [277:276], EQ_GLEN [283:278] */
+  memset(words, 0, sizeof(words));
+  words[8] = 96u << 9 | 9u << 16 | 2u << 20 | 37u << 22;
+  wp_fe_cfg_from_words(words, cfg);
+  check(cfg[WP_FC_NB] == 96 && cfg[WP_FC_BLC_SHIFT] == 9 && cfg[WP_FC_EQ_GEAR] == 2 &&
+            cfg[WP_FC_EQ_GLEN] == 37,
+        "fe_cfg_new_fields", "NB %d, BLC_SHIFT %d, EQ_GEAR %d, EQ_GLEN %d", cfg[WP_FC_NB],
+        cfg[WP_FC_BLC_SHIFT], cfg[WP_FC_EQ_GEAR], cfg[WP_FC_EQ_GLEN]);
+
+  /* TA_THR counts half ADC steps: a cycle mean of 26 steps exceeds 25.5 but not 26 */
+  for (t = 0; t < 2; t++) {
+    memset(cfg, 0, sizeof(cfg));
+    cfg[WP_FC_STEP] = 17873;
+    cfg[WP_FC_TA_THR] = 51 + t;
+    fe = wp_fe_open();
+    flagged[t] = 0;
+    bad = 0;
+    for (i = 0; i < 70; i++) {
+      char four[4];
+      int level = i < 20 ? 25 : (i < 40 ? 26 : -26);
+      memset(four, level, sizeof(four));
+      wp_fe_cycle(fe, cfg, i < 60 ? wp_adc_word(four) : 0, i < 60, out);
+      if (i >= 5 && i < 65) {
+        int hit = (out[WP_FO_CND_ERASE] & 15) == 15;
+        flagged[t] += hit;
+        bad += (out[WP_FO_CND_ERASE] & 15) != 0 && (out[WP_FO_CND_ERASE] & 15) != 15;
+        if (t == 0)
+          bad += hit != (i - 5 >= 20);
+      }
+    }
+    wp_fe_close(fe);
+    flagged[t] += 1000 * bad;
+  }
+  check(flagged[0] == 40 && flagged[1] == 0, "fe_ta_half_steps",
+        "%d cycles flagged at TA_THR 51 (40 expected), %d at TA_THR 52 (0 expected)", flagged[0],
+        flagged[1]);
+
+  /* A noisy sector with a DC offset of 3 ADC steps */
+  if (load_case_code(&code, "code_512") != 0) {
+    check(0, "fe_rules_load", "cannot load code_512");
+    return;
+  }
+  code.pper = 0;
+  n = code.nb * WP_Z;
+  for (i = 0; i < WP_D_512; i++)
+    u[i] = (unsigned char)(next_random() & 1);
+  wp_write_codeword(&code, NULL, 1, 0x2468, u, WP_D_512, c);
+  for (i = 0; i < n; i++)
+    cm[i] = (char)c[i];
+  front_end_cfg(cfg, code.nb, 0x4e35, 0x9a6d, 40);
+  cfg[WP_FC_BLC_SHIFT] = 4;
+  count = rule_stream(cfg, cm, n, 24.0, 0, 3.0, &trace);
+  rule_run(cfg, &trace);
+
+  /* Baseline error from the published equalizer outputs, one cycle after its beat */
+  bad = 0;
+  first_bad = -1;
+  for (t = 0; t + 1 < count; t++) {
+    const int *o = trace.out[t];
+    int expect_valid = 0, expect_error = 0, quiet = 1, erased = 0;
+    if (!o[WP_FO_EQ_VALID]) {
+      bad += trace.out[t + 1][WP_FO_EQ_BASE_VALID] != 0;
+      continue;
+    }
+    if (o[WP_FO_EQ_GATE] && !gate_prev)
+      gated = 0;
+    else if (o[WP_FO_EQ_GATE])
+      gated++;
+    gate_prev = o[WP_FO_EQ_GATE];
+    for (i = 0; i < 4; i++) {
+      quiet_hist[(4 * history + i) % 16] = (o[WP_FO_EQ_DEC] >> i) & 1;
+      expect_error += lane8(o[WP_FO_EQ_DATA], i) - lane8(o[WP_FO_EQ_IDEAL], i);
+      erased |= (o[WP_FO_EQ_ERASE] >> i) & 1;
+    }
+    history++;
+    for (i = 0; i < 16; i++)
+      quiet = quiet && history >= 4 && quiet_hist[i] == quiet_hist[0];
+    expect_valid = o[WP_FO_EQ_GATE] && !quiet && !erased && 4 * gated >= cfg[WP_FC_ACQ_LEN];
+    valid_seen += expect_valid;
+    if (trace.out[t + 1][WP_FO_EQ_BASE_VALID] != expect_valid ||
+        trace.out[t + 1][WP_FO_EQ_BASE_ERROR] != (expect_valid ? expect_error : 0)) {
+      bad++;
+      if (first_bad < 0)
+        first_bad = t;
+    }
+  }
+  check(bad == 0 && valid_seen > 800, "fe_base_error",
+        "%d beats differ (first in cycle %d), %d valid errors", bad, first_bad, valid_seen);
+
+  /* Conditioned samples from the DC accumulator rebuilt from the published errors */
+  bad = 0;
+  first_bad = -1;
+  for (t = 0; t + 5 < count; t++) {
+    int shift = 0, j, gate_on = 0;
+    long long v = 0, before = t > 0 ? dc_ref[t - 1] : 0, old = t >= 4 ? dc_ref[t - 4] : 0;
+    for (j = 0; j <= t; j++)
+      gate_on |= trace.out[j + 5 < count ? j + 5 : count - 1][WP_FO_CND_GATE];
+    shift = gate_on ? cfg[WP_FC_BLC_SHIFT] : 0;
+    if (shift && t + 3 < count && trace.out[t + 3][WP_FO_EQ_BASE_VALID]) {
+      long long e = (long long)trace.out[t + 3][WP_FO_EQ_BASE_ERROR] * 4096;
+      v = e >= 0 ? e >> shift : -((-e + (1LL << shift) - 1) >> shift);
+    }
+    dc_ref[t] = before + v;
+    if (dc_ref[t] > (1 << 23) - 1)
+      dc_ref[t] = (1 << 23) - 1;
+    if (dc_ref[t] < -(1 << 23))
+      dc_ref[t] = -(1 << 23);
+    for (i = 0; i < 4; i++) {
+      long long b = 4 * trace.adc[4 * t + i] - (old >= 0 ? old >> 16 : -((-old + 65535) >> 16));
+      b = b > 127 ? 127 : (b < -128 ? -128 : b);
+      if (lane8(trace.out[t + 5][WP_FO_CND_DATA], i) != b) {
+        bad++;
+        if (first_bad < 0)
+          first_bad = t;
+      }
+    }
+  }
+  check(bad == 0, "fe_baseline_loop", "%d conditioned samples differ (first from cycle %d)", bad,
+        first_bad);
+
+  /* The loop takes out most of the offset: mean conditioned sample over the second half of
+     the gate, with the taps held so that the adaptation cannot take up part of it */
+  cfg[WP_FC_EQ_FREEZE] = 1;
+  rule_run(cfg, &trace);
+  cfg[WP_FC_BLC_SHIFT] = 0;
+  other.cycles = trace.cycles;
+  memcpy(other.adc, trace.adc, sizeof(other.adc));
+  rule_run(cfg, &other);
+  cfg[WP_FC_BLC_SHIFT] = 4;
+  for (t = 0; t < 2; t++) {
+    fe_trace_t *run = t ? &trace : &other;
+    long long sum = 0;
+    int gated_cycles = 0, seen_cycles = 0, samples = 0;
+    for (i = 0; i < count; i++)
+      gated_cycles += run->out[i][WP_FO_CND_GATE];
+    for (i = 0; i < count; i++) {
+      if (!run->out[i][WP_FO_CND_GATE])
+        continue;
+      if (++seen_cycles > gated_cycles / 2)
+        for (int j = 0; j < 4; j++, samples++)
+          sum += lane8(run->out[i][WP_FO_CND_DATA], j);
+    }
+    late[t] = (double)sum / (samples > 0 ? samples : 1);
+  }
+  printf("model_selftest: an offset of 12 conditioned steps leaves %.2f without the baseline "
+         "loop and %.2f with BLC_SHIFT 4\n",
+         late[0], late[1]);
+  check(late[0] > 6.0 && fabs(late[1]) * 2.0 < late[0], "fe_baseline_removes_dc",
+        "mean conditioned sample %.2f without the loop and %.2f with it", late[0], late[1]);
+
+  /* The gear with EQ_GLEN 0 is the step EQ_MU - EQ_GEAR from the gate edge */
+  cfg[WP_FC_EQ_FREEZE] = 0;
+  cfg[WP_FC_BLC_SHIFT] = 0;
+  cfg[WP_FC_EQ_MU] = 4;
+  cfg[WP_FC_EQ_GEAR] = 2;
+  cfg[WP_FC_EQ_GLEN] = 0;
+  rule_run(cfg, &trace);
+  cfg[WP_FC_EQ_MU] = 2;
+  cfg[WP_FC_EQ_GEAR] = 0;
+  other.cycles = trace.cycles;
+  memcpy(other.adc, trace.adc, sizeof(other.adc));
+  rule_run(cfg, &other);
+  bad = 0;
+  for (t = 0; t < count; t++)
+    bad += memcmp(trace.out[t], other.out[t], sizeof(trace.out[t])) != 0;
+  check(bad == 0, "fe_eq_gear_from_edge", "%d cycles differ between EQ_MU 4 with EQ_GEAR 2 and "
+        "EQ_MU 2", bad);
+
+  /* With EQ_GLEN 4 the gear starts at gated beat 128, and not before */
+  cfg[WP_FC_EQ_MU] = 4;
+  cfg[WP_FC_EQ_GEAR] = 0;
+  rule_run(cfg, &trace);
+  cfg[WP_FC_EQ_GEAR] = 2;
+  cfg[WP_FC_EQ_GLEN] = 4;
+  rule_run(cfg, &other);
+  first_bad = -1;
+  gated = -1;
+  valid_seen = -1;
+  for (t = 0; t < count && first_bad < 0; t++) {
+    if (trace.out[t][WP_FO_EQ_VALID] && trace.out[t][WP_FO_EQ_GATE])
+      gated++;
+    if (memcmp(trace.out[t], other.out[t], sizeof(trace.out[t])) != 0)
+      first_bad = t, valid_seen = gated;
+  }
+  printf("model_selftest: EQ_GLEN 4 first changes the output at gated eq beat %d\n", valid_seen);
+  check(valid_seen > 128 && valid_seen < 160, "fe_eq_gear_length",
+        "first change at gated eq beat %d, expected soon after beat 128", valid_seen);
+  front_end_cfg(cfg, code.nb, 0x4e35, 0x9a6d, 40);
 }
 
 /* Second decoder written layer-wide: read every edge, then update every edge */
@@ -1637,6 +1904,7 @@ int main(int argc, char **argv)
   test_replay();
   test_float_chain();
   test_front_end();
+  test_front_end_rules();
   test_preamble_training();
   test_apriori();
   test_tuser();
