@@ -24,8 +24,11 @@
 #define DC_FRAC 0.10
 #define JITTER_FRAC 0.15
 #define TA_THR_MAX 63
-#define SCALE_MARGIN 1.3
+#define NORMAL_MEAN_STEPS 26.0
 #define TA_MARGIN 1.15
+#define BASELINE_GAIN_LOG2 (-8)
+#define EQ_GEAR 2
+#define EQ_GLEN 8
 #define TA_EXT 32
 #define FE_LOOP_CYCLES 25
 #define LDPC_MARGIN_CYCLES 64
@@ -404,7 +407,7 @@ static int choose_marks(unsigned int *pri_out, unsigned int *bak_out)
 typedef struct {
   double adc_scale;
   int taps[TAPS], delay, agc_tgt, agc_shift, eq_mu;
-  int kp_acq, ki_acq, kp_trk, ki_trk, ta_thr, dc_shift, step;
+  int kp_acq, ki_acq, kp_trk, ki_trk, ta_thr, dc_shift, blc_shift, step;
   int pred[8], weight[8], bias[8];
   double residual, kd, mse, peak, rms;
 } design_t;
@@ -431,14 +434,25 @@ static void design_zone(const channel_t *ch, double rate, design_t *d)
   d->rms = preamble_rms(ch);
   d->step = (int)lrint(ratio * 16384.0);
 
-  /* ADC scale: the TA threshold must clear the largest normal cycle mean, and the AGC
-     target must come out as a whole number at unit gain */
+  /* ADC scale: the largest normal cycle mean, the peak plus three deviations of the noise
+     on a four-sample mean, lies near 26 ADC steps, and the AGC target must come out as a
+     whole number at unit gain. TA_THR counts half ADC steps 15% above that mean. */
   {
-    double level = d->peak + 3.0 * sigma_total;
-    double scale = TA_THR_MAX / (4.0 * SCALE_MARGIN * level);
+    double level = d->peak + 3.0 * sigma_total * sqrt(ratio) / 2.0;
+    double scale = NORMAL_MEAN_STEPS / level;
     d->agc_tgt = (int)floor(4.0 * scale * d->rms);
     d->adc_scale = d->agc_tgt / (4.0 * d->rms);
-    d->ta_thr = clamp_int((int)ceil(4.0 * d->adc_scale * TA_MARGIN * level), 1, TA_THR_MAX);
+    d->ta_thr = clamp_int((int)ceil(2.0 * d->adc_scale * TA_MARGIN * level), 1, TA_THR_MAX);
+  }
+
+  /* Baseline loop gain near 2^-8 per beat from the target's DC gain, off without one */
+  {
+    int dc_gain = 0;
+    for (int m = 0; m < 5; m++) dc_gain += ch->target[m];
+    d->blc_shift = dc_gain <= 0 ? 0
+                                : clamp_int((int)ceil(-BASELINE_GAIN_LOG2 - 4 +
+                                                      log2(dc_gain / (4.0 * d->adc_scale)) - 0.5),
+                                            1, 15);
   }
 
   /* Equalizer for the conditioned amplitude at unit AGC gain */
@@ -535,11 +549,13 @@ static int write_zone(const char *dir, const channel_t *ch, double rate, const f
   fprintf(f, "PMEM 32\nSDET 8\nSDEC 8\nGBUD 4\nLBUD 5\n");
 
   /* Front end */
-  fprintf(f, "DC_SHIFT %d\nMRA 0\nTA_THR %d\nTA_EXT %d\n", d->dc_shift, d->ta_thr, TA_EXT);
+  fprintf(f, "DC_SHIFT %d\nMRA 0\nTA_THR %d\nTA_EXT %d\nBLC_SHIFT %d\n", d->dc_shift, d->ta_thr,
+          TA_EXT, d->blc_shift);
   fprintf(f, "STEP %d\nKP_ACQ %d\nKI_ACQ %d\nKP_TRK %d\nKI_TRK %d\n", d->step, d->kp_acq,
           d->ki_acq, d->kp_trk, d->ki_trk);
   fprintf(f, "ACQ_LEN %d\nAGC_TGT %d\nAGC_SHIFT %d\nEQ_MU %d\nEQ_FREEZE 0\n", PRE_LEN,
           d->agc_tgt, d->agc_shift, d->eq_mu);
+  fprintf(f, "EQ_GEAR %d\nEQ_GLEN %d\n", EQ_GEAR, EQ_GLEN);
   for (int i = 0; i < TAPS; i++) fprintf(f, "EQ_TAP%d %d\n", i, d->taps[i]);
 
   /* Framing */
@@ -940,8 +956,9 @@ static int generate(const char *dir)
       design_zone(&channels[c], rates[r], &d);
       d.dc_shift = channels[c].kind == WP_CH_LORENTZ ? 6 : 0;
       printf("gen_zones: %s %.1f Gb/s: ADC scale %.3f, peak %.3f, preamble RMS %.3f, Kd %.0f, "
-             "residual %.2f, noise %.1f\n",
-             channels[c].name, rates[r], d.adc_scale, d.peak, d.rms, d.kd, d.residual, d.mse);
+             "residual %.2f, noise %.1f, TA_THR %d, BLC_SHIFT %d\n",
+             channels[c].name, rates[r], d.adc_scale, d.peak, d.rms, d.kd, d.residual, d.mse,
+             d.ta_thr, d.blc_shift);
 
       /* Write both zones, tune their tracking gains in the model, then write them again */
       for (int s = 0; s < 2; s++) {

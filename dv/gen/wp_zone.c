@@ -66,6 +66,9 @@ static const zone_field_t fields[] = {
     {"MRA", WP_Z_COND, WP_COND_MRA_SHIFT, WP_COND_MRA_WIDTH, 1},
     {"TA_THR", WP_Z_COND, WP_COND_TA_THR_SHIFT, WP_COND_TA_THR_WIDTH, 0},
     {"TA_EXT", WP_Z_COND, WP_COND_TA_EXT_SHIFT, WP_COND_TA_EXT_WIDTH, 0},
+    {"BLC_SHIFT", WP_Z_COND, WP_COND_BLC_SHIFT_SHIFT, WP_COND_BLC_SHIFT_WIDTH, 0},
+    {"EQ_GEAR", WP_Z_ADAPT, WP_ADAPT_EQ_GEAR_SHIFT, WP_ADAPT_EQ_GEAR_WIDTH, 0},
+    {"EQ_GLEN", WP_Z_ADAPT, WP_ADAPT_EQ_GLEN_SHIFT, WP_ADAPT_EQ_GLEN_WIDTH, 0},
     {"STEP", WP_Z_TIMING, WP_TIMING_STEP_SHIFT, WP_TIMING_STEP_WIDTH, 0},
     {"KP_ACQ", WP_Z_TIMING, WP_TIMING_KP_ACQ_SHIFT, WP_TIMING_KP_ACQ_WIDTH, 0},
     {"KI_ACQ", WP_Z_TIMING, WP_TIMING_KI_ACQ_SHIFT, WP_TIMING_KI_ACQ_WIDTH, 0},
@@ -313,6 +316,9 @@ void wp_zone_fe_cfg(int h, int *cfg)
   cfg[WP_FC_BAK_OFF] = wp_zone_field(h, "BAK_OFF");
   cfg[WP_FC_LEAD] = wp_zone_field(h, "LEAD");
   cfg[WP_FC_NB] = wp_zone_field(h, "NB");
+  cfg[WP_FC_BLC_SHIFT] = wp_zone_field(h, "BLC_SHIFT");
+  cfg[WP_FC_EQ_GEAR] = wp_zone_field(h, "EQ_GEAR");
+  cfg[WP_FC_EQ_GLEN] = wp_zone_field(h, "EQ_GLEN");
 }
 
 void wp_zone_det_cfg(int h, int first, const unsigned int *bt_table, int *cfg)

@@ -550,13 +550,15 @@ int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *a
 {
   static double cond[4 * 65536], y[FE_BITS_MAX], ag[FE_BITS_MAX], z[FE_BITS_MAX];
   static double f_state[FE_BITS_MAX], r_state[FE_BITS_MAX], gain_step[FE_BITS_MAX];
+  static double base_step[FE_BITS_MAX];
   static signed char a[FE_BITS_MAX];
   double g[5], w[FE_EQ_TAPS], dc[4] = {0.0, 0.0, 0.0, 0.0}, ref[MARK_BITS], energy;
-  double period = cfg[WP_FC_STEP] / 16384.0, t, f = 0.0, gain = 1.0, jump = 0.0;
+  double period = cfg[WP_FC_STEP] / 16384.0, t, f = 0.0, gain = 1.0, jump = 0.0, base = 0.0;
   double bits_per_cycle = 4.0 / period, lms_step = ldexp(1.0, cfg[WP_FC_EQ_MU] - 21);
   int loop_delay = (int)lrint(lat->loop_cycles * bits_per_cycle);
   int acq_delay = (int)lrint(lat->agc_acq_cycles * bits_per_cycle);
   int trk_delay = (int)lrint(lat->agc_trk_cycles * bits_per_cycle);
+  int base_delay = (int)lrint(lat->base_cycles * bits_per_cycle);
   int s0 = 4 * gate_cycle, lock_bit = lat->zps_bit, acq_beats = cfg[WP_FC_ACQ_LEN] >> 2;
   int agc_shift = cfg[WP_FC_AGC_SHIFT];
   int bits, n, i, k, p, qual, start, quiet, rotation = 0;
@@ -608,6 +610,7 @@ int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *a
   if (bits > FE_BITS_MAX)
     bits = FE_BITS_MAX;
   memset(gain_step, 0, sizeof(double) * (size_t)bits);
+  memset(base_step, 0, sizeof(double) * (size_t)bits);
   t = s0;
   for (k = 0; k < bits; k++) {
     double step = period;
@@ -619,7 +622,8 @@ int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *a
     }
     gain += gain_step[k];
     gain = gain < 0.25 ? 0.25 : (gain > 16.0 ? 16.0 : gain);
-    ag[k] = interp_at(cond, count, t) * gain;
+    base += base_step[k];
+    ag[k] = (interp_at(cond, count, t) - base) * gain;
     t += step + (k == lock_bit ? jump : 0.0);
     if (k == lock_bit) {
       f_state[k] = f;
@@ -693,8 +697,19 @@ int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *a
       if (beat >= acq_beats + 1 && !quiet && k + trk_delay < bits)
         gain_step[k + trk_delay] += err * ldexp(1.0, -agc_shift - 16);
 
-      /* Sign-error LMS toward the target */
+      /* Decision-directed baseline loop on the beat's summed error after acquisition */
+      if (cfg[WP_FC_BLC_SHIFT] != 0 && !quiet && 4 * beat >= cfg[WP_FC_ACQ_LEN] &&
+          k + base_delay < bits) {
+        double sum = 0.0;
+        for (j = 0; j < 4; j++)
+          sum += y[first + j] - z[first + j];
+        base_step[k + base_delay] += sum * ldexp(1.0, -cfg[WP_FC_BLC_SHIFT] - 4);
+      }
+
+      /* Sign-error LMS toward the target, its step geared down once the beat tracks */
       if (!cfg[WP_FC_EQ_FREEZE] && !quiet) {
+        double mu = beat >= 32 * cfg[WP_FC_EQ_GLEN] ? ldexp(lms_step, -cfg[WP_FC_EQ_GEAR])
+                                                    : lms_step;
         for (i = 0; i < FE_EQ_TAPS; i++)
           adapt[i] = 0.0;
         for (j = 0; j < 4; j++) {
@@ -704,7 +719,7 @@ int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *a
             adapt[i] += sgn * ag[s - i];
         }
         for (i = 0; i < FE_EQ_TAPS; i++)
-          w[i] -= adapt[i] * lms_step;
+          w[i] -= adapt[i] * mu;
       }
     }
   }

@@ -360,6 +360,7 @@ typedef struct {
   double loop_cycles;    /* timing loop latency from an equalized beat to the NCO */
   double agc_acq_cycles; /* AGC latency from a gain-corrected beat to the gain stage */
   double agc_trk_cycles; /* AGC latency from an equalized beat to the gain stage */
+  double base_cycles;    /* baseline loop latency from a correction to its equalized error */
 } wp_float_fe_t;
 
 /* Floating-point front end of one sector: timing recovery with zero-phase start, AGC, LMS

@@ -16,6 +16,7 @@ package tb_pkg;
   localparam logic [15:0] REG_Z_TARGET = 16'h10C;
   localparam logic [15:0] REG_Z_DDNP0 = 16'h110;
   localparam logic [15:0] REG_Z_DET = 16'h130;
+  localparam logic [15:0] REG_Z_ADAPT = 16'h134;
   localparam logic [15:0] REG_Z_COND = 16'h140;
   localparam logic [15:0] REG_Z_TIMING = 16'h144;
   localparam logic [15:0] REG_Z_GAIN = 16'h148;
@@ -353,6 +354,7 @@ package tb_pkg;
     int mra = 0;
     int ta_thr = 0;
     int ta_ext = 0;
+    int blc_shift = 0;
     int step = 0;
     int kp_acq = 0;
     int ki_acq = 0;
@@ -363,6 +365,8 @@ package tb_pkg;
     int agc_shift = 0;
     int eq_mu = 0;
     bit eq_freeze = 0;
+    int eq_gear = 0;
+    int eq_glen = 0;
     int eq_tap[10];
     bit [15:0] sync_pri = 16'h0000;
     bit [15:0] sync_bak = 16'h0000;
@@ -454,6 +458,9 @@ package tb_pkg;
           "MRA": mra = value;
           "TA_THR": ta_thr = value;
           "TA_EXT": ta_ext = value;
+          "BLC_SHIFT": blc_shift = value;
+          "EQ_GEAR": eq_gear = value;
+          "EQ_GLEN": eq_glen = value;
           "STEP": step = value;
           "KP_ACQ": kp_acq = value;
           "KI_ACQ": ki_acq = value;
@@ -536,6 +543,11 @@ package tb_pkg;
           value[9:4]   = 6'(mra);
           value[15:10] = 6'(ta_thr);
           value[23:16] = 8'(ta_ext);
+          value[27:24] = 4'(blc_shift);
+        end
+        REG_Z_ADAPT: begin
+          value[1:0] = 2'(eq_gear);
+          value[7:2] = 6'(eq_glen);
         end
         REG_Z_TIMING: begin
           value[15:0]  = 16'(step);
@@ -606,6 +618,11 @@ package tb_pkg;
       cfg[`WP_F_LEAD_LSB+:16] = 16'(lead);
       cfg[`WP_F_NB_LSB+:7] = 7'(nb);
       padded = 288'(cfg);
+
+      // Fields of the baseline loop and the LMS gear above bit 271
+      padded[275:272] = 4'(blc_shift);
+      padded[277:276] = 2'(eq_gear);
+      padded[283:278] = 6'(eq_glen);
       for (int i = 0; i < 9; i++) words[i] = int'(padded[32*i+:32]);
     endfunction
 
@@ -655,6 +672,7 @@ package tb_pkg;
       list.push_back(REG_Z_TARGET);
       for (int c = 0; c < 8; c++) list.push_back(REG_Z_DDNP0 + 16'(4 * c));
       list.push_back(REG_Z_DET);
+      list.push_back(REG_Z_ADAPT);
       list.push_back(REG_Z_COND);
       list.push_back(REG_Z_TIMING);
       list.push_back(REG_Z_GAIN);
@@ -697,6 +715,9 @@ package tb_pkg;
       other.mra = mra;
       other.ta_thr = ta_thr;
       other.ta_ext = ta_ext;
+      other.blc_shift = blc_shift;
+      other.eq_gear = eq_gear;
+      other.eq_glen = eq_glen;
       other.step = step;
       other.kp_acq = kp_acq;
       other.ki_acq = ki_acq;

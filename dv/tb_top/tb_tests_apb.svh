@@ -418,7 +418,6 @@ task automatic register_map_errors();
   logic [15:0] unmapped[$] = '{
       16'h020,
       16'h0FC,
-      16'h134,
       16'h138,
       16'h13C,
       16'h170,

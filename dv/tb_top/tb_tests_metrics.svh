@@ -180,7 +180,7 @@ task automatic test_metrics_frontend();
   logic [31:0] stall_last;
   int primary = zone.pre_len;
   int backup = zone.pre_len + zone.bak_off;
-  zone.ta_thr = 60;
+  zone.ta_thr = 30;
   zone.ta_ext = 16;
 
   // Keep the signal below the highest asperity threshold the field holds
@@ -471,7 +471,7 @@ task automatic test_metrics_snapshot_edge();
   tb_sector sector;
   int primary = zone.pre_len;
   int offsets[3] = '{0, -1, 1};
-  zone.ta_thr = 60;
+  zone.ta_thr = 30;
   zone.ta_ext = 16;
 
   // Keep the signal below the highest asperity threshold the field holds

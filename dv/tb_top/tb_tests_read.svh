@@ -289,7 +289,7 @@ endtask
 task automatic test_thermal_asperity();
   tb_zone   zone = default_zone(2.2);
   tb_sector sector;
-  zone.ta_thr = 60;
+  zone.ta_thr = 30;
   zone.ta_ext = 16;
 
   // Keep the signal below the highest threshold the field can hold

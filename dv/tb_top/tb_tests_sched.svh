@@ -229,7 +229,7 @@ task automatic test_recovery_traffic();
   int primary = zone.pre_len;
   zone.gbud = 2;
   zone.lbud = 3;
-  zone.ta_thr = 60;
+  zone.ta_thr = 30;
   zone.ta_ext = 16;
   open_track(2.2, CH_TANH, 1.5, 1, 30.0, 0.0, 0.0, 0.0, 0.0, 1, 12.0);
   setup_read(zone);

@@ -27,6 +27,7 @@
 #define LOOP_CYCLES 26.0
 #define AGC_ACQ_CYCLES 6.0
 #define AGC_TRK_CYCLES 16.0
+#define BASE_CYCLES 56.0
 
 /* Receiver settings shared by every chain */
 #define PMEM 32
@@ -102,7 +103,8 @@ static wp_code_t code;
 static int fe_cfg[WP_FC_COUNT], target[5], channel_kind, user_bits;
 static double adc_scale, bit_period, density, dc_frac, jitter_frac;
 static int sync_bak;
-static const wp_float_fe_t latency = {ZPS_BIT, LOOP_CYCLES, AGC_ACQ_CYCLES, AGC_TRK_CYCLES};
+static const wp_float_fe_t latency = {ZPS_BIT, LOOP_CYCLES, AGC_ACQ_CYCLES, AGC_TRK_CYCLES,
+                                      BASE_CYCLES};
 static int workers = 0, frozen = 0, passed, failed;
 static double budget_seconds = 4000.0;
 
@@ -177,7 +179,8 @@ static int load_zone(const char *file)
       {"TARGET_G2", WP_FC_G0 + 2},  {"TARGET_G3", WP_FC_G0 + 3},  {"TARGET_G4", WP_FC_G0 + 4},
       {"PRE_LEN", WP_FC_PRE_LEN},   {"SYNC_PRI", WP_FC_SYNC_PRI}, {"SYNC_BAK", WP_FC_SYNC_BAK},
       {"SYNC_TOL", WP_FC_SYNC_TOL}, {"SYNC_WIN", WP_FC_SYNC_WIN}, {"BAK_OFF", WP_FC_BAK_OFF},
-      {"LEAD", WP_FC_LEAD},         {"NB", WP_FC_NB}};
+      {"LEAD", WP_FC_LEAD},         {"NB", WP_FC_NB},             {"BLC_SHIFT", WP_FC_BLC_SHIFT},
+      {"EQ_GEAR", WP_FC_EQ_GEAR},   {"EQ_GLEN", WP_FC_EQ_GLEN}};
   FILE *in = fopen(file, "r");
   char line[256], key[64], value[64];
   int seen = 0, channel = 0, f;
@@ -607,16 +610,33 @@ static void point_counts(const stage_t *stage, const record_t *records, int poin
 }
 
 /* SNR at which a rate falls through the target, interpolated in log10 between neighbouring
-   points; NAN if no pair of points brackets it */
+   points of the rates made non-increasing by pooling adjacent violators, so that a rare slip
+   at a high SNR cannot open a second crossing; NAN if no pair of points brackets it */
 static double crossing(const stage_t *stage, const double *events, const double *trials,
                        double goal, double *slope_out)
 {
-  int p;
+  double pooled_events[POINTS_MAX], pooled_trials[POINTS_MAX], rate[POINTS_MAX];
+  int first[POINTS_MAX], blocks = 0, p, b;
+
+  for (p = 0; p < stage->points; p++) {
+    pooled_events[blocks] = events[p];
+    pooled_trials[blocks] = trials[p];
+    first[blocks++] = p;
+    while (blocks > 1 && pooled_events[blocks - 1] / pooled_trials[blocks - 1] >
+                             pooled_events[blocks - 2] / pooled_trials[blocks - 2]) {
+      pooled_events[blocks - 2] += pooled_events[blocks - 1];
+      pooled_trials[blocks - 2] += pooled_trials[blocks - 1];
+      blocks--;
+    }
+  }
+  for (b = 0; b < blocks; b++)
+    for (p = first[b]; p < (b + 1 < blocks ? first[b + 1] : stage->points); p++)
+      rate[p] = pooled_events[b] > 0 ? pooled_events[b] / pooled_trials[b]
+                                     : 0.5 / pooled_trials[b];
 
   for (p = 1; p < stage->points; p++) {
-    double r0 = (events[p - 1] > 0 ? events[p - 1] : 0.5) / trials[p - 1];
-    double r1 = (events[p] > 0 ? events[p] : 0.5) / trials[p];
-    if (r0 > goal && r1 <= goal && stage->snr[p] - stage->snr[p - 1] <= 2.0 + 1e-9) {
+    double r0 = rate[p - 1], r1 = rate[p];
+    if (r0 > goal && r1 <= goal && r1 < r0 && stage->snr[p] - stage->snr[p - 1] <= 2.0 + 1e-9) {
       double slope = (log10(r1) - log10(r0)) / (stage->snr[p] - stage->snr[p - 1]);
       if (slope_out)
         *slope_out = -slope;
@@ -699,6 +719,30 @@ static double event_spread(const stage_t *stage, const record_t *records, int ch
   return square / (mean * mean) * (rate / BER_TARGET);
 }
 
+/* First point after the last one with an event, with the slope from the last two events */
+static double first_clean_point(const stage_t *stage, const record_t *records, int chain,
+                                int metric, double *slope)
+{
+  double events, trials, before = -1.0, before_snr = 0.0, older = -1.0, older_snr = 0.0;
+  int p;
+
+  for (p = 0; p < stage->points; p++) {
+    point_counts(stage, records, p, NULL, chain, metric, &events, &trials);
+    if (events > 0) {
+      older = before;
+      older_snr = before_snr;
+      before = events / trials;
+      before_snr = stage->snr[p];
+    } else if (before > metric_target[metric]) {
+      *slope = older > before ? (log10(older) - log10(before)) / (before_snr - older_snr) : 1.0;
+      printf("accuracy: the pilot sees no event at %.1f dB, taken as the crossing\n",
+             stage->snr[p]);
+      return stage->snr[p];
+    }
+  }
+  return NAN;
+}
+
 /* Points and sector counts of the main run from the pilot, fixed before it starts */
 static int plan_main(const char *name, const stage_t *pilot, const record_t *records,
                      double sector_seconds, stage_t *plan)
@@ -712,6 +756,10 @@ static int plan_main(const char *name, const stage_t *pilot, const record_t *rec
   for (c = 0; c < CHAINS; c++)
     for (m = 0; m < METRICS; m++) {
       double slope = 1.0, at = chain_crossing(pilot, records, c, m, NULL, &slope), width, cv2, n;
+
+      /* A pilot too small to see the target rate gives the first point without an event */
+      if (isnan(at))
+        at = first_clean_point(pilot, records, c, m, &slope);
       if (isnan(at)) {
         printf("accuracy: %s pilot does not bracket %s %.0e in the %s chain\n", name,
                metric_name[m], metric_target[m], chain_name[c]);
