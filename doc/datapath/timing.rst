@@ -9,9 +9,11 @@ stream at the bit instants given by its numerically controlled oscillator
 (NCO), 0 to 4 samples per cycle, and packs them into beats. A preview copy of
 the NCO and FIR runs on the undelayed stream and measures the phase and
 frequency of the preamble, and the main NCO, which runs 32 cycles behind it,
-takes the correction before it reaches the sync mark (zero-phase start, ZPS). The AGC (``wp_agc``) scales the beats, and the timing
-loop (``wp_timing_loop``) corrects the NCO from the equalized samples. None of
-these units can stall.
+takes the correction before it reaches the sync mark (zero-phase start, ZPS).
+The AGC (``wp_agc``) scales the beats, and the timing loop
+(``wp_timing_loop``) corrects the NCO from the equalized samples, with its
+gains shifted in three gears from the preamble through the sync mark to the
+data. None of these units can stall.
 
 This chapter defines all four units bit-true. Every number is a
 two's-complement integer. ``>>>`` is an arithmetic shift right, which rounds
@@ -95,7 +97,10 @@ rules.
    * - ``ip_data`` to ``ag_data``
      - 2 cycles, with ``ag_gate`` and ``ag_erase`` delayed alike.
    * - ``eq_*`` to ``tl_adj``
-     - 6 cycles (see Timing loop).
+     - 5 cycles (see Timing loop).
+   * - ``tl_adj`` to main NCO
+     - The main NCO uses ``tl_adj`` of the cycle in which the beat enters
+       the path (see NCO).
 
 Sample conditioning
 -------------------
@@ -205,7 +210,7 @@ Let ``x[4n+i]``, ``e[4n+i]`` and ``H[n]`` be lane ``i`` of ``cnd_data``, of
 ``cnd_erase`` and the ``cnd_gate`` level of beat ``n`` (the beat present in
 cycle ``n``).
 
-The interpolator has two identical NCO and FIR paths. The preview path takes
+The interpolator has two NCO and FIR paths of the same structure. The preview path takes
 ``cnd`` beat ``n`` in cycle ``n`` and feeds only the ZPS. The main path takes
 the same beat from the delay line in cycle ``n + 32`` and drives ``ip_*``. The
 rules below are written for one path on its own input beats. The preview path
@@ -213,7 +218,8 @@ never has a step correction or a jump (``C = J = 0``), so it samples the
 preamble at the nominal step. Both paths start with ``p = 0`` on the same
 sample, so the main path repeats the preview's instants exactly until it takes
 the first correction. The preview path takes STEP and the target taps at its
-marked beat, and the main path takes STEP at its own.
+marked beat, and the main path takes STEP at its own. The two paths differ
+only in the coefficient table of a slow zone (see Polyphase FIR).
 
 Sector start
 ~~~~~~~~~~~~
@@ -249,13 +255,18 @@ gate is low or when a ZPS jump has left ``p`` at or beyond ``4 * 2^21``.
 The step correction ``C[n]`` is zero until the ZPS frequency estimate ``F`` is
 known. From the beat ``n_F`` given below on, it is ``tl_adj`` if the timing
 loop signals ``tl_lock``, and otherwise ``F``. Both ports are sampled in cycle
-``n - 1``:
+``n``, the cycle in which beat ``n`` is present at the path input:
 
 .. code-block:: text
 
    C[n] = 0                         for n < n_F
-        = tl_adj(cycle n-1)         for n >= n_F, if tl_lock(cycle n-1) = 1
+        = tl_adj(cycle n)           for n >= n_F, if tl_lock(cycle n) = 1
         = F                         for n >= n_F, otherwise
+
+Earlier revisions registered the two ports once more inside the interpolator
+and sampled them in cycle ``n - 1``. The step sum now takes ``tl_adj``
+straight from the timing loop's output register, which removes one cycle
+from the loop delay.
 
 Polyphase FIR
 ~~~~~~~~~~~~~
@@ -285,6 +296,33 @@ one. Phase 0 is the pure delay ``(0, 0, 0, 256, 0, 0, 0, 0)``. The table is
 generated in double precision by ``rtl/gen/gen_interp_coef.py``, which also
 writes it out in full in `Coefficient table`_. No value lies within 10^-6 of a
 rounding tie.
+
+The preview path of a zone with STEP >= 24576 (1.5 ADC samples per bit or
+more) filters with a second table ``hb`` in place of ``h``. The choice follows
+the STEP that the preview path took at its marked beat. ``hb`` is built like
+``h``, with the same window, scaling, rounding and residue rule, but with the
+sinc stretched to half the ADC bandwidth:
+
+.. code-block:: text
+
+   w_q = sinc(d_q / 2) * (0.5 + 0.5 * cos(pi * d_q / 4)),  sinc(x) = sin(pi x) / (pi x), sinc(0) = 1
+   hb[phi][q] = round(256 * w_q / (w_0 + ... + w_7))     (halves away from zero)
+
+Phase 0 of ``hb`` is ``(-4, 0, 69, 126, 69, 0, -4, 0)``, and no value lies
+within 10^-6 of a rounding tie. The same script generates it and lists it in
+`Coefficient table`_. The main path always uses ``h``.
+
+The ZPS measures a tone at a quarter of the bit rate, and the noise in its
+samples is that of the band the FIR passes. With ``h`` that is the whole ADC
+band, which is 2.7 times the bit rate at 0.9 Gb/s, so the slow zones lose
+preamble SNR to noise that a bit-rate channel never sees. ``hb`` passes the
+tone with a gain of 0.95 at 0.9 Gb/s and 0.82 at 1.5 Gb/s, with a phase error
+below 0.006 rad, and lets through 0.39 of the white noise power against 0.79
+to 1 with ``h``. The preamble SNR of the ZPS rises by about 3 dB at 0.9 Gb/s
+and 2 dB at 1.5 Gb/s. The two 32-bit windows 64 bits apart are already the
+best split of the 96 usable preamble bits for a two-window estimate, and a
+least-squares slope over all of them would gain less than 5% in variance, so
+the windows stay as they are.
 
 Packer
 ~~~~~~
@@ -425,8 +463,8 @@ The timing loop is a second-order loop driven by a decision-directed
 Mueller and Muller detector on the equalized samples ``y`` (``eq_data``) and
 their ideal values ``z`` (``eq_ideal``). It counts positions from the
 ``eq_gate`` rising edge like the framer, so position ``p`` is lane ``p mod 4``
-of gated beat ``p >> 2``, and it loads KP_ACQ, KI_ACQ, KP_TRK, KI_TRK and
-ACQ_LEN at that edge.
+of gated beat ``p >> 2``, and it loads KP_ACQ, KI_ACQ, KP_TRK, KI_TRK,
+ACQ_LEN and MRK_LEN at that edge.
 
 Sector start
 ~~~~~~~~~~~~
@@ -454,11 +492,22 @@ sample ``y_-1``, ``z_-1`` of the previous beat:
 
    E = sum over j = 0..3 of (y_j * z_(j-1) - y_(j-1) * z_j)
 
-The gains are KP_ACQ and KI_ACQ for ``4b < ACQ_LEN`` and KP_TRK and KI_TRK
-after. Over the same beats, from gated beat 4 on, the equalizer takes its
-decisions from the written preamble pattern (see Preamble training in the
-equalizer chapter), so ``z`` is the ideal preamble response during
-acquisition. A beat on which the detector runs updates the filter:
+The gains ``KP`` and ``KI`` of a beat are shifted in three gears by the
+position ``4b`` of its first sample:
+
+.. code-block:: text
+
+   gear          positions                               KP                    KI
+   acquisition   4b < ACQ_LEN                            KP_ACQ                KI_ACQ
+   mark          ACQ_LEN <= 4b < ACQ_LEN + 64*MRK_LEN    max(KP_TRK - 1, 0)    max(KI_TRK - 2, 0)
+   tracking      ACQ_LEN + 64*MRK_LEN <= 4b              KP_TRK                KI_TRK
+
+MRK_LEN (4-bit unsigned) is the length of the mark gear in units of 64 bits,
+and MRK_LEN = 0 leaves the mark gear out. Over the acquisition beats, from
+gated beat 4 on, the equalizer takes its decisions from the written preamble
+pattern (see Preamble training in the equalizer chapter), so ``z`` is the
+ideal preamble response during acquisition. A beat on which the detector runs
+updates the filter:
 
 .. code-block:: text
 
@@ -472,9 +521,22 @@ during a thermal asperity and over a long run. On a run the settling channel
 response still moves the samples, which the detector would read as a phase
 error. The proportional term
 acts as a step change until the next update, which is about four bits. The
-updates from an eq beat presented in cycle ``v`` appear on ``tl_adj`` in cycle
-``v + 6``. ``tl_freq`` is ``sat_16(f >>> 5)``, the frequency correction in
-ADC samples per bit times 2^16.
+updates from an eq beat presented in cycle ``v`` appear on ``tl_adj`` and
+``tl_freq`` in cycle ``v + 5`` (one cycle earlier than in earlier revisions).
+``tl_freq`` is ``sat_16(f >>> 5)``, the frequency correction in ADC samples
+per bit times 2^16.
+
+The mark gear doubles the proportional gain of tracking and quadruples its
+integral gain, which keeps the damping of the loop. It is meant for the
+frequency error that the ZPS leaves (about 0.1% rms at 20 dB), which the
+tracking gains pull in only over thousands of bits while the phase runs ahead
+by more than half a bit. The stronger gear pulls it in while the sync mark
+and the first codeword bits pass, and the weaker tracking gear then keeps the
+phase noise of the long data run low.
+
+From an NCO instant to the step correction its sample causes, the loop delay
+is 24 cycles: 7 to the FIR output beat, 2 through the AGC, 9 through the
+equalizer, 5 in the loop and 1 into the NCO step register.
 
 At the ``eq_gate`` falling edge the loop clears ``f``, ``r``, ``tl_adj`` and
 ``tl_lock`` again. An edge in cycle ``v`` shows the cleared ``tl_adj`` and
@@ -572,10 +634,14 @@ Settings
    * - KP_ACQ, KI_ACQ, KP_TRK, KI_TRK
      - loop
      - Shifts of the proportional and integral gains.
+   * - MRK_LEN
+     - loop
+     - Length of the mark gear in units of 64 bits, 0 leaves it out.
 
-``fe_cfg`` is 284 bits wide. The fields added for the baseline loop and the
-LMS gear sit after those of earlier revisions: BLC_SHIFT at [275:272],
-EQ_GEAR at [277:276] and EQ_GLEN at [283:278].
+``fe_cfg`` is 288 bits wide. The fields added for the baseline loop, the
+LMS gear and the mark gear sit after those of earlier revisions: BLC_SHIFT at
+[275:272], EQ_GEAR at [277:276], EQ_GLEN at [283:278] and MRK_LEN at
+[287:284].
 
 Recommended zone values
 -----------------------
@@ -599,6 +665,13 @@ Start a zone from these values and trim them on the drive.
        hundred bits. With a weaker integral gain (KI_TRK 11) the phase ramps
        away, the equalizer adaptation takes up part of the ramp and the two
        drift together.
+   * - MRK_LEN
+     - 4 where sync trials show fewer slips, otherwise 0
+     - Choose it per zone from sync trials at the reference noise. In the
+       model at 20 dB a mark gear of 256 bits removed about a third of the
+       slips after the mark on the Lorentzian zones at 1.5 and 2.2 Gb/s and
+       on the tanh zone at 2.2 Gb/s, and added slips on the tanh zones at
+       0.9 and 1.5 Gb/s.
    * - ACQ_LEN
      - preamble length minus 16
      - Ends AGC acquisition and the equalizer's preamble training before the
