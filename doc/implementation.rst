@@ -215,14 +215,15 @@ source revision as defined above.
      - 128
      - ``met_snap`` to ``u_fails.live_reg[20]``, 23 cells
    * - ``wp_cond``
-     - 89fbaf9
-     - 4,077
-     - 530
-     - 233.8
+     - de06bb3
+     - 4,211
+     - 553
+     - 145.5
      - 0.0
      - 39
-     - 112
-     - ``fe_cfg[0]`` to ``dc_shift_reg[2]``, 20 cells
+     - 113
+     - ``fe_cfg[11]`` (TA_THR) through the TA flag and the DC accumulator sum to
+       ``dc_reg``
    * - ``wp_interp``
      - 89fbaf9
      - 39,608
@@ -251,14 +252,14 @@ source revision as defined above.
      - 115
      - ``eq_data[10]`` to ``g_ted[2].late[12]``, 19 cells
    * - ``wp_eq``
-     - dce85db
-     - 163,805
-     - 21,882
-     - 366.0
+     - de06bb3
+     - 163,153
+     - 21,827
+     - 344.4
      - 0.0
-     - 1967
-     - 1092
-     - ``u_fdts.bits[3]`` to ``u_fdts.f4_cand_reg[57]``
+     - 1973
+     - 1098
+     - ``u_fdts.bits[2]`` to ``target_delay_reg[6][12]``
    * - ``wp_frame``
      - cb08290
      - 94,906
@@ -405,7 +406,7 @@ table above (``make synth``), so the total mixes the revisions given there.
      - 294,812
      - 9.5%
    * - ``wp_eq``
-     - 163,805
+     - 163,153
      - 5.3%
    * - ``wp_frame``
      - 94,906
@@ -438,10 +439,10 @@ table above (``make synth``), so the total mixes the revisions given there.
      - 10,827
      - 0.3%
    * - ``wp_agc``, ``wp_timing_loop``, ``wp_cond``
-     - 16,104
+     - 16,238
      - 0.5%
    * - Total
-     - 3,100,902
+     - 3,100,384
      - 100%
 
 The eight detector engines are about three fifths of the core. Each engine
