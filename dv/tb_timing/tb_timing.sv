@@ -289,6 +289,9 @@ module tb_timing;
   int trace_seed = -1;
   int eq_mu = 2;
   bit eq_freeze = 0;
+  int blc_shift = 0;
+  int eq_gear = 0;
+  int eq_glen = 0;
   int target_taps[5];
   bit [63:0] eq_low;
   bit [15:0] eq_high;
@@ -369,6 +372,9 @@ module tb_timing;
     fe_cfg[`WP_F_BAK_OFF_LSB+:8] = BAK_OFF[7:0];
     fe_cfg[`WP_F_LEAD_LSB+:16] = 16'd100;
     fe_cfg[`WP_F_NB_LSB+:7] = NB[6:0];
+    fe_cfg[`WP_F_BLC_SHIFT_LSB+:4] = blc_shift[3:0];
+    fe_cfg[`WP_F_EQ_GEAR_LSB+:2] = eq_gear[1:0];
+    fe_cfg[`WP_F_EQ_GLEN_LSB+:6] = eq_glen[5:0];
   endtask
 
   task automatic send_cfg_to_model();
@@ -534,6 +540,9 @@ module tb_timing;
         compare(result, "ag_gate", int'(ag_gate), tb_fe_out(13), cycle, word, rgate);
         compare(result, "eq_gate", int'(eq_gate), tb_fe_out(20), cycle, word, rgate);
         compare(result, "eq_tone", int'(eq_tone), tb_fe_out(38), cycle, word, rgate);
+        compare(result, "eq_base_valid", int'(eq_base_valid), tb_fe_out(40), cycle, word, rgate);
+        compare(result, "eq_base_error", int'($signed(eq_base_error)), tb_fe_out(41), cycle, word,
+                rgate);
         if (ag_valid)
           compare(result, "ag_erase", int'(ag_erase), tb_fe_out(12), cycle, word, rgate);
         if (eq_valid) begin
@@ -958,6 +967,15 @@ module tb_timing;
     if (selected("bitexact_run")) test_bitexact("bitexact_run", 4);
     run_first  = 0;
     run_length = 0;
+
+    // Baseline loop beside the mean loop, and the LMS gear from gated beat 32
+    blc_shift = 5;
+    eq_gear   = 2;
+    eq_glen   = 1;
+    if (selected("bitexact_adapt")) test_bitexact("bitexact_adapt", 4);
+    blc_shift = 0;
+    eq_gear   = 0;
+    eq_glen   = 0;
     set_channel(1);
     if (selected("bitexact_eepr4")) test_bitexact("bitexact_eepr4", 4);
     if (selected("sync_2g2")) test_sync("sync_2g2", 17873, snr_db);
