@@ -29,8 +29,9 @@
 #define BASELINE_GAIN_LOG2 (-8)
 #define EQ_GEAR 2
 #define EQ_GLEN 8
+#define MRK_LEN 4
 #define TA_EXT 32
-#define FE_LOOP_CYCLES 25
+#define FE_LOOP_CYCLES 24
 #define LDPC_MARGIN_CYCLES 64
 #define NOISE_BITS 409600
 #define NOISE_BLOCK 4096
@@ -407,7 +408,7 @@ static int choose_marks(unsigned int *pri_out, unsigned int *bak_out)
 typedef struct {
   double adc_scale;
   int taps[TAPS], delay, agc_tgt, agc_shift, eq_mu;
-  int kp_acq, ki_acq, kp_trk, ki_trk, ta_thr, dc_shift, blc_shift, step;
+  int kp_acq, ki_acq, kp_trk, ki_trk, ta_thr, dc_shift, blc_shift, mrk_len, step;
   int pred[8], weight[8], bias[8];
   double residual, kd, mse, peak, rms;
 } design_t;
@@ -555,7 +556,7 @@ static int write_zone(const char *dir, const channel_t *ch, double rate, const f
           d->ki_acq, d->kp_trk, d->ki_trk);
   fprintf(f, "ACQ_LEN %d\nAGC_TGT %d\nAGC_SHIFT %d\nEQ_MU %d\nEQ_FREEZE 0\n", PRE_LEN,
           d->agc_tgt, d->agc_shift, d->eq_mu);
-  fprintf(f, "EQ_GEAR %d\nEQ_GLEN %d\n", EQ_GEAR, EQ_GLEN);
+  fprintf(f, "EQ_GEAR %d\nEQ_GLEN %d\nMRK_LEN %d\n", EQ_GEAR, EQ_GLEN, d->mrk_len);
   for (int i = 0; i < TAPS; i++) fprintf(f, "EQ_TAP%d %d\n", i, d->taps[i]);
 
   /* Framing */
@@ -955,6 +956,10 @@ static int generate(const char *dir)
       char name[2][64], path[2][512];
       design_zone(&channels[c], rates[r], &d);
       d.dc_shift = channels[c].kind == WP_CH_LORENTZ ? 6 : 0;
+
+      /* The mark gear helps where sync trials at 20 dB showed fewer slips with it (timing
+         chapter), and is left out on the slower tanh zones, where it added slips */
+      d.mrk_len = channels[c].kind == WP_CH_TANH && r < 2 ? 0 : MRK_LEN;
       printf("gen_zones: %s %.1f Gb/s: ADC scale %.3f, peak %.3f, preamble RMS %.3f, Kd %.0f, "
              "residual %.2f, noise %.1f, TA_THR %d, BLC_SHIFT %d\n",
              channels[c].name, rates[r], d.adc_scale, d.peak, d.rms, d.kd, d.residual, d.mse,

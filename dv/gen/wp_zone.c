@@ -79,6 +79,7 @@ static const zone_field_t fields[] = {
     {"AGC_SHIFT", WP_Z_GAIN, WP_GAIN_AGC_SHIFT_SHIFT, WP_GAIN_AGC_SHIFT_WIDTH, 0},
     {"EQ_MU", WP_Z_GAIN, WP_GAIN_EQ_MU_SHIFT, WP_GAIN_EQ_MU_WIDTH, 0},
     {"EQ_FREEZE", WP_Z_GAIN, WP_GAIN_EQ_FREEZE_SHIFT, WP_GAIN_EQ_FREEZE_WIDTH, 0},
+    {"MRK_LEN", WP_Z_GAIN, WP_GAIN_MRK_LEN_SHIFT, WP_GAIN_MRK_LEN_WIDTH, 0},
 #define EQ_FIELD(t) \
   {"EQ_TAP" #t, WP_Z_EQTAP(WP_EQTAP_REG(t)), WP_EQTAP_SHIFT(t), WP_EQTAP_TAP_WIDTH, 1}
     EQ_FIELD(0),
@@ -319,6 +320,7 @@ void wp_zone_fe_cfg(int h, int *cfg)
   cfg[WP_FC_BLC_SHIFT] = wp_zone_field(h, "BLC_SHIFT");
   cfg[WP_FC_EQ_GEAR] = wp_zone_field(h, "EQ_GEAR");
   cfg[WP_FC_EQ_GLEN] = wp_zone_field(h, "EQ_GLEN");
+  cfg[WP_FC_MRK_LEN] = wp_zone_field(h, "MRK_LEN");
 }
 
 void wp_zone_det_cfg(int h, int first, const unsigned int *bt_table, int *cfg)

@@ -18,6 +18,7 @@
 #define FIR_DELAY 7
 #define FRAME_DELAY 7
 #define PI 3.14159265358979323846
+#define HB_STEP 24576
 
 /* One NCO and FIR path of the interpolator */
 typedef struct {
@@ -118,7 +119,7 @@ typedef struct {
 } fe_t;
 
 static fe_t *fe_handle[FE_HANDLES];
-static int coef[PHASES][TAPS];
+static int coef[PHASES][TAPS], coef_hb[PHASES][TAPS];
 static int coef_ready;
 
 /* Arithmetic helpers */
@@ -143,8 +144,8 @@ static int low_bits(long long value, int width)
   return (int)(value & ((1LL << width) - 1));
 }
 
-/* Build the Hann-windowed sinc table */
-static void build_coef(void)
+/* Build a Hann-windowed sinc table, its sinc stretched by a factor */
+static void build_table(int table[PHASES][TAPS], double stretch)
 {
   int phi, q;
 
@@ -152,18 +153,25 @@ static void build_coef(void)
     double w[TAPS], total = 0.0;
     int sum = 0;
     for (q = 0; q < TAPS; q++) {
-      double d = q - 3 - phi / 64.0;
-      double sinc = d == 0.0 ? 1.0 : sin(PI * d) / (PI * d);
+      double d = q - 3 - phi / 64.0, x = d / stretch;
+      double sinc = x == 0.0 ? 1.0 : sin(PI * x) / (PI * x);
       w[q] = sinc * (0.5 + 0.5 * cos(PI * d / 4.0));
       total += w[q];
     }
     for (q = 0; q < TAPS; q++) {
       double v = 256.0 * w[q] / total;
-      coef[phi][q] = (int)(v >= 0 ? floor(v + 0.5) : -floor(-v + 0.5));
-      sum += coef[phi][q];
+      table[phi][q] = (int)(v >= 0 ? floor(v + 0.5) : -floor(-v + 0.5));
+      sum += table[phi][q];
     }
-    coef[phi][phi < 32 ? 3 : 4] += 256 - sum;
+    table[phi][phi < 32 ? 3 : 4] += 256 - sum;
   }
+}
+
+/* The main table h and the band-limited preview table hb */
+static void build_coef(void)
+{
+  build_table(coef, 1.0);
+  build_table(coef_hb, 2.0);
   coef_ready = 1;
 }
 
@@ -172,6 +180,13 @@ int wp_fe_coef(int phase, int tap)
   if (!coef_ready)
     build_coef();
   return coef[phase & 63][tap & 7];
+}
+
+int wp_fe_coef_hb(int phase, int tap)
+{
+  if (!coef_ready)
+    build_coef();
+  return coef_hb[phase & 63][tap & 7];
 }
 
 /* Unsigned and signed fields of a bit vector in 32-bit words */
@@ -223,6 +238,7 @@ void wp_fe_cfg_from_words(const unsigned int *words, int *cfg)
   cfg[WP_FC_BLC_SHIFT] = field(words, 272, 4);
   cfg[WP_FC_EQ_GEAR] = field(words, 276, 2);
   cfg[WP_FC_EQ_GLEN] = field(words, 278, 6);
+  cfg[WP_FC_MRK_LEN] = field(words, 284, 4);
 }
 
 int wp_fe_open(void)
@@ -398,6 +414,7 @@ static int path_beat(fe_t *fe, nco_path_t *path, long long n, long long correcti
   long long step = clampll((long long)path->set[WP_FC_STEP] * 128 + correction, NCO_ONE,
                            (1LL << 23) - 1);
   long long p = path->pos;
+  int(*table)[TAPS] = path == &fe->preview && path->set[WP_FC_STEP] >= HB_STEP ? coef_hb : coef;
   int k, j;
 
   for (k = 0; k < 4; k++) {
@@ -410,7 +427,7 @@ static int path_beat(fe_t *fe, nco_path_t *path, long long n, long long correcti
     for (j = 0; j < TAPS; j++) {
       long long idx = m - 3 + j;
       int x = idx >= 0 ? fe->cnd[slot(idx >> 2)].data[idx & 3] : 0;
-      acc += (long long)coef[phi][j] * x;
+      acc += (long long)table[phi][j] * x;
     }
     y = (int)sat(floor_shift(acc + 128, 8), 8);
     er = fe->cnd[slot(m >> 2)].erase[m & 3] || fe->cnd[slot((m + 1) >> 2)].erase[(m + 1) & 3];
@@ -487,9 +504,10 @@ static void main_step(fe_t *fe, long long n, long long h)
   if (fe->zps_state == 2 && fe->zps_alive && h == fe->w_cycle + 16)
     fe->zps_bit = fe->main.bits;
 
-  /* Step correction from the ZPS estimate or the timing loop, sampled two cycles earlier */
+  /* Step correction from the ZPS estimate or the timing loop, sampled in the cycle the beat
+     is present at the path input */
   if (fe->correction_on)
-    correction = fe->tl_lock[slot(h - 2)] ? fe->tl_adj[slot(h - 2)] : fe->correction_f;
+    correction = fe->tl_lock[slot(h - 1)] ? fe->tl_adj[slot(h - 1)] : fe->correction_f;
   if (in->gate && fe->main.active)
     path_beat(fe, &fe->main, n, correction, &beat, &have);
 
@@ -831,19 +849,24 @@ static void tl_step(fe_t *fe, long long v)
       gain_push(fe, v + 5, err);
   }
 
-  /* Loop filter, visible six cycles later */
+  /* Loop filter in three gears, visible five cycles later */
   if (fe->tl_locked && 4LL * fe->tl_beat >= fe->tl_b + 12) {
     int acq = 4 * fe->tl_beat < fe->tl_set[WP_FC_ACQ_LEN];
-    int kp = fe->tl_set[acq ? WP_FC_KP_ACQ : WP_FC_KP_TRK];
-    int ki = fe->tl_set[acq ? WP_FC_KI_ACQ : WP_FC_KI_TRK];
+    int mark = !acq && 4 * fe->tl_beat < fe->tl_set[WP_FC_ACQ_LEN] + 64 * fe->tl_set[WP_FC_MRK_LEN];
+    int kp = acq ? fe->tl_set[WP_FC_KP_ACQ]
+                 : (mark ? (fe->tl_set[WP_FC_KP_TRK] > 1 ? fe->tl_set[WP_FC_KP_TRK] - 1 : 0)
+                         : fe->tl_set[WP_FC_KP_TRK]);
+    int ki = acq ? fe->tl_set[WP_FC_KI_ACQ]
+                 : (mark ? (fe->tl_set[WP_FC_KI_TRK] > 2 ? fe->tl_set[WP_FC_KI_TRK] - 2 : 0)
+                         : fe->tl_set[WP_FC_KI_TRK]);
     if (erased || quiet) {
       fe->tl_r = 0;
     } else {
       fe->tl_r = sat(floor_shift(e * 256, kp), 24);
       fe->tl_f = sat(fe->tl_f + floor_shift(e * 16, ki), 24);
     }
-    tl_post(fe->adj_pend, fe->adj_pend_valid, v + 6, (int)sat(fe->tl_f + fe->tl_r, 24));
-    tl_post(fe->freq_pend, fe->freq_pend_valid, v + 6, (int)sat(floor_shift(fe->tl_f, 5), 16));
+    tl_post(fe->adj_pend, fe->adj_pend_valid, v + 5, (int)sat(fe->tl_f + fe->tl_r, 24));
+    tl_post(fe->freq_pend, fe->freq_pend_valid, v + 5, (int)sat(floor_shift(fe->tl_f, 5), 16));
   }
   fe->tl_beat++;
 }

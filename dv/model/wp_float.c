@@ -686,8 +686,11 @@ int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *a
       /* Timing loop, with the acquisition gains over the first ACQ_LEN positions */
       if (k > lock_bit && first >= lock_bit + 12) {
         int acq = 4 * beat < cfg[WP_FC_ACQ_LEN];
-        int kp = acq ? cfg[WP_FC_KP_ACQ] : cfg[WP_FC_KP_TRK];
-        int ki = acq ? cfg[WP_FC_KI_ACQ] : cfg[WP_FC_KI_TRK];
+        int mark = !acq && 4 * beat < cfg[WP_FC_ACQ_LEN] + 64 * cfg[WP_FC_MRK_LEN];
+        int kp = acq ? cfg[WP_FC_KP_ACQ]
+                     : (mark ? (cfg[WP_FC_KP_TRK] > 1 ? cfg[WP_FC_KP_TRK] - 1 : 0) : cfg[WP_FC_KP_TRK]);
+        int ki = acq ? cfg[WP_FC_KI_ACQ]
+                     : (mark ? (cfg[WP_FC_KI_TRK] > 2 ? cfg[WP_FC_KI_TRK] - 2 : 0) : cfg[WP_FC_KI_TRK]);
         r_state[k] = quiet ? 0.0 : e * ldexp(1.0, 8 - kp - 21);
         if (!quiet)
           f_state[k] += e * ldexp(1.0, 4 - ki - 21);

@@ -264,7 +264,8 @@ void wp_det_cfg_from_bind(const unsigned int *bind, int first, const unsigned in
 #define WP_FC_BLC_SHIFT 37
 #define WP_FC_EQ_GEAR 38
 #define WP_FC_EQ_GLEN 39
-#define WP_FC_COUNT 40
+#define WP_FC_MRK_LEN 40
+#define WP_FC_COUNT 41
 
 /* Front-end outputs of one cycle; packed beats hold lane i at bits 8i+7:8i */
 #define WP_FO_CND_DATA 0
@@ -321,6 +322,8 @@ int wp_fe_open(void);
 int wp_fe_cycle(int h, const int *cfg, int adc_word, int rgate, int *out);
 /* Interpolator coefficient of a phase and tap */
 int wp_fe_coef(int phase, int tap);
+/* Coefficient of the band-limited preview table hb of slow zones */
+int wp_fe_coef_hb(int phase, int tap);
 /* Release a front-end handle */
 void wp_fe_close(int h);
 

@@ -1722,6 +1722,60 @@ static void test_front_end_rules(void)
   check(valid_seen > 128 && valid_seen < 160, "fe_eq_gear_length",
         "first change at gated eq beat %d, expected soon after beat 128", valid_seen);
   front_end_cfg(cfg, code.nb, 0x4e35, 0x9a6d, 40);
+
+  /* Phase 0 of the band-limited preview table */
+  {
+    static const int phase0[8] = {-4, 0, 69, 126, 69, 0, -4, 0};
+    bad = 0;
+    for (i = 0; i < 8; i++)
+      bad += wp_fe_coef_hb(0, i) != phase0[i];
+    for (t = 0; t < 64; t++) {
+      int sum = 0;
+      for (i = 0; i < 8; i++)
+        sum += wp_fe_coef_hb(t, i);
+      bad += sum != 256;
+    }
+    check(bad == 0, "interp_coef_hb", "%d values of hb differ from phase 0 or a sum of 256", bad);
+  }
+
+  /* The timing loop's updates reach tl_adj five cycles after their eq beat */
+  rule_run(cfg, &trace);
+  bad = 0;
+  valid_seen = 0;
+  for (t = 6; t < count; t++)
+    if (trace.out[t - 1][WP_FO_TL_LOCK] && trace.out[t][WP_FO_TL_LOCK] &&
+        trace.out[t][WP_FO_TL_ADJ] != trace.out[t - 1][WP_FO_TL_ADJ]) {
+      valid_seen++;
+      bad += !(trace.out[t - 5][WP_FO_EQ_VALID] && trace.out[t - 5][WP_FO_EQ_GATE]);
+    }
+  check(bad == 0 && valid_seen > 500, "fe_loop_latency",
+        "%d of %d tl_adj changes not five cycles after a gated eq beat", bad, valid_seen);
+
+  /* The mark gear is the tracking gains less 1 and 2 up to ACQ_LEN + 64*MRK_LEN */
+  cfg[WP_FC_KP_TRK] = 8;
+  cfg[WP_FC_KI_TRK] = 12;
+  cfg[WP_FC_MRK_LEN] = 4;
+  rule_run(cfg, &trace);
+  cfg[WP_FC_KP_TRK] = 7;
+  cfg[WP_FC_KI_TRK] = 10;
+  cfg[WP_FC_MRK_LEN] = 0;
+  rule_run(cfg, &other);
+  first_bad = -1;
+  gated = -1;
+  valid_seen = -1;
+  for (t = 0; t < count && first_bad < 0; t++) {
+    if (trace.out[t][WP_FO_EQ_VALID] && trace.out[t][WP_FO_EQ_GATE])
+      gated++;
+    if (memcmp(trace.out[t], other.out[t], sizeof(trace.out[t])) != 0)
+      first_bad = t, valid_seen = gated;
+  }
+  printf("model_selftest: the mark gear of 256 bits first differs from the tracking gains less "
+         "1 and 2 at gated eq beat %d\n",
+         valid_seen);
+  check(valid_seen >= (128 + 256) / 4 && valid_seen < (128 + 256) / 4 + 12, "fe_mark_gear",
+        "first difference at gated eq beat %d, expected soon after beat %d", valid_seen,
+        (128 + 256) / 4);
+  front_end_cfg(cfg, code.nb, 0x4e35, 0x9a6d, 40);
 }
 
 /* Second decoder written layer-wide: read every edge, then update every edge */

@@ -207,6 +207,25 @@ void tb_track_skip(long long bits, int random_bits, int seed)
   pull_samples(0);
 }
 
+/* Add white noise of sigma ADC steps to track samples first .. last - 1, rounded and clipped
+   to the ADC range, for stretches of heavy noise that the channel's own noise cannot give */
+void tb_track_noise(long long first, long long last, double sigma, int seed)
+{
+  unsigned long long state = (unsigned long long)(unsigned int)seed * 6364136223846793005ull + 1ull;
+  if (first < 0) first = 0;
+  if (last > sample_count) last = sample_count;
+  for (long long i = first; i < last; i++) {
+    double u1, u2, v;
+    state = state * 6364136223846793005ull + 1442695040888963407ull;
+    u1 = ((double)(state >> 11) + 1.0) / 9007199254740993.0;
+    state = state * 6364136223846793005ull + 1442695040888963407ull;
+    u2 = (double)(state >> 11) / 9007199254740992.0;
+    v = samples[i] + sigma * sqrt(-2.0 * log(u1)) * cos(6.283185307179586 * u2);
+    v = floor(v + 0.5);
+    samples[i] = (signed char)(v > 31.0 ? 31 : (v < -32.0 ? -32 : (int)v));
+  }
+}
+
 /* Sample index of a bit of the track */
 long long tb_track_bit_sample(long long bit)
 {

@@ -141,6 +141,12 @@ package tb_pkg;
     int seed
   );
   import "DPI-C" function longint tb_track_bits();
+  import "DPI-C" function void tb_track_noise(
+    longint first,
+    longint last,
+    real sigma,
+    int seed
+  );
   import "DPI-C" function void tb_track_finish(int idle_bits);
   import "DPI-C" function longint tb_track_samples();
   import "DPI-C" function int tb_track_word(longint cycle);
@@ -365,6 +371,7 @@ package tb_pkg;
     int agc_shift = 0;
     int eq_mu = 0;
     bit eq_freeze = 0;
+    int mrk_len = 0;
     int eq_gear = 0;
     int eq_glen = 0;
     int eq_tap[10];
@@ -460,6 +467,7 @@ package tb_pkg;
           "TA_EXT": ta_ext = value;
           "BLC_SHIFT": blc_shift = value;
           "EQ_GEAR": eq_gear = value;
+          "MRK_LEN": mrk_len = value;
           "EQ_GLEN": eq_glen = value;
           "STEP": step = value;
           "KP_ACQ": kp_acq = value;
@@ -562,6 +570,7 @@ package tb_pkg;
           value[18:15] = 4'(agc_shift);
           value[22:19] = 4'(eq_mu);
           value[23] = eq_freeze;
+          value[27:24] = 4'(mrk_len);
         end
         REG_Z_SYNC:  value = {sync_bak, sync_pri};
         REG_Z_FRAME: begin
@@ -619,10 +628,11 @@ package tb_pkg;
       cfg[`WP_F_NB_LSB+:7] = 7'(nb);
       padded = 288'(cfg);
 
-      // Fields of the baseline loop and the LMS gear above bit 271
+      // Fields of the baseline loop, the LMS gear and the mark gear above bit 271
       padded[275:272] = 4'(blc_shift);
       padded[277:276] = 2'(eq_gear);
       padded[283:278] = 6'(eq_glen);
+      padded[287:284] = 4'(mrk_len);
       for (int i = 0; i < 9; i++) words[i] = int'(padded[32*i+:32]);
     endfunction
 
@@ -717,6 +727,7 @@ package tb_pkg;
       other.ta_ext = ta_ext;
       other.blc_shift = blc_shift;
       other.eq_gear = eq_gear;
+      other.mrk_len = mrk_len;
       other.eq_glen = eq_glen;
       other.step = step;
       other.kp_acq = kp_acq;

@@ -24,7 +24,7 @@
 
 /* Bit-true front-end latencies that the floating-point front end copies (timing chapter) */
 #define ZPS_BIT 66
-#define LOOP_CYCLES 26.0
+#define LOOP_CYCLES 24.0
 #define AGC_ACQ_CYCLES 6.0
 #define AGC_TRK_CYCLES 16.0
 #define BASE_CYCLES 56.0
@@ -180,7 +180,7 @@ static int load_zone(const char *file)
       {"PRE_LEN", WP_FC_PRE_LEN},   {"SYNC_PRI", WP_FC_SYNC_PRI}, {"SYNC_BAK", WP_FC_SYNC_BAK},
       {"SYNC_TOL", WP_FC_SYNC_TOL}, {"SYNC_WIN", WP_FC_SYNC_WIN}, {"BAK_OFF", WP_FC_BAK_OFF},
       {"LEAD", WP_FC_LEAD},         {"NB", WP_FC_NB},             {"BLC_SHIFT", WP_FC_BLC_SHIFT},
-      {"EQ_GEAR", WP_FC_EQ_GEAR},   {"EQ_GLEN", WP_FC_EQ_GLEN}};
+      {"EQ_GEAR", WP_FC_EQ_GEAR},   {"EQ_GLEN", WP_FC_EQ_GLEN},   {"MRK_LEN", WP_FC_MRK_LEN}};
   FILE *in = fopen(file, "r");
   char line[256], key[64], value[64];
   int seen = 0, channel = 0, f;
