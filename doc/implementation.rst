@@ -225,14 +225,14 @@ source revision as defined above.
      - ``fe_cfg[11]`` (TA_THR) through the TA flag and the DC accumulator sum to
        ``dc_reg``
    * - ``wp_interp``
-     - 89fbaf9
-     - 39,608
-     - 5,619
-     - 237.2
+     - ac599b0
+     - 42,777
+     - 5,973
+     - 160.3
      - 0.0
-     - 300
-     - 327
-     - ``fe_cfg[25]`` to ``adj_reg[1]``, 23 cells
+     - 317
+     - 342
+     - ``tl_lock`` to ``step_reg_nco[1]``, 25 cells
    * - ``wp_agc``
      - 89fbaf9
      - 6,403
@@ -243,14 +243,14 @@ source revision as defined above.
      - 114
      - ``ip_data[28]`` to ``g_gain[3].product[18]``, 21 cells
    * - ``wp_timing_loop``
-     - 89fbaf9
-     - 5,624
-     - 730
-     - 285.1
+     - ac599b0
+     - 5,822
+     - 740
+     - 303.9
      - 0.0
-     - 43
-     - 115
-     - ``eq_data[10]`` to ``g_ted[2].late[12]``, 19 cells
+     - 77
+     - 116
+     - ``eq_ideal[3]`` to ``g_ted[0].late[14]``, 19 cells
    * - ``wp_eq``
      - de06bb3
      - 163,153
@@ -412,8 +412,8 @@ table above (``make synth``), so the total mixes the revisions given there.
      - 94,906
      - 3.1%
    * - ``wp_interp``
-     - 39,608
-     - 1.3%
+     - 42,777
+     - 1.4%
    * - ``wp_det`` array logic
      - 39,356
      - 1.3%
@@ -439,10 +439,10 @@ table above (``make synth``), so the total mixes the revisions given there.
      - 10,827
      - 0.3%
    * - ``wp_agc``, ``wp_timing_loop``, ``wp_cond``
-     - 16,238
+     - 16,436
      - 0.5%
    * - Total
-     - 3,100,384
+     - 3,103,751
      - 100%
 
 The eight detector engines are about three fifths of the core. Each engine
@@ -582,8 +582,10 @@ revision 7611062), are now kept in registers. Neither unit reports a large
 memory at the revisions in the table, nor ``wp_ldpc_dec`` at 89fbaf9.
 
 Constant tables without a write port are not counted as memories, because
-they map to logic. ``wp_interp`` holds eight such tables of 64 x 66 bits (its
-polyphase coefficients). The OpenROAD flow may count them against its own
+they map to logic. ``wp_interp`` holds eight such tables of polyphase
+coefficients, one per FIR lane. The four lanes of the preview path select
+from 128 entries of 80 bits (tables ``h`` and ``hb``), and the four of the
+main path from the 64 entries of ``h``. The OpenROAD flow may count them against its own
 memory limit, which has to be checked when the design is placed.
 
 What was not done

@@ -659,12 +659,13 @@ Start a zone from these values and trim them on the drive.
      - 5, 9
      - Pulls the residual ZPS error in within about 100 bits.
    * - KP_TRK, KI_TRK
-     - 5, 7
+     - 5, 8
      - The integral gain must pull in the frequency error that the
        zero-phase start leaves, about 0.1% at 20 dB, within the first few
-       hundred bits. With a weaker integral gain (KI_TRK 11) the phase ramps
-       away, the equalizer adaptation takes up part of the ramp and the two
-       drift together.
+       hundred bits. With a much weaker integral gain (KI_TRK 11) the phase
+       ramps away, the equalizer adaptation takes up part of the ramp and the
+       two drift together. A stronger one (KI_TRK 7) lets more noise into the
+       phase and slips more often at 20 dB.
    * - MRK_LEN
      - 4 where sync trials show fewer slips, otherwise 0
      - Choose it per zone from sync trials at the reference noise. In the
@@ -688,7 +689,8 @@ Measured results
 ----------------
 
 ``make bench-tb_timing`` runs these trials against the channel model at
-26 dB with the default noise mix, the recommended loop gains and SYNC_TOL 3.
+26 dB with the default noise mix, the recommended loop gains (MRK_LEN 0) and
+SYNC_TOL 3.
 The sync trials run again at 20 dB, the reference noise of the zone table.
 They use the Lorentzian channel at density 2.5 with the EEPR4 target, random
 phase and alternating offsets of +0.3% and -0.3% on a 128-bit preamble. A
@@ -705,7 +707,7 @@ codeword also counts as a miss.
      - Result
    * - Sync at 2.2 Gb/s, 26 dB, 1,000 trials
      - at least 99%
-     - 99.9%
+     - 100%
    * - Sync at 1.5 Gb/s, 26 dB, 1,000 trials
      - at least 99%
      - 100%
@@ -714,19 +716,30 @@ codeword also counts as a miss.
      - 100%
    * - Sync at 2.2 Gb/s, 20 dB, 1,000 trials
      - at least 99%
-     - 98.5%, not met (mark in place in all 1,000, 15 slips later)
+     - 99.7% (mark in place in all 1,000, 3 slips later)
    * - Sync at 1.5 Gb/s, 20 dB, 1,000 trials
      - at least 99%
-     - 99.5%
+     - 99.8% (mark in place in all 1,000, 2 slips later)
    * - Sync at 0.9 Gb/s, 20 dB, 1,000 trials
      - at least 99%
-     - 98.7%, not met (mark in place in all 1,000, 13 slips later)
+     - 99.6% (mark in place in 999, 3 slips later)
    * - Lock, tanh channel, noiseless, 24 trials
      - mark within 0.15 bit, tracking within 0.2 bit
      - 24 of 24
    * - Lock, tanh channel, 26 dB, 24 trials
      - mark within 0.15 bit, tracking within 0.2 bit
-     - 24 of 24 (worst tracking error 0.182 bit)
+     - 24 of 24
+   * - Frequency acquisition, tanh channel, 26 dB, +0.3% and -0.3%,
+       16 starting phases 1/16 bit apart at each of 2.2, 1.5 and 0.9 Gb/s
+       (96 trials)
+     - bit-exact with the model, sync at the first opportunity, mark within
+       0.15 bit, tracking within 0.2 bit
+     - not met: all 96 bit-exact and synced at the first opportunity, 89
+       within both tolerances. Worst mark error 0.435 bit at 0.9 Gb/s
+   * - Mark gear (MRK_LEN 2), Lorentzian channel, 4 trials at the four
+       bench steps
+     - bit-exact with the model
+     - bit-exact
    * - Equalizer adaptation (EQ_MU 4) with the loop, noiseless 4 KiB
        sector at 2.2 Gb/s
      - error in the last window at most 1.25 times the first plus 0.25,
@@ -748,6 +761,20 @@ codeword also counts as a miss.
 The phase errors of the lock trials are taken against the mean phase of the
 tracked data, so a trial also fails when the loop settles away from the phase
 the ZPS chose.
+
+The timing slips at 20 dB, counted as trials with the mark in place whose
+codeword is lost, fell from 15, 5 and 13 per 1,000 sectors at 2.2, 1.5 and
+0.9 Gb/s on the previous revision (26-cycle loop delay, table ``h`` in the
+preview, KI_TRK 7) to 3, 2 and 3. The two changes act on
+different zones. On the previous revision KI_TRK 8 alone gave 1, 4 and 13
+slips, and it failed one lock trial at 26 dB. With KI_TRK 7 the new revision
+gave 11, 3 and 4 slips, so ``hb`` removed most slips at 0.9 Gb/s and the
+weaker integral gain most of those at 2.2 Gb/s. The frequency acquisition
+sweep passed 87 of 96 trials on the previous revision with either gain. Of
+its seven misses now, six are at 0.9 Gb/s, where the loop settles up to
+0.44 bit away from the phase the ZPS chose while the mark passes, and one at
+2.2 Gb/s has a tracking error of 0.23 bit. Each of them still finds the mark
+at the first opportunity.
 
 The preamble trials run the tanh channel with the PR(12321) target at
 2.2 Gb/s, 20 dB, random phase and offsets of +0.3% and -0.3%, and compare every

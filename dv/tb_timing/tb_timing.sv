@@ -276,7 +276,7 @@ module tb_timing;
   int kp_acq = 5;
   int ki_acq = 9;
   int kp_trk = 5;
-  int ki_trk = 7;
+  int ki_trk = 8;
   int acq_len = 112;
   int mrk_len = 0;
   int sync_tol = 3;

@@ -126,14 +126,16 @@ that was not measured on this revision says so.
 | Equalizer and timing with LMS on, noiseless 4 KiB at 2.2 Gb/s | error 2.63 rms in the first window, 2.44 in the last | no drift | `make bench-tb_timing` |
 | 1,024-bit zero pad run, 2.2 Gb/s | error 2.53 rms before, 2.90 after | | `make bench-tb_timing` |
 | Trained preamble decisions, tanh channel with PR(12321), 2.2 Gb/s, 20 dB, 40 trials | bit-exact with the model; 39 of 40 trials with at least 90% of the judged decisions equal to the written preamble (97.7% overall), against 0 of 40 (57.2%) without training | | `make bench-tb_timing` |
-| Sync mark at first opportunity, Lorentzian 2.5 with EEPR4, random phase, +-0.3% | 999, 1,000 and 1,000 of 1,000 at 2.2, 1.5 and 0.9 Gb/s at 26 dB; 985, 995 and 987 at 20 dB | 99% | `make bench-tb_timing` |
+| Sync mark at first opportunity, Lorentzian 2.5 with EEPR4, random phase, +-0.3% | 1,000 of 1,000 at 2.2, 1.5 and 0.9 Gb/s at 26 dB; 997, 998 and 996 at 20 dB (985, 995 and 987 on the previous revision) | 99% | `make bench-tb_timing` |
+| Timing slips per 1,000 sectors (mark in place, codeword lost), same trials at 20 dB | 3, 2 and 3 at 2.2, 1.5 and 0.9 Gb/s, against 15, 5 and 13 on the previous revision | | `make bench-tb_timing` |
+| Frequency acquisition, tanh channel at 26 dB, +-0.3%, 16 starting phases over one bit at each of 2.2, 1.5 and 0.9 Gb/s | 96 of 96 bit-exact and synced at the first opportunity; 89 within 0.15 bit at the mark and 0.2 bit tracking (87 on the previous revision), worst mark error 0.435 bit at 0.9 Gb/s | all | `make bench-tb_timing` (`freq_acq_worst_phase`) |
 | Sync mark at first opportunity at the top level | 1,000 of 1,000 on the noiseless tanh channel at 2.2 Gb/s (`long_sync_statistic`); 1,000 of 1,000 on each Lorentzian zone with EEPR4 at 26 dB (`long_sync_0g9`, `_1g5`, `_2g2`); 1,000 of 1,000 on each tanh zone file with PR(12321) at 28 dB (`long_sync_tanh_0g9`, `_1g5`, `_2g2`), and 985, 986 and 999 at the zone table's 20 dB (`long_sync_tanh_*_20db`) | 99% | `make test-long` |
 | Sync mark at first opportunity with the zone files, model | at 28 dB 100% on all six zones, timing held over the whole codeword in 97.8%, 99.3%, 98.9% (tanh) and 99.9%, 99.8%, 99.8% (Lorentzian) at 0.9, 1.5, 2.2 Gb/s; at the 20 dB reference noise the mark in 93.2%, 95.3%, 99.0% (tanh) and 99.9%, 100%, 100% (Lorentzian) | 99% | `gen_zones --check` (see the verification chapter) |
 | Use case 1 at 32 dB on the outer zone file, a four-iteration sector every eighth | 16 of 16 sectors bit-exact, no stall, no cut; the hard sectors start their release 4.51 and 4.52 sector times after their gates, against the third follower's lead point at 3.95; detector utilization 59.2%, decoder 15.0% over 171,275 cycles | hard sector about 3.8 sector times (DR-9) | `make test-long` (`long_use_case_1`) |
 | Fixed-point loss, front end included, tanh 2.2 Gb/s, 512 bytes, 2,400 sectors | 0.58 dB at sector failure rate 1e-2 (spread about +-1 dB, 800 sectors at each crossing); 2.17 dB at detector BER 1e-3 (700 and 400 sectors), set by one slipped sector | 0.3 dB | `make accuracy` |
 | BER cost of path memory 24 against 64 | 3.85% over 4,000 MTR sectors (95% interval 3.21% to 4.49%, one-sided upper bound 4.39%); 4.1% over the 300 sectors of the self-test | 5% | `make path-memory`, `make model-selftest` |
-| Units meeting 1,667 ps at the slow corner | all 17, at mixed revisions (`wp_ldpc_dec` +451.9 ps, `wp_eq` +344.4 ps, `wp_sched` +241.2 ps, `wp_cond` +145.5 ps on this revision) | all | `make synth` |
-| Core size, eight engines counted | 3,100,384 cells (engines 60%), units at mixed revisions | | `make synth` |
+| Units meeting 1,667 ps at the slow corner | all 17, at mixed revisions (`wp_ldpc_dec` +451.9 ps, `wp_eq` +344.4 ps, `wp_sched` +241.2 ps, `wp_cond` +145.5 ps, `wp_interp` +160.3 ps, `wp_timing_loop` +303.9 ps on this revision) | all | `make synth` |
+| Core size, eight engines counted | 3,103,751 cells (engines 60%), units at mixed revisions | | `make synth` |
 | Scheduler proofs | queue and held proved unbounded; order to depth 28, slot 20, work 32, store 26 and fullgate 24; all nine covers reached (each task of `make formal` run on its own with sby) | | `make formal` |
 | RAM wrapper shapes | the four `wp_ram_sp` shapes of `wp_top`, macro-mapped and behavioural, each match a reference memory (8 of 8, bounded at six cycles from any contents) | | `make ram-macros` |
 | Mutants | All 30 rows run in `make mutants-ci`: 28 killed, M14 proved equivalent (`make mutant-proofs`), M07 waived with its reason in `dv/mutants/waivers.txt`. The `tb_top` rows run the test their row names, and M27 is killed by the RAM wrapper check. M16 left the table because its line is gone and M35 was drawn in its place | 30 rows, at most two waived | `make mutants-ci`, `make mutant-proofs` |
@@ -156,13 +158,13 @@ Features not yet complete:
 
 Failing tests:
 
-- `tb_timing.sync_2g2_20db` and `tb_timing.sync_0g9_20db`: 985 and 987 of 1,000 at the zone table's 20 dB. The mark is in place in every trial, but the timing slips later in the codeword, because the zero-phase start leaves 0.07% to 0.18% rms frequency error at this noise, which the loop pulls in too slowly.
-- `tb_top.long_sync_tanh_0g9_20db` and `tb_top.long_sync_tanh_1g5_20db`: 985 and 986 of 1,000 marks at the first opportunity on the tanh zone files at the zone table's 20 dB. 29 of the 30 misses are syncs on the backup mark and one is a no-sync, for the frequency-error reason above. At 28 dB every tanh zone finds all 1,000.
+- `tb_timing.freq_acq_worst_phase`: 89 of 96 trials meet the lock tolerances (0.15 bit at the mark, 0.2 bit tracking). Every trial is bit-exact and finds the mark at the first opportunity, but at 0.9 Gb/s six trials settle up to 0.44 bit away from the phase the zero-phase start chose while the mark passes, and one trial at 2.2 Gb/s tracks within 0.23 bit.
+- `tb_top.long_sync_tanh_0g9_20db` and `tb_top.long_sync_tanh_1g5_20db`: 985 and 986 of 1,000 marks at the first opportunity on the tanh zone files at the zone table's 20 dB. 29 of the 30 misses are syncs on the backup mark and one is a no-sync, because the zero-phase start leaves 0.07% to 0.18% rms frequency error at this noise. These runs are from the revision before the band-limited preview table and were not repeated. At 28 dB every tanh zone finds all 1,000.
 - `tb_top.metrics_stalls`: the detector's seam-conflict assertions (`wp_det_chk.a_seam`, `wp_sova_chk.a_no_conflict`) fire once in a later detector pass of a noisy 4 KiB sector that does not converge. `mtr_noisy_25db` showed the same with the MTR table when it inherited its sector seeds from the tests run before it, and passes from its own seed. The detector chapter says a conflict cannot occur with a table that meets its reachability rule, but each state keeps one survivor, and the survivor into the seam state can disagree with bits already emitted. Data, status and first-pass LLRs match the model, which takes the same fallback. Every stall metric of the test matches.
 
 Targets missed:
 
-- Sync at the zone table's 20 dB: the tanh zones miss 99% for the mark (985 and 986 of 1,000 at 0.9 and 1.5 Gb/s at the top level, 93.2%, 95.3%, 99.0% in the model's own trials), and on both channels the timing slips after the mark in many trials, for the reason above. At 28 dB, where the floating-point chain reaches a sector failure rate of 1e-2, every zone finds the mark in every trial. The requirements give no noise level for this statistic, and 20 dB is kept as the reference. At 0.9 Gb/s the bit-rate samples also carry about 2.7 times the noise an anti-alias filter at the bit rate would pass.
+- Sync at the zone table's 20 dB: the tanh zones miss 99% for the mark (985 and 986 of 1,000 at 0.9 and 1.5 Gb/s at the top level, 93.2%, 95.3%, 99.0% in the model's own trials), and on both channels the timing slips after the mark in many trials, for the same reason. At 28 dB, where the floating-point chain reaches a sector failure rate of 1e-2, every zone finds the mark in every trial. The requirements give no noise level for this statistic, and 20 dB is kept as the reference. At 0.9 Gb/s the bit-rate samples also carry about 2.7 times the noise an anti-alias filter at the bit rate would pass.
 - The fixed-point loss misses 0.3 dB at both points. A split chain (floating-point detector and decoder on the bit-true front end's samples) puts the whole gap in the front end, where the failed sectors are timing slips. With the equalizer taps frozen the gap fell to 0.27 and 0.21 dB on an earlier zone revision, so sign-error LMS in fixed point is the main cause. The failure-rate gap is not resolved within about 1 dB at this sample size.
 - The hard sector of use case 1 finishes at about 4.5 sector times against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
 - The top-level bench's share of CI was not measured on two cores, against the aim of about six minutes there. On 8 cores its eight shards simulate for 220 s together, and its build comes on top.
@@ -170,6 +172,9 @@ Targets missed:
 - The detector pass takes 5,958 cycles against the budget of about 5,700. The last window of the first round waits for the seam of the next round's first window, and that lag of about 180 cycles carries to the end of the pass.
 
 Design weaknesses found by review, proof or probe:
+
+- The zero-phase start is near the best a two-window estimate can do with the 96 usable preamble bits, so at 20 dB its frequency error stays near 0.1% rms at 2.2 Gb/s, where the band-limited preview table does not apply. The loop pulls the rest in after the mark.
+- The mark gear is fixed at twice the tracking gain and four times its integral gain. With tracking gains that are already strong it makes the loop noisy: in `tb_timing` at 20 dB and 2.2 Gb/s, MRK_LEN 4 with KP_TRK 5 and KI_TRK 7 found the mark with an intact codeword in 581 of 1,000 trials (run with `+only=sync_2g2_20db +mrk_len=4`). Zones must pick MRK_LEN from sync trials, and the bench runs with MRK_LEN 0.
 
 - In a later detector pass a seam conflict (see the failing tests) lets the joined decisions take a disabled branch at the seam. The branch-table checker sees first passes only, because later outputs are extrinsic.
 - The 6-bit ADC costs 3.0 to 3.8 dB in the loss sweep. The zone's ADC scale puts the tanh saturation level at about a quarter of the ADC range, because the TA_THR field must clear the largest normal level.
