@@ -174,7 +174,7 @@ Targets missed:
 Design weaknesses found by review, proof or probe:
 
 - The zero-phase start is near the best a two-window estimate can do with the 96 usable preamble bits, so at 20 dB its frequency error stays near 0.1% rms at 2.2 Gb/s, where the band-limited preview table does not apply. The loop pulls the rest in after the mark.
-- The mark gear is fixed at twice the tracking gain and four times its integral gain. With tracking gains that are already strong it makes the loop noisy: in `tb_timing` at 20 dB and 2.2 Gb/s, MRK_LEN 4 with KP_TRK 5 and KI_TRK 7 found the mark with an intact codeword in 581 of 1,000 trials (run with `+only=sync_2g2_20db +mrk_len=4`). Zones must pick MRK_LEN from sync trials, and the bench runs with MRK_LEN 0.
+- The mark gear is fixed at twice the tracking gain and four times its integral gain. With tracking gains that are already strong it makes the loop noisy: in `tb_timing` at 20 dB and 2.2 Gb/s, MRK_LEN 4 with the bench's KP_TRK 5 and KI_TRK 8 found the mark with an intact codeword in 741 of 1,000 trials (`make bench-tb_timing PLUSARGS="+only=sync_2g2_20db +mrk_len=4"`). Zones must pick MRK_LEN from sync trials, and the bench runs with MRK_LEN 0.
 
 - In a later detector pass a seam conflict (see the failing tests) lets the joined decisions take a disabled branch at the seam. The branch-table checker sees first passes only, because later outputs are extrinsic.
 - The 6-bit ADC costs 3.0 to 3.8 dB in the loss sweep. The zone's ADC scale puts the tanh saturation level at about a quarter of the ADC range, because the TA_THR field must clear the largest normal level.
