@@ -7,8 +7,10 @@ module wp_interp_coef (
     output reg  [79:0] coef
 );
 
+  wire [6:0] entry = {band, phase};
+
   always @(*) begin
-    case ({band, phase})
+    case (entry)
       7'd0: coef = {10'h000, 10'h000, 10'h000, 10'h000, 10'h100, 10'h000, 10'h000, 10'h000};
       7'd1: coef = {10'h000, 10'h000, 10'h3ff, 10'h003, 10'h100, 10'h3fd, 10'h001, 10'h000};
       7'd2: coef = {10'h000, 10'h000, 10'h3fe, 10'h007, 10'h100, 10'h3f9, 10'h002, 10'h000};

@@ -43,37 +43,37 @@ module wp_timing_loop (
   // The settings record carries the fields of every front-end unit.
   wire [`WP_FECFG_W-1:0] cfg = fe_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [     GAIN_W-1:0] cfg_kp_acq = cfg[`WP_F_KP_ACQ_LSB+:GAIN_W];
-  wire [     GAIN_W-1:0] cfg_ki_acq = cfg[`WP_F_KI_ACQ_LSB+:GAIN_W];
-  wire [     GAIN_W-1:0] cfg_kp_trk = cfg[`WP_F_KP_TRK_LSB+:GAIN_W];
-  wire [     GAIN_W-1:0] cfg_ki_trk = cfg[`WP_F_KI_TRK_LSB+:GAIN_W];
-  wire [      LEN_W-1:0] cfg_acq_len = cfg[`WP_F_ACQ_LEN_LSB+:LEN_W];
-  wire [     MARK_W-1:0] cfg_mrk_len = cfg[`WP_F_MRK_LEN_LSB+:MARK_W];
+  wire [GAIN_W-1:0] cfg_kp_acq = cfg[`WP_F_KP_ACQ_LSB+:GAIN_W];
+  wire [GAIN_W-1:0] cfg_ki_acq = cfg[`WP_F_KI_ACQ_LSB+:GAIN_W];
+  wire [GAIN_W-1:0] cfg_kp_trk = cfg[`WP_F_KP_TRK_LSB+:GAIN_W];
+  wire [GAIN_W-1:0] cfg_ki_trk = cfg[`WP_F_KI_TRK_LSB+:GAIN_W];
+  wire [LEN_W-1:0] cfg_acq_len = cfg[`WP_F_ACQ_LEN_LSB+:LEN_W];
+  wire [MARK_W-1:0] cfg_mrk_len = cfg[`WP_F_MRK_LEN_LSB+:MARK_W];
   wire [      END_W-1:0] cfg_mark_end = {{(END_W - LEN_W) {1'b0}}, cfg_acq_len}
                                         + {1'b0, cfg_mrk_len, {MARK_UNIT{1'b0}}};
 
   // Detect the gate edges and load the settings
-  reg                    gate_prev_reg;
-  wire                   rise = eq_gate & ~gate_prev_reg;
-  wire                   fall = ~eq_gate & gate_prev_reg;
-  wire                   restart = rise | fall;
-  reg  [     GAIN_W-1:0] kp_acq_reg;
-  reg  [     GAIN_W-1:0] ki_acq_reg;
-  reg  [     GAIN_W-1:0] kp_trk_reg;
-  reg  [     GAIN_W-1:0] ki_trk_reg;
-  reg  [      LEN_W-1:0] acq_len_reg;
-  reg  [      END_W-1:0] mark_end_reg;
-  wire [     GAIN_W-1:0] kp_acq = rise ? cfg_kp_acq : kp_acq_reg;
-  wire [     GAIN_W-1:0] ki_acq = rise ? cfg_ki_acq : ki_acq_reg;
-  wire [     GAIN_W-1:0] kp_trk = rise ? cfg_kp_trk : kp_trk_reg;
-  wire [     GAIN_W-1:0] ki_trk = rise ? cfg_ki_trk : ki_trk_reg;
-  wire [      LEN_W-1:0] acq_len = rise ? cfg_acq_len : acq_len_reg;
-  wire [      END_W-1:0] mark_end = rise ? cfg_mark_end : mark_end_reg;
+  reg gate_prev_reg;
+  wire rise = eq_gate & ~gate_prev_reg;
+  wire fall = ~eq_gate & gate_prev_reg;
+  wire restart = rise | fall;
+  reg [GAIN_W-1:0] kp_acq_reg;
+  reg [GAIN_W-1:0] ki_acq_reg;
+  reg [GAIN_W-1:0] kp_trk_reg;
+  reg [GAIN_W-1:0] ki_trk_reg;
+  reg [LEN_W-1:0] acq_len_reg;
+  reg [END_W-1:0] mark_end_reg;
+  wire [GAIN_W-1:0] kp_acq = rise ? cfg_kp_acq : kp_acq_reg;
+  wire [GAIN_W-1:0] ki_acq = rise ? cfg_ki_acq : ki_acq_reg;
+  wire [GAIN_W-1:0] kp_trk = rise ? cfg_kp_trk : kp_trk_reg;
+  wire [GAIN_W-1:0] ki_trk = rise ? cfg_ki_trk : ki_trk_reg;
+  wire [LEN_W-1:0] acq_len = rise ? cfg_acq_len : acq_len_reg;
+  wire [END_W-1:0] mark_end = rise ? cfg_mark_end : mark_end_reg;
 
   // Count the positions of the sector
-  reg  [      POS_W-1:0] pos_reg;
-  wire [      POS_W-1:0] pos = rise ? {POS_W{1'b0}} : pos_reg;
-  wire                   beat = eq_valid & eq_gate;
+  reg [POS_W-1:0] pos_reg;
+  wire [POS_W-1:0] pos = rise ? {POS_W{1'b0}} : pos_reg;
+  wire beat = eq_valid & eq_gate;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -242,8 +242,8 @@ module wp_timing_loop (
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [WIDE_W-1:0] int_wide = (err_wide >>> (WIDE_W - ERR_W - INT_SHIFT)) >>> ki_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [ NCO_W-1:0] prop_step = sat_nco(prop_wide);
-  wire signed [ NCO_W-1:0] int_step = int_wide[NCO_W-1:0];
+  wire signed [NCO_W-1:0] prop_step = sat_nco(prop_wide);
+  wire signed [NCO_W-1:0] int_step = int_wide[NCO_W-1:0];
 
   // Pipeline valid chain
   reg [2:0] active_reg;
@@ -262,9 +262,9 @@ module wp_timing_loop (
   // Integrate and hold the proportional term
   // The gain shift and the integration share one stage to save a cycle of
   // loop delay.
-  reg signed [NCO_W-1:0] freq_reg;
-  reg signed [NCO_W-1:0] prop_reg;
-  wire signed [NCO_W:0] freq_sum = {freq_reg[NCO_W-1], freq_reg} + {int_step[NCO_W-1], int_step};
+  reg signed  [NCO_W-1:0] freq_reg;
+  reg signed  [NCO_W-1:0] prop_reg;
+  wire signed [  NCO_W:0] freq_sum = {freq_reg[NCO_W-1], freq_reg} + {int_step[NCO_W-1], int_step};
 
   always @(posedge clk) begin
     if (!rst_n) begin

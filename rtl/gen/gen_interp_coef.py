@@ -53,8 +53,10 @@ def verilog(tables, command):
     lines.append("    output reg  [79:0] coef")
     lines.append(");")
     lines.append("")
+    lines.append("  wire [6:0] entry = {band, phase};")
+    lines.append("")
     lines.append("  always @(*) begin")
-    lines.append("    case ({band, phase})")
+    lines.append("    case (entry)")
     for select, name in enumerate(("h", "hb")):
         for phase, taps in enumerate(tables[name]):
             fields = ", ".join("10'h%03x" % (t & 0x3FF) for t in reversed(taps))
