@@ -668,11 +668,14 @@ Start a zone from these values and trim them on the drive.
        phase and slips more often at 20 dB.
    * - MRK_LEN
      - 4 where sync trials show fewer slips, otherwise 0
-     - Choose it per zone from sync trials at the reference noise. In the
-       model at 20 dB a mark gear of 256 bits removed about a third of the
-       slips after the mark on the Lorentzian zones at 1.5 and 2.2 Gb/s and
-       on the tanh zone at 2.2 Gb/s, and added slips on the tanh zones at
-       0.9 and 1.5 Gb/s.
+     - Choose it per zone from sync trials at the reference noise. In 300
+       trials of the model per zone at 20 dB (``gen_zones --check`` on the
+       zone files of the previous revision), MRK_LEN 4 raised the trials that
+       hold the timing over the whole codeword from 243 to 282 and from 224
+       to 274 on the Lorentzian zones at 1.5 and 2.2 Gb/s, and from 117 to
+       138 on the tanh zone at 2.2 Gb/s. It lowered those that hold over the
+       first block on the tanh zones at 0.9 and 1.5 Gb/s and on the
+       Lorentzian zone at 0.9 Gb/s.
    * - ACQ_LEN
      - preamble length minus 16
      - Ends AGC acquisition and the equalizer's preamble training before the
