@@ -24,12 +24,14 @@ apb ─► wp_ctrl (registers, zone shadow, table banks, interrupt), wp_metrics
 
 ## Features
 
-- Sample conditioning with DC and baseline correction, MR-asymmetry correction
-  and a thermal-asperity flag that becomes an erasure.
+- Sample conditioning with a mean DC loop and a decision-directed baseline loop
+  driven by the equalizer's error, MR-asymmetry correction and a
+  thermal-asperity flag that becomes an erasure.
 - Interpolated timing recovery (64-phase polyphase, 0 to 4 samples per cycle,
   zero-phase start, second-order loop) and AGC, for zone rates of 0.9 to
   2.2 Gb/s.
-- 10-tap four-parallel equalizer, LMS-adapted to a five-tap target. Its
+- 10-tap four-parallel equalizer, LMS-adapted to a five-tap target, with
+  18 fraction bits below the applied taps and a step gear for tracking. Its
   tentative decisions follow the known preamble pattern during acquisition.
   LMS, AGC tracking and the timing loop skip beats without transitions, such
   as the zero pad of a sector.
@@ -173,8 +175,8 @@ Design weaknesses found by review, proof or probe:
 
 - In a later detector pass a seam conflict (see the failing tests) lets the joined decisions take a disabled branch at the seam. The branch-table checker sees first passes only, because later outputs are extrinsic.
 - The 6-bit ADC costs 3.0 to 3.8 dB in the loss sweep. The zone's ADC scale puts the tanh saturation level at about a quarter of the ADC range, because the TA_THR field must clear the largest normal level.
-- The DC loop of the conditioning stage has no decisions and is not held over long runs of equal bits, so zones on a channel with DC content must keep DC_SHIFT at 0 or small.
-- The 6-bit TA_THR field reaches only about 15.75 ADC steps, while ordinary long runs at an ADC scale of 16 reach about 16, so no threshold separates an asperity from data at that scale. The asperity tests run at ADC scale 12.
+- The baseline loop measures the DC through the equalizer, so it sees nothing on a target without DC response (EEPR4), where the mean loop (DC_SHIFT) must be used. Its gain depends on the AGC gain and the equalizer's DC gain, so BLC_SHIFT must be chosen per zone, and a shift that is too small makes the loop ring.
+- TA_THR counts half ADC steps of the cycle mean and reaches 31.5 steps, above the ADC's range. Detection still looks at one cycle's four samples, so with the saturation level near the top of the ADC range an asperity is flagged only in cycles whose mean it drives past the threshold, and TA_EXT must bridge the cycles between hits. This follows from the rule and was not measured at a full-range zone scale.
 - Only `long_use_case_1` loads a zone file. The other top-level tests program the bench's own starting settings, which give exact decoding on noiseless channels but are not tuned.
 - In the model, a 4 KiB sector with heavy extra noise over its whole codeword can leave the front end unable to sync the next sector. This was seen with a probe and not run on the device.
 - Noise alone did not give use case 1 a sector that needs exactly four global iterations (sectors decode in one or fail), so its hard sectors carry a mid-sector thermal asperity, with seeds picked by the model.
