@@ -14,6 +14,8 @@ module wp_eq_chk (
     input wire [  `WP_LANES-1:0] eq_erase,
     input wire                   eq_tone,
     input wire                   eq_gate,
+    input wire                   eq_base_valid,
+    input wire [ `WP_BASE_W-1:0] eq_base_error,
     input wire                   dec_trained
 );
 
@@ -38,12 +40,19 @@ module wp_eq_chk (
   int         acq_len;
   logic       has_tone;
   logic       train_allowed;
+  logic       settled_allowed;
+  int         beat_error;
 
   always_comb begin
     gated    = rise ? 0 : gated_reg;
     acq_len  = rise ? int'(fe_cfg[`WP_F_ACQ_LEN_LSB+:8]) : acq_len_reg;
     has_tone = rise ? tone_reference(fe_cfg[`WP_F_TARGET_LSB+:`WP_TARGET_W]) : has_tone_reg;
     train_allowed = ag_valid && ag_gate && gated >= TRAIN_FIRST && 4 * gated < acq_len;
+    settled_allowed = ag_valid && ag_gate && 4 * gated >= acq_len;
+    beat_error = 0;
+    for (int i = 0; i < `WP_LANES; i++) begin
+      beat_error += int'($signed(eq_data[8*i+:8])) - int'($signed(eq_ideal[8*i+:8]));
+    end
   end
 
   always @(posedge clk) begin
@@ -109,6 +118,20 @@ module wp_eq_chk (
   // A trained beat carries a rotation of 1100
   a_train_pattern :
   assert property (eq_valid && dec_trained |-> eq_dec inside {4'b1100, 4'b0110, 4'b0011, 4'b1001});
+
+  // Baseline error only for a settled, gated beat without erasure, and zero otherwise
+  a_base_zero :
+  assert property (!eq_base_valid |-> eq_base_error == '0);
+
+  a_base_window :
+  assert property (warm_reg > LATENCY && eq_base_valid |-> $past(
+      eq_valid && eq_gate && eq_erase == '0
+  ) && $past(
+      settled_allowed, LATENCY + 1
+  ));
+
+  a_base_value :
+  assert property (eq_base_valid |-> int'($signed(eq_base_error)) == $past(beat_error));
 
   // Dropping stale tap updates relies on the gate holding its level this long
   a_gate_hold :
