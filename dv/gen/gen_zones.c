@@ -947,11 +947,11 @@ static int generate(const char *dir)
 
   printf("gen_zones: marks 0x%04X and 0x%04X, distance %d, tolerance %d\n", pri, bak, distance,
          tol);
-  /* Design each channel's zones in a process of its own */
+  /* Design each zone pair in a process of its own */
   fflush(stdout);
   for (int c = 0; c < 2; c++) {
-    if (fork() != 0) continue;
     for (int r = 0; r < 3; r++) {
+      if (fork() != 0) continue;
       design_t d;
       char name[2][64], path[2][512];
       design_zone(&channels[c], rates[r], &d);
@@ -977,10 +977,10 @@ static int generate(const char *dir)
         if (write_zone(dir, &channels[c], rates[r], &formats[s], &d, pri, bak, tol) != 0)
           _exit(1);
       fflush(stdout);
+      _exit(0);
     }
-    _exit(0);
   }
-  for (int c = 0; c < 2; c++) {
+  for (int c = 0; c < 6; c++) {
     int status;
     if (wait(&status) < 0 || !WIFEXITED(status) || WEXITSTATUS(status) != 0) failed++;
   }

@@ -69,14 +69,21 @@ typedef struct {
   const char *name, *zone_file, *code_file;
   int user_bits;
   double pilot_low, pilot_high, pilot_step;
-  int pilot_sectors;
+  int pilot_sectors, extra;
 } sweep_t;
 
+/* The slower zones run only on request, for their operating points */
 static const sweep_t sweeps[] = {
-    {"tanh_2g2_512", "zones/tanh_2200_512.zone", "code_512.code", WP_D_512, 18.0, 34.0, 2.0, 60},
-    {"tanh_2g2_4k", "zones/tanh_2200_4k.zone", "code_4k.code", WP_D_4K, 18.0, 34.0, 2.0, 16},
+    {"tanh_2g2_512", "zones/tanh_2200_512.zone", "code_512.code", WP_D_512, 18.0, 34.0, 2.0, 60, 0},
+    {"tanh_2g2_4k", "zones/tanh_2200_4k.zone", "code_4k.code", WP_D_4K, 18.0, 34.0, 2.0, 16, 0},
     {"lorentz_2g2_512", "zones/lorentz_2200_512.zone", "code_512.code", WP_D_512, 18.0, 34.0, 2.0,
-     60},
+     60, 0},
+    {"tanh_0g9_512", "zones/tanh_0900_512.zone", "code_512.code", WP_D_512, 18.0, 34.0, 2.0, 60, 1},
+    {"tanh_1g5_512", "zones/tanh_1500_512.zone", "code_512.code", WP_D_512, 18.0, 34.0, 2.0, 60, 1},
+    {"lorentz_0g9_512", "zones/lorentz_0900_512.zone", "code_512.code", WP_D_512, 18.0, 34.0, 2.0,
+     60, 1},
+    {"lorentz_1g5_512", "zones/lorentz_1500_512.zone", "code_512.code", WP_D_512, 18.0, 34.0, 2.0,
+     60, 1},
 };
 #define SWEEPS ((int)(sizeof(sweeps) / sizeof(sweeps[0])))
 
@@ -105,7 +112,7 @@ static double adc_scale, bit_period, density, dc_frac, jitter_frac;
 static int sync_bak;
 static const wp_float_fe_t latency = {ZPS_BIT, LOOP_CYCLES, AGC_ACQ_CYCLES, AGC_TRK_CYCLES,
                                       BASE_CYCLES};
-static int workers = 0, frozen = 0, passed, failed;
+static int workers = 0, frozen = 0, pilot_override = 0, passed, failed;
 static double budget_seconds = 4000.0;
 
 /* Small deterministic generator per sector */
@@ -936,7 +943,7 @@ static int run_sweep(const char *case_dir, const sweep_t *sweep, int pilot_only)
   memset(&pilot, 0, sizeof(pilot));
   for (p = 0; sweep->pilot_low + p * sweep->pilot_step <= sweep->pilot_high + 1e-9; p++) {
     pilot.snr[p] = sweep->pilot_low + p * sweep->pilot_step;
-    pilot.sectors[p] = sweep->pilot_sectors;
+    pilot.sectors[p] = pilot_override > 0 ? pilot_override : sweep->pilot_sectors;
   }
   pilot.points = p;
   pilot.seed_base = 1000000u;
@@ -994,6 +1001,8 @@ int main(int argc, char **argv)
       only = argv[++i];
     else if (strcmp(argv[i], "--frozen") == 0)
       frozen = 1;
+    else if (strcmp(argv[i], "--pilot-sectors") == 0 && i + 1 < argc)
+      pilot_override = atoi(argv[++i]);
     else if (strcmp(argv[i], "--pilot") == 0)
       pilot_only = 1;
     else if (argv[i][0] != '-')
@@ -1014,7 +1023,7 @@ int main(int argc, char **argv)
   fflush(stdout);
 
   for (i = 0; i < SWEEPS; i++) {
-    if (only && strcmp(only, sweeps[i].name) != 0)
+    if (only ? strcmp(only, sweeps[i].name) != 0 : sweeps[i].extra)
       continue;
     ran++;
     if (run_sweep(case_dir, &sweeps[i], pilot_only) != 0) {
