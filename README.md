@@ -28,8 +28,9 @@ apb ─► wp_ctrl (registers, zone shadow, table banks, interrupt), wp_metrics
   driven by the equalizer's error, MR-asymmetry correction and a
   thermal-asperity flag that becomes an erasure.
 - Interpolated timing recovery (64-phase polyphase, 0 to 4 samples per cycle,
-  zero-phase start, second-order loop) and AGC, for zone rates of 0.9 to
-  2.2 Gb/s.
+  zero-phase start on a band-limited preview at the slower rates,
+  second-order loop with gains in three gears and a loop delay of 24 cycles)
+  and AGC, for zone rates of 0.9 to 2.2 Gb/s.
 - 10-tap four-parallel equalizer, LMS-adapted to a five-tap target, with
   18 fraction bits below the applied taps and a step gear for tracking. Its
   tentative decisions follow the known preamble pattern during acquisition.
