@@ -114,7 +114,7 @@ A transfer ends with PSLVERR, and has no effect, in these cases.
    * - Case
      - Examples
    * - Address not in the map
-     - Gaps at 0x134 to 0x13C, 0x300 to 0x30C, 0x1C50 to
+     - Gaps at 0x138 to 0x13C, 0x300 to 0x30C, 0x1C50 to
        0x1CFC. Any address with bits [1:0] not zero.
    * - Write to a read-only register
      - ID, STATUS, WSTATUS, the active set, the metrics other than MET_CTRL.
@@ -222,9 +222,13 @@ armed set if one is armed, otherwise the active set.
    * - 0x30
      - Z_DET
      - [6:0] PMEM, [10:7] SDET, [14:11] SDEC, [17:15] GBUD, [21:18] LBUD.
+   * - 0x34
+     - Z_ADAPT
+     - [1:0] EQ_GEAR, [7:2] EQ_GLEN.
    * - 0x40
      - Z_COND
-     - [3:0] DC_SHIFT, [9:4] MRA, [15:10] TA_THR, [23:16] TA_EXT.
+     - [3:0] DC_SHIFT, [9:4] MRA, [15:10] TA_THR, [23:16] TA_EXT,
+       [27:24] BLC_SHIFT.
    * - 0x44
      - Z_TIMING
      - [15:0] STEP, [19:16] KP_ACQ, [23:20] KI_ACQ, [27:24] KP_TRK,
@@ -232,7 +236,7 @@ armed set if one is armed, otherwise the active set.
    * - 0x48
      - Z_GAIN
      - [7:0] ACQ_LEN, [14:8] AGC_TGT, [18:15] AGC_SHIFT, [22:19] EQ_MU,
-       [23] EQ_FREEZE.
+       [23] EQ_FREEZE, [27:24] MRK_LEN.
    * - 0x4C to 0x54
      - Z_EQTAP0 to Z_EQTAP2
      - Equalizer taps, 8-bit signed, tap ``4i + j`` at [8j+7:8j] of
