@@ -114,6 +114,10 @@ in the cycle it appears, so its requester reserves room before it asks.
    * - ``cnd_*``, ``ip_*``, ``ag_*``, ``eq_*``
      - front-end stages
      - Beats of four samples with erase flags and the read-gate level.
+   * - ``eq_base_*``
+     - equalizer to conditioning
+     - Decision-directed baseline error of each settled output beat, which
+       closes the baseline loop around the interpolator, AGC and equalizer.
    * - ``fe_beat_*``, ``fe_done_*``, ``fe_lead``
      - framer to buffer and scheduler
      - Beat-aligned codeword beats (beat ``b`` carries media bits ``4b`` to
