@@ -968,14 +968,6 @@ module tb_timing;
     run_first  = 0;
     run_length = 0;
 
-    // Baseline loop beside the mean loop, and the LMS gear from gated beat 32
-    blc_shift = 5;
-    eq_gear   = 2;
-    eq_glen   = 1;
-    if (selected("bitexact_adapt")) test_bitexact("bitexact_adapt", 4);
-    blc_shift = 0;
-    eq_gear   = 0;
-    eq_glen   = 0;
     set_channel(1);
     if (selected("bitexact_eepr4")) test_bitexact("bitexact_eepr4", 4);
     if (selected("sync_2g2")) test_sync("sync_2g2", 17873, snr_db);
@@ -994,6 +986,14 @@ module tb_timing;
     // Last, so that its draws leave the earlier trials as they were
     if (selected("preamble_pr12321"))
       test_preamble("preamble_pr12321", 17873, ZONE_SNR_DB, PRE_TRIALS);
+
+    // Baseline loop beside the mean loop, and the LMS gear from gated beat 32, after every
+    // other trial for the same reason
+    set_channel(0);
+    blc_shift = 5;
+    eq_gear   = 2;
+    eq_glen   = 1;
+    if (selected("bitexact_adapt")) test_bitexact("bitexact_adapt", 4);
 
     $display(
         "tb_timing: instants per cycle 0:%0d 1:%0d 2:%0d 3:%0d 4:%0d, instants on a cycle edge %0d",
