@@ -137,7 +137,7 @@ cycle. BLC_SHIFT = ``k`` moves the correction by ``E/2^(k+4)`` of a sample
 step per valid beat.
 
 The baseline loop closes through the interpolator, the AGC and the equalizer,
-and a change of ``D`` reaches ``E`` about 56 cycles later. Its loop gain per
+and a change of ``D`` reaches ``E`` about 60 cycles later. Its loop gain per
 beat is 2^-(BLC_SHIFT+4) times the DC gain from ``b`` to the equalized samples
 (the AGC gain times the sum of the equalizer taps). On the tanh channel a long
 run reaches the saturation level, so with PR(12321) that gain is about
