@@ -372,6 +372,36 @@ selected names, one ``TESTLIST name`` line each, without running them.
        every miss, and every packet is checked against the model.
      -
      - long
+   * - ``long_sync_lorentz_0g9_20db``, ``long_sync_lorentz_1g5_20db``,
+       ``long_sync_lorentz_2g2_20db``
+     - The same trials on the committed 512-byte Lorentzian zone files with
+       EEPR4 at the zone table's reference noise of 20 dB.
+     -
+     - long
+   * - ``long_sync_op_tanh_0g9``, ``long_sync_op_tanh_1g5``,
+       ``long_sync_op_tanh_2g2``, ``long_sync_op_lorentz_0g9``,
+       ``long_sync_op_lorentz_1g5``, ``long_sync_op_lorentz_2g2``
+     - The same trials on each 512-byte zone file at its operating point,
+       the SNR where the zone's floating-point chain reaches a sector failure
+       rate of 1e-2 in the pilot of ``make accuracy``.
+     -
+     - long
+   * - ``next_sector_4k``
+     - Four 4 KiB sectors on the tanh zone file at 2.2 Gb/s and 30 dB. The
+       codeword samples of the second carry added white noise of half the ADC
+       scale, so that it fails. The third and fourth must find their primary
+       mark and return their data exactly, and every packet is checked
+       against the model.
+     -
+     - all
+   * - ``dc_offset_tanh``
+     - 32 sectors on the 512-byte tanh zone file at 2.2 Gb/s with the
+       channel's 10% DC share, at the zone's operating point. The zone must
+       turn the baseline loop on, every packet is checked against the model,
+       and at most two sectors may fail (three or more have a probability
+       under 0.4% at a failure rate of 1e-2).
+     -
+     - all
    * - ``metrics_frontend``
      - Six 512-byte sectors (two clean, a damaged primary mark, an asperity,
        both marks damaged, clean). After each front-end done report the

@@ -358,24 +358,28 @@ Fixed-point loss
 
 ``make accuracy`` builds the sweep program and measures how far the bit-true
 chain falls behind a floating-point chain of the same structure, from the ADC
-to the released data. Both chains run the same sectors with the same noise, so
-the comparison is paired.
+to the released data, on three zones: tanh at 2.2 Gb/s with 512-byte and
+4 KiB sectors, and the Lorentzian zone with EEPR4 at 2.2 Gb/s with 512-byte
+sectors. Every chain runs the same sectors with the same noise, so the
+comparison is paired.
 
 The fixed-point chain is the bit-true model: the front-end model (``wp_fe``)
 run cycle by cycle on the ADC codes with the read gate, then the detector and
 the LDPC decoder. The floating-point chain (``wp_float_front_end``,
 ``wp_float_det_pass`` and ``wp_float_ldpc_decode``) runs the same algorithms in
 double precision with no saturation and no rounding. Its front end has the
-DC loop, the zero-phase start from the same two preamble windows (with
-``atan2`` in place of the CORDIC), the NCO with the windowed-sinc
-interpolator evaluated at the exact instant, the Mueller and Muller loop with
-the zone's gains, the AGC in acquisition and tracking, sign-error LMS with the
-zone's step, the tentative tree search and the mark search. It works bit by
-bit rather than cycle by cycle, so it copies the pipeline latencies of the
-bit-true front end in the table below. Its ZPS correction lands at bit 66,
-where the bit-true model lands at bit 63 on this zone. Over the acquisition
-beats both front ends take their decisions from the preamble pattern, as the
-equalizer chapter prescribes.
+mean loop and the decision-directed baseline loop, the zero-phase start from
+the same two preamble windows (with ``atan2`` in place of the CORDIC), the NCO
+with the windowed-sinc interpolator evaluated at the exact instant, the
+Mueller and Muller loop with the zone's gains in their three gears, the AGC in
+acquisition and tracking, sign-error LMS with the zone's step and its gear,
+the tentative tree search and the mark search. It works bit by bit rather than
+cycle by cycle, so it copies the pipeline latencies of the bit-true front end
+in the table below. Its ZPS correction lands at bit 66, where the bit-true
+model lands at bit 63 on the 2.2 Gb/s zones. Over the acquisition beats both
+front ends take their decisions from the preamble pattern, as the equalizer
+chapter prescribes. The band-limited preview table of the slow zones is not
+copied, because the sweep runs at 2.2 Gb/s only.
 
 The floating-point back end runs three times on each sector: on the
 floating-point front end's output from the ADC codes, on its output from the
@@ -392,36 +396,55 @@ ADC, which both chains share.
    * - Setting
      - Value
    * - Channel
-     - tanh, density 1.5, 2.2 Gb/s on the 2.4 GS/s ADC, 10% DC offset, 15%
-       of the rest jitter, ADC phase 0.3
+     - That of the zone file (``CH_KIND``, ``CH_DENSITY``, ``CH_ADC_SCALE``,
+       10% DC offset, 15% of the rest jitter). Every sector draws its ADC
+       phase uniformly over one cycle (four samples) and its written bit
+       period offset uniformly within +-0.3%.
    * - Front end
-     - every field of ``tests/cases/zones/tanh_2200_512.zone`` (ADC scale
-       8.3596, DC_SHIFT 0, EQ_MU 4, KP_TRK 5, KI_TRK 9, the zone's
-       acquisition gains, marks and equalizer taps), with TA detection off
+     - Every field of the zone file, with TA detection off
    * - Floating-point latencies
-     - timing loop 26 cycles, AGC acquisition 6 cycles, AGC tracking 16
-       cycles, converted to bits at 4/STEP bits a cycle
+     - timing loop 24 cycles, AGC acquisition 6 cycles, AGC tracking 16
+       cycles, baseline loop 56 cycles, converted to bits at 4/STEP bits a
+       cycle
    * - Sector
-     - ``code_512.code``, PPER 0, scrambler on, no block code, no precoder,
-       300 random bits on either side
+     - The zone's code with PPER 0, scrambler on, no block code, no
+       precoder, 300 random bits on either side. The gate rises in the cycle
+       whose first sample falls in the first four preamble bits.
    * - Detector
-     - path memory 32, flat prediction, weight 112 over the lowest noise of
-       five calibration sectors of the floating-point chain, SDET 8, SDEC 8
+     - the zone's target, path memory 32, flat prediction, weight 112 over
+       the lowest noise of five calibration sectors of the floating-point
+       chain at each point, SDET 8, SDEC 8
    * - Iterations
      - global budget 4, local budget 5
-   * - Sample size
-     - 2,400 sectors at 20 to 34 dB in 2 dB steps (100, 200, 400, 400, 400,
-       400, 300 and 200 sectors), fixed before the run from two pilots of 20
-       sectors a point at 14 to 32 dB and 26 to 44 dB, which were run
-       without the preamble training and with KI_TRK 10
+   * - Workers
+     - one process per core (``--workers`` to change), each taking the next
+       sector as it frees up
+
+The sample sizes are fixed before the main run of each zone by a pilot of 60
+sectors a point (16 for 4 KiB) from 18 to 34 dB in 2 dB steps on other seeds.
+From the pilot's crossing of each chain and target, the slope of its rate and
+the spread of its per-sector event count, the program picks 1 dB points from
+one below each crossing to two above it and the sectors each point needs for a
+95% interval of +-0.3 dB on the gap (each crossing taking half of the gap's
+variance, and the diagnostic chains twice that width). A CPU budget a zone
+(``--budget``, 4,000 seconds by default) caps the plan, and when it does the
+program prints how much wider the intervals will be. A pilot too small to see
+a rate of 1e-2 takes the first point without a failure as the crossing.
 
 The SNR is that of the channel model (see Channel). A sector whose front end
 finds no mark counts as failed with half of its bits wrong. The detector BER
-is that of the first detector pass. The SNR at each target is interpolated in
-the logarithm of the rate between the two grid points that bracket it. The
-spread given with it is the Poisson spread of the rarer of the two counts,
-carried through the slope. Run ``build/accuracy/wp_accuracy tests/cases 1
-frozen`` to hold the equalizer taps at the zone's values in every chain.
+is that of the first detector pass. Before the crossing is taken, the rates of
+each chain are made non-increasing in SNR by pooling neighbouring points that
+violate it, so that a single slip at a high SNR cannot open a second crossing.
+The SNR at each target is then interpolated in the logarithm of the rate
+between the two points that bracket it, with a point without events taken at
+half an event. The 95% interval of every gap comes from 1,000 paired
+bootstrap resamples of the sectors of each point. A resample in which a chain
+has no crossing counts as an unbounded gap, so such an interval is given as
+open. Each zone reports two checks per target: the gap against 0.3 dB, and
+whether its interval is within +-0.3 dB. Run ``build/accuracy/wp_accuracy
+tests/cases --frozen`` to hold the equalizer taps at the zone's values in
+every chain, ``--zone NAME`` for one zone, and ``--pilot`` for the pilot alone.
 
 .. list-table::
    :header-rows: 1
@@ -892,9 +915,21 @@ PW50/T equal to the density), sampled at the bit centres.
    * - STEP
      - 2.4 / rate times 2^14.
    * - ADC scale, TA_THR
-     - The largest noiseless level plus three noise deviations, 30% above it,
-       must fit the largest TA threshold of 63. TA_THR sits 15% above that
-       level. TA_EXT is 32 samples.
+     - The largest normal cycle mean, the largest noiseless level plus three
+       deviations of the reference noise on a four-sample mean, lies near 26
+       ADC steps, as the conditioning section of the timing chapter
+       recommends. TA_THR, in half ADC steps, sits 15% above that mean (58 to
+       60). TA_EXT is 32 samples.
+   * - BLC_SHIFT
+     - The baseline loop gain per beat nearest 2^-8 and below 2^-7, from the
+       target's DC gain over four times the ADC scale (4 on every tanh zone).
+       Zero on the EEPR4 zones, whose target has no DC response.
+   * - EQ_GEAR, EQ_GLEN
+     - 2 and 8, so the LMS step falls to a quarter after 256 gated beats.
+   * - MRK_LEN
+     - 4 (a mark gear of 256 bits) on the Lorentzian zones and on tanh at
+       2.2 Gb/s, and 0 on tanh at 0.9 and 1.5 Gb/s, where the timing chapter
+       found that it added slips.
    * - AGC_TGT
      - Preamble RMS at the bit centres at unit AGC gain. The ADC scale is
        trimmed so that it is a whole number, because the gain after reset is
@@ -910,7 +945,7 @@ PW50/T equal to the density), sampled at the bit centres.
    * - EQ_MU
      - A sign-error step of about 1/16 tap unit per beat for the mean input.
    * - KP, KI
-     - The loop delay of 25 cycles in beats sets the acquisition gains, with
+     - The loop delay of 24 cycles in beats sets the acquisition gains, with
        the proportional gain per beat at 0.3 / delay and the integral gain at
        a quarter of its square. The detector slope is measured on the
        equalized channel. The tracking gains are picked in the model from
@@ -925,8 +960,8 @@ PW50/T equal to the density), sampled at the bit centres.
        gain of the best pair and takes the middle of the qualifying integral
        gains next to it, rounded toward the weaker gain. A gain at the edge
        of that range leaves no margin for the loop delay of the timing
-       chapter (26 cycles), and a stronger proportional gain oscillated on a
-       noiseless sector.
+       chapter, and a stronger proportional gain oscillated on a noiseless
+       sector. Each zone pair is designed in a process of its own.
    * - DDNP sets
      - First-order predictor, weight 128/sigma and bias 8 ln(sigma) about the
        mean, estimated per pattern from 409,600 equalized bits of the noisy

@@ -367,6 +367,7 @@ module tb_top;
   `include "tb_tests_format.svh"
   `include "tb_tests_sync.svh"
   `include "tb_tests_uc1.svh"
+  `include "tb_tests_fe.svh"
 
   // Run one test by name
   task automatic dispatch(string name, output bit known);
@@ -426,6 +427,7 @@ module tb_top;
         if (!known) dispatch_format(name, known);
         if (!known) dispatch_sync(name, known);
         if (!known) dispatch_write(name, known);
+        if (!known) dispatch_fe(name, known);
       end
     endcase
   endtask
@@ -538,6 +540,7 @@ module tb_top;
     mtr_selection(ci_set, more_set, long_set);
     format_selection(ci_set, more_set);
     sync_selection(long_set);
+    fe_selection(more_set, long_set);
     list.delete();
     for (int i = 0; i <= selection.len(); i++) begin
       if (i == selection.len() || selection[i] == ",") begin

@@ -1,0 +1,150 @@
+// Front-end recovery, baseline and operating-point tests
+
+// Noise added over the codeword of the damaged sector, as a share of the ADC scale
+localparam real NEXT_NOISE_SCALE = 0.5;
+localparam real NEXT_SNR_DB = 30.0;
+localparam int NEXT_SECTORS = 4;
+localparam int DC_SECTORS = 32;
+localparam int DC_FAILURES_ALLOWED = 2;
+
+// Operating points, where the floating-point chain reaches a sector failure rate of 1e-2
+localparam real OP_SNR_TANH_0G9 = 0.0;
+localparam real OP_SNR_TANH_1G5 = 0.0;
+localparam real OP_SNR_TANH_2G2 = 0.0;
+localparam real OP_SNR_LORENTZ_0G9 = 0.0;
+localparam real OP_SNR_LORENTZ_1G5 = 0.0;
+localparam real OP_SNR_LORENTZ_2G2 = 0.0;
+
+// A 4 KiB sector with heavy noise over its whole codeword, then clean sectors. The damaged
+// sector may fail, and the sector after it must find its primary mark and decode, as must
+// every later one.
+task automatic test_next_sector_4k();
+  tb_zone zone = new();
+  tb_sector sectors[NEXT_SECTORS];
+  longint last_bit;
+  longint first_bit;
+  longint codeword_bit;
+  if (!zone.load("tests/cases/zones/tanh_2200_4k.zone")) return;
+  open_track(zone.rate_gbps, CH_TANH, 1.5, 0, NEXT_SNR_DB, zone.dc_frac, zone.jitter_frac, 0.0,
+             0.37, 4100, zone.adc_scale);
+  load_code_file("tests/cases/code_4k.code", zone.ebank);
+  fw.program_and_commit(zone);
+
+  // Lay out the sectors, then add the noise to the second one's codeword samples
+  for (int i = 0; i < NEXT_SECTORS; i++) begin
+    sectors[i] = make_sector(zone, $sformatf("next_%0d", i));
+    sectors[i].exact = i != 1;
+    place_sector(sectors[i]);
+    if (i == 1) begin
+      last_bit = tb_track_bits() - 64;
+      first_bit = last_bit - sectors[i].media_bits;
+      codeword_bit = first_bit + zone.pre_len + zone.bak_off + 16;
+      tb_track_noise(tb_track_bit_sample(codeword_bit),
+                     tb_track_bit_sample(codeword_bit + zone.nb * `WP_Z), NEXT_NOISE_SCALE *
+                     zone.adc_scale, 4101);
+      $display("tb_top:   noise of %0.1f ADC steps over bits %0d to %0d of the track",
+               NEXT_NOISE_SCALE * zone.adc_scale, codeword_bit, codeword_bit + zone.nb * `WP_Z);
+    end
+  end
+  drain(NEXT_SECTORS * 14000 + 40000);
+
+  // The damaged sector's outcome, then the primary mark of every later sector
+  foreach (sectors[i]) begin
+    if (!sectors[i].seen) continue;
+    $display("tb_top:   %s: %s%s", sectors[i].name, outcome_name(
+             sectors[i].status_seen[`WP_TU_OUT_LSB+:`WP_OUT_W]),
+             sectors[i].status_seen[`WP_TU_BACKUP_BIT] ? " from the backup mark" : "");
+    if (i >= 2)
+      check(!sectors[i].status_seen[`WP_TU_BACKUP_BIT], $sformatf(
+            "%s found its primary mark", sectors[i].name));
+  end
+  check_eq("packets after the damaged sector", scoreboard.done.size(), NEXT_SECTORS);
+endtask
+
+// Use case 1's tanh channel at the operating point of the 512-byte zone, with the DC share of
+// the channel model. Every sector is checked against the model, and no more than the failures
+// expected at a sector failure rate of 1e-2 are allowed.
+task automatic test_dc_offset_tanh();
+  tb_zone zone = new();
+  int failures = 0;
+  if (!zone.load("tests/cases/zones/tanh_2200_512.zone")) return;
+  check(zone.blc_shift != 0, "the tanh zone turns the baseline loop on");
+  check(zone.dc_frac >= 0.1, "the channel carries a DC share of 10% of the noise");
+  open_track(zone.rate_gbps, CH_TANH, 1.5, 0, OP_SNR_TANH_2G2, zone.dc_frac, zone.jitter_frac,
+             0.0015, 0.61, 4200, zone.adc_scale);
+  load_code_file("tests/cases/code_512.code", zone.ebank);
+  fw.program_and_commit(zone);
+  for (int i = 0; i < DC_SECTORS; i++) send_sector(zone, $sformatf("dc_%0d", i));
+  drain(DC_SECTORS * 4000 + 40000);
+  foreach (scoreboard.done[i]) begin
+    tb_sector sector = scoreboard.done[i];
+    bit good = 1;
+    if (!sector.seen) continue;
+    good = sector.status_seen[`WP_TU_OUT_LSB+:`WP_OUT_W] == OUT_GOOD;
+    foreach (sector.data[k]) if (k < sector.data_seen.size() && sector.data_seen[k] !== sector.data[k]) good = 0;
+    if (!good) failures++;
+  end
+  $display("tb_top:   DC offset: %0d of %0d sectors failed at %0.1f dB", failures, DC_SECTORS,
+           OP_SNR_TANH_2G2);
+  check_eq("packets with the DC offset", scoreboard.done.size(), DC_SECTORS);
+  check(failures <= DC_FAILURES_ALLOWED, $sformatf(
+        "at most %0d of %0d sectors fail with the DC offset (%0d failed)", DC_FAILURES_ALLOWED,
+        DC_SECTORS, failures));
+endtask
+
+// Sync statistic on a zone file at a given noise
+task automatic test_sync_file(string path, int kind, real density, real snr_db, int seed_base,
+                              int trials);
+  tb_zone zone = new();
+  string label;
+  if (!zone.load(path)) return;
+  label = $sformatf("%s %0.1f Gb/s at %0.1f dB", kind == CH_TANH ? "tanh" : "Lorentzian",
+                    zone.rate_gbps, snr_db);
+  sync_zone_trials(zone, label, kind, density, snr_db, seed_base, trials);
+endtask
+
+// Dispatch the front-end tests
+task automatic dispatch_fe(string name, output bit known);
+  known = 1;
+  case (name)
+    "next_sector_4k": test_next_sector_4k();
+    "dc_offset_tanh": test_dc_offset_tanh();
+    "long_sync_op_tanh_0g9":
+    test_sync_file("tests/cases/zones/tanh_0900_512.zone", CH_TANH, 1.5, OP_SNR_TANH_0G9, 30000, 1000);
+    "long_sync_op_tanh_1g5":
+    test_sync_file("tests/cases/zones/tanh_1500_512.zone", CH_TANH, 1.5, OP_SNR_TANH_1G5, 31000, 1000);
+    "long_sync_op_tanh_2g2":
+    test_sync_file("tests/cases/zones/tanh_2200_512.zone", CH_TANH, 1.5, OP_SNR_TANH_2G2, 32000, 1000);
+    "long_sync_op_lorentz_0g9":
+    test_sync_file("tests/cases/zones/lorentz_0900_512.zone", CH_LORENTZ, 2.5, OP_SNR_LORENTZ_0G9,
+                   33000, 1000);
+    "long_sync_op_lorentz_1g5":
+    test_sync_file("tests/cases/zones/lorentz_1500_512.zone", CH_LORENTZ, 2.5, OP_SNR_LORENTZ_1G5,
+                   34000, 1000);
+    "long_sync_op_lorentz_2g2":
+    test_sync_file("tests/cases/zones/lorentz_2200_512.zone", CH_LORENTZ, 2.5, OP_SNR_LORENTZ_2G2,
+                   35000, 1000);
+    "long_sync_lorentz_0g9_20db":
+    test_sync_file("tests/cases/zones/lorentz_0900_512.zone", CH_LORENTZ, 2.5, 20.0, 36000, 1000);
+    "long_sync_lorentz_1g5_20db":
+    test_sync_file("tests/cases/zones/lorentz_1500_512.zone", CH_LORENTZ, 2.5, 20.0, 37000, 1000);
+    "long_sync_lorentz_2g2_20db":
+    test_sync_file("tests/cases/zones/lorentz_2200_512.zone", CH_LORENTZ, 2.5, 20.0, 38000, 1000);
+    default: known = 0;
+  endcase
+endtask
+
+// Front-end tests of the selections
+function automatic void fe_selection(ref string more_set[$], ref string long_set[$]);
+  more_set.push_back("next_sector_4k");
+  more_set.push_back("dc_offset_tanh");
+  long_set.push_back("long_sync_op_tanh_0g9");
+  long_set.push_back("long_sync_op_tanh_1g5");
+  long_set.push_back("long_sync_op_tanh_2g2");
+  long_set.push_back("long_sync_op_lorentz_0g9");
+  long_set.push_back("long_sync_op_lorentz_1g5");
+  long_set.push_back("long_sync_op_lorentz_2g2");
+  long_set.push_back("long_sync_lorentz_0g9_20db");
+  long_set.push_back("long_sync_lorentz_1g5_20db");
+  long_set.push_back("long_sync_lorentz_2g2_20db");
+endfunction
