@@ -381,9 +381,9 @@ selected names, one ``TESTLIST name`` line each, without running them.
    * - ``long_sync_op_tanh_0g9``, ``long_sync_op_tanh_1g5``,
        ``long_sync_op_tanh_2g2``, ``long_sync_op_lorentz_0g9``,
        ``long_sync_op_lorentz_1g5``, ``long_sync_op_lorentz_2g2``
-     - The same trials on each 512-byte zone file at its operating point,
-       the SNR where the zone's floating-point chain reaches a sector failure
-       rate of 1e-2 in the pilot of ``make accuracy``.
+     - The same trials on each 512-byte zone file at its operating point
+       (see Operating points). A zone without a measured operating point
+       fails its test.
      -
      - long
    * - ``next_sector_4k``
@@ -395,11 +395,12 @@ selected names, one ``TESTLIST name`` line each, without running them.
      -
      - all
    * - ``dc_offset_tanh``
-     - 32 sectors on the 512-byte tanh zone file at 2.2 Gb/s with the
-       channel's 10% DC share, at the zone's operating point. The zone must
-       turn the baseline loop on, every packet is checked against the model,
-       and at most two sectors may fail (three or more have a probability
-       under 0.4% at a failure rate of 1e-2).
+     - 32 back-to-back sectors on the 512-byte tanh zone file at 2.2 Gb/s
+       with the channel's 10% DC share, at the zone's operating point, with
+       a frequency offset of 0.15%. The zone must turn the baseline loop on,
+       every packet is checked against the model, and at most two sectors
+       may fail (three or more have a probability of about 0.4% at a failure
+       rate of 1e-2).
      -
      - all
    * - ``metrics_frontend``
@@ -493,6 +494,42 @@ Cover points
    * - Every channel-quality metric read against the model
      - ``metrics_frontend``, ``metrics_events``, ``metrics_lowrel_globals``
        and, for MET_STALL_LAST and MET_STALL_TOTAL, ``metrics_stalls``.
+
+Operating points
+----------------
+
+A zone's operating point is the SNR at which its floating-point chain reaches
+a sector failure rate of 1e-2. The tests take the first point of the zone's
+pilot in ``make accuracy`` (2 dB steps from 18 dB) at which the
+floating-point chain failed no sector, which is the rule the sweep itself
+applies when its pilot is too small to see 1e-2. On the tanh zone at
+2.2 Gb/s the main run of the sweep then shows a floor of 1% to 3% from 26 to
+35 dB, so no SNR of that zone reaches 1e-2 and 28 dB is used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Zone file
+     - Operating point
+     - Pilot
+   * - ``tanh_0900_512``
+     - 28 dB
+     - 30 sectors a point, ``--zone tanh_0g9_512 --pilot --pilot-sectors 30``
+   * - ``tanh_1500_512``
+     - not measured
+     -
+   * - ``tanh_2200_512``
+     - 28 dB
+     - 60 sectors a point, the pilot of ``make accuracy``
+   * - ``lorentz_0900_512``
+     - not measured
+     -
+   * - ``lorentz_1500_512``
+     - not measured
+     -
+   * - ``lorentz_2200_512``
+     - not measured
+     -
 
 Known limits
 ------------

@@ -446,6 +446,11 @@ whether its interval is within +-0.3 dB. Run ``build/accuracy/wp_accuracy
 tests/cases --frozen`` to hold the equalizer taps at the zone's values in
 every chain, ``--zone NAME`` for one zone, and ``--pilot`` for the pilot alone.
 
+The table gives the main run of the tanh zone at 2.2 Gb/s with 512-byte
+sectors (``make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"``, three
+workers on a shared machine). Its budget of 2,000 CPU seconds kept 16% of
+the sectors the pilot asked for.
+
 .. list-table::
    :header-rows: 1
    :widths: 10 10 10 10 10 10 10 10 10 10
@@ -460,144 +465,135 @@ every chain, ``--zone NAME`` for one zone, and ``--pilot`` for the pilot alone.
      - BER float
      - BER before ADC
      - BER split
-   * - 20 dB
-     - 100
-     - 0.810
-     - 0.790
-     - 0.620
-     - 0.790
-     - 0.246
-     - 0.241
-     - 0.230
-     - 0.246
-   * - 22 dB
-     - 200
-     - 0.290
-     - 0.285
-     - 0.165
-     - 0.280
-     - 0.129
-     - 0.127
-     - 8.4e-2
-     - 0.127
-   * - 24 dB
-     - 400
-     - 0.100
-     - 0.090
-     - 0.038
-     - 0.100
-     - 5.6e-2
-     - 5.0e-2
-     - 1.9e-2
-     - 5.6e-2
+   * - 25 dB
+     - 1,038
+     - 0.072
+     - 0.057
+     - 0.048
+     - 0.072
+     - 3.3e-2
+     - 2.6e-2
+     - 2.2e-2
+     - 3.3e-2
    * - 26 dB
-     - 400
-     - 0.043
-     - 0.028
-     - 0.0025
-     - 0.043
-     - 2.2e-2
+     - 1,038
+     - 0.036
+     - 0.027
+     - 0.037
+     - 0.036
+     - 1.6e-2
+     - 1.2e-2
+     - 1.6e-2
+     - 1.6e-2
+   * - 27 dB
+     - 1,038
+     - 0.034
+     - 0.029
+     - 0.027
+     - 0.034
      - 1.5e-2
-     - 1.6e-3
-     - 2.2e-2
+     - 1.3e-2
+     - 1.2e-2
+     - 1.5e-2
    * - 28 dB
-     - 400
-     - 0.018
+     - 1,038
+     - 0.042
+     - 0.027
+     - 0.030
+     - 0.042
+     - 1.9e-2
+     - 1.2e-2
+     - 1.3e-2
+     - 1.9e-2
+   * - 29 dB
+     - 100
+     - 0.010
+     - 0.020
+     - 0
+     - 0.010
+     - 4.7e-3
+     - 8.9e-3
+     - 2.2e-4
+     - 4.7e-3
+   * - 30 dB
+     - 100
+     - 0.020
      - 0.010
      - 0
-     - 0.018
-     - 8.8e-3
-     - 5.1e-3
-     - 6.8e-5
-     - 8.7e-3
-   * - 30 dB
-     - 400
-     - 0.0025
-     - 0.0025
-     - 0
-     - 0.0025
-     - 1.5e-3
-     - 1.2e-3
-     - 1.9e-5
-     - 1.5e-3
+     - 0.020
+     - 8.5e-3
+     - 4.3e-3
+     - 1.7e-4
+     - 8.5e-3
+   * - 31 dB
+     - 665
+     - 0.014
+     - 0.0090
+     - 0.0030
+     - 0.014
+     - 6.2e-3
+     - 4.2e-3
+     - 1.6e-3
+     - 6.2e-3
    * - 32 dB
-     - 300
-     - 0.0033
-     - 0
-     - 0
-     - 0.0033
-     - 1.5e-3
-     - 8.9e-5
-     - 2.2e-6
-     - 1.5e-3
+     - 1,038
+     - 0.015
+     - 0.018
+     - 0.017
+     - 0.015
+     - 7.3e-3
+     - 8.4e-3
+     - 8.0e-3
+     - 7.3e-3
+   * - 33 dB
+     - 1,038
+     - 0.028
+     - 0.021
+     - 0.0077
+     - 0.028
+     - 1.3e-2
+     - 9.6e-3
+     - 3.8e-3
+     - 1.3e-2
    * - 34 dB
-     - 200
-     - 0
-     - 0
-     - 0
-     - 0
-     - 1.0e-4
-     - 4.2e-5
-     - 8.1e-7
-     - 1.0e-4
+     - 1,038
+     - 0.025
+     - 0.021
+     - 0.013
+     - 0.025
+     - 1.2e-2
+     - 9.7e-3
+     - 6.3e-3
+     - 1.2e-2
+   * - 35 dB
+     - 1,038
+     - 0.015
+     - 0.013
+     - 0.0096
+     - 0.015
+     - 7.2e-3
+     - 6.0e-3
+     - 4.6e-3
+     - 7.2e-3
 
-.. list-table::
-   :header-rows: 1
-   :widths: 24 19 19 19 19
+No chain of this zone crosses either target, so all four of its checks fail
+and no gap can be given. Every chain, including the floating-point chain
+before the ADC, has a floor of 1% to 3% failed sectors from 26 to 35 dB, and
+its detector BER stays near 1e-2 with it. No sector lost its sync mark. The
+failed sectors carry first-pass errors in several percent of their bits,
+which is a timing slip, not detector noise. Because the floor is the same
+with and without quantization, it comes from the front-end algorithm as
+specified, not from the fixed-point datapath.
 
-   * - Target
-     - Bit-true
-     - Floating point
-     - Gap (target 0.3 dB)
-     - Before the ADC
-   * - Detector BER 1e-3
-     - 32.31 dB (0.07)
-     - 30.14 dB (0.06)
-     - 2.17 dB
-     - 26.30 dB (0.05)
-   * - Sector failure rate 1e-2
-     - 28.58 dB (1.03)
-     - 28.00 dB (0.99)
-     - 0.58 dB
-     - 24.98 dB (0.74)
-
-Both checks of ``make accuracy`` fail. The bit-true chain misses the target
-by 0.28 dB at sector failure rate 1e-2 and by 1.87 dB at detector BER 1e-3.
-The bit-true failure crossing rests on 800 sectors at 28 and 30 dB, of which
-7 and 1 failed, and the floating-point one on 800 sectors at 26 and 28 dB, of
-which 11 and 4 failed. Their spread of about 1 dB means that this gap is not
-resolved to the target. The run took
-13.2 minutes on two workers on a shared machine.
-
-The BER gap is set by one sector. At 32 dB the bit-true chain slipped on one
-of 300 sectors, which alone holds nearly all of its 1.5e-3 first-pass bit
-errors, so its BER first falls through 1e-3 between 32 and 34 dB, while at
-30 dB it was already 1.5e-3. The detector BER of this sweep counts about half
-the bits of every slipped sector, so near 1e-3 it measures the slip rate of
-the front end more than the detector. Without that sector the crossing would
-lie between 30 and 32 dB, as that of the floating-point chain does.
-
-The split chain places the whole gap in the front end. On the bit-true front
-end's samples the floating-point detector and decoder cross both targets
-within 0.01 dB of the bit-true back end. From 24 to 32 dB the bit-true chain
-failed 24 sectors that the floating-point chain decoded, against 10 the other
-way. The failed sectors carry first-pass errors in about half of their bits
-on average, which is a timing slip rather than detector noise, and the sync
-trials show the same slips (see `Results in the model`_). At 34 dB, where no
-sector failed, the bit-true first-pass BER is still 2.4 times the
-floating-point one. Without the preamble training and with KI_TRK 10, a run
-of 2,400 sectors gave gaps of 0.69 dB at BER 1e-3 and 1.02 dB at sector
-failure rate 1e-2, and a run of 1,200 sectors with the taps held (the
-``frozen`` option) gave 0.27 and 0.21 dB. Most of the front-end gap therefore
-comes with the equalizer adaptation, whose bit-true taps move in whole
-register units of 1/32.
-
-The 6-bit ADC costs more than the datapath. Before the ADC the floating-point
-chain reaches BER 1e-3 3.8 dB earlier and the failure rate 3.0 dB earlier.
-The zone's ADC scale of 8.36 steps per unit puts the tanh saturation level at
-about a quarter of the ADC range, because the TA threshold field must clear
-the largest normal level, so the quantization noise alone is near 29 dB in
-the SNR of the channel model.
+The mark gear causes it. The sweep program was run on copies of the zone file
+with 150 sectors at each of 28, 30, 32 and 34 dB. With MRK_LEN 0 the
+bit-true chain failed 2.7%, 1.3%, 0 and 0, and the floating-point chain
+2.7%, 0.7%, 0 and 0. With BLC_SHIFT 0 and the mark gear on, they failed
+4.7%, 2.0%, 2.0% and 1.3%, and 4.0%, 2.0%, 2.7% and 0. The tanh zone at
+0.9 Gb/s, whose zone file has MRK_LEN 0, shows no floor in its pilot (no
+failure in 120 sectors from 28 to 34 dB), and there both chains cross BER
+1e-3 at 28.6 dB with a gap of 0.03 dB (95% interval -0.15 to 0.21 dB, 30
+sectors a point).
 
 Branch-table checker
 --------------------
@@ -1001,6 +997,15 @@ better, such as one inside the zero pad, counts as lined up. Every miss and
 slip is printed. The 4 KiB zones skip the trials, because the search does not
 depend on the sector size. ``--snr`` replaces the zone's reference noise in
 the trials.
+
+Each trial starts from a front end in its reset state unless you give
+``--carry``, which keeps one front end from trial to trial as the core does
+between read gates. Only the carried form sees state that is held across
+gates, such as the DC estimate of the conditioning stage. With ``--carry
+--trials 300`` at 20 dB the mark was found at the first opportunity in 85
+trials (28.3%) on ``tanh_0900_512``, 269 (89.7%) on ``tanh_2200_512`` and
+300 on ``lorentz_2200_512``, and the timing held over the whole codeword in
+2, 121 and 251 of them. Without it the tanh zones reach 93.2% and 99.0%.
 
 The SNR is that of the channel model, 10 log10 of 1 over the total noise power
 (DC offset, jitter and white noise together) with the tanh saturation level or

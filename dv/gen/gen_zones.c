@@ -73,6 +73,10 @@ static const double rates[3] = {0.9, 1.5, 2.2};
 
 static int passed, failed;
 
+/* With --carry the check keeps one front end from trial to trial, as the core does between
+   read gates, so that state held across gates (the DC estimate) is exercised */
+static int carry_front_end, carried_fe = -1;
+
 static void check(int ok, const char *what)
 {
   if (ok) {
@@ -674,7 +678,7 @@ static int read_sector(int zone, const int *cfg, const char *c_media, int n, int
 
   /* Gate from a few bits before the preamble until the done pulse */
   memset(out, 0, sizeof(*out));
-  fe = wp_fe_open();
+  fe = carry_front_end && carried_fe >= 0 ? carried_fe : wp_fe_open();
   limit = count / 4 + 400;
   for (cycle = 0; cycle < limit && !out->done; cycle++) {
     double bit = cycle * 4.0 / (ratio * (1.0 + freq));
@@ -696,7 +700,10 @@ static int read_sector(int zone, const int *cfg, const char *c_media, int n, int
       out->sync_err = fe_out[WP_FO_SYNC_ERR];
     }
   }
-  wp_fe_close(fe);
+  if (carry_front_end)
+    carried_fe = fe;
+  else
+    wp_fe_close(fe);
   return out->done ? 0 : -1;
 }
 
@@ -1079,6 +1086,8 @@ static int check_zones(int count, char **paths, int trials)
     /* Sync statistics do not depend on the sector size, so 4 KiB zones skip them */
     if (trials > 0 && !wp_zone_field(zone, "SIZE4K")) check_sync(zone, name, trials);
     wp_zone_close(zone);
+    if (carried_fe >= 0) wp_fe_close(carried_fe);
+    carried_fe = -1;
   }
   printf("gen_zones: %d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
@@ -1090,6 +1099,11 @@ int main(int argc, char **argv)
   if (argc >= 3 && strcmp(argv[1], "--check") == 0) {
     int trials = TRIALS, first = 2;
     while (first + 1 < argc && argv[first][0] == '-') {
+      if (strcmp(argv[first], "--carry") == 0) {
+        carry_front_end = 1;
+        first++;
+        continue;
+      }
       if (strcmp(argv[first], "--trials") == 0) {
         trials = atoi(argv[first + 1]);
       } else if (strcmp(argv[first], "--snr") == 0) {
@@ -1103,7 +1117,7 @@ int main(int argc, char **argv)
     return check_zones(argc - first, argv + first, trials);
   }
   if (argc != 2) {
-    fprintf(stderr, "usage: gen_zones DIR | gen_zones --check [--trials N] [--snr DB] ZONE...\n");
+    fprintf(stderr, "usage: gen_zones DIR | gen_zones --check [--carry] [--trials N] [--snr DB] ZONE...\n");
     return 2;
   }
   return generate(argv[1]);

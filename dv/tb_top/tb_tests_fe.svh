@@ -7,10 +7,11 @@ localparam int NEXT_SECTORS = 4;
 localparam int DC_SECTORS = 32;
 localparam int DC_FAILURES_ALLOWED = 2;
 
-// Operating points, where the floating-point chain reaches a sector failure rate of 1e-2
-localparam real OP_SNR_TANH_0G9 = 0.0;
+// Operating points, the first pilot point of make accuracy at which the zone's floating-point
+// chain failed no sector. Zero marks a zone whose pilot was not run, and its test fails.
+localparam real OP_SNR_TANH_0G9 = 28.0;
 localparam real OP_SNR_TANH_1G5 = 0.0;
-localparam real OP_SNR_TANH_2G2 = 0.0;
+localparam real OP_SNR_TANH_2G2 = 28.0;
 localparam real OP_SNR_LORENTZ_0G9 = 0.0;
 localparam real OP_SNR_LORENTZ_1G5 = 0.0;
 localparam real OP_SNR_LORENTZ_2G2 = 0.0;
@@ -97,6 +98,10 @@ task automatic test_sync_file(string path, int kind, real density, real snr_db, 
                               int trials);
   tb_zone zone = new();
   string label;
+  if (snr_db <= 0.0) begin
+    fail($sformatf("no operating point measured for %s", path));
+    return;
+  end
   if (!zone.load(path)) return;
   label = $sformatf("%s %0.1f Gb/s at %0.1f dB", kind == CH_TANH ? "tanh" : "Lorentzian",
                     zone.rate_gbps, snr_db);
