@@ -516,14 +516,14 @@ applies when its pilot is too small to see 1e-2. On the tanh zone at
      - 28 dB
      - 30 sectors a point, ``--zone tanh_0g9_512 --pilot --pilot-sectors 30``
    * - ``tanh_1500_512``
-     - not measured
-     -
+     - 28 dB
+     - 30 sectors a point, ``--zone tanh_1g5_512 --pilot --pilot-sectors 30``
    * - ``tanh_2200_512``
      - 28 dB
      - 60 sectors a point, the pilot of ``make accuracy``
    * - ``lorentz_0900_512``
-     - not measured
-     -
+     - 28 dB
+     - 30 sectors a point, ``--zone lorentz_0g9_512 --pilot --pilot-sectors 30``
    * - ``lorentz_1500_512``
      - not measured
      -

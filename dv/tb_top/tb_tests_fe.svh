@@ -10,9 +10,9 @@ localparam int DC_FAILURES_ALLOWED = 2;
 // Operating points, the first pilot point of make accuracy at which the zone's floating-point
 // chain failed no sector. Zero marks a zone whose pilot was not run, and its test fails.
 localparam real OP_SNR_TANH_0G9 = 28.0;
-localparam real OP_SNR_TANH_1G5 = 0.0;
+localparam real OP_SNR_TANH_1G5 = 28.0;
 localparam real OP_SNR_TANH_2G2 = 28.0;
-localparam real OP_SNR_LORENTZ_0G9 = 0.0;
+localparam real OP_SNR_LORENTZ_0G9 = 28.0;
 localparam real OP_SNR_LORENTZ_1G5 = 0.0;
 localparam real OP_SNR_LORENTZ_2G2 = 0.0;
 

@@ -133,10 +133,14 @@ that was not measured on this revision says so.
 | Sync mark at first opportunity, Lorentzian 2.5 with EEPR4, random phase, +-0.3% | 1,000 of 1,000 at 2.2, 1.5 and 0.9 Gb/s at 26 dB; 997, 998 and 996 at 20 dB (985, 995 and 987 on the previous revision) | 99% | `make bench-tb_timing` |
 | Timing slips per 1,000 sectors (mark in place, codeword lost), same trials at 20 dB | 3, 2 and 3 at 2.2, 1.5 and 0.9 Gb/s, against 15, 5 and 13 on the previous revision | | `make bench-tb_timing` |
 | Frequency acquisition, tanh channel at 26 dB, +-0.3%, 16 starting phases over one bit at each of 2.2, 1.5 and 0.9 Gb/s | 96 of 96 bit-exact and synced at the first opportunity; 89 within 0.15 bit at the mark and 0.2 bit tracking (87 on the previous revision), worst mark error 0.435 bit at 0.9 Gb/s | all | `make bench-tb_timing` (`freq_acq_worst_phase`) |
-| Sync mark at first opportunity at the top level | 1,000 of 1,000 on the noiseless tanh channel at 2.2 Gb/s (`long_sync_statistic`); 1,000 of 1,000 on each Lorentzian zone with EEPR4 at 26 dB (`long_sync_0g9`, `_1g5`, `_2g2`); 1,000 of 1,000 on each tanh zone file with PR(12321) at 28 dB (`long_sync_tanh_0g9`, `_1g5`, `_2g2`), and 985, 986 and 999 at the zone table's 20 dB (`long_sync_tanh_*_20db`) | 99% | `make test-long` |
+| Sync mark at first opportunity at the top level | 1,000 of 1,000 on the noiseless tanh channel at 2.2 Gb/s (`long_sync_statistic`) and on each Lorentzian zone with EEPR4 at 26 dB (`long_sync_0g9`, `_1g5`, `_2g2`), on the previous revision. On this revision, at the zone table's 20 dB: 25, 21 and 35 of 1,000 on the tanh zone files at 0.9, 1.5 and 2.2 Gb/s (`long_sync_tanh_*_20db`, 985, 986 and 999 on the previous revision), @LOR@ on the Lorentzian zone files (`long_sync_lorentz_*_20db`). Each test was run alone from the build (`Vtb_top +test=NAME`), bit-exact with the model in every trial | 99% | `make test-long` |
 | Sync mark at first opportunity with the zone files, model | at 28 dB 100% on all six zones, timing held over the whole codeword in 97.8%, 99.3%, 98.9% (tanh) and 99.9%, 99.8%, 99.8% (Lorentzian) at 0.9, 1.5, 2.2 Gb/s; at the 20 dB reference noise the mark in 93.2%, 95.3%, 99.0% (tanh) and 99.9%, 100%, 100% (Lorentzian) | 99% | `gen_zones --check` (see the verification chapter) |
 | Use case 1 at 32 dB on the outer zone file, a four-iteration sector every eighth | 16 of 16 sectors bit-exact, no stall, no cut; the hard sectors start their release 4.51 and 4.52 sector times after their gates, against the third follower's lead point at 3.95; detector utilization 59.2%, decoder 15.0% over 171,275 cycles | hard sector about 3.8 sector times (DR-9) | `make test-long` (`long_use_case_1`) |
-| Fixed-point loss, front end included, tanh 2.2 Gb/s, 512 bytes, 2,400 sectors | 0.58 dB at sector failure rate 1e-2 (spread about +-1 dB, 800 sectors at each crossing); 2.17 dB at detector BER 1e-3 (700 and 400 sectors), set by one slipped sector | 0.3 dB | `make accuracy` |
+| Fixed-point loss, front end included, tanh 2.2 Gb/s, 512 bytes, 9,169 sectors from 25 to 35 dB (three workers, 2,000 CPU seconds a zone) | no crossing of either target in any chain: a floor of 1% to 3% failed sectors and a detector BER near 1e-2 from 26 to 35 dB, before the ADC as well, caused by the mark gear (MRK_LEN 0 gave no failure in 300 sectors at 32 and 34 dB) | 0.3 dB | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` |
+@ACC@| Fixed-point loss at detector BER 1e-3 in the pilots of the slower tanh zones (30 sectors a point) | 0.03 dB at 0.9 Gb/s (95% interval -0.15 to 0.21), -0.07 dB at 1.5 Gb/s (-0.73 to 0.79); ADC cost 0.35 and 0.20 dB; neither pilot resolves sector failure rate 1e-2 | 0.3 dB | `build/accuracy/wp_accuracy tests/cases --zone tanh_0g9_512 --pilot --pilot-sectors 30` (and `tanh_1g5_512`) |
+| Recovery after a 4 KiB sector with noise of half the ADC scale over its codeword, tanh 2.2 Gb/s at 30 dB | the noisy sector fails as not converged, and the next two clean sectors end as no sync, bit-exact with the model | both later sectors decode | `make test-full` (`next_sector_4k`) |
+| DC offset, 32 sectors on the tanh zone at 2.2 Gb/s, 10% DC, operating point 28 dB | @DC@ | at most 2 failed | `make test-full` (`dc_offset_tanh`) |
+| Sync with one front end carried across trials, model, 300 trials at 20 dB | mark at the first opportunity in 28.3% (`tanh_0900_512`), 89.7% (`tanh_2200_512`) and 100% (`lorentz_2200_512`) | 99% | `gen_zones --check --carry --trials 300` |
 | BER cost of path memory 24 against 64 | 3.85% over 4,000 MTR sectors (95% interval 3.21% to 4.49%, one-sided upper bound 4.39%); 4.1% over the 300 sectors of the self-test | 5% | `make path-memory`, `make model-selftest` |
 | Units meeting 1,667 ps at the slow corner | all 17, at mixed revisions (`wp_ldpc_dec` +451.9 ps, `wp_eq` +344.4 ps, `wp_sched` +241.2 ps, `wp_cond` +145.5 ps, `wp_interp` +160.3 ps, `wp_timing_loop` +303.9 ps on this revision) | all | `make synth` |
 | Core size, eight engines counted | 3,103,751 cells (engines 60%), units at mixed revisions | | `make synth` |
@@ -163,11 +167,14 @@ Features not yet complete:
 Failing tests:
 
 - `tb_timing.freq_acq_worst_phase`: 89 of 96 trials meet the lock tolerances (0.15 bit at the mark, 0.2 bit tracking). Every trial is bit-exact and finds the mark at the first opportunity, but at 0.9 Gb/s six trials settle up to 0.44 bit away from the phase the zero-phase start chose while the mark passes, and one trial at 2.2 Gb/s tracks within 0.23 bit.
-- `tb_top.long_sync_tanh_0g9_20db` and `tb_top.long_sync_tanh_1g5_20db`: 985 and 986 of 1,000 marks at the first opportunity on the tanh zone files at the zone table's 20 dB. 29 of the 30 misses are syncs on the backup mark and one is a no-sync, because the zero-phase start leaves 0.07% to 0.18% rms frequency error at this noise. These runs are from the revision before the band-limited preview table and were not repeated. At 28 dB every tanh zone finds all 1,000.
+- `tb_top.long_sync_tanh_0g9_20db`, `tb_top.long_sync_tanh_1g5_20db` and `tb_top.long_sync_tanh_2g2_20db`: 25, 21 and 35 of 1,000 marks at the first opportunity on the tanh zone files at the zone table's 20 dB, bit-exact with the model. Almost every miss is a no-sync, and from trial 25 on no trial syncs at 0.9 Gb/s. The baseline loop takes its error on every gated beat past the acquisition, so in the short trial gates (which end soon after the backup mark) it walks the DC estimate away, and because the estimate is kept across gates the walk builds up from trial to trial until no preamble qualifies. With BLC_SHIFT 0 the model finds 297 of 300 at 0.9 Gb/s. The 2.2 Gb/s test passed on the revision before the baseline loop (999), so this is a regression.
+- `tb_top.next_sector_4k`: after a 4 KiB sector with white noise of half the ADC scale over its codeword, the next two clean sectors end as no sync, bit-exact with the model. The baseline loop drives the DC estimate about 17 ADC steps away during the noisy sector and keeps it across the gates, and the AGC gain runs up with it. The same happens with noise of a tenth of the ADC scale. With BLC_SHIFT 0 the later sectors sync and decode.
+- `tb_top.long_sync_op_lorentz_0g9`, `_1g5` and `_2g2`: no operating point was measured for these zones, so the tests fail at their start.
 
 Targets missed:
 
-- Sync at the zone table's 20 dB: the tanh zones miss 99% for the mark (985 and 986 of 1,000 at 0.9 and 1.5 Gb/s at the top level, 93.2%, 95.3%, 99.0% in the model's own trials), and on both channels the timing slips after the mark in many trials, for the same reason. At 28 dB, where the floating-point chain reaches a sector failure rate of 1e-2, every zone finds the mark in every trial. The requirements give no noise level for this statistic, and 20 dB is kept as the reference. At 0.9 Gb/s the bit-rate samples also carry about 2.7 times the noise an anti-alias filter at the bit rate would pass.
+- Sync at the zone table's 20 dB: the tanh zones miss 99% by far at the top level (see the failing tests), because of the baseline loop. The model's zone check, which starts every trial from a reset front end, gives 93.2%, 95.3% and 99.0% on the tanh zones, and with `--carry` it shows the collapse as well. The requirements give no noise level for this statistic, and 20 dB is kept as the reference. The sync tests at each zone's operating point (`long_sync_op_*`) were @OPRUN@.
+- The fixed-point loss cannot be measured on the tanh zone at 2.2 Gb/s, because no chain crosses either target there: every chain, the floating-point one before the ADC included, fails 1% to 3% of sectors from 26 to 35 dB, with timing slips. Sweeps of copies of the zone file put the cause in the mark gear (MRK_LEN 4), and the zone generator picked MRK_LEN 4 for this zone from sync trials at 20 dB. The sweep ran on three workers with a budget of 2,000 CPU seconds a zone, which kept 16% of the sectors its pilot asked for.@ACCMISS@
 - The fixed-point loss misses 0.3 dB at both points. A split chain (floating-point detector and decoder on the bit-true front end's samples) puts the whole gap in the front end, where the failed sectors are timing slips. With the equalizer taps frozen the gap fell to 0.27 and 0.21 dB on an earlier zone revision, so sign-error LMS in fixed point is the main cause. The failure-rate gap is not resolved within about 1 dB at this sample size.
 - The hard sector of use case 1 finishes at about 4.5 sector times against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
 - The top-level bench's share of CI was not measured on two cores, against the aim of about six minutes there. On 8 cores its eight shards simulate for 220 s together, and its build comes on top.
@@ -182,11 +189,12 @@ Design weaknesses found by review, proof or probe:
 - The zero-phase start is near the best a two-window estimate can do with the 96 usable preamble bits, so at 20 dB its frequency error stays near 0.1% rms at 2.2 Gb/s, where the band-limited preview table does not apply. The loop pulls the rest in after the mark.
 - The mark gear is fixed at twice the tracking gain and four times its integral gain. With tracking gains that are already strong it makes the loop noisy: in `tb_timing` at 20 dB and 2.2 Gb/s, MRK_LEN 4 with the bench's KP_TRK 5 and KI_TRK 8 found the mark with an intact codeword in 741 of 1,000 trials (`make bench-tb_timing PLUSARGS="+only=sync_2g2_20db +mrk_len=4"`). Zones must pick MRK_LEN from sync trials, and the bench runs with MRK_LEN 0.
 
-- The 6-bit ADC costs 3.0 to 3.8 dB in the loss sweep. The zone's ADC scale puts the tanh saturation level at about a quarter of the ADC range, because the TA_THR field must clear the largest normal level.
+- The 6-bit ADC cost was measured only at detector BER 1e-3 in the 30-sector pilots of the slower tanh zones, 0.35 dB at 0.9 Gb/s (95% interval 0.18 to 0.56) and 0.20 dB at 1.5 Gb/s (0.04 to 0.39), against 3.0 to 3.8 dB on the previous zone files. The zone at 2.2 Gb/s gives no figure because of its floor.
 - The baseline loop measures the DC through the equalizer, so it sees nothing on a target without DC response (EEPR4), where the mean loop (DC_SHIFT) must be used. Its gain depends on the AGC gain and the equalizer's DC gain, so BLC_SHIFT must be chosen per zone, and a shift that is too small makes the loop ring.
 - TA_THR counts half ADC steps of the cycle mean and reaches 31.5 steps, above the ADC's range. Detection still looks at one cycle's four samples, so with the saturation level near the top of the ADC range an asperity is flagged only in cycles whose mean it drives past the threshold, and TA_EXT must bridge the cycles between hits. This follows from the rule and was not measured at a full-range zone scale.
 - Only `long_use_case_1` loads a zone file. The other top-level tests program the bench's own starting settings, which give exact decoding on noiseless channels but are not tuned.
-- In the model, a 4 KiB sector with heavy extra noise over its whole codeword can leave the front end unable to sync the next sector. This was seen with a probe and not run on the device.
+- The zone check (`gen_zones --check`) starts every trial from a reset front end unless `--carry` is given, so by default it cannot see state held across read gates. The loss sweep also starts every sector from a reset front end, so the baseline loop's carry-over does not enter its figures.
+- The operating points of the tanh zones are the first 2 dB pilot point without a failed sector in the floating-point chain (30 or 60 sectors a point), so they are coarse.
 - Noise alone did not give use case 1 a sector that needs exactly four global iterations (sectors decode in one or fail), so its hard sectors carry a mid-sector thermal asperity, with seeds picked by the model.
 - With the block code on, write intake runs at one codeword per cycle, so a 64-bit beat takes about 64/m cycles. `wphy_valid`, `wphy_nrz` and `wphy_precomp` come combinationally from the rate FIFO head, and the write-path units have no placed timing.
 - UNDERRUN cannot be raised from the ports while the core works as specified, so no test raises it.
