@@ -528,8 +528,8 @@ applies when its pilot is too small to see 1e-2. On the tanh zone at
      - not measured
      -
    * - ``lorentz_2200_512``
-     - not measured
-     -
+     - 24 dB
+     - 60 sectors a point, the pilot of ``make accuracy``
 
 Known limits
 ------------

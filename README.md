@@ -139,7 +139,7 @@ that was not measured on this revision says so.
 | Fixed-point loss, front end included, tanh 2.2 Gb/s, 512 bytes, 9,169 sectors from 25 to 35 dB (three workers, 2,000 CPU seconds a zone) | no crossing of either target in any chain: a floor of 1% to 3% failed sectors and a detector BER near 1e-2 from 26 to 35 dB, before the ADC as well, caused by the mark gear (MRK_LEN 0 gave no failure in 300 sectors at 32 and 34 dB) | 0.3 dB | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` |
 @ACC@| Fixed-point loss at detector BER 1e-3 in the pilots of the slower tanh zones (30 sectors a point) | 0.03 dB at 0.9 Gb/s (95% interval -0.15 to 0.21), -0.07 dB at 1.5 Gb/s (-0.73 to 0.79); ADC cost 0.35 and 0.20 dB; neither pilot resolves sector failure rate 1e-2 | 0.3 dB | `build/accuracy/wp_accuracy tests/cases --zone tanh_0g9_512 --pilot --pilot-sectors 30` (and `tanh_1g5_512`) |
 | Recovery after a 4 KiB sector with noise of half the ADC scale over its codeword, tanh 2.2 Gb/s at 30 dB | the noisy sector fails as not converged, and the next two clean sectors end as no sync, bit-exact with the model | both later sectors decode | `make test-full` (`next_sector_4k`) |
-| DC offset, 32 sectors on the tanh zone at 2.2 Gb/s, 10% DC, operating point 28 dB | @DC@ | at most 2 failed | `make test-full` (`dc_offset_tanh`) |
+| DC offset, 32 sectors on the tanh zone at 2.2 Gb/s, 10% DC, operating point 28 dB | 30 of 32 decoded, 2 failed as not converged, every packet bit-exact with the model | at most 2 failed | `make test-full` (`dc_offset_tanh`) |
 | Sync with one front end carried across trials, model, 300 trials at 20 dB | mark at the first opportunity in 28.3% (`tanh_0900_512`), 89.7% (`tanh_2200_512`) and 100% (`lorentz_2200_512`) | 99% | `gen_zones --check --carry --trials 300` |
 | BER cost of path memory 24 against 64 | 3.85% over 4,000 MTR sectors (95% interval 3.21% to 4.49%, one-sided upper bound 4.39%); 4.1% over the 300 sectors of the self-test | 5% | `make path-memory`, `make model-selftest` |
 | Units meeting 1,667 ps at the slow corner | all 17, at mixed revisions (`wp_ldpc_dec` +451.9 ps, `wp_eq` +344.4 ps, `wp_sched` +241.2 ps, `wp_cond` +145.5 ps, `wp_interp` +160.3 ps, `wp_timing_loop` +303.9 ps on this revision) | all | `make synth` |
