@@ -525,8 +525,8 @@ applies when its pilot is too small to see 1e-2. On the tanh zone at
      - 28 dB
      - 30 sectors a point, ``--zone lorentz_0g9_512 --pilot --pilot-sectors 30``
    * - ``lorentz_1500_512``
-     - not measured
-     -
+     - 22 dB
+     - 30 sectors a point, ``--zone lorentz_1g5_512 --pilot --pilot-sectors 30``
    * - ``lorentz_2200_512``
      - 24 dB
      - 60 sectors a point, the pilot of ``make accuracy``

@@ -595,6 +595,17 @@ failure in 120 sectors from 28 to 34 dB), and there both chains cross BER
 1e-3 at 28.6 dB with a gap of 0.03 dB (95% interval -0.15 to 0.21 dB, 30
 sectors a point).
 
+The 4 KiB tanh zone at 2.2 Gb/s ran 1,732 sectors from 24 to 34 dB (100 or
+258 a point, 4% of what its pilot asked for). Its bit-true chain crossed
+detector BER 1e-3 at 33.46 dB and the floating-point chain at 33.21 dB, a gap
+of 0.25 dB (95% interval 0.10 to 2.12 dB), and sector failure rate 1e-2 at
+33.64 and 31.42 dB, a gap of 2.21 dB (0.27 to 4.98 dB). Both crossings lie
+behind the same floor, which here reaches 3% to 8% of sectors in the
+bit-true chain at 31 to 33 dB, and no interval is within +-0.3 dB. In a rerun
+of 40 sectors at 30 and 32 dB on other seeds, the zone as committed failed 1
+sector in each chain, with the taps held (``--frozen``) 2 in the bit-true and
+3 in the floating-point chain, and with MRK_LEN 0 none.
+
 Branch-table checker
 --------------------
 

@@ -13,7 +13,7 @@ localparam real OP_SNR_TANH_0G9 = 28.0;
 localparam real OP_SNR_TANH_1G5 = 28.0;
 localparam real OP_SNR_TANH_2G2 = 28.0;
 localparam real OP_SNR_LORENTZ_0G9 = 28.0;
-localparam real OP_SNR_LORENTZ_1G5 = 0.0;
+localparam real OP_SNR_LORENTZ_1G5 = 22.0;
 localparam real OP_SNR_LORENTZ_2G2 = 24.0;
 
 // A 4 KiB sector with heavy noise over its whole codeword, then clean sectors. The damaged

@@ -137,7 +137,8 @@ that was not measured on this revision says so.
 | Sync mark at first opportunity with the zone files, model | at 28 dB 100% on all six zones, timing held over the whole codeword in 97.8%, 99.3%, 98.9% (tanh) and 99.9%, 99.8%, 99.8% (Lorentzian) at 0.9, 1.5, 2.2 Gb/s; at the 20 dB reference noise the mark in 93.2%, 95.3%, 99.0% (tanh) and 99.9%, 100%, 100% (Lorentzian) | 99% | `gen_zones --check` (see the verification chapter) |
 | Use case 1 at 32 dB on the outer zone file, a four-iteration sector every eighth | 16 of 16 sectors bit-exact, no stall, no cut; the hard sectors start their release 4.51 and 4.52 sector times after their gates, against the third follower's lead point at 3.95; detector utilization 59.2%, decoder 15.0% over 171,275 cycles | hard sector about 3.8 sector times (DR-9) | `make test-long` (`long_use_case_1`) |
 | Fixed-point loss, front end included, tanh 2.2 Gb/s, 512 bytes, 9,169 sectors from 25 to 35 dB (three workers, 2,000 CPU seconds a zone) | no crossing of either target in any chain: a floor of 1% to 3% failed sectors and a detector BER near 1e-2 from 26 to 35 dB, before the ADC as well, caused by the mark gear (MRK_LEN 0 gave no failure in 300 sectors at 32 and 34 dB) | 0.3 dB | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` |
-@ACC@| Fixed-point loss at detector BER 1e-3 in the pilots of the slower tanh zones (30 sectors a point) | 0.03 dB at 0.9 Gb/s (95% interval -0.15 to 0.21), -0.07 dB at 1.5 Gb/s (-0.73 to 0.79); ADC cost 0.35 and 0.20 dB; neither pilot resolves sector failure rate 1e-2 | 0.3 dB | `build/accuracy/wp_accuracy tests/cases --zone tanh_0g9_512 --pilot --pilot-sectors 30` (and `tanh_1g5_512`) |
+| Fixed-point loss, tanh 2.2 Gb/s, 4 KiB, 1,732 sectors from 24 to 34 dB (same run) | 0.25 dB at detector BER 1e-3 (95% interval 0.10 to 2.12); 2.21 dB at sector failure rate 1e-2 (0.27 to 4.98); both crossings behind the same floor | 0.3 dB | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` |
+| Fixed-point loss at detector BER 1e-3 in the pilots of the slower tanh zones (30 sectors a point) | 0.03 dB at 0.9 Gb/s (95% interval -0.15 to 0.21), -0.07 dB at 1.5 Gb/s (-0.73 to 0.79); ADC cost 0.35 and 0.20 dB; neither pilot resolves sector failure rate 1e-2 | 0.3 dB | `build/accuracy/wp_accuracy tests/cases --zone tanh_0g9_512 --pilot --pilot-sectors 30` (and `tanh_1g5_512`) |
 | Recovery after a 4 KiB sector with noise of half the ADC scale over its codeword, tanh 2.2 Gb/s at 30 dB | the noisy sector fails as not converged, and the next two clean sectors end as no sync, bit-exact with the model | both later sectors decode | `make test-full` (`next_sector_4k`) |
 | DC offset, 32 sectors on the tanh zone at 2.2 Gb/s, 10% DC, operating point 28 dB | 30 of 32 decoded, 2 failed as not converged, every packet bit-exact with the model | at most 2 failed | `make test-full` (`dc_offset_tanh`) |
 | Sync with one front end carried across trials, model, 300 trials at 20 dB | mark at the first opportunity in 28.3% (`tanh_0900_512`), 89.7% (`tanh_2200_512`) and 100% (`lorentz_2200_512`) | 99% | `gen_zones --check --carry --trials 300` |
@@ -169,7 +170,6 @@ Failing tests:
 - `tb_timing.freq_acq_worst_phase`: 89 of 96 trials meet the lock tolerances (0.15 bit at the mark, 0.2 bit tracking). Every trial is bit-exact and finds the mark at the first opportunity, but at 0.9 Gb/s six trials settle up to 0.44 bit away from the phase the zero-phase start chose while the mark passes, and one trial at 2.2 Gb/s tracks within 0.23 bit.
 - `tb_top.long_sync_tanh_0g9_20db`, `tb_top.long_sync_tanh_1g5_20db` and `tb_top.long_sync_tanh_2g2_20db`: 25, 21 and 35 of 1,000 marks at the first opportunity on the tanh zone files at the zone table's 20 dB, bit-exact with the model. Almost every miss is a no-sync, and from trial 25 on no trial syncs at 0.9 Gb/s. The baseline loop takes its error on every gated beat past the acquisition, so in the short trial gates (which end soon after the backup mark) it walks the DC estimate away, and because the estimate is kept across gates the walk builds up from trial to trial until no preamble qualifies. With BLC_SHIFT 0 the model finds 297 of 300 at 0.9 Gb/s. The 2.2 Gb/s test passed on the revision before the baseline loop (999), so this is a regression.
 - `tb_top.next_sector_4k`: after a 4 KiB sector with white noise of half the ADC scale over its codeword, the next two clean sectors end as no sync, bit-exact with the model. The baseline loop drives the DC estimate about 17 ADC steps away during the noisy sector and keeps it across the gates, and the AGC gain runs up with it. The same happens with noise of a tenth of the ADC scale. With BLC_SHIFT 0 the later sectors sync and decode.
-- `tb_top.long_sync_op_lorentz_0g9`, `_1g5` and `_2g2`: no operating point was measured for these zones, so the tests fail at their start.
 
 Targets missed:
 
