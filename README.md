@@ -133,7 +133,7 @@ that was not measured on this revision says so.
 | Sync mark at first opportunity, Lorentzian 2.5 with EEPR4, random phase, +-0.3% | 1,000 of 1,000 at 2.2, 1.5 and 0.9 Gb/s at 26 dB; 997, 998 and 996 at 20 dB (985, 995 and 987 on the previous revision) | 99% | `make bench-tb_timing` |
 | Timing slips per 1,000 sectors (mark in place, codeword lost), same trials at 20 dB | 3, 2 and 3 at 2.2, 1.5 and 0.9 Gb/s, against 15, 5 and 13 on the previous revision | | `make bench-tb_timing` |
 | Frequency acquisition, tanh channel at 26 dB, +-0.3%, 16 starting phases over one bit at each of 2.2, 1.5 and 0.9 Gb/s | 96 of 96 bit-exact and synced at the first opportunity; 89 within 0.15 bit at the mark and 0.2 bit tracking (87 on the previous revision), worst mark error 0.435 bit at 0.9 Gb/s | all | `make bench-tb_timing` (`freq_acq_worst_phase`) |
-| Sync mark at first opportunity at the top level | 1,000 of 1,000 on the noiseless tanh channel at 2.2 Gb/s (`long_sync_statistic`) and on each Lorentzian zone with EEPR4 at 26 dB (`long_sync_0g9`, `_1g5`, `_2g2`), on the previous revision. On this revision, at the zone table's 20 dB: 25, 21 and 35 of 1,000 on the tanh zone files at 0.9, 1.5 and 2.2 Gb/s (`long_sync_tanh_*_20db`, 985, 986 and 999 on the previous revision), @LOR@ on the Lorentzian zone files (`long_sync_lorentz_*_20db`). Each test was run alone from the build (`Vtb_top +test=NAME`), bit-exact with the model in every trial | 99% | `make test-long` |
+| Sync mark at first opportunity at the top level | 1,000 of 1,000 on the noiseless tanh channel at 2.2 Gb/s (`long_sync_statistic`) and on each Lorentzian zone with EEPR4 at 26 dB (`long_sync_0g9`, `_1g5`, `_2g2`), not rerun on this revision. On this revision, at the zone table's 20 dB: 25, 21 and 35 of 1,000 on the tanh zone files at 0.9, 1.5 and 2.2 Gb/s (`long_sync_tanh_*_20db`, 985, 986 and 999 on the previous revision), and 1,000 of 1,000 on each Lorentzian zone file at 0.9, 1.5 and 2.2 Gb/s (`long_sync_lorentz_*_20db`). Each test was run alone from the build (`Vtb_top +test=NAME`), bit-exact with the model in every trial | 99% | `make test-long` |
 | Sync mark at first opportunity with the zone files, model | at 28 dB 100% on all six zones, timing held over the whole codeword in 97.8%, 99.3%, 98.9% (tanh) and 99.9%, 99.8%, 99.8% (Lorentzian) at 0.9, 1.5, 2.2 Gb/s; at the 20 dB reference noise the mark in 93.2%, 95.3%, 99.0% (tanh) and 99.9%, 100%, 100% (Lorentzian) | 99% | `gen_zones --check` (see the verification chapter) |
 | Use case 1 at 32 dB on the outer zone file, a four-iteration sector every eighth | 16 of 16 sectors bit-exact, no stall, no cut; the hard sectors start their release 4.51 and 4.52 sector times after their gates, against the third follower's lead point at 3.95; detector utilization 59.2%, decoder 15.0% over 171,275 cycles | hard sector about 3.8 sector times (DR-9) | `make test-long` (`long_use_case_1`) |
 | Fixed-point loss, front end included, tanh 2.2 Gb/s, 512 bytes, 9,169 sectors from 25 to 35 dB (three workers, 2,000 CPU seconds a zone) | no crossing of either target in any chain: a floor of 1% to 3% failed sectors and a detector BER near 1e-2 from 26 to 35 dB, before the ADC as well, caused by the mark gear (MRK_LEN 0 gave no failure in 300 sectors at 32 and 34 dB) | 0.3 dB | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` |
