@@ -606,6 +606,16 @@ of 40 sectors at 30 and 32 dB on other seeds, the zone as committed failed 1
 sector in each chain, with the taps held (``--frozen``) 2 in the bit-true and
 3 in the floating-point chain, and with MRK_LEN 0 none.
 
+The Lorentzian zone with EEPR4 at 2.2 Gb/s (MRK_LEN 4, BLC_SHIFT 0) ran
+15,183 sectors from 21 to 25 dB (52% of its pilot's request) and meets the
+target at both points. The bit-true chain crossed detector BER 1e-3 at
+24.11 dB against 24.13 dB, a gap of -0.01 dB (95% interval -0.39 to 0.34 dB,
+open, so its resolution check fails), and sector failure rate 1e-2 at 22.91
+dB in both chains, a gap of 0.00 dB (-0.17 to 0.17 dB). The ADC costs 0.12 dB
+and 0.23 dB there (0.04 to 0.42 dB at the failure rate). The whole run
+reported 4 checks passed and 8 failed, and took about 100 minutes on three
+workers.
+
 Branch-table checker
 --------------------
 
