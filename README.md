@@ -149,7 +149,7 @@ that was not measured on this revision says so.
 | Scheduler proofs | queue and held proved unbounded; order to depth 28, slot 20, work 32, store 26 and fullgate 24; all nine covers reached (each task of `make formal` run on its own with sby) | | `make formal` |
 | RAM wrapper shapes | the four `wp_ram_sp` shapes of `wp_top`, macro-mapped and behavioural, each match a reference memory (8 of 8, bounded at six cycles from any contents) | | `make ram-macros` |
 | Mutants | All 30 rows run in `make mutants-ci`: 28 killed, M14 proved equivalent (`make mutant-proofs`), M07 waived with its reason in `dv/mutants/waivers.txt`. The `tb_top` rows run the test their row names, and M27 is killed by the RAM wrapper check. M16 left the table because its line is gone and M35 was drawn in its place | 30 rows, at most two waived | `make mutants-ci`, `make mutant-proofs` |
-| Top-level tests outside CI | the 53 tests of `+test=all` and `+test=long` outside the CI set, each in its own process from the CI build: 52 pass, and `metrics_stalls` failed on the seam conflict that the end mask has since removed. On this revision `metrics_stalls` and `mtr_noisy_25db` pass, each run on its own (`make bench-tb_top PLUSARGS=+test=NAME`), and the other tests outside CI were not rerun. The six tanh-zone sync tests, added after that run, were run each in its own process: 4 pass, and the 20 dB runs at 0.9 and 1.5 Gb/s fail as listed | | `make test-full`, `make test-long` |
+| Top-level tests outside CI | On this revision, each run alone from its build (`Vtb_top +test=NAME`): `dc_offset_tanh`, `long_sync_lorentz_*_20db` and `long_sync_op_tanh_0g9` pass, and `next_sector_4k`, `long_sync_tanh_*_20db` and `long_sync_op_tanh_2g2` fail as listed. The other operating-point sync tests and the remaining tests of `+test=all` and `+test=long` were not run on this revision | | `make test-full`, `make test-long` |
 
 The synthesis figures are per unit, before placement, with the revision of
 each unit given in `doc/implementation.rst`. The SNR of the channel model is
@@ -174,7 +174,7 @@ Failing tests:
 
 Targets missed:
 
-- Sync at the zone table's 20 dB: the tanh zones miss 99% by far at the top level (see the failing tests), because of the baseline loop. The model's zone check, which starts every trial from a reset front end, gives 93.2%, 95.3% and 99.0% on the tanh zones, and with `--carry` it shows the collapse as well. The requirements give no noise level for this statistic, and 20 dB is kept as the reference. The Lorentzian zone files find all 1,000 at 20 dB. At the operating point of 28 dB the tanh zone at 2.2 Gb/s finds 581 of 1,000 (`long_sync_op_tanh_2g2`, no trial syncs from trial 581 on) and the zone at 0.9 Gb/s @OP09@. The sync tests at the other four operating points were not run.
+- Sync at the zone table's 20 dB: the tanh zones miss 99% by far at the top level (see the failing tests), because of the baseline loop. The model's zone check, which starts every trial from a reset front end, gives 93.2%, 95.3% and 99.0% on the tanh zones, and with `--carry` it shows the collapse as well. The requirements give no noise level for this statistic, and 20 dB is kept as the reference. The Lorentzian zone files find all 1,000 at 20 dB. At the operating point of 28 dB the tanh zone at 2.2 Gb/s finds 581 of 1,000 (`long_sync_op_tanh_2g2`, no trial syncs from trial 581 on) and the zone at 0.9 Gb/s finds all 1,000 (`long_sync_op_tanh_0g9`). The sync tests at the other four operating points were not run.
 - The fixed-point loss cannot be measured on the tanh zone at 2.2 Gb/s, because no chain crosses either target there: every chain, the floating-point one before the ADC included, fails 1% to 3% of sectors from 26 to 35 dB, with timing slips. Sweeps of copies of the zone file put the cause in the mark gear (MRK_LEN 4), and the zone generator picked MRK_LEN 4 for this zone from sync trials at 20 dB. The sweep ran on three workers with a budget of 2,000 CPU seconds a zone, which kept 16% of the sectors its pilot asked for. On the 4 KiB tanh zone the same floor puts the gap at 2.21 dB for sector failure rate 1e-2 (0.25 dB at BER 1e-3), and only the Lorentzian zone meets 0.3 dB at both points. No zone resolves both gaps to +-0.3 dB, because the sweep ran on three workers within 2,000 CPU seconds a zone.
 - The fixed-point loss misses 0.3 dB at both points. A split chain (floating-point detector and decoder on the bit-true front end's samples) puts the whole gap in the front end, where the failed sectors are timing slips. With the equalizer taps frozen the gap fell to 0.27 and 0.21 dB on an earlier zone revision, so sign-error LMS in fixed point is the main cause. The failure-rate gap is not resolved within about 1 dB at this sample size.
 - The hard sector of use case 1 finishes at about 4.5 sector times against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
