@@ -170,6 +170,7 @@ Failing tests:
 
 - `tb_timing.freq_acq_worst_phase`: 89 of 96 trials meet the lock tolerances (0.15 bit at the mark, 0.2 bit tracking). Every trial is bit-exact and finds the mark at the first opportunity, but at 0.9 Gb/s six trials settle up to 0.44 bit away from the phase the zero-phase start chose while the mark passes, and one trial at 2.2 Gb/s tracks within 0.23 bit.
 - `tb_top.long_sync_tanh_0g9_20db`, `tb_top.long_sync_tanh_1g5_20db` and `tb_top.long_sync_tanh_2g2_20db`: 25, 21 and 35 of 1,000 marks at the first opportunity on the tanh zone files at the zone table's 20 dB, bit-exact with the model. Almost every miss is a no-sync, and from trial 25 on no trial syncs at 0.9 Gb/s. The baseline loop takes its error on every gated beat past the acquisition, so in the short trial gates (which end soon after the backup mark) it walks the DC estimate away, and because the estimate is kept across gates the walk builds up from trial to trial until no preamble qualifies. With BLC_SHIFT 0 the model finds 297 of 300 at 0.9 Gb/s. The 2.2 Gb/s test passed on the revision before the baseline loop (999), so this is a regression.
+- `tb_top.long_sync_op_tanh_2g2`: 581 of 1,000 marks at the first opportunity at the operating point of 28 dB on the tanh zone file at 2.2 Gb/s. Every trial up to 580 finds its mark and every later one is a no-sync, for the same reason as at 20 dB.
 - `tb_top.next_sector_4k`: after a 4 KiB sector with white noise of half the ADC scale over its codeword, the next two clean sectors end as no sync, bit-exact with the model. The baseline loop drives the DC estimate about 17 ADC steps away during the noisy sector and keeps it across the gates, and the AGC gain runs up with it. The same happens with noise of a tenth of the ADC scale. With BLC_SHIFT 0 the later sectors sync and decode.
 
 Targets missed:
