@@ -504,7 +504,9 @@ pilot in ``make accuracy`` (2 dB steps from 18 dB) at which the
 floating-point chain failed no sector, which is the rule the sweep itself
 applies when its pilot is too small to see 1e-2. On the tanh zone at
 2.2 Gb/s the main run of the sweep then shows a floor of 1% to 3% from 26 to
-35 dB, so no SNR of that zone reaches 1e-2 and 28 dB is used.
+35 dB, so no SNR of that zone reaches 1e-2 and 28 dB is used. The main run of
+the Lorentzian zone at 2.2 Gb/s put its crossing at 22.9 dB, below the
+pilot's 24 dB.
 
 .. list-table::
    :header-rows: 1
