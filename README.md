@@ -141,6 +141,7 @@ that was not measured on this revision says so.
 | Fixed-point loss, Lorentzian EEPR4 2.2 Gb/s, 512 bytes, 15,183 sectors from 21 to 25 dB (same run) | -0.01 dB at detector BER 1e-3 (95% interval -0.39 to 0.34, open); 0.00 dB at sector failure rate 1e-2 (-0.17 to 0.17); ADC cost 0.12 and 0.23 dB | 0.3 dB | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` |
 | Fixed-point loss at detector BER 1e-3 in the pilots of the slower tanh zones (30 sectors a point) | 0.03 dB at 0.9 Gb/s (95% interval -0.15 to 0.21), -0.07 dB at 1.5 Gb/s (-0.73 to 0.79); ADC cost 0.35 and 0.20 dB; neither pilot resolves sector failure rate 1e-2 | 0.3 dB | `build/accuracy/wp_accuracy tests/cases --zone tanh_0g9_512 --pilot --pilot-sectors 30` (and `tanh_1g5_512`) |
 | Recovery after a 4 KiB sector with noise of half the ADC scale over its codeword, tanh 2.2 Gb/s at 30 dB | the noisy sector fails as not converged, and the next two clean sectors end as no sync, bit-exact with the model | both later sectors decode | `make test-full` (`next_sector_4k`) |
+| Sync mark at first opportunity at the top level, each 512-byte zone file at its operating point (see the test plan) | 1,000 of 1,000 on tanh 0.9 and 1.5 Gb/s at 28 dB and on the Lorentzian zones at 28, 22 and 24 dB (0.9, 1.5, 2.2 Gb/s); 581 of 1,000 on tanh 2.2 Gb/s at 28 dB. Bit-exact with the model in every trial | 99% | `make test-long` (`long_sync_op_*`) |
 | DC offset, 32 sectors on the tanh zone at 2.2 Gb/s, 10% DC, operating point 28 dB | 30 of 32 decoded, 2 failed as not converged, every packet bit-exact with the model | at most 2 failed | `make test-full` (`dc_offset_tanh`) |
 | Sync with one front end carried across trials, model, 300 trials at 20 dB | mark at the first opportunity in 28.3% (`tanh_0900_512`), 89.7% (`tanh_2200_512`) and 100% (`lorentz_2200_512`) | 99% | `gen_zones --check --carry --trials 300` |
 | BER cost of path memory 24 against 64 | 3.85% over 4,000 MTR sectors (95% interval 3.21% to 4.49%, one-sided upper bound 4.39%); 4.1% over the 300 sectors of the self-test | 5% | `make path-memory`, `make model-selftest` |
@@ -149,7 +150,7 @@ that was not measured on this revision says so.
 | Scheduler proofs | queue and held proved unbounded; order to depth 28, slot 20, work 32, store 26 and fullgate 24; all nine covers reached (each task of `make formal` run on its own with sby) | | `make formal` |
 | RAM wrapper shapes | the four `wp_ram_sp` shapes of `wp_top`, macro-mapped and behavioural, each match a reference memory (8 of 8, bounded at six cycles from any contents) | | `make ram-macros` |
 | Mutants | All 30 rows run in `make mutants-ci`: 28 killed, M14 proved equivalent (`make mutant-proofs`), M07 waived with its reason in `dv/mutants/waivers.txt`. The `tb_top` rows run the test their row names, and M27 is killed by the RAM wrapper check. M16 left the table because its line is gone and M35 was drawn in its place | 30 rows, at most two waived | `make mutants-ci`, `make mutant-proofs` |
-| Top-level tests outside CI | On this revision, each run alone from its build (`Vtb_top +test=NAME`): `dc_offset_tanh`, `long_sync_lorentz_*_20db` and `long_sync_op_tanh_0g9` pass, and `next_sector_4k`, `long_sync_tanh_*_20db` and `long_sync_op_tanh_2g2` fail as listed. The other operating-point sync tests and the remaining tests of `+test=all` and `+test=long` were not run on this revision | | `make test-full`, `make test-long` |
+| Top-level tests outside CI | On this revision, each run alone from its build (`Vtb_top +test=NAME`): `dc_offset_tanh`, `long_sync_lorentz_*_20db` and five of the six `long_sync_op_*` tests pass, and `next_sector_4k`, `long_sync_tanh_*_20db` and `long_sync_op_tanh_2g2` fail as listed. The remaining tests of `+test=all` and `+test=long` were not run on this revision | | `make test-full`, `make test-long` |
 
 The synthesis figures are per unit, before placement, with the revision of
 each unit given in `doc/implementation.rst`. The SNR of the channel model is
@@ -175,7 +176,7 @@ Failing tests:
 
 Targets missed:
 
-- Sync at the zone table's 20 dB: the tanh zones miss 99% by far at the top level (see the failing tests), because of the baseline loop. The model's zone check, which starts every trial from a reset front end, gives 93.2%, 95.3% and 99.0% on the tanh zones, and with `--carry` it shows the collapse as well. The requirements give no noise level for this statistic, and 20 dB is kept as the reference. The Lorentzian zone files find all 1,000 at 20 dB. At the operating point of 28 dB the tanh zone at 2.2 Gb/s finds 581 of 1,000 (`long_sync_op_tanh_2g2`, no trial syncs from trial 581 on) and the zone at 0.9 Gb/s finds all 1,000 (`long_sync_op_tanh_0g9`). The sync tests at the other four operating points were not run.
+- Sync at the zone table's 20 dB: the tanh zones miss 99% by far at the top level (see the failing tests), because of the baseline loop. The model's zone check, which starts every trial from a reset front end, gives 93.2%, 95.3% and 99.0% on the tanh zones, and with `--carry` it shows the collapse as well. The requirements give no noise level for this statistic, and 20 dB is kept as the reference. The Lorentzian zone files find all 1,000 at 20 dB. At the operating points the tanh zone at 2.2 Gb/s finds 581 of 1,000 at 28 dB (`long_sync_op_tanh_2g2`, no trial syncs from trial 581 on), and the other five zones find all 1,000.
 - The fixed-point loss cannot be measured on the tanh zone at 2.2 Gb/s, because no chain crosses either target there: every chain, the floating-point one before the ADC included, fails 1% to 3% of sectors from 26 to 35 dB, with timing slips. Sweeps of copies of the zone file put the cause in the mark gear (MRK_LEN 4), and the zone generator picked MRK_LEN 4 for this zone from sync trials at 20 dB. The sweep ran on three workers with a budget of 2,000 CPU seconds a zone, which kept 16% of the sectors its pilot asked for. On the 4 KiB tanh zone the same floor puts the gap at 2.21 dB for sector failure rate 1e-2 (0.25 dB at BER 1e-3), and only the Lorentzian zone meets 0.3 dB at both points. No zone resolves both gaps to +-0.3 dB, because the sweep ran on three workers within 2,000 CPU seconds a zone.
 - The fixed-point loss misses 0.3 dB at both points. A split chain (floating-point detector and decoder on the bit-true front end's samples) puts the whole gap in the front end, where the failed sectors are timing slips. With the equalizer taps frozen the gap fell to 0.27 and 0.21 dB on an earlier zone revision, so sign-error LMS in fixed point is the main cause. The failure-rate gap is not resolved within about 1 dB at this sample size.
 - The hard sector of use case 1 finishes at about 4.5 sector times against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
