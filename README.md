@@ -95,7 +95,7 @@ beside the tests. The other targets are listed below.
 | `make mutants` | Every row of the mutant table |
 | `make bench-tb_ldpc` (or another bench) | Build and run one bench, with `PLUSARGS` passed to it |
 | `make model-selftest` | The reference model's own checks |
-| `make accuracy` | Loss sweep of the bit-true chain against the floating-point chain, front end included, on one worker process per core. Set the worker count with `ACCURACY_ARGS="--workers N"` on a shared machine, and the CPU budget per zone with `--budget SECONDS` (4,000 by default, several hours on three workers) |
+| `make accuracy` | Loss sweep of the bit-true chain against the floating-point chain, front end included, on one worker process per core. Set the worker count with `ACCURACY_ARGS="--workers N"` on a shared machine, and the CPU budget per zone with `--budget SECONDS` (4,000 by default; 2,000 took about 100 minutes on three workers of a shared machine) |
 | `make acs-slice` | Synthesis and timing of one 16-state ACS slice |
 | `make synth` | Unit synthesis and slow-corner timing |
 | `make formal` | SymbiYosys proofs of the scheduler |
