@@ -130,6 +130,9 @@ that was not measured on this revision says so.
 | Sync mark at first opportunity at the top level | 1,000 of 1,000 on the noiseless tanh channel at 2.2 Gb/s (`long_sync_statistic`); 1,000 of 1,000 on each Lorentzian zone with EEPR4 at 26 dB (`long_sync_0g9`, `_1g5`, `_2g2`); 1,000 of 1,000 on each tanh zone file with PR(12321) at 28 dB (`long_sync_tanh_0g9`, `_1g5`, `_2g2`), and 985, 986 and 999 at the zone table's 20 dB (`long_sync_tanh_*_20db`) | 99% | `make test-long` |
 | Sync mark at first opportunity with the zone files, model | at 28 dB 100% on all six zones, timing held over the whole codeword in 97.8%, 99.3%, 98.9% (tanh) and 99.9%, 99.8%, 99.8% (Lorentzian) at 0.9, 1.5, 2.2 Gb/s; at the 20 dB reference noise the mark in 93.2%, 95.3%, 99.0% (tanh) and 99.9%, 100%, 100% (Lorentzian) | 99% | `gen_zones --check` (see the verification chapter) |
 | Use case 1 at 32 dB on the outer zone file, a four-iteration sector every eighth | 16 of 16 sectors bit-exact, no stall, no cut; the hard sectors start their release 4.51 and 4.52 sector times after their gates, against the third follower's lead point at 3.95; detector utilization 59.2%, decoder 15.0% over 171,275 cycles | hard sector about 3.8 sector times (DR-9) | `make test-long` (`long_use_case_1`) |
+| Detector decisions of every pass against the branch table | `long_mtr_seams`: 24 sectors at 21 dB, 10 of them with several global iterations, 42 passes (18 later) and 322,560 decisions checked with no violation and no assertion firing | no violation | `make test-long` (`long_mtr_seams`) |
+| MTR runs after the end mask and carried windows | `mtr_noisy_25db`, `mtr_noisy`, `mtr_clean`, `mtr_checker_catch` and `long_mtr_noisy` pass, and `long_mtr_noisy_25db_seeds` passes from all eight inherited seeds (202,749 cycles) | | `make test-full`, `make test-long`, each run on its own |
+| Cut accounting of `long_mtr_noisy` | 19 cut sectors against 18 cut actions: 17 cut in a detector pass, 1 in a decode and 1 while it waited for the decoder, which the scheduler chapter gives no port action | every cut sector matched | `make test-long` (`long_mtr_noisy`) |
 | Fixed-point loss, front end included, tanh 2.2 Gb/s, 512 bytes, 2,400 sectors | 0.58 dB at sector failure rate 1e-2 (spread about +-1 dB, 800 sectors at each crossing); 2.17 dB at detector BER 1e-3 (700 and 400 sectors), set by one slipped sector | 0.3 dB | `make accuracy` |
 | BER cost of path memory 24 against 64 | 3.85% over 4,000 MTR sectors (95% interval 3.21% to 4.49%, one-sided upper bound 4.39%); 4.1% over the 300 sectors of the self-test | 5% | `make path-memory`, `make model-selftest` |
 | Units meeting 1,667 ps at the slow corner | all 17, at mixed revisions (`wp_ldpc_dec` +451.9 ps, `wp_eq` +366.0 ps, `wp_sched` +241.2 ps on this revision) | all | `make synth` |
@@ -137,7 +140,7 @@ that was not measured on this revision says so.
 | Scheduler proofs | queue and held proved unbounded; order to depth 28, slot 20, work 32, store 26 and fullgate 24; all nine covers reached (each task of `make formal` run on its own with sby) | | `make formal` |
 | RAM wrapper shapes | the four `wp_ram_sp` shapes of `wp_top`, macro-mapped and behavioural, each match a reference memory (8 of 8, bounded at six cycles from any contents) | | `make ram-macros` |
 | Mutants | All 30 rows run in `make mutants-ci`: 28 killed, M14 proved equivalent (`make mutant-proofs`), M07 waived with its reason in `dv/mutants/waivers.txt`. The `tb_top` rows run the test their row names, and M27 is killed by the RAM wrapper check. M16 left the table because its line is gone and M35 was drawn in its place | 30 rows, at most two waived | `make mutants-ci`, `make mutant-proofs` |
-| Top-level tests outside CI | the 53 tests of `+test=all` and `+test=long` outside the CI set, each in its own process from the CI build: 52 pass, and `metrics_stalls` fails as listed below. The six tanh-zone sync tests, added after that run, were run each in its own process: 4 pass, and the 20 dB runs at 0.9 and 1.5 Gb/s fail as listed | | `make test-full`, `make test-long` |
+| Top-level tests outside CI | the 53 tests of `+test=all` and `+test=long` outside the CI set, each in its own process from the CI build: 52 pass, and `metrics_stalls` failed on a seam conflict. After the end mask and carried windows of the detector chapter, `metrics_stalls` passes when run on its own. The six tanh-zone sync tests, added after that run, were run each in its own process: 4 pass, and the 20 dB runs at 0.9 and 1.5 Gb/s fail as listed | | `make test-full`, `make test-long` |
 
 The synthesis figures are per unit, before placement, with the revision of
 each unit given in `doc/implementation.rst`. The SNR of the channel model is
