@@ -656,7 +656,7 @@ each run on its own (``+test=NAME``, seed 1). A decided LLR is a nonzero one.
    * - ``mtr_noisy_25db``
      - 6
      - 32,688
-     - 45,935 and 145
+     - 45,979 and 101
      - 0
    * - ``long_mtr_noisy`` (22 dB)
      - 24
@@ -680,6 +680,10 @@ each run on its own (``+test=NAME``, seed 1). A decided LLR is a nonzero one.
      - 10,896
      - 15,358 and 2
      - 0
+
+The ``mtr_noisy_25db`` row was measured with the end mask of the detector
+chapter in place, and the other rows on the revision before it, whose
+first-pass LLRs differ near the window seams.
 
 Decision check of every pass
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -720,7 +724,7 @@ of a second pass of a sector that did not converge found the seam state of
 the next window invalid. Each state keeps a single survivor, and the survivor
 into the seam state can disagree with bits already emitted, so reachability
 alone did not prevent the conflict. No first pass of the MTR tests raised a
-conflict.
+conflict. With the end mask both runs pass with the seam checkers on.
 
 Every expected violation in ``mtr_checker_catch`` lies at position 0 (y7)
 and ends the labels in ``0111``, the run of three transitions ``x1 x0 y7``

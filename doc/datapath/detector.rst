@@ -106,7 +106,8 @@ leaves must reach, over exactly eight enabled branches of steps ``k - 7`` to
 table with every branch enabled meets the rule, because any four steps lead
 from any state to any state. The rate-6/8 table of the test format meets it
 at every position and across the switches between constrained and
-unconstrained steps, where six steps are already enough.
+unconstrained steps, where six steps are already enough, and its generator
+(``dv/gen/gen_mtr.py``) checks this.
 
 Add-compare-select
 ------------------
@@ -268,12 +269,13 @@ a path into it agrees with every emitted bit. A priori LLRs of later passes
 make this more likely, and ``tb_top`` saw it in later passes of noisy 4 KiB
 and MTR sectors.
 
-The end mask closes this gap by construction. By the reachability rule, every
-valid state of step ``e - 8`` reaches ``sigma`` over enabled branches of steps
-``e - 7`` to ``e``, so its successor on that path is a valid state of step
-``e - 7`` in its mask. Each emission then picks a bit that a masked valid state holds, so
-that state stays valid, and its successor on the way to ``sigma`` is valid and
-masked at the next step. At step ``e`` this leaves ``sigma`` valid. The mask
+The end mask closes this gap by construction. By the reachability rule, a
+valid state of step ``e - 8`` with eight enabled steps ahead of it reaches
+``sigma`` over enabled branches of steps ``e - 7`` to ``e``, so its successor
+on that path is a valid state of step ``e - 7`` in its mask. Each emission
+then picks a bit that a masked valid state holds, so that state stays valid,
+and its successor on the way to ``sigma`` is valid and masked at the next
+step. At step ``e`` this leaves ``sigma`` valid. The mask
 steers only the emitted bits, so the add-compare-select, the Hagenauer update
 and the flush see every valid state as before.
 
@@ -402,11 +404,11 @@ Pass time
 ---------
 
 A later pass of a 4 KiB sector has 72 windows, which run in nine rounds of
-eight. The windows of a round start four cycles apart, as the layout cursor
-advances. Inside a round every seam is a given end, and the window after the
-seam reports its seam state about ``W + L`` plus 15 cycles after it starts,
-long before its neighbour reaches step ``e``. The last window of a round ends
-free, because the first window of the next round is carried. That carried
+eight. The windows of the first round start five cycles apart, as the layout
+cursor advances. Inside a round every seam is a given end, and the window
+after the seam reports its seam state about ``W + L`` plus 18 cycles after it
+starts, long before its neighbour reaches step ``e``. The last window of a
+round ends free, because the first window of the next round is carried. That carried
 window starts when the first window of the round frees its engine, after the
 last window of the round has reached step ``e``, so ``rho`` is ready when it
 is needed. No engine waits in a later pass, and a round takes about one window
@@ -446,9 +448,13 @@ under the build folder.
 A second harness (``wp_acs_loop``, run with ``TOP=wp_acs_loop``) closes the
 real loop. It connects ``wp_acs`` to the path memory ``wp_sova_pm`` with a
 path memory of up to 64, so the emission mask reaches the compare through the
-survivor exchange, the existence test and the filter. The worst path starts at
-a decision register, fans out through the survivor select and ends in the
-reliability update.
+survivor exchange, the existence test and the filter. The end mask and the
+carried start state enter the existence test and the filter from registers of
+the harness. On the revision before the end mask the worst path started at a
+decision register, fanned out through the survivor select and ended in the
+reliability update. The figures below are from the revision with the end mask
+(``TOP=wp_acs_loop make acs-slice``), whose worst path was not traced to its
+registers.
 
 .. list-table::
    :header-rows: 1
@@ -456,13 +462,13 @@ reliability update.
    * - Measure
      - Result
    * - Worst path
-     - 1,277 ps
+     - 1,206 ps
    * - Worst setup slack at 1,667 ps
-     - +360 ps
+     - +428 ps
    * - Cells (flip-flops)
-     - 114,093 (12,828)
+     - 114,745 (12,850)
    * - Area (Yosys ``stat``)
-     - 12,226 um2
+     - 12,261 um2
 
 Neither run places or routes the design, so wire load and the buffer tree of
 the step enable are not in these figures.
@@ -481,10 +487,13 @@ and checks that each bit is written exactly once. You run it with
 Two bound checkers run in every test. ``wp_sova_chk`` records the enables of
 every step an engine takes and fails if an emitted decision, joined with the
 decisions before it in the window and the seam or start state, takes a
-disabled branch. It also fails on a seam conflict, an unstable read or write
-offer, more than two reads in flight or a word buffer overflow.
-``wp_det_chk`` checks the job handshake, the cancel protocol, that windows go
-only to idle engines and the range of ``det_lowrel_inc``.
+disabled branch. The start state is START for window 0, the reported seam
+state for a window with a seam, and ``rho`` for a carried window. It also
+fails on a seam conflict (``a_no_conflict``, at a given end or a carried
+start), an unstable read or write offer, more than two reads in flight or a
+word buffer overflow. ``wp_det_chk`` checks the job handshake, the cancel
+protocol, that windows go only to idle engines and the range of
+``det_lowrel_inc``, and fails on a seam conflict of any engine (``a_seam``).
 
 The bench results below were measured with ``make bench-tb_sova`` (seed 1).
 
@@ -523,7 +532,22 @@ The bench results below were measured with ``make bench-tb_sova`` (seed 1).
      - No report after a flush, the next job is clean
      - pass
    * - ``pass_4k``
-     - A 96-block pass of 72 windows with an always-ready buffer
-     - 5,958 cycles against the budget of about 5,700
+     - A later pass of 96 blocks (72 windows, eight of them carried) with an
+       always-ready buffer
+     - pass, 5,824 cycles against the budget of about 5,700
+   * - ``seam_later_noisy``, ``seam_later_mtr``
+     - Later passes of 12 blocks (seeds 2597 and 2184, without and with the MTR
+       table) in which window 1 found the seam state of window 2 invalid
+       under the seam rule without the end mask, found by a search over
+       seeds of the model of that rule
+     - pass, 0 mismatches, no conflict in the design or the model, and the
+       MTR decisions obey the table. The design before the end mask stopped
+       on ``a_seam`` in ``seam_later_noisy``.
 
-The bench fails ``pass_4k`` above 6,270 cycles.
+The bench fails ``pass_4k`` above 5,900 cycles, which a wait of the last
+window of a round for the next round would exceed (the pass took 5,958 cycles
+with that wait). The pass still takes about 2% more than the budget. Every
+window spends about 31 cycles beyond its steps and its flush (the prime and
+the first read, the pipeline to the path memory, the end state, the output
+pipeline and the next dispatch) against the 25 of the budget, and the first
+round starts its eight windows five cycles apart.

@@ -9,9 +9,11 @@ stream at the bit instants given by its numerically controlled oscillator
 (NCO), 0 to 4 samples per cycle, and packs them into beats. A preview copy of
 the NCO and FIR runs on the undelayed stream and measures the phase and
 frequency of the preamble, and the main NCO, which runs 32 cycles behind it,
-takes the correction before it reaches the sync mark (zero-phase start, ZPS). The AGC (``wp_agc``) scales the beats, and the timing
-loop (``wp_timing_loop``) corrects the NCO from the equalized samples. None of
-these units can stall.
+takes the correction before it reaches the sync mark (zero-phase start, ZPS).
+The AGC (``wp_agc``) scales the beats, and the timing loop
+(``wp_timing_loop``) corrects the NCO from the equalized samples, with its
+gains shifted in three gears from the preamble through the sync mark to the
+data. None of these units can stall.
 
 This chapter defines all four units bit-true. Every number is a
 two's-complement integer. ``>>>`` is an arithmetic shift right, which rounds
@@ -95,7 +97,10 @@ rules.
    * - ``ip_data`` to ``ag_data``
      - 2 cycles, with ``ag_gate`` and ``ag_erase`` delayed alike.
    * - ``eq_*`` to ``tl_adj``
-     - 6 cycles (see Timing loop).
+     - 5 cycles (see Timing loop).
+   * - ``tl_adj`` to main NCO
+     - The main NCO uses ``tl_adj`` of the cycle in which the beat enters
+       the path (see NCO).
 
 Sample conditioning
 -------------------
@@ -106,21 +111,47 @@ the ``rgate`` level. All state below is reset to zero.
 DC and baseline correction
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A 24-bit signed accumulator ``D`` holds the DC estimate times 2^16. Cycle ``n``
-is corrected with the value that includes the updates from cycles up to
-``n - 4``:
+A 24-bit signed accumulator ``D`` holds the DC estimate times 2^16. Two loops
+add to it. The mean loop integrates the corrected samples themselves and suits
+a channel without DC response, such as the Lorentzian channel with EEPR4. The
+baseline loop integrates the equalizer's decision-directed error (see Baseline
+error in the equalizer chapter) and suits a channel that passes DC, such as
+the tanh channel with PR(12321), whose data carries DC content of its own.
+Cycle ``n`` is corrected with the value that includes the updates from cycles
+up to ``n - 4``:
 
 .. code-block:: text
 
    b[n][i] = sat_8(4*a[n][i] - (D[n-4] >>> 16))
    s[n]    = b[n][0] + b[n][1] + b[n][2] + b[n][3]
-   D[n]    = D[n-1]                                      if DC_SHIFT = 0 or hold[n]
-           = sat_24(D[n-1] + ((s[n] * 2^12) >>> DC_SHIFT)) otherwise
+   u[n]    = (s[n] * 2^12) >>> DC_SHIFT     if DC_SHIFT != 0 and not hold[n]
+           = 0                              otherwise
+   v[n]    = (E[n] * 2^12) >>> BLC_SHIFT    if BLC_SHIFT != 0 and E[n] is valid
+           = 0                              otherwise
+   D[n]    = sat_24(D[n-1] + u[n] + v[n])
 
 ``D[n]`` is the value after the update from cycle ``n``, and ``D[n] = 0`` for
 ``n`` before reset. ``hold[n]`` is set if any sample of cycle ``n`` is flagged
-by the TA detector. DC_SHIFT = 0 freezes the accumulator at its value (zero
-after reset), and DC_SHIFT = ``k`` gives a loop gain of 2^-(k+2) per cycle.
+by the TA detector. ``E[n]`` is the baseline error that the equalizer presents
+with its output beat in cycle ``n + 2``, an 11-bit signed sum of four
+equalized errors. It is valid only if the equalizer marks it so, and the
+equalizer already leaves out erased, quiet and acquisition beats, so ``hold``
+does not apply to it. With both shifts 0 the accumulator keeps its value (zero
+after reset). DC_SHIFT = ``k`` gives the mean loop a gain of 2^-(k+2) per
+cycle. BLC_SHIFT = ``k`` moves the correction by ``E/2^(k+4)`` of a sample
+step per valid beat.
+
+The baseline loop closes through the interpolator, the AGC and the equalizer,
+and a change of ``D`` reaches ``E`` about 60 cycles later. Its loop gain per
+beat is 2^-(BLC_SHIFT+4) times the DC gain from ``b`` to the equalized samples
+(the AGC gain times the sum of the equalizer taps). On the tanh channel a long
+run reaches the saturation level, so with PR(12321) that gain is about
+72 / (4 * ADC scale), where the ADC scale is the saturation level in ADC
+steps. Choose BLC_SHIFT for a loop gain near 2^-8 per beat, which settles in
+a few hundred beats, and never above 2^-7, to avoid overshoot. A target
+without DC response (EEPR4) gives the baseline loop nothing to measure, so set
+BLC_SHIFT to 0 there. Both loops run on across the gate edges, because the
+offset of a head and its preamplifier changes slowly from sector to sector.
 
 MR asymmetry
 ~~~~~~~~~~~~
@@ -137,29 +168,40 @@ Thermal asperity
 ~~~~~~~~~~~~~~~~
 
 A cycle hits when the mean of its four corrected samples exceeds the threshold
-TA_THR (6-bit unsigned). TA_THR = 0 turns detection off. Each hit flags its own
-samples and the next TA_EXT samples. ``cnt`` is an 8-bit counter, zero after
-reset:
+TA_THR, a 6-bit unsigned count of half ADC steps. TA_THR = 0 turns detection
+off. Each hit flags its own samples and the next TA_EXT samples. ``cnt`` is an
+8-bit counter, zero after reset:
 
 .. code-block:: text
 
-   hit[n]     = (TA_THR != 0) and (|s[n]| > 4*TA_THR)
+   hit[n]     = (TA_THR != 0) and (|s[n]| > 8*TA_THR)
    flag[n][i] = hit[n] or (i < cnt[n])
    cnt[n+1]   = TA_EXT                  if hit[n]
               = max(cnt[n] - 4, 0)      otherwise
    hold[n]    = flag[n][0] or flag[n][1] or flag[n][2] or flag[n][3]
 
+Because ``s`` is 16 times the cycle mean in ADC steps, the largest threshold
+(TA_THR = 63, a mean of 31.5 steps) lies above the ADC's largest output, and
+every threshold the ADC can reach is available. Choose the zone's AFE scale so
+that the largest normal cycle mean (the saturation level plus three deviations
+of the noise on a four-sample mean) lies near 26 ADC steps, and TA_THR about
+15% above it (about 60). An asperity then drives the samples into the ADC
+limit and the cycle mean above the threshold until it has decayed to about the
+saturation level.
+
 ``flag`` is the erase bit (``cnd_erase``). It travels with the sample through
-every later stage and holds the DC loop, the AGC, the timing loop and the
+every later stage and holds the mean loop, the AGC, the timing loop and the
 equalizer adaptation.
 
 Settings
 ~~~~~~~~
 
-MRA, DC_SHIFT, TA_THR and TA_EXT are taken at the marked cycle, the first
-cycle ``n`` with ``G[n] = 1`` after ``G[n-1] = 0``. Cycle ``n`` and all later
-cycles use the new values, and earlier cycles the old ones. ``D`` and ``cnt``
-run on across the edge. ``cnd_gate`` of beat ``n`` is ``G[n]``.
+MRA, DC_SHIFT, BLC_SHIFT, TA_THR and TA_EXT are taken at the marked cycle,
+the first cycle ``n`` with ``G[n] = 1`` after ``G[n-1] = 0``. Cycle ``n`` and
+all later cycles use the new values, and earlier cycles the old ones. An error
+``E[n]`` uses the BLC_SHIFT in force for cycle ``n``, even when it comes from
+a beat of the previous sector. ``D`` and ``cnt`` run on across the edge.
+``cnd_gate`` of beat ``n`` is ``G[n]``.
 
 Interpolator
 ------------
@@ -168,7 +210,7 @@ Let ``x[4n+i]``, ``e[4n+i]`` and ``H[n]`` be lane ``i`` of ``cnd_data``, of
 ``cnd_erase`` and the ``cnd_gate`` level of beat ``n`` (the beat present in
 cycle ``n``).
 
-The interpolator has two identical NCO and FIR paths. The preview path takes
+The interpolator has two NCO and FIR paths of the same structure. The preview path takes
 ``cnd`` beat ``n`` in cycle ``n`` and feeds only the ZPS. The main path takes
 the same beat from the delay line in cycle ``n + 32`` and drives ``ip_*``. The
 rules below are written for one path on its own input beats. The preview path
@@ -176,7 +218,8 @@ never has a step correction or a jump (``C = J = 0``), so it samples the
 preamble at the nominal step. Both paths start with ``p = 0`` on the same
 sample, so the main path repeats the preview's instants exactly until it takes
 the first correction. The preview path takes STEP and the target taps at its
-marked beat, and the main path takes STEP at its own.
+marked beat, and the main path takes STEP at its own. The two paths differ
+only in the coefficient table of a slow zone (see Polyphase FIR).
 
 Sector start
 ~~~~~~~~~~~~
@@ -212,13 +255,18 @@ gate is low or when a ZPS jump has left ``p`` at or beyond ``4 * 2^21``.
 The step correction ``C[n]`` is zero until the ZPS frequency estimate ``F`` is
 known. From the beat ``n_F`` given below on, it is ``tl_adj`` if the timing
 loop signals ``tl_lock``, and otherwise ``F``. Both ports are sampled in cycle
-``n - 1``:
+``n``, the cycle in which beat ``n`` is present at the path input:
 
 .. code-block:: text
 
    C[n] = 0                         for n < n_F
-        = tl_adj(cycle n-1)         for n >= n_F, if tl_lock(cycle n-1) = 1
+        = tl_adj(cycle n)           for n >= n_F, if tl_lock(cycle n) = 1
         = F                         for n >= n_F, otherwise
+
+Earlier revisions registered the two ports once more inside the interpolator
+and sampled them in cycle ``n - 1``. The step sum now takes ``tl_adj``
+straight from the timing loop's output register, which removes one cycle
+from the loop delay.
 
 Polyphase FIR
 ~~~~~~~~~~~~~
@@ -248,6 +296,33 @@ one. Phase 0 is the pure delay ``(0, 0, 0, 256, 0, 0, 0, 0)``. The table is
 generated in double precision by ``rtl/gen/gen_interp_coef.py``, which also
 writes it out in full in `Coefficient table`_. No value lies within 10^-6 of a
 rounding tie.
+
+The preview path of a zone with STEP >= 24576 (1.5 ADC samples per bit or
+more) filters with a second table ``hb`` in place of ``h``. The choice follows
+the STEP that the preview path took at its marked beat. ``hb`` is built like
+``h``, with the same window, scaling, rounding and residue rule, but with the
+sinc stretched to half the ADC bandwidth:
+
+.. code-block:: text
+
+   w_q = sinc(d_q / 2) * (0.5 + 0.5 * cos(pi * d_q / 4)),  sinc(x) = sin(pi x) / (pi x), sinc(0) = 1
+   hb[phi][q] = round(256 * w_q / (w_0 + ... + w_7))     (halves away from zero)
+
+Phase 0 of ``hb`` is ``(-4, 0, 69, 126, 69, 0, -4, 0)``, and no value lies
+within 10^-6 of a rounding tie. The same script generates it and lists it in
+`Coefficient table`_. The main path always uses ``h``.
+
+The ZPS measures a tone at a quarter of the bit rate, and the noise in its
+samples is that of the band the FIR passes. With ``h`` that is the whole ADC
+band, which is 2.7 times the bit rate at 0.9 Gb/s, so the slow zones lose
+preamble SNR to noise that a bit-rate channel never sees. ``hb`` passes the
+tone with a gain of 0.95 at 0.9 Gb/s and 0.82 at 1.5 Gb/s, with a phase error
+below 0.006 rad, and lets through 0.39 of the white noise power against 0.79
+to 1 with ``h``. The preamble SNR of the ZPS rises by about 3 dB at 0.9 Gb/s
+and 2 dB at 1.5 Gb/s. The two 32-bit windows 64 bits apart are already the
+best split of the 96 usable preamble bits for a two-window estimate, and a
+least-squares slope over all of them would gain less than 5% in variance, so
+the windows stay as they are.
 
 Packer
 ~~~~~~
@@ -388,8 +463,8 @@ The timing loop is a second-order loop driven by a decision-directed
 Mueller and Muller detector on the equalized samples ``y`` (``eq_data``) and
 their ideal values ``z`` (``eq_ideal``). It counts positions from the
 ``eq_gate`` rising edge like the framer, so position ``p`` is lane ``p mod 4``
-of gated beat ``p >> 2``, and it loads KP_ACQ, KI_ACQ, KP_TRK, KI_TRK and
-ACQ_LEN at that edge.
+of gated beat ``p >> 2``, and it loads KP_ACQ, KI_ACQ, KP_TRK, KI_TRK,
+ACQ_LEN and MRK_LEN at that edge.
 
 Sector start
 ~~~~~~~~~~~~
@@ -417,11 +492,22 @@ sample ``y_-1``, ``z_-1`` of the previous beat:
 
    E = sum over j = 0..3 of (y_j * z_(j-1) - y_(j-1) * z_j)
 
-The gains are KP_ACQ and KI_ACQ for ``4b < ACQ_LEN`` and KP_TRK and KI_TRK
-after. Over the same beats, from gated beat 4 on, the equalizer takes its
-decisions from the written preamble pattern (see Preamble training in the
-equalizer chapter), so ``z`` is the ideal preamble response during
-acquisition. A beat on which the detector runs updates the filter:
+The gains ``KP`` and ``KI`` of a beat are shifted in three gears by the
+position ``4b`` of its first sample:
+
+.. code-block:: text
+
+   gear          positions                               KP                    KI
+   acquisition   4b < ACQ_LEN                            KP_ACQ                KI_ACQ
+   mark          ACQ_LEN <= 4b < ACQ_LEN + 64*MRK_LEN    max(KP_TRK - 1, 0)    max(KI_TRK - 2, 0)
+   tracking      ACQ_LEN + 64*MRK_LEN <= 4b              KP_TRK                KI_TRK
+
+MRK_LEN (4-bit unsigned) is the length of the mark gear in units of 64 bits,
+and MRK_LEN = 0 leaves the mark gear out. Over the acquisition beats, from
+gated beat 4 on, the equalizer takes its decisions from the written preamble
+pattern (see Preamble training in the equalizer chapter), so ``z`` is the
+ideal preamble response during acquisition. A beat on which the detector runs
+updates the filter:
 
 .. code-block:: text
 
@@ -435,9 +521,22 @@ during a thermal asperity and over a long run. On a run the settling channel
 response still moves the samples, which the detector would read as a phase
 error. The proportional term
 acts as a step change until the next update, which is about four bits. The
-updates from an eq beat presented in cycle ``v`` appear on ``tl_adj`` in cycle
-``v + 6``. ``tl_freq`` is ``sat_16(f >>> 5)``, the frequency correction in
-ADC samples per bit times 2^16.
+updates from an eq beat presented in cycle ``v`` appear on ``tl_adj`` and
+``tl_freq`` in cycle ``v + 5`` (one cycle earlier than in earlier revisions).
+``tl_freq`` is ``sat_16(f >>> 5)``, the frequency correction in ADC samples
+per bit times 2^16.
+
+The mark gear doubles the proportional gain of tracking and quadruples its
+integral gain, which keeps the damping of the loop. It is meant for the
+frequency error that the ZPS leaves (about 0.1% rms at 20 dB), which the
+tracking gains pull in only over thousands of bits while the phase runs ahead
+by more than half a bit. The stronger gear pulls it in while the sync mark
+and the first codeword bits pass, and the weaker tracking gear then keeps the
+phase noise of the long data run low.
+
+From an NCO instant to the step correction its sample causes, the loop delay
+is 24 cycles: 7 to the FIR output beat, 2 through the AGC, 9 through the
+equalizer, 5 in the loop and 1 into the NCO step register.
 
 At the ``eq_gate`` falling edge the loop clears ``f``, ``r``, ``tl_adj`` and
 ``tl_lock`` again. An edge in cycle ``v`` shows the cleared ``tl_adj`` and
@@ -463,6 +562,10 @@ The four units share ``clk``, ``rst_n`` and ``fe_cfg``.
      - cond in
      - 24, 1
      - Four ADC samples and the read gate, every cycle.
+   * - ``eq_base_valid``, ``eq_base_error``
+     - cond in
+     - 1, 11
+     - Baseline error from the equalizer, one cycle after its output beat.
    * - ``cnd_data``, ``cnd_erase``, ``cnd_gate``
      - cond out
      - 32, 4, 1
@@ -504,14 +607,18 @@ Settings
      - Use
    * - DC_SHIFT
      - cond
-     - DC loop gain 2^-(DC_SHIFT+2) per cycle, 0 freezes the loop.
+     - Mean loop gain 2^-(DC_SHIFT+2) per cycle, 0 turns the loop off.
+   * - BLC_SHIFT
+     - cond
+     - Baseline loop step 2^-(BLC_SHIFT+4) of the baseline error, 0 turns the
+       loop off.
    * - MRA
      - cond
      - Quadratic asymmetry coefficient, value/2^14.
    * - TA_THR, TA_EXT
      - cond
-     - TA threshold on the cycle mean, 0 turns detection off, and the flag
-       extension in samples.
+     - TA threshold on the cycle mean in half ADC steps, 0 turns detection
+       off, and the flag extension in samples.
    * - STEP
      - interp
      - ADC samples per bit, U2.14.
@@ -527,6 +634,14 @@ Settings
    * - KP_ACQ, KI_ACQ, KP_TRK, KI_TRK
      - loop
      - Shifts of the proportional and integral gains.
+   * - MRK_LEN
+     - loop
+     - Length of the mark gear in units of 64 bits, 0 leaves it out.
+
+``fe_cfg`` is 288 bits wide. The fields added for the baseline loop, the
+LMS gear and the mark gear sit after those of earlier revisions: BLC_SHIFT at
+[275:272], EQ_GEAR at [277:276], EQ_GLEN at [283:278] and MRK_LEN at
+[287:284].
 
 Recommended zone values
 -----------------------
@@ -544,12 +659,23 @@ Start a zone from these values and trim them on the drive.
      - 5, 9
      - Pulls the residual ZPS error in within about 100 bits.
    * - KP_TRK, KI_TRK
-     - 5, 7
+     - 5, 8
      - The integral gain must pull in the frequency error that the
        zero-phase start leaves, about 0.1% at 20 dB, within the first few
-       hundred bits. With a weaker integral gain (KI_TRK 11) the phase ramps
-       away, the equalizer adaptation takes up part of the ramp and the two
-       drift together.
+       hundred bits. With a much weaker integral gain (KI_TRK 11) the phase
+       ramps away, the equalizer adaptation takes up part of the ramp and the
+       two drift together. A stronger one (KI_TRK 7) lets more noise into the
+       phase and slips more often at 20 dB.
+   * - MRK_LEN
+     - 4 where sync trials show fewer slips, otherwise 0
+     - Choose it per zone from sync trials at the reference noise. In 300
+       trials of the model per zone at 20 dB (``gen_zones --check`` on the
+       zone files of the previous revision), MRK_LEN 4 raised the trials that
+       hold the timing over the whole codeword from 243 to 282 and from 224
+       to 274 on the Lorentzian zones at 1.5 and 2.2 Gb/s, and from 117 to
+       138 on the tanh zone at 2.2 Gb/s. It lowered those that hold over the
+       first block on the tanh zones at 0.9 and 1.5 Gb/s and on the
+       Lorentzian zone at 0.9 Gb/s.
    * - ACQ_LEN
      - preamble length minus 16
      - Ends AGC acquisition and the equalizer's preamble training before the
@@ -566,7 +692,8 @@ Measured results
 ----------------
 
 ``make bench-tb_timing`` runs these trials against the channel model at
-26 dB with the default noise mix, the recommended loop gains and SYNC_TOL 3.
+26 dB with the default noise mix, the recommended loop gains (MRK_LEN 0) and
+SYNC_TOL 3.
 The sync trials run again at 20 dB, the reference noise of the zone table.
 They use the Lorentzian channel at density 2.5 with the EEPR4 target, random
 phase and alternating offsets of +0.3% and -0.3% on a 128-bit preamble. A
@@ -583,7 +710,7 @@ codeword also counts as a miss.
      - Result
    * - Sync at 2.2 Gb/s, 26 dB, 1,000 trials
      - at least 99%
-     - 99.9%
+     - 100%
    * - Sync at 1.5 Gb/s, 26 dB, 1,000 trials
      - at least 99%
      - 100%
@@ -592,19 +719,30 @@ codeword also counts as a miss.
      - 100%
    * - Sync at 2.2 Gb/s, 20 dB, 1,000 trials
      - at least 99%
-     - 98.5%, not met (mark in place in all 1,000, 15 slips later)
+     - 99.7% (mark in place in all 1,000, 3 slips later)
    * - Sync at 1.5 Gb/s, 20 dB, 1,000 trials
      - at least 99%
-     - 99.5%
+     - 99.8% (mark in place in all 1,000, 2 slips later)
    * - Sync at 0.9 Gb/s, 20 dB, 1,000 trials
      - at least 99%
-     - 98.7%, not met (mark in place in all 1,000, 13 slips later)
+     - 99.6% (mark in place in 999, 3 slips later)
    * - Lock, tanh channel, noiseless, 24 trials
      - mark within 0.15 bit, tracking within 0.2 bit
      - 24 of 24
    * - Lock, tanh channel, 26 dB, 24 trials
      - mark within 0.15 bit, tracking within 0.2 bit
-     - 24 of 24 (worst tracking error 0.182 bit)
+     - 24 of 24
+   * - Frequency acquisition, tanh channel, 26 dB, +0.3% and -0.3%,
+       16 starting phases 1/16 bit apart at each of 2.2, 1.5 and 0.9 Gb/s
+       (96 trials)
+     - bit-exact with the model, sync at the first opportunity, mark within
+       0.15 bit, tracking within 0.2 bit
+     - not met: all 96 bit-exact and synced at the first opportunity, 89
+       within both tolerances. Worst mark error 0.435 bit at 0.9 Gb/s
+   * - Mark gear (MRK_LEN 2), Lorentzian channel, 4 trials at the four
+       bench steps
+     - bit-exact with the model
+     - bit-exact
    * - Equalizer adaptation (EQ_MU 4) with the loop, noiseless 4 KiB
        sector at 2.2 Gb/s
      - error in the last window at most 1.25 times the first plus 0.25,
@@ -626,6 +764,20 @@ codeword also counts as a miss.
 The phase errors of the lock trials are taken against the mean phase of the
 tracked data, so a trial also fails when the loop settles away from the phase
 the ZPS chose.
+
+The timing slips at 20 dB, counted as trials with the mark in place whose
+codeword is lost, fell from 15, 5 and 13 per 1,000 sectors at 2.2, 1.5 and
+0.9 Gb/s on the previous revision (26-cycle loop delay, table ``h`` in the
+preview, KI_TRK 7) to 3, 2 and 3. The two changes act on
+different zones. On the previous revision KI_TRK 8 alone gave 1, 4 and 13
+slips, and it failed one lock trial at 26 dB. With KI_TRK 7 the new revision
+gave 11, 3 and 4 slips, so ``hb`` removed most slips at 0.9 Gb/s and the
+weaker integral gain most of those at 2.2 Gb/s. The frequency acquisition
+sweep passed 87 of 96 trials on the previous revision with either gain. Of
+its seven misses now, six are at 0.9 Gb/s, where the loop settles up to
+0.44 bit away from the phase the ZPS chose while the mark passes, and one at
+2.2 Gb/s has a tracking error of 0.23 bit. Each of them still finds the mark
+at the first opportunity.
 
 The preamble trials run the tanh channel with the PR(12321) target at
 2.2 Gb/s, 20 dB, random phase and offsets of +0.3% and -0.3%, and compare every

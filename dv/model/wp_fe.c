@@ -18,6 +18,7 @@
 #define FIR_DELAY 7
 #define FRAME_DELAY 7
 #define PI 3.14159265358979323846
+#define HB_STEP 24576
 
 /* One NCO and FIR path of the interpolator */
 typedef struct {
@@ -92,6 +93,7 @@ typedef struct {
   long long in_count;
   beat_t eq[RING];
   int eq_ideal[RING][4], eq_dec[RING][4], eq_tone[RING], eq_quiet[RING];
+  int eq_base_valid[RING], eq_base_error[RING];
   long long tone_i[4], tone_q[4], tone_e[4], tone_beats;
 
   /* Timing loop */
@@ -117,7 +119,7 @@ typedef struct {
 } fe_t;
 
 static fe_t *fe_handle[FE_HANDLES];
-static int coef[PHASES][TAPS];
+static int coef[PHASES][TAPS], coef_hb[PHASES][TAPS];
 static int coef_ready;
 
 /* Arithmetic helpers */
@@ -142,8 +144,8 @@ static int low_bits(long long value, int width)
   return (int)(value & ((1LL << width) - 1));
 }
 
-/* Build the Hann-windowed sinc table */
-static void build_coef(void)
+/* Build a Hann-windowed sinc table, its sinc stretched by a factor */
+static void build_table(int table[PHASES][TAPS], double stretch)
 {
   int phi, q;
 
@@ -151,18 +153,25 @@ static void build_coef(void)
     double w[TAPS], total = 0.0;
     int sum = 0;
     for (q = 0; q < TAPS; q++) {
-      double d = q - 3 - phi / 64.0;
-      double sinc = d == 0.0 ? 1.0 : sin(PI * d) / (PI * d);
+      double d = q - 3 - phi / 64.0, x = d / stretch;
+      double sinc = x == 0.0 ? 1.0 : sin(PI * x) / (PI * x);
       w[q] = sinc * (0.5 + 0.5 * cos(PI * d / 4.0));
       total += w[q];
     }
     for (q = 0; q < TAPS; q++) {
       double v = 256.0 * w[q] / total;
-      coef[phi][q] = (int)(v >= 0 ? floor(v + 0.5) : -floor(-v + 0.5));
-      sum += coef[phi][q];
+      table[phi][q] = (int)(v >= 0 ? floor(v + 0.5) : -floor(-v + 0.5));
+      sum += table[phi][q];
     }
-    coef[phi][phi < 32 ? 3 : 4] += 256 - sum;
+    table[phi][phi < 32 ? 3 : 4] += 256 - sum;
   }
+}
+
+/* The main table h and the band-limited preview table hb */
+static void build_coef(void)
+{
+  build_table(coef, 1.0);
+  build_table(coef_hb, 2.0);
   coef_ready = 1;
 }
 
@@ -171,6 +180,13 @@ int wp_fe_coef(int phase, int tap)
   if (!coef_ready)
     build_coef();
   return coef[phase & 63][tap & 7];
+}
+
+int wp_fe_coef_hb(int phase, int tap)
+{
+  if (!coef_ready)
+    build_coef();
+  return coef_hb[phase & 63][tap & 7];
 }
 
 /* Unsigned and signed fields of a bit vector in 32-bit words */
@@ -219,6 +235,10 @@ void wp_fe_cfg_from_words(const unsigned int *words, int *cfg)
   cfg[WP_FC_BAK_OFF] = field(words, 241, 8);
   cfg[WP_FC_LEAD] = field(words, 249, 16);
   cfg[WP_FC_NB] = field(words, 265, 7);
+  cfg[WP_FC_BLC_SHIFT] = field(words, 272, 4);
+  cfg[WP_FC_EQ_GEAR] = field(words, 276, 2);
+  cfg[WP_FC_EQ_GLEN] = field(words, 278, 6);
+  cfg[WP_FC_MRK_LEN] = field(words, 284, 4);
 }
 
 int wp_fe_open(void)
@@ -259,6 +279,7 @@ static void cond_step(fe_t *fe, long long n)
   int gate = fe->gate_hist[slot(n)], gate_before = n > 0 ? fe->gate_hist[slot(n - 1)] : 0;
   long long dc_old = n >= 4 ? fe->dc[slot(n - 4)] : 0, dc_prev = n >= 1 ? fe->dc[slot(n - 1)] : 0;
   int b[4], s = 0, hit, hold = 0, i;
+  long long mean_step = 0, base_step = 0;
   beat_t *out = &fe->cnd[slot(n + 5)];
 
   /* Take the settings at the marked cycle from the port one cycle later */
@@ -270,19 +291,22 @@ static void cond_step(fe_t *fe, long long n)
     s += b[i];
   }
 
-  /* Thermal asperity flags */
-  hit = set[WP_FC_TA_THR] != 0 && abs(s) > 4 * set[WP_FC_TA_THR];
+  /* Thermal asperity flags, the threshold in half ADC steps of the cycle mean */
+  hit = set[WP_FC_TA_THR] != 0 && abs(s) > 8 * set[WP_FC_TA_THR];
   for (i = 0; i < 4; i++) {
     out->erase[i] = hit || i < fe->ta_count;
     hold |= out->erase[i];
   }
   fe->ta_count = hit ? set[WP_FC_TA_EXT] : (fe->ta_count > 4 ? fe->ta_count - 4 : 0);
 
-  /* DC loop and MR asymmetry */
-  if (set[WP_FC_DC_SHIFT] == 0 || hold)
-    fe->dc[slot(n)] = dc_prev;
-  else
-    fe->dc[slot(n)] = sat(dc_prev + floor_shift((long long)s << 12, set[WP_FC_DC_SHIFT]), 24);
+  /* Mean loop and baseline loop, the baseline error from the output beat of cycle n + 2 */
+  if (set[WP_FC_DC_SHIFT] != 0 && !hold)
+    mean_step = floor_shift((long long)s << 12, set[WP_FC_DC_SHIFT]);
+  if (set[WP_FC_BLC_SHIFT] != 0 && fe->eq_base_valid[slot(n + 2)])
+    base_step = floor_shift((long long)fe->eq_base_error[slot(n + 2)] << 12, set[WP_FC_BLC_SHIFT]);
+  fe->dc[slot(n)] = sat(dc_prev + mean_step + base_step, 24);
+
+  /* MR asymmetry */
   for (i = 0; i < 4; i++)
     out->data[i] = (int)sat(b[i] - floor_shift((long long)set[WP_FC_MRA] * b[i] * b[i], 14), 8);
   out->gate = gate;
@@ -390,6 +414,7 @@ static int path_beat(fe_t *fe, nco_path_t *path, long long n, long long correcti
   long long step = clampll((long long)path->set[WP_FC_STEP] * 128 + correction, NCO_ONE,
                            (1LL << 23) - 1);
   long long p = path->pos;
+  int(*table)[TAPS] = path == &fe->preview && path->set[WP_FC_STEP] >= HB_STEP ? coef_hb : coef;
   int k, j;
 
   for (k = 0; k < 4; k++) {
@@ -402,7 +427,7 @@ static int path_beat(fe_t *fe, nco_path_t *path, long long n, long long correcti
     for (j = 0; j < TAPS; j++) {
       long long idx = m - 3 + j;
       int x = idx >= 0 ? fe->cnd[slot(idx >> 2)].data[idx & 3] : 0;
-      acc += (long long)coef[phi][j] * x;
+      acc += (long long)table[phi][j] * x;
     }
     y = (int)sat(floor_shift(acc + 128, 8), 8);
     er = fe->cnd[slot(m >> 2)].erase[m & 3] || fe->cnd[slot((m + 1) >> 2)].erase[(m + 1) & 3];
@@ -479,9 +504,10 @@ static void main_step(fe_t *fe, long long n, long long h)
   if (fe->zps_state == 2 && fe->zps_alive && h == fe->w_cycle + 16)
     fe->zps_bit = fe->main.bits;
 
-  /* Step correction from the ZPS estimate or the timing loop, sampled two cycles earlier */
+  /* Step correction from the ZPS estimate or the timing loop, sampled in the cycle the beat
+     is present at the path input */
   if (fe->correction_on)
-    correction = fe->tl_lock[slot(h - 2)] ? fe->tl_adj[slot(h - 2)] : fe->correction_f;
+    correction = fe->tl_lock[slot(h - 1)] ? fe->tl_adj[slot(h - 1)] : fe->correction_f;
   if (in->gate && fe->main.active)
     path_beat(fe, &fe->main, n, correction, &beat, &have);
 
@@ -601,7 +627,7 @@ static void eq_step(fe_t *fe, long long c)
     fe->tone_beats = 0;
     memcpy(set, fe->cfg[slot(c)], sizeof(fe->eq_set_in));
     for (i = 0; i < EQ_TAPS; i++)
-      fe->acc[i] = (long long)set[WP_FC_EQ_TAP0 + i] << 16;
+      fe->acc[i] = (long long)set[WP_FC_EQ_TAP0 + i] << 20;
     for (i = 0; i < fe->tap_pending_n; i++)
       if (fe->tap_pending[i].presented >= c)
         fe->tap_pending[kept++] = fe->tap_pending[i];
@@ -614,6 +640,8 @@ static void eq_step(fe_t *fe, long long c)
   memset(fe->eq_dec[slot(c + 9)], 0, sizeof(fe->eq_dec[0]));
   fe->eq_tone[slot(c + 9)] = 0;
   fe->eq_quiet[slot(c + 9)] = 0;
+  fe->eq_base_valid[slot(c + 9)] = 0;
+  fe->eq_base_error[slot(c + 9)] = 0;
   out->gate = in->gate;
   if (!in->valid)
     return;
@@ -641,7 +669,7 @@ static void eq_step(fe_t *fe, long long c)
     tap_update_t *u = &fe->tap_pending[i];
     if (u->effect <= c) {
       for (j = 0; j < EQ_TAPS; j++)
-        fe->acc[j] = clampll(fe->acc[j] - u->delta[j], -(1LL << 23), (1LL << 23) - 1);
+        fe->acc[j] = clampll(fe->acc[j] - u->delta[j], -(1LL << 27), (1LL << 27) - 1);
     } else {
       fe->tap_pending[kept++] = *u;
     }
@@ -655,7 +683,7 @@ static void eq_step(fe_t *fe, long long c)
     fe->x_hist[k % HIST] = in->data[j];
     fe->e_hist[k % HIST] = in->erase[j];
     for (i = 0; i < EQ_TAPS; i++)
-      acc += floor_shift(fe->acc[i], 14) * (k - i >= 0 ? fe->x_hist[(k - i) % HIST] : 0);
+      acc += floor_shift(fe->acc[i], 18) * (k - i >= 0 ? fe->x_hist[(k - i) % HIST] : 0);
     fe->y_hist[k % HIST] = (int)clampll(floor_shift(acc + 64, 7), -128, 127);
   }
 
@@ -720,10 +748,26 @@ static void eq_step(fe_t *fe, long long c)
     fe->eq_quiet[slot(c + 9)] = quiet;
   }
 
-  /* Sign-error LMS update, landing ten cycles after this input beat */
+  /* Baseline error of the output beat, left out over acquisition, quiet and erased beats */
+  if (in->gate && !fe->eq_quiet[slot(c + 9)] && 4 * gated >= set[WP_FC_ACQ_LEN]) {
+    int error = 0, erased = 0;
+    for (j = 0; j < 4; j++) {
+      error += out->data[j] - fe->eq_ideal[slot(c + 9)][j];
+      erased |= out->erase[j];
+    }
+    if (!erased) {
+      fe->eq_base_valid[slot(c + 9)] = 1;
+      fe->eq_base_error[slot(c + 9)] = error;
+    }
+  }
+
+  /* Sign-error LMS update, landing ten cycles after this input beat, with the step geared
+     down once the beat tracks */
   if (in->gate && !set[WP_FC_EQ_FREEZE] && !fe->eq_quiet[slot(c + 9)] &&
       fe->tap_pending_n < PENDING) {
     tap_update_t *u = &fe->tap_pending[fe->tap_pending_n++];
+    int step = set[WP_FC_EQ_MU] + 4 -
+               (gated >= 32LL * set[WP_FC_EQ_GLEN] ? set[WP_FC_EQ_GEAR] : 0);
     u->presented = (int)c;
     u->effect = (int)(c + 10);
     for (i = 0; i < EQ_TAPS; i++) {
@@ -734,7 +778,7 @@ static void eq_step(fe_t *fe, long long c)
         int sgn = out->erase[j] ? 0 : (diff > 0) - (diff < 0);
         sum += (long long)sgn * (k - i >= 0 ? fe->x_hist[(k - i) % HIST] : 0);
       }
-      u->delta[i] = sum << set[WP_FC_EQ_MU];
+      u->delta[i] = sum * (1LL << step);
     }
   }
 }
@@ -805,19 +849,24 @@ static void tl_step(fe_t *fe, long long v)
       gain_push(fe, v + 5, err);
   }
 
-  /* Loop filter, visible six cycles later */
+  /* Loop filter in three gears, visible five cycles later */
   if (fe->tl_locked && 4LL * fe->tl_beat >= fe->tl_b + 12) {
     int acq = 4 * fe->tl_beat < fe->tl_set[WP_FC_ACQ_LEN];
-    int kp = fe->tl_set[acq ? WP_FC_KP_ACQ : WP_FC_KP_TRK];
-    int ki = fe->tl_set[acq ? WP_FC_KI_ACQ : WP_FC_KI_TRK];
+    int mark = !acq && 4 * fe->tl_beat < fe->tl_set[WP_FC_ACQ_LEN] + 64 * fe->tl_set[WP_FC_MRK_LEN];
+    int kp = acq ? fe->tl_set[WP_FC_KP_ACQ]
+                 : (mark ? (fe->tl_set[WP_FC_KP_TRK] > 1 ? fe->tl_set[WP_FC_KP_TRK] - 1 : 0)
+                         : fe->tl_set[WP_FC_KP_TRK]);
+    int ki = acq ? fe->tl_set[WP_FC_KI_ACQ]
+                 : (mark ? (fe->tl_set[WP_FC_KI_TRK] > 2 ? fe->tl_set[WP_FC_KI_TRK] - 2 : 0)
+                         : fe->tl_set[WP_FC_KI_TRK]);
     if (erased || quiet) {
       fe->tl_r = 0;
     } else {
       fe->tl_r = sat(floor_shift(e * 256, kp), 24);
       fe->tl_f = sat(fe->tl_f + floor_shift(e * 16, ki), 24);
     }
-    tl_post(fe->adj_pend, fe->adj_pend_valid, v + 6, (int)sat(fe->tl_f + fe->tl_r, 24));
-    tl_post(fe->freq_pend, fe->freq_pend_valid, v + 6, (int)sat(floor_shift(fe->tl_f, 5), 16));
+    tl_post(fe->adj_pend, fe->adj_pend_valid, v + 5, (int)sat(fe->tl_f + fe->tl_r, 24));
+    tl_post(fe->freq_pend, fe->freq_pend_valid, v + 5, (int)sat(floor_shift(fe->tl_f, 5), 16));
   }
   fe->tl_beat++;
 }
@@ -1039,6 +1088,8 @@ static void publish(fe_t *fe, long long c, int *out)
     out[WP_FO_EQ_ERASE] |= b->erase[i] << i;
   }
   out[WP_FO_EQ_TONE] = fe->eq_tone[slot(c)];
+  out[WP_FO_EQ_BASE_VALID] = c >= 1 ? fe->eq_base_valid[slot(c - 1)] : 0;
+  out[WP_FO_EQ_BASE_ERROR] = c >= 1 ? fe->eq_base_error[slot(c - 1)] : 0;
   out[WP_FO_TL_ADJ] = fe->tl_adj[slot(c)];
   out[WP_FO_TL_LOCK] = fe->tl_lock[slot(c)];
   out[WP_FO_TL_FREQ] = fe->tl_freq_out[slot(c)];
