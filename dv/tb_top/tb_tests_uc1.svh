@@ -8,6 +8,7 @@ localparam int UC1F_SECTORS = 16;
 localparam int UC1F_FLIPS = 75;
 localparam int UC1F_SEED_BASE = 3000;
 localparam int UC1F_HARD_BASE = 9000;
+int uc1f_hard_flips = 0;
 int uc1f_seed[UC1F_SECTORS] = '{
     3001, 3101, 3200, 9231, 3402, 3501, 3600, 3703,
     3800, 3900, 4002, 8223, 4200, 4300, 4400, 4500
@@ -121,13 +122,21 @@ function automatic void uc1_full_seeds_plusarg();
   $display("tb_top:   use case 1 full-load seeds from +uc1_full_seeds: %0d given", index);
 endfunction
 
+// Take another damage of the hard sectors, which carry the asperity as well
+function automatic void uc1_hard_flips_plusarg();
+  if ($value$plusargs("uc1_hard_flips=%d", uc1f_hard_flips))
+    $display("tb_top:   use case 1 hard sectors with %0d flips from +uc1_hard_flips",
+             uc1f_hard_flips);
+endfunction
+
 function automatic uc1_layout uc1_full_layout();
   uc1_layout layout = new();
   uc1_full_seeds_plusarg();
+  uc1_hard_flips_plusarg();
   layout.snr_db = UC1_SNR_DB;
   layout.track_seed = UC1_TRACK_SEED;
   for (int i = 0; i < UC1F_SECTORS; i++)
-    layout.add(uc1f_seed[i], uc1_hard(i) ? 0 : UC1F_FLIPS, uc1_hard(i));
+    layout.add(uc1f_seed[i], uc1_hard(i) ? uc1f_hard_flips : UC1F_FLIPS, uc1_hard(i));
   return layout;
 endfunction
 
@@ -148,6 +157,7 @@ task automatic test_uc1_search();
   void'($value$plusargs("uc1_sectors=%d", sectors));
   void'($value$plusargs("uc1_first_trial=%d", first_trial));
   uc1_full_seeds_plusarg();
+  uc1_hard_flips_plusarg();
   layout.snr_db = UC1_SNR_DB;
   layout.track_seed = UC1_TRACK_SEED;
   uc1_open(zone, layout);
@@ -159,7 +169,7 @@ task automatic test_uc1_search();
       int trial = t == 0 ? 0 : t + first_trial;
       if (uc1_hard(i)) seed = trial == 0 ? uc1f_seed[i] : UC1F_HARD_BASE + 1000 * (i / 8) + trial;
       else seed = trial == 0 ? uc1f_seed[i] : UC1F_SEED_BASE + 100 * i + trial;
-      layout.add(seed, uc1_hard(i) ? 0 : flips, uc1_hard(i));
+      layout.add(seed, uc1_hard(i) ? uc1f_hard_flips : flips, uc1_hard(i));
       uc1_open(zone, layout);
       uc1_place(zone, layout);
       if (uc1_plan(zone) == layout.size() && uc1_full_target(zone, layout, i)) found = 1;
