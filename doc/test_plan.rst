@@ -188,12 +188,15 @@ selected names, one ``TESTLIST name`` line each, without running them.
      - DR-9
      - long
    * - ``long_use_case_1_op``
-     - Use case 1 at 28 dB, where the floating-point chain reaches a sector
-       failure rate of 1e-2: 24 undamaged 4 KiB sectors on the outer zone
-       file. The model alone must fail at least one of them. Every failed
-       sector must leave once, in order, flagged not converged, and every
-       other sector must decode as the model did, with its planned global
-       iterations and no cut.
+     - Use case 1 near the operating point: 24 undamaged 4 KiB sectors on
+       the outer zone file. The run starts at 28 dB, where the
+       floating-point chain reaches a sector failure rate of 1e-2 on
+       512-byte sectors (verification chapter, Fixed-point loss), and lowers
+       the SNR in 1 dB steps until the model alone fails at least one sector
+       of the track, because 24 sectors rarely show a failure rate of 1e-2.
+       Every failed sector must leave once, in order, flagged not converged,
+       and every other sector must decode as the model did, with its planned
+       global iterations and no cut.
      - DR-9
      - long
    * - ``cut_pressure``
@@ -509,9 +512,10 @@ therefore equals the cuts in a detector pass, plus the cuts in a decode, plus
 the cuts of waiting sectors, and the test checks this. Every cut action must
 act on a sector that leaves with the cut bit, no sector may take two, and a
 sector cut with no action must have waited at a lead point and report as G
-exactly the decodes it started. This explains the count of ``long_mtr_noisy``,
-which reported one cut sector more than cut actions. That sector was cut while
-it waited for the decoder. DR-6 and DR-7
+exactly the decodes it started. On an earlier front-end revision this
+explained the count of ``long_mtr_noisy``, which reported one cut sector more
+than cut actions, because that sector was cut while it waited for the decoder.
+DR-6 and DR-7
 are covered by the write-path tests below. Use case 3 is covered at
 the top level by the MTR format tests below and by ``mtr_invalid``. The
 path-memory comparison runs in the model, not at the top level.

@@ -646,22 +646,22 @@ each run on its own (``+test=NAME``, seed 1). A decided LLR is a nonzero one.
    * - ``mtr_clean``
      - 4
      - 21,816
-     - 30,709 and 11
+     - 30,710 and 10
      - 0
    * - ``mtr_noisy`` (21 dB)
      - 6
      - 32,688
-     - 45,806 and 274
+     - 45,950 and 130
      - 0
    * - ``mtr_noisy_25db``
      - 6
      - 32,688
-     - 45,979 and 101
+     - 46,021 and 59
      - 0
    * - ``long_mtr_noisy`` (22 dB)
      - 24
      - 130,656
-     - 183,502 and 818
+     - 183,574 and 746
      - 0
    * - ``mtr_checker_catch``, codebook A against the narrower reference
        table
@@ -673,17 +673,16 @@ each run on its own (``+test=NAME``, seed 1). A decided LLR is a nonzero one.
        table
      - 2
      - 10,896
-     - 15,355 and 5
+     - 15,358 and 2
      - 0
    * - ``mtr_checker_catch``, codebook A against the loaded table
      - 2
      - 10,896
-     - 15,358 and 2
+     - 15,359 and 1
      - 0
 
-The ``mtr_noisy_25db`` row was measured with the end mask of the detector
-chapter in place, and the other rows on the revision before it, whose
-first-pass LLRs differ near the window seams.
+Every row was measured on this revision, with the end mask and carried
+windows of the detector chapter in place.
 
 Decision check of every pass
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -725,6 +724,52 @@ the next window invalid. Each state keeps a single survivor, and the survivor
 into the seam state can disagree with bits already emitted, so reachability
 alone did not prevent the conflict. No first pass of the MTR tests raised a
 conflict. With the end mask both runs pass with the seam checkers on.
+
+The decision check gave the totals below on this revision, each test run on
+its own (``+test=NAME``, seed 1). No bound assertion fired in any of them,
+``a_seam`` and ``a_no_conflict`` included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Run
+     - Passes (later)
+     - Decisions
+     - Violations
+   * - ``mtr_clean``
+     - 4 (0)
+     - 30,720
+     - 0
+   * - ``mtr_noisy`` (21 dB)
+     - 15 (9)
+     - 115,200
+     - 0
+   * - ``mtr_noisy_25db``
+     - 13 (7)
+     - 99,840
+     - 0
+   * - ``long_mtr_noisy_25db_seeds``, each of the eight seeds
+     - 13 (7)
+     - 99,840
+     - 0
+   * - ``long_mtr_noisy`` (22 dB)
+     - 37 (13)
+     - 284,160
+     - 0
+   * - ``long_mtr_seams`` (21 dB)
+     - 41 (17)
+     - 314,880
+     - 0
+   * - ``long_eepr4_seams`` (26 dB, 110 flips, every branch enabled)
+     - 12 (4)
+     - 442,368
+     - 0
+   * - ``mtr_checker_catch``, codebook A against the narrower reference
+       table
+     - 2 (0)
+     - not counted
+     - 94 expected, in both passes
 
 Every expected violation in ``mtr_checker_catch`` lies at position 0 (y7)
 and ends the labels in ``0111``, the run of three transitions ``x1 x0 y7``
