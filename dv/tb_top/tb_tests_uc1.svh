@@ -9,6 +9,7 @@ localparam int UC1F_FLIPS = 75;
 localparam int UC1F_SEED_BASE = 3000;
 localparam int UC1F_HARD_BASE = 9000;
 int uc1f_hard_flips = 0;
+real uc1f_hard_asperity = UC1_ASPERITY;
 int uc1f_seed[UC1F_SECTORS] = '{
     3001, 3101, 3200, 9231, 3402, 3501, 3600, 3703,
     3800, 3900, 4002, 8223, 4200, 4300, 4400, 4500
@@ -64,7 +65,7 @@ function automatic void uc1_place(tb_zone zone, uc1_layout layout);
     sector_seed = layout.seed[i] - 1;
     sector = make_sector(zone, $sformatf("%s_%0d", layout.hard[i] ? "hard" : "uc1", i));
     if (layout.flips[i] > 0) damage_sector(zone, layout.flips[i], layout.seed[i]);
-    place_sector(sector, GAP_CYCLES, 0, layout.hard[i] ? UC1_ASPERITY : 0.0);
+    place_sector(sector, GAP_CYCLES, 0, layout.hard[i] ? uc1f_hard_asperity : 0.0);
   end
 endfunction
 
@@ -122,11 +123,14 @@ function automatic void uc1_full_seeds_plusarg();
   $display("tb_top:   use case 1 full-load seeds from +uc1_full_seeds: %0d given", index);
 endfunction
 
-// Take another damage of the hard sectors, which carry the asperity as well
+// Take another damage of the hard sectors, in flipped bits and asperity level
 function automatic void uc1_hard_flips_plusarg();
   if ($value$plusargs("uc1_hard_flips=%d", uc1f_hard_flips))
     $display("tb_top:   use case 1 hard sectors with %0d flips from +uc1_hard_flips",
              uc1f_hard_flips);
+  if ($value$plusargs("uc1_hard_asperity=%f", uc1f_hard_asperity))
+    $display("tb_top:   use case 1 hard sectors with asperity %0.1f from +uc1_hard_asperity",
+             uc1f_hard_asperity);
 endfunction
 
 function automatic uc1_layout uc1_full_layout();
