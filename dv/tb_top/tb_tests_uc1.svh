@@ -91,6 +91,13 @@ function automatic bit uc1_full_target(tb_zone zone, uc1_layout layout, int i);
   return layout.hard[i] ? glob == 4 : (glob == 1 && loc == zone.lbud);
 endfunction
 
+// Full-load target, or with plain set the target of long_use_case_1
+function automatic bit uc1_search_target(tb_zone zone, uc1_layout layout, int i, bit plain);
+  if (!plain || layout.hard[i]) return uc1_full_target(zone, layout, i);
+  return tb_plan_result(i, PLAN_STATUS) == FE_OK && tb_plan_result(i, PLAN_CONVERGED) == 1 &&
+      tb_plan_result(i, PLAN_GLOBAL) == 1;
+endfunction
+
 function automatic string uc1_plan_line(int i);
   return $sformatf("front end %0d, G %0d L %0d%s", tb_plan_result(i, PLAN_STATUS),
                    tb_plan_result(i, PLAN_GLOBAL), tb_plan_result(i, PLAN_LOCAL),
@@ -146,7 +153,9 @@ endfunction
 
 // Pick the full-load seeds one sector at a time, each with the sectors before
 // it in place, because the front end carries its state from sector to sector.
-// This is a tool run (+test=uc1_search), not part of any selection.
+// With +uc1_plain the search keeps the undamaged sectors of long_use_case_1
+// and looks for its hard-sector seeds only. This is a tool run
+// (+test=uc1_search), not part of any selection.
 task automatic test_uc1_search();
   tb_zone zone = uc1_zone();
   uc1_layout layout = new();
@@ -154,8 +163,10 @@ task automatic test_uc1_search();
   int trials = 400;
   int first_trial = 0;
   int sectors = UC1F_SECTORS;
+  bit plain = $test$plusargs("uc1_plain");
   string seeds = "";
   if (zone == null) return;
+  if (plain) flips = 0;
   void'($value$plusargs("uc1_flips=%d", flips));
   void'($value$plusargs("uc1_trials=%d", trials));
   void'($value$plusargs("uc1_sectors=%d", sectors));
@@ -168,24 +179,30 @@ task automatic test_uc1_search();
   load_code_file("tests/cases/code_4k.code", zone.ebank);
   for (int i = 0; i < sectors; i++) begin
     bit found = 0;
-    for (int t = 0; t < trials && !found; t++) begin
+    int sector_trials = plain && !uc1_hard(i) ? 1 : trials;
+    for (int t = 0; t < sector_trials && !found; t++) begin
       int seed;
       int trial = t == 0 ? 0 : t + first_trial;
-      if (uc1_hard(i)) seed = trial == 0 ? uc1f_seed[i] : UC1F_HARD_BASE + 1000 * (i / 8) + trial;
-      else seed = trial == 0 ? uc1f_seed[i] : UC1F_SEED_BASE + 100 * i + trial;
+      if (uc1_hard(i)) begin
+        seed = UC1F_HARD_BASE + 1000 * (i / 8) + trial;
+        if (trial == 0) seed = plain ? uc1_hard_seed[i/8] : uc1f_seed[i];
+      end else begin
+        seed = UC1F_SEED_BASE + 100 * i + trial;
+        if (trial == 0) seed = plain ? UC1_SEED_BASE + i + 1 : uc1f_seed[i];
+      end
       layout.add(seed, uc1_hard(i) ? uc1f_hard_flips : flips, uc1_hard(i));
       uc1_open(zone, layout);
       uc1_place(zone, layout);
-      if (uc1_plan(zone) == layout.size() && uc1_full_target(zone, layout, i)) found = 1;
+      if (uc1_plan(zone) == layout.size() && uc1_search_target(zone, layout, i, plain)) found = 1;
       $display("tb_top:   search sector %0d seed %0d: %s%s", i, seed, uc1_plan_line(i),
                found ? ", taken" : "");
       if (!found) layout.drop_last();
     end
-    check(found, $sformatf("search found a seed for sector %0d in %0d trials", i, trials));
+    check(found, $sformatf("search found a seed for sector %0d in %0d trials", i, sector_trials));
     if (!found) return;
     seeds = {seeds, $sformatf(" %0d", layout.seed[i])};
   end
-  $display("tb_top:   use case 1 full-load seeds:%s", seeds);
+  $display("tb_top:   use case 1 %s seeds:%s", plain ? "plain" : "full-load", seeds);
 endtask
 
 // Play a laid-out use case 1 track through the device
