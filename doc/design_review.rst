@@ -97,10 +97,11 @@ plainly that nothing covers it yet.
        windows, so it finishes at about 3.97 sector times against a cut at 4.
      - While the oldest sector decodes, an engine takes a newer window only if
        it ends before that decode could end with its full budget.
-     - ``tb_top`` test ``long_use_case_1`` (``make test-long``). The two
-       four-iteration sectors start their release 4.51 and 4.52 sector times
-       after their gates, later than the architecture's estimate of about
-       3.8, and neither is cut.
+     - ``tb_top`` tests ``long_use_case_1`` and ``long_use_case_1_full``
+       (``make test-long``). The two four-iteration sectors start their
+       release 4.37 and 4.49 sector times after their gates, and 4.55 at
+       full load, later than the architecture's estimate of about 3.8, and
+       none is cut.
    * - DR-10
      - medium
      - Interlock stalls depend on the loaded edge order, and a bad order gives

@@ -178,9 +178,9 @@ selected names, one ``TESTLIST name`` line each, without running them.
      - Use case 1 at full load on the same zone file, track and SNR. Every
        normal sector has 75 media bits flipped, so that it needs all five
        local iterations of its one global iteration, and the sector every
-       eighth carries the asperity and needs four global iterations. The
-       model runs alone over the track first and must decode every sector
-       that way. The device must then match the model bit for bit (data,
+       eighth carries an asperity of nine times the settled signal level and
+       needs four global iterations. The model runs alone over the track
+       first and must decode every sector that way. The device must then match the model bit for bit (data,
        status and first-pass LLRs), decode the same way, leave every sector
        once and in order, cut nothing and overrun nothing. The run prints
        detector and decoder utilization and each hard sector's finish against
@@ -492,7 +492,18 @@ track, the model decoded 52% in one global iteration, 16% in two, 1.4% in
 three, 1.4% in four and 0.5% in five to eight, and failed 29% within eight.
 The seeds of the two hard sectors were found by that search, the second with
 the first already in place, because the front end carries its state from
-sector to sector.
+sector to sector. After the front end gained its baseline loop and new zone
+files, the second hard sector decoded in two global iterations, and its seed
+was searched again with ``+test=uc1_search +uc1_plain``, which keeps the
+other sectors of the track and tries hard-sector seeds with the model alone.
+
+The seeds of ``long_use_case_1_full`` come from ``+test=uc1_search``, which
+picks each sector's seed with the sectors before it in place. On this
+revision, at the asperity of six times the settled level, no hard sector
+converged in exactly four global iterations in more than 300 trials (most
+decoded in one or two, and about one in ten failed), and 15 flipped bits
+beside the asperity made most of them fail. At nine times the level the
+search found the two hard seeds after 99 and 179 trials.
 The test
 repeats the model run before its first gate, so a change of the model or of the
 zone file that moves the plan shows up as a failed check and not as a silent

@@ -191,7 +191,7 @@ localparam int UC1_TRACK_SEED = 11;
 localparam int UC1_SEED_BASE = 100;
 localparam real UC1_ASPERITY = 6.0;
 localparam int UC1_LEAD_BITS = 20000;
-int uc1_hard_seed[2] = '{7415, 8223};
+int uc1_hard_seed[2] = '{7415, 10064};
 
 function automatic bit uc1_hard(int i);
   return i % 8 == 3;

@@ -1,18 +1,21 @@
 // Use case 1 under full load and at the operating point
 
 // Full load: every normal sector is damaged so that it needs all five local
-// iterations of its one global iteration, and every eighth sector carries the
-// asperity of long_use_case_1 and needs four global iterations. The seeds come
-// from uc1_search, which runs the model alone over this layout.
+// iterations of its one global iteration, and every eighth sector carries an
+// asperity and needs four global iterations. The seeds come from uc1_search,
+// which runs the model alone over this layout. The asperity is 9 times the
+// settled level, because at the 6 of long_use_case_1 the search found no hard
+// sector that converges in exactly four global iterations in 300 trials.
 localparam int UC1F_SECTORS = 16;
 localparam int UC1F_FLIPS = 75;
 localparam int UC1F_SEED_BASE = 3000;
 localparam int UC1F_HARD_BASE = 9000;
+localparam real UC1F_HARD_ASPERITY = 9.0;
 int uc1f_hard_flips = 0;
-real uc1f_hard_asperity = UC1_ASPERITY;
+real uc1f_hard_asperity = UC1F_HARD_ASPERITY;
 int uc1f_seed[UC1F_SECTORS] = '{
-    3001, 3101, 3200, 9231, 3402, 3501, 3600, 3703,
-    3800, 3900, 4002, 8223, 4200, 4300, 4400, 4500
+    3001, 3105, 3204, 9099, 3410, 3503, 3603, 3705,
+    3800, 3900, 4002, 10179, 4216, 4300, 4404, 4504
 };
 
 // Operating point: the SNR at which the floating-point chain reaches a sector
@@ -166,7 +169,10 @@ task automatic test_uc1_search();
   bit plain = $test$plusargs("uc1_plain");
   string seeds = "";
   if (zone == null) return;
-  if (plain) flips = 0;
+  if (plain) begin
+    flips = 0;
+    uc1f_hard_asperity = UC1_ASPERITY;
+  end
   void'($value$plusargs("uc1_flips=%d", flips));
   void'($value$plusargs("uc1_trials=%d", trials));
   void'($value$plusargs("uc1_sectors=%d", sectors));
