@@ -765,9 +765,10 @@ the LLRs it saw were decided, and that it found no violation.
    * - ``long_eepr4_seams``
      - Eight 4 KiB sectors at 26 dB on the Lorentzian zone file at 2.2 Gb/s
        with the EEPR4 target, whose table enables every branch, each with
-       110 media bits flipped. Each pass has 72 windows with a carried window
-       every eighth in later passes. At least two sectors must need several
-       global iterations, and no assertion may fire. At 20 and 24 dB the
+       150 media bits flipped. Each pass has 72 windows with a carried window
+       every eighth in later passes. At least four sectors must need several
+       global iterations, the decision check must cover at least ten later
+       passes, and no assertion may fire. At 20 and 24 dB the
        front end lost the sync of most sectors after the first noisy one, and
        at 26 dB undamaged sectors decoded in one global iteration.
      - detector seams

@@ -761,9 +761,9 @@ its own (``+test=NAME``, seed 1). No bound assertion fired in any of them,
      - 41 (17)
      - 314,880
      - 0
-   * - ``long_eepr4_seams`` (26 dB, 110 flips, every branch enabled)
-     - 12 (4)
-     - 442,368
+   * - ``long_eepr4_seams`` (26 dB, 150 flips, every branch enabled)
+     - 20 (12)
+     - 737,280
      - 0
    * - ``mtr_checker_catch``, codebook A against the narrower reference
        table

@@ -319,7 +319,7 @@ endtask
 task automatic test_long_eepr4_seams();
   tb_zone zone = new();
   real snr_db = 26.0;
-  int flips = 110;
+  int flips = 150;
   int most;
   int several = 0;
   if (!zone.load("tests/cases/zones/lorentz_2200_4k.zone")) begin
@@ -341,9 +341,9 @@ task automatic test_long_eepr4_seams();
     several++;
   $display("tb_top:   long_eepr4_seams at %0.1f dB, %0d flips: %0d sectors with several global iterations, %0d passes over %0d seams",
            snr_db, flips, several, wp_mtr_chk_pkg::passes_checked, 71 * wp_mtr_chk_pkg::passes_checked);
-  check(several >= 2, $sformatf("at least 2 sectors needed several global iterations (%0d)", several));
+  check(several >= 4, $sformatf("at least 4 sectors needed several global iterations (%0d)", several));
   check_cuts("long_eepr4_seams");
-  mtr_path_report("long_eepr4_seams", 8, 4);
+  mtr_path_report("long_eepr4_seams", 8, 10);
 endtask
 
 // MTR tests by name
