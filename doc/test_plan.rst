@@ -497,6 +497,10 @@ files, the second hard sector decoded in two global iterations, and its seed
 was searched again with ``+test=uc1_search +uc1_plain``, which keeps the
 other sectors of the track and tries hard-sector seeds with the model alone.
 
+Both use case 1 runs at 32 dB repeat the model run before their first gate,
+so a change of the model or of the zone file that moves the plan shows up as
+a failed check and not as a silent change of load.
+
 The seeds of ``long_use_case_1_full`` come from ``+test=uc1_search``, which
 picks each sector's seed with the sectors before it in place. On this
 revision, at the asperity of six times the settled level, no hard sector
@@ -504,10 +508,6 @@ converged in exactly four global iterations in more than 300 trials (most
 decoded in one or two, and about one in ten failed), and 15 flipped bits
 beside the asperity made most of them fail. At nine times the level the
 search found the two hard seeds after 99 and 179 trials.
-The test
-repeats the model run before its first gate, so a change of the model or of the
-zone file that moves the plan shows up as a failed check and not as a silent
-change of load.
 
 The cut check is a necessary condition only. It confirms a lead
 point just before each cut action and at least four sectors with a codeword in

@@ -190,6 +190,7 @@ Design weaknesses found by review, proof or probe:
 - The 6-bit ADC costs 3.0 to 3.8 dB in the loss sweep. The zone's ADC scale puts the tanh saturation level at about a quarter of the ADC range, because the TA_THR field must clear the largest normal level.
 - The baseline loop measures the DC through the equalizer, so it sees nothing on a target without DC response (EEPR4), where the mean loop (DC_SHIFT) must be used. Its gain depends on the AGC gain and the equalizer's DC gain, so BLC_SHIFT must be chosen per zone, and a shift that is too small makes the loop ring.
 - TA_THR counts half ADC steps of the cycle mean and reaches 31.5 steps, above the ADC's range. Detection still looks at one cycle's four samples, so with the saturation level near the top of the ADC range an asperity is flagged only in cycles whose mean it drives past the threshold, and TA_EXT must bridge the cycles between hits. This follows from the rule and was not measured at a full-range zone scale.
+- The floating-point chain's sector failure rate of 1e-2 was measured on 512-byte sectors (28.0 dB), not on the 4 KiB outer zone. On that zone the model fails none of the 24 sectors of `long_use_case_1_op` from 28 down to 24 dB, so the run lowers the SNR until the model fails a sector and runs at 23 dB (2 of 24 failing), below the zone's unmeasured operating point.
 - Only the use case 1 runs and `long_eepr4_seams` load a zone file. The other top-level tests program the bench's own starting settings, which give exact decoding on noiseless channels but are not tuned.
 - In the model, a 4 KiB sector with heavy extra noise over its whole codeword can leave the front end unable to sync the next sector. This was seen with a probe and not run on the device.
 - Noise alone did not give use case 1 a sector that needs exactly four global iterations (sectors decode in one or fail), so its hard sectors carry a mid-sector thermal asperity, six times the settled level in `long_use_case_1` and nine times at full load, with seeds picked by the model. The plan depends on the front end, so a front-end change can move a hard sector off four global iterations, as the baseline loop did to the second hard sector of `long_use_case_1`. The tests then fail on the model's plan before the first gate, and `+test=uc1_search` (with `+uc1_plain` for `long_use_case_1`) finds new seeds.
