@@ -1,16 +1,21 @@
 // Use case 1 under full load and at the operating point
 
 // Full load: every normal sector is damaged so that it needs all five local
-// iterations of its one global iteration, and every eighth sector carries the
-// asperity of long_use_case_1 and needs four global iterations. The seeds come
-// from uc1_search, which runs the model alone over this layout.
+// iterations of its one global iteration, and every eighth sector carries an
+// asperity and needs four global iterations. The seeds come from uc1_search,
+// which runs the model alone over this layout. The asperity is 9 times the
+// settled level, because at the 6 of long_use_case_1 the search found no hard
+// sector that converges in exactly four global iterations in 300 trials.
 localparam int UC1F_SECTORS = 16;
 localparam int UC1F_FLIPS = 75;
 localparam int UC1F_SEED_BASE = 3000;
 localparam int UC1F_HARD_BASE = 9000;
+localparam real UC1F_HARD_ASPERITY = 9.0;
+int uc1f_hard_flips = 0;
+real uc1f_hard_asperity = UC1F_HARD_ASPERITY;
 int uc1f_seed[UC1F_SECTORS] = '{
-    3001, 3101, 3200, 9231, 3402, 3501, 3600, 3703,
-    3800, 3900, 4002, 8223, 4200, 4300, 4400, 4500
+    3001, 3105, 3204, 9099, 3410, 3503, 3603, 3705,
+    3800, 3900, 4002, 10179, 4216, 4300, 4404, 4504
 };
 
 // Operating point: the SNR at which the floating-point chain reaches a sector
@@ -63,7 +68,7 @@ function automatic void uc1_place(tb_zone zone, uc1_layout layout);
     sector_seed = layout.seed[i] - 1;
     sector = make_sector(zone, $sformatf("%s_%0d", layout.hard[i] ? "hard" : "uc1", i));
     if (layout.flips[i] > 0) damage_sector(zone, layout.flips[i], layout.seed[i]);
-    place_sector(sector, GAP_CYCLES, 0, layout.hard[i] ? UC1_ASPERITY : 0.0);
+    place_sector(sector, GAP_CYCLES, 0, layout.hard[i] ? uc1f_hard_asperity : 0.0);
   end
 endfunction
 
@@ -87,6 +92,13 @@ function automatic bit uc1_full_target(tb_zone zone, uc1_layout layout, int i);
   bit converged = tb_plan_result(i, PLAN_CONVERGED) == 1;
   if (tb_plan_result(i, PLAN_STATUS) != FE_OK || !converged) return 0;
   return layout.hard[i] ? glob == 4 : (glob == 1 && loc == zone.lbud);
+endfunction
+
+// Full-load target, or with plain set the target of long_use_case_1
+function automatic bit uc1_search_target(tb_zone zone, uc1_layout layout, int i, bit plain);
+  if (!plain || layout.hard[i]) return uc1_full_target(zone, layout, i);
+  return tb_plan_result(i, PLAN_STATUS) == FE_OK && tb_plan_result(i, PLAN_CONVERGED) == 1 &&
+      tb_plan_result(i, PLAN_GLOBAL) == 1;
 endfunction
 
 function automatic string uc1_plan_line(int i);
@@ -121,19 +133,32 @@ function automatic void uc1_full_seeds_plusarg();
   $display("tb_top:   use case 1 full-load seeds from +uc1_full_seeds: %0d given", index);
 endfunction
 
+// Take another damage of the hard sectors, in flipped bits and asperity level
+function automatic void uc1_hard_flips_plusarg();
+  if ($value$plusargs("uc1_hard_flips=%d", uc1f_hard_flips))
+    $display("tb_top:   use case 1 hard sectors with %0d flips from +uc1_hard_flips",
+             uc1f_hard_flips);
+  if ($value$plusargs("uc1_hard_asperity=%f", uc1f_hard_asperity))
+    $display("tb_top:   use case 1 hard sectors with asperity %0.1f from +uc1_hard_asperity",
+             uc1f_hard_asperity);
+endfunction
+
 function automatic uc1_layout uc1_full_layout();
   uc1_layout layout = new();
   uc1_full_seeds_plusarg();
+  uc1_hard_flips_plusarg();
   layout.snr_db = UC1_SNR_DB;
   layout.track_seed = UC1_TRACK_SEED;
   for (int i = 0; i < UC1F_SECTORS; i++)
-    layout.add(uc1f_seed[i], uc1_hard(i) ? 0 : UC1F_FLIPS, uc1_hard(i));
+    layout.add(uc1f_seed[i], uc1_hard(i) ? uc1f_hard_flips : UC1F_FLIPS, uc1_hard(i));
   return layout;
 endfunction
 
 // Pick the full-load seeds one sector at a time, each with the sectors before
 // it in place, because the front end carries its state from sector to sector.
-// This is a tool run (+test=uc1_search), not part of any selection.
+// With +uc1_plain the search keeps the undamaged sectors of long_use_case_1
+// and looks for its hard-sector seeds only. This is a tool run
+// (+test=uc1_search), not part of any selection.
 task automatic test_uc1_search();
   tb_zone zone = uc1_zone();
   uc1_layout layout = new();
@@ -141,37 +166,49 @@ task automatic test_uc1_search();
   int trials = 400;
   int first_trial = 0;
   int sectors = UC1F_SECTORS;
+  bit plain = $test$plusargs("uc1_plain");
   string seeds = "";
   if (zone == null) return;
+  if (plain) begin
+    flips = 0;
+    uc1f_hard_asperity = UC1_ASPERITY;
+  end
   void'($value$plusargs("uc1_flips=%d", flips));
   void'($value$plusargs("uc1_trials=%d", trials));
   void'($value$plusargs("uc1_sectors=%d", sectors));
   void'($value$plusargs("uc1_first_trial=%d", first_trial));
   uc1_full_seeds_plusarg();
+  uc1_hard_flips_plusarg();
   layout.snr_db = UC1_SNR_DB;
   layout.track_seed = UC1_TRACK_SEED;
   uc1_open(zone, layout);
   load_code_file("tests/cases/code_4k.code", zone.ebank);
   for (int i = 0; i < sectors; i++) begin
     bit found = 0;
-    for (int t = 0; t < trials && !found; t++) begin
+    int sector_trials = plain && !uc1_hard(i) ? 1 : trials;
+    for (int t = 0; t < sector_trials && !found; t++) begin
       int seed;
       int trial = t == 0 ? 0 : t + first_trial;
-      if (uc1_hard(i)) seed = trial == 0 ? uc1f_seed[i] : UC1F_HARD_BASE + 1000 * (i / 8) + trial;
-      else seed = trial == 0 ? uc1f_seed[i] : UC1F_SEED_BASE + 100 * i + trial;
-      layout.add(seed, uc1_hard(i) ? 0 : flips, uc1_hard(i));
+      if (uc1_hard(i)) begin
+        seed = UC1F_HARD_BASE + 1000 * (i / 8) + trial;
+        if (trial == 0) seed = plain ? uc1_hard_seed[i/8] : uc1f_seed[i];
+      end else begin
+        seed = UC1F_SEED_BASE + 100 * i + trial;
+        if (trial == 0) seed = plain ? UC1_SEED_BASE + i + 1 : uc1f_seed[i];
+      end
+      layout.add(seed, uc1_hard(i) ? uc1f_hard_flips : flips, uc1_hard(i));
       uc1_open(zone, layout);
       uc1_place(zone, layout);
-      if (uc1_plan(zone) == layout.size() && uc1_full_target(zone, layout, i)) found = 1;
+      if (uc1_plan(zone) == layout.size() && uc1_search_target(zone, layout, i, plain)) found = 1;
       $display("tb_top:   search sector %0d seed %0d: %s%s", i, seed, uc1_plan_line(i),
                found ? ", taken" : "");
       if (!found) layout.drop_last();
     end
-    check(found, $sformatf("search found a seed for sector %0d in %0d trials", i, trials));
+    check(found, $sformatf("search found a seed for sector %0d in %0d trials", i, sector_trials));
     if (!found) return;
     seeds = {seeds, $sformatf(" %0d", layout.seed[i])};
   end
-  $display("tb_top:   use case 1 full-load seeds:%s", seeds);
+  $display("tb_top:   use case 1 %s seeds:%s", plain ? "plain" : "full-load", seeds);
 endtask
 
 // Play a laid-out use case 1 track through the device

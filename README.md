@@ -135,7 +135,7 @@ that was not measured on this revision says so.
 | Frequency acquisition, tanh channel at 26 dB, +-0.3%, 16 starting phases over one bit at each of 2.2, 1.5 and 0.9 Gb/s | 96 of 96 bit-exact and synced at the first opportunity; 89 within 0.15 bit at the mark and 0.2 bit tracking (87 on the previous revision), worst mark error 0.435 bit at 0.9 Gb/s | all | `make bench-tb_timing` (`freq_acq_worst_phase`) |
 | Sync mark at first opportunity at the top level | 1,000 of 1,000 on the noiseless tanh channel at 2.2 Gb/s (`long_sync_statistic`) and on each Lorentzian zone with EEPR4 at 26 dB (`long_sync_0g9`, `_1g5`, `_2g2`), not rerun on this revision. On this revision, at the zone table's 20 dB: 25, 21 and 35 of 1,000 on the tanh zone files at 0.9, 1.5 and 2.2 Gb/s (`long_sync_tanh_*_20db`, 985, 986 and 999 on the previous revision), and 1,000 of 1,000 on each Lorentzian zone file at 0.9, 1.5 and 2.2 Gb/s (`long_sync_lorentz_*_20db`). Each test was run alone from the build (`Vtb_top +test=NAME`), bit-exact with the model in every trial | 99% | `make test-long` |
 | Sync mark at first opportunity with the zone files, model | at 28 dB 100% on all six zones, timing held over the whole codeword in 97.8%, 99.3%, 98.9% (tanh) and 99.9%, 99.8%, 99.8% (Lorentzian) at 0.9, 1.5, 2.2 Gb/s; at the 20 dB reference noise the mark in 93.2%, 95.3%, 99.0% (tanh) and 99.9%, 100%, 100% (Lorentzian) | 99% | `gen_zones --check` (see the verification chapter) |
-| Use case 1 at 32 dB on the outer zone file, a four-iteration sector every eighth | 16 of 16 sectors bit-exact, no stall, no cut; the hard sectors start their release 4.51 and 4.52 sector times after their gates, against the third follower's lead point at 3.95; detector utilization 59.2%, decoder 15.0% over 171,275 cycles | hard sector about 3.8 sector times (DR-9) | `make test-long` (`long_use_case_1`) |
+| Use case 1 at 32 dB on the outer zone file, a four-iteration sector every eighth | 16 of 16 sectors bit-exact, no stall, no cut; the hard sectors start their release 4.37 and 4.49 sector times after their gates, against the third follower's lead point at 3.95; detector utilization 58.1%, decoder 13.9% over 174,571 cycles | hard sector about 3.8 sector times (DR-9) | `make test-long` (`long_use_case_1`) |
 | Fixed-point loss, front end included, tanh 2.2 Gb/s, 512 bytes, 9,169 sectors from 25 to 35 dB (three workers, 2,000 CPU seconds a zone) | no crossing of either target in any chain: a floor of 1% to 3% failed sectors and a detector BER near 1e-2 from 26 to 35 dB, before the ADC as well, caused by the mark gear (MRK_LEN 0 gave no failure in 300 sectors at 32 and 34 dB) | 0.3 dB | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` |
 | Fixed-point loss, tanh 2.2 Gb/s, 4 KiB, 1,732 sectors from 24 to 34 dB (same run) | 0.25 dB at detector BER 1e-3 (95% interval 0.10 to 2.12); 2.21 dB at sector failure rate 1e-2 (0.27 to 4.98); both crossings behind the same floor | 0.3 dB | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` |
 | Fixed-point loss, Lorentzian EEPR4 2.2 Gb/s, 512 bytes, 15,183 sectors from 21 to 25 dB (same run) | -0.01 dB at detector BER 1e-3 (95% interval -0.39 to 0.34, open); 0.00 dB at sector failure rate 1e-2 (-0.17 to 0.17); ADC cost 0.12 and 0.23 dB | 0.3 dB | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` |
@@ -144,6 +144,11 @@ that was not measured on this revision says so.
 | Sync mark at first opportunity at the top level, each 512-byte zone file at its operating point (see the test plan) | 1,000 of 1,000 on tanh 0.9 and 1.5 Gb/s at 28 dB and on the Lorentzian zones at 28, 22 and 24 dB (0.9, 1.5, 2.2 Gb/s); 581 of 1,000 on tanh 2.2 Gb/s at 28 dB. Bit-exact with the model in every trial | 99% | `make test-long` (`long_sync_op_*`) |
 | DC offset, 32 sectors on the tanh zone at 2.2 Gb/s, 10% DC, operating point 28 dB | 30 of 32 decoded, 2 failed as not converged, every packet bit-exact with the model | at most 2 failed | `make test-full` (`dc_offset_tanh`) |
 | Sync with one front end carried across trials, model, 300 trials at 20 dB | mark at the first opportunity in 28.3% (`tanh_0900_512`), 89.7% (`tanh_2200_512`) and 100% (`lorentz_2200_512`) | 99% | `gen_zones --check --carry --trials 300` |
+| Detector decisions of every pass against the branch table | `long_mtr_seams`: 24 sectors at 21 dB, 8 of them with several global iterations, 41 passes (17 later) and 314,880 decisions with no violation; `long_eepr4_seams`: eight 4 KiB sectors at 26 dB on the Lorentzian zone file with 150 flipped bits each, 5 with several global iterations, 20 passes (12 later) and 737,280 decisions with no violation; no assertion fired in either | no violation | `make test-long` (`long_mtr_seams`, `long_eepr4_seams`) |
+| MTR and seam runs after the end mask and carried windows | `mtr_clean`, `mtr_noisy`, `mtr_noisy_25db`, `mtr_checker_catch`, `metrics_stalls` and `long_mtr_noisy` pass, and `long_mtr_noisy_25db_seeds` passes from all eight inherited seeds (188,235 cycles), each run on its own | | `make test-full`, `make test-long` |
+| Cut accounting of `long_mtr_noisy` | 18 cut sectors against 18 cut actions, 15 cut in a detector pass and 3 in a decode, each matched by the test. An earlier front-end revision gave 19 against 18, where one sector was cut while it waited for the decoder, which the scheduler chapter gives no port action | every cut sector matched | `make test-long` (`long_mtr_noisy`) |
+| Use case 1 at full load on the outer zone file, 16 back-to-back 4 KiB sectors at 2.2 Gb/s, 32 dB | every normal sector in one global iteration with all five local iterations, the hard sectors 3 and 11 in four; 16 of 16 bit-exact in data, status and first-pass LLRs, in order, no overrun, no cut; gates every 10,176 cycles; both hard sectors start their release 4.55 and end it 4.60 sector times after their gates, against the third follower's lead point at 3.95; detector utilization 57.4%, decoder 22.4% over 176,696 cycles | one global plus five local iterations per sector at 2.2 Gb/s, a four-global sector every eighth, no stall; hard sector about 3.8 sector times (DR-9) | `make test-long` (`long_use_case_1_full`) |
+| Use case 1 near the operating point, 24 undamaged 4 KiB sectors on the outer zone file | the model decodes every sector at 28 to 24 dB and fails 2 of 24 at 23 dB, where the device leaves the same 2 not converged after four global iterations, once and in order, and the other 22 bit-exact with no cut; detector utilization 54.9%, decoder 15.1% over 251,891 cycles | failed sectors leave once, in order, flagged | `make test-long` (`long_use_case_1_op`) |
 | BER cost of path memory 24 against 64 | 3.85% over 4,000 MTR sectors (95% interval 3.21% to 4.49%, one-sided upper bound 4.39%); 4.1% over the 300 sectors of the self-test | 5% | `make path-memory`, `make model-selftest` |
 | Units meeting 1,667 ps at the slow corner | all 17, at mixed revisions (`wp_ldpc_dec` +451.9 ps, `wp_eq` +344.4 ps, `wp_sched` +241.2 ps, `wp_cond` +145.5 ps, `wp_interp` +160.3 ps, `wp_timing_loop` +303.9 ps on this revision) | all | `make synth` |
 | Core size, eight engines counted | 3,103,751 cells (engines 60%), units at mixed revisions | | `make synth` |
@@ -179,7 +184,7 @@ Targets missed:
 - Sync at the zone table's 20 dB: the tanh zones miss 99% by far at the top level (see the failing tests), because of the baseline loop. The model's zone check, which starts every trial from a reset front end, gives 93.2%, 95.3% and 99.0% on the tanh zones, and with `--carry` it shows the collapse as well. The requirements give no noise level for this statistic, and 20 dB is kept as the reference. The Lorentzian zone files find all 1,000 at 20 dB. At the operating points the tanh zone at 2.2 Gb/s finds 581 of 1,000 at 28 dB (`long_sync_op_tanh_2g2`, no trial syncs from trial 581 on), and the other five zones find all 1,000.
 - The fixed-point loss cannot be measured on the tanh zone at 2.2 Gb/s, because no chain crosses either target there: every chain, the floating-point one before the ADC included, fails 1% to 3% of sectors from 26 to 35 dB, with timing slips. Sweeps of copies of the zone file put the cause in the mark gear (MRK_LEN 4), and the zone generator picked MRK_LEN 4 for this zone from sync trials at 20 dB. The sweep ran on three workers with a budget of 2,000 CPU seconds a zone, which kept 16% of the sectors its pilot asked for. On the 4 KiB tanh zone the same floor puts the gap at 2.21 dB for sector failure rate 1e-2 (0.25 dB at BER 1e-3), and only the Lorentzian zone meets 0.3 dB at both points. No zone resolves both gaps to +-0.3 dB, because the sweep ran on three workers within 2,000 CPU seconds a zone.
 - The fixed-point loss misses 0.3 dB at both points. A split chain (floating-point detector and decoder on the bit-true front end's samples) puts the whole gap in the front end, where the failed sectors are timing slips. With the equalizer taps frozen the gap fell to 0.27 and 0.21 dB on an earlier zone revision, so sign-error LMS in fixed point is the main cause. The failure-rate gap is not resolved within about 1 dB at this sample size.
-- The hard sector of use case 1 finishes at about 4.5 sector times against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
+- The hard sector of use case 1 finishes at about 4.5 sector times (4.60 at full load) against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
 - The top-level bench's share of CI was not measured on two cores, against the aim of about six minutes there. On 8 cores its eight shards simulate for 220 s together, and its build comes on top.
 - CI takes 18.4 minutes against its ten-minute aim. `make mutants-ci` is the longest step, because each `tb_sova` row rebuilds the detector engine and each `tb_top` row rebuilds the whole design.
 - The detector pass takes 5,824 cycles against the budget of about 5,700. No window waits for a seam any more, but every window spends about 31 cycles beyond its steps and its flush, against the 25 of the budget, and the first round starts its eight windows five cycles apart.
@@ -195,10 +200,11 @@ Design weaknesses found by review, proof or probe:
 - The 6-bit ADC cost was measured only at detector BER 1e-3 in the 30-sector pilots of the slower tanh zones, 0.35 dB at 0.9 Gb/s (95% interval 0.18 to 0.56) and 0.20 dB at 1.5 Gb/s (0.04 to 0.39), against 3.0 to 3.8 dB on the previous zone files. The zone at 2.2 Gb/s gives no figure because of its floor.
 - The baseline loop measures the DC through the equalizer, so it sees nothing on a target without DC response (EEPR4), where the mean loop (DC_SHIFT) must be used. Its gain depends on the AGC gain and the equalizer's DC gain, so BLC_SHIFT must be chosen per zone, and a shift that is too small makes the loop ring.
 - TA_THR counts half ADC steps of the cycle mean and reaches 31.5 steps, above the ADC's range. Detection still looks at one cycle's four samples, so with the saturation level near the top of the ADC range an asperity is flagged only in cycles whose mean it drives past the threshold, and TA_EXT must bridge the cycles between hits. This follows from the rule and was not measured at a full-range zone scale.
-- Only `long_use_case_1` loads a zone file. The other top-level tests program the bench's own starting settings, which give exact decoding on noiseless channels but are not tuned.
 - The zone check (`gen_zones --check`) starts every trial from a reset front end unless `--carry` is given, so by default it cannot see state held across read gates. The loss sweep also starts every sector from a reset front end, so the baseline loop's carry-over does not enter its figures.
 - The operating points of the tanh zones are the first 2 dB pilot point without a failed sector in the floating-point chain (30 or 60 sectors a point), so they are coarse.
-- Noise alone did not give use case 1 a sector that needs exactly four global iterations (sectors decode in one or fail), so its hard sectors carry a mid-sector thermal asperity, with seeds picked by the model.
+- The floating-point chain's sector failure rate of 1e-2 was measured on 512-byte sectors (28.0 dB), not on the 4 KiB outer zone. On that zone the model fails none of the 24 sectors of `long_use_case_1_op` from 28 down to 24 dB, so the run lowers the SNR until the model fails a sector and runs at 23 dB (2 of 24 failing), below the zone's unmeasured operating point.
+- Only the use case 1 runs and `long_eepr4_seams` load a zone file. The other top-level tests program the bench's own starting settings, which give exact decoding on noiseless channels but are not tuned.
+- Noise alone did not give use case 1 a sector that needs exactly four global iterations (sectors decode in one or fail), so its hard sectors carry a mid-sector thermal asperity, six times the settled level in `long_use_case_1` and nine times at full load, with seeds picked by the model. The plan depends on the front end, so a front-end change can move a hard sector off four global iterations, as the baseline loop did to the second hard sector of `long_use_case_1`. The tests then fail on the model's plan before the first gate, and `+test=uc1_search` (with `+uc1_plain` for `long_use_case_1`) finds new seeds.
 - With the block code on, write intake runs at one codeword per cycle, so a 64-bit beat takes about 64/m cycles. `wphy_valid`, `wphy_nrz` and `wphy_precomp` come combinationally from the rate FIFO head, and the write-path units have no placed timing.
 - UNDERRUN cannot be raised from the ports while the core works as specified, so no test raises it.
 - The write path keeps its own copy of the edge list (about 17 kbit) beside the decoder's, without the decoder's end marker, so a write whose MB exceeds the list's layers takes parity from older entries.
