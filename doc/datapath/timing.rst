@@ -464,7 +464,7 @@ Mueller and Muller detector on the equalized samples ``y`` (``eq_data``) and
 their ideal values ``z`` (``eq_ideal``). It counts positions from the
 ``eq_gate`` rising edge like the framer, so position ``p`` is lane ``p mod 4``
 of gated beat ``p >> 2``, and it loads KP_ACQ, KI_ACQ, KP_TRK, KI_TRK,
-ACQ_LEN and MRK_LEN at that edge.
+ACQ_LEN, MRK_LEN and STEP at that edge.
 
 Sector start
 ~~~~~~~~~~~~
@@ -507,13 +507,24 @@ and MRK_LEN = 0 leaves the mark gear out. Over the acquisition beats, from
 gated beat 4 on, the equalizer takes its decisions from the written preamble
 pattern (see Preamble training in the equalizer chapter), so ``z`` is the
 ideal preamble response during acquisition. A beat on which the detector runs
-updates the filter:
+updates the filter with the detector output scaled by the bit period:
 
 .. code-block:: text
 
-   r = sat_24((E * 2^8) >>> KP)
-   f = sat_24(f + ((E * 2^4) >>> KI))
+   s = STEP >> 10                       ADC samples per bit times 16
+   r = sat_24((E * s * 2^4) >>> KP)
+   f = sat_24(f + ((E * s) >>> KI))
    tl_adj = sat_24(f + r)
+
+The correction ``tl_adj`` is counted in ADC samples per bit, so a correction
+of a given size moves the sampling phase by a smaller fraction of a bit in a
+slow zone. Scaling ``E`` by ``s`` gives the loop the same gain in bits at
+every zone rate, within 6% over the supported STEP range, and one set of
+gains suits the whole zone table. Without it the loop at 0.9 Gb/s was 2.4
+times slower than at 2.2 Gb/s and could not pull in the frequency error that
+the zero-phase start leaves before the phase had moved by more than a tenth
+of a bit. ``s`` is 17 at 2.2 Gb/s, 25 at 1.5 Gb/s and 42 at 0.9 Gb/s, and
+``s = 16`` gives the filter of earlier revisions.
 
 A beat with an erased sample in ``y_-1`` to ``y_3``, or a quiet beat (see the
 equalizer chapter), updates nothing and sets ``r = 0``, so the loop holds
@@ -620,7 +631,7 @@ Settings
      - TA threshold on the cycle mean in half ADC steps, 0 turns detection
        off, and the flag extension in samples.
    * - STEP
-     - interp
+     - interp, loop
      - ADC samples per bit, U2.14.
    * - TARGET
      - interp
