@@ -128,7 +128,7 @@ up to ``n - 4``:
            = 0                              otherwise
    v[n]    = (E[n] * 2^12) >>> BLC_SHIFT    if BLC_SHIFT != 0 and E[n] is valid
            = 0                              otherwise
-   D[n]    = sat_24(D[n-1] + u[n] + v[n])
+   D[n]    = clamp(D[n-1] + u[n] + v[n], -2^20, 2^20 - 1)
 
 ``D[n]`` is the value after the update from cycle ``n``, and ``D[n] = 0`` for
 ``n`` before reset. ``hold[n]`` is set if any sample of cycle ``n`` is flagged
@@ -152,6 +152,14 @@ a few hundred beats, and never above 2^-7, to avoid overshoot. A target
 without DC response (EEPR4) gives the baseline loop nothing to measure, so set
 BLC_SHIFT to 0 there. Both loops run on across the gate edges, because the
 offset of a head and its preamplifier changes slowly from sector to sector.
+
+The correction is bounded to 4 ADC steps either way (``D >>> 16`` from -16
+to 15 quarter steps). A decision-directed loop can run away when noise
+corrupts its decisions, because the offset it builds then biases the
+decisions that should measure it, and without a bound the runaway carried
+into every later sector. Within the bound a clean sector makes enough
+correct decisions to pull ``D`` back. The bound still covers a DC offset of
+10% of any saturation level the ADC can carry.
 
 MR asymmetry
 ~~~~~~~~~~~~
