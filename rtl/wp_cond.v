@@ -28,8 +28,9 @@ module wp_cond (
   localparam THR_W = 6;
   localparam EXT_W = 8;
   localparam BASE_W = `WP_BASE_W;
-  localparam signed [DC_W+1:0] DC_MAX = (1 <<< (DC_W - 1)) - 1;
-  localparam signed [DC_W+1:0] DC_MIN = -(1 <<< (DC_W - 1));
+  localparam DC_BOUND_W = 21;
+  localparam signed [DC_W+1:0] DC_MAX = (1 <<< (DC_BOUND_W - 1)) - 1;
+  localparam signed [DC_W+1:0] DC_MIN = -(1 <<< (DC_BOUND_W - 1));
 
   // Settings fields
   /* verilator lint_off UNUSEDSIGNAL */

@@ -31,10 +31,12 @@ module wp_timing_loop (
   localparam PROD_W = 16;
   localparam PAIR_W = 18;
   localparam ERR_W = 19;
-  localparam WIDE_W = 27;
+  localparam SCALE_W = 6;
+  localparam SCALE_LSB = 10;
+  localparam SCALED_W = ERR_W + SCALE_W;
+  localparam PROP_SHIFT = 4;
+  localparam WIDE_W = SCALED_W + PROP_SHIFT;
   localparam FREQ_W = 16;
-  localparam PROP_SHIFT = 8;
-  localparam INT_SHIFT = 4;
   localparam FREQ_SHIFT = 5;
   localparam [POS_W-1:0] GUARD = 17'd12;
   localparam QUIET_W = 16;
@@ -49,6 +51,7 @@ module wp_timing_loop (
   wire [GAIN_W-1:0] cfg_ki_trk = cfg[`WP_F_KI_TRK_LSB+:GAIN_W];
   wire [LEN_W-1:0] cfg_acq_len = cfg[`WP_F_ACQ_LEN_LSB+:LEN_W];
   wire [MARK_W-1:0] cfg_mrk_len = cfg[`WP_F_MRK_LEN_LSB+:MARK_W];
+  wire [SCALE_W-1:0] cfg_scale = cfg[`WP_F_STEP_LSB+SCALE_LSB+:SCALE_W];
   wire [      END_W-1:0] cfg_mark_end = {{(END_W - LEN_W) {1'b0}}, cfg_acq_len}
                                         + {1'b0, cfg_mrk_len, {MARK_UNIT{1'b0}}};
 
@@ -63,12 +66,14 @@ module wp_timing_loop (
   reg [GAIN_W-1:0] ki_trk_reg;
   reg [LEN_W-1:0] acq_len_reg;
   reg [END_W-1:0] mark_end_reg;
+  reg [SCALE_W-1:0] scale_reg;
   wire [GAIN_W-1:0] kp_acq = rise ? cfg_kp_acq : kp_acq_reg;
   wire [GAIN_W-1:0] ki_acq = rise ? cfg_ki_acq : ki_acq_reg;
   wire [GAIN_W-1:0] kp_trk = rise ? cfg_kp_trk : kp_trk_reg;
   wire [GAIN_W-1:0] ki_trk = rise ? cfg_ki_trk : ki_trk_reg;
   wire [LEN_W-1:0] acq_len = rise ? cfg_acq_len : acq_len_reg;
   wire [END_W-1:0] mark_end = rise ? cfg_mark_end : mark_end_reg;
+  wire [SCALE_W-1:0] scale = rise ? cfg_scale : scale_reg;
 
   // Count the positions of the sector
   reg [POS_W-1:0] pos_reg;
@@ -84,6 +89,7 @@ module wp_timing_loop (
       ki_trk_reg    <= {GAIN_W{1'b0}};
       acq_len_reg   <= {LEN_W{1'b0}};
       mark_end_reg  <= {END_W{1'b0}};
+      scale_reg     <= {SCALE_W{1'b0}};
       pos_reg       <= {POS_W{1'b0}};
     end else begin
       gate_prev_reg <= eq_gate;
@@ -93,6 +99,7 @@ module wp_timing_loop (
       ki_trk_reg    <= ki_trk;
       acq_len_reg   <= acq_len;
       mark_end_reg  <= mark_end;
+      scale_reg     <= scale;
       if (beat && pos != {{(POS_W - 2) {1'b1}}, 2'b00}) begin
         pos_reg <= pos + 17'd4;
       end else begin
@@ -194,10 +201,16 @@ module wp_timing_loop (
     );
   end
 
-  reg signed [ERR_W-1:0] err_reg;
+  // Scale the detector output by the bit period
+  // Every beat that reaches the filter started after the gate edge that loaded
+  // the scale, so the register needs no pipeline copy.
+  wire signed [ERR_W-1:0] err_sum = {pair_low_reg[PAIR_W-1], pair_low_reg}
+                                    + {pair_high_reg[PAIR_W-1], pair_high_reg};
+  wire signed [SCALED_W-1:0] err_scaled = err_sum * $signed({1'b0, scale_reg});
+  reg signed [SCALED_W-1:0] err_reg;
 
   always @(posedge clk) begin
-    err_reg <= {pair_low_reg[PAIR_W-1], pair_low_reg} + {pair_high_reg[PAIR_W-1], pair_high_reg};
+    err_reg <= err_scaled;
   end
 
   // Shift the gears
@@ -236,14 +249,11 @@ module wp_timing_loop (
     ki_reg          <= ki_stage_reg[1];
   end
 
-  wire signed [WIDE_W-1:0] err_wide = {err_reg, {(WIDE_W - ERR_W) {1'b0}}};
-  wire signed [WIDE_W-1:0] prop_wide = (err_wide >>> (WIDE_W - ERR_W - PROP_SHIFT)) >>> kp_reg;
-  // The integral step always fits the correction width.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [WIDE_W-1:0] int_wide = (err_wide >>> (WIDE_W - ERR_W - INT_SHIFT)) >>> ki_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [WIDE_W-1:0] err_wide = {err_reg, {PROP_SHIFT{1'b0}}};
+  wire signed [WIDE_W-1:0] err_long = {{PROP_SHIFT{err_reg[SCALED_W-1]}}, err_reg};
+  wire signed [WIDE_W-1:0] prop_wide = err_wide >>> kp_reg;
+  wire signed [WIDE_W-1:0] int_wide = err_long >>> ki_reg;
   wire signed [NCO_W-1:0] prop_step = sat_nco(prop_wide);
-  wire signed [NCO_W-1:0] int_step = int_wide[NCO_W-1:0];
 
   // Pipeline valid chain
   reg [2:0] active_reg;
@@ -264,7 +274,7 @@ module wp_timing_loop (
   // loop delay.
   reg signed  [NCO_W-1:0] freq_reg;
   reg signed  [NCO_W-1:0] prop_reg;
-  wire signed [  NCO_W:0] freq_sum = {freq_reg[NCO_W-1], freq_reg} + {int_step[NCO_W-1], int_step};
+  wire signed [ WIDE_W-1:0] freq_sum = {{(WIDE_W - NCO_W) {freq_reg[NCO_W-1]}}, freq_reg} + int_wide;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -286,7 +296,7 @@ module wp_timing_loop (
         prop_reg <= {NCO_W{1'b0}};
       end else begin
         prop_reg <= prop_step;
-        freq_reg <= sat_nco({{(WIDE_W - NCO_W - 1) {freq_sum[NCO_W]}}, freq_sum});
+        freq_reg <= sat_nco(freq_sum);
       end
     end
   end

@@ -275,8 +275,10 @@ module tb_timing;
   real snr_db = 26.0;
   int kp_acq = 5;
   int ki_acq = 9;
-  int kp_trk = 5;
-  int ki_trk = 8;
+  int kp_trk;
+  int ki_trk;
+  int kp_trk_arg = -1;
+  int ki_trk_arg = -1;
   int acq_len = 112;
   int mrk_len = 0;
   int sync_tol = 3;
@@ -312,6 +314,11 @@ module tb_timing;
       channel_density = 2.5;
       target_taps = '{12, 24, 0, -24, -12};
     end
+
+    // Take the recommended tracking gains of the target unless given
+    // The timing detector has a higher gain with EEPR4 than with PR(12321).
+    kp_trk = (kp_trk_arg >= 0) ? kp_trk_arg : (kind == 0 ? 5 : 6);
+    ki_trk = (ki_trk_arg >= 0) ? ki_trk_arg : (kind == 0 ? 8 : 12);
     taps = tb_eq_taps(
         kind,
         channel_density,
@@ -344,8 +351,10 @@ module tb_timing;
         target_taps[3],
         target_taps[4]
     );
-    $display("tb_timing: %0s channel at density %0.1f, equalizer taps %016h %04h, AGC target %0d",
-             kind == 0 ? "tanh" : "Lorentzian", channel_density, eq_low, eq_high, agc_target);
+    $display(
+        "tb_timing: %0s channel at density %0.1f, equalizer taps %016h %04h, AGC target %0d, tracking gains %0d and %0d",
+        kind == 0 ? "tanh" : "Lorentzian", channel_density, eq_low, eq_high, agc_target, kp_trk,
+        ki_trk);
   endtask
 
   // Build the settings record
@@ -946,8 +955,8 @@ module tb_timing;
     void'($value$plusargs("snr=%f", snr_db));
     void'($value$plusargs("kp_acq=%d", kp_acq));
     void'($value$plusargs("ki_acq=%d", ki_acq));
-    void'($value$plusargs("kp_trk=%d", kp_trk));
-    void'($value$plusargs("ki_trk=%d", ki_trk));
+    void'($value$plusargs("kp_trk=%d", kp_trk_arg));
+    void'($value$plusargs("ki_trk=%d", ki_trk_arg));
     void'($value$plusargs("sync_trials=%d", sync_trials));
     void'($value$plusargs("acq_len=%d", acq_len));
     void'($value$plusargs("mrk_len=%d", mrk_len));
