@@ -226,8 +226,7 @@ never has a step correction or a jump (``C = J = 0``), so it samples the
 preamble at the nominal step. Both paths start with ``p = 0`` on the same
 sample, so the main path repeats the preview's instants exactly until it takes
 the first correction. The preview path takes STEP and the target taps at its
-marked beat, and the main path takes STEP at its own. The two paths differ
-only in the coefficient table of a slow zone (see Polyphase FIR).
+marked beat, and the main path takes STEP at its own.
 
 Sector start
 ~~~~~~~~~~~~
@@ -305,9 +304,9 @@ generated in double precision by ``rtl/gen/gen_interp_coef.py``, which also
 writes it out in full in `Coefficient table`_. No value lies within 10^-6 of a
 rounding tie.
 
-The preview path of a zone with STEP >= 24576 (1.5 ADC samples per bit or
-more) filters with a second table ``hb`` in place of ``h``. The choice follows
-the STEP that the preview path took at its marked beat. ``hb`` is built like
+Both paths of a zone with STEP >= 24576 (1.5 ADC samples per bit or more)
+filter with a second table ``hb`` in place of ``h``. Each path chooses by the
+STEP it took at its own marked beat. ``hb`` is built like
 ``h``, with the same window, scaling, rounding and residue rule, but with the
 sinc stretched to half the ADC bandwidth:
 
@@ -318,7 +317,7 @@ sinc stretched to half the ADC bandwidth:
 
 Phase 0 of ``hb`` is ``(-4, 0, 69, 126, 69, 0, -4, 0)``, and no value lies
 within 10^-6 of a rounding tie. The same script generates it and lists it in
-`Coefficient table`_. The main path always uses ``h``.
+`Coefficient table`_.
 
 The ZPS measures a tone at a quarter of the bit rate, and the noise in its
 samples is that of the band the FIR passes. With ``h`` that is the whole ADC
@@ -331,6 +330,16 @@ and 2 dB at 1.5 Gb/s. The two 32-bit windows 64 bits apart are already the
 best split of the 96 usable preamble bits for a two-window estimate, and a
 least-squares slope over all of them would gain less than 5% in variance, so
 the windows stay as they are.
+
+The main path band-limits for the same reason. The bit-rate samples of a
+slow zone otherwise carry the white noise of the whole ADC band, 2.7 times
+the power a bit-rate channel passes at 0.9 Gb/s, and the tentative
+decisions that the framer and the timing loop use suffer from it. The
+roll-off of ``hb`` above a quarter of the ADC rate lies where the PR(12321)
+and EEPR4 targets carry little energy, and the equalizer makes up the rest.
+With ``h`` in the main path the tanh channel with PR(12321) at 20 dB missed
+the mark at its first opportunity in 5% of trials at 1.5 Gb/s and 9% at
+0.9 Gb/s in ``tb_timing``.
 
 Packer
 ~~~~~~
@@ -678,23 +687,23 @@ Start a zone from these values and trim them on the drive.
      - 5, 9
      - Pulls the residual ZPS error in within about 100 bits.
    * - KP_TRK, KI_TRK
-     - 5, 8
-     - The integral gain must pull in the frequency error that the
-       zero-phase start leaves, about 0.1% at 20 dB, within the first few
-       hundred bits. With a much weaker integral gain (KI_TRK 11) the phase
-       ramps away, the equalizer adaptation takes up part of the ramp and the
-       two drift together. A stronger one (KI_TRK 7) lets more noise into the
-       phase and slips more often at 20 dB.
+     - 5, 8 with PR(12321), 6, 12 with EEPR4
+     - The gains count in bits at every zone rate, so they follow the target
+       and not the rate. The timing detector has a higher gain with EEPR4
+       than with PR(12321), so the EEPR4 zones take weaker shifts. The
+       integral gain must pull in the frequency error that the zero-phase
+       start leaves, about 0.1% at 20 dB, within the first few hundred bits.
+       With PR(12321), a weaker integral gain (KI_TRK 10) lets the phase ramp
+       away while the equalizer adaptation takes up part of the ramp, and a
+       weaker proportional gain (KP_TRK 6) lets the phase run off while the
+       frequency is pulled in. With EEPR4 at 20 dB, KP_TRK 5 lets enough
+       noise into the phase to slip the slow zones.
    * - MRK_LEN
-     - 4 where sync trials show fewer slips, otherwise 0
-     - Choose it per zone from sync trials at the reference noise. In 300
-       trials of the model per zone at 20 dB (``gen_zones --check`` on the
-       zone files of the previous revision), MRK_LEN 4 raised the trials that
-       hold the timing over the whole codeword from 243 to 282 and from 224
-       to 274 on the Lorentzian zones at 1.5 and 2.2 Gb/s, and from 117 to
-       138 on the tanh zone at 2.2 Gb/s. It lowered those that hold over the
-       first block on the tanh zones at 0.9 and 1.5 Gb/s and on the
-       Lorentzian zone at 0.9 Gb/s.
+     - 0
+     - With the gains above, the mark gear (MRK_LEN 2 or 4) raised the misses
+       of the 20 dB sync trials with EEPR4 at every rate and failed lock
+       trials with PR(12321) in ``tb_timing``, so it is left out. It stays
+       available for a zone whose own sync trials show fewer misses with it.
    * - ACQ_LEN
      - preamble length minus 16
      - Ends AGC acquisition and the equalizer's preamble training before the
