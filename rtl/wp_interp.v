@@ -73,6 +73,7 @@ module wp_interp (
   wire                main_start = main_gate & ~main_prev_reg;
   reg  [  STEP_W-1:0] preview_step_reg;
   reg                 preview_band_reg;
+  reg                 main_band_reg;
   reg  [  STEP_W-1:0] step_reg;
   reg  [TARGET_W-1:0] target_reg;
 
@@ -82,6 +83,7 @@ module wp_interp (
       main_prev_reg    <= 1'b0;
       preview_step_reg <= {STEP_W{1'b0}};
       preview_band_reg <= 1'b0;
+      main_band_reg    <= 1'b0;
       step_reg         <= {STEP_W{1'b0}};
       target_reg       <= {TARGET_W{1'b0}};
     end else begin
@@ -93,7 +95,8 @@ module wp_interp (
         target_reg       <= cfg_target;
       end
       if (main_start) begin
-        step_reg <= cfg_step;
+        step_reg      <= cfg_step;
+        main_band_reg <= cfg_step >= BAND_STEP;
       end
     end
   end
@@ -193,7 +196,7 @@ module wp_interp (
       .s_erase   (main_erase),
       .s_gate    (main_gate),
       .s_start   (main_start),
-      .band      (1'b0),
+      .band      (main_band_reg),
       .step      (step_reg_nco),
       .jump_valid(jump_valid),
       .jump      (jump),

@@ -1016,6 +1016,15 @@ module tb_timing;
     eq_glen   = 1;
     if (selected("bitexact_adapt")) test_bitexact("bitexact_adapt", 4);
 
+    // Sync on the tanh channel at the reference noise, after every other trial for the same
+    // reason
+    blc_shift = 0;
+    eq_gear   = 0;
+    eq_glen   = 0;
+    if (selected("sync_tanh_2g2_20db")) test_sync("sync_tanh_2g2_20db", 17873, ZONE_SNR_DB);
+    if (selected("sync_tanh_1g5_20db")) test_sync("sync_tanh_1g5_20db", 26214, ZONE_SNR_DB);
+    if (selected("sync_tanh_0g9_20db")) test_sync("sync_tanh_0g9_20db", 43691, ZONE_SNR_DB);
+
     $display(
         "tb_timing: instants per cycle 0:%0d 1:%0d 2:%0d 3:%0d 4:%0d, instants on a cycle edge %0d",
         count_hist[0], count_hist[1], count_hist[2], count_hist[3], count_hist[4], edge_hits);
