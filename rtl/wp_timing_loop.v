@@ -272,9 +272,9 @@ module wp_timing_loop (
   // Integrate and hold the proportional term
   // The gain shift and the integration share one stage to save a cycle of
   // loop delay.
-  reg signed  [NCO_W-1:0] freq_reg;
-  reg signed  [NCO_W-1:0] prop_reg;
-  wire signed [ WIDE_W-1:0] freq_sum = {{(WIDE_W - NCO_W) {freq_reg[NCO_W-1]}}, freq_reg} + int_wide;
+  reg signed [NCO_W-1:0] freq_reg;
+  reg signed [NCO_W-1:0] prop_reg;
+  wire signed [WIDE_W-1:0] freq_sum = {{(WIDE_W - NCO_W) {freq_reg[NCO_W-1]}}, freq_reg} + int_wide;
 
   always @(posedge clk) begin
     if (!rst_n) begin
