@@ -336,10 +336,8 @@ slow zone otherwise carry the white noise of the whole ADC band, 2.7 times
 the power a bit-rate channel passes at 0.9 Gb/s, and the tentative
 decisions that the framer and the timing loop use suffer from it. The
 roll-off of ``hb`` above a quarter of the ADC rate lies where the PR(12321)
-and EEPR4 targets carry little energy, and the equalizer makes up the rest.
-With ``h`` in the main path the tanh channel with PR(12321) at 20 dB missed
-the mark at its first opportunity in 5% of trials at 1.5 Gb/s and 9% at
-0.9 Gb/s in ``tb_timing``.
+and EEPR4 targets carry little energy, and the equalizer makes up the rest
+(see `Measured results`_ for the sync trials with and without it).
 
 Packer
 ~~~~~~
@@ -696,8 +694,9 @@ Start a zone from these values and trim them on the drive.
        With PR(12321), a weaker integral gain (KI_TRK 10) lets the phase ramp
        away while the equalizer adaptation takes up part of the ramp, and a
        weaker proportional gain (KP_TRK 6) lets the phase run off while the
-       frequency is pulled in. With EEPR4 at 20 dB, KP_TRK 5 lets enough
-       noise into the phase to slip the slow zones.
+       frequency is pulled in. With EEPR4 at 20 dB, KP_TRK 5 lets more noise
+       into the phase and missed 4 to 10 marks or codewords per 1,000 trials
+       in ``tb_timing``, against 0 or 1 with KP_TRK 6.
    * - MRK_LEN
      - 0
      - With the gains above, the mark gear (MRK_LEN 2 or 4) raised the misses
@@ -720,14 +719,13 @@ Measured results
 ----------------
 
 ``make bench-tb_timing`` runs these trials against the channel model at
-26 dB with the default noise mix, the recommended loop gains (MRK_LEN 0) and
-SYNC_TOL 3.
-The sync trials run again at 20 dB, the reference noise of the zone table.
-They use the Lorentzian channel at density 2.5 with the EEPR4 target, random
-phase and alternating offsets of +0.3% and -0.3% on a 128-bit preamble. A
-trial counts when the framer finds the primary mark and the delivered
-codeword samples agree with the written bits, so a timing slip later in the
-codeword also counts as a miss.
+26 dB with the default noise mix, the recommended loop gains of each target
+(MRK_LEN 0) and SYNC_TOL 3. The sync trials run again at 20 dB, the
+reference noise of the zone table. They use random phase and alternating
+offsets of +0.3% and -0.3% on a 128-bit preamble. A trial counts when the
+framer finds the primary mark and the delivered codeword samples agree with
+the written bits, so a timing slip later in the codeword also counts as a
+miss.
 
 .. list-table::
    :header-rows: 1
@@ -736,24 +734,17 @@ codeword also counts as a miss.
    * - Trial set
      - Requirement
      - Result
-   * - Sync at 2.2 Gb/s, 26 dB, 1,000 trials
+   * - Sync, Lorentzian channel with EEPR4, 26 dB, 1,000 trials at each of
+       2.2, 1.5 and 0.9 Gb/s
      - at least 99%
-     - 100%
-   * - Sync at 1.5 Gb/s, 26 dB, 1,000 trials
+     - 100%, 100%, 100%
+   * - Sync, Lorentzian channel with EEPR4, 20 dB, 1,000 trials at each
+       rate
      - at least 99%
-     - 100%
-   * - Sync at 0.9 Gb/s, 26 dB, 1,000 trials
+     - 100%, 99.9%, 99.9% (mark in place in all 3,000)
+   * - Sync, tanh channel with PR(12321), 20 dB, 1,000 trials at each rate
      - at least 99%
-     - 100%
-   * - Sync at 2.2 Gb/s, 20 dB, 1,000 trials
-     - at least 99%
-     - 99.7% (mark in place in all 1,000, 3 slips later)
-   * - Sync at 1.5 Gb/s, 20 dB, 1,000 trials
-     - at least 99%
-     - 99.8% (mark in place in all 1,000, 2 slips later)
-   * - Sync at 0.9 Gb/s, 20 dB, 1,000 trials
-     - at least 99%
-     - 99.6% (mark in place in 999, 3 slips later)
+     - 99.7%, 100%, 100%
    * - Lock, tanh channel, noiseless, 24 trials
      - mark within 0.15 bit, tracking within 0.2 bit
      - 24 of 24
@@ -765,8 +756,7 @@ codeword also counts as a miss.
        (96 trials)
      - bit-exact with the model, sync at the first opportunity, mark within
        0.15 bit, tracking within 0.2 bit
-     - not met: all 96 bit-exact and synced at the first opportunity, 89
-       within both tolerances. Worst mark error 0.435 bit at 0.9 Gb/s
+     - 96 of 96, worst mark error 0.108 bit
    * - Mark gear (MRK_LEN 2), Lorentzian channel, 4 trials at the four
        bench steps
      - bit-exact with the model
@@ -775,13 +765,12 @@ codeword also counts as a miss.
        sector at 2.2 Gb/s
      - error in the last window at most 1.25 times the first plus 0.25,
        tracking within 0.2 bit
-     - 2.63 and 2.44 rms, 0.062 bit
+     - 2.65 and 2.68 rms, 0.150 bit
    * - Zero run of 1,024 bits (the 4 KiB pad) in a noiseless sector at
        2.2 Gb/s, EQ_MU 4, AGC_SHIFT 1, DC loop off
      - error after the run at most 1.25 times the start plus 0.25, tracking
        within 0.2 bit
-     - 2.53 and 2.90 rms, 0.125 bit (3.66 rms without the quiet-beat rule,
-       earlier revision)
+     - 2.53 and 3.03 rms, 0.166 bit
    * - Preamble decisions, tanh channel with PR(12321), 2.2 Gb/s, 20 dB,
        40 trials
      - bit-exact with the model, and at least 90% of the judged trained
@@ -793,19 +782,20 @@ The phase errors of the lock trials are taken against the mean phase of the
 tracked data, so a trial also fails when the loop settles away from the phase
 the ZPS chose.
 
-The timing slips at 20 dB, counted as trials with the mark in place whose
-codeword is lost, fell from 15, 5 and 13 per 1,000 sectors at 2.2, 1.5 and
-0.9 Gb/s on the previous revision (26-cycle loop delay, table ``h`` in the
-preview, KI_TRK 7) to 3, 2 and 3. The two changes act on
-different zones. On the previous revision KI_TRK 8 alone gave 1, 4 and 13
-slips, and it failed one lock trial at 26 dB. With KI_TRK 7 the new revision
-gave 11, 3 and 4 slips, so ``hb`` removed most slips at 0.9 Gb/s and the
-weaker integral gain most of those at 2.2 Gb/s. The frequency acquisition
-sweep passed 87 of 96 trials on the previous revision with either gain. Of
-its seven misses now, six are at 0.9 Gb/s, where the loop settles up to
-0.44 bit away from the phase the ZPS chose while the mark passes, and one at
-2.2 Gb/s has a tracking error of 0.23 bit. Each of them still finds the mark
-at the first opportunity.
+The timing slips at 20 dB, counted as Lorentzian trials with the mark in
+place whose codeword is lost, fell from 3, 5 and 3 per 1,000 sectors at 2.2,
+1.5 and 0.9 Gb/s on the previous revision (unscaled loop, ``h`` in the main
+path, KP_TRK 5 and KI_TRK 8 on both channels) to 0, 1 and 1. On that
+revision the frequency acquisition sweep met the tolerances in 87 of 96
+trials, with a worst mark error of 0.482 bit at 0.9 Gb/s, where the loop was
+2.4 times slower than at 2.2 Gb/s and pulled in the frequency error of the
+ZPS (up to 0.16% at 26 dB) over about 500 bits. The scaled loop alone gave
+93 of 96. With the scaled loop and ``h`` in the main path, the tanh channel
+at 20 dB found the mark at its first opportunity in 997, 950 and 910 of 1,000
+trials at 2.2, 1.5 and 0.9 Gb/s. Most misses were syncs on the backup mark,
+and neither the loop gains nor the scaling changed these counts.
+Band-limiting the main path raised them to 1,000 and 1,000 at the two slow
+rates.
 
 The preamble trials run the tanh channel with the PR(12321) target at
 2.2 Gb/s, 20 dB, random phase and offsets of +0.3% and -0.3%, and compare every

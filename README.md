@@ -25,12 +25,12 @@ apb ─► wp_ctrl (registers, zone shadow, table banks, interrupt), wp_metrics
 ## Features
 
 - Sample conditioning with a mean DC loop and a decision-directed baseline loop
-  driven by the equalizer's error, MR-asymmetry correction and a
-  thermal-asperity flag that becomes an erasure.
+  driven by the equalizer's error, bounded to 4 ADC steps, MR-asymmetry
+  correction and a thermal-asperity flag that becomes an erasure.
 - Interpolated timing recovery (64-phase polyphase, 0 to 4 samples per cycle,
-  zero-phase start on a band-limited preview at the slower rates,
-  second-order loop with gains in three gears and a loop delay of 24 cycles)
-  and AGC, for zone rates of 0.9 to 2.2 Gb/s.
+  band-limited at the slower rates, zero-phase start on a preview path,
+  second-order loop whose gains count in bits at every rate, in three gears,
+  with a loop delay of 24 cycles) and AGC, for zone rates of 0.9 to 2.2 Gb/s.
 - 10-tap four-parallel equalizer, LMS-adapted to a five-tap target, with
   18 fraction bits below the applied taps and a step gear for tracking. Its
   tentative decisions follow the known preamble pattern during acquisition.
@@ -126,13 +126,14 @@ that was not measured on this revision says so.
 | Detector pass, 4 KiB | 5,824 cycles for a later pass, no engine waiting for a seam (5,958 before carried windows) | about 5,700 | `make bench-tb_sova` (`pass_4k`) |
 | Release of a 512-byte MTR packet, TREADY high | 673 cycles from first to last beat for 683 block codewords | one codeword per cycle | `make test-full` (`tb_top` `mtr_clean`) |
 | Timing lock on the tanh channel at 26 dB, random phase, +-0.3% | 24 of 24 trials within 0.15 bit at the mark and 0.2 bit tracking | all | `make bench-tb_timing` |
-| Equalizer and timing with LMS on, noiseless 4 KiB at 2.2 Gb/s | error 2.63 rms in the first window, 2.44 in the last | no drift | `make bench-tb_timing` |
+| Equalizer and timing with LMS on, noiseless 4 KiB at 2.2 Gb/s | error 2.65 rms in the first window, 2.68 in the last, tracking within 0.150 bit | no drift | `make bench-tb_timing` |
 | Baseline loop and LMS gear on, tanh channel at 26 dB with 10% DC, four zone rates | bit-exact with the model in 4 of 4 trials (BLC_SHIFT 5 beside DC_SHIFT 8, EQ_GEAR 2 from gated beat 32), including the baseline error at the equalizer port | | `make bench-tb_timing` (`bitexact_adapt`) |
-| 1,024-bit zero pad run, 2.2 Gb/s | error 2.53 rms before, 2.90 after | | `make bench-tb_timing` |
+| 1,024-bit zero pad run, 2.2 Gb/s | error 2.53 rms before, 3.03 after | | `make bench-tb_timing` |
 | Trained preamble decisions, tanh channel with PR(12321), 2.2 Gb/s, 20 dB, 40 trials | bit-exact with the model; 39 of 40 trials with at least 90% of the judged decisions equal to the written preamble (97.7% overall), against 0 of 40 (57.2%) without training | | `make bench-tb_timing` |
-| Sync mark at first opportunity, Lorentzian 2.5 with EEPR4, random phase, +-0.3% | 1,000 of 1,000 at 2.2, 1.5 and 0.9 Gb/s at 26 dB; 997, 998 and 996 at 20 dB (985, 995 and 987 on the previous revision) | 99% | `make bench-tb_timing` |
-| Timing slips per 1,000 sectors (mark in place, codeword lost), same trials at 20 dB | 3, 2 and 3 at 2.2, 1.5 and 0.9 Gb/s, against 15, 5 and 13 on the previous revision | | `make bench-tb_timing` |
-| Frequency acquisition, tanh channel at 26 dB, +-0.3%, 16 starting phases over one bit at each of 2.2, 1.5 and 0.9 Gb/s | 96 of 96 bit-exact and synced at the first opportunity; 89 within 0.15 bit at the mark and 0.2 bit tracking (87 on the previous revision), worst mark error 0.435 bit at 0.9 Gb/s | all | `make bench-tb_timing` (`freq_acq_worst_phase`) |
+| Sync mark at first opportunity, Lorentzian 2.5 with EEPR4, random phase, +-0.3% | 1,000 of 1,000 at 2.2, 1.5 and 0.9 Gb/s at 26 dB; 1,000, 999 and 999 at 20 dB (997, 995 and 997 on the previous revision) | 99% | `make bench-tb_timing` |
+| Sync mark at first opportunity, tanh 1.5 with PR(12321), random phase, +-0.3%, 20 dB | 997, 1,000 and 1,000 of 1,000 at 2.2, 1.5 and 0.9 Gb/s (997, 950 and 910 without band-limiting the main path) | 99% | `make bench-tb_timing` (`sync_tanh_*_20db`) |
+| Timing slips per 1,000 sectors (mark in place, codeword lost), Lorentzian trials at 20 dB | 0, 1 and 1 at 2.2, 1.5 and 0.9 Gb/s, against 3, 5 and 3 on the previous revision | | `make bench-tb_timing` |
+| Frequency acquisition, tanh channel at 26 dB, +-0.3%, 16 starting phases over one bit at each of 2.2, 1.5 and 0.9 Gb/s | 96 of 96 bit-exact, synced at the first opportunity and within 0.15 bit at the mark and 0.2 bit tracking, worst mark error 0.108 bit (87 of 96 and 0.482 bit on the previous revision) | all | `make bench-tb_timing` (`freq_acq_worst_phase`) |
 | Sync mark at first opportunity at the top level | 1,000 of 1,000 on the noiseless tanh channel at 2.2 Gb/s (`long_sync_statistic`); 1,000 of 1,000 on each Lorentzian zone with EEPR4 at 26 dB (`long_sync_0g9`, `_1g5`, `_2g2`); 1,000 of 1,000 on each tanh zone file with PR(12321) at 28 dB (`long_sync_tanh_0g9`, `_1g5`, `_2g2`), and 985, 986 and 999 at the zone table's 20 dB (`long_sync_tanh_*_20db`) | 99% | `make test-long` |
 | Sync mark at first opportunity with the zone files, model | at 28 dB 100% on all six zones, timing held over the whole codeword in 97.8%, 99.3%, 98.9% (tanh) and 99.9%, 99.8%, 99.8% (Lorentzian) at 0.9, 1.5, 2.2 Gb/s; at the 20 dB reference noise the mark in 93.2%, 95.3%, 99.0% (tanh) and 99.9%, 100%, 100% (Lorentzian) | 99% | `gen_zones --check` (see the verification chapter) |
 | Use case 1 at 32 dB on the outer zone file, a four-iteration sector every eighth | 16 of 16 sectors bit-exact, no stall, no cut; the hard sectors start their release 4.51 and 4.52 sector times after their gates, against the third follower's lead point at 3.95; detector utilization 59.2%, decoder 15.0% over 171,275 cycles | hard sector about 3.8 sector times (DR-9) | `make test-long` (`long_use_case_1`) |
@@ -162,7 +163,7 @@ Features not yet complete:
 
 Failing tests:
 
-- `tb_timing.freq_acq_worst_phase`: 89 of 96 trials meet the lock tolerances (0.15 bit at the mark, 0.2 bit tracking). Every trial is bit-exact and finds the mark at the first opportunity, but at 0.9 Gb/s six trials settle up to 0.44 bit away from the phase the zero-phase start chose while the mark passes, and one trial at 2.2 Gb/s tracks within 0.23 bit.
+- The model does not yet follow three rules of the timing chapter: the timing detector output scaled by STEP >> 10, the DC correction bounded to 4 ADC steps, and ``hb`` in the main interpolator path at STEP >= 24576. Until it does, every test that compares the front end with the model mismatches (in `tb_timing`: `bitexact`, `bitexact_run`, `bitexact_eepr4`, `preamble_pr12321`, `freq_acq_worst_phase`, `bitexact_gear`, `bitexact_adapt`; in `tb_top`, every test that compares samples or LLRs). The `tb_timing` figures above were measured with a model that follows the three rules.
 - `tb_top.long_sync_tanh_0g9_20db` and `tb_top.long_sync_tanh_1g5_20db`: 985 and 986 of 1,000 marks at the first opportunity on the tanh zone files at the zone table's 20 dB. 29 of the 30 misses are syncs on the backup mark and one is a no-sync, because the zero-phase start leaves 0.07% to 0.18% rms frequency error at this noise. These runs are from the revision before the band-limited preview table and were not repeated. At 28 dB every tanh zone finds all 1,000.
 
 Targets missed:
@@ -180,13 +181,13 @@ Design weaknesses found by review, proof or probe:
 - The end mask relies on the branch table's reachability rule of the detector chapter (every state reaches every reachable state in exactly eight steps). Its generator checks it for the rate-6/8 test table, and it holds for any table with every branch enabled, but the core does not check a loaded table against it. A table that breaks it can still give a seam conflict, which the array reports.
 - The model self-test runs 40 noisy MTR later passes and a 4 KiB later pass through the end mask and carried windows without a seam conflict, but with the end mask taken out of a copy of the model, 400 such passes gave no conflict either. The need for the mask is therefore shown not by the self-test but by the top-level runs that saw conflicts before it (`metrics_stalls`, `mtr_noisy_25db`) and by the `tb_sova` cases `seam_later_noisy` and `seam_later_mtr`. A search of the model without the end mask found them among four conflicting seeds in 3,000 without the table and two in 3,000 with it, and the design before the mask stopped on `a_seam` in the first of them.
 - The zero-phase start is near the best a two-window estimate can do with the 96 usable preamble bits, so at 20 dB its frequency error stays near 0.1% rms at 2.2 Gb/s, where the band-limited preview table does not apply. The loop pulls the rest in after the mark.
-- The mark gear is fixed at twice the tracking gain and four times its integral gain. With tracking gains that are already strong it makes the loop noisy: in `tb_timing` at 20 dB and 2.2 Gb/s, MRK_LEN 4 with the bench's KP_TRK 5 and KI_TRK 8 found the mark with an intact codeword in 741 of 1,000 trials (`make bench-tb_timing PLUSARGS="+only=sync_2g2_20db +mrk_len=4"`). Zones must pick MRK_LEN from sync trials, and the bench runs with MRK_LEN 0.
+- The mark gear is fixed at twice the tracking gain and four times its integral gain, which makes the loop noisy with the recommended gains: in `tb_timing` at 20 dB with EEPR4 (KP_TRK 6, KI_TRK 12), MRK_LEN 4 found the mark with an intact codeword in 997, 998 and 996 of 1,000 trials at 2.2, 1.5 and 0.9 Gb/s against 1,000, 999 and 1,000 without it (`make bench-tb_timing PLUSARGS="+only=sync_2g2_20db,sync_1g5_20db,sync_0g9_20db +mrk_len=4"`). Zones must pick MRK_LEN from sync trials, and the bench runs with MRK_LEN 0.
 
 - The 6-bit ADC costs 3.0 to 3.8 dB in the loss sweep. The zone's ADC scale puts the tanh saturation level at about a quarter of the ADC range, because the TA_THR field must clear the largest normal level.
 - The baseline loop measures the DC through the equalizer, so it sees nothing on a target without DC response (EEPR4), where the mean loop (DC_SHIFT) must be used. Its gain depends on the AGC gain and the equalizer's DC gain, so BLC_SHIFT must be chosen per zone, and a shift that is too small makes the loop ring.
 - TA_THR counts half ADC steps of the cycle mean and reaches 31.5 steps, above the ADC's range. Detection still looks at one cycle's four samples, so with the saturation level near the top of the ADC range an asperity is flagged only in cycles whose mean it drives past the threshold, and TA_EXT must bridge the cycles between hits. This follows from the rule and was not measured at a full-range zone scale.
 - Only `long_use_case_1` loads a zone file. The other top-level tests program the bench's own starting settings, which give exact decoding on noiseless channels but are not tuned.
-- In the model, a 4 KiB sector with heavy extra noise over its whole codeword can leave the front end unable to sync the next sector. This was seen with a probe and not run on the device.
+- A 4 KiB sector with heavy extra noise over its whole codeword could drive the baseline loop away and leave the front end unable to sync later sectors. The DC correction is now bounded to 4 ADC steps, so a later clean sector should pull it back, but this was not yet run at the top level.
 - Noise alone did not give use case 1 a sector that needs exactly four global iterations (sectors decode in one or fail), so its hard sectors carry a mid-sector thermal asperity, with seeds picked by the model.
 - With the block code on, write intake runs at one codeword per cycle, so a 64-bit beat takes about 64/m cycles. `wphy_valid`, `wphy_nrz` and `wphy_precomp` come combinationally from the rate FIFO head, and the write-path units have no placed timing.
 - UNDERRUN cannot be raised from the ports while the core works as specified, so no test raises it.
