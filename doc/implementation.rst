@@ -215,24 +215,23 @@ source revision as defined above.
      - 128
      - ``met_snap`` to ``u_fails.live_reg[20]``, 23 cells
    * - ``wp_cond``
-     - de06bb3
-     - 4,211
-     - 553
-     - 145.5
+     - b50d70d
+     - 4,177
+     - 551
+     - 4.0
      - 0.0
-     - 39
+     - 45
      - 113
-     - ``fe_cfg[11]`` (TA_THR) through the TA flag and the DC accumulator sum to
-       ``dc_reg``
+     - ``fe_cfg[14]`` (TA_THR) to ``base_step_reg[17]``
    * - ``wp_interp``
-     - ac599b0
-     - 42,777
-     - 5,973
-     - 160.3
+     - 34aff08
+     - 46,085
+     - 6,340
+     - 160.8
      - 0.0
-     - 317
-     - 342
-     - ``tl_lock`` to ``step_reg_nco[1]``, 25 cells
+     - 321
+     - 347
+     - ``tl_lock`` to ``step_reg_nco[1]``
    * - ``wp_agc``
      - 89fbaf9
      - 6,403
@@ -243,14 +242,14 @@ source revision as defined above.
      - 114
      - ``ip_data[28]`` to ``g_gain[3].product[18]``, 21 cells
    * - ``wp_timing_loop``
-     - ac599b0
-     - 5,822
-     - 740
-     - 303.9
+     - b50d70d
+     - 6,561
+     - 831
+     - 272.7
      - 0.0
-     - 77
-     - 116
-     - ``eq_ideal[3]`` to ``g_ted[0].late[14]``, 19 cells
+     - 51
+     - 117
+     - ``eq_ideal[28]`` to ``g_ted[3].late[15]``
    * - ``wp_eq``
      - de06bb3
      - 163,153
@@ -412,8 +411,8 @@ table above (``make synth``), so the total mixes the revisions given there.
      - 94,906
      - 3.1%
    * - ``wp_interp``
-     - 42,777
-     - 1.4%
+     - 46,085
+     - 1.5%
    * - ``wp_det`` array logic
      - 40,406
      - 1.3%
@@ -439,10 +438,10 @@ table above (``make synth``), so the total mixes the revisions given there.
      - 10,827
      - 0.3%
    * - ``wp_agc``, ``wp_timing_loop``, ``wp_cond``
-     - 16,436
-     - 0.5%
+     - 17,141
+     - 0.6%
    * - Total
-     - 3,103,751
+     - 3,107,764
      - 100%
 
 The eight detector engines are about three fifths of the core. Each engine
