@@ -126,12 +126,13 @@ up to ``n - 4``:
    s[n]    = b[n][0] + b[n][1] + b[n][2] + b[n][3]
    u[n]    = (s[n] * 2^12) >>> DC_SHIFT     if DC_SHIFT != 0 and not hold[n]
            = 0                              otherwise
-   v[n]    = (E[n] * 2^12) >>> BLC_SHIFT    if BLC_SHIFT != 0 and E[n] is valid
+   v[n]    = (E[n] * 2^12) >>> BLC_SHIFT    if BLC_SHIFT != 0, E[n] is valid and R[n] >= 256
            = 0                              otherwise
    D[n]    = clamp(D[n-1] + u[n] + v[n], -2^20, 2^20 - 1)
 
 ``D[n]`` is the value after the update from cycle ``n``, and ``D[n] = 0`` for
-``n`` before reset. ``hold[n]`` is set if any sample of cycle ``n`` is flagged
+``n`` before reset. ``R[n]`` counts the cycles up to and including ``n`` in
+which ``G`` has been high without a break (0 if ``G[n] = 0``). ``hold[n]`` is set if any sample of cycle ``n`` is flagged
 by the TA detector. ``E[n]`` is the baseline error that the equalizer presents
 with its output beat in cycle ``n + 2``, an 11-bit signed sum of four
 equalized errors. It is valid only if the equalizer marks it so, and the
@@ -152,6 +153,16 @@ a few hundred beats, and never above 2^-7, to avoid overshoot. A target
 without DC response (EEPR4) gives the baseline loop nothing to measure, so set
 BLC_SHIFT to 0 there. Both loops run on across the gate edges, because the
 offset of a head and its preamplifier changes slowly from sector to sector.
+
+The baseline loop waits 256 cycles after the gate rising edge, so its first
+error comes from samples about 200 cycles into the sector (720 bits at
+2.2 Gb/s, 290 bits at 0.9 Gb/s), past the preamble, the sync marks and the
+pad between them. These short patterns carry DC content of their own that
+the target matches less well than random data, and an error taken from them
+moves ``D`` away from the channel's DC. With the loop running from the gate
+edge, a run of short gates (sync trials on the tanh channel at 20 dB, where
+each gate ends soon after the backup mark) walked ``D`` further with every
+gate until no preamble qualified.
 
 The correction is bounded to 4 ADC steps either way (``D >>> 16`` from -16
 to 15 quarter steps). A decision-directed loop can run away when noise
