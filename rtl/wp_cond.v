@@ -29,6 +29,7 @@ module wp_cond (
   localparam EXT_W = 8;
   localparam BASE_W = `WP_BASE_W;
   localparam DC_BOUND_W = 21;
+  localparam RUN_W = 8;
   localparam signed [DC_W+1:0] DC_MAX = (1 <<< (DC_BOUND_W - 1)) - 1;
   localparam signed [DC_W+1:0] DC_MIN = -(1 <<< (DC_BOUND_W - 1));
 
@@ -125,6 +126,22 @@ module wp_cond (
     end
   end
 
+  // Count the gated cycles of the sector
+  // The baseline loop waits until the gate has been high for 256 cycles, so the
+  // preamble, the marks and the pad between them never reach the accumulator.
+  reg [RUN_W-1:0] run_reg;
+  wire settled = gate2_reg && (&run_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_reg <= {RUN_W{1'b0}};
+    end else if (!gate2_reg) begin
+      run_reg <= {RUN_W{1'b0}};
+    end else if (!settled) begin
+      run_reg <= run_reg + 1'b1;
+    end
+  end
+
   // Scale the baseline error
   // The error is scaled one stage ahead of the accumulator, with its own copy of the
   // setting, which keeps the shifter out of the accumulator loop.
@@ -137,7 +154,7 @@ module wp_cond (
     {DC_STEP_SHIFT{1'b0}}
   };
   wire signed [DC_W-1:0] base_step = base_scaled >>> blc_shift_used;
-  wire base_use = eq_base_valid && (blc_shift_used != {SHIFT_W{1'b0}});
+  wire base_use = eq_base_valid && (blc_shift_used != {SHIFT_W{1'b0}}) && settled;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -190,16 +207,21 @@ module wp_cond (
   end
 
   // Settings for the output stage
+  // The shift and the threshold are loaded one cycle ahead of the marked cycle,
+  // which keeps the settings port out of the accumulator loop. The settings
+  // are stable by then, because the unit reads them from the cycle after the
+  // gate edge.
   reg [SHIFT_W-1:0] dc_shift_reg;
   reg [THR_W-1:0] ta_thr_reg;
+  reg signed [SUM_W-1:0] ta_limit_reg;
+  reg ta_on_reg;
   reg [EXT_W-1:0] ta_ext_reg;
-  wire [SHIFT_W-1:0] dc_shift_used = rise3_reg ? cfg_dc_shift : dc_shift_reg;
-  wire [THR_W-1:0] ta_thr_used = rise3_reg ? cfg_ta_thr : ta_thr_reg;
+  wire [SHIFT_W-1:0] dc_shift_used = dc_shift_reg;
   wire [EXT_W-1:0] ta_ext_used = rise3_reg ? cfg_ta_ext : ta_ext_reg;
+  wire [THR_W-1:0] ta_thr_next = rise2_reg ? cfg_ta_thr : ta_thr_reg;
 
   // Detect thermal asperity
-  wire signed [SUM_W-1:0] ta_limit = $signed({1'b0, ta_thr_used, 3'b000});
-  wire ta_hit = (ta_thr_used != {THR_W{1'b0}}) && ((sum3_reg > ta_limit) || (sum3_reg < -ta_limit));
+  wire ta_hit = ta_on_reg && ((sum3_reg > ta_limit_reg) || (sum3_reg < -ta_limit_reg));
   reg [EXT_W-1:0] ta_count_reg;
   reg [EXT_W-1:0] ta_count_next;
   wire [LANES-1:0] flag_next;
@@ -265,6 +287,8 @@ module wp_cond (
       ta_count_reg <= {EXT_W{1'b0}};
       dc_shift_reg <= {SHIFT_W{1'b0}};
       ta_thr_reg   <= {THR_W{1'b0}};
+      ta_limit_reg <= {SUM_W{1'b0}};
+      ta_on_reg    <= 1'b0;
       ta_ext_reg   <= {EXT_W{1'b0}};
       out_reg      <= {SMP_W * LANES{1'b0}};
       erase_reg    <= {LANES{1'b0}};
@@ -272,8 +296,10 @@ module wp_cond (
     end else begin
       dc_reg       <= dc_next;
       ta_count_reg <= ta_count_next;
-      dc_shift_reg <= dc_shift_used;
-      ta_thr_reg   <= ta_thr_used;
+      dc_shift_reg <= rise2_reg ? cfg_dc_shift : dc_shift_reg;
+      ta_thr_reg   <= ta_thr_next;
+      ta_limit_reg <= $signed({1'b0, ta_thr_next, 3'b000});
+      ta_on_reg    <= ta_thr_next != {THR_W{1'b0}};
       ta_ext_reg   <= ta_ext_used;
       out_reg      <= out_next;
       erase_reg    <= flag_next;
