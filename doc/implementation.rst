@@ -215,14 +215,14 @@ source revision as defined above.
      - 128
      - ``met_snap`` to ``u_fails.live_reg[20]``, 23 cells
    * - ``wp_cond``
-     - b50d70d
-     - 4,177
-     - 551
-     - 4.0
+     - e34fa20
+     - 4,266
+     - 560
+     - 138.1
      - 0.0
-     - 45
+     - 44
      - 113
-     - ``fe_cfg[14]`` (TA_THR) to ``base_step_reg[17]``
+     - ``fe_cfg[6]`` (MRA) to ``corr3_reg[13]``
    * - ``wp_interp``
      - 34aff08
      - 46,085
@@ -438,10 +438,10 @@ table above (``make synth``), so the total mixes the revisions given there.
      - 10,827
      - 0.3%
    * - ``wp_agc``, ``wp_timing_loop``, ``wp_cond``
-     - 17,141
+     - 17,230
      - 0.6%
    * - Total
-     - 3,107,764
+     - 3,107,853
      - 100%
 
 The eight detector engines are about three fifths of the core. Each engine
