@@ -126,13 +126,17 @@ up to ``n - 4``:
    s[n]    = b[n][0] + b[n][1] + b[n][2] + b[n][3]
    u[n]    = (s[n] * 2^12) >>> DC_SHIFT     if DC_SHIFT != 0 and not hold[n]
            = 0                              otherwise
-   v[n]    = (E[n] * 2^12) >>> BLC_SHIFT    if BLC_SHIFT != 0, E[n] is valid and R[n] >= 256
+   w[n]    = (E[n] * 2^12) >>> BLC_SHIFT    if BLC_SHIFT != 0, E[n] is valid and R[n] >= 256
            = 0                              otherwise
+   v[n]    = 0      if D[n-1] - D0 >= 2^18 and w[n] > 0, or D[n-1] - D0 < -2^18 and w[n] < 0
+           = w[n]   otherwise
    D[n]    = clamp(D[n-1] + u[n] + v[n], -2^20, 2^20 - 1)
 
 ``D[n]`` is the value after the update from cycle ``n``, and ``D[n] = 0`` for
 ``n`` before reset. ``R[n]`` counts the cycles up to and including ``n`` in
-which ``G`` has been high without a break (0 if ``G[n] = 0``). ``hold[n]`` is set if any sample of cycle ``n`` is flagged
+which ``G`` has been high without a break (0 if ``G[n] = 0``). ``D0`` is
+``D[n0 - 1]``, the value before the update of the sector's marked cycle
+``n0`` (see Settings), and 0 before the first marked cycle. ``hold[n]`` is set if any sample of cycle ``n`` is flagged
 by the TA detector. ``E[n]`` is the baseline error that the equalizer presents
 with its output beat in cycle ``n + 2``, an 11-bit signed sum of four
 equalized errors. It is valid only if the equalizer marks it so, and the
@@ -163,6 +167,14 @@ moves ``D`` away from the channel's DC. With the loop running from the gate
 edge, a run of short gates (sync trials on the tanh channel at 20 dB, where
 each gate ends soon after the backup mark) walked ``D`` further with every
 gate until no preamble qualified.
+
+Within a sector the baseline loop may move ``D`` by about one ADC step
+(2^18) from ``D0``. Once outside that window it may only step back toward
+``D0``, so it can leave the window by at most one update. A sector whose
+decisions noise has spoiled then cannot hand the next sector more than about
+a step of extra offset. The offset of a head changes slowly from sector to
+sector, but from reset a DC of 10% of a saturation level near 21 ADC steps
+takes about three sectors to correct. The mean loop has no window.
 
 The correction is bounded to 4 ADC steps either way (``D >>> 16`` from -16
 to 15 quarter steps). A decision-directed loop can run away when noise
