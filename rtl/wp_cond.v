@@ -30,6 +30,8 @@ module wp_cond (
   localparam BASE_W = `WP_BASE_W;
   localparam DC_BOUND_W = 21;
   localparam RUN_W = 8;
+  localparam signed [DC_W:0] DRIFT_MAX = 25'sd262144;
+  localparam signed [DC_W:0] DRIFT_MIN = -25'sd262144;
   localparam signed [DC_W+1:0] DC_MAX = (1 <<< (DC_BOUND_W - 1)) - 1;
   localparam signed [DC_W+1:0] DC_MIN = -(1 <<< (DC_BOUND_W - 1));
 
@@ -250,8 +252,19 @@ module wp_cond (
   wire signed [DC_W-1:0] dc_step = dc_scaled >>> dc_shift_used;
   wire mean_hold = (dc_shift_used == {SHIFT_W{1'b0}}) || (|flag_next);
   wire signed [DC_W-1:0] mean_step = mean_hold ? {DC_W{1'b0}} : dc_step;
+
+  // Keep the baseline loop within one ADC step of the sector's start value
+  // A loop that leaves the window may only step back toward it, so a sector
+  // whose decisions are bad cannot carry a large offset into the next one.
+  reg signed [DC_W-1:0] dc_start_reg;
+  wire signed [DC_W-1:0] dc_start = rise3_reg ? dc_reg : dc_start_reg;
+  wire signed [DC_W:0] dc_drift = {dc_reg[DC_W-1], dc_reg} - {dc_start[DC_W-1], dc_start};
+  wire drift_high = dc_drift >= DRIFT_MAX;
+  wire drift_low = dc_drift < DRIFT_MIN;
+  wire base_out = base_step_reg[DC_W-1] ? drift_low : (drift_high && (|base_step_reg));
+  wire signed [DC_W-1:0] base_add = base_out ? {DC_W{1'b0}} : base_step_reg;
   wire signed [DC_W+1:0] dc_sum = {{2{dc_reg[DC_W-1]}}, dc_reg} +
-      {{2{mean_step[DC_W-1]}}, mean_step} + {{2{base_step_reg[DC_W-1]}}, base_step_reg};
+      {{2{mean_step[DC_W-1]}}, mean_step} + {{2{base_add[DC_W-1]}}, base_add};
   reg signed [DC_W-1:0] dc_next;
 
   always @(*) begin
@@ -284,6 +297,7 @@ module wp_cond (
   always @(posedge clk) begin
     if (!rst_n) begin
       dc_reg       <= {DC_W{1'b0}};
+      dc_start_reg <= {DC_W{1'b0}};
       ta_count_reg <= {EXT_W{1'b0}};
       dc_shift_reg <= {SHIFT_W{1'b0}};
       ta_thr_reg   <= {THR_W{1'b0}};
@@ -295,6 +309,7 @@ module wp_cond (
       gate_out_reg <= 1'b0;
     end else begin
       dc_reg       <= dc_next;
+      dc_start_reg <= dc_start;
       ta_count_reg <= ta_count_next;
       dc_shift_reg <= rise2_reg ? cfg_dc_shift : dc_shift_reg;
       ta_thr_reg   <= ta_thr_next;
