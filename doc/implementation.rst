@@ -215,14 +215,14 @@ source revision as defined above.
      - 128
      - ``met_snap`` to ``u_fails.live_reg[20]``, 23 cells
    * - ``wp_cond``
-     - e34fa20
-     - 4,266
-     - 560
-     - 138.1
+     - 2d4f06f
+     - 4,570
+     - 595
+     - 112.1
      - 0.0
-     - 44
-     - 113
-     - ``fe_cfg[6]`` (MRA) to ``corr3_reg[13]``
+     - 24
+     - 112
+     - ``fe_cfg[5]`` (MRA) to ``corr3_reg[21]``
    * - ``wp_interp``
      - 34aff08
      - 46,085
@@ -438,10 +438,10 @@ table above (``make synth``), so the total mixes the revisions given there.
      - 10,827
      - 0.3%
    * - ``wp_agc``, ``wp_timing_loop``, ``wp_cond``
-     - 17,230
+     - 17,534
      - 0.6%
    * - Total
-     - 3,107,853
+     - 3,108,157
      - 100%
 
 The eight detector engines are about three fifths of the core. Each engine

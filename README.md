@@ -140,7 +140,7 @@ that was not measured on this revision says so.
 | Fixed-point loss, front end included, tanh 2.2 Gb/s, 512 bytes, 2,400 sectors | 0.58 dB at sector failure rate 1e-2 (spread about +-1 dB, 800 sectors at each crossing); 2.17 dB at detector BER 1e-3 (700 and 400 sectors), set by one slipped sector | 0.3 dB | `make accuracy` |
 | BER cost of path memory 24 against 64 | 3.85% over 4,000 MTR sectors (95% interval 3.21% to 4.49%, one-sided upper bound 4.39%); 4.1% over the 300 sectors of the self-test | 5% | `make path-memory`, `make model-selftest` |
 | Units meeting 1,667 ps at the slow corner | all 17, at mixed revisions (`wp_ldpc_dec` +451.9 ps, `wp_eq` +344.4 ps, `wp_sched` +241.2 ps, `wp_cond` +145.5 ps, `wp_interp` +160.3 ps, `wp_timing_loop` +303.9 ps on this revision) | all | `make synth` |
-| Core size, eight engines counted | 3,107,853 cells (engines 60%), units at mixed revisions | | `make synth` |
+| Core size, eight engines counted | 3,108,157 cells (engines 60%), units at mixed revisions | | `make synth` |
 | Scheduler proofs | queue and held proved unbounded; order to depth 28, slot 20, work 32, store 26 and fullgate 24; all nine covers reached (each task of `make formal` run on its own with sby) | | `make formal` |
 | RAM wrapper shapes | the four `wp_ram_sp` shapes of `wp_top`, macro-mapped and behavioural, each match a reference memory (8 of 8, bounded at six cycles from any contents) | | `make ram-macros` |
 | Mutants | All 30 rows run in `make mutants-ci`: 28 killed, M14 proved equivalent (`make mutant-proofs`), M07 waived with its reason in `dv/mutants/waivers.txt`. The `tb_top` rows run the test their row names, and M27 is killed by the RAM wrapper check. M16 left the table because its line is gone and M35 was drawn in its place | 30 rows, at most two waived | `make mutants-ci`, `make mutant-proofs` |
@@ -163,7 +163,8 @@ Features not yet complete:
 
 Failing tests:
 
-- The model does not yet follow four rules of the timing chapter: the timing detector output scaled by STEP >> 10, the DC correction bounded to 4 ADC steps, the baseline loop held for the first 256 cycles of a gate, and `hb` in the main interpolator path at STEP >= 24576. Until it does, every test that compares the front end with the model mismatches (in `tb_timing`: `bitexact`, `bitexact_run`, `bitexact_eepr4`, `preamble_pr12321`, `freq_acq_worst_phase`, `bitexact_gear`, `bitexact_adapt`; in `tb_top`, every test that compares samples or LLRs). The `tb_timing` figures above were measured with a model that follows the four rules.
+- The model does not yet follow five rules of the timing chapter: the timing detector output scaled by STEP >> 10, the DC correction bounded to 4 ADC steps, the baseline loop held for the first 256 cycles of a gate, the baseline loop kept within one ADC step of the sector's start value, and `hb` in the main interpolator path at STEP >= 24576. Until it does, every test that compares the front end with the model mismatches (in `tb_timing`: `bitexact`, `bitexact_run`, `bitexact_eepr4`, `preamble_pr12321`, `freq_acq_worst_phase`, `bitexact_gear`, `bitexact_adapt`; in `tb_top`, every test that compares samples or LLRs). The `tb_timing` figures above were measured with a model that follows the five rules.
+- `tb_top.write_eepr4_0g9`: the clean sector fails to decode, because the bench's starting zone passes the samples through an identity equalizer and relies on the raw Lorentzian response matching EEPR4, which the band-limited main path no longer gives at 0.9 Gb/s. With the zone equalizer designed by the model (as the front-end tests do) it passes.
 - `tb_top.long_sync_tanh_0g9_20db` and `tb_top.long_sync_tanh_1g5_20db`: 985 and 986 of 1,000 marks at the first opportunity on the tanh zone files at the zone table's 20 dB. 29 of the 30 misses are syncs on the backup mark and one is a no-sync, because the zero-phase start leaves 0.07% to 0.18% rms frequency error at this noise. These runs are from the revision before the band-limited preview table and were not repeated. At 28 dB every tanh zone finds all 1,000.
 
 Targets missed:
@@ -187,7 +188,7 @@ Design weaknesses found by review, proof or probe:
 - The baseline loop measures the DC through the equalizer, so it sees nothing on a target without DC response (EEPR4), where the mean loop (DC_SHIFT) must be used. Its gain depends on the AGC gain and the equalizer's DC gain, so BLC_SHIFT must be chosen per zone, and a shift that is too small makes the loop ring.
 - TA_THR counts half ADC steps of the cycle mean and reaches 31.5 steps, above the ADC's range. Detection still looks at one cycle's four samples, so with the saturation level near the top of the ADC range an asperity is flagged only in cycles whose mean it drives past the threshold, and TA_EXT must bridge the cycles between hits. This follows from the rule and was not measured at a full-range zone scale.
 - Only `long_use_case_1` loads a zone file. The other top-level tests program the bench's own starting settings, which give exact decoding on noiseless channels but are not tuned.
-- A 4 KiB sector with heavy extra noise over its whole codeword could drive the baseline loop away and leave the front end unable to sync later sectors, and a run of short sync-trial gates on the tanh zones walked it away gate by gate. The DC correction is now bounded to 4 ADC steps and the baseline loop waits 256 cycles into each gate, but neither case was yet run at the top level.
+- A 4 KiB sector with heavy extra noise over its whole codeword could drive the baseline loop away and leave the front end unable to sync later sectors, and a run of short sync-trial gates on the tanh zones walked it away gate by gate. The DC correction is now bounded to 4 ADC steps, the baseline loop waits 256 cycles into each gate and stays within one ADC step of the sector's start value. With a model that follows these rules, `next_sector_4k` and `dc_offset_tanh` passed on the zone files of the previous revision; the sync trials of the tanh zone files were not rerun.
 - Noise alone did not give use case 1 a sector that needs exactly four global iterations (sectors decode in one or fail), so its hard sectors carry a mid-sector thermal asperity, with seeds picked by the model.
 - With the block code on, write intake runs at one codeword per cycle, so a 64-bit beat takes about 64/m cycles. `wphy_valid`, `wphy_nrz` and `wphy_precomp` come combinationally from the rate FIFO head, and the write-path units have no placed timing.
 - UNDERRUN cannot be raised from the ports while the core works as specified, so no test raises it.
