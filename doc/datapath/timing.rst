@@ -136,8 +136,8 @@ up to ``n - 4``:
 ``n`` before reset. ``R[n]`` counts the cycles up to and including ``n`` in
 which ``G`` has been high without a break (0 if ``G[n] = 0``). ``D0`` is
 ``D[n0 - 1]``, the value before the update of the sector's marked cycle
-``n0`` (see Settings), and 0 before the first marked cycle. ``hold[n]`` is set if any sample of cycle ``n`` is flagged
-by the TA detector. ``E[n]`` is the baseline error that the equalizer presents
+``n0`` (see Settings), and 0 before the first marked cycle. ``hold[n]`` is
+set if any sample of cycle ``n`` is flagged by the TA detector. ``E[n]`` is the baseline error that the equalizer presents
 with its output beat in cycle ``n + 2``, an 11-bit signed sum of four
 equalized errors. It is valid only if the equalizer marks it so, and the
 equalizer already leaves out erased, quiet and acquisition beats, so ``hold``
