@@ -165,11 +165,11 @@ Failing tests:
 
 - The model does not yet follow five rules of the timing chapter: the timing detector output scaled by STEP >> 10, the DC correction bounded to 4 ADC steps, the baseline loop held for the first 256 cycles of a gate, the baseline loop kept within one ADC step of the sector's start value, and `hb` in the main interpolator path at STEP >= 24576. Until it does, every test that compares the front end with the model mismatches (in `tb_timing`: `bitexact`, `bitexact_run`, `bitexact_eepr4`, `preamble_pr12321`, `freq_acq_worst_phase`, `bitexact_gear`, `bitexact_adapt`; in `tb_top`, every test that compares samples or LLRs). The `tb_timing` figures above were measured with a model that follows the five rules.
 - `tb_top.write_eepr4_0g9`: the clean sector fails to decode, because the bench's starting zone passes the samples through an identity equalizer and relies on the raw Lorentzian response matching EEPR4, which the band-limited main path no longer gives at 0.9 Gb/s. With the zone equalizer designed by the model (as the front-end tests do) it passes.
-- `tb_top.long_sync_tanh_0g9_20db` and `tb_top.long_sync_tanh_1g5_20db`: 985 and 986 of 1,000 marks at the first opportunity on the tanh zone files at the zone table's 20 dB. 29 of the 30 misses are syncs on the backup mark and one is a no-sync, because the zero-phase start leaves 0.07% to 0.18% rms frequency error at this noise. These runs are from the revision before the band-limited preview table and were not repeated. At 28 dB every tanh zone finds all 1,000.
+- `tb_top.long_sync_tanh_0g9_20db` and `tb_top.long_sync_tanh_1g5_20db`: they compare with the model, which does not yet follow the five front-end rules above. With a model that follows them, all three tanh zones found the mark at the first opportunity in 1,000 of 1,000 trials at 20 dB on the zone files of the previous revision (985 and 986 at 0.9 and 1.5 Gb/s before, and a collapse to no sync with the baseline loop of the previous revision carried across the trials' short gates).
 
 Targets missed:
 
-- Sync at the zone table's 20 dB: the tanh zones miss 99% for the mark (985 and 986 of 1,000 at 0.9 and 1.5 Gb/s at the top level, 93.2%, 95.3%, 99.0% in the model's own trials), and on both channels the timing slips after the mark in many trials, for the same reason. At 28 dB, where the floating-point chain reaches a sector failure rate of 1e-2, every zone finds the mark in every trial. The requirements give no noise level for this statistic, and 20 dB is kept as the reference. At 0.9 Gb/s the bit-rate samples also carry about 2.7 times the noise an anti-alias filter at the bit rate would pass.
+- Sync at the zone table's 20 dB on the zone files: not measured against the committed model (see the failing tests above). The zone files still carry tracking gains divided by the rate and MRK_LEN 4 on the tanh zone at 2.2 Gb/s, which the timing chapter no longer recommends, and must be regenerated.
 - The fixed-point loss misses 0.3 dB at both points. A split chain (floating-point detector and decoder on the bit-true front end's samples) puts the whole gap in the front end, where the failed sectors are timing slips. With the equalizer taps frozen the gap fell to 0.27 and 0.21 dB on an earlier zone revision, so sign-error LMS in fixed point is the main cause. The failure-rate gap is not resolved within about 1 dB at this sample size.
 - The hard sector of use case 1 finishes at about 4.5 sector times against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
 - The top-level bench's share of CI was not measured on two cores, against the aim of about six minutes there. On 8 cores its eight shards simulate for 220 s together, and its build comes on top.
