@@ -126,13 +126,18 @@ up to ``n - 4``:
    s[n]    = b[n][0] + b[n][1] + b[n][2] + b[n][3]
    u[n]    = (s[n] * 2^12) >>> DC_SHIFT     if DC_SHIFT != 0 and not hold[n]
            = 0                              otherwise
-   v[n]    = (E[n] * 2^12) >>> BLC_SHIFT    if BLC_SHIFT != 0 and E[n] is valid
+   w[n]    = (E[n] * 2^12) >>> BLC_SHIFT    if BLC_SHIFT != 0, E[n] is valid and R[n] >= 256
            = 0                              otherwise
-   D[n]    = sat_24(D[n-1] + u[n] + v[n])
+   v[n]    = 0      if D[n-1] - D0 >= 2^18 and w[n] > 0, or D[n-1] - D0 < -2^18 and w[n] < 0
+           = w[n]   otherwise
+   D[n]    = clamp(D[n-1] + u[n] + v[n], -2^20, 2^20 - 1)
 
 ``D[n]`` is the value after the update from cycle ``n``, and ``D[n] = 0`` for
-``n`` before reset. ``hold[n]`` is set if any sample of cycle ``n`` is flagged
-by the TA detector. ``E[n]`` is the baseline error that the equalizer presents
+``n`` before reset. ``R[n]`` counts the cycles up to and including ``n`` in
+which ``G`` has been high without a break (0 if ``G[n] = 0``). ``D0`` is
+``D[n0 - 1]``, the value before the update of the sector's marked cycle
+``n0`` (see Settings), and 0 before the first marked cycle. ``hold[n]`` is
+set if any sample of cycle ``n`` is flagged by the TA detector. ``E[n]`` is the baseline error that the equalizer presents
 with its output beat in cycle ``n + 2``, an 11-bit signed sum of four
 equalized errors. It is valid only if the equalizer marks it so, and the
 equalizer already leaves out erased, quiet and acquisition beats, so ``hold``
@@ -152,6 +157,32 @@ a few hundred beats, and never above 2^-7, to avoid overshoot. A target
 without DC response (EEPR4) gives the baseline loop nothing to measure, so set
 BLC_SHIFT to 0 there. Both loops run on across the gate edges, because the
 offset of a head and its preamplifier changes slowly from sector to sector.
+
+The baseline loop waits 256 cycles after the gate rising edge, so its first
+error comes from samples about 200 cycles into the sector (720 bits at
+2.2 Gb/s, 290 bits at 0.9 Gb/s), past the preamble, the sync marks and the
+pad between them. These short patterns carry DC content of their own that
+the target matches less well than random data, and an error taken from them
+moves ``D`` away from the channel's DC. With the loop running from the gate
+edge, a run of short gates (sync trials on the tanh channel at 20 dB, where
+each gate ends soon after the backup mark) walked ``D`` further with every
+gate until no preamble qualified.
+
+Within a sector the baseline loop may move ``D`` by about one ADC step
+(2^18) from ``D0``. Once outside that window it may only step back toward
+``D0``, so it can leave the window by at most one update. A sector whose
+decisions noise has spoiled then cannot hand the next sector more than about
+a step of extra offset. The offset of a head changes slowly from sector to
+sector, but from reset a DC of 10% of a saturation level near 21 ADC steps
+takes about three sectors to correct. The mean loop has no window.
+
+The correction is bounded to 4 ADC steps either way (``D >>> 16`` from -16
+to 15 quarter steps). A decision-directed loop can run away when noise
+corrupts its decisions, because the offset it builds then biases the
+decisions that should measure it, and without a bound the runaway carried
+into every later sector. Within the bound a clean sector makes enough
+correct decisions to pull ``D`` back. The bound still covers a DC offset of
+10% of any saturation level the ADC can carry.
 
 MR asymmetry
 ~~~~~~~~~~~~
@@ -218,8 +249,7 @@ never has a step correction or a jump (``C = J = 0``), so it samples the
 preamble at the nominal step. Both paths start with ``p = 0`` on the same
 sample, so the main path repeats the preview's instants exactly until it takes
 the first correction. The preview path takes STEP and the target taps at its
-marked beat, and the main path takes STEP at its own. The two paths differ
-only in the coefficient table of a slow zone (see Polyphase FIR).
+marked beat, and the main path takes STEP at its own.
 
 Sector start
 ~~~~~~~~~~~~
@@ -297,9 +327,9 @@ generated in double precision by ``rtl/gen/gen_interp_coef.py``, which also
 writes it out in full in `Coefficient table`_. No value lies within 10^-6 of a
 rounding tie.
 
-The preview path of a zone with STEP >= 24576 (1.5 ADC samples per bit or
-more) filters with a second table ``hb`` in place of ``h``. The choice follows
-the STEP that the preview path took at its marked beat. ``hb`` is built like
+Both paths of a zone with STEP >= 24576 (1.5 ADC samples per bit or more)
+filter with a second table ``hb`` in place of ``h``. Each path chooses by the
+STEP it took at its own marked beat. ``hb`` is built like
 ``h``, with the same window, scaling, rounding and residue rule, but with the
 sinc stretched to half the ADC bandwidth:
 
@@ -310,7 +340,7 @@ sinc stretched to half the ADC bandwidth:
 
 Phase 0 of ``hb`` is ``(-4, 0, 69, 126, 69, 0, -4, 0)``, and no value lies
 within 10^-6 of a rounding tie. The same script generates it and lists it in
-`Coefficient table`_. The main path always uses ``h``.
+`Coefficient table`_.
 
 The ZPS measures a tone at a quarter of the bit rate, and the noise in its
 samples is that of the band the FIR passes. With ``h`` that is the whole ADC
@@ -323,6 +353,14 @@ and 2 dB at 1.5 Gb/s. The two 32-bit windows 64 bits apart are already the
 best split of the 96 usable preamble bits for a two-window estimate, and a
 least-squares slope over all of them would gain less than 5% in variance, so
 the windows stay as they are.
+
+The main path band-limits for the same reason. The bit-rate samples of a
+slow zone otherwise carry the white noise of the whole ADC band, 2.7 times
+the power a bit-rate channel passes at 0.9 Gb/s, and the tentative
+decisions that the framer and the timing loop use suffer from it. The
+roll-off of ``hb`` above a quarter of the ADC rate lies where the PR(12321)
+and EEPR4 targets carry little energy, and the equalizer makes up the rest
+(see `Measured results`_ for the sync trials with and without it).
 
 Packer
 ~~~~~~
@@ -464,7 +502,7 @@ Mueller and Muller detector on the equalized samples ``y`` (``eq_data``) and
 their ideal values ``z`` (``eq_ideal``). It counts positions from the
 ``eq_gate`` rising edge like the framer, so position ``p`` is lane ``p mod 4``
 of gated beat ``p >> 2``, and it loads KP_ACQ, KI_ACQ, KP_TRK, KI_TRK,
-ACQ_LEN and MRK_LEN at that edge.
+ACQ_LEN, MRK_LEN and STEP at that edge.
 
 Sector start
 ~~~~~~~~~~~~
@@ -507,13 +545,24 @@ and MRK_LEN = 0 leaves the mark gear out. Over the acquisition beats, from
 gated beat 4 on, the equalizer takes its decisions from the written preamble
 pattern (see Preamble training in the equalizer chapter), so ``z`` is the
 ideal preamble response during acquisition. A beat on which the detector runs
-updates the filter:
+updates the filter with the detector output scaled by the bit period:
 
 .. code-block:: text
 
-   r = sat_24((E * 2^8) >>> KP)
-   f = sat_24(f + ((E * 2^4) >>> KI))
+   s = STEP >> 10                       ADC samples per bit times 16
+   r = sat_24((E * s * 2^4) >>> KP)
+   f = sat_24(f + ((E * s) >>> KI))
    tl_adj = sat_24(f + r)
+
+The correction ``tl_adj`` is counted in ADC samples per bit, so a correction
+of a given size moves the sampling phase by a smaller fraction of a bit in a
+slow zone. Scaling ``E`` by ``s`` gives the loop the same gain in bits at
+every zone rate, within 6% over the supported STEP range, and one set of
+gains suits the whole zone table. Without it the loop at 0.9 Gb/s was 2.4
+times slower than at 2.2 Gb/s and could not pull in the frequency error that
+the zero-phase start leaves before the phase had moved by more than a tenth
+of a bit. ``s`` is 17 at 2.2 Gb/s, 25 at 1.5 Gb/s and 42 at 0.9 Gb/s, and
+``s = 16`` gives the filter of earlier revisions.
 
 A beat with an erased sample in ``y_-1`` to ``y_3``, or a quiet beat (see the
 equalizer chapter), updates nothing and sets ``r = 0``, so the loop holds
@@ -620,7 +669,7 @@ Settings
      - TA threshold on the cycle mean in half ADC steps, 0 turns detection
        off, and the flag extension in samples.
    * - STEP
-     - interp
+     - interp, loop
      - ADC samples per bit, U2.14.
    * - TARGET
      - interp
@@ -659,23 +708,24 @@ Start a zone from these values and trim them on the drive.
      - 5, 9
      - Pulls the residual ZPS error in within about 100 bits.
    * - KP_TRK, KI_TRK
-     - 5, 8
-     - The integral gain must pull in the frequency error that the
-       zero-phase start leaves, about 0.1% at 20 dB, within the first few
-       hundred bits. With a much weaker integral gain (KI_TRK 11) the phase
-       ramps away, the equalizer adaptation takes up part of the ramp and the
-       two drift together. A stronger one (KI_TRK 7) lets more noise into the
-       phase and slips more often at 20 dB.
+     - 5, 8 with PR(12321), 6, 12 with EEPR4
+     - The gains count in bits at every zone rate, so they follow the target
+       and not the rate. The timing detector has a higher gain with EEPR4
+       than with PR(12321), so the EEPR4 zones take weaker shifts. The
+       integral gain must pull in the frequency error that the zero-phase
+       start leaves, about 0.1% at 20 dB, within the first few hundred bits.
+       With PR(12321), a weaker integral gain (KI_TRK 10) lets the phase ramp
+       away while the equalizer adaptation takes up part of the ramp, and a
+       weaker proportional gain (KP_TRK 6) lets the phase run off while the
+       frequency is pulled in. With EEPR4 at 20 dB, KP_TRK 5 lets more noise
+       into the phase and missed 4 to 10 marks or codewords per 1,000 trials
+       in ``tb_timing``, against 0 or 1 with KP_TRK 6.
    * - MRK_LEN
-     - 4 where sync trials show fewer slips, otherwise 0
-     - Choose it per zone from sync trials at the reference noise. In 300
-       trials of the model per zone at 20 dB (``gen_zones --check`` on the
-       zone files of the previous revision), MRK_LEN 4 raised the trials that
-       hold the timing over the whole codeword from 243 to 282 and from 224
-       to 274 on the Lorentzian zones at 1.5 and 2.2 Gb/s, and from 117 to
-       138 on the tanh zone at 2.2 Gb/s. It lowered those that hold over the
-       first block on the tanh zones at 0.9 and 1.5 Gb/s and on the
-       Lorentzian zone at 0.9 Gb/s.
+     - 0
+     - With the gains above, the mark gear (MRK_LEN 2 or 4) raised the misses
+       of the 20 dB sync trials with EEPR4 at every rate and failed lock
+       trials with PR(12321) in ``tb_timing``, so it is left out. It stays
+       available for a zone whose own sync trials show fewer misses with it.
    * - ACQ_LEN
      - preamble length minus 16
      - Ends AGC acquisition and the equalizer's preamble training before the
@@ -692,14 +742,13 @@ Measured results
 ----------------
 
 ``make bench-tb_timing`` runs these trials against the channel model at
-26 dB with the default noise mix, the recommended loop gains (MRK_LEN 0) and
-SYNC_TOL 3.
-The sync trials run again at 20 dB, the reference noise of the zone table.
-They use the Lorentzian channel at density 2.5 with the EEPR4 target, random
-phase and alternating offsets of +0.3% and -0.3% on a 128-bit preamble. A
-trial counts when the framer finds the primary mark and the delivered
-codeword samples agree with the written bits, so a timing slip later in the
-codeword also counts as a miss.
+26 dB with the default noise mix, the recommended loop gains of each target
+(MRK_LEN 0) and SYNC_TOL 3. The sync trials run again at 20 dB, the
+reference noise of the zone table. They use random phase and alternating
+offsets of +0.3% and -0.3% on a 128-bit preamble. A trial counts when the
+framer finds the primary mark and the delivered codeword samples agree with
+the written bits, so a timing slip later in the codeword also counts as a
+miss.
 
 .. list-table::
    :header-rows: 1
@@ -708,24 +757,17 @@ codeword also counts as a miss.
    * - Trial set
      - Requirement
      - Result
-   * - Sync at 2.2 Gb/s, 26 dB, 1,000 trials
+   * - Sync, Lorentzian channel with EEPR4, 26 dB, 1,000 trials at each of
+       2.2, 1.5 and 0.9 Gb/s
      - at least 99%
-     - 100%
-   * - Sync at 1.5 Gb/s, 26 dB, 1,000 trials
+     - 100%, 100%, 100%
+   * - Sync, Lorentzian channel with EEPR4, 20 dB, 1,000 trials at each
+       rate
      - at least 99%
-     - 100%
-   * - Sync at 0.9 Gb/s, 26 dB, 1,000 trials
+     - 100%, 99.9%, 99.9% (mark in place in all 3,000)
+   * - Sync, tanh channel with PR(12321), 20 dB, 1,000 trials at each rate
      - at least 99%
-     - 100%
-   * - Sync at 2.2 Gb/s, 20 dB, 1,000 trials
-     - at least 99%
-     - 99.7% (mark in place in all 1,000, 3 slips later)
-   * - Sync at 1.5 Gb/s, 20 dB, 1,000 trials
-     - at least 99%
-     - 99.8% (mark in place in all 1,000, 2 slips later)
-   * - Sync at 0.9 Gb/s, 20 dB, 1,000 trials
-     - at least 99%
-     - 99.6% (mark in place in 999, 3 slips later)
+     - 99.7%, 100%, 100%
    * - Lock, tanh channel, noiseless, 24 trials
      - mark within 0.15 bit, tracking within 0.2 bit
      - 24 of 24
@@ -737,8 +779,7 @@ codeword also counts as a miss.
        (96 trials)
      - bit-exact with the model, sync at the first opportunity, mark within
        0.15 bit, tracking within 0.2 bit
-     - not met: all 96 bit-exact and synced at the first opportunity, 89
-       within both tolerances. Worst mark error 0.435 bit at 0.9 Gb/s
+     - 96 of 96, worst mark error 0.108 bit
    * - Mark gear (MRK_LEN 2), Lorentzian channel, 4 trials at the four
        bench steps
      - bit-exact with the model
@@ -747,13 +788,12 @@ codeword also counts as a miss.
        sector at 2.2 Gb/s
      - error in the last window at most 1.25 times the first plus 0.25,
        tracking within 0.2 bit
-     - 2.63 and 2.44 rms, 0.062 bit
+     - 2.65 and 2.68 rms, 0.150 bit
    * - Zero run of 1,024 bits (the 4 KiB pad) in a noiseless sector at
        2.2 Gb/s, EQ_MU 4, AGC_SHIFT 1, DC loop off
      - error after the run at most 1.25 times the start plus 0.25, tracking
        within 0.2 bit
-     - 2.53 and 2.90 rms, 0.125 bit (3.66 rms without the quiet-beat rule,
-       earlier revision)
+     - 2.53 and 3.03 rms, 0.166 bit
    * - Preamble decisions, tanh channel with PR(12321), 2.2 Gb/s, 20 dB,
        40 trials
      - bit-exact with the model, and at least 90% of the judged trained
@@ -765,19 +805,20 @@ The phase errors of the lock trials are taken against the mean phase of the
 tracked data, so a trial also fails when the loop settles away from the phase
 the ZPS chose.
 
-The timing slips at 20 dB, counted as trials with the mark in place whose
-codeword is lost, fell from 15, 5 and 13 per 1,000 sectors at 2.2, 1.5 and
-0.9 Gb/s on the previous revision (26-cycle loop delay, table ``h`` in the
-preview, KI_TRK 7) to 3, 2 and 3. The two changes act on
-different zones. On the previous revision KI_TRK 8 alone gave 1, 4 and 13
-slips, and it failed one lock trial at 26 dB. With KI_TRK 7 the new revision
-gave 11, 3 and 4 slips, so ``hb`` removed most slips at 0.9 Gb/s and the
-weaker integral gain most of those at 2.2 Gb/s. The frequency acquisition
-sweep passed 87 of 96 trials on the previous revision with either gain. Of
-its seven misses now, six are at 0.9 Gb/s, where the loop settles up to
-0.44 bit away from the phase the ZPS chose while the mark passes, and one at
-2.2 Gb/s has a tracking error of 0.23 bit. Each of them still finds the mark
-at the first opportunity.
+The timing slips at 20 dB, counted as Lorentzian trials with the mark in
+place whose codeword is lost, fell from 3, 5 and 3 per 1,000 sectors at 2.2,
+1.5 and 0.9 Gb/s on the previous revision (unscaled loop, ``h`` in the main
+path, KP_TRK 5 and KI_TRK 8 on both channels) to 0, 1 and 1. On that
+revision the frequency acquisition sweep met the tolerances in 87 of 96
+trials, with a worst mark error of 0.482 bit at 0.9 Gb/s, where the loop was
+2.4 times slower than at 2.2 Gb/s and pulled in the frequency error of the
+ZPS (up to 0.16% at 26 dB) over about 500 bits. The scaled loop alone gave
+93 of 96. With the scaled loop and ``h`` in the main path, the tanh channel
+at 20 dB found the mark at its first opportunity in 997, 950 and 910 of 1,000
+trials at 2.2, 1.5 and 0.9 Gb/s. Most misses were syncs on the backup mark,
+and neither the loop gains nor the scaling changed these counts.
+Band-limiting the main path raised them to 1,000 and 1,000 at the two slow
+rates.
 
 The preamble trials run the tanh channel with the PR(12321) target at
 2.2 Gb/s, 20 dB, random phase and offsets of +0.3% and -0.3%, and compare every

@@ -25,12 +25,12 @@ apb ─► wp_ctrl (registers, zone shadow, table banks, interrupt), wp_metrics
 ## Features
 
 - Sample conditioning with a mean DC loop and a decision-directed baseline loop
-  driven by the equalizer's error, MR-asymmetry correction and a
-  thermal-asperity flag that becomes an erasure.
+  driven by the equalizer's error, bounded to 4 ADC steps, MR-asymmetry
+  correction and a thermal-asperity flag that becomes an erasure.
 - Interpolated timing recovery (64-phase polyphase, 0 to 4 samples per cycle,
-  zero-phase start on a band-limited preview at the slower rates,
-  second-order loop with gains in three gears and a loop delay of 24 cycles)
-  and AGC, for zone rates of 0.9 to 2.2 Gb/s.
+  band-limited at the slower rates, zero-phase start on a preview path,
+  second-order loop whose gains count in bits at every rate, in three gears,
+  with a loop delay of 24 cycles) and AGC, for zone rates of 0.9 to 2.2 Gb/s.
 - 10-tap four-parallel equalizer, LMS-adapted to a five-tap target, with
   18 fraction bits below the applied taps and a step gear for tracking. Its
   tentative decisions follow the known preamble pattern during acquisition.
@@ -126,14 +126,15 @@ that was not measured on this revision says so.
 | Detector pass, 4 KiB | 5,824 cycles for a later pass, no engine waiting for a seam (5,958 before carried windows) | about 5,700 | `make bench-tb_sova` (`pass_4k`) |
 | Release of a 512-byte MTR packet, TREADY high | 673 cycles from first to last beat for 683 block codewords | one codeword per cycle | `make test-full` (`tb_top` `mtr_clean`) |
 | Timing lock on the tanh channel at 26 dB, random phase, +-0.3% | 24 of 24 trials within 0.15 bit at the mark and 0.2 bit tracking | all | `make bench-tb_timing` |
-| Equalizer and timing with LMS on, noiseless 4 KiB at 2.2 Gb/s | error 2.63 rms in the first window, 2.44 in the last | no drift | `make bench-tb_timing` |
+| Equalizer and timing with LMS on, noiseless 4 KiB at 2.2 Gb/s | error 2.65 rms in the first window, 2.68 in the last, tracking within 0.150 bit | no drift | `make bench-tb_timing` |
 | Baseline loop and LMS gear on, tanh channel at 26 dB with 10% DC, four zone rates | bit-exact with the model in 4 of 4 trials (BLC_SHIFT 5 beside DC_SHIFT 8, EQ_GEAR 2 from gated beat 32), including the baseline error at the equalizer port | | `make bench-tb_timing` (`bitexact_adapt`) |
-| 1,024-bit zero pad run, 2.2 Gb/s | error 2.53 rms before, 2.90 after | | `make bench-tb_timing` |
+| 1,024-bit zero pad run, 2.2 Gb/s | error 2.53 rms before, 3.03 after | | `make bench-tb_timing` |
 | Trained preamble decisions, tanh channel with PR(12321), 2.2 Gb/s, 20 dB, 40 trials | bit-exact with the model; 39 of 40 trials with at least 90% of the judged decisions equal to the written preamble (97.7% overall), against 0 of 40 (57.2%) without training | | `make bench-tb_timing` |
-| Sync mark at first opportunity, Lorentzian 2.5 with EEPR4, random phase, +-0.3% | 1,000 of 1,000 at 2.2, 1.5 and 0.9 Gb/s at 26 dB; 997, 998 and 996 at 20 dB (985, 995 and 987 on the previous revision) | 99% | `make bench-tb_timing` |
-| Timing slips per 1,000 sectors (mark in place, codeword lost), same trials at 20 dB | 3, 2 and 3 at 2.2, 1.5 and 0.9 Gb/s, against 15, 5 and 13 on the previous revision | | `make bench-tb_timing` |
-| Frequency acquisition, tanh channel at 26 dB, +-0.3%, 16 starting phases over one bit at each of 2.2, 1.5 and 0.9 Gb/s | 96 of 96 bit-exact and synced at the first opportunity; 89 within 0.15 bit at the mark and 0.2 bit tracking (87 on the previous revision), worst mark error 0.435 bit at 0.9 Gb/s | all | `make bench-tb_timing` (`freq_acq_worst_phase`) |
-| Sync mark at first opportunity at the top level | 1,000 of 1,000 on the noiseless tanh channel at 2.2 Gb/s (`long_sync_statistic`) and on each Lorentzian zone with EEPR4 at 26 dB (`long_sync_0g9`, `_1g5`, `_2g2`), not rerun on this revision. On this revision, at the zone table's 20 dB: 25, 21 and 35 of 1,000 on the tanh zone files at 0.9, 1.5 and 2.2 Gb/s (`long_sync_tanh_*_20db`, 985, 986 and 999 on the previous revision), and 1,000 of 1,000 on each Lorentzian zone file at 0.9, 1.5 and 2.2 Gb/s (`long_sync_lorentz_*_20db`). Each test was run alone from the build (`Vtb_top +test=NAME`), bit-exact with the model in every trial | 99% | `make test-long` |
+| Sync mark at first opportunity, Lorentzian 2.5 with EEPR4, random phase, +-0.3% | 1,000 of 1,000 at 2.2, 1.5 and 0.9 Gb/s at 26 dB; 1,000, 999 and 999 at 20 dB (997, 995 and 997 on the previous revision) | 99% | `make bench-tb_timing` |
+| Sync mark at first opportunity, tanh 1.5 with PR(12321), random phase, +-0.3%, 20 dB | 997, 1,000 and 1,000 of 1,000 at 2.2, 1.5 and 0.9 Gb/s (997, 950 and 910 without band-limiting the main path) | 99% | `make bench-tb_timing` (`sync_tanh_*_20db`) |
+| Timing slips per 1,000 sectors (mark in place, codeword lost), Lorentzian trials at 20 dB | 0, 1 and 1 at 2.2, 1.5 and 0.9 Gb/s, against 3, 5 and 3 on the previous revision | | `make bench-tb_timing` |
+| Frequency acquisition, tanh channel at 26 dB, +-0.3%, 16 starting phases over one bit at each of 2.2, 1.5 and 0.9 Gb/s | 96 of 96 bit-exact, synced at the first opportunity and within 0.15 bit at the mark and 0.2 bit tracking, worst mark error 0.108 bit (87 of 96 and 0.482 bit on the previous revision) | all | `make bench-tb_timing` (`freq_acq_worst_phase`) |
+| Sync mark at first opportunity at the top level | 1,000 of 1,000 on the noiseless tanh channel at 2.2 Gb/s (`long_sync_statistic`); 1,000 of 1,000 on each Lorentzian zone with EEPR4 at 26 dB (`long_sync_0g9`, `_1g5`, `_2g2`); 1,000 of 1,000 on each tanh zone file with PR(12321) at 28 dB (`long_sync_tanh_0g9`, `_1g5`, `_2g2`), these on the previous revision; 1,000 of 1,000 on each tanh zone file at the zone table's 20 dB (`long_sync_tanh_*_20db`) with a model that follows the timing chapter, against 985, 986 and 999 on the previous revision | 99% | `make test-long` |
 | Sync mark at first opportunity with the zone files, model | at 28 dB 100% on all six zones, timing held over the whole codeword in 97.8%, 99.3%, 98.9% (tanh) and 99.9%, 99.8%, 99.8% (Lorentzian) at 0.9, 1.5, 2.2 Gb/s; at the 20 dB reference noise the mark in 93.2%, 95.3%, 99.0% (tanh) and 99.9%, 100%, 100% (Lorentzian) | 99% | `gen_zones --check` (see the verification chapter) |
 | Use case 1 at 32 dB on the outer zone file, a four-iteration sector every eighth | 16 of 16 sectors bit-exact, no stall, no cut; the hard sectors start their release 4.37 and 4.49 sector times after their gates, against the third follower's lead point at 3.95; detector utilization 58.1%, decoder 13.9% over 174,571 cycles | hard sector about 3.8 sector times (DR-9) | `make test-long` (`long_use_case_1`) |
 | Fixed-point loss, front end included, tanh 2.2 Gb/s, 512 bytes, 9,169 sectors from 25 to 35 dB (three workers, 2,000 CPU seconds a zone) | no crossing of either target in any chain: a floor of 1% to 3% failed sectors and a detector BER near 1e-2 from 26 to 35 dB, before the ADC as well, caused by the mark gear (MRK_LEN 0 gave no failure in 300 sectors at 32 and 34 dB) | 0.3 dB | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` |
@@ -151,7 +152,7 @@ that was not measured on this revision says so.
 | Use case 1 near the operating point, 24 undamaged 4 KiB sectors on the outer zone file | the model decodes every sector at 28 to 24 dB and fails 2 of 24 at 23 dB, where the device leaves the same 2 not converged after four global iterations, once and in order, and the other 22 bit-exact with no cut; detector utilization 54.9%, decoder 15.1% over 251,891 cycles | failed sectors leave once, in order, flagged | `make test-long` (`long_use_case_1_op`) |
 | BER cost of path memory 24 against 64 | 3.85% over 4,000 MTR sectors (95% interval 3.21% to 4.49%, one-sided upper bound 4.39%); 4.1% over the 300 sectors of the self-test | 5% | `make path-memory`, `make model-selftest` |
 | Units meeting 1,667 ps at the slow corner | all 17, at mixed revisions (`wp_ldpc_dec` +451.9 ps, `wp_eq` +344.4 ps, `wp_sched` +241.2 ps, `wp_cond` +145.5 ps, `wp_interp` +160.3 ps, `wp_timing_loop` +303.9 ps on this revision) | all | `make synth` |
-| Core size, eight engines counted | 3,103,751 cells (engines 60%), units at mixed revisions | | `make synth` |
+| Core size, eight engines counted | 3,108,157 cells (engines 60%), units at mixed revisions | | `make synth` |
 | Scheduler proofs | queue and held proved unbounded; order to depth 28, slot 20, work 32, store 26 and fullgate 24; all nine covers reached (each task of `make formal` run on its own with sby) | | `make formal` |
 | RAM wrapper shapes | the four `wp_ram_sp` shapes of `wp_top`, macro-mapped and behavioural, each match a reference memory (8 of 8, bounded at six cycles from any contents) | | `make ram-macros` |
 | Mutants | All 30 rows run in `make mutants-ci`: 28 killed, M14 proved equivalent (`make mutant-proofs`), M07 waived with its reason in `dv/mutants/waivers.txt`. The `tb_top` rows run the test their row names, and M27 is killed by the RAM wrapper check. M16 left the table because its line is gone and M35 was drawn in its place | 30 rows, at most two waived | `make mutants-ci`, `make mutant-proofs` |
@@ -174,15 +175,13 @@ Features not yet complete:
 
 Failing tests:
 
-- `tb_timing.freq_acq_worst_phase`: 89 of 96 trials meet the lock tolerances (0.15 bit at the mark, 0.2 bit tracking). Every trial is bit-exact and finds the mark at the first opportunity, but at 0.9 Gb/s six trials settle up to 0.44 bit away from the phase the zero-phase start chose while the mark passes, and one trial at 2.2 Gb/s tracks within 0.23 bit.
-- `tb_top.long_sync_tanh_0g9_20db`, `tb_top.long_sync_tanh_1g5_20db` and `tb_top.long_sync_tanh_2g2_20db`: 25, 21 and 35 of 1,000 marks at the first opportunity on the tanh zone files at the zone table's 20 dB, bit-exact with the model. Almost every miss is a no-sync, and from trial 25 on no trial syncs at 0.9 Gb/s. The baseline loop takes its error on every gated beat past the acquisition, so in the short trial gates (which end soon after the backup mark) it walks the DC estimate away, and because the estimate is kept across gates the walk builds up from trial to trial until no preamble qualifies. With BLC_SHIFT 0 the model finds 297 of 300 at 0.9 Gb/s. The 2.2 Gb/s test passed on the revision before the baseline loop (999), so this is a regression.
-- `tb_top.long_sync_op_tanh_2g2`: 581 of 1,000 marks at the first opportunity at the operating point of 28 dB on the tanh zone file at 2.2 Gb/s. Every trial up to 580 finds its mark and every later one is a no-sync, for the same reason as at 20 dB.
-- `tb_top.next_sector_4k`: after a 4 KiB sector with white noise of half the ADC scale over its codeword, the next two clean sectors end as no sync, bit-exact with the model. The baseline loop drives the DC estimate about 17 ADC steps away during the noisy sector and keeps it across the gates, and the AGC gain runs up with it. The same happens with noise of a tenth of the ADC scale. With BLC_SHIFT 0 the later sectors sync and decode.
+- The model does not yet follow five rules of the timing chapter: the timing detector output scaled by STEP >> 10, the DC correction bounded to 4 ADC steps, the baseline loop held for the first 256 cycles of a gate, the baseline loop kept within one ADC step of the sector's start value, and `hb` in the main interpolator path at STEP >= 24576. Until it does, every test that compares the front end with the model mismatches (in `tb_timing`: `bitexact`, `bitexact_run`, `bitexact_eepr4`, `preamble_pr12321`, `freq_acq_worst_phase`, `bitexact_gear`, `bitexact_adapt`; in `tb_top`, every test that compares samples or LLRs). The `tb_timing` figures above were measured with a model that follows the five rules.
+- `tb_top.write_eepr4_0g9`: the clean sector fails to decode, because the bench's starting zone passes the samples through an identity equalizer and relies on the raw Lorentzian response matching EEPR4, which the band-limited main path no longer gives at 0.9 Gb/s. With the zone equalizer designed by the model (as the front-end tests do) it passes.
+- `tb_top.long_sync_tanh_0g9_20db` and `tb_top.long_sync_tanh_1g5_20db`: they compare with the model, which does not yet follow the five front-end rules above. With a model that follows them, all three tanh zones found the mark at the first opportunity in 1,000 of 1,000 trials at 20 dB on the zone files of the previous revision (985 and 986 at 0.9 and 1.5 Gb/s before, and a collapse to no sync with the baseline loop of the previous revision carried across the trials' short gates).
 
 Targets missed:
 
-- Sync at the zone table's 20 dB: the tanh zones miss 99% by far at the top level (see the failing tests), because of the baseline loop. The model's zone check, which starts every trial from a reset front end, gives 93.2%, 95.3% and 99.0% on the tanh zones, and with `--carry` it shows the collapse as well. The requirements give no noise level for this statistic, and 20 dB is kept as the reference. The Lorentzian zone files find all 1,000 at 20 dB. At the operating points the tanh zone at 2.2 Gb/s finds 581 of 1,000 at 28 dB (`long_sync_op_tanh_2g2`, no trial syncs from trial 581 on), and the other five zones find all 1,000.
-- The fixed-point loss cannot be measured on the tanh zone at 2.2 Gb/s, because no chain crosses either target there: every chain, the floating-point one before the ADC included, fails 1% to 3% of sectors from 26 to 35 dB, with timing slips. Sweeps of copies of the zone file put the cause in the mark gear (MRK_LEN 4), and the zone generator picked MRK_LEN 4 for this zone from sync trials at 20 dB. The sweep ran on three workers with a budget of 2,000 CPU seconds a zone, which kept 16% of the sectors its pilot asked for. On the 4 KiB tanh zone the same floor puts the gap at 2.21 dB for sector failure rate 1e-2 (0.25 dB at BER 1e-3), and only the Lorentzian zone meets 0.3 dB at both points. No zone resolves both gaps to +-0.3 dB, because the sweep ran on three workers within 2,000 CPU seconds a zone.
+- Sync at the zone table's 20 dB on the zone files: not measured against the committed model (see the failing tests above). The zone files still carry tracking gains divided by the rate and MRK_LEN 4 on the tanh zone at 2.2 Gb/s, which the timing chapter no longer recommends, and must be regenerated.
 - The fixed-point loss misses 0.3 dB at both points. A split chain (floating-point detector and decoder on the bit-true front end's samples) puts the whole gap in the front end, where the failed sectors are timing slips. With the equalizer taps frozen the gap fell to 0.27 and 0.21 dB on an earlier zone revision, so sign-error LMS in fixed point is the main cause. The failure-rate gap is not resolved within about 1 dB at this sample size.
 - The hard sector of use case 1 finishes at about 4.5 sector times (4.60 at full load) against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
 - The top-level bench's share of CI was not measured on two cores, against the aim of about six minutes there. On 8 cores its eight shards simulate for 220 s together, and its build comes on top.
@@ -195,7 +194,7 @@ Design weaknesses found by review, proof or probe:
 - The end mask relies on the branch table's reachability rule of the detector chapter (every state reaches every reachable state in exactly eight steps). Its generator checks it for the rate-6/8 test table, and it holds for any table with every branch enabled, but the core does not check a loaded table against it. A table that breaks it can still give a seam conflict, which the array reports.
 - The model self-test runs 40 noisy MTR later passes and a 4 KiB later pass through the end mask and carried windows without a seam conflict, but with the end mask taken out of a copy of the model, 400 such passes gave no conflict either. The need for the mask is therefore shown not by the self-test but by the top-level runs that saw conflicts before it (`metrics_stalls`, `mtr_noisy_25db`) and by the `tb_sova` cases `seam_later_noisy` and `seam_later_mtr`. A search of the model without the end mask found them among four conflicting seeds in 3,000 without the table and two in 3,000 with it, and the design before the mask stopped on `a_seam` in the first of them.
 - The zero-phase start is near the best a two-window estimate can do with the 96 usable preamble bits, so at 20 dB its frequency error stays near 0.1% rms at 2.2 Gb/s, where the band-limited preview table does not apply. The loop pulls the rest in after the mark.
-- The mark gear is fixed at twice the tracking gain and four times its integral gain. With tracking gains that are already strong it makes the loop noisy: in `tb_timing` at 20 dB and 2.2 Gb/s, MRK_LEN 4 with the bench's KP_TRK 5 and KI_TRK 8 found the mark with an intact codeword in 741 of 1,000 trials (`make bench-tb_timing PLUSARGS="+only=sync_2g2_20db +mrk_len=4"`). Zones must pick MRK_LEN from sync trials, and the bench runs with MRK_LEN 0.
+- The mark gear is fixed at twice the tracking gain and four times its integral gain, which makes the loop noisy with the recommended gains: in `tb_timing` at 20 dB with EEPR4 (KP_TRK 6, KI_TRK 12), MRK_LEN 4 found the mark with an intact codeword in 997, 998 and 996 of 1,000 trials at 2.2, 1.5 and 0.9 Gb/s against 1,000, 999 and 1,000 without it (`make bench-tb_timing PLUSARGS="+only=sync_2g2_20db,sync_1g5_20db,sync_0g9_20db +mrk_len=4"`). Zones must pick MRK_LEN from sync trials, and the bench runs with MRK_LEN 0.
 
 - The 6-bit ADC cost was measured only at detector BER 1e-3 in the 30-sector pilots of the slower tanh zones, 0.35 dB at 0.9 Gb/s (95% interval 0.18 to 0.56) and 0.20 dB at 1.5 Gb/s (0.04 to 0.39), against 3.0 to 3.8 dB on the previous zone files. The zone at 2.2 Gb/s gives no figure because of its floor.
 - The baseline loop measures the DC through the equalizer, so it sees nothing on a target without DC response (EEPR4), where the mean loop (DC_SHIFT) must be used. Its gain depends on the AGC gain and the equalizer's DC gain, so BLC_SHIFT must be chosen per zone, and a shift that is too small makes the loop ring.
