@@ -19,6 +19,9 @@
 #define FRAME_DELAY 7
 #define PI 3.14159265358979323846
 #define HB_STEP 24576
+#define DC_BITS 21
+#define BLC_WAIT 256
+#define BLC_WINDOW (1LL << 18)
 
 /* One NCO and FIR path of the interpolator */
 typedef struct {
@@ -55,6 +58,8 @@ typedef struct {
   int gate_hist[RING];
   int adc_hist[RING][4];
   long long dc[RING];
+  long long dc_start;
+  int gate_run;
   int ta_count;
   beat_t cnd[RING];
 
@@ -282,9 +287,14 @@ static void cond_step(fe_t *fe, long long n)
   long long mean_step = 0, base_step = 0;
   beat_t *out = &fe->cnd[slot(n + 5)];
 
-  /* Take the settings at the marked cycle from the port one cycle later */
-  if (gate && !gate_before)
+  /* Take the settings and the window centre at the marked cycle */
+  if (gate && !gate_before) {
     memcpy(set, fe->cfg[slot(n + 1)], sizeof(fe->cond_set));
+    fe->dc_start = dc_prev;
+  }
+
+  /* Count the cycles the gate has been high */
+  fe->gate_run = gate ? (fe->gate_run < BLC_WAIT ? fe->gate_run + 1 : BLC_WAIT) : 0;
 
   for (i = 0; i < 4; i++) {
     b[i] = (int)sat(4 * fe->adc_hist[slot(n)][i] - floor_shift(dc_old, 16), 8);
@@ -302,9 +312,14 @@ static void cond_step(fe_t *fe, long long n)
   /* Mean loop and baseline loop, the baseline error from the output beat of cycle n + 2 */
   if (set[WP_FC_DC_SHIFT] != 0 && !hold)
     mean_step = floor_shift((long long)s << 12, set[WP_FC_DC_SHIFT]);
-  if (set[WP_FC_BLC_SHIFT] != 0 && fe->eq_base_valid[slot(n + 2)])
+  if (set[WP_FC_BLC_SHIFT] != 0 && fe->eq_base_valid[slot(n + 2)] && fe->gate_run >= BLC_WAIT)
     base_step = floor_shift((long long)fe->eq_base_error[slot(n + 2)] << 12, set[WP_FC_BLC_SHIFT]);
-  fe->dc[slot(n)] = sat(dc_prev + mean_step + base_step, 24);
+
+  /* Hold a baseline step that leaves the window around the sector's start value */
+  if ((dc_prev - fe->dc_start >= BLC_WINDOW && base_step > 0) ||
+      (dc_prev - fe->dc_start < -BLC_WINDOW && base_step < 0))
+    base_step = 0;
+  fe->dc[slot(n)] = sat(dc_prev + mean_step + base_step, DC_BITS);
 
   /* MR asymmetry */
   for (i = 0; i < 4; i++)
@@ -414,7 +429,7 @@ static int path_beat(fe_t *fe, nco_path_t *path, long long n, long long correcti
   long long step = clampll((long long)path->set[WP_FC_STEP] * 128 + correction, NCO_ONE,
                            (1LL << 23) - 1);
   long long p = path->pos;
-  int(*table)[TAPS] = path == &fe->preview && path->set[WP_FC_STEP] >= HB_STEP ? coef_hb : coef;
+  int(*table)[TAPS] = path->set[WP_FC_STEP] >= HB_STEP ? coef_hb : coef;
   int k, j;
 
   for (k = 0; k < 4; k++) {
@@ -862,8 +877,9 @@ static void tl_step(fe_t *fe, long long v)
     if (erased || quiet) {
       fe->tl_r = 0;
     } else {
-      fe->tl_r = sat(floor_shift(e * 256, kp), 24);
-      fe->tl_f = sat(fe->tl_f + floor_shift(e * 16, ki), 24);
+      long long scale = fe->tl_set[WP_FC_STEP] >> 10;
+      fe->tl_r = sat(floor_shift(e * scale * 16, kp), 24);
+      fe->tl_f = sat(fe->tl_f + floor_shift(e * scale, ki), 24);
     }
     tl_post(fe->adj_pend, fe->adj_pend_valid, v + 5, (int)sat(fe->tl_f + fe->tl_r, 24));
     tl_post(fe->freq_pend, fe->freq_pend_valid, v + 5, (int)sat(floor_shift(fe->tl_f, 5), 16));

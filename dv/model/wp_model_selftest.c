@@ -1700,40 +1700,65 @@ static void test_front_end_rules(void)
   check(bad == 0 && valid_seen > 800, "fe_base_error",
         "%d beats differ (first in cycle %d), %d valid errors", bad, first_bad, valid_seen);
 
-  /* Conditioned samples from the DC accumulator rebuilt from the published errors */
+  /* Conditioned samples from the DC accumulator rebuilt from the published errors, with the
+     256-cycle wait, the window around the sector's start value and the 21-bit bound */
+  cfg[WP_FC_BLC_SHIFT] = 2;
+  rule_run(cfg, &trace);
   bad = 0;
   first_bad = -1;
-  for (t = 0; t + 5 < count; t++) {
-    int shift = 0, j, gate_on = 0;
-    long long v = 0, before = t > 0 ? dc_ref[t - 1] : 0, old = t >= 4 ? dc_ref[t - 4] : 0;
-    for (j = 0; j <= t; j++)
-      gate_on |= trace.out[j + 5 < count ? j + 5 : count - 1][WP_FO_CND_GATE];
-    shift = gate_on ? cfg[WP_FC_BLC_SHIFT] : 0;
-    if (shift && t + 3 < count && trace.out[t + 3][WP_FO_EQ_BASE_VALID]) {
-      long long e = (long long)trace.out[t + 3][WP_FO_EQ_BASE_ERROR] * 4096;
-      v = e >= 0 ? e >> shift : -((-e + (1LL << shift) - 1) >> shift);
-    }
-    dc_ref[t] = before + v;
-    if (dc_ref[t] > (1 << 23) - 1)
-      dc_ref[t] = (1 << 23) - 1;
-    if (dc_ref[t] < -(1 << 23))
-      dc_ref[t] = -(1 << 23);
-    for (i = 0; i < 4; i++) {
-      long long b = 4 * trace.adc[4 * t + i] - (old >= 0 ? old >> 16 : -((-old + 65535) >> 16));
-      b = b > 127 ? 127 : (b < -128 ? -128 : b);
-      if (lane8(trace.out[t + 5][WP_FO_CND_DATA], i) != b) {
-        bad++;
-        if (first_bad < 0)
-          first_bad = t;
+  {
+    long long start = 0;
+    int run = 0, gate_last = 0, waited = 0, held = 0, bounded = 0;
+    for (t = 0; t + 5 < count; t++) {
+      int shift = 0, j, gate_on = 0, gate_now = trace.out[t + 5][WP_FO_CND_GATE];
+      long long v = 0, before = t > 0 ? dc_ref[t - 1] : 0, old = t >= 4 ? dc_ref[t - 4] : 0;
+      for (j = 0; j <= t; j++)
+        gate_on |= trace.out[j + 5][WP_FO_CND_GATE];
+      shift = gate_on ? cfg[WP_FC_BLC_SHIFT] : 0;
+      if (gate_now && !gate_last)
+        start = before;
+      gate_last = gate_now;
+      run = gate_now ? run + 1 : 0;
+      if (shift && t + 3 < count && trace.out[t + 3][WP_FO_EQ_BASE_VALID]) {
+        long long e = (long long)trace.out[t + 3][WP_FO_EQ_BASE_ERROR] * 4096;
+        if (run < 256) {
+          waited++;
+        } else {
+          v = e >= 0 ? e >> shift : -((-e + (1LL << shift) - 1) >> shift);
+          if ((before - start >= (1LL << 18) && v > 0) || (before - start < -(1LL << 18) && v < 0)) {
+            v = 0;
+            held++;
+          }
+        }
+      }
+      dc_ref[t] = before + v;
+      if (dc_ref[t] > (1 << 20) - 1)
+        dc_ref[t] = (1 << 20) - 1, bounded++;
+      if (dc_ref[t] < -(1 << 20))
+        dc_ref[t] = -(1 << 20), bounded++;
+      for (i = 0; i < 4; i++) {
+        long long b = 4 * trace.adc[4 * t + i] - (old >= 0 ? old >> 16 : -((-old + 65535) >> 16));
+        b = b > 127 ? 127 : (b < -128 ? -128 : b);
+        if (lane8(trace.out[t + 5][WP_FO_CND_DATA], i) != b) {
+          bad++;
+          if (first_bad < 0)
+            first_bad = t;
+        }
       }
     }
+    printf("model_selftest: baseline loop rebuilt with %d errors in the wait, %d steps held by "
+           "the window, %d cycles at the bound\n",
+           waited, held, bounded);
+    check(bad == 0 && waited > 20 && held > 20, "fe_baseline_loop",
+          "%d conditioned samples differ (first from cycle %d), %d errors in the wait, %d held",
+          bad, first_bad, waited, held);
   }
-  check(bad == 0, "fe_baseline_loop", "%d conditioned samples differ (first from cycle %d)", bad,
-        first_bad);
 
-  /* The loop takes out most of the offset: mean conditioned sample over the second half of
-     the gate, with the taps held so that the adaptation cannot take up part of it */
+  /* The window lets one sector take out about one ADC step (4 conditioned steps) of the
+     offset and not all 12 of it; mean conditioned sample over the second half of the gate, with
+     the taps held so that the adaptation cannot take up part of it */
   cfg[WP_FC_EQ_FREEZE] = 1;
+  cfg[WP_FC_BLC_SHIFT] = 4;
   rule_run(cfg, &trace);
   cfg[WP_FC_BLC_SHIFT] = 0;
   other.cycles = trace.cycles;
@@ -1758,8 +1783,30 @@ static void test_front_end_rules(void)
   printf("model_selftest: an offset of 12 conditioned steps leaves %.2f without the baseline "
          "loop and %.2f with BLC_SHIFT 4\n",
          late[0], late[1]);
-  check(late[0] > 6.0 && fabs(late[1]) * 2.0 < late[0], "fe_baseline_removes_dc",
-        "mean conditioned sample %.2f without the loop and %.2f with it", late[0], late[1]);
+  check(late[0] > 6.0 && late[0] - late[1] > 2.0 && late[1] > 4.0,
+        "fe_baseline_window", "mean conditioned sample %.2f without the loop and %.2f with it",
+        late[0], late[1]);
+
+  /* The DC correction stops at 4 ADC steps: a constant input of 10 steps leaves 6 */
+  for (t = 0; t < 2; t++) {
+    char four[4];
+    int sign = t ? -1 : 1, expect = t ? -40 + 16 : 40 - 15;
+    memset(cfg, 0, sizeof(cfg));
+    cfg[WP_FC_STEP] = 17873;
+    cfg[WP_FC_DC_SHIFT] = 4;
+    memset(four, 10 * sign, sizeof(four));
+    fe = wp_fe_open();
+    for (i = 0; i < 400; i++)
+      wp_fe_cycle(fe, cfg, wp_adc_word(four), 1, out);
+    wp_fe_close(fe);
+    bad = 0;
+    for (i = 0; i < 4; i++)
+      bad += lane8(out[WP_FO_CND_DATA], i) != expect;
+    check(bad == 0, t ? "fe_dc_bound_low" : "fe_dc_bound_high", "%d lanes differ from %d after 400 cycles at %d ADC steps",
+          bad, expect, 10 * sign);
+  }
+  front_end_cfg(cfg, code.nb, 0x4e35, 0x9a6d, 40);
+  cfg[WP_FC_BLC_SHIFT] = 4;
 
   /* The gear with EQ_GLEN 0 is the step EQ_MU - EQ_GEAR from the gate edge */
   cfg[WP_FC_EQ_FREEZE] = 0;
@@ -1827,6 +1874,94 @@ static void test_front_end_rules(void)
     }
   check(bad == 0 && valid_seen > 500, "fe_loop_latency",
         "%d of %d tl_adj changes not five cycles after a gated eq beat", bad, valid_seen);
+
+  /* Tracking updates of tl_adj follow the detector output scaled by STEP >> 10 */
+  {
+    int scale = cfg[WP_FC_STEP] >> 10, beat = -1, prev_y = 0, prev_z = 0, quiet_run[16];
+    int decisions = 0, last_beat = -9, last_cycle = 0, checked = 0, unscaled = 0, gate_last = 0;
+    long long last_r = 0, last_r16 = 0;
+    bad = 0;
+    for (t = 0; t + 5 < count; t++) {
+      const int *o = trace.out[t];
+      long long e = 0, r, r16, delta;
+      int erased = 0, quiet = 1, y, z, y_before, z_before;
+      if (!o[WP_FO_EQ_VALID])
+        continue;
+      for (i = 0; i < 4; i++) {
+        y = lane8(o[WP_FO_EQ_DATA], i);
+        z = lane8(o[WP_FO_EQ_IDEAL], i);
+        y_before = i ? lane8(o[WP_FO_EQ_DATA], i - 1) : prev_y;
+        z_before = i ? lane8(o[WP_FO_EQ_IDEAL], i - 1) : prev_z;
+        e += (long long)y * z_before - (long long)y_before * z;
+        erased |= (o[WP_FO_EQ_ERASE] >> i) & 1;
+        quiet_run[(4 * decisions + i) % 16] = (o[WP_FO_EQ_DEC] >> i) & 1;
+      }
+      decisions++;
+      for (i = 0; i < 16; i++)
+        quiet = quiet && decisions >= 4 && quiet_run[i] == quiet_run[0];
+      prev_y = lane8(o[WP_FO_EQ_DATA], 3);
+      prev_z = lane8(o[WP_FO_EQ_IDEAL], 3);
+      if (!o[WP_FO_EQ_GATE]) {
+        gate_last = 0;
+        continue;
+      }
+      beat = gate_last ? beat + 1 : 0;
+      gate_last = 1;
+      if (erased || quiet || 4 * beat < cfg[WP_FC_ACQ_LEN] + 64 || !trace.out[t + 5][WP_FO_TL_LOCK]) {
+        last_beat = -9;
+        continue;
+      }
+      r = e * scale * 16 >= 0 ? (e * scale * 16) >> cfg[WP_FC_KP_TRK]
+                              : -((-e * scale * 16 + (1LL << cfg[WP_FC_KP_TRK]) - 1) >> cfg[WP_FC_KP_TRK]);
+      r16 = e * 256 >= 0 ? (e * 256) >> cfg[WP_FC_KP_TRK]
+                         : -((-e * 256 + (1LL << cfg[WP_FC_KP_TRK]) - 1) >> cfg[WP_FC_KP_TRK]);
+      if (last_beat == beat - 1) {
+        delta = trace.out[t + 5][WP_FO_TL_ADJ] - (long long)trace.out[last_cycle + 5][WP_FO_TL_ADJ];
+        checked++;
+        bad += delta != (e * scale >= 0 ? (e * scale) >> cfg[WP_FC_KI_TRK]
+                                        : -((-e * scale + (1LL << cfg[WP_FC_KI_TRK]) - 1) >> cfg[WP_FC_KI_TRK])) +
+                            r - last_r;
+        unscaled += delta == (e * 16 >= 0 ? (e * 16) >> cfg[WP_FC_KI_TRK]
+                                          : -((-e * 16 + (1LL << cfg[WP_FC_KI_TRK]) - 1) >> cfg[WP_FC_KI_TRK])) +
+                                 r16 - last_r16;
+      }
+      last_beat = beat;
+      last_cycle = t;
+      last_r = r;
+      last_r16 = r16;
+    }
+    printf("model_selftest: %d tracking updates checked at STEP >> 10 = %d, %d would also fit "
+           "the unscaled detector\n",
+           checked, scale, unscaled);
+    check(bad == 0 && checked > 500 && unscaled < checked / 2, "fe_loop_scaled",
+          "%d of %d tracking updates differ from the scaled rule (%d fit the unscaled one)", bad,
+          checked, unscaled);
+  }
+
+  /* Both paths filter with hb at STEP >= 24576, so a tone at half the ADC rate is stopped in
+     the main path too */
+  for (t = 0; t < 2; t++) {
+    static const char tone[4] = {20, -20, 20, -20};
+    double power = 0.0;
+    int samples = 0, step_cfg[WP_FC_COUNT];
+    memcpy(step_cfg, cfg, sizeof(step_cfg));
+    step_cfg[WP_FC_STEP] = 24576 - t;
+    fe = wp_fe_open();
+    for (i = 0; i < 700; i++) {
+      wp_fe_cycle(fe, step_cfg, wp_adc_word(tone), i >= 20 && i < 600, out);
+      if (out[WP_FO_IP_VALID] && out[WP_FO_IP_GATE])
+        for (n = 0; n < 4; n++, samples++)
+          power += (double)lane8(out[WP_FO_IP_DATA], n) * lane8(out[WP_FO_IP_DATA], n);
+    }
+    wp_fe_close(fe);
+    late[t] = sqrt(power / (samples > 0 ? samples : 1));
+  }
+  printf("model_selftest: a tone at half the ADC rate of amplitude 80 leaves %.1f rms in the "
+         "main path at STEP 24576 and %.1f at 24575\n",
+         late[0], late[1]);
+  check(late[0] < 8.0 && late[1] > 30.0, "fe_main_path_hb",
+        "main-path rms %.1f at STEP 24576 and %.1f at 24575", late[0], late[1]);
+  n = code.nb * WP_Z;
 
   /* The mark gear is the tracking gains less 1 and 2 up to ACQ_LEN + 64*MRK_LEN */
   cfg[WP_FC_KP_TRK] = 8;
