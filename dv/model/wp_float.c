@@ -15,6 +15,9 @@
 #define PHASES 64
 #define INTERP_TAPS 8
 #define PI 3.14159265358979323846
+#define HB_STEP 24576
+#define BASE_WAIT_CYCLES 200
+#define BASE_WINDOW 4.0
 
 /* ---- Sample paths with known bit instants ---- */
 
@@ -29,20 +32,25 @@ static long long sat_ll(long long value, int width)
   return value > high ? high : (value < low ? low : value);
 }
 
-/* Windowed-sinc weights of a fractional delay, unrounded */
-static void interp_weights(double mu, double *w)
+/* Windowed-sinc weights of a fractional delay, unrounded, the sinc stretched by a factor */
+static void interp_weights_stretched(double mu, double stretch, double *w)
 {
   double total = 0.0;
   int q;
 
   for (q = 0; q < INTERP_TAPS; q++) {
-    double d = q - 3 - mu;
-    double sinc = fabs(d) < 1e-12 ? 1.0 : sin(PI * d) / (PI * d);
+    double d = q - 3 - mu, x = d / stretch;
+    double sinc = fabs(x) < 1e-12 ? 1.0 : sin(PI * x) / (PI * x);
     w[q] = sinc * (0.5 + 0.5 * cos(PI * d / 4.0));
     total += w[q];
   }
   for (q = 0; q < INTERP_TAPS; q++)
     w[q] /= total;
+}
+
+static void interp_weights(double mu, double *w)
+{
+  interp_weights_stretched(mu, 1.0, w);
 }
 
 int wp_path_samples(const wp_path_t *path, const char *adc, const double *analog, int count,
@@ -428,14 +436,15 @@ void wp_float_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud,
 #define ZPS_SPAN 64.0
 #define MARK_BITS 16
 
-/* Sample of the conditioned stream at time t, in ADC sample periods */
-static double interp_at(const double *x, int count, double t)
+/* Sample of the conditioned stream at time t, in ADC sample periods, band-limited to half
+   the ADC band when the stretch is 2 */
+static double interp_band(const double *x, int count, double t, double stretch)
 {
   double weight[INTERP_TAPS], y = 0.0;
   long long m = (long long)floor(t);
   int q;
 
-  interp_weights(t - (double)m, weight);
+  interp_weights_stretched(t - (double)m, stretch, weight);
   for (q = 0; q < INTERP_TAPS; q++) {
     long long index = m - 3 + q;
     if (index >= 0 && index < count)
@@ -559,6 +568,9 @@ int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *a
   int acq_delay = (int)lrint(lat->agc_acq_cycles * bits_per_cycle);
   int trk_delay = (int)lrint(lat->agc_trk_cycles * bits_per_cycle);
   int base_delay = (int)lrint(lat->base_cycles * bits_per_cycle);
+  double loop_scale = (double)(cfg[WP_FC_STEP] >> 10);
+  double stretch = cfg[WP_FC_STEP] >= HB_STEP ? 2.0 : 1.0;
+  int base_wait = (int)lrint(BASE_WAIT_CYCLES * bits_per_cycle);
   int s0 = 4 * gate_cycle, lock_bit = lat->zps_bit, acq_beats = cfg[WP_FC_ACQ_LEN] >> 2;
   int agc_shift = cfg[WP_FC_AGC_SHIFT];
   int bits, n, i, k, p, qual, start, quiet, rotation = 0;
@@ -590,8 +602,8 @@ int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *a
     for (b = 0; b < ZPS_BEATS; b++) {
       double ya[4], yb[4];
       for (i = 0; i < 4; i++) {
-        ya[i] = interp_at(cond, count, s0 + (4 * (ZPS_FIRST_A + b) + i) * period);
-        yb[i] = interp_at(cond, count, s0 + (4 * (ZPS_FIRST_B + b) + i) * period);
+        ya[i] = interp_band(cond, count, s0 + (4 * (ZPS_FIRST_A + b) + i) * period, stretch);
+        yb[i] = interp_band(cond, count, s0 + (4 * (ZPS_FIRST_B + b) + i) * period, stretch);
       }
       ia += ya[0] - ya[2];
       qa += ya[3] - ya[1];
@@ -622,8 +634,9 @@ int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *a
     }
     gain += gain_step[k];
     gain = gain < 0.25 ? 0.25 : (gain > 16.0 ? 16.0 : gain);
-    base += base_step[k];
-    ag[k] = (interp_at(cond, count, t) - base) * gain;
+    if (!(base >= BASE_WINDOW && base_step[k] > 0.0) && !(base < -BASE_WINDOW && base_step[k] < 0.0))
+      base += base_step[k];
+    ag[k] = (interp_band(cond, count, t, stretch) - base) * gain;
     t += step + (k == lock_bit ? jump : 0.0);
     if (k == lock_bit) {
       f_state[k] = f;
@@ -691,18 +704,18 @@ int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *a
                      : (mark ? (cfg[WP_FC_KP_TRK] > 1 ? cfg[WP_FC_KP_TRK] - 1 : 0) : cfg[WP_FC_KP_TRK]);
         int ki = acq ? cfg[WP_FC_KI_ACQ]
                      : (mark ? (cfg[WP_FC_KI_TRK] > 2 ? cfg[WP_FC_KI_TRK] - 2 : 0) : cfg[WP_FC_KI_TRK]);
-        r_state[k] = quiet ? 0.0 : e * ldexp(1.0, 8 - kp - 21);
+        r_state[k] = quiet ? 0.0 : e * loop_scale * ldexp(1.0, 4 - kp - 21);
         if (!quiet)
-          f_state[k] += e * ldexp(1.0, 4 - ki - 21);
+          f_state[k] += e * loop_scale * ldexp(1.0, -ki - 21);
       }
 
       /* Gain tracking from the equalized error */
       if (beat >= acq_beats + 1 && !quiet && k + trk_delay < bits)
         gain_step[k + trk_delay] += err * ldexp(1.0, -agc_shift - 16);
 
-      /* Decision-directed baseline loop on the beat's summed error after acquisition */
-      if (cfg[WP_FC_BLC_SHIFT] != 0 && !quiet && 4 * beat >= cfg[WP_FC_ACQ_LEN] &&
-          k + base_delay < bits) {
+      /* Decision-directed baseline loop on the beat's summed error, from samples about 200
+         cycles into the gate */
+      if (cfg[WP_FC_BLC_SHIFT] != 0 && !quiet && first >= base_wait && k + base_delay < bits) {
         double sum = 0.0;
         for (j = 0; j < 4; j++)
           sum += y[first + j] - z[first + j];
