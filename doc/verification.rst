@@ -989,16 +989,15 @@ PW50/T equal to the density), sampled at the bit centres.
    * - EQ_GEAR, EQ_GLEN
      - 2 and 8, so the LMS step falls to a quarter after 256 gated beats.
    * - MRK_LEN
-     - 4 (a mark gear of 256 bits) on the Lorentzian zones and on tanh at
-       2.2 Gb/s, and 0 on tanh at 0.9 and 1.5 Gb/s, where the timing chapter
-       found that it added slips.
+     - 0 on every zone, as the timing chapter recommends with its gains.
    * - AGC_TGT
      - Preamble RMS at the bit centres at unit AGC gain. The ADC scale is
        trimmed so that it is a whole number, because the gain after reset is
        one and the acquisition loop is too slow on a weak preamble tone to
        correct a large error.
    * - AGC_SHIFT
-     - Tracking gain near 1/32 per beat at unit gain. ACQ_LEN equals PRE_LEN.
+     - Tracking gain near 1/32 per beat at unit gain. ACQ_LEN is PRE_LEN
+       minus 16, as the timing chapter recommends.
    * - EQ_TAP0..9
      - Least-squares fit of channel times taps to the target for random data,
        with the best cursor delay, at the conditioned amplitude of four times
@@ -1007,23 +1006,21 @@ PW50/T equal to the density), sampled at the bit centres.
    * - EQ_MU
      - A sign-error step of about 1/16 tap unit per beat for the mean input.
    * - KP, KI
-     - The loop delay of 24 cycles in beats sets the acquisition gains, with
-       the proportional gain per beat at 0.3 / delay and the integral gain at
-       a quarter of its square. The detector slope is measured on the
-       equalized channel. The tracking gains are picked in the model from
-       KP_TRK within one step of KP_ACQ and KI_TRK from KP_TRK + 1 to
-       KP_TRK + 9. A pair qualifies when the noiseless sector of both sizes
-       syncs and decodes exactly with it, and when its 200 calibration trials
-       at 26 dB (whole 512-byte codewords, drawn apart from the checked
-       trials) hold the timing over the whole codeword within two binomial
-       deviations of the best pair. The trials run at 26 dB, near the noise
-       where sectors start to decode, because at the reference noise so few
-       tanh trials hold that the pick rested on a handful of them. The pick keeps the proportional
-       gain of the best pair and takes the middle of the qualifying integral
-       gains next to it, rounded toward the weaker gain. A gain at the edge
-       of that range leaves no margin for the loop delay of the timing
-       chapter, and a stronger proportional gain oscillated on a noiseless
-       sector. Each zone pair is designed in a process of its own.
+     - The timing chapter's recommended gains, which count in bits at every
+       rate because the detector output is scaled by STEP >> 10: KP_ACQ 5 and
+       KI_ACQ 9 on every zone, KP_TRK 5 and KI_TRK 8 with PR(12321), and
+       KP_TRK 6 and KI_TRK 12 with EEPR4. With ``--tune`` the generator
+       instead picks the tracking gains in the model from KP_TRK within one
+       step of KP_ACQ and KI_TRK from KP_TRK + 1 to KP_TRK + 9. A pair
+       qualifies when the noiseless sector of both sizes syncs and decodes
+       exactly with it, and when its 200 calibration trials at 26 dB (whole
+       512-byte codewords, drawn apart from the checked trials) hold the
+       timing over the whole codeword within two binomial deviations of the
+       best pair. The pick keeps the proportional gain of the best pair and
+       takes the middle of the qualifying integral gains next to it, rounded
+       toward the weaker gain. The zone files were written without
+       ``--tune``. The generator designs at most ``JOBS`` zone pairs at once
+       (2 if unset), each in a process of its own.
    * - DDNP sets
      - First-order predictor, weight 128/sigma and bias 8 ln(sigma) about the
        mean, estimated per pattern from 409,600 equalized bits of the noisy

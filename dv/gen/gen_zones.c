@@ -29,9 +29,11 @@
 #define BASELINE_GAIN_LOG2 (-8)
 #define EQ_GEAR 2
 #define EQ_GLEN 8
-#define MRK_LEN 4
+#define MRK_LEN 0
+#define KP_ACQ 5
+#define KI_ACQ 9
+#define ACQ_LEN (PRE_LEN - 16)
 #define TA_EXT 32
-#define FE_LOOP_CYCLES 24
 #define LDPC_MARGIN_CYCLES 64
 #define NOISE_BITS 409600
 #define NOISE_BLOCK 4096
@@ -50,6 +52,7 @@ typedef struct {
   int kind;
   double density;
   int target[5];
+  int kp_trk, ki_trk;
 } channel_t;
 
 typedef struct {
@@ -59,8 +62,8 @@ typedef struct {
 } format_t;
 
 static const channel_t channels[2] = {
-    {"tanh", WP_CH_TANH, 1.5, {8, 16, 24, 16, 8}},
-    {"lorentz", WP_CH_LORENTZ, 2.5, {12, 24, 0, -24, -12}},
+    {"tanh", WP_CH_TANH, 1.5, {8, 16, 24, 16, 8}, 5, 8},
+    {"lorentz", WP_CH_LORENTZ, 2.5, {12, 24, 0, -24, -12}, 6, 12},
 };
 
 /* LDPC cycles per local iteration and final pass, from the decoder chapter */
@@ -431,7 +434,7 @@ static void design_zone(const channel_t *ch, double rate, design_t *d)
 {
   noise_stats_t stats;
   double ratio = ADC_RATE / rate, sigma_total = pow(10.0, -REFERENCE_SNR_DB / 20.0);
-  double loop_beats = FE_LOOP_CYCLES * rate / ADC_RATE, alpha, beta, sum_log = 0.0, z_power = 0.0;
+  double sum_log = 0.0, z_power = 0.0;
   double sigma[8];
 
   memset(d, 0, sizeof(*d));
@@ -463,17 +466,14 @@ static void design_zone(const channel_t *ch, double rate, design_t *d)
   /* Equalizer for the conditioned amplitude at unit AGC gain */
   d->delay = design_equalizer(ch, 4.0 * d->adc_scale, d->taps, &d->residual);
 
-  /* Timing loop: the loop delay sets the gains, the detector slope converts them */
+  /* Timing loop: the detector scaled by STEP >> 10 counts its gains in bits at every rate,
+     so the timing chapter's recommended gains of each target apply unchanged */
   d->kd = fabs(detector_output(ch, 4.0 * d->adc_scale, d->taps, d->delay, 0.02) -
                detector_output(ch, 4.0 * d->adc_scale, d->taps, d->delay, -0.02)) / 0.04;
-  alpha = 0.3 / loop_beats;
-  beta = alpha * alpha / 4.0;
-  d->kp_acq = clamp_int(log2_round(4.0 * d->kd * 256.0 / (alpha * 2097152.0 * ratio)), 0, 15);
-  d->ki_acq = clamp_int(log2_round(4.0 * d->kd * 16.0 / (beta * 2097152.0 * ratio)), 0, 15);
-  alpha /= 2.0;
-  beta = alpha * alpha / 4.0;
-  d->kp_trk = clamp_int(log2_round(4.0 * d->kd * 256.0 / (alpha * 2097152.0 * ratio)), 0, 15);
-  d->ki_trk = clamp_int(log2_round(4.0 * d->kd * 16.0 / (beta * 2097152.0 * ratio)), 0, 15);
+  d->kp_acq = KP_ACQ;
+  d->ki_acq = KI_ACQ;
+  d->kp_trk = ch->kp_trk;
+  d->ki_trk = ch->ki_trk;
 
   /* AGC tracking gain near 1/32 per beat at unit gain */
   for (int m = 0; m < 5; m++) z_power += ch->target[m] * ch->target[m];
@@ -558,7 +558,7 @@ static int write_zone(const char *dir, const channel_t *ch, double rate, const f
           TA_EXT, d->blc_shift);
   fprintf(f, "STEP %d\nKP_ACQ %d\nKI_ACQ %d\nKP_TRK %d\nKI_TRK %d\n", d->step, d->kp_acq,
           d->ki_acq, d->kp_trk, d->ki_trk);
-  fprintf(f, "ACQ_LEN %d\nAGC_TGT %d\nAGC_SHIFT %d\nEQ_MU %d\nEQ_FREEZE 0\n", PRE_LEN,
+  fprintf(f, "ACQ_LEN %d\nAGC_TGT %d\nAGC_SHIFT %d\nEQ_MU %d\nEQ_FREEZE 0\n", ACQ_LEN,
           d->agc_tgt, d->agc_shift, d->eq_mu);
   fprintf(f, "EQ_GEAR %d\nEQ_GLEN %d\nMRK_LEN %d\n", EQ_GEAR, EQ_GLEN, d->mrk_len);
   for (int i = 0; i < TAPS; i++) fprintf(f, "EQ_TAP%d %d\n", i, d->taps[i]);
@@ -947,8 +947,10 @@ static int tune_tracking(const char *path_512, const char *path_4k, design_t *d)
   return 0;
 }
 
-static int generate(const char *dir)
+static int generate(const char *dir, int tune_gains)
 {
+  const char *jobs_text = getenv("JOBS");
+  int jobs = jobs_text && atoi(jobs_text) > 0 ? atoi(jobs_text) : 2, running = 0;
   unsigned int pri = 0, bak = 0;
   int distance = choose_marks(&pri, &bak), tol = mark_tolerance(pri, bak);
 
@@ -958,36 +960,45 @@ static int generate(const char *dir)
   fflush(stdout);
   for (int c = 0; c < 2; c++) {
     for (int r = 0; r < 3; r++) {
+      /* Keep at most JOBS designs running */
+      if (running >= jobs) {
+        int status;
+        if (wait(&status) < 0 || !WIFEXITED(status) || WEXITSTATUS(status) != 0) failed++;
+        running--;
+      }
+      running++;
       if (fork() != 0) continue;
       design_t d;
       char name[2][64], path[2][512];
       design_zone(&channels[c], rates[r], &d);
       d.dc_shift = channels[c].kind == WP_CH_LORENTZ ? 6 : 0;
 
-      /* The mark gear helps where sync trials at 20 dB showed fewer slips with it (timing
-         chapter), and is left out on the slower tanh zones, where it added slips */
-      d.mrk_len = channels[c].kind == WP_CH_TANH && r < 2 ? 0 : MRK_LEN;
+      /* Leave the mark gear out, as the timing chapter recommends with its gains */
+      d.mrk_len = MRK_LEN;
       printf("gen_zones: %s %.1f Gb/s: ADC scale %.3f, peak %.3f, preamble RMS %.3f, Kd %.0f, "
              "residual %.2f, noise %.1f, TA_THR %d, BLC_SHIFT %d\n",
              channels[c].name, rates[r], d.adc_scale, d.peak, d.rms, d.kd, d.residual, d.mse,
              d.ta_thr, d.blc_shift);
 
-      /* Write both zones, tune their tracking gains in the model, then write them again */
+      /* Write both zones; with --tune, tune their tracking gains in the model and write
+         them again */
       for (int s = 0; s < 2; s++) {
         if (write_zone(dir, &channels[c], rates[r], &formats[s], &d, pri, bak, tol) != 0)
           _exit(1);
         zone_name(name[s], sizeof(name[s]), &channels[c], rates[r], &formats[s]);
         snprintf(path[s], sizeof(path[s]), "%s/%s.zone", dir, name[s]);
       }
-      if (tune_tracking(path[0], path[1], &d) != 0) _exit(1);
-      for (int s = 0; s < 2; s++)
-        if (write_zone(dir, &channels[c], rates[r], &formats[s], &d, pri, bak, tol) != 0)
-          _exit(1);
+      if (tune_gains) {
+        if (tune_tracking(path[0], path[1], &d) != 0) _exit(1);
+        for (int s = 0; s < 2; s++)
+          if (write_zone(dir, &channels[c], rates[r], &formats[s], &d, pri, bak, tol) != 0)
+            _exit(1);
+      }
       fflush(stdout);
       _exit(0);
     }
   }
-  for (int c = 0; c < 6; c++) {
+  for (; running > 0; running--) {
     int status;
     if (wait(&status) < 0 || !WIFEXITED(status) || WEXITSTATUS(status) != 0) failed++;
   }
@@ -1116,9 +1127,11 @@ int main(int argc, char **argv)
     }
     return check_zones(argc - first, argv + first, trials);
   }
+  if (argc == 3 && strcmp(argv[1], "--tune") == 0) return generate(argv[2], 1);
   if (argc != 2) {
-    fprintf(stderr, "usage: gen_zones DIR | gen_zones --check [--carry] [--trials N] [--snr DB] ZONE...\n");
+    fprintf(stderr, "usage: gen_zones [--tune] DIR | gen_zones --check [--carry] [--trials N] "
+                    "[--snr DB] ZONE...\n");
     return 2;
   }
-  return generate(argv[1]);
+  return generate(argv[1], 0);
 }
