@@ -1009,7 +1009,12 @@ PW50/T equal to the density), sampled at the bit centres.
      - The timing chapter's recommended gains, which count in bits at every
        rate because the detector output is scaled by STEP >> 10: KP_ACQ 5 and
        KI_ACQ 9 on every zone, KP_TRK 5 and KI_TRK 8 with PR(12321), and
-       KP_TRK 6 and KI_TRK 12 with EEPR4. With ``--tune`` the generator
+       KP_TRK 6 and KI_TRK 12 with EEPR4. Where the noiseless sector of
+       either size does not decode exactly with them, the generator weakens
+       KP_TRK a step at a time, at most twice. On the Lorentzian zone at
+       2.2 Gb/s the 4 KiB noiseless sector failed to converge with KP_TRK 5
+       and 6 (KI_TRK 11 to 14) and decodes with 7, so that zone has KP_TRK 7.
+       With ``--tune`` the generator
        instead picks the tracking gains in the model from KP_TRK within one
        step of KP_ACQ and KI_TRK from KP_TRK + 1 to KP_TRK + 9. A pair
        qualifies when the noiseless sector of both sizes syncs and decodes

@@ -840,6 +840,9 @@ static void run_trial(int zone, const int *cfg, unsigned int seed, double phase,
 #define KI_ABOVE_MIN 1
 #define KI_ABOVE_MAX 9
 
+/* Steps the proportional gain may be weakened from the recommended one */
+#define TRACKING_WEAKER_MAX 2
+
 typedef struct {
   int kp, ki, noiseless, holds;
 } candidate_t;
@@ -947,6 +950,33 @@ static int tune_tracking(const char *path_512, const char *path_4k, design_t *d)
   return 0;
 }
 
+/* Keep the recommended tracking gains where the noiseless sectors of both sizes decode
+   exactly with them, otherwise weaken the proportional gain a step at a time. A strong
+   proportional gain can make the loop ring on a clean 4 KiB sector. */
+static int qualify_tracking(const char *path_512, const char *path_4k, design_t *d)
+{
+  int zones[2] = {wp_zone_open(path_512), wp_zone_open(path_4k)}, exact = 0;
+  const char *name = strrchr(path_512, '/') ? strrchr(path_512, '/') + 1 : path_512;
+
+  if (zones[0] < 0 || zones[1] < 0) return -1;
+  for (int kp = d->kp_trk; kp <= d->kp_trk + TRACKING_WEAKER_MAX && !exact; kp++) {
+    noiseless_t res[2];
+    int cfg[2][WP_FC_COUNT];
+    for (int s = 0; s < 2; s++) {
+      wp_zone_fe_cfg(zones[s], cfg[s]);
+      cfg[s][WP_FC_KP_TRK] = kp;
+      noiseless_sector(zones[s], cfg[s], &res[s]);
+    }
+    exact = res[0].exact && res[1].exact;
+    printf("gen_zones: %s KP_TRK %d KI_TRK %d: noiseless 512-byte %s, 4 KiB %s\n", name, kp,
+           d->ki_trk, res[0].exact ? "exact" : "FAILS", res[1].exact ? "exact" : "FAILS");
+    if (exact) d->kp_trk = kp;
+  }
+  wp_zone_close(zones[0]);
+  wp_zone_close(zones[1]);
+  return exact ? 0 : -1;
+}
+
 static int generate(const char *dir, int tune_gains)
 {
   const char *jobs_text = getenv("JOBS");
@@ -980,20 +1010,19 @@ static int generate(const char *dir, int tune_gains)
              channels[c].name, rates[r], d.adc_scale, d.peak, d.rms, d.kd, d.residual, d.mse,
              d.ta_thr, d.blc_shift);
 
-      /* Write both zones; with --tune, tune their tracking gains in the model and write
-         them again */
+      /* Write both zones, check or tune their tracking gains in the model, then write them
+         again */
       for (int s = 0; s < 2; s++) {
         if (write_zone(dir, &channels[c], rates[r], &formats[s], &d, pri, bak, tol) != 0)
           _exit(1);
         zone_name(name[s], sizeof(name[s]), &channels[c], rates[r], &formats[s]);
         snprintf(path[s], sizeof(path[s]), "%s/%s.zone", dir, name[s]);
       }
-      if (tune_gains) {
-        if (tune_tracking(path[0], path[1], &d) != 0) _exit(1);
-        for (int s = 0; s < 2; s++)
-          if (write_zone(dir, &channels[c], rates[r], &formats[s], &d, pri, bak, tol) != 0)
-            _exit(1);
-      }
+      if (tune_gains ? tune_tracking(path[0], path[1], &d) : qualify_tracking(path[0], path[1], &d))
+        _exit(1);
+      for (int s = 0; s < 2; s++)
+        if (write_zone(dir, &channels[c], rates[r], &formats[s], &d, pri, bak, tol) != 0)
+          _exit(1);
       fflush(stdout);
       _exit(0);
     }
