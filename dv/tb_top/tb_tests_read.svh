@@ -730,9 +730,10 @@ task automatic test_sync_statistic(int trials);
 endtask
 
 // Design a zone's equalizer taps and AGC target for a channel with the model, and take
-// the timing gains of the timing bench
+// the timing chapter's recommended loop gains of the zone's target
 function automatic void design_front_end(tb_zone zone, int kind, real density);
   int amplitude = 64;
+  int dc_gain = zone.target[0] + zone.target[1] + zone.target[2] + zone.target[3] + zone.target[4];
   string taps = "";
   foreach (zone.eq_tap[i]) begin
     zone.eq_tap[i] = tb_zone_eq_tap(kind, density, amplitude, zone.target[0], zone.target[1],
@@ -743,8 +744,11 @@ function automatic void design_front_end(tb_zone zone, int kind, real density);
   zone.agc_tgt = tb_zone_agc_target(kind, density, amplitude);
   zone.kp_acq = 5;
   zone.ki_acq = 9;
-  zone.kp_trk = 6;
-  zone.ki_trk = 11;
+
+  // Pick the tracking gains by target, PR(12321) with DC response and EEPR4 without
+  zone.kp_trk = dc_gain != 0 ? 5 : 6;
+  zone.ki_trk = dc_gain != 0 ? 8 : 12;
+  zone.mrk_len = 0;
   zone.acq_len = 112;
   $display("tb_top:   zone at %0.1f Gb/s: equalizer taps%s, AGC target %0d", zone.rate_gbps, taps,
            zone.agc_tgt);

@@ -559,6 +559,9 @@ endtask
 task automatic test_write_eepr4_0g9();
   wr_zone wz = wr_zone_eepr4(0.9);
   open_track(0.9, CH_LORENTZ, 2.5);
+
+  // Design the equalizer, because the band-limited path no longer passes the raw response
+  design_front_end(wz.zone, CH_LORENTZ, 2.5);
   wr_setup(wz);
   wr_write_and_read(wz, 1, "eepr4_0g9");
 endtask
