@@ -371,15 +371,22 @@ double precision with no saturation and no rounding. Its front end has the
 mean loop and the decision-directed baseline loop, the zero-phase start from
 the same two preamble windows (with ``atan2`` in place of the CORDIC), the NCO
 with the windowed-sinc interpolator evaluated at the exact instant, the
-Mueller and Muller loop with the zone's gains in their three gears, the AGC in
+Mueller and Muller loop with the zone's gains in their three gears and its
+detector output scaled by STEP >> 10, the AGC in
 acquisition and tracking, sign-error LMS with the zone's step and its gear,
 the tentative tree search and the mark search. It works bit by bit rather than
 cycle by cycle, so it copies the pipeline latencies of the bit-true front end
 in the table below. Its ZPS correction lands at bit 66, where the bit-true
 model lands at bit 63 on the 2.2 Gb/s zones. Over the acquisition beats both
 front ends take their decisions from the preamble pattern, as the equalizer
-chapter prescribes. The band-limited preview table of the slow zones is not
-copied, because the sweep runs at 2.2 Gb/s only.
+chapter prescribes. At STEP >= 24576 the interpolator and the zero-phase
+start use the windowed sinc stretched to half the ADC band, as ``hb`` does in
+both paths of the bit-true front end. The baseline loop takes its first error
+from samples 200 cycles into the gate and holds a step that would take its
+correction further than one ADC step from zero, where every sweep sector
+starts. The 4-step bound of the DC correction is not copied, because it is a
+fixed-point limit. The loss figures in the README were measured before these
+rules and have not been measured again.
 
 The floating-point back end runs three times on each sector: on the
 floating-point front end's output from the ADC codes, on its output from the
@@ -1070,119 +1077,64 @@ Each trial starts from a front end in its reset state unless you give
 ``--carry``, which keeps one front end from trial to trial as the core does
 between read gates. Only the carried form sees state that is held across
 gates, such as the DC estimate of the conditioning stage. With ``--carry
---trials 300`` at 20 dB the mark was found at the first opportunity in 85
-trials (28.3%) on ``tanh_0900_512``, 269 (89.7%) on ``tanh_2200_512`` and
+--trials 300`` at 20 dB the mark was found at the first opportunity in 296
+trials (98.7%) on ``tanh_0900_512``, 299 (99.7%) on ``tanh_2200_512`` and
 300 on ``lorentz_2200_512``, and the timing held over the whole codeword in
-2, 121 and 251 of them. Without it the tanh zones reach 93.2% and 99.0%.
+153, 127 and 255 of them. Before the baseline loop waited 256 cycles into
+each gate and kept to its window, the carried trials on the tanh zones found
+only 85 and 269 marks, because the loop walked the DC estimate away over the
+short trial gates.
 
 The SNR is that of the channel model, 10 log10 of 1 over the total noise power
 (DC offset, jitter and white noise together) with the tanh saturation level or
 the Lorentzian pulse peak as 1. The requirements give no noise level for the
 sync statistic, so the table gives it at the zone files' reference noise of
-20 dB and at 28 dB, where the floating-point chain of the loss sweep reaches
-a sector failure rate of 1e-2 on the tanh channel at 2.2 Gb/s (see
-`Fixed-point loss`_). The second figure uses that SNR for every zone, although
-it was found on one zone only.
+20 dB, from ``gen_zones --check --trials 300`` on the zone files of this
+revision. The 28 dB trials of earlier revisions were not run again.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 14 16 16 16 16
+   :widths: 22 14 16 24
 
    * - Zone
      - KP_TRK, KI_TRK
      - Mark at 20 dB
      - Held over the codeword at 20 dB (first block)
-     - Mark at 28 dB
-     - Held over the codeword at 28 dB (first block)
    * - tanh 0.9 Gb/s
-     - 3, 8
-     - 93.2%
-     - 0.6% (47.2%)
-     - 100%
-     - 97.8% (99.3%)
+     - 5, 8
+     - 98.0%
+     - 50.3% (76.3%)
    * - tanh 1.5 Gb/s
-     - 4, 8
-     - 95.3%
-     - 12.1% (61.3%)
-     - 100%
-     - 99.3% (99.8%)
+     - 5, 8
+     - 99.7%
+     - 59.7% (78.3%)
    * - tanh 2.2 Gb/s
-     - 5, 9
-     - 99.0%
-     - 37.8% (71.9%)
+     - 5, 8
      - 100%
-     - 98.9% (99.1%)
+     - 47.0% (78.0%)
    * - Lorentzian 0.9 Gb/s
-     - 5, 9
-     - 99.9%
-     - 28.7% (84.7%)
-     - 100%
-     - 99.9% (100%)
+     - 6, 12
+     - 99.7%
+     - 86.7% (98.0%)
    * - Lorentzian 1.5 Gb/s
-     - 7, 10
+     - 6, 12
      - 100%
-     - 77.5% (91.5%)
-     - 100%
-     - 99.8% (100%)
+     - 84.7% (97.0%)
    * - Lorentzian 2.2 Gb/s
-     - 8, 11
+     - 7, 12
      - 100%
-     - 75.3% (93.0%)
-     - 100%
-     - 99.8% (100%)
+     - 87.0% (97.7%)
 
 The noiseless sectors of all twelve zones sync on the primary mark and decode
 exactly in one global iteration. At 20 dB the check fails the mark on the
-tanh zones at 0.9 and 1.5 Gb/s and the hold over the codeword on all six
-zones (34 passes, 8 failures). At 28 dB every zone finds the mark at its
-first opportunity in all 1,000 trials, and only the hold over the codeword on
-the tanh zones at 0.9 and 2.2 Gb/s misses 99% (40 passes, 2 failures). Most
-trials that fail at 20 dB find the mark and slip later. The zero-phase start
-leaves a frequency error of 0.07% to 0.18% rms at that noise, which the
-tracking loop pulls in too slowly, and at 0.9 Gb/s the front end resamples
-without band-limiting, so each bit-rate sample carries about 2.7 times the
-noise power that an anti-alias filter at the bit rate would pass. The same
-slips set the sector failure rate of the tanh zone at 2.2 Gb/s near 1e-2 (see
-`Fixed-point loss`_).
+tanh zone at 0.9 Gb/s and the hold over the codeword on all six zones. On the
+zone files of the previous revision (tracking gains divided by the rate,
+MRK_LEN 4 on four zones, the unscaled loop and ``h`` in the main path) the
+mark was found in 93.2%, 95.3% and 99.0% on the tanh zones and the timing held
+over the codeword in 0.6% to 77.5% of the trials.
 
-The tracking-gain pick gave these ranges. A range that starts at KP_TRK + 1
-or ends at KP_TRK + 9 is cut by the search. Above each range of exact
-noiseless sectors the 4 KiB sector fails to converge, and on the tanh zone at
-2.2 Gb/s KI_TRK 6 also fails to decode both noiseless sectors.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 18 24 36
-
-   * - Zone
-     - Best pair (trials held of 200 at 26 dB)
-     - KI_TRK with exact noiseless sectors at the picked KP_TRK
-     - KI_TRK within two deviations of the best
-   * - tanh 0.9 Gb/s
-     - 3, 7 (188)
-     - 4 to 12
-     - 7 to 8
-   * - tanh 1.5 Gb/s
-     - 4, 8 (194)
-     - 6 to 11
-     - 7 to 9
-   * - tanh 2.2 Gb/s
-     - 5, 8 (195)
-     - 7 to 11
-     - 8 to 10
-   * - Lorentzian 0.9 Gb/s
-     - 5, 8 (200)
-     - 6 to 13
-     - 7 to 10
-   * - Lorentzian 1.5 Gb/s
-     - 7, 9 (200)
-     - 8 to 13
-     - 9 to 11
-   * - Lorentzian 2.2 Gb/s
-     - 8, 10 (199)
-     - 9 to 14
-     - 10 to 11
-
-Note that no testbench loads these files. ``tb_top`` and ``tb_timing``
-program their own settings, and only the loss sweep reads
-``tanh_2200_512.zone``.
+``tb_timing`` programs its own settings. In ``tb_top`` the use case 1 runs,
+``next_sector_4k``, ``dc_offset_tanh``, ``long_eepr4_seams`` and the sync
+tests on zone files (``long_sync_tanh_*``, ``long_sync_lorentz_*_20db`` and
+``long_sync_op_*``) load them, and the loss sweep reads the tanh zones and the
+Lorentzian zone at 2.2 Gb/s.

@@ -134,17 +134,17 @@ that was not measured on this revision says so.
 | Sync mark at first opportunity, tanh 1.5 with PR(12321), random phase, +-0.3%, 20 dB | 997, 1,000 and 1,000 of 1,000 at 2.2, 1.5 and 0.9 Gb/s (997, 950 and 910 without band-limiting the main path) | 99% | `make bench-tb_timing` (`sync_tanh_*_20db`) |
 | Timing slips per 1,000 sectors (mark in place, codeword lost), Lorentzian trials at 20 dB | 0, 1 and 1 at 2.2, 1.5 and 0.9 Gb/s, against 3, 5 and 3 on the previous revision | | `make bench-tb_timing` |
 | Frequency acquisition, tanh channel at 26 dB, +-0.3%, 16 starting phases over one bit at each of 2.2, 1.5 and 0.9 Gb/s | 96 of 96 bit-exact, synced at the first opportunity and within 0.15 bit at the mark and 0.2 bit tracking, worst mark error 0.108 bit (87 of 96 and 0.482 bit on the previous revision) | all | `make bench-tb_timing` (`freq_acq_worst_phase`) |
-| Sync mark at first opportunity at the top level | 1,000 of 1,000 on the noiseless tanh channel at 2.2 Gb/s (`long_sync_statistic`); 1,000 of 1,000 on each Lorentzian zone with EEPR4 at 26 dB (`long_sync_0g9`, `_1g5`, `_2g2`); 1,000 of 1,000 on each tanh zone file with PR(12321) at 28 dB (`long_sync_tanh_0g9`, `_1g5`, `_2g2`), these on the previous revision; 1,000 of 1,000 on each tanh zone file at the zone table's 20 dB (`long_sync_tanh_*_20db`) with a model that follows the timing chapter, against 985, 986 and 999 on the previous revision | 99% | `make test-long` |
-| Sync mark at first opportunity with the zone files, model | at 28 dB 100% on all six zones, timing held over the whole codeword in 97.8%, 99.3%, 98.9% (tanh) and 99.9%, 99.8%, 99.8% (Lorentzian) at 0.9, 1.5, 2.2 Gb/s; at the 20 dB reference noise the mark in 93.2%, 95.3%, 99.0% (tanh) and 99.9%, 100%, 100% (Lorentzian) | 99% | `gen_zones --check` (see the verification chapter) |
+| Sync mark at first opportunity at the top level | 1,000 of 1,000 on each tanh zone file with PR(12321) at the zone table's 20 dB (`long_sync_tanh_0g9_20db`, `_1g5_20db`, `_2g2_20db`; 985, 986 and 999 two revisions ago) and on the Lorentzian zone file at 2.2 Gb/s (`long_sync_lorentz_2g2_20db`), bit-exact with the model in every trial. Not rerun on this revision: 1,000 of 1,000 on the noiseless tanh channel at 2.2 Gb/s (`long_sync_statistic`), on each Lorentzian zone with EEPR4 at 26 dB (`long_sync_0g9`, `_1g5`, `_2g2`) and on each tanh zone file at 28 dB (`long_sync_tanh_0g9`, `_1g5`, `_2g2`) | 99% | `make test-long` |
+| Sync mark at first opportunity with the zone files, model, 300 trials at the 20 dB reference noise | mark in 98.0%, 99.7%, 100% (tanh) and 99.7%, 100%, 100% (Lorentzian) at 0.9, 1.5, 2.2 Gb/s; timing held over the whole codeword in 50.3%, 59.7%, 47.0% (tanh) and 86.7%, 84.7%, 87.0% (Lorentzian); all twelve noiseless sectors exact | 99% | `gen_zones --check --trials 300` (see the verification chapter) |
 | Use case 1 at 32 dB on the outer zone file, a four-iteration sector every eighth | 16 of 16 sectors bit-exact, no stall, no cut; the hard sectors start their release 4.37 and 4.49 sector times after their gates, against the third follower's lead point at 3.95; detector utilization 58.1%, decoder 13.9% over 174,571 cycles | hard sector about 3.8 sector times (DR-9) | `make test-long` (`long_use_case_1`) |
-| Fixed-point loss, front end included, tanh 2.2 Gb/s, 512 bytes, 9,169 sectors from 25 to 35 dB (three workers, 2,000 CPU seconds a zone) | no crossing of either target in any chain: a floor of 1% to 3% failed sectors and a detector BER near 1e-2 from 26 to 35 dB, before the ADC as well, caused by the mark gear (MRK_LEN 0 gave no failure in 300 sectors at 32 and 34 dB) | 0.3 dB | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` |
-| Fixed-point loss, tanh 2.2 Gb/s, 4 KiB, 1,732 sectors from 24 to 34 dB (same run) | 0.25 dB at detector BER 1e-3 (95% interval 0.10 to 2.12); 2.21 dB at sector failure rate 1e-2 (0.27 to 4.98); both crossings behind the same floor | 0.3 dB | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` |
-| Fixed-point loss, Lorentzian EEPR4 2.2 Gb/s, 512 bytes, 15,183 sectors from 21 to 25 dB (same run) | -0.01 dB at detector BER 1e-3 (95% interval -0.39 to 0.34, open); 0.00 dB at sector failure rate 1e-2 (-0.17 to 0.17); ADC cost 0.12 and 0.23 dB | 0.3 dB | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` |
-| Fixed-point loss at detector BER 1e-3 in the pilots of the slower tanh zones (30 sectors a point) | 0.03 dB at 0.9 Gb/s (95% interval -0.15 to 0.21), -0.07 dB at 1.5 Gb/s (-0.73 to 0.79); ADC cost 0.35 and 0.20 dB; neither pilot resolves sector failure rate 1e-2 | 0.3 dB | `build/accuracy/wp_accuracy tests/cases --zone tanh_0g9_512 --pilot --pilot-sectors 30` (and `tanh_1g5_512`) |
-| Recovery after a 4 KiB sector with noise of half the ADC scale over its codeword, tanh 2.2 Gb/s at 30 dB | the noisy sector fails as not converged, and the next two clean sectors end as no sync, bit-exact with the model | both later sectors decode | `make test-full` (`next_sector_4k`) |
-| Sync mark at first opportunity at the top level, each 512-byte zone file at its operating point (see the test plan) | 1,000 of 1,000 on tanh 0.9 and 1.5 Gb/s at 28 dB and on the Lorentzian zones at 28, 22 and 24 dB (0.9, 1.5, 2.2 Gb/s); 581 of 1,000 on tanh 2.2 Gb/s at 28 dB. Bit-exact with the model in every trial | 99% | `make test-long` (`long_sync_op_*`) |
-| DC offset, 32 sectors on the tanh zone at 2.2 Gb/s, 10% DC, operating point 28 dB | 30 of 32 decoded, 2 failed as not converged, every packet bit-exact with the model | at most 2 failed | `make test-full` (`dc_offset_tanh`) |
-| Sync with one front end carried across trials, model, 300 trials at 20 dB | mark at the first opportunity in 28.3% (`tanh_0900_512`), 89.7% (`tanh_2200_512`) and 100% (`lorentz_2200_512`) | 99% | `gen_zones --check --carry --trials 300` |
+| Fixed-point loss, front end included, tanh 2.2 Gb/s, 512 bytes, 9,169 sectors from 25 to 35 dB (three workers, 2,000 CPU seconds a zone), previous front-end rules and zone files, not rerun | no crossing of either target in any chain: a floor of 1% to 3% failed sectors and a detector BER near 1e-2 from 26 to 35 dB, before the ADC as well, caused by the mark gear (MRK_LEN 0 gave no failure in 300 sectors at 32 and 34 dB) | 0.3 dB | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` |
+| Fixed-point loss, tanh 2.2 Gb/s, 4 KiB, 1,732 sectors from 24 to 34 dB (same run), previous front-end rules and zone files, not rerun | 0.25 dB at detector BER 1e-3 (95% interval 0.10 to 2.12); 2.21 dB at sector failure rate 1e-2 (0.27 to 4.98); both crossings behind the same floor | 0.3 dB | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` |
+| Fixed-point loss, Lorentzian EEPR4 2.2 Gb/s, 512 bytes, 15,183 sectors from 21 to 25 dB (same run), previous front-end rules and zone files, not rerun | -0.01 dB at detector BER 1e-3 (95% interval -0.39 to 0.34, open); 0.00 dB at sector failure rate 1e-2 (-0.17 to 0.17); ADC cost 0.12 and 0.23 dB | 0.3 dB | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` |
+| Fixed-point loss at detector BER 1e-3 in the pilots of the slower tanh zones (30 sectors a point), previous front-end rules and zone files, not rerun | 0.03 dB at 0.9 Gb/s (95% interval -0.15 to 0.21), -0.07 dB at 1.5 Gb/s (-0.73 to 0.79); ADC cost 0.35 and 0.20 dB; neither pilot resolves sector failure rate 1e-2 | 0.3 dB | `build/accuracy/wp_accuracy tests/cases --zone tanh_0g9_512 --pilot --pilot-sectors 30` (and `tanh_1g5_512`) |
+| Recovery after a 4 KiB sector with noise of half the ADC scale over its codeword, tanh 2.2 Gb/s at 30 dB | the noisy sector ends as truncated, and the next two clean sectors decode (good in one global iteration), bit-exact with the model | both later sectors decode | `make test-full` (`next_sector_4k`) |
+| Sync mark at first opportunity at the top level, each 512-byte zone file at its operating point (see the test plan) | 1,000 of 1,000 on tanh 2.2 Gb/s at 28 dB (581 on the previous revision), bit-exact with the model in every trial. The other five zones (1,000 of 1,000 each on the previous revision) were not all rerun, see below | 99% | `make test-long` (`long_sync_op_*`) |
+| DC offset, 32 sectors on the tanh zone at 2.2 Gb/s, 10% DC, operating point 28 dB | 32 of 32 decoded, every packet bit-exact with the model (30 of 32 on the previous revision) | at most 2 failed | `make test-full` (`dc_offset_tanh`) |
+| Sync with one front end carried across trials, model, 300 trials at 20 dB | mark at the first opportunity in 98.7% (`tanh_0900_512`), 99.7% (`tanh_2200_512`) and 100% (`lorentz_2200_512`), against 28.3%, 89.7% and 100% before the baseline wait and window | 99% | `gen_zones --check --carry --trials 300` |
 | Detector decisions of every pass against the branch table | `long_mtr_seams`: 24 sectors at 21 dB, 8 of them with several global iterations, 41 passes (17 later) and 314,880 decisions with no violation; `long_eepr4_seams`: eight 4 KiB sectors at 26 dB on the Lorentzian zone file with 150 flipped bits each, 5 with several global iterations, 20 passes (12 later) and 737,280 decisions with no violation; no assertion fired in either | no violation | `make test-long` (`long_mtr_seams`, `long_eepr4_seams`) |
 | MTR and seam runs after the end mask and carried windows | `mtr_clean`, `mtr_noisy`, `mtr_noisy_25db`, `mtr_checker_catch`, `metrics_stalls` and `long_mtr_noisy` pass, and `long_mtr_noisy_25db_seeds` passes from all eight inherited seeds (188,235 cycles), each run on its own | | `make test-full`, `make test-long` |
 | Cut accounting of `long_mtr_noisy` | 18 cut sectors against 18 cut actions, 15 cut in a detector pass and 3 in a decode, each matched by the test. An earlier front-end revision gave 19 against 18, where one sector was cut while it waited for the decoder, which the scheduler chapter gives no port action | every cut sector matched | `make test-long` (`long_mtr_noisy`) |
@@ -175,13 +175,12 @@ Features not yet complete:
 
 Failing tests:
 
-- The model does not yet follow five rules of the timing chapter: the timing detector output scaled by STEP >> 10, the DC correction bounded to 4 ADC steps, the baseline loop held for the first 256 cycles of a gate, the baseline loop kept within one ADC step of the sector's start value, and `hb` in the main interpolator path at STEP >= 24576. Until it does, every test that compares the front end with the model mismatches (in `tb_timing`: `bitexact`, `bitexact_run`, `bitexact_eepr4`, `preamble_pr12321`, `freq_acq_worst_phase`, `bitexact_gear`, `bitexact_adapt`; in `tb_top`, every test that compares samples or LLRs). The `tb_timing` figures above were measured with a model that follows the five rules.
-- `tb_top.write_eepr4_0g9`: the clean sector fails to decode, because the bench's starting zone passes the samples through an identity equalizer and relies on the raw Lorentzian response matching EEPR4, which the band-limited main path no longer gives at 0.9 Gb/s. With the zone equalizer designed by the model (as the front-end tests do) it passes.
-- `tb_top.long_sync_tanh_0g9_20db` and `tb_top.long_sync_tanh_1g5_20db`: they compare with the model, which does not yet follow the five front-end rules above. With a model that follows them, all three tanh zones found the mark at the first opportunity in 1,000 of 1,000 trials at 20 dB on the zone files of the previous revision (985 and 986 at 0.9 and 1.5 Gb/s before, and a collapse to no sync with the baseline loop of the previous revision carried across the trials' short gates).
+- `tb_top.edge_list_short`: the clean `full_list` sector (tanh channel at 2.2 Gb/s, 30 dB, 10% DC, the bench's starting zone without a DC loop) ends as not converged, and 62 of its beats differ from the written data. The test fails on the revision before the timing chapter's five new front-end rules as well, there on `before_0`.
 
 Targets missed:
 
-- Sync at the zone table's 20 dB on the zone files: not measured against the committed model (see the failing tests above). The zone files still carry tracking gains divided by the rate and MRK_LEN 4 on the tanh zone at 2.2 Gb/s, which the timing chapter no longer recommends, and must be regenerated.
+- Sync at the zone table's 20 dB in the model's zone check, which starts every trial from a reset front end: the mark is found in 98.0% of 300 trials on the tanh zone at 0.9 Gb/s, and on every zone the timing holds over the whole codeword in only 47% to 87% of the trials (see the verification chapter). At the top level the same zone files find all 1,000 marks at 20 dB. The requirements give no noise level for this statistic, and 20 dB is kept as the reference.
+- The fixed-point loss was not measured under the timing chapter's five new front-end rules or on the regenerated zone files. Its figures above come from the previous rules.
 - The fixed-point loss misses 0.3 dB at both points. A split chain (floating-point detector and decoder on the bit-true front end's samples) puts the whole gap in the front end, where the failed sectors are timing slips. With the equalizer taps frozen the gap fell to 0.27 and 0.21 dB on an earlier zone revision, so sign-error LMS in fixed point is the main cause. The failure-rate gap is not resolved within about 1 dB at this sample size.
 - The hard sector of use case 1 finishes at about 4.5 sector times (4.60 at full load) against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
 - The top-level bench's share of CI was not measured on two cores, against the aim of about six minutes there. On 8 cores its eight shards simulate for 220 s together, and its build comes on top.
@@ -202,7 +201,10 @@ Design weaknesses found by review, proof or probe:
 - The zone check (`gen_zones --check`) starts every trial from a reset front end unless `--carry` is given, so by default it cannot see state held across read gates. The loss sweep also starts every sector from a reset front end, so the baseline loop's carry-over does not enter its figures.
 - The operating points of the tanh zones are the first 2 dB pilot point without a failed sector in the floating-point chain (30 or 60 sectors a point), so they are coarse.
 - The floating-point chain's sector failure rate of 1e-2 was measured on 512-byte sectors (28.0 dB), not on the 4 KiB outer zone. On that zone the model fails none of the 24 sectors of `long_use_case_1_op` from 28 down to 24 dB, so the run lowers the SNR until the model fails a sector and runs at 23 dB (2 of 24 failing), below the zone's unmeasured operating point.
-- Only the use case 1 runs and `long_eepr4_seams` load a zone file. The other top-level tests program the bench's own starting settings, which give exact decoding on noiseless channels but are not tuned.
+- Only the use case 1 runs, `next_sector_4k`, `dc_offset_tanh`, `long_eepr4_seams` and the sync tests on zone files load a zone file. The other top-level tests program the bench's own starting settings, which give exact decoding on noiseless channels but are not tuned.
+- The zone generator designs the equalizer on plain bit-rate samples, so at 0.9 and 1.5 Gb/s, where both interpolator paths filter with `hb`, the taps start a little off and the LMS takes up the roll-off above a quarter of the ADC rate.
+- With the timing chapter's recommended EEPR4 gains (KP_TRK 6, KI_TRK 12) the noiseless 4 KiB sector of the Lorentzian zone at 2.2 Gb/s does not converge in the model (nor with KP_TRK 5, or KI_TRK 11 to 14). The generator weakens KP_TRK to 7 there, with which both noiseless sectors decode exactly.
+- The floating-point front end follows the scaled loop, `hb` band-limiting (in the zero-phase start as well), the baseline wait and the baseline window, but not the 4-step bound, which is a fixed-point limit. It takes the wait as samples from 200 cycles into the gate, the figure the timing chapter gives, and the window around zero, because every sector of the loss sweep starts from a reset front end.
 - Noise alone did not give use case 1 a sector that needs exactly four global iterations (sectors decode in one or fail), so its hard sectors carry a mid-sector thermal asperity, six times the settled level in `long_use_case_1` and nine times at full load, with seeds picked by the model. The plan depends on the front end, so a front-end change can move a hard sector off four global iterations, as the baseline loop did to the second hard sector of `long_use_case_1`. The tests then fail on the model's plan before the first gate, and `+test=uc1_search` (with `+uc1_plain` for `long_use_case_1`) finds new seeds.
 - With the block code on, write intake runs at one codeword per cycle, so a 64-bit beat takes about 64/m cycles. `wphy_valid`, `wphy_nrz` and `wphy_precomp` come combinationally from the rate FIFO head, and the write-path units have no placed timing.
 - UNDERRUN cannot be raised from the ports while the core works as specified, so no test raises it.
