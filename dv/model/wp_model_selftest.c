@@ -1590,6 +1590,12 @@ static void rule_run(const int *cfg, fe_trace_t *trace)
   wp_fe_close(fe);
 }
 
+/* Arithmetic shift right that rounds toward minus infinity */
+static long long shift_down(long long value, int shift)
+{
+  return value >= 0 ? value >> shift : -((-value + (1LL << shift) - 1) >> shift);
+}
+
 static int lane8(int word, int i)
 {
   return (signed char)((word >> (8 * i)) & 0xff);
@@ -1724,8 +1730,9 @@ static void test_front_end_rules(void)
         if (run < 256) {
           waited++;
         } else {
-          v = e >= 0 ? e >> shift : -((-e + (1LL << shift) - 1) >> shift);
-          if ((before - start >= (1LL << 18) && v > 0) || (before - start < -(1LL << 18) && v < 0)) {
+          long long moved = before - start;
+          v = shift_down(e, shift);
+          if ((moved >= (1LL << 18) && v > 0) || (moved < -(1LL << 18) && v < 0)) {
             v = 0;
             held++;
           }
@@ -1802,8 +1809,8 @@ static void test_front_end_rules(void)
     bad = 0;
     for (i = 0; i < 4; i++)
       bad += lane8(out[WP_FO_CND_DATA], i) != expect;
-    check(bad == 0, t ? "fe_dc_bound_low" : "fe_dc_bound_high", "%d lanes differ from %d after 400 cycles at %d ADC steps",
-          bad, expect, 10 * sign);
+    check(bad == 0, t ? "fe_dc_bound_low" : "fe_dc_bound_high",
+          "%d lanes differ from %d after 400 cycles at %d ADC steps", bad, expect, 10 * sign);
   }
   front_end_cfg(cfg, code.nb, 0x4e35, 0x9a6d, 40);
   cfg[WP_FC_BLC_SHIFT] = 4;
@@ -1884,7 +1891,7 @@ static void test_front_end_rules(void)
     for (t = 0; t + 5 < count; t++) {
       const int *o = trace.out[t];
       long long e = 0, r, r16, delta;
-      int erased = 0, quiet = 1, y, z, y_before, z_before;
+      int erased = 0, quiet = 1, tracking, y, z, y_before, z_before;
       if (!o[WP_FO_EQ_VALID])
         continue;
       for (i = 0; i < 4; i++) {
@@ -1907,23 +1914,18 @@ static void test_front_end_rules(void)
       }
       beat = gate_last ? beat + 1 : 0;
       gate_last = 1;
-      if (erased || quiet || 4 * beat < cfg[WP_FC_ACQ_LEN] + 64 || !trace.out[t + 5][WP_FO_TL_LOCK]) {
+      tracking = 4 * beat >= cfg[WP_FC_ACQ_LEN] + 64 && trace.out[t + 5][WP_FO_TL_LOCK];
+      if (erased || quiet || !tracking) {
         last_beat = -9;
         continue;
       }
-      r = e * scale * 16 >= 0 ? (e * scale * 16) >> cfg[WP_FC_KP_TRK]
-                              : -((-e * scale * 16 + (1LL << cfg[WP_FC_KP_TRK]) - 1) >> cfg[WP_FC_KP_TRK]);
-      r16 = e * 256 >= 0 ? (e * 256) >> cfg[WP_FC_KP_TRK]
-                         : -((-e * 256 + (1LL << cfg[WP_FC_KP_TRK]) - 1) >> cfg[WP_FC_KP_TRK]);
+      r = shift_down(e * scale * 16, cfg[WP_FC_KP_TRK]);
+      r16 = shift_down(e * 256, cfg[WP_FC_KP_TRK]);
       if (last_beat == beat - 1) {
         delta = trace.out[t + 5][WP_FO_TL_ADJ] - (long long)trace.out[last_cycle + 5][WP_FO_TL_ADJ];
         checked++;
-        bad += delta != (e * scale >= 0 ? (e * scale) >> cfg[WP_FC_KI_TRK]
-                                        : -((-e * scale + (1LL << cfg[WP_FC_KI_TRK]) - 1) >> cfg[WP_FC_KI_TRK])) +
-                            r - last_r;
-        unscaled += delta == (e * 16 >= 0 ? (e * 16) >> cfg[WP_FC_KI_TRK]
-                                          : -((-e * 16 + (1LL << cfg[WP_FC_KI_TRK]) - 1) >> cfg[WP_FC_KI_TRK])) +
-                                 r16 - last_r16;
+        bad += delta != shift_down(e * scale, cfg[WP_FC_KI_TRK]) + r - last_r;
+        unscaled += delta == shift_down(e * 16, cfg[WP_FC_KI_TRK]) + r16 - last_r16;
       }
       last_beat = beat;
       last_cycle = t;
