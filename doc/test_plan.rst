@@ -663,7 +663,8 @@ specification names for each fault and length error.
      - all
    * - ``write_eepr4_0g9``
      - A 512-byte sector at 0.9 Gb/s on the Lorentzian channel at density 2.5
-       with the EEPR4 target.
+       with the EEPR4 target, the equalizer taps and loop gains designed by
+       the model.
      - use case 6
      - all
    * - ``write_mtr``
