@@ -136,7 +136,7 @@ that was not measured on this revision says so.
 | Frequency acquisition, tanh channel at 26 dB, +-0.3%, 16 starting phases over one bit at each of 2.2, 1.5 and 0.9 Gb/s | 96 of 96 bit-exact, synced at the first opportunity and within 0.15 bit at the mark and 0.2 bit tracking, worst mark error 0.108 bit (87 of 96 and 0.482 bit on the previous revision) | all | `make bench-tb_timing` (`freq_acq_worst_phase`) |
 | Sync mark at first opportunity at the top level | 1,000 of 1,000 on each tanh zone file with PR(12321) at the zone table's 20 dB (`long_sync_tanh_0g9_20db`, `_1g5_20db`, `_2g2_20db`; 985, 986 and 999 two revisions ago) and on the Lorentzian zone file at 2.2 Gb/s (`long_sync_lorentz_2g2_20db`), bit-exact with the model in every trial. Not rerun on this revision: 1,000 of 1,000 on the noiseless tanh channel at 2.2 Gb/s (`long_sync_statistic`), on each Lorentzian zone with EEPR4 at 26 dB (`long_sync_0g9`, `_1g5`, `_2g2`) and on each tanh zone file at 28 dB (`long_sync_tanh_0g9`, `_1g5`, `_2g2`) | 99% | `make test-long` |
 | Sync mark at first opportunity with the zone files, model, 300 trials at the 20 dB reference noise | mark in 98.0%, 99.7%, 100% (tanh) and 99.7%, 100%, 100% (Lorentzian) at 0.9, 1.5, 2.2 Gb/s; timing held over the whole codeword in 50.3%, 59.7%, 47.0% (tanh) and 86.7%, 84.7%, 87.0% (Lorentzian); all twelve noiseless sectors exact | 99% | `gen_zones --check --trials 300` (see the verification chapter) |
-| Use case 1 at 32 dB on the outer zone file, a four-iteration sector every eighth | 16 of 16 sectors bit-exact, no stall, no cut; the hard sectors start their release 4.37 and 4.49 sector times after their gates, against the third follower's lead point at 3.95; detector utilization 58.1%, decoder 13.9% over 174,571 cycles | hard sector about 3.8 sector times (DR-9) | `make test-long` (`long_use_case_1`) |
+| Use case 1 at 32 dB on the outer zone file, a four-iteration sector every eighth (previous front-end rules; fails on this revision, see the failing tests) | 16 of 16 sectors bit-exact, no stall, no cut; the hard sectors start their release 4.37 and 4.49 sector times after their gates, against the third follower's lead point at 3.95; detector utilization 58.1%, decoder 13.9% over 174,571 cycles | hard sector about 3.8 sector times (DR-9) | `make test-long` (`long_use_case_1`) |
 | Fixed-point loss, front end included, tanh 2.2 Gb/s, 512 bytes, 9,169 sectors from 25 to 35 dB (three workers, 2,000 CPU seconds a zone), previous front-end rules and zone files, not rerun | no crossing of either target in any chain: a floor of 1% to 3% failed sectors and a detector BER near 1e-2 from 26 to 35 dB, before the ADC as well, caused by the mark gear (MRK_LEN 0 gave no failure in 300 sectors at 32 and 34 dB) | 0.3 dB | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` |
 | Fixed-point loss, tanh 2.2 Gb/s, 4 KiB, 1,732 sectors from 24 to 34 dB (same run), previous front-end rules and zone files, not rerun | 0.25 dB at detector BER 1e-3 (95% interval 0.10 to 2.12); 2.21 dB at sector failure rate 1e-2 (0.27 to 4.98); both crossings behind the same floor | 0.3 dB | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` |
 | Fixed-point loss, Lorentzian EEPR4 2.2 Gb/s, 512 bytes, 15,183 sectors from 21 to 25 dB (same run), previous front-end rules and zone files, not rerun | -0.01 dB at detector BER 1e-3 (95% interval -0.39 to 0.34, open); 0.00 dB at sector failure rate 1e-2 (-0.17 to 0.17); ADC cost 0.12 and 0.23 dB | 0.3 dB | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` |
@@ -148,15 +148,15 @@ that was not measured on this revision says so.
 | Detector decisions of every pass against the branch table | `long_mtr_seams`: 24 sectors at 21 dB, 8 of them with several global iterations, 41 passes (17 later) and 314,880 decisions with no violation; `long_eepr4_seams`: eight 4 KiB sectors at 26 dB on the Lorentzian zone file with 150 flipped bits each, 5 with several global iterations, 20 passes (12 later) and 737,280 decisions with no violation; no assertion fired in either | no violation | `make test-long` (`long_mtr_seams`, `long_eepr4_seams`) |
 | MTR and seam runs after the end mask and carried windows | `mtr_clean`, `mtr_noisy`, `mtr_noisy_25db`, `mtr_checker_catch`, `metrics_stalls` and `long_mtr_noisy` pass, and `long_mtr_noisy_25db_seeds` passes from all eight inherited seeds (188,235 cycles), each run on its own | | `make test-full`, `make test-long` |
 | Cut accounting of `long_mtr_noisy` | 18 cut sectors against 18 cut actions, 15 cut in a detector pass and 3 in a decode, each matched by the test. An earlier front-end revision gave 19 against 18, where one sector was cut while it waited for the decoder, which the scheduler chapter gives no port action | every cut sector matched | `make test-long` (`long_mtr_noisy`) |
-| Use case 1 at full load on the outer zone file, 16 back-to-back 4 KiB sectors at 2.2 Gb/s, 32 dB | every normal sector in one global iteration with all five local iterations, the hard sectors 3 and 11 in four; 16 of 16 bit-exact in data, status and first-pass LLRs, in order, no overrun, no cut; gates every 10,176 cycles; both hard sectors start their release 4.55 and end it 4.60 sector times after their gates, against the third follower's lead point at 3.95; detector utilization 57.4%, decoder 22.4% over 176,696 cycles | one global plus five local iterations per sector at 2.2 Gb/s, a four-global sector every eighth, no stall; hard sector about 3.8 sector times (DR-9) | `make test-long` (`long_use_case_1_full`) |
-| Use case 1 near the operating point, 24 undamaged 4 KiB sectors on the outer zone file | the model decodes every sector at 28 to 24 dB and fails 2 of 24 at 23 dB, where the device leaves the same 2 not converged after four global iterations, once and in order, and the other 22 bit-exact with no cut; detector utilization 54.9%, decoder 15.1% over 251,891 cycles | failed sectors leave once, in order, flagged | `make test-long` (`long_use_case_1_op`) |
+| Use case 1 at full load on the outer zone file, 16 back-to-back 4 KiB sectors at 2.2 Gb/s, 32 dB (previous front-end rules, not rerun) | every normal sector in one global iteration with all five local iterations, the hard sectors 3 and 11 in four; 16 of 16 bit-exact in data, status and first-pass LLRs, in order, no overrun, no cut; gates every 10,176 cycles; both hard sectors start their release 4.55 and end it 4.60 sector times after their gates, against the third follower's lead point at 3.95; detector utilization 57.4%, decoder 22.4% over 176,696 cycles | one global plus five local iterations per sector at 2.2 Gb/s, a four-global sector every eighth, no stall; hard sector about 3.8 sector times (DR-9) | `make test-long` (`long_use_case_1_full`) |
+| Use case 1 near the operating point, 24 undamaged 4 KiB sectors on the outer zone file (previous front-end rules, not rerun) | the model decodes every sector at 28 to 24 dB and fails 2 of 24 at 23 dB, where the device leaves the same 2 not converged after four global iterations, once and in order, and the other 22 bit-exact with no cut; detector utilization 54.9%, decoder 15.1% over 251,891 cycles | failed sectors leave once, in order, flagged | `make test-long` (`long_use_case_1_op`) |
 | BER cost of path memory 24 against 64 | 3.85% over 4,000 MTR sectors (95% interval 3.21% to 4.49%, one-sided upper bound 4.39%); 4.1% over the 300 sectors of the self-test | 5% | `make path-memory`, `make model-selftest` |
 | Units meeting 1,667 ps at the slow corner | all 17, at mixed revisions (`wp_ldpc_dec` +451.9 ps, `wp_eq` +344.4 ps, `wp_sched` +241.2 ps, `wp_cond` +145.5 ps, `wp_interp` +160.3 ps, `wp_timing_loop` +303.9 ps on this revision) | all | `make synth` |
 | Core size, eight engines counted | 3,108,157 cells (engines 60%), units at mixed revisions | | `make synth` |
 | Scheduler proofs | queue and held proved unbounded; order to depth 28, slot 20, work 32, store 26 and fullgate 24; all nine covers reached (each task of `make formal` run on its own with sby) | | `make formal` |
 | RAM wrapper shapes | the four `wp_ram_sp` shapes of `wp_top`, macro-mapped and behavioural, each match a reference memory (8 of 8, bounded at six cycles from any contents) | | `make ram-macros` |
 | Mutants | All 30 rows run in `make mutants-ci`: 28 killed, M14 proved equivalent (`make mutant-proofs`), M07 waived with its reason in `dv/mutants/waivers.txt`. The `tb_top` rows run the test their row names, and M27 is killed by the RAM wrapper check. M16 left the table because its line is gone and M35 was drawn in its place | 30 rows, at most two waived | `make mutants-ci`, `make mutant-proofs` |
-| Top-level tests outside CI | On this revision, each run alone from its build (`Vtb_top +test=NAME`): `dc_offset_tanh`, `long_sync_lorentz_*_20db` and five of the six `long_sync_op_*` tests pass, and `next_sector_4k`, `long_sync_tanh_*_20db` and `long_sync_op_tanh_2g2` fail as listed. The remaining tests of `+test=all` and `+test=long` were not run on this revision | | `make test-full`, `make test-long` |
+| Top-level tests outside CI | On this revision, each run alone from its build (`Vtb_top +test=NAME`), bit-exact with the model: `next_sector_4k`, `dc_offset_tanh`, `write_eepr4_0g9`, `long_sync_tanh_*_20db`, `long_sync_lorentz_*_20db`, `long_eepr4_seams` (20 passes, 12 later, 737,280 decisions, no violation) and `long_sync_op_tanh_*` and `long_sync_op_lorentz_2g2` (1,000 of 1,000 each) pass. `long_use_case_1` fails and `edge_list_short` fails as listed. `long_use_case_1_full`, `long_use_case_1_op`, `long_sync_op_lorentz_0g9` and `_1g5`, `long_sync_tanh_0g9`, `_1g5`, `_2g2` at 28 dB, `long_sync_0g9`, `_1g5`, `_2g2` and the other tests of `+test=all` and `+test=long` were not run on this revision | | `make test-full`, `make test-long` |
 
 The synthesis figures are per unit, before placement, with the revision of
 each unit given in `doc/implementation.rst`. The SNR of the channel model is
@@ -175,6 +175,7 @@ Features not yet complete:
 
 Failing tests:
 
+- `tb_top.long_use_case_1`: with the new front-end rules and zone gains the model no longer decodes the committed hard sectors in exactly four global iterations (sector 3 in two, sector 11 not converged after four), and the device follows the model. The seed search (`+test=uc1_search +uc1_plain`) found no seed for sector 3 in trials 0 to 399, where 104 trials ended not converged after four global iterations and none converged in exactly four.
 - `tb_top.edge_list_short`: the clean `full_list` sector (tanh channel at 2.2 Gb/s, 30 dB, 10% DC, the bench's starting zone without a DC loop) ends as not converged, and 62 of its beats differ from the written data. The test fails on the revision before the timing chapter's five new front-end rules as well, there on `before_0`.
 
 Targets missed:
