@@ -187,17 +187,14 @@ ram-macros:
 acs-slice:
 	OUT=$(CURDIR)/$(BUILD)/acs sh syn/acs/run.sh
 
-# Scheduler proofs at reduced size, outside CI
-FORMAL_TASKS ?= queue held order slot work store reach fullgate
+# Scheduler proofs at reduced size and the detector picker proof, outside CI.
+# Every task runs, each with a time limit, and the run closes with one count.
+FORMAL_JOBS  ?= sched:queue sched:held sched:order sched:slot sched:work sched:store sched:reach \
+                sched:fullgate det_pick:prove det_pick:reach
+FORMAL_LIMIT ?= 3600
 
 formal:
-	@mkdir -p $(BUILD)/formal
-	@for task in $(FORMAL_TASKS); do \
-	  echo "formal: $$task"; \
-	  sby -f syn/formal/sched.sby $$task -d $(BUILD)/formal/$$task > $(BUILD)/formal/$$task.log 2>&1 \
-	    || { tail -20 $(BUILD)/formal/$$task.log; echo "formal: $$task FAIL"; exit 1; }; \
-	  grep -h "DONE" $(BUILD)/formal/$$task.log | tail -1; \
-	done
+	@python3 syn/formal/run.py $(BUILD)/formal --limit $(FORMAL_LIMIT) $(FORMAL_JOBS)
 
 # Unit synthesis and slow-corner timing
 include syn/synth/synth.mk
