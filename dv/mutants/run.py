@@ -28,8 +28,11 @@ from run_tests import CLOSING_RE, RESULT_RE, load_known  # noqa: E402
 COLUMNS = ["id", "unit", "kind", "file", "module", "operator", "bench", "plusargs", "old", "new"]
 TREE_PARTS = ["Makefile", "rtl", "dv", "sw", "tests", "syn"]
 WHOLE_DESIGN = {"tb_top", "tb_sova"}
-# Checks that run as scripts of the tree and need no build
-SCRIPT_BENCHES = {"ram_macros": ["python3", "syn/eqy/ram_macros.py", "build/ram_macros"]}
+# Checks that run as scripts of the tree and need no build. The RAM check runs the single-port
+# shapes alone, because its one mutant row is in that wrapper and the wide register files take
+# minutes each.
+SCRIPT_BENCHES = {"ram_macros": ["python3", "syn/eqy/ram_macros.py", "build/ram_macros",
+                                 "--only", "wp_ram_sp"]}
 SIM_ARGS = ["+verilator+rand+reset+2", "+verilator+seed+1"]
 
 CHECKER_RE = re.compile(r"Assertion failed|watchdog", re.IGNORECASE)
