@@ -67,13 +67,14 @@ lint-slang:
 	@echo "lint: slang on wp_top"
 	$(SLANG) -Irtl --top wp_top -f $(TOP_F)
 
-# Elaborate in Yosys and reject latches, loops, undriven and multiply driven nets.
+# Elaborate in Yosys and reject latches, loops, undriven and multiply driven nets,
+# then flatten the design and reject loops that pass through module ports.
 # The sources are read with -defer, so that each module is elaborated only with
 # the parameters it is used with and not first with its defaults.
 elab:
 	@mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -p "read_verilog -defer -Irtl $(RTL_FILES); script syn/elab.ys"
-	@echo "elab: no latch, loop, undriven or multiply driven net"
+	@echo "elab: no latch, loop, undriven or multiply driven net, and no loop in the flattened design"
 
 # Bit-true model self-test
 build-model_selftest: FORCE
