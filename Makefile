@@ -190,7 +190,7 @@ acs-slice:
 
 # Scheduler proofs at reduced size and the detector picker proof, outside CI.
 # Every task runs, each with a time limit, and the run closes with one count.
-FORMAL_JOBS  ?= sched:queue sched:held sched:order sched:slot sched:work sched:store sched:reach \
+FORMAL_JOBS  ?= sched:order sched:size sched:held sched:work sched:slot sched:store sched:reach \
                 sched:fullgate det_pick:prove det_pick:reach
 FORMAL_LIMIT ?= 3600
 

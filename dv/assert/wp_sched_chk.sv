@@ -9,6 +9,7 @@ module wp_sched_chk #(
     parameter integer NS = 4,
     parameter integer QW = 4,
     parameter integer NST = 6,
+    parameter integer FQ_W = 3,
     parameter integer RUN_W = 16
 ) (
     input wire                      clk,
@@ -78,7 +79,16 @@ module wp_sched_chk #(
     input wire [       (1<<QW)-1:0] e_size,
     input wire [       (1<<QW)-1:0] e_fe_seen,
     input wire [       (1<<QW)-1:0] e_store_valid,
-    input wire [   `WP_STORE_W-1:0] e_store                 [(1<<QW)]
+    input wire [   `WP_STORE_W-1:0] e_store                 [(1<<QW)],
+    input wire [  `WP_TU_SEQ_W-1:0] seq_reg,
+    input wire [            FQ_W:0] fq_head_reg,
+    input wire [            FQ_W:0] fq_tail_reg,
+    input wire [     (1<<FQ_W)-1:0] fq_ignore,
+    input wire [     (1<<FQ_W)-1:0] fq_run,
+    input wire [            QW-1:0] fq_entry                [(1<<FQ_W)],
+    input wire                      fq_done_reg,
+    input wire                      rel_valid_reg,
+    input wire                      rel_done_reg
 );
 
   localparam integer QD = 1 << QW;
@@ -410,6 +420,88 @@ module wp_sched_chk #(
     end
   endgenerate
 
+  // Strengthening invariants of the unbounded proofs
+  localparam integer FQ_D = 1 << FQ_W;
+
+  logic rgate_prev;
+  integer fe_pending;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rgate_prev <= 1'b0;
+      fe_pending <= 0;
+    end else begin
+      rgate_prev <= rgate;
+      fe_pending <= fe_pending + ((rgate && !rgate_prev) ? 1 : 0) - (fe_done_valid ? 1 : 0);
+    end
+  end
+
+  // Describe the gates waiting for their end report, per queue entry
+  logic [FQ_W:0] fq_used;
+  logic [FQ_D-1:0] fq_live;
+  logic fq_typed;
+  integer fq_lost;
+  integer unended;
+  integer fq_waiting[QD];
+  integer e_waiting[QD];
+  logic head_ended;
+
+  always_comb begin
+    fq_used = fq_tail_reg - fq_head_reg;
+    fq_lost = 0;
+    fq_typed = 1'b1;
+    for (int f = 0; f < FQ_D; f++) begin
+      fq_live[f] = {1'b0, FQ_W'(FQ_W'(f) - fq_head_reg[FQ_W-1:0])} < fq_used;
+      if (fq_live[f] && fq_ignore[f] && !fq_run[f]) fq_lost++;
+      if (fq_live[f] && (fq_run[f] || !fq_ignore[f]))
+        fq_typed &= fq_ignore[f] == fq_run[f] && in_queue[fq_entry[f]] &&
+            e_run[fq_entry[f]] == fq_run[f];
+    end
+    unended = 0;
+    for (int k = 0; k < QD; k++) begin
+      fq_waiting[k] = 0;
+      for (int f = 0; f < FQ_D; f++) begin
+        if (fq_live[f] && (e_run[k] ? fq_run[f] : !fq_ignore[f]) && fq_entry[f] == QW'(k))
+          fq_waiting[k]++;
+      end
+      e_waiting[k] = !in_queue[k] ? 0 : e_run[k] ? int'(e_count[k]) - int'(e_ended[k]) :
+          int'(!e_fe_seen[k]);
+      unended += e_waiting[k];
+    end
+    head_ended = e_run[head] ? e_ended[head] != '0 : e_fe_seen[head];
+  end
+
+  a_fq_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_pending >= 0 && fe_pending <= FQ_D);
+  a_fq_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_pending == int'(fq_used) + int'(gate_edge_reg) - int'(fq_done_reg));
+  a_unended :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(fq_used) == unended + fq_lost);
+  a_none_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) fq_lost == 0);
+  a_fq_typed :
+  assert property (@(posedge clk) disable iff (!rst_n) fq_typed);
+  a_rel_ended :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_valid_reg |-> used != '0 && head_ended);
+  a_rel_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_busy_reg == (rel_open || rel_done_reg) && !(rel_open && rel_done_reg) &&
+      !(rel_valid_reg && rel_busy_reg));
+  a_gate_seq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_reg == SEQ_W'(int'(next_seq) + outstanding));
+  a_rel_seq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_valid_reg |-> used != '0 && rel_status[`WP_TU_SEQ_LSB+:SEQ_W] == e_seq[head]);
+
+  generate
+    for (s = 0; s < QD; s = s + 1) begin : g_waiting
+      a_fq_waiting :
+      assert property (@(posedge clk) disable iff (!rst_n) fq_waiting[s] == e_waiting[s]);
+    end
+  endgenerate
+
   // Release a packet within the given number of cycles of the previous one
   a_head_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -421,6 +513,7 @@ bind wp_sched wp_sched_chk #(
     .NS   (NS),
     .QW   (QW),
     .NST  (NST),
+    .FQ_W (FQ_W),
     .RUN_W(RUN_W)
 ) u_wp_sched_chk (
     .clk                     (clk),
@@ -490,5 +583,14 @@ bind wp_sched wp_sched_chk #(
     .e_size                  (u_queue.e_size),
     .e_fe_seen               (u_queue.e_fe_seen),
     .e_store_valid           (u_queue.e_store_valid),
-    .e_store                 (u_queue.e_store)
+    .e_store                 (u_queue.e_store),
+    .seq_reg                 (seq_reg),
+    .fq_head_reg             (u_front.fq_head_reg),
+    .fq_tail_reg             (u_front.fq_tail_reg),
+    .fq_ignore               (u_front.fq_ignore),
+    .fq_run                  (u_front.fq_run),
+    .fq_entry                (u_front.fq_entry),
+    .fq_done_reg             (u_front.done_reg),
+    .rel_valid_reg           (u_store.rel_valid_reg),
+    .rel_done_reg            (rel_done_reg)
 );

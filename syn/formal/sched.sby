@@ -1,47 +1,40 @@
 [tasks]
-queue: unbounded
-order: bounded
+order: induction
+size: induction
+held: pdr
+work: pdr
 slot: bounded
 store: bounded
-held: unbounded
-work: bounded
-work_pdr: unbounded
-order_pdr: unbounded
-slot_pdr: unbounded
-store_pdr: unbounded
-progress: unbounded
 fullgate: bounded
 reach
+progress: pdr
 
 [options]
-unbounded: mode prove
+induction: mode prove
+induction: depth 16
+pdr: mode prove
 bounded: mode bmc
-order: depth 28
 slot: depth 20
 store: depth 26
-work: depth 32
 fullgate: depth 24
 reach: mode cover
 reach: depth 30
 
 [engines]
-unbounded: abc pdr
+induction: smtbmc yices
+pdr: abc pdr
 bounded: smtbmc yices
 reach: smtbmc yices
 
 [script]
-queue: read_slang -DFORMAL -DWP_FV_JOINT -DWP_FV_QUEUE -I. -G QW=2 -G NS=2 -G NST=3 -G FQ_W=2 -G RUN_W=2 --top wp_sched wp_sched_slot.v wp_sched_queue.v wp_sched_front.v wp_sched_reserve.v wp_sched_report.v wp_sched_pick.v wp_sched_store.v wp_sched.v wp_sched_fv.sv
-order_pdr: read_slang -DFORMAL -DWP_FV_JOINT -DWP_FV_ORDER -DWP_FV_RELEASE -I. -G QW=2 -G NS=2 -G NST=3 -G FQ_W=2 -G RUN_W=2 --top wp_sched wp_sched_slot.v wp_sched_queue.v wp_sched_front.v wp_sched_reserve.v wp_sched_report.v wp_sched_pick.v wp_sched_store.v wp_sched.v wp_sched_fv.sv
-slot_pdr: read_slang -DFORMAL -DWP_FV_JOINT -DWP_FV_SLOT -I. -G QW=2 -G NS=2 -G NST=3 -G FQ_W=2 -G RUN_W=2 --top wp_sched wp_sched_slot.v wp_sched_queue.v wp_sched_front.v wp_sched_reserve.v wp_sched_report.v wp_sched_pick.v wp_sched_store.v wp_sched.v wp_sched_fv.sv
+order: read_slang -DFORMAL -DWP_FV_QUEUE -DWP_FV_ORDER -DWP_FV_RELEASE -I. -G QW=2 -G NS=2 -G NST=3 -G FQ_W=2 -G RUN_W=2 --top wp_sched wp_sched_slot.v wp_sched_queue.v wp_sched_front.v wp_sched_reserve.v wp_sched_report.v wp_sched_pick.v wp_sched_store.v wp_sched.v wp_sched_fv.sv
+size: read_slang -DFORMAL -DWP_FV_QUEUE -DWP_FV_ORDER -DWP_FV_RELEASE -DWP_FV_SIZE -I. -G QW=2 -G NS=2 -G NST=3 -G FQ_W=2 -G RUN_W=2 --top wp_sched wp_sched_slot.v wp_sched_queue.v wp_sched_front.v wp_sched_reserve.v wp_sched_report.v wp_sched_pick.v wp_sched_store.v wp_sched.v wp_sched_fv.sv
 held: read_slang -DFORMAL -DWP_FV_JOINT -DWP_FV_HELD -I. -G QW=2 -G NS=2 -G NST=3 -G FQ_W=2 -G RUN_W=2 --top wp_sched wp_sched_slot.v wp_sched_queue.v wp_sched_front.v wp_sched_reserve.v wp_sched_report.v wp_sched_pick.v wp_sched_store.v wp_sched.v wp_sched_fv.sv
-work_pdr: read_slang -DFORMAL -DWP_FV_JOINT -DWP_FV_WORK -I. -G QW=2 -G NS=2 -G NST=3 -G FQ_W=2 -G RUN_W=2 --top wp_sched wp_sched_slot.v wp_sched_queue.v wp_sched_front.v wp_sched_reserve.v wp_sched_report.v wp_sched_pick.v wp_sched_store.v wp_sched.v wp_sched_fv.sv
-store_pdr: read_slang -DFORMAL -DWP_FV_JOINT -DWP_FV_STORE -I. -G QW=2 -G NS=2 -G NST=3 -G FQ_W=2 -G RUN_W=2 --top wp_sched wp_sched_slot.v wp_sched_queue.v wp_sched_front.v wp_sched_reserve.v wp_sched_report.v wp_sched_pick.v wp_sched_store.v wp_sched.v wp_sched_fv.sv
-order: read_slang -DFORMAL -DWP_FV_ORDER -DWP_FV_RELEASE -I. -G QW=2 -G NS=2 -G NST=3 -G FQ_W=2 -G RUN_W=2 --top wp_sched wp_sched_slot.v wp_sched_queue.v wp_sched_front.v wp_sched_reserve.v wp_sched_report.v wp_sched_pick.v wp_sched_store.v wp_sched.v wp_sched_fv.sv
-reach: read_slang -DFORMAL -DWP_FV_COVER -I. -G QW=2 -G NS=2 -G NST=3 -G FQ_W=2 -G RUN_W=2 --top wp_sched wp_sched_slot.v wp_sched_queue.v wp_sched_front.v wp_sched_reserve.v wp_sched_report.v wp_sched_pick.v wp_sched_store.v wp_sched.v wp_sched_fv.sv
+work: read_slang -DFORMAL -DWP_FV_JOINT -DWP_FV_WORK -I. -G QW=2 -G NS=2 -G NST=3 -G FQ_W=2 -G RUN_W=2 --top wp_sched wp_sched_slot.v wp_sched_queue.v wp_sched_front.v wp_sched_reserve.v wp_sched_report.v wp_sched_pick.v wp_sched_store.v wp_sched.v wp_sched_fv.sv
 slot: read_slang -DFORMAL -DWP_FV_SLOT -I. -G QW=2 -G NS=2 -G NST=3 -G FQ_W=2 -G RUN_W=2 --top wp_sched wp_sched_slot.v wp_sched_queue.v wp_sched_front.v wp_sched_reserve.v wp_sched_report.v wp_sched_pick.v wp_sched_store.v wp_sched.v wp_sched_fv.sv
-work: read_slang -DFORMAL -DWP_FV_WORK -I. -G QW=2 -G NS=2 -G NST=3 -G FQ_W=2 -G RUN_W=2 --top wp_sched wp_sched_slot.v wp_sched_queue.v wp_sched_front.v wp_sched_reserve.v wp_sched_report.v wp_sched_pick.v wp_sched_store.v wp_sched.v wp_sched_fv.sv
 store: read_slang -DFORMAL -DWP_FV_STORE -I. -G QW=2 -G NS=2 -G NST=3 -G FQ_W=2 -G RUN_W=2 --top wp_sched wp_sched_slot.v wp_sched_queue.v wp_sched_front.v wp_sched_reserve.v wp_sched_report.v wp_sched_pick.v wp_sched_store.v wp_sched.v wp_sched_fv.sv
 fullgate: read_slang -DFORMAL -DWP_FV_QUEUE -DWP_FV_RELEASE -DWP_FV_FULL_GATE -DWP_FV_SIZE -I. -G QW=2 -G NS=2 -G NST=3 -G FQ_W=2 -G RUN_W=4 --top wp_sched wp_sched_slot.v wp_sched_queue.v wp_sched_front.v wp_sched_reserve.v wp_sched_report.v wp_sched_pick.v wp_sched_store.v wp_sched.v wp_sched_fv.sv
+reach: read_slang -DFORMAL -DWP_FV_COVER -I. -G QW=2 -G NS=2 -G NST=3 -G FQ_W=2 -G RUN_W=2 --top wp_sched wp_sched_slot.v wp_sched_queue.v wp_sched_front.v wp_sched_reserve.v wp_sched_report.v wp_sched_pick.v wp_sched_store.v wp_sched.v wp_sched_fv.sv
 progress: read_slang -DFORMAL -DWP_FV_PROGRESS=200 -I. -G QW=2 -G NS=2 -G NST=3 -G FQ_W=2 -G RUN_W=2 --top wp_sched wp_sched_slot.v wp_sched_queue.v wp_sched_front.v wp_sched_reserve.v wp_sched_report.v wp_sched_pick.v wp_sched_store.v wp_sched.v wp_sched_fv.sv
 prep -top wp_sched
 flatten

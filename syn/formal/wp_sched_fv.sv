@@ -77,7 +77,18 @@ module wp_sched_fv #(
     input wire [       (1<<QW)-1:0] e_size,
     input wire [       (1<<QW)-1:0] e_fe_seen,
     input wire [       (1<<QW)-1:0] e_store_valid,
-    input wire [   `WP_STORE_W-1:0] e_store                 [0:(1<<QW)-1]
+    input wire [   `WP_STORE_W-1:0] e_store                 [0:(1<<QW)-1],
+    input wire [  `WP_TU_SEQ_W-1:0] seq_reg,
+    input wire [            FQ_W:0] fq_head_reg,
+    input wire [            FQ_W:0] fq_tail_reg,
+    input wire [     (1<<FQ_W)-1:0] fq_ignore,
+    input wire [     (1<<FQ_W)-1:0] fq_run,
+    input wire [            QW-1:0] fq_entry                [0:(1<<FQ_W)-1],
+    input wire                      fq_done_reg,
+    input wire                      rel_valid_reg,
+    input wire                      rel_done_reg,
+    input wire [     (1<<`WP_TU_SEQ_W)-1:0] size_map,
+    input wire [      `WP_TU_SEQ_W-1:0] watched_pick
 );
 
 `ifdef FORMAL
@@ -85,10 +96,8 @@ module wp_sched_fv #(
   // Fold every check into one output when asked, which suits the PDR engine
 `ifdef WP_FV_JOINT
   `define WP_FV_CHECK(name, c) all_ok = all_ok && (c);
-  `define WP_FV_CHECK_EACH(c) all_ok = all_ok && (c);
 `else
   `define WP_FV_CHECK(name, c) name: assert (c);
-  `define WP_FV_CHECK_EACH(c) assert (c);
 `endif
 
   localparam integer QD = 1 << QW;
@@ -251,16 +260,30 @@ module wp_sched_fv #(
 `endif
 
 `ifdef WP_FV_SIZE
-  // Remember the sector size of each read gate by its sequence number
+  // Follow the sector size of the read gates with one sequence number, chosen
+  // freely, which stands for every sequence number
+  reg [SEQ_W-1:0] watched_seq;
   reg [SEQ_W-1:0] gate_seq_reg;
-  reg [(1<<SEQ_W)-1:0] gate_size_reg;
+  reg             watched_seen_reg;
+  reg             watched_size_reg;
+
+  // Take the choice from a free input in the first cycle only. A register
+  // that only feeds itself, or loads an undriven net, would be removed by the
+  // optimizer and become a free input in every cycle.
+  always @(posedge clk) begin
+    if (init_reg) watched_seq <= watched_pick;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      gate_seq_reg <= {SEQ_W{1'b0}};
+      gate_seq_reg     <= {SEQ_W{1'b0}};
+      watched_seen_reg <= 1'b0;
     end else if (gate_edge_reg) begin
       gate_seq_reg <= gate_seq_reg + 1'b1;
-      gate_size_reg[gate_seq_reg] <= size4k;
+      if (gate_seq_reg == watched_seq) begin
+        watched_seen_reg <= 1'b1;
+        watched_size_reg <= size4k;
+      end
     end
   end
 `endif
@@ -279,6 +302,8 @@ module wp_sched_fv #(
     end
   end
 
+  wire [SEQ_W+CNT_W-1:0] outstanding_wide = {{SEQ_W{1'b0}}, outstanding_reg};
+
   // Describe the queue contents
   reg [   QD-1:0] in_queue;
   reg [CNT_W-1:0] queued;
@@ -290,6 +315,43 @@ module wp_sched_fv #(
       offset = i[QW-1:0] - head;
       in_queue[i] = {1'b0, offset} < used;
       if (in_queue[i]) queued = queued + (e_run[i] ? e_count[i] : 1);
+    end
+  end
+
+  // Count the sectors still waiting for their end report, per queue entry
+  reg [CNT_W-1:0] unended;
+  reg [CNT_W-1:0] fq_lost;
+  reg [ FQ_W-1:0] fq_offset;
+  reg [  FQ_D-1:0] fq_live;
+  reg [CNT_W-1:0] fq_waiting [0:QD-1];
+  reg             fq_typed;
+  reg [CNT_W-1:0] e_waiting  [0:QD-1];
+  wire [FQ_W:0] fq_used = fq_tail_reg - fq_head_reg;
+  wire head_ended = e_run[head] ? e_ended[head] != 0 : e_fe_seen[head];
+
+  always @(*) begin
+    fq_lost  = {CNT_W{1'b0}};
+    fq_typed = 1'b1;
+    for (i = 0; i < FQ_D; i = i + 1) begin
+      fq_offset  = i[FQ_W-1:0] - fq_head_reg[FQ_W-1:0];
+      fq_live[i] = {1'b0, fq_offset} < fq_used;
+      if (fq_live[i] && fq_ignore[i] && !fq_run[i]) fq_lost = fq_lost + 1'b1;
+
+      // A gate that joined a run points to a run, and an admitted gate to a sector
+      if (fq_live[i] && (fq_run[i] || !fq_ignore[i]))
+        fq_typed = fq_typed && fq_ignore[i] == fq_run[i] && in_queue[fq_entry[i]] &&
+            e_run[fq_entry[i]] == fq_run[i];
+    end
+    unended = {CNT_W{1'b0}};
+    for (j = 0; j < QD; j = j + 1) begin
+      fq_waiting[j] = {CNT_W{1'b0}};
+      for (i = 0; i < FQ_D; i = i + 1) begin
+        if (fq_live[i] && (e_run[j] ? fq_run[i] : !fq_ignore[i]) && fq_entry[i] == j[QW-1:0])
+          fq_waiting[j] = fq_waiting[j] + 1'b1;
+      end
+      e_waiting[j] = {CNT_W{1'b0}};
+      if (in_queue[j]) e_waiting[j] = e_run[j] ? e_count[j] - e_ended[j] : !e_fe_seen[j];
+      unended = unended + e_waiting[j];
     end
   end
 
@@ -329,8 +391,21 @@ module wp_sched_fv #(
     end
   end
 
-  // Check the invariants
+  // Check the invariants, those over every entry or slot gathered by name
   reg all_ok;
+  reg run_counted;
+  reg run_ended;
+  reg fq_waiting_ok;
+  reg seq_chain;
+  reg slot_in_queue;
+  reg pend_owner;
+  reg slot_owner;
+  reg held_not_cut;
+  reg cut_not_hold;
+  reg job_owned;
+  reg ref_range;
+  reg store_exclusive;
+  reg size_kept;
 
   always @(*) begin
     all_ok = 1'b1;
@@ -342,14 +417,31 @@ module wp_sched_fv #(
       `WP_FV_CHECK(a_queue_bound, used <= QD)
       `WP_FV_CHECK(a_accounting, outstanding_reg == queued)
       if (rel_valid) `WP_FV_CHECK(a_one_release, !rel_open_reg)
+      `WP_FV_CHECK(a_rel_busy, rel_busy_reg == (rel_open_reg || rel_done_reg) &&
+                   !(rel_open_reg && rel_done_reg) && !(rel_valid_reg && rel_busy_reg))
 `ifdef WP_FV_SIZE
-      if (rel_take && rel_zero)
-        `WP_FV_CHECK(a_packet_size,
-                     rel_size4k == gate_size_reg[rel_status[`WP_TU_SEQ_LSB+:SEQ_W]])
-`endif
+      if (rel_take && rel_zero && rel_status[`WP_TU_SEQ_LSB+:SEQ_W] == watched_seq)
+        `WP_FV_CHECK(a_packet_size, rel_size4k == watched_size_reg)
+
+      // Sizes of the watched gate kept in the queue and in the release offer
+      `WP_FV_CHECK(a_size_seq, gate_seq_reg == seq_reg)
+      if (SEQ_W'(seq_reg - watched_seq - 1'b1) < outstanding_wide[SEQ_W-1:0])
+        `WP_FV_CHECK(a_size_seen, watched_seen_reg)
+      if (watched_seen_reg) `WP_FV_CHECK(a_size_map, size_map[watched_seq] == watched_size_reg)
+      size_kept = 1'b1;
       for (i = 0; i < QD; i = i + 1) begin
-        if (in_queue[i] && e_run[i]) `WP_FV_CHECK_EACH(e_count[i] != 0)
+        if (in_queue[i] && !e_run[i] && e_seq[i] == watched_seq)
+          size_kept = size_kept && watched_seen_reg && e_size[i] == watched_size_reg;
       end
+      `WP_FV_CHECK(a_size_kept, size_kept)
+      if (rel_valid_reg && rel_zero && rel_status[`WP_TU_SEQ_LSB+:SEQ_W] == watched_seq)
+        `WP_FV_CHECK(a_size_offer, watched_seen_reg && rel_size4k == watched_size_reg)
+`endif
+      run_counted = 1'b1;
+      for (i = 0; i < QD; i = i + 1) begin
+        if (in_queue[i] && e_run[i]) run_counted = run_counted && e_count[i] != 0;
+      end
+      `WP_FV_CHECK(a_run_counted, run_counted)
 `endif
 
 `ifdef WP_FV_RELEASE
@@ -357,9 +449,23 @@ module wp_sched_fv #(
       // reports received less the packets taken equal the sectors recorded
       // less the gates still waiting for their report, the newest gate edge
       // included.
+      run_ended = 1'b1;
       for (i = 0; i < QD; i = i + 1) begin
-        if (in_queue[i] && e_run[i]) `WP_FV_CHECK_EACH(e_ended[i] <= e_count[i])
+        if (in_queue[i] && e_run[i]) run_ended = run_ended && e_ended[i] <= e_count[i];
       end
+      `WP_FV_CHECK(a_run_ended, run_ended)
+      `WP_FV_CHECK(a_fq_bound, fe_pending_reg <= FQ_D && edge_recent <= fe_pending_reg)
+      `WP_FV_CHECK(a_fq_pending,
+                   {1'b0, fe_pending_reg} == fq_used + gate_edge_reg - fq_done_reg)
+      `WP_FV_CHECK(a_unended, {{(CNT_W - FQ_W - 1) {1'b0}}, fq_used} == unended + fq_lost)
+`ifndef WP_FV_FULL_GATE
+      `WP_FV_CHECK(a_none_lost, fq_lost == 0)
+`endif
+      fq_waiting_ok = 1'b1;
+      for (j = 0; j < QD; j = j + 1) fq_waiting_ok = fq_waiting_ok && fq_waiting[j] == e_waiting[j];
+      `WP_FV_CHECK(a_fq_waiting, fq_waiting_ok)
+      `WP_FV_CHECK(a_fq_typed, fq_typed)
+      if (rel_valid_reg) `WP_FV_CHECK(a_rel_ended, used != 0 && head_ended)
       if (rel_take)
         `WP_FV_CHECK(a_release_after_done,
                      {1'b0, outstanding_reg} + gate_edge_reg > {{(CNT_W - FQ_W) {1'b0}}, fe_pending_reg})
@@ -369,24 +475,40 @@ module wp_sched_fv #(
       // Packets: in read-gate order
       if (rel_take) `WP_FV_CHECK(a_seq_order, rel_status[`WP_TU_SEQ_LSB+:SEQ_W] == next_seq_reg)
       if (used != 0) `WP_FV_CHECK(a_head_seq, e_seq[head] == next_seq_reg)
+      `WP_FV_CHECK(a_gate_seq, seq_reg == next_seq_reg + outstanding_wide[SEQ_W-1:0])
+      if (used != 0)
+        `WP_FV_CHECK(a_tail_seq, seq_reg == SEQ_W'(e_seq[tail-1'b1] +
+                     (e_run[tail-1'b1] ? e_count[tail-1'b1] : 1)))
+      if (rel_valid_reg)
+        `WP_FV_CHECK(a_rel_seq, used != 0 && rel_status[`WP_TU_SEQ_LSB+:SEQ_W] == e_seq[head])
+      seq_chain = 1'b1;
       for (i = 0; i < QD; i = i + 1) begin
         if (in_queue[i] && in_queue[(i+1)%QD] && i[QW-1:0] != tail - 1'b1)
-          `WP_FV_CHECK_EACH(e_seq[(i+1)%QD] == e_seq[i] + (e_run[i] ? e_count[i] : 1))
+          seq_chain = seq_chain &&
+              e_seq[(i+1)%QD] == SEQ_W'(e_seq[i] + (e_run[i] ? e_count[i] : 1));
       end
+      `WP_FV_CHECK(a_seq_chain, seq_chain)
 `endif
 
 `ifdef WP_FV_SLOT
       // Slots: one sector each, and every one inside the queue
+      slot_in_queue = 1'b1;
+      pend_owner = 1'b1;
+      slot_owner = 1'b1;
       for (i = 0; i < NS; i = i + 1) begin
         if (sl_state[i*4+:4] != SL_FREE) begin
-          `WP_FV_CHECK_EACH(in_queue[sl_entry[i*QW+:QW]] && !e_run[sl_entry[i*QW+:QW]])
-          if (pend_valid_reg) `WP_FV_CHECK_EACH(sl_entry[i*QW+:QW] != pend_entry_reg)
+          slot_in_queue = slot_in_queue && in_queue[sl_entry[i*QW+:QW]] &&
+              !e_run[sl_entry[i*QW+:QW]];
+          if (pend_valid_reg) pend_owner = pend_owner && sl_entry[i*QW+:QW] != pend_entry_reg;
           for (j = i + 1; j < NS; j = j + 1) begin
             if (sl_state[j*4+:4] != SL_FREE)
-              `WP_FV_CHECK_EACH(sl_entry[i*QW+:QW] != sl_entry[j*QW+:QW])
+              slot_owner = slot_owner && sl_entry[i*QW+:QW] != sl_entry[j*QW+:QW];
           end
         end
       end
+      `WP_FV_CHECK(a_slot_in_queue, slot_in_queue)
+      `WP_FV_CHECK(a_pend_owner, pend_owner)
+      `WP_FV_CHECK(a_slot_owner, slot_owner)
       if (pend_valid_reg)
         `WP_FV_CHECK(a_pend_in_queue, in_queue[pend_entry_reg] && !e_run[pend_entry_reg])
       if (fe_beat_valid && fe_wr_en && sl_state[fe_wr_slot*4+:4] != SL_FREE)
@@ -396,20 +518,26 @@ module wp_sched_fv #(
 
 `ifdef WP_FV_HELD
       // Cut: never a held sector
+      held_not_cut = 1'b1;
+      cut_not_hold = 1'b1;
       for (i = 0; i < NS; i = i + 1) begin
-        if (sl_cut[i]) `WP_FV_CHECK_EACH(sl_state[i*4+:4] != SL_HELD && sl_state[i*4+:4] != SL_FREE)
-        if (fin_valid[i] && fin_cut[i]) `WP_FV_CHECK_EACH(!fin_hold[i])
+        if (sl_cut[i])
+          held_not_cut = held_not_cut && sl_state[i*4+:4] != SL_HELD && sl_state[i*4+:4] != SL_FREE;
+        if (fin_valid[i] && fin_cut[i]) cut_not_hold = cut_not_hold && !fin_hold[i];
       end
+      `WP_FV_CHECK(a_held_not_cut, held_not_cut)
+      `WP_FV_CHECK(a_cut_not_hold, cut_not_hold)
 `endif
 
 `ifdef WP_FV_WORK
       // Neighbours: work out belongs to the sector in the slot
+      job_owned = 1'b1;
       for (i = 0; i < NS; i = i + 1) begin
         if (job_open_reg[i])
-          `WP_FV_CHECK_EACH(
-              sl_state[i*4+:4] == SL_DETECT || sl_state[i*4+:4] == SL_CANCEL_REQ ||
-                  sl_state[i*4+:4] == SL_CANCEL_WAIT)
+          job_owned = job_owned && (sl_state[i*4+:4] == SL_DETECT ||
+              sl_state[i*4+:4] == SL_CANCEL_REQ || sl_state[i*4+:4] == SL_CANCEL_WAIT);
       end
+      `WP_FV_CHECK(a_job_owned, job_owned)
       if (cancel_open_reg)
         `WP_FV_CHECK(a_cancel_owned, sl_state[cancel_slot_reg*4+:4] == SL_CANCEL_WAIT)
       if (flush_reg) `WP_FV_CHECK(a_cancel_after_flush, !det_cancel)
@@ -420,13 +548,17 @@ module wp_sched_fv #(
 
 `ifdef WP_FV_STORE
       // Decision stores: one owner each, and none lost
+      ref_range = 1'b1;
+      store_exclusive = 1'b1;
       for (i = 0; i < NREF; i = i + 1) begin
-        if (ref_valid[i]) `WP_FV_CHECK_EACH(ref_store[i] < NST && store_busy_reg[ref_store[i]])
+        if (ref_valid[i]) ref_range = ref_range && ref_store[i] < NST && store_busy_reg[ref_store[i]];
         for (j = i + 1; j < NREF; j = j + 1) begin
           if (ref_valid[i] && ref_valid[j] && (ref_left[i] || ref_left[j] || ref_owner[i] != ref_owner[j]))
-            `WP_FV_CHECK_EACH(ref_store[i] != ref_store[j])
+            store_exclusive = store_exclusive && ref_store[i] != ref_store[j];
         end
       end
+      `WP_FV_CHECK(a_ref_range, ref_range)
+      `WP_FV_CHECK(a_store_exclusive, store_exclusive)
       `WP_FV_CHECK(a_store_named, store_named == store_busy_reg)
       if (dec_start_valid) `WP_FV_CHECK(a_dec_store, store_busy_reg[dec_store])
       if (rel_take && !rel_zero)
@@ -622,5 +754,16 @@ bind wp_sched wp_sched_fv #(
     .e_size                  (u_queue.e_size),
     .e_fe_seen               (u_queue.e_fe_seen),
     .e_store_valid           (u_queue.e_store_valid),
-    .e_store                 (u_queue.e_store)
+    .e_store                 (u_queue.e_store),
+    .seq_reg                 (seq_reg),
+    .fq_head_reg             (u_front.fq_head_reg),
+    .fq_tail_reg             (u_front.fq_tail_reg),
+    .fq_ignore               (u_front.fq_ignore),
+    .fq_run                  (u_front.fq_run),
+    .fq_entry                (u_front.fq_entry),
+    .fq_done_reg             (u_front.done_reg),
+    .rel_valid_reg           (u_store.rel_valid_reg),
+    .rel_done_reg            (rel_done_reg),
+    .size_map                (u_queue.size_map),
+    .watched_pick            (zone_bind[`WP_TU_SEQ_W-1:0])
 );
