@@ -1,6 +1,7 @@
 rtl/wp_branch_table.v
 rtl/wp_ddnp.v
 rtl/wp_acs.v
+rtl/wp_sova_mask.v
 rtl/wp_sova_pm.v
 rtl/wp_sova_walk.v
 rtl/wp_sova_in.v
@@ -10,6 +11,7 @@ rtl/wp_det_jobs.v
 rtl/wp_det.v
 dv/assert/wp_sova_chk.sv
 dv/assert/wp_det_chk.sv
+dv/assert/wp_det_path.c
 dv/tb_sova/tb_sova.sv
 dv/tb_sova/tb_sova_dpi.c
 dv/model/wp_chain.c
