@@ -468,6 +468,14 @@ the dual-diagonal form of `LDPC code conventions`_ with 1 <= PROW <= MB - 2,
 the result satisfies every check. With any other table the parity is still
 computed by these formulas.
 
+For the encoder, as for the decoder, the list ends at the entry after the one
+written last. If the list ends before MB layers have closed, every layer from
+the one in progress onward takes only the entries loaded for it, and a layer
+with none has ``lambda_l = 0``. The entries of an earlier, longer load
+therefore never reach the parity. WFAULT.EDGE and the WFAULT interrupt are set
+before the sector's ``wphy_valid`` rises, and the sector is written with its
+full length.
+
 Written sector
 ~~~~~~~~~~~~~~
 
@@ -582,7 +590,8 @@ a correctly working core never raises UNDERRUN from any sequence at its ports.
 
 SHORT and LONG are length errors of a packet, not faults of a gate. Their bit
 and the WFAULT interrupt are set no later than 4 cycles after the beat with the
-early TLAST, or beat L - 1 without TLAST.
+early TLAST, or beat L - 1 without TLAST. EDGE is an edge-list error of a write
+sector, as described under `Codeword`_, and is not a fault of a gate either.
 
 Draining a sector discards its data and frees its write buffer. The beats
 discarded while a packet is drained or flushed are not checked for length, so
@@ -835,6 +844,9 @@ Error cases
      - Outcome flushed as described above, FLUSH interrupt.
    * - Write faults
      - WFAULT interrupt, the sector's remaining bits drained.
+   * - Edge list of a write sector shorter than MB layers
+     - WFAULT.EDGE and the WFAULT interrupt. The missing layers count as
+       empty, and the sector is written in full.
    * - Table-load errors
      - TBLERR interrupt and STATUS.TBLERR, CLOSE refused until the bank is
        reopened.

@@ -178,6 +178,17 @@ reset no zone is active, so no bank is in use. The first gate edge after a
 COMMIT makes a zone active. A read gate that rises before any COMMIT binds
 all-zero settings.
 
+COMMIT does not compare the zone's MB and NB with the edge list in bank EBANK,
+because you may load the bank after the commit. A zone that does not fit its
+list is committed like any other. If the list has fewer than MB layers, or its
+first MB layers name a column at or beyond NB, every decode of the zone's read
+sectors ends with an edge-list error in its first local iteration and the
+sector leaves flagged not converged. A write sector of the zone whose list has
+fewer than MB layers sets WFAULT.EDGE. The interface chapter describes both
+under Error cases. A smaller MB, or a larger NB, than the loaded code uses is
+not an error, because the first MB layers over NB columns are then a code of
+their own.
+
 OPEN of a bank that is already open is accepted. It clears the bank's load
 error and entry count and, for a codebook bank, the valid flags of its inverse
 table again, so you can restart a failed load. RETRY and RELEASE send the
@@ -490,7 +501,7 @@ set (0x258 and 0x25C). The retry set has no copy of them.
    * - 0x01C
      - WFAULT
      - RW1C
-     - [0] EARLY, [1] UNDERRUN, [2] DROP, [3] SHORT, [4] LONG.
+     - [0] EARLY, [1] UNDERRUN, [2] DROP, [3] SHORT, [4] LONG, [5] EDGE.
    * - Zone 0x58
      - Z_PCOMP0
      - RW

@@ -290,6 +290,15 @@ selected names, one ``TESTLIST name`` line each, without running them.
        decode exactly. Bank 1 is then loaded in full and the zone decodes.
      -
      - all
+   * - ``edge_list_nb``
+     - Edge bank 1 holds the 4 KiB code, whose columns reach 95, and a zone
+       with the 512-byte code's NB of 16 names it. COMMIT accepts the zone,
+       and its sector leaves once, in order, as an edge-list error (not
+       converged, LOCAL 0, UNSAT 4,095, G at the budget, the model's replay
+       with a local budget of zero, FAIL interrupt). The sectors around it
+       decode exactly.
+     -
+     - all
    * - ``retry_repeat``
      - A held sector is retried with one retry set, fails and is held again,
        and is retried with a larger set. After RELEASE it leaves with RETRY
@@ -650,6 +659,15 @@ specification names for each fault and length error.
        5,050). Both sectors are then written and checked, without read-back.
      - encoder budget
      - CI
+   * - ``write_edge_list_short``
+     - A 512-byte sector written on the whole code in bank 1, then twice more
+       with the same data on the first two of its four layers, loaded once
+       over the rest of the same code and once over the 4 KiB code. A write
+       on bank 0 before each load frees bank 1 for it. The short
+       writes set WFAULT.EDGE and the WFAULT interrupt, every bit outside the
+       parity blocks matches the model, and the two parity regions are equal.
+     - write faults
+     - all
    * - ``write_reset_gate``
      - A prefilled sector waits while reset is applied with ``wgate`` high
        and the PHY pulling. ``wphy_valid`` stays low in reset and in the gate

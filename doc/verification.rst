@@ -762,6 +762,10 @@ What the model does not cover
 * The write path is modelled up to the PHY stream of NRZ bits and
   precompensation codes. The rate FIFO and the write faults are not modelled,
   and the testbench checks them from the specification.
+* The write model encodes with whole codes only. For an edge list shorter
+  than MB layers the testbench checks every bit outside the parity blocks
+  against the model and checks that the parity is the same over two different
+  sets of stale entries, instead of predicting it.
 * Where the specification leaves a choice open, the model takes the reading
   below. Each is a question for the owner of the chapter.
 

@@ -249,11 +249,12 @@
 `define WP_WBIND_W 144
 
 // Write faults, WFAULT bit numbers
-`define WP_WFAULT_W 5
+`define WP_WFAULT_W 6
 `define WP_WFAULT_EARLY 0
 `define WP_WFAULT_UNDERRUN 1
 `define WP_WFAULT_DROP 2
 `define WP_WFAULT_SHORT 3
 `define WP_WFAULT_LONG 4
+`define WP_WFAULT_EDGE 5
 
 `endif

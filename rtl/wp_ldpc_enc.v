@@ -16,6 +16,7 @@ module wp_ldpc_enc (
     input  wire                     enc_abort,
     output wire                     enc_busy,
     output wire                     enc_done,
+    output wire                     enc_list_short,
     output wire                     buf_en,
     output wire                     buf_we,
     output wire [    `WP_BLK_W-1:0] buf_addr,
@@ -26,6 +27,9 @@ module wp_ldpc_enc (
   localparam integer Z = `WP_Z;
   localparam integer EDGE_ADDR_W = `WP_EDGE_IDX_W + 1;
   localparam integer ROTATE_DELAY = 3;
+  localparam integer LAST_ENTRY_INDEX = `WP_EDGE_MAX - 1;
+  localparam [`WP_EDGE_IDX_W-1:0] LAST_ENTRY = LAST_ENTRY_INDEX[`WP_EDGE_IDX_W-1:0];
+  localparam [`WP_EDGE_COL_W-1:0] MARKER_COL = {`WP_EDGE_COL_W{1'b1}};
 
   // Controller states
   localparam [2:0] ST_IDLE = 3'd0;
@@ -54,15 +58,31 @@ module wp_ldpc_enc (
   wire                       edge_ren;
   wire [EDGE_ADDR_W-1:0]     edge_raddr;
   wire [ `WP_EDGE_W-1:0]     edge_rdata;
+  wire [EDGE_ADDR_W-1:0]     edge_waddr = {tbl_wr_bank, tbl_wr_addr[`WP_EDGE_IDX_W-1:0]};
+  wire [ `WP_EDGE_W-1:0]     marker_wdata;
+  reg                        marker_valid_reg;
+  reg  [EDGE_ADDR_W-1:0]     marker_addr_reg;
+
+  assign marker_wdata[`WP_EDGE_SHIFT_LSB+:`WP_EDGE_SHIFT_W] = {`WP_EDGE_SHIFT_W{1'b0}};
+  assign marker_wdata[`WP_EDGE_COL_LSB+:`WP_EDGE_COL_W] = MARKER_COL;
+  assign marker_wdata[`WP_EDGE_END_BIT] = 1'b0;
+
+  // Mark the entry after each written entry as the end of the list, as the
+  // decoder's copy does. The marker valid bit has no reset term, so a marker
+  // still lands when reset follows its entry write.
+  always @(posedge clk) begin
+    marker_valid_reg <= edge_write && (tbl_wr_addr[`WP_EDGE_IDX_W-1:0] != LAST_ENTRY);
+    if (edge_write) marker_addr_reg <= edge_waddr + 1'b1;
+  end
 
   wp_ram_1r1w #(
       .DEPTH(2 * `WP_EDGE_MAX),
       .WIDTH(`WP_EDGE_W)
   ) u_edges (
       .clk  (clk),
-      .wen  (edge_write),
-      .waddr({tbl_wr_bank, tbl_wr_addr[`WP_EDGE_IDX_W-1:0]}),
-      .wdata(edge_wdata),
+      .wen  (edge_write || marker_valid_reg),
+      .waddr(edge_write ? edge_waddr : marker_addr_reg),
+      .wdata(edge_write ? edge_wdata : marker_wdata),
       .ren  (edge_ren),
       .raddr(edge_raddr),
       .rdata(edge_rdata)
@@ -90,6 +110,8 @@ module wp_ldpc_enc (
   // Edge walk
   reg  [  `WP_EDGE_IDX_W-1:0] edge_idx_reg;
   reg                         edge_last_reg;
+  reg                         list_end_reg;
+  reg                         list_short_reg;
   reg                         e1_valid_reg;
   reg  [        `WP_MB_W-1:0] layer_reg;
   reg  [                 1:0] seed_count_reg;
@@ -98,10 +120,16 @@ module wp_ldpc_enc (
   wire [  `WP_EDGE_COL_W-1:0] e1_col = edge_rdata[`WP_EDGE_COL_LSB+:`WP_EDGE_COL_W];
   wire                        e1_end = edge_rdata[`WP_EDGE_END_BIT];
   wire                        e1_sys = e1_col < nsys_reg;
+  wire                        e1_marker = e1_valid_reg && e1_col == MARKER_COL;
+
+  // Close every layer past the end of the loaded list as an empty one, so that
+  // no stale entry of an earlier, longer load reaches the parity
+  wire list_end = list_end_reg || e1_marker || (edge_last_reg && !e1_valid_reg);
 
   // Stop issuing at a layer end, so that the layer sum is written alone
-  wire layer_closing = e1_valid_reg && e1_end;
+  wire layer_closing = (e1_valid_reg && e1_end) || (state_reg == ST_SUM && list_end);
   wire issue = state_reg == ST_SUM && !layer_closing && !edge_last_reg;
+  wire layer_short = state_reg == ST_SUM && layer_closing && !(e1_valid_reg && e1_end);
 
   assign edge_ren   = issue;
   assign edge_raddr = {bank_reg, edge_idx_reg};
@@ -201,6 +229,8 @@ module wp_ldpc_enc (
       prow_reg       <= {`WP_PROW_W{1'b0}};
       edge_idx_reg   <= {`WP_EDGE_IDX_W{1'b0}};
       edge_last_reg  <= 1'b0;
+      list_end_reg   <= 1'b0;
+      list_short_reg <= 1'b0;
       e1_valid_reg   <= 1'b0;
       layer_reg      <= {`WP_MB_W{1'b0}};
       seed_count_reg <= 2'd0;
@@ -223,6 +253,10 @@ module wp_ldpc_enc (
         edge_idx_reg  <= edge_idx_reg + 1'b1;
         edge_last_reg <= &edge_idx_reg;
       end
+
+      // Remember the end of the list and report a list short of layers once
+      if (state_reg == ST_SUM && list_end) list_end_reg <= 1'b1;
+      if (layer_short) list_short_reg <= 1'b1;
 
       // Block read stage, a parity edge that ends a layer still closes it
       rd_valid_reg  <= sum_read;
@@ -249,9 +283,11 @@ module wp_ldpc_enc (
             bank_reg      <= enc_ebank;
             pshift_reg    <= pshift_mem[enc_ebank];
             prow_reg      <= prow_mem[enc_ebank];
-            edge_idx_reg  <= {`WP_EDGE_IDX_W{1'b0}};
-            edge_last_reg <= 1'b0;
-            layer_reg     <= {`WP_MB_W{1'b0}};
+            edge_idx_reg   <= {`WP_EDGE_IDX_W{1'b0}};
+            edge_last_reg  <= 1'b0;
+            list_end_reg   <= 1'b0;
+            list_short_reg <= 1'b0;
+            layer_reg      <= {`WP_MB_W{1'b0}};
             acc_reg       <= {Z{1'b0}};
             p0_reg        <= {Z{1'b0}};
             if (enc_mb == {`WP_MB_W{1'b0}}) begin
@@ -264,18 +300,14 @@ module wp_ldpc_enc (
 
         // Walk one layer, then wait for its sum to be written
         ST_SUM: begin
-          if (layer_closing || (edge_last_reg && !e1_valid_reg)) begin
-            state_reg <= ST_DRAIN;
-          end
+          if (layer_closing) state_reg <= ST_DRAIN;
         end
 
         ST_DRAIN: begin
           if (sum_write && layer_reg != mb_last) begin
             layer_reg <= layer_reg + 1'b1;
-            state_reg <= edge_last_reg ? ST_DRAIN : ST_SUM;
-          end else if (sum_write || (edge_last_reg && !rd_valid_reg && !rd_end_reg &&
-                                     rot_valid_reg == {ROTATE_DELAY{1'b0}})) begin
-            // A list short of layers ends the walk with the sums found so far
+            state_reg <= ST_SUM;
+          end else if (sum_write) begin
             seed_count_reg <= 2'd0;
             state_reg      <= ST_SEED;
           end
@@ -331,11 +363,12 @@ module wp_ldpc_enc (
     end
   end
 
-  assign buf_en    = port_en && !enc_abort;
-  assign buf_we    = port_we;
-  assign buf_addr  = port_addr;
-  assign buf_wdata = port_wdata;
-  assign enc_busy  = state_reg != ST_IDLE;
-  assign enc_done  = done_reg;
+  assign buf_en         = port_en && !enc_abort;
+  assign buf_we         = port_we;
+  assign buf_addr       = port_addr;
+  assign buf_wdata      = port_wdata;
+  assign enc_busy       = state_reg != ST_IDLE;
+  assign enc_done       = done_reg;
+  assign enc_list_short = layer_short && !list_short_reg && !enc_abort;
 
 endmodule

@@ -664,9 +664,10 @@ module wp_top (
   wire                     fault_early;
   wire                     fault_underrun;
   wire                     fault_drop;
+  wire                     fault_edge;
 
   // Write faults by WFAULT bit
-  assign wr_fault_set = {fault_long, fault_short, fault_drop, fault_underrun, fault_early};
+  assign wr_fault_set = {fault_edge, fault_long, fault_short, fault_drop, fault_underrun, fault_early};
 
   // Banks in use by read and write sectors
   assign ctrl_bank_use = bank_use | write_bank_use;
@@ -718,25 +719,26 @@ module wp_top (
   );
 
   wp_ldpc_enc u_ldpc_enc (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .tbl_wr_valid(tbl_wr_valid),
-      .tbl_wr_sel  (tbl_wr_sel),
-      .tbl_wr_bank (tbl_wr_bank),
-      .tbl_wr_addr (tbl_wr_addr),
-      .tbl_wr_data (tbl_wr_data),
-      .enc_start   (enc_start),
-      .enc_nb      (enc_nb),
-      .enc_mb      (enc_mb),
-      .enc_ebank   (enc_ebank),
-      .enc_abort   (enc_abort),
-      .enc_busy    (enc_busy),
-      .enc_done    (enc_done),
-      .buf_en      (enc_buf_en),
-      .buf_we      (enc_buf_we),
-      .buf_addr    (enc_buf_addr),
-      .buf_wdata   (enc_buf_wdata),
-      .buf_rdata   (enc_buf_rdata)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tbl_wr_valid  (tbl_wr_valid),
+      .tbl_wr_sel    (tbl_wr_sel),
+      .tbl_wr_bank   (tbl_wr_bank),
+      .tbl_wr_addr   (tbl_wr_addr),
+      .tbl_wr_data   (tbl_wr_data),
+      .enc_start     (enc_start),
+      .enc_nb        (enc_nb),
+      .enc_mb        (enc_mb),
+      .enc_ebank     (enc_ebank),
+      .enc_abort     (enc_abort),
+      .enc_busy      (enc_busy),
+      .enc_done      (enc_done),
+      .enc_list_short(fault_edge),
+      .buf_en        (enc_buf_en),
+      .buf_we        (enc_buf_we),
+      .buf_addr      (enc_buf_addr),
+      .buf_wdata     (enc_buf_wdata),
+      .buf_rdata     (enc_buf_rdata)
   );
 
   wp_wout u_wout (

@@ -335,6 +335,7 @@
 #define WP_WFAULT_DROP      (1u << 2)
 #define WP_WFAULT_SHORT     (1u << 3)
 #define WP_WFAULT_LONG      (1u << 4)
+#define WP_WFAULT_EDGE      (1u << 5)
 
 /* Write-path zone words, at these offsets in every zone set except retry */
 #define WP_Z_PCOMP0         0x58u

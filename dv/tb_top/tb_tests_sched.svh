@@ -596,6 +596,51 @@ task automatic test_edge_list_short();
   drain(60000);
 endtask
 
+// A zone whose NB does not match the edge list in its bank. Bank 1 holds the 4 KiB code, whose
+// columns reach 95, and the zone keeps the 512-byte code's NB of 16. COMMIT accepts the zone, every
+// decode of its sector ends with an edge-list error, and the sectors around it read well.
+task automatic test_edge_list_nb();
+  tb_zone good = default_zone(2.2);
+  tb_zone narrow_zone = default_zone(2.2);
+  tb_code code = new();
+  tb_sector affected;
+  logic [31:0] status;
+  bit refused;
+  narrow_zone.ebank = 1;
+  open_track(2.2, CH_TANH, 1.5, 0, 30.0, 0.10, 0.15);
+  load_code_file("tests/cases/code_512.code", 0);
+  load_code_file("tests/cases/code_4k.code", 1);
+
+  // The media carry the 512-byte code, which the model uses for the layout
+  void'(code.load("tests/cases/code_512.code"));
+  bank_code[1] = wp_dpi_code_open(code.path);
+  code_nb[1] = code.nb;
+  apb.write(REG_IRQ_STATUS, 32'hFF);
+
+  // Good, mismatched, good
+  fw.program_and_commit(good);
+  send_sector(good, "before_0", 1);
+  wait_gate_count(1, 20000);
+  fw.program_zone(narrow_zone);
+  fw.commit(refused);
+  check(!refused, "COMMIT accepts a zone whose NB does not fit its edge list");
+  affected = make_sector(narrow_zone, "narrow_nb");
+  affected.model_check = 0;
+  affected.outcomes_allowed = 8'h02;
+  place_sector(affected);
+  wait_gate_count(2, 20000);
+  fw.program_and_commit(good);
+  send_sector(good, "after_0", 1);
+  drain(60000);
+  check_edge_list_error(affected, narrow_zone);
+  apb.read(REG_IRQ_STATUS, status);
+  check(status[`WP_IRQ_FAIL] === 1'b1, "FAIL interrupt after the edge-list error");
+  check_eq("every read gate gave one packet", scoreboard.done.size(), 3);
+
+  // Give bank 1 back the 512-byte code for the tests that follow
+  load_code_file("tests/cases/code_512.code", 1);
+endtask
+
 // Check a sector that met an edge-list error: not converged, LOCAL 0, UNSAT 4,095, its global
 // budget, and the hard decisions of the last detector pass, which the model gives by replaying
 // every global iteration with a local budget of zero

@@ -10,6 +10,7 @@ localparam int WFAULT_UNDERRUN = 1;
 localparam int WFAULT_DROP = 2;
 localparam int WFAULT_SHORT = 3;
 localparam int WFAULT_LONG = 4;
+localparam int WFAULT_EDGE = 5;
 localparam int WSTATUS_WBUSY = 0;
 localparam int WSTATUS_DISCARD = 3;
 localparam int WSTATUS_WDONE_LSB = 16;
@@ -466,13 +467,13 @@ function automatic tb_sector wr_place_readback(wr_sector ws, int gap_cycles = GA
 endfunction
 
 // Read WFAULT and the WFAULT interrupt, then clear both
-task automatic wr_expect_faults(logic [4:0] expected, string what);
+task automatic wr_expect_faults(logic [5:0] expected, string what);
   logic [31:0] data;
   apb.read(REG_WFAULT, data);
-  check_eq($sformatf("%s: WFAULT", what), data[4:0], expected);
+  check_eq($sformatf("%s: WFAULT", what), data[5:0], expected);
   apb.read(REG_IRQ_STATUS, data);
   check_eq($sformatf("%s: WFAULT interrupt", what), data[`WP_IRQ_WFAULT], expected != 0);
-  apb.write(REG_WFAULT, 32'h1F);
+  apb.write(REG_WFAULT, 32'h3F);
   apb.write(REG_IRQ_STATUS, 32'h1 << `WP_IRQ_WFAULT);
 endtask
 
@@ -1081,6 +1082,133 @@ task automatic test_write_reset_gate();
   drain(40000);
 endtask
 
+// Load the first layers of a code file into an edge bank, leaving the later entries of the bank
+// as they were
+task automatic wr_load_layers(string path, int bank, int layers);
+  tb_code code = new();
+  logic [31:0] entries[$];
+  int closed = 0;
+  bit refused;
+  void'(code.load(path));
+  foreach (code.columns[i]) begin
+    if (closed == layers) break;
+    entries.push_back(code.entry(i));
+    if (code.layer_end[i]) closed++;
+  end
+  $display("tb_top:   loading %0d edges (%0d layers) of %s into edge bank %0d", entries.size(),
+           layers, path, bank);
+  fw.load_table(TABLE_EDGE, bank, entries, code.param(), refused);
+  check(!refused, $sformatf("short edge list accepted into bank %0d", bank));
+endtask
+
+// Write one sector of a zone, so that its gate edge makes the zone active and frees the bank of
+// the zone before it
+task automatic wr_activate(wr_zone wz, string name);
+  wr_sector ws = wr_make(wz, name);
+  fork
+    wr_send(ws);
+    wr_write(ws, wz.zone.rate_gbps);
+  join
+  wr_compare(ws);
+  wr_expect_faults(6'h0, name);
+endtask
+
+// Count the NRZ bits of a sector that differ from its model stream outside the parity blocks
+function automatic int wr_outside_parity(wr_sector ws, int parity_first, int parity_end);
+  int bad = 0;
+  for (int i = 0; i < ws.seen_w.size() && i < ws.model_w.size(); i++) begin
+    if ((i < parity_first || i >= parity_end) && ws.seen_w[i] !== ws.model_w[i]) bad++;
+  end
+  return bad;
+endfunction
+
+// A write whose MB exceeds the layers of the edge list in its bank. Bank 1 holds two of the four
+// layers of the 512-byte code, once over the rest of the same code and once over the 4 KiB code.
+// Each write must raise WFAULT.EDGE, keep every bit outside the parity blocks as the model writes
+// it, and give the same parity both times, so no stale entry reaches it.
+task automatic test_write_edge_list_short();
+  wr_zone home = wr_zone_512(2.2);
+  wr_zone short_zone = wr_zone_512(2.2);
+  wr_sector whole;
+  wr_sector over_own;
+  wr_sector over_other;
+  int parity_first;
+  int parity_end;
+  int differ = 0;
+  int short_handle;
+  tb_code short_code;
+  short_zone.zone.ebank = 1;
+  wr_setup(home);
+  parity_first = short_zone.codeword_start() + (short_zone.zone.nb - short_zone.zone.mb) * `WP_Z;
+  parity_end = short_zone.codeword_start() + short_zone.zone.nb * `WP_Z;
+
+  // Whole list, for reference
+  wr_load_code(short_zone.code_path, 1);
+  short_handle = bank_code[1];
+  short_code = wr_codes[1];
+  wr_program(short_zone);
+  whole = wr_make(short_zone, "edge_whole");
+  fork
+    wr_send(whole);
+    wr_write(whole, 2.2);
+  join
+  wr_compare(whole);
+  wr_check_syndrome(whole);
+  wr_expect_faults(6'h0, "whole edge list");
+
+  // Two layers over the rest of the same code
+  wr_program(home);
+  wr_activate(home, "edge_home_0");
+  wr_load_layers(short_zone.code_path, 1, 2);
+  wr_program(short_zone);
+  over_own = wr_make(short_zone, "edge_short_own");
+  over_own.data = whole.data;
+  wr_expect(over_own);
+  fork
+    wr_send(over_own);
+    wr_write(over_own, 2.2);
+  join
+  check_eq("edge_short_own bits pulled", over_own.seen_w.size(), over_own.model_w.size());
+  check_eq("edge_short_own bits outside the parity match the model",
+           wr_outside_parity(over_own, parity_first, parity_end), 0);
+  wr_expect_faults(6'h1 << WFAULT_EDGE, "edge list short of layers over its own code");
+
+  // Two layers over the 4 KiB code
+  wr_program(home);
+  wr_activate(home, "edge_home_1");
+  wr_load_code("tests/cases/code_4k.code", 1);
+  wr_load_layers(short_zone.code_path, 1, 2);
+
+  // The model still writes the 512-byte code, which fixes every bit but the parity
+  bank_code[1] = short_handle;
+  code_nb[1] = short_code.nb;
+  wr_codes[1] = short_code;
+  wr_program(short_zone);
+  over_other = wr_make(short_zone, "edge_short_other");
+  over_other.data = whole.data;
+  wr_expect(over_other);
+  fork
+    wr_send(over_other);
+    wr_write(over_other, 2.2);
+  join
+  check_eq("edge_short_other bits pulled", over_other.seen_w.size(), over_other.model_w.size());
+  check_eq("edge_short_other bits outside the parity match the model",
+           wr_outside_parity(over_other, parity_first, parity_end), 0);
+  wr_expect_faults(6'h1 << WFAULT_EDGE, "edge list short of layers over another code");
+  for (int i = parity_first; i < parity_end && i < over_own.seen_w.size() &&
+       i < over_other.seen_w.size(); i++) begin
+    if (over_own.seen_w[i] !== over_other.seen_w[i]) differ++;
+  end
+  check_eq("parity of a short list does not depend on the stale entries", differ, 0);
+
+  // Leave bank 1 unknown to the loaders, because it no longer holds a whole code
+  wr_program(home);
+  wr_activate(home, "edge_home_2");
+  bank_code[1] = -1;
+  code_nb[1] = 0;
+  wr_codes[1] = null;
+endtask
+
 // Run one write-path test by name
 task automatic dispatch_write(string name, output bit known);
   known = 1;
@@ -1103,6 +1231,7 @@ task automatic dispatch_write(string name, output bit known);
     "write_then_read": test_write_then_read();
     "write_encode_time": test_write_encode_time();
     "write_reset_gate": test_write_reset_gate();
+    "write_edge_list_short": test_write_edge_list_short();
     default: known = 0;
   endcase
 endtask
@@ -1123,6 +1252,7 @@ function automatic void write_selection(ref string ci_set[$], ref string all_set
   all_set.push_back("write_wrong_length");
   all_set.push_back("write_reset_traffic");
   all_set.push_back("write_reset_gate");
+  all_set.push_back("write_edge_list_short");
   all_set.push_back("write_then_read");
   long_set.push_back("write_readback_4k");
   long_set.push_back("write_back_to_back");

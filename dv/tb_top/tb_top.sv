@@ -409,6 +409,7 @@ module tb_top;
       "metrics_snapshot_edge": test_metrics_snapshot_edge();
       "metrics_stalls": test_metrics_stalls();
       "edge_list_short": test_edge_list_short();
+      "edge_list_nb": test_edge_list_nb();
       "sync_statistic": test_sync_statistic(40);
       "long_clean_0g9_4k": test_long_clean_0g9_4k();
       "long_clean_1g5_4k": test_long_clean_1g5_4k();
@@ -518,7 +519,8 @@ module tb_top;
         "metrics_lowrel_globals",
         "metrics_snapshot_edge",
         "metrics_stalls",
-        "edge_list_short"
+        "edge_list_short",
+        "edge_list_nb"
     };
     string long_set[$] = '{
         "long_clean_0g9_4k",
