@@ -55,6 +55,7 @@ module wp_det_jobs (
   localparam [15:0] THIRD_BITS = 16'd128;
   localparam [6:0] LENGTH_MIN = `WP_PMEM_MIN;
   localparam [6:0] LENGTH_MAX = `WP_PMEM_MAX;
+  localparam [`WP_TU_SEQ_W-1:0] SEQ_LOW_MASK = {1'b0, {(`WP_TU_SEQ_W - 1) {1'b1}}};
   localparam [2:0] STEPS_FIRST = 3'd3;
   localparam [2:0] STEPS_NEXT = 3'd4;
 
@@ -114,19 +115,54 @@ module wp_det_jobs (
 
   // Age order of the jobs, one row per job
   reg [   JOBS*JOBS-1:0] older_reg;
+  reg [   JOBS*JOBS-1:0] arrival_reg;
+  reg [   JOBS*JOBS-1:0] seq_older;
+  reg                    seq_circular;
 
-  // Register the order, because a job takes part in no pick or report in the cycle after its
-  // acceptance, when its row is still stale
-  always @(posedge clk) begin : age_order
+  // Order the live jobs by sequence number, the lower entry first on a tie
+  // or at a distance of exactly half the sequence space
+  always @* begin : sequence_order
     integer j;
     integer k;
+    reg [`WP_TU_SEQ_W-1:0] ahead;
 
     for (j = 0; j < JOBS; j = j + 1) begin
       for (k = 0; k < JOBS; k = k + 1) begin
-        older_reg[j*JOBS+k] <= (j == k) ||
-            (((job_seq_reg[k] - job_seq_reg[j]) & 8'h80) == 8'h00);
+        ahead = job_seq_reg[k] - job_seq_reg[j];
+        seq_older[j*JOBS+k] = (j == k) ||
+            ((ahead != {`WP_TU_SEQ_W{1'b0}}) && !ahead[`WP_TU_SEQ_W-1]) ||
+            (((ahead & SEQ_LOW_MASK) == {`WP_TU_SEQ_W{1'b0}}) && (j < k));
       end
     end
+  end
+
+  // Find a circle of three live jobs in the sequence order
+  always @* begin : circle_search
+    integer a;
+    integer b;
+    integer c;
+
+    seq_circular = 1'b0;
+    for (a = 0; a < JOBS; a = a + 1) begin
+      for (b = 0; b < JOBS; b = b + 1) begin
+        for (c = 0; c < JOBS; c = c + 1) begin
+          if ((a != b) && (b != c) && (a != c) && job_valid_reg[a] && job_valid_reg[b] &&
+              job_valid_reg[c] && seq_older[a*JOBS+b] && seq_older[b*JOBS+c] &&
+              seq_older[c*JOBS+a]) begin
+            seq_circular = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Take the sequence order while it is a total order of the live jobs, and
+  // the order of acceptance once they spread over more than half the sequence
+  // space, where the sequence numbers alone can go round in a circle. The
+  // order is registered, because a job takes part in no pick or report in the
+  // cycle after its acceptance, when its row is still stale.
+  always @(posedge clk) begin
+    older_reg <= seq_circular ? arrival_reg : seq_older;
   end
 
   // Prepared window after next, start tests
@@ -167,6 +203,24 @@ module wp_det_jobs (
       !(cancel_pending_reg && cancel_slot_reg == job_slot);
 
   wire job_fire = job_valid && job_ready;
+
+  // Rank an accepted job behind every job already held
+  always @(posedge clk) begin : arrival_order
+    integer j;
+    integer k;
+
+    for (j = 0; j < JOBS; j = j + 1) begin
+      for (k = 0; k < JOBS; k = k + 1) begin
+        if (!rst_n) begin
+          arrival_reg[j*JOBS+k] <= (j == k);
+        end else if (job_fire && free_index == j[1:0]) begin
+          arrival_reg[j*JOBS+k] <= (j == k);
+        end else if (job_fire && free_index == k[1:0]) begin
+          arrival_reg[j*JOBS+k] <= 1'b1;
+        end
+      end
+    end
+  end
 
   // Codeword geometry of the offered job
   wire [`WP_NB_W-1:0] offer_nb = job_bind[`WP_B_NB_LSB+:`WP_NB_W];

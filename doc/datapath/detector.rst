@@ -313,10 +313,17 @@ Array operation
 The array accepts a job on ``job_valid`` and ``job_ready`` while it holds
 fewer than four jobs, no job of the same slot and no running cancel of that
 slot. Jobs are ordered by age. A
-job is older than another if its ``job_seq`` is behind the other's by less
-than 128, modulo 256. Each cycle, a free engine takes the next window of the
-oldest job whose next window may start. Windows of a job start in order, and
-windows of the next job start as engines free up.
+job is older than another if its ``job_seq`` is behind the other's by 1 to
+127, modulo 256. Of two jobs with equal numbers, or numbers exactly 128 apart,
+the one in the lower entry is older. While the jobs held lie within half the
+sequence space of each other this is a total order. An overrun run between two
+working sectors can spread them further, and three jobs can then each be older
+than the next. In that case, and only then, the array orders the jobs by the
+cycle in which each was accepted instead, so that some job is always the
+oldest. The order used in a cycle is that of the jobs held in the previous
+cycle. Each cycle, a free engine takes the next window of the oldest job whose
+next window may start. Windows of a job start in order, and windows of the
+next job start as engines free up.
 
 A window may start when all of the following hold:
 

@@ -11,6 +11,7 @@ rtl/wp_det_jobs.v
 rtl/wp_det.v
 dv/assert/wp_sova_chk.sv
 dv/assert/wp_det_chk.sv
+dv/assert/wp_det_jobs_chk.sv
 dv/assert/wp_det_path.c
 dv/tb_sova/tb_sova.sv
 dv/tb_sova/tb_sova_dpi.c

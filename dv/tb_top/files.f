@@ -9,6 +9,7 @@ dv/assert/wp_frame_chk.sv
 dv/assert/wp_sbuf_chk.sv
 dv/assert/wp_sched_chk.sv
 dv/assert/wp_det_chk.sv
+dv/assert/wp_det_jobs_chk.sv
 dv/assert/wp_mtr_bound_chk.sv
 dv/assert/wp_det_path.c
 dv/assert/wp_sova_chk.sv
