@@ -38,7 +38,7 @@ plainly that nothing covers it yet.
      - A held sector is never cut. RETRY or RELEASE without a held sector ends
        with PSLVERR. A run of overruns is a count on one order-queue entry.
      - ``tb_top`` tests ``overrun``, ``overrun_sizes``, ``hold_release`` and
-       ``retry_hold``, and the ``queue`` proof of ``make formal``.
+       ``retry_hold``, and the ``order`` proof of ``make formal``.
    * - DR-3
      - medium
      - Retry settings through the zone shadow would also reach streaming
@@ -187,7 +187,7 @@ plainly that nothing covers it yet.
        queue, and merged overruns of different sector sizes share one length.
      - A nearly full queue counts as an overrun, and a change of sector size
        starts a new overrun entry.
-     - The ``queue`` proof of ``make formal``, which excludes a gate arriving
+     - The ``order`` proof of ``make formal``, which excludes a gate arriving
        when a flush has just closed every entry of a full queue. That case
        still loses the gate (see the known issues).
    * - R-6

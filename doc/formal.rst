@@ -1,12 +1,16 @@
-Formal proofs of the scheduler
-==============================
+Formal proofs
+=============
 
 The order queue and the slot accounting of the iteration scheduler
 (``wp_sched``) are checked with SymbiYosys at a reduced size. The checks cover
 that the sector buffer neither loses, duplicates nor reorders sectors, that a
 working slot and a decision store each belong to one sector at a time, and that
-a held sector is never cut. The queue accounting and the cut rule are proved
-for every depth, and the rest to the depth given with each result. Every
+a held sector is never cut. The queue accounting, the read-gate order, the
+rule that each packet waits for its own end report, the sector sizes of
+zero-payload packets, the work handed to the neighbours, the cut rule and the
+ownership of slots and decision stores are proved for every depth. The shared
+oldest-first picker of the detector array
+has a proof of its own, described at the end of this chapter. Every scheduler
 property is written twice. The formal harness
 ``syn/formal/wp_sched_fv.sv`` holds it as an immediate assertion, which is the
 form SymbiYosys accepts, and the bound checker ``dv/assert/wp_sched_chk.sv``
@@ -80,6 +84,9 @@ so the proofs cover every behaviour of those units that keeps to the rules.
        without a done pulse.
    * - Release
      - ``rel_done`` only while a packet is out.
+   * - Front end, slot and store tasks only
+     - No read gate rises in the three cycles before the first beat of a
+       sector or in the cycle of that beat.
    * - Anything else
      - Free, including ``fe_lead``, ``dp_flush``, ``hold_en``, commands, the
        binding fields and every ready.
@@ -88,6 +95,19 @@ The scheduler depends on the last detector rule. Without it a beat that
 arrives after the pass has ended finds no slot taking samples, so the sector
 is marked overrun while its slot still works on it. Its entry can then leave
 the queue and be given to a new sector while the old slot still points to it.
+
+The slot and store tasks also depend on the front-end rule on gate edges. A
+sector whose first beat finds no slot (because its slot was given to it in the
+same cycle) is dropped as an overrun, and its slot is freed. The beat after it
+was steered to that slot two cycles earlier and is still in flight. If the
+next sector was already waiting, it takes the slot in the cycle between, and
+the stale beat then counts as that sector's first beat and sets its word count
+(``a_beat_owner``). The next sector can only be waiting at that moment if its
+gate rose within three cycles of the dropped sector's first beat, which the
+rule excludes. A formatter meets the rule unless it drops a read gate within a
+few cycles of raising it and raises the next one at once. The case is a weakness
+of the scheduler, listed in the README, and the slot and store proofs hold only
+under the rule.
 
 Properties
 ----------
@@ -101,36 +121,36 @@ Properties
    * - ``a_one_record``
      - Every read-gate rising edge either creates exactly one queue entry or
        joins exactly one overrun run.
-     - queue
+     - order, size, fullgate
    * - ``a_packet_size``
      - A zero-payload packet carries the sector size of the read gate with its
        sequence number.
-     - fullgate
+     - size, fullgate
    * - ``a_accounting``
      - The sectors recorded in the queue, counting each run by its length,
        equal the read gates seen minus the packets taken.
-     - queue
+     - order, size, fullgate
    * - ``a_one_release``
      - The release is offered a packet only while no packet is out.
-     - queue
+     - order, size, fullgate
    * - ``a_run_counted``
      - An overrun run in the queue holds at least one sector.
-     - queue
+     - order, size, fullgate
    * - ``a_seq_order``
      - The n-th packet taken carries sequence number n, modulo 256.
-     - order
+     - order, size
    * - ``a_head_seq``, ``a_seq_chain``
      - The head holds the next sequence number and every entry follows its
        predecessor by the predecessor's sector count.
-     - order
+     - order, size
    * - ``a_release_after_done``
      - A packet is taken only after the ``fe_done_valid`` of its own sector,
        overrun runs included. It is counted at the ports, as the end reports
        received less the packets taken.
-     - order, fullgate
+     - order, size, fullgate
    * - ``a_run_ended``
      - An overrun run has counted no more end reports than it holds sectors.
-     - order, fullgate
+     - order, size, fullgate
    * - ``a_slot_owner``, ``a_pend_owner``
      - No two slots, and no slot and the waiting sector, hold the same entry.
      - slot
@@ -153,6 +173,10 @@ Properties
      - A front-end beat is written only into a free slot or the slot of the
        sector being delivered.
      - slot
+   * - ``a_beat_owner``
+     - A registered front-end beat counts only for the slot of the sector
+       being delivered.
+     - slot, store
    * - ``a_held_not_cut``, ``a_cut_not_hold``
      - The cut never picks a held or free slot, and a cut sector is never
        held.
@@ -170,13 +194,102 @@ Properties
      - A decode and a packet with payload use a taken store.
      - store
 
+Strengthening invariants
+------------------------
+
+The order, size, slot and store tasks are proved by k-induction, which needs
+every fact that a step relies on to be asserted itself. The invariants below make the
+properties above inductive. Each is a property of its own in the harness and
+has its concurrent twin in the bound checker, where it runs in ``tb_top`` and
+in the scheduler's random bench. The harness also keeps ``a_fq_bound`` on its
+own model of the front-end rules, and the twin checks the part of it that the
+ports show.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Invariant
+     - Task
+   * - ``a_fq_bound``, ``a_fq_pending``
+     - The read gates still waiting for their end report, counted at the
+       ports, number at most ``2**FQ_W`` and equal the front end's list plus
+       the gate edge in flight, less an end report in flight.
+     - order, size, fullgate
+   * - ``a_fq_typed``, ``a_fq_waiting``
+     - Every gate in the front end's list points to a live entry of its own
+       kind, and each entry has exactly as many gates in the list as it has
+       sectors without an end report (its count less its end reports for a
+       run, and one or none for a sector).
+     - order, size, fullgate
+   * - ``a_unended``, ``a_none_lost``
+     - The list holds one gate for every sector without an end report, and
+       no gate that found no entry. The fullgate task, where such a gate is
+       possible, counts it instead.
+     - order, size, fullgate
+   * - ``a_rel_ended``, ``a_rel_seq``
+     - While a packet is offered, the head holds it, its sector (or one sector
+       of its run) has ended, and the offer carries the head's sequence
+       number.
+     - order, size, fullgate
+   * - ``a_rel_busy``
+     - The release's busy flag covers the packet out and its registered done
+       pulse, and no packet is offered while it is set.
+     - order, size, fullgate
+   * - ``a_gate_seq``, ``a_tail_seq``
+     - The next sequence number equals the packets taken plus the sectors
+       recorded, and follows the newest entry by its sector count.
+     - order, size
+   * - ``a_size_seq``, ``a_size_seen``, ``a_size_map``, ``a_size_kept``,
+       ``a_size_offer``
+     - The watched gate (below) has been seen while its sequence number is
+       outstanding, and its size is kept in the run size map, in its entry
+       and in the offer.
+     - size
+   * - ``a_slot_undone``, ``a_fin_owner``, ``a_pend_undone``
+     - A working slot's entry is not done until its finish report lands. A
+       held slot's entry is done and held, or its report is on the way. A
+       finish report names a live normal entry that no other slot, report or
+       the waiting sector holds. The waiting sector's entry is not done, has
+       no end report and no store.
+     - slot, store
+   * - ``a_slot_streaming``, ``a_first_beat``, ``a_beats_head``
+     - A slot's own end-report flag equals its entry's. A sector without its
+       end report that has left the fill state is the front end's sector, is
+       still in its first detector pass, has had beats, and is neither cut nor
+       truncated. A sector still waiting for a slot or a first beat has had
+       none, but for one registered in this cycle. Beats are counted only
+       while a gate waits for its report.
+     - slot, store
+   * - ``a_fe_status_beats``, ``a_fe_status_none``, ``a_rel_ready``
+     - The registered end report follows the front-end rules on beats, and
+       the release is offered only a ready head.
+     - slot, store
+   * - ``a_store_kept``, ``a_rel_offer_store``, ``a_dec_offer_store``
+     - An entry's store is the one its slot or its finish report holds, a
+       slot in the fill state holds none, and a held slot and its entry agree.
+       The release offer carries the head's store and the decode offer its
+       slot's store.
+     - store
+
+The size task follows one sequence number, chosen freely at the start and then
+held, instead of a table of all 256. Because the choice is free, the proof
+covers every sequence number, and it checks what the table did: a
+zero-payload packet carries the size of the last read gate with its sequence
+number. The count of outstanding sectors stays far below 256, so that gate is
+always the packet's own.
+
 Results
 -------
 
-Run each proof from the repository root with
+Run the proofs with ``make formal``, which runs every task below one after the
+other, each with a time limit (``FORMAL_LIMIT``, one hour), and closes with a
+pass/fail count. A counterexample, an undecided proof, an error and a time-out
+each count as a failure. You can run one task alone with
 ``sby -f syn/formal/sched.sby <task> -d build/formal/<task>``. The times are
-the wall-clock and process times reported by SymbiYosys on a shared machine
-that was running other jobs, so expect shorter wall-clock times on an idle one.
+the wall-clock times reported by ``make formal`` on a shared machine that was
+running other jobs at a load of about 20 to 25. The whole run took 511 s, and
+each task uses one core.
 
 .. list-table::
    :header-rows: 1
@@ -186,102 +299,60 @@ that was running other jobs, so expect shorter wall-clock times on an idle one.
      - Result
      - Depth
      - Wall clock
-     - Process
-   * - queue
-     - abc pdr
-     - proved
-     - unbounded
-     - 191 s
-     - 108 s
    * - order
-     - smtbmc yices
-     - passed
-     - 28 cycles
-     - 3,411 s
-     - 1,980 s
-   * - slot
-     - smtbmc yices
-     - passed
-     - 20 cycles
-     - 77 s
-     - 37 s
+     - smtbmc yices, k-induction
+     - proved
+     - unbounded (k = 16)
+     - 27 s
+   * - size
+     - smtbmc yices, k-induction
+     - proved
+     - unbounded (k = 16)
+     - 41 s
    * - held
      - abc pdr
      - proved
      - unbounded
-     - 13 s
-     - 5 s
+     - 3 s
    * - work
-     - smtbmc yices
-     - passed
-     - 32 cycles
-     - 35 s
-     - 16 s
+     - abc pdr
+     - proved
+     - unbounded
+     - 4 s
+   * - slot
+     - smtbmc yices, k-induction
+     - proved
+     - unbounded (k = 16)
+     - 85 s
    * - store
-     - smtbmc yices
-     - passed
-     - 26 cycles
-     - 272 s
-     - 76 s
-   * - reach
-     - smtbmc yices (cover)
-     - all 9 covers reached
-     - 26 cycles
-     - 110 s
-     - 55 s
+     - smtbmc yices, k-induction
+     - proved
+     - unbounded (k = 16)
+     - 151 s
    * - fullgate
      - smtbmc yices
      - passed
      - 24 cycles
-     - 2,041 s
-     - 861 s
+     - 167 s
+   * - reach
+     - smtbmc yices (cover)
+     - all 9 covers reached
+     - 26 cycles
+     - 23 s
 
-``make formal`` runs every task of the table, fullgate included.
-
-The order, slot, work and store tasks are bounded. Their unbounded forms
-(``order_pdr``, ``slot_pdr``, ``work_pdr``, ``store_pdr``) and the progress
-task were
-stopped before they finished, as listed below, so they are not part of the
-results and should not be run in a time-limited target.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Task
-     - Engine
-     - Status
-   * - order_pdr
-     - abc pdr
-     - undecided, stopped after 18 minutes, before the run release checks
-       joined it (not run since)
-   * - slot_pdr
-     - abc pdr
-     - undecided, stopped after 24 minutes (with the held and work checks
-       still in the task)
-   * - work_pdr
-     - abc pdr
-     - undecided, stopped after 11 minutes
-   * - store_pdr
-     - abc pdr
-     - undecided, stopped after 23 minutes
-   * - progress
-     - abc pdr
-     - undecided, stopped after 21 minutes
+The order task holds the queue, order and release properties and their
+invariants, so there is no separate queue task. The slot and store tasks carry
+the order task's properties as well, because slot ownership rests on the queue
+invariants, and the store task carries the slot invariants for the same
+reason. The fullgate task stays bounded by design, as explained under Limits.
+The progress task is kept in ``syn/formal/sched.sby`` but is not run by
+``make formal``. It was stopped undecided after 21 minutes, as was a narrower
+form with answers within two cycles, one global iteration and no retry.
 
 The progress task assumes that every neighbour answers within three cycles
 (ready, done, cancel done, end status, and a firmware command to a held
 sector, with at most one retry per sector), and asserts that a non-empty queue
-never goes 200 cycles without a packet being taken. A narrower form, with
-answers within two cycles, one global iteration and no retry
-(``-DWP_FV_ANSWER=2 -DWP_FV_ONE_GLOBAL`` and a bound of 60 cycles), was also
-stopped undecided after 12 minutes.
-
-The run release checks (``a_release_after_done`` and ``a_run_ended``) were
-first placed in the queue task. The unbounded proof then no longer closed,
-and it was stopped undecided after about an hour (15 minutes of process time).
-The likely reason is that the count of end reports ahead of the packets is a
-sum over the whole queue. The checks were moved to the bounded order and fullgate tasks,
-and the queue task without them is proved as listed above.
+never goes 200 cycles without a packet being taken.
 
 The reach task shows that the neighbour rules leave the interesting cases
 reachable within the bounded depth: a packet with payload, a cut, a held sector
@@ -292,7 +363,7 @@ slots in use at once and a completed cancel.
 Limits
 ------
 
-The queue and order proofs assume that no read gate rises while the queue is
+The order and size proofs assume that no read gate rises while the queue is
 completely full and its newest run already counts ``2**RUN_W - 1`` sectors.
 This is the specification's limit of 4 x 65,535 waiting overruns, and the
 scheduler has no entry for a further gate. The fullgate task drops the
@@ -300,6 +371,15 @@ assumption and widens the count to four bits, which puts the limit beyond its
 depth. It then checks that every read gate is recorded, including a gate that
 follows a flush of a full queue and overruns of both sizes at a full queue,
 and that every zero-payload packet carries the size of its own read gate.
+Without the assumption the order task would fail by design, because the
+``2**RUN_W``-th overrun at a full queue finds no entry, so the fullgate task
+stays bounded. Its properties are false beyond the limit, so no unbounded form
+of it can hold. Below the limit they are the order and size tasks' properties,
+which are proved for every depth.
+
+The slot and store tasks assume the front-end rule on gate edges near a first
+beat, described under Neighbour rules. The order, size, held and work tasks do
+not.
 
 Planted faults
 --------------
@@ -314,21 +394,39 @@ named, to show that the checks can fail.
      - Task
      - Result
    * - A store taken for a decode is not marked busy
-     - store
-     - fails ``a_store_named`` in 17 cycles
+     - store, as a bounded run of 24 cycles
+     - fails ``a_ref_range`` and ``a_store_named`` at step 17
+   * - The head is offered to the release before its finish report, so a
+       working slot's entry can leave
+     - slot, as a bounded run of 24 cycles
+     - fails ``a_slot_in_queue`` at step 15. The scheduler's random bench
+       fails the same twin at cycle 199.
+   * - A waiting sector whose first beat is dropped still gets a slot
+     - slot
+     - the induction step fails on ``a_slot_undone``. A bounded run of 24
+       cycles does not reach it.
+   * - The slot task without the front-end rule on gate edges
+     - slot
+     - the induction step fails on ``a_beat_owner``
    * - The cut may pick a held slot
      - held, as a bounded run of 26 cycles
      - fails ``a_held_not_cut`` in 20 cycles. The unbounded held task did not
        find it within 10 minutes.
    * - The waiting sector is given a slot when none is free
-     - slot
+     - slot, as a bounded run of 20 cycles
      - passes. The busy slot ignores the allocation, so ownership holds. The
        sector is lost to an overrun, which these checks do not cover.
    * - An overrun run is offered to the release as soon as it reaches the
        head, without waiting for its end reports
      - order
-     - fails ``a_release_after_done`` in 25 cycles. The random bench fails
-       the same twin at both sizes.
+     - fails ``a_release_after_done`` in 25 cycles as a bounded run. The
+       unbounded order task does not prove it, because the induction step
+       fails on ``a_rel_ended`` and ``a_release_after_done``. The random bench
+       fails the same twin at both sizes.
+   * - A cancel may leave in the cycle after ``dp_flush``
+     - work
+     - fails ``a_cancel_after_flush`` (within the joined output of the PDR
+       task) at step 15
 
 Simulation twins
 ----------------
@@ -357,8 +455,8 @@ seen. When release stalls are enabled, the front end also holds back its end
 reports now and then, as it does while a long sector is still on the media, so
 that a run can reach the head before its sectors have ended. Add
 ``-DWP_SIM_NS=4 -DWP_SIM_QW=4 -DWP_SIM_NST=6 -DWP_SIM_FQ_W=3 -DWP_SIM_RUN_W=16
--DWP_SIM_STALL=4000`` to run it at the production size with long release
-stalls, which fill the queue.
+-DWP_SIM_STALL=4000``, and drop ``-DWP_SCHED_CHK_HEAD_WAIT=200``, to run it at
+the production size with long release stalls, which fill the queue.
 
 .. list-table::
    :header-rows: 1
@@ -401,7 +499,9 @@ stalls, which fill the queue.
 non-empty queue goes that many cycles without a packet being taken. It is off
 (zero) unless defined, because a bench that holds a sector for firmware can
 wait for as long as it likes. The reduced run above sets it to 200 cycles, and
-the longest wait seen was 193 cycles.
+the longest wait seen was 193 cycles. The production run leaves it unset,
+because its long release stalls hold the head for up to 1,461 cycles. Both runs
+above include the twins of the strengthening invariants.
 
 What the proofs leave out
 -------------------------
@@ -409,13 +509,76 @@ What the proofs leave out
 * The sizes are reduced. The queue pointers, the sequence numbers and the
   cut rule are the same logic at every size, but a fault that needs more than
   two slots, three stores or four queue entries is not covered.
-* The bounded tasks cover only runs of up to their depth from reset.
+* The fullgate task is bounded and covers only runs of up to its depth from
+  reset.
+* Slot and store ownership are proved only for formatters that keep to the
+  rule on gate edges near a first beat.
 * The binding is free, so the proofs do not check that a packet carries the
   right binding, only that it leaves once and in order.
 * The reservation for the oldest sector (``res_active``, ``res_cycles``) and
   ``slot_words`` are outputs to the detector and are not checked.
-* The rule that every packet of a run waits for its own end report is
-  checked only to the depths of the order and fullgate tasks and by the
-  random bench, not for every depth.
 * Progress is not proved. The simulation twin checks it against random
   neighbours only.
+
+Detector job picker
+-------------------
+
+The detector array (``wp_det_jobs``) keeps up to four jobs and picks, in every
+cycle, the oldest job whose next window may start and the oldest job that has
+finished. It orders the jobs by sequence number while that order is total, and
+by acceptance once the jobs spread over more than half the sequence space, as
+the detector chapter describes. The proof in ``syn/formal/det_pick.sby`` binds
+``syn/formal/wp_det_jobs_fv.sv`` into the unit, leaves every input free, and
+compares both picks in every cycle with a reference written from the detector
+chapter. The reference keeps its own record of the jobs each job found in the
+array when it was accepted, checks the sequence order of the previous cycle's
+jobs for transitivity over every three of them, and picks the candidate that
+no other candidate is ahead of in the order that applies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Property
+   * - ``a_window_found``, ``a_report_found``
+     - Whenever a job may start a window, or has finished, one is picked, so
+       the order is total for every spread of sequence numbers.
+   * - ``a_window_pick``, ``a_report_pick``
+     - Both picks equal the reference.
+   * - ``a_candidate_held``
+     - A candidate was held in the previous cycle with the same sequence
+       number, so the registered order covers it.
+   * - ``a_earlier_one_way``, ``a_earlier_chain``, ``a_arrival_kept``
+     - The acceptance order of the jobs held is a strict total order, and the
+       array's own copy of it agrees with the reference.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Result
+     - Wall clock
+   * - prove
+     - smtbmc yices, k-induction
+     - proved, unbounded (k = 4)
+     - 3 s
+   * - reach
+     - smtbmc yices (cover)
+     - four covers reached: three eligible jobs, a pick across the wrap of
+       the sequence numbers, two finished jobs, and a pick among three
+       eligible jobs by acceptance order
+     - 5 s
+
+Each fault below was applied to a copy of the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Result
+   * - The sequence order is used even when it goes round in a circle
+     - the induction step fails on ``a_window_pick``, and a bounded run of 10
+       cycles fails it at step 5
+   * - An accepted job is not ranked behind the jobs already held
+     - a bounded run of 10 cycles fails ``a_arrival_kept`` at step 3

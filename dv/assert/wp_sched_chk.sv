@@ -78,6 +78,8 @@ module wp_sched_chk #(
     input wire [  `WP_TU_SEQ_W-1:0] e_seq                   [(1<<QW)],
     input wire [       (1<<QW)-1:0] e_size,
     input wire [       (1<<QW)-1:0] e_fe_seen,
+    input wire [       (1<<QW)-1:0] e_done,
+    input wire [       (1<<QW)-1:0] e_hold,
     input wire [       (1<<QW)-1:0] e_store_valid,
     input wire [   `WP_STORE_W-1:0] e_store                 [(1<<QW)],
     input wire [  `WP_TU_SEQ_W-1:0] seq_reg,
@@ -87,6 +89,14 @@ module wp_sched_chk #(
     input wire [     (1<<FQ_W)-1:0] fq_run,
     input wire [            QW-1:0] fq_entry                [(1<<FQ_W)],
     input wire                      fq_done_reg,
+    input wire [   `WP_FE_ST_W-1:0] fq_status_reg,
+    input wire                      head_ready,
+    input wire                      fe_sector,
+    input wire                      beat_valid_reg,
+    input wire                      beat_en_reg,
+    input wire [    `WP_SLOT_W-1:0] beat_slot_reg,
+    input wire                      dec_valid_reg,
+    input wire [    `WP_SLOT_W-1:0] dec_slot_reg,
     input wire                      rel_valid_reg,
     input wire                      rel_done_reg
 );
@@ -502,6 +512,110 @@ module wp_sched_chk #(
     end
   endgenerate
 
+  // Strengthening invariants of the slot and store proofs
+  localparam [3:0] SL_FILL = 4'd1;
+  localparam [3:0] SL_WAIT_JOB = 4'd2;
+
+  logic fe_beats;
+  logic fe_beats_prev;
+  logic [NS-1:0] sl_fe_seen;
+  logic [NS-1:0] sl_aborting;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fe_beats      <= 1'b0;
+      fe_beats_prev <= 1'b0;
+    end else begin
+      fe_beats_prev <= fe_beats;
+      if (fe_done_valid) fe_beats <= 1'b0;
+      else if (fe_beat_valid) fe_beats <= 1'b1;
+    end
+  end
+
+  // Take each slot's own end-status and abort flags
+  generate
+    for (s = 0; s < NS; s = s + 1) begin : g_slot_flags
+      assign sl_fe_seen[s]  = g_slot[s].u_slot.fe_seen_reg;
+      assign sl_aborting[s] = g_slot[s].u_slot.cut_reg || g_slot[s].u_slot.trunc_reg;
+    end
+  endgenerate
+
+  generate
+    for (s = 0; s < NS; s = s + 1) begin : g_slot_inv
+      localparam [`WP_SLOT_W-1:0] SLOT = `WP_SLOT_W'(s);
+      wire [3:0] state = sl_state[s*4+:4];
+      wire [QW-1:0] entry = sl_entry[s*QW+:QW];
+      wire [QW-1:0] fin_at = fin_entry[s*QW+:QW];
+
+      a_slot_undone :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (state != SL_HELD || (fin_valid[s] ? fin_hold[s] && fin_at == entry && !e_done[entry] :
+          e_done[entry] && e_hold[entry])) &&
+          (state == SL_FREE || state == SL_HELD || (!e_done[entry] && !fin_valid[s])));
+      a_slot_streaming :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (state == SL_FREE || sl_fe_seen[s] == e_fe_seen[entry]) &&
+          (!(state == SL_HELD || (state != SL_FREE && sl_aborting[s])) || e_fe_seen[entry]) &&
+          (state == SL_FREE || state == SL_HELD || state == SL_FILL || e_fe_seen[entry] ||
+          (fe_sector && fe_entry == entry && state >= SL_WAIT_JOB && state <= SL_DETECT &&
+          (fq_done_reg ? fe_beats_prev : fe_beats))));
+      a_first_beat :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          state == SL_FILL && fe_sector && fe_entry == entry |-> !fe_beats || beat_valid_reg);
+      a_store_kept :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (!(state != SL_FREE && e_store_valid[entry]) ||
+          (sl_store_valid[s] && sl_store[s*STW+:STW] == e_store[entry])) &&
+          (state != SL_FILL || !sl_store_valid[s]) &&
+          (!(state == SL_HELD && !fin_valid[s]) || e_store_valid[entry] == sl_store_valid[s]) &&
+          (!(fin_valid[s] && e_store_valid[fin_at]) ||
+          (fin_store_valid[s] && fin_store[s*STW+:STW] == e_store[fin_at])));
+      a_fin_owner :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fin_valid[s] |-> in_queue[fin_at] && !e_run[fin_at] && !e_done[fin_at] &&
+          fin_hold[s] == (state == SL_HELD) && !(pend_valid_reg && fin_at == pend_entry_reg));
+      for (t = 0; t < NS; t = t + 1) begin : g_fin_other
+        if (t != s) begin : g_other
+          a_fin_owner :
+          assert property (@(posedge clk) disable iff (!rst_n)
+              fin_valid[s] |->
+              !(sl_state[t*4+:4] != SL_FREE && sl_entry[t*QW+:QW] == fin_at) &&
+              !(fin_valid[t] && fin_entry[t*QW+:QW] == fin_at));
+        end
+      end
+    end
+  endgenerate
+
+  a_pend_undone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pend_valid_reg |-> !e_done[pend_entry_reg] && !e_fe_seen[pend_entry_reg] &&
+      !e_store_valid[pend_entry_reg] && (!(fe_sector && fe_entry == pend_entry_reg) ||
+      !fe_beats || beat_valid_reg));
+  a_beats_head :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_beats |-> fq_used != '0 && !fq_done_reg);
+  a_fe_status_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fq_done_reg && fe_beats_prev |-> fq_status_reg != `WP_FE_ST_NOSYNC);
+  a_fe_status_none :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fq_done_reg && !fe_beats_prev |-> fq_status_reg != `WP_FE_ST_OK);
+  a_rel_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_valid_reg |-> head_ready);
+  a_rel_offer_store :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_valid_reg |-> rel_zero == (e_run[head] || !e_store_valid[head]) &&
+      (rel_zero || rel_store == e_store[head]));
+  a_dec_offer_store :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_valid_reg |-> sl_state[dec_slot_reg*4+:4] == SL_DEC_OFFER && sl_store_valid[dec_slot_reg] &&
+      sl_store[dec_slot_reg*STW+:STW] == dec_store);
+
+  // A registered beat reaches only the slot of the sector it belongs to
+  a_beat_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid_reg && beat_en_reg && sl_state[beat_slot_reg*4+:4] != SL_FREE |->
+      sl_entry[beat_slot_reg*QW+:QW] == fe_entry);
+
   // Release a packet within the given number of cycles of the previous one
   a_head_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -582,6 +696,8 @@ bind wp_sched wp_sched_chk #(
     .e_seq                   (u_queue.e_seq),
     .e_size                  (u_queue.e_size),
     .e_fe_seen               (u_queue.e_fe_seen),
+    .e_done                  (u_queue.e_done),
+    .e_hold                  (u_queue.e_hold),
     .e_store_valid           (u_queue.e_store_valid),
     .e_store                 (u_queue.e_store),
     .seq_reg                 (seq_reg),
@@ -591,6 +707,14 @@ bind wp_sched wp_sched_chk #(
     .fq_run                  (u_front.fq_run),
     .fq_entry                (u_front.fq_entry),
     .fq_done_reg             (u_front.done_reg),
+    .fq_status_reg           (u_front.status_reg),
+    .head_ready              (head_ready),
+    .fe_sector               (fe_sector),
+    .beat_valid_reg          (u_front.beat_valid_reg),
+    .beat_en_reg             (u_front.beat_en_reg),
+    .beat_slot_reg           (u_front.beat_slot_reg),
+    .dec_valid_reg           (dec_valid_reg),
+    .dec_slot_reg            (dec_slot_reg),
     .rel_valid_reg           (u_store.rel_valid_reg),
     .rel_done_reg            (rel_done_reg)
 );

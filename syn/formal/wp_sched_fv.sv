@@ -35,6 +35,8 @@ module wp_sched_fv #(
     input wire                      dec_start_ready,
     input wire [    `WP_SLOT_W-1:0] dec_slot,
     input wire [   `WP_STORE_W-1:0] dec_store,
+    input wire                      dec_valid_reg,
+    input wire [    `WP_SLOT_W-1:0] dec_slot_reg,
     input wire                      dec_done_valid,
     input wire                      rel_valid,
     input wire                      rel_ready,
@@ -56,6 +58,7 @@ module wp_sched_fv #(
     input wire [            QW-1:0] fe_entry,
     input wire                      fe_sector,
     input wire [            NS-1:0] sl_cut,
+    input wire [            NS-1:0] sl_cuttable,
     input wire [          NS*4-1:0] sl_state,
     input wire [         NS*QW-1:0] sl_entry,
     input wire [            NS-1:0] sl_store_valid,
@@ -76,6 +79,8 @@ module wp_sched_fv #(
     input wire [  `WP_TU_SEQ_W-1:0] e_seq                   [0:(1<<QW)-1],
     input wire [       (1<<QW)-1:0] e_size,
     input wire [       (1<<QW)-1:0] e_fe_seen,
+    input wire [       (1<<QW)-1:0] e_done,
+    input wire [       (1<<QW)-1:0] e_hold,
     input wire [       (1<<QW)-1:0] e_store_valid,
     input wire [   `WP_STORE_W-1:0] e_store                 [0:(1<<QW)-1],
     input wire [  `WP_TU_SEQ_W-1:0] seq_reg,
@@ -85,6 +90,8 @@ module wp_sched_fv #(
     input wire [     (1<<FQ_W)-1:0] fq_run,
     input wire [            QW-1:0] fq_entry                [0:(1<<FQ_W)-1],
     input wire                      fq_done_reg,
+    input wire                      head_ready,
+    input wire [   `WP_FE_ST_W-1:0] fq_status_reg,
     input wire                      rel_valid_reg,
     input wire                      rel_done_reg,
     input wire [     (1<<`WP_TU_SEQ_W)-1:0] size_map,
@@ -110,6 +117,7 @@ module wp_sched_fv #(
 
   localparam [3:0] SL_FREE = 4'd0;
   localparam [3:0] SL_FILL = 4'd1;
+  localparam [3:0] SL_WAIT_JOB = 4'd2;
   localparam [3:0] SL_JOB_OFFER = 4'd3;
   localparam [3:0] SL_DETECT = 4'd4;
   localparam [3:0] SL_DEC_OFFER = 4'd6;
@@ -120,6 +128,21 @@ module wp_sched_fv #(
 
   integer i;
   integer j;
+
+  // Take each slot's own end-status flag by an upward reference
+  wire [NS-1:0] sl_fe_seen;
+  wire [NS-1:0] sl_aborting;
+  wire beat_valid_reg = u_front.beat_valid_reg;
+  wire beat_en_reg = u_front.beat_en_reg;
+  wire [SW-1:0] beat_slot_reg = u_front.beat_slot_reg;
+
+  genvar g;
+  generate
+    for (g = 0; g < NS; g = g + 1) begin : g_seen
+      assign sl_fe_seen[g] = g_slot[g].u_slot.fe_seen_reg;
+      assign sl_aborting[g] = g_slot[g].u_slot.cut_reg || g_slot[g].u_slot.trunc_reg;
+    end
+  endgenerate
 
   // Start in reset
   reg init_reg = 1'b1;
@@ -140,6 +163,7 @@ module wp_sched_fv #(
   reg  [     3:0] edge_recent;
   reg  [  FQ_W:0] fe_pending_reg;
   reg             fe_beats_reg;
+  reg             fe_beats_prev_reg;
   reg  [     3:0] since_done_reg;
   wire            gate_rise = rgate && !rgate_prev_reg;
   wire [FQ_W+1:0] fe_settled = fe_pending_reg - edge_recent;
@@ -156,8 +180,10 @@ module wp_sched_fv #(
       edge_hist_reg  <= 8'd0;
       fe_pending_reg <= {(FQ_W + 1) {1'b0}};
       fe_beats_reg   <= 1'b0;
+      fe_beats_prev_reg <= 1'b0;
       since_done_reg <= 4'd15;
     end else begin
+      fe_beats_prev_reg <= fe_beats_reg;
       rgate_prev_reg <= rgate;
       edge_hist_reg  <= {edge_hist_reg[6:0], gate_rise};
       fe_pending_reg <= fe_pending_reg + gate_rise - fe_done_valid;
@@ -170,6 +196,23 @@ module wp_sched_fv #(
       end
     end
   end
+
+  // Note read-gate edges of the last three cycles
+  reg [2:0] gate_recent_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) gate_recent_reg <= 3'd0;
+    else gate_recent_reg <= {gate_recent_reg[1:0], gate_rise};
+  end
+
+`ifdef WP_FV_GATE_CLEAR
+  // Keep read-gate edges away from a sector's first beat. Without this rule a
+  // beat still in flight to a slot whose sector was dropped on its first beat
+  // can reach the next sector given that slot.
+  always @(*) begin
+    if (rst_n && fe_beat_valid && !fe_beats_reg) assume (gate_recent_reg == 3'd0 && !gate_rise);
+  end
+`endif
 
   // Keep the front end inside its interface rules
   always @(*) begin
@@ -400,11 +443,16 @@ module wp_sched_fv #(
   reg slot_in_queue;
   reg pend_owner;
   reg slot_owner;
+  reg slot_undone;
+  reg slot_streaming;
+  reg first_beat_ok;
+  reg fin_owner;
   reg held_not_cut;
   reg cut_not_hold;
   reg job_owned;
   reg ref_range;
   reg store_exclusive;
+  reg store_kept;
   reg size_kept;
 
   always @(*) begin
@@ -511,9 +559,76 @@ module wp_sched_fv #(
       `WP_FV_CHECK(a_slot_owner, slot_owner)
       if (pend_valid_reg)
         `WP_FV_CHECK(a_pend_in_queue, in_queue[pend_entry_reg] && !e_run[pend_entry_reg])
+
+      // Strengthening: a sector keeps its entry open until its finish report
+      // lands, and a held sector's entry is done and held
+      slot_undone = 1'b1;
+      fin_owner = 1'b1;
+      for (i = 0; i < NS; i = i + 1) begin
+        if (sl_state[i*4+:4] == SL_HELD)
+          slot_undone = slot_undone && (fin_valid[i] ? fin_hold[i] &&
+              fin_entry[i*QW+:QW] == sl_entry[i*QW+:QW] && !e_done[sl_entry[i*QW+:QW]] :
+              e_done[sl_entry[i*QW+:QW]] && e_hold[sl_entry[i*QW+:QW]]);
+        else if (sl_state[i*4+:4] != SL_FREE)
+          slot_undone = slot_undone && !e_done[sl_entry[i*QW+:QW]] && !fin_valid[i];
+        if (fin_valid[i]) begin
+          fin_owner = fin_owner && in_queue[fin_entry[i*QW+:QW]] && !e_run[fin_entry[i*QW+:QW]] &&
+              !e_done[fin_entry[i*QW+:QW]] && fin_hold[i] == (sl_state[i*4+:4] == SL_HELD);
+          if (pend_valid_reg) fin_owner = fin_owner && fin_entry[i*QW+:QW] != pend_entry_reg;
+          for (j = 0; j < NS; j = j + 1) begin
+            if (j != i && sl_state[j*4+:4] != SL_FREE)
+              fin_owner = fin_owner && fin_entry[i*QW+:QW] != sl_entry[j*QW+:QW];
+            if (j != i && fin_valid[j])
+              fin_owner = fin_owner && fin_entry[i*QW+:QW] != fin_entry[j*QW+:QW];
+          end
+        end
+      end
+      `WP_FV_CHECK(a_slot_undone, slot_undone)
+
+      // Strengthening: a sector still arriving is the front end's sector, its
+      // slot has not left the detector pass, and its end status follows its beats
+      slot_streaming = 1'b1;
+      for (i = 0; i < NS; i = i + 1) begin
+        if (sl_state[i*4+:4] != SL_FREE)
+          slot_streaming = slot_streaming && sl_fe_seen[i] == e_fe_seen[sl_entry[i*QW+:QW]];
+        if (sl_state[i*4+:4] == SL_HELD || (sl_state[i*4+:4] != SL_FREE && sl_aborting[i]))
+          slot_streaming = slot_streaming && e_fe_seen[sl_entry[i*QW+:QW]];
+        if (sl_state[i*4+:4] != SL_FREE && sl_state[i*4+:4] != SL_HELD) begin
+          if (sl_state[i*4+:4] != SL_FILL && !e_fe_seen[sl_entry[i*QW+:QW]])
+            slot_streaming = slot_streaming && fe_sector && fe_entry == sl_entry[i*QW+:QW] &&
+                sl_state[i*4+:4] >= SL_WAIT_JOB && sl_state[i*4+:4] <= SL_DETECT &&
+                (fq_done_reg ? fe_beats_prev_reg : fe_beats_reg);
+        end
+      end
+      `WP_FV_CHECK(a_slot_streaming, slot_streaming)
+
+      // Strengthening: a sector still waiting for its slot or its first beat
+      // has had no beat, but for one now registered
+      first_beat_ok = 1'b1;
+      for (i = 0; i < NS; i = i + 1) begin
+        if (sl_state[i*4+:4] == SL_FILL && fe_sector && fe_entry == sl_entry[i*QW+:QW])
+          first_beat_ok = first_beat_ok && (!fe_beats_reg || beat_valid_reg);
+      end
+      if (pend_valid_reg && fe_sector && fe_entry == pend_entry_reg)
+        first_beat_ok = first_beat_ok && (!fe_beats_reg || beat_valid_reg);
+      `WP_FV_CHECK(a_first_beat, first_beat_ok)
+      if (fe_beats_reg) `WP_FV_CHECK(a_beats_head, fq_used != 0 && !fq_done_reg)
+      if (fq_done_reg && fe_beats_prev_reg)
+        `WP_FV_CHECK(a_fe_status_beats, fq_status_reg != `WP_FE_ST_NOSYNC)
+      if (fq_done_reg && !fe_beats_prev_reg)
+        `WP_FV_CHECK(a_fe_status_none, fq_status_reg != `WP_FE_ST_OK)
+      `WP_FV_CHECK(a_fin_owner, fin_owner)
+      if (rel_valid_reg) `WP_FV_CHECK(a_rel_ready, head_ready)
+      if (pend_valid_reg)
+        `WP_FV_CHECK(a_pend_undone, !e_done[pend_entry_reg] && !e_fe_seen[pend_entry_reg])
       if (fe_beat_valid && fe_wr_en && sl_state[fe_wr_slot*4+:4] != SL_FREE)
         `WP_FV_CHECK(a_fe_write_owner,
                      sl_entry[fe_wr_slot*QW+:QW] == fe_entry && !e_fe_seen[fe_entry])
+`endif
+`ifdef WP_FV_BEAT
+      // A registered beat reaches only the slot of the sector it belongs to
+      if (beat_valid_reg && beat_en_reg && sl_state[beat_slot_reg*4+:4] != SL_FREE)
+        `WP_FV_CHECK(a_beat_owner, sl_entry[beat_slot_reg*QW+:QW] == fe_entry)
 `endif
 
 `ifdef WP_FV_HELD
@@ -561,6 +676,32 @@ module wp_sched_fv #(
       `WP_FV_CHECK(a_store_exclusive, store_exclusive)
       `WP_FV_CHECK(a_store_named, store_named == store_busy_reg)
       if (dec_start_valid) `WP_FV_CHECK(a_dec_store, store_busy_reg[dec_store])
+
+      // Strengthening: an entry's store is the one its slot or finish report holds
+      store_kept = 1'b1;
+      for (i = 0; i < NS; i = i + 1) begin
+        if (sl_state[i*4+:4] != SL_FREE && e_store_valid[sl_entry[i*QW+:QW]])
+          store_kept = store_kept && sl_store_valid[i] &&
+              sl_store[i*STW+:STW] == e_store[sl_entry[i*QW+:QW]];
+        if (sl_state[i*4+:4] == SL_FILL) store_kept = store_kept && !sl_store_valid[i];
+        if (sl_state[i*4+:4] == SL_HELD && !fin_valid[i])
+          store_kept = store_kept && e_store_valid[sl_entry[i*QW+:QW]] == sl_store_valid[i];
+        if (fin_valid[i] && e_store_valid[fin_entry[i*QW+:QW]])
+          store_kept = store_kept && fin_store_valid[i] &&
+              fin_store[i*STW+:STW] == e_store[fin_entry[i*QW+:QW]];
+      end
+      if (pend_valid_reg) store_kept = store_kept && !e_store_valid[pend_entry_reg];
+      `WP_FV_CHECK(a_store_kept, store_kept)
+
+      // Strengthening: the release offer carries the head's store
+      if (rel_valid_reg)
+        `WP_FV_CHECK(a_rel_offer_store, rel_zero == (e_run[head] || !e_store_valid[head]) &&
+                     (rel_zero || rel_store == e_store[head]))
+
+      // Strengthening: the decode offer names its slot's own store
+      if (dec_valid_reg)
+        `WP_FV_CHECK(a_dec_offer_store, sl_state[dec_slot_reg*4+:4] == SL_DEC_OFFER &&
+                     sl_store_valid[dec_slot_reg] && sl_store[dec_slot_reg*STW+:STW] == dec_store)
       if (rel_take && !rel_zero)
         `WP_FV_CHECK(a_rel_store, rel_store < NST && store_busy_reg[rel_store])
 `endif
@@ -712,6 +853,8 @@ bind wp_sched wp_sched_fv #(
     .dec_start_ready         (dec_start_ready),
     .dec_slot                (dec_slot),
     .dec_store               (dec_store),
+    .dec_valid_reg           (dec_valid_reg),
+    .dec_slot_reg            (dec_slot_reg),
     .dec_done_valid          (dec_done_valid),
     .rel_valid               (rel_valid),
     .rel_ready               (rel_ready),
@@ -733,6 +876,7 @@ bind wp_sched wp_sched_fv #(
     .fe_entry                (fe_entry),
     .fe_sector               (fe_sector),
     .sl_cut                  (sl_cut),
+    .sl_cuttable             (sl_cuttable),
     .sl_state                (sl_state),
     .sl_entry                (sl_entry),
     .sl_store_valid          (sl_store_valid),
@@ -753,6 +897,8 @@ bind wp_sched wp_sched_fv #(
     .e_seq                   (u_queue.e_seq),
     .e_size                  (u_queue.e_size),
     .e_fe_seen               (u_queue.e_fe_seen),
+    .e_done                  (u_queue.e_done),
+    .e_hold                  (u_queue.e_hold),
     .e_store_valid           (u_queue.e_store_valid),
     .e_store                 (u_queue.e_store),
     .seq_reg                 (seq_reg),
@@ -762,6 +908,8 @@ bind wp_sched wp_sched_fv #(
     .fq_run                  (u_front.fq_run),
     .fq_entry                (u_front.fq_entry),
     .fq_done_reg             (u_front.done_reg),
+    .head_ready              (head_ready),
+    .fq_status_reg           (u_front.status_reg),
     .rel_valid_reg           (u_store.rel_valid_reg),
     .rel_done_reg            (rel_done_reg),
     .size_map                (u_queue.size_map),

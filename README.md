@@ -65,7 +65,7 @@ apb ─► wp_ctrl (registers, zone shadow, table banks, interrupt), wp_metrics
 | `doc/design_review.rst` | Review findings and the test that covers each |
 | `doc/verification.rst` | Reference model, channel model, test inputs |
 | `doc/test_plan.rst` | Top-level tests |
-| `doc/formal.rst` | Scheduler proofs |
+| `doc/formal.rst` | Scheduler and job picker proofs |
 | `doc/implementation.rst` | Unit synthesis and slow-corner timing |
 | `sw/wp_regs.h` | Firmware register header |
 
@@ -84,11 +84,11 @@ beside the tests. The other targets are listed below.
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the shipped build (`rtl/wp_top.f`) |
-| `make elab` | Yosys elaboration of the design, module by module, failing on a latch, loop, undriven or multiply driven net |
+| `make elab` | Yosys elaboration of the design, module by module, failing on a latch, loop, undriven or multiply driven net, then a loop check of the flattened design |
 | `make test` | Model self-test, `tb_ldpc`, `tb_timing`, `tb_sova` and the CI selection of `tb_top` (`+test=ci`), with one closing count |
 | `make mutants-ci` | Every row of the mutant table (deliberate test bugs), each on a copy of the tree and run against the bench and test its row names |
 | `make mutant-proofs` | The equivalence proofs of the mutant rows listed in `dv/mutants/proofs.txt` |
-| `make ram-macros` | Bounded check of every single-port RAM wrapper shape, macro-mapped and behavioural, against a reference memory |
+| `make ram-macros` | Bounded check of every RAM wrapper shape (single port and one read one write), macro-mapped and behavioural, against a reference memory |
 | `make path-memory` | The long path-memory comparison of the model (4,000 MTR sectors, about 15 minutes) |
 | `make test-full` | Every bench, with `tb_top` running all directed tests (`+test=all`) |
 | `make test-long` | The long top-level runs (`+test=long`) |
@@ -98,7 +98,7 @@ beside the tests. The other targets are listed below.
 | `make accuracy` | Loss sweep of the bit-true chain against the floating-point chain, front end included (about 15 minutes) |
 | `make acs-slice` | Synthesis and timing of one 16-state ACS slice |
 | `make synth` | Unit synthesis and slow-corner timing |
-| `make formal` | SymbiYosys proofs of the scheduler |
+| `make formal` | SymbiYosys proofs of the scheduler and of the detector array's job picker, with one closing count |
 
 Verilator only generates the C++ of a bench, and `dv/bench.mk` compiles the
 testbench's own classes at -O0 and the design at -O2, because the top-level
@@ -140,7 +140,7 @@ that was not measured on this revision says so.
 | BER cost of path memory 24 against 64 | 3.85% over 4,000 MTR sectors (95% interval 3.21% to 4.49%, one-sided upper bound 4.39%); 4.1% over the 300 sectors of the self-test | 5% | `make path-memory`, `make model-selftest` |
 | Units meeting 1,667 ps at the slow corner | all 17, at mixed revisions (`wp_ldpc_dec` +451.9 ps, `wp_eq` +344.4 ps, `wp_sched` +241.2 ps, `wp_cond` +145.5 ps, `wp_interp` +160.3 ps, `wp_timing_loop` +303.9 ps on this revision) | all | `make synth` |
 | Core size, eight engines counted | 3,103,751 cells (engines 60%), units at mixed revisions | | `make synth` |
-| Scheduler proofs | queue and held proved unbounded; order to depth 28, slot 20, work 32, store 26 and fullgate 24; all nine covers reached (each task of `make formal` run on its own with sby) | | `make formal` |
+| Scheduler and picker proofs | 10 of 10 tasks pass in 511 s on one core each: order, size, held, work, slot and store proved for every depth (slot and store under the front-end rule on gate edges near a first beat, see the known issues), fullgate to depth 24, all nine scheduler covers reached; the detector picker proved for every spread, four covers reached | every property proved, each bounded one with its depth | `make formal` |
 | RAM wrapper shapes | the four `wp_ram_sp` shapes of `wp_top`, macro-mapped and behavioural, each match a reference memory (8 of 8, bounded at six cycles from any contents) | | `make ram-macros` |
 | Mutants | All 30 rows run in `make mutants-ci`: 28 killed, M14 proved equivalent (`make mutant-proofs`), M07 waived with its reason in `dv/mutants/waivers.txt`. The `tb_top` rows run the test their row names, and M27 is killed by the RAM wrapper check. M16 left the table because its line is gone and M35 was drawn in its place | 30 rows, at most two waived | `make mutants-ci`, `make mutant-proofs` |
 | Top-level tests outside CI | the 53 tests of `+test=all` and `+test=long` outside the CI set, each in its own process from the CI build: 52 pass, and `metrics_stalls` failed on the seam conflict that the end mask has since removed. On this revision `metrics_stalls` and `mtr_noisy_25db` pass, each run on its own (`make bench-tb_top PLUSARGS=+test=NAME`), and the other tests outside CI were not rerun. The six tanh-zone sync tests, added after that run, were run each in its own process: 4 pass, and the 20 dB runs at 0.9 and 1.5 Gb/s fail as listed | | `make test-full`, `make test-long` |
@@ -163,6 +163,7 @@ Features not yet complete:
 Failing tests:
 
 - `tb_timing.freq_acq_worst_phase`: 89 of 96 trials meet the lock tolerances (0.15 bit at the mark, 0.2 bit tracking). Every trial is bit-exact and finds the mark at the first opportunity, but at 0.9 Gb/s six trials settle up to 0.44 bit away from the phase the zero-phase start chose while the mark passes, and one trial at 2.2 Gb/s tracks within 0.23 bit.
+- `tb_top.edge_list_short`: the clean sector `before_0` ahead of the short-list sector (bank 0, 30 dB) leaves not converged after three global iterations with CUT set, and 61 of its 64 beats differ. The short-list sector and the four sectors after it leave as specified. The test fails the same way with the picker of the previous revision, so the cause lies elsewhere. It was not traced.
 - `tb_top.long_sync_tanh_0g9_20db` and `tb_top.long_sync_tanh_1g5_20db`: 985 and 986 of 1,000 marks at the first opportunity on the tanh zone files at the zone table's 20 dB. 29 of the 30 misses are syncs on the backup mark and one is a no-sync, because the zero-phase start leaves 0.07% to 0.18% rms frequency error at this noise. These runs are from the revision before the band-limited preview table and were not repeated. At 28 dB every tanh zone finds all 1,000.
 
 Targets missed:
@@ -190,13 +191,13 @@ Design weaknesses found by review, proof or probe:
 - Noise alone did not give use case 1 a sector that needs exactly four global iterations (sectors decode in one or fail), so its hard sectors carry a mid-sector thermal asperity, with seeds picked by the model.
 - With the block code on, write intake runs at one codeword per cycle, so a 64-bit beat takes about 64/m cycles. `wphy_valid`, `wphy_nrz` and `wphy_precomp` come combinationally from the rate FIFO head, and the write-path units have no placed timing.
 - UNDERRUN cannot be raised from the ports while the core works as specified, so no test raises it.
-- The write path keeps its own copy of the edge list (about 17 kbit) beside the decoder's, without the decoder's end marker, so a write whose MB exceeds the list's layers takes parity from older entries.
+- The write path keeps its own copy of the edge list (about 17 kbit) beside the decoder's. Both copies mark the end of the list the same way, but nothing checks that they hold the same entries.
 - Engine writes to the sector buffer land two cycles after acceptance. The decoder's read of a sector's LLRs is ordered after them only by the delay between the end of a detector pass and the start of its decode.
 - The decoder's APP macros read in every cycle of the reading states, stall cycles included, which costs read power but no cycles. Assertions compare the registered control copies of the decoder's macros, and the other units' copies are not compared.
 - A read gate is lost only once more than 4 x 65,535 overruns wait at a full order queue, and overrun packet lengths are exact only while fewer than 256 sectors are outstanding.
-- The rule that each packet of an overrun run waits for its own end report is proved only to bounded depth (order 28, fullgate 24) and by the scheduler's random bench. The unbounded queue proof did not finish with it included.
 - The TBLERR interrupt bit sets one cycle after the duplicate codeword is written, which the specification leaves open.
-- `make elab` keeps the hierarchy and checks module by module, so a combinational loop that passes through module ports would not be found.
 - MET_LOWREL is compared over several global iterations only on lone sectors, which all ran their full budget. The snapshot rule for packet events cannot be seen from the ports, so those counters are checked over two neighbouring intervals together. The bench's stall count does not cover layers of more than 54 edges or decodes that were cut, flushed or ended by an edge-list error.
-- The unbounded forms of the order, slot, store and work proofs and the progress proof did not finish, so those properties hold only to the stated depths. The shared oldest-first picker of the detector array is checked by the benches, not by an equivalence proof.
-- The RAM wrapper check covers the single-port wrapper only. The one-read one-write wrapper's register-file mapping is not checked.
+- A sector whose first beat finds no slot, because the slot was given to it in that same cycle, is dropped as an overrun and frees the slot. Its next beat was already steered to that slot two cycles earlier. If the next sector was waiting and takes the slot in the cycle between, that stale beat counts as its first beat and sets its word count, so the detector can start on words the new sector has not yet written. The next sector can only be waiting then if its read gate rose within three cycles of the dropped sector's first beat. The slot and store proofs assume that no gate rises then. The case was found by the induction step, a bounded run from reset to depth 31 did not reach it, and no test drives it.
+- Progress is not proved. `make formal` takes about 9 minutes on a shared machine and is not part of CI.
+- When the detector array's jobs spread over more than half the sequence space, it orders them by acceptance instead of by age, so the oldest sector can lose its priority for as long as the spread lasts. No test reaches such a spread.
+- The one-read one-write RAM check compares the wide register files (over 128 bits) only at the edges of every possible macro column, 46 and 64 bits wide, because the whole word makes the bounded proof take hours.
