@@ -105,9 +105,13 @@ the stale beat then counts as that sector's first beat and sets its word count
 (``a_beat_owner``). The next sector can only be waiting at that moment if its
 gate rose within three cycles of the dropped sector's first beat, which the
 rule excludes. A formatter meets the rule unless it drops a read gate within a
-few cycles of raising it and raises the next one at once. The case is a weakness
-of the scheduler, listed in the README, and the slot and store proofs hold only
-under the rule.
+few cycles of raising it and raises the next one at once. Without the rule a
+bounded run of ``a_beat_owner`` alone fails at step 33, with a read gate held
+for one cycle and the next gate rising in the cycle of its sector's first beat.
+The case is a weakness of the scheduler, listed in the README, and the slot
+and store proofs hold only under the rule. Applied to a copy of the RTL, a
+front-end tracker that clears the registered beat's enable when its slot is
+given to a sector in the same cycle lets both tasks prove without the rule.
 
 Properties
 ----------

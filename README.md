@@ -197,7 +197,7 @@ Design weaknesses found by review, proof or probe:
 - A read gate is lost only once more than 4 x 65,535 overruns wait at a full order queue, and overrun packet lengths are exact only while fewer than 256 sectors are outstanding.
 - The TBLERR interrupt bit sets one cycle after the duplicate codeword is written, which the specification leaves open.
 - MET_LOWREL is compared over several global iterations only on lone sectors, which all ran their full budget. The snapshot rule for packet events cannot be seen from the ports, so those counters are checked over two neighbouring intervals together. The bench's stall count does not cover layers of more than 54 edges or decodes that were cut, flushed or ended by an edge-list error.
-- A sector whose first beat finds no slot, because the slot was given to it in that same cycle, is dropped as an overrun and frees the slot. Its next beat was already steered to that slot two cycles earlier. If the next sector was waiting and takes the slot in the cycle between, that stale beat counts as its first beat and sets its word count, so the detector can start on words the new sector has not yet written. The next sector can only be waiting then if its read gate rose within three cycles of the dropped sector's first beat. The slot and store proofs assume that no gate rises then. The case was found by the induction step, a bounded run from reset to depth 31 did not reach it, and no test drives it.
+- A sector whose first beat finds no slot, because the slot was given to it in that same cycle, is dropped as an overrun and frees the slot. Its next beat was already steered to that slot two cycles earlier. If the next sector was waiting and takes the slot in the cycle between, that stale beat counts as its first beat and sets its word count, so the detector can start on words the new sector has not yet written. The next sector can only be waiting then if its read gate rose within three cycles of the dropped sector's first beat. The slot and store proofs assume that no gate rises then. A bounded run from reset reaches it at step 33 (a read gate held for one cycle, and the next gate rising in the cycle of its sector's first beat). No test drives it. Clearing the registered beat's enable when its slot is given to a sector in the same cycle, in the scheduler's front-end tracking, lets the slot and store proofs pass without the rule (tried on a copy).
 - COMMIT does not compare a zone's MB and NB with its edge bank. A list with fewer than MB layers, or with a column at or beyond NB in its first MB layers, ends every decode in its first local iteration, but a zone with a smaller MB or a larger NB than the loaded code is decoded as the code that its first MB layers over NB columns form, and its sectors leave as that code decodes them.
 - Progress is not proved. `make formal` takes about 9 minutes on a shared machine and is not part of CI.
 - When the detector array's jobs spread over more than half the sequence space, it orders them by acceptance instead of by age, so the oldest sector can lose its priority for as long as the spread lasts. No test reaches such a spread.
