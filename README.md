@@ -143,7 +143,7 @@ that was not measured on this revision says so.
 | Scheduler and picker proofs | 10 of 10 tasks pass in 511 s on one core each: order, size, held, work, slot and store proved for every depth (slot and store under the front-end rule on gate edges near a first beat, see the known issues), fullgate to depth 24, all nine scheduler covers reached; the detector picker proved for every spread, four covers reached | | `make formal` |
 | RAM wrapper shapes | the four `wp_ram_sp` and seven `wp_ram_1r1w` shapes of `wp_top`, macro-mapped and behavioural, each match a reference memory (22 of 22, bounded at six cycles from any contents, 24 minutes on a shared machine) | | `make ram-macros` |
 | Mutants | All 30 rows run in `make mutants-ci`: 28 killed, M14 proved equivalent (`make mutant-proofs`), M07 waived with its reason in `dv/mutants/waivers.txt`. The `tb_top` rows run the test their row names, and M27 is killed by the RAM wrapper check. M16 left the table because its line is gone and M35 was drawn in its place | 30 rows, at most two waived | `make mutants-ci`, `make mutant-proofs` |
-| Top-level tests outside CI | the 53 tests of `+test=all` and `+test=long` outside the CI set, each in its own process from the CI build: 52 pass, and `metrics_stalls` failed on the seam conflict that the end mask has since removed. On this revision `metrics_stalls` and `mtr_noisy_25db` pass, each run on its own (`make bench-tb_top PLUSARGS=+test=NAME`), and the other tests outside CI were not rerun. The six tanh-zone sync tests, added after that run, were run each in its own process: 4 pass, and the 20 dB runs at 0.9 and 1.5 Gb/s fail as listed | | `make test-full`, `make test-long` |
+| Top-level tests outside CI | the 43 tests of `+test=all` outside the CI set, run from one build in four processes: 42 pass and `edge_list_short` fails as listed. The CI set passes in one process (18 of 18). The long tests of `+test=long` were not rerun on this revision | | `make test-full` |
 
 The synthesis figures are per unit, before placement, with the revision of
 each unit given in `doc/implementation.rst`. The SNR of the channel model is
