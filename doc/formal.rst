@@ -574,6 +574,12 @@ no other candidate is ahead of in the order that applies.
        eligible jobs by acceptance order
      - 5 s
 
+The bound checker ``dv/assert/wp_det_jobs_chk.sv`` holds the concurrent twins
+of ``a_window_found`` and ``a_report_found`` and checks that each pick is a
+candidate. It runs in ``tb_top`` and ``tb_sova``. The comparison with the
+reference has no twin, because no bench reaches a spread of more than half the
+sequence space.
+
 Each fault below was applied to a copy of the RTL.
 
 .. list-table::
