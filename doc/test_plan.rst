@@ -178,9 +178,9 @@ selected names, one ``TESTLIST name`` line each, without running them.
      - Use case 1 at full load on the same zone file, track and SNR. Every
        normal sector has 75 media bits flipped, so that it needs all five
        local iterations of its one global iteration, and the sector every
-       eighth carries the asperity and needs four global iterations. The
-       model runs alone over the track first and must decode every sector
-       that way. The device must then match the model bit for bit (data,
+       eighth carries an asperity of nine times the settled signal level and
+       needs four global iterations. The model runs alone over the track
+       first and must decode every sector that way. The device must then match the model bit for bit (data,
        status and first-pass LLRs), decode the same way, leave every sector
        once and in order, cut nothing and overrun nothing. The run prints
        detector and decoder utilization and each hard sector's finish against
@@ -188,12 +188,15 @@ selected names, one ``TESTLIST name`` line each, without running them.
      - DR-9
      - long
    * - ``long_use_case_1_op``
-     - Use case 1 at 28 dB, where the floating-point chain reaches a sector
-       failure rate of 1e-2: 24 undamaged 4 KiB sectors on the outer zone
-       file. The model alone must fail at least one of them. Every failed
-       sector must leave once, in order, flagged not converged, and every
-       other sector must decode as the model did, with its planned global
-       iterations and no cut.
+     - Use case 1 near the operating point: 24 undamaged 4 KiB sectors on
+       the outer zone file. The run starts at 28 dB, where the
+       floating-point chain reaches a sector failure rate of 1e-2 on
+       512-byte sectors (verification chapter, Fixed-point loss), and lowers
+       the SNR in 1 dB steps until the model alone fails at least one sector
+       of the track, because 24 sectors rarely show a failure rate of 1e-2.
+       Every failed sector must leave once, in order, flagged not converged,
+       and every other sector must decode as the model did, with its planned
+       global iterations and no cut.
      - DR-9
      - long
    * - ``cut_pressure``
@@ -498,11 +501,22 @@ track, the model decoded 52% in one global iteration, 16% in two, 1.4% in
 three, 1.4% in four and 0.5% in five to eight, and failed 29% within eight.
 The seeds of the two hard sectors were found by that search, the second with
 the first already in place, because the front end carries its state from
-sector to sector.
-The test
-repeats the model run before its first gate, so a change of the model or of the
-zone file that moves the plan shows up as a failed check and not as a silent
-change of load.
+sector to sector. After the front end gained its baseline loop and new zone
+files, the second hard sector decoded in two global iterations, and its seed
+was searched again with ``+test=uc1_search +uc1_plain``, which keeps the
+other sectors of the track and tries hard-sector seeds with the model alone.
+
+Both use case 1 runs at 32 dB repeat the model run before their first gate,
+so a change of the model or of the zone file that moves the plan shows up as
+a failed check and not as a silent change of load.
+
+The seeds of ``long_use_case_1_full`` come from ``+test=uc1_search``, which
+picks each sector's seed with the sectors before it in place. On this
+revision, at the asperity of six times the settled level, no hard sector
+converged in exactly four global iterations in more than 300 trials (most
+decoded in one or two, and about one in ten failed), and 15 flipped bits
+beside the asperity made most of them fail. At nine times the level the
+search found the two hard seeds after 99 and 179 trials.
 
 The cut check is a necessary condition only. It confirms a lead
 point just before each cut action and at least four sectors with a codeword in
@@ -518,9 +532,10 @@ therefore equals the cuts in a detector pass, plus the cuts in a decode, plus
 the cuts of waiting sectors, and the test checks this. Every cut action must
 act on a sector that leaves with the cut bit, no sector may take two, and a
 sector cut with no action must have waited at a lead point and report as G
-exactly the decodes it started. This explains the count of ``long_mtr_noisy``,
-which reported one cut sector more than cut actions. That sector was cut while
-it waited for the decoder. DR-6 and DR-7
+exactly the decodes it started. On an earlier front-end revision this
+explained the count of ``long_mtr_noisy``, which reported one cut sector more
+than cut actions, because that sector was cut while it waited for the decoder.
+DR-6 and DR-7
 are covered by the write-path tests below. Use case 3 is covered at
 the top level by the MTR format tests below and by ``mtr_invalid``. The
 path-memory comparison runs in the model, not at the top level.
@@ -768,9 +783,10 @@ the LLRs it saw were decided, and that it found no violation.
    * - ``long_eepr4_seams``
      - Eight 4 KiB sectors at 26 dB on the Lorentzian zone file at 2.2 Gb/s
        with the EEPR4 target, whose table enables every branch, each with
-       110 media bits flipped. Each pass has 72 windows with a carried window
-       every eighth in later passes. At least two sectors must need several
-       global iterations, and no assertion may fire. At 20 and 24 dB the
+       150 media bits flipped. Each pass has 72 windows with a carried window
+       every eighth in later passes. At least four sectors must need several
+       global iterations, the decision check must cover at least ten later
+       passes, and no assertion may fire. At 20 and 24 dB the
        front end lost the sync of most sectors after the first noisy one, and
        at 26 dB undamaged sectors decoded in one global iteration.
      - detector seams
