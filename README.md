@@ -168,7 +168,7 @@ Features not yet complete:
 Failing tests:
 
 - `tb_timing.freq_acq_worst_phase`: 89 of 96 trials meet the lock tolerances (0.15 bit at the mark, 0.2 bit tracking). Every trial is bit-exact and finds the mark at the first opportunity, but at 0.9 Gb/s six trials settle up to 0.44 bit away from the phase the zero-phase start chose while the mark passes, and one trial at 2.2 Gb/s tracks within 0.23 bit.
-- `tb_top.edge_list_short`: the clean sector `before_0` ahead of the short-list sector (bank 0, 30 dB) leaves not converged after three global iterations with CUT set, and 61 of its 64 beats differ. The short-list sector and the four sectors after it leave as specified. The test fails the same way with the picker of the previous revision, so the cause lies elsewhere. It was not traced.
+- `tb_top.edge_list_short`: the clean sector `before_0` ahead of the short-list sector (bank 0, 30 dB) leaves not converged after three global iterations with CUT set, and 61 of its 64 beats differ. The short-list sector and the four sectors after it leave as specified. The packet matches the bit-true model in beats, status and replay, so the model fails the sector too, and the test's premise that this sector decodes at 30 dB no longer holds on the current front end. The test needs a sector seed that the model decodes. It fails the same way with the picker of the previous revision.
 - `tb_top.long_sync_tanh_0g9_20db` and `tb_top.long_sync_tanh_1g5_20db`: 985 and 986 of 1,000 marks at the first opportunity on the tanh zone files at the zone table's 20 dB. 29 of the 30 misses are syncs on the backup mark and one is a no-sync, because the zero-phase start leaves 0.07% to 0.18% rms frequency error at this noise. These runs are from the revision before the band-limited preview table and were not repeated. At 28 dB every tanh zone finds all 1,000.
 
 Targets missed:
