@@ -351,7 +351,8 @@ invariants, and the store task carries the slot invariants for the same
 reason. The fullgate task stays bounded by design, as explained under Limits.
 The progress task is kept in ``syn/formal/sched.sby`` but is not run by
 ``make formal``. It was stopped undecided after 21 minutes, as was a narrower
-form with answers within two cycles, one global iteration and no retry.
+form with answers within two cycles, one global iteration and no retry. On
+this revision it was again stopped undecided, after 25 minutes.
 
 The progress task assumes that every neighbour answers within three cycles
 (ready, done, cancel done, end status, and a firmware command to a held
