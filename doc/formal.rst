@@ -84,9 +84,6 @@ so the proofs cover every behaviour of those units that keeps to the rules.
        without a done pulse.
    * - Release
      - ``rel_done`` only while a packet is out.
-   * - Front end, slot and store tasks only
-     - No read gate rises in the three cycles before the first beat of a
-       sector or in the cycle of that beat.
    * - Anything else
      - Free, including ``fe_lead``, ``dp_flush``, ``hold_en``, commands, the
        binding fields and every ready.
@@ -96,22 +93,14 @@ arrives after the pass has ended finds no slot taking samples, so the sector
 is marked overrun while its slot still works on it. Its entry can then leave
 the queue and be given to a new sector while the old slot still points to it.
 
-The slot and store tasks also depend on the front-end rule on gate edges. A
-sector whose first beat finds no slot (because its slot was given to it in the
-same cycle) is dropped as an overrun, and its slot is freed. The beat after it
-was steered to that slot two cycles earlier and is still in flight. If the
-next sector was already waiting, it takes the slot in the cycle between, and
-the stale beat then counts as that sector's first beat and sets its word count
-(``a_beat_owner``). The next sector can only be waiting at that moment if its
-gate rose within three cycles of the dropped sector's first beat, which the
-rule excludes. A formatter meets the rule unless it drops a read gate within a
-few cycles of raising it and raises the next one at once. Without the rule a
-bounded run of ``a_beat_owner`` alone fails at step 33, with a read gate held
+A sector whose first beat finds no slot (because its slot was given to it in
+the same cycle) is dropped as an overrun, and its slot is freed. The beat
+after it was steered to that slot two cycles earlier and is still in flight.
+The front-end tracker clears the enable of a registered beat whose slot is
+given to a sector in the same cycle, so a waiting sector that takes the slot
+never counts that beat as its own (``a_beat_owner``). Before this rule a
+bounded run of ``a_beat_owner`` alone failed at step 33, with a read gate held
 for one cycle and the next gate rising in the cycle of its sector's first beat.
-The case is a weakness of the scheduler, listed in the README, and the slot
-and store proofs hold only under the rule. Applied to a copy of the RTL, a
-front-end tracker that clears the registered beat's enable when its slot is
-given to a sector in the same cycle lets both tasks prove without the rule.
 
 Properties
 ----------
@@ -382,10 +371,6 @@ stays bounded. Its properties are false beyond the limit, so no unbounded form
 of it can hold. Below the limit they are the order and size tasks' properties,
 which are proved for every depth.
 
-The slot and store tasks assume the front-end rule on gate edges near a first
-beat, described under Neighbour rules. The order, size, held and work tasks do
-not.
-
 Planted faults
 --------------
 
@@ -410,7 +395,8 @@ named, to show that the checks can fail.
      - slot
      - the induction step fails on ``a_slot_undone``. A bounded run of 24
        cycles does not reach it.
-   * - The slot task without the front-end rule on gate edges
+   * - The tracker keeps the enable of a beat whose slot is given to a
+       sector in the same cycle
      - slot
      - the induction step fails on ``a_beat_owner``
    * - The cut may pick a held slot
@@ -516,8 +502,6 @@ What the proofs leave out
   two slots, three stores or four queue entries is not covered.
 * The fullgate task is bounded and covers only runs of up to its depth from
   reset.
-* Slot and store ownership are proved only for formatters that keep to the
-  rule on gate edges near a first beat.
 * The binding is free, so the proofs do not check that a packet carries the
   right binding, only that it leaves once and in order.
 * The reservation for the oldest sector (``res_active``, ``res_cycles``) and

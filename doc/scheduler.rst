@@ -132,7 +132,9 @@ edge. The sector then waits for a working slot and takes the lowest free one, at
 once if one is free. At most one sector waits at a time. A sector whose gate
 rises while another is still waiting is an overrun with its own entry. A sector whose first beat arrives while it has no slot (and
 ``fe_wr_en`` is therefore low) is an overrun, and keeps its own entry with a
-count of one.
+count of one. A beat already on its way to a slot in the cycle that
+the slot is given to a new sector is dropped, so it never counts for that
+sector.
 
 The front-end sector is the oldest sector whose ``fe_done_valid`` has not yet
 arrived. ``fe_wr_en`` and ``fe_wr_slot`` always name its slot, and each

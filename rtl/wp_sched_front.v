@@ -78,7 +78,7 @@ module wp_sched_front #(
     if (fe_beat_valid) begin
       beat_end_reg  <= fe_beat_index[2:0] == 3'd7 || fe_beat_last;
       beat_word_reg <= fe_beat_index[`WP_BEAT_IDX_W-1:3];
-      beat_en_reg   <= wr_en_reg;
+      beat_en_reg   <= wr_en_reg && !slot_alloc[wr_slot_reg];
       beat_slot_reg <= wr_slot_reg;
     end
   end

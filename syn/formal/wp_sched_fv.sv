@@ -197,23 +197,6 @@ module wp_sched_fv #(
     end
   end
 
-  // Note read-gate edges of the last three cycles
-  reg [2:0] gate_recent_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) gate_recent_reg <= 3'd0;
-    else gate_recent_reg <= {gate_recent_reg[1:0], gate_rise};
-  end
-
-`ifdef WP_FV_GATE_CLEAR
-  // Keep read-gate edges away from a sector's first beat. Without this rule a
-  // beat still in flight to a slot whose sector was dropped on its first beat
-  // can reach the next sector given that slot.
-  always @(*) begin
-    if (rst_n && fe_beat_valid && !fe_beats_reg) assume (gate_recent_reg == 3'd0 && !gate_rise);
-  end
-`endif
-
   // Keep the front end inside its interface rules
   always @(*) begin
     if (!rst_n) begin

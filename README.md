@@ -145,7 +145,7 @@ that was not measured on this revision says so.
 | BER cost of path memory 24 against 64 | 3.85% over 4,000 MTR sectors (95% interval 3.21% to 4.49%, one-sided upper bound 4.39%); 4.1% over the 300 sectors of the self-test | 5% | `make path-memory`, `make model-selftest` |
 | Units meeting 1,667 ps at the slow corner | all 17, at mixed revisions (`wp_ldpc_dec` +451.9 ps, `wp_eq` +344.4 ps, `wp_sched` +241.2 ps, `wp_cond` +145.5 ps, `wp_interp` +160.3 ps, `wp_timing_loop` +303.9 ps on this revision) | all | `make synth` |
 | Core size, eight engines counted | 3,103,751 cells (engines 60%), units at mixed revisions | | `make synth` |
-| Scheduler and picker proofs | 10 of 10 tasks pass in 511 s on one core each: order, size, held, work, slot and store proved for every depth (slot and store under the front-end rule on gate edges near a first beat, see the known issues), fullgate to depth 24, all nine scheduler covers reached; the detector picker proved for every spread, four covers reached | | `make formal` |
+| Scheduler and picker proofs | 10 of 10 tasks pass in 511 s on one core each: order, size, held, work, slot and store proved for every depth, fullgate to depth 24, all nine scheduler covers reached; the detector picker proved for every spread, four covers reached | | `make formal` |
 | RAM wrapper shapes | the four `wp_ram_sp` and seven `wp_ram_1r1w` shapes of `wp_top`, macro-mapped and behavioural, each match a reference memory (22 of 22, bounded at six cycles from any contents, 24 minutes on a shared machine) | | `make ram-macros` |
 | Mutants | All 30 rows run in `make mutants-ci`: 28 killed, M14 proved equivalent (`make mutant-proofs`), M07 waived with its reason in `dv/mutants/waivers.txt`. The `tb_top` rows run the test their row names, and M27 is killed by the RAM wrapper check. M16 left the table because its line is gone and M35 was drawn in its place | 30 rows, at most two waived | `make mutants-ci`, `make mutant-proofs` |
 | Top-level tests outside CI | the 43 tests of `+test=all` outside the CI set, run from one build in four processes: 42 pass and `edge_list_short` fails as listed. The CI set passes in one process (18 of 18). The long tests of `+test=long` were not rerun on this revision | | `make test-full` |
@@ -203,7 +203,6 @@ Design weaknesses found by review, proof or probe:
 - A read gate is lost only once more than 4 x 65,535 overruns wait at a full order queue, and overrun packet lengths are exact only while fewer than 256 sectors are outstanding.
 - The TBLERR interrupt bit sets one cycle after the duplicate codeword is written, which the specification leaves open.
 - MET_LOWREL is compared over several global iterations only on lone sectors, which all ran their full budget. The snapshot rule for packet events cannot be seen from the ports, so those counters are checked over two neighbouring intervals together. The bench's stall count does not cover layers of more than 54 edges or decodes that were cut, flushed or ended by an edge-list error.
-- A sector whose first beat finds no slot, because the slot was given to it in that same cycle, is dropped as an overrun and frees the slot. Its next beat was already steered to that slot two cycles earlier. If the next sector was waiting and takes the slot in the cycle between, that stale beat counts as its first beat and sets its word count, so the detector can start on words the new sector has not yet written. The next sector can only be waiting then if its read gate rose within three cycles of the dropped sector's first beat. The slot and store proofs assume that no gate rises then. A bounded run from reset reaches it at step 33 (a read gate held for one cycle, and the next gate rising in the cycle of its sector's first beat). No test drives it. Clearing the registered beat's enable when its slot is given to a sector in the same cycle, in the scheduler's front-end tracking, lets the slot and store proofs pass without the rule (tried on a copy).
 - COMMIT does not compare a zone's MB and NB with its edge bank. A list with fewer than MB layers, or with a column at or beyond NB in its first MB layers, ends every decode in its first local iteration, but a zone with a smaller MB or a larger NB than the loaded code is decoded as the code that its first MB layers over NB columns form, and its sectors leave as that code decodes them.
 - Progress is not proved. `make formal` takes about 9 minutes on a shared machine and is not part of CI.
 - When the detector array's jobs spread over more than half the sequence space, it orders them by acceptance instead of by age, so the oldest sector can lose its priority for as long as the spread lasts. No test reaches such a spread.
