@@ -75,7 +75,8 @@ module wp_det (
   always @* begin : engine_search
     integer k;
 
-    engine_free     = ~eng_active_reg & ~eng_busy & ~eng_start_reg;
+    // Reuse an engine in the cycle it reports done, which it does only once idle
+    engine_free     = (~eng_active_reg | eng_done) & ~eng_busy & ~eng_start_reg;
     free_engine_any = 1'b0;
     free_engine     = {`WP_ENG_W{1'b0}};
     for (k = ENGINES - 1; k >= 0; k = k - 1) begin

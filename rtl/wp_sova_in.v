@@ -57,7 +57,9 @@ module wp_sova_in (
       end else if (discard) begin
         reading_reg <= 1'b0;
       end
-      if (rd_issue) begin
+
+      // Offer the first word with the start, because an idle engine has no read in flight
+      if (rd_issue || (s_start && !discard)) begin
         m_rd_valid <= 1'b1;
       end else if (rd_fire) begin
         m_rd_valid <= 1'b0;

@@ -55,9 +55,6 @@ module wp_sova_out #(
   reg llr2_valid_reg;
   reg signed [10:0] llr2_value_reg;
   reg llr2_erase_reg;
-  reg llr3_valid_reg;
-  reg [LLR_W-1:0] llr3_value_reg;
-  reg llr3_low_reg;
 
   wire [LLR_W:0] ring_entry = ring_reg[out_pos_reg[6:0]];
   wire signed [10:0] posterior = s_label ? -$signed({3'd0, s_rel}) : $signed({3'd0, s_rel});
@@ -70,16 +67,15 @@ module wp_sova_out #(
   wire signed [LLR_W-1:0] llr_saturated = (llr_shifted > 31) ? 6'sd31 :
       (llr_shifted < -31) ? -6'sd31 : llr_shifted[LLR_W-1:0];
   wire [LLR_W-1:0] llr_final = llr2_erase_reg ? {LLR_W{1'b0}} : llr_saturated;
+  wire llr_low = ($signed(llr_final) > -6'sd4) && ($signed(llr_final) < 6'sd4);
 
   always @(posedge clk) begin
     if (flush_or_reset || clear) begin
       llr1_valid_reg <= 1'b0;
       llr2_valid_reg <= 1'b0;
-      llr3_valid_reg <= 1'b0;
     end else if (advance) begin
       llr1_valid_reg <= s_valid;
       llr2_valid_reg <= llr1_valid_reg;
-      llr3_valid_reg <= llr2_valid_reg;
     end
   end
 
@@ -95,8 +91,6 @@ module wp_sova_out #(
       llr1_erase_reg <= ring_entry[LLR_W];
       llr2_value_reg <= llr_product[15:5];
       llr2_erase_reg <= llr1_erase_reg;
-      llr3_value_reg <= llr_final;
-      llr3_low_reg   <= ($signed(llr_final) > -6'sd4) && ($signed(llr_final) < 6'sd4);
     end
   end
 
@@ -106,10 +100,10 @@ module wp_sova_out #(
   reg  [                  5:0] asm_low_reg;
   reg  [   `WP_WORD_IDX_W-1:0] asm_index_reg;
 
-  wire                         asm_take = advance & llr3_valid_reg;
+  wire                         asm_take = advance & llr2_valid_reg;
   wire                         asm_push = asm_take & (asm_lane_reg == 5'd31);
-  wire [      `WP_LWORD_W-1:0] asm_word_next = {llr3_value_reg, asm_word_reg};
-  wire [                  5:0] asm_low_next = asm_low_reg + {5'd0, llr3_low_reg};
+  wire [      `WP_LWORD_W-1:0] asm_word_next = {llr_final, asm_word_reg};
+  wire [                  5:0] asm_low_next = asm_low_reg + {5'd0, llr_low};
 
   always @(posedge clk) begin
     if (flush_or_reset || clear) begin

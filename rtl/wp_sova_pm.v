@@ -49,11 +49,9 @@ module wp_sova_pm #(
   localparam integer PREF_COL = DEPTH - 2;
   localparam [REL_W-1:0] REL_MAX = {REL_W{1'b1}};
 
-  localparam [2:0] PM_RUN = 3'd0;
-  localparam [2:0] PM_WAIT = 3'd1;
-  localparam [2:0] PM_SIGMA = 3'd2;
-  localparam [2:0] PM_DELTA = 3'd3;
-  localparam [2:0] PM_FLUSH = 3'd4;
+  localparam [1:0] PM_RUN = 2'd0;
+  localparam [1:0] PM_WAIT = 2'd1;
+  localparam [1:0] PM_FLUSH = 2'd2;
 
   genvar t, c;
   integer col_index;
@@ -84,7 +82,7 @@ module wp_sova_pm #(
   // Each reliability is its own register, gathered here, so that no memory is inferred
   wire [STATES*REL_COLS*REL_W-1:0] rel_all;
 
-  reg [2:0] state_reg;
+  reg [1:0] state_reg;
   reg [6:0] flush_count_reg;
   reg [1:0] wait_count_reg;
   reg [STATES-1:0] sigma_reg;
@@ -303,16 +301,10 @@ module wp_sova_pm #(
             if (!end_fixed) begin
               wait_count_reg <= 2'd1;
             end else begin
-              state_reg  <= PM_SIGMA;
-              m_conflict <= seam_need & ~seam_ok;
+              state_reg       <= PM_FLUSH;
+              flush_count_reg <= length;
+              m_conflict      <= seam_need & ~seam_ok;
             end
-          end
-          PM_SIGMA: begin
-            state_reg <= PM_DELTA;
-          end
-          PM_DELTA: begin
-            state_reg       <= PM_FLUSH;
-            flush_count_reg <= length;
           end
           PM_FLUSH: begin
             flush_count_reg <= flush_count_reg - 7'd1;
@@ -334,7 +326,13 @@ module wp_sova_pm #(
     if (advance && state_reg == PM_WAIT && end_fixed) begin
       sigma_reg <= (seam_need && seam_ok) ? seam_onehot : best_reg;
     end
-    if (advance && state_reg == PM_SIGMA) begin
+  end
+
+  // Form the end offsets during the flush
+  // They load in every flush cycle, stalled or not, so they are ready two shifts after the
+  // first, when the first terminal bit needs them. The metrics hold still over the flush.
+  always @(posedge clk) begin
+    if (state_reg == PM_FLUSH) begin
       sigma_metric_reg <= sigma_metric;
     end
   end
@@ -345,7 +343,7 @@ module wp_sova_pm #(
       wire [REL_W-1:0] clamped = offset[METRIC_W-1] ? {REL_W{1'b0}} :
           (|offset[METRIC_W-2:REL_W]) ? REL_MAX : offset[REL_W-1:0];
       always @(posedge clk) begin
-        if (advance && state_reg == PM_DELTA) begin
+        if (state_reg == PM_FLUSH) begin
           delta_reg[t*REL_W+:REL_W] <= clamped;
         end
       end

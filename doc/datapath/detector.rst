@@ -415,6 +415,12 @@ is needed. No engine waits in a later pass, and a round takes about one window
 time, which is the warm-up, the 512 steps, the ``L`` flush steps and the
 pipeline.
 
+An engine offers its first read in the cycle it takes a window, starts the
+flush in the cycle after its end state is fixed, and can take its next window
+in the cycle in which it reports the previous one done. The end state's metric
+and the offsets of the other states are formed during the first two flush
+steps, before the first flushed bit reaches the flush minimum.
+
 In a first pass the windows start as their sample words arrive, so the window
 after a seam starts well before its neighbour reaches step ``e``, and the
 given ends do not wait either.
@@ -452,9 +458,10 @@ survivor exchange, the existence test and the filter. The end mask and the
 carried start state enter the existence test and the filter from registers of
 the harness. On the revision before the end mask the worst path started at a
 decision register, fanned out through the survivor select and ended in the
-reliability update. The figures below are from the revision with the end mask
-(``TOP=wp_acs_loop make acs-slice``), whose worst path was not traced to its
-registers.
+reliability update. The figures below are from the current path memory, with
+the end mask and the shorter flush start (``TOP=wp_acs_loop make
+acs-slice``). Its worst path runs from a decision register of ``wp_acs`` to a
+state metric register.
 
 .. list-table::
    :header-rows: 1
@@ -464,11 +471,15 @@ registers.
    * - Worst path
      - 1,206 ps
    * - Worst setup slack at 1,667 ps
-     - +428 ps
+     - +434 ps
    * - Cells (flip-flops)
-     - 114,745 (12,850)
+     - 114,511 (12,848)
    * - Area (Yosys ``stat``)
-     - 12,261 um2
+     - 12,249 um2
+
+A variant that took the competitor mask of the flush minimum into the first
+compare stage saved one cycle per window, but its worst path, from the flush
+marker through that stage, left only +234 ps, so it was not kept.
 
 Neither run places or routes the design, so wire load and the buffer tree of
 the step enable are not in these figures.
@@ -534,7 +545,7 @@ The bench results below were measured with ``make bench-tb_sova`` (seed 1).
    * - ``pass_4k``
      - A later pass of 96 blocks (72 windows, eight of them carried) with an
        always-ready buffer
-     - pass, 5,824 cycles against the budget of about 5,700
+     - pass, 5,783 cycles against the budget of about 5,700
    * - ``seam_later_noisy``, ``seam_later_mtr``
      - Later passes of 12 blocks (seeds 2597 and 2184, without and with the MTR
        table) in which window 1 found the seam state of window 2 invalid
@@ -546,8 +557,10 @@ The bench results below were measured with ``make bench-tb_sova`` (seed 1).
 
 The bench fails ``pass_4k`` above 5,900 cycles, which a wait of the last
 window of a round for the next round would exceed (the pass took 5,958 cycles
-with that wait). The pass still takes about 2% more than the budget. Every
-window spends about 31 cycles beyond its steps and its flush (the prime and
-the first read, the pipeline to the path memory, the end state, the output
-pipeline and the next dispatch) against the 25 of the budget, and the first
-round starts its eight windows five cycles apart.
+with that wait, and 5,824 before the faster window turnaround). The pass
+still takes about 1.5% more than the budget. Every window spends about 26
+cycles beyond its steps and its flush (the first read, the pipeline to the
+path memory, the end state, the output pipeline, the last write and the next
+dispatch) against the 25 of the budget. The first round starts its eight
+windows five cycles apart, and the last engine carries that offset to the end
+of the pass.

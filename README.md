@@ -116,14 +116,14 @@ that was not measured on this revision says so.
 | --- | --- | --- | --- |
 | `.ci/run` on a clean clone, 8 cores | 18.4 minutes (1,106 s) on an otherwise idle machine: `make test` 447 s (292 passed, 0 failed, 2 known failures) with `make lint` 97 s and `make elab` 381 s beside it, then `make mutants-ci` 659 s | about 10 minutes | `.ci/run` |
 | `tb_top` C++ compile | 233 s cold, 6 s from ccache, earlier revision (was about 35 minutes) | | `make build-tb_top` |
-| ACS slice worst path at the slow corner | 1,143 ps (slack +491 ps), earlier revision | 1,667 ps | `make acs-slice` |
+| ACS slice worst path at the slow corner | 1,143 ps (slack +491 ps), earlier revision; 1,206 ps (slack +434 ps) with the loop closed through the path memory | 1,667 ps | `make acs-slice`, `TOP=wp_acs_loop make acs-slice` |
 | LDPC local iteration, 4 KiB code | 285 cycles, 0.5 stall cycles per layer | | `make bench-tb_ldpc` |
 | LDPC local iteration, 512-byte code | 76 cycles, 7.8 stall cycles per layer | | `make bench-tb_ldpc` |
 | LDPC local iteration, badly ordered 4 KiB code | 634 cycles, 44.1 stall cycles per layer | decodes correctly | `make bench-tb_ldpc` |
 | LDPC global iteration, 4 KiB, five local iterations | 1,960 cycles | about 2,600 | `make bench-tb_ldpc` |
 | LDPC decode ending on an edge-list error | 86 to 727 cycles with random buffer ports, no hang | | `make bench-tb_ldpc` |
 | LDPC encoder, 4 KiB sector at 2.2 Gb/s, TLAST to `wphy_valid` (encoding and FIFO prefill) | 377 cycles, parity spread and parity at the end | under half a sector time (about 5,050 cycles) | `make test` (`tb_top` `write_encode_time`) |
-| Detector pass, 4 KiB | 5,824 cycles for a later pass, no engine waiting for a seam (5,958 before carried windows) | about 5,700 | `make bench-tb_sova` (`pass_4k`) |
+| Detector pass, 4 KiB | 5,783 cycles for a later pass, no engine waiting for a seam (5,958 before carried windows, 5,824 before the faster window turnaround) | about 5,700 | `make bench-tb_sova` (`pass_4k`) |
 | Release of a 512-byte MTR packet, TREADY high | 673 cycles from first to last beat for 683 block codewords | one codeword per cycle | `make test-full` (`tb_top` `mtr_clean`) |
 | Timing lock on the tanh channel at 26 dB, random phase, +-0.3% | 24 of 24 trials within 0.15 bit at the mark and 0.2 bit tracking | all | `make bench-tb_timing` |
 | Equalizer and timing with LMS on, noiseless 4 KiB at 2.2 Gb/s | error 2.63 rms in the first window, 2.44 in the last | no drift | `make bench-tb_timing` |
@@ -172,7 +172,7 @@ Targets missed:
 - The hard sector of use case 1 finishes at about 4.5 sector times against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
 - The top-level bench's share of CI was not measured on two cores, against the aim of about six minutes there. On 8 cores its eight shards simulate for 220 s together, and its build comes on top.
 - CI takes 18.4 minutes against its ten-minute aim. `make mutants-ci` is the longest step, because each `tb_sova` row rebuilds the detector engine and each `tb_top` row rebuilds the whole design.
-- The detector pass takes 5,824 cycles against the budget of about 5,700. No window waits for a seam any more, but every window spends about 31 cycles beyond its steps and its flush, against the 25 of the budget, and the first round starts its eight windows five cycles apart.
+- The detector pass takes 5,783 cycles against the budget of about 5,700. No window waits for a seam any more, and every window spends about 26 cycles beyond its steps and its flush against the 25 of the budget, but the first round starts its eight windows five cycles apart and the last engine carries that offset to the end of the pass.
 
 Design weaknesses found by review, proof or probe:
 
