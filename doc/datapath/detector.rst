@@ -558,9 +558,10 @@ The bench results below were measured with ``make bench-tb_sova`` (seed 1).
 The bench fails ``pass_4k`` above 5,900 cycles, which a wait of the last
 window of a round for the next round would exceed (the pass took 5,958 cycles
 with that wait, and 5,824 before the faster window turnaround). The pass
-still takes about 1.5% more than the budget. Every window spends about 26
-cycles beyond its steps and its flush (the first read, the pipeline to the
-path memory, the end state, the output pipeline, the last write and the next
-dispatch) against the 25 of the budget. The first round starts its eight
-windows five cycles apart, and the last engine carries that offset to the end
-of the pass.
+still takes about 1.5% more than the budget. Each engine starts a window of
+a later round every 637 or 638 cycles, so every window spends about 30 cycles
+beyond its 608 steps and flush steps (the first read with the bench's read
+latency of three to six cycles, the pipeline to the path memory, the end
+state, the output pipeline, the last write and the next dispatch) against the
+25 of the budget. The first round starts its eight windows five cycles apart,
+and the last engine carries that offset to the end of the pass.

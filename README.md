@@ -174,7 +174,7 @@ Targets missed:
 - The hard sector of use case 1 finishes at about 4.5 sector times against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
 - The top-level bench's share of CI was not measured on two cores, against the aim of about six minutes there. On 8 cores its eight shards simulate for 220 s together, and its build comes on top.
 - CI takes 18.4 minutes against its ten-minute aim. `make mutants-ci` is the longest step, because each `tb_sova` row rebuilds the detector engine and each `tb_top` row rebuilds the whole design.
-- The detector pass takes 5,783 cycles against the budget of about 5,700. No window waits for a seam any more, and every window spends about 26 cycles beyond its steps and its flush against the 25 of the budget, but the first round starts its eight windows five cycles apart and the last engine carries that offset to the end of the pass.
+- The detector pass takes 5,783 cycles against the budget of about 5,700. No window waits for a seam any more, but every window spends about 30 cycles beyond its steps and its flush against the 25 of the budget, and the first round starts its eight windows five cycles apart, which the last engine carries to the end of the pass.
 
 Design weaknesses found by review, proof or probe:
 
