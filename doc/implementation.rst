@@ -288,23 +288,23 @@ source revision as defined above.
      - 1244
      - ``dext_block[1]`` to ``rd_req_bank_reg[3]``
    * - ``wp_det``
-     - 5f6d9ff
-     - 40,406
-     - 4,824
+     - be64e7b
+     - 40,312
+     - 4,818
      - 333.5
      - 0.0
-     - 745
-     - 511
-     - ``clk`` to the clock pin of a black-boxed engine, which counts as a unit output. The worst data input path has 420.3 ps of slack and register to register 686.3.
+     - 198
+     - 505
+     - ``clk`` to the clock pin of a black-boxed engine, which counts as a unit output. The worst data input path has 390.7 ps of slack and register to register 727.2.
    * - ``wp_sova``
-     - d740679
-     - 233,231
-     - 29,979
-     - 413.6
+     - be64e7b
+     - 230,428
+     - 30,053
+     - 211.5
      - 0.0
-     - 3677
-     - 1434
-     - ``s_bind[255]`` to ``emit_from_reg[14]``, 19 cells
+     - 1473
+     - 1417
+     - ``s_seam_valid`` to ``m_table_enable``, input to output through the seam hold and the step enable. Register to register 516.6 ps, in the DDNP arithmetic.
    * - ``wp_ldpc_dec``
      - dc7abac
      - 460,276
@@ -396,15 +396,15 @@ table above (``make synth``), so the total mixes the revisions given there.
    * - Part
      - Cells
      - Share
-   * - Eight detector engines (8 x 233,231)
-     - 1,865,848
-     - 60.2%
+   * - Eight detector engines (8 x 230,428)
+     - 1,843,424
+     - 59.8%
    * - ``wp_ldpc_dec``
      - 460,276
-     - 14.8%
+     - 14.9%
    * - ``wp_sbuf``
      - 294,812
-     - 9.5%
+     - 9.6%
    * - ``wp_eq``
      - 163,153
      - 5.3%
@@ -415,7 +415,7 @@ table above (``make synth``), so the total mixes the revisions given there.
      - 42,777
      - 1.4%
    * - ``wp_det`` array logic
-     - 40,406
+     - 40,312
      - 1.3%
    * - ``wp_sched``
      - 32,302
@@ -437,16 +437,16 @@ table above (``make synth``), so the total mixes the revisions given there.
      - 0.4%
    * - ``wp_metrics``
      - 10,827
-     - 0.3%
+     - 0.4%
    * - ``wp_agc``, ``wp_timing_loop``, ``wp_cond``
      - 16,436
      - 0.5%
    * - Total
-     - 3,103,751
+     - 3,082,283
      - 100%
 
 The eight detector engines are about three fifths of the core. Each engine
-holds 22,725 flops, most of them in the path memory and its reliabilities,
+holds 22,760 flops, most of them in the path memory and its reliabilities,
 and the branch-metric and ACS arithmetic of a 16-state trellis.
 
 Equalizer and framing size
