@@ -415,9 +415,10 @@ is needed. No engine waits in a later pass, and a round takes about one window
 time, which is the warm-up, the 512 steps, the ``L`` flush steps and the
 pipeline.
 
-An engine offers its first read in the cycle it takes a window, starts the
-flush in the cycle after its end state is fixed, and can take its next window
-in the cycle in which it reports the previous one done. The end state's metric
+An engine offers its first read in the cycle after it takes a window, starts
+the flush in the cycle after its end state is fixed, and is offered its next
+window in the cycle in which it reports the previous one done, so the window
+starts one cycle later. The end state's metric
 and the offsets of the other states are formed during the first two flush
 steps, before the first flushed bit reaches the flush minimum.
 
