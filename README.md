@@ -144,7 +144,7 @@ that was not measured on this revision says so.
 | Scheduler proofs | queue and held proved unbounded; order to depth 28, slot 20, work 32, store 26 and fullgate 24; all nine covers reached (each task of `make formal` run on its own with sby) | | `make formal` |
 | RAM wrapper shapes | the four `wp_ram_sp` shapes of `wp_top`, macro-mapped and behavioural, each match a reference memory (8 of 8, bounded at six cycles from any contents) | | `make ram-macros` |
 | Mutants | All 30 rows run in `make mutants-ci`: 28 killed, M14 proved equivalent (`make mutant-proofs`), M07 waived with its reason in `dv/mutants/waivers.txt`. The `tb_top` rows run the test their row names, and M27 is killed by the RAM wrapper check. M16 left the table because its line is gone and M35 was drawn in its place | 30 rows, at most two waived | `make mutants-ci`, `make mutant-proofs` |
-| Top-level tests outside CI | the 53 tests of `+test=all` and `+test=long` outside the CI set, each in its own process from the CI build: 52 pass, and `metrics_stalls` failed on the seam conflict that the end mask has since removed. On this revision `metrics_stalls`, `mtr_noisy_25db`, `mtr_noisy`, `mtr_clean`, `long_mtr_noisy`, `long_mtr_noisy_25db_seeds`, `long_mtr_seams`, `long_eepr4_seams` and `long_use_case_1_op` pass, each run on its own (`make bench-tb_top PLUSARGS=+test=NAME`), `long_use_case_1` and `long_use_case_1_full` fail as listed, and the other tests outside CI were not rerun. The six tanh-zone sync tests, added after that run, were run each in its own process: 4 pass, and the 20 dB runs at 0.9 and 1.5 Gb/s fail as listed | | `make test-full`, `make test-long` |
+| Top-level tests outside CI | the 53 tests of `+test=all` and `+test=long` outside the CI set, each in its own process from the CI build: 52 pass, and `metrics_stalls` failed on the seam conflict that the end mask has since removed. On this revision `metrics_stalls`, `mtr_noisy_25db`, `mtr_noisy`, `mtr_clean`, `long_mtr_noisy`, `long_mtr_noisy_25db_seeds`, `long_mtr_seams`, `long_eepr4_seams` and `long_use_case_1_op` pass, each run on its own (`make bench-tb_top PLUSARGS=+test=NAME`). The CI selection and the other directed tests of `+test=all` were run in two processes of many tests each, and all pass except `edge_list_short`. `long_use_case_1` and `long_use_case_1_full` fail as listed, and the other long tests were not rerun. The six tanh-zone sync tests, added after that run, were run each in its own process: 4 pass, and the 20 dB runs at 0.9 and 1.5 Gb/s fail as listed | | `make test-full`, `make test-long` |
 
 The synthesis figures are per unit, before placement, with the revision of
 each unit given in `doc/implementation.rst`. The SNR of the channel model is
@@ -165,6 +165,7 @@ Failing tests:
 
 - `tb_timing.freq_acq_worst_phase`: 89 of 96 trials meet the lock tolerances (0.15 bit at the mark, 0.2 bit tracking). Every trial is bit-exact and finds the mark at the first opportunity, but at 0.9 Gb/s six trials settle up to 0.44 bit away from the phase the zero-phase start chose while the mark passes, and one trial at 2.2 Gb/s tracks within 0.23 bit.
 - `tb_top.long_use_case_1` and `tb_top.long_use_case_1_full`: their sector seeds were picked by a model search with an earlier outer zone file and front end, and no longer give the planned load. In `long_use_case_1` the model alone decodes the second hard sector in two global iterations instead of four. In `long_use_case_1_full` it decodes most normal sectors in four local iterations instead of five, fails two of them after four global iterations and decodes both hard sectors in two, and under that load the device cuts two sectors, which the test forbids. In both runs every sector the device finished uncut decodes as the model does. The seeds need a new search (`uc1_search`).
+- `tb_top.edge_list_short`: two sectors that the test expects to decode at 30 dB leave not converged with most beats wrong (`before_0`, also on the revision before the faster detector turnaround, and `full_list`, whose place on the track moves with the detector timing). Their data and first-pass LLRs match the model, so they fail in the model's own chain, and the cause was not analysed.
 - `tb_top.long_sync_tanh_0g9_20db` and `tb_top.long_sync_tanh_1g5_20db`: 985 and 986 of 1,000 marks at the first opportunity on the tanh zone files at the zone table's 20 dB. 29 of the 30 misses are syncs on the backup mark and one is a no-sync, because the zero-phase start leaves 0.07% to 0.18% rms frequency error at this noise. These runs are from the revision before the band-limited preview table and were not repeated. At 28 dB every tanh zone finds all 1,000.
 
 Targets missed:
