@@ -165,7 +165,7 @@ Failing tests:
 
 - `tb_timing.freq_acq_worst_phase`: 89 of 96 trials meet the lock tolerances (0.15 bit at the mark, 0.2 bit tracking). Every trial is bit-exact and finds the mark at the first opportunity, but at 0.9 Gb/s six trials settle up to 0.44 bit away from the phase the zero-phase start chose while the mark passes, and one trial at 2.2 Gb/s tracks within 0.23 bit.
 - `tb_top.long_use_case_1` and `tb_top.long_use_case_1_full`: their sector seeds were picked by a model search with an earlier outer zone file and front end, and no longer give the planned load. In `long_use_case_1` the model alone decodes the second hard sector in two global iterations instead of four. In `long_use_case_1_full` it decodes most normal sectors in four local iterations instead of five, fails two of them after four global iterations and decodes both hard sectors in two, and under that load the device cuts two sectors, which the test forbids. In both runs every sector the device finished uncut decodes as the model does. The seeds need a new search (`uc1_search`).
-- `tb_top.edge_list_short`: two sectors that the test expects to decode at 30 dB leave not converged with most beats wrong (`before_0`, also on the revision before the faster detector turnaround, and `full_list`, whose place on the track moves with the detector timing). Their data and first-pass LLRs match the model, so they fail in the model's own chain, and the cause was not analysed.
+- `tb_top.edge_list_short`: two sectors that the test expects to decode at 30 dB leave not converged with most beats wrong (`before_0`, also on the revision before the faster detector turnaround, and `full_list`, whose place on the track moves with the detector timing). Their data and status match the model's replay, so they fail in the model's own chain as well, and the cause was not analysed.
 - `tb_top.long_sync_tanh_0g9_20db` and `tb_top.long_sync_tanh_1g5_20db`: 985 and 986 of 1,000 marks at the first opportunity on the tanh zone files at the zone table's 20 dB. 29 of the 30 misses are syncs on the backup mark and one is a no-sync, because the zero-phase start leaves 0.07% to 0.18% rms frequency error at this noise. These runs are from the revision before the band-limited preview table and were not repeated. At 28 dB every tanh zone finds all 1,000.
 
 Targets missed:
