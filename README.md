@@ -135,12 +135,12 @@ that was not measured on this revision says so.
 | Frequency acquisition, tanh channel at 26 dB, +-0.3%, 16 starting phases over one bit at each of 2.2, 1.5 and 0.9 Gb/s | 96 of 96 bit-exact and synced at the first opportunity; 89 within 0.15 bit at the mark and 0.2 bit tracking (87 on the previous revision), worst mark error 0.435 bit at 0.9 Gb/s | all | `make bench-tb_timing` (`freq_acq_worst_phase`) |
 | Sync mark at first opportunity at the top level | 1,000 of 1,000 on the noiseless tanh channel at 2.2 Gb/s (`long_sync_statistic`); 1,000 of 1,000 on each Lorentzian zone with EEPR4 at 26 dB (`long_sync_0g9`, `_1g5`, `_2g2`); 1,000 of 1,000 on each tanh zone file with PR(12321) at 28 dB (`long_sync_tanh_0g9`, `_1g5`, `_2g2`), and 985, 986 and 999 at the zone table's 20 dB (`long_sync_tanh_*_20db`) | 99% | `make test-long` |
 | Sync mark at first opportunity with the zone files, model | at 28 dB 100% on all six zones, timing held over the whole codeword in 97.8%, 99.3%, 98.9% (tanh) and 99.9%, 99.8%, 99.8% (Lorentzian) at 0.9, 1.5, 2.2 Gb/s; at the 20 dB reference noise the mark in 93.2%, 95.3%, 99.0% (tanh) and 99.9%, 100%, 100% (Lorentzian) | 99% | `gen_zones --check` (see the verification chapter) |
-| Use case 1 at 32 dB on the outer zone file, a four-iteration sector every eighth | 16 of 16 sectors bit-exact, no stall, no cut; the hard sectors start their release 4.37 and 4.49 sector times after their gates, against the third follower's lead point at 3.95; detector utilization 58.1%, decoder 13.9% over 174,571 cycles | hard sector about 3.8 sector times (DR-9) | `make test-long` (`long_use_case_1`) |
-| Detector decisions of every pass against the branch table | `long_mtr_seams`: 24 sectors at 21 dB, 8 of them with several global iterations, 41 passes (17 later) and 314,880 decisions with no violation; `long_eepr4_seams`: eight 4 KiB sectors at 26 dB on the Lorentzian zone file with 150 flipped bits each, 5 with several global iterations, 20 passes (12 later) and 737,280 decisions with no violation; no assertion fired in either | no violation | `make test-long` (`long_mtr_seams`, `long_eepr4_seams`) |
-| MTR and seam runs after the end mask and carried windows | `mtr_clean`, `mtr_noisy`, `mtr_noisy_25db`, `mtr_checker_catch`, `metrics_stalls` and `long_mtr_noisy` pass, and `long_mtr_noisy_25db_seeds` passes from all eight inherited seeds (188,235 cycles), each run on its own | | `make test-full`, `make test-long` |
-| Cut accounting of `long_mtr_noisy` | 18 cut sectors against 18 cut actions, 15 cut in a detector pass and 3 in a decode, each matched by the test. An earlier front-end revision gave 19 against 18, where one sector was cut while it waited for the decoder, which the scheduler chapter gives no port action | every cut sector matched | `make test-long` (`long_mtr_noisy`) |
-| Use case 1 at full load on the outer zone file, 16 back-to-back 4 KiB sectors at 2.2 Gb/s, 32 dB | every normal sector in one global iteration with all five local iterations, the hard sectors 3 and 11 in four; 16 of 16 bit-exact in data, status and first-pass LLRs, in order, no overrun, no cut; gates every 10,176 cycles; both hard sectors start their release 4.55 and end it 4.60 sector times after their gates, against the third follower's lead point at 3.95; detector utilization 57.4%, decoder 22.4% over 176,696 cycles | one global plus five local iterations per sector at 2.2 Gb/s, a four-global sector every eighth, no stall; hard sector about 3.8 sector times (DR-9) | `make test-long` (`long_use_case_1_full`) |
-| Use case 1 near the operating point, 24 undamaged 4 KiB sectors on the outer zone file | the model decodes every sector at 28 to 24 dB and fails 2 of 24 at 23 dB, where the device leaves the same 2 not converged after four global iterations, once and in order, and the other 22 bit-exact with no cut; detector utilization 54.9%, decoder 15.1% over 251,891 cycles | failed sectors leave once, in order, flagged | `make test-long` (`long_use_case_1_op`) |
+| Use case 1 at 32 dB on the outer zone file, a four-iteration sector every eighth | 16 of 16 sectors bit-exact, no stall, no cut; the hard sectors start their release 4.35 and 4.41 sector times after their gates, against the third follower's lead point at 3.95; detector utilization 58.2%, decoder 13.9% over 174,296 cycles | hard sector about 3.8 sector times (DR-9) | `make test-long` (`long_use_case_1`) |
+| Detector decisions of every pass against the branch table | `long_mtr_seams`: 24 sectors at 21 dB, 7 of them with several global iterations, 40 passes (16 later) and 307,200 decisions with no violation; `long_eepr4_seams`: eight 4 KiB sectors at 26 dB on the Lorentzian zone file with 150 flipped bits each, 5 with several global iterations, 20 passes (12 later) and 737,280 decisions with no violation; no assertion fired in either | no violation | `make test-long` (`long_mtr_seams`, `long_eepr4_seams`) |
+| MTR and seam runs after the end mask and carried windows | `mtr_clean`, `mtr_noisy`, `mtr_noisy_25db`, `mtr_checker_catch`, `metrics_stalls` and `long_mtr_noisy` pass, and `long_mtr_noisy_25db_seeds` passes from all eight inherited seeds (187,034 cycles), each run on its own | | `make test-full`, `make test-long` |
+| Cut accounting of `long_mtr_noisy` | 17 cut sectors against 17 cut actions, 11 cut in a detector pass and 6 in a decode, each matched by the test (18 against 18 before the faster detector turnaround, which moves the cut points). An earlier front-end revision gave 19 against 18, where one sector was cut while it waited for the decoder, which the scheduler chapter gives no port action | every cut sector matched | `make test-long` (`long_mtr_noisy`) |
+| Use case 1 at full load on the outer zone file, 16 back-to-back 4 KiB sectors at 2.2 Gb/s, 32 dB | every normal sector in one global iteration with all five local iterations, the hard sectors 3 and 11 in four; 16 of 16 bit-exact in data, status and first-pass LLRs, in order, no overrun, no cut; gates every 10,176 cycles; both hard sectors start their release 4.53 and end it 4.58 sector times after their gates, against the third follower's lead point at 3.95; detector utilization 57.4%, decoder 22.4% over 176,527 cycles | one global plus five local iterations per sector at 2.2 Gb/s, a four-global sector every eighth, no stall; hard sector about 3.8 sector times (DR-9) | `make test-long` (`long_use_case_1_full`) |
+| Use case 1 near the operating point, 24 undamaged 4 KiB sectors on the outer zone file | the model decodes every sector at 28 to 24 dB and fails 2 of 24 at 23 dB, where the device leaves the same 2 not converged after four global iterations, once and in order, and the other 22 bit-exact with no cut; detector utilization 54.9%, decoder 15.1% over 251,887 cycles | failed sectors leave once, in order, flagged | `make test-long` (`long_use_case_1_op`) |
 | Fixed-point loss, front end included, tanh 2.2 Gb/s, 512 bytes, 2,400 sectors | 0.58 dB at sector failure rate 1e-2 (spread about +-1 dB, 800 sectors at each crossing); 2.17 dB at detector BER 1e-3 (700 and 400 sectors), set by one slipped sector | 0.3 dB | `make accuracy` |
 | BER cost of path memory 24 against 64 | 3.85% over 4,000 MTR sectors (95% interval 3.21% to 4.49%, one-sided upper bound 4.39%); 4.1% over the 300 sectors of the self-test | 5% | `make path-memory`, `make model-selftest` |
 | Units meeting 1,667 ps at the slow corner | all 17, at mixed revisions (`wp_ldpc_dec` +451.9 ps, `wp_eq` +344.4 ps, `wp_sched` +241.2 ps, `wp_cond` +145.5 ps, `wp_interp` +160.3 ps, `wp_timing_loop` +303.9 ps, `wp_sova` +211.5 ps, `wp_det` +333.5 ps on this revision) | all | `make synth` |
@@ -148,7 +148,7 @@ that was not measured on this revision says so.
 | Scheduler proofs | queue and held proved unbounded; order to depth 28, slot 20, work 32, store 26 and fullgate 24; all nine covers reached (each task of `make formal` run on its own with sby) | | `make formal` |
 | RAM wrapper shapes | the four `wp_ram_sp` shapes of `wp_top`, macro-mapped and behavioural, each match a reference memory (8 of 8, bounded at six cycles from any contents) | | `make ram-macros` |
 | Mutants | All 30 rows run in `make mutants-ci`: 28 killed, M14 proved equivalent (`make mutant-proofs`), M07 waived with its reason in `dv/mutants/waivers.txt`. The `tb_top` rows run the test their row names, and M27 is killed by the RAM wrapper check. M16 left the table because its line is gone and M35 was drawn in its place | 30 rows, at most two waived | `make mutants-ci`, `make mutant-proofs` |
-| Top-level tests outside CI | the 53 tests of `+test=all` and `+test=long` outside the CI set, each in its own process from the CI build: 52 pass, and `metrics_stalls` failed on the seam conflict that the end mask has since removed. On this revision `metrics_stalls`, `mtr_noisy_25db`, `mtr_noisy`, `mtr_clean`, `long_mtr_noisy`, `long_mtr_noisy_25db_seeds`, `long_mtr_seams`, `long_eepr4_seams` and `long_use_case_1_op` pass, each run on its own (`make bench-tb_top PLUSARGS=+test=NAME`). The CI selection and the other directed tests of `+test=all` were run in two processes of many tests each, and all pass except `edge_list_short`. `long_use_case_1` and `long_use_case_1_full` fail as listed, and the other long tests were not rerun. The six tanh-zone sync tests, added after that run, were run each in its own process: 4 pass, and the 20 dB runs at 0.9 and 1.5 Gb/s fail as listed | | `make test-full`, `make test-long` |
+| Top-level tests outside CI | the 53 tests of `+test=all` and `+test=long` outside the CI set, each in its own process from the CI build: 52 pass, and `metrics_stalls` failed on the seam conflict that the end mask has since removed. On this revision `metrics_stalls`, `mtr_noisy_25db`, `mtr_noisy`, `mtr_clean`, `long_mtr_noisy`, `long_mtr_noisy_25db_seeds`, `long_mtr_seams`, `long_eepr4_seams` and the three use case 1 runs pass, each run on its own (`make bench-tb_top PLUSARGS=+test=NAME`). The CI selection and the other directed tests of `+test=all` were run in two processes of many tests each, and all pass except `edge_list_short`. The other long tests were not rerun. The six tanh-zone sync tests, added after that run, were run each in its own process: 4 pass, and the 20 dB runs at 0.9 and 1.5 Gb/s fail as listed | | `make test-full`, `make test-long` |
 
 The synthesis figures are per unit, before placement, with the revision of
 each unit given in `doc/implementation.rst`. The SNR of the channel model is
@@ -168,7 +168,6 @@ Features not yet complete:
 Failing tests:
 
 - `tb_timing.freq_acq_worst_phase`: 89 of 96 trials meet the lock tolerances (0.15 bit at the mark, 0.2 bit tracking). Every trial is bit-exact and finds the mark at the first opportunity, but at 0.9 Gb/s six trials settle up to 0.44 bit away from the phase the zero-phase start chose while the mark passes, and one trial at 2.2 Gb/s tracks within 0.23 bit.
-- `tb_top.long_use_case_1` and `tb_top.long_use_case_1_full`: their sector seeds were picked by a model search with an earlier outer zone file and front end, and no longer give the planned load. In `long_use_case_1` the model alone decodes the second hard sector in two global iterations instead of four. In `long_use_case_1_full` it decodes most normal sectors in four local iterations instead of five, fails two of them after four global iterations and decodes both hard sectors in two, and under that load the device cuts two sectors, which the test forbids. In both runs every sector the device finished uncut decodes as the model does. The seeds need a new search (`uc1_search`).
 - `tb_top.edge_list_short`: two sectors that the test expects to decode at 30 dB leave not converged with most beats wrong (`before_0`, also on the revision before the faster detector turnaround, and `full_list`, whose place on the track moves with the detector timing). Their data and status match the model's replay, so they fail in the model's own chain as well, and the cause was not analysed.
 - `tb_top.long_sync_tanh_0g9_20db` and `tb_top.long_sync_tanh_1g5_20db`: 985 and 986 of 1,000 marks at the first opportunity on the tanh zone files at the zone table's 20 dB. 29 of the 30 misses are syncs on the backup mark and one is a no-sync, because the zero-phase start leaves 0.07% to 0.18% rms frequency error at this noise. These runs are from the revision before the band-limited preview table and were not repeated. At 28 dB every tanh zone finds all 1,000.
 
@@ -176,7 +175,7 @@ Targets missed:
 
 - Sync at the zone table's 20 dB: the tanh zones miss 99% for the mark (985 and 986 of 1,000 at 0.9 and 1.5 Gb/s at the top level, 93.2%, 95.3%, 99.0% in the model's own trials), and on both channels the timing slips after the mark in many trials, for the same reason. At 28 dB, where the floating-point chain reaches a sector failure rate of 1e-2, every zone finds the mark in every trial. The requirements give no noise level for this statistic, and 20 dB is kept as the reference. At 0.9 Gb/s the bit-rate samples also carry about 2.7 times the noise an anti-alias filter at the bit rate would pass.
 - The fixed-point loss misses 0.3 dB at both points. A split chain (floating-point detector and decoder on the bit-true front end's samples) puts the whole gap in the front end, where the failed sectors are timing slips. With the equalizer taps frozen the gap fell to 0.27 and 0.21 dB on an earlier zone revision, so sign-error LMS in fixed point is the main cause. The failure-rate gap is not resolved within about 1 dB at this sample size.
-- The hard sector of use case 1 finishes at about 4.5 sector times (4.60 at full load) against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
+- The hard sector of use case 1 finishes at about 4.5 sector times (4.58 at full load) against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
 - The top-level bench's share of CI was not measured on two cores, against the aim of about six minutes there. On 8 cores its eight shards simulate for 220 s together, and its build comes on top.
 - CI takes 18.4 minutes against its ten-minute aim. `make mutants-ci` is the longest step, because each `tb_sova` row rebuilds the detector engine and each `tb_top` row rebuilds the whole design.
 - The detector pass takes 5,783 cycles against the budget of about 5,700. No window waits for a seam any more, but every window spends about 30 cycles beyond its steps and its flush against the 25 of the budget, and the first round starts its eight windows five cycles apart, which the last engine carries to the end of the pass.
