@@ -24,8 +24,11 @@ TOP_ALL_ARGS ?= +test=all
 # files compile slowly.
 VFLAGS_BENCH := --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
                 -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv/model -j $(JOBS) --output-groups 0 \
-                -CFLAGS "-Idv/model -I$(CURDIR)/dv/model" -LDFLAGS -lm dv/bench.vlt
+                -CFLAGS "-Idv/model -I$(CURDIR)/dv/model" -LDFLAGS -lm dv/bench.vlt $(COVER_FLAGS)
 SIM_ARGS     ?= +verilator+rand+reset+2 +verilator+seed+1
+
+# Coverage instrumentation, set only by the coverage build
+COVER_FLAGS  ?=
 
 # Verilator emits the detector engine's code once per instance, so the benches
 # that hold all eight engines share one library of it. The library is
@@ -37,7 +40,7 @@ ENGINE_FILES   := rtl/wp_acs.v rtl/wp_ddnp.v rtl/wp_sova_pm.v rtl/wp_sova_walk.v
 ENGINE_DIR     := $(BUILD)/engine
 VFLAGS_ENGINE  := --cc --lib-create wp_sova --top-module wp_sova --assert \
                   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-                  -I$(ENGINE_DIR)/include -j $(JOBS) --output-groups 0
+                  -I$(ENGINE_DIR)/include -j $(JOBS) --output-groups 0 $(COVER_FLAGS)
 
 # Sub-makes join the jobserver when make runs with -j, and take JOBS otherwise
 SUB_JOBS      = $(if $(filter -j%,$(MAKEFLAGS)),,-j $(JOBS))
@@ -52,7 +55,7 @@ export CCACHE_NOHASHDIR  := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
 .PHONY: all build-engine lint lint-verilator lint-slang elab test test-full test-long model-selftest path-memory accuracy acs-slice formal \
-        mutants mutants-ci mutant-proofs ram-macros clean
+        mutants mutants-ci mutant-proofs ram-macros coverage clean
 
 all: lint elab test
 
@@ -152,6 +155,18 @@ test-full:
 # Longer runs kept out of CI
 test-long:
 	@python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --split tb_top --benches "tb_top" --plusargs "+test=long" \
+	  --known dv/known_failures.txt
+
+# Line, toggle and functional coverage of tb_top over the directed tests, in a
+# build of its own with the engine library instrumented too
+COVER_BUILD  ?= $(BUILD)/cov
+COVER_JOBS   ?= $(JOBS)
+COVER_ARGS   ?= $(TOP_ALL_ARGS)
+
+coverage:
+	$(MAKE) --no-print-directory BUILD=$(COVER_BUILD) JOBS=$(JOBS) \
+	  COVER_FLAGS="--coverage-line --coverage-toggle --coverage-user" build-tb_top
+	python3 dv/coverage.py --build $(COVER_BUILD) --jobs $(COVER_JOBS) --plusargs "$(COVER_ARGS)" \
 	  --known dv/known_failures.txt
 
 # Deliberate one-line RTL faults, each applied to a copy of the tree and run
