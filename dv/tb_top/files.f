@@ -29,7 +29,9 @@ dv/model/wp_write.c
 dv/tb_top/tb_chain.c
 dv/tb_top/tb_regs.c
 dv/tb_top/tb_assert.cpp
+dv/tb_top/tb_cover.cpp
 dv/tb_top/tb_if.sv
 dv/tb_top/tb_pkg.sv
+dv/tb_top/tb_inv_mon.sv
 dv/tb_top/tb_top_mon.sv
 dv/tb_top/tb_top.sv

@@ -366,6 +366,8 @@ module tb_top;
   `include "tb_tests_mtr.svh"
   `include "tb_tests_format.svh"
   `include "tb_tests_sync.svh"
+  `include "tb_tests_invariant.svh"
+  `include "tb_cover.svh"
 
   // Run one test by name
   task automatic dispatch(string name, output bit known);
@@ -422,6 +424,7 @@ module tb_top;
         if (!known) dispatch_format(name, known);
         if (!known) dispatch_sync(name, known);
         if (!known) dispatch_write(name, known);
+        if (!known) dispatch_invariant(name, known);
       end
     endcase
   endtask
@@ -532,6 +535,7 @@ module tb_top;
     mtr_selection(ci_set, more_set, long_set);
     format_selection(ci_set, more_set);
     sync_selection(long_set);
+    invariant_selection(ci_set, more_set);
     list.delete();
     for (int i = 0; i <= selection.len(); i++) begin
       if (i == selection.len() || selection[i] == ",") begin
