@@ -121,10 +121,18 @@ build-engine: FORCE
 	cp rtl/*.vh $(ENGINE_DIR)/include/
 	$(VERILATOR) $(VFLAGS_ENGINE) $(ENGINE_FILES) -Mdir $(ENGINE_DIR) > $(ENGINE_DIR)/build.log 2>&1 \
 	  || { tail -40 $(ENGINE_DIR)/build.log; exit 1; }
+	$(if $(COVER_FLAGS),$(ENGINE_KEEP))
 	$(MAKE) --no-print-directory -C $(ENGINE_DIR) -f Vwp_sova.mk -f $(CURDIR)/dv/bench.mk $(SUB_JOBS) \
 	  libwp_sova.a >> $(ENGINE_DIR)/build.log 2>&1 || { tail -40 $(ENGINE_DIR)/build.log; exit 1; }
 
 $(addprefix build-,$(ENGINE_BENCHES)): build-engine
+
+# The generated main writes coverage after the final blocks, and the library
+# wrapper's final block deletes the engine with its coverage counters. A
+# coverage build therefore drops that final call and keeps the engines.
+define ENGINE_KEEP
+sed -i -e '/protectlib_final(handle__V);/d' $(ENGINE_DIR)/wp_sova.sv
+endef
 
 # Build the bench from its file list less the engine's files, on the library's
 # wrapper

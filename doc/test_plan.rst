@@ -87,6 +87,20 @@ Every packet is checked for the following.
   must match that replay too, which tells a back-end fault from a front-end
   one. The LLRs are then compared with that replay only.
 * In the clean tests the data must also equal the user data that was written.
+* A packet reported good must come from a decision store whose last decode
+  has zero syndrome, as described below.
+
+Every decode is also checked at the decoder's boundary. Two passive monitors
+are bound to ``wp_ldpc_dec`` and ``wp_release`` (``tb_inv_mon.sv``). The first
+collects the hard decisions of each decode's final pass from ``ddec_*`` in
+media order and computes the syndrome itself, from the first MB layers of the
+edge list that the bench loaded into the bank named by the binding, and from
+the layout rule of the interface specification. The count must equal
+``dec_done_unsat``, and ``dec_done_conv`` must be set exactly when it is zero,
+except after an edge-list error. The second notes which decision store each
+release job reads. At the top level every packet is paired with its release
+job in order, and a packet whose TUSER outcome is good must come from a store
+whose last decode had zero syndrome. The check runs in every top-level test.
 
 Tests
 -----
@@ -414,6 +428,37 @@ selected names, one ``TESTLIST name`` line each, without running them.
        setting.
      -
      - all
+
+   * - ``noiseless_zones_512``
+     - Every 512-byte zone file of the zone table (tanh with PR(12321) and
+       Lorentzian with EEPR4, each at 0.9, 1.5 and 2.2 Gb/s) on its own
+       noiseless channel at the file's ADC scale. One sector per zone, with
+       the scrambler as the file sets it (on) and switched off on every other
+       zone. The data must come back exactly and match the model.
+     -
+     - CI
+   * - ``noiseless_zones_512_swap``
+     - The same with the other scrambler setting on each zone, so that the
+       two tests together read every 512-byte zone both ways.
+     -
+     - all
+   * - ``noiseless_zones_4k``
+     - Every 4 KiB zone file, one sector with the scrambler on and one with
+       it off.
+     -
+     - all
+   * - ``noiseless_mtr``
+     - The MTR zone of ``mtr_invalid`` (block code m = 6, n = 8, branch table,
+       precoder, PPER 4) on the noiseless tanh channel. Two sectors with the
+       scrambler on and two with it off, data back exactly.
+     -
+     - all
+   * - ``good_syndrome_count``
+     - Three clean sectors. The syndrome monitors must have paired exactly
+       three good packets with their decodes, which shows that the
+       good-sector check runs.
+     -
+     - CI
 
 Cover points
 ------------

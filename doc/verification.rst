@@ -1039,3 +1039,95 @@ noiseless sectors the 4 KiB sector fails to converge, and on the tanh zone at
 Note that no testbench loads these files. ``tb_top`` and ``tb_timing``
 program their own settings, and only the loss sweep reads
 ``tanh_2200_512.zone``.
+
+Coverage
+--------
+
+Code and functional coverage are measured on ``tb_top`` alone, in a build of
+its own. ``make coverage`` verilates the bench and the detector engine library
+with ``--coverage-line --coverage-toggle --coverage-user`` into
+``build/cov``, runs every test of ``+test=all`` in its own process
+(``COVER_JOBS`` at a time, ``COVER_ARGS`` to choose other tests), merges the
+data files with ``verilator_coverage`` and writes
+``build/cov/coverage_report.txt`` and ``build/cov/uncovered_lines.txt``. The
+report reads the merged data file, because ``get_coverage()`` returns 0 in
+this Verilator. It gives line and toggle coverage for every RTL module, with
+the instances of a module merged, and the hit count of every bin of the
+top-level covergroups with the tests that hit it. The target is 90% of lines
+in every unit. The make target fails if a test gives no result or no data
+file, a test outside ``dv/known_failures.txt`` fails, a line of the data file
+cannot be parsed, or the line, toggle or covergroup section or one of the five
+covergroups is missing. A unit below the target is reported and does not fail
+the target.
+
+Line coverage counts Verilator's line and branch points. Toggle coverage
+counts every bit of every signal in both directions, so wide buses whose
+upper bits never move (counters, saturating sums) keep it well below line
+coverage.
+
+The good-sector syndrome check
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The invariant that a sector reported good has zero syndrome is checked in
+every top-level test by two monitors bound to the decoder and the release
+(``dv/tb_top/tb_inv_mon.sv``), as the test plan describes. The syndrome is
+computed in the bench from the edge list that the bench loaded and the
+decoder's final hard decisions, and never comes from the design. The monitors
+only sample unit ports.
+
+Functional covergroups
+~~~~~~~~~~~~~~~~~~~~~~
+
+The covergroups are in ``dv/tb_top/tb_cover.svh``. They are sampled from the
+scoreboard's finished sectors, from the accepted APB transfers at the ports and
+from the formatter's gate edges. Each bin is printed once per test
+(``tb_top:   cover NAME``) when it is first hit, which is how the report names
+the tests that hit it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Covergroup
+     - Bins
+     - Sampled when
+   * - ``cg_format``
+     - zone rate (0.9, 1.5, 2.2 Gb/s) x sector size x target (PR(12321),
+       EEPR4)
+     - a packet with a codeword (good or not converged) leaves
+   * - ``cg_iterations``
+     - GLOBAL 1 to 4 x LOCAL 1 to 5
+     - the same, except after an edge-list error
+   * - ``cg_action``
+     - cut, flush, hold, retry
+     - TUSER CUT, a flushed packet, an accepted RETRY or RELEASE (a sector
+       was held), TUSER RETRY
+   * - ``cg_error``
+     - no sync, backup sync, thermal asperity, edge-list error, and each
+       WFAULT bit (EARLY, UNDERRUN, DROP, SHORT, LONG)
+     - the packet outcome and TUSER bits, UNSAT 4,095 on a not converged
+       packet, a WFAULT read over APB with the bit set
+   * - ``cg_corner``
+     - the five corner cases of the requirements
+     - see below
+
+The corner bins are defined as follows.
+
+* ``sync_last_window``: the front-end model, which runs in lockstep with the
+  device, reports the primary mark on position SYNC_WIN, the last position of
+  the search window, and the packet carries neither no sync nor BACKUP.
+* ``parity_in_table_run``: a good packet of a zone with the branch table on
+  and a parity block that has coded bits on both sides, so the table is
+  suspended over the parity block and must resume at the right position after
+  it. With 384-bit blocks and a block code of n = 8 the parity block always
+  falls on a codeword boundary.
+* ``interp_skip_window_edge``: never sampled, because the number of
+  interpolator outputs per cycle cannot be seen at the ports or at the
+  boundaries the bench monitors. The timing bench (``tb_timing``) drives the
+  interpolator on its own.
+* ``budget_buffer_full``: a not converged packet, not cut, with GLOBAL equal to
+  the zone's GBUD, and at least three later read gates raised before its first
+  beat, so four sectors were in flight.
+* ``retry_zone_change``: RETRY accepted while a read gate later than the held
+  sector has bound a zone of another format (size, NB, MB, PPER, edge bank or
+  block code).

@@ -12,6 +12,8 @@ import sys
 import time
 
 SIM_ARGS = ["+verilator+rand+reset+2", "+verilator+seed+1"]
+# Line-buffer the bench's output, so that a crash does not lose its last lines
+LINE_BUFFERED = ["stdbuf", "-oL"]
 RESULT_RE = re.compile(r"^TEST\s+(\S+)\s+(PASS|FAIL)\b")
 CLOSING_RE = re.compile(r"^tb_top:\s+(\d+) passed, (\d+) failed")
 LISTED_RE = re.compile(r"^TESTLIST\s+(\S+)\s*$")
@@ -32,7 +34,8 @@ def load_known(path):
 
 
 def list_tests(binary, plusargs):
-    out = subprocess.run([binary] + SIM_ARGS + plusargs + ["+list"], capture_output=True,
+    out = subprocess.run(LINE_BUFFERED + [binary] + SIM_ARGS + plusargs + ["+list"],
+                         capture_output=True,
                          text=True, errors="replace", check=False)
     return [m.group(1) for m in map(LISTED_RE.match, out.stdout.splitlines()) if m]
 
@@ -44,7 +47,8 @@ def run_test(binary, out_dir, name):
     for path in (data, log):
         if os.path.exists(path):
             os.remove(path)
-    command = [binary] + SIM_ARGS + [f"+test={name}", f"+verilator+coverage+file+{data}"]
+    command = LINE_BUFFERED + [binary] + SIM_ARGS + [f"+test={name}",
+                                                     f"+verilator+coverage+file+{data}"]
     passed = None
     closing = False
     started = time.time()
@@ -67,7 +71,7 @@ def run_test(binary, out_dir, name):
 
 
 def run(args):
-    binary = os.path.join(args.build, "tb_top", "Vtb_top")
+    binary = args.binary or os.path.join(args.build, "tb_top", "Vtb_top")
     if not os.path.exists(binary):
         print(f"coverage: no coverage build at {binary}")
         return 1
@@ -254,6 +258,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--plusargs", default="+test=all")
     parser.add_argument("--known", default="dv/known_failures.txt")
+    parser.add_argument("--binary", help="bench binary, by default the one in the build")
     parser.add_argument("--report-only", action="store_true")
     args = parser.parse_args()
     status = 0

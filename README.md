@@ -90,6 +90,7 @@ beside the tests. The other targets are listed below.
 | `make test-full` | Every bench, with `tb_top` running all directed tests (`+test=all`) |
 | `make test-long` | The long top-level runs (`+test=long`) |
 | `make mutants` | Every row of the mutant table |
+| `make coverage` | Line, toggle and functional coverage of `tb_top` over `+test=all` in its own build (`build/cov`), one test per process, with the report in `build/cov/coverage_report.txt` |
 | `make bench-tb_ldpc` (or another bench) | Build and run one bench, with `PLUSARGS` passed to it |
 | `make model-selftest` | The reference model's own checks |
 | `make accuracy` | Loss sweep of the bit-true chain against the floating-point chain, front end included (about 15 minutes) |
@@ -152,7 +153,7 @@ without failing.
 
 Features not yet complete:
 
-- Place and route (`make pnr`), gate-level simulation from X and coverage are not built.
+- Place and route (`make pnr`) and gate-level simulation from X are not built.
 
 Failing tests:
 
