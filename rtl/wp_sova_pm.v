@@ -22,10 +22,16 @@ module wp_sova_pm #(
     input  wire                           s_out,
     input  wire                           s_seam,
     input  wire                           s_last,
+    input  wire                           s_join,
+    input  wire [         `WP_STATES-1:0] s_mask,
+    input  wire                           s_mask_on,
+    input  wire [                    3:0] join_state,
     input  wire                           seam_need,
     input  wire                           seam_in_valid,
     input  wire [                    3:0] seam_in_state,
     output wire [         `WP_STATES-1:0] m_keep,
+    output reg                            m_end_valid,
+    output reg  [                    3:0] m_end_state,
     output reg                            m_seam_valid,
     output reg  [                    3:0] m_seam_state,
     output wire                           m_out_valid,
@@ -105,14 +111,23 @@ module wp_sova_pm #(
   reg [STATES-1:0] pref_tap_reg;
   wire preferred = |(best_reg & pref_tap_reg);
 
+  // Steer the emission toward the end state with the end mask
+  wire mask_hit = |(s_valid & s_mask);
+  wire [STATES-1:0] steer = (s_mask_on & mask_hit) ? s_mask : {STATES{1'b1}};
+
   // Choose the emitted bit and invalidate disagreeing survivors
-  wire exists_one = |(s_valid & out_bits);
-  wire exists_zero = |(s_valid & ~out_bits);
+  wire exists_one = |(s_valid & steer & out_bits);
+  wire exists_zero = |(s_valid & steer & ~out_bits);
   wire emitted = preferred ? exists_one : ~exists_zero;
   wire [STATES-1:0] agree = ~(out_bits ^{STATES{emitted}});
   wire filter = s_step & s_emit & (state_reg == PM_RUN);
 
-  assign m_keep = filter ? agree : {STATES{1'b1}};
+  // Keep only the carried start state after the last warm-up step
+  wire [STATES-1:0] join_onehot = {{(STATES - 1) {1'b0}}, 1'b1} << join_state;
+  wire join_step = s_step & s_join & (state_reg == PM_RUN);
+  wire join_ok = |(s_valid & join_onehot);
+
+  assign m_keep = (join_step & join_ok) ? join_onehot : (filter ? agree : {STATES{1'b1}});
 
   wire [STATES-1:0] valid_kept = s_valid & m_keep;
 
@@ -253,6 +268,10 @@ module wp_sova_pm #(
   wire [STATES-1:0] seam_onehot = {{(STATES - 1) {1'b0}}, 1'b1} << seam_in_state;
   wire seam_ok = |(seam_onehot & final_valid_reg);
   wire seam_ready = ~seam_need | seam_in_valid;
+
+  // A valid given end needs no best state, which is ready one cycle after the last step
+  wire end_fixed = (seam_need & seam_in_valid & seam_ok) |
+      ((wait_count_reg != 2'd0) & seam_ready);
   reg [METRIC_W-1:0] sigma_metric;
   integer m;
 
@@ -271,7 +290,7 @@ module wp_sova_pm #(
       flush_count_reg <= 7'd0;
       m_conflict      <= 1'b0;
     end else begin
-      m_conflict <= 1'b0;
+      m_conflict <= advance & join_step & ~join_ok;
       if (advance) begin
         case (state_reg)
           PM_RUN: begin
@@ -281,9 +300,9 @@ module wp_sova_pm #(
             end
           end
           PM_WAIT: begin
-            if (wait_count_reg != 2'd2) begin
-              wait_count_reg <= wait_count_reg + 2'd1;
-            end else if (seam_ready) begin
+            if (!end_fixed) begin
+              wait_count_reg <= 2'd1;
+            end else begin
               state_reg  <= PM_SIGMA;
               m_conflict <= seam_need & ~seam_ok;
             end
@@ -312,7 +331,7 @@ module wp_sova_pm #(
     if (take_step && s_last) begin
       final_valid_reg <= valid_kept;
     end
-    if (advance && state_reg == PM_WAIT && wait_count_reg == 2'd2 && seam_ready) begin
+    if (advance && state_reg == PM_WAIT && end_fixed) begin
       sigma_reg <= (seam_need && seam_ok) ? seam_onehot : best_reg;
     end
     if (advance && state_reg == PM_SIGMA) begin
@@ -332,6 +351,24 @@ module wp_sova_pm #(
       end
     end
   endgenerate
+
+  // Report the end state once it is fixed
+  integer end_index;
+
+  always @(posedge clk) begin
+    if (!rst_n || discard) begin
+      m_end_valid <= 1'b0;
+    end else begin
+      m_end_valid <= advance && state_reg == PM_WAIT && end_fixed;
+    end
+  end
+
+  always @* begin
+    m_end_state = 4'd0;
+    for (end_index = 0; end_index < STATES; end_index = end_index + 1) begin
+      m_end_state = m_end_state | ({4{sigma_reg[end_index]}} & end_index[3:0]);
+    end
+  end
 
   // Export the seam state of a warm-up window
   reg [1:0] seam_count_reg;

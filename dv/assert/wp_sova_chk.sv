@@ -6,7 +6,9 @@ module wp_sova_chk (
     input logic                      rst_n,
     input logic                      dp_flush,
     input logic                      s_start,
+    input logic [    `WP_SLOT_W-1:0] s_slot,
     input logic [              15:0] s_first_step,
+    input logic [              15:0] s_out_start,
     input logic                      s_first_window,
     input logic [               3:0] start_state_reg,
     input logic                      m_rd_valid,
@@ -30,10 +32,18 @@ module wp_sova_chk (
     input logic [               3:0] m_seam_state,
     input logic [              15:0] out_from_reg,
     input logic [               6:0] pmem_reg,
-    input logic                      m_conflict
+    input logic                      m_conflict,
+    input logic                      join_taken,
+    input logic [               3:0] join_state
 );
 
   localparam int SPAN = 1024;
+
+  import "DPI-C" function void wp_det_path_bit(
+    input int slot,
+    input int position,
+    input int value
+  );
 
   // Record the enables of every fed step and every emitted bit
   logic [31:0] enables_seen[SPAN];
@@ -60,8 +70,27 @@ module wp_sova_chk (
         bit_seen[(int'(out_from_reg)-int'(pmem_reg)-i+SPAN)%SPAN] <= m_seam_state[i-1];
       end
     end
+    if (join_taken) begin
+      for (int i = 1; i <= 4; i++) begin
+        bit_seen[(int'(out_from_reg)-int'(pmem_reg)-i+SPAN)%SPAN] <= join_state[i-1];
+      end
+    end
     if (advance && pm_out_valid) begin
       bit_seen[out_pos_reg%SPAN] <= pm_out_bit;
+    end
+  end
+
+  // Hand each output decision to the sector checker of wp_det. The slot and
+  // first output bit are taken after the call, so that a window that starts
+  // in the cycle of its predecessor's last bit does not take that bit.
+  int window_slot;
+  int window_out_start;
+  always @(posedge clk) begin
+    if (rst_n && !dp_flush && advance && pm_out_valid && int'(out_pos_reg) >= window_out_start)
+      wp_det_path_bit(window_slot, int'(out_pos_reg), int'(pm_out_bit));
+    if (s_start) begin
+      window_slot = int'(s_slot);
+      window_out_start = int'(s_out_start);
     end
   end
 
@@ -149,7 +178,9 @@ bind wp_sova wp_sova_chk u_wp_sova_chk (
     .rst_n          (rst_n),
     .dp_flush       (dp_flush),
     .s_start        (s_start),
+    .s_slot         (s_slot),
     .s_first_step   (s_first_step),
+    .s_out_start    (s_out_start),
     .s_first_window (s_first_window),
     .start_state_reg(start_state_reg),
     .m_rd_valid     (m_rd_valid),
@@ -173,5 +204,7 @@ bind wp_sova wp_sova_chk u_wp_sova_chk (
     .m_seam_state   (m_seam_state),
     .out_from_reg   (out_from_reg),
     .pmem_reg       (pmem_reg),
-    .m_conflict     (m_conflict)
+    .m_conflict     (m_conflict),
+    .join_taken     (join_taken),
+    .join_state     (s_carry_state)
 );

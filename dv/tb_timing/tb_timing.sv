@@ -125,19 +125,23 @@ module tb_timing;
   wire [    `WP_LANES-1:0] eq_erase;
   wire                     eq_tone;
   wire                     eq_gate;
+  wire                     eq_base_valid;
+  wire [   `WP_BASE_W-1:0] eq_base_error;
   wire [    `WP_NCO_W-1:0] tl_adj;
   wire                     tl_lock;
   wire [             15:0] tl_freq;
 
   wp_cond u_cond (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .adc_data (adc_data),
-      .rgate    (rgate),
-      .fe_cfg   (fe_cfg),
-      .cnd_data (cnd_data),
-      .cnd_erase(cnd_erase),
-      .cnd_gate (cnd_gate)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .adc_data     (adc_data),
+      .rgate        (rgate),
+      .fe_cfg       (fe_cfg),
+      .eq_base_valid(eq_base_valid),
+      .eq_base_error(eq_base_error),
+      .cnd_data     (cnd_data),
+      .cnd_erase    (cnd_erase),
+      .cnd_gate     (cnd_gate)
   );
 
   wp_interp u_interp (
@@ -180,20 +184,22 @@ module tb_timing;
   );
 
   wp_eq u_eq (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .fe_cfg  (fe_cfg),
-      .ag_valid(ag_valid),
-      .ag_data (ag_data),
-      .ag_erase(ag_erase),
-      .ag_gate (ag_gate),
-      .eq_valid(eq_valid),
-      .eq_data (eq_data),
-      .eq_ideal(eq_ideal),
-      .eq_dec  (eq_dec),
-      .eq_erase(eq_erase),
-      .eq_tone (eq_tone),
-      .eq_gate (eq_gate)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fe_cfg       (fe_cfg),
+      .ag_valid     (ag_valid),
+      .ag_data      (ag_data),
+      .ag_erase     (ag_erase),
+      .ag_gate      (ag_gate),
+      .eq_valid     (eq_valid),
+      .eq_data      (eq_data),
+      .eq_ideal     (eq_ideal),
+      .eq_dec       (eq_dec),
+      .eq_erase     (eq_erase),
+      .eq_tone      (eq_tone),
+      .eq_gate      (eq_gate),
+      .eq_base_valid(eq_base_valid),
+      .eq_base_error(eq_base_error)
   );
 
   wire                      fe_beat_valid;
@@ -270,8 +276,9 @@ module tb_timing;
   int kp_acq = 5;
   int ki_acq = 9;
   int kp_trk = 5;
-  int ki_trk = 7;
+  int ki_trk = 8;
   int acq_len = 112;
+  int mrk_len = 0;
   int sync_tol = 3;
   int dc_shift = 8;
   int agc_shift = 4;
@@ -283,6 +290,9 @@ module tb_timing;
   int trace_seed = -1;
   int eq_mu = 2;
   bit eq_freeze = 0;
+  int blc_shift = 0;
+  int eq_gear = 0;
+  int eq_glen = 0;
   int target_taps[5];
   bit [63:0] eq_low;
   bit [15:0] eq_high;
@@ -363,12 +373,16 @@ module tb_timing;
     fe_cfg[`WP_F_BAK_OFF_LSB+:8] = BAK_OFF[7:0];
     fe_cfg[`WP_F_LEAD_LSB+:16] = 16'd100;
     fe_cfg[`WP_F_NB_LSB+:7] = NB[6:0];
+    fe_cfg[`WP_F_BLC_SHIFT_LSB+:4] = blc_shift[3:0];
+    fe_cfg[`WP_F_EQ_GEAR_LSB+:2] = eq_gear[1:0];
+    fe_cfg[`WP_F_EQ_GLEN_LSB+:6] = eq_glen[5:0];
+    fe_cfg[`WP_F_MRK_LEN_LSB+:4] = mrk_len[3:0];
   endtask
 
   task automatic send_cfg_to_model();
     int words[9];
     for (int i = 0; i < 8; i++) words[i] = int'(fe_cfg[i*32+:32]);
-    words[8] = int'({16'd0, fe_cfg[`WP_FECFG_W-1:256]});
+    words[8] = int'(fe_cfg[`WP_FECFG_W-1:256]);
     tb_fe_cfg(words);
   endtask
 
@@ -528,6 +542,9 @@ module tb_timing;
         compare(result, "ag_gate", int'(ag_gate), tb_fe_out(13), cycle, word, rgate);
         compare(result, "eq_gate", int'(eq_gate), tb_fe_out(20), cycle, word, rgate);
         compare(result, "eq_tone", int'(eq_tone), tb_fe_out(38), cycle, word, rgate);
+        compare(result, "eq_base_valid", int'(eq_base_valid), tb_fe_out(40), cycle, word, rgate);
+        compare(result, "eq_base_error", int'($signed(eq_base_error)), tb_fe_out(41), cycle, word,
+                rgate);
         if (ag_valid)
           compare(result, "ag_erase", int'(ag_erase), tb_fe_out(12), cycle, word, rgate);
         if (eq_valid) begin
@@ -933,6 +950,7 @@ module tb_timing;
     void'($value$plusargs("ki_trk=%d", ki_trk));
     void'($value$plusargs("sync_trials=%d", sync_trials));
     void'($value$plusargs("acq_len=%d", acq_len));
+    void'($value$plusargs("mrk_len=%d", mrk_len));
     void'($value$plusargs("sync_tol=%d", sync_tol));
     void'($value$plusargs("pad_agc_shift=%d", pad_agc_shift));
     void'($value$plusargs("show=%d", show_mismatches));
@@ -952,6 +970,7 @@ module tb_timing;
     if (selected("bitexact_run")) test_bitexact("bitexact_run", 4);
     run_first  = 0;
     run_length = 0;
+
     set_channel(1);
     if (selected("bitexact_eepr4")) test_bitexact("bitexact_eepr4", 4);
     if (selected("sync_2g2")) test_sync("sync_2g2", 17873, snr_db);
@@ -970,6 +989,23 @@ module tb_timing;
     // Last, so that its draws leave the earlier trials as they were
     if (selected("preamble_pr12321"))
       test_preamble("preamble_pr12321", 17873, ZONE_SNR_DB, PRE_TRIALS);
+
+    // Frequency acquisition and the mark gear, last for the same reason
+    if (selected("freq_acq_worst_phase")) test_freq_acquisition("freq_acq_worst_phase", snr_db);
+    set_channel(1);
+    if (selected("bitexact_gear")) begin
+      int saved = mrk_len;
+      mrk_len = 2;
+      test_bitexact("bitexact_gear", 4);
+      mrk_len = saved;
+    end
+    // Baseline loop beside the mean loop, and the LMS gear from gated beat 32, after every
+    // other trial for the same reason
+    set_channel(0);
+    blc_shift = 5;
+    eq_gear   = 2;
+    eq_glen   = 1;
+    if (selected("bitexact_adapt")) test_bitexact("bitexact_adapt", 4);
 
     $display(
         "tb_timing: instants per cycle 0:%0d 1:%0d 2:%0d 3:%0d 4:%0d, instants on a cycle edge %0d",
