@@ -476,6 +476,15 @@ selected names, one ``TESTLIST name`` line each, without running them.
        scrambler on and two with it off, data back exactly.
      -
      - all
+   * - ``noiseless_parity_split``
+     - The rate-8/10 code of ``split.cb`` with the branch table of
+       ``split_branch.bt`` (BT_LEN 10, no precoder) on the 20-block MTR code
+       with PPER 4, so that each of the three inner parity blocks splits a
+       codeword. Two sectors with the scrambler on and two with it off on the
+       noiseless tanh channel, data back exactly, and the branch-table checker
+       finds no violation.
+     -
+     - all
    * - ``good_syndrome_count``
      - Three clean sectors. The syndrome monitors must have paired exactly
        three good packets with their decodes, which shows that the

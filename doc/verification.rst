@@ -159,6 +159,13 @@ line. Run the generators from the repository root to rebuild them.
    * - ``mtr_branch.bt``
      - ``gen_mtr.py``
      - Branch-enable table of 8 positions, position 0 at y7
+   * - ``split.cb``
+     - ``gen_split.py``
+     - 256-word 8-to-10 codebook, the eight data bits followed by two zeros
+   * - ``split_branch.bt``
+     - ``gen_split.py``
+     - Branch-enable table of 10 positions that forbids a one as the newest
+       bit at positions 8 and 9
 
 The codes are quasi-cyclic with Z = 384 and weight-3 systematic columns. Each
 systematic shift is redrawn until it closes no 4-cycle. In the 4 KiB code no
@@ -184,6 +191,14 @@ three j = 2 patterns. A transition pattern is the precoder input over the four
 newest branch bits, so each pattern disables two of the 32 branches. The
 generator checks every pair of codewords against the table and prints the
 runs of three that each codebook actually produces.
+
+The rate-8/10 pair exists to split codewords with parity. A 384-bit block
+holds 38.4 codewords of 10 bits, so a parity block after 4, 8 or 12
+systematic blocks starts at codeword position 6, 2 or 8, and the table must
+resume there after the block. If the detector restarted the position or
+counted parity bits, the two forced zeros would land on data bits. The
+generator checks the seam reachability rule with the checker of
+``gen_mtr.py``.
 
 Channel
 -------
@@ -1155,15 +1170,24 @@ The corner bins are defined as follows.
 * ``sync_last_window``: the front-end model, which runs in lockstep with the
   device, reports the primary mark on position SYNC_WIN, the last position of
   the search window, and the packet carries neither no sync nor BACKUP.
-* ``parity_in_table_run``: a good packet of a zone with the branch table on
-  and a parity block that has coded bits on both sides, so the table is
-  suspended over the parity block and must resume at the right position after
-  it. With 384-bit blocks and a block code of n = 8 the parity block always
-  falls on a codeword boundary.
-* ``interp_skip_window_edge``: never sampled, because the number of
-  interpolator outputs per cycle cannot be seen at the ports or at the
-  boundaries the bench monitors. The timing bench (``tb_timing``) drives the
-  interpolator on its own.
+* ``parity_splits_codeword``: a good packet of a zone with the branch table
+  on and a parity block that has coded bits on both sides and starts at a
+  systematic index that is not a multiple of BT_LEN. The table is suspended
+  over that block and must resume inside the codeword it split. With
+  384-bit blocks this needs a period that does not divide 384, so the
+  rate-6/8 MTR format never reaches it and ``noiseless_parity_split`` uses
+  the rate-8/10 code of ``split.cb``.
+* ``interp_skip_window_edge``: the first beat of a detector window (codeword
+  beat 128k, k at least 1) leaves the framing unit at least one cycle after
+  the last beat of the window before it. The bench reads the beat valid and
+  codeword beat index that the top-level monitor samples at the framing
+  unit's output. The AGC, the equalizer and the framer are fixed-latency
+  pipelines that pass one codeword beat per input beat, so a missing beat
+  there is a cycle in which the interpolator gave fewer than four samples
+  (the packer queue holds at most three), and the bin shows a skipped sample
+  at the window edge.
+  The number of samples per cycle is not visible at any monitored boundary,
+  and a skip in a cycle that still completes a beat is not counted.
 * ``budget_buffer_full``: a not converged packet, not cut, with GLOBAL equal to
   the zone's GBUD, and at least three later read gates raised before its first
   beat, so four sectors were in flight.

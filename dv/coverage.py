@@ -33,10 +33,15 @@ def load_known(path):
     return known
 
 
-def list_tests(binary, plusargs):
-    out = subprocess.run(LINE_BUFFERED + [binary] + SIM_ARGS + plusargs + ["+list"],
+def list_tests(binary, plusargs, out_dir):
+    # Send the listing run's own coverage data to the build, not to the working directory
+    data = os.path.join(out_dir, "list.dat")
+    out = subprocess.run(LINE_BUFFERED + [binary] + SIM_ARGS + plusargs +
+                         ["+list", f"+verilator+coverage+file+{data}"],
                          capture_output=True,
                          text=True, errors="replace", check=False)
+    if os.path.exists(data):
+        os.remove(data)
     return [m.group(1) for m in map(LISTED_RE.match, out.stdout.splitlines()) if m]
 
 
@@ -75,13 +80,13 @@ def run(args):
     if not os.path.exists(binary):
         print(f"coverage: no coverage build at {binary}")
         return 1
-    names = list_tests(binary, args.plusargs.split())
+    out_dir = os.path.join(args.build, "tests")
+    os.makedirs(out_dir, exist_ok=True)
+    names = list_tests(binary, args.plusargs.split(), args.build)
     if not names:
         print("coverage: the bench listed no test")
         return 1
-    out_dir = os.path.join(args.build, "tests")
-    os.makedirs(out_dir, exist_ok=True)
-    for path in glob.glob(os.path.join(out_dir, "*.dat")):
+    for path in glob.glob(os.path.join(out_dir, "*.dat")) + glob.glob(os.path.join(out_dir, "*.log")):
         os.remove(path)
     print(f"coverage: running {len(names)} tests, {args.jobs} at a time", flush=True)
     errors = []

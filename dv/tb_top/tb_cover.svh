@@ -21,7 +21,7 @@ localparam int ERR_WF_SHORT = 4 + `WP_WFAULT_SHORT;
 localparam int ERR_WF_LONG = 4 + `WP_WFAULT_LONG;
 
 localparam int CORNER_LAST_WINDOW = 0;
-localparam int CORNER_PARITY_IN_TABLE_RUN = 1;
+localparam int CORNER_PARITY_SPLITS_CODEWORD = 1;
 localparam int CORNER_INTERP_SKIP_EDGE = 2;
 localparam int CORNER_BUDGET_FULL = 3;
 localparam int CORNER_RETRY_ZONE_CHANGE = 4;
@@ -64,7 +64,7 @@ endgroup
 covergroup cg_corner with function sample (int kind);
   cp_corner: coverpoint kind {
     bins sync_last_window = {CORNER_LAST_WINDOW};
-    bins parity_in_table_run = {CORNER_PARITY_IN_TABLE_RUN};
+    bins parity_splits_codeword = {CORNER_PARITY_SPLITS_CODEWORD};
     bins interp_skip_window_edge = {CORNER_INTERP_SKIP_EDGE};
     bins budget_buffer_full = {CORNER_BUDGET_FULL};
     bins retry_zone_change = {CORNER_RETRY_ZONE_CHANGE};
@@ -123,7 +123,7 @@ endfunction
 function automatic void note_corner(int kind);
   string names[5] = '{
       "sync_last_window",
-      "parity_in_table_run",
+      "parity_splits_codeword",
       "interp_skip_window_edge",
       "budget_buffer_full",
       "retry_zone_change"
@@ -152,9 +152,26 @@ function automatic bit same_format(tb_zone a, tb_zone b);
       a.ebank == b.ebank && a.bc_en == b.bc_en;
 endfunction
 
-// A parity block with coded bits on both sides, in a zone with the branch table on
-function automatic bit parity_in_table_run(tb_zone zone);
-  return zone.bt_en && mtr_inner_parity(zone) > 0;
+// Parity blocks with coded bits on both sides that start inside a period of the branch table
+function automatic int parity_splits(tb_zone zone);
+  int systematic = 0;
+  int since_parity = 0;
+  int parity = 0;
+  int splits = 0;
+  if (!zone.bt_en || zone.bt_len == 0) return 0;
+  for (int b = 0; b < zone.nb; b++) begin
+    if (systematic < zone.nb - zone.mb && !(zone.pper > 0 && since_parity == zone.pper &&
+                                             parity < zone.mb)) begin
+      systematic++;
+      since_parity++;
+    end else begin
+      parity++;
+      since_parity = 0;
+      if (systematic > 0 && systematic * `WP_Z < zone.coded && (systematic * `WP_Z) % zone.bt_len != 0)
+        splits++;
+    end
+  end
+  return splits;
 endfunction
 
 // Sample one released sector
@@ -172,11 +189,12 @@ function automatic void cover_sector(tb_sector sector, int index);
     string rates[3] = '{"rate_0g9", "rate_1g5", "rate_2g2"};
     int rate = cover_rate(sector.zone.rate_gbps);
     int target = cover_target(sector.zone);
+    string sizes[2] = '{"size_512", "size_4k"};
+    string targets[2] = '{"pr12321", "eepr4"};
     cov_format.sample(rate, int'(sector.zone.size4k), target);
     if (rate >= 0 && target >= 0)
       cover_note($sformatf("cg_format.x_format.%s_x_%s_x_%s", rates[rate],
-                           sector.zone.size4k ? "size_4k" : "size_512",
-                           target == 0 ? "pr12321" : "eepr4"));
+                           sizes[sector.zone.size4k], targets[target]));
     if (unsat != tb_inv_pkg::UNSAT_ERROR) begin
       cov_iterations.sample(glob, loc);
       if (glob >= 1 && glob <= 4 && loc >= 1 && loc <= 5)
@@ -196,8 +214,8 @@ function automatic void cover_sector(tb_sector sector, int index);
       tb_record_field(sector.record, REC_STATUS) != FE_NOSYNC &&
       tb_record_field(sector.record, REC_PRIMARY_K) == sector.zone.sync_win)
     note_corner(CORNER_LAST_WINDOW);
-  if (outcome == OUT_GOOD && parity_in_table_run(sector.zone))
-    note_corner(CORNER_PARITY_IN_TABLE_RUN);
+  if (outcome == OUT_GOOD && parity_splits(sector.zone) > 0)
+    note_corner(CORNER_PARITY_SPLITS_CODEWORD);
 
   // Budget spent, uncut, with three followers gated before the packet started
   for (int i = index + 1; i < cover_gated.size(); i++)
@@ -228,6 +246,33 @@ always @(negedge clk) begin
       foreach (cover_gated[i]) if (cover_gated[i] == sector) index = i;
       cover_sector(sector, index < 0 ? cover_gated.size() : index);
       cover_sampled++;
+    end
+  end
+end
+
+// Pause in the framed beat stream between two windows of a codeword. Every cycle without a beat
+// inside a gate is a cycle in which the interpolator gave fewer than four samples, because the
+// packer's queue holds at most three.
+localparam int COVER_WINDOW_BEATS = `WP_WIN_LEN / `WP_LANES;
+int cover_beat_last;
+longint cover_beat_cycle;
+longint cover_beat_now;
+
+always @(posedge clk) begin
+  int index;
+  if (bus.rst_n !== 1'b1) begin
+    cover_beat_last  = -1;
+    cover_beat_cycle = 0;
+    cover_beat_now   = 0;
+  end else begin
+    cover_beat_now++;
+    if (u_dut.u_tb_top_mon.fe_beat_valid === 1'b1) begin
+      index = int'(u_dut.u_tb_top_mon.fe_beat_index);
+      if (index > 0 && index % COVER_WINDOW_BEATS == 0 && index == cover_beat_last + 1 &&
+          cover_beat_now > cover_beat_cycle + 1)
+        note_corner(CORNER_INTERP_SKIP_EDGE);
+      cover_beat_last  = index;
+      cover_beat_cycle = cover_beat_now;
     end
   end
 end

@@ -76,6 +76,26 @@ task automatic test_noiseless_mtr();
   noiseless_zone(zone, "mtr", 0, 2, 3);
 endtask
 
+// Rate-8/10 code with the branch table on. A 384-bit block is not a whole number of codewords, so
+// every inner parity block splits a codeword and the table must resume at its own position.
+task automatic test_noiseless_parity_split();
+  tb_zone zone = mtr_zone(1, 4);
+  zone.bc_m = 8;
+  zone.bc_n = 10;
+  zone.coded = ((4096 + 7) / 8) * 10;
+  zone.bt_bank = 1;
+  zone.bt_len = 10;
+  zone.pre_en = 0;
+  mtr_start();
+  load_code_file("tests/cases/code_mtr.code", 0);
+  load_branch_file("tests/cases/split_branch.bt", 1);
+  load_codebook_file("tests/cases/split.cb", 1);
+  check_eq("parity blocks that split a codeword", parity_splits(zone), 3);
+  noiseless_bank_last = 0;
+  noiseless_zone(zone, "parity_split", 0, 2, 3);
+  mtr_checker_report("parity_split", 4, 0.95);
+endtask
+
 // Check the good-sector syndrome monitor itself: every good packet of a test was paired
 task automatic test_good_syndrome_count();
   int unsigned packets = tb_inv_pkg::good_packets_checked;
@@ -98,6 +118,7 @@ task automatic dispatch_invariant(string name, output bit known);
     "noiseless_zones_512_swap": test_noiseless_zones_512_swap();
     "noiseless_zones_4k": test_noiseless_zones_4k();
     "noiseless_mtr": test_noiseless_mtr();
+    "noiseless_parity_split": test_noiseless_parity_split();
     "good_syndrome_count": test_good_syndrome_count();
     default: known = 0;
   endcase
@@ -109,4 +130,5 @@ function automatic void invariant_selection(ref string ci_set[$], ref string mor
   more_set.push_back("noiseless_zones_512_swap");
   more_set.push_back("noiseless_zones_4k");
   more_set.push_back("noiseless_mtr");
+  more_set.push_back("noiseless_parity_split");
 endfunction
