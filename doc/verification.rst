@@ -1119,6 +1119,116 @@ counts every bit of every signal in both directions, so wide buses whose
 upper bits never move (counters, saturating sums) keep it well below line
 coverage.
 
+Uncovered lines
+~~~~~~~~~~~~~~~
+
+The table lists every line point that ``make coverage`` leaves unhit, by unit
+and line of the RTL file. The reason is taken from the line the report names
+and the stimulus of the tests. No test was added for these points. Most are
+saturation limits, ``default`` arms of fully decoded cases and settings that no
+test programs. The functions of ``wp_ram_sp`` choose the macro shape while the
+design is elaborated, so no simulation can reach them, and ``make ram-macros``
+checks the mapping they choose.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 58
+
+   * - Unit
+     - Lines
+     - Not reached because
+   * - ``wp_agc``
+     - 330, 332
+     - The gain never reaches GAIN_MIN or GAIN_MAX at the tests' signal levels.
+   * - ``wp_cond``
+     - 235, 237
+     - No DC offset drives the DC sum to its limits.
+   * - ``wp_ctrl_tables``
+     - 68
+     - No table write carries a select that is not valid.
+   * - ``wp_ctrl_zone``
+     - 163, 172
+     - The write mask of the precompensation words and the retry mask of the
+       DDNP and detector words are not taken. No test writes the DDNP or
+       detector words of the retry set.
+   * - ``wp_det_jobs``
+     - 66, 67, 69 to 72
+     - Remainder entries for BT_LEN 3, 5, 6, 7, 9, 11, 13, 14, 17, 18 and 19.
+       The tests load tables of 8 and 10 positions only.
+   * - ``wp_det_jobs``
+     - 175, 177
+     - No test programs a path memory below 16, and no job ends inside the
+       first window span.
+   * - ``wp_eq``, ``wp_eq_fdts``
+     - 279, 731, 732; 452, 453
+     - FIR output, LMS accumulator and ideal-sample saturation are not reached.
+   * - ``wp_frame``
+     - 134
+     - No LEAD setting puts the lead point before the codeword.
+   * - ``wp_interp``, ``wp_timing_loop``
+     - 111, 146; 334, 336, 347, 349
+     - The preview and step sums and the loop's phase and frequency terms stay
+       inside their limits.
+   * - ``wp_interp_coef``, ``wp_interp_path``
+     - 142; 96
+     - ``default`` arms of cases that list every value.
+   * - ``wp_interp_zps``
+     - 109, 227, 228
+     - No thermal asperity falls inside the zero-phase start windows of a
+       preamble.
+   * - ``wp_ldpc_dec``
+     - 609, 619, 623, 684
+     - LBUD 0, an edge-list error found in the state that line 619 decodes,
+       the ``default`` state and a saturated iteration counter.
+   * - ``wp_ldpc_edges``, ``wp_ldpc_rotate_stage``
+     - 188; 27
+     - Not reached by the tests' codes. The reason was not established.
+   * - ``wp_ldpc_enc``
+     - 257, 275, 298, 301, 329
+     - Writes with MB 0, 1 or 2 (every written code has MB 4), the branch of
+       line 275, and the ``default`` state.
+   * - ``wp_metrics``, ``wp_metrics_count``
+     - 276, 277, 283, 284; 26
+     - Saturation of the metric sums and counts, which needs more samples
+       than a simulation runs.
+   * - ``wp_ram_sp``
+     - 18 to 64
+     - Shape functions evaluated at elaboration.
+   * - ``wp_release``, ``wp_wenc_intake``
+     - 113, 150; 92
+     - Block-code M of 0 or above 8, and a binding whose systematic block
+       count overflows, are never programmed.
+   * - ``wp_wenc_intake``
+     - 304, 316, 409
+     - SCR_SEED 0 in a write, and the flush and final-beat branches of lines
+       316 and 409.
+   * - ``wp_sched_queue``
+     - 186, 188, 191, 238, 239
+     - The front-end report of a truncated or overrun entry that waits
+       (``fe_pend``), a drop of such an entry, and a flush that meets an
+       overrun run. No test flushes while an overrun run is queued.
+   * - ``wp_sched_reserve``
+     - 49
+     - Saturation of the reserve total.
+   * - ``wp_sched_slot``
+     - 152, 155, 170, 190, 219
+     - A slot never waits in its offer, accept, decode-accept or cancel
+       states for more than one cycle, and no slot finishes truncated there.
+   * - ``wp_sova``
+     - 104, 135, 137, 166, 289
+     - No path memory above 64, the discard and advance branches of lines 135
+       and 137, the ``default`` state, and no a priori term beyond +-31.
+   * - ``wp_sova_out``, ``wp_sova_pm``
+     - 164; 323
+     - The branch of line 164, and a ``default`` state.
+   * - ``wp_sova_walk``
+     - 34, 38, 39
+     - Remainder entries for BT_LEN 7, 13, 17 and 19.
+   * - ``wp_wout_emit``, ``wp_wout_phy``
+     - 384; 134
+     - A ``default`` state, and a write gate that is high when the PHY
+       interface leaves the state of line 134.
+
 The good-sector syndrome check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
