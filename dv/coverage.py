@@ -89,6 +89,7 @@ def run(args):
     for path in glob.glob(os.path.join(out_dir, "*.dat")) + glob.glob(os.path.join(out_dir, "*.log")):
         os.remove(path)
     print(f"coverage: running {len(names)} tests, {args.jobs} at a time", flush=True)
+    started = time.time()
     errors = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         results = dict(zip(names, pool.map(lambda name: run_test(binary, out_dir, name), names)))
@@ -100,7 +101,8 @@ def run(args):
         elif not passed and f"tb_top.{name}" not in known:
             errors.append(f"test {name} failed")
     print(f"coverage: {sum(1 for p in results.values() if p)} passed, {len(failed)} failed"
-          f" ({sum(1 for n in failed if f'tb_top.{n}' in known)} known)", flush=True)
+          f" ({sum(1 for n in failed if f'tb_top.{n}' in known)} known)"
+          f" in {(time.time() - started) / 60:.1f} minutes", flush=True)
     for error in errors:
         print(f"coverage: {error}")
     return 1 if errors else 0

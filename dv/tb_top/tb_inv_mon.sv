@@ -127,6 +127,8 @@ module tb_dec_mon (
   // Compare the reported count with the bench's own syndrome
   function automatic void finish_decode();
     int unsat = syndrome(code, nb, mb, pper, hard);
+    string converged = "";
+    if (dec_done_conv === 1'b1) converged = " (converged)";
     tb_inv_pkg::decodes_checked++;
     store_syndrome[store] = unsat;
     store_code[store] = code;
@@ -145,7 +147,7 @@ module tb_dec_mon (
                   "decode into store %0d reports %0d unsatisfied rows%s, the bench counts %0d",
                   store,
                   dec_done_unsat,
-                  dec_done_conv === 1'b1 ? " (converged)" : "",
+                  converged,
                   unsat
                   ));
   endfunction

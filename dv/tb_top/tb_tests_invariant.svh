@@ -1,4 +1,4 @@
-// Noiseless decoding on every zone of the zone table
+// Noiseless decoding on every zone of the zone table, and the iteration budgets
 
 localparam string ZONE_DIR = "tests/cases/zones";
 
@@ -26,9 +26,12 @@ task automatic noiseless_zone(tb_zone zone, string label, bit lorentz, int secto
              0.0, 0.0, 0.0, 1, zone.adc_scale);
   for (int mode = 0; mode < 2; mode++) begin
     tb_zone bound = zone.copy();
+    string state;
     if (!modes[mode]) continue;
     if (mode == 1) bound.scr_en = ~zone.scr_en;
-    $display("tb_top:   %s, scrambler %s", label, bound.scr_en ? "on" : "off");
+    state = "off";
+    if (bound.scr_en) state = "on";
+    $display("tb_top:   %s, scrambler %s", label, state);
     fw.program_and_commit(bound);
     for (int i = 0; i < sectors; i++)
       send_sector(bound, $sformatf("%s_scr%0d_%0d", label, bound.scr_en, i), 1);
@@ -45,11 +48,13 @@ task automatic noiseless_zone_files(bit size4k, bit both, bit complement);
   foreach (kinds[k]) begin
     foreach (rates[r]) begin
       tb_zone zone = new();
-      string name = $sformatf("%s_%s_%s", kinds[k], rates[r], size4k ? "4k" : "512");
+      string sizes[2] = '{"512", "4k"};
+      string codes[2] = '{"tests/cases/code_512.code", "tests/cases/code_4k.code"};
+      string name = $sformatf("%s_%s_%s", kinds[k], rates[r], sizes[size4k]);
       int modes = both ? 3 : ((k * 3 + r) % 2 == int'(complement) ? 1 : 2);
       if (!zone.load($sformatf("%s/%s.zone", ZONE_DIR, name))) return;
       check_eq($sformatf("%s sector size", name), zone.size4k, size4k);
-      noiseless_code(zone, size4k ? "tests/cases/code_4k.code" : "tests/cases/code_512.code");
+      noiseless_code(zone, codes[size4k]);
       noiseless_zone(zone, name, k == 1, 1, modes);
     end
   end
@@ -96,6 +101,40 @@ task automatic test_noiseless_parity_split();
   mtr_checker_report("parity_split", 4, 0.95);
 endtask
 
+// Hopeless sectors under every pair of global and local budgets, one at a time so that none is
+// cut. Each must leave not converged with G and L equal to the budgets.
+task automatic test_iteration_budgets();
+  tb_zone zone = default_zone(2.2);
+  tb_sector sectors[$];
+  open_track(2.2);
+  setup_read(zone);
+  for (int glob = 1; glob <= 4; glob++) begin
+    for (int loc = 1; loc <= 5; loc++) begin
+      tb_sector sector;
+      zone.gbud = glob;
+      zone.lbud = loc;
+      fw.program_and_commit(zone);
+      sector = make_sector(zone, $sformatf("budget_g%0d_l%0d", glob, loc));
+      damage_sector(zone, 1200, 77 + 5 * glob + loc);
+      sector.outcomes_allowed = 8'h02;
+      place_sector(sector);
+      sectors.push_back(sector);
+      drain(40000);
+    end
+  end
+  foreach (sectors[i]) begin
+    int glob = i / 5 + 1;
+    int loc = i % 5 + 1;
+    check(sectors[i].seen, $sformatf("%s left", sectors[i].name));
+    if (!sectors[i].seen) continue;
+    check_eq($sformatf("%s G at budget", sectors[i].name),
+             sectors[i].status_seen[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W], glob);
+    check_eq($sformatf("%s L at budget", sectors[i].name),
+             sectors[i].status_seen[`WP_TU_LOC_LSB+:`WP_TU_LOC_W], loc);
+    check_eq($sformatf("%s not cut", sectors[i].name), sectors[i].status_seen[`WP_TU_CUT_BIT], 0);
+  end
+endtask
+
 // Check the good-sector syndrome monitor itself: every good packet of a test was paired
 task automatic test_good_syndrome_count();
   int unsigned packets = tb_inv_pkg::good_packets_checked;
@@ -119,6 +158,7 @@ task automatic dispatch_invariant(string name, output bit known);
     "noiseless_zones_4k": test_noiseless_zones_4k();
     "noiseless_mtr": test_noiseless_mtr();
     "noiseless_parity_split": test_noiseless_parity_split();
+    "iteration_budgets": test_iteration_budgets();
     "good_syndrome_count": test_good_syndrome_count();
     default: known = 0;
   endcase
@@ -131,4 +171,5 @@ function automatic void invariant_selection(ref string ci_set[$], ref string mor
   more_set.push_back("noiseless_zones_4k");
   more_set.push_back("noiseless_mtr");
   more_set.push_back("noiseless_parity_split");
+  more_set.push_back("iteration_budgets");
 endfunction
