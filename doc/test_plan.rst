@@ -485,6 +485,13 @@ selected names, one ``TESTLIST name`` line each, without running them.
        finds no violation.
      -
      - all
+   * - ``iteration_budgets``
+     - One hopeless 512-byte sector (1,200 flipped media bits) for every
+       pair of GBUD 1 to 4 and LBUD 1 to 5, each drained before the next so
+       that none is cut. Each must leave not converged, uncut, with G equal to
+       GBUD and L equal to LBUD, and match the model's replay.
+     -
+     - all
    * - ``good_syndrome_count``
      - Three clean sectors. The syndrome monitors must have paired exactly
        three good packets with their decodes, which shows that the
@@ -517,6 +524,174 @@ Cover points
    * - Every channel-quality metric read against the model
      - ``metrics_frontend``, ``metrics_events``, ``metrics_lowrel_globals``
        and, for MET_STALL_LAST and MET_STALL_TOTAL, ``metrics_stalls``.
+
+The functional covergroups of the verification chapter are read from the
+merged data of ``make coverage``. The table gives every bin of the crosses and
+of the action, error and corner groups, its hits over ``+test=all``, and one
+or two of the tests that hit it, as the report names them from each test's
+``cover`` lines. ``write_underrun`` is never hit, because UNDERRUN cannot be
+raised from the ports while the core works as specified. The only test that
+hits ``edge_list_error`` is ``edge_list_short``, which fails on its clean
+sector before the short list and is listed in the known failures. Its
+edge-list sector ends as specified.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 10 38
+
+   * - Bin
+     - Hits
+     - Tests that hit it
+   * - ``cg_action.cut``
+     - 43
+     - ``cut_pressure``, ``hold_cut``
+   * - ``cg_action.flush``
+     - 3
+     - ``flush_beat_200``, ``retry_pslverr``
+   * - ``cg_action.hold``
+     - 13
+     - ``hold_cut``, ``hold_release``
+   * - ``cg_action.retry``
+     - 5
+     - ``hold_retry``, ``retry_hold``
+   * - ``cg_corner.budget_buffer_full``
+     - 6
+     - ``hold_cut``, ``metrics_events``
+   * - ``cg_corner.interp_skip_window_edge``
+     - 953
+     - ``clean_0g9_512``, ``clean_1g5_512``
+   * - ``cg_corner.parity_splits_codeword``
+     - 4
+     - ``noiseless_parity_split``
+   * - ``cg_corner.retry_zone_change``
+     - 1
+     - ``retry_zone_change``
+   * - ``cg_corner.sync_last_window``
+     - 1
+     - ``mark_last_window``
+   * - ``cg_error.backup_sync``
+     - 4
+     - ``sync_marks``, ``metrics_frontend``
+   * - ``cg_error.edge_list_error``
+     - 1
+     - ``edge_list_short``
+   * - ``cg_error.no_sync``
+     - 10
+     - ``mark_last_window``, ``apb_shadow_commit``
+   * - ``cg_error.thermal_asperity``
+     - 4
+     - ``thermal_asperity``, ``metrics_frontend``
+   * - ``cg_error.write_drop``
+     - 2
+     - ``write_fault_drop``, ``write_gate_pull``
+   * - ``cg_error.write_early``
+     - 4
+     - ``write_fault_early``, ``write_reset_gate``
+   * - ``cg_error.write_long``
+     - 1
+     - ``write_wrong_length``
+   * - ``cg_error.write_short``
+     - 1
+     - ``write_wrong_length``
+   * - ``cg_error.write_underrun``
+     - 0
+     - none (see below)
+   * - ``cg_format.x_format.rate_0g9_x_size_4k_x_eepr4``
+     - 2
+     - ``noiseless_zones_4k``
+   * - ``cg_format.x_format.rate_0g9_x_size_4k_x_pr12321``
+     - 2
+     - ``noiseless_zones_4k``
+   * - ``cg_format.x_format.rate_0g9_x_size_512_x_eepr4``
+     - 3
+     - ``noiseless_zones_512``, ``noiseless_zones_512_swap``
+   * - ``cg_format.x_format.rate_0g9_x_size_512_x_pr12321``
+     - 3
+     - ``clean_0g9_512``, ``noiseless_zones_512``
+   * - ``cg_format.x_format.rate_1g5_x_size_4k_x_eepr4``
+     - 2
+     - ``noiseless_zones_4k``
+   * - ``cg_format.x_format.rate_1g5_x_size_4k_x_pr12321``
+     - 2
+     - ``noiseless_zones_4k``
+   * - ``cg_format.x_format.rate_1g5_x_size_512_x_eepr4``
+     - 2
+     - ``noiseless_zones_512``, ``noiseless_zones_512_swap``
+   * - ``cg_format.x_format.rate_1g5_x_size_512_x_pr12321``
+     - 3
+     - ``clean_1g5_512``, ``noiseless_zones_512``
+   * - ``cg_format.x_format.rate_2g2_x_size_4k_x_eepr4``
+     - 2
+     - ``noiseless_zones_4k``
+   * - ``cg_format.x_format.rate_2g2_x_size_4k_x_pr12321``
+     - 11
+     - ``clean_2g2_4k``, ``flush_beat_200``
+   * - ``cg_format.x_format.rate_2g2_x_size_512_x_eepr4``
+     - 2
+     - ``noiseless_zones_512``, ``noiseless_zones_512_swap``
+   * - ``cg_format.x_format.rate_2g2_x_size_512_x_pr12321``
+     - 271
+     - ``clean_2g2_512``, ``cut_pressure``
+   * - ``cg_iterations.x_iterations.glob_1_x_loc_1``
+     - 75
+     - ``clean_0g9_512``, ``clean_1g5_512``
+   * - ``cg_iterations.x_iterations.glob_1_x_loc_2``
+     - 105
+     - ``clean_2g2_4k``, ``clean_2g2_512``
+   * - ``cg_iterations.x_iterations.glob_1_x_loc_3``
+     - 11
+     - ``iteration_budgets``, ``metrics_events``
+   * - ``cg_iterations.x_iterations.glob_1_x_loc_4``
+     - 5
+     - ``cut_pressure``, ``iteration_budgets``
+   * - ``cg_iterations.x_iterations.glob_1_x_loc_5``
+     - 7
+     - ``cut_pressure``, ``iteration_budgets``
+   * - ``cg_iterations.x_iterations.glob_2_x_loc_1``
+     - 5
+     - ``iteration_budgets``, ``metrics_events``
+   * - ``cg_iterations.x_iterations.glob_2_x_loc_2``
+     - 1
+     - ``iteration_budgets``
+   * - ``cg_iterations.x_iterations.glob_2_x_loc_3``
+     - 5
+     - ``hold_cut``, ``hold_release``
+   * - ``cg_iterations.x_iterations.glob_2_x_loc_4``
+     - 2
+     - ``iteration_budgets``, ``thermal_asperity``
+   * - ``cg_iterations.x_iterations.glob_2_x_loc_5``
+     - 12
+     - ``cut_pressure``, ``iteration_budgets``
+   * - ``cg_iterations.x_iterations.glob_3_x_loc_1``
+     - 6
+     - ``iteration_budgets``, ``format_scrambler_off_noisy``
+   * - ``cg_iterations.x_iterations.glob_3_x_loc_2``
+     - 1
+     - ``iteration_budgets``
+   * - ``cg_iterations.x_iterations.glob_3_x_loc_3``
+     - 1
+     - ``iteration_budgets``
+   * - ``cg_iterations.x_iterations.glob_3_x_loc_4``
+     - 1
+     - ``iteration_budgets``
+   * - ``cg_iterations.x_iterations.glob_3_x_loc_5``
+     - 2
+     - ``iteration_budgets``, ``metrics_events``
+   * - ``cg_iterations.x_iterations.glob_4_x_loc_1``
+     - 1
+     - ``iteration_budgets``
+   * - ``cg_iterations.x_iterations.glob_4_x_loc_2``
+     - 1
+     - ``iteration_budgets``
+   * - ``cg_iterations.x_iterations.glob_4_x_loc_3``
+     - 1
+     - ``iteration_budgets``
+   * - ``cg_iterations.x_iterations.glob_4_x_loc_4``
+     - 1
+     - ``iteration_budgets``
+   * - ``cg_iterations.x_iterations.glob_4_x_loc_5``
+     - 15
+     - ``iteration_budgets``, ``format_scrambler_off_noisy``
 
 Known limits
 ------------
