@@ -145,8 +145,8 @@ that was not measured on this revision says so.
 | RAM wrapper shapes | the four `wp_ram_sp` shapes of `wp_top`, macro-mapped and behavioural, each match a reference memory (8 of 8, bounded at six cycles from any contents) | | `make ram-macros` |
 | Mutants | All 30 rows run in `make mutants-ci`: 28 killed, M14 proved equivalent (`make mutant-proofs`), M07 waived with its reason in `dv/mutants/waivers.txt`. The `tb_top` rows run the test their row names, and M27 is killed by the RAM wrapper check. M16 left the table because its line is gone and M35 was drawn in its place | 30 rows, at most two waived | `make mutants-ci`, `make mutant-proofs` |
 | Code and functional coverage of `tb_top` over `+test=all` (66 tests, each in its own process) | lines 96.6% (2,754 of 2,851 line and branch points), toggles 93.9%; 63 of 66 units at 90% of lines, below it `wp_sched_queue` 88.9%, `wp_metrics_count` 88.9% (one saturation line) and `wp_ram_sp` 22.7% (shape functions evaluated at elaboration); 65 of 66 cover points hit, all but `write_underrun`. The run of 65 tests took 40 minutes, two at a time on a shared 8-core machine; `noiseless_zones_4k` (8.2 minutes) and the new `iteration_budgets` (4.1 minutes) were then run on the next bench build and merged, with the RTL unchanged | 90% of lines in every unit, every cover point | `make coverage` |
-| Noiseless input decodes exactly | every zone file of the zone table (both sector sizes, both channels, three rates) with the scrambler on and off, the MTR format and the rate-8/10 format whose codewords parity splits, each data back exactly and equal to the model: `noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`, `noiseless_mtr`, `noiseless_parity_split` pass | exact | `make coverage`, `make test-full` |
-| A sector reported good has zero syndrome | checked by the bench's own syndrome on every good packet of all 66 tests of the coverage run, with no violation; `good_syndrome_count` shows the check runs | every good sector | `make coverage`, `make test-full` |
+| Noiseless input decodes exactly | every zone file of the zone table (both sector sizes, both channels, three rates) with the scrambler on and off, the MTR format and the rate-8/10 format whose codewords parity splits, each data back exactly and equal to the model: `noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`, `noiseless_mtr`, `noiseless_parity_split` pass | exact | `make coverage` |
+| A sector reported good has zero syndrome | checked by the bench's own syndrome on every good packet of all 66 tests of the coverage run, with no violation; `good_syndrome_count` shows the check runs | every good sector | `make coverage` |
 | Top-level tests outside CI | the 53 tests of `+test=all` and `+test=long` outside the CI set, each in its own process from the CI build: 52 pass, and `metrics_stalls` failed on the seam conflict that the end mask has since removed. On this revision `metrics_stalls` and `mtr_noisy_25db` pass, each run on its own (`make bench-tb_top PLUSARGS=+test=NAME`), and the other tests outside CI were not rerun. The six tanh-zone sync tests, added after that run, were run each in its own process: 4 pass, and the 20 dB runs at 0.9 and 1.5 Gb/s fail as listed | | `make test-full`, `make test-long` |
 
 The synthesis figures are per unit, before placement, with the revision of
