@@ -1107,8 +1107,9 @@ data files with ``verilator_coverage`` and writes
 report reads the merged data file, because ``get_coverage()`` returns 0 in
 this Verilator. It gives line and toggle coverage for every RTL module, with
 the instances of a module merged, and the hit count of every bin of the
-top-level covergroups with the tests that hit it. The target is 90% of lines
-in every unit. The make target fails if a test gives no result or no data
+top-level covergroups with the tests that hit it. The unit benches (``tb_sova``, ``tb_ldpc``
+and ``tb_timing``) and the long tests are not part of the measurement. The
+target is 90% of lines in every unit. The make target fails if a test gives no result or no data
 file, a test outside ``dv/known_failures.txt`` fails, a line of the data file
 cannot be parsed, or the line, toggle or covergroup section or one of the five
 covergroups is missing. A unit below the target is reported and does not fail
