@@ -202,6 +202,9 @@ formal:
 # Unit synthesis and slow-corner timing
 include syn/synth/synth.mk
 
+# Unit layout and gate-level simulation
+include syn/pnr/pnr.mk
+
 clean:
 	rm -rf $(BUILD)
 

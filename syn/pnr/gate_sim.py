@@ -1,0 +1,290 @@
+#!/usr/bin/env python3
+"""Gate-level simulation of routed units from unknown values, against the RTL."""
+import os
+import re
+import subprocess
+import sys
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+FLOW_HOME = os.environ.get("FLOW_HOME", "")
+CELL_DIR = os.path.join(FLOW_HOME, "platforms", "asap7", "verilog", "stdcell")
+MACRO_MODELS = os.path.join(ROOT, "syn", "models", "asap7_macros.v")
+UNITS = ("wp_cond wp_timing_loop wp_agc wp_metrics wp_wenc wp_ctrl wp_wout wp_ldpc_enc "
+         "wp_release wp_sched wp_interp").split()
+RESET_CYCLES = 16
+RUN_CYCLES = int(os.environ.get("GATE_CYCLES", "3000"))
+SEED = 1
+
+# Inputs held for a whole run, and inputs pulsed rarely
+HELD = re.compile(r"cfg|bind|tune|_sel$|bank$")
+RARE = re.compile(r"flush|abort|snap|gate$|release$")
+
+PORT = re.compile(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s+)?([A-Za-z_][\w$]*)\s*;")
+CELL = re.compile(r"^\s*(DFF\S*)\s+(\S+)\s*\(")
+
+
+def log(message):
+    print(f"gate-sim: {message}", flush=True)
+
+
+def read_netlist(path):
+    """Return the ports and the flop instances of the routed top module."""
+    ports = []
+    flops = []
+    with open(path) as netlist:
+        for line in netlist:
+            match = PORT.match(line)
+            if match:
+                direction, msb, lsb, name = match.groups()
+                width = int(msb) - int(lsb) + 1 if msb is not None else 1
+                ports.append((direction, name, width))
+                continue
+            match = CELL.match(line)
+            if match and match.group(1).startswith("DFF"):
+                output = "Q" if "HQx" in match.group(1) or "LQx" in match.group(1) else "QN"
+                flops.append((match.group(2), output))
+    return ports, flops
+
+
+def hier(name):
+    """Refer to a netlist instance from the bench."""
+    if name.startswith("\\"):
+        return f"dut.{name} "
+    return f"dut.{name}"
+
+
+def write_bench(path, unit, ports, flops):
+    inputs = [(name, width) for direction, name, width in ports
+              if direction == "input" and name not in ("clk", "rst_n")]
+    outputs = [(name, width) for direction, name, width in ports if direction == "output"]
+    lines = ["`timescale 1ns / 1ps", "module tb;", "  reg clk = 1'b0;", "  reg rst_n = 1'b0;"]
+    for name, width in inputs:
+        lines.append(f"  reg [{width - 1}:0] {name};")
+    for name, width in outputs:
+        lines.append(f"  wire [{width - 1}:0] {name};")
+    connections = ",\n".join(f"      .{name}({name})" for _, name, _ in ports)
+    lines += [f"  {unit} dut (", connections, "  );", "", "  always #5 clk = ~clk;", ""]
+
+    # Random stimulus in 32-bit pieces
+    lines += ["  integer seed;", "  integer cycle;", "  integer trace;", "  integer piece;",
+              "  task randomize_input(inout reg [4095:0] value, input integer width);",
+              "    begin",
+              "      for (piece = 0; piece < width; piece = piece + 32)",
+              "        value[piece+:32] = $random(seed);",
+              "    end",
+              "  endtask", "  reg [4095:0] value;", ""]
+    lines.append("  task drive(input integer first);")
+    lines.append("    begin")
+    for name, width in inputs:
+        if HELD.search(name):
+            lines.append("      if (first) begin")
+            lines.append(f"        randomize_input(value, {width});")
+            lines.append(f"        {name} = value[{width - 1}:0];")
+            lines.append("      end")
+        elif RARE.search(name):
+            lines.append("      if (first || ($random(seed) & 31) == 0) begin")
+            lines.append(f"        randomize_input(value, {width});")
+            lines.append(f"        {name} = first ? {{{width}{{1'b0}}}} : value[{width - 1}:0];")
+            lines.append("      end")
+        else:
+            lines.append(f"      randomize_input(value, {width});")
+            lines.append(f"      {name} = value[{width - 1}:0];")
+    lines += ["    end", "  endtask", ""]
+
+    # Trace every output once a cycle
+    fields = " ".join(f"{name}=%h" for name, _ in outputs)
+    arguments = ", ".join(name for name, _ in outputs)
+    lines += ["  task sample;", "    begin",
+              f'      $fwrite(trace, "%0d {fields}\\n", cycle, {arguments});',
+              "    end", "  endtask", ""]
+
+    # Flop checks, in the gate-level run only
+    lines += ["`ifdef GATE", "  integer unknown;", "  integer flop_log;",
+              f"  reg [{max(len(flops), 1) - 1}:0] known_after_reset;",
+              "  task flops_unknown(input integer mark);",
+              "    begin", "      unknown = 0;"]
+    for index, (instance, output) in enumerate(flops):
+        reference = f"{hier(instance)}.{output}"
+        lines.append(f"      if (^{reference} === 1'bx) begin")
+        lines.append("        unknown = unknown + 1;")
+        lines.append(f"        if (mark == 0) known_after_reset[{index}] = 1'b0;")
+        lines.append(f"        if (mark == 1 && known_after_reset[{index}])")
+        lines.append(f'          $fwrite(flop_log, "%0d contaminated {instance.lstrip(chr(92))}\\n", cycle);')
+        lines.append(f"        if (mark == 2)")
+        lines.append(f'          $fwrite(flop_log, "unknown_at_end {instance.lstrip(chr(92))}\\n");')
+        lines.append("      end")
+        lines.append(f"      else if (mark == 0) known_after_reset[{index}] = 1'b1;")
+    lines += ["    end", "  endtask", "`endif", ""]
+
+    lines += ["  initial begin", "    seed = " + str(SEED) + ";",
+              '    trace = $fopen("trace.txt", "w");',
+              "`ifdef GATE", '    flop_log = $fopen("flops.txt", "w");', "`endif",
+              "    cycle = 0;", "    drive(1);",
+              f"    repeat ({RESET_CYCLES}) @(negedge clk) drive(0);",
+              "`ifdef GATE", "    flops_unknown(0);",
+              '    $fwrite(flop_log, "unknown_after_reset %0d of %0d\\n", unknown, ' + str(len(flops)) + ");",
+              "`endif", "    rst_n = 1'b1;",
+              f"    for (cycle = 1; cycle <= {RUN_CYCLES}; cycle = cycle + 1) begin",
+              "      @(negedge clk);", "      sample;",
+              "`ifdef GATE", "      if (cycle % 100 == 0) flops_unknown(1);", "`endif",
+              "      drive(0);",
+              f'      if (cycle % 1000 == 0) $display("gate-sim: cycle %0d", cycle);',
+              "    end",
+              "`ifdef GATE", "    flops_unknown(2);",
+              '    $fwrite(flop_log, "unknown_at_end_count %0d\\n", unknown);',
+              "    $fclose(flop_log);", "`endif",
+              "    $fclose(trace);", "    $finish;", "  end", "endmodule", ""]
+    with open(path, "w") as bench:
+        bench.write("\n".join(lines))
+
+
+def gate_models(folder):
+    """Copy the cell models, giving flop outputs a 10 ps delay.
+
+    The zero-delay clock tree of the netlist would otherwise race the data from
+    a flop on a shorter branch into a flop on a longer one.
+    """
+    models = []
+    for name in sorted(os.listdir(CELL_DIR)):
+        if "RVT" not in name or not name.endswith(".v"):
+            continue
+        source = os.path.join(CELL_DIR, name)
+        if "_SEQ_" in name:
+            with open(source) as model:
+                text = model.read()
+            text = re.sub(r"\bbuf \((QN?), ", r"buf #0.01 (\1, ", text)
+            target = os.path.join(folder, name)
+            with open(target, "w") as model:
+                model.write(text)
+            models.append(target)
+        else:
+            models.append(source)
+    models.append(os.path.join(CELL_DIR, "empty.v"))
+    return models
+
+
+def run(command, folder, log_name):
+    with open(os.path.join(folder, log_name), "w") as output:
+        result = subprocess.run(command, cwd=folder, stdout=output, stderr=subprocess.STDOUT)
+    return result.returncode
+
+
+def rtl_files():
+    files = []
+    with open(os.path.join(ROOT, "rtl", "wp_top.f")) as listing:
+        for line in listing:
+            line = line.split("#")[0].strip()
+            if line:
+                files.append(os.path.join(ROOT, line))
+    return files
+
+
+def first_known_cycle(lines):
+    """Return the first traced cycle from which every output stays known."""
+    first = None
+    for line in lines:
+        cycle = int(line.split()[0])
+        if re.search(r"[xXzZ]", line.split(" ", 1)[1]):
+            first = None
+        elif first is None:
+            first = cycle
+    return first
+
+
+def check_unit(unit, build, models):
+    folder = os.path.join(build, "gate_sim", unit)
+    os.makedirs(folder, exist_ok=True)
+    netlist = os.path.join(build, "pnr", unit, "results", "asap7", unit, "base", "6_final.v")
+    if not os.path.isfile(netlist):
+        log(f"{unit} FAIL, no routed netlist at {os.path.relpath(netlist, ROOT)}")
+        return False
+    ports, flops = read_netlist(netlist)
+    if not any(name == "clk" for _, name, _ in ports) or not flops:
+        log(f"{unit} FAIL, netlist ports or flops not found")
+        return False
+    write_bench(os.path.join(folder, "tb.v"), unit, ports, flops)
+
+    # Build and run the RTL and the routed netlist on the same stimulus
+    traces = {}
+    for kind in ("rtl", "gate"):
+        run_folder = os.path.join(folder, kind)
+        os.makedirs(run_folder, exist_ok=True)
+        if kind == "rtl":
+            sources = ["-DWP_ASAP7_MACROS", "-I", os.path.join(ROOT, "rtl")] + rtl_files()
+        else:
+            sources = ["-DGATE", netlist] + models
+        command = ["iverilog", "-g2012", "-s", "tb", "-o", "sim.vvp",
+                   os.path.join(folder, "tb.v"), MACRO_MODELS] + sources
+        log(f"{unit} {kind} build")
+        if run(command, run_folder, "build.log") != 0:
+            log(f"{unit} FAIL, {kind} build failed (see {kind}/build.log)")
+            return False
+        log(f"{unit} {kind} run")
+        if run(["vvp", "-n", "sim.vvp"], run_folder, "run.log") != 0:
+            log(f"{unit} FAIL, {kind} run failed (see {kind}/run.log)")
+            return False
+        trace = os.path.join(run_folder, "trace.txt")
+        if not os.path.isfile(trace):
+            log(f"{unit} FAIL, {kind} run wrote no trace")
+            return False
+        with open(trace) as handle:
+            traces[kind] = handle.read().splitlines()
+        if len(traces[kind]) != RUN_CYCLES:
+            log(f"{unit} FAIL, {kind} trace has {len(traces[kind])} of {RUN_CYCLES} cycles")
+            return False
+
+    # Compare the traces and look for unknown outputs
+    passed = True
+    mismatches = [index for index, (rtl, gate) in enumerate(zip(traces["rtl"], traces["gate"]))
+                  if rtl != gate]
+    unknown = [line for line in traces["gate"] if re.search(r"[xXzZ]", line.split(" ", 1)[1])]
+    if mismatches:
+        index = mismatches[0]
+        log(f"{unit} {len(mismatches)} cycles differ from the RTL, first:")
+        log(f"  rtl  {traces['rtl'][index]}")
+        log(f"  gate {traces['gate'][index]}")
+        passed = False
+    if unknown:
+        known = first_known_cycle(traces["gate"])
+        log(f"{unit} {len(unknown)} cycles with an unknown output, first at cycle "
+            f"{unknown[0].split()[0]}, all known from cycle {known}")
+        passed = False
+
+    # Report flops that reset leaves unknown and reset flops that turn unknown
+    with open(os.path.join(folder, "gate", "flops.txt")) as handle:
+        flop_lines = handle.read().splitlines()
+    after_reset = [line for line in flop_lines if line.startswith("unknown_after_reset")]
+    at_end = [line for line in flop_lines if line.startswith("unknown_at_end_count")]
+    contaminated = sorted({line.split()[2] for line in flop_lines if " contaminated " in line})
+    if not after_reset or not at_end:
+        log(f"{unit} FAIL, flop report incomplete")
+        return False
+    log(f"{unit} flops: {after_reset[0].split(' ', 1)[1]} unknown after reset, "
+        f"{at_end[0].split()[1]} unknown at the end, {len(contaminated)} reset flops turned unknown")
+    for name in contaminated[:10]:
+        log(f"  reset flop turned unknown: {name}")
+    if contaminated:
+        passed = False
+    log(f"{unit} {'PASS' if passed else 'FAIL'}, {RUN_CYCLES} cycles compared")
+    return passed
+
+
+def main():
+    build = os.path.abspath(sys.argv[1]) if len(sys.argv) > 1 else os.path.join(ROOT, "build")
+    units = sys.argv[2:] or UNITS
+    if not os.path.isdir(CELL_DIR):
+        log("FAIL, set FLOW_HOME to the OpenROAD flow directory")
+        return 1
+    model_folder = os.path.join(build, "gate_sim", "models")
+    os.makedirs(model_folder, exist_ok=True)
+    models = gate_models(model_folder)
+    results = {unit: check_unit(unit, build, models) for unit in units}
+    passed = sum(results.values())
+    log(f"{passed} passed, {len(results) - passed} failed of {len(results)}")
+    for unit, result in results.items():
+        log(f"  {unit} {'PASS' if result else 'FAIL'}")
+    return 0 if passed == len(results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

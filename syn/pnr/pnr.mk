@@ -1,0 +1,16 @@
+# Unit layout on ASAP7 and gate-level simulation of the routed netlists
+PNR_ALL   := wp_cond wp_timing_loop wp_agc wp_metrics wp_wenc wp_ctrl wp_wout wp_ldpc_enc wp_release \
+             wp_sched wp_interp wp_det
+PNR_UNITS ?= $(PNR_ALL)
+GATE_UNITS ?= $(PNR_UNITS)
+
+.PHONY: pnr pnr-report gate-sim
+pnr:
+	OUT=$(CURDIR)/$(BUILD)/pnr sh syn/pnr/run.sh $(PNR_UNITS); \
+	  python3 syn/pnr/report.py $(BUILD)/pnr $(PNR_UNITS)
+
+pnr-report:
+	python3 syn/pnr/report.py $(BUILD)/pnr $(PNR_UNITS)
+
+gate-sim:
+	python3 syn/pnr/gate_sim.py $(BUILD) $(GATE_UNITS)
