@@ -108,6 +108,8 @@ def write_bench(path, unit, ports, flops):
         lines.append(f"      if (^{reference} === 1'bx) begin")
         lines.append("        unknown = unknown + 1;")
         lines.append(f"        if (mark == 0) known_after_reset[{index}] = 1'b0;")
+        lines.append(f"        if (mark == 0)")
+        lines.append(f'          $fwrite(flop_log, "unreset {instance.lstrip(chr(92))}\\n");')
         lines.append(f"        if (mark == 1 && known_after_reset[{index}])")
         lines.append(f'          $fwrite(flop_log, "%0d contaminated {instance.lstrip(chr(92))}\\n", cycle);')
         lines.append(f"        if (mark == 2)")
@@ -263,6 +265,13 @@ def check_unit(unit, build, models):
         f"{at_end[0].split()[1]} unknown at the end, {len(contaminated)} reset flops turned unknown")
     for name in contaminated[:10]:
         log(f"  reset flop turned unknown: {name}")
+    unreset = {}
+    for line in flop_lines:
+        if line.startswith("unreset "):
+            register = re.sub(r"(\[\d+\])?(\$_\w+)?$", "", line.split()[1])
+            unreset[register] = unreset.get(register, 0) + 1
+    for register, bits in sorted(unreset.items()):
+        log(f"  without reset: {register} ({bits} bits)")
     if contaminated:
         passed = False
     log(f"{unit} {'PASS' if passed else 'FAIL'}, {RUN_CYCLES} cycles compared")
