@@ -28,8 +28,8 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
 # Floorplan defaults, overridden per unit before this file is included
-export CORE_UTILIZATION ?= 45
-export PLACE_DENSITY    ?= 0.60
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.55
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN       ?= 2
 export POST_FINAL_REPORT_TCL = $(WP_PNR_DIR)/signoff.tcl
