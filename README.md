@@ -63,7 +63,7 @@ apb ─► wp_ctrl (registers, zone shadow, table banks, interrupt), wp_metrics
 | `doc/verification.rst` | Reference model, channel model, test inputs |
 | `doc/test_plan.rst` | Top-level tests |
 | `doc/formal.rst` | Scheduler proofs |
-| `doc/implementation.rst` | Unit synthesis and slow-corner timing |
+| `doc/implementation.rst` | Unit synthesis and slow-corner timing, layout and gate-level simulation |
 | `sw/wp_regs.h` | Firmware register header |
 
 ## Build and test
@@ -77,6 +77,9 @@ make lint elab test mutants-ci
 
 which `.ci/run` calls on a clean clone, with lint and elaboration running
 beside the tests. The other targets are listed below.
+`make synth`, `make pnr` and `make gate-sim` also need the OpenROAD flow
+with its ASAP7 platform (set `FLOW_HOME` to its `flow` directory), OpenSTA
+and, for the gate-level runs, Icarus Verilog 13.
 
 | Target | What it does |
 | --- | --- |
@@ -95,6 +98,8 @@ beside the tests. The other targets are listed below.
 | `make accuracy` | Loss sweep of the bit-true chain against the floating-point chain, front end included (about 15 minutes) |
 | `make acs-slice` | Synthesis and timing of one 16-state ACS slice |
 | `make synth` | Unit synthesis and slow-corner timing |
+| `make pnr` | Unit layout with the OpenROAD flow at both corners, one unit at a time, then the layout report (`PNR_UNITS` picks units, `make pnr-report` prints the report again) |
+| `make gate-sim` | Routed netlists simulated from unknown values in Icarus Verilog against the RTL (`GATE_UNITS` picks units) |
 | `make formal` | SymbiYosys proofs of the scheduler |
 
 Verilator only generates the C++ of a bench, and `dv/bench.mk` compiles the
