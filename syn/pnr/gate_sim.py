@@ -14,6 +14,8 @@ UNITS = ("wp_cond wp_timing_loop wp_agc wp_metrics wp_wenc wp_ctrl wp_wout wp_ld
 RESET_CYCLES = 16
 RUN_CYCLES = int(os.environ.get("GATE_CYCLES", "3000"))
 SEED = 1
+STAGE = os.environ.get("GATE_STAGE", "final")
+NETLISTS = {"final": ("pnr", "6_final.v"), "synth": ("pnr_synth", "1_2_yosys.v")}
 
 # Inputs held for a whole run, and inputs pulsed rarely
 HELD = re.compile(r"cfg|bind|tune|_sel$|bank$")
@@ -194,11 +196,12 @@ def first_known_cycle(lines):
 
 
 def check_unit(unit, build, models):
-    folder = os.path.join(build, "gate_sim", unit)
+    flow_folder, netlist_name = NETLISTS[STAGE]
+    folder = os.path.join(build, "gate_sim" if STAGE == "final" else "gate_sim_synth", unit)
     os.makedirs(folder, exist_ok=True)
-    netlist = os.path.join(build, "pnr", unit, "results", "asap7", unit, "base", "6_final.v")
+    netlist = os.path.join(build, flow_folder, unit, "results", "asap7", unit, "base", netlist_name)
     if not os.path.isfile(netlist):
-        log(f"{unit} FAIL, no routed netlist at {os.path.relpath(netlist, ROOT)}")
+        log(f"{unit} FAIL, no {STAGE} netlist at {os.path.relpath(netlist, ROOT)}")
         return False
     ports, flops = read_netlist(netlist)
     if not any(name == "clk" for _, name, _ in ports) or not flops:
@@ -281,6 +284,10 @@ def check_unit(unit, build, models):
 def main():
     build = os.path.abspath(sys.argv[1]) if len(sys.argv) > 1 else os.path.join(ROOT, "build")
     units = sys.argv[2:] or UNITS
+    if STAGE not in NETLISTS:
+        log(f"FAIL, GATE_STAGE must be one of {' '.join(NETLISTS)}")
+        return 1
+    log(f"{STAGE} netlists of {' '.join(units)}")
     if not os.path.isdir(CELL_DIR):
         log("FAIL, set FLOW_HOME to the OpenROAD flow directory")
         return 1

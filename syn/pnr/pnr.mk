@@ -4,7 +4,7 @@ PNR_ALL   := wp_cond wp_timing_loop wp_agc wp_metrics wp_wenc wp_ctrl wp_wout wp
 PNR_UNITS ?= $(PNR_ALL)
 GATE_UNITS ?= $(PNR_UNITS)
 
-.PHONY: pnr pnr-report gate-sim
+.PHONY: pnr pnr-report pnr-synth gate-sim gate-sim-synth
 pnr:
 	OUT=$(CURDIR)/$(BUILD)/pnr sh syn/pnr/run.sh $(PNR_UNITS); \
 	  python3 syn/pnr/report.py $(BUILD)/pnr $(PNR_UNITS)
@@ -14,3 +14,10 @@ pnr-report:
 
 gate-sim:
 	python3 syn/pnr/gate_sim.py $(BUILD) $(GATE_UNITS)
+
+# Flow synthesis only, for gate-level runs of units that are not laid out
+pnr-synth:
+	OUT=$(CURDIR)/$(BUILD)/pnr_synth PNR_TARGET=synth sh syn/pnr/run.sh $(PNR_UNITS)
+
+gate-sim-synth:
+	GATE_STAGE=synth python3 syn/pnr/gate_sim.py $(BUILD) $(GATE_UNITS)

@@ -5,6 +5,7 @@ set -u
 ROOT=$(cd "$(dirname "$0")/../.." && pwd)
 OUT_BASE=${OUT:-$ROOT/build/pnr}
 NUM_CORES=${NUM_CORES:-4}
+TARGET=${PNR_TARGET:-finish}
 
 UNITS=$*
 [ -n "$UNITS" ] || { echo "pnr: no units given"; exit 1; }
@@ -25,11 +26,11 @@ for unit in $UNITS; do
   fi
 
   # Run the whole flow from a clean folder
-  echo "pnr: $unit layout, log in $work/flow.log"
+  echo "pnr: $unit flow to $TARGET, log in $work/flow.log"
   rm -rf "$work"
   mkdir -p "$work"
   start=$(date +%s)
-  make -C "$FLOW_HOME" DESIGN_CONFIG="$config" WORK_HOME="$work" NUM_CORES="$NUM_CORES" \
+  make -C "$FLOW_HOME" DESIGN_CONFIG="$config" WORK_HOME="$work" NUM_CORES="$NUM_CORES" "$TARGET" \
     >"$work/flow.log" 2>&1
   rc=$?
   echo "$rc $(($(date +%s) - start))" >"$work/flow.status"
