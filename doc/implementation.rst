@@ -585,6 +585,192 @@ they map to logic. ``wp_interp`` holds eight such tables of 64 x 66 bits (its
 polyphase coefficients). The OpenROAD flow may count them against its own
 memory limit, which has to be checked when the design is placed.
 
+Layout
+------
+
+Units are laid out one at a time with the stock OpenROAD flow and its ASAP7
+platform, at the same 1,667 ps clock, from synthesis to routed and filled
+layout. Each unit is laid out whole as its own top level, with its RAM
+wrappers mapped to the fakeram and fakeregfile macros as in ``make synth``.
+
+Running the layout
+~~~~~~~~~~~~~~~~~~
+
+Point ``FLOW_HOME`` at the flow directory and run from the repository root:
+
+.. code-block:: sh
+
+   make pnr
+   make pnr PNR_UNITS="wp_cond wp_agc"
+   make pnr-report PNR_UNITS=wp_cond
+
+``make pnr`` runs ``syn/pnr/run.sh`` on each unit in turn and then
+``syn/pnr/report.py``, which prints one line per unit. ``make pnr-report``
+prints the table again from existing runs. Each unit gets its own flow folder
+under ``build/pnr/<unit>``, with the flow's ``logs``, ``reports``,
+``results`` and ``objects`` folders and the whole flow output in
+``flow.log``. The flow uses four threads (set ``NUM_CORES`` to change that).
+About 60,000 cells take 18 GB.
+
+Flow settings
+~~~~~~~~~~~~~
+
+Every unit folder under ``syn/pnr`` holds a ``config.mk`` that names the unit
+and includes ``syn/pnr/common.mk``. A unit can set its own utilization and
+placement density ahead of the include.
+
+.. list-table:: Flow settings (syn/pnr/common.mk)
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Setting
+     - Value
+   * - Frontend
+     - ``SYNTH_HDL_FRONTEND = slang``, ``SYNTH_ARGS = -noabc``, the file list
+       ``rtl/wp_top.f`` with ``WP_ASAP7_MACROS`` defined, and an empty
+       ``ADDER_MAP_FILE``
+   * - Corners
+     - ``CORNER = WC`` and ``CORNERS = WC BC``, each with the RVT NLDM
+       libraries and the macro Liberty files
+   * - Macros
+     - The eight fakeram and fakeregfile shapes through ``ADDITIONAL_LEFS``
+       and ``ADDITIONAL_LIBS``, ``MACRO_PLACE_HALO = 2 2`` and
+       ``GDS_ALLOW_EMPTY = fake.*``
+   * - Floorplan
+     - 40% core utilization and placement density 0.55, or the unit's own
+       values (``wp_cond`` sets 45% and 0.60)
+   * - Sign-off report
+     - ``POST_FINAL_REPORT_TCL`` runs ``syn/pnr/signoff.tcl``
+
+Constraints
+~~~~~~~~~~~
+
+Every unit uses ``syn/pnr/wp_unit.sdc``. It has no timing exception. Unlike
+the synthesis constraints, the reset input is timed as a data input, because
+the flow builds its buffer tree before it reports timing.
+
+.. list-table:: Layout constraints (syn/pnr/wp_unit.sdc)
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Value
+   * - Clock ``clk``
+     - 1,667 ps, propagated after clock tree synthesis
+   * - Input delay, every input but ``clk``
+     - 500 ps maximum, 40 ps minimum, driven by ``BUFx2_ASAP7_75t_R``
+   * - Output delay
+     - 500 ps maximum, 0 ps minimum, with a 3 fF load
+
+The maximum delays leave 30% of the period to the logic outside the unit, as
+in synthesis. The minimum input delay is the fastest clock-to-output time of
+a launching flop at the fast corner. A minimum output delay of 0 ps asks that
+an output does not change before the clock edge at the receiving flop, which
+holds for units that register their inputs.
+
+Sign-off report
+~~~~~~~~~~~~~~~
+
+After the flow's own final report, ``syn/pnr/signoff.tcl`` writes
+``6_signoff.rpt`` and ``6_power_wc.json`` into the unit's report folder. It
+times the routed layout with the extracted parasitics at both corners, counts
+cells and cell area without fill, tap and decap cells, and counts signal nets
+that have no route. ``syn/pnr/report.py`` reads these two files and the DRC
+count of the detailed router from ``5_2_route.json``.
+
+.. list-table:: Columns of the layout report
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Column
+     - Meaning
+   * - WC WNS, WC TNS
+     - Worst and total negative setup slack at the slow corner (ps)
+   * - BC hold
+     - Worst hold slack at the fast corner (ps)
+   * - others
+     - The worse of hold at the slow corner and setup at the fast corner (ps)
+   * - cells, core, util
+     - Logic cells, core area (µm²) and cell area over core area
+   * - power
+     - Total power at the slow corner with the flow's default switching
+       activity (mW)
+   * - DRC, open
+     - Detailed-router violations and signal nets without a route
+   * - min
+     - Run time of the flow in minutes
+
+A unit meets sign-off when all four worst slacks are zero or more, the router
+leaves no violation and every net is routed. The report exits non-zero when a
+unit misses sign-off, when its flow failed, or when a report is missing or
+holds a line it cannot parse.
+
+Layout results
+~~~~~~~~~~~~~~
+
+No unit has been laid out on this revision yet. Layouts of ``wp_cond`` and
+``wp_timing_loop`` on an earlier revision, before the front-end rework, are
+not results of this revision and are not given.
+
+Units not laid out
+~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Units without a layout
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Unit
+     - Reason
+   * - ``wp_metrics``, ``wp_wenc``, ``wp_ctrl``, ``wp_wout``,
+       ``wp_ldpc_enc``, ``wp_release``, ``wp_sched``, ``wp_interp``
+     - Their configurations are in ``syn/pnr``, but they have not been run
+       on this revision.
+   * - ``wp_det`` (array logic)
+     - ``make synth`` turns the pins of the black-boxed engines into unit
+       ports after elaboration. The flow has no such step, and a black box
+       without a LEF view cannot be placed, so the unit has no configuration.
+   * - ``wp_sova``, ``wp_ldpc_dec``, ``wp_sbuf``, ``wp_eq``, ``wp_frame``
+     - Too large to lay out whole (95,000 to 460,000 cells, while 60,000 cells
+       need about 18 GB). No repeated slice of them was laid out. The ACS
+       slice of ``syn/acs`` is the candidate for ``wp_sova``.
+
+
+Gate-level simulation
+---------------------
+
+``make gate-sim`` simulates the routed netlist (``6_final.v``) of each unit
+in ``GATE_UNITS`` (by default those of ``PNR_UNITS``) in Icarus Verilog from
+unknown initial values, and the unit's RTL on the same stimulus. The netlist
+runs with the ASAP7 RVT cell models and ``empty.v`` from the flow's platform
+folder and with the macro models in ``syn/models/asap7_macros.v``, which the
+RTL run uses too. The flop outputs of the cell models are delayed by 10 ps in
+a copy under ``build/gate_sim/models``, because the netlist's clock tree has
+no delay in simulation and a flop on a short clock branch would otherwise
+race the data into a flop on a long one.
+
+``syn/pnr/gate_sim.py`` writes one bench per unit from the netlist's port
+list. It holds reset for 16 cycles and then drives every input with random
+values from a fixed seed for 3,000 cycles (``GATE_CYCLES``). Settings inputs
+(names with ``cfg``, ``bind``, ``tune``, ``_sel`` or ``bank``) are drawn once
+and held, and flush, abort, snapshot, gate and release inputs change in about
+one cycle of 32. Every output is traced at the falling edge of each cycle.
+
+A unit passes when every traced output of the netlist is known in every cycle
+after reset and equals the RTL's. The bench also reads every flop of the
+netlist. It lists the flops that reset leaves unknown, and it fails the unit
+when a flop that was known after reset turns unknown later, because that
+means a control decision read a flop without reset. The target exits non-zero
+when a unit fails or has no routed netlist, and it prints a pass and fail
+count.
+
+``make gate-sim-synth`` runs the same check on the netlist of the flow's
+synthesis step (``1_2_yosys.v``), which ``make pnr-synth`` writes under
+``build/pnr_synth`` without laying the unit out. That netlist has no clock
+tree, reset tree or hold buffers, so it is a weaker check, but it reaches
+units that have no layout.
+
+No gate-level run has been made on this revision yet.
+
 What was not done
 -----------------
 
@@ -594,5 +780,9 @@ What was not done
   copies are registered from one signal each, and no assertion compares them.
 * The top level is not synthesized as a whole, because it needs more than
   13 GB flattened.
-* Only the slow corner is timed. Hold, the fast corner, wire parasitics and
-  the clock tree come with placement and are not covered here.
+* Synthesis times the slow corner only. Hold, the fast corner, wire
+  parasitics and the clock tree are covered by the layout, for the units
+  that were laid out.
+* Most units have no layout (see Units not laid out), and the gate-level run
+  covers the laid-out units only.
+* The full-size top level has no gate-level run of a top-level test.
