@@ -114,6 +114,10 @@ in the cycle it appears, so its requester reserves room before it asks.
    * - ``cnd_*``, ``ip_*``, ``ag_*``, ``eq_*``
      - front-end stages
      - Beats of four samples with erase flags and the read-gate level.
+   * - ``eq_base_*``
+     - equalizer to conditioning
+     - Decision-directed baseline error of each settled output beat, which
+       closes the baseline loop around the interpolator, AGC and equalizer.
    * - ``fe_beat_*``, ``fe_done_*``, ``fe_lead``
      - framer to buffer and scheduler
      - Beat-aligned codeword beats (beat ``b`` carries media bits ``4b`` to
@@ -170,6 +174,13 @@ last four bits of the backup mark and has no warm-up, and its last window ends
 at the codeword end and decides from the best state. A dispatcher hands windows
 to free engines, oldest job first, so engines work on two sectors at once near
 a sector boundary.
+
+Neighbouring windows must join on enabled branches. The later window reports
+the four bits it decided before the boundary, and the earlier window steers its
+last eight decisions toward that state. In a later pass every eighth window
+instead continues from the end state of the window before it, which ends free,
+so the last window of a round of eight never waits for the next round. The
+detector chapter gives both rules.
 
 Each engine has its own data-dependent noise-predictive branch-metric unit. The
 ACS loop takes each decision from the sign of ``(m_a - m_b) + (bm_a - bm_b)``,

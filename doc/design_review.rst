@@ -28,7 +28,9 @@ plainly that nothing covers it yet.
        stops after its current local iteration, and a sector in a detector
        pass leaves with its last completed decode. Decisions move to the pool
        of six stores, so release is out of the cut path.
-     - ``tb_top`` tests ``cut_pressure`` and ``hold_cut``.
+     - ``tb_top`` tests ``cut_pressure`` and ``hold_cut``, and the cut
+       accounting of every test that checks cuts, which matches each cut
+       sector with its cancel, its stop or its wait for the decoder.
    * - DR-2
      - high
      - With retry hold, the pressure rule could release a held sector that a
@@ -131,7 +133,7 @@ plainly that nothing covers it yet.
      - ``model_selftest`` codebook and branch-table checks, the ``tb_sova``
        MTR tests, and ``tb_top`` ``mtr_clean``, ``mtr_noisy``,
        ``mtr_checker_catch`` and ``long_mtr_noisy`` with the branch-table
-       checker on the detector output.
+       checker on the detector output and the decision check of every pass.
    * - DR-14
      - low
      - Full 4 KiB sectors at 0.9 Gb/s cost about 25 M simulated cycles.
@@ -167,9 +169,18 @@ plainly that nothing covers it yet.
      - high
      - Two independently decided windows can join into a sequence the branch
        table forbids at their seam.
-     - The window decided second is constrained to the seam state of its
-       neighbour.
-     - ``tb_sova`` test ``seam_case``.
+     - The later window reports the four bits before the boundary, and the
+       earlier window steers its last eight emissions toward that state with
+       an end mask, so the state is always valid at its last step. In later
+       passes every eighth window continues from the free end state of the
+       window before it.
+     - ``tb_sova`` tests ``seam_case``, ``seam_later_noisy``,
+       ``seam_later_mtr`` and ``pass_4k``, the ``model_selftest`` later-pass
+       seam checks, and the seam checkers and the decision check of every
+       pass in ``tb_top`` (``long_mtr_seams``, ``long_eepr4_seams``,
+       ``mtr_noisy_25db`` and ``long_mtr_noisy_25db_seeds``).
+       ``metrics_stalls`` and ``mtr_noisy_25db`` found conflicts under the
+       rule without the mask.
    * - R-5
      - medium
      - Entries that take neither slot nor store overflow a bounded order

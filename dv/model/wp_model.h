@@ -227,7 +227,13 @@ unsigned int wp_det_step_enables(const int *cfg, const int *sys, int k);
 /* One detector window over sector arrays (N bits); returns the seam conflict flag or -1 */
 int wp_det_window(const int *cfg, const char *samples, const char *erase, const char *ext,
                   int window, int sigma_in, char *llr_out, char *nrz_out, int *seam_out);
-/* A whole detector pass, windows chained by their seam states; returns seam conflicts */
+/* The same with a carried start from rho_in (-1 for none), giving the end state used; returns
+   the conflicts at its end and start or -1 */
+int wp_det_window_run(const int *cfg, const char *samples, const char *erase, const char *ext,
+                      int window, int sigma_in, int rho_in, char *llr_out, char *nrz_out,
+                      int *seam_out, int *end_out);
+/* A whole detector pass, windows chained by their seam states and carried starts; returns seam
+   conflicts */
 int wp_det_pass(const int *cfg, const char *samples, const char *erase, const char *ext,
                 char *llr_out, char *nrz_out);
 /* Fill the detector settings from a binding record given as 32-bit words, bit 0 first */
@@ -261,7 +267,11 @@ void wp_det_cfg_from_bind(const unsigned int *bind, int first, const unsigned in
 #define WP_FC_BAK_OFF 34
 #define WP_FC_LEAD 35
 #define WP_FC_NB 36
-#define WP_FC_COUNT 37
+#define WP_FC_BLC_SHIFT 37
+#define WP_FC_EQ_GEAR 38
+#define WP_FC_EQ_GLEN 39
+#define WP_FC_MRK_LEN 40
+#define WP_FC_COUNT 41
 
 /* Front-end outputs of one cycle; packed beats hold lane i at bits 8i+7:8i */
 #define WP_FO_CND_DATA 0
@@ -301,7 +311,9 @@ void wp_det_cfg_from_bind(const unsigned int *bind, int first, const unsigned in
 #define WP_FO_LEAD 37
 #define WP_FO_EQ_TONE 38
 #define WP_FO_SYNC_K 39
-#define WP_FO_COUNT 40
+#define WP_FO_EQ_BASE_VALID 40
+#define WP_FO_EQ_BASE_ERROR 41
+#define WP_FO_COUNT 42
 
 /* Front-end sector end status */
 #define WP_FE_OK 0
@@ -316,6 +328,8 @@ int wp_fe_open(void);
 int wp_fe_cycle(int h, const int *cfg, int adc_word, int rgate, int *out);
 /* Interpolator coefficient of a phase and tap */
 int wp_fe_coef(int phase, int tap);
+/* Coefficient of the band-limited preview table hb of slow zones */
+int wp_fe_coef_hb(int phase, int tap);
 /* Release a front-end handle */
 void wp_fe_close(int h);
 
@@ -355,6 +369,7 @@ typedef struct {
   double loop_cycles;    /* timing loop latency from an equalized beat to the NCO */
   double agc_acq_cycles; /* AGC latency from a gain-corrected beat to the gain stage */
   double agc_trk_cycles; /* AGC latency from an equalized beat to the gain stage */
+  double base_cycles;    /* baseline loop latency from a correction to its equalized error */
 } wp_float_fe_t;
 
 /* Floating-point front end of one sector: timing recovery with zero-phase start, AGC, LMS
