@@ -5,7 +5,8 @@ WP_ROOT    := $(abspath $(WP_PNR_DIR)/../..)
 export PLATFORM = asap7
 
 # Sources and frontend
-export VERILOG_FILES        = $(addprefix $(WP_ROOT)/,$(shell sed -e 's/\#.*//' $(WP_ROOT)/rtl/wp_top.f))
+WP_EXTRA_FILES ?=
+export VERILOG_FILES        = $(addprefix $(WP_ROOT)/,$(shell sed -e 's/\#.*//' $(WP_ROOT)/rtl/wp_top.f) $(WP_EXTRA_FILES))
 export VERILOG_INCLUDE_DIRS = $(WP_ROOT)/rtl
 export VERILOG_DEFINES      = -D WP_ASAP7_MACROS
 export SYNTH_HDL_FRONTEND   = slang

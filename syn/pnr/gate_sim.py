@@ -195,13 +195,13 @@ def first_known_cycle(lines):
     return first
 
 
-def check_unit(unit, build, models):
+def check_unit(unit, build, flow_build, models):
     flow_folder, netlist_name = NETLISTS[STAGE]
     folder = os.path.join(build, "gate_sim" if STAGE == "final" else "gate_sim_synth", unit)
     os.makedirs(folder, exist_ok=True)
-    netlist = os.path.join(build, flow_folder, unit, "results", "asap7", unit, "base", netlist_name)
+    netlist = os.path.join(flow_build, flow_folder, unit, "results", "asap7", unit, "base", netlist_name)
     if not os.path.isfile(netlist):
-        log(f"{unit} FAIL, no {STAGE} netlist at {os.path.relpath(netlist, ROOT)}")
+        log(f"{unit} FAIL, no {STAGE} netlist at {netlist}")
         return False
     ports, flops = read_netlist(netlist)
     if not any(name == "clk" for _, name, _ in ports) or not flops:
@@ -284,17 +284,20 @@ def check_unit(unit, build, models):
 def main():
     build = os.path.abspath(sys.argv[1]) if len(sys.argv) > 1 else os.path.join(ROOT, "build")
     units = sys.argv[2:] or UNITS
+
+    # Read the netlists from another build folder if PNR_BUILD names one
+    flow_build = os.path.abspath(os.environ.get("PNR_BUILD") or build)
     if STAGE not in NETLISTS:
         log(f"FAIL, GATE_STAGE must be one of {' '.join(NETLISTS)}")
         return 1
-    log(f"{STAGE} netlists of {' '.join(units)}")
+    log(f"{STAGE} netlists of {' '.join(units)} from {flow_build}")
     if not os.path.isdir(CELL_DIR):
         log("FAIL, set FLOW_HOME to the OpenROAD flow directory")
         return 1
     model_folder = os.path.join(build, "gate_sim", "models")
     os.makedirs(model_folder, exist_ok=True)
     models = gate_models(model_folder)
-    results = {unit: check_unit(unit, build, models) for unit in units}
+    results = {unit: check_unit(unit, build, flow_build, models) for unit in units}
     passed = sum(results.values())
     log(f"{passed} passed, {len(results) - passed} failed of {len(results)}")
     for unit, result in results.items():

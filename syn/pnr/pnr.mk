@@ -3,6 +3,7 @@ PNR_ALL   := wp_cond wp_timing_loop wp_agc wp_metrics wp_wenc wp_ctrl wp_wout wp
              wp_sched wp_interp wp_det
 PNR_UNITS ?= $(PNR_ALL)
 GATE_UNITS ?= $(PNR_UNITS)
+PNR_BUILD ?= $(BUILD)
 
 .PHONY: pnr pnr-report pnr-synth gate-sim gate-sim-synth
 pnr:
@@ -10,14 +11,14 @@ pnr:
 	  python3 syn/pnr/report.py $(BUILD)/pnr $(PNR_UNITS)
 
 pnr-report:
-	python3 syn/pnr/report.py $(BUILD)/pnr $(PNR_UNITS)
+	python3 syn/pnr/report.py $(PNR_BUILD)/pnr $(PNR_UNITS)
 
 gate-sim:
-	python3 syn/pnr/gate_sim.py $(BUILD) $(GATE_UNITS)
+	PNR_BUILD=$(PNR_BUILD) python3 syn/pnr/gate_sim.py $(BUILD) $(GATE_UNITS)
 
 # Flow synthesis only, for gate-level runs of units that are not laid out
 pnr-synth:
 	OUT=$(CURDIR)/$(BUILD)/pnr_synth PNR_TARGET=synth sh syn/pnr/run.sh $(PNR_UNITS)
 
 gate-sim-synth:
-	GATE_STAGE=synth python3 syn/pnr/gate_sim.py $(BUILD) $(GATE_UNITS)
+	PNR_BUILD=$(PNR_BUILD) GATE_STAGE=synth python3 syn/pnr/gate_sim.py $(BUILD) $(GATE_UNITS)

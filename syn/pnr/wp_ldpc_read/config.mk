@@ -1,0 +1,8 @@
+export DESIGN_NAME     = wp_ldpc_read
+export DESIGN_NICKNAME = wp_ldpc_read
+
+# One eighth of the decoder lanes with their sign and message macros. The
+# control copies keep about eight macro pins per net, as in the whole decoder.
+export VERILOG_TOP_PARAMS = LANES 48 SIGN_COPIES 1 MESSAGE_COPIES 3
+
+include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
