@@ -593,8 +593,11 @@ Layout
 
 Units are laid out one at a time with the stock OpenROAD flow and its ASAP7
 platform, at the same 1,667 ps clock, from synthesis to routed and filled
-layout. Each unit is laid out whole as its own top level, with its RAM
-wrappers mapped to the fakeram and fakeregfile macros as in ``make synth``.
+layout. Each unit is laid out as its own top level, with its RAM wrappers
+mapped to the fakeram and fakeregfile macros as in ``make synth``. The small
+units are laid out whole. ``wp_det`` is laid out as its array logic, with the
+engines cut out. Each of the five large units is represented by one repeated
+slice, because the whole unit needs more memory than the flow can have here.
 
 Running the layout
 ~~~~~~~~~~~~~~~~~~
@@ -605,11 +608,16 @@ Point ``FLOW_HOME`` at the flow directory and run from the repository root:
 
    make pnr
    make pnr PNR_UNITS="wp_cond wp_agc"
+   make pnr PNR_UNITS="wp_acs_slice wp_ldpc_read wp_sbuf_arb wp_frame_score"
    make pnr-report PNR_UNITS=wp_cond
+   make pnr-report PNR_BUILD=../other/build PNR_UNITS=wp_agc
 
 ``make pnr`` runs ``syn/pnr/run.sh`` on each unit in turn and then
 ``syn/pnr/report.py``, which prints one line per unit. ``make pnr-report``
-prints the table again from existing runs. Each unit gets its own flow folder
+prints the table again from existing runs, and ``PNR_BUILD`` points it at
+another build folder (``make gate-sim`` reads its netlists from there too).
+``make pnr`` lays out every unit of the sign-off list (``PNR_ALL``) unless
+you name units, and ``PNR_SLICES`` names the slices. Each unit gets its own flow folder
 under ``build/pnr/<unit>``, with the flow's ``logs``, ``reports``,
 ``results`` and ``objects`` folders and the whole flow output in
 ``flow.log``. The flow uses four threads (set ``NUM_CORES`` to change that).
@@ -620,7 +628,9 @@ Flow settings
 
 Every unit folder under ``syn/pnr`` holds a ``config.mk`` that names the unit
 and includes ``syn/pnr/common.mk``. A unit can set its own utilization and
-placement density ahead of the include.
+placement density ahead of the include, top parameters
+(``VERILOG_TOP_PARAMS``) and sources outside the RTL file list
+(``WP_EXTRA_FILES``).
 
 .. list-table:: Flow settings (syn/pnr/common.mk)
    :header-rows: 1
@@ -670,6 +680,79 @@ in synthesis. The minimum input delay is the fastest clock-to-output time of
 a launching flop at the fast corner. A minimum output delay of 0 ps asks that
 an output does not change before the clock edge at the receiving flop, which
 holds for units that register their inputs.
+
+Detector array logic
+~~~~~~~~~~~~~~~~~~~~
+
+``syn/pnr/wp_det/config.mk`` lays out ``wp_det`` without its eight engines.
+The flow reads ``wp_sova`` as a black box (``SYNTH_BLACKBOXES``), and
+``syn/pnr/wp_det/engines.tcl`` runs in the flow's first synthesis step
+(``SYNTH_CANONICALIZE_TCL``). It turns every engine pin into a unit port, as
+``make synth`` does, so that a path into or out of an engine gets the port
+budget of the SDC. Two kinds of engine pin are then removed again:
+
+* The engine clock pins, because a clock that leaves the unit as an output
+  would be timed as data.
+* The sector-buffer read and write buses (``drd_*`` and ``dwr_*`` on the unit,
+  the matching pins on each engine), with the engine's ``dp_flush`` and
+  ``rst_n`` pins. They pass through ``wp_det`` without any logic, and their
+  11,264 pins would not fit on the edge of the unit.
+
+The unit keeps 3,931 port pins, so its core utilization is set to 30% to give
+the pins room. The gate-level check cannot compare this layout with the RTL,
+because the RTL has no ports at the engine pins.
+
+Slices of the large units
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``wp_sova``, ``wp_ldpc_dec``, ``wp_sbuf``, ``wp_eq`` and ``wp_frame`` have
+about 95,000 to 460,000 cells in synthesis, and 60,000 cells already take about
+18 GB in the flow. Each is represented by the largest repeated slice that
+still holds the structure that limits its timing. A slice is laid out with
+the same flow, SDC and sign-off as a unit. ``PNR_SLICES`` in
+``syn/pnr/pnr.mk`` lists the slices that fit.
+
+.. list-table:: Layout slices of the large units
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - Unit
+     - Slice
+     - Content and limits
+   * - ``wp_sova``
+     - ``wp_acs_slice``
+     - The 16-state ACS array with registered inputs, from the timing harness
+       in ``syn/acs``, which is not part of the shipped RTL. The harness that
+       adds the path memory (``wp_acs_loop``, 114,745 cells with
+       ``make acs-slice``) is too large, and the path memory has no size
+       parameter, so its rows are not in the slice.
+   * - ``wp_ldpc_dec``
+     - ``wp_ldpc_read``
+     - The read side of the layered decoder for 48 of the 384 lanes (one
+       eighth), set through ``VERILOG_TOP_PARAMS``. It holds the circulant
+       rotator, the check-node update and the sign and check-message macros
+       of those lanes (4 ``fakeregfile_128x64`` and 17 ``fakeregfile_32x46``),
+       each control copy driving about eight macro pins as in the whole
+       decoder. The APP macros and the layer interlock stay in
+       ``wp_ldpc_dec`` and are not in the slice. The rotator of 48 lanes has
+       the same three registered stages as that of 384, with narrower
+       multiplexers.
+   * - ``wp_sbuf``
+     - ``wp_sbuf_arb``
+     - The engine bank arbiter (eight requesters, 16 banks), which was on the
+       path that failed timing at revision 89fbaf9. The bank controls and
+       macros are written inline in ``wp_sbuf``, so no slice with macros
+       exists without copying RTL.
+   * - ``wp_frame``
+     - ``wp_frame_score``
+     - One mark correlator of the two, with its four lanes of 16 products
+       and adder trees.
+   * - ``wp_eq``
+     - ``wp_eq_fdts``
+     - The tentative detector. Its four lanes are joined by the decision
+       feedback, so one lane cannot be cut out. At 121,888 cells
+       (``make synth``) it is too large for the flow here, so it is not in
+       ``PNR_SLICES``.
 
 Sign-off report
 ~~~~~~~~~~~~~~~

@@ -55,7 +55,7 @@ def hier(name):
     return f"dut.{name}"
 
 
-def write_bench(path, unit, ports, flops):
+def write_bench(path, unit, ports, flops, parameters):
     inputs = [(name, width) for direction, name, width in ports
               if direction == "input" and name not in ("clk", "rst_n")]
     outputs = [(name, width) for direction, name, width in ports if direction == "output"]
@@ -65,7 +65,12 @@ def write_bench(path, unit, ports, flops):
     for name, width in outputs:
         lines.append(f"  wire [{width - 1}:0] {name};")
     connections = ",\n".join(f"      .{name}({name})" for _, name, _ in ports)
-    lines += [f"  {unit} dut (", connections, "  );", "", "  always #5 clk = ~clk;", ""]
+    overrides = ", ".join(f".{key}({value})" for key, value in parameters)
+    if overrides:
+        lines += ["`ifdef GATE", f"  {unit} dut (", "`else", f"  {unit} #({overrides}) dut (", "`endif"]
+    else:
+        lines.append(f"  {unit} dut (")
+    lines += [connections, "  );", "", "  always #5 clk = ~clk;", ""]
 
     # Random stimulus in 32-bit pieces
     lines += ["  integer seed;", "  integer cycle;", "  integer trace;", "  integer piece;",
@@ -173,6 +178,29 @@ def run(command, folder, log_name):
     return result.returncode
 
 
+def unit_config(unit):
+    """Return the top parameters and extra source files of a unit's flow config."""
+    parameters = []
+    extra = []
+    config = os.path.join(ROOT, "syn", "pnr", unit, "config.mk")
+    if not os.path.isfile(config):
+        return parameters, extra
+    with open(config) as handle:
+        for line in handle:
+            match = re.match(r"^\s*(?:export\s+)?(\w+)\s*[:?]?=\s*(.*)$", line)
+            if not match:
+                continue
+            key, value = match.group(1), match.group(2).split()
+            if key == "VERILOG_TOP_PARAMS":
+                parameters = list(zip(value[0::2], value[1::2]))
+            elif key == "WP_EXTRA_FILES":
+                extra = [os.path.join(ROOT, name) for name in value]
+            elif key == "SYNTH_BLACKBOXES":
+                raise ValueError(f"{unit} has black-boxed modules ({' '.join(value)}), "
+                                 "so its RTL cannot be run against the netlist")
+    return parameters, extra
+
+
 def rtl_files():
     files = []
     with open(os.path.join(ROOT, "rtl", "wp_top.f")) as listing:
@@ -203,11 +231,16 @@ def check_unit(unit, build, flow_build, models):
     if not os.path.isfile(netlist):
         log(f"{unit} FAIL, no {STAGE} netlist at {netlist}")
         return False
+    try:
+        parameters, extra_files = unit_config(unit)
+    except ValueError as error:
+        log(f"{unit} FAIL, {error}")
+        return False
     ports, flops = read_netlist(netlist)
     if not any(name == "clk" for _, name, _ in ports) or not flops:
         log(f"{unit} FAIL, netlist ports or flops not found")
         return False
-    write_bench(os.path.join(folder, "tb.v"), unit, ports, flops)
+    write_bench(os.path.join(folder, "tb.v"), unit, ports, flops, parameters)
 
     # Build and run the RTL and the routed netlist on the same stimulus
     traces = {}
@@ -215,7 +248,7 @@ def check_unit(unit, build, flow_build, models):
         run_folder = os.path.join(folder, kind)
         os.makedirs(run_folder, exist_ok=True)
         if kind == "rtl":
-            sources = ["-DWP_ASAP7_MACROS", "-I", os.path.join(ROOT, "rtl")] + rtl_files()
+            sources = ["-DWP_ASAP7_MACROS", "-I", os.path.join(ROOT, "rtl")] + rtl_files() + extra_files
         else:
             sources = ["-DGATE", netlist] + models
         command = ["iverilog", "-g2012", "-s", "tb", "-o", "sim.vvp",
