@@ -179,26 +179,52 @@ def run(command, folder, log_name):
 
 
 def unit_config(unit):
-    """Return the top parameters and extra source files of a unit's flow config."""
-    parameters = []
-    extra = []
-    config = os.path.join(ROOT, "syn", "pnr", unit, "config.mk")
-    if not os.path.isfile(config):
-        return parameters, extra
-    with open(config) as handle:
+    """Return the settings of a unit's flow config that the RTL run needs."""
+    config = {"parameters": [], "extra": [], "black_boxes": [], "canonicalize": None}
+    path = os.path.join(ROOT, "syn", "pnr", unit, "config.mk")
+    if not os.path.isfile(path):
+        return config
+    with open(path) as handle:
         for line in handle:
             match = re.match(r"^\s*(?:export\s+)?(\w+)\s*[:?]?=\s*(.*)$", line)
             if not match:
                 continue
             key, value = match.group(1), match.group(2).split()
             if key == "VERILOG_TOP_PARAMS":
-                parameters = list(zip(value[0::2], value[1::2]))
+                config["parameters"] = list(zip(value[0::2], value[1::2]))
             elif key == "WP_EXTRA_FILES":
-                extra = [os.path.join(ROOT, name) for name in value]
+                config["extra"] = [os.path.join(ROOT, name) for name in value]
             elif key == "SYNTH_BLACKBOXES":
-                raise ValueError(f"{unit} has black-boxed modules ({' '.join(value)}), "
-                                 "so its RTL cannot be run against the netlist")
-    return parameters, extra
+                config["black_boxes"] = value
+            elif key == "SYNTH_CANONICALIZE_TCL":
+                # The config names the script beside itself
+                script = re.sub(r".*[)/]", "", match.group(2).strip())
+                config["canonicalize"] = os.path.join(ROOT, "syn", "pnr", unit, script)
+    return config
+
+
+def elaborated_rtl(unit, config, folder):
+    """Write the unit's RTL as the flow elaborates it, with its black boxes cut out.
+
+    A unit whose submodules become ports in the flow has no RTL with those
+    ports, so the RTL run uses Yosys's elaboration of the same sources, before
+    any optimization, with the flow's own port script applied.
+    """
+    reference = os.path.join(folder, "elaborated.v")
+    arguments = ["-D", "SYNTHESIS", "-D", "WP_ASAP7_MACROS", "--keep-hierarchy",
+                 "--ignore-assertions", "--top", unit, "-I" + os.path.join(ROOT, "rtl")]
+    for module in config["black_boxes"]:
+        arguments += ["--blackboxed-module", module]
+    script = [f"read_slang {' '.join(arguments)} {' '.join(rtl_files() + config['extra'])}",
+              f"hierarchy -check -top {unit}"]
+    if config["canonicalize"]:
+        script.append(f"tcl {config['canonicalize']}")
+    script += [f"hierarchy -check -top {unit}", "proc", "opt_clean",
+               f"write_verilog -noattr {reference}"]
+    command = ["yosys", "-q", "-p", "; ".join(script)]
+    if run(command, folder, "elaborate.log") != 0:
+        return None
+    return reference
 
 
 def rtl_files():
@@ -231,24 +257,28 @@ def check_unit(unit, build, flow_build, models):
     if not os.path.isfile(netlist):
         log(f"{unit} FAIL, no {STAGE} netlist at {netlist}")
         return False
-    try:
-        parameters, extra_files = unit_config(unit)
-    except ValueError as error:
-        log(f"{unit} FAIL, {error}")
-        return False
+    config = unit_config(unit)
     ports, flops = read_netlist(netlist)
     if not any(name == "clk" for _, name, _ in ports) or not flops:
         log(f"{unit} FAIL, netlist ports or flops not found")
         return False
-    write_bench(os.path.join(folder, "tb.v"), unit, ports, flops, parameters)
+    write_bench(os.path.join(folder, "tb.v"), unit, ports, flops, config["parameters"])
 
     # Build and run the RTL and the routed netlist on the same stimulus
     traces = {}
     for kind in ("rtl", "gate"):
         run_folder = os.path.join(folder, kind)
         os.makedirs(run_folder, exist_ok=True)
-        if kind == "rtl":
-            sources = ["-DWP_ASAP7_MACROS", "-I", os.path.join(ROOT, "rtl")] + rtl_files() + extra_files
+        if kind == "rtl" and config["black_boxes"]:
+            log(f"{unit} elaborating the RTL without {' '.join(config['black_boxes'])}")
+            reference = elaborated_rtl(unit, config, run_folder)
+            if reference is None:
+                log(f"{unit} FAIL, elaboration failed (see rtl/elaborate.log)")
+                return False
+            sources = [reference]
+        elif kind == "rtl":
+            sources = (["-DWP_ASAP7_MACROS", "-I", os.path.join(ROOT, "rtl")] + rtl_files()
+                       + config["extra"])
         else:
             sources = ["-DGATE", netlist] + models
         command = ["iverilog", "-g2012", "-s", "tb", "-o", "sim.vvp",

@@ -17,3 +17,13 @@ delete -port w:g_engine*.u_sova.m_rd_* w:g_engine*.u_sova.s_rd_ready w:g_engine*
 delete -port w:g_engine*.u_sova.m_wr_* w:g_engine*.u_sova.s_wr_ready
 delete -port w:drd_* w:dwr_*
 opt_clean
+
+# Give the engine ports plain names (engine3_s_bind for g_engine[3].u_sova.s_bind)
+yosys cd wp_det
+foreach path [split [string trim [tee -q -s result.string select -list x:g_engine*.u_sova.*]] "\n"] {
+  set name [lindex [split $path "/"] end]
+  if {[regexp {^g_engine\[(\d+)\]\.u_sova\.(\w+)$} $name -> engine pin]} {
+    yosys rename "\\$name" "engine${engine}_$pin"
+  }
+}
+yosys cd
