@@ -698,9 +698,9 @@ budget of the SDC. Two kinds of engine pin are then removed again:
   ``rst_n`` pins. They pass through ``wp_det`` without any logic, and their
   11,264 pins would not fit on the edge of the unit.
 
-The unit keeps 3,931 port pins, so its core utilization is set to 30% to give
-the pins room. The gate-level check cannot compare this layout with the RTL,
-because the RTL has no ports at the engine pins.
+The remaining engine ports are renamed from ``g_engine[3].u_sova.s_bind`` to
+``engine3_s_bind`` and so on. The unit keeps 3,931 port pins, so its core
+utilization is set to 30% to give the pins room.
 
 Slices of the large units
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -801,25 +801,31 @@ not results of this revision and are not given.
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
 
-.. list-table:: Units without a layout
+.. list-table:: Units and slices without a layout on this revision
    :header-rows: 1
    :widths: 30 70
 
    * - Unit
      - Reason
-   * - ``wp_metrics``, ``wp_wenc``, ``wp_ctrl``, ``wp_wout``,
-       ``wp_ldpc_enc``, ``wp_release``, ``wp_sched``, ``wp_interp``
-     - Their configurations are in ``syn/pnr``, but they have not been run
-       on this revision.
+   * - ``wp_cond``, ``wp_timing_loop``, ``wp_interp``, ``wp_ctrl``,
+       ``wp_ldpc_enc``
+     - Their RTL is still being changed, so a layout of this revision would
+       not stand for the next one. Their configurations are in ``syn/pnr``.
+       Layouts of ``wp_cond`` and ``wp_timing_loop`` on an earlier revision,
+       before the front-end rework, are not results of this revision and are
+       not given.
    * - ``wp_det`` (array logic)
-     - ``make synth`` turns the pins of the black-boxed engines into unit
-       ports after elaboration. The flow has no such step, and a black box
-       without a LEF view cannot be placed, so the unit has no configuration.
-   * - ``wp_sova``, ``wp_ldpc_dec``, ``wp_sbuf``, ``wp_eq``, ``wp_frame``
-     - Too large to lay out whole (95,000 to 460,000 cells, while 60,000 cells
-       need about 18 GB). No repeated slice of them was laid out. The ACS
-       slice of ``syn/acs`` is the candidate for ``wp_sova``.
-
+     - The configuration is in ``syn/pnr/wp_det`` but was not run, because
+       one layout runs at a time and the small units took the time given to
+       this revision.
+   * - ``wp_acs_slice``, ``wp_ldpc_read``, ``wp_sbuf_arb``,
+       ``wp_frame_score``
+     - The slices of ``wp_sova``, ``wp_ldpc_dec``, ``wp_sbuf`` and
+       ``wp_frame`` have configurations but were not run, for the same
+       reason. None of the five large units is laid out whole.
+   * - ``wp_eq_fdts``
+     - The slice of ``wp_eq`` is too large for the flow here (see Slices of
+       the large units).
 
 Gate-level simulation
 ---------------------
@@ -848,6 +854,13 @@ when a flop that was known after reset turns unknown later, because that
 means a control decision read a flop without reset. The target exits non-zero
 when a unit fails or has no routed netlist, and it prints a pass and fail
 count.
+
+The RTL run takes the settings of the unit's flow configuration. A slice
+with top parameters is instantiated with the same parameters, and a slice
+from ``syn/acs`` is built with its harness source. ``wp_det`` has no RTL with
+ports at its engine pins, so its RTL run uses Yosys's elaboration of the same
+sources with ``syn/pnr/wp_det/engines.tcl`` applied, written out before any
+optimization (``elaborated.v`` in the run folder).
 
 ``make gate-sim-synth`` runs the same check on the netlist of the flow's
 synthesis step (``1_2_yosys.v``), which ``make pnr-synth`` writes under
