@@ -84,6 +84,13 @@ beside the tests. The other targets are listed below.
 with its ASAP7 platform (set `FLOW_HOME` to its `flow` directory), OpenSTA
 and, for the gate-level runs, Icarus Verilog 13.
 
+The layout takes the small units whole. `wp_det` is laid out as its array
+logic, with a flow script (`syn/pnr/wp_det/engines.tcl`) that turns the
+engine pins into unit ports. The five large units are represented by one
+slice each, and the `wp_sova` slice is the ACS timing harness in `syn/acs`.
+Neither the script nor the harness is part of the shipped RTL. The
+implementation chapter lists the slices and what each leaves out.
+
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the shipped build (`rtl/wp_top.f`) |
@@ -101,8 +108,9 @@ and, for the gate-level runs, Icarus Verilog 13.
 | `make accuracy` | Loss sweep of the bit-true chain against the floating-point chain, front end included (about 15 minutes) |
 | `make acs-slice` | Synthesis and timing of one 16-state ACS slice |
 | `make synth` | Unit synthesis and slow-corner timing |
-| `make pnr` | Unit layout with the OpenROAD flow at both corners, one unit at a time, then the layout report (`PNR_UNITS` picks units, `make pnr-report` prints the report again) |
+| `make pnr` | Unit layout with the OpenROAD flow at both corners, one unit at a time, then the layout report (`PNR_UNITS` picks units or slices, `make pnr-report` prints the report again, `PNR_BUILD` reads another build folder) |
 | `make gate-sim` | Routed netlists simulated from unknown values in Icarus Verilog against the RTL (`GATE_UNITS` picks units) |
+| `make pnr-synth`, `make gate-sim-synth` | The flow's synthesis step alone, and the same gate-level check on its netlists |
 | `make formal` | SymbiYosys proofs of the scheduler |
 
 Verilator only generates the C++ of a bench, and `dv/bench.mk` compiles the
