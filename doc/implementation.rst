@@ -617,10 +617,10 @@ Point ``FLOW_HOME`` at the flow directory and run from the repository root:
 prints the table again from existing runs, and ``PNR_BUILD`` points it at
 another build folder (``make gate-sim`` reads its netlists from there too).
 ``make pnr`` lays out every unit of the sign-off list (``PNR_ALL``) unless
-you name units, and ``PNR_SLICES`` names the slices. Each unit gets its own flow folder
-under ``build/pnr/<unit>``, with the flow's ``logs``, ``reports``,
-``results`` and ``objects`` folders and the whole flow output in
-``flow.log``. The flow uses four threads (set ``NUM_CORES`` to change that).
+you name units, and ``PNR_SLICES`` names the slices. Each unit gets its own
+flow folder under ``build/pnr/<unit>``, with the flow's ``logs``,
+``reports``, ``results`` and ``objects`` folders and the whole flow output
+in ``flow.log``. The flow uses four threads (set ``NUM_CORES`` to change that).
 About 60,000 cells take 18 GB.
 
 Flow settings
