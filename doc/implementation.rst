@@ -794,9 +794,46 @@ holds a line it cannot parse.
 Layout results
 ~~~~~~~~~~~~~~
 
-No unit has been laid out on this revision yet. Layouts of ``wp_cond`` and
-``wp_timing_loop`` on an earlier revision, before the front-end rework, are
-not results of this revision and are not given.
+Every figure below was measured with ``make pnr`` on revision c00ffa0, and
+the table was printed by ``make pnr-report`` on this revision. The units in
+the table have the same RTL files at both revisions. Only the ``fe_cfg``
+input of ``wp_agc`` has grown since, by 16 bits that ``wp_agc`` does not
+read. The run times were measured with four threads on a shared machine
+under heavy load.
+
+.. list-table:: Routed units at 1,667 ps (make pnr)
+   :header-rows: 1
+   :widths: 16 8 7 8 8 8 9 7 8 6 6 9
+
+   * - Unit
+     - WC WNS (ps)
+     - WC TNS (ps)
+     - BC hold (ps)
+     - Others (ps)
+     - Cells
+     - Core (µm²)
+     - Util
+     - Power (mW)
+     - DRC
+     - Open
+     - Run (min)
+   * - ``wp_agc``
+     - 191.1
+     - 0.0
+     - 17.9
+     - 15.8
+     - 7,129
+     - 2,215
+     - 41.3%
+     - 2.58
+     - 0
+     - 0
+     - 34
+
+Every unit in the table meets sign-off: no negative setup or hold slack at
+either corner, no router violation and every net routed. The cell counts are
+higher than in synthesis because of the clock tree, the reset and fanout
+buffers and the hold buffers.
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
@@ -868,7 +905,26 @@ synthesis step (``1_2_yosys.v``), which ``make pnr-synth`` writes under
 tree, reset tree or hold buffers, so it is a weaker check, but it reaches
 units that have no layout.
 
-No gate-level run has been made on this revision yet.
+.. list-table:: Gate-level runs from unknown values, 3,000 cycles (make gate-sim)
+   :header-rows: 1
+   :widths: 18 14 12 16 40
+
+   * - Unit
+     - Netlist
+     - Result
+     - Flops unknown after reset
+     - Registers without reset
+   * - ``wp_agc``
+     - Routed
+     - Pass
+     - 0 of 453
+     - None
+
+In every unit above, every output is known from the first cycle after reset
+and equals the RTL's in every cycle. No flop without reset reaches a control
+decision, because no flop that reset sets turns unknown later. The netlists
+were read from the layout run of revision c00ffa0 (``PNR_BUILD``), and the
+RTL run used this revision.
 
 What was not done
 -----------------
