@@ -899,6 +899,13 @@ ports at its engine pins, so its RTL run uses Yosys's elaboration of the same
 sources with ``syn/pnr/wp_det/engines.tcl`` applied, written out before any
 optimization (``elaborated.v`` in the run folder).
 
+The random stimulus does not reach every gate. In a copy of the routed
+``wp_agc`` netlist, an output buffer changed to an inverter failed the run in
+the first cycle, but one XOR of the gain arithmetic changed to an XNOR was not
+seen in 3,000 cycles. The run shows that reset leaves every output known and
+that the netlist matches the RTL on this stimulus. It is not an equivalence
+check.
+
 ``make gate-sim-synth`` runs the same check on the netlist of the flow's
 synthesis step (``1_2_yosys.v``), which ``make pnr-synth`` writes under
 ``build/pnr_synth`` without laying the unit out. That netlist has no clock
