@@ -879,10 +879,13 @@ race the data into a flop on a long one.
 
 ``syn/pnr/gate_sim.py`` writes one bench per unit from the netlist's port
 list. It holds reset for 16 cycles and then drives every input with random
-values from a fixed seed for 3,000 cycles (``GATE_CYCLES``). Settings inputs
-(names with ``cfg``, ``bind``, ``tune``, ``_sel`` or ``bank``) are drawn once
-and held, and flush, abort, snapshot, gate and release inputs change in about
-one cycle of 32. Every output is traced at the falling edge of each cycle.
+values from a fixed seed (``GATE_SEED``, 1) for 3,000 cycles
+(``GATE_CYCLES``). Settings inputs (names with ``cfg``, ``bind``, ``tune``,
+``_sel`` or ``bank``) are held, and flush, abort, snapshot, gate and release
+inputs change in about one cycle of 32. The run is split into four phases
+(``GATE_PHASES``), and each later phase begins with another 16 cycles of
+reset and a new draw of the settings. Every output is traced at the falling
+edge of each cycle outside reset.
 
 A unit passes when every traced output of the netlist is known in every cycle
 after reset and equals the RTL's. The bench also reads every flop of the
@@ -901,10 +904,11 @@ optimization (``elaborated.v`` in the run folder).
 
 The random stimulus does not reach every gate. In a copy of the routed
 ``wp_agc`` netlist, an output buffer changed to an inverter failed the run in
-the first cycle, but one XOR of the gain arithmetic changed to an XNOR was not
-seen in 3,000 cycles. The run shows that reset leaves every output known and
-that the netlist matches the RTL on this stimulus. It is not an equivalence
-check.
+the first cycle. One XOR of the gain arithmetic changed to an XNOR passed
+3,000 cycles with a single draw of the settings, which is why the run now has
+four phases, and with them it fails. The run shows that reset leaves every
+output known and that the netlist matches the RTL on this stimulus. It is not
+an equivalence check.
 
 ``make gate-sim-synth`` runs the same check on the netlist of the flow's
 synthesis step (``1_2_yosys.v``), which ``make pnr-synth`` writes under

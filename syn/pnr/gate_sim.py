@@ -13,7 +13,8 @@ UNITS = ("wp_cond wp_timing_loop wp_agc wp_metrics wp_wenc wp_ctrl wp_wout wp_ld
          "wp_release wp_sched wp_interp").split()
 RESET_CYCLES = 16
 RUN_CYCLES = int(os.environ.get("GATE_CYCLES", "3000"))
-SEED = 1
+PHASES = int(os.environ.get("GATE_PHASES", "4"))
+SEED = int(os.environ.get("GATE_SEED", "1"))
 STAGE = os.environ.get("GATE_STAGE", "final")
 NETLISTS = {"final": ("pnr", "6_final.v"), "synth": ("pnr_synth", "1_2_yosys.v")}
 
@@ -136,7 +137,15 @@ def write_bench(path, unit, ports, flops, parameters):
               f"    for (cycle = 1; cycle <= {RUN_CYCLES}; cycle = cycle + 1) begin",
               "      @(negedge clk);", "      sample;",
               "`ifdef GATE", "      if (cycle % 100 == 0) flops_unknown(1);", "`endif",
-              "      drive(0);",
+              # Reset again with new settings at the start of each phase
+              f"      if (cycle % {max(RUN_CYCLES // PHASES, 1)} == 0 && cycle < {RUN_CYCLES}) begin",
+              "        rst_n = 1'b0;",
+              "        drive(1);",
+              f"        repeat ({RESET_CYCLES}) @(negedge clk) drive(0);",
+              "        rst_n = 1'b1;",
+              "      end else begin",
+              "        drive(0);",
+              "      end",
               f'      if (cycle % 1000 == 0) $display("gate-sim: cycle %0d", cycle);',
               "    end",
               "`ifdef GATE", "    flops_unknown(2);",

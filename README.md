@@ -213,7 +213,7 @@ Design weaknesses found by review, proof or probe:
 - A read gate is lost only once more than 4 x 65,535 overruns wait at a full order queue, and overrun packet lengths are exact only while fewer than 256 sectors are outstanding.
 - The rule that each packet of an overrun run waits for its own end report is proved only to bounded depth (order 28, fullgate 24) and by the scheduler's random bench. The unbounded queue proof did not finish with it included.
 - The TBLERR interrupt bit sets one cycle after the duplicate codeword is written, which the specification leaves open.
-- The gate-level runs drive random inputs with the settings held, so they do not reach every gate. In a copy of the routed `wp_agc` netlist an inverted output was caught in the first cycle, but an XOR of the gain arithmetic changed to an XNOR passed 3,000 cycles.
+- The gate-level runs drive random inputs with four draws of the settings, so they do not reach every gate and are no equivalence check. In a copy of the routed `wp_agc` netlist an XOR of the gain arithmetic changed to an XNOR passed 3,000 cycles with one draw of the settings and fails with four.
 - `make elab` keeps the hierarchy and checks module by module, so a combinational loop that passes through module ports would not be found.
 - MET_LOWREL is compared over several global iterations only on lone sectors, which all ran their full budget. The snapshot rule for packet events cannot be seen from the ports, so those counters are checked over two neighbouring intervals together. The bench's stall count does not cover layers of more than 54 edges or decodes that were cut, flushed or ended by an edge-list error.
 - The unbounded forms of the order, slot, store and work proofs and the progress proof did not finish, so those properties hold only to the stated depths. The shared oldest-first picker of the detector array is checked by the benches, not by an equivalence proof.
