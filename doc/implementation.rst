@@ -829,6 +829,18 @@ under heavy load.
      - 0
      - 0
      - 34
+   * - ``wp_metrics``
+     - 75.4
+     - 0.0
+     - 21.5
+     - 40.1
+     - 12,362
+     - 3,975
+     - 42.0%
+     - 4.88
+     - 0
+     - 0
+     - 44
 
 Every unit in the table meets sign-off: no negative setup or hold slack at
 either corner, no router violation and every net routed. The cell counts are
@@ -930,10 +942,20 @@ units that have no layout.
      - Pass
      - 0 of 453
      - None
+   * - ``wp_metrics``
+     - Routed
+     - Pass
+     - 85 of 1,325
+     - ``term_reg``, the ``y_last`` and ``z_last`` registers of the first
+       lane, ``prev_erase_reg``
 
 In every unit above, every output is known from the first cycle after reset
 and equals the RTL's in every cycle. No flop without reset reaches a control
-decision, because no flop that reset sets turns unknown later. The netlists
+decision, because no flop that reset sets turns unknown later. In
+``wp_metrics`` the registers without reset hold the timing-error terms of the
+last gated beat, and ``prev_erase_reg`` is read only together with
+``prev_valid_reg``, which is reset and is set by the same gated beat that
+loads it. The netlists
 were read from the layout run of revision c00ffa0 (``PNR_BUILD``), and the
 RTL run used this revision.
 
