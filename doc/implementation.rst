@@ -863,6 +863,10 @@ Units not laid out
        Layouts of ``wp_cond`` and ``wp_timing_loop`` on an earlier revision,
        before the front-end rework, are not results of this revision and are
        not given.
+   * - ``wp_sched``, ``wp_release``, ``wp_wout``, ``wp_wenc``
+     - Queued in the same layout run as ``wp_agc`` and ``wp_metrics``, but
+       not finished when this revision was recorded. Detailed routing takes
+       most of the 34 to 44 minutes of a small unit here.
    * - ``wp_det`` (array logic)
      - The configuration is in ``syn/pnr/wp_det`` but was not run, because
        one layout runs at a time and the small units took the time given to
