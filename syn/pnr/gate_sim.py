@@ -327,6 +327,32 @@ def check_unit(unit, build, flow_build, models):
             f"{unknown[0].split()[0]}, all known from cycle {known}")
         passed = False
 
+    # Tell value conflicts from differences in unknown bits only
+    if mismatches or unknown:
+        conflicts, unknown_only, rtl_unknown, gate_unknown = {}, {}, set(), set()
+        for rtl, gate in zip(traces["rtl"], traces["gate"]):
+            rtl_fields = dict(field.split("=", 1) for field in rtl.split()[1:])
+            gate_fields = dict(field.split("=", 1) for field in gate.split()[1:])
+            for name, rtl_value in rtl_fields.items():
+                gate_value = gate_fields.get(name, "")
+                if re.search(r"[xXzZ]", rtl_value):
+                    rtl_unknown.add(name)
+                if re.search(r"[xXzZ]", gate_value):
+                    gate_unknown.add(name)
+                if rtl_value == gate_value:
+                    continue
+                clash = any(a != b for a, b in zip(rtl_value.lower(), gate_value.lower())
+                            if a not in "xz" and b not in "xz")
+                table = conflicts if clash else unknown_only
+                table[name] = table.get(name, 0) + 1
+        log(f"{unit} outputs with known values that differ: "
+            f"{' '.join(f'{k}({v})' for k, v in sorted(conflicts.items())) or 'none'}")
+        log(f"{unit} outputs that differ in unknown bits only: "
+            f"{' '.join(f'{k}({v})' for k, v in sorted(unknown_only.items())) or 'none'}")
+        log(f"{unit} outputs unknown in the RTL run too: {' '.join(sorted(rtl_unknown)) or 'none'}")
+        log(f"{unit} outputs unknown in the gate run only: "
+            f"{' '.join(sorted(gate_unknown - rtl_unknown)) or 'none'}")
+
     # Report flops that reset leaves unknown and reset flops that turn unknown
     with open(os.path.join(folder, "gate", "flops.txt")) as handle:
         flop_lines = handle.read().splitlines()
