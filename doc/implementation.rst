@@ -953,8 +953,30 @@ units that have no layout.
      - ``term_reg``, the ``y_last`` and ``z_last`` registers of the first
        lane, ``prev_erase_reg``
 
-In every unit above, every output is known from the first cycle after reset
-and equals the RTL's in every cycle. No flop without reset reaches a control
+   * - ``wp_sched``
+     - Synthesized
+     - Fail
+     - 4,779 of 5,663
+     - 240 registers, all of them queue entries, store formats, slot finish
+       records, front-end queue entries and release fields
+
+``wp_sched`` was run from the flow's synthesized netlist of the same layout
+run (``make gate-sim-synth``), because its layout had not finished. It fails
+the check as defined above, but every control output (the valid, ready,
+busy, done and held outputs) is known after reset and equals the RTL's. The
+failure has three parts, and the RTL run from unknown values shows the same
+unknown outputs:
+
+* Twenty data outputs are unknown while their valid is low, and
+  ``rel_store`` is unknown in the 58 cycles with ``rel_valid`` high, all of
+  them zero-payload packets (``rel_zero`` high), whose store is not used.
+* ``rel_bind`` and ``rel_status`` differ from the RTL in 56 cycles, in bits
+  that one of the two runs leaves unknown. No known bit differs.
+* The eight flops of ``u_report.sch_held_seq`` are reset but later load an
+  unknown sequence number while no sector is held.
+
+In ``wp_agc`` and ``wp_metrics``, every output is known from the first cycle
+after reset and equals the RTL's in every cycle. No flop without reset reaches a control
 decision, because no flop that reset sets turns unknown later. In
 ``wp_metrics`` the registers without reset hold the timing-error terms of the
 last gated beat, and ``prev_erase_reg`` is read only together with

@@ -154,7 +154,7 @@ that was not measured on this revision says so.
 | Units meeting 1,667 ps at the slow corner | all 17, at mixed revisions (`wp_ldpc_dec` +451.9 ps, `wp_eq` +344.4 ps, `wp_sched` +241.2 ps, `wp_cond` +145.5 ps, `wp_interp` +160.3 ps, `wp_timing_loop` +303.9 ps on this revision) | all | `make synth` |
 | Core size, eight engines counted | 3,103,751 cells (engines 60%), units at mixed revisions | | `make synth` |
 | Units routed at 1,667 ps on ASAP7 | `wp_agc` and `wp_metrics` meet sign-off (worst setup +191.1 and +75.4 ps, worst hold +17.9 and +21.5 ps, 7,129 and 12,362 cells, no DRC, no open net); the other units and slices were not laid out on this revision | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | `make pnr` |
-| Gate-level runs from unknown values, 3,000 random cycles against the RTL | the routed netlists of `wp_agc` and `wp_metrics` pass; 0 of 453 and 85 of 1,325 flops unknown after reset, none read by a control decision | every control output known after reset | `make gate-sim`, `make gate-sim-synth` |
+| Gate-level runs from unknown values, 3,000 random cycles against the RTL | the routed netlists of `wp_agc` and `wp_metrics` pass; 0 of 453 and 85 of 1,325 flops unknown after reset, none read by a control decision. The synthesized netlist of `wp_sched` fails the check, with every control output known but data outputs unknown as in the RTL (see known issues) | every control output known after reset | `make gate-sim`, `make gate-sim-synth` |
 | Scheduler proofs | queue and held proved unbounded; order to depth 28, slot 20, work 32, store 26 and fullgate 24; all nine covers reached (each task of `make formal` run on its own with sby) | | `make formal` |
 | RAM wrapper shapes | the four `wp_ram_sp` shapes of `wp_top`, macro-mapped and behavioural, each match a reference memory (8 of 8, bounded at six cycles from any contents) | | `make ram-macros` |
 | Mutants | All 30 rows run in `make mutants-ci`: 28 killed, M14 proved equivalent (`make mutant-proofs`), M07 waived with its reason in `dv/mutants/waivers.txt`. The `tb_top` rows run the test their row names, and M27 is killed by the RAM wrapper check. M16 left the table because its line is gone and M35 was drawn in its place | 30 rows, at most two waived | `make mutants-ci`, `make mutant-proofs` |
@@ -176,6 +176,8 @@ Features not yet complete:
 - Coverage is not built.
 - Layout (`make pnr`) covers `wp_agc` and `wp_metrics` only on this revision. `wp_sched`, `wp_release`, `wp_wout` and `wp_wenc` were still in the layout run. `wp_cond`, `wp_timing_loop`, `wp_interp`, `wp_ctrl` and `wp_ldpc_enc` were not laid out, because their RTL is still being changed. `wp_det` (array logic) and the slices of `wp_sova`, `wp_ldpc_dec`, `wp_sbuf` and `wp_frame` have configurations but were not run, because one layout runs at a time. None of the five large units is laid out whole, and the `wp_eq` slice (`wp_eq_fdts`, 121,888 cells) is too large for the flow on this machine.
 - The gate-level check covers the routed netlists of the laid-out units only. No top-level test has been run on a netlist.
+
+- `make gate-sim-synth` fails for `wp_sched` on the flow's synthesized netlist. Every control output is known after reset and equals the RTL, but twenty data outputs stay unknown while their valid is low (and `rel_store` on zero-payload releases), as they do in the RTL run from unknown values, and `u_report.sch_held_seq` loads unknown sequence numbers while no sector is held. The check requires every output known, which is stricter than the requirement's control outputs.
 
 Failing tests:
 
