@@ -175,12 +175,11 @@ Features not yet complete:
 
 - Coverage is not built.
 - Layout (`make pnr`) covers `wp_agc` and `wp_metrics` only on this revision. `wp_sched`, `wp_release`, `wp_wout` and `wp_wenc` were still in the layout run. `wp_cond`, `wp_timing_loop`, `wp_interp`, `wp_ctrl` and `wp_ldpc_enc` were not laid out, because their RTL is still being changed. `wp_det` (array logic) and the slices of `wp_sova`, `wp_ldpc_dec`, `wp_sbuf` and `wp_frame` have configurations but were not run, because one layout runs at a time. None of the five large units is laid out whole, and the `wp_eq` slice (`wp_eq_fdts`, 121,888 cells) is too large for the flow on this machine.
-- The gate-level check covers the routed netlists of the laid-out units only. No top-level test has been run on a netlist.
-
-- `make gate-sim-synth` fails for `wp_sched` on the flow's synthesized netlist. Every control output is known after reset and equals the RTL, but twenty data outputs stay unknown while their valid is low (and `rel_store` on zero-payload releases), as they do in the RTL run from unknown values, and `u_report.sch_held_seq` loads unknown sequence numbers while no sector is held. The check requires every output known, which is stricter than the requirement's control outputs.
+- The gate-level check covers the routed netlists of the laid-out units and the synthesized netlist of `wp_sched` only. No top-level test has been run on a netlist.
 
 Failing tests:
 
+- `make gate-sim-synth` fails for `wp_sched` on the flow's synthesized netlist. Every control output is known after reset and equals the RTL, but twenty data outputs stay unknown while their valid is low (and `rel_store` on zero-payload releases), as they do in the RTL run from unknown values, and `u_report.sch_held_seq` loads unknown sequence numbers while no sector is held. The check requires every output known, which is stricter than the requirement's control outputs.
 - `tb_timing.freq_acq_worst_phase`: 89 of 96 trials meet the lock tolerances (0.15 bit at the mark, 0.2 bit tracking). Every trial is bit-exact and finds the mark at the first opportunity, but at 0.9 Gb/s six trials settle up to 0.44 bit away from the phase the zero-phase start chose while the mark passes, and one trial at 2.2 Gb/s tracks within 0.23 bit.
 - `tb_top.long_sync_tanh_0g9_20db` and `tb_top.long_sync_tanh_1g5_20db`: 985 and 986 of 1,000 marks at the first opportunity on the tanh zone files at the zone table's 20 dB. 29 of the 30 misses are syncs on the backup mark and one is a no-sync, because the zero-phase start leaves 0.07% to 0.18% rms frequency error at this noise. These runs are from the revision before the band-limited preview table and were not repeated. At 28 dB every tanh zone finds all 1,000.
 
