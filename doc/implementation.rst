@@ -928,11 +928,13 @@ an equivalence check.
 
 ``make gate-sim-synth`` runs the same check on the netlist of the flow's
 synthesis step (``1_2_yosys.v``), which ``make pnr-synth`` writes under
-``build/pnr_synth`` without laying the unit out. That netlist has no clock
+``build/pnr_synth`` without laying the unit out. Where that folder has no
+netlist of the unit, the target takes the one of the layout run under
+``build/pnr``, which exists from the first minutes of a layout. That netlist has no clock
 tree, reset tree or hold buffers, so it is a weaker check, but it reaches
 units that have no layout.
 
-.. list-table:: Gate-level runs from unknown values, 3,000 cycles (make gate-sim)
+.. list-table:: Gate-level runs from unknown values, 3,000 cycles (make gate-sim, make gate-sim-synth)
    :header-rows: 1
    :widths: 18 14 12 16 40
 
@@ -975,15 +977,14 @@ unknown outputs:
 * The eight flops of ``u_report.sch_held_seq`` are reset but later load an
   unknown sequence number while no sector is held.
 
-In ``wp_agc`` and ``wp_metrics``, every output is known from the first cycle
-after reset and equals the RTL's in every cycle. No flop without reset reaches a control
-decision, because no flop that reset sets turns unknown later. In
-``wp_metrics`` the registers without reset hold the timing-error terms of the
-last gated beat, and ``prev_erase_reg`` is read only together with
-``prev_valid_reg``, which is reset and is set by the same gated beat that
-loads it. The netlists
-were read from the layout run of revision c00ffa0 (``PNR_BUILD``), and the
-RTL run used this revision.
+In ``wp_agc`` and ``wp_metrics``, every output is known from the first
+cycle after reset and equals the RTL's in every cycle. No flop without reset
+reaches a control decision, because no flop that reset sets turns unknown
+later. In ``wp_metrics`` the registers without reset hold the timing-error
+terms of the last gated beat, and ``prev_erase_reg`` is read only together
+with ``prev_valid_reg``, which is reset and is set by the same gated beat
+that loads it. All three netlists were read from the layout run of revision
+c00ffa0 (``PNR_BUILD``), and the RTL runs used this revision.
 
 What was not done
 -----------------

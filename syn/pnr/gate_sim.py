@@ -263,6 +263,11 @@ def check_unit(unit, build, flow_build, models):
     folder = os.path.join(build, "gate_sim" if STAGE == "final" else "gate_sim_synth", unit)
     os.makedirs(folder, exist_ok=True)
     netlist = os.path.join(flow_build, flow_folder, unit, "results", "asap7", unit, "base", netlist_name)
+    # Fall back on the synthesis step of a layout run
+    layout_netlist = os.path.join(flow_build, "pnr", unit, "results", "asap7", unit, "base", netlist_name)
+    if STAGE == "synth" and not os.path.isfile(netlist) and os.path.isfile(layout_netlist):
+        netlist = layout_netlist
+    log(f"{unit} netlist {netlist}")
     if not os.path.isfile(netlist):
         log(f"{unit} FAIL, no {STAGE} netlist at {netlist}")
         return False
