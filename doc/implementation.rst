@@ -734,9 +734,13 @@ the same flow, SDC and sign-off as a unit. ``PNR_SLICES`` in
        of those lanes (4 ``fakeregfile_128x64`` and 17 ``fakeregfile_32x46``),
        each control copy driving about eight macro pins as in the whole
        decoder. The APP macros and the layer interlock stay in
-       ``wp_ldpc_dec`` and are not in the slice. The rotator of 48 lanes has
-       the same three registered stages as that of 384, with narrower
-       multiplexers.
+       ``wp_ldpc_dec`` and are not in the slice. A rotation stage takes its
+       step modulo the lane count by one subtraction, which is exact above
+       128 lanes only, so at 48 lanes the steps of 128 and 256 lanes read
+       past the last lane. Those two levels are left undefined in the slice,
+       and its gate-level run cannot compare them. A slice of 128 lanes is
+       exact but has about 62,000 cells before mapping, which is beyond the
+       memory here.
    * - ``wp_sbuf``
      - ``wp_sbuf_arb``
      - The engine bank arbiter (eight requesters, 16 banks), which was on the
