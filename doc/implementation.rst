@@ -739,8 +739,7 @@ the same flow, SDC and sign-off as a unit. ``PNR_SLICES`` in
        128 lanes only, so at 48 lanes the steps of 128 and 256 lanes read
        past the last lane. Those two levels are left undefined in the slice,
        and its gate-level run cannot compare them. A slice of 128 lanes is
-       exact but has about 62,000 cells before mapping, which is beyond the
-       memory here.
+       exact but was judged too large for the memory here.
    * - ``wp_sbuf``
      - ``wp_sbuf_arb``
      - The engine bank arbiter (eight requesters, 16 banks), which was on the
