@@ -158,7 +158,7 @@ that was not measured on this revision says so.
 | BER cost of path memory 24 against 64 | 3.85% over 4,000 MTR sectors (95% interval 3.21% to 4.49%, one-sided upper bound 4.39%); 4.1% over the 300 sectors of the self-test | 5% | `make path-memory`, `make model-selftest` |
 | Units meeting 1,667 ps at the slow corner | all 17, at mixed revisions (`wp_ldpc_dec` +451.9 ps, `wp_eq` +344.4 ps, `wp_sched` +241.2 ps, `wp_cond` +145.5 ps, `wp_interp` +160.3 ps, `wp_timing_loop` +303.9 ps on this revision) | all | `make synth` |
 | Core size, eight engines counted | 3,103,751 cells (engines 60%), units at mixed revisions | | `make synth` |
-| Units routed at 1,667 ps on ASAP7 | `wp_agc` and `wp_metrics` meet sign-off (worst setup +191.1 and +75.4 ps, worst hold +17.9 and +21.5 ps, 7,129 and 12,362 cells, no DRC, no open net), laid out from revision c00ffa0, whose files of both units equal this revision's; the other units and slices were not laid out on this revision | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | `make pnr` |
+| Units routed at 1,667 ps on ASAP7 | `wp_agc` and `wp_metrics` meet sign-off (worst setup +191.1 and +75.4 ps, worst hold +17.9 and +21.5 ps, 7,129 and 12,362 cells, no DRC, no open net), laid out from revision c00ffa0, whose files of both units equal this revision's (only `fe_cfg` of `wp_agc` has since grown by 16 bits it does not read); the other units and slices were not laid out on this revision | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | `make pnr` |
 | Gate-level runs from unknown values, 3,000 random cycles against the RTL | the routed netlists of `wp_agc` and `wp_metrics` pass; 0 of 453 and 85 of 1,325 flops unknown after reset, none read by a control decision. The synthesized netlist of `wp_sched` fails the check, with every control output known but data outputs unknown as in the RTL (see known issues) | every control output known after reset | `make gate-sim`, `make gate-sim-synth` |
 | Scheduler proofs | queue and held proved unbounded; order to depth 28, slot 20, work 32, store 26 and fullgate 24; all nine covers reached (each task of `make formal` run on its own with sby) | | `make formal` |
 | RAM wrapper shapes | the four `wp_ram_sp` shapes of `wp_top`, macro-mapped and behavioural, each match a reference memory (8 of 8, bounded at six cycles from any contents) | | `make ram-macros` |
