@@ -70,7 +70,7 @@ def unit_figures(build, unit):
     work = os.path.join(build, unit)
     status = os.path.join(work, "flow.status")
     if not os.path.isfile(status):
-        raise ReportError("flow not run")
+        raise ReportError("flow not finished" if os.path.isdir(work) else "flow not run")
     with open(status) as handle:
         words = handle.read().split()
     if not words or words[0] != "0":
