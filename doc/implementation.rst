@@ -588,6 +588,407 @@ from 128 entries of 80 bits (tables ``h`` and ``hb``), and the four of the
 main path from the 64 entries of ``h``. The OpenROAD flow may count them against its own
 memory limit, which has to be checked when the design is placed.
 
+Layout
+------
+
+Units are laid out one at a time with the stock OpenROAD flow and its ASAP7
+platform, at the same 1,667 ps clock, from synthesis to routed and filled
+layout. Each unit is laid out as its own top level, with its RAM wrappers
+mapped to the fakeram and fakeregfile macros as in ``make synth``. The small
+units are laid out whole. ``wp_det`` is laid out as its array logic, with the
+engines cut out. Each of the five large units is represented by one repeated
+slice, because the whole unit needs more memory than the flow can have here.
+
+Running the layout
+~~~~~~~~~~~~~~~~~~
+
+Point ``FLOW_HOME`` at the flow directory and run from the repository root:
+
+.. code-block:: sh
+
+   make pnr
+   make pnr PNR_UNITS="wp_cond wp_agc"
+   make pnr PNR_UNITS="wp_acs_slice wp_ldpc_read wp_sbuf_arb wp_frame_score"
+   make pnr-report PNR_UNITS=wp_cond
+   make pnr-report PNR_BUILD=../other/build PNR_UNITS=wp_agc
+
+``make pnr`` runs ``syn/pnr/run.sh`` on each unit in turn and then
+``syn/pnr/report.py``, which prints one line per unit. ``make pnr-report``
+prints the table again from existing runs, and ``PNR_BUILD`` points it at
+another build folder (``make gate-sim`` reads its netlists from there too).
+``make pnr`` lays out every unit of the sign-off list (``PNR_ALL``) unless
+you name units, and ``PNR_SLICES`` names the slices. Each unit gets its own
+flow folder under ``build/pnr/<unit>``, with the flow's ``logs``,
+``reports``, ``results`` and ``objects`` folders and the whole flow output
+in ``flow.log``. The flow uses four threads (set ``NUM_CORES`` to change that).
+About 60,000 cells take 18 GB.
+
+Flow settings
+~~~~~~~~~~~~~
+
+Every unit folder under ``syn/pnr`` holds a ``config.mk`` that names the unit
+and includes ``syn/pnr/common.mk``. A unit can set its own utilization and
+placement density ahead of the include, top parameters
+(``VERILOG_TOP_PARAMS``) and sources outside the RTL file list
+(``WP_EXTRA_FILES``).
+
+.. list-table:: Flow settings (syn/pnr/common.mk)
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Setting
+     - Value
+   * - Frontend
+     - ``SYNTH_HDL_FRONTEND = slang``, ``SYNTH_ARGS = -noabc``, the file list
+       ``rtl/wp_top.f`` with ``WP_ASAP7_MACROS`` defined, and an empty
+       ``ADDER_MAP_FILE``
+   * - Corners
+     - ``CORNER = WC`` and ``CORNERS = WC BC``, each with the RVT NLDM
+       libraries and the macro Liberty files
+   * - Macros
+     - The eight fakeram and fakeregfile shapes through ``ADDITIONAL_LEFS``
+       and ``ADDITIONAL_LIBS``, ``MACRO_PLACE_HALO = 2 2`` and
+       ``GDS_ALLOW_EMPTY = fake.*``
+   * - Floorplan
+     - 40% core utilization and placement density 0.55, or the unit's own
+       values (``wp_cond`` sets 45% and 0.60)
+   * - Sign-off report
+     - ``POST_FINAL_REPORT_TCL`` runs ``syn/pnr/signoff.tcl``
+
+Constraints
+~~~~~~~~~~~
+
+Every unit uses ``syn/pnr/wp_unit.sdc``. It has no timing exception. Unlike
+the synthesis constraints, the reset input is timed as a data input, because
+the flow builds its buffer tree before it reports timing.
+
+.. list-table:: Layout constraints (syn/pnr/wp_unit.sdc)
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Value
+   * - Clock ``clk``
+     - 1,667 ps, propagated after clock tree synthesis
+   * - Input delay, every input but ``clk``
+     - 500 ps maximum, 40 ps minimum, driven by ``BUFx2_ASAP7_75t_R``
+   * - Output delay
+     - 500 ps maximum, 0 ps minimum, with a 3 fF load
+
+The maximum delays leave 30% of the period to the logic outside the unit, as
+in synthesis. The minimum input delay is the fastest clock-to-output time of
+a launching flop at the fast corner. A minimum output delay of 0 ps asks that
+an output does not change before the clock edge at the receiving flop, which
+holds for units that register their inputs.
+
+Detector array logic
+~~~~~~~~~~~~~~~~~~~~
+
+``syn/pnr/wp_det/config.mk`` lays out ``wp_det`` without its eight engines.
+The flow reads ``wp_sova`` as a black box (``SYNTH_BLACKBOXES``), and
+``syn/pnr/wp_det/engines.tcl`` runs in the flow's first synthesis step
+(``SYNTH_CANONICALIZE_TCL``). It turns every engine pin into a unit port, as
+``make synth`` does, so that a path into or out of an engine gets the port
+budget of the SDC. Two kinds of engine pin are then removed again:
+
+* The engine clock pins, because a clock that leaves the unit as an output
+  would be timed as data.
+* The sector-buffer read and write buses (``drd_*`` and ``dwr_*`` on the unit,
+  the matching pins on each engine), with the engine's ``dp_flush`` and
+  ``rst_n`` pins. They pass through ``wp_det`` without any logic, and their
+  11,264 pins would not fit on the edge of the unit.
+
+The remaining engine ports are renamed from ``g_engine[3].u_sova.s_bind`` to
+``engine3_s_bind`` and so on. The unit keeps 3,931 port pins, so its core
+utilization is set to 30% to give the pins room.
+
+Slices of the large units
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``wp_sova``, ``wp_ldpc_dec``, ``wp_sbuf``, ``wp_eq`` and ``wp_frame`` have
+about 95,000 to 460,000 cells in synthesis, and 60,000 cells already take about
+18 GB in the flow. Each is represented by the largest repeated slice that
+still holds the structure that limits its timing. A slice is laid out with
+the same flow, SDC and sign-off as a unit. ``PNR_SLICES`` in
+``syn/pnr/pnr.mk`` lists the slices that fit.
+
+.. list-table:: Layout slices of the large units
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - Unit
+     - Slice
+     - Content and limits
+   * - ``wp_sova``
+     - ``wp_acs_slice``
+     - The 16-state ACS array with registered inputs, from the timing harness
+       in ``syn/acs``, which is not part of the shipped RTL. The harness that
+       adds the path memory (``wp_acs_loop``, 114,745 cells with
+       ``make acs-slice``) is too large, and the path memory has no size
+       parameter, so its rows are not in the slice.
+   * - ``wp_ldpc_dec``
+     - ``wp_ldpc_read``
+     - The read side of the layered decoder for 48 of the 384 lanes (one
+       eighth), set through ``VERILOG_TOP_PARAMS``. It holds the circulant
+       rotator, the check-node update and the sign and check-message macros
+       of those lanes (4 ``fakeregfile_128x64`` and 17 ``fakeregfile_32x46``),
+       each control copy driving about eight macro pins as in the whole
+       decoder. The APP macros and the layer interlock stay in
+       ``wp_ldpc_dec`` and are not in the slice. A rotation stage takes its
+       step modulo the lane count by one subtraction, which is exact above
+       128 lanes only, so at 48 lanes the steps of 128 and 256 lanes read
+       past the last lane. Those two levels are left undefined in the slice,
+       and its gate-level run cannot compare them. A slice of 128 lanes is
+       exact but was judged too large for the memory here.
+   * - ``wp_sbuf``
+     - ``wp_sbuf_arb``
+     - The engine bank arbiter (eight requesters, 16 banks), which was on the
+       path that failed timing at revision 89fbaf9. The bank controls and
+       macros are written inline in ``wp_sbuf``, so no slice with macros
+       exists without copying RTL.
+   * - ``wp_frame``
+     - ``wp_frame_score``
+     - One mark correlator of the two, with its four lanes of 16 products
+       and adder trees.
+   * - ``wp_eq``
+     - ``wp_eq_fdts``
+     - The tentative detector. Its four lanes are joined by the decision
+       feedback, so one lane cannot be cut out. At 121,888 cells
+       (``make synth``) it is too large for the flow here, so it is not in
+       ``PNR_SLICES``.
+
+Sign-off report
+~~~~~~~~~~~~~~~
+
+After the flow's own final report, ``syn/pnr/signoff.tcl`` writes
+``6_signoff.rpt`` and ``6_power_wc.json`` into the unit's report folder. It
+times the routed layout with the extracted parasitics at both corners, counts
+cells and cell area without fill, tap and decap cells, and counts signal nets
+that have no route. ``syn/pnr/report.py`` reads these two files and the DRC
+count of the detailed router from ``5_2_route.json``.
+
+.. list-table:: Columns of the layout report
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Column
+     - Meaning
+   * - WC WNS, WC TNS
+     - Worst and total negative setup slack at the slow corner (ps)
+   * - BC hold
+     - Worst hold slack at the fast corner (ps)
+   * - others
+     - The worse of hold at the slow corner and setup at the fast corner (ps)
+   * - cells, core, util
+     - Logic cells, core area (µm²) and cell area over core area
+   * - power
+     - Total power at the slow corner with the flow's default switching
+       activity (mW)
+   * - DRC, open
+     - Detailed-router violations and signal nets without a route
+   * - min
+     - Run time of the flow in minutes
+
+A unit meets sign-off when all four worst slacks are zero or more, the router
+leaves no violation and every net is routed. The report exits non-zero when a
+unit misses sign-off, when its flow failed, or when a report is missing or
+holds a line it cannot parse.
+
+Layout results
+~~~~~~~~~~~~~~
+
+Every figure below was measured with ``make pnr`` on revision c00ffa0, and
+the table was printed by ``make pnr-report`` on this revision. The units in
+the table have the same RTL files at both revisions. Only the ``fe_cfg``
+input of ``wp_agc`` has grown since, by 16 bits that ``wp_agc`` does not
+read. The run times were measured with four threads on a shared machine
+under heavy load.
+
+.. list-table:: Routed units at 1,667 ps (make pnr)
+   :header-rows: 1
+   :widths: 16 8 7 8 8 8 9 7 8 6 6 9
+
+   * - Unit
+     - WC WNS (ps)
+     - WC TNS (ps)
+     - BC hold (ps)
+     - Others (ps)
+     - Cells
+     - Core (µm²)
+     - Util
+     - Power (mW)
+     - DRC
+     - Open
+     - Run (min)
+   * - ``wp_agc``
+     - 191.1
+     - 0.0
+     - 17.9
+     - 15.8
+     - 7,129
+     - 2,215
+     - 41.3%
+     - 2.58
+     - 0
+     - 0
+     - 34
+   * - ``wp_metrics``
+     - 75.4
+     - 0.0
+     - 21.5
+     - 40.1
+     - 12,362
+     - 3,975
+     - 42.0%
+     - 4.88
+     - 0
+     - 0
+     - 44
+
+Every unit in the table meets sign-off: no negative setup or hold slack at
+either corner, no router violation and every net routed. The cell counts are
+higher than in synthesis because of the clock tree, the reset and fanout
+buffers and the hold buffers.
+
+Units not laid out
+~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Units and slices without a layout on this revision
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Unit
+     - Reason
+   * - ``wp_cond``, ``wp_timing_loop``, ``wp_interp``, ``wp_ctrl``,
+       ``wp_ldpc_enc``
+     - Their RTL is still being changed, so a layout of this revision would
+       not stand for the next one. Their configurations are in ``syn/pnr``.
+       Layouts of ``wp_cond`` and ``wp_timing_loop`` on an earlier revision,
+       before the front-end rework, are not results of this revision and are
+       not given.
+   * - ``wp_sched``, ``wp_release``, ``wp_wout``, ``wp_wenc``
+     - Queued in the same layout run as ``wp_agc`` and ``wp_metrics``, but
+       not finished when this revision was recorded. Detailed routing takes
+       most of the 34 to 44 minutes of a small unit here.
+   * - ``wp_det`` (array logic)
+     - The configuration is in ``syn/pnr/wp_det`` but was not run, because
+       one layout runs at a time and the small units took the time given to
+       this revision.
+   * - ``wp_acs_slice``, ``wp_ldpc_read``, ``wp_sbuf_arb``,
+       ``wp_frame_score``
+     - The slices of ``wp_sova``, ``wp_ldpc_dec``, ``wp_sbuf`` and
+       ``wp_frame`` have configurations but were not run, for the same
+       reason. None of the five large units is laid out whole.
+   * - ``wp_eq_fdts``
+     - The slice of ``wp_eq`` is too large for the flow here (see Slices of
+       the large units).
+
+Gate-level simulation
+---------------------
+
+``make gate-sim`` simulates the routed netlist (``6_final.v``) of each unit
+in ``GATE_UNITS`` (by default those of ``PNR_UNITS``) in Icarus Verilog from
+unknown initial values, and the unit's RTL on the same stimulus. The netlist
+runs with the ASAP7 RVT cell models and ``empty.v`` from the flow's platform
+folder and with the macro models in ``syn/models/asap7_macros.v``, which the
+RTL run uses too. The flop outputs of the cell models are delayed by 10 ps in
+a copy under ``build/gate_sim/models``, because the netlist's clock tree has
+no delay in simulation and a flop on a short clock branch would otherwise
+race the data into a flop on a long one.
+
+``syn/pnr/gate_sim.py`` writes one bench per unit from the netlist's port
+list. It holds reset for 16 cycles and then drives every input with random
+values from a fixed seed (``GATE_SEED``, 1) for 3,000 cycles
+(``GATE_CYCLES``). Settings inputs (names with ``cfg``, ``bind``, ``tune``,
+``_sel`` or ``bank``) are held, and flush, abort, snapshot, gate and release
+inputs change in about one cycle of 32. The run is split into four phases
+(``GATE_PHASES``), and each later phase begins with another 16 cycles of
+reset and a new draw of the settings. Every output is traced at the falling
+edge of each cycle outside reset.
+
+A unit passes when every traced output of the netlist is known in every cycle
+after reset and equals the RTL's. The bench also reads every flop of the
+netlist. It lists the flops that reset leaves unknown, and it fails the unit
+when a flop that was known after reset turns unknown later, because that
+means a control decision read a flop without reset. The target exits non-zero
+when a unit fails or has no routed netlist, and it prints a pass and fail
+count.
+
+The RTL run takes the settings of the unit's flow configuration. A slice
+with top parameters is instantiated with the same parameters, and a slice
+from ``syn/acs`` is built with its harness source. ``wp_det`` has no RTL with
+ports at its engine pins, so its RTL run uses Yosys's elaboration of the same
+sources with ``syn/pnr/wp_det/engines.tcl`` applied, written out before any
+optimization (``elaborated.v`` in the run folder).
+
+The random stimulus does not reach every gate. In a copy of the routed
+``wp_agc`` netlist, an output buffer changed to an inverter failed the run in
+the first cycle. One XOR of the gain arithmetic changed to an XNOR passed
+3,000 cycles with a single draw of the settings, which is why the run now has
+four phases, and with them it fails. The run shows that reset leaves every
+output known and that the netlist matches the RTL on this stimulus. It is not
+an equivalence check.
+
+``make gate-sim-synth`` runs the same check on the netlist of the flow's
+synthesis step (``1_2_yosys.v``), which ``make pnr-synth`` writes under
+``build/pnr_synth`` without laying the unit out. Where that folder has no
+netlist of the unit, the target takes the one of the layout run under
+``build/pnr``, which exists from the first minutes of a layout. That netlist has no clock
+tree, reset tree or hold buffers, so it is a weaker check, but it reaches
+units that have no layout.
+
+.. list-table:: Gate-level runs from unknown values, 3,000 cycles (make gate-sim, make gate-sim-synth)
+   :header-rows: 1
+   :widths: 18 14 12 16 40
+
+   * - Unit
+     - Netlist
+     - Result
+     - Flops unknown after reset
+     - Registers without reset
+   * - ``wp_agc``
+     - Routed
+     - Pass
+     - 0 of 453
+     - None
+   * - ``wp_metrics``
+     - Routed
+     - Pass
+     - 85 of 1,325
+     - ``term_reg``, the ``y_last`` and ``z_last`` registers of the first
+       lane, ``prev_erase_reg``
+
+   * - ``wp_sched``
+     - Synthesized
+     - Fail
+     - 4,779 of 5,663
+     - 240 registers, all of them queue entries, store formats, slot finish
+       records, front-end queue entries and release fields
+
+``wp_sched`` was run from the flow's synthesized netlist of the same layout
+run (``make gate-sim-synth``), because its layout had not finished. It fails
+the check as defined above, but every control output (the valid, ready,
+busy, done and held outputs) is known after reset and equals the RTL's. The
+failure has three parts, and the RTL run from unknown values shows the same
+unknown outputs:
+
+* Twenty data outputs are unknown while their valid is low, and
+  ``rel_store`` is unknown in the 58 cycles with ``rel_valid`` high, all of
+  them zero-payload packets (``rel_zero`` high), whose store is not used.
+* ``rel_bind`` and ``rel_status`` differ from the RTL in 56 cycles, in bits
+  that one of the two runs leaves unknown. No known bit differs.
+* The eight flops of ``u_report.sch_held_seq`` are reset but later load an
+  unknown sequence number while no sector is held.
+
+In ``wp_agc`` and ``wp_metrics``, every output is known from the first
+cycle after reset and equals the RTL's in every cycle. No flop without reset
+reaches a control decision, because no flop that reset sets turns unknown
+later. In ``wp_metrics`` the registers without reset hold the timing-error
+terms of the last gated beat, and ``prev_erase_reg`` is read only together
+with ``prev_valid_reg``, which is reset and is set by the same gated beat
+that loads it. All three netlists were read from the layout run of revision
+c00ffa0 (``PNR_BUILD``), and the RTL runs used this revision.
+
 What was not done
 -----------------
 
@@ -597,5 +998,9 @@ What was not done
   copies are registered from one signal each, and no assertion compares them.
 * The top level is not synthesized as a whole, because it needs more than
   13 GB flattened.
-* Only the slow corner is timed. Hold, the fast corner, wire parasitics and
-  the clock tree come with placement and are not covered here.
+* Synthesis times the slow corner only. Hold, the fast corner, wire
+  parasitics and the clock tree are covered by the layout, for the units
+  that were laid out.
+* Most units have no layout (see Units not laid out), and the gate-level run
+  covers the laid-out units only.
+* The full-size top level has no gate-level run of a top-level test.

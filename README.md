@@ -66,7 +66,7 @@ apb ─► wp_ctrl (registers, zone shadow, table banks, interrupt), wp_metrics
 | `doc/verification.rst` | Reference model, channel model, test inputs |
 | `doc/test_plan.rst` | Top-level tests |
 | `doc/formal.rst` | Scheduler and job picker proofs |
-| `doc/implementation.rst` | Unit synthesis and slow-corner timing |
+| `doc/implementation.rst` | Unit synthesis and slow-corner timing, layout and gate-level simulation |
 | `sw/wp_regs.h` | Firmware register header |
 
 ## Build and test
@@ -80,6 +80,16 @@ make lint elab test mutants-ci
 
 which `.ci/run` calls on a clean clone, with lint and elaboration running
 beside the tests. The other targets are listed below.
+`make synth`, `make pnr` and `make gate-sim` also need the OpenROAD flow
+with its ASAP7 platform (set `FLOW_HOME` to its `flow` directory), OpenSTA
+and, for the gate-level runs, Icarus Verilog 13.
+
+The layout takes the small units whole. `wp_det` is laid out as its array
+logic, with a flow script (`syn/pnr/wp_det/engines.tcl`) that turns the
+engine pins into unit ports. The five large units are represented by one
+slice each, and the `wp_sova` slice is the ACS timing harness in `syn/acs`.
+Neither the script nor the harness is part of the shipped RTL. The
+implementation chapter lists the slices and what each leaves out.
 
 | Target | What it does |
 | --- | --- |
@@ -99,6 +109,9 @@ beside the tests. The other targets are listed below.
 | `make accuracy` | Loss sweep of the bit-true chain against the floating-point chain, front end included (about 15 minutes) |
 | `make acs-slice` | Synthesis and timing of one 16-state ACS slice |
 | `make synth` | Unit synthesis and slow-corner timing |
+| `make pnr` | Unit layout with the OpenROAD flow at both corners, one unit at a time, then the layout report (`PNR_UNITS` picks units or slices, `make pnr-report` prints the report again, `PNR_BUILD` reads another build folder) |
+| `make gate-sim` | Routed netlists simulated from unknown values in Icarus Verilog against the RTL (`GATE_UNITS` picks units) |
+| `make pnr-synth`, `make gate-sim-synth` | The flow's synthesis step alone, and the same gate-level check on its netlists |
 | `make formal` | SymbiYosys proofs of the scheduler and of the detector array's job picker, with one closing count |
 
 Verilator only generates the C++ of a bench, and `dv/bench.mk` compiles the
@@ -148,6 +161,8 @@ that was not measured on this revision says so.
 | Core size, eight engines counted | 3,082,283 cells (engines 60%), units at mixed revisions | | `make synth` |
 | Scheduler and picker proofs | 10 of 10 tasks pass in 511 s on one core each: order, size, held, work, slot and store proved for every depth, fullgate to depth 24, all nine scheduler covers reached; the detector picker proved for every spread, four covers reached | | `make formal` |
 | RAM wrapper shapes | the four `wp_ram_sp` and seven `wp_ram_1r1w` shapes of `wp_top`, macro-mapped and behavioural, each match a reference memory (22 of 22, bounded at six cycles from any contents, 24 minutes on a shared machine) | | `make ram-macros` |
+| Units routed at 1,667 ps on ASAP7 | `wp_agc` and `wp_metrics` meet sign-off (worst setup +191.1 and +75.4 ps, worst hold +17.9 and +21.5 ps, 7,129 and 12,362 cells, no DRC, no open net), laid out from revision c00ffa0, whose files of both units equal this revision's (only `fe_cfg` of `wp_agc` has since grown by 16 bits it does not read); the other units and slices were not laid out on this revision | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | `make pnr` |
+| Gate-level runs from unknown values, 3,000 random cycles against the RTL | the routed netlists of `wp_agc` and `wp_metrics` pass; 0 of 453 and 85 of 1,325 flops unknown after reset, none read by a control decision. The synthesized netlist of `wp_sched` fails the check, with every control output known but data outputs unknown as in the RTL (see known issues) | every control output known after reset | `make gate-sim`, `make gate-sim-synth` |
 | Mutants | All 30 rows run in `make mutants-ci`: 28 killed, M14 proved equivalent (`make mutant-proofs`), M07 waived with its reason in `dv/mutants/waivers.txt`. The `tb_top` rows run the test their row names, and M27 is killed by the RAM wrapper check. M16 left the table because its line is gone and M35 was drawn in its place | 30 rows, at most two waived | `make mutants-ci`, `make mutant-proofs` |
 | Code and functional coverage of `tb_top` over `+test=all` (66 tests, each in its own process) | lines 96.6% (2,754 of 2,851 line and branch points), toggles 93.9%; 63 of 66 units at 90% of lines, below it `wp_sched_queue` 88.9%, `wp_metrics_count` 88.9% (one saturation line) and `wp_ram_sp` 22.7% (shape functions evaluated at elaboration); 65 of 66 cover points hit, all but `write_underrun`. The run of 65 tests took 40 minutes, two at a time on a shared 8-core machine; `noiseless_zones_4k` (8.2 minutes) and the new `iteration_budgets` (4.1 minutes) were then run on the next bench build and merged, with the RTL unchanged | 90% of lines in every unit, every cover point | `make coverage` |
 | Noiseless input decodes exactly | every zone file of the zone table (both sector sizes, both channels, three rates) with the scrambler on and off, the MTR format and the rate-8/10 format whose codewords parity splits, each data back exactly and equal to the model: `noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`, `noiseless_mtr`, `noiseless_parity_split` pass | exact | `make coverage` |
@@ -167,11 +182,12 @@ without failing.
 
 Features not yet complete:
 
-- Place and route (`make pnr`) and gate-level simulation from X are not built.
+- Layout (`make pnr`) covers `wp_agc` and `wp_metrics` only on this revision. `wp_sched`, `wp_release`, `wp_wout` and `wp_wenc` were still in the layout run. `wp_cond`, `wp_timing_loop`, `wp_interp`, `wp_ctrl` and `wp_ldpc_enc` were not laid out, because their RTL is still being changed. `wp_det` (array logic) and the slices of `wp_sova`, `wp_ldpc_dec`, `wp_sbuf` and `wp_frame` have configurations but were not run, because one layout runs at a time. None of the five large units is laid out whole, and the `wp_eq` slice (`wp_eq_fdts`, 121,888 cells) is too large for the flow on this machine.
+- The gate-level check covers the routed netlists of the laid-out units and the synthesized netlist of `wp_sched` only. No top-level test has been run on a netlist.
 
 Failing tests:
 
-
+- `make gate-sim-synth` fails for `wp_sched` on the flow's synthesized netlist. Every control output is known after reset and equals the RTL, but twenty data outputs stay unknown while their valid is low (and `rel_store` on zero-payload releases), as they do in the RTL run from unknown values, and `u_report.sch_held_seq` loads unknown sequence numbers while no sector is held. The check requires every output known, which is stricter than the requirement's control outputs.
 - `tb_timing.freq_acq_worst_phase`: 89 of 96 trials meet the lock tolerances (0.15 bit at the mark, 0.2 bit tracking). Every trial is bit-exact and finds the mark at the first opportunity, but at 0.9 Gb/s six trials settle up to 0.44 bit away from the phase the zero-phase start chose while the mark passes, and one trial at 2.2 Gb/s tracks within 0.23 bit.
 - `tb_top.edge_list_short`: two sectors that the test expects to decode at 30 dB leave not converged with most beats wrong (`before_0`, also on the revision before the faster detector turnaround, and `full_list`, whose place on the track moves with the detector timing). Their data and status match the model's replay, so they fail in the model's own chain as well, and the cause was not analysed.
 - `tb_top.long_sync_tanh_0g9_20db` and `tb_top.long_sync_tanh_1g5_20db`: 985 and 986 of 1,000 marks at the first opportunity on the tanh zone files at the zone table's 20 dB. 29 of the 30 misses are syncs on the backup mark and one is a no-sync, because the zero-phase start leaves 0.07% to 0.18% rms frequency error at this noise. These runs are from the revision before the band-limited preview table and were not repeated. At 28 dB every tanh zone finds all 1,000.
@@ -211,6 +227,12 @@ Design weaknesses found by review, proof or probe:
 - The decoder's APP macros read in every cycle of the reading states, stall cycles included, which costs read power but no cycles. Assertions compare the registered control copies of the decoder's macros, and the other units' copies are not compared.
 - A read gate is lost only once more than 4 x 65,535 overruns wait at a full order queue, and overrun packet lengths are exact only while fewer than 256 sectors are outstanding.
 - The TBLERR interrupt bit sets one cycle after the duplicate codeword is written, which the specification leaves open.
+- Layout (`make pnr`) covers `wp_agc` and `wp_metrics` only on this revision. `wp_sched`, `wp_release`, `wp_wout` and `wp_wenc` were still in the layout run. `wp_cond`, `wp_timing_loop`, `wp_interp`, `wp_ctrl` and `wp_ldpc_enc` were not laid out, because their RTL is still being changed. `wp_det` (array logic) and the slices of `wp_sova`, `wp_ldpc_dec`, `wp_sbuf` and `wp_frame` have configurations but were not run, because one layout runs at a time. None of the five large units is laid out whole, and the `wp_eq` slice (`wp_eq_fdts`, 121,888 cells) is too large for the flow on this machine.
+- The gate-level check covers the routed netlists of the laid-out units and the synthesized netlist of `wp_sched` only. No top-level test has been run on a netlist.
+
+Failing tests:
+
+- `make gate-sim-synth` fails for `wp_sched` on the flow's synthesized netlist. Every control output is known after reset and equals the RTL, but twenty data outputs stay unknown while their valid is low (and `rel_store` on zero-payload releases), as they do in the RTL run from unknown values, and `u_report.sch_held_seq` loads unknown sequence numbers while no sector is held. The check requires every output known, which is stricter than the requirement's control outputs.
 - MET_LOWREL is compared over several global iterations only on lone sectors, which all ran their full budget. The snapshot rule for packet events cannot be seen from the ports, so those counters are checked over two neighbouring intervals together. The bench's stall count does not cover layers of more than 54 edges or decodes that were cut, flushed or ended by an edge-list error.
 - COMMIT does not compare a zone's MB and NB with its edge bank. A list with fewer than MB layers, or with a column at or beyond NB in its first MB layers, ends every decode in its first local iteration, but a zone with a smaller MB or a larger NB than the loaded code is decoded as the code that its first MB layers over NB columns form, and its sectors leave as that code decodes them.
 - Progress is not proved. `make formal` takes about 9 minutes on a shared machine and is not part of CI.
