@@ -227,12 +227,7 @@ Design weaknesses found by review, proof or probe:
 - The decoder's APP macros read in every cycle of the reading states, stall cycles included, which costs read power but no cycles. Assertions compare the registered control copies of the decoder's macros, and the other units' copies are not compared.
 - A read gate is lost only once more than 4 x 65,535 overruns wait at a full order queue, and overrun packet lengths are exact only while fewer than 256 sectors are outstanding.
 - The TBLERR interrupt bit sets one cycle after the duplicate codeword is written, which the specification leaves open.
-- Layout (`make pnr`) covers `wp_agc` and `wp_metrics` only on this revision. `wp_sched`, `wp_release`, `wp_wout` and `wp_wenc` were still in the layout run. `wp_cond`, `wp_timing_loop`, `wp_interp`, `wp_ctrl` and `wp_ldpc_enc` were not laid out, because their RTL is still being changed. `wp_det` (array logic) and the slices of `wp_sova`, `wp_ldpc_dec`, `wp_sbuf` and `wp_frame` have configurations but were not run, because one layout runs at a time. None of the five large units is laid out whole, and the `wp_eq` slice (`wp_eq_fdts`, 121,888 cells) is too large for the flow on this machine.
-- The gate-level check covers the routed netlists of the laid-out units and the synthesized netlist of `wp_sched` only. No top-level test has been run on a netlist.
-
-Failing tests:
-
-- `make gate-sim-synth` fails for `wp_sched` on the flow's synthesized netlist. Every control output is known after reset and equals the RTL, but twenty data outputs stay unknown while their valid is low (and `rel_store` on zero-payload releases), as they do in the RTL run from unknown values, and `u_report.sch_held_seq` loads unknown sequence numbers while no sector is held. The check requires every output known, which is stricter than the requirement's control outputs.
+- The gate-level runs drive random inputs with four draws of the settings, so they do not reach every gate and are no equivalence check. In a copy of the routed `wp_agc` netlist an XOR of the gain arithmetic changed to an XNOR passed 3,000 cycles with one draw of the settings and fails with four.
 - MET_LOWREL is compared over several global iterations only on lone sectors, which all ran their full budget. The snapshot rule for packet events cannot be seen from the ports, so those counters are checked over two neighbouring intervals together. The bench's stall count does not cover layers of more than 54 edges or decodes that were cut, flushed or ended by an edge-list error.
 - COMMIT does not compare a zone's MB and NB with its edge bank. A list with fewer than MB layers, or with a column at or beyond NB in its first MB layers, ends every decode in its first local iteration, but a zone with a smaller MB or a larger NB than the loaded code is decoded as the code that its first MB layers over NB columns form, and its sectors leave as that code decodes them.
 - Progress is not proved. `make formal` takes about 9 minutes on a shared machine and is not part of CI.
