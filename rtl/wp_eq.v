@@ -294,41 +294,46 @@ module wp_eq (
   end
 
   // Target constants and tentative decisions
-  wire [                 7:0] coef_s0;
-  wire [                15:0] coef_s1;
-  wire [                31:0] coef_s2;
-  wire [PATTERNS*HYPS*KW-1:0] km;
-  wire [PATTERNS*HYPS*KW-1:0] kp;
-  wire [            4*KW-1:0] cm01;
-  wire [            4*KW-1:0] cp01;
-  wire [            4*KW-1:0] cm23;
-  wire [            4*KW-1:0] cp23;
-  wire                        dec_valid;
-  wire [      `WP_BEAT_W-1:0] dec_data;
-  wire [      `WP_BEAT_W-1:0] dec_ideal;
-  wire [       `WP_LANES-1:0] dec_bits;
+  wire [           7:0] coef_s0;
+  wire [          15:0] coef_s1;
+  wire [          31:0] coef_s2;
+  wire [ 4*HYPS*KW-1:0] near_max;
+  wire [ 4*HYPS*KW-1:0] near_min;
+  wire [      4*KW-1:0] cm01;
+  wire [      4*KW-1:0] cp01;
+  wire [      4*KW-1:0] cm23;
+  wire [      4*KW-1:0] cp23;
+  wire [      4*KW-1:0] far_low;
+  wire [      4*KW-1:0] far_cross;
+  wire [      4*KW-1:0] far_high;
+  wire                  dec_valid;
+  wire [`WP_BEAT_W-1:0] dec_data;
+  wire [`WP_BEAT_W-1:0] dec_ideal;
+  wire [ `WP_LANES-1:0] dec_bits;
   /* verilator lint_off UNUSEDSIGNAL */
   // The training flag of each output beat is read by the bound checker only.
-  wire                        dec_trained;
+  wire                  dec_trained;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [         2*REF_W-1:0] beat_ref = preamble_reference(target_delay_reg[2]);
+  wire [   2*REF_W-1:0] beat_ref = preamble_reference(target_delay_reg[2]);
 
   wp_eq_const #(
-      .PATTERNS(PATTERNS),
-      .HYPS    (HYPS),
-      .KW      (KW)
+      .HYPS(HYPS),
+      .KW  (KW)
   ) u_const (
-      .clk    (clk),
-      .target (target_reg),
-      .coef_s0(coef_s0),
-      .coef_s1(coef_s1),
-      .coef_s2(coef_s2),
-      .km     (km),
-      .kp     (kp),
-      .cm01   (cm01),
-      .cp01   (cp01),
-      .cm23   (cm23),
-      .cp23   (cp23)
+      .clk      (clk),
+      .target   (target_reg),
+      .coef_s0  (coef_s0),
+      .coef_s1  (coef_s1),
+      .coef_s2  (coef_s2),
+      .near_max (near_max),
+      .near_min (near_min),
+      .cm01     (cm01),
+      .cp01     (cp01),
+      .cm23     (cm23),
+      .cp23     (cp23),
+      .far_low  (far_low),
+      .far_cross(far_cross),
+      .far_high (far_high)
   );
 
   wp_eq_fdts #(
@@ -346,12 +351,15 @@ module wp_eq (
       .coef_s0   (coef_s0),
       .coef_s1   (coef_s1),
       .coef_s2   (coef_s2),
-      .km        (km),
-      .kp        (kp),
+      .near_max  (near_max),
+      .near_min  (near_min),
       .cm01      (cm01),
       .cp01      (cp01),
       .cm23      (cm23),
       .cp23      (cp23),
+      .far_low   (far_low),
+      .far_cross (far_cross),
+      .far_high  (far_high),
       .target    (target_delay_reg[IDEAL_DELAY-1]),
       .m_valid   (dec_valid),
       .m_data    (dec_data),

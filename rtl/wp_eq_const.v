@@ -2,21 +2,23 @@
 `include "wp_defs.vh"
 
 module wp_eq_const #(
-    parameter integer PATTERNS = 16,
-    parameter integer HYPS     = 4,
-    parameter integer KW       = 18
+    parameter integer HYPS = 4,
+    parameter integer KW   = 18
 ) (
-    input  wire                        clk,
-    input  wire [    `WP_TARGET_W-1:0] target,
-    output wire [                 7:0] coef_s0,
-    output wire [                15:0] coef_s1,
-    output wire [                31:0] coef_s2,
-    output wire [PATTERNS*HYPS*KW-1:0] km,
-    output wire [PATTERNS*HYPS*KW-1:0] kp,
-    output wire [         4*KW-1:0] cm01,
-    output wire [         4*KW-1:0] cp01,
-    output wire [         4*KW-1:0] cm23,
-    output wire [         4*KW-1:0] cp23
+    input  wire                    clk,
+    input  wire [`WP_TARGET_W-1:0] target,
+    output wire [             7:0] coef_s0,
+    output wire [            15:0] coef_s1,
+    output wire [            31:0] coef_s2,
+    output wire [   4*HYPS*KW-1:0] near_max,
+    output wire [   4*HYPS*KW-1:0] near_min,
+    output wire [        4*KW-1:0] cm01,
+    output wire [        4*KW-1:0] cp01,
+    output wire [        4*KW-1:0] cm23,
+    output wire [        4*KW-1:0] cp23,
+    output wire [        4*KW-1:0] far_low,
+    output wire [        4*KW-1:0] far_cross,
+    output wire [        4*KW-1:0] far_high
 );
 
   localparam integer GW = `WP_TAP_W;
@@ -36,7 +38,7 @@ module wp_eq_const #(
 
   // Stage 1: sample weights of the hypotheses with b0 = +1
   // These registers carry no reset. They are recomputed from the target in every cycle
-  // and settle within five cycles, long before a beat can reach the detector after reset.
+  // and settle within six cycles, long before a beat can reach the detector after reset.
   reg signed [SW-1:0] s0_reg;
   reg signed [SW-1:0] s1_reg[0:1];
   reg signed [SW-1:0] s2_reg[0:HYPS-1];
@@ -194,7 +196,7 @@ module wp_eq_const #(
 
   // Stage 4: feedback partial sums over two past bits each
   reg signed [KW-1:0] near_reg     [0:HYPS*4-1];
-  reg signed [KW-1:0] far_reg      [0:HYPS*4-1];
+  reg signed [KW-1:0] far_reg      [       0:7];
   reg signed [KW-1:0] dnear_reg    [       0:7];
   reg signed [KW-1:0] energy_d_reg [  0:HYPS-1];
   reg signed [KW-1:0] denergy_d_reg[       0:1];
@@ -207,13 +209,13 @@ module wp_eq_const #(
       for (p = 0; p < 4; p = p + 1) begin
         near_reg[4*q+p] <= (((p & 1) != 0) ? phi1_reg[q] : -phi1_reg[q]) +
             (((p & 2) != 0) ? phi2_reg[q] : -phi2_reg[q]);
-        far_reg[4*q+p] <= (((p & 1) != 0) ? phi3_reg[q>>1] : -phi3_reg[q>>1]) +
-            (((p & 2) != 0) ? phi4_reg : -phi4_reg);
       end
       energy_d_reg[q] <= energy_reg[q];
     end
     for (q = 0; q < 2; q = q + 1) begin
       for (p = 0; p < 4; p = p + 1) begin
+        far_reg[4*q+p] <= (((p & 1) != 0) ? phi3_reg[q] : -phi3_reg[q]) +
+            (((p & 2) != 0) ? phi4_reg : -phi4_reg);
         dnear_reg[4*q+p] <= (((p & 1) != 0) ? dphi1_reg[q] : -dphi1_reg[q]) +
             (((p & 2) != 0) ? dphi2_reg[q] : -dphi2_reg[q]);
       end
@@ -221,24 +223,25 @@ module wp_eq_const #(
     end
   end
 
-  // Stage 5: per-pattern thresholds
-  reg [PATTERNS*HYPS*KW-1:0] km_reg;
-  reg [PATTERNS*HYPS*KW-1:0] kp_reg;
-  reg [         4*KW-1:0] cm01_reg;
-  reg [         4*KW-1:0] cp01_reg;
-  reg [         4*KW-1:0] cm23_reg;
-  reg [         4*KW-1:0] cp23_reg;
+  // Stage 5: near thresholds per hypothesis, pair thresholds and far sums
+  reg [4*HYPS*KW-1:0] near_max_reg;
+  reg [4*HYPS*KW-1:0] near_min_reg;
+  reg [     4*KW-1:0] cm01_reg;
+  reg [     4*KW-1:0] cp01_reg;
+  reg [     4*KW-1:0] cm23_reg;
+  reg [     4*KW-1:0] cp23_reg;
+  reg [     4*KW-1:0] far_low_reg;
+  reg [     4*KW-1:0] far_cross_reg;
+  reg [     4*KW-1:0] far_high_reg;
 
   always @(posedge clk) begin : p_loop_5
     integer q;
     integer p;
 
-    for (p = 0; p < PATTERNS; p = p + 1) begin
-      for (q = 0; q < HYPS; q = q + 1) begin
-        km_reg[(p*HYPS+q)*KW+:KW] <=
-            ((near_reg[4*q+(p&3)] + far_reg[4*q+(p>>2)]) <<< 1) + energy_d_reg[q];
-        kp_reg[(p*HYPS+q)*KW+:KW] <=
-            ((near_reg[4*q+(p&3)] + far_reg[4*q+(p>>2)]) <<< 1) - energy_d_reg[q];
+    for (q = 0; q < HYPS; q = q + 1) begin
+      for (p = 0; p < 4; p = p + 1) begin
+        near_max_reg[(q*4+p)*KW+:KW] <= (near_reg[4*q+p] <<< 1) + energy_d_reg[q];
+        near_min_reg[(q*4+p)*KW+:KW] <= (near_reg[4*q+p] <<< 1) - energy_d_reg[q];
       end
     end
     for (p = 0; p < 4; p = p + 1) begin
@@ -246,14 +249,31 @@ module wp_eq_const #(
       cp01_reg[p*KW+:KW] <= (dnear_reg[p] <<< 1) - denergy_d_reg[0];
       cm23_reg[p*KW+:KW] <= (dnear_reg[4+p] <<< 1) + denergy_d_reg[1];
       cp23_reg[p*KW+:KW] <= (dnear_reg[4+p] <<< 1) - denergy_d_reg[1];
+      far_low_reg[p*KW+:KW] <= far_reg[p] <<< 2;
+      far_cross_reg[p*KW+:KW] <= (far_reg[p] + far_reg[4+p]) <<< 1;
+      far_high_reg[p*KW+:KW] <= far_reg[4+p] <<< 2;
     end
   end
 
-  assign km   = km_reg;
-  assign kp   = kp_reg;
-  assign cm01 = cm01_reg;
-  assign cp01 = cp01_reg;
-  assign cm23 = cm23_reg;
-  assign cp23 = cp23_reg;
+  // Stage 6: far sums meet the detector one stage later
+  reg [4*KW-1:0] far_low_d_reg;
+  reg [4*KW-1:0] far_cross_d_reg;
+  reg [4*KW-1:0] far_high_d_reg;
+
+  always @(posedge clk) begin
+    far_low_d_reg   <= far_low_reg;
+    far_cross_d_reg <= far_cross_reg;
+    far_high_d_reg  <= far_high_reg;
+  end
+
+  assign near_max  = near_max_reg;
+  assign near_min  = near_min_reg;
+  assign cm01      = cm01_reg;
+  assign cp01      = cp01_reg;
+  assign cm23      = cm23_reg;
+  assign cp23      = cp23_reg;
+  assign far_low   = far_low_d_reg;
+  assign far_cross = far_cross_d_reg;
+  assign far_high  = far_high_d_reg;
 
 endmodule

@@ -6,43 +6,60 @@ module wp_eq_fdts #(
     parameter integer HYPS     = 4,
     parameter integer KW       = 18
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire                        s_valid,
-    input  wire [      `WP_BEAT_W-1:0] s_data,
-    input  wire                        s_train,
-    input  wire [                 7:0] s_ref_real,
-    input  wire [                 7:0] s_ref_imag,
-    input  wire [                 7:0] coef_s0,
-    input  wire [                15:0] coef_s1,
-    input  wire [                31:0] coef_s2,
-    input  wire [PATTERNS*HYPS*KW-1:0] km,
-    input  wire [PATTERNS*HYPS*KW-1:0] kp,
-    input  wire [            4*KW-1:0] cm01,
-    input  wire [            4*KW-1:0] cp01,
-    input  wire [            4*KW-1:0] cm23,
-    input  wire [            4*KW-1:0] cp23,
-    input  wire [    `WP_TARGET_W-1:0] target,
-    output wire                        m_valid,
-    output wire [      `WP_BEAT_W-1:0] m_data,
-    output wire [      `WP_BEAT_W-1:0] m_ideal,
-    output wire [       `WP_LANES-1:0] m_dec,
-    output wire                        m_train
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    s_valid,
+    input  wire [  `WP_BEAT_W-1:0] s_data,
+    input  wire                    s_train,
+    input  wire [             7:0] s_ref_real,
+    input  wire [             7:0] s_ref_imag,
+    input  wire [             7:0] coef_s0,
+    input  wire [            15:0] coef_s1,
+    input  wire [            31:0] coef_s2,
+    input  wire [   4*HYPS*KW-1:0] near_max,
+    input  wire [   4*HYPS*KW-1:0] near_min,
+    input  wire [        4*KW-1:0] cm01,
+    input  wire [        4*KW-1:0] cp01,
+    input  wire [        4*KW-1:0] cm23,
+    input  wire [        4*KW-1:0] cp23,
+    input  wire [        4*KW-1:0] far_low,
+    input  wire [        4*KW-1:0] far_cross,
+    input  wire [        4*KW-1:0] far_high,
+    input  wire [`WP_TARGET_W-1:0] target,
+    output wire                    m_valid,
+    output wire [  `WP_BEAT_W-1:0] m_data,
+    output wire [  `WP_BEAT_W-1:0] m_ideal,
+    output wire [   `WP_LANES-1:0] m_dec,
+    output wire                    m_train
 );
 
   localparam integer LANES = `WP_LANES;
   localparam integer SMP_W = `WP_SMP_W;
   localparam integer GW = `WP_TAP_W;
   localparam integer CW = 8;
-  localparam integer MW = 16;
-  localparam integer YW = 18;
-  localparam integer TW = 21;
   localparam integer ZW = 10;
   localparam integer NEAR = 4;
-  localparam integer NEAR_BITS = 2;
-  localparam integer PATTERN_BITS = 4;
+  localparam integer FAR = PATTERNS / NEAR;
   localparam signed [ZW-1:0] IDEAL_MAX = 127;
   localparam signed [ZW-1:0] IDEAL_MIN = -128;
+
+  // Metric bounds from the sample and target tap ranges
+  localparam integer SMP_MAX = 1 << (SMP_W - 1);
+  localparam integer TAP_MAX = 1 << (GW - 1);
+  localparam integer WEIGHT_MAX = 3 * TAP_MAX;
+  localparam integer WEIGHT_SUM = 6 * TAP_MAX;
+  localparam integer PROD_MAX = WEIGHT_MAX * SMP_MAX;
+  localparam integer CORR_MAX = WEIGHT_SUM * SMP_MAX;
+  localparam integer ENERGY_MAX = 14 * TAP_MAX * TAP_MAX;
+  localparam integer NEAR_MAX = 2 * TAP_MAX * WEIGHT_SUM;
+  localparam integer FAR_MAX = 4 * TAP_MAX * TAP_MAX;
+  localparam integer HALF_MAX = 2 * CORR_MAX + 2 * NEAR_MAX + ENERGY_MAX;
+  localparam integer TEST_MAX = 2 * HALF_MAX + 4 * FAR_MAX + 1;
+  localparam integer MW = $clog2(PROD_MAX + 1) + 1;
+  localparam integer YW = $clog2(CORR_MAX + 1) + 1;
+  localparam integer HW = $clog2(HALF_MAX + 1) + 1;
+  localparam integer TW = $clog2(TEST_MAX + 1) + 1;
+  localparam integer PW = (HW > KW ? HW : KW) + 1;
 
 
   // Six samples: two of the previous beat, then this beat
@@ -164,72 +181,62 @@ module wp_eq_fdts #(
   end
 
   // Widen correlations and thresholds
-  wire signed [TW-1:0] corr2[0:HYPS*LANES-1];
-  wire signed [TW-1:0] d01x2[0:LANES-1];
-  wire signed [TW-1:0] d23x2[0:LANES-1];
-  wire signed [TW-1:0] kmw[0:PATTERNS*HYPS-1];
-  wire signed [TW-1:0] kpw[0:PATTERNS*HYPS-1];
-  wire signed [TW-1:0] cm01w[0:NEAR-1];
-  wire signed [TW-1:0] cp01w[0:NEAR-1];
-  wire signed [TW-1:0] cm23w[0:NEAR-1];
-  wire signed [TW-1:0] cp23w[0:NEAR-1];
+  wire signed [HW-1:0] corr2[0:HYPS*LANES-1];
+  wire signed [PW-1:0] d01x2[0:LANES-1];
+  wire signed [PW-1:0] d23x2[0:LANES-1];
+  wire signed [HW-1:0] near_max_w[0:NEAR*HYPS-1];
+  wire signed [HW-1:0] near_min_w[0:NEAR*HYPS-1];
+  wire signed [PW-1:0] cm01w[0:NEAR-1];
+  wire signed [PW-1:0] cp01w[0:NEAR-1];
+  wire signed [PW-1:0] cm23w[0:NEAR-1];
+  wire signed [PW-1:0] cp23w[0:NEAR-1];
 
   generate
     for (gl = 0; gl < HYPS * LANES; gl = gl + 1) begin : g_corr2
-      assign corr2[gl] = {{(TW - YW - 1) {f2_corr_reg[gl][YW-1]}}, f2_corr_reg[gl], 1'b0};
+      assign corr2[gl] = {{(HW - YW - 1) {f2_corr_reg[gl][YW-1]}}, f2_corr_reg[gl], 1'b0};
     end
     for (gl = 0; gl < LANES; gl = gl + 1) begin : g_dx2
-      assign d01x2[gl] = {{(TW - YW - 1) {f2_d01_reg[gl][YW-1]}}, f2_d01_reg[gl], 1'b0};
-      assign d23x2[gl] = {{(TW - YW - 1) {f2_d23_reg[gl][YW-1]}}, f2_d23_reg[gl], 1'b0};
+      assign d01x2[gl] = {{(PW - YW - 1) {f2_d01_reg[gl][YW-1]}}, f2_d01_reg[gl], 1'b0};
+      assign d23x2[gl] = {{(PW - YW - 1) {f2_d23_reg[gl][YW-1]}}, f2_d23_reg[gl], 1'b0};
     end
-    for (gl = 0; gl < PATTERNS * HYPS; gl = gl + 1) begin : g_kw
-      assign kmw[gl] = {{(TW - KW) {km[gl*KW+KW-1]}}, km[gl*KW+:KW]};
-      assign kpw[gl] = {{(TW - KW) {kp[gl*KW+KW-1]}}, kp[gl*KW+:KW]};
+    for (gl = 0; gl < NEAR * HYPS; gl = gl + 1) begin : g_nw
+      assign near_max_w[gl] = near_max[gl*KW+:HW];
+      assign near_min_w[gl] = near_min[gl*KW+:HW];
     end
     for (gl = 0; gl < NEAR; gl = gl + 1) begin : g_cw
-      assign cm01w[gl] = {{(TW - KW) {cm01[gl*KW+KW-1]}}, cm01[gl*KW+:KW]};
-      assign cp01w[gl] = {{(TW - KW) {cp01[gl*KW+KW-1]}}, cp01[gl*KW+:KW]};
-      assign cm23w[gl] = {{(TW - KW) {cm23[gl*KW+KW-1]}}, cm23[gl*KW+:KW]};
-      assign cp23w[gl] = {{(TW - KW) {cp23[gl*KW+KW-1]}}, cp23[gl*KW+:KW]};
+      assign cm01w[gl] = {{(PW - KW) {cm01[gl*KW+KW-1]}}, cm01[gl*KW+:KW]};
+      assign cp01w[gl] = {{(PW - KW) {cp01[gl*KW+KW-1]}}, cp01[gl*KW+:KW]};
+      assign cm23w[gl] = {{(PW - KW) {cm23[gl*KW+KW-1]}}, cm23[gl*KW+:KW]};
+      assign cp23w[gl] = {{(PW - KW) {cp23[gl*KW+KW-1]}}, cp23[gl*KW+:KW]};
     end
   endgenerate
 
-  // Stage 3: pairwise best hypotheses for every feedback pattern
+  // Stage 3: best hypothesis of each pair for the two newest fed-back bits
+  // The far part of a metric depends on the pair and the two older fed-back
+  // bits only, so it is taken out of the pair maxima and minima here and
+  // compared as a constant in stage 4.
   reg                          f3_valid_reg;
   reg         [`WP_BEAT_W-1:0] f3_data_reg;
-  reg signed  [        TW-1:0] f3_max01_reg [     0:PATTERNS*LANES-1];
-  reg signed  [        TW-1:0] f3_max23_reg [     0:PATTERNS*LANES-1];
-  reg signed  [        TW-1:0] f3_min01_reg [     0:PATTERNS*LANES-1];
-  reg signed  [        TW-1:0] f3_min23_reg [     0:PATTERNS*LANES-1];
+  reg signed  [        HW-1:0] f3_max01_reg [     0:NEAR*LANES-1];
+  reg signed  [        HW-1:0] f3_max23_reg [     0:NEAR*LANES-1];
+  reg signed  [        HW-1:0] f3_min01_reg [     0:NEAR*LANES-1];
+  reg signed  [        HW-1:0] f3_min23_reg [     0:NEAR*LANES-1];
 
-  wire signed [        TW-1:0] tm           [0:PATTERNS*LANES*HYPS-1];
-  wire signed [        TW-1:0] tp           [0:PATTERNS*LANES*HYPS-1];
-  wire        [           3:0] pick         [         0:NEAR*LANES-1];
+  wire signed [        HW-1:0] half_max     [0:NEAR*LANES*HYPS-1];
+  wire signed [        HW-1:0] half_min     [0:NEAR*LANES*HYPS-1];
+  wire        [           3:0] pick         [     0:NEAR*LANES-1];
 
   genvar gp, gq;
   generate
     for (gl = 0; gl < LANES; gl = gl + 1) begin : g_lane
-      // Pick the larger metric of each pair for the maximum, the smaller for the minimum
-      // The pair thresholds depend only on the two newest fed-back bits, so four
-      // tests per lane serve all sixteen patterns.
       for (gp = 0; gp < NEAR; gp = gp + 1) begin : g_near
-        wire signed [TW-1:0] sel_m01 = d01x2[gl] - cm01w[gp];
-        wire signed [TW-1:0] sel_m23 = d23x2[gl] - cm23w[gp];
-        wire signed [TW-1:0] sel_p01 = d01x2[gl] - cp01w[gp];
-        wire signed [TW-1:0] sel_p23 = d23x2[gl] - cp23w[gp];
-
         assign pick[gl*NEAR+gp] = {
-          sel_p23[TW-1],
-          sel_p01[TW-1],
-          !sel_m23[TW-1] && (sel_m23 != 0),
-          !sel_m01[TW-1] && (sel_m01 != 0)
+          d23x2[gl] < cp23w[gp], d01x2[gl] < cp01w[gp], d23x2[gl] > cm23w[gp], d01x2[gl] > cm01w[gp]
         };
-      end
 
-      for (gp = 0; gp < PATTERNS; gp = gp + 1) begin : g_pat
         for (gq = 0; gq < HYPS; gq = gq + 1) begin : g_hyp
-          assign tm[(gl*PATTERNS+gp)*HYPS+gq] = corr2[HYPS*gl+gq] - kmw[gp*HYPS+gq];
-          assign tp[(gl*PATTERNS+gp)*HYPS+gq] = corr2[HYPS*gl+gq] - kpw[gp*HYPS+gq];
+          assign half_max[(gl*NEAR+gp)*HYPS+gq] = corr2[HYPS*gl+gq] - near_max_w[gq*NEAR+gp];
+          assign half_min[(gl*NEAR+gp)*HYPS+gq] = corr2[HYPS*gl+gq] - near_min_w[gq*NEAR+gp];
         end
       end
     end
@@ -248,33 +255,59 @@ module wp_eq_fdts #(
 
     if (f2_valid_reg) begin
       f3_data_reg <= f2_data_reg;
-      for (p = 0; p < PATTERNS * LANES; p = p + 1) begin
-        f3_max01_reg[p] <= pick[near_index(p)][0] ? tm[p*HYPS+1] : tm[p*HYPS];
-        f3_max23_reg[p] <= pick[near_index(p)][1] ? tm[p*HYPS+3] : tm[p*HYPS+2];
-        f3_min01_reg[p] <= pick[near_index(p)][2] ? tp[p*HYPS+1] : tp[p*HYPS];
-        f3_min23_reg[p] <= pick[near_index(p)][3] ? tp[p*HYPS+3] : tp[p*HYPS+2];
+      for (p = 0; p < NEAR * LANES; p = p + 1) begin
+        f3_max01_reg[p] <= pick[p][0] ? half_max[p*HYPS+1] : half_max[p*HYPS];
+        f3_max23_reg[p] <= pick[p][1] ? half_max[p*HYPS+3] : half_max[p*HYPS+2];
+        f3_min01_reg[p] <= pick[p][2] ? half_min[p*HYPS+1] : half_min[p*HYPS];
+        f3_min23_reg[p] <= pick[p][3] ? half_min[p*HYPS+3] : half_min[p*HYPS+2];
       end
     end
   end
 
+  // Widen the pair metrics and the far thresholds for the tests
+  wire signed [TW-1:0] max01w[0:NEAR*LANES-1];
+  wire signed [TW-1:0] max23w[0:NEAR*LANES-1];
+  wire signed [TW-1:0] min01w[0:NEAR*LANES-1];
+  wire signed [TW-1:0] min23w[0:NEAR*LANES-1];
+  wire signed [TW-1:0] far_low_w[0:FAR-1];
+  wire signed [TW-1:0] far_cross_w[0:FAR-1];
+  wire signed [TW-1:0] far_high_w[0:FAR-1];
+
+  generate
+    for (gp = 0; gp < NEAR * LANES; gp = gp + 1) begin : g_pair_w
+      assign max01w[gp] = {{(TW - HW) {f3_max01_reg[gp][HW-1]}}, f3_max01_reg[gp]};
+      assign max23w[gp] = {{(TW - HW) {f3_max23_reg[gp][HW-1]}}, f3_max23_reg[gp]};
+      assign min01w[gp] = {{(TW - HW) {f3_min01_reg[gp][HW-1]}}, f3_min01_reg[gp]};
+      assign min23w[gp] = {{(TW - HW) {f3_min23_reg[gp][HW-1]}}, f3_min23_reg[gp]};
+    end
+    for (gp = 0; gp < FAR; gp = gp + 1) begin : g_far_w
+      assign far_low_w[gp]   = {{(TW - KW) {far_low[gp*KW+KW-1]}}, far_low[gp*KW+:KW]};
+      assign far_cross_w[gp] = {{(TW - KW) {far_cross[gp*KW+KW-1]}}, far_cross[gp*KW+:KW]};
+      assign far_high_w[gp]  = {{(TW - KW) {far_high[gp*KW+KW-1]}}, far_high[gp*KW+:KW]};
+    end
+  endgenerate
+
   // Stage 4: decision for every feedback pattern
+  // A pair sum beats its far threshold when the sum plus the threshold's
+  // complement is not negative, so each test keeps only a sign.
   reg                       f4_valid_reg;
   reg  [    `WP_BEAT_W-1:0] f4_data_reg;
   reg  [PATTERNS*LANES-1:0] f4_cand_reg;
   wire [PATTERNS*LANES-1:0] cand;
 
   generate
-    for (gp = 0; gp < PATTERNS * LANES; gp = gp + 1) begin : g_cand
-      wire signed [TW-1:0] sum_ac = f3_max01_reg[gp] + f3_min01_reg[gp];
-      wire signed [TW-1:0] sum_ad = f3_max01_reg[gp] + f3_min23_reg[gp];
-      wire signed [TW-1:0] sum_bc = f3_max23_reg[gp] + f3_min01_reg[gp];
-      wire signed [TW-1:0] sum_bd = f3_max23_reg[gp] + f3_min23_reg[gp];
-      wire pos_ac = !sum_ac[TW-1] && (sum_ac != 0);
-      wire pos_ad = !sum_ad[TW-1] && (sum_ad != 0);
-      wire pos_bc = !sum_bc[TW-1] && (sum_bc != 0);
-      wire pos_bd = !sum_bd[TW-1] && (sum_bd != 0);
+    for (gl = 0; gl < LANES; gl = gl + 1) begin : g_cand_lane
+      for (gp = 0; gp < PATTERNS; gp = gp + 1) begin : g_cand
+        localparam integer N = gl * NEAR + gp % NEAR;
+        localparam integer F = gp / NEAR;
+        wire signed [TW-1:0] sum_ac = max01w[N] + min01w[N] + ~far_low_w[F];
+        wire signed [TW-1:0] sum_ad = max01w[N] + min23w[N] + ~far_cross_w[F];
+        wire signed [TW-1:0] sum_bc = max23w[N] + min01w[N] + ~far_cross_w[F];
+        wire signed [TW-1:0] sum_bd = max23w[N] + min23w[N] + ~far_high_w[F];
 
-      assign cand[gp] = (pos_ac && pos_ad) || (pos_bc && pos_bd);
+        assign cand[gl*PATTERNS+gp] = (!sum_ac[TW-1] && !sum_ad[TW-1]) ||
+            (!sum_bc[TW-1] && !sum_bd[TW-1]);
+      end
     end
   endgenerate
 
@@ -481,13 +514,5 @@ module wp_eq_fdts #(
   assign m_ideal = f5_ideal_reg;
   assign m_dec   = f5_dec_reg;
   assign m_train = f5_train_reg;
-
-  // Pair-test index of a lane and pattern
-  function automatic integer near_index;
-    input integer lane_pattern;
-    begin
-      near_index = ((lane_pattern >> PATTERN_BITS) << NEAR_BITS) | (lane_pattern & (NEAR - 1));
-    end
-  endfunction
 
 endmodule
