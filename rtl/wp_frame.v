@@ -137,33 +137,36 @@ module wp_frame (
   end
 
   // Mark references and fit thresholds
-  wire [MARK_W*9-1:0] ref_resp [0:MARKS-1];
-  wire [   THR_W-1:0] threshold[0:MARKS-1];
+  wire [MARK_W*15-1:0] ref_booth [0:MARKS-1];
+  wire [  SCORE_W-2:0] ref_offset[0:MARKS-1];
+  wire [    THR_W-1:0] threshold [0:MARKS-1];
 
   wp_frame_ref #(
       .HISTORY(PRE_HISTORY)
   ) u_ref_pri (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .load     (in_rise),
-      .mark     (fe_cfg[`WP_F_SYNC_PRI_LSB+:MARK_W]),
-      .target   (fe_cfg[`WP_F_TARGET_LSB+:`WP_TARGET_W]),
-      .tol      (fe_cfg[`WP_F_SYNC_TOL_LSB+:TOL_W]),
-      .ref_resp (ref_resp[PRI]),
-      .threshold(threshold[PRI])
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load      (in_rise),
+      .mark      (fe_cfg[`WP_F_SYNC_PRI_LSB+:MARK_W]),
+      .target    (fe_cfg[`WP_F_TARGET_LSB+:`WP_TARGET_W]),
+      .tol       (fe_cfg[`WP_F_SYNC_TOL_LSB+:TOL_W]),
+      .ref_booth (ref_booth[PRI]),
+      .ref_offset(ref_offset[PRI]),
+      .threshold (threshold[PRI])
   );
 
   wp_frame_ref #(
       .HISTORY(BAK_HISTORY)
   ) u_ref_bak (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .load     (in_rise),
-      .mark     (fe_cfg[`WP_F_SYNC_BAK_LSB+:MARK_W]),
-      .target   (fe_cfg[`WP_F_TARGET_LSB+:`WP_TARGET_W]),
-      .tol      (fe_cfg[`WP_F_SYNC_TOL_LSB+:TOL_W]),
-      .ref_resp (ref_resp[BAK]),
-      .threshold(threshold[BAK])
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load      (in_rise),
+      .mark      (fe_cfg[`WP_F_SYNC_BAK_LSB+:MARK_W]),
+      .target    (fe_cfg[`WP_F_TARGET_LSB+:`WP_TARGET_W]),
+      .tol       (fe_cfg[`WP_F_SYNC_TOL_LSB+:TOL_W]),
+      .ref_booth (ref_booth[BAK]),
+      .ref_offset(ref_offset[BAK]),
+      .threshold (threshold[BAK])
   );
 
   // Position counter and sample, square and decision history
@@ -287,13 +290,14 @@ module wp_frame (
           .SCORE_W (SCORE_W),
           .ENERGY_W(ENERGY_W)
       ) u_score (
-          .clk     (clk),
-          .rst_n   (rst_n),
-          .s_valid (s1_beat_reg),
-          .s_window(y_window),
-          .ref_resp(ref_resp[gm]),
-          .s_energy(energy_reg),
-          .m_score (score[gm])
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .s_valid   (s1_beat_reg),
+          .s_window  (y_window),
+          .ref_booth (ref_booth[gm]),
+          .ref_offset(ref_offset[gm]),
+          .s_energy  (energy_reg),
+          .m_score   (score[gm])
       );
     end
   endgenerate

@@ -9,7 +9,8 @@ module wp_frame_score #(
     input  wire                                          rst_n,
     input  wire                                          s_valid,
     input  wire [(`WP_SYNC_W+`WP_LANES-1)*`WP_SMP_W-1:0] s_window,
-    input  wire [                      `WP_SYNC_W*9-1:0] ref_resp,
+    input  wire [                     `WP_SYNC_W*15-1:0] ref_booth,
+    input  wire [                           SCORE_W-2:0] ref_offset,
     input  wire [                `WP_LANES*ENERGY_W-1:0] s_energy,
     output wire [                 `WP_LANES*SCORE_W-1:0] m_score
 );
@@ -17,16 +18,41 @@ module wp_frame_score #(
   localparam integer LANES = `WP_LANES;
   localparam integer MARK_W = `WP_SYNC_W;
   localparam integer SMP_W = `WP_SMP_W;
-  localparam integer REF_W = 9;
-  localparam integer PROD_W = REF_W + SMP_W;
-  localparam integer TERM_W = PROD_W + 1;
-  localparam integer PART_W = TERM_W + 2;
+  localparam integer DIGITS = 5;
+  localparam integer DIGIT_W = 3;
+  localparam integer ROW_W = SMP_W + 1;
   localparam integer GROUPS = 4;
+  localparam integer GROUP_TAPS = MARK_W / GROUPS;
+  localparam integer ROW_SPAN = ROW_W + 2 * (DIGITS - 1);
+  localparam integer GROUP_W = ROW_SPAN + 3;
+  localparam integer HALF_W = SCORE_W - 1;
 
 
-  // Stage 1: products with the reference
-  reg                     a_valid_reg;
-  reg signed [PROD_W-1:0] a_prod_reg  [0:LANES*MARK_W-1];
+  // Digit rows of every product, unsigned with the sign bit flipped
+  wire [ROW_W-1:0] row[0:LANES*MARK_W*DIGITS-1];
+
+  genvar gl, gi, gd;
+  generate
+    for (gl = 0; gl < LANES; gl = gl + 1) begin : g_lane
+      for (gi = 0; gi < MARK_W; gi = gi + 1) begin : g_tap
+        wire [SMP_W-1:0] sample = s_window[(gl+gi)*SMP_W+:SMP_W];
+
+        for (gd = 0; gd < DIGITS; gd = gd + 1) begin : g_digit
+          wire [DIGIT_W-1:0] digit = ref_booth[(gi*DIGITS+gd)*DIGIT_W+:DIGIT_W];
+          wire [  ROW_W-1:0] magnitude = digit[2] ? {sample, 1'b0} :
+              digit[1] ? {sample[SMP_W-1], sample} : {ROW_W{1'b0}};
+          wire [ROW_W-1:0] signed_row = digit[0] ? ~magnitude : magnitude;
+
+          assign row[(gl*MARK_W+gi)*DIGITS+gd] = {~signed_row[ROW_W-1], signed_row[ROW_W-2:0]};
+        end
+      end
+    end
+  endgenerate
+
+  // Stage 1: rows summed over groups of four taps
+  reg               a_valid_reg;
+  reg [GROUP_W-1:0] a_group_reg [0:LANES*GROUPS-1];
+  reg [GROUP_W-1:0] group_sum   [0:LANES*GROUPS-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -36,35 +62,36 @@ module wp_frame_score #(
     end
   end
 
-  genvar gl, gi;
-  generate
-    for (gl = 0; gl < LANES; gl = gl + 1) begin : g_lane
-      for (gi = 0; gi < MARK_W; gi = gi + 1) begin : g_tap
-        wire signed [REF_W-1:0] coef = ref_resp[gi*REF_W+:REF_W];
-        wire signed [SMP_W-1:0] sample = s_window[(gl+gi)*SMP_W+:SMP_W];
+  always @* begin : p_group
+    integer l;
+    integer g;
+    integer i;
+    integer d;
 
-        always @(posedge clk) begin
-          if (s_valid) a_prod_reg[gl*MARK_W+gi] <= coef * sample;
+    for (l = 0; l < LANES; l = l + 1) begin
+      for (g = 0; g < GROUPS; g = g + 1) begin
+        group_sum[l*GROUPS+g] = {GROUP_W{1'b0}};
+        for (i = g * GROUP_TAPS; i < (g + 1) * GROUP_TAPS; i = i + 1) begin
+          for (d = 0; d < DIGITS; d = d + 1) begin
+            group_sum[l*GROUPS+g] = group_sum[l*GROUPS+g] +
+                ({{(GROUP_W - ROW_W) {1'b0}}, row[(l*MARK_W+i)*DIGITS+d]} << (2 * d));
+          end
         end
       end
     end
-  endgenerate
+  end
 
-  // Correlation terms 2*r*y. The window energy, the sum of y*y, is taken off
-  // the lane's total once instead of from every term.
-  wire signed [TERM_W-1:0] term[0:LANES*MARK_W-1];
+  always @(posedge clk) begin : p_loop_1
+    integer j;
 
-  generate
-    for (gl = 0; gl < LANES; gl = gl + 1) begin : g_term_lane
-      for (gi = 0; gi < MARK_W; gi = gi + 1) begin : g_term
-        assign term[gl*MARK_W+gi] = {a_prod_reg[gl*MARK_W+gi], 1'b0};
-      end
+    if (s_valid) begin
+      for (j = 0; j < LANES * GROUPS; j = j + 1) a_group_reg[j] <= group_sum[j];
     end
-  endgenerate
+  end
 
-  // Stage 2: partial sums of four terms
-  reg                     b_valid_reg;
-  reg signed [PART_W-1:0] b_part_reg  [0:LANES*GROUPS-1];
+  // Stage 2: lane totals with the row offset, modulo the half-score range
+  reg              b_valid_reg;
+  reg [HALF_W-1:0] b_half_reg  [0:LANES-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -75,41 +102,27 @@ module wp_frame_score #(
   end
 
   generate
-    for (gl = 0; gl < LANES * GROUPS; gl = gl + 1) begin : g_part
-      wire signed [PART_W-1:0] t0 = {{2{term[4*gl][TERM_W-1]}}, term[4*gl]};
-      wire signed [PART_W-1:0] t1 = {{2{term[4*gl+1][TERM_W-1]}}, term[4*gl+1]};
-      wire signed [PART_W-1:0] t2 = {{2{term[4*gl+2][TERM_W-1]}}, term[4*gl+2]};
-      wire signed [PART_W-1:0] t3 = {{2{term[4*gl+3][TERM_W-1]}}, term[4*gl+3]};
+    for (gl = 0; gl < LANES; gl = gl + 1) begin : g_half
+      wire [HALF_W-1:0] g0 = {{(HALF_W - GROUP_W) {1'b0}}, a_group_reg[GROUPS*gl]};
+      wire [HALF_W-1:0] g1 = {{(HALF_W - GROUP_W) {1'b0}}, a_group_reg[GROUPS*gl+1]};
+      wire [HALF_W-1:0] g2 = {{(HALF_W - GROUP_W) {1'b0}}, a_group_reg[GROUPS*gl+2]};
+      wire [HALF_W-1:0] g3 = {{(HALF_W - GROUP_W) {1'b0}}, a_group_reg[GROUPS*gl+3]};
 
       always @(posedge clk) begin
-        if (a_valid_reg) b_part_reg[gl] <= t0 + t1 + t2 + t3;
+        if (a_valid_reg) b_half_reg[gl] <= g0 + g1 + g2 + g3 + ref_offset;
       end
     end
   endgenerate
 
-  // Stage 3: score of each lane
+  // Stage 3: score of each lane, twice the correlation less the window energy
   reg [LANES*SCORE_W-1:0] c_score_reg;
 
   generate
     for (gl = 0; gl < LANES; gl = gl + 1) begin : g_score
-      wire signed [SCORE_W-1:0] p0 = {
-        {(SCORE_W - PART_W) {b_part_reg[4*gl][PART_W-1]}}, b_part_reg[4*gl]
-      };
-      wire signed [SCORE_W-1:0] p1 = {
-        {(SCORE_W - PART_W) {b_part_reg[4*gl+1][PART_W-1]}}, b_part_reg[4*gl+1]
-      };
-      wire signed [SCORE_W-1:0] p2 = {
-        {(SCORE_W - PART_W) {b_part_reg[4*gl+2][PART_W-1]}}, b_part_reg[4*gl+2]
-      };
-      wire signed [SCORE_W-1:0] p3 = {
-        {(SCORE_W - PART_W) {b_part_reg[4*gl+3][PART_W-1]}}, b_part_reg[4*gl+3]
-      };
-      wire signed [SCORE_W-1:0] energy = {
-        {(SCORE_W - ENERGY_W) {1'b0}}, s_energy[gl*ENERGY_W+:ENERGY_W]
-      };
+      wire [SCORE_W-1:0] energy = {{(SCORE_W - ENERGY_W) {1'b0}}, s_energy[gl*ENERGY_W+:ENERGY_W]};
 
       always @(posedge clk) begin
-        if (b_valid_reg) c_score_reg[gl*SCORE_W+:SCORE_W] <= p0 + p1 + p2 + p3 - energy;
+        if (b_valid_reg) c_score_reg[gl*SCORE_W+:SCORE_W] <= {b_half_reg[gl], 1'b0} - energy;
       end
     end
   endgenerate
