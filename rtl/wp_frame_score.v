@@ -21,10 +21,10 @@ module wp_frame_score #(
   localparam integer DIGITS = 5;
   localparam integer DIGIT_W = 3;
   localparam integer ROW_W = SMP_W + 1;
-  localparam integer GROUPS = 4;
-  localparam integer GROUP_TAPS = MARK_W / GROUPS;
+  localparam integer GROUP_TAPS = 2;
+  localparam integer GROUPS = MARK_W / GROUP_TAPS;
   localparam integer ROW_SPAN = ROW_W + 2 * (DIGITS - 1);
-  localparam integer GROUP_W = ROW_SPAN + 3;
+  localparam integer GROUP_W = ROW_SPAN + 1 + $clog2(GROUP_TAPS);
   localparam integer HALF_W = SCORE_W - 1;
 
 
@@ -49,7 +49,7 @@ module wp_frame_score #(
     end
   endgenerate
 
-  // Stage 1: rows summed over groups of four taps
+  // Stage 1: rows summed over pairs of taps
   reg               a_valid_reg;
   reg [GROUP_W-1:0] a_group_reg [0:LANES*GROUPS-1];
   reg [GROUP_W-1:0] group_sum   [0:LANES*GROUPS-1];
@@ -92,6 +92,7 @@ module wp_frame_score #(
   // Stage 2: lane totals with the row offset, modulo the half-score range
   reg              b_valid_reg;
   reg [HALF_W-1:0] b_half_reg  [0:LANES-1];
+  reg [HALF_W-1:0] lane_sum    [0:LANES-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -101,18 +102,25 @@ module wp_frame_score #(
     end
   end
 
-  generate
-    for (gl = 0; gl < LANES; gl = gl + 1) begin : g_half
-      wire [HALF_W-1:0] g0 = {{(HALF_W - GROUP_W) {1'b0}}, a_group_reg[GROUPS*gl]};
-      wire [HALF_W-1:0] g1 = {{(HALF_W - GROUP_W) {1'b0}}, a_group_reg[GROUPS*gl+1]};
-      wire [HALF_W-1:0] g2 = {{(HALF_W - GROUP_W) {1'b0}}, a_group_reg[GROUPS*gl+2]};
-      wire [HALF_W-1:0] g3 = {{(HALF_W - GROUP_W) {1'b0}}, a_group_reg[GROUPS*gl+3]};
+  always @* begin : p_lane
+    integer l;
+    integer g;
 
-      always @(posedge clk) begin
-        if (a_valid_reg) b_half_reg[gl] <= g0 + g1 + g2 + g3 + ref_offset;
+    for (l = 0; l < LANES; l = l + 1) begin
+      lane_sum[l] = ref_offset;
+      for (g = 0; g < GROUPS; g = g + 1) begin
+        lane_sum[l] = lane_sum[l] + {{(HALF_W - GROUP_W) {1'b0}}, a_group_reg[l*GROUPS+g]};
       end
     end
-  endgenerate
+  end
+
+  always @(posedge clk) begin : p_loop_2
+    integer l;
+
+    if (a_valid_reg) begin
+      for (l = 0; l < LANES; l = l + 1) b_half_reg[l] <= lane_sum[l];
+    end
+  end
 
   // Stage 3: score of each lane, twice the correlation less the window energy
   reg [LANES*SCORE_W-1:0] c_score_reg;
