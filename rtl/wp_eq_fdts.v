@@ -52,13 +52,12 @@ module wp_eq_fdts #(
   localparam integer CORR_MAX = WEIGHT_SUM * SMP_MAX;
   localparam integer ENERGY_MAX = 14 * TAP_MAX * TAP_MAX;
   localparam integer NEAR_MAX = 2 * TAP_MAX * WEIGHT_SUM;
-  localparam integer FAR_MAX = 4 * TAP_MAX * TAP_MAX;
   localparam integer HALF_MAX = 2 * CORR_MAX + 2 * NEAR_MAX + ENERGY_MAX;
-  localparam integer TEST_MAX = 2 * HALF_MAX + 4 * FAR_MAX + 1;
+  localparam integer SUM_MAX = 2 * HALF_MAX;
   localparam integer MW = $clog2(PROD_MAX + 1) + 1;
   localparam integer YW = $clog2(CORR_MAX + 1) + 1;
   localparam integer HW = $clog2(HALF_MAX + 1) + 1;
-  localparam integer TW = $clog2(TEST_MAX + 1) + 1;
+  localparam integer TW = $clog2(SUM_MAX + 1) + 1;
   localparam integer PW = (HW > KW ? HW : KW) + 1;
 
 
@@ -288,25 +287,33 @@ module wp_eq_fdts #(
   endgenerate
 
   // Stage 4: decision for every feedback pattern
-  // A pair sum beats its far threshold when the sum plus the threshold's
-  // complement is not negative, so each test keeps only a sign.
-  reg                       f4_valid_reg;
-  reg  [    `WP_BEAT_W-1:0] f4_data_reg;
-  reg  [PATTERNS*LANES-1:0] f4_cand_reg;
-  wire [PATTERNS*LANES-1:0] cand;
+  // The four pair sums of a near pattern serve its four far patterns, each
+  // compared with the far threshold of the two pairs.
+  reg                              f4_valid_reg;
+  reg         [    `WP_BEAT_W-1:0] f4_data_reg;
+  reg         [PATTERNS*LANES-1:0] f4_cand_reg;
+  wire        [PATTERNS*LANES-1:0] cand;
+  wire signed [            TW-1:0] sum_low      [0:NEAR*LANES-1];
+  wire signed [            TW-1:0] sum_low_high [0:NEAR*LANES-1];
+  wire signed [            TW-1:0] sum_high_low [0:NEAR*LANES-1];
+  wire signed [            TW-1:0] sum_high     [0:NEAR*LANES-1];
 
   generate
+    for (gp = 0; gp < NEAR * LANES; gp = gp + 1) begin : g_pair_sum
+      assign sum_low[gp]      = max01w[gp] + min01w[gp];
+      assign sum_low_high[gp] = max01w[gp] + min23w[gp];
+      assign sum_high_low[gp] = max23w[gp] + min01w[gp];
+      assign sum_high[gp]     = max23w[gp] + min23w[gp];
+    end
+
     for (gl = 0; gl < LANES; gl = gl + 1) begin : g_cand_lane
       for (gp = 0; gp < PATTERNS; gp = gp + 1) begin : g_cand
         localparam integer N = gl * NEAR + gp % NEAR;
         localparam integer F = gp / NEAR;
-        wire signed [TW-1:0] sum_ac = max01w[N] + min01w[N] + ~far_low_w[F];
-        wire signed [TW-1:0] sum_ad = max01w[N] + min23w[N] + ~far_cross_w[F];
-        wire signed [TW-1:0] sum_bc = max23w[N] + min01w[N] + ~far_cross_w[F];
-        wire signed [TW-1:0] sum_bd = max23w[N] + min23w[N] + ~far_high_w[F];
 
-        assign cand[gl*PATTERNS+gp] = (!sum_ac[TW-1] && !sum_ad[TW-1]) ||
-            (!sum_bc[TW-1] && !sum_bd[TW-1]);
+        assign cand[gl*PATTERNS+gp] =
+            (sum_low[N] > far_low_w[F] && sum_low_high[N] > far_cross_w[F]) ||
+            (sum_high_low[N] > far_cross_w[F] && sum_high[N] > far_high_w[F]);
       end
     end
   endgenerate
