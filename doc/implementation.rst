@@ -252,23 +252,25 @@ source revision as defined above.
      - 116
      - ``eq_ideal[3]`` to ``g_ted[0].late[14]``, 19 cells
    * - ``wp_eq``
-     - de06bb3
-     - 163,153
-     - 21,827
-     - 344.4
+     - 4938b71
+     - 95,695
+     - 12,950
+     - 284.5
      - 0.0
-     - 1973
-     - 1098
-     - ``u_fdts.bits[2]`` to ``target_delay_reg[6][12]``
+     - 379
+     - 730
+     - ``u_fdts.bits[3]`` to ``target_delay_reg[6][12]``, 30 cells
    * - ``wp_frame``
-     - cb08290
-     - 94,906
-     - 12,233
-     - 228.5
+     - cc4e808
+     - 79,878
+     - 10,369
+     - 178.0
      - 0.0
-     - 1266
-     - 529
-     - ``fe_cfg[161]`` to a backup mark reference register (net ``g_mark[1].u_score.g_lane[0].g_tap[3].coef[8]``), 22 cells
+     - 610
+     - 468
+     - ``fe_cfg[160]`` (TARGET) through a mark response and its Booth
+       recoding to a primary mark digit register (net
+       ``g_mark[0].u_score.g_lane[0].g_tap[8].g_digit[3].digit[0]``), 23 cells
    * - ``wp_sched``
      - a38f924
      - 32,302
@@ -398,19 +400,19 @@ table above (``make synth``), so the total mixes the revisions given there.
      - Share
    * - Eight detector engines (8 x 233,231)
      - 1,865,848
-     - 60.2%
+     - 61.7%
    * - ``wp_ldpc_dec``
      - 460,276
-     - 14.8%
+     - 15.2%
    * - ``wp_sbuf``
      - 294,812
-     - 9.5%
+     - 9.8%
    * - ``wp_eq``
-     - 163,153
-     - 5.3%
+     - 95,695
+     - 3.2%
    * - ``wp_frame``
-     - 94,906
-     - 3.1%
+     - 79,878
+     - 2.6%
    * - ``wp_interp``
      - 42,777
      - 1.4%
@@ -419,7 +421,7 @@ table above (``make synth``), so the total mixes the revisions given there.
      - 1.3%
    * - ``wp_sched``
      - 32,302
-     - 1.0%
+     - 1.1%
    * - ``wp_release``
      - 27,516
      - 0.9%
@@ -437,12 +439,12 @@ table above (``make synth``), so the total mixes the revisions given there.
      - 0.4%
    * - ``wp_metrics``
      - 10,827
-     - 0.3%
+     - 0.4%
    * - ``wp_agc``, ``wp_timing_loop``, ``wp_cond``
      - 16,436
      - 0.5%
    * - Total
-     - 3,103,751
+     - 3,022,315
      - 100%
 
 The eight detector engines are about three fifths of the core. Each engine
@@ -457,7 +459,9 @@ sync correlator would suggest. Synthesizing their submodules on their own
 (``make synth SYNTH_UNITS=...``, same flow and constraints) and the
 word-level breakdown (``SYNTH_HIER=1``) show where the cells go. Counts of
 submodules synthesized on their own are not exactly additive with the flat
-unit, because logic on the boundary merges in the flat run.
+unit, because logic on the boundary merges in the flat run. A submodule run
+times its inputs with the 500 ps port budget, even where the unit feeds them
+from flops.
 
 .. list-table:: Submodules synthesized on their own (make synth)
    :header-rows: 1
@@ -469,82 +473,199 @@ unit, because logic on the boundary merges in the flat run.
      - Worst slack (ps)
      - Content
    * - ``wp_eq_fdts``
-     - bdb6ae4
-     - 121,888
-     - 129.7
-     - Tentative decisions. 768 subtractors of 20 bits, 256 adders of 21 bits,
-       256 multiplexers of 21 bits and 6,278 flops.
+     - 4938b71
+     - 46,898
+     - 165.8
+     - Tentative decisions. Per beat 28 products, 128 near differences,
+       64 pair tests, 64 pair sums and 256 threshold comparisons, 2,453
+       flops.
    * - ``wp_eq_const``
-     - 7611062
-     - 36,206
-     - 447.5
-     - Per-pattern thresholds from the target. 27 multipliers, 288 adders and
-       3,728 flops, all with synchronous reset.
+     - c5c2764
+     - 16,985
+     - 679.8
+     - Thresholds from the target. 25 products, 32 near thresholds,
+       16 pair thresholds and 12 far thresholds, 2,562 flops, none with a
+       reset.
    * - ``wp_frame_score``
-     - cb08290
-     - 35,684
-     - 228.0
-     - One mark correlator (two in the unit). 64 products of 9 by 8 bits and
-       a 16-input adder tree per lane, from which the lane's window energy is
-       subtracted once, 1,482 flops.
+     - cc4e808
+     - 24,203
+     - 172.3
+     - One mark correlator (two in the unit). 320 Booth digit rows per beat,
+       summed over pairs of taps, 782 flops.
    * - ``wp_frame_ref``
-     - cb08290
-     - 8,461
-     - 312.8
-     - One mark reference (two in the unit). 16 squares of 8-bit magnitudes
-       and the threshold product, formed every cycle.
+     - 8eb754f
+     - 9,628
+     - 315.2
+     - One mark reference (two in the unit). The response and its Booth
+       digits, 16 squares of 8-bit magnitudes, the row offset and the
+       threshold product, 607 flops.
    * - ``wp_frame_deliver``
      - 7611062
      - 911
      - 804.7
      - Codeword delivery.
 
-Synthesized on their own, the tentative detector and its thresholds come to
-158,094 cells, against 162,213 for the whole equalizer at revision 89fbaf9,
-so the FIR, LMS and
-tone test are a small part of the unit. They have not been measured on their
-own.
+Tentative detector
+~~~~~~~~~~~~~~~~~~
 
 The detector must be large. A decision needs the four decisions before it,
 and with one beat per cycle the newest of them are formed only two stages
-later than the thresholds are compared. Every lane therefore evaluates all 16
-feedback patterns with four hypotheses each, which is 256 pattern and
-hypothesis pairs per beat, each needing two subtractions, a pair test and a
-sum. Savings that keep the decisions bit-exact are still possible. They are
-to test signs with comparators instead of full differences, to narrow the 21-bit metrics to 19 bits (which the tap and
-sample ranges allow), to keep only the four distinct pair thresholds, and to
-drop the reset from the per-sector constants. Together they are expected to
-save 30,000 to 40,000 cells, not to change the order of the unit.
+later than the thresholds are compared. Every lane therefore decides for all
+16 feedback patterns at once and picks the outcome with the decisions just
+taken.
 
-In the framer the two mark correlators dominate. The word-level breakdown
-(``SYNTH_HIER=1 make synth SYNTH_UNITS=wp_frame``) gives each correlator 84
-multiply-add cells (the 64 products of 9 by 8 bits and the adder tree) and
-each reference 43 multiply-add cells, against 10 in the rest of the unit. At
-revision 89fbaf9 the correlators took about 83,000 of the unit's 107,347
-cells and the references about 21,000.
+The metric of a hypothesis is its correlation less a feedback term and its
+energy. The feedback term splits into a near part, set by the two newest
+fed-back decisions, and a far part, set by the two older ones. The far part
+is equal for the two hypotheses of a pair, so it cannot change which of them
+is larger, and it can be applied after the pair has been reduced. Stage 3
+therefore takes the pair maxima and minima on the near part alone, once for
+each of the four near patterns, and stage 4 forms the four sums of a pair
+maximum and a pair minimum and compares each with one of three far
+thresholds per far pattern. Every test is a comparison, so no difference is
+formed only for its sign, and only the four distinct pair thresholds of each
+pair are kept. Stage 3 forms 128 differences per beat in place of 512 and
+registers 64 pair metrics in place of 256, and stage 4 makes 256
+comparisons with 64 shared sums in place of 256 sums with a zero test.
 
-Two bit-exact savings are in place. The score of a lane is the sum of
-2ry - y² over its 16 window positions, so the sum of y², the window energy,
-is now formed once per lane for both marks and subtracted from each lane's
-total, instead of once per term in each correlator. The 13 squares in the
-middle of the window are common to all four lanes, so the four energies take
-27 additions in place of 128 subtractions. The reference squares are formed
-from 8-bit magnitudes (a response is at most 160), which removes the sign
-handling of a signed multiply. All sums are exact integers within their
-widths, so the scores are unchanged, and ``tb_timing`` passes its bit-exact
-and sync tests as before. The unit went from 107,347 to 94,906 cells.
+The widths follow from the sample range (at most 128 in magnitude) and the
+target tap range (at most 32). The hypothesis weights are then at most 32,
+64 and 96, so twice a correlation is at most 49,152, the near part of the
+feedback term at most 24,576 and a hypothesis energy at most 14,336. A pair
+metric is therefore at most 88,064 in magnitude and takes 18 bits, and the
+sum of two takes 19 bits. The far thresholds are at most 16,384. The RTL
+derives these widths from the two ranges with the same bounds.
 
-The 128 products that remain are needed. Each beat brings four new samples,
-and every one of them meets all 16 reference values of both marks, so a
-direct form, a transposed form or a systolic form each makes 128 products per
-cycle. Two bit-exact options remain and have not been tried: a four-parallel
-fast FIR form (two nested two-parallel stages) makes 36 products per mark in place
-of 64, at the cost of pre-additions and post-additions, and
-the reference could be stored in radix-4 Booth digits at the gate edge, so
-that each product needs only the partial-product selection. The references
-change only at the gate edge, so one multiplier could also form their squares
-in turn, provided that the threshold is not needed in the first 16 cycles
-after the gate, which has not been checked.
+The registers of ``wp_eq_const`` have no reset. They hold only values
+computed from the equalizer's target register, which is reset and loaded at
+the gate edge, and they are recomputed in every cycle, so they settle within
+six cycles after reset. A beat presented in the first cycle after reset meets
+the hypothesis weights four cycles later and the near, pair and far
+thresholds six and seven cycles later, each formed from the target register
+as it stood after reset. Neither the decisions nor the quiet test and the
+LMS update that read them therefore see a constant that has not settled. The
+data registers of the detector pipeline have no reset either. Each is loaded
+only with a beat, and what it feeds is used only while the valid flag of its
+stage, which is reset, is set.
+
+The decisions are unchanged. The detector went from 111,472 to 46,898 cells,
+its thresholds from 31,283 to 16,985 and the whole equalizer from 163,153 to
+95,695, more than the 30,000 to 40,000 cells first expected, because the
+pair reduction is now shared across the far patterns as well.
+
+Mark correlators
+~~~~~~~~~~~~~~~~
+
+In the framer the two mark correlators dominate. At revision 89fbaf9 the
+word-level breakdown (``SYNTH_HIER=1 make synth SYNTH_UNITS=wp_frame``) gave
+each correlator 84 multiply-add cells (the 64 products of 9 by 8 bits and
+the adder tree) and each reference 43, against 10 in the rest of the unit,
+and the correlators took about 83,000 of the unit's 107,347 cells.
+
+The score of a lane is the sum of 2ry - y² over its 16 window positions. The
+sum of y², the window energy, is formed once per lane for both marks and
+subtracted from each lane's total. The 13 squares in the middle of the window
+are common to all four lanes, so the four energies take 27 additions. The
+reference squares are formed from 8-bit magnitudes (a response is at most
+160). These two changes took the unit from 107,347 to 94,906 cells.
+
+The 128 products per beat are needed, because every new sample meets all 16
+reference values of both marks, whether the form is direct, transposed or
+systolic. Their references are now stored in radix-4 Booth digits.
+``wp_frame_ref`` recodes each 9-bit response at the gate edge into five
+digits from -2 to 2, so that a product becomes five rows, each the sample,
+its double or zero, complemented for a negative digit. This cuts a product
+from 72 partial-product bits to 45. Each row enters the sum as an unsigned
+9-bit number with its sign bit flipped. The biases this leaves and the ones
+that the complements leave out depend only on the digits, so
+``wp_frame_ref`` sums them once per sector into a row offset. The correlator
+adds the ten rows of each pair of taps in stage 1 and registers these 8 sums
+per lane in place of 16 products, and stage 2 adds them and the offset modulo
+2^21. A score always fits 22 bits, so the wrap-around is exact and the scores
+are unchanged. Sums over four taps (20 rows) left the correlator 99.9 ps short
+of the clock from its input ports at revision 8eb754f, so pairs are used.
+
+The four-parallel fast FIR form was not tried. Its pre-additions widen the
+sub-filter products to 10 by 9 and 11 by 10 bits, so its 36 products carry
+about two thirds of the partial-product bits of the 64 direct products,
+against five eighths for the Booth rows, before its pre-additions,
+post-additions and delayed sub-filter outputs, which would also have to be
+cleared at every gate edge.
+
+The squares, partial energies, energy, threshold and row offset of
+``wp_frame_ref`` have no reset. They are recomputed in every cycle from the
+response and digit registers, which are reset and loaded at the gate edge,
+and they settle within four cycles after reset. The framer sees its first
+beat no earlier than nine cycles after reset, the equalizer latency, so the
+hit test never reads a threshold that has not settled.
+
+The correlator went from 35,684 to 24,203 cells, and the reference from
+8,461 to 9,628, which is the cost of the digit registers and the offset. The
+framer unit went from 94,906 to 79,878 cells. The references change only
+at the gate edge, so one multiplier could also form their squares in turn,
+provided that the threshold is not needed in the first 16 cycles after the
+gate, which has not been checked.
+
+Measurements
+~~~~~~~~~~~~
+
+Each figure below was measured with ``make synth SYNTH_UNITS=<module>``, one
+synthesis at a time, at the slow corner and 1,667 ps. The figures before are
+at revision 8b452c1.
+
+.. list-table:: Bit-exact savings in the equalizer and the framer (make synth)
+   :header-rows: 1
+   :widths: 22 13 13 13 13 13 13
+
+   * - Module
+     - Cells before
+     - Slack before (ps)
+     - Revision after
+     - Cells after
+     - Slack after (ps)
+     - Area after (µm²)
+   * - ``wp_eq_fdts``
+     - 111,472
+     - 91.4
+     - 4938b71
+     - 46,898
+     - 165.8
+     - 6,047
+   * - ``wp_eq_const``
+     - 31,283
+     - 447.5
+     - c5c2764
+     - 16,985
+     - 679.8
+     - 2,655
+   * - ``wp_eq``
+     - 163,153
+     - 344.4
+     - 4938b71
+     - 95,695
+     - 284.5
+     - 12,950
+   * - ``wp_frame_score``
+     - 35,684
+     - 228.0
+     - cc4e808
+     - 24,203
+     - 172.3
+     - 3,217
+   * - ``wp_frame_ref``
+     - 8,461
+     - 312.8
+     - 8eb754f
+     - 9,628
+     - 315.2
+     - 1,259
+   * - ``wp_frame``
+     - 94,906
+     - 228.5
+     - cc4e808
+     - 79,878
+     - 178.0
+     - 10,369
 
 Timing fixes
 ------------
