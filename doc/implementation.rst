@@ -611,7 +611,18 @@ Measurements
 
 Each figure below was measured with ``make synth SYNTH_UNITS=<module>``, one
 synthesis at a time, at the slow corner and 1,667 ps. The figures before are
-at revision 8b452c1.
+at revision 8b452c1. The script labels ``wp_eq`` and ``wp_frame`` with the
+last change to their top file only (c5c2764 and 8eb754f), because their
+submodules are flattened before the module list is written, so the table
+gives the last change to any of their files.
+
+Both units stay bit-exact. At revision 4938b71 ``make bench-tb_timing``, which
+compares the equalizer and framer outputs with the model bit for bit, prints
+the same result line for every test as at revision 8b452c1 (19 passed, and
+``freq_acq_worst_phase`` fails as a known issue with 87 of 96 trials in both),
+and ``make bench-tb_top PLUSARGS=+test=ci`` passes 18 of 18 tests. No bench
+drives a target with taps at the ends of their range, so the widths rest on
+the bounds above.
 
 .. list-table:: Bit-exact savings in the equalizer and the framer (make synth)
    :header-rows: 1
