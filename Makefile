@@ -24,8 +24,11 @@ TOP_ALL_ARGS ?= +test=all
 # files compile slowly.
 VFLAGS_BENCH := --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
                 -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv/model -j $(JOBS) --output-groups 0 \
-                -CFLAGS "-Idv/model -I$(CURDIR)/dv/model" -LDFLAGS -lm dv/bench.vlt
+                -CFLAGS "-Idv/model -I$(CURDIR)/dv/model" -LDFLAGS -lm dv/bench.vlt $(COVER_FLAGS)
 SIM_ARGS     ?= +verilator+rand+reset+2 +verilator+seed+1
+
+# Coverage instrumentation, set only by the coverage build
+COVER_FLAGS  ?=
 
 # Verilator emits the detector engine's code once per instance, so the benches
 # that hold all eight engines share one library of it. The library is
@@ -37,7 +40,7 @@ ENGINE_FILES   := rtl/wp_acs.v rtl/wp_ddnp.v rtl/wp_sova_mask.v rtl/wp_sova_pm.v
 ENGINE_DIR     := $(BUILD)/engine
 VFLAGS_ENGINE  := --cc --lib-create wp_sova --top-module wp_sova --assert \
                   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-                  -I$(ENGINE_DIR)/include -j $(JOBS) --output-groups 0
+                  -I$(ENGINE_DIR)/include -j $(JOBS) --output-groups 0 $(COVER_FLAGS)
 
 # Sub-makes join the jobserver when make runs with -j, and take JOBS otherwise
 SUB_JOBS      = $(if $(filter -j%,$(MAKEFLAGS)),,-j $(JOBS))
@@ -52,7 +55,7 @@ export CCACHE_NOHASHDIR  := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
 .PHONY: all build-engine lint lint-verilator lint-slang elab test test-full test-long model-selftest path-memory accuracy acs-slice formal \
-        mutants mutants-ci mutant-proofs ram-macros clean
+        mutants mutants-ci mutant-proofs ram-macros coverage clean
 
 all: lint elab test
 
@@ -67,13 +70,14 @@ lint-slang:
 	@echo "lint: slang on wp_top"
 	$(SLANG) -Irtl --top wp_top -f $(TOP_F)
 
-# Elaborate in Yosys and reject latches, loops, undriven and multiply driven nets.
+# Elaborate in Yosys and reject latches, loops, undriven and multiply driven nets,
+# then flatten the design and reject loops that pass through module ports.
 # The sources are read with -defer, so that each module is elaborated only with
 # the parameters it is used with and not first with its defaults.
 elab:
 	@mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -p "read_verilog -defer -Irtl $(RTL_FILES); script syn/elab.ys"
-	@echo "elab: no latch, loop, undriven or multiply driven net"
+	@echo "elab: no latch, loop, undriven or multiply driven net, and no loop in the flattened design"
 
 # Bit-true model self-test
 build-model_selftest: FORCE
@@ -118,10 +122,18 @@ build-engine: FORCE
 	cp rtl/*.vh $(ENGINE_DIR)/include/
 	$(VERILATOR) $(VFLAGS_ENGINE) $(ENGINE_FILES) -Mdir $(ENGINE_DIR) > $(ENGINE_DIR)/build.log 2>&1 \
 	  || { tail -40 $(ENGINE_DIR)/build.log; exit 1; }
+	$(if $(COVER_FLAGS),$(ENGINE_KEEP))
 	$(MAKE) --no-print-directory -C $(ENGINE_DIR) -f Vwp_sova.mk -f $(CURDIR)/dv/bench.mk $(SUB_JOBS) \
 	  libwp_sova.a >> $(ENGINE_DIR)/build.log 2>&1 || { tail -40 $(ENGINE_DIR)/build.log; exit 1; }
 
 $(addprefix build-,$(ENGINE_BENCHES)): build-engine
+
+# The generated main writes coverage after the final blocks, and the library
+# wrapper's final block deletes the engine with its coverage counters. A
+# coverage build therefore drops that final call and keeps the engines.
+define ENGINE_KEEP
+sed -i -e '/protectlib_final(handle__V);/d' $(ENGINE_DIR)/wp_sova.sv
+endef
 
 # Build the bench from its file list less the engine's files, on the library's
 # wrapper
@@ -152,6 +164,18 @@ test-full:
 # Longer runs kept out of CI
 test-long:
 	@python3 dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --split tb_top --benches "tb_top" --plusargs "+test=long" \
+	  --known dv/known_failures.txt
+
+# Line, toggle and functional coverage of tb_top over the directed tests, in a
+# build of its own with the engine library instrumented too
+COVER_BUILD  ?= $(BUILD)/cov
+COVER_JOBS   ?= $(JOBS)
+COVER_ARGS   ?= $(TOP_ALL_ARGS)
+
+coverage:
+	$(MAKE) --no-print-directory BUILD=$(COVER_BUILD) JOBS=$(JOBS) \
+	  COVER_FLAGS="--coverage-line --coverage-toggle --coverage-user" build-tb_top
+	python3 dv/coverage.py --build $(COVER_BUILD) --jobs $(COVER_JOBS) --plusargs "$(COVER_ARGS)" \
 	  --known dv/known_failures.txt
 
 # Deliberate one-line RTL faults, each applied to a copy of the tree and run
@@ -187,17 +211,14 @@ ram-macros:
 acs-slice:
 	OUT=$(CURDIR)/$(BUILD)/acs sh syn/acs/run.sh
 
-# Scheduler proofs at reduced size, outside CI
-FORMAL_TASKS ?= queue held order slot work store reach fullgate
+# Scheduler proofs at reduced size and the detector picker proof, outside CI.
+# Every task runs, each with a time limit, and the run closes with one count.
+FORMAL_JOBS  ?= sched:order sched:size sched:held sched:work sched:slot sched:store sched:reach \
+                sched:fullgate det_pick:prove det_pick:reach
+FORMAL_LIMIT ?= 3600
 
 formal:
-	@mkdir -p $(BUILD)/formal
-	@for task in $(FORMAL_TASKS); do \
-	  echo "formal: $$task"; \
-	  sby -f syn/formal/sched.sby $$task -d $(BUILD)/formal/$$task > $(BUILD)/formal/$$task.log 2>&1 \
-	    || { tail -20 $(BUILD)/formal/$$task.log; echo "formal: $$task FAIL"; exit 1; }; \
-	  grep -h "DONE" $(BUILD)/formal/$$task.log | tail -1; \
-	done
+	@python3 syn/formal/run.py $(BUILD)/formal --limit $(FORMAL_LIMIT) $(FORMAL_JOBS)
 
 # Unit synthesis and slow-corner timing
 include syn/synth/synth.mk

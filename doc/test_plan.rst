@@ -87,6 +87,20 @@ Every packet is checked for the following.
   must match that replay too, which tells a back-end fault from a front-end
   one. The LLRs are then compared with that replay only.
 * In the clean tests the data must also equal the user data that was written.
+* A packet reported good must come from a decision store whose last decode
+  has zero syndrome, as described below.
+
+Every decode is also checked at the decoder's boundary. Two passive monitors
+are bound to ``wp_ldpc_dec`` and ``wp_release`` (``tb_inv_mon.sv``). The first
+collects the hard decisions of each decode's final pass from ``ddec_*`` in
+media order and computes the syndrome itself, from the first MB layers of the
+edge list that the bench loaded into the bank named by the binding, and from
+the layout rule of the interface specification. The count must equal
+``dec_done_unsat``, and ``dec_done_conv`` must be set exactly when it is zero,
+except after an edge-list error. The second notes which decision store each
+release job reads. At the top level every packet is paired with its release
+job in order, and a packet whose TUSER outcome is good must come from a store
+whose last decode had zero syndrome. The check runs in every top-level test.
 
 Tests
 -----
@@ -293,6 +307,15 @@ selected names, one ``TESTLIST name`` line each, without running them.
        decode exactly. Bank 1 is then loaded in full and the zone decodes.
      -
      - all
+   * - ``edge_list_nb``
+     - Edge bank 1 holds the 4 KiB code, whose columns reach 95, and a zone
+       with the 512-byte code's NB of 16 names it. COMMIT accepts the zone,
+       and its sector leaves once, in order, as an edge-list error (not
+       converged, LOCAL 0, UNSAT 4,095, G at the budget, the model's replay
+       with a local budget of zero, FAIL interrupt). The sectors around it
+       decode exactly.
+     -
+     - all
    * - ``retry_repeat``
      - A held sector is retried with one retry set, fails and is held again,
        and is retried with a larger set. After RELEASE it leaves with RETRY
@@ -441,6 +464,53 @@ selected names, one ``TESTLIST name`` line each, without running them.
      -
      - all
 
+   * - ``noiseless_zones_512``
+     - Every 512-byte zone file of the zone table (tanh with PR(12321) and
+       Lorentzian with EEPR4, each at 0.9, 1.5 and 2.2 Gb/s) on its own
+       noiseless channel at the file's ADC scale. One sector per zone, with
+       the scrambler as the file sets it (on) and switched off on every other
+       zone. The data must come back exactly and match the model.
+     -
+     - CI
+   * - ``noiseless_zones_512_swap``
+     - The same with the other scrambler setting on each zone, so that the
+       two tests together read every 512-byte zone both ways.
+     -
+     - all
+   * - ``noiseless_zones_4k``
+     - Every 4 KiB zone file, one sector with the scrambler on and one with
+       it off.
+     -
+     - all
+   * - ``noiseless_mtr``
+     - The MTR zone of ``mtr_invalid`` (block code m = 6, n = 8, branch table,
+       precoder, PPER 4) on the noiseless tanh channel. Two sectors with the
+       scrambler on and two with it off, data back exactly.
+     -
+     - all
+   * - ``noiseless_parity_split``
+     - The rate-8/10 code of ``split.cb`` with the branch table of
+       ``split_branch.bt`` (BT_LEN 10, no precoder) on the 20-block MTR code
+       with PPER 4, so that each of the three inner parity blocks splits a
+       codeword. Two sectors with the scrambler on and two with it off on the
+       noiseless tanh channel, data back exactly, and the branch-table checker
+       finds no violation.
+     -
+     - all
+   * - ``iteration_budgets``
+     - One hopeless 512-byte sector (1,200 flipped media bits) for every
+       pair of GBUD 1 to 4 and LBUD 1 to 5, each drained before the next so
+       that none is cut. Each must leave not converged, uncut, with G equal to
+       GBUD and L equal to LBUD, and match the model's replay.
+     -
+     - all
+   * - ``good_syndrome_count``
+     - Three clean sectors. The syndrome monitors must have paired exactly
+       three good packets with their decodes, which shows that the
+       good-sector check runs.
+     -
+     - CI
+
 Cover points
 ------------
 
@@ -466,6 +536,174 @@ Cover points
    * - Every channel-quality metric read against the model
      - ``metrics_frontend``, ``metrics_events``, ``metrics_lowrel_globals``
        and, for MET_STALL_LAST and MET_STALL_TOTAL, ``metrics_stalls``.
+
+The functional covergroups of the verification chapter are read from the
+merged data of ``make coverage``. The table gives every bin of the crosses and
+of the action, error and corner groups, its hits over ``+test=all``, and one
+or two of the tests that hit it, as the report names them from each test's
+``cover`` lines. ``write_underrun`` is never hit, because UNDERRUN cannot be
+raised from the ports while the core works as specified. The only test that
+hits ``edge_list_error`` is ``edge_list_short``, which fails on its clean
+sector before the short list and is listed in the known failures. Its
+edge-list sector ends as specified.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 10 38
+
+   * - Bin
+     - Hits
+     - Tests that hit it
+   * - ``cg_action.cut``
+     - 43
+     - ``cut_pressure``, ``hold_cut``
+   * - ``cg_action.flush``
+     - 3
+     - ``flush_beat_200``, ``retry_pslverr``
+   * - ``cg_action.hold``
+     - 13
+     - ``hold_cut``, ``hold_release``
+   * - ``cg_action.retry``
+     - 5
+     - ``hold_retry``, ``retry_hold``
+   * - ``cg_corner.budget_buffer_full``
+     - 6
+     - ``hold_cut``, ``metrics_events``
+   * - ``cg_corner.interp_skip_window_edge``
+     - 953
+     - ``clean_0g9_512``, ``clean_1g5_512``
+   * - ``cg_corner.parity_splits_codeword``
+     - 4
+     - ``noiseless_parity_split``
+   * - ``cg_corner.retry_zone_change``
+     - 1
+     - ``retry_zone_change``
+   * - ``cg_corner.sync_last_window``
+     - 1
+     - ``mark_last_window``
+   * - ``cg_error.backup_sync``
+     - 4
+     - ``sync_marks``, ``metrics_frontend``
+   * - ``cg_error.edge_list_error``
+     - 1
+     - ``edge_list_short``
+   * - ``cg_error.no_sync``
+     - 10
+     - ``mark_last_window``, ``apb_shadow_commit``
+   * - ``cg_error.thermal_asperity``
+     - 4
+     - ``thermal_asperity``, ``metrics_frontend``
+   * - ``cg_error.write_drop``
+     - 2
+     - ``write_fault_drop``, ``write_gate_pull``
+   * - ``cg_error.write_early``
+     - 4
+     - ``write_fault_early``, ``write_reset_gate``
+   * - ``cg_error.write_long``
+     - 1
+     - ``write_wrong_length``
+   * - ``cg_error.write_short``
+     - 1
+     - ``write_wrong_length``
+   * - ``cg_error.write_underrun``
+     - 0
+     - none (see below)
+   * - ``cg_format.x_format.rate_0g9_x_size_4k_x_eepr4``
+     - 2
+     - ``noiseless_zones_4k``
+   * - ``cg_format.x_format.rate_0g9_x_size_4k_x_pr12321``
+     - 2
+     - ``noiseless_zones_4k``
+   * - ``cg_format.x_format.rate_0g9_x_size_512_x_eepr4``
+     - 3
+     - ``noiseless_zones_512``, ``noiseless_zones_512_swap``
+   * - ``cg_format.x_format.rate_0g9_x_size_512_x_pr12321``
+     - 3
+     - ``clean_0g9_512``, ``noiseless_zones_512``
+   * - ``cg_format.x_format.rate_1g5_x_size_4k_x_eepr4``
+     - 2
+     - ``noiseless_zones_4k``
+   * - ``cg_format.x_format.rate_1g5_x_size_4k_x_pr12321``
+     - 2
+     - ``noiseless_zones_4k``
+   * - ``cg_format.x_format.rate_1g5_x_size_512_x_eepr4``
+     - 2
+     - ``noiseless_zones_512``, ``noiseless_zones_512_swap``
+   * - ``cg_format.x_format.rate_1g5_x_size_512_x_pr12321``
+     - 3
+     - ``clean_1g5_512``, ``noiseless_zones_512``
+   * - ``cg_format.x_format.rate_2g2_x_size_4k_x_eepr4``
+     - 2
+     - ``noiseless_zones_4k``
+   * - ``cg_format.x_format.rate_2g2_x_size_4k_x_pr12321``
+     - 11
+     - ``clean_2g2_4k``, ``flush_beat_200``
+   * - ``cg_format.x_format.rate_2g2_x_size_512_x_eepr4``
+     - 2
+     - ``noiseless_zones_512``, ``noiseless_zones_512_swap``
+   * - ``cg_format.x_format.rate_2g2_x_size_512_x_pr12321``
+     - 271
+     - ``clean_2g2_512``, ``cut_pressure``
+   * - ``cg_iterations.x_iterations.glob_1_x_loc_1``
+     - 75
+     - ``clean_0g9_512``, ``clean_1g5_512``
+   * - ``cg_iterations.x_iterations.glob_1_x_loc_2``
+     - 105
+     - ``clean_2g2_4k``, ``clean_2g2_512``
+   * - ``cg_iterations.x_iterations.glob_1_x_loc_3``
+     - 11
+     - ``iteration_budgets``, ``metrics_events``
+   * - ``cg_iterations.x_iterations.glob_1_x_loc_4``
+     - 5
+     - ``cut_pressure``, ``iteration_budgets``
+   * - ``cg_iterations.x_iterations.glob_1_x_loc_5``
+     - 7
+     - ``cut_pressure``, ``iteration_budgets``
+   * - ``cg_iterations.x_iterations.glob_2_x_loc_1``
+     - 5
+     - ``iteration_budgets``, ``metrics_events``
+   * - ``cg_iterations.x_iterations.glob_2_x_loc_2``
+     - 1
+     - ``iteration_budgets``
+   * - ``cg_iterations.x_iterations.glob_2_x_loc_3``
+     - 5
+     - ``hold_cut``, ``hold_release``
+   * - ``cg_iterations.x_iterations.glob_2_x_loc_4``
+     - 2
+     - ``iteration_budgets``, ``thermal_asperity``
+   * - ``cg_iterations.x_iterations.glob_2_x_loc_5``
+     - 12
+     - ``cut_pressure``, ``iteration_budgets``
+   * - ``cg_iterations.x_iterations.glob_3_x_loc_1``
+     - 6
+     - ``iteration_budgets``, ``format_scrambler_off_noisy``
+   * - ``cg_iterations.x_iterations.glob_3_x_loc_2``
+     - 1
+     - ``iteration_budgets``
+   * - ``cg_iterations.x_iterations.glob_3_x_loc_3``
+     - 1
+     - ``iteration_budgets``
+   * - ``cg_iterations.x_iterations.glob_3_x_loc_4``
+     - 1
+     - ``iteration_budgets``
+   * - ``cg_iterations.x_iterations.glob_3_x_loc_5``
+     - 2
+     - ``iteration_budgets``, ``metrics_events``
+   * - ``cg_iterations.x_iterations.glob_4_x_loc_1``
+     - 1
+     - ``iteration_budgets``
+   * - ``cg_iterations.x_iterations.glob_4_x_loc_2``
+     - 1
+     - ``iteration_budgets``
+   * - ``cg_iterations.x_iterations.glob_4_x_loc_3``
+     - 1
+     - ``iteration_budgets``
+   * - ``cg_iterations.x_iterations.glob_4_x_loc_4``
+     - 1
+     - ``iteration_budgets``
+   * - ``cg_iterations.x_iterations.glob_4_x_loc_5``
+     - 15
+     - ``iteration_budgets``, ``format_scrambler_off_noisy``
 
 Known limits
 ------------
@@ -665,6 +903,15 @@ specification names for each fault and length error.
        5,050). Both sectors are then written and checked, without read-back.
      - encoder budget
      - CI
+   * - ``write_edge_list_short``
+     - A 512-byte sector written on the whole code in bank 1, then twice more
+       with the same data on the first two of its four layers, loaded once
+       over the rest of the same code and once over the 4 KiB code. A write
+       on bank 0 before each load frees bank 1 for it. The short
+       writes set WFAULT.EDGE and the WFAULT interrupt, every bit outside the
+       parity blocks matches the model, and the two parity regions are equal.
+     - write faults
+     - all
    * - ``write_reset_gate``
      - A prefilled sector waits while reset is applied with ``wgate`` high
        and the PHY pulling. ``wphy_valid`` stays low in reset and in the gate

@@ -313,10 +313,17 @@ Array operation
 The array accepts a job on ``job_valid`` and ``job_ready`` while it holds
 fewer than four jobs, no job of the same slot and no running cancel of that
 slot. Jobs are ordered by age. A
-job is older than another if its ``job_seq`` is behind the other's by less
-than 128, modulo 256. Each cycle, a free engine takes the next window of the
-oldest job whose next window may start. Windows of a job start in order, and
-windows of the next job start as engines free up.
+job is older than another if its ``job_seq`` is behind the other's by 1 to
+127, modulo 256. Of two jobs with equal numbers, or numbers exactly 128 apart,
+the one in the lower entry is older. While the jobs held lie within half the
+sequence space of each other this is a total order. An overrun run between two
+working sectors can spread them further, and three jobs can then each be older
+than the next. In that case, and only then, the array orders the jobs by the
+cycle in which each was accepted instead, so that some job is always the
+oldest. The order used in a cycle is that of the jobs held in the previous
+cycle. Each cycle, a free engine takes the next window of the oldest job whose
+next window may start. Windows of a job start in order, and windows of the
+next job start as engines free up.
 
 A window may start when all of the following hold:
 
@@ -415,6 +422,13 @@ is needed. No engine waits in a later pass, and a round takes about one window
 time, which is the warm-up, the 512 steps, the ``L`` flush steps and the
 pipeline.
 
+An engine offers its first read in the cycle after it takes a window, starts
+the flush in the cycle after its end state is fixed, and is offered its next
+window in the cycle in which it reports the previous one done, so the window
+starts one cycle later. The end state's metric
+and the offsets of the other states are formed during the first two flush
+steps, before the first flushed bit reaches the flush minimum.
+
 In a first pass the windows start as their sample words arrive, so the window
 after a seam starts well before its neighbour reaches step ``e``, and the
 given ends do not wait either.
@@ -452,9 +466,10 @@ survivor exchange, the existence test and the filter. The end mask and the
 carried start state enter the existence test and the filter from registers of
 the harness. On the revision before the end mask the worst path started at a
 decision register, fanned out through the survivor select and ended in the
-reliability update. The figures below are from the revision with the end mask
-(``TOP=wp_acs_loop make acs-slice``), whose worst path was not traced to its
-registers.
+reliability update. The figures below are from the current path memory, with
+the end mask and the shorter flush start (``TOP=wp_acs_loop make
+acs-slice``). Its worst path runs from a decision register of ``wp_acs`` to a
+state metric register.
 
 .. list-table::
    :header-rows: 1
@@ -464,11 +479,15 @@ registers.
    * - Worst path
      - 1,206 ps
    * - Worst setup slack at 1,667 ps
-     - +428 ps
+     - +434 ps
    * - Cells (flip-flops)
-     - 114,745 (12,850)
+     - 114,511 (12,848)
    * - Area (Yosys ``stat``)
-     - 12,261 um2
+     - 12,249 um2
+
+A variant that took the competitor mask of the flush minimum into the first
+compare stage saved one cycle per window, but its worst path, from the flush
+marker through that stage, left only +234 ps, so it was not kept.
 
 Neither run places or routes the design, so wire load and the buffer tree of
 the step enable are not in these figures.
@@ -534,7 +553,7 @@ The bench results below were measured with ``make bench-tb_sova`` (seed 1).
    * - ``pass_4k``
      - A later pass of 96 blocks (72 windows, eight of them carried) with an
        always-ready buffer
-     - pass, 5,824 cycles against the budget of about 5,700
+     - pass, 5,783 cycles against the budget of about 5,700
    * - ``seam_later_noisy``, ``seam_later_mtr``
      - Later passes of 12 blocks (seeds 2597 and 2184, without and with the MTR
        table) in which window 1 found the seam state of window 2 invalid
@@ -546,8 +565,11 @@ The bench results below were measured with ``make bench-tb_sova`` (seed 1).
 
 The bench fails ``pass_4k`` above 5,900 cycles, which a wait of the last
 window of a round for the next round would exceed (the pass took 5,958 cycles
-with that wait). The pass still takes about 2% more than the budget. Every
-window spends about 31 cycles beyond its steps and its flush (the prime and
-the first read, the pipeline to the path memory, the end state, the output
-pipeline and the next dispatch) against the 25 of the budget, and the first
-round starts its eight windows five cycles apart.
+with that wait, and 5,824 before the faster window turnaround). The pass
+still takes about 1.5% more than the budget. Each engine starts a window of
+a later round every 637 or 638 cycles, so every window spends about 30 cycles
+beyond its 608 steps and flush steps (the first read with the bench's read
+latency of three to six cycles, the pipeline to the path memory, the end
+state, the output pipeline, the last write and the next dispatch) against the
+25 of the budget. The first round starts its eight windows five cycles apart,
+and the last engine carries that offset to the end of the pass.

@@ -367,6 +367,8 @@ module tb_top;
   `include "tb_tests_format.svh"
   `include "tb_tests_sync.svh"
   `include "tb_tests_uc1.svh"
+  `include "tb_tests_invariant.svh"
+  `include "tb_cover.svh"
 
   // Run one test by name
   task automatic dispatch(string name, output bit known);
@@ -409,6 +411,7 @@ module tb_top;
       "metrics_snapshot_edge": test_metrics_snapshot_edge();
       "metrics_stalls": test_metrics_stalls();
       "edge_list_short": test_edge_list_short();
+      "edge_list_nb": test_edge_list_nb();
       "sync_statistic": test_sync_statistic(40);
       "long_clean_0g9_4k": test_long_clean_0g9_4k();
       "long_clean_1g5_4k": test_long_clean_1g5_4k();
@@ -426,6 +429,7 @@ module tb_top;
         if (!known) dispatch_format(name, known);
         if (!known) dispatch_sync(name, known);
         if (!known) dispatch_write(name, known);
+        if (!known) dispatch_invariant(name, known);
       end
     endcase
   endtask
@@ -518,7 +522,8 @@ module tb_top;
         "metrics_lowrel_globals",
         "metrics_snapshot_edge",
         "metrics_stalls",
-        "edge_list_short"
+        "edge_list_short",
+        "edge_list_nb"
     };
     string long_set[$] = '{
         "long_clean_0g9_4k",
@@ -538,6 +543,7 @@ module tb_top;
     mtr_selection(ci_set, more_set, long_set);
     format_selection(ci_set, more_set);
     sync_selection(long_set);
+    invariant_selection(ci_set, more_set);
     list.delete();
     for (int i = 0; i <= selection.len(); i++) begin
       if (i == selection.len() || selection[i] == ",") begin
