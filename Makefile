@@ -211,11 +211,12 @@ ram-macros:
 acs-slice:
 	OUT=$(CURDIR)/$(BUILD)/acs sh syn/acs/run.sh
 
-# Scheduler proofs at reduced size and the detector picker proof, outside CI.
-# Every task runs, each with a time limit, and the run closes with one count.
+# Scheduler proofs at reduced size and the detector picker proof. Every task
+# runs, each with a time limit, and the run closes with one count. A task that
+# reaches its limit fails.
 FORMAL_JOBS  ?= sched:order sched:size sched:held sched:work sched:slot sched:store sched:reach \
                 sched:fullgate det_pick:prove det_pick:reach
-FORMAL_LIMIT ?= 3600
+FORMAL_LIMIT ?= 900
 
 formal:
 	@python3 syn/formal/run.py $(BUILD)/formal --limit $(FORMAL_LIMIT) $(FORMAL_JOBS)
