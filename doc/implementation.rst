@@ -251,23 +251,25 @@ source revision as defined above.
      - 117
      - ``eq_ideal[28]`` to ``g_ted[3].late[15]``
    * - ``wp_eq``
-     - de06bb3
-     - 163,153
-     - 21,827
-     - 344.4
+     - 4938b71
+     - 95,695
+     - 12,950
+     - 284.5
      - 0.0
-     - 1973
-     - 1098
-     - ``u_fdts.bits[2]`` to ``target_delay_reg[6][12]``
+     - 379
+     - 730
+     - ``u_fdts.bits[3]`` to ``target_delay_reg[6][12]``, 30 cells
    * - ``wp_frame``
-     - cb08290
-     - 94,906
-     - 12,233
-     - 228.5
+     - cc4e808
+     - 79,878
+     - 10,369
+     - 178.0
      - 0.0
-     - 1266
-     - 529
-     - ``fe_cfg[161]`` to a backup mark reference register (net ``g_mark[1].u_score.g_lane[0].g_tap[3].coef[8]``), 22 cells
+     - 610
+     - 468
+     - ``fe_cfg[160]`` (TARGET) through a mark response and its Booth
+       recoding to a primary mark digit register (net
+       ``g_mark[0].u_score.g_lane[0].g_tap[8].g_digit[3].digit[0]``), 23 cells
    * - ``wp_sched``
      - a38f924
      - 32,302
@@ -287,23 +289,23 @@ source revision as defined above.
      - 1244
      - ``dext_block[1]`` to ``rd_req_bank_reg[3]``
    * - ``wp_det``
-     - 5f6d9ff
-     - 40,406
-     - 4,824
+     - be64e7b
+     - 40,312
+     - 4,818
      - 333.5
      - 0.0
-     - 745
-     - 511
-     - ``clk`` to the clock pin of a black-boxed engine, which counts as a unit output. The worst data input path has 420.3 ps of slack and register to register 686.3.
+     - 198
+     - 505
+     - ``clk`` to the clock pin of a black-boxed engine, which counts as a unit output. The worst data input path has 390.7 ps of slack and register to register 727.2.
    * - ``wp_sova``
-     - d740679
-     - 233,231
-     - 29,979
-     - 413.6
+     - be64e7b
+     - 230,428
+     - 30,053
+     - 211.5
      - 0.0
-     - 3677
-     - 1434
-     - ``s_bind[255]`` to ``emit_from_reg[14]``, 19 cells
+     - 1473
+     - 1417
+     - ``s_seam_valid`` to ``m_table_enable``, input to output through the seam hold and the step enable. Register to register 516.6 ps, in the DDNP arithmetic.
    * - ``wp_ldpc_dec``
      - dc7abac
      - 460,276
@@ -395,30 +397,30 @@ table above (``make synth``), so the total mixes the revisions given there.
    * - Part
      - Cells
      - Share
-   * - Eight detector engines (8 x 233,231)
-     - 1,865,848
-     - 60.2%
+   * - Eight detector engines (8 x 230,428)
+     - 1,843,424
+     - 61.5%
    * - ``wp_ldpc_dec``
      - 460,276
-     - 14.8%
+     - 15.3%
    * - ``wp_sbuf``
      - 294,812
-     - 9.5%
+     - 9.8%
    * - ``wp_eq``
-     - 163,153
-     - 5.3%
+     - 95,695
+     - 3.2%
    * - ``wp_frame``
-     - 94,906
-     - 3.1%
+     - 79,878
+     - 2.7%
    * - ``wp_interp``
      - 46,085
      - 1.5%
    * - ``wp_det`` array logic
-     - 40,406
+     - 40,312
      - 1.3%
    * - ``wp_sched``
      - 32,302
-     - 1.0%
+     - 1.1%
    * - ``wp_release``
      - 27,516
      - 0.9%
@@ -436,16 +438,16 @@ table above (``make synth``), so the total mixes the revisions given there.
      - 0.4%
    * - ``wp_metrics``
      - 10,827
-     - 0.3%
+     - 0.4%
    * - ``wp_agc``, ``wp_timing_loop``, ``wp_cond``
      - 17,534
      - 0.6%
    * - Total
-     - 3,108,157
+     - 3,004,203
      - 100%
 
 The eight detector engines are about three fifths of the core. Each engine
-holds 22,725 flops, most of them in the path memory and its reliabilities,
+holds 22,760 flops, most of them in the path memory and its reliabilities,
 and the branch-metric and ACS arithmetic of a 16-state trellis.
 
 Equalizer and framing size
@@ -456,7 +458,9 @@ sync correlator would suggest. Synthesizing their submodules on their own
 (``make synth SYNTH_UNITS=...``, same flow and constraints) and the
 word-level breakdown (``SYNTH_HIER=1``) show where the cells go. Counts of
 submodules synthesized on their own are not exactly additive with the flat
-unit, because logic on the boundary merges in the flat run.
+unit, because logic on the boundary merges in the flat run. A submodule run
+times its inputs with the 500 ps port budget, even where the unit feeds them
+from flops.
 
 .. list-table:: Submodules synthesized on their own (make synth)
    :header-rows: 1
@@ -468,82 +472,210 @@ unit, because logic on the boundary merges in the flat run.
      - Worst slack (ps)
      - Content
    * - ``wp_eq_fdts``
-     - bdb6ae4
-     - 121,888
-     - 129.7
-     - Tentative decisions. 768 subtractors of 20 bits, 256 adders of 21 bits,
-       256 multiplexers of 21 bits and 6,278 flops.
+     - 4938b71
+     - 46,898
+     - 165.8
+     - Tentative decisions. Per beat 28 products, 128 near differences,
+       64 pair tests, 64 pair sums and 256 threshold comparisons, 2,453
+       flops.
    * - ``wp_eq_const``
-     - 7611062
-     - 36,206
-     - 447.5
-     - Per-pattern thresholds from the target. 27 multipliers, 288 adders and
-       3,728 flops, all with synchronous reset.
+     - c5c2764
+     - 16,985
+     - 679.8
+     - Thresholds from the target. 25 products, 32 near thresholds,
+       16 pair thresholds and 12 far thresholds, 2,562 flops, none with a
+       reset.
    * - ``wp_frame_score``
-     - cb08290
-     - 35,684
-     - 228.0
-     - One mark correlator (two in the unit). 64 products of 9 by 8 bits and
-       a 16-input adder tree per lane, from which the lane's window energy is
-       subtracted once, 1,482 flops.
+     - cc4e808
+     - 24,203
+     - 172.3
+     - One mark correlator (two in the unit). 320 Booth digit rows per beat,
+       summed over pairs of taps, 782 flops.
    * - ``wp_frame_ref``
-     - cb08290
-     - 8,461
-     - 312.8
-     - One mark reference (two in the unit). 16 squares of 8-bit magnitudes
-       and the threshold product, formed every cycle.
+     - 8eb754f
+     - 9,628
+     - 315.2
+     - One mark reference (two in the unit). The response and its Booth
+       digits, 16 squares of 8-bit magnitudes, the row offset and the
+       threshold product, 607 flops.
    * - ``wp_frame_deliver``
      - 7611062
      - 911
      - 804.7
      - Codeword delivery.
 
-Synthesized on their own, the tentative detector and its thresholds come to
-158,094 cells, against 162,213 for the whole equalizer at revision 89fbaf9,
-so the FIR, LMS and
-tone test are a small part of the unit. They have not been measured on their
-own.
+Tentative detector
+~~~~~~~~~~~~~~~~~~
 
 The detector must be large. A decision needs the four decisions before it,
 and with one beat per cycle the newest of them are formed only two stages
-later than the thresholds are compared. Every lane therefore evaluates all 16
-feedback patterns with four hypotheses each, which is 256 pattern and
-hypothesis pairs per beat, each needing two subtractions, a pair test and a
-sum. Savings that keep the decisions bit-exact are still possible. They are
-to test signs with comparators instead of full differences, to narrow the 21-bit metrics to 19 bits (which the tap and
-sample ranges allow), to keep only the four distinct pair thresholds, and to
-drop the reset from the per-sector constants. Together they are expected to
-save 30,000 to 40,000 cells, not to change the order of the unit.
+later than the thresholds are compared. Every lane therefore decides for all
+16 feedback patterns at once and picks the outcome with the decisions just
+taken.
 
-In the framer the two mark correlators dominate. The word-level breakdown
-(``SYNTH_HIER=1 make synth SYNTH_UNITS=wp_frame``) gives each correlator 84
-multiply-add cells (the 64 products of 9 by 8 bits and the adder tree) and
-each reference 43 multiply-add cells, against 10 in the rest of the unit. At
-revision 89fbaf9 the correlators took about 83,000 of the unit's 107,347
-cells and the references about 21,000.
+The metric of a hypothesis is its correlation less a feedback term and its
+energy. The feedback term splits into a near part, set by the two newest
+fed-back decisions, and a far part, set by the two older ones. The far part
+is equal for the two hypotheses of a pair, so it cannot change which of them
+is larger, and it can be applied after the pair has been reduced. Stage 3
+therefore takes the pair maxima and minima on the near part alone, once for
+each of the four near patterns, and stage 4 forms the four sums of a pair
+maximum and a pair minimum and compares each with one of three far
+thresholds per far pattern. Every test is a comparison, so no difference is
+formed only for its sign, and only the four distinct pair thresholds of each
+pair are kept. Stage 3 forms 128 differences per beat in place of 512 and
+registers 64 pair metrics in place of 256, and stage 4 makes 256
+comparisons with 64 shared sums in place of 256 sums with a zero test.
 
-Two bit-exact savings are in place. The score of a lane is the sum of
-2ry - y² over its 16 window positions, so the sum of y², the window energy,
-is now formed once per lane for both marks and subtracted from each lane's
-total, instead of once per term in each correlator. The 13 squares in the
-middle of the window are common to all four lanes, so the four energies take
-27 additions in place of 128 subtractions. The reference squares are formed
-from 8-bit magnitudes (a response is at most 160), which removes the sign
-handling of a signed multiply. All sums are exact integers within their
-widths, so the scores are unchanged, and ``tb_timing`` passes its bit-exact
-and sync tests as before. The unit went from 107,347 to 94,906 cells.
+The widths follow from the sample range (at most 128 in magnitude) and the
+target tap range (at most 32). The hypothesis weights are then at most 32,
+64 and 96, so twice a correlation is at most 49,152, the near part of the
+feedback term at most 24,576 and a hypothesis energy at most 14,336. A pair
+metric is therefore at most 88,064 in magnitude and takes 18 bits, and the
+sum of two takes 19 bits. The far thresholds are at most 16,384. The RTL
+derives these widths from the two ranges with the same bounds.
 
-The 128 products that remain are needed. Each beat brings four new samples,
-and every one of them meets all 16 reference values of both marks, so a
-direct form, a transposed form or a systolic form each makes 128 products per
-cycle. Two bit-exact options remain and have not been tried: a four-parallel
-fast FIR form (two nested two-parallel stages) makes 36 products per mark in place
-of 64, at the cost of pre-additions and post-additions, and
-the reference could be stored in radix-4 Booth digits at the gate edge, so
-that each product needs only the partial-product selection. The references
-change only at the gate edge, so one multiplier could also form their squares
-in turn, provided that the threshold is not needed in the first 16 cycles
-after the gate, which has not been checked.
+The registers of ``wp_eq_const`` have no reset. They hold only values
+computed from the equalizer's target register, which is reset and loaded at
+the gate edge, and they are recomputed in every cycle, so they settle within
+six cycles after reset. A beat presented in the first cycle after reset meets
+the hypothesis weights four cycles later and the near, pair and far
+thresholds six and seven cycles later, each formed from the target register
+as it stood after reset. Neither the decisions nor the quiet test and the
+LMS update that read them therefore see a constant that has not settled. The
+data registers of the detector pipeline have no reset either. Each is loaded
+only with a beat, and what it feeds is used only while the valid flag of its
+stage, which is reset, is set.
+
+The decisions are unchanged. The detector went from 111,472 to 46,898 cells,
+its thresholds from 31,283 to 16,985 and the whole equalizer from 163,153 to
+95,695, more than the 30,000 to 40,000 cells first expected, because the
+pair reduction is now shared across the far patterns as well.
+
+Mark correlators
+~~~~~~~~~~~~~~~~
+
+In the framer the two mark correlators dominate. At revision 89fbaf9 the
+word-level breakdown (``SYNTH_HIER=1 make synth SYNTH_UNITS=wp_frame``) gave
+each correlator 84 multiply-add cells (the 64 products of 9 by 8 bits and
+the adder tree) and each reference 43, against 10 in the rest of the unit,
+and the correlators took about 83,000 of the unit's 107,347 cells.
+
+The score of a lane is the sum of 2ry - y² over its 16 window positions. The
+sum of y², the window energy, is formed once per lane for both marks and
+subtracted from each lane's total. The 13 squares in the middle of the window
+are common to all four lanes, so the four energies take 27 additions. The
+reference squares are formed from 8-bit magnitudes (a response is at most
+160). These two changes took the unit from 107,347 to 94,906 cells.
+
+The 128 products per beat are needed, because every new sample meets all 16
+reference values of both marks, whether the form is direct, transposed or
+systolic. Their references are now stored in radix-4 Booth digits.
+``wp_frame_ref`` recodes each 9-bit response at the gate edge into five
+digits from -2 to 2, so that a product becomes five rows, each the sample,
+its double or zero, complemented for a negative digit. This cuts a product
+from 72 partial-product bits to 45. Each row enters the sum as an unsigned
+9-bit number with its sign bit flipped. The biases this leaves and the ones
+that the complements leave out depend only on the digits, so
+``wp_frame_ref`` sums them once per sector into a row offset. The correlator
+adds the ten rows of each pair of taps in stage 1 and registers these 8 sums
+per lane in place of 16 products, and stage 2 adds them and the offset modulo
+2^21. A score always fits 22 bits, so the wrap-around is exact and the scores
+are unchanged. Sums over four taps (20 rows) left the correlator 99.9 ps short
+of the clock from its input ports at revision 8eb754f, so pairs are used.
+
+The four-parallel fast FIR form was not tried. Its pre-additions widen the
+sub-filter products to 10 by 9 and 11 by 10 bits, so its 36 products carry
+about two thirds of the partial-product bits of the 64 direct products,
+against five eighths for the Booth rows, before its pre-additions,
+post-additions and delayed sub-filter outputs, which would also have to be
+cleared at every gate edge.
+
+The squares, partial energies, energy, threshold and row offset of
+``wp_frame_ref`` have no reset. They are recomputed in every cycle from the
+response and digit registers, which are reset and loaded at the gate edge,
+and they settle within four cycles after reset. The framer sees its first
+beat no earlier than nine cycles after reset, the equalizer latency, so the
+hit test never reads a threshold that has not settled.
+
+The correlator went from 35,684 to 24,203 cells, and the reference from
+8,461 to 9,628, which is the cost of the digit registers and the offset. The
+framer unit went from 94,906 to 79,878 cells. The references change only
+at the gate edge, so one multiplier could also form their squares in turn,
+provided that the threshold is not needed in the first 16 cycles after the
+gate, which has not been checked.
+
+Measurements
+~~~~~~~~~~~~
+
+Each figure below was measured with ``make synth SYNTH_UNITS=<module>``, one
+synthesis at a time, at the slow corner and 1,667 ps. The figures before are
+at revision 8b452c1. The script labels ``wp_eq`` and ``wp_frame`` with the
+last change to their top file only (c5c2764 and 8eb754f), because their
+submodules are flattened before the module list is written, so the table
+gives the last change to any of their files.
+
+Both units stay bit-exact. At revision 4938b71 ``make bench-tb_timing``, which
+compares the equalizer and framer outputs with the model bit for bit, prints
+the same result line for every test as at revision 8b452c1 (19 passed, and
+``freq_acq_worst_phase`` fails as a known issue with 87 of 96 trials in both),
+and ``make bench-tb_top PLUSARGS=+test=ci`` passes 18 of 18 tests. No bench
+drives a target with taps at the ends of their range, so the widths rest on
+the bounds above.
+
+.. list-table:: Bit-exact savings in the equalizer and the framer (make synth)
+   :header-rows: 1
+   :widths: 22 13 13 13 13 13 13
+
+   * - Module
+     - Cells before
+     - Slack before (ps)
+     - Revision after
+     - Cells after
+     - Slack after (ps)
+     - Area after (µm²)
+   * - ``wp_eq_fdts``
+     - 111,472
+     - 91.4
+     - 4938b71
+     - 46,898
+     - 165.8
+     - 6,047
+   * - ``wp_eq_const``
+     - 31,283
+     - 447.5
+     - c5c2764
+     - 16,985
+     - 679.8
+     - 2,655
+   * - ``wp_eq``
+     - 163,153
+     - 344.4
+     - 4938b71
+     - 95,695
+     - 284.5
+     - 12,950
+   * - ``wp_frame_score``
+     - 35,684
+     - 228.0
+     - cc4e808
+     - 24,203
+     - 172.3
+     - 3,217
+   * - ``wp_frame_ref``
+     - 8,461
+     - 312.8
+     - 8eb754f
+     - 9,628
+     - 315.2
+     - 1,259
+   * - ``wp_frame``
+     - 94,906
+     - 228.5
+     - cc4e808
+     - 79,878
+     - 178.0
+     - 10,369
 
 Timing fixes
 ------------
@@ -587,6 +719,407 @@ from 128 entries of 80 bits (tables ``h`` and ``hb``), and the four of the
 main path from the 64 entries of ``h``. The OpenROAD flow may count them against its own
 memory limit, which has to be checked when the design is placed.
 
+Layout
+------
+
+Units are laid out one at a time with the stock OpenROAD flow and its ASAP7
+platform, at the same 1,667 ps clock, from synthesis to routed and filled
+layout. Each unit is laid out as its own top level, with its RAM wrappers
+mapped to the fakeram and fakeregfile macros as in ``make synth``. The small
+units are laid out whole. ``wp_det`` is laid out as its array logic, with the
+engines cut out. Each of the five large units is represented by one repeated
+slice, because the whole unit needs more memory than the flow can have here.
+
+Running the layout
+~~~~~~~~~~~~~~~~~~
+
+Point ``FLOW_HOME`` at the flow directory and run from the repository root:
+
+.. code-block:: sh
+
+   make pnr
+   make pnr PNR_UNITS="wp_cond wp_agc"
+   make pnr PNR_UNITS="wp_acs_slice wp_ldpc_read wp_sbuf_arb wp_frame_score"
+   make pnr-report PNR_UNITS=wp_cond
+   make pnr-report PNR_BUILD=../other/build PNR_UNITS=wp_agc
+
+``make pnr`` runs ``syn/pnr/run.sh`` on each unit in turn and then
+``syn/pnr/report.py``, which prints one line per unit. ``make pnr-report``
+prints the table again from existing runs, and ``PNR_BUILD`` points it at
+another build folder (``make gate-sim`` reads its netlists from there too).
+``make pnr`` lays out every unit of the sign-off list (``PNR_ALL``) unless
+you name units, and ``PNR_SLICES`` names the slices. Each unit gets its own
+flow folder under ``build/pnr/<unit>``, with the flow's ``logs``,
+``reports``, ``results`` and ``objects`` folders and the whole flow output
+in ``flow.log``. The flow uses four threads (set ``NUM_CORES`` to change that).
+About 60,000 cells take 18 GB.
+
+Flow settings
+~~~~~~~~~~~~~
+
+Every unit folder under ``syn/pnr`` holds a ``config.mk`` that names the unit
+and includes ``syn/pnr/common.mk``. A unit can set its own utilization and
+placement density ahead of the include, top parameters
+(``VERILOG_TOP_PARAMS``) and sources outside the RTL file list
+(``WP_EXTRA_FILES``).
+
+.. list-table:: Flow settings (syn/pnr/common.mk)
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Setting
+     - Value
+   * - Frontend
+     - ``SYNTH_HDL_FRONTEND = slang``, ``SYNTH_ARGS = -noabc``, the file list
+       ``rtl/wp_top.f`` with ``WP_ASAP7_MACROS`` defined, and an empty
+       ``ADDER_MAP_FILE``
+   * - Corners
+     - ``CORNER = WC`` and ``CORNERS = WC BC``, each with the RVT NLDM
+       libraries and the macro Liberty files
+   * - Macros
+     - The eight fakeram and fakeregfile shapes through ``ADDITIONAL_LEFS``
+       and ``ADDITIONAL_LIBS``, ``MACRO_PLACE_HALO = 2 2`` and
+       ``GDS_ALLOW_EMPTY = fake.*``
+   * - Floorplan
+     - 40% core utilization and placement density 0.55, or the unit's own
+       values (``wp_cond`` sets 45% and 0.60)
+   * - Sign-off report
+     - ``POST_FINAL_REPORT_TCL`` runs ``syn/pnr/signoff.tcl``
+
+Constraints
+~~~~~~~~~~~
+
+Every unit uses ``syn/pnr/wp_unit.sdc``. It has no timing exception. Unlike
+the synthesis constraints, the reset input is timed as a data input, because
+the flow builds its buffer tree before it reports timing.
+
+.. list-table:: Layout constraints (syn/pnr/wp_unit.sdc)
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Value
+   * - Clock ``clk``
+     - 1,667 ps, propagated after clock tree synthesis
+   * - Input delay, every input but ``clk``
+     - 500 ps maximum, 40 ps minimum, driven by ``BUFx2_ASAP7_75t_R``
+   * - Output delay
+     - 500 ps maximum, 0 ps minimum, with a 3 fF load
+
+The maximum delays leave 30% of the period to the logic outside the unit, as
+in synthesis. The minimum input delay is the fastest clock-to-output time of
+a launching flop at the fast corner. A minimum output delay of 0 ps asks that
+an output does not change before the clock edge at the receiving flop, which
+holds for units that register their inputs.
+
+Detector array logic
+~~~~~~~~~~~~~~~~~~~~
+
+``syn/pnr/wp_det/config.mk`` lays out ``wp_det`` without its eight engines.
+The flow reads ``wp_sova`` as a black box (``SYNTH_BLACKBOXES``), and
+``syn/pnr/wp_det/engines.tcl`` runs in the flow's first synthesis step
+(``SYNTH_CANONICALIZE_TCL``). It turns every engine pin into a unit port, as
+``make synth`` does, so that a path into or out of an engine gets the port
+budget of the SDC. Two kinds of engine pin are then removed again:
+
+* The engine clock pins, because a clock that leaves the unit as an output
+  would be timed as data.
+* The sector-buffer read and write buses (``drd_*`` and ``dwr_*`` on the unit,
+  the matching pins on each engine), with the engine's ``dp_flush`` and
+  ``rst_n`` pins. They pass through ``wp_det`` without any logic, and their
+  11,264 pins would not fit on the edge of the unit.
+
+The remaining engine ports are renamed from ``g_engine[3].u_sova.s_bind`` to
+``engine3_s_bind`` and so on. The unit keeps 3,931 port pins, so its core
+utilization is set to 30% to give the pins room.
+
+Slices of the large units
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``wp_sova``, ``wp_ldpc_dec``, ``wp_sbuf``, ``wp_eq`` and ``wp_frame`` have
+about 95,000 to 460,000 cells in synthesis, and 60,000 cells already take about
+18 GB in the flow. Each is represented by the largest repeated slice that
+still holds the structure that limits its timing. A slice is laid out with
+the same flow, SDC and sign-off as a unit. ``PNR_SLICES`` in
+``syn/pnr/pnr.mk`` lists the slices that fit.
+
+.. list-table:: Layout slices of the large units
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - Unit
+     - Slice
+     - Content and limits
+   * - ``wp_sova``
+     - ``wp_acs_slice``
+     - The 16-state ACS array with registered inputs, from the timing harness
+       in ``syn/acs``, which is not part of the shipped RTL. The harness that
+       adds the path memory (``wp_acs_loop``, 114,745 cells with
+       ``make acs-slice``) is too large, and the path memory has no size
+       parameter, so its rows are not in the slice.
+   * - ``wp_ldpc_dec``
+     - ``wp_ldpc_read``
+     - The read side of the layered decoder for 48 of the 384 lanes (one
+       eighth), set through ``VERILOG_TOP_PARAMS``. It holds the circulant
+       rotator, the check-node update and the sign and check-message macros
+       of those lanes (4 ``fakeregfile_128x64`` and 17 ``fakeregfile_32x46``),
+       each control copy driving about eight macro pins as in the whole
+       decoder. The APP macros and the layer interlock stay in
+       ``wp_ldpc_dec`` and are not in the slice. A rotation stage takes its
+       step modulo the lane count by one subtraction, which is exact above
+       128 lanes only, so at 48 lanes the steps of 128 and 256 lanes read
+       past the last lane. Those two levels are left undefined in the slice,
+       and its gate-level run cannot compare them. A slice of 128 lanes is
+       exact but was judged too large for the memory here.
+   * - ``wp_sbuf``
+     - ``wp_sbuf_arb``
+     - The engine bank arbiter (eight requesters, 16 banks), which was on the
+       path that failed timing at revision 89fbaf9. The bank controls and
+       macros are written inline in ``wp_sbuf``, so no slice with macros
+       exists without copying RTL.
+   * - ``wp_frame``
+     - ``wp_frame_score``
+     - One mark correlator of the two, with its four lanes of 16 products
+       and adder trees.
+   * - ``wp_eq``
+     - ``wp_eq_fdts``
+     - The tentative detector. Its four lanes are joined by the decision
+       feedback, so one lane cannot be cut out. At 121,888 cells
+       (``make synth``) it is too large for the flow here, so it is not in
+       ``PNR_SLICES``.
+
+Sign-off report
+~~~~~~~~~~~~~~~
+
+After the flow's own final report, ``syn/pnr/signoff.tcl`` writes
+``6_signoff.rpt`` and ``6_power_wc.json`` into the unit's report folder. It
+times the routed layout with the extracted parasitics at both corners, counts
+cells and cell area without fill, tap and decap cells, and counts signal nets
+that have no route. ``syn/pnr/report.py`` reads these two files and the DRC
+count of the detailed router from ``5_2_route.json``.
+
+.. list-table:: Columns of the layout report
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Column
+     - Meaning
+   * - WC WNS, WC TNS
+     - Worst and total negative setup slack at the slow corner (ps)
+   * - BC hold
+     - Worst hold slack at the fast corner (ps)
+   * - others
+     - The worse of hold at the slow corner and setup at the fast corner (ps)
+   * - cells, core, util
+     - Logic cells, core area (µm²) and cell area over core area
+   * - power
+     - Total power at the slow corner with the flow's default switching
+       activity (mW)
+   * - DRC, open
+     - Detailed-router violations and signal nets without a route
+   * - min
+     - Run time of the flow in minutes
+
+A unit meets sign-off when all four worst slacks are zero or more, the router
+leaves no violation and every net is routed. The report exits non-zero when a
+unit misses sign-off, when its flow failed, or when a report is missing or
+holds a line it cannot parse.
+
+Layout results
+~~~~~~~~~~~~~~
+
+Every figure below was measured with ``make pnr`` on revision c00ffa0, and
+the table was printed by ``make pnr-report`` on this revision. The units in
+the table have the same RTL files at both revisions. Only the ``fe_cfg``
+input of ``wp_agc`` has grown since, by 16 bits that ``wp_agc`` does not
+read. The run times were measured with four threads on a shared machine
+under heavy load.
+
+.. list-table:: Routed units at 1,667 ps (make pnr)
+   :header-rows: 1
+   :widths: 16 8 7 8 8 8 9 7 8 6 6 9
+
+   * - Unit
+     - WC WNS (ps)
+     - WC TNS (ps)
+     - BC hold (ps)
+     - Others (ps)
+     - Cells
+     - Core (µm²)
+     - Util
+     - Power (mW)
+     - DRC
+     - Open
+     - Run (min)
+   * - ``wp_agc``
+     - 191.1
+     - 0.0
+     - 17.9
+     - 15.8
+     - 7,129
+     - 2,215
+     - 41.3%
+     - 2.58
+     - 0
+     - 0
+     - 34
+   * - ``wp_metrics``
+     - 75.4
+     - 0.0
+     - 21.5
+     - 40.1
+     - 12,362
+     - 3,975
+     - 42.0%
+     - 4.88
+     - 0
+     - 0
+     - 44
+
+Every unit in the table meets sign-off: no negative setup or hold slack at
+either corner, no router violation and every net routed. The cell counts are
+higher than in synthesis because of the clock tree, the reset and fanout
+buffers and the hold buffers.
+
+Units not laid out
+~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Units and slices without a layout on this revision
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Unit
+     - Reason
+   * - ``wp_cond``, ``wp_timing_loop``, ``wp_interp``, ``wp_ctrl``,
+       ``wp_ldpc_enc``
+     - Their RTL is still being changed, so a layout of this revision would
+       not stand for the next one. Their configurations are in ``syn/pnr``.
+       Layouts of ``wp_cond`` and ``wp_timing_loop`` on an earlier revision,
+       before the front-end rework, are not results of this revision and are
+       not given.
+   * - ``wp_sched``, ``wp_release``, ``wp_wout``, ``wp_wenc``
+     - Queued in the same layout run as ``wp_agc`` and ``wp_metrics``, but
+       not finished when this revision was recorded. Detailed routing takes
+       most of the 34 to 44 minutes of a small unit here.
+   * - ``wp_det`` (array logic)
+     - The configuration is in ``syn/pnr/wp_det`` but was not run, because
+       one layout runs at a time and the small units took the time given to
+       this revision.
+   * - ``wp_acs_slice``, ``wp_ldpc_read``, ``wp_sbuf_arb``,
+       ``wp_frame_score``
+     - The slices of ``wp_sova``, ``wp_ldpc_dec``, ``wp_sbuf`` and
+       ``wp_frame`` have configurations but were not run, for the same
+       reason. None of the five large units is laid out whole.
+   * - ``wp_eq_fdts``
+     - The slice of ``wp_eq`` is too large for the flow here (see Slices of
+       the large units).
+
+Gate-level simulation
+---------------------
+
+``make gate-sim`` simulates the routed netlist (``6_final.v``) of each unit
+in ``GATE_UNITS`` (by default those of ``PNR_UNITS``) in Icarus Verilog from
+unknown initial values, and the unit's RTL on the same stimulus. The netlist
+runs with the ASAP7 RVT cell models and ``empty.v`` from the flow's platform
+folder and with the macro models in ``syn/models/asap7_macros.v``, which the
+RTL run uses too. The flop outputs of the cell models are delayed by 10 ps in
+a copy under ``build/gate_sim/models``, because the netlist's clock tree has
+no delay in simulation and a flop on a short clock branch would otherwise
+race the data into a flop on a long one.
+
+``syn/pnr/gate_sim.py`` writes one bench per unit from the netlist's port
+list. It holds reset for 16 cycles and then drives every input with random
+values from a fixed seed (``GATE_SEED``, 1) for 3,000 cycles
+(``GATE_CYCLES``). Settings inputs (names with ``cfg``, ``bind``, ``tune``,
+``_sel`` or ``bank``) are held, and flush, abort, snapshot, gate and release
+inputs change in about one cycle of 32. The run is split into four phases
+(``GATE_PHASES``), and each later phase begins with another 16 cycles of
+reset and a new draw of the settings. Every output is traced at the falling
+edge of each cycle outside reset.
+
+A unit passes when every traced output of the netlist is known in every cycle
+after reset and equals the RTL's. The bench also reads every flop of the
+netlist. It lists the flops that reset leaves unknown, and it fails the unit
+when a flop that was known after reset turns unknown later, because that
+means a control decision read a flop without reset. The target exits non-zero
+when a unit fails or has no routed netlist, and it prints a pass and fail
+count.
+
+The RTL run takes the settings of the unit's flow configuration. A slice
+with top parameters is instantiated with the same parameters, and a slice
+from ``syn/acs`` is built with its harness source. ``wp_det`` has no RTL with
+ports at its engine pins, so its RTL run uses Yosys's elaboration of the same
+sources with ``syn/pnr/wp_det/engines.tcl`` applied, written out before any
+optimization (``elaborated.v`` in the run folder).
+
+The random stimulus does not reach every gate. In a copy of the routed
+``wp_agc`` netlist, an output buffer changed to an inverter failed the run in
+the first cycle. One XOR of the gain arithmetic changed to an XNOR passed
+3,000 cycles with a single draw of the settings, which is why the run now has
+four phases, and with them it fails. The run shows that reset leaves every
+output known and that the netlist matches the RTL on this stimulus. It is not
+an equivalence check.
+
+``make gate-sim-synth`` runs the same check on the netlist of the flow's
+synthesis step (``1_2_yosys.v``), which ``make pnr-synth`` writes under
+``build/pnr_synth`` without laying the unit out. Where that folder has no
+netlist of the unit, the target takes the one of the layout run under
+``build/pnr``, which exists from the first minutes of a layout. That netlist has no clock
+tree, reset tree or hold buffers, so it is a weaker check, but it reaches
+units that have no layout.
+
+.. list-table:: Gate-level runs from unknown values, 3,000 cycles (make gate-sim, make gate-sim-synth)
+   :header-rows: 1
+   :widths: 18 14 12 16 40
+
+   * - Unit
+     - Netlist
+     - Result
+     - Flops unknown after reset
+     - Registers without reset
+   * - ``wp_agc``
+     - Routed
+     - Pass
+     - 0 of 453
+     - None
+   * - ``wp_metrics``
+     - Routed
+     - Pass
+     - 85 of 1,325
+     - ``term_reg``, the ``y_last`` and ``z_last`` registers of the first
+       lane, ``prev_erase_reg``
+
+   * - ``wp_sched``
+     - Synthesized
+     - Fail
+     - 4,779 of 5,663
+     - 240 registers, all of them queue entries, store formats, slot finish
+       records, front-end queue entries and release fields
+
+``wp_sched`` was run from the flow's synthesized netlist of the same layout
+run (``make gate-sim-synth``), because its layout had not finished. It fails
+the check as defined above, but every control output (the valid, ready,
+busy, done and held outputs) is known after reset and equals the RTL's. The
+failure has three parts, and the RTL run from unknown values shows the same
+unknown outputs:
+
+* Twenty data outputs are unknown while their valid is low, and
+  ``rel_store`` is unknown in the 58 cycles with ``rel_valid`` high, all of
+  them zero-payload packets (``rel_zero`` high), whose store is not used.
+* ``rel_bind`` and ``rel_status`` differ from the RTL in 56 cycles, in bits
+  that one of the two runs leaves unknown. No known bit differs.
+* The eight flops of ``u_report.sch_held_seq`` are reset but later load an
+  unknown sequence number while no sector is held.
+
+In ``wp_agc`` and ``wp_metrics``, every output is known from the first
+cycle after reset and equals the RTL's in every cycle. No flop without reset
+reaches a control decision, because no flop that reset sets turns unknown
+later. In ``wp_metrics`` the registers without reset hold the timing-error
+terms of the last gated beat, and ``prev_erase_reg`` is read only together
+with ``prev_valid_reg``, which is reset and is set by the same gated beat
+that loads it. All three netlists were read from the layout run of revision
+c00ffa0 (``PNR_BUILD``), and the RTL runs used this revision.
+
 What was not done
 -----------------
 
@@ -596,5 +1129,9 @@ What was not done
   copies are registered from one signal each, and no assertion compares them.
 * The top level is not synthesized as a whole, because it needs more than
   13 GB flattened.
-* Only the slow corner is timed. Hold, the fast corner, wire parasitics and
-  the clock tree come with placement and are not covered here.
+* Synthesis times the slow corner only. Hold, the fast corner, wire
+  parasitics and the clock tree are covered by the layout, for the units
+  that were laid out.
+* Most units have no layout (see Units not laid out), and the gate-level run
+  covers the laid-out units only.
+* The full-size top level has no gate-level run of a top-level test.

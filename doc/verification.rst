@@ -159,6 +159,13 @@ line. Run the generators from the repository root to rebuild them.
    * - ``mtr_branch.bt``
      - ``gen_mtr.py``
      - Branch-enable table of 8 positions, position 0 at y7
+   * - ``split.cb``
+     - ``gen_split.py``
+     - 256-word 8-to-10 codebook, the eight data bits followed by two zeros
+   * - ``split_branch.bt``
+     - ``gen_split.py``
+     - Branch-enable table of 10 positions that forbids a one as the newest
+       bit at positions 8 and 9
 
 The codes are quasi-cyclic with Z = 384 and weight-3 systematic columns. Each
 systematic shift is redrawn until it closes no 4-cycle. In the 4 KiB code no
@@ -184,6 +191,14 @@ three j = 2 patterns. A transition pattern is the precoder input over the four
 newest branch bits, so each pattern disables two of the 32 branches. The
 generator checks every pair of codewords against the table and prints the
 runs of three that each codebook actually produces.
+
+The rate-8/10 pair exists to split codewords with parity. A 384-bit block
+holds 38.4 codewords of 10 bits, so a parity block after 4, 8 or 12
+systematic blocks starts at codeword position 6, 2 or 8, and the table must
+resume there after the block. If the detector restarted the position or
+counted parity bits, the two forced zeros would land on data bits. The
+generator checks the seam reachability rule with the checker of
+``gen_mtr.py``.
 
 Channel
 -------
@@ -854,6 +869,10 @@ What the model does not cover
 * The write path is modelled up to the PHY stream of NRZ bits and
   precompensation codes. The rate FIFO and the write faults are not modelled,
   and the testbench checks them from the specification.
+* The write model encodes with whole codes only. For an edge list shorter
+  than MB layers the testbench checks every bit outside the parity blocks
+  against the model and checks that the parity is the same over two different
+  sets of stale entries, instead of predicting it.
 * Where the specification leaves a choice open, the model takes the reading
   below. Each is a question for the owner of the chapter.
 
@@ -1138,3 +1157,215 @@ over the codeword in 0.6% to 77.5% of the trials.
 tests on zone files (``long_sync_tanh_*``, ``long_sync_lorentz_*_20db`` and
 ``long_sync_op_*``) load them, and the loss sweep reads the tanh zones and the
 Lorentzian zone at 2.2 Gb/s.
+
+Coverage
+--------
+
+Code and functional coverage are measured on ``tb_top`` alone, in a build of
+its own. ``make coverage`` verilates the bench and the detector engine library
+with ``--coverage-line --coverage-toggle --coverage-user`` into
+``build/cov``, runs every test of ``+test=all`` in its own process
+(``COVER_JOBS`` at a time, ``COVER_ARGS`` to choose other tests), merges the
+data files with ``verilator_coverage`` and writes
+``build/cov/coverage_report.txt`` and ``build/cov/uncovered_lines.txt``. The
+report reads the merged data file, because ``get_coverage()`` returns 0 in
+this Verilator. It gives line and toggle coverage for every RTL module, with
+the instances of a module merged, and the hit count of every bin of the
+top-level covergroups with the tests that hit it. The unit benches (``tb_sova``, ``tb_ldpc``
+and ``tb_timing``) and the long tests are not part of the measurement. The
+target is 90% of lines in every unit. The make target fails if a test gives no result or no data
+file, a test outside ``dv/known_failures.txt`` fails, a line of the data file
+cannot be parsed, or the line, toggle or covergroup section or one of the five
+covergroups is missing. A unit below the target is reported and does not fail
+the target.
+
+Line coverage counts Verilator's line and branch points. Toggle coverage
+counts every bit of every signal in both directions, so wide buses whose
+upper bits never move (counters, saturating sums) keep it well below line
+coverage.
+
+Uncovered lines
+~~~~~~~~~~~~~~~
+
+The table lists every line point that ``make coverage`` leaves unhit, by unit
+and line of the RTL file. The reason is taken from the line the report names
+and the stimulus of the tests. No test was added for these points. Most are
+saturation limits, ``default`` arms of fully decoded cases and settings that no
+test programs. The functions of ``wp_ram_sp`` choose the macro shape while the
+design is elaborated, so no simulation can reach them, and ``make ram-macros``
+checks the mapping they choose.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 58
+
+   * - Unit
+     - Lines
+     - Not reached because
+   * - ``wp_agc``
+     - 330, 332
+     - The gain never reaches GAIN_MIN or GAIN_MAX at the tests' signal levels.
+   * - ``wp_cond``
+     - 235, 237
+     - No DC offset drives the DC sum to its limits.
+   * - ``wp_ctrl_tables``
+     - 68
+     - No table write carries a select that is not valid.
+   * - ``wp_ctrl_zone``
+     - 163, 172
+     - The write mask of the precompensation words and the retry mask of the
+       DDNP and detector words are not taken. No test writes the DDNP or
+       detector words of the retry set.
+   * - ``wp_det_jobs``
+     - 66, 67, 69 to 72
+     - Remainder entries for BT_LEN 3, 5, 6, 7, 9, 11, 13, 14, 17, 18 and 19.
+       The tests load tables of 8 and 10 positions only.
+   * - ``wp_det_jobs``
+     - 175, 177
+     - No test programs a path memory below 16, and no job ends inside the
+       first window span.
+   * - ``wp_eq``, ``wp_eq_fdts``
+     - 279, 731, 732; 452, 453
+     - FIR output, LMS accumulator and ideal-sample saturation are not reached.
+   * - ``wp_frame``
+     - 134
+     - No LEAD setting puts the lead point before the codeword.
+   * - ``wp_interp``, ``wp_timing_loop``
+     - 111, 146; 334, 336, 347, 349
+     - The preview and step sums and the loop's phase and frequency terms stay
+       inside their limits.
+   * - ``wp_interp_coef``, ``wp_interp_path``
+     - 142; 96
+     - ``default`` arms of cases that list every value.
+   * - ``wp_interp_zps``
+     - 109, 227, 228
+     - No thermal asperity falls inside the zero-phase start windows of a
+       preamble.
+   * - ``wp_ldpc_dec``
+     - 609, 619, 623, 684
+     - LBUD 0, an edge-list error found in the state that line 619 decodes,
+       the ``default`` state and a saturated iteration counter.
+   * - ``wp_ldpc_edges``, ``wp_ldpc_rotate_stage``
+     - 188; 27
+     - Not reached by the tests' codes. The reason was not established.
+   * - ``wp_ldpc_enc``
+     - 257, 275, 298, 301, 329
+     - Writes with MB 0, 1 or 2 (every written code has MB 4), the branch of
+       line 275, and the ``default`` state.
+   * - ``wp_metrics``, ``wp_metrics_count``
+     - 276, 277, 283, 284; 26
+     - Saturation of the metric sums and counts, which needs more samples
+       than a simulation runs.
+   * - ``wp_ram_sp``
+     - 18 to 64
+     - Shape functions evaluated at elaboration.
+   * - ``wp_release``, ``wp_wenc_intake``
+     - 113, 150; 92
+     - Block-code M of 0 or above 8, and a binding whose systematic block
+       count overflows, are never programmed.
+   * - ``wp_wenc_intake``
+     - 304, 316, 409
+     - SCR_SEED 0 in a write, and the flush and final-beat branches of lines
+       316 and 409.
+   * - ``wp_sched_queue``
+     - 186, 188, 191, 238, 239
+     - The front-end report of a truncated or overrun entry that waits
+       (``fe_pend``), a drop of such an entry, and a flush that meets an
+       overrun run. No test flushes while an overrun run is queued.
+   * - ``wp_sched_reserve``
+     - 49
+     - Saturation of the reserve total.
+   * - ``wp_sched_slot``
+     - 152, 155, 170, 190, 219
+     - A slot never waits in its offer, accept, decode-accept or cancel
+       states for more than one cycle, and no slot finishes truncated there.
+   * - ``wp_sova``
+     - 104, 135, 137, 166, 289
+     - No path memory above 64, the discard and advance branches of lines 135
+       and 137, the ``default`` state, and no a priori term beyond +-31.
+   * - ``wp_sova_out``, ``wp_sova_pm``
+     - 164; 323
+     - The branch of line 164, and a ``default`` state.
+   * - ``wp_sova_walk``
+     - 34, 38, 39
+     - Remainder entries for BT_LEN 7, 13, 17 and 19.
+   * - ``wp_wout_emit``, ``wp_wout_phy``
+     - 384; 134
+     - A ``default`` state, and a write gate that is high when the PHY
+       interface leaves the state of line 134.
+
+The good-sector syndrome check
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The invariant that a sector reported good has zero syndrome is checked in
+every top-level test by two monitors bound to the decoder and the release
+(``dv/tb_top/tb_inv_mon.sv``), as the test plan describes. The syndrome is
+computed in the bench from the edge list that the bench loaded and the
+decoder's final hard decisions, and never comes from the design. The monitors
+only sample unit ports.
+
+Functional covergroups
+~~~~~~~~~~~~~~~~~~~~~~
+
+The covergroups are in ``dv/tb_top/tb_cover.svh``. They are sampled from the
+scoreboard's finished sectors, from the accepted APB transfers at the ports and
+from the formatter's gate edges. Each bin is printed once per test
+(``tb_top:   cover NAME``) when it is first hit, which is how the report names
+the tests that hit it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Covergroup
+     - Bins
+     - Sampled when
+   * - ``cg_format``
+     - zone rate (0.9, 1.5, 2.2 Gb/s) x sector size x target (PR(12321),
+       EEPR4)
+     - a packet with a codeword (good or not converged) leaves
+   * - ``cg_iterations``
+     - GLOBAL 1 to 4 x LOCAL 1 to 5
+     - the same, except after an edge-list error
+   * - ``cg_action``
+     - cut, flush, hold, retry
+     - TUSER CUT, a flushed packet, an accepted RETRY or RELEASE (a sector
+       was held), TUSER RETRY
+   * - ``cg_error``
+     - no sync, backup sync, thermal asperity, edge-list error, and each
+       WFAULT bit (EARLY, UNDERRUN, DROP, SHORT, LONG)
+     - the packet outcome and TUSER bits, UNSAT 4,095 on a not converged
+       packet, a WFAULT read over APB with the bit set
+   * - ``cg_corner``
+     - the five corner cases of the requirements
+     - see below
+
+The corner bins are defined as follows.
+
+* ``sync_last_window``: the front-end model, which runs in lockstep with the
+  device, reports the primary mark on position SYNC_WIN, the last position of
+  the search window, and the packet carries neither no sync nor BACKUP.
+* ``parity_splits_codeword``: a good packet of a zone with the branch table
+  on and a parity block that has coded bits on both sides and starts at a
+  systematic index that is not a multiple of BT_LEN. The table is suspended
+  over that block and must resume inside the codeword it split. With
+  384-bit blocks this needs a period that does not divide 384, so the
+  rate-6/8 MTR format never reaches it and ``noiseless_parity_split`` uses
+  the rate-8/10 code of ``split.cb``.
+* ``interp_skip_window_edge``: the first beat of a detector window (codeword
+  beat 128k, k at least 1) leaves the framing unit at least one cycle after
+  the last beat of the window before it. The bench reads the beat valid and
+  codeword beat index that the top-level monitor samples at the framing
+  unit's output. The AGC, the equalizer and the framer are fixed-latency
+  pipelines that pass one codeword beat per input beat, so a missing beat
+  there is a cycle in which the interpolator gave fewer than four samples
+  (the packer queue holds at most three), and the bin shows a skipped sample
+  at the window edge.
+  The number of samples per cycle is not visible at any monitored boundary,
+  and a skip in a cycle that still completes a beat is not counted.
+* ``budget_buffer_full``: a not converged packet, not cut, with GLOBAL equal to
+  the zone's GBUD, and at least three later read gates raised before its first
+  beat, so four sectors were in flight.
+* ``retry_zone_change``: RETRY accepted while a read gate later than the held
+  sector has bound a zone of another format (size, NB, MB, PPER, edge bank or
+  block code).

@@ -9,6 +9,7 @@ dv/assert/wp_frame_chk.sv
 dv/assert/wp_sbuf_chk.sv
 dv/assert/wp_sched_chk.sv
 dv/assert/wp_det_chk.sv
+dv/assert/wp_det_jobs_chk.sv
 dv/assert/wp_mtr_bound_chk.sv
 dv/assert/wp_det_path.c
 dv/assert/wp_sova_chk.sv
@@ -30,7 +31,9 @@ dv/model/wp_write.c
 dv/tb_top/tb_chain.c
 dv/tb_top/tb_regs.c
 dv/tb_top/tb_assert.cpp
+dv/tb_top/tb_cover.cpp
 dv/tb_top/tb_if.sv
 dv/tb_top/tb_pkg.sv
+dv/tb_top/tb_inv_mon.sv
 dv/tb_top/tb_top_mon.sv
 dv/tb_top/tb_top.sv

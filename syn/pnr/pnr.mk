@@ -1,0 +1,25 @@
+# Unit layout on ASAP7 and gate-level simulation of the routed netlists
+PNR_ALL   := wp_cond wp_timing_loop wp_agc wp_metrics wp_wenc wp_ctrl wp_wout wp_ldpc_enc wp_release \
+             wp_sched wp_interp wp_det
+PNR_SLICES := wp_acs_slice wp_ldpc_read wp_sbuf_arb wp_frame_score
+PNR_UNITS ?= $(PNR_ALL)
+GATE_UNITS ?= $(PNR_UNITS)
+PNR_BUILD ?= $(BUILD)
+
+.PHONY: pnr pnr-report pnr-synth gate-sim gate-sim-synth
+pnr:
+	OUT=$(CURDIR)/$(BUILD)/pnr sh syn/pnr/run.sh $(PNR_UNITS); \
+	  python3 syn/pnr/report.py $(BUILD)/pnr $(PNR_UNITS)
+
+pnr-report:
+	python3 syn/pnr/report.py $(PNR_BUILD)/pnr $(PNR_UNITS)
+
+gate-sim:
+	PNR_BUILD=$(PNR_BUILD) python3 syn/pnr/gate_sim.py $(BUILD) $(GATE_UNITS)
+
+# Flow synthesis only, for gate-level runs of units that are not laid out
+pnr-synth:
+	OUT=$(CURDIR)/$(BUILD)/pnr_synth PNR_TARGET=synth sh syn/pnr/run.sh $(PNR_UNITS)
+
+gate-sim-synth:
+	PNR_BUILD=$(PNR_BUILD) GATE_STAGE=synth python3 syn/pnr/gate_sim.py $(BUILD) $(GATE_UNITS)

@@ -65,8 +65,8 @@ apb ─► wp_ctrl (registers, zone shadow, table banks, interrupt), wp_metrics
 | `doc/design_review.rst` | Review findings and the test that covers each |
 | `doc/verification.rst` | Reference model, channel model, test inputs |
 | `doc/test_plan.rst` | Top-level tests |
-| `doc/formal.rst` | Scheduler proofs |
-| `doc/implementation.rst` | Unit synthesis and slow-corner timing |
+| `doc/formal.rst` | Scheduler and job picker proofs |
+| `doc/implementation.rst` | Unit synthesis and slow-corner timing, layout and gate-level simulation |
 | `sw/wp_regs.h` | Firmware register header |
 
 ## Build and test
@@ -80,25 +80,39 @@ make lint elab test mutants-ci
 
 which `.ci/run` calls on a clean clone, with lint and elaboration running
 beside the tests. The other targets are listed below.
+`make synth`, `make pnr` and `make gate-sim` also need the OpenROAD flow
+with its ASAP7 platform (set `FLOW_HOME` to its `flow` directory), OpenSTA
+and, for the gate-level runs, Icarus Verilog 13.
+
+The layout takes the small units whole. `wp_det` is laid out as its array
+logic, with a flow script (`syn/pnr/wp_det/engines.tcl`) that turns the
+engine pins into unit ports. The five large units are represented by one
+slice each, and the `wp_sova` slice is the ACS timing harness in `syn/acs`.
+Neither the script nor the harness is part of the shipped RTL. The
+implementation chapter lists the slices and what each leaves out.
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the shipped build (`rtl/wp_top.f`) |
-| `make elab` | Yosys elaboration of the design, module by module, failing on a latch, loop, undriven or multiply driven net |
+| `make elab` | Yosys elaboration of the design, module by module, failing on a latch, loop, undriven or multiply driven net, then a loop check of the flattened design |
 | `make test` | Model self-test, `tb_ldpc`, `tb_timing`, `tb_sova` and the CI selection of `tb_top` (`+test=ci`), with one closing count |
 | `make mutants-ci` | Every row of the mutant table (deliberate test bugs), each on a copy of the tree and run against the bench and test its row names |
 | `make mutant-proofs` | The equivalence proofs of the mutant rows listed in `dv/mutants/proofs.txt` |
-| `make ram-macros` | Bounded check of every single-port RAM wrapper shape, macro-mapped and behavioural, against a reference memory |
+| `make ram-macros` | Bounded check of every RAM wrapper shape (single port and one read one write), macro-mapped and behavioural, against a reference memory |
 | `make path-memory` | The long path-memory comparison of the model (4,000 MTR sectors, about 15 minutes) |
 | `make test-full` | Every bench, with `tb_top` running all directed tests (`+test=all`) |
 | `make test-long` | The long top-level runs (`+test=long`) |
 | `make mutants` | Every row of the mutant table |
+| `make coverage` | Line, toggle and functional coverage of `tb_top` over `+test=all` in its own build (`build/cov`), one test per process, with the report in `build/cov/coverage_report.txt` |
 | `make bench-tb_ldpc` (or another bench) | Build and run one bench, with `PLUSARGS` passed to it |
 | `make model-selftest` | The reference model's own checks |
 | `make accuracy` | Loss sweep of the bit-true chain against the floating-point chain, front end included, on one worker process per core. Set the worker count with `ACCURACY_ARGS="--workers N"` on a shared machine, and the CPU budget per zone with `--budget SECONDS` (4,000 by default; 2,000 took about 100 minutes on three workers of a shared machine) |
 | `make acs-slice` | Synthesis and timing of one 16-state ACS slice |
 | `make synth` | Unit synthesis and slow-corner timing |
-| `make formal` | SymbiYosys proofs of the scheduler |
+| `make pnr` | Unit layout with the OpenROAD flow at both corners, one unit at a time, then the layout report (`PNR_UNITS` picks units or slices, `make pnr-report` prints the report again, `PNR_BUILD` reads another build folder) |
+| `make gate-sim` | Routed netlists simulated from unknown values in Icarus Verilog against the RTL (`GATE_UNITS` picks units) |
+| `make pnr-synth`, `make gate-sim-synth` | The flow's synthesis step alone, and the same gate-level check on its netlists |
+| `make formal` | SymbiYosys proofs of the scheduler and of the detector array's job picker, with one closing count |
 
 Verilator only generates the C++ of a bench, and `dv/bench.mk` compiles the
 testbench's own classes at -O0 and the design at -O2, because the top-level
@@ -116,14 +130,14 @@ that was not measured on this revision says so.
 | --- | --- | --- | --- |
 | `.ci/run` on a clean clone, 8 cores | 18.4 minutes (1,106 s) on an otherwise idle machine: `make test` 447 s (292 passed, 0 failed, 2 known failures) with `make lint` 97 s and `make elab` 381 s beside it, then `make mutants-ci` 659 s | about 10 minutes | `.ci/run` |
 | `tb_top` C++ compile | 233 s cold, 6 s from ccache, earlier revision (was about 35 minutes) | | `make build-tb_top` |
-| ACS slice worst path at the slow corner | 1,143 ps (slack +491 ps), earlier revision | 1,667 ps | `make acs-slice` |
+| ACS slice worst path at the slow corner | 1,143 ps (slack +491 ps), earlier revision; 1,206 ps (slack +434 ps) with the loop closed through the path memory | 1,667 ps | `make acs-slice`, `TOP=wp_acs_loop make acs-slice` |
 | LDPC local iteration, 4 KiB code | 285 cycles, 0.5 stall cycles per layer | | `make bench-tb_ldpc` |
 | LDPC local iteration, 512-byte code | 76 cycles, 7.8 stall cycles per layer | | `make bench-tb_ldpc` |
 | LDPC local iteration, badly ordered 4 KiB code | 634 cycles, 44.1 stall cycles per layer | decodes correctly | `make bench-tb_ldpc` |
 | LDPC global iteration, 4 KiB, five local iterations | 1,960 cycles | about 2,600 | `make bench-tb_ldpc` |
 | LDPC decode ending on an edge-list error | 86 to 727 cycles with random buffer ports, no hang | | `make bench-tb_ldpc` |
 | LDPC encoder, 4 KiB sector at 2.2 Gb/s, TLAST to `wphy_valid` (encoding and FIFO prefill) | 377 cycles, parity spread and parity at the end | under half a sector time (about 5,050 cycles) | `make test` (`tb_top` `write_encode_time`) |
-| Detector pass, 4 KiB | 5,824 cycles for a later pass, no engine waiting for a seam (5,958 before carried windows) | about 5,700 | `make bench-tb_sova` (`pass_4k`) |
+| Detector pass, 4 KiB | 5,783 cycles for a later pass, no engine waiting for a seam (5,958 before carried windows, 5,824 before the faster window turnaround) | about 5,700 | `make bench-tb_sova` (`pass_4k`) |
 | Release of a 512-byte MTR packet, TREADY high | 673 cycles from first to last beat for 683 block codewords | one codeword per cycle | `make test-full` (`tb_top` `mtr_clean`) |
 | Timing lock on the tanh channel at 26 dB, random phase, +-0.3% | 24 of 24 trials within 0.15 bit at the mark and 0.2 bit tracking | all | `make bench-tb_timing` |
 | Equalizer and timing with LMS on, noiseless 4 KiB at 2.2 Gb/s | error 2.65 rms in the first window, 2.68 in the last, tracking within 0.150 bit | no drift | `make bench-tb_timing` |
@@ -145,18 +159,23 @@ that was not measured on this revision says so.
 | Sync mark at first opportunity at the top level, each 512-byte zone file at its operating point (see the test plan) | 1,000 of 1,000 on tanh 2.2 Gb/s at 28 dB (581 on the previous revision), bit-exact with the model in every trial. The other five zones (1,000 of 1,000 each on the previous revision) were not all rerun, see below | 99% | `make test-long` (`long_sync_op_*`) |
 | DC offset, 32 sectors on the tanh zone at 2.2 Gb/s, 10% DC, operating point 28 dB | 32 of 32 decoded, every packet bit-exact with the model (30 of 32 on the previous revision) | at most 2 failed | `make test-full` (`dc_offset_tanh`) |
 | Sync with one front end carried across trials, model, 300 trials at 20 dB | mark at the first opportunity in 98.7% (`tanh_0900_512`), 99.7% (`tanh_2200_512`) and 100% (`lorentz_2200_512`), against 28.3%, 89.7% and 100% before the baseline wait and window | 99% | `gen_zones --check --carry --trials 300` |
-| Detector decisions of every pass against the branch table | `long_mtr_seams`: 24 sectors at 21 dB, 8 of them with several global iterations, 41 passes (17 later) and 314,880 decisions with no violation; `long_eepr4_seams`: eight 4 KiB sectors at 26 dB on the Lorentzian zone file with 150 flipped bits each, 5 with several global iterations, 20 passes (12 later) and 737,280 decisions with no violation; no assertion fired in either | no violation | `make test-long` (`long_mtr_seams`, `long_eepr4_seams`) |
-| MTR and seam runs after the end mask and carried windows | `mtr_clean`, `mtr_noisy`, `mtr_noisy_25db`, `mtr_checker_catch`, `metrics_stalls` and `long_mtr_noisy` pass, and `long_mtr_noisy_25db_seeds` passes from all eight inherited seeds (188,235 cycles), each run on its own | | `make test-full`, `make test-long` |
-| Cut accounting of `long_mtr_noisy` | 18 cut sectors against 18 cut actions, 15 cut in a detector pass and 3 in a decode, each matched by the test. An earlier front-end revision gave 19 against 18, where one sector was cut while it waited for the decoder, which the scheduler chapter gives no port action | every cut sector matched | `make test-long` (`long_mtr_noisy`) |
+| Detector decisions of every pass against the branch table | `long_mtr_seams`: 24 sectors at 21 dB, 7 of them with several global iterations, 40 passes (16 later) and 307,200 decisions with no violation; `long_eepr4_seams`: eight 4 KiB sectors at 26 dB on the Lorentzian zone file with 150 flipped bits each, 5 with several global iterations, 20 passes (12 later) and 737,280 decisions with no violation; no assertion fired in either | no violation | `make test-long` (`long_mtr_seams`, `long_eepr4_seams`) |
+| MTR and seam runs after the end mask and carried windows | `mtr_clean`, `mtr_noisy`, `mtr_noisy_25db`, `mtr_checker_catch`, `metrics_stalls` and `long_mtr_noisy` pass, and `long_mtr_noisy_25db_seeds` passes from all eight inherited seeds (187,034 cycles), each run on its own | | `make test-full`, `make test-long` |
+| Cut accounting of `long_mtr_noisy` | 17 cut sectors against 17 cut actions, 11 cut in a detector pass and 6 in a decode, each matched by the test (18 against 18 before the faster detector turnaround, which moves the cut points). An earlier front-end revision gave 19 against 18, where one sector was cut while it waited for the decoder, which the scheduler chapter gives no port action | every cut sector matched | `make test-long` (`long_mtr_noisy`) |
 | Use case 1 at full load on the outer zone file, 16 back-to-back 4 KiB sectors at 2.2 Gb/s, 32 dB (previous front-end rules, not rerun) | every normal sector in one global iteration with all five local iterations, the hard sectors 3 and 11 in four; 16 of 16 bit-exact in data, status and first-pass LLRs, in order, no overrun, no cut; gates every 10,176 cycles; both hard sectors start their release 4.55 and end it 4.60 sector times after their gates, against the third follower's lead point at 3.95; detector utilization 57.4%, decoder 22.4% over 176,696 cycles | one global plus five local iterations per sector at 2.2 Gb/s, a four-global sector every eighth, no stall; hard sector about 3.8 sector times (DR-9) | `make test-long` (`long_use_case_1_full`) |
 | Use case 1 near the operating point, 24 undamaged 4 KiB sectors on the outer zone file (previous front-end rules, not rerun) | the model decodes every sector at 28 to 24 dB and fails 2 of 24 at 23 dB, where the device leaves the same 2 not converged after four global iterations, once and in order, and the other 22 bit-exact with no cut; detector utilization 54.9%, decoder 15.1% over 251,891 cycles | failed sectors leave once, in order, flagged | `make test-long` (`long_use_case_1_op`) |
 | BER cost of path memory 24 against 64 | 3.85% over 4,000 MTR sectors (95% interval 3.21% to 4.49%, one-sided upper bound 4.39%); 4.1% over the 300 sectors of the self-test | 5% | `make path-memory`, `make model-selftest` |
-| Units meeting 1,667 ps at the slow corner | all 17, at mixed revisions (`wp_ldpc_dec` +451.9 ps, `wp_eq` +344.4 ps, `wp_sched` +241.2 ps, `wp_cond` +145.5 ps, `wp_interp` +160.3 ps, `wp_timing_loop` +303.9 ps on this revision) | all | `make synth` |
-| Core size, eight engines counted | 3,108,157 cells (engines 60%), units at mixed revisions | | `make synth` |
-| Scheduler proofs | queue and held proved unbounded; order to depth 28, slot 20, work 32, store 26 and fullgate 24; all nine covers reached (each task of `make formal` run on its own with sby) | | `make formal` |
-| RAM wrapper shapes | the four `wp_ram_sp` shapes of `wp_top`, macro-mapped and behavioural, each match a reference memory (8 of 8, bounded at six cycles from any contents) | | `make ram-macros` |
+| Units meeting 1,667 ps at the slow corner | all 17, at mixed revisions (`wp_ldpc_dec` +451.9 ps, `wp_eq` +344.4 ps, `wp_sched` +241.2 ps, `wp_cond` +145.5 ps, `wp_interp` +160.3 ps, `wp_timing_loop` +303.9 ps, `wp_sova` +211.5 ps, `wp_det` +333.5 ps on this revision) | all | `make synth` |
+| Core size, eight engines counted | 3,082,283 cells (engines 60%), units at mixed revisions | | `make synth` |
+| Scheduler and picker proofs | 10 of 10 tasks pass in 511 s on one core each: order, size, held, work, slot and store proved for every depth, fullgate to depth 24, all nine scheduler covers reached; the detector picker proved for every spread, four covers reached | | `make formal` |
+| RAM wrapper shapes | the four `wp_ram_sp` and seven `wp_ram_1r1w` shapes of `wp_top`, macro-mapped and behavioural, each match a reference memory (22 of 22, bounded at six cycles from any contents, 24 minutes on a shared machine) | | `make ram-macros` |
 | Mutants | All 30 rows run in `make mutants-ci`: 28 killed, M14 proved equivalent (`make mutant-proofs`), M07 waived with its reason in `dv/mutants/waivers.txt`. The `tb_top` rows run the test their row names, and M27 is killed by the RAM wrapper check. M16 left the table because its line is gone and M35 was drawn in its place | 30 rows, at most two waived | `make mutants-ci`, `make mutant-proofs` |
-| Top-level tests outside CI | On this revision, each run alone from its build (`Vtb_top +test=NAME`), bit-exact with the model: `next_sector_4k`, `dc_offset_tanh`, `write_eepr4_0g9`, `long_sync_tanh_*_20db`, `long_sync_lorentz_*_20db`, `long_eepr4_seams` (20 passes, 12 later, 737,280 decisions, no violation) and `long_sync_op_tanh_*` and `long_sync_op_lorentz_2g2` (1,000 of 1,000 each) pass. `long_use_case_1` fails and `edge_list_short` fails as listed. `long_use_case_1_full`, `long_use_case_1_op`, `long_sync_op_lorentz_0g9` and `_1g5`, `long_sync_tanh_0g9`, `_1g5`, `_2g2` at 28 dB, `long_sync_0g9`, `_1g5`, `_2g2` and the other tests of `+test=all` and `+test=long` were not run on this revision | | `make test-full`, `make test-long` |
+| Units routed at 1,667 ps on ASAP7 | `wp_agc` and `wp_metrics` meet sign-off (worst setup +191.1 and +75.4 ps, worst hold +17.9 and +21.5 ps, 7,129 and 12,362 cells, no DRC, no open net), laid out from revision c00ffa0, whose files of both units equal this revision's (only `fe_cfg` of `wp_agc` has since grown by 16 bits it does not read); the other units and slices were not laid out on this revision | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | `make pnr` |
+| Gate-level runs from unknown values, 3,000 random cycles against the RTL | the routed netlists of `wp_agc` and `wp_metrics` pass; 0 of 453 and 85 of 1,325 flops unknown after reset, none read by a control decision. The synthesized netlist of `wp_sched` fails the check, with every control output known but data outputs unknown as in the RTL (see known issues) | every control output known after reset | `make gate-sim`, `make gate-sim-synth` |
+| Code and functional coverage of `tb_top` over `+test=all` (66 tests, each in its own process) | lines 96.6% (2,754 of 2,851 line and branch points), toggles 93.9%; 63 of 66 units at 90% of lines, below it `wp_sched_queue` 88.9%, `wp_metrics_count` 88.9% (one saturation line) and `wp_ram_sp` 22.7% (shape functions evaluated at elaboration); 65 of 66 cover points hit, all but `write_underrun`. The run of 65 tests took 40 minutes, two at a time on a shared 8-core machine; `noiseless_zones_4k` (8.2 minutes) and the new `iteration_budgets` (4.1 minutes) were then run on the next bench build and merged, with the RTL unchanged | 90% of lines in every unit, every cover point | `make coverage` |
+| A sector reported good has zero syndrome | checked by the bench's own syndrome on every good packet of all 66 tests of the coverage run, with no violation; `good_syndrome_count` shows the check runs | every good sector | `make coverage` |
+| Noiseless input decodes exactly | every zone file of the zone table (both sector sizes, both channels, three rates) with the scrambler on and off, the MTR format and the rate-8/10 format whose codewords parity splits, each data back exactly and equal to the model: `noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`, `noiseless_mtr`, `noiseless_parity_split` pass | exact | `make coverage` (zone files of the previous revision) |
+| Top-level tests outside CI | On this revision, each run alone from its build (`Vtb_top +test=NAME`), bit-exact with the model: `next_sector_4k`, `dc_offset_tanh`, `write_eepr4_0g9`, `long_sync_tanh_*_20db`, `long_sync_lorentz_*_20db`, `long_eepr4_seams` (20 passes, 12 later, 737,280 decisions, no violation) and `long_sync_op_tanh_*` and `long_sync_op_lorentz_2g2` (1,000 of 1,000 each) pass. `long_use_case_1` fails and `edge_list_short` fails as listed. `long_use_case_1_full`, `long_use_case_1_op`, `long_sync_op_lorentz_0g9` and `_1g5`, `long_sync_tanh_0g9`, `_1g5`, `_2g2` at 28 dB, `long_sync_0g9`, `_1g5`, `_2g2` and the other tests of `+test=all` and `+test=long` were not run on this revision. On the revision before the five front-end rules, the 53 tests of `+test=all` and `+test=long` outside the CI set ran from the CI build and all passed except `edge_list_short` and two tanh-zone sync tests now fixed | | `make test-full`, `make test-long` |
 
 The synthesis figures are per unit, before placement, with the revision of
 each unit given in `doc/implementation.rst`. The SNR of the channel model is
@@ -171,22 +190,27 @@ without failing.
 
 Features not yet complete:
 
-- Place and route (`make pnr`), gate-level simulation from X and coverage are not built.
+- Layout (`make pnr`) covers `wp_agc` and `wp_metrics` only on this revision. `wp_sched`, `wp_release`, `wp_wout` and `wp_wenc` were still in the layout run. `wp_cond`, `wp_timing_loop`, `wp_interp`, `wp_ctrl` and `wp_ldpc_enc` were not laid out, because their RTL is still being changed. `wp_det` (array logic) and the slices of `wp_sova`, `wp_ldpc_dec`, `wp_sbuf` and `wp_frame` have configurations but were not run, because one layout runs at a time. None of the five large units is laid out whole, and the `wp_eq` slice (`wp_eq_fdts`, 121,888 cells) is too large for the flow on this machine.
+- The gate-level check covers the routed netlists of the laid-out units and the synthesized netlist of `wp_sched` only. No top-level test has been run on a netlist.
 
 Failing tests:
 
+- `make gate-sim-synth` fails for `wp_sched` on the flow's synthesized netlist. Every control output is known after reset and equals the RTL, but twenty data outputs stay unknown while their valid is low (and `rel_store` on zero-payload releases), as they do in the RTL run from unknown values, and `u_report.sch_held_seq` loads unknown sequence numbers while no sector is held. The check requires every output known, which is stricter than the requirement's control outputs.
 - `tb_top.long_use_case_1`: with the new front-end rules and zone gains the model no longer decodes the committed hard sectors in exactly four global iterations (sector 3 in two, sector 11 not converged after four), and the device follows the model. The seed search (`+test=uc1_search +uc1_plain`) found no seed for sector 3 in trials 0 to 399, where 104 trials ended not converged after four global iterations and none converged in exactly four.
-- `tb_top.edge_list_short`: the clean `full_list` sector (tanh channel at 2.2 Gb/s, 30 dB, 10% DC, the bench's starting zone without a DC loop) ends as not converged, and 62 of its beats differ from the written data. The test fails on the revision before the timing chapter's five new front-end rules as well, there on `before_0`.
+- `tb_top.edge_list_short`: two sectors that the test expects to decode at 30 dB leave not converged with most beats wrong (`before_0`, also on the revision before the faster detector turnaround, and `full_list`, whose place on the track moves with the detector timing). Their data and status match the model's replay, so they fail in the model's own chain as well, and the cause was not analysed. With the five front-end rules only `full_list` fails (62 of 64 beats differ).
 
 Targets missed:
 
+- Line coverage of `wp_sched_queue` is 88.9% against 90%. No test flushes while an overrun run is queued, or drops an entry whose front-end report waits. `wp_metrics_count` (88.9%) misses one saturation line, and `wp_ram_sp` counts its elaboration-time shape functions as lines. The verification chapter gives the reason for every uncovered line.
+- The cover point `write_underrun` is never hit, because UNDERRUN cannot be raised from the ports.
+- `make coverage` is not part of `.ci/run`. It takes about 50 minutes on its own, two tests at a time.
 - Sync at the zone table's 20 dB in the model's zone check, which starts every trial from a reset front end: the mark is found in 98.0% of 300 trials on the tanh zone at 0.9 Gb/s, and on every zone the timing holds over the whole codeword in only 47% to 87% of the trials (see the verification chapter). At the top level the same zone files find all 1,000 marks at 20 dB. The requirements give no noise level for this statistic, and 20 dB is kept as the reference.
 - The fixed-point loss was not measured under the timing chapter's five new front-end rules or on the regenerated zone files. Its figures above come from the previous rules.
 - The fixed-point loss misses 0.3 dB at both points. A split chain (floating-point detector and decoder on the bit-true front end's samples) puts the whole gap in the front end, where the failed sectors are timing slips. With the equalizer taps frozen the gap fell to 0.27 and 0.21 dB on an earlier zone revision, so sign-error LMS in fixed point is the main cause. The failure-rate gap is not resolved within about 1 dB at this sample size.
-- The hard sector of use case 1 finishes at about 4.5 sector times (4.60 at full load) against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
+- The hard sector of use case 1 finishes at about 4.5 sector times (4.58 at full load) against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
 - The top-level bench's share of CI was not measured on two cores, against the aim of about six minutes there. On 8 cores its eight shards simulate for 220 s together, and its build comes on top.
 - CI takes 18.4 minutes against its ten-minute aim. `make mutants-ci` is the longest step, because each `tb_sova` row rebuilds the detector engine and each `tb_top` row rebuilds the whole design.
-- The detector pass takes 5,824 cycles against the budget of about 5,700. No window waits for a seam any more, but every window spends about 31 cycles beyond its steps and its flush, against the 25 of the budget, and the first round starts its eight windows five cycles apart.
+- The detector pass takes 5,783 cycles against the budget of about 5,700. No window waits for a seam any more, but every window spends about 30 cycles beyond its steps and its flush against the 25 of the budget, and the first round starts its eight windows five cycles apart, which the last engine carries to the end of the pass.
 
 Design weaknesses found by review, proof or probe:
 
@@ -209,13 +233,14 @@ Design weaknesses found by review, proof or probe:
 - Noise alone did not give use case 1 a sector that needs exactly four global iterations (sectors decode in one or fail), so its hard sectors carry a mid-sector thermal asperity, six times the settled level in `long_use_case_1` and nine times at full load, with seeds picked by the model. The plan depends on the front end, so a front-end change can move a hard sector off four global iterations, as the baseline loop did to the second hard sector of `long_use_case_1`. The tests then fail on the model's plan before the first gate, and `+test=uc1_search` (with `+uc1_plain` for `long_use_case_1`) finds new seeds.
 - With the block code on, write intake runs at one codeword per cycle, so a 64-bit beat takes about 64/m cycles. `wphy_valid`, `wphy_nrz` and `wphy_precomp` come combinationally from the rate FIFO head, and the write-path units have no placed timing.
 - UNDERRUN cannot be raised from the ports while the core works as specified, so no test raises it.
-- The write path keeps its own copy of the edge list (about 17 kbit) beside the decoder's, without the decoder's end marker, so a write whose MB exceeds the list's layers takes parity from older entries.
+- The write path keeps its own copy of the edge list (about 17 kbit) beside the decoder's. Both copies mark the end of the list the same way, but nothing checks that they hold the same entries.
 - Engine writes to the sector buffer land two cycles after acceptance. The decoder's read of a sector's LLRs is ordered after them only by the delay between the end of a detector pass and the start of its decode.
 - The decoder's APP macros read in every cycle of the reading states, stall cycles included, which costs read power but no cycles. Assertions compare the registered control copies of the decoder's macros, and the other units' copies are not compared.
 - A read gate is lost only once more than 4 x 65,535 overruns wait at a full order queue, and overrun packet lengths are exact only while fewer than 256 sectors are outstanding.
-- The rule that each packet of an overrun run waits for its own end report is proved only to bounded depth (order 28, fullgate 24) and by the scheduler's random bench. The unbounded queue proof did not finish with it included.
 - The TBLERR interrupt bit sets one cycle after the duplicate codeword is written, which the specification leaves open.
-- `make elab` keeps the hierarchy and checks module by module, so a combinational loop that passes through module ports would not be found.
+- The gate-level runs drive random inputs with four draws of the settings, so they do not reach every gate and are no equivalence check. In a copy of the routed `wp_agc` netlist an XOR of the gain arithmetic changed to an XNOR passed 3,000 cycles with one draw of the settings and fails with four.
 - MET_LOWREL is compared over several global iterations only on lone sectors, which all ran their full budget. The snapshot rule for packet events cannot be seen from the ports, so those counters are checked over two neighbouring intervals together. The bench's stall count does not cover layers of more than 54 edges or decodes that were cut, flushed or ended by an edge-list error.
-- The unbounded forms of the order, slot, store and work proofs and the progress proof did not finish, so those properties hold only to the stated depths. The shared oldest-first picker of the detector array is checked by the benches, not by an equivalence proof.
-- The RAM wrapper check covers the single-port wrapper only. The one-read one-write wrapper's register-file mapping is not checked.
+- COMMIT does not compare a zone's MB and NB with its edge bank. A list with fewer than MB layers, or with a column at or beyond NB in its first MB layers, ends every decode in its first local iteration, but a zone with a smaller MB or a larger NB than the loaded code is decoded as the code that its first MB layers over NB columns form, and its sectors leave as that code decodes them.
+- Progress is not proved. `make formal` takes about 9 minutes on a shared machine and is not part of CI.
+- When the detector array's jobs spread over more than half the sequence space, it orders them by acceptance instead of by age, so the oldest sector can lose its priority for as long as the spread lasts. No test reaches such a spread.
+- The one-read one-write RAM check compares the wide register files (over 128 bits) only at the edges of every possible macro column, 46 and 64 bits wide, because the whole word makes the bounded proof take hours.
