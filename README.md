@@ -196,7 +196,7 @@ Features not yet complete:
 Failing tests:
 
 - `make gate-sim-synth` fails for `wp_sched` on the flow's synthesized netlist. Every control output is known after reset and equals the RTL, but twenty data outputs stay unknown while their valid is low (and `rel_store` on zero-payload releases), as they do in the RTL run from unknown values, and `u_report.sch_held_seq` loads unknown sequence numbers while no sector is held. The check requires every output known, which is stricter than the requirement's control outputs.
-- `tb_top.long_use_case_1`: with the new front-end rules and zone gains the model no longer decodes the committed hard sectors in exactly four global iterations (sector 3 in two, sector 11 not converged after four), and the device follows the model. The seed search (`+test=uc1_search +uc1_plain`) found no seed for sector 3 in trials 0 to 399, where 104 trials ended not converged after four global iterations and none converged in exactly four.
+- `tb_top.long_use_case_1`: with the new front-end rules and zone gains the model no longer decodes the committed hard sectors in exactly four global iterations (sector 3 in two, sector 11 not converged after four), and the device follows the model. The seed search (`+test=uc1_search +uc1_plain`) found no seed for sector 3 in 687 trials with the asperity at six times the settled level (171 not converged after four global iterations, none converged in exactly four) nor in 800 trials at five times (159 not converged, 3 in three global iterations, none in four). The plan needs another hard-sector stimulus.
 - `tb_top.edge_list_short`: two sectors that the test expects to decode at 30 dB leave not converged with most beats wrong (`before_0`, also on the revision before the faster detector turnaround, and `full_list`, whose place on the track moves with the detector timing). Their data and status match the model's replay, so they fail in the model's own chain as well, and the cause was not analysed. With the five front-end rules only `full_list` fails (62 of 64 beats differ).
 
 Targets missed:
