@@ -175,7 +175,7 @@ that was not measured on this revision says so.
 | Code and functional coverage of `tb_top` over `+test=all` (66 tests, each in its own process) | lines 96.6% (2,754 of 2,851 line and branch points), toggles 93.9%; 63 of 66 units at 90% of lines, below it `wp_sched_queue` 88.9%, `wp_metrics_count` 88.9% (one saturation line) and `wp_ram_sp` 22.7% (shape functions evaluated at elaboration); 65 of 66 cover points hit, all but `write_underrun`. The run of 65 tests took 40 minutes, two at a time on a shared 8-core machine; `noiseless_zones_4k` (8.2 minutes) and the new `iteration_budgets` (4.1 minutes) were then run on the next bench build and merged, with the RTL unchanged | 90% of lines in every unit, every cover point | `make coverage` |
 | A sector reported good has zero syndrome | checked by the bench's own syndrome on every good packet of all 66 tests of the coverage run, with no violation; `good_syndrome_count` shows the check runs | every good sector | `make coverage` |
 | Noiseless input decodes exactly | every zone file of the zone table (both sector sizes, both channels, three rates) with the scrambler on and off, the MTR format and the rate-8/10 format whose codewords parity splits, each data back exactly and equal to the model: `noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`, `noiseless_mtr`, `noiseless_parity_split` pass | exact | `make coverage` (zone files of the previous revision) |
-| Top-level tests outside CI | On this revision, each run alone from its build (`Vtb_top +test=NAME`), bit-exact with the model: `next_sector_4k`, `dc_offset_tanh`, `write_eepr4_0g9`, `long_sync_tanh_*_20db`, `long_sync_lorentz_*_20db`, `long_eepr4_seams` (20 passes, 12 later, 737,280 decisions, no violation) and `long_sync_op_tanh_*` and `long_sync_op_lorentz_2g2` (1,000 of 1,000 each) pass. `long_use_case_1` fails and `edge_list_short` fails as listed. `long_use_case_1_full`, `long_use_case_1_op`, `long_sync_op_lorentz_0g9` and `_1g5`, `long_sync_tanh_0g9`, `_1g5`, `_2g2` at 28 dB, `long_sync_0g9`, `_1g5`, `_2g2` and the other tests of `+test=all` and `+test=long` were not run on this revision. On the revision before the five front-end rules, the 53 tests of `+test=all` and `+test=long` outside the CI set ran from the CI build and all passed except `edge_list_short` and two tanh-zone sync tests now fixed | | `make test-full`, `make test-long` |
+| Top-level tests outside CI | On this revision, each run alone from its build (`Vtb_top +test=NAME`), bit-exact with the model: `next_sector_4k`, `dc_offset_tanh`, `write_eepr4_0g9`, `long_sync_tanh_*_20db`, `long_sync_lorentz_*_20db`, `long_eepr4_seams` (20 passes, 12 later, 737,280 decisions, no violation) and `long_sync_op_tanh_*` and `long_sync_op_lorentz_2g2` (1,000 of 1,000 each) pass. `long_use_case_1` fails and `edge_list_short` fails as listed. `long_use_case_1_full`, `long_use_case_1_op`, `long_sync_op_lorentz_0g9` and `_1g5`, `long_sync_tanh_0g9`, `_1g5`, `_2g2` at 28 dB, `long_sync_0g9`, `_1g5`, `_2g2` and the other tests of `+test=all` and `+test=long` were not run on this revision. After the merge of the latest equalizer, framer and detector changes, `make bench-tb_timing` (23 of 23), the CI set (20 of 20), `dc_offset_tanh`, `next_sector_4k`, `write_eepr4_0g9` and `long_sync_tanh_2g2_20db` were run again and pass with the same figures, and the other runs above come from the build before that merge. On the revision before the five front-end rules, the 53 tests of `+test=all` and `+test=long` outside the CI set ran from the CI build and all passed except `edge_list_short` and two tanh-zone sync tests now fixed | | `make test-full`, `make test-long` |
 
 The synthesis figures are per unit, before placement, with the revision of
 each unit given in `doc/implementation.rst`. The SNR of the channel model is
