@@ -210,6 +210,11 @@ once the cancel has completed or the decode has reported. You must set LEAD so
 that this happens before the next sector's first beat, or that sector is an
 overrun.
 
+A sector whose ``fe_done_valid`` reports truncated while its first detector
+pass runs has its windows cancelled the same way (``det_cancel``). That cancel
+is not a cut. The packet leaves as truncated, with zero payload and without the
+cut bit.
+
 Hold, retry and release
 -----------------------
 

@@ -80,6 +80,22 @@ function automatic void send_damaged(tb_zone zone, string name, int flips);
   place_sector(sector);
 endfunction
 
+// A cancel of a sector that left as truncated ends its pass and is no cut
+function automatic bit truncation_cancel(int index);
+  int seq;
+  if (index >= u_dut.u_tb_top_mon.cut_seq.size()) return 0;
+  if (u_dut.u_tb_top_mon.cut_in_decode[index]) return 0;
+  seq = u_dut.u_tb_top_mon.cut_seq[index];
+  foreach (scoreboard.done[i]) begin
+    tb_sector sector = scoreboard.done[i];
+    if (sector.seen && int'(sector.seq) == seq &&
+        sector.status_seen[`WP_TU_OUT_LSB+:`WP_OUT_W] == OUT_TRUNC &&
+        !sector.status_seen[`WP_TU_CUT_BIT])
+      return 1;
+  end
+  return 0;
+endfunction
+
 // Cuts happen only under buffer pressure
 function automatic void check_cuts(string what);
   int cuts = 0;
@@ -91,6 +107,12 @@ function automatic void check_cuts(string what);
   foreach (u_dut.u_tb_top_mon.cut_cycles[i]) begin
     longint at = u_dut.u_tb_top_mon.cut_cycles[i];
     bit lead_before = 0;
+    if (u_dut.u_tb_top_mon.cut_cycles.size() == u_dut.u_tb_top_mon.cut_seq.size() &&
+        truncation_cancel(i)) begin
+      $display("tb_top:   %s: cancel at cycle %0d ends the pass of truncated sector seq %0d",
+               what, at, u_dut.u_tb_top_mon.cut_seq[i]);
+      continue;
+    end
     foreach (u_dut.u_tb_top_mon.lead_cycles[j]) begin
       longint lead = u_dut.u_tb_top_mon.lead_cycles[j];
       if (lead <= at && at - lead <= 8) lead_before = 1;
@@ -114,9 +136,14 @@ function automatic void check_cut_accounting(string what, int cuts);
   int stops = 0;
   int waiting = 0;
   int unmatched = 0;
+  int truncations = 0;
   foreach (u_dut.u_tb_top_mon.cut_seq[i]) begin
     int seq = u_dut.u_tb_top_mon.cut_seq[i];
     bit found = 0;
+    if (truncation_cancel(i)) begin
+      truncations++;
+      continue;
+    end
     foreach (scoreboard.done[j]) begin
       tb_sector sector = scoreboard.done[j];
       if (sector.seen && int'(sector.seq) == seq && sector.status_seen[`WP_TU_CUT_BIT]) found = 1;
@@ -165,7 +192,7 @@ function automatic void check_cut_accounting(string what, int cuts);
            what, cuts, cancels, stops, waiting);
   check_eq($sformatf("%s: cut sectors against their cuts", what), cuts, cancels + stops + waiting);
   check_eq($sformatf("%s: cut actions against the sectors they cut", what),
-           u_dut.u_tb_top_mon.cut_cycles.size(), cancels + stops + unmatched);
+           u_dut.u_tb_top_mon.cut_cycles.size(), cancels + stops + unmatched + truncations);
 endfunction
 
 // Sectors with a codeword whose packet had not started at a device cycle
