@@ -929,10 +929,11 @@ Layout results
 ~~~~~~~~~~~~~~
 
 Every figure below was measured with ``make pnr`` on revision c00ffa0, and
-the table was printed by ``make pnr-report`` on this revision. The units in
-the table have the same RTL files at both revisions. Only the ``fe_cfg``
-input of ``wp_agc`` has grown since, by 16 bits that ``wp_agc`` does not
-read. The run times were measured with four threads on a shared machine
+the table was printed by ``make pnr-report``. ``wp_agc`` and ``wp_metrics``
+have the same RTL files at both revisions. Only the ``fe_cfg`` input of
+``wp_agc`` has grown since, by 16 bits that ``wp_agc`` does not read.
+``wp_sched_front.v`` has changed by one line since c00ffa0, so the
+``wp_sched`` row is a result of that revision only. The run times were measured with four threads on a shared machine
 under heavy load.
 
 .. list-table:: Routed units at 1,667 ps (make pnr)
@@ -975,6 +976,18 @@ under heavy load.
      - 0
      - 0
      - 44
+   * - ``wp_sched``
+     - 79.0
+     - 0.0
+     - 34.6
+     - 74.5
+     - 40,521
+     - 11,922
+     - 44.8%
+     - 8.36
+     - 0
+     - 0
+     - 81
 
 Every unit in the table meets sign-off: no negative setup or hold slack at
 either corner, no router violation and every net routed. The cell counts are
@@ -997,10 +1010,10 @@ Units not laid out
        Layouts of ``wp_cond`` and ``wp_timing_loop`` on an earlier revision,
        before the front-end rework, are not results of this revision and are
        not given.
-   * - ``wp_sched``, ``wp_release``, ``wp_wout``, ``wp_wenc``
-     - Queued in the same layout run as ``wp_agc`` and ``wp_metrics``, but
-       not finished when this revision was recorded. Detailed routing takes
-       most of the 34 to 44 minutes of a small unit here.
+   * - ``wp_release``, ``wp_wout``, ``wp_wenc``
+     - Queued in the same layout run as ``wp_agc``, ``wp_metrics`` and
+       ``wp_sched``, but not finished when this revision was recorded.
+       Detailed routing takes most of the 34 to 81 minutes of a unit here.
    * - ``wp_det`` (array logic)
      - The configuration is in ``syn/pnr/wp_det`` but was not run, because
        one layout runs at a time and the small units took the time given to
@@ -1090,6 +1103,11 @@ units that have no layout.
        lane, ``prev_erase_reg``
 
    * - ``wp_sched``
+     - Routed
+     - Fail
+     - 5,050 of 5,663
+     - The same registers as in the synthesized netlist
+   * - ``wp_sched``
      - Synthesized
      - Fail
      - 4,779 of 5,663
@@ -1097,8 +1115,9 @@ units that have no layout.
        records, front-end queue entries and release fields
 
 ``wp_sched`` was run from the flow's synthesized netlist of the same layout
-run (``make gate-sim-synth``), because its layout had not finished. It fails
-the check as defined above, but every control output (the valid, ready,
+run (``make gate-sim-synth``) and, once its layout had finished, from the
+routed netlist (``make gate-sim``) against the RTL of revision c00ffa0. Both
+fail the check as defined above, but every control output (the valid, ready,
 busy, done and held outputs) is known after reset and equals the RTL's. The
 failure has three parts, and the RTL run from unknown values shows the same
 unknown outputs:
@@ -1117,8 +1136,12 @@ reaches a control decision, because no flop that reset sets turns unknown
 later. In ``wp_metrics`` the registers without reset hold the timing-error
 terms of the last gated beat, and ``prev_erase_reg`` is read only together
 with ``prev_valid_reg``, which is reset and is set by the same gated beat
-that loads it. All three netlists were read from the layout run of revision
-c00ffa0 (``PNR_BUILD``), and the RTL runs used this revision.
+that loads it. All these netlists were read from the layout run of revision
+c00ffa0 (``PNR_BUILD``). The RTL runs of ``wp_agc``, ``wp_metrics`` and the
+synthesized ``wp_sched`` netlist used this revision, and the run of the routed
+``wp_sched`` netlist used the RTL of c00ffa0. In the routed run the outputs
+differ from the RTL in 35 cycles, again only in bits that one of the two runs
+leaves unknown.
 
 What was not done
 -----------------

@@ -39,7 +39,10 @@ apb ─► wp_ctrl (registers, zone shadow, table banks, interrupt), wp_metrics
 - Preamble qualification, error-tolerant primary and backup sync marks,
   sector and parity layout counters.
 - Eight 16-state max-log SOVA engines with data-dependent noise prediction and
-  a branch-enable table indexed by position in the modulation codeword.
+  a branch-enable table indexed by position in the modulation codeword. The
+  windows of a pass join at their seams without a disabled branch, through an
+  end mask over the last eight steps and, in later passes, a carried window in
+  every eight. Jobs are picked oldest first.
 - 384-lane layered min-sum LDPC decoder for base matrices up to 8 x 96,
   loaded at run time, with exact early stop. An edge list that does not fit
   the zone ends the decode at once and the sector leaves as failed.
@@ -49,7 +52,8 @@ apb ─► wp_ctrl (registers, zone shadow, table banks, interrupt), wp_metrics
 - Write path: scrambler, table-driven block encoder, QC-LDPC encoder from the
   dual-diagonal parity part, two write buffers, sector layout emission,
   precoder, pattern-dependent precompensation and a rate FIFO prefilled before
-  the write gate.
+  the write gate. A write whose edge list ends before MB layers raises a
+  write fault (WFAULT.EDGE) and never takes parity from older entries.
 - Two banks of every table, per-zone shadow settings bound per sector, and
   channel-quality metrics with a snapshot rule.
 
@@ -75,11 +79,11 @@ The build needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
 a C compiler, GNU make, Python 3 and, optionally, ccache. The test command is
 
 ```
-make lint elab test mutants-ci
+make lint elab formal test mutants-ci
 ```
 
-which `.ci/run` calls on a clean clone, with lint and elaboration running
-beside the tests. The other targets are listed below.
+which `.ci/run` calls on a clean clone, with lint, elaboration and the proofs
+running beside the tests. The other targets are listed below.
 `make synth`, `make pnr` and `make gate-sim` also need the OpenROAD flow
 with its ASAP7 platform (set `FLOW_HOME` to its `flow` directory), OpenSTA
 and, for the gate-level runs, Icarus Verilog 13.
@@ -112,7 +116,7 @@ implementation chapter lists the slices and what each leaves out.
 | `make pnr` | Unit layout with the OpenROAD flow at both corners, one unit at a time, then the layout report (`PNR_UNITS` picks units or slices, `make pnr-report` prints the report again, `PNR_BUILD` reads another build folder) |
 | `make gate-sim` | Routed netlists simulated from unknown values in Icarus Verilog against the RTL (`GATE_UNITS` picks units) |
 | `make pnr-synth`, `make gate-sim-synth` | The flow's synthesis step alone, and the same gate-level check on its netlists |
-| `make formal` | SymbiYosys proofs of the scheduler and of the detector array's job picker, with one closing count |
+| `make formal` | SymbiYosys proofs of the scheduler and of the detector array's job picker, with one closing count and a limit of 900 s a task |
 
 Verilator only generates the C++ of a bench, and `dv/bench.mk` compiles the
 testbench's own classes at -O0 and the design at -O2, because the top-level
@@ -128,7 +132,8 @@ that was not measured on this revision says so.
 
 | Item | Measured | Target or budget | Make target |
 | --- | --- | --- | --- |
-| `.ci/run` on a clean clone, 8 cores | 18.4 minutes (1,106 s) on an otherwise idle machine: `make test` 447 s (292 passed, 0 failed, 2 known failures) with `make lint` 97 s and `make elab` 381 s beside it, then `make mutants-ci` 659 s | about 10 minutes | `.ci/run` |
+| `.ci/run` on a clean clone, two cores (`taskset -c 0,1 .ci/run`, other work kept off both cores) | 30.3 minutes (1,818 s): `make test` 636 s (322 passed, 0 failed) with `make lint` 104 s, `make formal` 273 s and `make elab` 331 s beside it, then `make mutants-ci` 1,182 s, on the revision before the last mutant waiver, where M37 and M38 still counted as failures | about 60 minutes on two cores, aim of half an hour | `.ci/run` |
+| `.ci/run` on a clean clone, six cores (`taskset -c 2-7`) beside a layout run | 22.6 minutes (1,353 s), passed: `make test` 578 s (322 passed, 0 failed) with `make lint` 198 s, `make formal` 359 s and `make elab` 478 s beside it, then `make mutants-ci` 775 s | aim of half an hour | `.ci/run` |
 | `tb_top` C++ compile | 233 s cold, 6 s from ccache, earlier revision (was about 35 minutes) | | `make build-tb_top` |
 | ACS slice worst path at the slow corner | 1,143 ps (slack +491 ps), earlier revision; 1,206 ps (slack +434 ps) with the loop closed through the path memory | 1,667 ps | `make acs-slice`, `TOP=wp_acs_loop make acs-slice` |
 | LDPC local iteration, 4 KiB code | 285 cycles, 0.5 stall cycles per layer | | `make bench-tb_ldpc` |
@@ -162,20 +167,20 @@ that was not measured on this revision says so.
 | Detector decisions of every pass against the branch table | `long_mtr_seams`: 24 sectors at 21 dB, 7 of them with several global iterations, 40 passes (16 later) and 307,200 decisions with no violation; `long_eepr4_seams`: eight 4 KiB sectors at 26 dB on the Lorentzian zone file with 150 flipped bits each, 5 with several global iterations, 20 passes (12 later) and 737,280 decisions with no violation; no assertion fired in either | no violation | `make test-long` (`long_mtr_seams`, `long_eepr4_seams`) |
 | MTR and seam runs after the end mask and carried windows | `mtr_clean`, `mtr_noisy`, `mtr_noisy_25db`, `mtr_checker_catch`, `metrics_stalls` and `long_mtr_noisy` pass, and `long_mtr_noisy_25db_seeds` passes from all eight inherited seeds (187,034 cycles), each run on its own | | `make test-full`, `make test-long` |
 | Cut accounting of `long_mtr_noisy` | 17 cut sectors against 17 cut actions, 11 cut in a detector pass and 6 in a decode, each matched by the test (18 against 18 before the faster detector turnaround, which moves the cut points). An earlier front-end revision gave 19 against 18, where one sector was cut while it waited for the decoder, which the scheduler chapter gives no port action | every cut sector matched | `make test-long` (`long_mtr_noisy`) |
-| Use case 1 at full load on the outer zone file, 16 back-to-back 4 KiB sectors at 2.2 Gb/s, 32 dB (previous front-end rules, not rerun) | every normal sector in one global iteration with all five local iterations, the hard sectors 3 and 11 in four; 16 of 16 bit-exact in data, status and first-pass LLRs, in order, no overrun, no cut; gates every 10,176 cycles; both hard sectors start their release 4.55 and end it 4.60 sector times after their gates, against the third follower's lead point at 3.95; detector utilization 57.4%, decoder 22.4% over 176,696 cycles | one global plus five local iterations per sector at 2.2 Gb/s, a four-global sector every eighth, no stall; hard sector about 3.8 sector times (DR-9) | `make test-long` (`long_use_case_1_full`) |
-| Use case 1 near the operating point, 24 undamaged 4 KiB sectors on the outer zone file (previous front-end rules, not rerun) | the model decodes every sector at 28 to 24 dB and fails 2 of 24 at 23 dB, where the device leaves the same 2 not converged after four global iterations, once and in order, and the other 22 bit-exact with no cut; detector utilization 54.9%, decoder 15.1% over 251,891 cycles | failed sectors leave once, in order, flagged | `make test-long` (`long_use_case_1_op`) |
+| Use case 1 at full load on the outer zone file, 16 back-to-back 4 KiB sectors at 2.2 Gb/s, 32 dB (previous front-end rules; fails on this revision, see the failing tests) | every normal sector in one global iteration with all five local iterations, the hard sectors 3 and 11 in four; 16 of 16 bit-exact in data, status and first-pass LLRs, in order, no overrun, no cut; gates every 10,176 cycles; both hard sectors start their release 4.55 and end it 4.60 sector times after their gates, against the third follower's lead point at 3.95; detector utilization 57.4%, decoder 22.4% over 176,696 cycles | one global plus five local iterations per sector at 2.2 Gb/s, a four-global sector every eighth, no stall; hard sector about 3.8 sector times (DR-9) | `make test-long` (`long_use_case_1_full`) |
+| Use case 1 near the operating point, 24 undamaged 4 KiB sectors on the outer zone file | the model decodes every sector at 28 to 25 dB and fails 2 of 24 at 24 dB. There the device leaves sector 19 truncated (its front end lost the sector) and sector 20 not converged after four global iterations, each once and in order and bit-exact with the model, and the other 22 decode bit-exact with no cut. One `det_cancel` ends the pass of the truncated sector, which the test tells from a cut. Detector utilization 47.6%, decoder 10.1% over 260,853 cycles | failed sectors leave once, in order, flagged | `make test-long` (`long_use_case_1_op`) |
 | BER cost of path memory 24 against 64 | 3.85% over 4,000 MTR sectors (95% interval 3.21% to 4.49%, one-sided upper bound 4.39%); 4.1% over the 300 sectors of the self-test | 5% | `make path-memory`, `make model-selftest` |
 | Units meeting 1,667 ps at the slow corner | all 17, at mixed revisions (`wp_ldpc_dec` +451.9 ps, `wp_eq` +344.4 ps, `wp_sched` +241.2 ps, `wp_cond` +145.5 ps, `wp_interp` +160.3 ps, `wp_timing_loop` +303.9 ps, `wp_sova` +211.5 ps, `wp_det` +333.5 ps on this revision) | all | `make synth` |
 | Core size, eight engines counted | 3,082,283 cells (engines 60%), units at mixed revisions | | `make synth` |
-| Scheduler and picker proofs | 10 of 10 tasks pass in 511 s on one core each: order, size, held, work, slot and store proved for every depth, fullgate to depth 24, all nine scheduler covers reached; the detector picker proved for every spread, four covers reached | | `make formal` |
+| Scheduler and picker proofs | 10 of 10 tasks pass: order, size, held, work, slot and store proved for every depth (slot and store without any rule on read-gate edges), fullgate to depth 24, all nine scheduler covers reached; the detector picker proved for every spread, four covers reached; 273 s in CI on two cores | | `make formal` |
 | RAM wrapper shapes | the four `wp_ram_sp` and seven `wp_ram_1r1w` shapes of `wp_top`, macro-mapped and behavioural, each match a reference memory (22 of 22, bounded at six cycles from any contents, 24 minutes on a shared machine) | | `make ram-macros` |
-| Mutants | All 30 rows run in `make mutants-ci`: 28 killed, M14 proved equivalent (`make mutant-proofs`), M07 waived with its reason in `dv/mutants/waivers.txt`. The `tb_top` rows run the test their row names, and M27 is killed by the RAM wrapper check. M16 left the table because its line is gone and M35 was drawn in its place | 30 rows, at most two waived | `make mutants-ci`, `make mutant-proofs` |
-| Units routed at 1,667 ps on ASAP7 | `wp_agc` and `wp_metrics` meet sign-off (worst setup +191.1 and +75.4 ps, worst hold +17.9 and +21.5 ps, 7,129 and 12,362 cells, no DRC, no open net), laid out from revision c00ffa0, whose files of both units equal this revision's (only `fe_cfg` of `wp_agc` has since grown by 16 bits it does not read); the other units and slices were not laid out on this revision | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | `make pnr` |
-| Gate-level runs from unknown values, 3,000 random cycles against the RTL | the routed netlists of `wp_agc` and `wp_metrics` pass; 0 of 453 and 85 of 1,325 flops unknown after reset, none read by a control decision. The synthesized netlist of `wp_sched` fails the check, with every control output known but data outputs unknown as in the RTL (see known issues) | every control output known after reset | `make gate-sim`, `make gate-sim-synth` |
+| Mutants | All 30 rows run in `make mutants-ci`: 26 killed, M14 proved equivalent (`make mutant-proofs`), M07 and M37 waived with their reasons in `dv/mutants/waivers.txt`, and M38 survives (listed in the known issues). M08, M10 and M32 left the table because their coefficient lines are gone, and M36 to M38 were drawn in their place. M12 now runs `cut_pressure`, because `noisy_512` no longer cancels a detector pass on the current front end | 30 rows, at most two waived | `make mutants-ci`, `make mutant-proofs` |
+| Units routed at 1,667 ps on ASAP7 | `wp_agc`, `wp_metrics` and `wp_sched` meet sign-off: worst setup +191.1, +75.4 and +79.0 ps at the slow corner, worst hold +17.9, +21.5 and +34.6 ps at the fast corner, 7,129, 12,362 and 40,521 cells, no router DRC violation, no open net, 34, 44 and 81 minutes each. They were laid out from revision c00ffa0. The files of `wp_agc` and `wp_metrics` equal this revision's (only `fe_cfg` of `wp_agc` has grown by 16 bits it does not read), and `wp_sched_front.v` has changed by one line since. The other units and slices were not laid out (see known issues) | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | `make pnr`, `make pnr-report` |
+| Gate-level runs from unknown values, 3,000 random cycles in four phases against the RTL | the routed netlists of `wp_agc` and `wp_metrics` pass, with 0 of 453 and 85 of 1,325 flops unknown after reset and none of them read by a control decision. The routed and the synthesized netlists of `wp_sched` fail the check: every control output is known after reset and no known output differs from the RTL, but data outputs stay unknown as in the RTL (see known issues) | every control output known after reset | `make gate-sim`, `make gate-sim-synth` |
 | Code and functional coverage of `tb_top` over `+test=all` (66 tests, each in its own process) | lines 96.6% (2,754 of 2,851 line and branch points), toggles 93.9%; 63 of 66 units at 90% of lines, below it `wp_sched_queue` 88.9%, `wp_metrics_count` 88.9% (one saturation line) and `wp_ram_sp` 22.7% (shape functions evaluated at elaboration); 65 of 66 cover points hit, all but `write_underrun`. The run of 65 tests took 40 minutes, two at a time on a shared 8-core machine; `noiseless_zones_4k` (8.2 minutes) and the new `iteration_budgets` (4.1 minutes) were then run on the next bench build and merged, with the RTL unchanged | 90% of lines in every unit, every cover point | `make coverage` |
 | A sector reported good has zero syndrome | checked by the bench's own syndrome on every good packet of all 66 tests of the coverage run, with no violation; `good_syndrome_count` shows the check runs | every good sector | `make coverage` |
 | Noiseless input decodes exactly | every zone file of the zone table (both sector sizes, both channels, three rates) with the scrambler on and off, the MTR format and the rate-8/10 format whose codewords parity splits, each data back exactly and equal to the model: `noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`, `noiseless_mtr`, `noiseless_parity_split` pass | exact | `make coverage` (zone files of the previous revision) |
-| Top-level tests outside CI | On this revision, each run alone from its build (`Vtb_top +test=NAME`), bit-exact with the model: `next_sector_4k`, `dc_offset_tanh`, `write_eepr4_0g9`, `long_sync_tanh_*_20db`, `long_sync_lorentz_*_20db`, `long_eepr4_seams` (20 passes, 12 later, 737,280 decisions, no violation) and `long_sync_op_tanh_*` and `long_sync_op_lorentz_2g2` (1,000 of 1,000 each) pass. `long_use_case_1` fails and `edge_list_short` fails as listed. `long_use_case_1_full`, `long_use_case_1_op`, `long_sync_op_lorentz_0g9` and `_1g5`, `long_sync_tanh_0g9`, `_1g5`, `_2g2` at 28 dB, `long_sync_0g9`, `_1g5`, `_2g2` and the other tests of `+test=all` and `+test=long` were not run on this revision. After the merge of the latest equalizer, framer and detector changes, `make bench-tb_timing` (23 of 23), the CI set (20 of 20), `dc_offset_tanh`, `next_sector_4k`, `write_eepr4_0g9` and `long_sync_tanh_2g2_20db` were run again and pass with the same figures, and the other runs above come from the build before that merge. On the revision before the five front-end rules, the 53 tests of `+test=all` and `+test=long` outside the CI set ran from the CI build and all passed except `edge_list_short` and two tanh-zone sync tests now fixed | | `make test-full`, `make test-long` |
+| Top-level tests outside CI | On this revision, each run alone (`make bench-tb_top PLUSARGS=+test=NAME`): `long_use_case_1_op` passes, and `long_use_case_1_full` and `long_use_case_1` fail as listed. With the same RTL, before the last test changes: `make bench-tb_timing` (23 of 23), the CI set (20 of 20), `dc_offset_tanh`, `next_sector_4k`, `write_eepr4_0g9` and `long_sync_tanh_2g2_20db` pass. With the same front end but before the merge of the equalizer, framer and detector changes: `long_sync_tanh_0g9_20db`, `_1g5_20db`, `long_sync_lorentz_*_20db`, `long_eepr4_seams`, `long_sync_op_tanh_*` and `long_sync_op_lorentz_2g2` pass. The seam, MTR and cut-accounting figures above were measured on the detector's own revision, before the merge of the front-end rules and the picker change, and were not rerun. The other tests of `+test=all` and `+test=long` were not run on this revision | | `make test-full`, `make test-long` |
 
 The synthesis figures are per unit, before placement, with the revision of
 each unit given in `doc/implementation.rst`. The SNR of the channel model is
@@ -190,13 +195,14 @@ without failing.
 
 Features not yet complete:
 
-- Layout (`make pnr`) covers `wp_agc` and `wp_metrics` only on this revision. `wp_sched`, `wp_release`, `wp_wout` and `wp_wenc` were still in the layout run. `wp_cond`, `wp_timing_loop`, `wp_interp`, `wp_ctrl` and `wp_ldpc_enc` were not laid out, because their RTL is still being changed. `wp_det` (array logic) and the slices of `wp_sova`, `wp_ldpc_dec`, `wp_sbuf` and `wp_frame` have configurations but were not run, because one layout runs at a time. None of the five large units is laid out whole, and the `wp_eq` slice (`wp_eq_fdts`, 121,888 cells) is too large for the flow on this machine.
-- The gate-level check covers the routed netlists of the laid-out units and the synthesized netlist of `wp_sched` only. No top-level test has been run on a netlist.
+- Layout (`make pnr`) was run for `wp_agc`, `wp_metrics` and `wp_sched`, from revision c00ffa0. `wp_sched_front.v` has changed by one line since (a beat in flight to a slot that is given to a new sector in the same cycle is dropped), so `wp_sched` is not laid out on this revision. `wp_release` was still in the layout run when this revision was made, and `wp_wout` and `wp_wenc` had not started. `wp_cond`, `wp_timing_loop`, `wp_interp`, `wp_ctrl` and `wp_ldpc_enc` were not laid out, because their RTL changed during this revision. `wp_det` (array logic) and the slices of `wp_sova`, `wp_ldpc_dec`, `wp_sbuf` and `wp_frame` have configurations but were not run, because one layout runs at a time and a unit takes 34 to 81 minutes. None of the five large units is laid out whole, and the `wp_eq` slice (`wp_eq_fdts`) is too large for the flow on this machine.
+- The gate-level check covers the routed netlists of `wp_agc`, `wp_metrics` and `wp_sched` (each against the RTL of its layout revision) and the synthesized netlist of `wp_sched` only. No top-level test has been run on a netlist.
 
 Failing tests:
 
-- `make gate-sim-synth` fails for `wp_sched` on the flow's synthesized netlist. Every control output is known after reset and equals the RTL, but twenty data outputs stay unknown while their valid is low (and `rel_store` on zero-payload releases), as they do in the RTL run from unknown values, and `u_report.sch_held_seq` loads unknown sequence numbers while no sector is held. The check requires every output known, which is stricter than the requirement's control outputs.
+- `make gate-sim` and `make gate-sim-synth` fail for `wp_sched`, on the routed and on the synthesized netlist. Every output with a known value equals the RTL's in every cycle, and every control output is known after reset, but twenty data outputs stay unknown while their valid is low (and `rel_store` on zero-payload releases), as they do in the RTL run from unknown values, and the eight reset flops of `u_report.sch_held_seq` load unknown sequence numbers while no sector is held. The check requires every output known, which is stricter than the requirement's control outputs.
 - `tb_top.long_use_case_1`: with the new front-end rules and zone gains the model no longer decodes the committed hard sectors in exactly four global iterations (sector 3 in two, sector 11 not converged after four), and the device follows the model. The seed search (`+test=uc1_search +uc1_plain`) found no seed for sector 3 in 687 trials with the asperity at six times the settled level (171 not converged after four global iterations, none converged in exactly four) nor in 800 trials at five times (159 not converged, 3 in three global iterations, none in four). The plan needs another hard-sector stimulus.
+- `tb_top.long_use_case_1_full`: under the five front-end rules and the regenerated zone file the model no longer follows the committed plan. Normal sectors 8 and 12 do not converge after four global iterations, hard sector 3 does not converge and hard sector 11 needs two, and the device follows the model in data and status (sector 12 is cut under the resulting buffer pressure, with its cut matched). The seed search (`+test=uc1_search`) found a new seed for sector 3 in 164 trials at nine times the settled asperity, but none for sector 11 in 422 trials, and none for sector 3 in 340 trials at eight times. Sectors decode in one or two global iterations or fail, and exactly four is rare. The test needs another hard-sector stimulus. On the revision before the five rules it passed (row above).
 - `tb_top.edge_list_short`: two sectors that the test expects to decode at 30 dB leave not converged with most beats wrong (`before_0`, also on the revision before the faster detector turnaround, and `full_list`, whose place on the track moves with the detector timing). Their data and status match the model's replay, so they fail in the model's own chain as well, and the cause was not analysed. With the five front-end rules only `full_list` fails (62 of 64 beats differ).
 
 Targets missed:
@@ -204,12 +210,12 @@ Targets missed:
 - Line coverage of `wp_sched_queue` is 88.9% against 90%. No test flushes while an overrun run is queued, or drops an entry whose front-end report waits. `wp_metrics_count` (88.9%) misses one saturation line, and `wp_ram_sp` counts its elaboration-time shape functions as lines. The verification chapter gives the reason for every uncovered line.
 - The cover point `write_underrun` is never hit, because UNDERRUN cannot be raised from the ports.
 - `make coverage` is not part of `.ci/run`. It takes about 50 minutes on its own, two tests at a time.
+- Mutant row M38 survives. It moves the same-cycle duplicate flag of a codebook bank to the next bank, which differs from the design only in the one cycle in which the duplicate check reports, before the bank's error bit is set. No test places a CLOSE command or a STATUS read in that cycle. It is listed in `dv/known_failures.txt`.
 - Sync at the zone table's 20 dB in the model's zone check, which starts every trial from a reset front end: the mark is found in 98.0% of 300 trials on the tanh zone at 0.9 Gb/s, and on every zone the timing holds over the whole codeword in only 47% to 87% of the trials (see the verification chapter). At the top level the same zone files find all 1,000 marks at 20 dB. The requirements give no noise level for this statistic, and 20 dB is kept as the reference.
 - The fixed-point loss was not measured under the timing chapter's five new front-end rules or on the regenerated zone files. Its figures above come from the previous rules.
 - The fixed-point loss misses 0.3 dB at both points. A split chain (floating-point detector and decoder on the bit-true front end's samples) puts the whole gap in the front end, where the failed sectors are timing slips. With the equalizer taps frozen the gap fell to 0.27 and 0.21 dB on an earlier zone revision, so sign-error LMS in fixed point is the main cause. The failure-rate gap is not resolved within about 1 dB at this sample size.
 - The hard sector of use case 1 finishes at about 4.5 sector times (4.58 at full load) against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
-- The top-level bench's share of CI was not measured on two cores, against the aim of about six minutes there. On 8 cores its eight shards simulate for 220 s together, and its build comes on top.
-- CI takes 18.4 minutes against its ten-minute aim. `make mutants-ci` is the longest step, because each `tb_sova` row rebuilds the detector engine and each `tb_top` row rebuilds the whole design.
+- `.ci/run` takes 30.3 minutes on two cores against the aim of half an hour (22.6 minutes on six cores). `make mutants-ci` is the longest step (1,182 s on two cores), because each `tb_sova` row rebuilds the detector engine and each `tb_top` row rebuilds the whole design. Coverage is not part of it (see below).
 - The detector pass takes 5,783 cycles against the budget of about 5,700. No window waits for a seam any more, but every window spends about 30 cycles beyond its steps and its flush against the 25 of the budget, and the first round starts its eight windows five cycles apart, which the last engine carries to the end of the pass.
 
 Design weaknesses found by review, proof or probe:
@@ -219,13 +225,12 @@ Design weaknesses found by review, proof or probe:
 - The model self-test runs 40 noisy MTR later passes and a 4 KiB later pass through the end mask and carried windows without a seam conflict, but with the end mask taken out of a copy of the model, 400 such passes gave no conflict either. The need for the mask is therefore shown not by the self-test but by the top-level runs that saw conflicts before it (`metrics_stalls`, `mtr_noisy_25db`) and by the `tb_sova` cases `seam_later_noisy` and `seam_later_mtr`. A search of the model without the end mask found them among four conflicting seeds in 3,000 without the table and two in 3,000 with it, and the design before the mask stopped on `a_seam` in the first of them.
 - The zero-phase start is near the best a two-window estimate can do with the 96 usable preamble bits, so at 20 dB its frequency error stays near 0.1% rms at 2.2 Gb/s, where the band-limited preview table does not apply. The loop pulls the rest in after the mark.
 - The mark gear is fixed at twice the tracking gain and four times its integral gain, which makes the loop noisy with the recommended gains: in `tb_timing` at 20 dB with EEPR4 (KP_TRK 6, KI_TRK 12), MRK_LEN 4 found the mark with an intact codeword in 997, 998 and 996 of 1,000 trials at 2.2, 1.5 and 0.9 Gb/s against 1,000, 999 and 1,000 without it (`make bench-tb_timing PLUSARGS="+only=sync_2g2_20db,sync_1g5_20db,sync_0g9_20db +mrk_len=4"`). Zones must pick MRK_LEN from sync trials, and the bench runs with MRK_LEN 0.
-
 - The 6-bit ADC cost was measured only at detector BER 1e-3 in the 30-sector pilots of the slower tanh zones, 0.35 dB at 0.9 Gb/s (95% interval 0.18 to 0.56) and 0.20 dB at 1.5 Gb/s (0.04 to 0.39), against 3.0 to 3.8 dB on the previous zone files. The zone at 2.2 Gb/s gives no figure because of its floor.
 - The baseline loop measures the DC through the equalizer, so it sees nothing on a target without DC response (EEPR4), where the mean loop (DC_SHIFT) must be used. Its gain depends on the AGC gain and the equalizer's DC gain, so BLC_SHIFT must be chosen per zone, and a shift that is too small makes the loop ring.
 - TA_THR counts half ADC steps of the cycle mean and reaches 31.5 steps, above the ADC's range. Detection still looks at one cycle's four samples, so with the saturation level near the top of the ADC range an asperity is flagged only in cycles whose mean it drives past the threshold, and TA_EXT must bridge the cycles between hits. This follows from the rule and was not measured at a full-range zone scale.
 - The zone check (`gen_zones --check`) starts every trial from a reset front end unless `--carry` is given, so by default it cannot see state held across read gates. The loss sweep also starts every sector from a reset front end, so the baseline loop's carry-over does not enter its figures.
 - The operating points of the tanh zones are the first 2 dB pilot point without a failed sector in the floating-point chain (30 or 60 sectors a point), so they are coarse.
-- The floating-point chain's sector failure rate of 1e-2 was measured on 512-byte sectors (28.0 dB), not on the 4 KiB outer zone. On that zone the model fails none of the 24 sectors of `long_use_case_1_op` from 28 down to 24 dB, so the run lowers the SNR until the model fails a sector and runs at 23 dB (2 of 24 failing), below the zone's unmeasured operating point.
+- The floating-point chain's sector failure rate of 1e-2 was measured on 512-byte sectors (28.0 dB), not on the 4 KiB outer zone. On that zone the model fails none of the 24 sectors of `long_use_case_1_op` from 28 down to 25 dB, so the run lowers the SNR until the model fails a sector and runs at 24 dB (2 of 24 failing), below the zone's unmeasured operating point.
 - Only the use case 1 runs, `next_sector_4k`, `dc_offset_tanh`, `long_eepr4_seams` and the sync tests on zone files load a zone file. The other top-level tests program the bench's own starting settings, which give exact decoding on noiseless channels but are not tuned.
 - The zone generator designs the equalizer on plain bit-rate samples, so at 0.9 and 1.5 Gb/s, where both interpolator paths filter with `hb`, the taps start a little off and the LMS takes up the roll-off above a quarter of the ADC rate.
 - With the timing chapter's recommended EEPR4 gains (KP_TRK 6, KI_TRK 12) the noiseless 4 KiB sector of the Lorentzian zone at 2.2 Gb/s does not converge in the model (nor with KP_TRK 5, or KI_TRK 11 to 14). The generator weakens KP_TRK to 7 there, with which both noiseless sectors decode exactly.
@@ -241,6 +246,7 @@ Design weaknesses found by review, proof or probe:
 - The gate-level runs drive random inputs with four draws of the settings, so they do not reach every gate and are no equivalence check. In a copy of the routed `wp_agc` netlist an XOR of the gain arithmetic changed to an XNOR passed 3,000 cycles with one draw of the settings and fails with four.
 - MET_LOWREL is compared over several global iterations only on lone sectors, which all ran their full budget. The snapshot rule for packet events cannot be seen from the ports, so those counters are checked over two neighbouring intervals together. The bench's stall count does not cover layers of more than 54 edges or decodes that were cut, flushed or ended by an edge-list error.
 - COMMIT does not compare a zone's MB and NB with its edge bank. A list with fewer than MB layers, or with a column at or beyond NB in its first MB layers, ends every decode in its first local iteration, but a zone with a smaller MB or a larger NB than the loaded code is decoded as the code that its first MB layers over NB columns form, and its sectors leave as that code decodes them.
-- Progress is not proved. `make formal` takes about 9 minutes on a shared machine and is not part of CI.
+- Progress is not proved. The progress task of `syn/formal/sched.sby` stopped undecided after 25 minutes of PDR, so `make formal` does not run it.
 - When the detector array's jobs spread over more than half the sequence space, it orders them by acceptance instead of by age, so the oldest sector can lose its priority for as long as the spread lasts. No test reaches such a spread.
 - The one-read one-write RAM check compares the wide register files (over 128 bits) only at the edges of every possible macro column, 46 and 64 bits wide, because the whole word makes the bounded proof take hours.
+- The tentative detector's 18-bit pair metrics and 19-bit sums rest on the bound that the equalizer chapter derives from the tap and sample ranges. No bench drives a target or taps at the ends of their ranges.
