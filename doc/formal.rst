@@ -276,13 +276,14 @@ Results
 -------
 
 Run the proofs with ``make formal``, which runs every task below one after the
-other, each with a time limit (``FORMAL_LIMIT``, one hour), and closes with a
-pass/fail count. A counterexample, an undecided proof, an error and a time-out
+other, each with a time limit (``FORMAL_LIMIT``, 900 s), and closes with a
+pass/fail count. ``.ci/run`` runs it beside the tests. A counterexample, an undecided proof, an error and a time-out
 each count as a failure. You can run one task alone with
 ``sby -f syn/formal/sched.sby <task> -d build/formal/<task>``. The times are
 the wall-clock times reported by ``make formal`` on a shared machine that was
-running other jobs at a load of about 20 to 25. The whole run took 511 s, and
-each task uses one core.
+running other jobs at a load of about 20 to 25, before slot and store dropped
+their rule on read-gate edges. The whole run took 511 s, and each task uses
+one core. In CI on two cores the whole run took 273 s.
 
 .. list-table::
    :header-rows: 1
