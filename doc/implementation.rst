@@ -212,6 +212,18 @@ source revision as defined above.
      - 151.9
      - 0.0
      - 81
+   * - ``wp_release``
+     - 35.6
+     - 0.0
+     - 36.3
+     - 95.4
+     - 32,816
+     - 20,108
+     - 42.2%
+     - 60.50
+     - 0
+     - 0
+     - 70
      - 128
      - ``met_snap`` to ``u_fails.live_reg[20]``, 23 cells
    * - ``wp_cond``
@@ -932,8 +944,8 @@ Every figure below was measured with ``make pnr`` on revision c00ffa0, and
 the table was printed by ``make pnr-report``. ``wp_agc`` and ``wp_metrics``
 have the same RTL files at both revisions. Only the ``fe_cfg`` input of
 ``wp_agc`` has grown since, by 16 bits that ``wp_agc`` does not read.
-``wp_sched_front.v`` has changed by one line since c00ffa0, so the
-``wp_sched`` row is a result of that revision only. The run times were measured with four threads on a shared machine
+``wp_release`` is unchanged as well. ``wp_sched_front.v`` has changed by one
+line since c00ffa0, so the ``wp_sched`` row is a result of that revision only. The run times were measured with four threads on a shared machine
 under heavy load.
 
 .. list-table:: Routed units at 1,667 ps (make pnr)
@@ -1010,9 +1022,9 @@ Units not laid out
        Layouts of ``wp_cond`` and ``wp_timing_loop`` on an earlier revision,
        before the front-end rework, are not results of this revision and are
        not given.
-   * - ``wp_release``, ``wp_wout``, ``wp_wenc``
-     - Queued in the same layout run as ``wp_agc``, ``wp_metrics`` and
-       ``wp_sched``, but not finished when this revision was recorded.
+   * - ``wp_wout``, ``wp_wenc``
+     - Queued in the same layout run as the units above. The run was stopped
+       in ``wp_wout`` when this revision was recorded.
        Detailed routing takes most of the 34 to 81 minutes of a unit here.
    * - ``wp_det`` (array logic)
      - The configuration is in ``syn/pnr/wp_det`` but was not run, because

@@ -175,7 +175,7 @@ that was not measured on this revision says so.
 | Scheduler and picker proofs | 10 of 10 tasks pass: order, size, held, work, slot and store proved for every depth (slot and store without any rule on read-gate edges), fullgate to depth 24, all nine scheduler covers reached; the detector picker proved for every spread, four covers reached; 273 s in CI on two cores | | `make formal` |
 | RAM wrapper shapes | the four `wp_ram_sp` and seven `wp_ram_1r1w` shapes of `wp_top`, macro-mapped and behavioural, each match a reference memory (22 of 22, bounded at six cycles from any contents, 24 minutes on a shared machine) | | `make ram-macros` |
 | Mutants | All 30 rows run in `make mutants-ci`: 26 killed, M14 proved equivalent (`make mutant-proofs`), M07 and M37 waived with their reasons in `dv/mutants/waivers.txt`, and M38 survives (listed in the known issues). M08, M10 and M32 left the table because their coefficient lines are gone, and M36 to M38 were drawn in their place. M12 now runs `cut_pressure`, because `noisy_512` no longer cancels a detector pass on the current front end | 30 rows, at most two waived | `make mutants-ci`, `make mutant-proofs` |
-| Units routed at 1,667 ps on ASAP7 | `wp_agc`, `wp_metrics` and `wp_sched` meet sign-off: worst setup +191.1, +75.4 and +79.0 ps at the slow corner, worst hold +17.9, +21.5 and +34.6 ps at the fast corner, 7,129, 12,362 and 40,521 cells, no router DRC violation, no open net, 34, 44 and 81 minutes each. They were laid out from revision c00ffa0. The files of `wp_agc` and `wp_metrics` equal this revision's (only `fe_cfg` of `wp_agc` has grown by 16 bits it does not read), and `wp_sched_front.v` has changed by one line since. The other units and slices were not laid out (see known issues) | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | `make pnr`, `make pnr-report` |
+| Units routed at 1,667 ps on ASAP7 | `wp_agc`, `wp_metrics`, `wp_sched` and `wp_release` meet sign-off: worst setup +191.1, +75.4, +79.0 and +35.6 ps at the slow corner, worst hold +17.9, +21.5, +34.6 and +36.3 ps at the fast corner, 7,129, 12,362, 40,521 and 32,816 cells, no router DRC violation, no open net, 34, 44, 81 and 70 minutes each. They were laid out from revision c00ffa0. The files of `wp_agc`, `wp_metrics` and `wp_release` equal this revision's (only `fe_cfg` of `wp_agc` has grown by 16 bits it does not read), and `wp_sched_front.v` has changed by one line since. The other units and slices were not laid out (see known issues) | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | `make pnr`, `make pnr-report` |
 | Gate-level runs from unknown values, 3,000 random cycles in four phases against the RTL | the routed netlists of `wp_agc` and `wp_metrics` pass, with 0 of 453 and 85 of 1,325 flops unknown after reset and none of them read by a control decision. The routed and the synthesized netlists of `wp_sched` fail the check: every control output is known after reset and no known output differs from the RTL, but data outputs stay unknown as in the RTL (see known issues) | every control output known after reset | `make gate-sim`, `make gate-sim-synth` |
 | Code and functional coverage of `tb_top` over `+test=all` (66 tests, each in its own process) | lines 96.6% (2,754 of 2,851 line and branch points), toggles 93.9%; 63 of 66 units at 90% of lines, below it `wp_sched_queue` 88.9%, `wp_metrics_count` 88.9% (one saturation line) and `wp_ram_sp` 22.7% (shape functions evaluated at elaboration); 65 of 66 cover points hit, all but `write_underrun`. The run of 65 tests took 40 minutes, two at a time on a shared 8-core machine; `noiseless_zones_4k` (8.2 minutes) and the new `iteration_budgets` (4.1 minutes) were then run on the next bench build and merged, with the RTL unchanged | 90% of lines in every unit, every cover point | `make coverage` |
 | A sector reported good has zero syndrome | checked by the bench's own syndrome on every good packet of all 66 tests of the coverage run, with no violation; `good_syndrome_count` shows the check runs | every good sector | `make coverage` |
@@ -195,7 +195,7 @@ without failing.
 
 Features not yet complete:
 
-- Layout (`make pnr`) was run for `wp_agc`, `wp_metrics` and `wp_sched`, from revision c00ffa0. `wp_sched_front.v` has changed by one line since (a beat in flight to a slot that is given to a new sector in the same cycle is dropped), so `wp_sched` is not laid out on this revision. `wp_release` was still in the layout run when this revision was made, and `wp_wout` and `wp_wenc` had not started. `wp_cond`, `wp_timing_loop`, `wp_interp`, `wp_ctrl` and `wp_ldpc_enc` were not laid out, because their RTL changed during this revision. `wp_det` (array logic) and the slices of `wp_sova`, `wp_ldpc_dec`, `wp_sbuf` and `wp_frame` have configurations but were not run, because one layout runs at a time and a unit takes 34 to 81 minutes. None of the five large units is laid out whole, and the `wp_eq` slice (`wp_eq_fdts`) is too large for the flow on this machine.
+- Layout (`make pnr`) was run for `wp_agc`, `wp_metrics`, `wp_sched` and `wp_release`, from revision c00ffa0. `wp_sched_front.v` has changed by one line since (a beat in flight to a slot that is given to a new sector in the same cycle is dropped), so `wp_sched` is not laid out on this revision. The layout run was stopped in `wp_wout`, and `wp_wenc` had not started. The routed `wp_release` netlist has no gate-level run. `wp_cond`, `wp_timing_loop`, `wp_interp`, `wp_ctrl` and `wp_ldpc_enc` were not laid out, because their RTL changed during this revision. `wp_det` (array logic) and the slices of `wp_sova`, `wp_ldpc_dec`, `wp_sbuf` and `wp_frame` have configurations but were not run, because one layout runs at a time and a unit takes 34 to 81 minutes. None of the five large units is laid out whole, and the `wp_eq` slice (`wp_eq_fdts`) is too large for the flow on this machine.
 - The gate-level check covers the routed netlists of `wp_agc`, `wp_metrics` and `wp_sched` (each against the RTL of its layout revision) and the synthesized netlist of `wp_sched` only. No top-level test has been run on a netlist.
 
 Failing tests:
