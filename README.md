@@ -133,7 +133,7 @@ that was not measured on this revision says so.
 | Item | Measured | Target or budget | Make target |
 | --- | --- | --- | --- |
 | `.ci/run` on a clean clone, two cores (`taskset -c 0,1 .ci/run`, other work kept off both cores) | 30.3 minutes (1,818 s): `make test` 636 s (322 passed, 0 failed) with `make lint` 104 s, `make formal` 273 s and `make elab` 331 s beside it, then `make mutants-ci` 1,182 s, on the revision before the last mutant waiver, where M37 and M38 still counted as failures | about 60 minutes on two cores, aim of half an hour | `.ci/run` |
-| `.ci/run` on a clean clone, six cores (`taskset -c 2-7`) beside a layout run | 22.6 minutes (1,353 s), passed: `make test` 578 s (322 passed, 0 failed) with `make lint` 198 s, `make formal` 359 s and `make elab` 478 s beside it, then `make mutants-ci` 775 s | aim of half an hour | `.ci/run` |
+| `.ci/run` on a clean clone, six cores (cores 2 to 7) beside a layout run | 23.2 minutes (1,394 s), passed: `make test` 719 s (322 passed, 0 failed) with `make lint` 209 s, `make formal` 429 s and `make elab` 571 s beside it, then `make mutants-ci` 675 s (29 passed, M38 a known failure). Only documents changed after this run | aim of half an hour | `.ci/run` |
 | `tb_top` C++ compile | 233 s cold, 6 s from ccache, earlier revision (was about 35 minutes) | | `make build-tb_top` |
 | ACS slice worst path at the slow corner | 1,143 ps (slack +491 ps), earlier revision; 1,206 ps (slack +434 ps) with the loop closed through the path memory | 1,667 ps | `make acs-slice`, `TOP=wp_acs_loop make acs-slice` |
 | LDPC local iteration, 4 KiB code | 285 cycles, 0.5 stall cycles per layer | | `make bench-tb_ldpc` |
@@ -215,7 +215,7 @@ Targets missed:
 - The fixed-point loss was not measured under the timing chapter's five new front-end rules or on the regenerated zone files. Its figures above come from the previous rules.
 - The fixed-point loss misses 0.3 dB at both points. A split chain (floating-point detector and decoder on the bit-true front end's samples) puts the whole gap in the front end, where the failed sectors are timing slips. With the equalizer taps frozen the gap fell to 0.27 and 0.21 dB on an earlier zone revision, so sign-error LMS in fixed point is the main cause. The failure-rate gap is not resolved within about 1 dB at this sample size.
 - The hard sector of use case 1 finishes at about 4.5 sector times (4.58 at full load) against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
-- `.ci/run` takes 30.3 minutes on two cores against the aim of half an hour (22.6 minutes on six cores). `make mutants-ci` is the longest step (1,182 s on two cores), because each `tb_sova` row rebuilds the detector engine and each `tb_top` row rebuilds the whole design. Coverage is not part of it (see below).
+- `.ci/run` takes 30.3 minutes on two cores against the aim of half an hour (23.2 minutes on six cores). `make mutants-ci` is the longest step (1,182 s on two cores), because each `tb_sova` row rebuilds the detector engine and each `tb_top` row rebuilds the whole design. Coverage is not part of it (see below).
 - The detector pass takes 5,783 cycles against the budget of about 5,700. No window waits for a seam any more, but every window spends about 30 cycles beyond its steps and its flush against the 25 of the budget, and the first round starts its eight windows five cycles apart, which the last engine carries to the end of the pass.
 
 Design weaknesses found by review, proof or probe:
