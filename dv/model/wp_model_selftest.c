@@ -1596,6 +1596,19 @@ static long long shift_down(long long value, int shift)
   return value >= 0 ? value >> shift : -((-value + (1LL << shift) - 1) >> shift);
 }
 
+/* Gated equalizer beat at which two runs first differ, or -1 */
+static int first_gated_difference(const fe_trace_t *a, const fe_trace_t *b, int count)
+{
+  int t, gated = -1;
+  for (t = 0; t < count; t++) {
+    if (a->out[t][WP_FO_EQ_VALID] && a->out[t][WP_FO_EQ_GATE])
+      gated++;
+    if (memcmp(a->out[t], b->out[t], sizeof(a->out[t])) != 0)
+      return gated;
+  }
+  return -1;
+}
+
 static int lane8(int word, int i)
 {
   return (signed char)((word >> (8 * i)) & 0xff);
@@ -1840,15 +1853,7 @@ static void test_front_end_rules(void)
   cfg[WP_FC_EQ_GEAR] = 2;
   cfg[WP_FC_EQ_GLEN] = 4;
   rule_run(cfg, &other);
-  first_bad = -1;
-  gated = -1;
-  valid_seen = -1;
-  for (t = 0; t < count && first_bad < 0; t++) {
-    if (trace.out[t][WP_FO_EQ_VALID] && trace.out[t][WP_FO_EQ_GATE])
-      gated++;
-    if (memcmp(trace.out[t], other.out[t], sizeof(trace.out[t])) != 0)
-      first_bad = t, valid_seen = gated;
-  }
+  valid_seen = first_gated_difference(&trace, &other, count);
   printf("model_selftest: EQ_GLEN 4 first changes the output at gated eq beat %d\n", valid_seen);
   check(valid_seen > 128 && valid_seen < 160, "fe_eq_gear_length",
         "first change at gated eq beat %d, expected soon after beat 128", valid_seen);
@@ -1974,15 +1979,7 @@ static void test_front_end_rules(void)
   cfg[WP_FC_KI_TRK] = 10;
   cfg[WP_FC_MRK_LEN] = 0;
   rule_run(cfg, &other);
-  first_bad = -1;
-  gated = -1;
-  valid_seen = -1;
-  for (t = 0; t < count && first_bad < 0; t++) {
-    if (trace.out[t][WP_FO_EQ_VALID] && trace.out[t][WP_FO_EQ_GATE])
-      gated++;
-    if (memcmp(trace.out[t], other.out[t], sizeof(trace.out[t])) != 0)
-      first_bad = t, valid_seen = gated;
-  }
+  valid_seen = first_gated_difference(&trace, &other, count);
   printf("model_selftest: the mark gear of 256 bits first differs from the tracking gains less "
          "1 and 2 at gated eq beat %d\n",
          valid_seen);
