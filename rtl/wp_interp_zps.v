@@ -225,6 +225,14 @@ module wp_interp_zps (
   always @(posedge clk) begin
     if (b_done) begin
       phase_reg <= erased_reg ? {PH_W{1'b0}} : phase_diff;
+    end
+  end
+
+  // Reset the drift, which keeps ip_zps_freq known before the first measurement
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drift_reg <= {PH_W{1'b0}};
+    end else if (b_done) begin
       drift_reg <= erased_reg ? {PH_W{1'b0}} : drift_diff;
     end
   end
