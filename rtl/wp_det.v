@@ -203,11 +203,16 @@ module wp_det (
     end
   end
 
+  // Reset the job and window of every engine, because a netlist does not hide
+  // the fields of an idle engine behind eng_active_reg as the RTL does
   always @(posedge clk) begin : engine_binding
     integer k;
 
     for (k = 0; k < ENGINES; k = k + 1) begin
-      if (dispatch && free_engine == k[`WP_ENG_W-1:0]) begin
+      if (!rst_n) begin
+        eng_job_reg[k]    <= 2'd0;
+        eng_window_reg[k] <= 7'd0;
+      end else if (dispatch && free_engine == k[`WP_ENG_W-1:0]) begin
         eng_job_reg[k]    <= dispatch_job;
         eng_window_reg[k] <= dispatch_window;
       end
@@ -255,7 +260,9 @@ module wp_det (
     integer k;
 
     for (k = 0; k < ENGINES; k = k + 1) begin
-      if (seam_hit[k]) begin
+      if (!rst_n) begin
+        eng_seam_state_reg[k] <= 4'd0;
+      end else if (seam_hit[k]) begin
         eng_seam_state_reg[k] <= seam_value[k];
       end
     end
@@ -291,10 +298,15 @@ module wp_det (
     integer k;
 
     for (j = 0; j < JOBS; j = j + 1) begin
-      for (k = 0; k < ENGINES; k = k + 1) begin
-        if (eng_end_valid[k] && eng_active_reg[k] && eng_job_reg[k] == j[1:0]) begin
-          carry_window_reg[j] <= eng_window_reg[k];
-          carry_state_reg[j]  <= eng_end_state[4*k+:4];
+      if (!rst_n) begin
+        carry_window_reg[j] <= 7'd0;
+        carry_state_reg[j]  <= 4'd0;
+      end else begin
+        for (k = 0; k < ENGINES; k = k + 1) begin
+          if (eng_end_valid[k] && eng_active_reg[k] && eng_job_reg[k] == j[1:0]) begin
+            carry_window_reg[j] <= eng_window_reg[k];
+            carry_state_reg[j]  <= eng_end_state[4*k+:4];
+          end
         end
       end
     end
@@ -322,7 +334,9 @@ module wp_det (
     integer k;
 
     for (k = 0; k < ENGINES; k = k + 1) begin
-      if (!eng_carry_valid_reg[k]) begin
+      if (!rst_n) begin
+        eng_carry_state_reg[k] <= 4'd0;
+      end else if (!eng_carry_valid_reg[k]) begin
         eng_carry_state_reg[k] <= carry_state_reg[eng_job_reg[k]];
       end
     end

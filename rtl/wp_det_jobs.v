@@ -388,15 +388,43 @@ module wp_det_jobs (
     end
   end
 
+  // Reset every entry field but the binding record
+  // A netlist does not hide the unknown fields of a free entry behind its valid
+  // bit as the RTL does, and a field can stay unknown there even after an
+  // acceptance loads it with a constant, so the pick and report logic would
+  // read unknown values.
   always @(posedge clk) begin : entry_fields
     integer j;
 
     for (j = 0; j < JOBS; j = j + 1) begin
-      if (job_fire && free_index == j[1:0]) begin
+      if (!rst_n) begin
+        job_slot_reg[j]    <= {`WP_SLOT_W{1'b0}};
+        job_seq_reg[j]     <= {`WP_TU_SEQ_W{1'b0}};
+        job_first_reg[j]   <= 1'b0;
+        job_window_reg[j]  <= 7'd0;
+        job_last_reg[j]    <= 7'd0;
+        job_end_reg[j]     <= 16'd0;
+        job_length_reg[j]  <= 7'd0;
+        job_running_reg[j] <= 4'd0;
+
+        next_first_reg[j]  <= 16'd0;
+        next_start_reg[j]  <= 16'd0;
+        next_last_reg[j]   <= 16'd0;
+        next_words_reg[j]  <= {WORD_W{1'b0}};
+        next_cycles_reg[j] <= 16'd0;
+
+        cur_third_reg[j]     <= 2'd0;
+        cur_parity_reg[j]    <= 1'b0;
+        cur_sys_count_reg[j] <= {`WP_NB_W{1'b0}};
+        cur_par_count_reg[j] <= {`WP_MB_W{1'b0}};
+        cur_run_reg[j]       <= {`WP_B_PPER_W{1'b0}};
+        cur_sys_index_reg[j] <= 16'd0;
+        cur_position_reg[j]  <= {`WP_BT_POS_W{1'b0}};
+        cur_pending_reg[j]   <= 3'd0;
+      end else if (job_fire && free_index == j[1:0]) begin
         job_slot_reg[j]      <= job_slot;
         job_seq_reg[j]       <= job_seq;
         job_first_reg[j]     <= job_first;
-        job_bind_reg[j]      <= job_bind;
         job_window_reg[j]    <= 7'd0;
         job_last_reg[j]      <= offer_end[15:9];
         job_end_reg[j]       <= offer_end;
@@ -446,6 +474,17 @@ module wp_det_jobs (
     end
   end
 
+  // Binding record of each entry
+  always @(posedge clk) begin : entry_binding
+    integer j;
+
+    for (j = 0; j < JOBS; j = j + 1) begin
+      if (job_fire && free_index == j[1:0]) begin
+        job_bind_reg[j] <= job_bind;
+      end
+    end
+  end
+
   // Carried windows of a later pass, one in every group of eight
   wire [6:0] pick_window = job_window_reg[pick_index];
   wire [`WP_CARRY_GROUP_W-1:0] pick_following = pick_window[`WP_CARRY_GROUP_W-1:0] + 1'b1;
@@ -475,7 +514,25 @@ module wp_det_jobs (
   reg [`WP_BT_POS_W-1:0] desc_position_reg;
 
   always @(posedge clk) begin
-    if (dispatch) begin
+    if (!rst_n) begin
+      desc_slot_reg         <= {`WP_SLOT_W{1'b0}};
+      desc_first_reg        <= 16'd0;
+      desc_start_reg        <= 16'd0;
+      desc_last_reg         <= 16'd0;
+      desc_first_window_reg <= 1'b0;
+      desc_last_window_reg  <= 1'b0;
+      desc_carried_reg      <= 1'b0;
+      desc_end_given_reg    <= 1'b0;
+      desc_job_first_reg    <= 1'b0;
+      desc_bind_reg         <= {`WP_BIND_W{1'b0}};
+      desc_offset_reg       <= 9'd0;
+      desc_parity_reg       <= 1'b0;
+      desc_sys_count_reg    <= {`WP_NB_W{1'b0}};
+      desc_par_count_reg    <= {`WP_MB_W{1'b0}};
+      desc_run_reg          <= {`WP_B_PPER_W{1'b0}};
+      desc_sys_index_reg    <= 16'd0;
+      desc_position_reg     <= {`WP_BT_POS_W{1'b0}};
+    end else if (dispatch) begin
       desc_slot_reg         <= job_slot_reg[pick_index];
       desc_first_reg        <= next_first_reg[pick_index];
       desc_start_reg        <= next_start_reg[pick_index];
@@ -514,6 +571,7 @@ module wp_det_jobs (
   always @(posedge clk) begin
     if (!rst_n || dp_flush) begin
       cancel_pending_reg <= 1'b0;
+      cancel_slot_reg    <= {`WP_SLOT_W{1'b0}};
       cancel_done_reg    <= 1'b0;
     end else begin
       cancel_done_reg <= 1'b0;
@@ -533,6 +591,7 @@ module wp_det_jobs (
   always @(posedge clk) begin
     if (!rst_n || dp_flush) begin
       done_valid_reg <= 1'b0;
+      done_slot_reg  <= {`WP_SLOT_W{1'b0}};
     end else begin
       done_valid_reg <= report_any;
       if (report_any) begin
