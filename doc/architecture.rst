@@ -238,5 +238,6 @@ Budgets
      - about 4.3 Mbit
      - Slots, stores, APP, check messages, write buffers, tables
 
-These figures are the design's estimates. Each measured figure is listed in the
-README with the make target that measured it.
+These figures are the design's estimates. Each measured figure is listed with
+the make target that measured it, in the README for the targets of the
+requirements and in the verification chapter (Measured results) for the rest.

@@ -1158,6 +1158,310 @@ tests on zone files (``long_sync_tanh_*``, ``long_sync_lorentz_*_20db`` and
 ``long_sync_op_*``) load them, and the loss sweep reads the tanh zones and the
 Lorentzian zone at 2.2 Gb/s.
 
+Measured results
+----------------
+
+The table gives the measured figures of CI, the unit benches, the top-level
+runs and the model in full. The README sets the targets of the requirements
+beside a summary of them. Where a figure was not measured on this revision,
+its row says so. The last column gives the
+make target that measured it, and ``+test=NAME`` or ``+only=NAME`` runs one
+test of a bench on its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 14 16
+
+   * - Item
+     - Measured
+     - Target or budget
+     - Make target
+   * - ``.ci/run`` on a clean clone, two cores (``taskset -c 0,1 .ci/run``,
+       other work kept off both cores)
+     - 30.3 minutes (1,818 s): ``make test`` 636 s (322 passed, 0 failed) with
+       ``make lint`` 104 s, ``make formal`` 273 s and ``make elab`` 331 s
+       beside it, then ``make mutants-ci`` 1,182 s, on the revision before the
+       last mutant waiver, where M37 and M38 still counted as failures
+     - aim of half an hour
+     - ``.ci/run``
+   * - ``.ci/run`` on a clean clone, six cores (cores 2 to 7) beside a layout
+       run
+     - 23.2 minutes (1,394 s), passed: ``make test`` 719 s (322 passed, 0
+       failed) with ``make lint`` 209 s, ``make formal`` 429 s and ``make
+       elab`` 571 s beside it, then ``make mutants-ci`` 675 s (29 passed, M38
+       a known failure). Only documents and the code of the model self-test
+       changed after this run
+     - aim of half an hour
+     - ``.ci/run``
+   * - ``tb_top`` C++ compile
+     - 233 s cold, 6 s from ccache, earlier revision (was about 35 minutes)
+     -
+     - ``make build-tb_top``
+   * - ACS slice worst path at the slow corner
+     - 1,143 ps (slack +491 ps), earlier revision; 1,206 ps (slack +434 ps)
+       with the loop closed through the path memory
+     - 1,667 ps
+     - ``make acs-slice``, ``TOP=wp_acs_loop make acs-slice``
+   * - LDPC local iteration, 4 KiB code
+     - 285 cycles, 0.5 stall cycles per layer
+     -
+     - ``make bench-tb_ldpc``
+   * - LDPC local iteration, 512-byte code
+     - 76 cycles, 7.8 stall cycles per layer
+     -
+     - ``make bench-tb_ldpc``
+   * - LDPC local iteration, badly ordered 4 KiB code
+     - 634 cycles, 44.1 stall cycles per layer
+     - decodes correctly
+     - ``make bench-tb_ldpc``
+   * - LDPC global iteration, 4 KiB, five local iterations
+     - 1,960 cycles
+     - about 2,600
+     - ``make bench-tb_ldpc``
+   * - LDPC decode ending on an edge-list error
+     - 86 to 727 cycles with random buffer ports, no hang
+     -
+     - ``make bench-tb_ldpc``
+   * - LDPC encoder, 4 KiB sector at 2.2 Gb/s, TLAST to ``wphy_valid``
+       (encoding and FIFO prefill)
+     - 377 cycles, parity spread and parity at the end
+     - under half a sector time (about 5,050 cycles)
+     - ``make test`` (``tb_top`` ``write_encode_time``)
+   * - Detector pass, 4 KiB
+     - 5,783 cycles for a later pass, no engine waiting for a seam (5,958
+       before carried windows, 5,824 before the faster window turnaround)
+     - about 5,700
+     - ``make bench-tb_sova`` (``pass_4k``)
+   * - Release of a 512-byte MTR packet, TREADY high
+     - 673 cycles from first to last beat for 683 block codewords
+     - one codeword per cycle
+     - ``make test-full`` (``tb_top`` ``mtr_clean``)
+   * - Timing lock on the tanh channel at 26 dB, random phase, +-0.3%
+     - 24 of 24 trials within 0.15 bit at the mark and 0.2 bit tracking
+     - all
+     - ``make bench-tb_timing``
+   * - Equalizer and timing with LMS on, noiseless 4 KiB at 2.2 Gb/s
+     - error 2.65 rms in the first window, 2.68 in the last, tracking within
+       0.150 bit
+     - no drift
+     - ``make bench-tb_timing``
+   * - Baseline loop and LMS gear on, tanh channel at 26 dB with 10% DC, four
+       zone rates
+     - bit-exact with the model in 4 of 4 trials (BLC_SHIFT 5 beside DC_SHIFT
+       8, EQ_GEAR 2 from gated beat 32), including the baseline error at the
+       equalizer port
+     -
+     - ``make bench-tb_timing`` (``bitexact_adapt``)
+   * - 1,024-bit zero pad run, 2.2 Gb/s
+     - error 2.53 rms before, 3.03 after
+     -
+     - ``make bench-tb_timing``
+   * - Trained preamble decisions, tanh channel with PR(12321), 2.2 Gb/s, 20
+       dB, 40 trials
+     - bit-exact with the model; 39 of 40 trials with at least 90% of the
+       judged decisions equal to the written preamble (97.7% overall), against
+       0 of 40 (57.2%) without training
+     -
+     - ``make bench-tb_timing``
+   * - Sync mark at first opportunity, Lorentzian 2.5 with EEPR4, random
+       phase, +-0.3%
+     - 1,000 of 1,000 at 2.2, 1.5 and 0.9 Gb/s at 26 dB; 1,000, 999 and 999 at
+       20 dB (997, 995 and 997 on the previous revision)
+     - 99%
+     - ``make bench-tb_timing``
+   * - Sync mark at first opportunity, tanh 1.5 with PR(12321), random phase,
+       +-0.3%, 20 dB
+     - 997, 1,000 and 1,000 of 1,000 at 2.2, 1.5 and 0.9 Gb/s (997, 950 and
+       910 without band-limiting the main path)
+     - 99%
+     - ``make bench-tb_timing`` (``sync_tanh_*_20db``)
+   * - Timing slips per 1,000 sectors (mark in place, codeword lost),
+       Lorentzian trials at 20 dB
+     - 0, 1 and 1 at 2.2, 1.5 and 0.9 Gb/s, against 3, 5 and 3 on the previous
+       revision
+     -
+     - ``make bench-tb_timing``
+   * - Frequency acquisition, tanh channel at 26 dB, +-0.3%, 16 starting
+       phases over one bit at each of 2.2, 1.5 and 0.9 Gb/s
+     - 96 of 96 bit-exact, synced at the first opportunity and within 0.15 bit
+       at the mark and 0.2 bit tracking, worst mark error 0.108 bit (87 of 96
+       and 0.482 bit on the previous revision)
+     - all
+     - ``make bench-tb_timing`` (``freq_acq_worst_phase``)
+   * - Sync mark at first opportunity at the top level
+     - 1,000 of 1,000 on each tanh zone file with PR(12321) at the zone
+       table's 20 dB (``long_sync_tanh_0g9_20db``, ``_1g5_20db``,
+       ``_2g2_20db``; 985, 986 and 999 two revisions ago) and on the
+       Lorentzian zone file at 2.2 Gb/s (``long_sync_lorentz_2g2_20db``),
+       bit-exact with the model in every trial. Not rerun on this revision:
+       1,000 of 1,000 on the noiseless tanh channel at 2.2 Gb/s
+       (``long_sync_statistic``), on each Lorentzian zone with EEPR4 at 26 dB
+       (``long_sync_0g9``, ``_1g5``, ``_2g2``) and on each tanh zone file at
+       28 dB (``long_sync_tanh_0g9``, ``_1g5``, ``_2g2``)
+     - 99%
+     - ``make test-long``
+   * - Sync mark at first opportunity with the zone files, model, 300 trials
+       at the 20 dB reference noise
+     - mark in 98.0%, 99.7%, 100% (tanh) and 99.7%, 100%, 100% (Lorentzian) at
+       0.9, 1.5, 2.2 Gb/s; timing held over the whole codeword in 50.3%,
+       59.7%, 47.0% (tanh) and 86.7%, 84.7%, 87.0% (Lorentzian); all twelve
+       noiseless sectors exact
+     - 99%
+     - ``gen_zones --check --trials 300`` (see Results in the model)
+   * - Use case 1 at 32 dB on the outer zone file, a four-iteration sector
+       every eighth (previous front-end rules; fails on this revision and is
+       listed with the known issues)
+     - 16 of 16 sectors bit-exact, no stall, no cut; the hard sectors start
+       their release 4.37 and 4.49 sector times after their gates, against the
+       third follower's lead point at 3.95; detector utilization 58.1%,
+       decoder 13.9% over 174,571 cycles
+     - hard sector about 3.8 sector times (DR-9)
+     - ``make test-long`` (``long_use_case_1``)
+   * - Recovery after a 4 KiB sector with noise of half the ADC scale over its
+       codeword, tanh 2.2 Gb/s at 30 dB
+     - the noisy sector ends as truncated, and the next two clean sectors
+       decode (good in one global iteration), bit-exact with the model
+     - both later sectors decode
+     - ``make test-full`` (``next_sector_4k``)
+   * - Sync mark at first opportunity at the top level, each 512-byte zone
+       file at its operating point (see Operating points in the top-level test
+       plan)
+     - 1,000 of 1,000 on tanh 2.2 Gb/s at 28 dB (581 on the previous
+       revision), bit-exact with the model in every trial. The other five
+       zones (1,000 of 1,000 each on the previous revision) were not all rerun
+       on this revision
+     - 99%
+     - ``make test-long`` (``long_sync_op_*``)
+   * - DC offset, 32 sectors on the tanh zone at 2.2 Gb/s, 10% DC, operating
+       point 28 dB
+     - 32 of 32 decoded, every packet bit-exact with the model (30 of 32 on
+       the previous revision)
+     - at most 2 failed
+     - ``make test-full`` (``dc_offset_tanh``)
+   * - Sync with one front end carried across trials, model, 300 trials at 20
+       dB
+     - mark at the first opportunity in 98.7% (``tanh_0900_512``), 99.7%
+       (``tanh_2200_512``) and 100% (``lorentz_2200_512``), against 28.3%,
+       89.7% and 100% before the baseline wait and window
+     - 99%
+     - ``gen_zones --check --carry --trials 300``
+   * - Detector decisions of every pass against the branch table
+     - ``long_mtr_seams``: 24 sectors at 21 dB, 7 of them with several global
+       iterations, 40 passes (16 later) and 307,200 decisions with no
+       violation; ``long_eepr4_seams``: eight 4 KiB sectors at 26 dB on the
+       Lorentzian zone file with 150 flipped bits each, 5 with several global
+       iterations, 20 passes (12 later) and 737,280 decisions with no
+       violation; no assertion fired in either
+     - no violation
+     - ``make test-long`` (``long_mtr_seams``, ``long_eepr4_seams``)
+   * - MTR and seam runs after the end mask and carried windows
+     - ``mtr_clean``, ``mtr_noisy``, ``mtr_noisy_25db``,
+       ``mtr_checker_catch``, ``metrics_stalls`` and ``long_mtr_noisy`` pass,
+       and ``long_mtr_noisy_25db_seeds`` passes from all eight inherited seeds
+       (187,034 cycles), each run on its own
+     -
+     - ``make test-full``, ``make test-long``
+   * - Cut accounting of ``long_mtr_noisy``
+     - 17 cut sectors against 17 cut actions, 11 cut in a detector pass and 6
+       in a decode, each matched by the test (18 against 18 before the faster
+       detector turnaround, which moves the cut points). An earlier front-end
+       revision gave 19 against 18, where one sector was cut while it waited
+       for the decoder, which the scheduler chapter gives no port action
+     - every cut sector matched
+     - ``make test-long`` (``long_mtr_noisy``)
+   * - Use case 1 at full load on the outer zone file, 16 back-to-back 4 KiB
+       sectors at 2.2 Gb/s, 32 dB (previous front-end rules; fails on this
+       revision and is listed with the known issues)
+     - every normal sector in one global iteration with all five local
+       iterations, the hard sectors 3 and 11 in four; 16 of 16 bit-exact in
+       data, status and first-pass LLRs, in order, no overrun, no cut; gates
+       every 10,176 cycles; both hard sectors start their release 4.55 and end
+       it 4.60 sector times after their gates, against the third follower's
+       lead point at 3.95; detector utilization 57.4%, decoder 22.4% over
+       176,696 cycles
+     - one global plus five local iterations per sector at 2.2 Gb/s, a
+       four-global sector every eighth, no stall; hard sector about 3.8 sector
+       times (DR-9)
+     - ``make test-long`` (``long_use_case_1_full``)
+   * - Use case 1 near the operating point, 24 undamaged 4 KiB sectors on the
+       outer zone file
+     - the model decodes every sector at 28 to 25 dB and fails 2 of 24 at 24
+       dB. There the device leaves sector 19 truncated (its front end lost the
+       sector) and sector 20 not converged after four global iterations, each
+       once and in order and bit-exact with the model, and the other 22 decode
+       bit-exact with no cut. One ``det_cancel`` ends the pass of the
+       truncated sector, which the test tells from a cut. Detector utilization
+       47.6%, decoder 10.1% over 260,853 cycles
+     - failed sectors leave once, in order, flagged
+     - ``make test-long`` (``long_use_case_1_op``)
+   * - Core size, eight engines counted
+     - 3,082,283 cells (engines 60%), units at mixed revisions
+     -
+     - ``make synth``
+   * - RAM wrapper shapes
+     - the four ``wp_ram_sp`` and seven ``wp_ram_1r1w`` shapes of ``wp_top``,
+       macro-mapped and behavioural, each match a reference memory (22 of 22,
+       bounded at six cycles from any contents, 24 minutes on a shared
+       machine)
+     -
+     - ``make ram-macros``
+   * - Fixed-point loss, front end included, tanh 2.2 Gb/s, 512 bytes, 9,169
+       sectors from 25 to 35 dB (three workers, 2,000 CPU seconds a zone),
+       previous front-end rules and zone files, not rerun
+     - no crossing of either target in any chain: a floor of 1% to 3% failed
+       sectors and a detector BER near 1e-2 from 26 to 35 dB, before the ADC
+       as well, caused by the mark gear (MRK_LEN 0 gave no failure in 300
+       sectors at 32 and 34 dB)
+     - 0.3 dB
+     - ``make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"``
+   * - Fixed-point loss, tanh 2.2 Gb/s, 4 KiB, 1,732 sectors from 24 to 34 dB
+       (same run), previous front-end rules and zone files, not rerun
+     - 0.25 dB at detector BER 1e-3 (95% interval 0.10 to 2.12); 2.21 dB at
+       sector failure rate 1e-2 (0.27 to 4.98); both crossings behind the same
+       floor
+     - 0.3 dB
+     - ``make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"``
+   * - Fixed-point loss, Lorentzian EEPR4 2.2 Gb/s, 512 bytes, 15,183 sectors
+       from 21 to 25 dB (same run), previous front-end rules and zone files,
+       not rerun
+     - -0.01 dB at detector BER 1e-3 (95% interval -0.39 to 0.34, open); 0.00
+       dB at sector failure rate 1e-2 (-0.17 to 0.17); ADC cost 0.12 and 0.23
+       dB
+     - 0.3 dB
+     - ``make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"``
+   * - Fixed-point loss at detector BER 1e-3 in the pilots of the slower tanh
+       zones (30 sectors a point), previous front-end rules and zone files,
+       not rerun
+     - 0.03 dB at 0.9 Gb/s (95% interval -0.15 to 0.21), -0.07 dB at 1.5 Gb/s
+       (-0.73 to 0.79); ADC cost 0.35 and 0.20 dB; neither pilot resolves
+       sector failure rate 1e-2
+     - 0.3 dB
+     - ``build/accuracy/wp_accuracy tests/cases --zone tanh_0g9_512 --pilot
+       --pilot-sectors 30`` (and ``tanh_1g5_512``)
+   * - Mutants
+     - All 30 rows run in ``make mutants-ci``: 26 killed, M14 proved
+       equivalent (``make mutant-proofs``), M07 and M37 waived with their
+       reasons in ``dv/mutants/waivers.txt``, and M38 survives (listed in the
+       known issues). M08, M10 and M32 left the table because their
+       coefficient lines are gone, and M36 to M38 were drawn in their place.
+       M12 now runs ``cut_pressure``, because ``noisy_512`` no longer cancels
+       a detector pass on the current front end
+     - 30 rows, at most two waived
+     - ``make mutants-ci``, ``make mutant-proofs``
+   * - Code and functional coverage of ``tb_top`` over ``+test=all`` (66
+       tests, each in its own process)
+     - lines 96.6% (2,754 of 2,851 line and branch points), toggles 93.9%; 63
+       of 66 units at 90% of lines, below it ``wp_sched_queue`` 88.9%,
+       ``wp_metrics_count`` 88.9% (one saturation line) and ``wp_ram_sp``
+       22.7% (shape functions evaluated at elaboration); 65 of 66 cover points
+       hit, all but ``write_underrun``. The run of 65 tests took 40 minutes,
+       two at a time on a shared 8-core machine; ``noiseless_zones_4k`` (8.2
+       minutes) and the new ``iteration_budgets`` (4.1 minutes) were then run
+       on the next bench build and merged, with the RTL unchanged
+     - 90% of lines in every unit, every cover point
+     - ``make coverage``
+
+
 Coverage
 --------
 

@@ -24,38 +24,111 @@ apb ─► wp_ctrl (registers, zone shadow, table banks, interrupt), wp_metrics
 
 ## Features
 
-- Sample conditioning with a mean DC loop and a decision-directed baseline loop
-  driven by the equalizer's error, bounded to 4 ADC steps, MR-asymmetry
-  correction and a thermal-asperity flag that becomes an erasure.
-- Interpolated timing recovery (64-phase polyphase, 0 to 4 samples per cycle,
-  band-limited at the slower rates, zero-phase start on a preview path,
-  second-order loop whose gains count in bits at every rate, in three gears,
-  with a loop delay of 24 cycles) and AGC, for zone rates of 0.9 to 2.2 Gb/s.
-- 10-tap four-parallel equalizer, LMS-adapted to a five-tap target, with
-  18 fraction bits below the applied taps and a step gear for tracking. Its
-  tentative decisions follow the known preamble pattern during acquisition.
-  LMS, AGC tracking and the timing loop skip beats without transitions, such
-  as the zero pad of a sector.
-- Preamble qualification, error-tolerant primary and backup sync marks,
-  sector and parity layout counters.
-- Eight 16-state max-log SOVA engines with data-dependent noise prediction and
-  a branch-enable table indexed by position in the modulation codeword. The
-  windows of a pass join at their seams without a disabled branch, through an
-  end mask over the last eight steps and, in later passes, a carried window in
-  every eight. Jobs are picked oldest first.
-- 384-lane layered min-sum LDPC decoder for base matrices up to 8 x 96,
-  loaded at run time, with exact early stop. An edge list that does not fit
-  the zone ends the decode at once and the sector leaves as failed.
-- Four-slot sector buffer with six decision stores, global and local iteration
-  budgets, deadline cut under buffer pressure, retry hold with stored-sample
-  reprocessing, datapath flush, in-order release.
-- Write path: scrambler, table-driven block encoder, QC-LDPC encoder from the
-  dual-diagonal parity part, two write buffers, sector layout emission,
-  precoder, pattern-dependent precompensation and a rate FIFO prefilled before
-  the write gate. A write whose edge list ends before MB layers raises a
-  write fault (WFAULT.EDGE) and never takes parity from older entries.
-- Two banks of every table, per-zone shadow settings bound per sector, and
-  channel-quality metrics with a snapshot rule.
+The tables list every feature that the requirements ask for, with the tests
+that exercise it. A test without a bench name is a `tb_top` test. The set in
+parentheses is the selection that runs it: ci is `make test` (the `tb_top`
+set `+test=ci` and every case of the model self-test and the unit benches),
+all is `make test-full` (`+test=all`, which contains the CI set) and long is
+`make test-long` (`+test=long`). Every `tb_top` test checks each packet
+against the model, the packet order and the syndrome of every good sector, so
+these checks are not repeated in each row. A test named here is not a claim
+that it passed on this revision. Its result is under Measured results and
+Known issues.
+
+### Ports
+
+| Feature | Tests |
+| --- | --- |
+| ADC sample bus, four 6-bit samples per cycle | every read test; `tb_timing` every case (ci) |
+| Read gate from the formatter | every read test; `gate_drop` (all) drops it mid-codeword; `reset_traffic` (ci) raises it in the first cycle after reset |
+| Write gate from the formatter | every write test; `write_gate_pull` (all), `write_fault_drop` (ci), `write_fault_early` (all), `write_reset_gate` (all) |
+| Read data on `m_axis` (64 bits) with per-sector status in TUSER, under backpressure | every read test; `noisy_512` (ci, TREADY high on 80% of cycles), `reset_traffic` (ci, 70%), `overrun` (ci, TREADY low for 30,000 cycles), `flush_beat_200` (ci) |
+| Write data on `s_axis` (64 bits) | every write test, with random TVALID gaps; `write_wrong_length` (all), `write_flush_mid_packet` (all), `write_back_to_back` (long, 20% to 30% gaps) |
+| Write-PHY port pulling four NRZ bits and their precompensation codes | every write test, pulls at the bit rate; `write_full_rate` (long, a pull every cycle), `write_gate_pull` (all) |
+| APB4 registers, PSLVERR and PREADY | `apb_reset`, `apb_shadow_commit`, `apb_errors`, `apb_bank_in_use`, `apb_reset_edges` (ci) |
+| Interrupt | `apb_errors` (ci, TBLERR), `overrun` (ci), `flush_beat_200` (ci), `hold_release` (ci), `sync_marks` (all, NOSYNC), `retry_hold` (all, HOLD) |
+
+### Units
+
+| Feature | Tests |
+| --- | --- |
+| DC correction (mean loop) and baseline correction (decision-directed loop) | `tb_timing` `bitexact_adapt` (ci, BLC_SHIFT 5 beside DC_SHIFT 8, bit-exact at every stage); `dc_offset_tanh` (all, zone with the baseline loop on, 10% DC) |
+| MR-asymmetry correction | no test (see Known issues) |
+| Thermal-asperity detection with LLR erasure | `thermal_asperity` (all), `recovery_traffic` (all), `metrics_frontend` (ci), hard sectors of `long_use_case_1` and `long_use_case_1_full` (long) |
+| 64-phase polyphase interpolator, 0 to 4 samples per cycle | `tb_timing` `bitexact`, `bitexact_run`, `instants` (ci); `clean_1g5_512`, `clean_0g9_512` (all) |
+| Decision-directed timing detector and second-order loop with zero-phase start | `tb_timing` `lock_noiseless`, `lock_noisy`, `freq_acq_worst_phase`, `bitexact_gear` (ci) |
+| AGC | `tb_timing` bit-exact cases (ci), which compare `agc_gain` and the gain stage output with the model in every cycle; `pad_run` (ci) |
+| 10-tap four-parallel equalizer, LMS-adapted | `tb_timing` `lms_drift`, `bitexact_adapt` (ci); zone-file tests with EQ_MU 3, such as `noiseless_zones_512` (ci) and `next_sector_4k` (all) |
+| Programmable five-tap target: PR(12321), EEPR4 or loaded | PR(12321) in most tests; EEPR4 in `tb_timing` `bitexact_eepr4` (ci), `noiseless_zones_512` (ci), `long_clean_eepr4` (long), `write_eepr4_0g9` (all). No test loads any other target (see Known issues) |
+| Preamble qualification | `tb_timing` `preamble_pr12321` (ci); every read test |
+| Error-tolerant sync-mark correlator with a backup mark | `sync_marks` (all), `metrics_frontend` (ci), `recovery_traffic` (all), `tb_timing` `sync_err_all_mismatch` (ci) |
+| Sector and parity layout counters | parity periods (PPER) from 1 to 11 in `write_encode_512` (all), `write_readback_4k` (long), `mtr_noisy` (all), `long_mtr_noisy` (long), `noiseless_parity_split` (all) |
+| Eight radix-2 16-state max-log SOVA engines on overlapping 512-bit windows | `tb_sova` every case (ci), including `pass_4k` and the concurrent slots; first-pass LLRs of every decoded `tb_top` sector |
+| Eight data-dependent noise-predictive filter sets | `tb_sova` `noisy_pmem24`, `noisy_pmem64`, `noisy_pmem16`, `mtr_low_snr` (ci); the zone-file tests, which load non-zero predictors (`noiseless_zones_512` (ci), `dc_offset_tanh` (all)) |
+| Path memory programmable from 16 to 64 | `tb_sova` `noisy_pmem16`, `noisy_pmem24`, `noisy_pmem40_arriving`, `noisy_pmem64` (ci); 32 in `tb_top` zones and 48 in the retry sets of `retry_hold` and `hold_retry` (all) |
+| Branch-enable table indexed by codeword position, suspended over parity | `tb_sova` `mtr_parity_split`, `mtr_low_snr`, `seam_later_mtr` (ci); `mtr_clean`, `mtr_noisy`, `mtr_checker_catch`, `noiseless_parity_split` (all); `long_mtr_noisy`, `long_mtr_seams` (long) |
+| Sector buffer for four sectors in SRAM macros | every read test; `make ram-macros` checks every wrapper shape (outside CI) |
+| Global and local iteration policy | `noisy_512` (ci), `iteration_budgets` (all), `never_converge` (all), `tb_ldpc` `zero_budget` (ci) |
+| Deadline cut under buffer pressure | `cut_pressure` (ci), `hold_cut` (all), `long_mtr_noisy` (long) |
+| In-order release and overrun runs | `overrun` (ci), `overrun_sizes` (all), `retry_stream` (all); `make formal` order task (ci) |
+| Flush | `flush_beat_200` (ci), `retry_pslverr` (all), `write_flush_mid_packet` (all) |
+| Layered normalized min-sum LDPC decoder, 384 lanes | `tb_ldpc` `noiseless`, `noisy_converge`, `no_converge`, `back_to_back` (ci); every decoded `tb_top` sector |
+| Base matrix of up to 8 by 96 circulants loaded at run time | `tb_ldpc` `bank_load`, `layouts`, `list_short`, `list_column`, `list_layers` (ci); `zone_change`, `edge_list_short`, `edge_list_nb` (all); load errors in `apb_errors` (ci) |
+| Early stop on zero syndrome | `tb_ldpc` `noisy_converge` (ci); the clean `tb_top` sectors, which leave after one or two of their five local iterations (`clean_2g2_512` (ci)) |
+| Interlocks for layer pipeline hazards | `tb_ldpc` `bad_order`, `slow_buffer` (ci); `metrics_stalls` (all) against the bench's own stall count |
+| Scrambler | `format_scrambler_off` (ci), `format_scrambler_off_noisy`, `format_scrambler_switch` (all); every write test |
+| Table-driven block modulation encoder | `write_mtr` (all) |
+| Block decoder | `mtr_clean`, `mtr_invalid`, `noiseless_mtr`, `noiseless_parity_split` (all) |
+| QC-LDPC encoder from the dual-diagonal parity part | every write test, with the bench's own syndrome of the written codeword; `write_encode_time` (ci); `write_edge_list_short` (all) |
+| Precoder | `write_readback_512`, `write_mtr` (all); `mtr_clean`, `noiseless_mtr` (all) on the read side |
+| Pattern-dependent write precompensation | every write test compares the codes with the model, on a table that holds every code; `write_encode_512` (all) |
+| Rate FIFO to the PHY | `write_encode_time`, `write_fault_drop` (ci); `write_gate_pull` (all); `write_full_rate` (long) |
+| Registers and table banks | `apb_reset`, `apb_errors`, `apb_bank_in_use` (ci); `mtr_invalid` (all) |
+| Zone shadowing | `apb_shadow_commit` (ci); `zone_change`, `format_scrambler_switch`, `write_zone_change` (all) |
+| Stored-sample reprocessing for firmware retries | `hold_release` (ci, hold and release); `retry_hold`, `hold_retry`, `retry_repeat`, `retry_stream`, `retry_zone_change`, `retry_pslverr` (all) |
+| Channel-quality metrics | `metrics_frontend` (ci); `metrics_events`, `metrics_lowrel_globals`, `metrics_snapshot_edge`, `metrics_stalls` (all) |
+
+### Use cases
+
+| Use case | Tests |
+| --- | --- |
+| 1. Outer-zone track read, back-to-back 4 KiB sectors at 2.2 Gb/s with a four-iteration sector every eighth | `long_use_case_1`, `long_use_case_1_full`, `long_use_case_1_op` (long). The first two fail on this revision |
+| 2. The whole zone table, bit-exact, with zone changes through shadow registers | `clean_2g2_512`, `clean_2g2_4k`, `noiseless_zones_512` (ci); `clean_1g5_512`, `clean_0g9_512`, `zone_change`, `noiseless_zones_512_swap`, `noiseless_zones_4k` (all); `long_clean_0g9_4k`, `long_clean_1g5_4k`, `long_clean_eepr4` (long) |
+| 2. Sync mark at the first opportunity, 1,000 trials, misses printed | `tb_timing` `sync_2g2`, `sync_1g5`, `sync_0g9` and their `_20db` and `sync_tanh_*_20db` forms (ci); `sync_statistic` (ci, 40 noiseless trials); `long_sync_statistic`, `long_sync_0g9`, `long_sync_1g5`, `long_sync_2g2`, `long_sync_tanh_*`, `long_sync_lorentz_*_20db`, `long_sync_op_*` (long) |
+| 3. MTR format with the j=2/j=3 branch table and an enumerated codebook | `mtr_clean`, `mtr_noisy`, `mtr_noisy_25db`, `mtr_checker_catch`, `mtr_invalid`, `noiseless_mtr`, `write_mtr` (all); `long_mtr_noisy`, `long_mtr_noisy_25db_seeds`, `long_mtr_seams` (long). Path memory 24 against 64 in `make model-selftest` (ci) and `make path-memory` |
+| 4. Accuracy of the bit-true chain against the floating-point model | `make accuracy`, in the model only |
+| 5. Recovery | the rows of Recovery and reset below |
+| 6. Write and read back | every write test. `write_encode_time`, `write_fault_drop` (ci); `write_encode_512`, `write_readback_512`, `write_eepr4_0g9`, `write_mtr`, `write_then_read` (all); `write_readback_4k`, `write_back_to_back` (long) |
+
+### Invariants and corner cases
+
+| Feature | Tests |
+| --- | --- |
+| Noiseless input decodes exactly | `noiseless_zones_512` (ci); `noiseless_zones_512_swap`, `noiseless_zones_4k`, `noiseless_mtr`, `noiseless_parity_split` (all); `tb_sova` `noiseless`, `tb_ldpc` `noiseless` (ci) |
+| The buffer neither loses, duplicates nor reorders sectors | `make formal` order, size, slot and store tasks (ci); the scoreboard of every `tb_top` test |
+| A sector reported good has zero syndrome | the syndrome monitors in every `tb_top` test; `good_syndrome_count` (ci) shows that they run |
+| Sync mark on the last window position | `mark_last_window` (all) |
+| Parity straddling a codeword boundary in the branch table | `noiseless_parity_split` (all); `tb_sova` `mtr_parity_split` (ci). At the top level the MTR format places parity between codewords, as in `long_mtr_noisy` (long) |
+| The interpolator skipping a sample at a window edge | cover point `interp_skip_window_edge`, hit in `clean_0g9_512` and `clean_1g5_512` (all); `tb_timing` `instants` (ci) |
+| Iteration budget exhausted while the buffer is full | cover point `budget_buffer_full`, hit in `hold_cut` and `metrics_events` (all) |
+| A zone change with a retry pending | `retry_zone_change`, `hold_retry` (all) |
+
+### Recovery and reset
+
+| Feature | Tests |
+| --- | --- |
+| Thermal asperity mid-sector | `thermal_asperity`, `recovery_traffic` (all); `metrics_frontend` (ci) |
+| Missed primary sync mark | `sync_marks`, `recovery_traffic` (all); `metrics_frontend` (ci) |
+| A sector that never converges | `never_converge`, `recovery_traffic`, `iteration_budgets` (all); `hold_release` (ci) |
+| Read gate dropped mid-sector | `gate_drop`, `recovery_traffic` (all) |
+| Reset under traffic | `reset_traffic` (ci); `write_reset_traffic`, `write_reset_gate` (all); `tb_timing` `reset_mid_sector`, `tb_ldpc` `abort` (ci) |
+| Firmware retry reprocessing stored samples with new settings | `retry_hold`, `hold_retry`, `retry_repeat`, `retry_stream`, `retry_zone_change` (all) |
+| Later sectors unharmed after each case | the sectors that follow the damaged one in each test above; `next_sector_4k` (all); `long_use_case_1_op` (long) |
+| No transfer accepted while in reset | `apb_reset_edges` (ci, APB); `write_reset_traffic` (all, TREADY and `wphy_valid` low in reset) |
+| An access in the first cycle after reset | `apb_reset_edges`, `reset_traffic` (ci); `write_reset_traffic`, `write_reset_gate`, `retry_pslverr` (all) |
+
+The core has one clock and one reset (`rst_n`), so the reset of the whole
+block is the only reset to test alone.
 
 ## Documents
 
@@ -67,7 +140,7 @@ apb ─► wp_ctrl (registers, zone shadow, table banks, interrupt), wp_metrics
 | `doc/scheduler.rst` | Buffer, iteration scheduling, cut, retry hold, flush |
 | `doc/datapath/*.rst` | Bit-true definitions of timing and gain, equalizer and framing, detector, LDPC decoder |
 | `doc/design_review.rst` | Review findings and the test that covers each |
-| `doc/verification.rst` | Reference model, channel model, test inputs |
+| `doc/verification.rst` | Reference model, channel model, test inputs, checkers, coverage and measured results |
 | `doc/test_plan.rst` | Top-level tests |
 | `doc/formal.rst` | Scheduler and job picker proofs |
 | `doc/implementation.rst` | Unit synthesis and slow-corner timing, layout and gate-level simulation |
@@ -127,60 +200,59 @@ emits the engine's code once per instance.
 
 ## Measured results
 
-Targets are those of the requirements and the architecture budgets. A figure
-that was not measured on this revision says so.
+Every target of the requirements is given below with the figure recorded for
+it, the make target that measured it and its status: met, missed, or not
+measured on this revision. The revision of each top-level run is given after
+the table. The verification chapter (Measured results) gives the other
+figures, such as the decoder and detector cycle counts, the timing bench and
+the per-test results behind these rows.
 
-| Item | Measured | Target or budget | Make target |
+| Target | Recorded figure | Make target | Status |
 | --- | --- | --- | --- |
-| `.ci/run` on a clean clone, two cores (`taskset -c 0,1 .ci/run`, other work kept off both cores) | 30.3 minutes (1,818 s): `make test` 636 s (322 passed, 0 failed) with `make lint` 104 s, `make formal` 273 s and `make elab` 331 s beside it, then `make mutants-ci` 1,182 s, on the revision before the last mutant waiver, where M37 and M38 still counted as failures | about 60 minutes on two cores, aim of half an hour | `.ci/run` |
-| `.ci/run` on a clean clone, six cores (cores 2 to 7) beside a layout run | 23.2 minutes (1,394 s), passed: `make test` 719 s (322 passed, 0 failed) with `make lint` 209 s, `make formal` 429 s and `make elab` 571 s beside it, then `make mutants-ci` 675 s (29 passed, M38 a known failure). Only documents changed after this run | aim of half an hour | `.ci/run` |
-| `tb_top` C++ compile | 233 s cold, 6 s from ccache, earlier revision (was about 35 minutes) | | `make build-tb_top` |
-| ACS slice worst path at the slow corner | 1,143 ps (slack +491 ps), earlier revision; 1,206 ps (slack +434 ps) with the loop closed through the path memory | 1,667 ps | `make acs-slice`, `TOP=wp_acs_loop make acs-slice` |
-| LDPC local iteration, 4 KiB code | 285 cycles, 0.5 stall cycles per layer | | `make bench-tb_ldpc` |
-| LDPC local iteration, 512-byte code | 76 cycles, 7.8 stall cycles per layer | | `make bench-tb_ldpc` |
-| LDPC local iteration, badly ordered 4 KiB code | 634 cycles, 44.1 stall cycles per layer | decodes correctly | `make bench-tb_ldpc` |
-| LDPC global iteration, 4 KiB, five local iterations | 1,960 cycles | about 2,600 | `make bench-tb_ldpc` |
-| LDPC decode ending on an edge-list error | 86 to 727 cycles with random buffer ports, no hang | | `make bench-tb_ldpc` |
-| LDPC encoder, 4 KiB sector at 2.2 Gb/s, TLAST to `wphy_valid` (encoding and FIFO prefill) | 377 cycles, parity spread and parity at the end | under half a sector time (about 5,050 cycles) | `make test` (`tb_top` `write_encode_time`) |
-| Detector pass, 4 KiB | 5,783 cycles for a later pass, no engine waiting for a seam (5,958 before carried windows, 5,824 before the faster window turnaround) | about 5,700 | `make bench-tb_sova` (`pass_4k`) |
-| Release of a 512-byte MTR packet, TREADY high | 673 cycles from first to last beat for 683 block codewords | one codeword per cycle | `make test-full` (`tb_top` `mtr_clean`) |
-| Timing lock on the tanh channel at 26 dB, random phase, +-0.3% | 24 of 24 trials within 0.15 bit at the mark and 0.2 bit tracking | all | `make bench-tb_timing` |
-| Equalizer and timing with LMS on, noiseless 4 KiB at 2.2 Gb/s | error 2.65 rms in the first window, 2.68 in the last, tracking within 0.150 bit | no drift | `make bench-tb_timing` |
-| Baseline loop and LMS gear on, tanh channel at 26 dB with 10% DC, four zone rates | bit-exact with the model in 4 of 4 trials (BLC_SHIFT 5 beside DC_SHIFT 8, EQ_GEAR 2 from gated beat 32), including the baseline error at the equalizer port | | `make bench-tb_timing` (`bitexact_adapt`) |
-| 1,024-bit zero pad run, 2.2 Gb/s | error 2.53 rms before, 3.03 after | | `make bench-tb_timing` |
-| Trained preamble decisions, tanh channel with PR(12321), 2.2 Gb/s, 20 dB, 40 trials | bit-exact with the model; 39 of 40 trials with at least 90% of the judged decisions equal to the written preamble (97.7% overall), against 0 of 40 (57.2%) without training | | `make bench-tb_timing` |
-| Sync mark at first opportunity, Lorentzian 2.5 with EEPR4, random phase, +-0.3% | 1,000 of 1,000 at 2.2, 1.5 and 0.9 Gb/s at 26 dB; 1,000, 999 and 999 at 20 dB (997, 995 and 997 on the previous revision) | 99% | `make bench-tb_timing` |
-| Sync mark at first opportunity, tanh 1.5 with PR(12321), random phase, +-0.3%, 20 dB | 997, 1,000 and 1,000 of 1,000 at 2.2, 1.5 and 0.9 Gb/s (997, 950 and 910 without band-limiting the main path) | 99% | `make bench-tb_timing` (`sync_tanh_*_20db`) |
-| Timing slips per 1,000 sectors (mark in place, codeword lost), Lorentzian trials at 20 dB | 0, 1 and 1 at 2.2, 1.5 and 0.9 Gb/s, against 3, 5 and 3 on the previous revision | | `make bench-tb_timing` |
-| Frequency acquisition, tanh channel at 26 dB, +-0.3%, 16 starting phases over one bit at each of 2.2, 1.5 and 0.9 Gb/s | 96 of 96 bit-exact, synced at the first opportunity and within 0.15 bit at the mark and 0.2 bit tracking, worst mark error 0.108 bit (87 of 96 and 0.482 bit on the previous revision) | all | `make bench-tb_timing` (`freq_acq_worst_phase`) |
-| Sync mark at first opportunity at the top level | 1,000 of 1,000 on each tanh zone file with PR(12321) at the zone table's 20 dB (`long_sync_tanh_0g9_20db`, `_1g5_20db`, `_2g2_20db`; 985, 986 and 999 two revisions ago) and on the Lorentzian zone file at 2.2 Gb/s (`long_sync_lorentz_2g2_20db`), bit-exact with the model in every trial. Not rerun on this revision: 1,000 of 1,000 on the noiseless tanh channel at 2.2 Gb/s (`long_sync_statistic`), on each Lorentzian zone with EEPR4 at 26 dB (`long_sync_0g9`, `_1g5`, `_2g2`) and on each tanh zone file at 28 dB (`long_sync_tanh_0g9`, `_1g5`, `_2g2`) | 99% | `make test-long` |
-| Sync mark at first opportunity with the zone files, model, 300 trials at the 20 dB reference noise | mark in 98.0%, 99.7%, 100% (tanh) and 99.7%, 100%, 100% (Lorentzian) at 0.9, 1.5, 2.2 Gb/s; timing held over the whole codeword in 50.3%, 59.7%, 47.0% (tanh) and 86.7%, 84.7%, 87.0% (Lorentzian); all twelve noiseless sectors exact | 99% | `gen_zones --check --trials 300` (see the verification chapter) |
-| Use case 1 at 32 dB on the outer zone file, a four-iteration sector every eighth (previous front-end rules; fails on this revision, see the failing tests) | 16 of 16 sectors bit-exact, no stall, no cut; the hard sectors start their release 4.37 and 4.49 sector times after their gates, against the third follower's lead point at 3.95; detector utilization 58.1%, decoder 13.9% over 174,571 cycles | hard sector about 3.8 sector times (DR-9) | `make test-long` (`long_use_case_1`) |
-| Fixed-point loss, front end included, tanh 2.2 Gb/s, 512 bytes, 9,169 sectors from 25 to 35 dB (three workers, 2,000 CPU seconds a zone), previous front-end rules and zone files, not rerun | no crossing of either target in any chain: a floor of 1% to 3% failed sectors and a detector BER near 1e-2 from 26 to 35 dB, before the ADC as well, caused by the mark gear (MRK_LEN 0 gave no failure in 300 sectors at 32 and 34 dB) | 0.3 dB | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` |
-| Fixed-point loss, tanh 2.2 Gb/s, 4 KiB, 1,732 sectors from 24 to 34 dB (same run), previous front-end rules and zone files, not rerun | 0.25 dB at detector BER 1e-3 (95% interval 0.10 to 2.12); 2.21 dB at sector failure rate 1e-2 (0.27 to 4.98); both crossings behind the same floor | 0.3 dB | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` |
-| Fixed-point loss, Lorentzian EEPR4 2.2 Gb/s, 512 bytes, 15,183 sectors from 21 to 25 dB (same run), previous front-end rules and zone files, not rerun | -0.01 dB at detector BER 1e-3 (95% interval -0.39 to 0.34, open); 0.00 dB at sector failure rate 1e-2 (-0.17 to 0.17); ADC cost 0.12 and 0.23 dB | 0.3 dB | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` |
-| Fixed-point loss at detector BER 1e-3 in the pilots of the slower tanh zones (30 sectors a point), previous front-end rules and zone files, not rerun | 0.03 dB at 0.9 Gb/s (95% interval -0.15 to 0.21), -0.07 dB at 1.5 Gb/s (-0.73 to 0.79); ADC cost 0.35 and 0.20 dB; neither pilot resolves sector failure rate 1e-2 | 0.3 dB | `build/accuracy/wp_accuracy tests/cases --zone tanh_0g9_512 --pilot --pilot-sectors 30` (and `tanh_1g5_512`) |
-| Recovery after a 4 KiB sector with noise of half the ADC scale over its codeword, tanh 2.2 Gb/s at 30 dB | the noisy sector ends as truncated, and the next two clean sectors decode (good in one global iteration), bit-exact with the model | both later sectors decode | `make test-full` (`next_sector_4k`) |
-| Sync mark at first opportunity at the top level, each 512-byte zone file at its operating point (see the test plan) | 1,000 of 1,000 on tanh 2.2 Gb/s at 28 dB (581 on the previous revision), bit-exact with the model in every trial. The other five zones (1,000 of 1,000 each on the previous revision) were not all rerun, see below | 99% | `make test-long` (`long_sync_op_*`) |
-| DC offset, 32 sectors on the tanh zone at 2.2 Gb/s, 10% DC, operating point 28 dB | 32 of 32 decoded, every packet bit-exact with the model (30 of 32 on the previous revision) | at most 2 failed | `make test-full` (`dc_offset_tanh`) |
-| Sync with one front end carried across trials, model, 300 trials at 20 dB | mark at the first opportunity in 98.7% (`tanh_0900_512`), 99.7% (`tanh_2200_512`) and 100% (`lorentz_2200_512`), against 28.3%, 89.7% and 100% before the baseline wait and window | 99% | `gen_zones --check --carry --trials 300` |
-| Detector decisions of every pass against the branch table | `long_mtr_seams`: 24 sectors at 21 dB, 7 of them with several global iterations, 40 passes (16 later) and 307,200 decisions with no violation; `long_eepr4_seams`: eight 4 KiB sectors at 26 dB on the Lorentzian zone file with 150 flipped bits each, 5 with several global iterations, 20 passes (12 later) and 737,280 decisions with no violation; no assertion fired in either | no violation | `make test-long` (`long_mtr_seams`, `long_eepr4_seams`) |
-| MTR and seam runs after the end mask and carried windows | `mtr_clean`, `mtr_noisy`, `mtr_noisy_25db`, `mtr_checker_catch`, `metrics_stalls` and `long_mtr_noisy` pass, and `long_mtr_noisy_25db_seeds` passes from all eight inherited seeds (187,034 cycles), each run on its own | | `make test-full`, `make test-long` |
-| Cut accounting of `long_mtr_noisy` | 17 cut sectors against 17 cut actions, 11 cut in a detector pass and 6 in a decode, each matched by the test (18 against 18 before the faster detector turnaround, which moves the cut points). An earlier front-end revision gave 19 against 18, where one sector was cut while it waited for the decoder, which the scheduler chapter gives no port action | every cut sector matched | `make test-long` (`long_mtr_noisy`) |
-| Use case 1 at full load on the outer zone file, 16 back-to-back 4 KiB sectors at 2.2 Gb/s, 32 dB (previous front-end rules; fails on this revision, see the failing tests) | every normal sector in one global iteration with all five local iterations, the hard sectors 3 and 11 in four; 16 of 16 bit-exact in data, status and first-pass LLRs, in order, no overrun, no cut; gates every 10,176 cycles; both hard sectors start their release 4.55 and end it 4.60 sector times after their gates, against the third follower's lead point at 3.95; detector utilization 57.4%, decoder 22.4% over 176,696 cycles | one global plus five local iterations per sector at 2.2 Gb/s, a four-global sector every eighth, no stall; hard sector about 3.8 sector times (DR-9) | `make test-long` (`long_use_case_1_full`) |
-| Use case 1 near the operating point, 24 undamaged 4 KiB sectors on the outer zone file | the model decodes every sector at 28 to 25 dB and fails 2 of 24 at 24 dB. There the device leaves sector 19 truncated (its front end lost the sector) and sector 20 not converged after four global iterations, each once and in order and bit-exact with the model, and the other 22 decode bit-exact with no cut. One `det_cancel` ends the pass of the truncated sector, which the test tells from a cut. Detector utilization 47.6%, decoder 10.1% over 260,853 cycles | failed sectors leave once, in order, flagged | `make test-long` (`long_use_case_1_op`) |
-| BER cost of path memory 24 against 64 | 3.85% over 4,000 MTR sectors (95% interval 3.21% to 4.49%, one-sided upper bound 4.39%); 4.1% over the 300 sectors of the self-test | 5% | `make path-memory`, `make model-selftest` |
-| Units meeting 1,667 ps at the slow corner | all 17, at mixed revisions (`wp_ldpc_dec` +451.9 ps, `wp_eq` +344.4 ps, `wp_sched` +241.2 ps, `wp_cond` +145.5 ps, `wp_interp` +160.3 ps, `wp_timing_loop` +303.9 ps, `wp_sova` +211.5 ps, `wp_det` +333.5 ps on this revision) | all | `make synth` |
-| Core size, eight engines counted | 3,082,283 cells (engines 60%), units at mixed revisions | | `make synth` |
-| Scheduler and picker proofs | 10 of 10 tasks pass: order, size, held, work, slot and store proved for every depth (slot and store without any rule on read-gate edges), fullgate to depth 24, all nine scheduler covers reached; the detector picker proved for every spread, four covers reached; 273 s in CI on two cores | | `make formal` |
-| RAM wrapper shapes | the four `wp_ram_sp` and seven `wp_ram_1r1w` shapes of `wp_top`, macro-mapped and behavioural, each match a reference memory (22 of 22, bounded at six cycles from any contents, 24 minutes on a shared machine) | | `make ram-macros` |
-| Mutants | All 30 rows run in `make mutants-ci`: 26 killed, M14 proved equivalent (`make mutant-proofs`), M07 and M37 waived with their reasons in `dv/mutants/waivers.txt`, and M38 survives (listed in the known issues). M08, M10 and M32 left the table because their coefficient lines are gone, and M36 to M38 were drawn in their place. M12 now runs `cut_pressure`, because `noisy_512` no longer cancels a detector pass on the current front end | 30 rows, at most two waived | `make mutants-ci`, `make mutant-proofs` |
-| Units routed at 1,667 ps on ASAP7 | `wp_agc`, `wp_metrics`, `wp_sched` and `wp_release` meet sign-off: worst setup +191.1, +75.4, +79.0 and +35.6 ps at the slow corner, worst hold +17.9, +21.5, +34.6 and +36.3 ps at the fast corner, 7,129, 12,362, 40,521 and 32,816 cells, no router DRC violation, no open net, 34, 44, 81 and 70 minutes each. They were laid out from revision c00ffa0. The files of `wp_agc`, `wp_metrics` and `wp_release` equal this revision's (only `fe_cfg` of `wp_agc` has grown by 16 bits it does not read), and `wp_sched_front.v` has changed by one line since. The other units and slices were not laid out (see known issues) | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | `make pnr`, `make pnr-report` |
-| Gate-level runs from unknown values, 3,000 random cycles in four phases against the RTL | the routed netlists of `wp_agc` and `wp_metrics` pass, with 0 of 453 and 85 of 1,325 flops unknown after reset and none of them read by a control decision. The routed and the synthesized netlists of `wp_sched` fail the check: every control output is known after reset and no known output differs from the RTL, but data outputs stay unknown as in the RTL (see known issues) | every control output known after reset | `make gate-sim`, `make gate-sim-synth` |
-| Code and functional coverage of `tb_top` over `+test=all` (66 tests, each in its own process) | lines 96.6% (2,754 of 2,851 line and branch points), toggles 93.9%; 63 of 66 units at 90% of lines, below it `wp_sched_queue` 88.9%, `wp_metrics_count` 88.9% (one saturation line) and `wp_ram_sp` 22.7% (shape functions evaluated at elaboration); 65 of 66 cover points hit, all but `write_underrun`. The run of 65 tests took 40 minutes, two at a time on a shared 8-core machine; `noiseless_zones_4k` (8.2 minutes) and the new `iteration_budgets` (4.1 minutes) were then run on the next bench build and merged, with the RTL unchanged | 90% of lines in every unit, every cover point | `make coverage` |
-| A sector reported good has zero syndrome | checked by the bench's own syndrome on every good packet of all 66 tests of the coverage run, with no violation; `good_syndrome_count` shows the check runs | every good sector | `make coverage` |
-| Noiseless input decodes exactly | every zone file of the zone table (both sector sizes, both channels, three rates) with the scrambler on and off, the MTR format and the rate-8/10 format whose codewords parity splits, each data back exactly and equal to the model: `noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`, `noiseless_mtr`, `noiseless_parity_split` pass | exact | `make coverage` (zone files of the previous revision) |
-| Top-level tests outside CI | On this revision, each run alone (`make bench-tb_top PLUSARGS=+test=NAME`): `long_use_case_1_op` passes, and `long_use_case_1_full` and `long_use_case_1` fail as listed. With the same RTL, before the last test changes: `make bench-tb_timing` (23 of 23), the CI set (20 of 20), `dc_offset_tanh`, `next_sector_4k`, `write_eepr4_0g9` and `long_sync_tanh_2g2_20db` pass. With the same front end but before the merge of the equalizer, framer and detector changes: `long_sync_tanh_0g9_20db`, `_1g5_20db`, `long_sync_lorentz_*_20db`, `long_eepr4_seams`, `long_sync_op_tanh_*` and `long_sync_op_lorentz_2g2` pass. The seam, MTR and cut-accounting figures above were measured on the detector's own revision, before the merge of the front-end rules and the picker change, and were not rerun. The other tests of `+test=all` and `+test=long` were not run on this revision | | `make test-full`, `make test-long` |
+| Use case 1: data, status and sampled internal LLRs match the model bit for bit | 16 of 16 sectors bit-exact in data, status and first-pass LLRs at full load (`long_use_case_1_full`), and 16 of 16 in `long_use_case_1`, both on the previous front-end rules. Both tests fail on this revision (see Known issues). `long_use_case_1_op` passes on this revision, with 22 of 24 sectors decoded and the 2 failed ones leaving once, in order and bit-exact with the model | `make test-long` | missed on this revision |
+| Use case 1: the rate is sustained with one global plus up to five local iterations per sector | every normal sector in one global iteration with all five local iterations, gates every 10,176 cycles, no overrun, no cut (`long_use_case_1_full`, previous front-end rules) | `make test-long` | missed on this revision |
+| Use case 1: a sector needing four global iterations every eighth sector is absorbed without stalling | hard sectors 3 and 11 in four global iterations, no stall, no cut, detector utilization 57.4% and decoder 22.4% (`long_use_case_1_full`, previous front-end rules). The hard sectors end their release 4.60 sector times after their gates, against the architecture's estimate of about 3.8 (DR-9) | `make test-long` | missed on this revision |
+| Use case 2: bit-exact against the model over the zone table | every zone file (both sector sizes, both channels, three rates) with the scrambler on and off, data back exactly and equal to the model (`noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`), zone files of the previous revision | `make coverage` | met |
+| Use case 2: zone changes between sectors through the shadow registers | no result is recorded for `zone_change`, `format_scrambler_switch` or `write_zone_change`. They ran in the coverage run of an earlier revision and were not run on this revision | `make test-full` | not measured on this revision |
+| Use case 2: sync mark at the first opportunity in at least 99% of 1,000 trials, random phase, ±0.3%, 128-bit preamble, misses printed | top level: 1,000 of 1,000 on each tanh zone file at 20 dB and on the Lorentzian zone file at 2.2 Gb/s at 20 dB. 1,000 of 1,000 on each Lorentzian zone with EEPR4 at 26 dB (`long_sync_0g9`, `_1g5`, `_2g2`), not rerun on this revision. `tb_timing`, Lorentzian with EEPR4: 1,000 of 1,000 at every rate at 26 dB, and 1,000, 999 and 999 at 2.2, 1.5 and 0.9 Gb/s at 20 dB. Every sync test prints its misses | `make test-long`, `make bench-tb_timing` | met |
+| Use case 2: the same statistic in the model's zone check, which starts every trial from a reset front end (300 trials at the zone files' reference noise of 20 dB) | mark in 98.0%, 99.7% and 100% (tanh) and 99.7%, 100% and 100% (Lorentzian) at 0.9, 1.5 and 2.2 Gb/s | `gen_zones --check --trials 300` | missed on the tanh zone at 0.9 Gb/s |
+| Use case 3: the detector never emits a sequence that the branch table forbids | no violation in 307,200 decisions of `long_mtr_seams` and 737,280 of `long_eepr4_seams`, nor in the first passes of every MTR test. `mtr_checker_catch` shows that the checker fails on a narrower table. Measured on the detector's own revision, before the merge of the front-end rules and the picker change | `make test-full`, `make test-long` | not measured on this revision |
+| Use case 3: path memory 24 costs at most 5% in bit error rate against 64 | 3.85% over 4,000 MTR sectors (95% interval 3.21% to 4.49%, one-sided upper bound 4.39%), 4.1% over the 300 sectors of the self-test | `make path-memory`, `make model-selftest` | met |
+| Use case 4: within 0.3 dB of the floating-point model at detector BER 1e-3 | tanh 2.2 Gb/s, 512 bytes: no crossing in any chain, behind a floor of 1% to 3% failed sectors. Tanh 2.2 Gb/s, 4 KiB: 0.25 dB (95% interval 0.10 to 2.12). Lorentzian EEPR4 2.2 Gb/s: -0.01 dB (-0.39 to 0.34, open). Pilots of the slower tanh zones: 0.03 dB at 0.9 Gb/s, -0.07 dB at 1.5 Gb/s. All on the previous front-end rules and zone files | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` | missed on the previous rules, not measured on this revision |
+| Use case 4: within 0.3 dB at LDPC sector failure rate 1e-2 | tanh 2.2 Gb/s, 512 bytes: no crossing. Tanh 2.2 Gb/s, 4 KiB: 2.21 dB (0.27 to 4.98). Lorentzian EEPR4 2.2 Gb/s: 0.00 dB (-0.17 to 0.17). The pilots do not resolve 1e-2. Previous front-end rules and zone files | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` | missed on the previous rules, not measured on this revision |
+| Use case 5: every sector leaves exactly once, in order, with zero syndrome or flagged failed, and later sectors are unharmed | checked in every `tb_top` test. `reset_traffic`, `flush_beat_200`, `hold_release` and `overrun` pass in `.ci/run`. `next_sector_4k` passes with the RTL of this revision (the noisy sector leaves truncated, and the next two decode bit-exact). `long_use_case_1_op` passes on this revision. The other recovery tests (`recovery_traffic`, `thermal_asperity`, `sync_marks`, `never_converge`, `gate_drop` and the retry tests) were not run on this revision | `.ci/run`, `make test-full`, `make test-long` | met for the runs named, the rest not measured on this revision |
+| Use case 6: encoder output matches the model, every written codeword has zero syndrome, written data reads back | `write_encode_time` and `write_fault_drop` pass in `.ci/run`, and `write_eepr4_0g9` with the RTL of this revision. The other write tests were not run on this revision | `.ci/run`, `make test-full` | met for the runs named, the rest not measured on this revision |
+| Noiseless input decodes exactly | every zone file of the zone table with the scrambler on and off, the MTR format and the rate-8/10 format whose codewords parity splits, each data back exactly and equal to the model: `noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`, `noiseless_mtr`, `noiseless_parity_split` pass (zone files of the previous revision) | `make coverage` | met |
+| The buffer neither loses, duplicates nor reorders sectors (proved formally) | order, size, held, work, slot and store proved for every depth, fullgate to depth 24, all nine scheduler covers reached, the detector picker proved for every spread. 10 of 10 tasks pass, 273 s in CI on two cores | `make formal` | met |
+| A sector reported good has zero syndrome | checked by the bench's own syndrome on every good packet of all 66 tests of the coverage run, with no violation. `good_syndrome_count` shows that the check runs | `make coverage` | met |
+| One 600 MHz clock (1,667 ps) at the slow corner | all 17 units meet it, at mixed revisions (`wp_ldpc_dec` +451.9 ps, `wp_eq` +344.4 ps, `wp_sched` +241.2 ps, `wp_cond` +145.5 ps, `wp_interp` +160.3 ps, `wp_timing_loop` +303.9 ps, `wp_sova` +211.5 ps, `wp_det` +333.5 ps on this revision). ACS slice 1,206 ps (slack +434 ps) with the loop closed through the path memory | `make synth`, `make acs-slice` | met for every unit |
+| The full-size design is synthesized and timed | the top level is not synthesized as a whole, because it needs more than 13 GB flattened. The units are synthesized one at a time (3,082,283 cells with eight engines counted) | `make synth` | missed |
+| CI of lint, test, elab, formal and mutants within half an hour | 30.3 minutes (1,818 s) on two cores, on the revision before the last mutant waiver. 23.2 minutes (1,394 s) on six cores beside a layout run. Coverage is not part of `.ci/run` | `.ci/run` | missed on two cores, met on six cores |
+| lint: Verilator `-Wall` and slang on each shipped build, every waiver with a reason | passed in the six-core `.ci/run` (209 s) | `make lint` | met |
+| elab: no unintended latch, combinational loop, undriven or multiply driven net | passed in the six-core `.ci/run` (571 s) | `make elab` | met |
+| test: self-checking unit and top-level tests with assertions on | 322 passed, 0 failed in both `.ci/run` runs, with the known failures reported and not counted | `make test` | met |
+| coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | lines 96.6% (2,754 of 2,851 line and branch points), toggles 93.9%. 63 of 66 units at 90% of lines, below it `wp_sched_queue` 88.9%, `wp_metrics_count` 88.9% and `wp_ram_sp` 22.7%. 65 of 66 cover points, all but `write_underrun`. Measured over the 66 tests that `+test=all` held then (it selects 70 now) | `make coverage` | missed |
+| Coverage in CI | `make coverage` takes about 50 minutes on its own and is not part of `.ci/run` | `.ci/run` | missed |
+| formal: ordering, ownership, nothing lost or duplicated, and progress within a bound, each also as concurrent SVA in Verilator | ordering, ownership and the buffer properties proved as in the row above, and their concurrent twins run in every bench that compiles the scheduler. Progress is not proved, because its task stopped undecided after 25 minutes, and `make formal` does not run it | `make formal` | met, except progress, which is missed |
+| mutants: 30 one-line RTL faults, each survivor caught by a new test or proved equivalent, at most two waived | all 30 rows run: 26 killed, M14 proved equivalent, M07 and M37 waived with their reasons, M38 survives | `make mutants-ci`, `make mutant-proofs` | missed (M38) |
+| Layout: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | `wp_agc`, `wp_metrics`, `wp_sched` and `wp_release` meet it (worst setup +191.1, +75.4, +79.0 and +35.6 ps, worst hold +17.9, +21.5, +34.6 and +36.3 ps), laid out from revision c00ffa0. The other units and slices were not laid out | `make pnr`, `make pnr-report` | missed (four units laid out) |
+| Gate level: started from X in Icarus, the netlist leaves reset with every control output known | the routed netlists of `wp_agc` and `wp_metrics` pass. The routed and synthesized netlists of `wp_sched` have every control output known after reset, but fail the bench's stricter check of every output. The other units were not run | `make gate-sim`, `make gate-sim-synth` | met for the three units run, the rest not measured |
+| Gate level: the synthesized netlist passes one top-level test | no top-level test has been run on a netlist | none | not measured |
+
+Runs on this revision. Each run alone (`make bench-tb_top PLUSARGS=+test=NAME`),
+`long_use_case_1_op` passes, and `long_use_case_1_full` and `long_use_case_1`
+fail as listed. With the same RTL, before the last test changes,
+`make bench-tb_timing` (23 of 23), the CI set (20 of 20), `dc_offset_tanh`,
+`next_sector_4k`, `write_eepr4_0g9` and `long_sync_tanh_2g2_20db` pass. With
+the same front end but before the merge of the equalizer, framer and detector
+changes, `long_sync_tanh_0g9_20db`, `_1g5_20db`, `long_sync_lorentz_*_20db`,
+`long_eepr4_seams`, `long_sync_op_tanh_*` and `long_sync_op_lorentz_2g2`
+pass. The seam, MTR and cut-accounting figures of the verification chapter
+were measured on the detector's own revision, before the merge of the
+front-end rules and the picker change, and were not rerun. The other tests of
+`+test=all` and `+test=long` were not run on this revision. The six-core
+`.ci/run` passed, and only documents and the code of the model self-test
+changed after it.
 
 The synthesis figures are per unit, before placement, with the revision of
 each unit given in `doc/implementation.rst`. The SNR of the channel model is
@@ -202,7 +274,7 @@ Failing tests:
 
 - `make gate-sim` and `make gate-sim-synth` fail for `wp_sched`, on the routed and on the synthesized netlist. Every output with a known value equals the RTL's in every cycle, and every control output is known after reset, but twenty data outputs stay unknown while their valid is low (and `rel_store` on zero-payload releases), as they do in the RTL run from unknown values, and the eight reset flops of `u_report.sch_held_seq` load unknown sequence numbers while no sector is held. The check requires every output known, which is stricter than the requirement's control outputs.
 - `tb_top.long_use_case_1`: with the new front-end rules and zone gains the model no longer decodes the committed hard sectors in exactly four global iterations (sector 3 in two, sector 11 not converged after four), and the device follows the model. The seed search (`+test=uc1_search +uc1_plain`) found no seed for sector 3 in 687 trials with the asperity at six times the settled level (171 not converged after four global iterations, none converged in exactly four) nor in 800 trials at five times (159 not converged, 3 in three global iterations, none in four). The plan needs another hard-sector stimulus.
-- `tb_top.long_use_case_1_full`: under the five front-end rules and the regenerated zone file the model no longer follows the committed plan. Normal sectors 8 and 12 do not converge after four global iterations, hard sector 3 does not converge and hard sector 11 needs two, and the device follows the model in data and status (sector 12 is cut under the resulting buffer pressure, with its cut matched). The seed search (`+test=uc1_search`) found a new seed for sector 3 in 164 trials at nine times the settled asperity, but none for sector 11 in 422 trials, and none for sector 3 in 340 trials at eight times. Sectors decode in one or two global iterations or fail, and exactly four is rare. The test needs another hard-sector stimulus. On the revision before the five rules it passed (row above).
+- `tb_top.long_use_case_1_full`: under the five front-end rules and the regenerated zone file the model no longer follows the committed plan. Normal sectors 8 and 12 do not converge after four global iterations, hard sector 3 does not converge and hard sector 11 needs two, and the device follows the model in data and status (sector 12 is cut under the resulting buffer pressure, with its cut matched). The seed search (`+test=uc1_search`) found a new seed for sector 3 in 164 trials at nine times the settled asperity, but none for sector 11 in 422 trials, and none for sector 3 in 340 trials at eight times. Sectors decode in one or two global iterations or fail, and exactly four is rare. The test needs another hard-sector stimulus. On the revision before the five rules it passed (see Measured results).
 - `tb_top.edge_list_short`: two sectors that the test expects to decode at 30 dB leave not converged with most beats wrong (`before_0`, also on the revision before the faster detector turnaround, and `full_list`, whose place on the track moves with the detector timing). Their data and status match the model's replay, so they fail in the model's own chain as well, and the cause was not analysed. With the five front-end rules only `full_list` fails (62 of 64 beats differ).
 
 Targets missed:
@@ -215,8 +287,14 @@ Targets missed:
 - The fixed-point loss was not measured under the timing chapter's five new front-end rules or on the regenerated zone files. Its figures above come from the previous rules.
 - The fixed-point loss misses 0.3 dB at both points. A split chain (floating-point detector and decoder on the bit-true front end's samples) puts the whole gap in the front end, where the failed sectors are timing slips. With the equalizer taps frozen the gap fell to 0.27 and 0.21 dB on an earlier zone revision, so sign-error LMS in fixed point is the main cause. The failure-rate gap is not resolved within about 1 dB at this sample size.
 - The hard sector of use case 1 finishes at about 4.5 sector times (4.58 at full load) against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
-- `.ci/run` takes 30.3 minutes on two cores against the aim of half an hour (23.2 minutes on six cores). `make mutants-ci` is the longest step (1,182 s on two cores), because each `tb_sova` row rebuilds the detector engine and each `tb_top` row rebuilds the whole design. Coverage is not part of it (see below).
+- `.ci/run` takes 30.3 minutes on two cores against the aim of half an hour (23.2 minutes on six cores). `make mutants-ci` is the longest step (1,182 s on two cores), because each `tb_sova` row rebuilds the detector engine and each `tb_top` row rebuilds the whole design. Coverage is not part of it, as noted above.
 - The detector pass takes 5,783 cycles against the budget of about 5,700. No window waits for a seam any more, but every window spends about 30 cycles beyond its steps and its flush against the 25 of the budget, and the first round starts its eight windows five cycles apart, which the last engine carries to the end of the pass.
+- The top level is not synthesized as a whole, because it needs more than 13 GB flattened. The units are synthesized and timed one at a time.
+
+Features without a test:
+
+- MR-asymmetry correction. Every zone file and every bench programs MRA 0, and no test sets the asymmetry of the channel model, so the correction is never exercised with a nonzero coefficient.
+- A loaded equalizer target. Every test programs PR(12321) or EEPR4 into the target fields, so no other five-tap target has been run.
 
 Design weaknesses found by review, proof or probe:
 
