@@ -214,7 +214,7 @@ the per-test results behind these rows.
 | Use case 1: a sector needing four global iterations every eighth sector is absorbed without stalling | hard sectors 3 and 11 in four global iterations, no stall, no cut, detector utilization 57.4% and decoder 22.4% (`long_use_case_1_full`, previous front-end rules). The hard sectors end their release 4.60 sector times after their gates, against the architecture's estimate of about 3.8 (DR-9) | `make test-long` | missed on this revision |
 | Use case 2: bit-exact against the model over the zone table | every zone file (both sector sizes, both channels, three rates) with the scrambler on and off, data back exactly and equal to the model (`noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`), zone files of the previous revision | `make coverage` | met |
 | Use case 2: zone changes between sectors through the shadow registers | no result is recorded for `zone_change`, `format_scrambler_switch` or `write_zone_change`. They ran in the coverage run of an earlier revision and were not run on this revision | `make test-full` | not measured on this revision |
-| Use case 2: sync mark at the first opportunity in at least 99% of 1,000 trials, random phase, ±0.3%, 128-bit preamble, misses printed | top level: 1,000 of 1,000 on each tanh zone file at 20 dB and on the Lorentzian zone file at 2.2 Gb/s at 20 dB. 1,000 of 1,000 on each Lorentzian zone with EEPR4 at 26 dB (`long_sync_0g9`, `_1g5`, `_2g2`), not rerun on this revision. `tb_timing`, Lorentzian with EEPR4: 1,000 of 1,000 at every rate at 26 dB, and 1,000, 999 and 999 at 2.2, 1.5 and 0.9 Gb/s at 20 dB. Every sync test prints its misses | `make test-long`, `make bench-tb_timing` | met |
+| Use case 2: sync mark at the first opportunity in at least 99% of 1,000 trials, random phase, ±0.3%, 128-bit preamble, misses printed | top level: 1,000 of 1,000 on each tanh zone file at 20 dB and on the Lorentzian zone file at 2.2 Gb/s at 20 dB. 1,000 of 1,000 on each Lorentzian zone with EEPR4 at 26 dB (`long_sync_0g9`, `_1g5`, `_2g2`), not rerun on this revision. `tb_timing` (in `make test`), Lorentzian with EEPR4: 1,000 of 1,000 at every rate at 26 dB, and 1,000, 999 and 999 at 2.2, 1.5 and 0.9 Gb/s at 20 dB. Every sync test prints its misses | `make test-long`, `make bench-tb_timing` | met |
 | Use case 2: the same statistic in the model's zone check, which starts every trial from a reset front end (300 trials at the zone files' reference noise of 20 dB) | mark in 98.0%, 99.7% and 100% (tanh) and 99.7%, 100% and 100% (Lorentzian) at 0.9, 1.5 and 2.2 Gb/s | `gen_zones --check --trials 300` | missed on the tanh zone at 0.9 Gb/s |
 | Use case 3: the detector never emits a sequence that the branch table forbids | no violation in 307,200 decisions of `long_mtr_seams` and 737,280 of `long_eepr4_seams`, nor in the first passes of every MTR test. `mtr_checker_catch` shows that the checker fails on a narrower table. Measured on the detector's own revision, before the merge of the front-end rules and the picker change | `make test-full`, `make test-long` | not measured on this revision |
 | Use case 3: path memory 24 costs at most 5% in bit error rate against 64 | 3.85% over 4,000 MTR sectors (95% interval 3.21% to 4.49%, one-sided upper bound 4.39%), 4.1% over the 300 sectors of the self-test | `make path-memory`, `make model-selftest` | met |
@@ -235,7 +235,7 @@ the per-test results behind these rows.
 | Coverage in CI | `make coverage` takes about 50 minutes on its own and is not part of `.ci/run` | `.ci/run` | missed |
 | formal: ordering, ownership, nothing lost or duplicated, and progress within a bound, each also as concurrent SVA in Verilator | ordering, ownership and the buffer properties proved as in the row above, and their concurrent twins run in every bench that compiles the scheduler. Progress is not proved, because its task stopped undecided after 25 minutes, and `make formal` does not run it | `make formal` | met, except progress, which is missed |
 | mutants: 30 one-line RTL faults, each survivor caught by a new test or proved equivalent, at most two waived | all 30 rows run: 26 killed, M14 proved equivalent, M07 and M37 waived with their reasons, M38 survives | `make mutants-ci`, `make mutant-proofs` | missed (M38) |
-| Layout: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | `wp_agc`, `wp_metrics`, `wp_sched` and `wp_release` meet it (worst setup +191.1, +75.4, +79.0 and +35.6 ps, worst hold +17.9, +21.5, +34.6 and +36.3 ps), laid out from revision c00ffa0. The other units and slices were not laid out | `make pnr`, `make pnr-report` | missed (four units laid out) |
+| Layout at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | `wp_agc`, `wp_metrics`, `wp_sched` and `wp_release` meet it (worst setup +191.1, +75.4, +79.0 and +35.6 ps, worst hold +17.9, +21.5, +34.6 and +36.3 ps), laid out from revision c00ffa0. The other units and slices were not laid out | `make pnr`, `make pnr-report` | missed (four units laid out) |
 | Gate level: started from X in Icarus, the netlist leaves reset with every control output known | the routed netlists of `wp_agc` and `wp_metrics` pass. The routed and synthesized netlists of `wp_sched` have every control output known after reset, but fail the bench's stricter check of every output. The other units were not run | `make gate-sim`, `make gate-sim-synth` | met for the three units run, the rest not measured |
 | Gate level: the synthesized netlist passes one top-level test | no top-level test has been run on a netlist | none | not measured |
 
