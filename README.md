@@ -223,7 +223,7 @@ the per-test results behind these rows.
 | Use case 5: every sector leaves exactly once, in order, with zero syndrome or flagged failed, and later sectors are unharmed | checked in every `tb_top` test. `reset_traffic`, `flush_beat_200`, `hold_release` and `overrun` pass in `.ci/run`. `next_sector_4k` passes with the RTL of this revision (the noisy sector leaves truncated, and the next two decode bit-exact). `long_use_case_1_op` passes on this revision. The other recovery tests (`recovery_traffic`, `thermal_asperity`, `sync_marks`, `never_converge`, `gate_drop` and the retry tests) were not run on this revision | `.ci/run`, `make test-full`, `make test-long` | met for the runs named, the rest not measured on this revision |
 | Use case 6: encoder output matches the model, every written codeword has zero syndrome, written data reads back | `write_encode_time` and `write_fault_drop` pass in `.ci/run`, and `write_eepr4_0g9` with the RTL of this revision. The other write tests were not run on this revision | `.ci/run`, `make test-full` | met for the runs named, the rest not measured on this revision |
 | Noiseless input decodes exactly | every zone file of the zone table with the scrambler on and off, the MTR format and the rate-8/10 format whose codewords parity splits, each data back exactly and equal to the model: `noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`, `noiseless_mtr`, `noiseless_parity_split` pass (zone files of the previous revision) | `make coverage` | met |
-| The buffer neither loses, duplicates nor reorders sectors (proved formally) | order, size, held, work, slot and store proved for every depth, fullgate to depth 24, all nine scheduler covers reached, the detector picker proved for every spread. 10 of 10 tasks pass, 273 s in CI on two cores | `make formal` | met |
+| The buffer neither loses, duplicates nor reorders sectors (proved formally) | order, size, held, work, slot and store proved for every depth (slot and store without any rule on read-gate edges), fullgate to depth 24, all nine scheduler covers reached, the detector picker proved for every spread with four covers reached. 10 of 10 tasks pass, 273 s in CI on two cores | `make formal` | met |
 | A sector reported good has zero syndrome | checked by the bench's own syndrome on every good packet of all 66 tests of the coverage run, with no violation. `good_syndrome_count` shows that the check runs | `make coverage` | met |
 | One 600 MHz clock (1,667 ps) at the slow corner | all 17 units meet it, at mixed revisions (`wp_ldpc_dec` +451.9 ps, `wp_eq` +344.4 ps, `wp_sched` +241.2 ps, `wp_cond` +145.5 ps, `wp_interp` +160.3 ps, `wp_timing_loop` +303.9 ps, `wp_sova` +211.5 ps, `wp_det` +333.5 ps on this revision). ACS slice 1,206 ps (slack +434 ps) with the loop closed through the path memory | `make synth`, `make acs-slice` | met for every unit |
 | The full-size design is synthesized and timed | the top level is not synthesized as a whole, because it needs more than 13 GB flattened. The units are synthesized one at a time (3,082,283 cells with eight engines counted) | `make synth` | missed |
@@ -235,8 +235,8 @@ the per-test results behind these rows.
 | Coverage in CI | `make coverage` takes about 50 minutes on its own and is not part of `.ci/run` | `.ci/run` | missed |
 | formal: ordering, ownership, nothing lost or duplicated, and progress within a bound, each also as concurrent SVA in Verilator | ordering, ownership and the buffer properties proved as in the row above, and their concurrent twins run in every bench that compiles the scheduler. Progress is not proved, because its task stopped undecided after 25 minutes, and `make formal` does not run it | `make formal` | met, except progress, which is missed |
 | mutants: 30 one-line RTL faults, each survivor caught by a new test or proved equivalent, at most two waived | all 30 rows run: 26 killed, M14 proved equivalent, M07 and M37 waived with their reasons, M38 survives | `make mutants-ci`, `make mutant-proofs` | missed (M38) |
-| Layout at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | `wp_agc`, `wp_metrics`, `wp_sched` and `wp_release` meet it (worst setup +191.1, +75.4, +79.0 and +35.6 ps, worst hold +17.9, +21.5, +34.6 and +36.3 ps), laid out from revision c00ffa0. The other units and slices were not laid out | `make pnr`, `make pnr-report` | missed (four units laid out) |
-| Gate level: started from X in Icarus, the netlist leaves reset with every control output known | the routed netlists of `wp_agc` and `wp_metrics` pass. The routed and synthesized netlists of `wp_sched` have every control output known after reset, but fail the bench's stricter check of every output. The other units were not run | `make gate-sim`, `make gate-sim-synth` | met for the three units run, the rest not measured |
+| Layout at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | `wp_agc`, `wp_metrics`, `wp_sched` and `wp_release` meet it (worst setup +191.1, +75.4, +79.0 and +35.6 ps, worst hold +17.9, +21.5, +34.6 and +36.3 ps, 7,129, 12,362, 40,521 and 32,816 cells, no open net, 34, 44, 81 and 70 minutes each), laid out from revision c00ffa0. The files of `wp_agc`, `wp_metrics` and `wp_release` equal this revision's (only `fe_cfg` of `wp_agc` has grown by 16 bits it does not read), and `wp_sched_front.v` has changed by one line since. The other units and slices were not laid out | `make pnr`, `make pnr-report` | missed (four units laid out) |
+| Gate level: started from X in Icarus, the netlist leaves reset with every control output known | 3,000 random cycles in four phases against the RTL. The routed netlists of `wp_agc` and `wp_metrics` pass, with 0 of 453 and 85 of 1,325 flops unknown after reset and none of them read by a control decision. The routed and synthesized netlists of `wp_sched` have every control output known after reset, but fail the bench's stricter check of every output. The other units were not run | `make gate-sim`, `make gate-sim-synth` | met for the three units run, the rest not measured |
 | Gate level: the synthesized netlist passes one top-level test | no top-level test has been run on a netlist | none | not measured |
 
 Runs on this revision. Each run alone (`make bench-tb_top PLUSARGS=+test=NAME`),
