@@ -136,6 +136,21 @@ selected names, one ``TESTLIST name`` line each, without running them.
        FLUSH reading as zero.
      - DR-8
      - CI
+   * - ``apb_duplicate_close``
+     - A duplicate codeword in each codebook bank, written back to back or
+       after idle cycles, followed by a CLOSE of that bank, a STATUS read or
+       the CLOSE of another table's open bank, back to back and after one to
+       five idle cycles. The CLOSE is refused, STATUS shows TBLERR with the
+       bank still open, and the other bank closes. Once the error has
+       settled, IRQ_STATUS holds TBLERR, ``irq`` is high and reopening the
+       bank clears the error.
+     - DR-8
+     - CI
+   * - ``apb_duplicate_irq``
+     - The same placements with an IRQ_STATUS read as the follower, which
+       must hold TBLERR from the transfer after the duplicate write on.
+     - DR-8
+     - CI
    * - ``apb_bank_in_use``
      - OPEN refused for the armed zone's bank, the active zone's bank and a
        bank only a sector in flight uses, accepted for the other bank while

@@ -482,3 +482,159 @@ task automatic register_map_errors();
   apb.expect_read(REG_IRQ_ENABLE, 32'h0000_00FF, "IRQ_ENABLE holds only its eight causes");
   apb.write(REG_IRQ_ENABLE, 32'h0);
 endtask
+
+// Duplicate codeword met by the next transfer
+localparam int DUP_GAP_MAX = 5;
+localparam int DUP_FOLLOW_CLOSE = 0;
+localparam int DUP_FOLLOW_STATUS = 1;
+localparam int DUP_FOLLOW_IRQ = 2;
+localparam int DUP_FOLLOW_OTHER = 3;
+localparam int DUP_PAIRS = 6;
+
+// Run one transfer after a number of idle cycles, back to back with the last at zero. The caller
+// must stand at the falling edge where the last transfer returned.
+task automatic spaced_access(int idle_cycles, bit write, logic [15:0] addr, logic [31:0] wdata,
+                             output logic [31:0] rdata, output bit error, input string what);
+  bit done;
+  repeat (idle_cycles) @(negedge clk);
+  apb.access(write, addr, wdata, rdata, error, done, 1);
+  check(done, $sformatf("%s: transfer at 0x%04h completes", what, addr));
+endtask
+
+// Write three codewords back to back and repeat one of them, then place CLOSE, a STATUS read or an
+// IRQ_STATUS read after a number of idle cycles. A bank of another table is open beside the
+// codebook bank, and the last four followers close that bank instead.
+task automatic duplicate_case(int bank, int pair, int gap, int follower, int other, int index);
+  int other_table = (other < 2) ? TABLE_EDGE : TABLE_BRANCH;
+  int other_bank = other % 2;
+  int source = (pair < 3) ? 2 : 0;
+  int pair_gap = (pair % 3 == 2) ? 3 : pair % 3;
+  logic [31:0] book_open = 32'h1 << (STATUS_OPEN_LSB + 2 * TABLE_CODEBOOK + bank);
+  logic [31:0] other_open = 32'h1 << (STATUS_OPEN_LSB + 2 * other_table + other_bank);
+  logic [31:0] load_error = 32'h1 << STATUS_LOAD_ERR;
+  logic [31:0] irq_tblerr = 32'h1 << `WP_IRQ_TBLERR;
+  logic [31:0] words[3];
+  logic [31:0] edge_entry = 0;
+  logic [31:0] data;
+  logic [31:0] still_open;
+  bit error;
+  string what;
+  string name;
+  case (follower)
+    DUP_FOLLOW_CLOSE: name = "CLOSE";
+    DUP_FOLLOW_STATUS: name = "STATUS read";
+    DUP_FOLLOW_IRQ: name = "IRQ_STATUS read";
+    default: name = $sformatf("CLOSE of table %0d bank %0d", other_table, other_bank);
+  endcase
+  what = $sformatf(
+      "codebook bank %0d, copy of word %0d after %0d idle, %s after %0d idle",
+      bank,
+      source,
+      pair_gap,
+      name,
+      gap
+  );
+  foreach (words[i]) words[i] = 32'((index * 97 + i * 331 + 5) % 1024);
+  edge_entry[`WP_TEDGE_END_BIT] = 1'b1;
+
+  // Open the codebook bank and a bank of another table
+  fw.expect_command(OP_OPEN, TABLE_CODEBOOK, bank, 0, {what, ": OPEN of the codebook bank"});
+  fw.expect_command(OP_OPEN, other_table, other_bank, 0, {what, ": OPEN of the other bank"});
+  if (other_table == TABLE_EDGE) begin
+    apb.write(WIN_EDGE, edge_entry);
+    apb.write(REG_EDGE_PARAM, 32'h0);
+  end else begin
+    apb.write(WIN_BRANCH, 32'hFFFF_FFFF);
+  end
+  apb.expect_read(REG_STATUS, book_open | other_open, {what, ": STATUS before the load"});
+
+  // Write the words, then the copy
+  @(negedge clk);
+  foreach (words[i]) spaced_access(0, 1'b1, WIN_CODEBOOK + 16'(4 * i), words[i], data, error, what);
+  check_eq({what, ": irq low before the copy"}, bus.irq, 1'b0);
+  spaced_access(pair_gap, 1'b1, WIN_CODEBOOK + 16'd12, words[source], data, error, what);
+  check(!error, {what, ": the copy is written without PSLVERR"});
+
+  // Meet the duplicate with the follower
+  case (follower)
+    DUP_FOLLOW_CLOSE: begin
+      spaced_access(gap, 1'b1, REG_CMD, fw.cmd_word(OP_CLOSE, TABLE_CODEBOOK, bank), data, error,
+                    what);
+      check(error, {what, ": CLOSE refused"});
+    end
+    DUP_FOLLOW_STATUS: begin
+      spaced_access(gap, 1'b0, REG_STATUS, 32'h0, data, error, what);
+      check(!error, {what, ": STATUS read accepted"});
+      check_eq({what, ": STATUS shows the load error"}, data, book_open | other_open | load_error);
+    end
+    DUP_FOLLOW_IRQ: begin
+      spaced_access(gap, 1'b0, REG_IRQ_STATUS, 32'h0, data, error, what);
+      check(!error, {what, ": IRQ_STATUS read accepted"});
+      check_eq({what, ": IRQ_STATUS holds TBLERR"}, data, irq_tblerr);
+    end
+    default: begin
+      spaced_access(gap, 1'b1, REG_CMD, fw.cmd_word(OP_CLOSE, other_table, other_bank), data, error,
+                    what);
+      check(!error, {what, ": CLOSE of the other bank accepted"});
+    end
+  endcase
+
+  // Check the bank, the interrupt and CLOSE once the error has settled
+  still_open = book_open | ((follower >= DUP_FOLLOW_OTHER) ? 32'h0 : other_open);
+  repeat (4) @(negedge clk);
+  check_eq({what, ": irq high"}, bus.irq, 1'b1);
+  apb.expect_read(REG_STATUS, still_open | load_error, {what, ": STATUS after the duplicate"});
+  apb.expect_read(REG_IRQ_STATUS, irq_tblerr, {what, ": IRQ_STATUS after the duplicate"});
+  fw.expect_command(OP_CLOSE, TABLE_CODEBOOK, bank, 1, {what, ": later CLOSE"});
+
+  // Reopen, write a word again without error and close every bank
+  fw.expect_command(OP_OPEN, TABLE_CODEBOOK, bank, 0, {what, ": reopen"});
+  apb.write(WIN_CODEBOOK, words[source]);
+  apb.expect_read(REG_STATUS, still_open, {what, ": reopen cleared the load error"});
+  fw.expect_command(OP_CLOSE, TABLE_CODEBOOK, bank, 0, {what, ": CLOSE after the reopen"});
+  if (follower < DUP_FOLLOW_OTHER)
+    fw.expect_command(OP_CLOSE, other_table, other_bank, 0, {what, ": CLOSE of the other bank"});
+  apb.write(REG_IRQ_STATUS, irq_tblerr);
+  @(negedge clk);
+  check_eq({what, ": irq low once TBLERR is cleared"}, bus.irq, 1'b0);
+  apb.expect_read(REG_STATUS, 32'h0, {what, ": every bank closed"});
+endtask
+
+// Place each follower after a duplicate codeword at every spacing, in both codebook banks
+task automatic duplicate_placements(int followers[$]);
+  int index = 0;
+  apb.write(REG_IRQ_ENABLE, 32'h1 << `WP_IRQ_TBLERR);
+  for (int bank = 0; bank < 2; bank++) begin
+    $display("tb_top:   duplicate codewords in codebook bank %0d", bank);
+    for (int pair = 0; pair < DUP_PAIRS; pair++) begin
+      for (int gap = 0; gap <= DUP_GAP_MAX; gap++) begin
+        foreach (followers[i]) begin
+          int other = index % 4;
+          if (followers[i] >= DUP_FOLLOW_OTHER) other = followers[i] - DUP_FOLLOW_OTHER;
+          duplicate_case(bank, pair, gap, followers[i], other, index);
+          index++;
+        end
+      end
+    end
+  end
+  $display("tb_top:   %0d placements checked", index);
+endtask
+
+// CLOSE of the codebook bank, CLOSE of another open bank and STATUS after a duplicate codeword
+task automatic test_apb_duplicate_close();
+  int followers[$] = '{
+      DUP_FOLLOW_CLOSE,
+      DUP_FOLLOW_STATUS,
+      DUP_FOLLOW_OTHER,
+      DUP_FOLLOW_OTHER + 1,
+      DUP_FOLLOW_OTHER + 2,
+      DUP_FOLLOW_OTHER + 3
+  };
+  duplicate_placements(followers);
+endtask
+
+// IRQ_STATUS read after a duplicate codeword
+task automatic test_apb_duplicate_irq();
+  int followers[$] = '{DUP_FOLLOW_IRQ};
+  duplicate_placements(followers);
+endtask

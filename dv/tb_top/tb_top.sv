@@ -380,6 +380,8 @@ module tb_top;
       "apb_errors": test_apb_errors();
       "apb_bank_in_use": test_apb_bank_in_use();
       "apb_reset_edges": test_apb_reset_edges();
+      "apb_duplicate_close": test_apb_duplicate_close();
+      "apb_duplicate_irq": test_apb_duplicate_irq();
       "clean_2g2_512": test_clean_2g2_512();
       "clean_2g2_4k": test_clean_2g2_4k();
       "clean_1g5_512": test_clean_1g5_512();
@@ -490,6 +492,8 @@ module tb_top;
         "apb_errors",
         "apb_bank_in_use",
         "apb_reset_edges",
+        "apb_duplicate_close",
+        "apb_duplicate_irq",
         "clean_2g2_512",
         "clean_2g2_4k",
         "noisy_512",
