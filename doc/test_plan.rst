@@ -316,6 +316,8 @@ selected names, one ``TESTLIST name`` line each, without running them.
    * - ``edge_list_short``
      - Edge bank 1 holds the first two layers of the 512-byte code, and a
        zone with MB 4 names it, between sectors of a zone on a full list.
+       Both zones are the 2.2 Gb/s tanh zone file with its baseline loop, on
+       its AFE scale, because the channel carries a DC share of 10%.
        The affected sector leaves once, in order, not converged with LOCAL 0,
        UNSAT 4,095, G at the budget and the FAIL interrupt, and its data are
        the model's replay with a local budget of zero. The sectors around it
@@ -589,9 +591,7 @@ of the action, error and corner groups, its hits over ``+test=all``, and one
 or two of the tests that hit it, as the report names them from each test's
 ``cover`` lines. ``write_underrun`` is never hit, because UNDERRUN cannot be
 raised from the ports while the core works as specified. The only test that
-hits ``edge_list_error`` is ``edge_list_short``, which fails on its clean
-sector before the short list and is listed in the known failures. Its
-edge-list sector ends as specified.
+hits ``edge_list_error`` is ``edge_list_short``.
 
 .. list-table::
    :header-rows: 1

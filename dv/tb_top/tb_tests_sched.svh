@@ -538,17 +538,23 @@ endtask
 // A zone whose MB exceeds the layers of the edge list in its bank, between good sectors. Bank 1
 // holds the first two layers of the 512-byte code and the zone asks for four, so every decode of
 // that sector ends with an edge-list error. Then bank 1 is loaded in full and the zone reads well.
+// The channel carries a DC offset, so both zones take the tanh zone file with its baseline loop
+// and the AFE scale it was tuned for.
 task automatic test_edge_list_short();
-  tb_zone good = default_zone(2.2);
-  tb_zone short_zone = default_zone(2.2);
+  tb_zone good = new();
+  tb_zone short_zone;
   tb_code code = new();
   tb_sector affected;
   logic [31:0] entries[$];
   logic [31:0] status;
   int layers = 0;
   bit refused;
+  if (!good.load("tests/cases/zones/tanh_2200_512.zone")) return;
+  check(good.blc_shift != 0, "the tanh zone turns the baseline loop on");
+  check_eq("the tanh zone reads from edge bank 0", good.ebank, 0);
+  short_zone = good.copy();
   short_zone.ebank = 1;
-  open_track(2.2, CH_TANH, 1.5, 0, 30.0, 0.10, 0.15);
+  open_track(2.2, CH_TANH, 1.5, 0, 30.0, 0.10, 0.15, 0.0, 0.0, 1, good.adc_scale);
   load_code_file("tests/cases/code_512.code", 0);
 
   // Load the first two layers of the code into bank 1
