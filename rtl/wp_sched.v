@@ -571,8 +571,14 @@ module wp_sched #(
     end
   end
 
+  // Reset the offer fields as well, so the outputs are known before the first offer
   always @(posedge clk) begin
-    if (job_load) begin
+    if (!rst_n) begin
+      job_slot_reg  <= {SW{1'b0}};
+      job_seq_reg   <= {SEQ_W{1'b0}};
+      job_first_reg <= 1'b0;
+      job_bind_reg  <= {BW{1'b0}};
+    end else if (job_load) begin
       job_slot_reg  <= job_pick[SW-1:0];
       job_seq_reg   <= sl_seq[job_pick[SW-1:0]*SEQ_W+:SEQ_W];
       job_first_reg <= sl_first[job_pick[SW-1:0]];
@@ -602,7 +608,11 @@ module wp_sched #(
   end
 
   always @(posedge clk) begin
-    if (cancel_issue) cancel_slot_reg <= cancel_pick[SW-1:0];
+    if (!rst_n) begin
+      cancel_slot_reg <= {SW{1'b0}};
+    end else if (cancel_issue) begin
+      cancel_slot_reg <= cancel_pick[SW-1:0];
+    end
   end
 
   assign det_cancel      = cancel_pulse_reg;
@@ -628,13 +638,20 @@ module wp_sched #(
   end
 
   always @(posedge clk) begin
-    if (dec_load) begin
-      dec_slot_reg <= dec_pick[SW-1:0];
-      dec_store_reg <= sl_store_valid[dec_pick[SW-1:0]] ?
-          sl_store[dec_pick[SW-1:0]*STW+:STW] : store_pick[STW-1:0];
-      dec_bind_reg <= sl_bind[dec_pick[SW-1:0]*BW+:BW];
+    if (!rst_n) begin
+      dec_slot_reg      <= {SW{1'b0}};
+      dec_store_reg     <= {STW{1'b0}};
+      dec_bind_reg      <= {BW{1'b0}};
+      dec_busy_slot_reg <= {SW{1'b0}};
+    end else begin
+      if (dec_load) begin
+        dec_slot_reg <= dec_pick[SW-1:0];
+        dec_store_reg <= sl_store_valid[dec_pick[SW-1:0]] ?
+            sl_store[dec_pick[SW-1:0]*STW+:STW] : store_pick[STW-1:0];
+        dec_bind_reg <= sl_bind[dec_pick[SW-1:0]*BW+:BW];
+      end
+      if (dec_take) dec_busy_slot_reg <= dec_slot_reg;
     end
-    if (dec_take) dec_busy_slot_reg <= dec_slot_reg;
   end
 
   // Stop a decode whose sector is cut

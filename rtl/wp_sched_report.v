@@ -73,7 +73,14 @@ module wp_sched_report #(
   end
 
   always @(posedge clk) begin
-    if (packet_take) begin
+    if (!rst_n) begin
+      met_glob_reg    <= {GW{1'b0}};
+      met_loc_reg     <= {LW{1'b0}};
+      met_fail_reg    <= 1'b0;
+      met_cut_reg     <= 1'b0;
+      met_overrun_reg <= 1'b0;
+      met_unsat_reg   <= {`WP_TU_UNSAT_W{1'b0}};
+    end else if (packet_take) begin
       met_glob_reg <= packet_glob;
       met_loc_reg <= packet_loc;
       met_fail_reg <= packet_bad;
@@ -109,7 +116,7 @@ module wp_sched_report #(
       cmd_done_reg <= cmd;
       cmd_ok_reg   <= cmd && cmd_ok;
       held_reg     <= head_held && !flush && !cmd_applied;
-      held_seq_reg <= head_seq;
+      held_seq_reg <= head_held ? head_seq : {SEQ_W{1'b0}};
       busy_reg     <= busy;
     end
   end

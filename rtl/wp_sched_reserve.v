@@ -55,7 +55,14 @@ module wp_sched_reserve (
 
   // Keep the budget of the decode
   always @(posedge clk) begin
-    slot_reg <= dec_busy_slot;
+    if (!rst_n) begin
+      slot_reg <= {`WP_SLOT_W{1'b0}};
+    end else begin
+      slot_reg <= dec_busy_slot;
+    end
+  end
+
+  always @(posedge clk) begin
     if (dec_take) begin
       lbud_reg <= dec_lbud;
       nb_reg   <= dec_nb;

@@ -129,9 +129,15 @@ module wp_sched_store #(
     end
   end
 
+  // Send store 0 with a zero-payload packet, whose entry never recorded a store
   always @(posedge clk) begin
-    if (rel_load) begin
-      rel_store_reg  <= head_store;
+    if (!rst_n) begin
+      rel_store_reg  <= {STW{1'b0}};
+      rel_zero_reg   <= 1'b0;
+      rel_bind_reg   <= {BW{1'b0}};
+      rel_status_reg <= {`WP_TUSER_W{1'b0}};
+    end else if (rel_load) begin
+      rel_store_reg  <= head_zero ? {STW{1'b0}} : head_store;
       rel_zero_reg   <= head_zero;
       rel_bind_reg   <= head_bind;
       rel_status_reg <= head_status;
