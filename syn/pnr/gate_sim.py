@@ -25,6 +25,10 @@ RARE = re.compile(r"flush|abort|snap|gate$|release$")
 PORT = re.compile(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s+)?([A-Za-z_][\w$]*)\s*;")
 CELL = re.compile(r"^\s*(DFF\S*)\s+(\S+)\s*\(")
 
+# Table write and open ports, named as in the RTL
+TABLE_PORTS = ("tbl_wr_valid", "tbl_wr_sel", "tbl_wr_addr", "tbl_wr_data")
+TABLE_OPEN_PORTS = ("tbl_open", "tbl_open_sel")
+
 
 def log(message):
     print(f"gate-sim: {message}", flush=True)
@@ -99,6 +103,9 @@ def write_bench(path, unit, ports, flops, parameters):
             lines.append(f"      {name} = value[{width - 1}:0];")
     lines += ["    end", "  endtask", ""]
 
+    # Open and load every table bank while reset is first held
+    lines += table_load(dict(inputs))
+
     # Trace every output once a cycle
     fields = " ".join(f"{name}=%h" for name, _ in outputs)
     arguments = ", ".join(name for name, _ in outputs)
@@ -129,7 +136,7 @@ def write_bench(path, unit, ports, flops, parameters):
     lines += ["  initial begin", "    seed = " + str(SEED) + ";",
               '    trace = $fopen("trace.txt", "w");',
               "`ifdef GATE", '    flop_log = $fopen("flops.txt", "w");', "`endif",
-              "    cycle = 0;", "    drive(1);",
+              "    cycle = 0;", "    drive(1);", "    load_tables;",
               f"    repeat ({RESET_CYCLES}) @(negedge clk) drive(0);",
               "`ifdef GATE", "    flops_unknown(0);",
               '    $fwrite(flop_log, "unknown_after_reset %0d of %0d\\n", unknown, ' + str(len(flops)) + ");",
@@ -154,6 +161,60 @@ def write_bench(path, unit, ports, flops, parameters):
               "    $fclose(trace);", "    $finish;", "  end", "endmodule", ""]
     with open(path, "w") as bench:
         bench.write("\n".join(lines))
+
+
+def table_load(inputs):
+    """Return a task that opens and fills every table bank of a unit with table ports.
+
+    A table bank holds unknown data after power-up and must be opened and
+    loaded before a zone names it (Register reference, Tables), so the bench
+    writes every entry of every bank with random data, in ascending order,
+    before the first reset ends. Reset does not clear the tables. A unit
+    without table write ports gets an empty task.
+    """
+    lines = ["  task load_tables;"]
+    if not all(name in inputs for name in TABLE_PORTS):
+        return lines + ["    begin", "    end", "  endtask", ""]
+    select_width = inputs["tbl_wr_sel"]
+    bank_width = inputs.get("tbl_wr_bank", 0)
+    address_width = inputs["tbl_wr_addr"]
+    opens = all(name in inputs for name in TABLE_OPEN_PORTS)
+    bank = "tbl_wr_bank, " if bank_width else ""
+    lines.append(f"    reg [{select_width - 1}:0] held_select;")
+    if opens:
+        lines.append(f"    reg [{inputs['tbl_open_sel'] - 1}:0] held_open_select;")
+    lines += ["    integer entry;",
+              "    begin",
+              '      $display("gate-sim: loading the tables");',
+              "      held_select = tbl_wr_sel;"]
+    if opens:
+        lines += ["      held_open_select = tbl_open_sel;", "      tbl_open = 1'b0;"]
+    lines += [f"      for (entry = 0; entry < {1 << (select_width + bank_width + address_width)}; "
+              "entry = entry + 1) begin",
+              "        @(negedge clk);",
+              f"        {{tbl_wr_sel, {bank}tbl_wr_addr}} = entry;",
+              "        tbl_wr_data = $random(seed);",
+              "        tbl_wr_valid = 1'b1;"]
+    if opens:
+        # Open the bank in the cycle ahead of its first entry
+        lines += [f"        if (entry % {1 << address_width} == 0) begin",
+                  "          tbl_wr_valid = 1'b0;",
+                  "          tbl_open = 1'b1;",
+                  "          tbl_open_sel = tbl_wr_sel;"]
+        if bank_width and "tbl_open_bank" in inputs:
+            lines.append("          tbl_open_bank = tbl_wr_bank;")
+        lines += ["          @(negedge clk);",
+                  "          tbl_open = 1'b0;",
+                  "          tbl_wr_valid = 1'b1;",
+                  "        end"]
+    lines += ["      end",
+              "      @(negedge clk);",
+              "      tbl_wr_valid = 1'b0;",
+              "      tbl_wr_sel = held_select;"]
+    if opens:
+        lines.append("      tbl_open_sel = held_open_select;")
+    lines += ["    end", "  endtask", ""]
+    return lines
 
 
 def gate_models(folder):
@@ -246,12 +307,22 @@ def rtl_files():
     return files
 
 
+def unknown_outputs(line):
+    """Return the outputs of a trace line with an unknown bit.
+
+    Only the values are searched, because port names such as wphy_nrz
+    contain the letters of an unknown bit.
+    """
+    fields = (field.split("=", 1) for field in line.split()[1:])
+    return [name for name, value in fields if re.search(r"[xXzZ]", value)]
+
+
 def first_known_cycle(lines):
     """Return the first traced cycle from which every output stays known."""
     first = None
     for line in lines:
         cycle = int(line.split()[0])
-        if re.search(r"[xXzZ]", line.split(" ", 1)[1]):
+        if unknown_outputs(line):
             first = None
         elif first is None:
             first = cycle
@@ -319,7 +390,7 @@ def check_unit(unit, build, flow_build, models):
     passed = True
     mismatches = [index for index, (rtl, gate) in enumerate(zip(traces["rtl"], traces["gate"]))
                   if rtl != gate]
-    unknown = [line for line in traces["gate"] if re.search(r"[xXzZ]", line.split(" ", 1)[1])]
+    unknown = [line for line in traces["gate"] if unknown_outputs(line)]
     if mismatches:
         index = mismatches[0]
         log(f"{unit} {len(mismatches)} cycles differ from the RTL, first:")
@@ -329,7 +400,8 @@ def check_unit(unit, build, flow_build, models):
     if unknown:
         known = first_known_cycle(traces["gate"])
         log(f"{unit} {len(unknown)} cycles with an unknown output, first at cycle "
-            f"{unknown[0].split()[0]}, all known from cycle {known}")
+            f"{unknown[0].split()[0]} ({' '.join(unknown_outputs(unknown[0]))}), "
+            f"all known from cycle {known}")
         passed = False
 
     # Tell value conflicts from differences in unknown bits only
