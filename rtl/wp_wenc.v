@@ -247,6 +247,33 @@ module wp_wenc (
     end
   endgenerate
 
+  // Mask the read data of a buffer that has not been read since reset
+  reg     [BUFS-1:0] read_seen_reg;
+  reg     [   Z-1:0] enc_rdata;
+  reg     [   Z-1:0] out_rdata;
+  integer            buffer;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_seen_reg <= {BUFS{1'b0}};
+    end else begin
+      read_seen_reg <= read_seen_reg | (port_en & ~port_we);
+    end
+  end
+
+  always @(*) begin
+    enc_rdata = {Z{1'b0}};
+    out_rdata = {Z{1'b0}};
+    for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
+      if (read_seen_reg[buffer] && buffer[0] == enc_buf) begin
+        enc_rdata = enc_rdata | rdata[Z*buffer+:Z];
+      end
+      if (read_seen_reg[buffer] && buffer[0] == out_buf_reg) begin
+        out_rdata = out_rdata | rdata[Z*buffer+:Z];
+      end
+    end
+  end
+
   // Encoder settings of the sector it takes
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`WP_WBIND_W-1:0] enc_bind = buf_bind_reg[`WP_WBIND_W*(enc_buf)+:`WP_WBIND_W];
@@ -275,11 +302,11 @@ module wp_wenc (
   assign enc_mb         = enc_bind[`WP_W_MB_LSB+:`WP_MB_W];
   assign enc_ebank      = enc_bind[`WP_W_EBANK_BIT];
   assign enc_abort      = dp_flush || (enc_running_reg && killed_reg[enc_seq_reg]);
-  assign enc_buf_rdata  = rdata[Z*enc_buf+:Z];
+  assign enc_buf_rdata  = enc_rdata;
   assign out_start      = out_go;
   assign out_bind       = buf_bind_reg[`WP_WBIND_W*(out_buf)+:`WP_WBIND_W];
   assign out_seq        = out_seq_reg;
-  assign out_rd_data    = rdata[Z*out_buf_reg+:Z];
+  assign out_rd_data    = out_rdata;
   assign killed         = killed_reg;
   assign next_seq       = next_seq_reg;
   assign wr_status      = {wdone, 12'd0, discard, held, phy_seq != next_seq_reg};
