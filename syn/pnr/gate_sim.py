@@ -167,10 +167,10 @@ def table_load(inputs):
     """Return a task that opens and fills every table bank of a unit with table ports.
 
     A table bank holds unknown data after power-up and must be opened and
-    loaded before a zone names it (Register reference, Tables), so the bench
-    writes every entry of every bank with random data, in ascending order,
-    before the first reset ends. Reset does not clear the tables. A unit
-    without table write ports gets an empty task.
+    loaded before a zone names it (Interface specification, Registers,
+    Tables), so the bench writes every entry of every bank with random data,
+    in ascending order, before the first reset ends. Reset does not clear the
+    tables. A unit without table write ports gets an empty task.
     """
     lines = ["  task load_tables;"]
     if not all(name in inputs for name in TABLE_PORTS):
