@@ -197,6 +197,7 @@ module wp_ctrl (
   wire table_refused;
   wire load_error;
   wire table_error_event;
+  wire table_dup_error;
 
   wp_ctrl_tables u_tables (
       .clk          (clk),
@@ -217,6 +218,7 @@ module wp_ctrl (
       .bank_open    (bank_open),
       .load_error   (load_error),
       .error_event  (table_error_event),
+      .dup_error    (table_dup_error),
       .tbl_wr_valid (tbl_wr_valid),
       .tbl_wr_sel   (tbl_wr_sel),
       .tbl_wr_bank  (tbl_wr_bank),
@@ -249,6 +251,9 @@ module wp_ctrl (
   wire [`WP_IRQ_W-1:0] irq_set = sch_events | ({{(`WP_IRQ_W-1){1'b0}}, table_error_event} <<
       `WP_IRQ_TBLERR) | ({{(`WP_IRQ_W-1){1'b0}}, |wr_fault_set} << `WP_IRQ_WFAULT);
   wire [`WP_IRQ_W-1:0] irq_clear_mask = irq_clear ? wdata[`WP_IRQ_W-1:0] : {`WP_IRQ_W{1'b0}};
+
+  // A duplicate codeword reads in IRQ_STATUS in the cycle it reads in STATUS
+  wire [`WP_IRQ_W-1:0] irq_read_bypass = {{(`WP_IRQ_W-1){1'b0}}, table_dup_error} << `WP_IRQ_TBLERR;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -301,7 +306,7 @@ module wp_ctrl (
         REG_STATUS: begin
           read_value = {8'd0, held_seq, 6'd0, load_error, bank_open, sch_busy, sch_held, armed};
         end
-        REG_IRQ_STATUS: read_value = {{(32 - `WP_IRQ_W) {1'b0}}, irq_status_reg};
+        REG_IRQ_STATUS: read_value = {{(32 - `WP_IRQ_W) {1'b0}}, irq_status_reg | irq_read_bypass};
         REG_IRQ_ENABLE: read_value = {{(32 - `WP_IRQ_W) {1'b0}}, irq_enable_reg};
         REG_WSTATUS:    read_value = wr_status;
         REG_WFAULT:     read_value = {{(32 - `WP_WFAULT_W) {1'b0}}, wfault_reg};

@@ -20,6 +20,7 @@ module wp_ctrl_tables (
     output wire [            5:0] bank_open,
     output wire                   load_error,
     output wire                   error_event,
+    output wire                   dup_error,
     output wire                   tbl_wr_valid,
     output wire [ `WP_TSEL_W-1:0] tbl_wr_sel,
     output wire                   tbl_wr_bank,
@@ -202,6 +203,7 @@ module wp_ctrl_tables (
   assign bank_open     = open_reg;
   assign load_error    = |(open_reg & (error_reg | dup_now));
   assign error_event   = dup_event || edge_event;
+  assign dup_error     = |(open_reg & dup_now);
 
   assign tbl_wr_valid  = wr_valid_reg;
   assign tbl_wr_sel    = wr_sel_reg;
