@@ -469,6 +469,9 @@ Requests that meet
      - They are APB transfers, which never meet.
    * - CLOSE and a duplicate codeword found for the previous write
      - The error is seen first, so the CLOSE is refused.
+   * - STATUS or IRQ_STATUS read and a duplicate codeword found for the
+       previous write
+     - The error is seen first. TBLERR reads as set in both registers.
    * - RETRY or RELEASE and a buffer-pressure cut
      - A held sector is never cut. The scheduler decides and answers not OK if
        no sector is held.
