@@ -429,6 +429,28 @@ selected names, one ``TESTLIST name`` line each, without running them.
        rate of 1e-2).
      -
      - all
+   * - ``mra_tanh``
+     - Six back-to-back sectors on the 512-byte tanh zone file at 2.2 Gb/s
+       and the zone's operating point, read through a head with MR
+       asymmetry (the channel model adds 0.12 ``y^2`` to the head signal
+       ``y``). The zone's MRA is set to the value that cancels it,
+       ``0.12 * 2^12`` over the zone's ADC scale (23). Every packet is
+       checked against the model. Before the first gate the model runs
+       alone over the same track with that MRA and with MRA 0. The device
+       must decode every uncut sector as the first run did, and the second
+       run must leave a larger mean square equalizer error than the first.
+       Both runs print their error, failed sectors and local iterations.
+     -
+     - CI
+   * - ``loaded_target``
+     - The loaded target of `Loaded target`_ on the tanh channel at
+       2.2 Gb/s, with the equalizer taps and AGC target designed by the
+       model, LMS on (EQ_MU 3) and the PR(12321) tracking gains. Two
+       noiseless sectors must return their data exactly, then three sectors
+       at 26 dB are read on a new track. Every packet is checked against the
+       model.
+     -
+     - CI
    * - ``metrics_frontend``
      - Six 512-byte sectors (two clean, a damaged primary mark, an asperity,
        both marks damaged, clean). After each front-end done report the
@@ -773,6 +795,21 @@ pilot's 24 dB.
    * - ``lorentz_2200_512``
      - 24 dB
      - 60 sectors a point, the pilot of ``make accuracy``
+
+Loaded target
+-------------
+
+The loaded target is 4, 14, 22, 20, 10 (TARGET field ``0x0A51_6384``), a
+target that is not symmetric, near the response of the tanh channel at density
+1.5. It tests what the two standard targets cannot, and it meets the rules of
+the equalizer chapter. Every tap fits 6 bits, and the magnitudes sum to 70,
+close to 72. The preamble reference (``Hr = -8``, ``Hi = 6``) is nonzero in
+both parts, whereas each standard target has one part zero, so preamble
+training and the zero-phase start see the tone in a general quadrant, at a
+larger amplitude than with PR(12321) (10 against 8). Every ideal sample lies
+within 70, so no ideal sample of the equalizer is clamped, and the branch
+ideals of the detector stay well inside the range that its metric arithmetic
+takes for any 6-bit target.
 
 Known limits
 ------------

@@ -1153,8 +1153,8 @@ mark was found in 93.2%, 95.3% and 99.0% on the tanh zones and the timing held
 over the codeword in 0.6% to 77.5% of the trials.
 
 ``tb_timing`` programs its own settings. In ``tb_top`` the use case 1 runs,
-``next_sector_4k``, ``dc_offset_tanh``, ``long_eepr4_seams`` and the sync
-tests on zone files (``long_sync_tanh_*``, ``long_sync_lorentz_*_20db`` and
+``next_sector_4k``, ``dc_offset_tanh``, ``mra_tanh``, ``long_eepr4_seams`` and
+the sync tests on zone files (``long_sync_tanh_*``, ``long_sync_lorentz_*_20db`` and
 ``long_sync_op_*``) load them, and the loss sweep reads the tanh zones and the
 Lorentzian zone at 2.2 Gb/s.
 

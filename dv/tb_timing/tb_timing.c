@@ -40,6 +40,12 @@ int tb_ch_open(int seed, int kind, double density, double ratio, double offset, 
   return 0;
 }
 
+/* Set one channel parameter of the open channel, such as its asymmetry */
+int tb_ch_set(int param, double value)
+{
+  return wp_ch_set(channel, param, value);
+}
+
 /* Append one NRZ bit */
 int tb_ch_push(int bit)
 {

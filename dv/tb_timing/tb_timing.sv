@@ -12,6 +12,10 @@ module tb_timing;
     input real phase,
     input real snr_db
   );
+  import "DPI-C" function int tb_ch_set(
+    input int  param,
+    input real value
+  );
   import "DPI-C" function int tb_ch_push(input int bit_value);
   import "DPI-C" function int tb_ch_sample();
   import "DPI-C" function int tb_fe_open();
@@ -93,6 +97,8 @@ module tb_timing;
   localparam real PRE_AGREE_MIN = 0.9;
   localparam real PRE_TRIAL_SHARE = 0.95;
   localparam int PRE_TRIALS = 40;
+  localparam int CHP_MRA = 9;
+  localparam int LOADED_TARGET[5] = '{4, 14, 22, 20, 10};
 
   // Clock and reset
   reg clk = 1'b0;
@@ -293,6 +299,8 @@ module tb_timing;
   int eq_mu = 2;
   bit eq_freeze = 0;
   int blc_shift = 0;
+  int mra = 0;
+  real channel_mra = 0.0;
   int eq_gear = 0;
   int eq_glen = 0;
   int target_taps[5];
@@ -303,8 +311,9 @@ module tb_timing;
   int channel_kind;
   real channel_density;
 
-  // Pick the channel and derive the zone equalizer and AGC target for it
-  task automatic set_channel(input int kind);
+  // Pick the channel and derive the zone equalizer and AGC target for it, on the channel's
+  // standard target or on the loaded one
+  task automatic set_channel(input int kind, input bit loaded = 0);
     longint taps;
     channel_kind = kind;
     if (kind == 0) begin
@@ -314,6 +323,7 @@ module tb_timing;
       channel_density = 2.5;
       target_taps = '{12, 24, 0, -24, -12};
     end
+    if (loaded) target_taps = LOADED_TARGET;
 
     // Take the recommended tracking gains of the target unless given
     // The timing detector has a higher gain with EEPR4 than with PR(12321).
@@ -352,8 +362,9 @@ module tb_timing;
         target_taps[4]
     );
     $display(
-        "tb_timing: %0s channel at density %0.1f, equalizer taps %016h %04h, AGC target %0d, tracking gains %0d and %0d",
-        kind == 0 ? "tanh" : "Lorentzian", channel_density, eq_low, eq_high, agc_target, kp_trk,
+        "tb_timing: %0s channel at density %0.1f, target %0d %0d %0d %0d %0d, equalizer taps %016h %04h, AGC target %0d, tracking gains %0d and %0d",
+        kind == 0 ? "tanh" : "Lorentzian", channel_density, target_taps[0], target_taps[1],
+        target_taps[2], target_taps[3], target_taps[4], eq_low, eq_high, agc_target, kp_trk,
         ki_trk);
   endtask
 
@@ -361,6 +372,7 @@ module tb_timing;
   task automatic set_cfg(input int step);
     fe_cfg = '0;
     fe_cfg[`WP_F_DC_SHIFT_LSB+:4] = dc_shift[3:0];
+    fe_cfg[`WP_F_MRA_LSB+:6] = mra[5:0];
     fe_cfg[`WP_F_STEP_LSB+:16] = step[15:0];
     fe_cfg[`WP_F_KP_ACQ_LSB+:4] = kp_acq[3:0];
     fe_cfg[`WP_F_KI_ACQ_LSB+:4] = ki_acq[3:0];
@@ -449,6 +461,17 @@ module tb_timing;
     return (v >= 0.5) ? v - 1.0 : v;
   endfunction
 
+  // Written bits come from the bench's random sequence, or from a sequence of their own when
+  // data_seed is set, so that runs with different settings can share one sector
+  int data_seed = -1;
+  int data_state;
+
+  function automatic int draw_bit();
+    if (data_seed < 0) return $urandom_range(0, 1);
+    data_state = data_state * 1103515245 + 12345;
+    return (data_state >>> 16) & 1;
+  endfunction
+
   // Run one sector through the front end and, if asked, the model
   task automatic run_trial(input int seed, input int step, input real offset, input real phase,
                            input real snr, input int data_bits, input bit with_model,
@@ -477,22 +500,24 @@ module tb_timing;
     int decision_at[int];
 
     result = '{default: 0, first_mismatch: ""};
+    data_state = data_seed;
     set_cfg(step);
     void'(tb_ch_open(seed, channel_kind, channel_density, ratio, offset, phase, snr));
+    if (channel_mra != 0.0) void'(tb_ch_set(CHP_MRA, channel_mra));
     if (with_model) begin
       void'(tb_fe_open());
       send_cfg_to_model();
     end
 
     // Lead-in, preamble, marks, codeword and tail
-    for (int i = 0; i < LEAD_BITS; i++) bits.push_back($urandom_range(0, 1));
+    for (int i = 0; i < LEAD_BITS; i++) bits.push_back(draw_bit());
     for (int i = 0; i < PRE_BITS; i++) bits.push_back((i % 4) < 2 ? 1 : 0);
     for (int i = 0; i < MARK_BITS; i++) bits.push_back((PRIMARY >> (15 - i)) & 1);
     for (int i = MARK_BITS; i < BAK_OFF; i++) bits.push_back(0);
     for (int i = 0; i < MARK_BITS; i++) bits.push_back((BACKUP >> (15 - i)) & 1);
     code_first = bits.size();
     for (int i = 0; i < data_bits + TAIL_BITS; i++) begin
-      int bit_value = $urandom_range(0, 1);
+      int bit_value = draw_bit();
       bits.push_back((i >= run_first && i < run_first + run_length) ? 0 : bit_value);
     end
     foreach (bits[i]) void'(tb_ch_push(bits[i]));
@@ -949,6 +974,7 @@ module tb_timing;
   endfunction
 
   `include "dv/tb_timing/tb_timing_extra.svh"
+  `include "dv/tb_timing/tb_timing_target.svh"
 
   initial begin
     $display("tb_timing: start");
@@ -1024,6 +1050,11 @@ module tb_timing;
     if (selected("sync_tanh_2g2_20db")) test_sync("sync_tanh_2g2_20db", 17873, ZONE_SNR_DB);
     if (selected("sync_tanh_1g5_20db")) test_sync("sync_tanh_1g5_20db", 26214, ZONE_SNR_DB);
     if (selected("sync_tanh_0g9_20db")) test_sync("sync_tanh_0g9_20db", 43691, ZONE_SNR_DB);
+
+    // MR-asymmetry correction and the loaded target, after every other trial for the same
+    // reason
+    if (selected("bitexact_mra")) test_mra("bitexact_mra");
+    if (selected("bitexact_loaded")) test_loaded("bitexact_loaded");
 
     $display(
         "tb_timing: instants per cycle 0:%0d 1:%0d 2:%0d 3:%0d 4:%0d, instants on a cycle edge %0d",

@@ -552,6 +552,8 @@ int tb_compare_llr(int id, int n, int *seen)
 static long long plan_rise[TB_PLAN_MAX], plan_fall[TB_PLAN_MAX];
 static int plan_result[TB_PLAN_MAX][TB_PLAN_FIELDS];
 static int plan_gates;
+static double plan_err_sum;
+static long long plan_err_count;
 
 void tb_plan_reset(void)
 {
@@ -584,6 +586,8 @@ int tb_plan_run_cfg(const int *zone_cfg, const int *det_cfg, int code_h, int boo
   if (h < 0 || plan_gates == 0) return -1;
   memset(cfg, 0, sizeof(cfg));
   end = plan_fall[plan_gates - 1] + 4096;
+  plan_err_sum = 0.0;
+  plan_err_count = 0;
 
   for (c = 0; c < end && finished < plan_gates; c++) {
     int level;
@@ -599,6 +603,16 @@ int tb_plan_run_cfg(const int *zone_cfg, const int *det_cfg, int code_h, int boo
     if (configure && level) {
       memcpy(cfg, zone_cfg, sizeof(cfg));
       configure = 0;
+    }
+
+    /* Sum the squared equalizer error over gated samples that are not erased */
+    if (out[WP_FO_EQ_VALID] && (out[WP_FO_EQ_GATE] & 1)) {
+      for (int j = 0; j < 4; j++) {
+        int e = lane(out[WP_FO_EQ_DATA], j) - lane(out[WP_FO_EQ_IDEAL], j);
+        if ((out[WP_FO_EQ_ERASE] >> j) & 1) continue;
+        plan_err_sum += (double)(e * e);
+        plan_err_count++;
+      }
     }
 
     /* Collect the codeword and replay it when the sector is done */
@@ -627,6 +641,12 @@ int tb_plan_run_cfg(const int *zone_cfg, const int *det_cfg, int code_h, int boo
   }
   wp_fe_close(h);
   return finished;
+}
+
+/* Mean square equalizer error of the last planned run over its gated samples, -1 without one */
+double tb_plan_error(void)
+{
+  return plan_err_count > 0 ? plan_err_sum / (double)plan_err_count : -1.0;
 }
 
 /* The same with the settings as fe_cfg and binding-record words */

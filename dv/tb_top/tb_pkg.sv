@@ -249,6 +249,7 @@ package tb_pkg;
     int i,
     int what
   );
+  import "DPI-C" function real tb_plan_error();
   localparam int PLAN_STATUS = 0;
   localparam int PLAN_GLOBAL = 1;
   localparam int PLAN_LOCAL = 2;
@@ -257,6 +258,7 @@ package tb_pkg;
   // Channel kinds and replay status fields of the model
   localparam int CH_TANH = 0;
   localparam int CH_LORENTZ = 1;
+  localparam int CHP_MRA = 9;
   localparam int CHP_TA_START = 11;
   localparam int CHP_TA_AMP = 12;
   localparam int CHP_TA_RISE = 13;

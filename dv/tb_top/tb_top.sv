@@ -246,7 +246,7 @@ module tb_top;
   task automatic open_track(real rate_gbps, int kind = CH_TANH, real density = 1.5,
                             bit noiseless = 1, real snr_db = 30.0, real dc_frac = 0.0,
                             real jitter_frac = 0.0, real freq_offset = 0.0, real phase = 0.0,
-                            int seed = 1, real adc_scale = 16.0);
+                            int seed = 1, real adc_scale = 16.0, real mra = 0.0);
     track_ratio = 2.4 / rate_gbps;
     if (tb_track_open(
             kind,
@@ -262,10 +262,11 @@ module tb_top;
             seed
         ) < 0)
       fail("channel model refused the track settings");
+    if (mra != 0.0 && tb_track_set(CHP_MRA, mra) < 0) fail("channel model refused the asymmetry");
     formatter.start_track();
-    $display("tb_top:   track at %0.1f Gb/s, %s channel, density %0.2f, %s", rate_gbps,
+    $display("tb_top:   track at %0.1f Gb/s, %s channel, density %0.2f, %s%s", rate_gbps,
              kind == CH_TANH ? "tanh" : "Lorentzian", density, noiseless ? "noiseless" : $sformatf
-             ("SNR %0.1f dB", snr_db));
+             ("SNR %0.1f dB", snr_db), mra != 0.0 ? $sformatf(", asymmetry %0.3f", mra) : "");
   endtask
 
   // Build a sector of random user data for a zone
@@ -545,7 +546,7 @@ module tb_top;
     mtr_selection(ci_set, more_set, long_set);
     format_selection(ci_set, more_set);
     sync_selection(long_set);
-    fe_selection(more_set, long_set);
+    fe_selection(ci_set, more_set, long_set);
     invariant_selection(ci_set, more_set);
     list.delete();
     for (int i = 0; i <= selection.len(); i++) begin
