@@ -801,6 +801,33 @@ miss.
      - bit-exact, 39 of 40 trials (97.7% of 3,080 judged decisions, worst
        trial 89.4%). Without training 0 of 40 (57.2%)
 
+MR-asymmetry correction and the loaded target run on the tanh channel with
+the mean loop alone (DC_SHIFT 8), at the four bench steps with an offset of
++0.3%.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Trial set
+     - Requirement
+     - Result
+   * - MR asymmetry (``bitexact_mra``): MRA 31, -32, 13 and -7, each on
+       the channel asymmetry it cancels (0.121, -0.125, 0.051, -0.027 of
+       ``y^2`` at an ADC scale of 16), noiseless and at 26 dB. Every sector
+       is read again with MRA 0 and with the extreme MRA of the opposite
+       sign
+     - bit-exact with the model in every run, and less mean square
+       equalizer error with the cancelling MRA than with MRA 0 over the
+       noiseless sectors
+     - 24 of 24 runs bit-exact. Lower error on all four noiseless sectors,
+       8.03 against 11.51 (38.62 against 46.98 at 26 dB)
+   * - Loaded target 4, 14, 22, 20, 10 (``bitexact_loaded``), four sectors
+       noiseless and four at 26 dB
+     - bit-exact with the model, and the noiseless sectors synced at the
+       first opportunity
+     - 8 of 8 bit-exact, all 8 synced at the first opportunity
+
 The phase errors of the lock trials are taken against the mean phase of the
 tracked data, so a trial also fails when the loop settles away from the phase
 the ZPS chose.

@@ -97,7 +97,7 @@ endtask
 localparam real MRA_ASYMMETRY = 0.12;
 localparam int MRA_SECTORS = 6;
 
-// Loaded target of the equalizer and detector, fitted to the tanh channel at density 1.5
+// Loaded target of the equalizer and detector, near the tanh channel response at density 1.5
 localparam int LOADED_TARGET[5] = '{4, 14, 22, 20, 10};
 localparam int LOADED_CLEAN = 2;
 localparam int LOADED_NOISY = 3;
