@@ -816,12 +816,15 @@ the mean loop alone (DC_SHIFT 8), at the four bench steps with an offset of
        the channel asymmetry it cancels (0.121, -0.125, 0.051, -0.027 of
        ``y^2`` at an ADC scale of 16), noiseless and at 26 dB. Every sector
        is read again with MRA 0 and with the extreme MRA of the opposite
-       sign
-     - bit-exact with the model in every run, and less mean square
-       equalizer error with the cancelling MRA than with MRA 0 over the
-       noiseless sectors
-     - 24 of 24 runs bit-exact. Lower error on all four noiseless sectors,
-       8.03 against 11.51 (38.62 against 46.98 at 26 dB)
+       sign. A last sector at an ADC scale of 28 with asymmetry 0.121 is
+       read with MRA -32 and with MRA 0
+     - bit-exact with the model in every run, less mean square equalizer
+       error with the cancelling MRA than with MRA 0 over the noiseless
+       sectors, and conditioned samples at the ends of their range in the
+       last sector with MRA -32 and none with MRA 0
+     - 26 of 26 runs bit-exact. Lower error on all four noiseless sectors,
+       8.03 against 11.51 (38.62 against 46.98 at 26 dB). 54 conditioned
+       samples saturated in the last sector
    * - Loaded target 4, 14, 22, 20, 10 (``bitexact_loaded``), four sectors
        noiseless and four at 26 dB
      - bit-exact with the model, and the noiseless sectors synced at the

@@ -97,6 +97,7 @@ module tb_timing;
   localparam real PRE_AGREE_MIN = 0.9;
   localparam real PRE_TRIAL_SHARE = 0.95;
   localparam int PRE_TRIALS = 40;
+  localparam int CHP_ADC_SCALE = 8;
   localparam int CHP_MRA = 9;
   localparam int LOADED_TARGET[5] = '{4, 14, 22, 20, 10};
 
@@ -301,6 +302,7 @@ module tb_timing;
   int blc_shift = 0;
   int mra = 0;
   real channel_mra = 0.0;
+  real channel_scale = 0.0;
   int eq_gear = 0;
   int eq_glen = 0;
   int target_taps[5];
@@ -429,6 +431,7 @@ module tb_timing;
     int after_count;
     int pre_agree;
     int pre_judged;
+    int cnd_limit;
   } trial_t;
 
   // Compare one output with the model
@@ -504,6 +507,7 @@ module tb_timing;
     set_cfg(step);
     void'(tb_ch_open(seed, channel_kind, channel_density, ratio, offset, phase, snr));
     if (channel_mra != 0.0) void'(tb_ch_set(CHP_MRA, channel_mra));
+    if (channel_scale != 0.0) void'(tb_ch_set(CHP_ADC_SCALE, channel_scale));
     if (with_model) begin
       void'(tb_fe_open());
       send_cfg_to_model();
@@ -551,6 +555,10 @@ module tb_timing;
       rgate = (cycle >= gate_on) && (cycle < gate_off);
       if (with_model) void'(tb_fe_cycle(word, int'(rgate)));
       #2;
+
+      // Count conditioned samples at the ends of their range
+      for (int j = 0; j < 4; j++)
+      if ($signed(cnd_data[8*j+:8]) == 127 || $signed(cnd_data[8*j+:8]) == -128) result.cnd_limit++;
 
       // Compare the outputs of this cycle
       if (with_model) begin

@@ -2,6 +2,7 @@
 
   localparam int MRA_TRIALS = 4;
   localparam int LOADED_TRIALS = 4;
+  localparam real MRA_LIMIT_SCALE = 28.0;
 
   // Channel asymmetry that a given MRA cancels. The conditioned sample is four times the ADC
   // sample, so MRA = m * 2^12 / ADC scale removes the y^2 term of y + m * y^2.
@@ -25,7 +26,8 @@
   // MRA at both extremes and two inner values, each on the channel asymmetry it cancels,
   // noiseless and at the bench's noise. Every sector is also read with MRA 0 and with the
   // extreme MRA of the wrong sign, and every run is compared with the model. The cancelling
-  // MRA must leave less equalizer error than MRA 0 over the noiseless sectors.
+  // MRA must leave less equalizer error than MRA 0 over the noiseless sectors, and a last
+  // sector must saturate the conditioned sample through the correction alone.
   task automatic test_mra(input string name);
     int settings[MRA_TRIALS] = '{31, -32, 13, -7};
     int steps[MRA_TRIALS] = '{17873, 20480, 26214, 43691};
@@ -34,6 +36,7 @@
     int worse = 0;
     real corrected_sum[2] = '{0.0, 0.0};
     real plain_sum[2] = '{0.0, 0.0};
+    int saturated = 0;
     string first = "";
     set_channel(0);
     for (int trial = 0; trial < 2 * MRA_TRIALS; trial++) begin
@@ -72,10 +75,36 @@
       corrected_sum[noisy] += error_rms(corrected) ** 2;
       plain_sum[noisy] += error_rms(plain) ** 2;
     end
+
+    // Drive the peaks to the ADC limit with MRA -32 on a positive asymmetry, so that the
+    // correction saturates the conditioned sample, and read the same sector with MRA 0, which
+    // must leave every conditioned sample inside the range
+    begin
+      trial_t limit;
+      trial_t unsaturated;
+      channel_mra = cancelled_asymmetry(31);
+      channel_scale = MRA_LIMIT_SCALE;
+      data_seed = 9010;
+      mra = -32;
+      run_trial(9010, steps[0], 0.003, 0.25, snr_db, LOCK_DATA_BITS, 1, limit);
+      mra = 0;
+      run_trial(9010, steps[0], 0.003, 0.25, snr_db, LOCK_DATA_BITS, 1, unsaturated);
+      data_seed = -1;
+      channel_scale = 0.0;
+      $display(
+          "tb_timing: %s ADC scale %0.1f, channel asymmetry %0.4f: %0d conditioned samples at the range ends with MRA -32 and %0d with MRA 0, %0d and %0d mismatches",
+          name, MRA_LIMIT_SCALE, channel_mra, limit.cnd_limit, unsaturated.cnd_limit, limit.mismatches,
+          unsaturated.mismatches);
+      note_run(bad, first, limit, "saturation run");
+      note_run(bad, first, unsaturated, "saturation run with MRA 0");
+      runs += 2;
+      saturated = (unsaturated.cnd_limit == 0) ? limit.cnd_limit : 0;
+    end
     channel_mra = 0.0;
-    report(name, bad == 0 && corrected_sum[0] < plain_sum[0], (bad != 0) ? $sformatf(
-           "%0d of %0d runs differ from the model, first at %s", bad, runs, first) : $sformatf(
-           "%0d runs bit-exact; the cancelling MRA lowers the error on %0d of %0d noiseless sectors; mean square error %0.2f against %0.2f with MRA 0 noiseless, %0.2f against %0.2f at %0.1f dB",
+    report(name, bad == 0 && saturated > 0 && corrected_sum[0] < plain_sum[0], (bad != 0) ?
+           $sformatf("%0d of %0d runs differ from the model, first at %s", bad, runs, first) :
+           $sformatf(
+           "%0d runs bit-exact; the cancelling MRA lowers the error on %0d of %0d noiseless sectors; mean square error %0.2f against %0.2f with MRA 0 noiseless, %0.2f against %0.2f at %0.1f dB; %0d conditioned samples saturated by MRA -32",
            runs,
            MRA_TRIALS - worse,
            MRA_TRIALS,
@@ -83,7 +112,8 @@
            plain_sum[0] / MRA_TRIALS,
            corrected_sum[1] / MRA_TRIALS,
            plain_sum[1] / MRA_TRIALS,
-           snr_db
+           snr_db,
+           saturated
            ));
   endtask
 
