@@ -33,4 +33,8 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.55
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN       ?= 2
+# Timing repair after the clock tree, in a script with a larger buffer budget
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(WP_PNR_DIR)/cts_repair.tcl
+
 export POST_FINAL_REPORT_TCL = $(WP_PNR_DIR)/signoff.tcl
