@@ -212,18 +212,6 @@ source revision as defined above.
      - 151.9
      - 0.0
      - 81
-   * - ``wp_release``
-     - 35.6
-     - 0.0
-     - 36.3
-     - 95.4
-     - 32,816
-     - 20,108
-     - 42.2%
-     - 60.50
-     - 0
-     - 0
-     - 70
      - 128
      - ``met_snap`` to ``u_fails.live_reg[20]``, 23 cells
    * - ``wp_cond``
@@ -1000,6 +988,18 @@ under heavy load.
      - 0
      - 0
      - 81
+   * - ``wp_release``
+     - 35.6
+     - 0.0
+     - 36.3
+     - 95.4
+     - 32,816
+     - 20,108
+     - 42.2%
+     - 60.50
+     - 0
+     - 0
+     - 70
 
 Every unit in the table meets sign-off: no negative setup or hold slack at
 either corner, no router violation and every net routed. The cell counts are
