@@ -399,7 +399,9 @@ Addresses 0x448 to 0x478 read as zero, and MET_CTRL reads as zero.
    * - 0x420
      - MET_FAILS
      - counter
-     - Packets with an outcome other than good.
+     - Packets handed to the release with an outcome other than good. The
+       outcome is the one at the hand-over, so a good packet that a flush
+       turns to flushed on ``m_axis`` is not counted.
    * - 0x434
      - MET_CUTS
      - counter
