@@ -540,11 +540,14 @@ task automatic duplicate_case(int bank, int pair, int gap, int follower, int oth
   // Open the codebook bank and a bank of another table
   fw.expect_command(OP_OPEN, TABLE_CODEBOOK, bank, 0, {what, ": OPEN of the codebook bank"});
   fw.expect_command(OP_OPEN, other_table, other_bank, 0, {what, ": OPEN of the other bank"});
+  // Forget the other bank's earlier load, because tables outlast the reset of later tests
   if (other_table == TABLE_EDGE) begin
     apb.write(WIN_EDGE, edge_entry);
     apb.write(REG_EDGE_PARAM, 32'h0);
+    bank_code[other_bank] = -1;
   end else begin
     apb.write(WIN_BRANCH, 32'hFFFF_FFFF);
+    bank_branch[other_bank] = -1;
   end
   apb.expect_read(REG_STATUS, book_open | other_open, {what, ": STATUS before the load"});
 
