@@ -177,7 +177,8 @@ selected names, one ``TESTLIST name`` line each, without running them.
        (``tanh_2200_4k.zone``): sixteen back-to-back 4 KiB sectors at
        2.2 Gb/s on the tanh channel at 32 dB with 10% DC offset and 15%
        jitter, and a hard sector every eighth. A hard sector carries a thermal
-       asperity in its middle. Before the first gate the model runs alone over
+       asperity in its middle and its own count of written-in errors. Before
+       the first gate the model runs alone over
        the whole track and must decode every normal sector in one global
        iteration within the local budget and every hard sector in exactly
        four. The device must then match the model bit for bit, decode the same
@@ -193,7 +194,8 @@ selected names, one ``TESTLIST name`` line each, without running them.
        normal sector has 75 media bits flipped, so that it needs all five
        local iterations of its one global iteration, and the sector every
        eighth carries an asperity of nine times the settled signal level and
-       needs four global iterations. The model runs alone over the track
+       its own count of written-in errors, and needs four global iterations.
+       The model runs alone over the track
        first and must decode every sector that way. The device must then match the model bit for bit (data,
        status and first-pass LLRs), decode the same way, leave every sector
        once and in order, cut nothing and overrun nothing. The run prints
@@ -792,29 +794,51 @@ training), 1 sector in 96 failed at 30 dB, 1 in 128 at 31 dB and 1 in 256 at
 34 dB, each after the full budget of global iterations. At every SNR tried, a
 normal sector either decoded in the first global iteration or failed, so the
 load of four global iterations cannot come from noise alone. A hard sector
-therefore carries a thermal asperity of six times the settled signal level in
-its middle (rising over 20 bits, decaying over 200), which the zone's asperity
-threshold turns into erasures. Of 212 such sectors at 32 dB, searched on this
-track, the model decoded 52% in one global iteration, 16% in two, 1.4% in
-three, 1.4% in four and 0.5% in five to eight, and failed 29% within eight.
-The seeds of the two hard sectors were found by that search, the second with
-the first already in place, because the front end carries its state from
-sector to sector. After the front end gained its baseline loop and new zone
-files, the second hard sector decoded in two global iterations, and its seed
-was searched again with ``+test=uc1_search +uc1_plain``, which keeps the
-other sectors of the track and tries hard-sector seeds with the model alone.
+therefore carries a thermal asperity of six times the settled signal level
+(nine times in ``long_use_case_1_full``) in its middle (rising over 20 bits, decaying over 200), which the zone's asperity
+threshold turns into erasures. Before the front end gained its baseline loop,
+the model decoded 52% of 212 such sectors at 32 dB on this track in one
+global iteration, 16% in two, 1.4% in three, 1.4% in four and 0.5% in five
+to eight, and failed 29% within eight.
+
+The hard sectors are searched one at a time, the second with the first
+already in place, because the front end carries its state from sector to
+sector. Under the current front-end rules and zone file an asperity alone
+rarely gives four global iterations. Over 40 seeds of sector 3 at each of
+eight levels from four to fourteen times the settled level, none decoded in
+exactly four. With 5 to 80 flipped media bits beside an asperity of two to
+nine times the level (15 pairs of 40 or 80 seeds), 1 of 800 sectors did. Most
+decoded in one or two global iterations or failed. These counts come from
+``make bench-tb_top`` with ``+test=uc1_search +uc1_plain +uc1_survey``, which
+tries every seed of the last searched sector and prints how often each
+outcome came up.
+
+The flips of ``damage_sector`` are drawn in a fixed order from the sector's
+seed, so a larger count keeps every flip of a smaller one, and the decoding
+load grows with the count. Near the largest count that the model still
+decodes, a single flip can add a global iteration. Sector 3 of
+``long_use_case_1`` at seed 7415, for example, needs two global iterations with 13 flips, three with 14, four with
+15, and fails with 16. ``+test=uc1_search`` with ``+uc1_flip_edge=64``
+therefore finds that count by bisection for each hard-sector seed it tries and
+takes the seed if the sector then needs exactly four global iterations. Each
+hard sector keeps its own count. In ``long_use_case_1`` sector 3 (seed 7415)
+needs four with 15 flipped bits and sector 11 (seed 10030) with 25. In
+``long_use_case_1_full`` sector 3 (seed 9019) needs four with 48 and sector 11
+(seed 10013) with none. Of the 96 hard-sector seeds that these searches
+tried, 24 failed with no flip, and at the edge 40 decoded in one global
+iteration, 20 in two, 7 in three and 5 in four.
 
 Both use case 1 runs at 32 dB repeat the model run before their first gate,
 so a change of the model or of the zone file that moves the plan shows up as
-a failed check and not as a silent change of load.
+a failed check and not as a silent change of load. A single flip separates
+four global iterations from a failure, so such a change is likely to move
+the plan, and the search must then be run again (``+uc1_plain`` for
+``long_use_case_1``).
 
-The seeds of ``long_use_case_1_full`` come from ``+test=uc1_search``, which
-picks each sector's seed with the sectors before it in place. On this
-revision, at the asperity of six times the settled level, no hard sector
-converged in exactly four global iterations in more than 300 trials (most
-decoded in one or two, and about one in ten failed), and 15 flipped bits
-beside the asperity made most of them fail. At nine times the level the
-search found the two hard seeds after 99 and 179 trials.
+The seeds of the normal sectors of ``long_use_case_1_full`` come from the
+same search, which picks each sector's seed with the sectors before it in
+place and takes one that needs one global and five local iterations with 75
+flipped bits.
 
 The cut check is a necessary condition only. It confirms a lead
 point just before each cut action and at least four sectors with a codeword in

@@ -253,6 +253,7 @@ package tb_pkg;
   localparam int PLAN_GLOBAL = 1;
   localparam int PLAN_LOCAL = 2;
   localparam int PLAN_CONVERGED = 3;
+  localparam int PLAN_UNSAT = 4;
 
   // Channel kinds and replay status fields of the model
   localparam int CH_TANH = 0;

@@ -210,18 +210,30 @@ function automatic int in_flight_at(longint at);
 endfunction
 
 // Use case 1: back-to-back 4 KiB sectors on the outer zone with a hard sector every eighth.
-// The SNR, the asperity and the hard sectors' seeds were chosen by running the model alone
-// over this track, and the test repeats that model run before the first gate.
+// The SNR, the asperity, and the hard sectors' seeds and written-in errors were chosen by
+// running the model alone over this track, and the test repeats that model run before the
+// first gate.
 localparam int UC1_SECTORS = 16;
 localparam real UC1_SNR_DB = 32.0;
 localparam int UC1_TRACK_SEED = 11;
 localparam int UC1_SEED_BASE = 100;
 localparam real UC1_ASPERITY = 6.0;
 localparam int UC1_LEAD_BITS = 20000;
-int uc1_hard_seed[2] = '{7415, 10064};
+int uc1_hard_seed[2] = '{7415, 10030};
+int uc1_hard_flips[2] = '{15, 25};
 
 function automatic bit uc1_hard(int i);
   return i % 8 == 3;
+endfunction
+
+// Take the written-in errors of the two hard sectors, one count for both or one each
+function automatic bit uc1_flips_plusarg(inout int flips[2]);
+  string text;
+  if (!$value$plusargs("uc1_hard_flips=%s", text)) return 0;
+  if ($sscanf(text, "%d,%d", flips[0], flips[1]) == 1) flips[1] = flips[0];
+  $display("tb_top:   use case 1 hard sectors with %0d and %0d flips from +uc1_hard_flips",
+           flips[0], flips[1]);
+  return 1;
 endfunction
 
 task automatic test_long_use_case_1();
@@ -231,6 +243,7 @@ task automatic test_long_use_case_1();
   longint first_rise;
   longint last_rise;
   string seeds;
+  real hard_asperity = UC1_ASPERITY;
   if (!zone.load("tests/cases/zones/tanh_2200_4k.zone")) return;
 
   // Take other hard-sector seeds when the model no longer decodes the committed ones as planned
@@ -238,6 +251,10 @@ task automatic test_long_use_case_1();
       $sscanf(seeds, "%d,%d", uc1_hard_seed[0], uc1_hard_seed[1]) == 2)
     $display("tb_top:   use case 1 hard sector seeds %0d and %0d", uc1_hard_seed[0],
              uc1_hard_seed[1]);
+  void'(uc1_flips_plusarg(uc1_hard_flips));
+  if ($value$plusargs("uc1_hard_asperity=%f", hard_asperity))
+    $display("tb_top:   use case 1 hard sectors with asperity %0.1f from +uc1_hard_asperity",
+             hard_asperity);
   open_track(zone.rate_gbps, CH_TANH, 1.5, 0, UC1_SNR_DB, zone.dc_frac, zone.jitter_frac, 0.0, 0.0,
              UC1_TRACK_SEED, zone.adc_scale);
 
@@ -249,7 +266,9 @@ task automatic test_long_use_case_1();
     tb_sector sector;
     sector_seed = uc1_hard(i) ? uc1_hard_seed[i/8] - 1 : UC1_SEED_BASE + i;
     sector = make_sector(zone, $sformatf("%s_%0d", uc1_hard(i) ? "hard" : "uc1", i));
-    place_sector(sector, GAP_CYCLES, 0, uc1_hard(i) ? UC1_ASPERITY : 0.0);
+    if (uc1_hard(i) && uc1_hard_flips[i/8] > 0)
+      damage_sector(zone, uc1_hard_flips[i/8], uc1_hard_seed[i/8]);
+    place_sector(sector, GAP_CYCLES, 0, uc1_hard(i) ? hard_asperity : 0.0);
   end
   first_rise = formatter.schedule[0].rise_cycle;
   last_rise  = formatter.schedule[UC1_SECTORS-1].rise_cycle;

@@ -2,20 +2,19 @@
 
 // Full load: every normal sector is damaged so that it needs all five local
 // iterations of its one global iteration, and every eighth sector carries an
-// asperity and needs four global iterations. The seeds come from uc1_search,
-// which runs the model alone over this layout. The asperity is 9 times the
-// settled level, because at the 6 of long_use_case_1 the search found no hard
-// sector that converges in exactly four global iterations in 300 trials.
+// asperity of 9 times the settled level plus written-in errors and needs four
+// global iterations. The seeds and the hard sectors' flip counts come from
+// uc1_search with +uc1_flip_edge=64, which runs the model alone over this layout.
 localparam int UC1F_SECTORS = 16;
 localparam int UC1F_FLIPS = 75;
 localparam int UC1F_SEED_BASE = 3000;
 localparam int UC1F_HARD_BASE = 9000;
 localparam real UC1F_HARD_ASPERITY = 9.0;
-int uc1f_hard_flips = 0;
+int uc1f_hard_flips[2] = '{48, 0};
 real uc1f_hard_asperity = UC1F_HARD_ASPERITY;
 int uc1f_seed[UC1F_SECTORS] = '{
-    3001, 3105, 3204, 9099, 3410, 3503, 3603, 3705,
-    3800, 3900, 4002, 10179, 4216, 4300, 4404, 4504
+    3001, 3105, 3204, 9019, 3410, 3503, 3603, 3705,
+    3804, 3900, 4002, 10013, 4201, 4300, 4404, 4504
 };
 
 // Operating point: the SNR at which the floating-point chain reaches a sector
@@ -104,7 +103,8 @@ endfunction
 function automatic string uc1_plan_line(int i);
   return $sformatf("front end %0d, G %0d L %0d%s", tb_plan_result(i, PLAN_STATUS),
                    tb_plan_result(i, PLAN_GLOBAL), tb_plan_result(i, PLAN_LOCAL),
-                   tb_plan_result(i, PLAN_CONVERGED) == 1 ? "" : " not converged");
+                   tb_plan_result(i, PLAN_CONVERGED) == 1 ? "" : $sformatf(
+                   " not converged, %0d unsatisfied", tb_plan_result(i, PLAN_UNSAT)));
 endfunction
 
 function automatic tb_zone uc1_zone();
@@ -135,9 +135,7 @@ endfunction
 
 // Take another damage of the hard sectors, in flipped bits and asperity level
 function automatic void uc1_hard_flips_plusarg();
-  if ($value$plusargs("uc1_hard_flips=%d", uc1f_hard_flips))
-    $display("tb_top:   use case 1 hard sectors with %0d flips from +uc1_hard_flips",
-             uc1f_hard_flips);
+  void'(uc1_flips_plusarg(uc1f_hard_flips));
   if ($value$plusargs("uc1_hard_asperity=%f", uc1f_hard_asperity))
     $display("tb_top:   use case 1 hard sectors with asperity %0.1f from +uc1_hard_asperity",
              uc1f_hard_asperity);
@@ -150,14 +148,74 @@ function automatic uc1_layout uc1_full_layout();
   layout.snr_db = UC1_SNR_DB;
   layout.track_seed = UC1_TRACK_SEED;
   for (int i = 0; i < UC1F_SECTORS; i++)
-    layout.add(uc1f_seed[i], uc1_hard(i) ? uc1f_hard_flips : UC1F_FLIPS, uc1_hard(i));
+    layout.add(uc1f_seed[i], uc1_hard(i) ? uc1f_hard_flips[i/8] : UC1F_FLIPS, uc1_hard(i));
   return layout;
 endfunction
+
+// Plan the track with one more sector and tell whether the model decodes it
+// and whether it meets the target of the search
+task automatic uc1_trial(tb_zone zone, uc1_layout layout, int seed, int damage, bit plain,
+                         output bit decoded, output bit on_target);
+  int i = layout.size();
+  bit finished;
+  layout.add(seed, damage, uc1_hard(i));
+  uc1_open(zone, layout);
+  uc1_place(zone, layout);
+  finished = uc1_plan(zone) == layout.size();
+  decoded = finished && tb_plan_result(i, PLAN_STATUS) == FE_OK &&
+      tb_plan_result(i, PLAN_CONVERGED) == 1;
+  on_target = finished && uc1_search_target(zone, layout, i, plain);
+  $display("tb_top:   search sector %0d seed %0d, %0d flips: %s%s", i, seed, damage,
+           finished ? uc1_plan_line(i) : "front end lost a sector", on_target ? ", on target" : "");
+  layout.drop_last();
+endtask
+
+// Find by bisection the largest count of written-in errors up to most with
+// which the model still decodes hard sector i, and whether it then needs four
+// global iterations. A larger count keeps the flips of every smaller one,
+// because the flips are drawn in order from the seed, so the decoding load
+// grows with the count. Near the edge a single flip can add a global
+// iteration, so a fixed count with only the seed to choose rarely gives four.
+task automatic uc1_flip_edge(tb_zone zone, uc1_layout layout, int seed, int most, bit plain,
+                             output int flips, output bit found);
+  int good;
+  int bad;
+  bit decoded;
+  bit on_target;
+  bit good_on_target;
+  found = 0;
+  flips = 0;
+
+  // Both ends of the range first
+  uc1_trial(zone, layout, seed, 0, plain, decoded, good_on_target);
+  if (!decoded) return;
+  good = 0;
+  uc1_trial(zone, layout, seed, most, plain, decoded, on_target);
+  if (decoded) return;
+  bad = most;
+
+  // Halve the range between a decoded and a failed count
+  while (bad - good > 1) begin
+    int middle = (good + bad) / 2;
+    uc1_trial(zone, layout, seed, middle, plain, decoded, on_target);
+    if (decoded) begin
+      good = middle;
+      good_on_target = on_target;
+    end else begin
+      bad = middle;
+    end
+  end
+  flips = good;
+  found = good_on_target;
+endtask
 
 // Pick the full-load seeds one sector at a time, each with the sectors before
 // it in place, because the front end carries its state from sector to sector.
 // With +uc1_plain the search keeps the undamaged sectors of long_use_case_1
-// and looks for its hard-sector seeds only. This is a tool run
+// and looks for its hard-sector seeds only. With +uc1_flip_edge=N it gives a
+// hard sector the written-in errors, up to N, at the edge of what the model
+// decodes (see uc1_flip_edge). With +uc1_survey it tries every trial of the
+// last sector and prints how often each outcome came up. This is a tool run
 // (+test=uc1_search), not part of any selection.
 task automatic test_uc1_search();
   tb_zone zone = uc1_zone();
@@ -166,9 +224,18 @@ task automatic test_uc1_search();
   int trials = 400;
   int first_trial = 0;
   int sectors = UC1F_SECTORS;
+  int edge_most = 0;
   bit plain = $test$plusargs("uc1_plain");
+  bit survey = $test$plusargs("uc1_survey");
+  int hard_flips[2];
+  int tally[9];
+  int failed = 0;
+  int taken = 0;
   string seeds = "";
+  string damage = "";
   if (zone == null) return;
+  if (plain) hard_flips = uc1_hard_flips;
+  else hard_flips = uc1f_hard_flips;
   if (plain) begin
     flips = 0;
     uc1f_hard_asperity = UC1_ASPERITY;
@@ -177,8 +244,10 @@ task automatic test_uc1_search();
   void'($value$plusargs("uc1_trials=%d", trials));
   void'($value$plusargs("uc1_sectors=%d", sectors));
   void'($value$plusargs("uc1_first_trial=%d", first_trial));
+  void'($value$plusargs("uc1_flip_edge=%d", edge_most));
   uc1_full_seeds_plusarg();
   uc1_hard_flips_plusarg();
+  if ($test$plusargs("uc1_hard_flips=")) hard_flips = uc1f_hard_flips;
   layout.snr_db = UC1_SNR_DB;
   layout.track_seed = UC1_TRACK_SEED;
   uc1_open(zone, layout);
@@ -186,8 +255,11 @@ task automatic test_uc1_search();
   for (int i = 0; i < sectors; i++) begin
     bit found = 0;
     int sector_trials = plain && !uc1_hard(i) ? 1 : trials;
+    int damage_taken = 0;
     for (int t = 0; t < sector_trials && !found; t++) begin
       int seed;
+      int sector_damage = uc1_hard(i) ? hard_flips[i/8] : flips;
+      bit decoded = 0;
       int trial = t == 0 ? 0 : t + first_trial;
       if (uc1_hard(i)) begin
         seed = UC1F_HARD_BASE + 1000 * (i / 8) + trial;
@@ -196,19 +268,41 @@ task automatic test_uc1_search();
         seed = UC1F_SEED_BASE + 100 * i + trial;
         if (trial == 0) seed = plain ? UC1_SEED_BASE + i + 1 : uc1f_seed[i];
       end
-      layout.add(seed, uc1_hard(i) ? uc1f_hard_flips : flips, uc1_hard(i));
-      uc1_open(zone, layout);
-      uc1_place(zone, layout);
-      if (uc1_plan(zone) == layout.size() && uc1_search_target(zone, layout, i, plain)) found = 1;
-      $display("tb_top:   search sector %0d seed %0d: %s%s", i, seed, uc1_plan_line(i),
-               found ? ", taken" : "");
-      if (!found) layout.drop_last();
+      if (uc1_hard(i) && edge_most > 0) begin
+        uc1_flip_edge(zone, layout, seed, edge_most, plain, sector_damage, found);
+        decoded = found;
+      end else begin
+        uc1_trial(zone, layout, seed, sector_damage, plain, decoded, found);
+      end
+
+      // Keep trying on the surveyed sector, and tally its outcomes
+      if (survey && i == sectors - 1) begin
+        if (!decoded) failed++;
+        else if (tb_plan_result(i, PLAN_GLOBAL) < 9) tally[tb_plan_result(i, PLAN_GLOBAL)]++;
+        if (found) taken++;
+        found = 0;
+      end
+      if (found) begin
+        layout.add(seed, sector_damage, uc1_hard(i));
+        damage_taken = sector_damage;
+        $display("tb_top:   search sector %0d takes seed %0d with %0d flips", i, seed,
+                 sector_damage);
+      end
+    end
+    if (survey && i == sectors - 1) begin
+      $display("tb_top:   survey sector %0d over %0d trials: G 1 %0d, G 2 %0d, G 3 %0d, G 4 %0d, not converged or lost %0d, on target %0d",
+               i, sector_trials, tally[1], tally[2], tally[3], tally[4], failed, taken);
+      check(tally[1] + tally[2] + tally[3] + tally[4] + failed == sector_trials,
+            "survey placed every outcome");
+      return;
     end
     check(found, $sformatf("search found a seed for sector %0d in %0d trials", i, sector_trials));
     if (!found) return;
     seeds = {seeds, $sformatf(" %0d", layout.seed[i])};
+    if (uc1_hard(i)) damage = {damage, $sformatf(" %0d", damage_taken)};
   end
-  $display("tb_top:   use case 1 %s seeds:%s", plain ? "plain" : "full-load", seeds);
+  $display("tb_top:   use case 1 %s seeds:%s, hard-sector flips:%s", plain ? "plain" : "full-load",
+           seeds, damage);
 endtask
 
 // Play a laid-out use case 1 track through the device
