@@ -832,8 +832,8 @@ Both use case 1 runs at 32 dB repeat the model run before their first gate,
 so a change of the model or of the zone file that moves the plan shows up as
 a failed check and not as a silent change of load. A single flip separates
 four global iterations from a failure, so such a change is likely to move
-the plan, and the search must then be run again (``+uc1_plain`` for
-``long_use_case_1``).
+the plan, and the search must then be run again with ``+uc1_flip_edge=64``
+(and ``+uc1_plain`` for ``long_use_case_1``).
 
 The seeds of the normal sectors of ``long_use_case_1_full`` come from the
 same search, which picks each sector's seed with the sectors before it in
