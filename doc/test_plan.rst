@@ -136,6 +136,21 @@ selected names, one ``TESTLIST name`` line each, without running them.
        FLUSH reading as zero.
      - DR-8
      - CI
+   * - ``apb_duplicate_close``
+     - A duplicate codeword in each codebook bank, written back to back or
+       after idle cycles, followed by a CLOSE of that bank, a STATUS read or
+       the CLOSE of another table's open bank, back to back and after one to
+       five idle cycles. The CLOSE is refused, STATUS shows TBLERR with the
+       bank still open, and the other bank closes. Once the error has
+       settled, IRQ_STATUS holds TBLERR, ``irq`` is high and reopening the
+       bank clears the error.
+     - DR-8
+     - CI
+   * - ``apb_duplicate_irq``
+     - The same placements with an IRQ_STATUS read as the follower, which
+       must hold TBLERR from the transfer after the duplicate write on.
+     - DR-8
+     - CI
    * - ``apb_bank_in_use``
      - OPEN refused for the armed zone's bank, the active zone's bank and a
        bank only a sector in flight uses, accepted for the other bank while
@@ -303,6 +318,8 @@ selected names, one ``TESTLIST name`` line each, without running them.
    * - ``edge_list_short``
      - Edge bank 1 holds the first two layers of the 512-byte code, and a
        zone with MB 4 names it, between sectors of a zone on a full list.
+       Both zones are the 2.2 Gb/s tanh zone file with its baseline loop, on
+       its AFE scale, because the channel carries a DC share of 10%.
        The affected sector leaves once, in order, not converged with LOCAL 0,
        UNSAT 4,095, G at the budget and the FAIL interrupt, and its data are
        the model's replay with a local budget of zero. The sectors around it
@@ -431,6 +448,32 @@ selected names, one ``TESTLIST name`` line each, without running them.
        rate of 1e-2).
      -
      - all
+   * - ``mra_tanh``
+     - Six back-to-back sectors on the 512-byte tanh zone file at 2.2 Gb/s
+       and the zone's operating point, read through a head with MR
+       asymmetry (the channel model adds 0.12 ``y^2`` to the head signal
+       ``y``). The zone's MRA is set to the value that cancels it,
+       ``0.12 * 2^12`` over the zone's ADC scale (23). Every packet is
+       checked against the model. Before the first gate the model runs
+       alone over the same track with that MRA and with MRA 0. The device
+       must decode every uncut sector as the first run did, and the second
+       run must leave a larger mean square equalizer error than the first.
+       Both runs print their error, failed sectors and local iterations.
+       On this revision (``make bench-tb_top PLUSARGS=+test=mra_tanh``) the
+       model alone gave a mean square error of 26.33 with MRA 23 against
+       39.74 with MRA 0, and 8 against 13 local iterations over the six
+       sectors, with no sector failing in either run.
+     -
+     - CI
+   * - ``loaded_target``
+     - The loaded target of `Loaded target`_ on the tanh channel at
+       2.2 Gb/s, with the equalizer taps and AGC target designed by the
+       model, LMS on (EQ_MU 3) and the PR(12321) tracking gains. Two
+       noiseless sectors must return their data exactly, then three sectors
+       at 26 dB are read on a new track. Every packet is checked against the
+       model.
+     -
+     - CI
    * - ``metrics_frontend``
      - Six 512-byte sectors (two clean, a damaged primary mark, an asperity,
        both marks damaged, clean). After each front-end done report the
@@ -576,9 +619,7 @@ of the action, error and corner groups, its hits over ``+test=all``, and one
 or two of the tests that hit it, as the report names them from each test's
 ``cover`` lines. ``write_underrun`` is never hit, because UNDERRUN cannot be
 raised from the ports while the core works as specified. The only test that
-hits ``edge_list_error`` is ``edge_list_short``, which fails on its clean
-sector before the short list and is listed in the known failures. Its
-edge-list sector ends as specified.
+hits ``edge_list_error`` is ``edge_list_short``.
 
 .. list-table::
    :header-rows: 1
@@ -775,6 +816,21 @@ pilot's 24 dB.
    * - ``lorentz_2200_512``
      - 24 dB
      - 60 sectors a point, the pilot of ``make accuracy``
+
+Loaded target
+-------------
+
+The loaded target is 4, 14, 22, 20, 10 (TARGET field ``0x0A51_6384``), a
+target that is not symmetric, near the response of the tanh channel at density
+1.5. It tests what the two standard targets cannot, and it meets the rules of
+the equalizer chapter. Every tap fits 6 bits, and the magnitudes sum to 70,
+close to 72. The preamble reference (``Hr = -8``, ``Hi = 6``) is nonzero in
+both parts, whereas each standard target has one part zero, so preamble
+training and the zero-phase start see the tone in a general quadrant, at a
+larger amplitude than with PR(12321) (10 against 8). Every ideal sample lies
+within 70, so no ideal sample of the equalizer is clamped, and the branch
+ideals of the detector stay well inside the range that its metric arithmetic
+takes for any 6-bit target.
 
 Known limits
 ------------
