@@ -53,13 +53,13 @@ Known issues.
 | Feature | Tests |
 | --- | --- |
 | DC correction (mean loop) and baseline correction (decision-directed loop) | `tb_timing` `bitexact_adapt` (ci, BLC_SHIFT 5 beside DC_SHIFT 8, bit-exact at every stage); `dc_offset_tanh` (all, zone with the baseline loop on, 10% DC) |
-| MR-asymmetry correction | no test (see Known issues) |
+| MR-asymmetry correction | `tb_timing` `bitexact_mra` (ci, MRA 31, -32, 13 and -7 on the asymmetry each cancels, bit-exact at every stage); `mra_tanh` (ci, asymmetry 0.12 on the tanh zone file, MRA 23) |
 | Thermal-asperity detection with LLR erasure | `thermal_asperity` (all), `recovery_traffic` (all), `metrics_frontend` (ci), hard sectors of `long_use_case_1` and `long_use_case_1_full` (long) |
 | 64-phase polyphase interpolator, 0 to 4 samples per cycle | `tb_timing` `bitexact`, `bitexact_run`, `instants` (ci); `clean_1g5_512`, `clean_0g9_512` (all) |
 | Decision-directed timing detector and second-order loop with zero-phase start | `tb_timing` `lock_noiseless`, `lock_noisy`, `freq_acq_worst_phase`, `bitexact_gear` (ci) |
 | AGC | `tb_timing` bit-exact cases (ci), which compare `agc_gain` and the gain stage output with the model in every cycle; `pad_run` (ci) |
 | 10-tap four-parallel equalizer, LMS-adapted | `tb_timing` `lms_drift`, `bitexact_adapt` (ci); zone-file tests with EQ_MU 3, such as `noiseless_zones_512` (ci) and `next_sector_4k` (all) |
-| Programmable five-tap target: PR(12321), EEPR4 or loaded | PR(12321) in most tests; EEPR4 in `tb_timing` `bitexact_eepr4` (ci), `noiseless_zones_512` (ci), `long_clean_eepr4` (long), `write_eepr4_0g9` (all). No test loads any other target (see Known issues) |
+| Programmable five-tap target: PR(12321), EEPR4 or loaded | PR(12321) in most tests; EEPR4 in `tb_timing` `bitexact_eepr4` (ci), `noiseless_zones_512` (ci), `long_clean_eepr4` (long), `write_eepr4_0g9` (all); the loaded target 4, 14, 22, 20, 10 in `tb_timing` `bitexact_loaded` and `loaded_target` (ci) |
 | Preamble qualification | `tb_timing` `preamble_pr12321` (ci); every read test |
 | Error-tolerant sync-mark correlator with a backup mark | `sync_marks` (all), `metrics_frontend` (ci), `recovery_traffic` (all), `tb_timing` `sync_err_all_mismatch` (ci) |
 | Sector and parity layout counters | parity periods (PPER) from 1 to 11 in `write_encode_512` (all), `write_readback_4k` (long), `mtr_noisy` (all), `long_mtr_noisy` (long), `noiseless_parity_split` (all) |
@@ -92,7 +92,7 @@ Known issues.
 
 | Use case | Tests |
 | --- | --- |
-| 1. Outer-zone track read, back-to-back 4 KiB sectors at 2.2 Gb/s with a four-iteration sector every eighth | `long_use_case_1`, `long_use_case_1_full`, `long_use_case_1_op` (long). The first two fail on this revision |
+| 1. Outer-zone track read, back-to-back 4 KiB sectors at 2.2 Gb/s with a four-iteration sector every eighth | `long_use_case_1`, `long_use_case_1_full`, `long_use_case_1_op` (long) |
 | 2. The whole zone table, bit-exact, with zone changes through shadow registers | `clean_2g2_512`, `clean_2g2_4k`, `noiseless_zones_512` (ci); `clean_1g5_512`, `clean_0g9_512`, `zone_change`, `noiseless_zones_512_swap`, `noiseless_zones_4k` (all); `long_clean_0g9_4k`, `long_clean_1g5_4k`, `long_clean_eepr4` (long) |
 | 2. Sync mark at the first opportunity, 1,000 trials, misses printed | `tb_timing` `sync_2g2`, `sync_1g5`, `sync_0g9` and their `_20db` and `sync_tanh_*_20db` forms (ci); `sync_statistic` (ci, 40 noiseless trials); `long_sync_statistic`, `long_sync_0g9`, `long_sync_1g5`, `long_sync_2g2`, `long_sync_tanh_*`, `long_sync_lorentz_*_20db`, `long_sync_op_*` (long) |
 | 3. MTR format with the j=2/j=3 branch table and an enumerated codebook | `mtr_clean`, `mtr_noisy`, `mtr_noisy_25db`, `mtr_checker_catch`, `mtr_invalid`, `noiseless_mtr`, `write_mtr` (all); `long_mtr_noisy`, `long_mtr_noisy_25db_seeds`, `long_mtr_seams` (long). Path memory 24 against 64 in `make model-selftest` (ci) and `make path-memory` |
@@ -209,9 +209,9 @@ the per-test results behind these rows.
 
 | Target | Recorded figure | Make target | Status |
 | --- | --- | --- | --- |
-| Use case 1: data, status and sampled internal LLRs match the model bit for bit | 16 of 16 sectors bit-exact in data, status and first-pass LLRs at full load (`long_use_case_1_full`), and 16 of 16 in `long_use_case_1`, both on the previous front-end rules. Both tests fail on this revision (see Known issues). `long_use_case_1_op` passes on this revision, with 22 of 24 sectors decoded and the 2 failed ones leaving once, in order and bit-exact with the model | `make test-long` | missed on this revision |
-| Use case 1: the rate is sustained with one global plus up to five local iterations per sector | every normal sector in one global iteration with all five local iterations, gates every 10,176 cycles, no overrun, no cut (`long_use_case_1_full`, previous front-end rules) | `make test-long` | missed on this revision |
-| Use case 1: a sector needing four global iterations every eighth sector is absorbed without stalling | hard sectors 3 and 11 in four global iterations, no stall, no cut, detector utilization 57.4% and decoder 22.4% (`long_use_case_1_full`, previous front-end rules). The hard sectors end their release 4.60 sector times after their gates, against the architecture's estimate of about 3.8 (DR-9) | `make test-long` | missed on this revision |
+| Use case 1: data, status and sampled internal LLRs match the model bit for bit | 16 of 16 sectors bit-exact in data, status and first-pass LLRs, in order, at full load (`long_use_case_1_full`, 725 checks) and in `long_use_case_1` (710 checks). `long_use_case_1_op` decodes 22 of 24 sectors, and the 2 failed ones leave once, in order and bit-exact with the model | `make test-long` | met |
+| Use case 1: the rate is sustained with one global plus up to five local iterations per sector | every normal sector in one global iteration with all five local iterations, gates every 10,176 cycles (2.2 Gb/s back to back), no overrun, no cut (`long_use_case_1_full`) | `make test-long` | met |
+| Use case 1: a sector needing four global iterations every eighth sector is absorbed without stalling | hard sectors 3 and 11 in four global iterations, no stall, no cut, detector utilization 57.5% and decoder 22.6% over 176,238 cycles (`long_use_case_1_full`). Both hard sectors start their release 4.53 and end it 4.58 sector times after their gates, against the third follower's lead point at 3.95 and the architecture's estimate of about 3.8 (DR-9) | `make test-long` | met (the finish misses the estimate, see Known issues) |
 | Use case 2: bit-exact against the model over the zone table | every zone file (both sector sizes, both channels, three rates) with the scrambler on and off, data back exactly and equal to the model (`noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`), zone files of the previous revision | `make coverage` | met |
 | Use case 2: zone changes between sectors through the shadow registers | no result is recorded for `zone_change`, `format_scrambler_switch` or `write_zone_change`. They ran in the coverage run of an earlier revision and were not run on this revision | `make test-full` | not measured on this revision |
 | Use case 2: sync mark at the first opportunity in at least 99% of 1,000 trials, random phase, ±0.3%, 128-bit preamble, misses printed | top level: 1,000 of 1,000 on each tanh zone file at 20 dB and on the Lorentzian zone file at 2.2 Gb/s at 20 dB. 1,000 of 1,000 on each Lorentzian zone with EEPR4 at 26 dB (`long_sync_0g9`, `_1g5`, `_2g2`), not rerun on this revision. `tb_timing` (in `make test`), Lorentzian with EEPR4: 1,000 of 1,000 at every rate at 26 dB, and 1,000, 999 and 999 at 2.2, 1.5 and 0.9 Gb/s at 20 dB. Every sync test prints its misses | `make test-long`, `make bench-tb_timing` | met |
@@ -273,28 +273,19 @@ Features not yet complete:
 Failing tests:
 
 - `make gate-sim` and `make gate-sim-synth` fail for `wp_sched`, on the routed and on the synthesized netlist. Every output with a known value equals the RTL's in every cycle, and every control output is known after reset, but twenty data outputs stay unknown while their valid is low (and `rel_store` on zero-payload releases), as they do in the RTL run from unknown values, and the eight reset flops of `u_report.sch_held_seq` load unknown sequence numbers while no sector is held. The check requires every output known, which is stricter than the requirement's control outputs.
-- `tb_top.long_use_case_1`: with the new front-end rules and zone gains the model no longer decodes the committed hard sectors in exactly four global iterations (sector 3 in two, sector 11 not converged after four), and the device follows the model. The seed search (`+test=uc1_search +uc1_plain`) found no seed for sector 3 in 687 trials with the asperity at six times the settled level (171 not converged after four global iterations, none converged in exactly four) nor in 800 trials at five times (159 not converged, 3 in three global iterations, none in four). The plan needs another hard-sector stimulus.
-- `tb_top.long_use_case_1_full`: under the five front-end rules and the regenerated zone file the model no longer follows the committed plan. Normal sectors 8 and 12 do not converge after four global iterations, hard sector 3 does not converge and hard sector 11 needs two, and the device follows the model in data and status (sector 12 is cut under the resulting buffer pressure, with its cut matched). The seed search (`+test=uc1_search`) found a new seed for sector 3 in 164 trials at nine times the settled asperity, but none for sector 11 in 422 trials, and none for sector 3 in 340 trials at eight times. Sectors decode in one or two global iterations or fail, and exactly four is rare. The test needs another hard-sector stimulus. On the revision before the five rules it passed (see Measured results).
-- `tb_top.edge_list_short`: two sectors that the test expects to decode at 30 dB leave not converged with most beats wrong (`before_0`, also on the revision before the faster detector turnaround, and `full_list`, whose place on the track moves with the detector timing). Their data and status match the model's replay, so they fail in the model's own chain as well, and the cause was not analysed. With the five front-end rules only `full_list` fails (62 of 64 beats differ).
 
 Targets missed:
 
 - Line coverage of `wp_sched_queue` is 88.9% against 90%. No test flushes while an overrun run is queued, or drops an entry whose front-end report waits. `wp_metrics_count` (88.9%) misses one saturation line, and `wp_ram_sp` counts its elaboration-time shape functions as lines. The verification chapter gives the reason for every uncovered line.
 - The cover point `write_underrun` is never hit, because UNDERRUN cannot be raised from the ports.
 - `make coverage` is not part of `.ci/run`. It takes about 50 minutes on its own, two tests at a time.
-- Mutant row M38 survives. It moves the same-cycle duplicate flag of a codebook bank to the next bank, which differs from the design only in the one cycle in which the duplicate check reports, before the bank's error bit is set. No test places a CLOSE command or a STATUS read in that cycle. It is listed in `dv/known_failures.txt`.
 - Sync at the zone table's 20 dB in the model's zone check, which starts every trial from a reset front end: the mark is found in 98.0% of 300 trials on the tanh zone at 0.9 Gb/s, and on every zone the timing holds over the whole codeword in only 47% to 87% of the trials (see the verification chapter). At the top level the same zone files find all 1,000 marks at 20 dB. The requirements give no noise level for this statistic, and 20 dB is kept as the reference.
 - The fixed-point loss was not measured under the timing chapter's five new front-end rules or on the regenerated zone files. Its figures above come from the previous rules.
 - The fixed-point loss misses 0.3 dB at both points. A split chain (floating-point detector and decoder on the bit-true front end's samples) puts the whole gap in the front end, where the failed sectors are timing slips. With the equalizer taps frozen the gap fell to 0.27 and 0.21 dB on an earlier zone revision, so sign-error LMS in fixed point is the main cause. The failure-rate gap is not resolved within about 1 dB at this sample size.
-- The hard sector of use case 1 finishes at about 4.5 sector times (4.58 at full load) against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
+- The hard sector of use case 1 finishes at 4.40 to 4.46 sector times (4.58 at full load) against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
 - `.ci/run` takes 30.3 minutes on two cores against the aim of half an hour (23.2 minutes on six cores). `make mutants-ci` is the longest step (1,182 s on two cores), because each `tb_sova` row rebuilds the detector engine and each `tb_top` row rebuilds the whole design. Coverage is not part of it, as noted above.
 - The detector pass takes 5,783 cycles against the budget of about 5,700. No window waits for a seam any more, but every window spends about 30 cycles beyond its steps and its flush against the 25 of the budget, and the first round starts its eight windows five cycles apart, which the last engine carries to the end of the pass.
 - The top level is not synthesized as a whole, because it needs more than 13 GB flattened. The units are synthesized and timed one at a time.
-
-Features without a test:
-
-- MR-asymmetry correction. Every zone file and every bench programs MRA 0, and no test sets the asymmetry of the channel model, so the correction is never exercised with a nonzero coefficient.
-- A loaded equalizer target. Every test programs PR(12321) or EEPR4 into the target fields, so no other five-tap target has been run.
 
 Design weaknesses found by review, proof or probe:
 
@@ -304,6 +295,7 @@ Design weaknesses found by review, proof or probe:
 - The zero-phase start is near the best a two-window estimate can do with the 96 usable preamble bits, so at 20 dB its frequency error stays near 0.1% rms at 2.2 Gb/s, where the band-limited preview table does not apply. The loop pulls the rest in after the mark.
 - The mark gear is fixed at twice the tracking gain and four times its integral gain, which makes the loop noisy with the recommended gains: in `tb_timing` at 20 dB with EEPR4 (KP_TRK 6, KI_TRK 12), MRK_LEN 4 found the mark with an intact codeword in 997, 998 and 996 of 1,000 trials at 2.2, 1.5 and 0.9 Gb/s against 1,000, 999 and 1,000 without it (`make bench-tb_timing PLUSARGS="+only=sync_2g2_20db,sync_1g5_20db,sync_0g9_20db +mrk_len=4"`). Zones must pick MRK_LEN from sync trials, and the bench runs with MRK_LEN 0.
 - The 6-bit ADC cost was measured only at detector BER 1e-3 in the 30-sector pilots of the slower tanh zones, 0.35 dB at 0.9 Gb/s (95% interval 0.18 to 0.56) and 0.20 dB at 1.5 Gb/s (0.04 to 0.39), against 3.0 to 3.8 dB on the previous zone files. The zone at 2.2 Gb/s gives no figure because of its floor.
+- The mean DC loop integrates the samples before the MR-asymmetry stage, so the DC that the correction itself adds is seen only by the baseline loop, and a zone that uses the mean loop alone can carry that offset. This follows from the rule and was not measured.
 - The baseline loop measures the DC through the equalizer, so it sees nothing on a target without DC response (EEPR4), where the mean loop (DC_SHIFT) must be used. Its gain depends on the AGC gain and the equalizer's DC gain, so BLC_SHIFT must be chosen per zone, and a shift that is too small makes the loop ring.
 - TA_THR counts half ADC steps of the cycle mean and reaches 31.5 steps, above the ADC's range. Detection still looks at one cycle's four samples, so with the saturation level near the top of the ADC range an asperity is flagged only in cycles whose mean it drives past the threshold, and TA_EXT must bridge the cycles between hits. This follows from the rule and was not measured at a full-range zone scale.
 - The zone check (`gen_zones --check`) starts every trial from a reset front end unless `--carry` is given, so by default it cannot see state held across read gates. The loss sweep also starts every sector from a reset front end, so the baseline loop's carry-over does not enter its figures.
@@ -313,14 +305,13 @@ Design weaknesses found by review, proof or probe:
 - The zone generator designs the equalizer on plain bit-rate samples, so at 0.9 and 1.5 Gb/s, where both interpolator paths filter with `hb`, the taps start a little off and the LMS takes up the roll-off above a quarter of the ADC rate.
 - With the timing chapter's recommended EEPR4 gains (KP_TRK 6, KI_TRK 12) the noiseless 4 KiB sector of the Lorentzian zone at 2.2 Gb/s does not converge in the model (nor with KP_TRK 5, or KI_TRK 11 to 14). The generator weakens KP_TRK to 7 there, with which both noiseless sectors decode exactly.
 - The floating-point front end follows the scaled loop, `hb` band-limiting (in the zero-phase start as well), the baseline wait and the baseline window, but not the 4-step bound, which is a fixed-point limit. It takes the wait as samples from 200 cycles into the gate, the figure the timing chapter gives, and the window around zero, because every sector of the loss sweep starts from a reset front end.
-- Noise alone did not give use case 1 a sector that needs exactly four global iterations (sectors decode in one or fail), so its hard sectors carry a mid-sector thermal asperity, six times the settled level in `long_use_case_1` and nine times at full load, with seeds picked by the model. The plan depends on the front end, so a front-end change can move a hard sector off four global iterations, as the baseline loop did to the second hard sector of `long_use_case_1`. The tests then fail on the model's plan before the first gate, and `+test=uc1_search` (with `+uc1_plain` for `long_use_case_1`) finds new seeds.
+- An asperity alone rarely gives use case 1 a sector that needs exactly four global iterations (none in 320 seeds at 4 to 14 times the settled level), so each hard sector also carries its own count of written-in errors. `+test=uc1_search +uc1_flip_edge=64` finds that count by bisection, as the largest count the model still decodes. A single flip separates four global iterations from a failure, so a front-end or model change will probably move the plan. The tests then fail on the model's plan before the first gate, and the search (with `+uc1_plain` for `long_use_case_1`) must be run again.
 - With the block code on, write intake runs at one codeword per cycle, so a 64-bit beat takes about 64/m cycles. `wphy_valid`, `wphy_nrz` and `wphy_precomp` come combinationally from the rate FIFO head, and the write-path units have no placed timing.
 - UNDERRUN cannot be raised from the ports while the core works as specified, so no test raises it.
 - The write path keeps its own copy of the edge list (about 17 kbit) beside the decoder's. Both copies mark the end of the list the same way, but nothing checks that they hold the same entries.
 - Engine writes to the sector buffer land two cycles after acceptance. The decoder's read of a sector's LLRs is ordered after them only by the delay between the end of a detector pass and the start of its decode.
 - The decoder's APP macros read in every cycle of the reading states, stall cycles included, which costs read power but no cycles. Assertions compare the registered control copies of the decoder's macros, and the other units' copies are not compared.
 - A read gate is lost only once more than 4 x 65,535 overruns wait at a full order queue, and overrun packet lengths are exact only while fewer than 256 sectors are outstanding.
-- The TBLERR interrupt bit sets one cycle after the duplicate codeword is written, which the specification leaves open.
 - The gate-level runs drive random inputs with four draws of the settings, so they do not reach every gate and are no equivalence check. In a copy of the routed `wp_agc` netlist an XOR of the gain arithmetic changed to an XNOR passed 3,000 cycles with one draw of the settings and fails with four.
 - MET_LOWREL is compared over several global iterations only on lone sectors, which all ran their full budget. The snapshot rule for packet events cannot be seen from the ports, so those counters are checked over two neighbouring intervals together. The bench's stall count does not cover layers of more than 54 edges or decodes that were cut, flushed or ended by an edge-list error.
 - COMMIT does not compare a zone's MB and NB with its edge bank. A list with fewer than MB layers, or with a column at or beyond NB in its first MB layers, ends every decode in its first local iteration, but a zone with a smaller MB or a larger NB than the loaded code is decoded as the code that its first MB layers over NB columns form, and its sectors leave as that code decodes them.
