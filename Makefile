@@ -215,7 +215,7 @@ acs-slice:
 # runs, each with a time limit, and the run closes with one count. A task that
 # reaches its limit fails.
 FORMAL_JOBS  ?= sched:order sched:size sched:held sched:work sched:slot sched:store sched:reach \
-                sched:fullgate det_pick:prove det_pick:reach
+                sched:fullgate sched:progress det_pick:prove det_pick:reach
 FORMAL_LIMIT ?= 900
 
 formal:

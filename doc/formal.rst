@@ -186,6 +186,9 @@ Properties
    * - ``a_dec_store``, ``a_rel_store``
      - A decode and a packet with payload use a taken store.
      - store
+   * - ``a_head_progress``
+     - A non-empty queue never goes 49 cycles without a packet being taken.
+     - progress
 
 Strengthening invariants
 ------------------------
@@ -283,7 +286,10 @@ each count as a failure. You can run one task alone with
 the wall-clock times reported by ``make formal`` on a shared machine that was
 running other jobs at a load of about 20 to 25, before slot and store dropped
 their rule on read-gate edges. The whole run took 511 s, and each task uses
-one core. In CI on two cores the whole run took 273 s.
+one core. In CI on two cores the whole run took 273 s. These whole-run
+figures are from the revision before the progress task was added. The
+progress time below was measured alone with ``make formal
+FORMAL_JOBS=sched:progress`` at a load of about 17.
 
 .. list-table::
    :header-rows: 1
@@ -333,27 +339,83 @@ one core. In CI on two cores the whole run took 273 s.
      - all 9 covers reached
      - 26 cycles
      - 23 s
+   * - progress
+     - abc bmc3
+     - passed
+     - 73 cycles
+     - 410 s
 
 The order task holds the queue, order and release properties and their
 invariants, so there is no separate queue task. The slot and store tasks carry
 the order task's properties as well, because slot ownership rests on the queue
 invariants, and the store task carries the slot invariants for the same
 reason. The fullgate task stays bounded by design, as explained under Limits.
-The progress task is kept in ``syn/formal/sched.sby`` but is not run by
-``make formal``. It was stopped undecided after 21 minutes, as was a narrower
-form with answers within two cycles, one global iteration and no retry. On
-this revision it was again stopped undecided, after 25 minutes.
-
-The progress task assumes that every neighbour answers within three cycles
-(ready, done, cancel done, end status, and a firmware command to a held
-sector, with at most one retry per sector), and asserts that a non-empty queue
-never goes 200 cycles without a packet being taken.
+The progress task is a bounded run and is described under Progress below.
 
 The reach task shows that the neighbour rules leave the interesting cases
 reachable within the bounded depth: a packet with payload, a cut, a held sector
 and its retry, an overrun joining a run, a packet taken from a run of two or
 more sectors (at step 26), a flush while a packet with a store is out, two
 slots in use at once and a completed cancel.
+
+Progress
+--------
+
+The progress task checks that the queue keeps moving. Its property
+``a_head_progress`` asserts that a non-empty queue never goes 49 cycles
+without a packet being taken. A bound can only hold if every neighbour answers
+in time, so the task adds the rules below to the neighbour rules above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Neighbour
+     - Rule added
+   * - Front end
+     - ``fe_done_valid`` within three cycles once the oldest waiting read gate
+       is eight cycles old.
+   * - Detector
+     - ``job_ready`` within three cycles of an offer and ``det_cancel_done``
+       within three cycles of ``det_cancel``. A pass ends within three cycles
+       of its acceptance, except a pass of the sector that the front end is
+       still delivering. Because only one pass can end in a cycle, a pass
+       that is due is answered before any other.
+   * - Decoder
+     - ``dec_start_ready`` within three cycles of an offer and
+       ``dec_done_valid`` within three cycles of the start.
+   * - Release
+     - ``rel_ready`` within three cycles of an offer and ``rel_done`` within
+       three cycles of the take.
+   * - Firmware
+     - A command within three cycles of ``sch_held``, and never a retry.
+       At most one ``dp_flush`` between two packets taken, because every
+       flush withdraws the release offer.
+   * - Zone
+     - A global budget of one iteration (``zone_gbud`` of 0 or 1).
+
+Within the depth of the run, 49 cycles is the tightest bound for these
+rules. With the bound set to 48 the task fails at step 52. In that trace the
+head sector waits the eight cycles of the front end for its first beat, most
+answers take their full three cycles, firmware releases the sector after it is
+held, and a flush withdraws the release offer, which is then made again.
+
+The run is bounded to a depth of 73 cycles from reset, the deepest that
+finishes in about ten minutes on one core. The assertion can first fire at
+step 53, so the check covers every wait that starts within the first 20
+cycles after reset, with the queue, slots and stores in any state reachable by
+then. PDR (``abc pdr``) did not decide the property within 17 minutes at a
+bound of 50, and k-induction would need a depth beyond the bound, so no
+unbounded form is run.
+
+Larger budgets and retries lengthen the wait, because every global iteration
+of the head sector adds a detector pass and a decode, each with its own
+answers, and a retry runs the budget again. With budgets of up to seven
+iterations and one retry, a bounded run with the bound set to 120 fails at
+step 124. In that trace the head sector runs its iterations, is held, is
+retried, runs them again, is held again and is released, and a flush then
+withdraws its release offer. With the bound set to 200, the same run had not
+passed step 204 after seven minutes, so no bound is checked for the full
+budgets.
 
 Limits
 ------
@@ -419,6 +481,17 @@ named, to show that the checks can fail.
      - work
      - fails ``a_cancel_after_flush`` (within the joined output of the PDR
        task) at step 15
+   * - The progress bound is lowered from 49 to 48 cycles
+     - progress
+     - fails ``a_head_progress`` at step 52
+   * - A firmware command to the held sector is taken only during a flush
+     - progress
+     - fails ``a_head_progress`` at step 53
+   * - The decoder stays busy after every decode of slot 1
+     - progress
+     - passes at the depth of 73. The fault stalls only a decode that
+       follows one from slot 1, and such a stall does not reach 49 cycles
+       within that depth.
 
 Simulation twins
 ----------------
@@ -507,8 +580,9 @@ What the proofs leave out
   right binding, only that it leaves once and in order.
 * The reservation for the oldest sector (``res_active``, ``res_cycles``) and
   ``slot_words`` are outputs to the detector and are not checked.
-* Progress is not proved. The simulation twin checks it against random
-  neighbours only.
+* Progress is checked only as a bounded run, with a budget of one global
+  iteration and no retry. Waits under larger budgets and retries are checked
+  by the simulation twin against random neighbours only.
 
 Detector job picker
 -------------------

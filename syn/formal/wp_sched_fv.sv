@@ -13,6 +13,7 @@ module wp_sched_fv #(
     input wire                      rgate,
     input wire                      size4k,
     input wire [  `WP_B_GBUD_W-1:0] zone_gbud,
+    input wire [  `WP_B_GBUD_W-1:0] retry_gbud,
     input wire                      hold_en,
     input wire                      dp_flush,
     input wire                      sch_cmd_valid,
@@ -725,14 +726,17 @@ module wp_sched_fv #(
   reg [3:0] job_wait_reg;
   reg [3:0] dec_wait_reg;
   reg [3:0] rel_wait_reg;
-  reg [3:0] job_age_reg    [0:NS-1];
+  reg [NS*4-1:0] job_age_reg;
   reg [3:0] cancel_age_reg;
   reg [3:0] dec_age_reg;
   reg [3:0] rel_age_reg;
   reg [3:0] fe_age_reg;
   reg [3:0] held_age_reg;
   reg       retried_reg;
+  reg       flushed_reg;
   reg [9:0] head_wait_reg;
+  reg [NS-1:0] job_streaming;
+  reg       job_due;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -745,8 +749,9 @@ module wp_sched_fv #(
       fe_age_reg     <= 4'd0;
       held_age_reg   <= 4'd0;
       retried_reg    <= 1'b0;
+      flushed_reg    <= 1'b0;
       head_wait_reg  <= 10'd0;
-      for (i = 0; i < NS; i = i + 1) job_age_reg[i] <= 4'd0;
+      job_age_reg    <= {NS{4'd0}};
     end else begin
       job_wait_reg   <= (job_valid && !job_ready) ? job_wait_reg + 1'b1 : 4'd0;
       dec_wait_reg   <= (dec_start_valid && !dec_start_ready) ? dec_wait_reg + 1'b1 : 4'd0;
@@ -756,14 +761,27 @@ module wp_sched_fv #(
       rel_age_reg    <= (rel_open_reg && !rel_done) ? rel_age_reg + 1'b1 : 4'd0;
       fe_age_reg     <= (fe_settled != 0 && !fe_done_valid) ? fe_age_reg + 1'b1 : 4'd0;
       held_age_reg   <= (sch_held && !sch_cmd_valid) ? held_age_reg + 1'b1 : 4'd0;
+
+      // Saturate, because a pass of the sector still arriving may stay open
       for (i = 0; i < NS; i = i + 1) begin
-        job_age_reg[i] <= (job_open_reg[i] && !(job_done_valid && job_done_slot == i[SW-1:0])) ?
-            job_age_reg[i] + 1'b1 : 4'd0;
+        if (!job_open_reg[i] || (job_done_valid && job_done_slot == i[SW-1:0]))
+          job_age_reg[i*4+:4] <= 4'd0;
+        else if (job_age_reg[i*4+:4] != 4'd15) job_age_reg[i*4+:4] <= job_age_reg[i*4+:4] + 1'b1;
       end
+
+      // Count every retry command. The registered sch_held rises a cycle after
+      // the hold, and a command in that cycle already reaches the sector.
       if (rel_take) begin
         retried_reg <= 1'b0;
-      end else if (sch_held && sch_cmd_valid && sch_cmd_op == `WP_SCMD_RETRY) begin
+      end else if (sch_cmd_valid && sch_cmd_op == `WP_SCMD_RETRY) begin
         retried_reg <= 1'b1;
+      end
+
+      // Note a flush since the last packet
+      if (rel_take) begin
+        flushed_reg <= 1'b0;
+      end else if (dp_flush) begin
+        flushed_reg <= 1'b1;
       end
       head_wait_reg <= (used == 0 || rel_take) ? 10'd0 : head_wait_reg + 1'b1;
     end
@@ -771,6 +789,11 @@ module wp_sched_fv #(
 
   // Answer every request within the bound
   always @(*) begin
+    job_due = 1'b0;
+    for (i = 0; i < NS; i = i + 1) begin
+      job_streaming[i] = fe_sector && !e_fe_seen[fe_entry] && sl_entry[i*QW+:QW] == fe_entry;
+      if (job_open_reg[i] && job_age_reg[i*4+:4] >= ANSWER && !job_streaming[i]) job_due = 1'b1;
+    end
     if (rst_n) begin
       if (job_valid && job_wait_reg >= ANSWER) assume (job_ready);
       if (dec_start_valid && dec_wait_reg >= ANSWER) assume (dec_start_ready);
@@ -781,20 +804,24 @@ module wp_sched_fv #(
       if (fe_settled != 0 && fe_age_reg >= ANSWER) assume (fe_done_valid);
       if (sch_held && held_age_reg >= ANSWER) assume (sch_cmd_valid);
       if (sch_cmd_valid && sch_cmd_op == `WP_SCMD_RETRY) assume (!retried_reg);
-`ifdef WP_FV_ONE_GLOBAL
-      assume (zone_gbud == 3'd1 && !(sch_cmd_valid && sch_cmd_op == `WP_SCMD_RETRY));
+
+      // One detector report per cycle, so a due pass is answered first
+      if (job_due) assume (job_done_valid && job_age_reg[job_done_slot*4+:4] >= ANSWER);
+
+      // Allow one flush per packet taken, because a flush withdraws the offer
+      if (dp_flush) assume (!flushed_reg);
+`ifdef WP_FV_GBUD
+      assume (zone_gbud <= `WP_FV_GBUD && retry_gbud <= `WP_FV_GBUD);
 `endif
-      for (i = 0; i < NS; i = i + 1) begin
-        if (job_open_reg[i] && job_age_reg[i] >= ANSWER &&
-            !(fe_sector && !e_fe_seen[fe_entry] && sl_entry[i*QW+:QW] == fe_entry))
-          assume (job_done_valid && job_done_slot == i[SW-1:0]);
-      end
+`ifdef WP_FV_NO_RETRY
+      if (sch_cmd_valid) assume (sch_cmd_op != `WP_SCMD_RETRY);
+`endif
     end
   end
 
   // Release a packet within the bound
   always @(posedge clk) begin
-    if (rst_n) assert (head_wait_reg < HEAD_WAIT);
+    if (rst_n) a_head_progress : assert (head_wait_reg < HEAD_WAIT);
   end
 `endif
 
@@ -814,6 +841,7 @@ bind wp_sched wp_sched_fv #(
     .rgate                   (rgate),
     .size4k                  (gate_bind_reg[`WP_B_SIZE4K_BIT]),
     .zone_gbud               (zone_bind[`WP_B_GBUD_LSB+:`WP_B_GBUD_W]),
+    .retry_gbud              (retry_tune[`WP_B_GBUD_LSB-`WP_B_TUNE_LSB+:`WP_B_GBUD_W]),
     .hold_en                 (hold_en),
     .dp_flush                (dp_flush),
     .sch_cmd_valid           (sch_cmd_valid),
