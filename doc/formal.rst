@@ -289,7 +289,8 @@ their rule on read-gate edges. The whole run took 511 s, and each task uses
 one core. In CI on two cores the whole run took 273 s. These whole-run
 figures are from the revision before the progress task was added. The
 progress time below was measured alone with ``make formal
-FORMAL_JOBS=sched:progress`` at a load of about 17.
+FORMAL_JOBS=sched:progress`` at a load of 13 to 17, and three runs took
+410 s to 478 s.
 
 .. list-table::
    :header-rows: 1
@@ -343,7 +344,7 @@ FORMAL_JOBS=sched:progress`` at a load of about 17.
      - abc bmc3
      - passed
      - 73 cycles
-     - 410 s
+     - 478 s
 
 The order task holds the queue, order and release properties and their
 invariants, so there is no separate queue task. The slot and store tasks carry
