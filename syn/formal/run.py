@@ -37,7 +37,15 @@ def run_task(work, job, limit):
     with open(log_path, encoding="utf-8") as log:
         text = log.read()
     match = re.search(r"DONE \((\w+), rc=\d+\)", text)
-    return (match.group(1) if match else "ERROR"), time.time() - start, log_path
+    verdict = match.group(1) if match else "ERROR"
+
+    # SymbiYosys takes any bmc3 end as a pass, so check that it reached its depth
+    frames_max = re.search(r"FramesMax = (\d+)", text)
+    frames_done = re.search(r"No output asserted in (\d+) frames", text)
+    if verdict == "PASS" and frames_max:
+        if not frames_done or int(frames_done.group(1)) < int(frames_max.group(1)):
+            verdict = "SHORT"
+    return verdict, time.time() - start, log_path
 
 
 def main():
