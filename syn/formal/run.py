@@ -3,8 +3,9 @@
 """Run SymbiYosys tasks one after the other and close with a pass/fail count.
 
 Each task runs in its own folder under the work folder, with a time limit. A
-task passes only when SymbiYosys reports PASS. A counterexample, an undecided
-proof, an error and a time-out all count as failures.
+task passes only when SymbiYosys reports PASS, and a bounded ABC run only when
+it reached its full depth. A counterexample, an undecided proof, an error, a
+short run and a time-out all count as failures.
 """
 
 import argparse
