@@ -783,6 +783,10 @@ placement density ahead of the include, top parameters
    * - Floorplan
      - 40% core utilization and placement density 0.55, or the unit's own
        values (``wp_cond`` sets 45% and 0.60)
+   * - Repair after the clock tree
+     - ``SKIP_CTS_REPAIR_TIMING = 1`` and ``POST_CTS_TCL`` running
+       ``syn/pnr/cts_repair.tcl``, which is the flow's own repair with a
+       buffer budget of 60% of the cells instead of 20%
    * - Sign-off report
      - ``POST_FINAL_REPORT_TCL`` runs ``syn/pnr/signoff.tcl``
 
@@ -811,6 +815,16 @@ in synthesis. The minimum input delay is the fastest clock-to-output time of
 a launching flop at the fast corner. A minimum output delay of 0 ps asks that
 an output does not change before the clock edge at the receiving flop, which
 holds for units that register their inputs.
+
+The minimum input delay does not include the clock tree of the launching
+flop, which in the core is about as long as the receiving unit's own. Every
+flop or macro pin that loads a port straight therefore needs hold buffers for
+the whole insertion delay of its own clock at the fast corner. This is
+pessimistic, and in the write-path units, where many flops and the buffer
+macros' write-data pins load a port, it ran out of the flow's default buffer
+budget after the clock tree (``RSZ-0060``). The larger budget of
+``syn/pnr/cts_repair.tcl`` keeps the constraint as it is. ``wp_cond`` and
+``wp_timing_loop`` were laid out before the change, with the default budget.
 
 Detector array logic
 ~~~~~~~~~~~~~~~~~~~~
