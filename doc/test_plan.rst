@@ -377,6 +377,88 @@ selected names, one ``TESTLIST name`` line each, without running them.
        FLUSH is raised, and a later sector decodes.
      - DR-5
      - CI
+   * - ``overrun_no_slot``
+     - HOLD_EN with GBUD 1 and LBUD 1, and four sectors beyond repair spaced so
+       that each ends not converged before the next lead point. They keep
+       every working slot and none can be cut, so the three followers have
+       no slot at their first beat and take their own overrun entries. The
+       second follower's gate falls mid-sector. The held sectors are released
+       in read-gate order with HELD_SEQ checked, and the last follower reaches
+       the head before its front-end done report. The followers, the dropped
+       one included, leave as overruns with zero data because each delivered
+       a beat without a slot. No cut acts, every release follows its sector's
+       done report, and the event counters match the packets.
+     - DR-2
+     - CI
+   * - ``flush_no_slot``
+     - The same four sectors and three followers, then FLUSH with HOLD_EN
+       still set while the held sector waits and the last follower is on the
+       media. Every sector gated before the flush leaves flushed with zero
+       data, zero counts and CUT, BACKUP and TA clear. STATUS.HELD is clear
+       after the flush and RELEASE ends with PSLVERR. FLUSH is raised, two
+       later sectors decode exactly, and the event counters, kept across the
+       flush, match the packets.
+     - DR-5
+     - CI
+   * - ``flush_overrun_run``
+     - TREADY held low while sixteen 512-byte sectors arrive, so the order
+       queue ends in a run of overruns. FLUSH while the first packet waits on
+       ``m_axis`` and the newest sector of the run is still on the media, then
+       three more gates with the sink still stalled. The sixteen leave
+       flushed, the first with zero data after its first beat and the others
+       with zero data and counts. The three later gates join the run and
+       leave behind them as overruns. FLUSH and OVERRUN are raised, a later
+       sector decodes exactly, and MET_SECTORS, MET_FAILS and MET_OVERRUNS
+       count every packet across the flush.
+     - DR-2, DR-5
+     - CI
+   * - ``no_slot_reports``
+     - The same four sectors keep every slot. Then a gate over blank track,
+       a sector whose gate rises 34 cycles after the blank one falls, three
+       sectors whose gates fall 55, 70 and 100 cycles after they rise, and a
+       last full sector. A follower that delivered a beat must leave as an
+       overrun, and one that delivered none with the front-end model's
+       outcome (no sync or truncated). The held sectors are then released,
+       a later sector decodes exactly, no cut acts, and the event counters,
+       MET_SYNC_MISS included, match the packets and reports.
+     - DR-2
+     - CI
+   * - ``flush_waiting``
+     - The same four sectors keep every slot, and a gate over blank track
+       waits for a slot. FLUSH 100 cycles after that gate rises, before its
+       no-sync report. Every sector gated before the flush, the waiting one
+       included, leaves flushed with zero data and counts, the waiting one
+       after its report. FLUSH is raised and two later sectors decode
+       exactly.
+     - DR-5
+     - CI
+   * - ``report_edge``
+     - The test first measures how many cycles after a gate drop in
+       mid-codeword the front-end model reports the sector. Seven sectors are
+       then dropped 600 cycles after their gates rise, each followed by a
+       150-cycle gate over the rest of its media, timed so that the dropped
+       sector's report falls from three cycles before to three cycles after
+       that gate's rising edge. This is run once with free slots, where the
+       dropped sectors leave truncated, and once behind four sectors that
+       keep every slot under hold, where they leave as overruns. A second
+       gate leaves with the front-end model's outcome, or as an overrun if it
+       found twelve entries of the order queue in use. The test checks that
+       one report met a rising edge in each part, and the event counters of
+       each part.
+     - DR-2
+     - CI
+   * - ``release_report``
+     - The test measures the report latency of a 150-cycle gate over blank
+       track. Four sectors then keep every slot under hold, and in each of 17
+       rounds a blank gate waits for a slot while RELEASE of the held sector
+       is issued at a different time, in steps of 12 cycles from 190 cycles
+       before to 2 cycles after the blank gate's predicted no-sync report. A
+       new sector beyond repair takes the freed slot for the next round. Every blank gate leaves with the outcome
+       that the front-end model and the queue rule give, every held sector
+       leaves not converged after its RELEASE, and two later sectors decode
+       exactly.
+     - DR-2
+     - all
    * - ``reset_traffic``
      - Hard reset with five sectors in flight and TREADY high on 70% of cycles.
        A sector's gate is high in the first cycle after reset and an ID read

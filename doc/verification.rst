@@ -1493,9 +1493,8 @@ Uncovered lines
 
 The table lists every line point that ``make coverage`` leaves unhit, by unit
 and line of the RTL file. The reason is taken from the line the report names
-and the stimulus of the tests. No test was added for these points. Most are
-saturation limits, ``default`` arms of fully decoded cases and settings that no
-test programs. The functions of ``wp_ram_sp`` choose the macro shape while the
+and the stimulus of the tests. Most are saturation limits, ``default`` arms of
+fully decoded cases and settings that no test programs. The functions of ``wp_ram_sp`` choose the macro shape while the
 design is elaborated, so no simulation can reach them, and ``make ram-macros``
 checks the mapping they choose.
 
@@ -1572,10 +1571,16 @@ checks the mapping they choose.
      - SCR_SEED 0 in a write, and the flush and final-beat branches of lines
        316 and 409.
    * - ``wp_sched_queue``
-     - 186, 188, 191, 238, 239
+     - 186, 188
      - The front-end report of a truncated or overrun entry that waits
-       (``fe_pend``), a drop of such an entry, and a flush that meets an
-       overrun run. No test flushes while an overrun run is queued.
+       (``fe_pend``), and a drop of such an entry. The order-queue tests of
+       the test plan (``overrun_no_slot`` to ``release_report``) were written
+       for these lines and do not reach them. They reach line 191
+       (``overrun_no_slot``, ``flush_no_slot`` and ``no_slot_reports``) and
+       lines 238 and 239 (``flush_overrun_run``, a flush that meets an overrun
+       run), measured on the coverage build with ``COVER_ARGS`` naming those
+       tests. ``make coverage`` was not run again
+       over the whole set, so the figures above do not include them.
    * - ``wp_sched_reserve``
      - 49
      - Saturation of the reserve total.

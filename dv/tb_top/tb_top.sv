@@ -369,6 +369,7 @@ module tb_top;
   `include "tb_tests_uc1.svh"
   `include "tb_tests_fe.svh"
   `include "tb_tests_invariant.svh"
+  `include "tb_tests_queue.svh"
   `include "tb_cover.svh"
 
   // Run one test by name
@@ -434,6 +435,7 @@ module tb_top;
         if (!known) dispatch_write(name, known);
         if (!known) dispatch_fe(name, known);
         if (!known) dispatch_invariant(name, known);
+        if (!known) dispatch_queue(name, known);
       end
     endcase
   endtask
@@ -551,6 +553,7 @@ module tb_top;
     sync_selection(long_set);
     fe_selection(more_set, long_set);
     invariant_selection(ci_set, more_set);
+    queue_selection(ci_set, more_set);
     list.delete();
     for (int i = 0; i <= selection.len(); i++) begin
       if (i == selection.len() || selection[i] == ",") begin
