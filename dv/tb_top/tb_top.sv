@@ -370,6 +370,7 @@ module tb_top;
   `include "tb_tests_uc1.svh"
   `include "tb_tests_fe.svh"
   `include "tb_tests_invariant.svh"
+  `include "tb_tests_queue.svh"
   `include "tb_cover.svh"
 
   // Run one test by name
@@ -435,6 +436,7 @@ module tb_top;
         if (!known) dispatch_write(name, known);
         if (!known) dispatch_fe(name, known);
         if (!known) dispatch_invariant(name, known);
+        if (!known) dispatch_queue(name, known);
       end
     endcase
   endtask
@@ -552,6 +554,7 @@ module tb_top;
     sync_selection(long_set);
     fe_selection(ci_set, more_set, long_set);
     invariant_selection(ci_set, more_set);
+    queue_selection(ci_set, more_set);
     list.delete();
     for (int i = 0; i <= selection.len(); i++) begin
       if (i == selection.len() || selection[i] == ",") begin
