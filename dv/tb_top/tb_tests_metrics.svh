@@ -113,7 +113,9 @@ task automatic check_counters(string what, output metric_counters_t counters);
     if (!sector.seen) continue;
     outcome = int'(sector.status_seen[`WP_TU_OUT_LSB+:`WP_OUT_W]);
     sectors++;
-    if (outcome != OUT_GOOD) fails++;
+
+    // MET_FAILS takes the outcome at the hand-over, which the first beat still carries
+    if (sector.status_first[`WP_TU_OUT_LSB+:`WP_OUT_W] != OUT_GOOD) fails++;
     if (sector.status_seen[`WP_TU_CUT_BIT]) cuts++;
     if (outcome == OUT_OVERRUN) overruns++;
     if (sector.lowrel < 0) lowrel_known = 0;
