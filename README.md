@@ -70,8 +70,8 @@ Known issues.
 | Sector buffer for four sectors in SRAM macros | every read test; `make ram-macros` checks every wrapper shape (outside CI) |
 | Global and local iteration policy | `noisy_512` (ci), `iteration_budgets` (all), `never_converge` (all), `tb_ldpc` `zero_budget` (ci) |
 | Deadline cut under buffer pressure | `cut_pressure` (ci), `hold_cut` (all), `long_mtr_noisy` (long) |
-| In-order release and overrun runs | `overrun` (ci), `overrun_sizes` (all), `retry_stream` (all); `make formal` order task (ci) |
-| Flush | `flush_beat_200` (ci), `retry_pslverr` (all), `write_flush_mid_packet` (all) |
+| In-order release and overrun runs | `overrun`, `overrun_no_slot`, `no_slot_reports`, `report_edge` (ci); `overrun_sizes`, `retry_stream`, `release_report` (all); `make formal` order task (ci) |
+| Flush | `flush_beat_200`, `flush_overrun_run`, `flush_no_slot`, `flush_waiting` (ci); `retry_pslverr`, `write_flush_mid_packet` (all) |
 | Layered normalized min-sum LDPC decoder, 384 lanes | `tb_ldpc` `noiseless`, `noisy_converge`, `no_converge`, `back_to_back` (ci); every decoded `tb_top` sector |
 | Base matrix of up to 8 by 96 circulants loaded at run time | `tb_ldpc` `bank_load`, `layouts`, `list_short`, `list_column`, `list_layers` (ci); `zone_change`, `edge_list_short`, `edge_list_nb` (all); load errors in `apb_errors` (ci) |
 | Early stop on zero syndrome | `tb_ldpc` `noisy_converge` (ci); the clean `tb_top` sectors, which leave after one or two of their five local iterations (`clean_2g2_512` (ci)) |
@@ -276,7 +276,7 @@ Failing tests:
 
 Targets missed:
 
-- Line coverage of `wp_sched_queue` is 88.9% against 90%. No test flushes while an overrun run is queued, or drops an entry whose front-end report waits. `wp_metrics_count` (88.9%) misses one saturation line, and `wp_ram_sp` counts its elaboration-time shape functions as lines. The verification chapter gives the reason for every uncovered line.
+- Line coverage of `wp_sched_queue` was 88.9% against 90% in the last full `make coverage`. The order-queue tests added since (`overrun_no_slot`, `flush_no_slot`, `flush_overrun_run`, `no_slot_reports`) reach three of its five missed lines, measured over those tests alone, but not the two that handle the front-end report of a waiting entry and its drop. The full run was not repeated. `wp_metrics_count` (88.9%) misses its saturation line, which needs 2^32 events and cannot be reached from the ports in a simulation of useful length, and `wp_ram_sp` counts its elaboration-time shape functions as lines. The verification chapter gives the reason for every uncovered line.
 - The cover point `write_underrun` is never hit, because UNDERRUN cannot be raised from the ports.
 - `make coverage` is not part of `.ci/run`. It takes about 50 minutes on its own, two tests at a time.
 - Sync at the zone table's 20 dB in the model's zone check, which starts every trial from a reset front end: the mark is found in 98.0% of 300 trials on the tanh zone at 0.9 Gb/s, and on every zone the timing holds over the whole codeword in only 47% to 87% of the trials (see the verification chapter). At the top level the same zone files find all 1,000 marks at 20 dB. The requirements give no noise level for this statistic, and 20 dB is kept as the reference.
