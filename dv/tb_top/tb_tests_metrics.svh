@@ -123,6 +123,11 @@ task automatic check_counters(string what, output metric_counters_t counters);
     last = sector;
   end
   for (int r = metric_first_record; r < formatter.records_seen; r++) begin
+    if (tb_record_field(r, REC_STATUS) < 0) begin
+      fail($sformatf("%s: front-end record %0d is gone, so the interval's reports cannot be counted",
+                     what, r));
+      break;
+    end
     if (tb_record_field(r, REC_STATUS) == FE_NOSYNC) miss++;
     if (tb_record_field(r, REC_BACKUP) == 1) backup++;
     if (tb_record_field(r, REC_TA) == 1) ta++;
