@@ -898,9 +898,9 @@ the same flow, SDC and sign-off as a unit. ``PNR_SLICES`` in
    * - ``wp_eq``
      - ``wp_eq_fdts``
      - The tentative detector. Its four lanes are joined by the decision
-       feedback, so one lane cannot be cut out. At 121,888 cells
-       (``make synth``) it is too large for the flow here, so it is not in
-       ``PNR_SLICES``.
+       feedback, so one lane cannot be cut out. It had 121,888 cells before
+       the savings described under Tentative detector and has 46,898 now
+       (``make synth``), about the size of ``wp_interp``.
 
 Sign-off report
 ~~~~~~~~~~~~~~~
