@@ -855,7 +855,7 @@ about 95,000 to 460,000 cells in synthesis, and 60,000 cells already take about
 18 GB in the flow. Each is represented by the largest repeated slice that
 still holds the structure that limits its timing. A slice is laid out with
 the same flow, SDC and sign-off as a unit. ``PNR_SLICES`` in
-``syn/pnr/pnr.mk`` lists the slices that fit.
+``syn/pnr/pnr.mk`` lists the slices.
 
 .. list-table:: Layout slices of the large units
    :header-rows: 1
