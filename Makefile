@@ -24,11 +24,16 @@ TOP_ALL_ARGS ?= +test=all
 # files compile slowly.
 VFLAGS_BENCH := --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
                 -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv/model -j $(JOBS) --output-groups 0 \
-                -CFLAGS "-Idv/model -I$(CURDIR)/dv/model" -LDFLAGS -lm dv/bench.vlt $(COVER_FLAGS)
+                -CFLAGS "-Idv/model -I$(CURDIR)/dv/model" -LDFLAGS -lm dv/bench.vlt $(COVER_FLAGS) \
+                $(BENCH_EXTRA_FLAGS)
 SIM_ARGS     ?= +verilator+rand+reset+2 +verilator+seed+1
 
 # Coverage instrumentation, set only by the coverage build
 COVER_FLAGS  ?=
+
+# Verilator options and file lists that the gate-level top-level build sets
+BENCH_EXTRA_FLAGS ?=
+bench_files = $(or $(BENCH_FILES_$(1)),dv/$(1)/files.f)
 
 # Verilator emits the detector engine's code once per instance, so the benches
 # that hold all eight engines share one library of it. The library is
@@ -138,7 +143,7 @@ endef
 # Build the bench from its file list less the engine's files, on the library's
 # wrapper
 define engine_bench_build
-	sed -e 's/#.*//' dv/$(1)/files.f | while read -r word path; do \
+	sed -e 's/#.*//' $(call bench_files,$(1)) | while read -r word path; do \
 	  if [ "$$word" = "-f" ]; then sed -e 's/#.*//' "$$path"; else echo $$word $$path; fi; \
 	done | sed -e 's/[[:space:]]*$$//' -e '/^$$/d' \
 	  | grep -v -x -F $(foreach file,$(ENGINE_FILES),-e $(file)) > $(BUILD)/$(1)/bench_files.f

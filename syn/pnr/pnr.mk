@@ -6,7 +6,7 @@ PNR_UNITS ?= $(PNR_ALL)
 GATE_UNITS ?= $(PNR_UNITS)
 PNR_BUILD ?= $(BUILD)
 
-.PHONY: pnr pnr-report pnr-synth gate-sim gate-sim-synth
+.PHONY: pnr pnr-report pnr-synth gate-sim gate-sim-synth gate-top
 pnr:
 	OUT=$(CURDIR)/$(BUILD)/pnr sh syn/pnr/run.sh $(PNR_UNITS); \
 	  python3 syn/pnr/report.py $(BUILD)/pnr $(PNR_UNITS)
@@ -23,3 +23,12 @@ pnr-synth:
 
 gate-sim-synth:
 	PNR_BUILD=$(PNR_BUILD) GATE_STAGE=synth python3 syn/pnr/gate_sim.py $(BUILD) $(GATE_UNITS)
+
+# One top-level test with the named units replaced by their flow netlists
+GATE_TOP_UNITS ?= wp_sched
+GATE_TOP_TEST  ?= clean_2g2_512
+GATE_TOP_STAGE ?= synth
+
+gate-top:
+	python3 syn/pnr/gate_top.py --build $(BUILD)/gate_top --flow-build $(PNR_BUILD) \
+	  --stage $(GATE_TOP_STAGE) --test $(GATE_TOP_TEST) --jobs $(JOBS) $(GATE_TOP_UNITS)

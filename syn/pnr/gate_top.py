@@ -1,0 +1,400 @@
+#!/usr/bin/env python3
+"""Top-level test with units replaced by their flow netlists."""
+import argparse
+import os
+import re
+import subprocess
+import sys
+import time
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+FLOW_HOME = os.environ.get("FLOW_HOME", "")
+CELL_DIR = os.path.join(FLOW_HOME, "platforms", "asap7", "verilog", "stdcell")
+MACRO_MODELS = os.path.join(ROOT, "syn", "models", "asap7_macros.v")
+BENCH_FILES = os.path.join(ROOT, "dv", "tb_top", "files.f")
+NETLISTS = {"synth": ("pnr_synth", "1_2_yosys.v"), "final": ("pnr", "6_final.v")}
+
+MODULE = re.compile(r"^\s*module\s+([A-Za-z_]\w*)", re.M)
+BIND = re.compile(r"^[ \t]*bind\s+([A-Za-z_]\w*)\s+([A-Za-z_]\w*)", re.M)
+PORT_LINE = re.compile(r"^\s*(?:input|output|inout)\b[^,;()]*?([A-Za-z_]\w*)\s*(?:,|\)|$)")
+
+
+def log(message):
+    print(f"gate-top: {message}", flush=True)
+
+
+def strip_comments(text):
+    text = re.sub(r"/\*.*?\*/", " ", text, flags=re.S)
+    return re.sub(r"//[^\n]*", "", text)
+
+
+def read_list(path, seen=None):
+    """Expand a file list into its options and files, in order."""
+    seen = seen if seen is not None else set()
+    entries = []
+    with open(path) as listing:
+        for line in listing:
+            line = line.split("#")[0].strip()
+            if not line:
+                continue
+            if line.startswith("-f "):
+                nested = line[3:].strip()
+                if nested not in seen:
+                    seen.add(nested)
+                    entries += read_list(os.path.join(ROOT, nested), seen)
+            else:
+                entries.append(line)
+    return entries
+
+
+def run(command, log_path, cwd=None):
+    with open(log_path, "w") as output:
+        return subprocess.run(command, cwd=cwd, stdout=output, stderr=subprocess.STDOUT).returncode
+
+
+def stream(command, log_path, cwd=None):
+    """Run a command, echoing its output as it comes and keeping it in a log."""
+    with open(log_path, "w") as output:
+        process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, text=True, errors="replace")
+        for line in process.stdout:
+            output.write(line)
+            print(line, end="", flush=True)
+        return process.wait()
+
+
+def unit_settings(unit):
+    """Return the flow settings that change what the netlist implements."""
+    path = os.path.join(ROOT, "syn", "pnr", unit, "config.mk")
+    if not os.path.isfile(path):
+        return None
+    settings = {}
+    with open(path) as handle:
+        for line in handle:
+            match = re.match(r"^\s*(?:export\s+)?(\w+)\s*[:?]?=\s*(.*)$", line)
+            if match:
+                settings[match.group(1)] = match.group(2).strip()
+    return settings
+
+
+def port_list(script, log_path):
+    """Return {name: (direction, width)} from a Yosys portlist."""
+    listing = log_path + ".txt"
+    if os.path.exists(listing):
+        os.remove(listing)
+    if run(["yosys", "-q", "-p", f"{script}; tee -q -o {listing} portlist"], log_path) != 0:
+        return None
+    ports = {}
+    with open(listing) as handle:
+        for line in handle:
+            match = re.match(r"^(input|output|inout)\s+\[(\d+):(\d+)\]\s+(\S+)", line)
+            if match:
+                direction, msb, lsb, name = match.groups()
+                ports[name] = (direction, abs(int(msb) - int(lsb)) + 1)
+    return ports
+
+
+def instances(text, modules):
+    """Return the module names instantiated in a source text."""
+    found = set()
+    for match in re.finditer(r"^\s*([A-Za-z_]\w*)\s*(?:#\s*\(|[A-Za-z_]\w*\s*(?:\[[^\]]*\]\s*)?\()",
+                             text, re.M):
+        if match.group(1) in modules:
+            found.add(match.group(1))
+    return found
+
+
+def bind_statements(text):
+    """Yield (start, end, target, checker, body) for every bind in a text."""
+    for match in BIND.finditer(text):
+        depth = 0
+        index = match.end()
+        while index < len(text):
+            char = text[index]
+            if char == "(":
+                depth += 1
+            elif char == ")":
+                depth -= 1
+            elif char == ";" and depth == 0:
+                break
+            index += 1
+        yield match.start(), index + 1, match.group(1), match.group(2), text[match.end():index]
+
+
+def checker_ports(checker, sources):
+    """Return the port names of a bench module, for a bind with .* connections."""
+    for path in sources:
+        with open(path) as handle:
+            text = strip_comments(handle.read())
+        match = re.search(r"^\s*module\s+" + checker + r"\b(.*?)\)\s*;", text, re.M | re.S)
+        if not match:
+            continue
+        header = match.group(1)
+        # Skip the parameter list
+        if header.lstrip().startswith("#"):
+            depth, index = 0, header.index("(")
+            for index in range(header.index("("), len(header)):
+                depth += {"(": 1, ")": -1}.get(header[index], 0)
+                if depth == 0:
+                    break
+            header = header[index + 1:]
+        names = []
+        for line in header.splitlines():
+            port = PORT_LINE.match(line)
+            if port:
+                names.append(port.group(1))
+        return names
+    return None
+
+
+def bind_signals(body, checker, sources):
+    """Return the signals of the target scope that a bind reads, or None if any is not a name."""
+    body = strip_comments(body)
+    if re.search(r"\(\s*\.\*\s*\)", body):
+        return checker_ports(checker, sources)
+    names = []
+    for match in re.finditer(r"\.\s*\w+\s*\(([^()]*(?:\([^()]*\)[^()]*)*)\)", body):
+        expression = match.group(1).strip()
+        if not expression:
+            continue
+        if not re.fullmatch(r"[A-Za-z_]\w*", expression):
+            return None
+        names.append(expression)
+    return names
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--flow-build", required=True)
+    parser.add_argument("--stage", default="synth")
+    parser.add_argument("--test", required=True)
+    parser.add_argument("--jobs", default="2")
+    parser.add_argument("units", nargs="+")
+    arguments = parser.parse_args()
+
+    build = os.path.abspath(arguments.build)
+    flow_build = os.path.abspath(arguments.flow_build)
+    os.makedirs(os.path.join(build, "bench"), exist_ok=True)
+    units = arguments.units
+    log(f"{arguments.stage} netlists of {' '.join(units)} from {flow_build}")
+    log(f"test {arguments.test}, build in {build}")
+    if arguments.stage not in NETLISTS:
+        log(f"FAIL, the stage must be one of {' '.join(NETLISTS)}")
+        return 1
+    if not os.path.isdir(CELL_DIR):
+        log("FAIL, set FLOW_HOME to the OpenROAD flow directory")
+        return 1
+
+    # Read the bench's file list and index its modules
+    entries = read_list(BENCH_FILES)
+    sources = [entry for entry in entries if not entry.startswith(("+", "-"))
+               and entry.endswith((".v", ".sv"))]
+    defined = {}
+    texts = {}
+    for path in sources:
+        with open(os.path.join(ROOT, path)) as handle:
+            texts[path] = strip_comments(handle.read())
+        for name in MODULE.findall(texts[path]):
+            defined.setdefault(name, []).append(path)
+    rtl_files = [line for line in read_list(os.path.join(ROOT, "rtl", "wp_top.f"))]
+
+    # Find each unit's netlist and check that it stands for the RTL instance
+    failed = False
+    netlists = {}
+    flow_folder, netlist_name = NETLISTS[arguments.stage]
+    for unit in units:
+        settings = unit_settings(unit)
+        if settings is None:
+            log(f"{unit} FAIL, no flow configuration syn/pnr/{unit}/config.mk")
+            failed = True
+            continue
+        if settings.get("VERILOG_TOP_PARAMS") or settings.get("SYNTH_BLACKBOXES"):
+            log(f"{unit} FAIL, its flow configuration sets top parameters or black boxes, "
+                "so the netlist is not the unit that rtl/wp_top.v instantiates")
+            failed = True
+            continue
+        if (len(defined.get(unit, [])) != 1 or defined[unit][0] not in rtl_files
+                or MODULE.findall(texts[defined[unit][0]]) != [unit]):
+            log(f"{unit} FAIL, not defined exactly once in the RTL file list, in a file of its own")
+            failed = True
+            continue
+        netlist = os.path.join(flow_build, flow_folder, unit, "results", "asap7", unit, "base",
+                               netlist_name)
+        layout_netlist = os.path.join(flow_build, "pnr", unit, "results", "asap7", unit, "base",
+                                      netlist_name)
+        if arguments.stage == "synth" and not os.path.isfile(netlist) and os.path.isfile(layout_netlist):
+            netlist = layout_netlist
+        if not os.path.isfile(netlist):
+            log(f"{unit} FAIL, no {arguments.stage} netlist at {netlist}")
+            failed = True
+            continue
+        with open(netlist) as handle:
+            netlist_modules = MODULE.findall(handle.read())
+        if netlist_modules != [unit]:
+            log(f"{unit} FAIL, the netlist defines {' '.join(netlist_modules)} and not {unit} alone")
+            failed = True
+            continue
+
+        # Compare the netlist's ports with the RTL's as elaborated
+        rtl_ports = port_list(
+            f"read_slang -I{ROOT}/rtl --top {unit} --ignore-assertions "
+            + " ".join(os.path.join(ROOT, path) for path in rtl_files),
+            os.path.join(build, f"{unit}_rtl_ports.log"))
+        gate_ports = port_list(f"read_verilog {netlist}; hierarchy -top {unit}",
+                               os.path.join(build, f"{unit}_gate_ports.log"))
+        if not rtl_ports or not gate_ports:
+            log(f"{unit} FAIL, the port list of the RTL or the netlist could not be read")
+            failed = True
+            continue
+        if rtl_ports != gate_ports:
+            for name in sorted(set(rtl_ports) | set(gate_ports)):
+                if rtl_ports.get(name) != gate_ports.get(name):
+                    log(f"{unit} port {name}: RTL {rtl_ports.get(name)}, netlist {gate_ports.get(name)}")
+            log(f"{unit} FAIL, the netlist's ports differ from the RTL's")
+            failed = True
+            continue
+        log(f"{unit} netlist {netlist}, {len(gate_ports)} ports as in the RTL")
+        netlists[unit] = (netlist, set(gate_ports))
+    if failed:
+        log("FAIL, the gate build was not made")
+        return 1
+
+    # Modules that exist only inside the replaced units
+    modules = set(defined)
+    children = {name: set() for name in modules}
+    for path, text in texts.items():
+        for part in re.split(r"^\s*endmodule\b", text, flags=re.M):
+            names = MODULE.findall(part)
+            if names:
+                children[names[0]] |= instances(part, modules) - {names[0]}
+    reachable, stack = set(), ["wp_top"]
+    while stack:
+        name = stack.pop()
+        if name in reachable or name in netlists:
+            continue
+        reachable.add(name)
+        stack += sorted(children.get(name, ()))
+    inside, stack = set(), list(netlists)
+    while stack:
+        name = stack.pop()
+        for child in children.get(name, ()):
+            if child not in inside:
+                inside.add(child)
+                stack.append(child)
+    gone = inside - reachable
+
+    # Leave out binds into the replaced units unless they read unit ports only
+    replaced_files = {defined[unit][0] for unit in netlists}
+    file_list = []
+    left_out = []
+    kept = []
+    for entry in entries:
+        if entry in replaced_files:
+            continue
+        if entry.startswith(("+", "-")) or not entry.endswith((".v", ".sv")):
+            file_list.append(entry if not entry.startswith("+incdir+") else
+                             "+incdir+" + os.path.join(ROOT, entry[len("+incdir+"):]))
+            continue
+        with open(os.path.join(ROOT, entry)) as handle:
+            text = handle.read()
+        pieces, last, changed = [], 0, False
+        for start, end, target, checker, body in bind_statements(text):
+            if target in netlists:
+                signals = bind_signals(body, checker, [os.path.join(ROOT, path) for path in sources])
+                if signals is not None and set(signals) <= netlists[target][1]:
+                    kept.append(f"{checker} in {target} (unit ports only)")
+                    continue
+                inner = sorted(set(signals) - netlists[target][1]) if signals is not None else []
+                reason = ("reads signals inside the unit"
+                          + (f" ({' '.join(inner[:4])}{' and others' if len(inner) > 4 else ''})"
+                             if inner else ", or a hierarchical name or a parameter"))
+            elif target in gone:
+                reason = f"binds into a module that exists only inside a replaced unit"
+            else:
+                continue
+            left_out.append(f"{checker} in {target} ({entry}), {reason}")
+            pieces.append(text[last:start])
+            pieces.append(f"// bind of {checker} into {target} left out in the gate-level build\n")
+            last, changed = end, True
+        if changed:
+            pieces.append(text[last:])
+            copy = os.path.join(build, "bench", os.path.basename(entry))
+            with open(copy, "w") as handle:
+                handle.write("".join(pieces))
+            file_list.append(copy)
+        else:
+            file_list.append(entry)
+    for line in left_out:
+        log(f"bind left out: {line}")
+    for line in kept:
+        log(f"bind kept: {line}")
+
+    # Add the netlists, the cell models and the macro models
+    cells = sorted(os.path.join(CELL_DIR, name) for name in os.listdir(CELL_DIR)
+                   if "RVT" in name and name.endswith(".v"))
+    if len(cells) != 5:
+        log(f"FAIL, expected five RVT cell model files in {CELL_DIR}, found {len(cells)}")
+        return 1
+    file_list += [netlist for netlist, _ in netlists.values()]
+    file_list += cells + [os.path.join(CELL_DIR, "empty.v"), MACRO_MODELS]
+    # Check that every module of the build is defined once
+    owners = {}
+    for entry in file_list:
+        if entry.startswith(("+", "-")) or not entry.endswith((".v", ".sv")):
+            continue
+        with open(entry if os.path.isabs(entry) else os.path.join(ROOT, entry), errors="replace") as handle:
+            for name in MODULE.findall(strip_comments(handle.read())):
+                owners.setdefault(name, []).append(entry)
+    twice = sorted(name for name, files in owners.items() if len(files) > 1)
+    if twice:
+        log(f"FAIL, modules defined more than once: {' '.join(twice[:10])}")
+        return 1
+    list_path = os.path.join(build, "files.f")
+    with open(list_path, "w") as handle:
+        handle.write("\n".join(file_list) + "\n")
+    log(f"file list {list_path}")
+
+    # Build the bench through the project's own bench rule
+    bench_build = os.path.join(build, "tb_top")
+    log(f"building tb_top, log in {bench_build}/build.log")
+    command = ["make", "--no-print-directory", "-C", ROOT, f"BUILD={build}", f"JOBS={arguments.jobs}",
+               f"BENCH_FILES_tb_top={list_path}",
+               "BENCH_EXTRA_FLAGS=-Wno-SPECIFYIGN -Wno-TIMESCALEMOD", "build-tb_top"]
+    if stream(command, os.path.join(build, "make_build.log")) != 0:
+        log(f"FAIL, the gate-level build of tb_top failed (see {build}/make_build.log)")
+        return 1
+    with open(os.path.join(bench_build, "build.log"), errors="replace") as handle:
+        warnings = [line for line in handle if re.match(r"%Warning-(PINMISSING|PINNOTFOUND|MODDUP)", line)]
+    if warnings:
+        for line in warnings[:10]:
+            log(f"  {line.rstrip()}")
+        log("FAIL, the build warns of a missing pin or a duplicate module")
+        return 1
+
+    # Run the tests and read their verdicts
+    run_log = os.path.join(bench_build, "run.log")
+    log(f"running +test={arguments.test}, log in {run_log}")
+    simulation = [os.path.join(bench_build, "Vtb_top"), "+verilator+rand+reset+2", "+verilator+seed+1",
+                  f"+test={arguments.test}"]
+    started = time.time()
+    code = stream(simulation, run_log, cwd=ROOT)
+    seconds = time.time() - started
+    with open(run_log, errors="replace") as handle:
+        text = handle.read()
+    tests = [name for name in arguments.test.split(",") if name]
+    verdicts = {name: re.search(r"^TEST " + re.escape(name) + r" (PASS|FAIL)\b", text, re.M)
+                for name in tests}
+    total = re.search(r"^tb_top: (\d+) passed, (\d+) failed", text, re.M)
+    passed = code == 0 and total is not None and total.groups() == (str(len(tests)), "0")
+    for name, verdict in verdicts.items():
+        result = verdict.group(1) if verdict else "not run"
+        passed = passed and result == "PASS"
+        log(f"{name} {result}")
+    log(f"{'PASS' if passed else 'FAIL'}, {arguments.test} with gate-level "
+        f"{' '.join(netlists)} (exit {code}, {seconds:.0f} s)")
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
