@@ -94,6 +94,31 @@ def port_list(script, log_path):
     return ports
 
 
+def cell_models(folder):
+    """Return the RVT cell models, with flop outputs delayed by 10 ps in a copy.
+
+    Verilator evaluates a flop's UDP in the same time step as the RTL flops
+    that sample its output, so an RTL flop could take the new value.
+    """
+    os.makedirs(folder, exist_ok=True)
+    models = []
+    for name in sorted(os.listdir(CELL_DIR)):
+        if "RVT" not in name or not name.endswith(".v"):
+            continue
+        source = os.path.join(CELL_DIR, name)
+        if "_SEQ_" in name:
+            with open(source) as model:
+                text, count = re.subn(r"\bbuf \((QN?), ", r"buf #0.01 (\1, ", model.read())
+            if count == 0:
+                log(f"FAIL, no flop output buffer found in {source}")
+                return []
+            source = os.path.join(folder, name)
+            with open(source, "w") as model:
+                model.write(text)
+        models.append(source)
+    return models
+
+
 def instances(text, modules):
     """Return the module names instantiated in a source text."""
     found = set()
@@ -331,8 +356,7 @@ def main():
         log(f"bind kept: {line}")
 
     # Add the netlists, the cell models and the macro models
-    cells = sorted(os.path.join(CELL_DIR, name) for name in os.listdir(CELL_DIR)
-                   if "RVT" in name and name.endswith(".v"))
+    cells = cell_models(os.path.join(build, "models"))
     if len(cells) != 5:
         log(f"FAIL, expected five RVT cell model files in {CELL_DIR}, found {len(cells)}")
         return 1
