@@ -3,6 +3,7 @@
 import argparse
 import os
 import re
+import shutil
 import subprocess
 import sys
 import time
@@ -401,6 +402,10 @@ def main():
     log(f"running +test={arguments.test}, log in {run_log}")
     simulation = [os.path.join(bench_build, "Vtb_top"), "+verilator+rand+reset+2", "+verilator+seed+1",
                   f"+test={arguments.test}"]
+
+    # Keep the bench's output line-buffered through the pipe, so that it shows as it runs
+    if shutil.which("stdbuf"):
+        simulation = ["stdbuf", "-oL"] + simulation
     started = time.time()
     code = stream(simulation, run_log, cwd=ROOT)
     seconds = time.time() - started
