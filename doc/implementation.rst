@@ -1155,6 +1155,181 @@ synthesized ``wp_sched`` netlist used this revision, and the run of the routed
 differ from the RTL in 35 cycles, again only in bits that one of the two runs
 leaves unknown.
 
+Gate-level top-level test
+-------------------------
+
+``make gate-top`` builds the top-level testbench ``tb_top`` with the units
+named in ``GATE_TOP_UNITS`` (by default ``wp_agc``, ``wp_cond`` and
+``wp_timing_loop``) replaced by their netlists from the OpenROAD flow, and
+runs the top-level tests named in ``GATE_TOP_TEST`` (by default
+``clean_2g2_512``, or a list separated by commas) with all their checks.
+The bench, the model and every other unit are unchanged. By default the
+netlist is the one of the flow's synthesis step (``1_2_yosys.v``), which
+``make pnr-synth`` writes under ``build/pnr_synth``. Set
+``GATE_TOP_STAGE=final`` to take the routed netlist (``6_final.v``) of
+``make pnr``, and ``PNR_BUILD`` to read the netlists from another build
+folder.
+
+.. code-block:: sh
+
+   make pnr-synth PNR_UNITS="wp_agc wp_cond wp_timing_loop"
+   make gate-top JOBS=2
+   make gate-top GATE_TOP_UNITS="wp_cond wp_timing_loop" GATE_TOP_STAGE=final
+   make gate-top GATE_TOP_TEST=clean_2g2_512,write_encode_time \
+     GATE_TOP_UNITS="wp_sched wp_release wp_metrics wp_agc wp_cond wp_timing_loop wp_ctrl wp_wout wp_wenc wp_ldpc_enc"
+
+``syn/pnr/gate_top.py`` first checks that each netlist stands for the unit
+that ``rtl/wp_top.v`` instantiates. The unit's flow configuration must set no
+top parameters and no black boxes, because ``wp_top`` instantiates every unit
+with its default parameters. The netlist must define the unit's module alone,
+and its ports must equal the RTL's in name, direction and width, as Yosys
+reads them from the netlist and from the RTL through ``read_slang``. The
+script then takes the bench's file list, removes the file of each replaced
+unit and adds the netlists, the ASAP7 RVT cell models and ``empty.v`` from
+the platform's ``verilog/stdcell`` folder, and the macro models in
+``syn/models/asap7_macros.v``. The RTL files of a unit's submodules stay in
+the list, but nothing instantiates them.
+
+A bound checker that reads signals inside a replaced unit cannot bind into
+its netlist. Such a bind is left out of a copy of its bench file in
+``build/gate_top/bench``, and the run prints one line for each bind left out
+and each bind kept. A bind into a replaced unit is kept when it reads the
+unit's ports only, and a bind into a module that exists only inside replaced
+units is left out.
+
+.. list-table:: Bound checkers in the gate-level build
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Replaced unit
+     - Bind
+     - Outcome
+   * - ``wp_sched``
+     - ``wp_sched_chk``
+     - Left out (queue, slot and store registers)
+   * - ``wp_release``
+     - ``wp_release_chk``
+     - Left out (output credit and beat registers)
+   * - ``wp_release``
+     - ``tb_rel_mon``
+     - Kept, reads the release handshake ports
+   * - ``wp_ctrl``
+     - ``wp_ctrl_chk``
+     - Left out (bank use, command and interrupt registers)
+   * - ``wp_agc``
+     - ``wp_agc_chk``
+     - Left out (``gain_reg``)
+   * - ``wp_cond``
+     - ``wp_cond_chk``
+     - Kept, ports only
+   * - ``wp_timing_loop``
+     - ``wp_timing_loop_chk``
+     - Kept, ports only
+   * - ``wp_wenc``
+     - ``wp_wenc_chk``
+     - Left out (buffer allocation and state)
+   * - ``wp_ldpc_enc``
+     - ``wp_ldpc_enc_chk``
+     - Left out (code size registers, layer sum accesses)
+   * - ``wp_wout``
+     - ``wp_wout_chk`` (bound into ``wp_wout_phy``)
+     - Left out, ``wp_wout_phy`` exists only inside ``wp_wout``
+   * - ``wp_metrics``
+     - None
+     -
+
+The bench is built by the project's own bench rule, with the same Verilator
+options (``--x-initial unique``, random initial values from seed 1) and two
+more warnings turned off. The cell models have ``specify`` blocks, which
+Verilator ignores, and a ```timescale`` that the rest of the design does not
+have. Verilator 5.052 evaluates the cell models' UDP tables, the flops of the
+SEQ library included. The target fails when a netlist is missing or fails a
+check above, when the build fails or warns of a missing pin or a duplicate
+module, or when the run does not end with a pass line for every test named
+and no failure.
+
+The flop outputs of the SEQ models are delayed by 10 ps in a copy under
+``build/gate_top/models``, as in ``make gate-sim``. Without the delay,
+Verilator can update a netlist flop before an RTL flop on the same clock edge
+has sampled it. In a build with all ten units below and the models
+unchanged, ``wp_eq_chk`` reported ``a_valid_latency`` failures, although
+``wp_eq`` is RTL and its valid pipeline is a plain delay of ``ag_valid``, and
+the front end left the model 38 cycles after each read gate. Two RTL flops
+that sample one net at one edge can only disagree through such a race. With
+the delay, the three front-end units pass the same test.
+
+Results
+~~~~~~~
+
+Every run below used ``JOBS=2`` on the netlists that ``make pnr-synth`` wrote
+from revision 68c7b78, with the bench of that revision, or on the routed
+netlists of ``make pnr`` where the netlist column says so (a layout run
+whose RTL of the two units equals that of 68c7b78), with the test ``clean_2g2_512`` (two clean 512-byte sectors at
+2.2 Gb/s, read, decoded and released, with the model comparing the front-end
+stages, the data and the status) and, where named, the write test
+``write_encode_time`` (the encoding time of two 4 KiB sectors, one with its
+parity spread and one with its parity at the end). Build and run times were measured on a shared machine under heavy
+load.
+
+.. list-table:: Top-level tests on unit netlists (make gate-top)
+   :header-rows: 1
+   :widths: 34 11 17 10 14 14
+
+   * - Replaced units
+     - Netlist
+     - Tests
+     - Result
+     - Build (min)
+     - Run (s)
+   * - ``wp_agc``, ``wp_cond``, ``wp_timing_loop``
+     - Synthesized
+     - ``clean_2g2_512``
+     - Pass, 119 checks
+     - 10
+     - 14
+   * - ``wp_cond``, ``wp_timing_loop``
+     - Routed
+     - ``clean_2g2_512``
+     - Pass, 119 checks
+     - 11
+     - 14
+   * - ``wp_sched``, ``wp_release``, ``wp_ctrl``
+     - Synthesized, no delay
+     - ``clean_2g2_512``
+     - Pass, 119 checks
+     - 21
+     - 60
+   * - ``wp_metrics``
+     - Synthesized, no delay
+     - ``clean_2g2_512``
+     - Pass, 119 checks
+     - 12
+     - 4
+   * - ``wp_sched``, ``wp_release``, ``wp_metrics``, ``wp_agc``,
+       ``wp_cond``, ``wp_timing_loop``, ``wp_ctrl``, ``wp_wout``,
+       ``wp_wenc``, ``wp_ldpc_enc``
+     - Synthesized
+     - ``clean_2g2_512``, ``write_encode_time``
+     - Pass, 119 and 370 checks
+     - 43
+     - 1,385
+
+With all ten units replaced, ``write_encode_time`` measured 377 cycles from
+TLAST to ``wphy_valid`` for both sectors, as the RTL does. The earlier build
+of the same ten units without the flop-output delay failed
+``clean_2g2_512`` as described above.
+
+The bench binaries of the first two builds also ran the CI tests
+``noisy_512``, ``metrics_frontend`` and ``sync_statistic`` with the same
+arguments as the target, and passed all three (212, 353 and 635 checks).
+
+A planted fault shows that the test reads the netlist. In a copy of the
+synthesized ``wp_release`` netlist, the flop of ``m_axis_tdata`` bit 5 was
+changed to the inverting flop (``DFFHQNx1`` driving the port from ``QN``).
+``clean_2g2_512`` then failed on both packets, with all 64 beats differing
+from the written data and from the model. That run, and the rows marked
+"no delay", used the cell models before the flop-output delay was added.
+
 What was not done
 -----------------
 
@@ -1169,4 +1344,13 @@ What was not done
   that were laid out.
 * Most units have no layout (see Units not laid out), and the gate-level run
   covers the laid-out units only.
-* The full-size top level has no gate-level run of a top-level test.
+* The top-level test on netlists replaces the ten units of the gate-level
+  results at most. ``wp_interp``, ``wp_eq``, ``wp_frame``, ``wp_sbuf``,
+  ``wp_det`` with its engines and ``wp_ldpc_dec`` stay RTL in every run.
+  ``wp_det`` is laid out with black-boxed engines, so its netlist is not the
+  unit, and the others were not tried.
+* Only the tests named in the gate-level results were run on netlists, not
+  the rest of the CI set. The checkers left out of the gate-level build did
+  not check the replaced units.
+* The netlists run at zero delay apart from the 10 ps flop outputs, so the
+  runs check function, not timing.

@@ -25,7 +25,7 @@ gate-sim-synth:
 	PNR_BUILD=$(PNR_BUILD) GATE_STAGE=synth python3 syn/pnr/gate_sim.py $(BUILD) $(GATE_UNITS)
 
 # One top-level test with the named units replaced by their flow netlists
-GATE_TOP_UNITS ?= wp_sched
+GATE_TOP_UNITS ?= wp_agc wp_cond wp_timing_loop
 GATE_TOP_TEST  ?= clean_2g2_512
 GATE_TOP_STAGE ?= synth
 
