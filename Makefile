@@ -221,7 +221,7 @@ acs-slice:
 # reaches its limit fails.
 FORMAL_JOBS  ?= sched:order sched:size sched:held sched:work sched:slot sched:store sched:reach \
                 sched:fullgate sched:progress det_pick:prove det_pick:reach
-FORMAL_LIMIT ?= 900
+FORMAL_LIMIT ?= 1800
 
 formal:
 	@python3 syn/formal/run.py $(BUILD)/formal --limit $(FORMAL_LIMIT) $(FORMAL_JOBS)

@@ -279,7 +279,7 @@ Results
 -------
 
 Run the proofs with ``make formal``, which runs every task below one after the
-other, each with a time limit (``FORMAL_LIMIT``, 900 s), and closes with a
+other, each with a time limit (``FORMAL_LIMIT``, 1,800 s), and closes with a
 pass/fail count. ``.ci/run`` runs it beside the tests. A counterexample, an undecided proof, an error and a time-out
 each count as a failure. You can run one task alone with
 ``sby -f syn/formal/sched.sby <task> -d build/formal/<task>``. The times are

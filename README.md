@@ -189,7 +189,7 @@ implementation chapter lists the slices and what each leaves out.
 | `make pnr` | Unit layout with the OpenROAD flow at both corners, one unit at a time, then the layout report (`PNR_UNITS` picks units or slices, `make pnr-report` prints the report again, `PNR_BUILD` reads another build folder) |
 | `make gate-sim` | Routed netlists simulated from unknown values in Icarus Verilog against the RTL (`GATE_UNITS` picks units) |
 | `make pnr-synth`, `make gate-sim-synth` | The flow's synthesis step alone, and the same gate-level check on its netlists |
-| `make formal` | SymbiYosys proofs of the scheduler and of the detector array's job picker, with one closing count and a limit of 900 s a task |
+| `make formal` | SymbiYosys proofs of the scheduler and of the detector array's job picker, with one closing count and a limit of 1,800 s a task |
 
 Verilator only generates the C++ of a bench, and `dv/bench.mk` compiles the
 testbench's own classes at -O0 and the design at -O2, because the top-level
