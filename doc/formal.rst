@@ -280,8 +280,9 @@ Results
 
 Run the proofs with ``make formal``, which runs every task below one after the
 other, each with a time limit (``FORMAL_LIMIT``, 1,800 s), and closes with a
-pass/fail count. ``.ci/run`` runs it beside the tests. A counterexample, an undecided proof, an error and a time-out
-each count as a failure. You can run one task alone with
+pass/fail count. ``.ci/run`` runs it beside the tests. A counterexample, an undecided proof, an error, a
+bounded run that stops short of its depth and a time-out each count as a
+failure. You can run one task alone with
 ``sby -f syn/formal/sched.sby <task> -d build/formal/<task>``. The times are
 the wall-clock times reported by ``make formal`` on a shared machine that was
 running other jobs at a load of about 20 to 25, before slot and store dropped
