@@ -104,9 +104,9 @@ Known issues.
 
 | Feature | Tests |
 | --- | --- |
-| Noiseless input decodes exactly | `noiseless_zones_512` (ci); `noiseless_zones_512_swap`, `noiseless_zones_4k`, `noiseless_mtr`, `noiseless_parity_split` (all); `tb_sova` `noiseless`, `tb_ldpc` `noiseless` (ci) |
+| Noiseless input decodes exactly | every zone file of the zone table with the scrambler on and off, the MTR format and the rate-8/10 format whose codewords parity splits, each data back exactly and equal to the model: `noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`, `noiseless_mtr`, `noiseless_parity_split` pass | `make test-full` | met |
 | The buffer neither loses, duplicates nor reorders sectors | `make formal` order, size, slot and store tasks (ci); the scoreboard of every `tb_top` test |
-| A sector reported good has zero syndrome | the syndrome monitors in every `tb_top` test; `good_syndrome_count` (ci) shows that they run |
+| A sector reported good has zero syndrome | checked by the bench's own syndrome on every good packet of every `tb_top` test, with no violation in `make test-full` and `make test-long`. `good_syndrome_count` shows that the check runs | `make test-full` | met |
 | Sync mark on the last window position | `mark_last_window` (all) |
 | Parity straddling a codeword boundary in the branch table | `noiseless_parity_split` (all); `tb_sova` `mtr_parity_split` (ci). At the top level the MTR format places parity between codewords, as in `long_mtr_noisy` (long) |
 | The interpolator skipping a sample at a window edge | cover point `interp_skip_window_edge`, hit in `clean_0g9_512` and `clean_1g5_512` (all); `tb_timing` `instants` (ci) |
@@ -212,16 +212,16 @@ the per-test results behind these rows.
 | Use case 1: data, status and sampled internal LLRs match the model bit for bit | 16 of 16 sectors bit-exact in data, status and first-pass LLRs, in order, at full load (`long_use_case_1_full`, 725 checks) and in `long_use_case_1` (710 checks). `long_use_case_1_op` decodes 22 of 24 sectors, and the 2 failed ones leave once, in order and bit-exact with the model | `make test-long` | met |
 | Use case 1: the rate is sustained with one global plus up to five local iterations per sector | every normal sector in one global iteration with all five local iterations, gates every 10,176 cycles (2.2 Gb/s back to back), no overrun, no cut (`long_use_case_1_full`) | `make test-long` | met |
 | Use case 1: a sector needing four global iterations every eighth sector is absorbed without stalling | hard sectors 3 and 11 in four global iterations, no stall, no cut, detector utilization 57.5% and decoder 22.6% over 176,238 cycles (`long_use_case_1_full`). Both hard sectors start their release 4.53 and end it 4.58 sector times after their gates, against the third follower's lead point at 3.95 and the architecture's estimate of about 3.8 (DR-9) | `make test-long` | met (the finish misses the estimate, see Known issues) |
-| Use case 2: bit-exact against the model over the zone table | every zone file (both sector sizes, both channels, three rates) with the scrambler on and off, data back exactly and equal to the model (`noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`), zone files of the previous revision | `make coverage` | met |
-| Use case 2: zone changes between sectors through the shadow registers | no result is recorded for `zone_change`, `format_scrambler_switch` or `write_zone_change`. They ran in the coverage run of an earlier revision and were not run on this revision | `make test-full` | not measured on this revision |
-| Use case 2: sync mark at the first opportunity in at least 99% of 1,000 trials, random phase, ±0.3%, 128-bit preamble, misses printed | top level: 1,000 of 1,000 on each tanh zone file at 20 dB and on the Lorentzian zone file at 2.2 Gb/s at 20 dB. 1,000 of 1,000 on each Lorentzian zone with EEPR4 at 26 dB (`long_sync_0g9`, `_1g5`, `_2g2`), not rerun on this revision. `tb_timing` (in `make test`), Lorentzian with EEPR4: 1,000 of 1,000 at every rate at 26 dB, and 1,000, 999 and 999 at 2.2, 1.5 and 0.9 Gb/s at 20 dB. Every sync test prints its misses | `make test-long`, `make bench-tb_timing` | met |
+| Use case 2: bit-exact against the model over the zone table | every zone file (both sector sizes, both channels, three rates) with the scrambler on and off, data back exactly and equal to the model (`noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`) | `make test-full` | met |
+| Use case 2: zone changes between sectors through the shadow registers | `zone_change`, `format_scrambler_switch`, `write_zone_change`, `retry_zone_change` and `apb_shadow_commit` pass | `make test-full` | met |
+| Use case 2: sync mark at the first opportunity in at least 99% of 1,000 trials, random phase, ±0.3%, 128-bit preamble, misses printed | top level, 1,000 of 1,000 in each of 18 runs: the tanh zone files at 20 and 28 dB, the Lorentzian zone files at 20 dB and at their operating points (28, 22 and 24 dB), and the Lorentzian channel with EEPR4 at 26 dB, each at 0.9, 1.5 and 2.2 Gb/s (`long_sync_*`). `tb_timing` (in `make test`), Lorentzian with EEPR4: 1,000 of 1,000 at every rate at 26 dB, and 1,000, 999 and 999 at 2.2, 1.5 and 0.9 Gb/s at 20 dB, and tanh at 20 dB 997, 1,000 and 1,000. Every sync test prints its misses | `make test-long`, `make bench-tb_timing` | met |
 | Use case 2: the same statistic in the model's zone check, which starts every trial from a reset front end (300 trials at the zone files' reference noise of 20 dB) | mark in 98.0%, 99.7% and 100% (tanh) and 99.7%, 100% and 100% (Lorentzian) at 0.9, 1.5 and 2.2 Gb/s | `gen_zones --check --trials 300` | missed on the tanh zone at 0.9 Gb/s |
-| Use case 3: the detector never emits a sequence that the branch table forbids | no violation in 307,200 decisions of `long_mtr_seams` and 737,280 of `long_eepr4_seams`, nor in the first passes of every MTR test. `mtr_checker_catch` shows that the checker fails on a narrower table. Measured on the detector's own revision, before the merge of the front-end rules and the picker change | `make test-full`, `make test-long` | not measured on this revision |
+| Use case 3: the detector never emits a sequence that the branch table forbids | no violation in 322,560 decisions of `long_mtr_seams` (42 passes, 18 of them later passes) and 737,280 of `long_eepr4_seams`, nor in the first passes of every MTR test (`long_mtr_noisy`: 183,568 decided branch-checker steps). `mtr_checker_catch` shows that the checker fails on a narrower table | `make test-full`, `make test-long` | met |
 | Use case 3: path memory 24 costs at most 5% in bit error rate against 64 | 3.85% over 4,000 MTR sectors (95% interval 3.21% to 4.49%, one-sided upper bound 4.39%), 4.1% over the 300 sectors of the self-test | `make path-memory`, `make model-selftest` | met |
 | Use case 4: within 0.3 dB of the floating-point model at detector BER 1e-3 | tanh 2.2 Gb/s, 512 bytes: no crossing in any chain, behind a floor of 1% to 3% failed sectors. Tanh 2.2 Gb/s, 4 KiB: 0.25 dB (95% interval 0.10 to 2.12). Lorentzian EEPR4 2.2 Gb/s: -0.01 dB (-0.39 to 0.34, open). Pilots of the slower tanh zones: 0.03 dB at 0.9 Gb/s, -0.07 dB at 1.5 Gb/s. All on the previous front-end rules and zone files | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` | missed on the previous rules, not measured on this revision |
 | Use case 4: within 0.3 dB at LDPC sector failure rate 1e-2 | tanh 2.2 Gb/s, 512 bytes: no crossing. Tanh 2.2 Gb/s, 4 KiB: 2.21 dB (0.27 to 4.98). Lorentzian EEPR4 2.2 Gb/s: 0.00 dB (-0.17 to 0.17). The pilots do not resolve 1e-2. Previous front-end rules and zone files | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` | missed on the previous rules, not measured on this revision |
-| Use case 5: every sector leaves exactly once, in order, with zero syndrome or flagged failed, and later sectors are unharmed | checked in every `tb_top` test. `reset_traffic`, `flush_beat_200`, `hold_release` and `overrun` pass in `.ci/run`. `next_sector_4k` passes with the RTL of this revision (the noisy sector leaves truncated, and the next two decode bit-exact). `long_use_case_1_op` passes on this revision. The other recovery tests (`recovery_traffic`, `thermal_asperity`, `sync_marks`, `never_converge`, `gate_drop` and the retry tests) were not run on this revision | `.ci/run`, `make test-full`, `make test-long` | met for the runs named, the rest not measured on this revision |
-| Use case 6: encoder output matches the model, every written codeword has zero syndrome, written data reads back | `write_encode_time` and `write_fault_drop` pass in `.ci/run`, and `write_eepr4_0g9` with the RTL of this revision. The other write tests were not run on this revision | `.ci/run`, `make test-full` | met for the runs named, the rest not measured on this revision |
+| Use case 5: every sector leaves exactly once, in order, with zero syndrome or flagged failed, and later sectors are unharmed | checked in every `tb_top` test. `thermal_asperity`, `sync_marks`, `never_converge`, `gate_drop`, `reset_traffic`, `recovery_traffic`, `next_sector_4k` and the retry tests pass, and `long_use_case_1_op` leaves its truncated and its not-converged sector once, in order and flagged, with the others bit-exact | `make test-full`, `make test-long` | met |
+| Use case 6: encoder output matches the model, every written codeword has zero syndrome, written data reads back | every write test passes (the 15 of `+test=all` and the long `write_readback_4k`, `write_back_to_back` and `write_full_rate`), each comparing the encoder output with the model and checking the written codeword's syndrome, and the read-back tests returning the data | `make test-full`, `make test-long` | met |
 | Noiseless input decodes exactly | every zone file of the zone table with the scrambler on and off, the MTR format and the rate-8/10 format whose codewords parity splits, each data back exactly and equal to the model: `noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`, `noiseless_mtr`, `noiseless_parity_split` pass (zone files of the previous revision) | `make coverage` | met |
 | The buffer neither loses, duplicates nor reorders sectors (proved formally) | order, size, held, work, slot and store proved for every depth (slot and store without any rule on read-gate edges), fullgate to depth 24, all nine scheduler covers reached, the detector picker proved for every spread with four covers reached. 10 of 10 tasks pass, 273 s in CI on two cores | `make formal` | met |
 | A sector reported good has zero syndrome | checked by the bench's own syndrome on every good packet of all 66 tests of the coverage run, with no violation. `good_syndrome_count` shows that the check runs | `make coverage` | met |
