@@ -1073,8 +1073,12 @@ values from a fixed seed (``GATE_SEED``, 1) for 3,000 cycles
 ``_sel`` or ``bank``) are held, and flush, abort, snapshot, gate and release
 inputs change in about one cycle of 32. The run is split into four phases
 (``GATE_PHASES``), and each later phase begins with another 16 cycles of
-reset and a new draw of the settings. Every output is traced at the falling
-edge of each cycle outside reset.
+reset and a new draw of the settings. Before the first reset ends, the bench
+opens every table bank and writes each of its entries with random data,
+because a bank holds unknown data after power-up and must be loaded before a
+zone names it (Register map, Tables). Every output is traced at the falling
+edge of each cycle outside reset, and a value with an unknown bit fails the
+unit whatever the port.
 
 A unit passes when every traced output of the netlist is known in every cycle
 after reset and equals the RTL's. The bench also reads every flop of the
@@ -1109,65 +1113,116 @@ units that have no layout.
 
 .. list-table:: Gate-level runs from unknown values, 3,000 cycles (make gate-sim, make gate-sim-synth)
    :header-rows: 1
-   :widths: 18 14 12 16 40
+   :widths: 16 12 8 14 50
 
    * - Unit
      - Netlist
      - Result
      - Flops unknown after reset
-     - Registers without reset
+     - Registers without reset that a control decision reads, and what guards them
    * - ``wp_agc``
-     - Routed
+     - Routed, c00ffa0
      - Pass
      - 0 of 453
      - None
    * - ``wp_metrics``
-     - Routed
+     - Routed, c00ffa0
      - Pass
      - 85 of 1,325
-     - ``term_reg``, the ``y_last`` and ``z_last`` registers of the first
-       lane, ``prev_erase_reg``
-
-   * - ``wp_sched``
+     - ``prev_erase_reg``, read only with ``prev_valid_reg``, which is reset
+       and set by the gated beat that loads it. ``term_reg`` and the
+       ``y_last`` and ``z_last`` registers of the first lane hold data only.
+   * - ``wp_cond``
      - Routed
-     - Fail
-     - 5,050 of 5,663
-     - The same registers as in the synthesized netlist
+     - Pass
+     - 0 of 392
+     - None
+   * - ``wp_timing_loop``
+     - Routed
+     - Pass
+     - 0 of 412
+     - None
+   * - ``wp_wout``
+     - Routed
+     - Pass
+     - 672 of 1,857
+     - The rate FIFO's storage (``u_phy.mem``), whose tag, first and last
+       fields are read behind ``count_reg``
    * - ``wp_sched``
      - Synthesized
-     - Fail
-     - 4,779 of 5,663
-     - 240 registers, all of them queue entries, store formats, slot finish
-       records, front-end queue entries and release fields
+     - Pass
+     - 4,051 of 5,664
+     - Queue entries (``e_count``, ``e_ended``, ``e_flushed``) behind
+       ``e_run`` and the queue count, the front-end queue's ``fq_ignore`` and
+       ``fq_run`` behind its count, the slot budget behind the slot state and
+       the ``fin_*`` fields behind ``fin_valid``, ``pend_entry_reg`` behind
+       ``pend_valid_reg``, the store's ``rel_busy_store`` and ``rel_fail``
+       behind ``rel_busy_reg`` and ``store_fmt`` behind ``store_busy``
+   * - ``wp_release``
+     - Synthesized
+     - Pass
+     - 980 of 3,865
+     - The inverse codebook flags (``inv_valid_reg``), which are table state
+       cleared by OPEN, and the output FIFO's fields behind its count
+   * - ``wp_wenc``
+     - Synthesized
+     - Pass
+     - 2 of 1,067
+     - None
+   * - ``wp_ldpc_enc``
+     - Synthesized
+     - Pass
+     - 3 of 2,799
+     - The edge table and its ``pshift_mem`` and ``prow_mem``, which are table
+       state without reset as specified
+   * - ``wp_ctrl``
+     - Synthesized
+     - Pass
+     - 0 of 2,032
+     - None
+   * - ``wp_interp``
+     - Synthesized
+     - Pass
+     - 44 of 5,310
+     - The zero-phase start's ``ref_angle_reg``, ``a_angle_reg``,
+       ``phase_reg`` and ``jump_phase_reg``, read only while ``jump_valid`` is
+       set, by which time the gated run has loaded them
+   * - ``wp_det``
+     - Synthesized
+     - Pass
+     - 1,084 of 4,123
+     - The job table's binding records (``u_jobs.job_bind_reg``), read only
+       for accepted entries
 
-``wp_sched`` was run from the flow's synthesized netlist of the same layout
-run (``make gate-sim-synth``) and, once its layout had finished, from the
-routed netlist (``make gate-sim``) against the RTL of revision c00ffa0. Both
-fail the check as defined above, but every control output (the valid, ready,
-busy, done and held outputs) is known after reset and equals the RTL's. The
-failure has three parts, and the RTL run from unknown values shows the same
-unknown outputs:
+The routed netlists of ``wp_agc`` and ``wp_metrics`` come from the layout run
+of revision c00ffa0, whose RTL of the two units equals this revision's, and
+were run with the bench as it was then (without the table load). The other
+rows are of this revision. Every control output of every unit in the table
+is known from the first cycle after reset, and every value equals the RTL's.
 
-* Twenty data outputs are unknown while their valid is low, and
-  ``rel_store`` is unknown in the 58 cycles with ``rel_valid`` high, all of
-  them zero-payload packets (``rel_zero`` high), whose store is not used.
-* ``rel_bind`` and ``rel_status`` differ from the RTL in 56 cycles, in bits
-  that one of the two runs leaves unknown. No known bit differs.
-* The eight flops of ``u_report.sch_held_seq`` are reset but later load an
-  unknown sequence number while no sector is held.
+Four units needed RTL changes to pass, all of them resets of small registers
+and none of a storage array:
 
-In ``wp_agc`` and ``wp_metrics``, every output is known from the first
-cycle after reset and equals the RTL's in every cycle. No flop without reset
-reaches a control decision, because no flop that reset sets turns unknown
-later. In ``wp_metrics`` the registers without reset hold the timing-error
-terms of the last gated beat, and ``prev_erase_reg`` is read only together
-with ``prev_valid_reg``, which is reset and is set by the same gated beat
-that loads it. All these netlists were read from the layout run of revision
-c00ffa0 (``PNR_BUILD``). The RTL runs of ``wp_agc``, ``wp_metrics`` and the
-synthesized ``wp_sched`` netlist used this revision, and the run of the routed
-``wp_sched`` netlist used the RTL of c00ffa0. In the routed run the outputs
-differ from the RTL in 35 cycles, again only in bits that one of the two runs
-leaves unknown.
+* ``wp_sched``: the output-stage registers (job, decode, cancel, release
+  offer, metrics, ``res_slot``) are reset, ``held_seq_reg`` loads the head's
+  sequence number only while the head is held, and a zero-payload packet
+  carries store 0.
+* ``wp_wenc``: the buffer read data is masked until the buffer's first read
+  after reset (two flops).
+* ``wp_interp``: the zero-phase start's drift register is reset (12 flops),
+  which keeps ``ip_zps_freq`` known from reset.
+* ``wp_det``: every job-table field but the binding record, the descriptor
+  outputs, ``cancel_slot_reg``, ``done_slot_reg`` and the engine bookkeeping
+  (engine job and window, seam and carry state) are reset. The netlist read
+  the fields of free entries and idle engines in the pick, report and routing
+  logic, where the RTL's conditions hide them. The unit grew from 41,998 to
+  43,661 cells in the flow's synthesis, and its worst slack at the
+  floorplan step (ideal clock) fell from 417.0 to 367.6 ps.
+
+``wp_release`` has a layout of revision c00ffa0 but its routed netlist was
+not kept, so it was run from its synthesized netlist only. The routed netlists
+of ``wp_sched`` and of the units laid out after this table was recorded have
+no gate-level run.
 
 Gate-level top-level test
 -------------------------
