@@ -1411,13 +1411,20 @@ What was not done
 * Synthesis times the slow corner only. Hold, the fast corner, wire
   parasitics and the clock tree are covered by the layout, for the units
   that were laid out.
-* Most units have no layout (see Units not laid out), and the gate-level run
-  covers the laid-out units only.
+* Several units have no layout on this revision (see Units not laid out).
+  The gate-level run from unknown values covers the routed netlists of five
+  units and the synthesized netlists of seven more, but not the slices.
+* The units whose RTL changed for the gate-level run (``wp_sched``,
+  ``wp_wenc``, ``wp_interp``, ``wp_det``) and ``wp_ctrl`` keep the synthesis
+  figures of their earlier revisions in the results table above.
 * The top-level test on netlists replaces the ten units of the gate-level
   results at most. ``wp_interp``, ``wp_eq``, ``wp_frame``, ``wp_sbuf``,
   ``wp_det`` with its engines and ``wp_ldpc_dec`` stay RTL in every run.
   ``wp_det`` is laid out with black-boxed engines, so its netlist is not the
   unit, and the others were not tried.
+* The top-level runs on netlists used the netlists of revision 68c7b78.
+  ``wp_sched``, ``wp_wenc`` and ``wp_ctrl`` have changed since and were not
+  run again.
 * Only the tests named in the gate-level results were run on netlists, not
   the rest of the CI set. The checkers left out of the gate-level build did
   not check the replaced units.
