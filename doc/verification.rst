@@ -723,7 +723,7 @@ each run on its own (``+test=NAME``, seed 1). A decided LLR is a nonzero one.
    * - ``long_mtr_noisy`` (22 dB)
      - 24
      - 130,656
-     - 183,574 and 746
+     - 183,568 and 752
      - 0
    * - ``mtr_checker_catch``, codebook A against the narrower reference
        table
@@ -816,12 +816,12 @@ its own (``+test=NAME``, seed 1). No bound assertion fired in any of them,
      - 99,840
      - 0
    * - ``long_mtr_noisy`` (22 dB)
-     - 37 (13)
-     - 284,160
+     - 42 (18)
+     - 322,560
      - 0
    * - ``long_mtr_seams`` (21 dB)
-     - 41 (17)
-     - 314,880
+     - 42 (18)
+     - 322,560
      - 0
    * - ``long_eepr4_seams`` (26 dB, 150 flips, every branch enabled)
      - 20 (12)
@@ -832,6 +832,10 @@ its own (``+test=NAME``, seed 1). No bound assertion fired in any of them,
      - 2 (0)
      - not counted
      - 94 expected, in both passes
+
+The rows of the long runs were measured with ``make test-long`` on this
+revision, and the other rows on the detector's own revision, before the merge
+of the front-end rules and the picker change.
 
 Every expected violation in ``mtr_checker_catch`` lies at position 0 (y7)
 and ends the labels in ``0111``, the run of three transitions ``x1 x0 y7``
@@ -1346,8 +1350,8 @@ test of a bench on its own.
      - 99%
      - ``gen_zones --check --carry --trials 300``
    * - Detector decisions of every pass against the branch table
-     - ``long_mtr_seams``: 24 sectors at 21 dB, 7 of them with several global
-       iterations, 40 passes (16 later) and 307,200 decisions with no
+     - ``long_mtr_seams``: 24 sectors at 21 dB, 9 of them with several global
+       iterations, 42 passes (18 later) and 322,560 decisions with no
        violation; ``long_eepr4_seams``: eight 4 KiB sectors at 26 dB on the
        Lorentzian zone file with 150 flipped bits each, 5 with several global
        iterations, 20 passes (12 later) and 737,280 decisions with no
