@@ -1313,12 +1313,13 @@ test of a bench on its own.
      - 99%
      - ``gen_zones --check --trials 300`` (see Results in the model)
    * - Use case 1 at 32 dB on the outer zone file, a four-iteration sector
-       every eighth (previous front-end rules; fails on this revision and is
-       listed with the known issues)
-     - 16 of 16 sectors bit-exact, no stall, no cut; the hard sectors start
-       their release 4.37 and 4.49 sector times after their gates, against the
-       third follower's lead point at 3.95; detector utilization 58.1%,
-       decoder 13.9% over 174,571 cycles
+       every eighth (hard sectors with a 6x asperity and 15 and 25 written-in
+       errors)
+     - 16 of 16 sectors bit-exact, no stall, no cut, gates every 10,176
+       cycles; the hard sectors start their release 4.35 and 4.41 and end it
+       4.40 and 4.46 sector times after their gates, against the third
+       follower's lead point at 3.95; detector utilization 58.2%, decoder
+       14.1% over 174,297 cycles
      - hard sector about 3.8 sector times (DR-9)
      - ``make test-long`` (``long_use_case_1``)
    * - Recovery after a 4 KiB sector with noise of half the ADC scale over its
@@ -1374,15 +1375,15 @@ test of a bench on its own.
      - every cut sector matched
      - ``make test-long`` (``long_mtr_noisy``)
    * - Use case 1 at full load on the outer zone file, 16 back-to-back 4 KiB
-       sectors at 2.2 Gb/s, 32 dB (previous front-end rules; fails on this
-       revision and is listed with the known issues)
+       sectors at 2.2 Gb/s, 32 dB (normal sectors with 75 written-in errors,
+       hard sectors with a 9x asperity and 48 and no written-in errors)
      - every normal sector in one global iteration with all five local
        iterations, the hard sectors 3 and 11 in four; 16 of 16 bit-exact in
        data, status and first-pass LLRs, in order, no overrun, no cut; gates
-       every 10,176 cycles; both hard sectors start their release 4.55 and end
-       it 4.60 sector times after their gates, against the third follower's
-       lead point at 3.95; detector utilization 57.4%, decoder 22.4% over
-       176,696 cycles
+       every 10,176 cycles; both hard sectors start their release 4.53 and end
+       it 4.58 sector times after their gates, against the third follower's
+       lead point at 3.95; detector utilization 57.5%, decoder 22.6% over
+       176,238 cycles
      - one global plus five local iterations per sector at 2.2 Gb/s, a
        four-global sector every eighth, no stall; hard sector about 3.8 sector
        times (DR-9)
