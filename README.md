@@ -189,6 +189,7 @@ implementation chapter lists the slices and what each leaves out.
 | `make pnr` | Unit layout with the OpenROAD flow at both corners, one unit at a time, then the layout report (`PNR_UNITS` picks units or slices, `make pnr-report` prints the report again, `PNR_BUILD` reads another build folder) |
 | `make gate-sim` | Routed netlists simulated from unknown values in Icarus Verilog against the RTL (`GATE_UNITS` picks units) |
 | `make pnr-synth`, `make gate-sim-synth` | The flow's synthesis step alone, and the same gate-level check on its netlists |
+| `make gate-top` | The top-level bench with the units of `GATE_TOP_UNITS` replaced by their flow netlists, running the tests of `GATE_TOP_TEST` |
 | `make formal` | SymbiYosys proofs of the scheduler and of the detector array's job picker, with one closing count and a limit of 1,800 s a task |
 
 Verilator only generates the C++ of a bench, and `dv/bench.mk` compiles the
@@ -233,11 +234,11 @@ the per-test results behind these rows.
 | test: self-checking unit and top-level tests with assertions on | 322 passed, 0 failed in both `.ci/run` runs, with the known failures reported and not counted | `make test` | met |
 | coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | lines 96.6% (2,754 of 2,851 line and branch points), toggles 93.9%. 63 of 66 units at 90% of lines, below it `wp_sched_queue` 88.9%, `wp_metrics_count` 88.9% and `wp_ram_sp` 22.7%. 65 of 66 cover points, all but `write_underrun`. Measured over the 66 tests that `+test=all` held then (it selects 70 now) | `make coverage` | missed |
 | Coverage in CI | `make coverage` takes about 50 minutes on its own and is not part of `.ci/run` | `.ci/run` | missed |
-| formal: ordering, ownership, nothing lost or duplicated, and progress within a bound, each also as concurrent SVA in Verilator | ordering, ownership and the buffer properties proved as in the row above, and their concurrent twins run in every bench that compiles the scheduler. Progress is not proved, because its task stopped undecided after 25 minutes, and `make formal` does not run it | `make formal` | met, except progress, which is missed |
+| formal: ordering, ownership, nothing lost or duplicated, and progress within a bound, each also as concurrent SVA in Verilator | ordering, ownership and the buffer properties proved as in the row above, and their concurrent twins run in every bench that compiles the scheduler. Progress (`a_head_progress`) is a bounded run: a non-empty queue never goes 49 cycles without a packet being taken, to a depth of 73 cycles from reset, with every neighbour answering within three cycles, one global iteration, no retry and one flush per packet (478 s alone on a loaded machine; a bound of 48 fails at step 52). It is not proved for every depth, nor for larger budgets or retries | `make formal` | met for ordering and ownership; progress met only as a bounded run at one global iteration |
 | mutants: 30 one-line RTL faults, each survivor caught by a new test or proved equivalent, at most two waived | all 30 rows run: 26 killed, M14 proved equivalent, M07 and M37 waived with their reasons, M38 survives | `make mutants-ci`, `make mutant-proofs` | missed (M38) |
 | Layout at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | `wp_agc`, `wp_metrics`, `wp_sched` and `wp_release` meet it (worst setup +191.1, +75.4, +79.0 and +35.6 ps, worst hold +17.9, +21.5, +34.6 and +36.3 ps, 7,129, 12,362, 40,521 and 32,816 cells, no open net, 34, 44, 81 and 70 minutes each), laid out from revision c00ffa0. The files of `wp_agc`, `wp_metrics` and `wp_release` equal this revision's (only `fe_cfg` of `wp_agc` has grown by 16 bits it does not read), and `wp_sched_front.v` has changed by one line since. The other units and slices were not laid out | `make pnr`, `make pnr-report` | missed (four units laid out) |
-| Gate level: started from X in Icarus, the netlist leaves reset with every control output known | 3,000 random cycles in four phases against the RTL. The routed netlists of `wp_agc` and `wp_metrics` pass, with 0 of 453 and 85 of 1,325 flops unknown after reset and none of them read by a control decision. The routed and synthesized netlists of `wp_sched` have every control output known after reset, but fail the bench's stricter check of every output. The other units were not run | `make gate-sim`, `make gate-sim-synth` | met for the three units run, the rest not measured |
-| Gate level: the synthesized netlist passes one top-level test | no top-level test has been run on a netlist | none | not measured |
+| Gate level: started from X in Icarus, the netlist leaves reset with every control output known | 3,000 random cycles in four phases against the RTL, with every table bank loaded first. Every output of every netlist run is known after reset and equals the RTL's: the routed netlists of `wp_cond`, `wp_timing_loop` and `wp_wout` (this revision) and of `wp_agc` and `wp_metrics` (c00ffa0, same RTL), and the synthesized netlists of `wp_sched`, `wp_release`, `wp_wenc`, `wp_ldpc_enc`, `wp_ctrl`, `wp_interp` and the `wp_det` array logic. No reset flop turns unknown later, so no control decision reads a flop without reset | `make gate-sim`, `make gate-sim-synth` | met for the twelve units run; the slices were not run |
+| Gate level: the synthesized netlist passes one top-level test | `clean_2g2_512` and `write_encode_time` pass (119 and 370 checks) with `wp_sched`, `wp_release`, `wp_metrics`, `wp_agc`, `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_wenc` and `wp_ldpc_enc` replaced by their synthesized netlists of revision 68c7b78 (43-minute build, 23-minute run), and `clean_2g2_512` with the routed `wp_cond` and `wp_timing_loop`. The other units stay RTL, the checkers that read internal nets of a replaced unit are left out, and `wp_sched`, `wp_wenc` and `wp_ctrl` have changed since | `make gate-top` | met for unit netlists; the whole core is not run as a netlist |
 
 Runs on this revision. Each run alone (`make bench-tb_top PLUSARGS=+test=NAME`),
 `long_use_case_1_op` passes, and `long_use_case_1_full` and `long_use_case_1`
