@@ -942,19 +942,25 @@ holds a line it cannot parse.
 Layout results
 ~~~~~~~~~~~~~~
 
-Every figure below was measured with ``make pnr`` on revision c00ffa0, and
-the table was printed by ``make pnr-report``. ``wp_agc`` and ``wp_metrics``
-have the same RTL files at both revisions. Only the ``fe_cfg`` input of
-``wp_agc`` has grown since, by 16 bits that ``wp_agc`` does not read.
-``wp_release`` is unchanged as well. ``wp_sched_front.v`` has changed by one
-line since c00ffa0, so the ``wp_sched`` row is a result of that revision only. The run times were measured with four threads on a shared machine
-under heavy load.
+Every figure below was measured with ``make pnr`` and printed by
+``make pnr-report``. The revision column gives the commit that was laid out.
+The RTL of every unit in the table but ``wp_sched`` equals this revision's.
+``wp_cond``, ``wp_timing_loop``, ``wp_wout`` and ``wp_ldpc_enc`` were laid out on this revision's RTL, and ``wp_agc``, ``wp_metrics``
+and ``wp_release`` have not changed since c00ffa0 (only the ``fe_cfg`` input
+of ``wp_agc`` has grown, by 16 bits that it does not read). ``wp_sched`` has
+changed since c00ffa0 (a beat in flight to a slot given to a new sector in the
+same cycle is dropped, and its output-stage registers are reset), so its row
+is a result of that revision only. ``wp_wout`` and ``wp_ldpc_enc`` were laid
+out with the repair script of Flow settings, and their cell counts include
+about 3,200 and 6,000 hold buffers. The run times were measured with four
+threads on a shared machine under load.
 
 .. list-table:: Routed units at 1,667 ps (make pnr)
    :header-rows: 1
-   :widths: 16 8 7 8 8 8 9 7 8 6 6 9
+   :widths: 15 9 7 6 7 7 8 8 6 7 5 5 6
 
    * - Unit
+     - Revision
      - WC WNS (ps)
      - WC TNS (ps)
      - BC hold (ps)
@@ -966,7 +972,34 @@ under heavy load.
      - DRC
      - Open
      - Run (min)
+   * - ``wp_cond``
+     - 68c7b78
+     - 170.3
+     - 0.0
+     - 21.1
+     - 12.6
+     - 5,311
+     - 1,474
+     - 46.0%
+     - 1.19
+     - 0
+     - 0
+     - 16
+   * - ``wp_timing_loop``
+     - 10f8f17
+     - 182.1
+     - 0.0
+     - 13.1
+     - 14.7
+     - 7,161
+     - 2,164
+     - 41.1%
+     - 3.05
+     - 0
+     - 0
+     - 25
    * - ``wp_agc``
+     - c00ffa0
      - 191.1
      - 0.0
      - 17.9
@@ -979,6 +1012,7 @@ under heavy load.
      - 0
      - 34
    * - ``wp_metrics``
+     - c00ffa0
      - 75.4
      - 0.0
      - 21.5
@@ -990,19 +1024,34 @@ under heavy load.
      - 0
      - 0
      - 44
-   * - ``wp_sched``
-     - 79.0
+   * - ``wp_wout``
+     - 35d804b
+     - 54.0
      - 0.0
-     - 34.6
-     - 74.5
-     - 40,521
-     - 11,922
-     - 44.8%
-     - 8.36
+     - 27.4
+     - 48.3
+     - 15,020
+     - 3,971
+     - 47.1%
+     - 2.66
      - 0
      - 0
-     - 81
+     - 32
+   * - ``wp_ldpc_enc``
+     - 3649904
+     - 104.5
+     - 0.0
+     - 3.6
+     - 57.1
+     - 28,902
+     - 12,896
+     - 44.5%
+     - 30.70
+     - 0
+     - 0
+     - 38
    * - ``wp_release``
+     - c00ffa0
      - 35.6
      - 0.0
      - 36.3
@@ -1014,6 +1063,19 @@ under heavy load.
      - 0
      - 0
      - 70
+   * - ``wp_sched``
+     - c00ffa0
+     - 79.0
+     - 0.0
+     - 34.6
+     - 74.5
+     - 40,521
+     - 11,922
+     - 44.8%
+     - 8.36
+     - 0
+     - 0
+     - 81
 
 Every unit in the table meets sign-off: no negative setup or hold slack at
 either corner, no router violation and every net routed. The cell counts are
@@ -1029,29 +1091,22 @@ Units not laid out
 
    * - Unit
      - Reason
-   * - ``wp_cond``, ``wp_timing_loop``, ``wp_interp``, ``wp_ctrl``,
-       ``wp_ldpc_enc``
-     - Their RTL is still being changed, so a layout of this revision would
-       not stand for the next one. Their configurations are in ``syn/pnr``.
-       Layouts of ``wp_cond`` and ``wp_timing_loop`` on an earlier revision,
-       before the front-end rework, are not results of this revision and are
-       not given.
-   * - ``wp_wout``, ``wp_wenc``
-     - Queued in the same layout run as the units above. The run was stopped
-       in ``wp_wout`` when this revision was recorded.
-       Detailed routing takes most of the 34 to 81 minutes of a unit here.
-   * - ``wp_det`` (array logic)
-     - The configuration is in ``syn/pnr/wp_det`` but was not run, because
-       one layout runs at a time and the small units took the time given to
-       this revision.
+   * - ``wp_wenc``
+     - Its one run on this revision stopped in the repair after the clock
+       tree (``RSZ-0060``, buffer budget exhausted) with a hold slack of
+       -98.2 ps at the fast corner after 7,995 hold buffers. The violations
+       are on the write-data pins of the buffer macros and on flops that load
+       the ``s_axis`` data straight, which the minimum input delay of the SDC
+       makes pessimistic (see Constraints). It was not run again.
+   * - ``wp_interp``, ``wp_det`` (array logic), ``wp_sched``
+     - Queued behind the units above in the same layout run, one layout at a
+       time, and not reached when this revision was recorded.
+       ``wp_sched`` has the layout of revision c00ffa0 in the table.
    * - ``wp_acs_slice``, ``wp_ldpc_read``, ``wp_sbuf_arb``,
-       ``wp_frame_score``
-     - The slices of ``wp_sova``, ``wp_ldpc_dec``, ``wp_sbuf`` and
-       ``wp_frame`` have configurations but were not run, for the same
+       ``wp_frame_score``, ``wp_eq_fdts``
+     - The slices of ``wp_sova``, ``wp_ldpc_dec``, ``wp_sbuf``, ``wp_frame``
+       and ``wp_eq`` have configurations but were not run, for the same
        reason. None of the five large units is laid out whole.
-   * - ``wp_eq_fdts``
-     - The slice of ``wp_eq`` is too large for the flow here (see Slices of
-       the large units).
 
 Gate-level simulation
 ---------------------
