@@ -236,7 +236,7 @@ the per-test results behind these rows.
 | Coverage in CI | `make coverage` takes about 50 minutes on its own and is not part of `.ci/run` | `.ci/run` | missed |
 | formal: ordering, ownership, nothing lost or duplicated, and progress within a bound, each also as concurrent SVA in Verilator | ordering, ownership and the buffer properties proved as in the row above, and their concurrent twins run in every bench that compiles the scheduler. Progress (`a_head_progress`) is a bounded run: a non-empty queue never goes 49 cycles without a packet being taken, to a depth of 73 cycles from reset, with every neighbour answering within three cycles, one global iteration, no retry and one flush per packet (478 s alone on a loaded machine; a bound of 48 fails at step 52). It is not proved for every depth, nor for larger budgets or retries | `make formal` | met for ordering and ownership; progress met only as a bounded run at one global iteration |
 | mutants: 30 one-line RTL faults, each survivor caught by a new test or proved equivalent, at most two waived | all 30 rows run: 26 killed, M14 proved equivalent, M07 and M37 waived with their reasons, M38 survives | `make mutants-ci`, `make mutant-proofs` | missed (M38) |
-| Layout at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | `wp_agc`, `wp_metrics`, `wp_sched` and `wp_release` meet it (worst setup +191.1, +75.4, +79.0 and +35.6 ps, worst hold +17.9, +21.5, +34.6 and +36.3 ps, 7,129, 12,362, 40,521 and 32,816 cells, no open net, 34, 44, 81 and 70 minutes each), laid out from revision c00ffa0. The files of `wp_agc`, `wp_metrics` and `wp_release` equal this revision's (only `fe_cfg` of `wp_agc` has grown by 16 bits it does not read), and `wp_sched_front.v` has changed by one line since. The other units and slices were not laid out | `make pnr`, `make pnr-report` | missed (four units laid out) |
+| Layout at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | eight units meet it, with no DRC violation and no open net: `wp_cond`, `wp_timing_loop`, `wp_wout` and `wp_ldpc_enc` laid out on this revision, and `wp_agc`, `wp_metrics` and `wp_release` (RTL unchanged since) and `wp_sched` (changed since) on revision c00ffa0. Worst setup slack at the slow corner +35.6 ps (`wp_release`) to +191.1 ps, worst hold slack at the fast corner +3.6 ps (`wp_ldpc_enc`) to +36.3 ps. `wp_wenc` stopped in the repair after the clock tree with -98.2 ps of hold, and `wp_interp`, `wp_det`, the slices and `wp_sched` on this revision were not laid out | `make pnr`, `make pnr-report` | missed (`wp_wenc`; units and slices not laid out) |
 | Gate level: started from X in Icarus, the netlist leaves reset with every control output known | 3,000 random cycles in four phases against the RTL, with every table bank loaded first. Every output of every netlist run is known after reset and equals the RTL's: the routed netlists of `wp_cond`, `wp_timing_loop` and `wp_wout` (this revision) and of `wp_agc` and `wp_metrics` (c00ffa0, same RTL), and the synthesized netlists of `wp_sched`, `wp_release`, `wp_wenc`, `wp_ldpc_enc`, `wp_ctrl`, `wp_interp` and the `wp_det` array logic. No reset flop turns unknown later, so no control decision reads a flop without reset | `make gate-sim`, `make gate-sim-synth` | met for the twelve units run; the slices were not run |
 | Gate level: the synthesized netlist passes one top-level test | `clean_2g2_512` and `write_encode_time` pass (119 and 370 checks) with `wp_sched`, `wp_release`, `wp_metrics`, `wp_agc`, `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_wenc` and `wp_ldpc_enc` replaced by their synthesized netlists of revision 68c7b78 (43-minute build, 23-minute run), and `clean_2g2_512` with the routed `wp_cond` and `wp_timing_loop`. The other units stay RTL, the checkers that read internal nets of a replaced unit are left out, and `wp_sched`, `wp_wenc` and `wp_ctrl` have changed since | `make gate-top` | met for unit netlists; the whole core is not run as a netlist |
 
@@ -268,12 +268,12 @@ without failing.
 
 Features not yet complete:
 
-- Layout (`make pnr`) was run for `wp_agc`, `wp_metrics`, `wp_sched` and `wp_release`, from revision c00ffa0. `wp_sched_front.v` has changed by one line since (a beat in flight to a slot that is given to a new sector in the same cycle is dropped), so `wp_sched` is not laid out on this revision. The layout run was stopped in `wp_wout`, and `wp_wenc` had not started. The routed `wp_release` netlist has no gate-level run. `wp_cond`, `wp_timing_loop`, `wp_interp`, `wp_ctrl` and `wp_ldpc_enc` were not laid out, because their RTL changed during this revision. `wp_det` (array logic) and the slices of `wp_sova`, `wp_ldpc_dec`, `wp_sbuf` and `wp_frame` have configurations but were not run, because one layout runs at a time and a unit takes 34 to 81 minutes. None of the five large units is laid out whole, and the `wp_eq` slice (`wp_eq_fdts`) is too large for the flow on this machine.
-- The gate-level check covers the routed netlists of `wp_agc`, `wp_metrics` and `wp_sched` (each against the RTL of its layout revision) and the synthesized netlist of `wp_sched` only. No top-level test has been run on a netlist.
+- Layout (`make pnr`): `wp_cond`, `wp_timing_loop`, `wp_wout` and `wp_ldpc_enc` are laid out on this revision, and `wp_agc`, `wp_metrics`, `wp_release` and `wp_sched` on revision c00ffa0. `wp_sched` has changed since (the dropped beat to a reassigned slot and the reset output stage), so it is not laid out on this revision. `wp_interp`, `wp_det` (array logic) and the slices of `wp_sova`, `wp_ldpc_dec`, `wp_sbuf`, `wp_frame` and `wp_eq` have configurations but were not run, because one layout runs at a time and a unit takes 16 to 81 minutes. None of the five large units is laid out whole.
+- The gate-level check from unknown values covers the routed netlists of `wp_cond`, `wp_timing_loop`, `wp_wout`, `wp_agc` and `wp_metrics` and the synthesized netlists of the other units laid out or queued, but no slice. The top-level test on netlists replaces ten units at most (with netlists of revision 68c7b78) and runs two tests.
 
 Failing tests:
 
-- `make gate-sim` and `make gate-sim-synth` fail for `wp_sched`, on the routed and on the synthesized netlist. Every output with a known value equals the RTL's in every cycle, and every control output is known after reset, but twenty data outputs stay unknown while their valid is low (and `rel_store` on zero-payload releases), as they do in the RTL run from unknown values, and the eight reset flops of `u_report.sch_held_seq` load unknown sequence numbers while no sector is held. The check requires every output known, which is stricter than the requirement's control outputs.
+- None.
 
 Targets missed:
 
@@ -287,6 +287,7 @@ Targets missed:
 - `.ci/run` takes 30.3 minutes on two cores against the aim of half an hour (23.2 minutes on six cores). `make mutants-ci` is the longest step (1,182 s on two cores), because each `tb_sova` row rebuilds the detector engine and each `tb_top` row rebuilds the whole design. Coverage is not part of it, as noted above.
 - The detector pass takes 5,783 cycles against the budget of about 5,700. No window waits for a seam any more, but every window spends about 30 cycles beyond its steps and its flush against the 25 of the budget, and the first round starts its eight windows five cycles apart, which the last engine carries to the end of the pass.
 - The top level is not synthesized as a whole, because it needs more than 13 GB flattened. The units are synthesized and timed one at a time.
+- `wp_wenc` does not meet the layout sign-off: its run stopped in the repair after the clock tree with -98.2 ps of hold slack at the fast corner after 7,995 hold buffers, on the write-data pins of the buffer macros and on flops that load the `s_axis` data straight. The run was not repeated on this revision.
 
 Design weaknesses found by review, proof or probe:
 
@@ -313,10 +314,13 @@ Design weaknesses found by review, proof or probe:
 - Engine writes to the sector buffer land two cycles after acceptance. The decoder's read of a sector's LLRs is ordered after them only by the delay between the end of a detector pass and the start of its decode.
 - The decoder's APP macros read in every cycle of the reading states, stall cycles included, which costs read power but no cycles. Assertions compare the registered control copies of the decoder's macros, and the other units' copies are not compared.
 - A read gate is lost only once more than 4 x 65,535 overruns wait at a full order queue, and overrun packet lengths are exact only while fewer than 256 sectors are outstanding.
+- The layout SDC's minimum input delay of 40 ps leaves out the launching flop's clock tree, so every flop or macro pin that loads a port needs hold buffers for its own clock's insertion delay. `wp_wout` and `wp_ldpc_enc` carry about 3,200 and 6,000 such buffers, and the flow's repair after the clock tree runs with a buffer budget of 60% of the cells (`syn/pnr/cts_repair.tcl`).
+- Tables outlast a reset, so a `tb_top` test that follows one which loaded the same code skips its own load. Its sectors then lie elsewhere on the continuous track and it runs fewer checks (`long_clean_0g9_4k` runs 71 checks after `write_readback_4k` and 355 alone), though with the same outcome.
+- `long_clean_eepr4` runs the Lorentzian channel with EEPR4 on the bench's pass-through equalizer, without a designed front end, so its first noiseless sector needs four global and five local iterations.
 - The gate-level runs drive random inputs with four draws of the settings, so they do not reach every gate and are no equivalence check. In a copy of the routed `wp_agc` netlist an XOR of the gain arithmetic changed to an XNOR passed 3,000 cycles with one draw of the settings and fails with four.
 - MET_LOWREL is compared over several global iterations only on lone sectors, which all ran their full budget. The snapshot rule for packet events cannot be seen from the ports, so those counters are checked over two neighbouring intervals together. The bench's stall count does not cover layers of more than 54 edges or decodes that were cut, flushed or ended by an edge-list error.
 - COMMIT does not compare a zone's MB and NB with its edge bank. A list with fewer than MB layers, or with a column at or beyond NB in its first MB layers, ends every decode in its first local iteration, but a zone with a smaller MB or a larger NB than the loaded code is decoded as the code that its first MB layers over NB columns form, and its sectors leave as that code decodes them.
-- Progress is not proved. The progress task of `syn/formal/sched.sby` stopped undecided after 25 minutes of PDR, so `make formal` does not run it.
+- Progress is checked only as a bounded run (a bound of 49 cycles to a depth of 73) with a budget of one global iteration and no retry. PDR did not decide it within 17 minutes, larger budgets and retries are checked only by the simulation twin, and a deadlock that first shows after 73 cycles (a decoder that stays busy after a decode of slot 1, planted in a copy) passes the run.
 - When the detector array's jobs spread over more than half the sequence space, it orders them by acceptance instead of by age, so the oldest sector can lose its priority for as long as the spread lasts. No test reaches such a spread.
 - The one-read one-write RAM check compares the wide register files (over 128 bits) only at the edges of every possible macro column, 46 and 64 bits wide, because the whole word makes the bounded proof take hours.
 - The tentative detector's 18-bit pair metrics and 19-bit sums rest on the bound that the equalizer chapter derives from the tap and sample ranges. No bench drives a target or taps at the ends of their ranges.
