@@ -1225,7 +1225,7 @@ units that have no layout.
      - 2 of 1,067
      - None
    * - ``wp_ldpc_enc``
-     - Synthesized
+     - Routed
      - Pass
      - 3 of 2,799
      - The edge table and its ``pshift_mem`` and ``prow_mem``, which are table
@@ -1275,9 +1275,9 @@ and none of a storage array:
   floorplan step (ideal clock) fell from 417.0 to 367.6 ps.
 
 ``wp_release`` has a layout of revision c00ffa0 but its routed netlist was
-not kept, so it was run from its synthesized netlist only. The routed netlists
-of ``wp_sched`` and of the units laid out after this table was recorded have
-no gate-level run.
+not kept, so it was run from its synthesized netlist only. The routed netlist
+of ``wp_sched`` (revision c00ffa0) was not kept either, and the units laid out
+after this table was recorded have no gate-level run.
 
 Gate-level top-level test
 -------------------------
@@ -1468,7 +1468,7 @@ What was not done
   that were laid out.
 * Several units have no layout on this revision (see Units not laid out).
   The gate-level run from unknown values covers the routed netlists of five
-  units and the synthesized netlists of seven more, but not the slices.
+  units and the synthesized netlists of six more, but not the slices.
 * The units whose RTL changed for the gate-level run (``wp_sched``,
   ``wp_wenc``, ``wp_interp``, ``wp_det``) and ``wp_ctrl`` keep the synthesis
   figures of their earlier revisions in the results table above.
