@@ -287,8 +287,10 @@ failure. You can run one task alone with
 the wall-clock times reported by ``make formal`` on a shared machine that was
 running other jobs at a load of about 20 to 25, before slot and store dropped
 their rule on read-gate edges. The whole run took 511 s, and each task uses
-one core. In CI on two cores the whole run took 273 s. These whole-run
-figures are from the revision before the progress task was added. The
+one core. These whole-run figures are from the revision before the progress
+task was added. In ``.ci/run`` on two cores, beside the tests, lint and
+elaboration, the whole run of eleven tasks took 1,147 s on this revision, of
+which the progress task took 695 s. The
 progress time below was measured alone with ``make formal
 FORMAL_JOBS=sched:progress`` at a load of 13 to 17, and three runs took
 410 s to 478 s.

@@ -224,7 +224,7 @@ the per-test results behind these rows.
 | Use case 5: every sector leaves exactly once, in order, with zero syndrome or flagged failed, and later sectors are unharmed | checked in every `tb_top` test. `thermal_asperity`, `sync_marks`, `never_converge`, `gate_drop`, `reset_traffic`, `recovery_traffic`, `next_sector_4k` and the retry tests pass, and `long_use_case_1_op` leaves its truncated and its not-converged sector once, in order and flagged, with the others bit-exact | `make test-full`, `make test-long` | met |
 | Use case 6: encoder output matches the model, every written codeword has zero syndrome, written data reads back | every write test passes (the 15 of `+test=all` and the long `write_readback_4k`, `write_back_to_back` and `write_full_rate`), each comparing the encoder output with the model and checking the written codeword's syndrome, and the read-back tests returning the data | `make test-full`, `make test-long` | met |
 | Noiseless input decodes exactly | every zone file of the zone table with the scrambler on and off, the MTR format and the rate-8/10 format whose codewords parity splits, each data back exactly and equal to the model: `noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`, `noiseless_mtr`, `noiseless_parity_split` pass (zone files of the previous revision) | `make coverage` | met |
-| The buffer neither loses, duplicates nor reorders sectors (proved formally) | order, size, held, work, slot and store proved for every depth (slot and store without any rule on read-gate edges), fullgate to depth 24, all nine scheduler covers reached, the detector picker proved for every spread with four covers reached. 10 of 10 tasks pass, 273 s in CI on two cores | `make formal` | met |
+| The buffer neither loses, duplicates nor reorders sectors (proved formally) | order, size, held, work, slot and store proved for every depth (slot and store without any rule on read-gate edges), fullgate to depth 24, all nine scheduler covers reached, the detector picker proved for every spread with four covers reached. 11 of 11 tasks pass, with the bounded progress run below, 1,147 s in `.ci/run` on two cores | `make formal` | met |
 | A sector reported good has zero syndrome | checked by the bench's own syndrome on every good packet of all 66 tests of the coverage run, with no violation. `good_syndrome_count` shows that the check runs | `make coverage` | met |
 | One 600 MHz clock (1,667 ps) at the slow corner | all 17 units meet it, at mixed revisions (`wp_ldpc_dec` +451.9 ps, `wp_eq` +344.4 ps, `wp_sched` +241.2 ps, `wp_cond` +145.5 ps, `wp_interp` +160.3 ps, `wp_timing_loop` +303.9 ps, `wp_sova` +211.5 ps, `wp_det` +333.5 ps on this revision). ACS slice 1,206 ps (slack +434 ps) with the loop closed through the path memory | `make synth`, `make acs-slice` | met for every unit |
 | The full-size design is synthesized and timed | the top level is not synthesized as a whole, because it needs more than 13 GB flattened. The units are synthesized one at a time (3,082,283 cells with eight engines counted) | `make synth` | missed |
