@@ -240,20 +240,15 @@ the per-test results behind these rows.
 | Gate level: started from X in Icarus, the netlist leaves reset with every control output known | 3,000 random cycles in four phases against the RTL, with every table bank loaded first. Every output of every netlist run is known after reset and equals the RTL's: the routed netlists of `wp_cond`, `wp_timing_loop`, `wp_wout` and `wp_ldpc_enc` (this revision) and of `wp_agc` and `wp_metrics` (c00ffa0, same RTL), and the synthesized netlists of `wp_sched`, `wp_release`, `wp_wenc`, `wp_ctrl`, `wp_interp` and the `wp_det` array logic. No reset flop turns unknown later, so no control decision reads a flop without reset | `make gate-sim`, `make gate-sim-synth` | met for the twelve units run; the slices were not run |
 | Gate level: the synthesized netlist passes one top-level test | `clean_2g2_512` and `write_encode_time` pass (119 and 370 checks) with `wp_sched`, `wp_release`, `wp_metrics`, `wp_agc`, `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_wenc` and `wp_ldpc_enc` replaced by their synthesized netlists of revision 68c7b78 (43-minute build, 23-minute run), and `clean_2g2_512` with the routed `wp_cond` and `wp_timing_loop`. The other units stay RTL, the checkers that read internal nets of a replaced unit are left out, and `wp_sched`, `wp_wenc` and `wp_ctrl` have changed since | `make gate-top` | met for unit netlists; the whole core is not run as a netlist |
 
-Runs on this revision. Each run alone (`make bench-tb_top PLUSARGS=+test=NAME`),
-`long_use_case_1_op` passes, and `long_use_case_1_full` and `long_use_case_1`
-fail as listed. With the same RTL, before the last test changes,
-`make bench-tb_timing` (23 of 23), the CI set (20 of 20), `dc_offset_tanh`,
-`next_sector_4k`, `write_eepr4_0g9` and `long_sync_tanh_2g2_20db` pass. With
-the same front end but before the merge of the equalizer, framer and detector
-changes, `long_sync_tanh_0g9_20db`, `_1g5_20db`, `long_sync_lorentz_*_20db`,
-`long_eepr4_seams`, `long_sync_op_tanh_*` and `long_sync_op_lorentz_2g2`
-pass. The seam, MTR and cut-accounting figures of the verification chapter
-were measured on the detector's own revision, before the merge of the
-front-end rules and the picker change, and were not rerun. The other tests of
-`+test=all` and `+test=long` were not run on this revision. The six-core
-`.ci/run` passed, and only documents and the code of the model self-test
-changed after it.
+Runs on this revision. `make test-full` passed with 378 tests and cases and no
+failure (74 `tb_top` tests) on revision 158f40c with the bench fix of the
+duplicate-codeword tests. The resets added to `wp_interp` and `wp_det` after
+it were checked by the CI set, `tb_timing`, `tb_sova` and 22 top-level tests
+on their own branch. All 30 other tests of `+test=long` passed on revision
+430afb9, which holds those resets, and `long_use_case_1` and
+`long_use_case_1_full` passed on their own branch after a merge of that
+revision. `.ci/run` (below) ran on the final revision. The coverage figures
+are from an earlier revision.
 
 The synthesis figures are per unit, before placement, with the revision of
 each unit given in `doc/implementation.rst`. The SNR of the channel model is
