@@ -246,8 +246,8 @@ duplicate-codeword tests. The resets added to `wp_interp` and `wp_det` after
 it were checked by the CI set, `tb_timing`, `tb_sova` and 22 top-level tests
 on their own branch. All 30 other tests of `+test=long` passed on revision
 430afb9, which holds those resets, and `long_use_case_1` and
-`long_use_case_1_full` passed on their own branch after a merge of that
-revision. `.ci/run` (below) ran on the final revision. The coverage figures
+`long_use_case_1_full` passed on their own branch after a merge of revision
+1e60d56, which holds them too. `.ci/run` (below) ran on the final revision. The coverage figures
 are from an earlier revision.
 
 The synthesis figures are per unit, before placement, with the revision of
