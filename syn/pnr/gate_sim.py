@@ -221,8 +221,11 @@ def gate_models(folder):
     """Copy the cell models, giving flop outputs a 10 ps delay.
 
     The zero-delay clock tree of the netlist would otherwise race the data from
-    a flop on a shorter branch into a flop on a longer one.
+    a flop on a shorter branch into a flop on a longer one, and in Verilator a
+    netlist flop could change before an RTL flop that samples it on the same
+    edge. Returns no models when a flop model has no output buffer to delay.
     """
+    os.makedirs(folder, exist_ok=True)
     models = []
     for name in sorted(os.listdir(CELL_DIR)):
         if "RVT" not in name or not name.endswith(".v"):
@@ -230,8 +233,9 @@ def gate_models(folder):
         source = os.path.join(CELL_DIR, name)
         if "_SEQ_" in name:
             with open(source) as model:
-                text = model.read()
-            text = re.sub(r"\bbuf \((QN?), ", r"buf #0.01 (\1, ", text)
+                text, count = re.subn(r"\bbuf \((QN?), ", r"buf #0.01 (\1, ", model.read())
+            if count == 0:
+                return []
             target = os.path.join(folder, name)
             with open(target, "w") as model:
                 model.write(text)
@@ -469,9 +473,10 @@ def main():
     if not os.path.isdir(CELL_DIR):
         log("FAIL, set FLOW_HOME to the OpenROAD flow directory")
         return 1
-    model_folder = os.path.join(build, "gate_sim", "models")
-    os.makedirs(model_folder, exist_ok=True)
-    models = gate_models(model_folder)
+    models = gate_models(os.path.join(build, "gate_sim", "models"))
+    if not models:
+        log(f"FAIL, a flop model in {CELL_DIR} has no output buffer to delay")
+        return 1
     results = {unit: check_unit(unit, build, flow_build, models) for unit in units}
     passed = sum(results.values())
     log(f"{passed} passed, {len(results) - passed} failed of {len(results)}")

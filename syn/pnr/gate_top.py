@@ -8,6 +8,8 @@ import subprocess
 import sys
 import time
 
+from gate_sim import gate_models
+
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 FLOW_HOME = os.environ.get("FLOW_HOME", "")
 CELL_DIR = os.path.join(FLOW_HOME, "platforms", "asap7", "verilog", "stdcell")
@@ -93,31 +95,6 @@ def port_list(script, log_path):
                 direction, msb, lsb, name = match.groups()
                 ports[name] = (direction, abs(int(msb) - int(lsb)) + 1)
     return ports
-
-
-def cell_models(folder):
-    """Return the RVT cell models, with flop outputs delayed by 10 ps in a copy.
-
-    Verilator evaluates a flop's UDP in the same time step as the RTL flops
-    that sample its output, so an RTL flop could take the new value.
-    """
-    os.makedirs(folder, exist_ok=True)
-    models = []
-    for name in sorted(os.listdir(CELL_DIR)):
-        if "RVT" not in name or not name.endswith(".v"):
-            continue
-        source = os.path.join(CELL_DIR, name)
-        if "_SEQ_" in name:
-            with open(source) as model:
-                text, count = re.subn(r"\bbuf \((QN?), ", r"buf #0.01 (\1, ", model.read())
-            if count == 0:
-                log(f"FAIL, no flop output buffer found in {source}")
-                return []
-            source = os.path.join(folder, name)
-            with open(source, "w") as model:
-                model.write(text)
-        models.append(source)
-    return models
 
 
 def instances(text, modules):
@@ -357,12 +334,13 @@ def main():
         log(f"bind kept: {line}")
 
     # Add the netlists, the cell models and the macro models
-    cells = cell_models(os.path.join(build, "models"))
-    if len(cells) != 5:
-        log(f"FAIL, expected five RVT cell model files in {CELL_DIR}, found {len(cells)}")
+    cells = gate_models(os.path.join(build, "models"))
+    if len(cells) != 6:
+        log(f"FAIL, expected five RVT cell model files with flop output buffers and empty.v in "
+            f"{CELL_DIR}, found {len(cells)}")
         return 1
     file_list += [netlist for netlist, _ in netlists.values()]
-    file_list += cells + [os.path.join(CELL_DIR, "empty.v"), MACRO_MODELS]
+    file_list += cells + [MACRO_MODELS]
     # Check that every module of the build is defined once
     owners = {}
     for entry in file_list:
