@@ -945,7 +945,7 @@ Layout results
 Every figure below was measured with ``make pnr`` and printed by
 ``make pnr-report``. The revision column gives the commit that was laid out.
 The RTL of every unit in the table but ``wp_sched`` equals this revision's.
-``wp_cond``, ``wp_timing_loop``, ``wp_wout`` and ``wp_ldpc_enc`` were laid out on this revision's RTL, and ``wp_agc``, ``wp_metrics``
+``wp_cond``, ``wp_timing_loop``, ``wp_ctrl``, ``wp_wout`` and ``wp_ldpc_enc`` were laid out on this revision's RTL, and ``wp_agc``, ``wp_metrics``
 and ``wp_release`` have not changed since c00ffa0 (only the ``fe_cfg`` input
 of ``wp_agc`` has grown, by 16 bits that it does not read). ``wp_sched`` has
 changed since c00ffa0 (a beat in flight to a slot given to a new sector in the
@@ -995,6 +995,19 @@ threads on a shared machine under load.
      - 2,164
      - 41.1%
      - 3.05
+     - 0
+     - 0
+     - 25
+   * - ``wp_ctrl``
+     - 99e4ebb
+     - 199.1
+     - 0.0
+     - 22.0
+     - 41.4
+     - 13,474
+     - 4,255
+     - 42.5%
+     - 2.50
      - 0
      - 0
      - 25
