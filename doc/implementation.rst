@@ -950,9 +950,9 @@ and ``wp_release`` have not changed since c00ffa0 (only the ``fe_cfg`` input
 of ``wp_agc`` has grown, by 16 bits that it does not read). ``wp_sched`` has
 changed since c00ffa0 (a beat in flight to a slot given to a new sector in the
 same cycle is dropped, and its output-stage registers are reset), so its row
-is a result of that revision only. ``wp_wout`` and ``wp_ldpc_enc`` were laid
-out with the repair script of Flow settings, and their cell counts include
-about 3,200 and 6,000 hold buffers. The run times were measured with four
+is a result of that revision only. ``wp_ctrl``, ``wp_wout`` and
+``wp_ldpc_enc`` were laid out with the repair script of Flow settings, and the
+cell counts of the last two include about 3,200 and 6,000 hold buffers. The run times were measured with four
 threads on a shared machine under load.
 
 .. list-table:: Routed units at 1,667 ps (make pnr)
