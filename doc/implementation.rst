@@ -1244,7 +1244,7 @@ units that have no layout.
      - The edge table and its ``pshift_mem`` and ``prow_mem``, which are table
        state without reset as specified
    * - ``wp_ctrl``
-     - Synthesized
+     - Routed
      - Pass
      - 0 of 2,032
      - None
@@ -1480,8 +1480,8 @@ What was not done
   parasitics and the clock tree are covered by the layout, for the units
   that were laid out.
 * Several units have no layout on this revision (see Units not laid out).
-  The gate-level run from unknown values covers the routed netlists of five
-  units and the synthesized netlists of six more, but not the slices.
+  The gate-level run from unknown values covers the routed netlists of seven
+  units and the synthesized netlists of five more, but not the slices.
 * The units whose RTL changed for the gate-level run (``wp_sched``,
   ``wp_wenc``, ``wp_interp``, ``wp_det``) and ``wp_ctrl`` keep the synthesis
   figures of their earlier revisions in the results table above.

@@ -237,7 +237,7 @@ the per-test results behind these rows.
 | formal: ordering, ownership, nothing lost or duplicated, and progress within a bound, each also as concurrent SVA in Verilator | ordering, ownership and the buffer properties proved as in the row above, and their concurrent twins run in every bench that compiles the scheduler. Progress (`a_head_progress`) is a bounded run: a non-empty queue never goes 49 cycles without a packet being taken, to a depth of 73 cycles from reset, with every neighbour answering within three cycles, one global iteration, no retry and one flush per packet (478 s alone on a loaded machine; a bound of 48 fails at step 52). It is not proved for every depth, nor for larger budgets or retries | `make formal` | met for ordering and ownership; progress met only as a bounded run at one global iteration |
 | mutants: 30 one-line RTL faults, each survivor caught by a new test or proved equivalent, at most two waived | all 30 rows run: 26 killed, M14 proved equivalent, M07 and M37 waived with their reasons, M38 survives | `make mutants-ci`, `make mutant-proofs` | missed (M38) |
 | Layout at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | nine units meet it, with no DRC violation and no open net: `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout` and `wp_ldpc_enc` laid out on this revision, and `wp_agc`, `wp_metrics` and `wp_release` (RTL unchanged since) and `wp_sched` (changed since) on revision c00ffa0. Worst setup slack at the slow corner +35.6 ps (`wp_release`) to +191.1 ps, worst hold slack at the fast corner +3.6 ps (`wp_ldpc_enc`) to +36.3 ps. `wp_wenc` stopped in the repair after the clock tree with -98.2 ps of hold, and `wp_interp`, `wp_det`, the slices and `wp_sched` on this revision were not laid out | `make pnr`, `make pnr-report` | missed (`wp_wenc`; units and slices not laid out) |
-| Gate level: started from X in Icarus, the netlist leaves reset with every control output known | 3,000 random cycles in four phases against the RTL, with every table bank loaded first. Every output of every netlist run is known after reset and equals the RTL's: the routed netlists of `wp_cond`, `wp_timing_loop`, `wp_wout` and `wp_ldpc_enc` (this revision) and of `wp_agc` and `wp_metrics` (c00ffa0, same RTL), and the synthesized netlists of `wp_sched`, `wp_release`, `wp_wenc`, `wp_ctrl`, `wp_interp` and the `wp_det` array logic. No reset flop turns unknown later, so no control decision reads a flop without reset | `make gate-sim`, `make gate-sim-synth` | met for the twelve units run; the slices were not run |
+| Gate level: started from X in Icarus, the netlist leaves reset with every control output known | 3,000 random cycles in four phases against the RTL, with every table bank loaded first. Every output of every netlist run is known after reset and equals the RTL's: the routed netlists of `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout` and `wp_ldpc_enc` (this revision) and of `wp_agc` and `wp_metrics` (c00ffa0, same RTL), and the synthesized netlists of `wp_sched`, `wp_release`, `wp_wenc`, `wp_interp` and the `wp_det` array logic. No reset flop turns unknown later, so no control decision reads a flop without reset | `make gate-sim`, `make gate-sim-synth` | met for the twelve units run; the slices were not run |
 | Gate level: the synthesized netlist passes one top-level test | `clean_2g2_512` and `write_encode_time` pass (119 and 370 checks) with `wp_sched`, `wp_release`, `wp_metrics`, `wp_agc`, `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_wenc` and `wp_ldpc_enc` replaced by their synthesized netlists of revision 68c7b78 (43-minute build, 23-minute run), and `clean_2g2_512` with the routed `wp_cond` and `wp_timing_loop`. The other units stay RTL, the checkers that read internal nets of a replaced unit are left out, and `wp_sched`, `wp_wenc` and `wp_ctrl` have changed since | `make gate-top` | met for unit netlists; the whole core is not run as a netlist |
 
 Runs on this revision. `make test-full` passed with 378 tests and cases and no
@@ -264,7 +264,7 @@ without failing.
 Features not yet complete:
 
 - Layout (`make pnr`): `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout` and `wp_ldpc_enc` are laid out on this revision, and `wp_agc`, `wp_metrics`, `wp_release` and `wp_sched` on revision c00ffa0. `wp_sched` has changed since (the dropped beat to a reassigned slot and the reset output stage), so it is not laid out on this revision. `wp_interp`, `wp_det` (array logic) and the slices of `wp_sova`, `wp_ldpc_dec`, `wp_sbuf`, `wp_frame` and `wp_eq` have configurations but were not run, because one layout runs at a time and a unit takes 16 to 81 minutes. None of the five large units is laid out whole.
-- The gate-level check from unknown values covers the routed netlists of `wp_cond`, `wp_timing_loop`, `wp_wout`, `wp_ldpc_enc`, `wp_agc` and `wp_metrics` and the synthesized netlists of the other units laid out or queued, but no slice. The top-level test on netlists replaces ten units at most (with netlists of revision 68c7b78) and runs two tests.
+- The gate-level check from unknown values covers the routed netlists of `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_ldpc_enc`, `wp_agc` and `wp_metrics` and the synthesized netlists of the other units laid out or queued, but no slice. The top-level test on netlists replaces ten units at most (with netlists of revision 68c7b78) and runs two tests.
 
 Failing tests:
 
