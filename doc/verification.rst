@@ -1182,19 +1182,11 @@ test of a bench on its own.
      - Make target
    * - ``.ci/run`` on a clean clone, two cores (``taskset -c 0,1 .ci/run``,
        other work kept off both cores)
-     - 30.3 minutes (1,818 s): ``make test`` 636 s (322 passed, 0 failed) with
-       ``make lint`` 104 s, ``make formal`` 273 s and ``make elab`` 331 s
-       beside it, then ``make mutants-ci`` 1,182 s, on the revision before the
-       last mutant waiver, where M37 and M38 still counted as failures
-     - aim of half an hour
-     - ``.ci/run``
-   * - ``.ci/run`` on a clean clone, six cores (cores 2 to 7) beside a layout
-       run
-     - 23.2 minutes (1,394 s), passed: ``make test`` 719 s (322 passed, 0
-       failed) with ``make lint`` 209 s, ``make formal`` 429 s and ``make
-       elab`` 571 s beside it, then ``make mutants-ci`` 675 s (29 passed, M38
-       a known failure). Only documents and the code of the model self-test
-       changed after this run
+     - 45.7 minutes (2,744 s), passed: ``make test`` 1,555 s (334 passed, 0
+       failed) with ``make lint`` 261 s, ``make elab`` 700 s and ``make
+       formal`` 1,147 s (11 tasks) beside it, then ``make mutants-ci``
+       1,189 s (30 passed). Earlier revisions took 30.3 minutes on two cores
+       and 23.2 minutes on six, before ten more CI tests and the progress task
      - aim of half an hour
      - ``.ci/run``
    * - ``tb_top`` C++ compile

@@ -228,14 +228,14 @@ the per-test results behind these rows.
 | A sector reported good has zero syndrome | checked by the bench's own syndrome on every good packet of all 66 tests of the coverage run, with no violation. `good_syndrome_count` shows that the check runs | `make coverage` | met |
 | One 600 MHz clock (1,667 ps) at the slow corner | all 17 units meet it, at mixed revisions (`wp_ldpc_dec` +451.9 ps, `wp_eq` +344.4 ps, `wp_sched` +241.2 ps, `wp_cond` +145.5 ps, `wp_interp` +160.3 ps, `wp_timing_loop` +303.9 ps, `wp_sova` +211.5 ps, `wp_det` +333.5 ps on this revision). ACS slice 1,206 ps (slack +434 ps) with the loop closed through the path memory | `make synth`, `make acs-slice` | met for every unit |
 | The full-size design is synthesized and timed | the top level is not synthesized as a whole, because it needs more than 13 GB flattened. The units are synthesized one at a time (3,082,283 cells with eight engines counted) | `make synth` | missed |
-| CI of lint, test, elab, formal and mutants within half an hour | 30.3 minutes (1,818 s) on two cores, on the revision before the last mutant waiver. 23.2 minutes (1,394 s) on six cores beside a layout run. Coverage is not part of `.ci/run` | `.ci/run` | missed on two cores, met on six cores |
-| lint: Verilator `-Wall` and slang on each shipped build, every waiver with a reason | passed in the six-core `.ci/run` (209 s) | `make lint` | met |
-| elab: no unintended latch, combinational loop, undriven or multiply driven net | passed in the six-core `.ci/run` (571 s) | `make elab` | met |
-| test: self-checking unit and top-level tests with assertions on | 322 passed, 0 failed in both `.ci/run` runs, with the known failures reported and not counted | `make test` | met |
+| CI of lint, test, elab, formal and mutants within half an hour | passed in 45.7 minutes (2,744 s) on two cores (`taskset -c 0,1 .ci/run` on a clean clone of revision fa1331d, other work kept off both cores): `make test` 1,555 s with `make lint` 261 s, `make elab` 700 s and `make formal` 1,147 s beside it, then `make mutants-ci` 1,189 s. After it only documents and the gate-level scripts, which CI does not run, changed. Coverage is not part of `.ci/run` | `.ci/run` | missed |
+| lint: Verilator `-Wall` and slang on each shipped build, every waiver with a reason | passed in `.ci/run` (261 s on two cores) | `make lint` | met |
+| elab: no unintended latch, combinational loop, undriven or multiply driven net | passed in `.ci/run` (700 s on two cores) | `make elab` | met |
+| test: self-checking unit and top-level tests with assertions on | 334 passed, 0 failed in `.ci/run` (model self-test 236, `tb_ldpc` 15, `tb_sova` 28, `tb_timing` 25, and the 30 `tb_top` tests of `+test=ci`), with no known failure listed | `make test` | met |
 | coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | lines 96.6% (2,754 of 2,851 line and branch points), toggles 93.9%. 63 of 66 units at 90% of lines, below it `wp_sched_queue` 88.9%, `wp_metrics_count` 88.9% and `wp_ram_sp` 22.7%. 65 of 66 cover points, all but `write_underrun`. Measured over the 66 tests that `+test=all` held then (it selects 70 now) | `make coverage` | missed |
 | Coverage in CI | `make coverage` takes about 50 minutes on its own and is not part of `.ci/run` | `.ci/run` | missed |
 | formal: ordering, ownership, nothing lost or duplicated, and progress within a bound, each also as concurrent SVA in Verilator | ordering, ownership and the buffer properties proved as in the row above, and their concurrent twins run in every bench that compiles the scheduler. Progress (`a_head_progress`) is a bounded run: a non-empty queue never goes 49 cycles without a packet being taken, to a depth of 73 cycles from reset, with every neighbour answering within three cycles, one global iteration, no retry and one flush per packet (478 s alone on a loaded machine; a bound of 48 fails at step 52). It is not proved for every depth, nor for larger budgets or retries | `make formal` | met for ordering and ownership; progress met only as a bounded run at one global iteration |
-| mutants: 30 one-line RTL faults, each survivor caught by a new test or proved equivalent, at most two waived | all 30 rows run: 26 killed, M14 proved equivalent, M07 and M37 waived with their reasons, M38 survives | `make mutants-ci`, `make mutant-proofs` | missed (M38) |
+| mutants: 30 one-line RTL faults, each survivor caught by a new test or proved equivalent, at most two waived | 30 of 30 rows pass in `.ci/run`: 27 killed (M38 now by `apb_duplicate_close`), M14 proved equivalent, M07 and M37 waived with their reasons | `make mutants-ci`, `make mutant-proofs` | met |
 | Layout at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | nine units meet it, with no DRC violation and no open net: `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout` and `wp_ldpc_enc` laid out on this revision, and `wp_agc`, `wp_metrics` and `wp_release` (RTL unchanged since) and `wp_sched` (changed since) on revision c00ffa0. Worst setup slack at the slow corner +35.6 ps (`wp_release`) to +191.1 ps, worst hold slack at the fast corner +3.6 ps (`wp_ldpc_enc`) to +36.3 ps. `wp_wenc` stopped in the repair after the clock tree with -98.2 ps of hold, and `wp_interp`, `wp_det`, the slices and `wp_sched` on this revision were not laid out | `make pnr`, `make pnr-report` | missed (`wp_wenc`; units and slices not laid out) |
 | Gate level: started from X in Icarus, the netlist leaves reset with every control output known | 3,000 random cycles in four phases against the RTL, with every table bank loaded first. Every output of every netlist run is known after reset and equals the RTL's: the routed netlists of `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout` and `wp_ldpc_enc` (this revision) and of `wp_agc` and `wp_metrics` (c00ffa0, same RTL), and the synthesized netlists of `wp_sched`, `wp_release`, `wp_wenc`, `wp_interp` and the `wp_det` array logic. No reset flop turns unknown later, so no control decision reads a flop without reset | `make gate-sim`, `make gate-sim-synth` | met for the twelve units run; the slices were not run |
 | Gate level: the synthesized netlist passes one top-level test | `clean_2g2_512` and `write_encode_time` pass (119 and 370 checks) with `wp_sched`, `wp_release`, `wp_metrics`, `wp_agc`, `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_wenc` and `wp_ldpc_enc` replaced by their synthesized netlists of revision 68c7b78 (43-minute build, 23-minute run), and `clean_2g2_512` with the routed `wp_cond` and `wp_timing_loop`. The other units stay RTL, the checkers that read internal nets of a replaced unit are left out, and `wp_sched`, `wp_wenc` and `wp_ctrl` have changed since | `make gate-top` | met for unit netlists; the whole core is not run as a netlist |
@@ -279,7 +279,7 @@ Targets missed:
 - The fixed-point loss was not measured under the timing chapter's five new front-end rules or on the regenerated zone files. Its figures above come from the previous rules.
 - The fixed-point loss misses 0.3 dB at both points. A split chain (floating-point detector and decoder on the bit-true front end's samples) puts the whole gap in the front end, where the failed sectors are timing slips. With the equalizer taps frozen the gap fell to 0.27 and 0.21 dB on an earlier zone revision, so sign-error LMS in fixed point is the main cause. The failure-rate gap is not resolved within about 1 dB at this sample size.
 - The hard sector of use case 1 finishes at 4.40 to 4.46 sector times (4.58 at full load) against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
-- `.ci/run` takes 30.3 minutes on two cores against the aim of half an hour (23.2 minutes on six cores). `make mutants-ci` is the longest step (1,182 s on two cores), because each `tb_sova` row rebuilds the detector engine and each `tb_top` row rebuilds the whole design. Coverage is not part of it, as noted above.
+- `.ci/run` takes 45.7 minutes on two cores against the aim of half an hour. `make test` (1,555 s) grew with ten more CI tests and shares the two cores with the bounded progress proof (695 s of the 1,147 s of `make formal`), and `make mutants-ci` (1,189 s) rebuilds the detector engine for each `tb_sova` row and the whole design for each `tb_top` row. Coverage is not part of it, as noted above.
 - The detector pass takes 5,783 cycles against the budget of about 5,700. No window waits for a seam any more, but every window spends about 30 cycles beyond its steps and its flush against the 25 of the budget, and the first round starts its eight windows five cycles apart, which the last engine carries to the end of the pass.
 - The top level is not synthesized as a whole, because it needs more than 13 GB flattened. The units are synthesized and timed one at a time.
 - `wp_wenc` does not meet the layout sign-off: its run stopped in the repair after the clock tree with -98.2 ps of hold slack at the fast corner after 7,995 hold buffers, on the write-data pins of the buffer macros and on flops that load the `s_axis` data straight. The run was not repeated on this revision.
