@@ -1445,16 +1445,14 @@ test of a bench on its own.
        a detector pass on the current front end
      - 30 rows, at most two waived
      - ``make mutants-ci``, ``make mutant-proofs``
-   * - Code and functional coverage of ``tb_top`` over ``+test=all`` (66
+   * - Code and functional coverage of ``tb_top`` over ``+test=all`` (81
        tests, each in its own process)
-     - lines 96.6% (2,754 of 2,851 line and branch points), toggles 93.9%; 63
-       of 66 units at 90% of lines, below it ``wp_sched_queue`` 88.9%,
-       ``wp_metrics_count`` 88.9% (one saturation line) and ``wp_ram_sp``
-       22.7% (shape functions evaluated at elaboration); 65 of 66 cover points
-       hit, all but ``write_underrun``. The run of 65 tests took 40 minutes,
-       two at a time on a shared 8-core machine; ``noiseless_zones_4k`` (8.2
-       minutes) and the new ``iteration_budgets`` (4.1 minutes) were then run
-       on the next bench build and merged, with the RTL unchanged
+     - lines 96.8% (2,837 of 2,931 line and branch points), toggles 94.4%; 64
+       of 66 units at 90% of lines, below it ``wp_metrics_count`` 88.9% (one
+       saturation line) and ``wp_ram_sp`` 22.7% (shape functions evaluated at
+       elaboration), ``wp_sched_queue`` at 94.4%; 65 of 66 cover points hit,
+       all but ``write_underrun``. 81 passed in 60.8 minutes, two at a time
+       on a shared 8-core machine, on revision eb9fa32
      - 90% of lines in every unit, every cover point
      - ``make coverage``
 
@@ -1575,9 +1573,7 @@ checks the mapping they choose.
        for these lines and do not reach them. They reach line 191
        (``overrun_no_slot``, ``flush_no_slot`` and ``no_slot_reports``) and
        lines 238 and 239 (``flush_overrun_run``, a flush that meets an overrun
-       run), measured on the coverage build with ``COVER_ARGS`` naming those
-       tests. ``make coverage`` was not run again
-       over the whole set, so the figures above do not include them.
+       run), which the whole ``make coverage`` run confirms.
    * - ``wp_sched_reserve``
      - 49
      - Saturation of the reserve total.

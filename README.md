@@ -232,7 +232,7 @@ the per-test results behind these rows.
 | lint: Verilator `-Wall` and slang on each shipped build, every waiver with a reason | passed in `.ci/run` (261 s on two cores) | `make lint` | met |
 | elab: no unintended latch, combinational loop, undriven or multiply driven net | passed in `.ci/run` (700 s on two cores) | `make elab` | met |
 | test: self-checking unit and top-level tests with assertions on | 334 passed, 0 failed in `.ci/run` (model self-test 236, `tb_ldpc` 15, `tb_sova` 28, `tb_timing` 25, and the 30 `tb_top` tests of `+test=ci`), with no known failure listed | `make test` | met |
-| coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | lines 96.6% (2,754 of 2,851 line and branch points), toggles 93.9%. 63 of 66 units at 90% of lines, below it `wp_sched_queue` 88.9%, `wp_metrics_count` 88.9% and `wp_ram_sp` 22.7%. 65 of 66 cover points, all but `write_underrun`. Measured over the 66 tests that `+test=all` held then (it selects 70 now) | `make coverage` | missed |
+| coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | lines 96.8% (2,837 of 2,931 line and branch points), toggles 94.4%, over the 81 tests of `+test=all` (81 passed, 60.8 minutes) on revision eb9fa32, whose RTL is this revision's. 64 of 66 units at 90% of lines (`wp_sched_queue` now 94.4%), below it `wp_metrics_count` 88.9% (its saturation line) and `wp_ram_sp` 22.7% (elaboration-time shape functions). 65 of 66 cover points, all but `write_underrun` | `make coverage` | missed (two units) |
 | Coverage in CI | `make coverage` takes about 50 minutes on its own and is not part of `.ci/run` | `.ci/run` | missed |
 | formal: ordering, ownership, nothing lost or duplicated, and progress within a bound, each also as concurrent SVA in Verilator | ordering, ownership and the buffer properties proved as in the row above, and their concurrent twins run in every bench that compiles the scheduler. Progress (`a_head_progress`) is a bounded run: a non-empty queue never goes 49 cycles without a packet being taken, to a depth of 73 cycles from reset, with every neighbour answering within three cycles, one global iteration, no retry and one flush per packet (478 s alone on a loaded machine; a bound of 48 fails at step 52). It is not proved for every depth, nor for larger budgets or retries | `make formal` | met for ordering and ownership; progress met only as a bounded run at one global iteration |
 | mutants: 30 one-line RTL faults, each survivor caught by a new test or proved equivalent, at most two waived | 30 of 30 rows pass in `.ci/run`: 27 killed (M38 now by `apb_duplicate_close`), M14 proved equivalent, M07 and M37 waived with their reasons | `make mutants-ci`, `make mutant-proofs` | met |
@@ -272,7 +272,7 @@ Failing tests:
 
 Targets missed:
 
-- Line coverage of `wp_sched_queue` was 88.9% against 90% in the last full `make coverage`. The order-queue tests added since (`overrun_no_slot`, `flush_no_slot`, `flush_overrun_run`, `no_slot_reports`) reach three of its five missed lines, measured over those tests alone, but not the two that handle the front-end report of a waiting entry and its drop. The full run was not repeated. `wp_metrics_count` (88.9%) misses its saturation line, which needs 2^32 events and cannot be reached from the ports in a simulation of useful length, and `wp_ram_sp` counts its elaboration-time shape functions as lines. The verification chapter gives the reason for every uncovered line.
+- Line coverage of two units is below 90% (`make coverage` on this revision's RTL): `wp_metrics_count` (88.9%) misses its saturation line, which needs 2^32 events and cannot be reached from the ports in a simulation of useful length, and `wp_ram_sp` (22.7%) counts its elaboration-time shape functions as lines, which the coverage script has no way to exclude. `wp_sched_queue` is at 94.4%, with the front-end report of a waiting entry and its drop still unreached. The verification chapter gives the reason for every uncovered line.
 - The cover point `write_underrun` is never hit, because UNDERRUN cannot be raised from the ports.
 - `make coverage` is not part of `.ci/run`. It takes about 50 minutes on its own, two tests at a time.
 - Sync at the zone table's 20 dB in the model's zone check, which starts every trial from a reset front end: the mark is found in 98.0% of 300 trials on the tanh zone at 0.9 Gb/s, and on every zone the timing holds over the whole codeword in only 47% to 87% of the trials (see the verification chapter). At the top level the same zone files find all 1,000 marks at 20 dB. The requirements give no noise level for this statistic, and 20 dB is kept as the reference.
