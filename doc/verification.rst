@@ -1507,7 +1507,7 @@ checks the mapping they choose.
      - 235, 237
      - No DC offset drives the DC sum to its limits.
    * - ``wp_ctrl_tables``
-     - 68
+     - 69
      - No table write carries a select that is not valid.
    * - ``wp_ctrl_zone``
      - 163, 172
@@ -1515,13 +1515,19 @@ checks the mapping they choose.
        DDNP and detector words are not taken. No test writes the DDNP or
        detector words of the retry set.
    * - ``wp_det_jobs``
-     - 66, 67, 69 to 72
+     - 67, 68, 70 to 73
      - Remainder entries for BT_LEN 3, 5, 6, 7, 9, 11, 13, 14, 17, 18 and 19.
        The tests load tables of 8 and 10 positions only.
    * - ``wp_det_jobs``
-     - 175, 177
+     - 231
      - No test programs a path memory below 16, and no job ends inside the
        first window span.
+   * - ``wp_det_jobs``
+     - 149, 165
+     - The live jobs never spread over more than half the sequence space, so
+       the sequence order never goes round in a circle and the picker never
+       takes the order of acceptance (the Known issues of the README list
+       this). The proof of the picker covers both orders.
    * - ``wp_eq``, ``wp_eq_fdts``
      - 279, 731, 732; 452, 453
      - FIR output, LMS accumulator and ideal-sample saturation are not reached.
@@ -1536,7 +1542,7 @@ checks the mapping they choose.
      - 142; 96
      - ``default`` arms of cases that list every value.
    * - ``wp_interp_zps``
-     - 109, 227, 228
+     - 109, 227, 236
      - No thermal asperity falls inside the zero-phase start windows of a
        preamble.
    * - ``wp_ldpc_dec``
