@@ -98,10 +98,10 @@ plainly that nothing covers it yet.
      - While the oldest sector decodes, an engine takes a newer window only if
        it ends before that decode could end with its full budget.
      - ``tb_top`` tests ``long_use_case_1`` and ``long_use_case_1_full``
-       (``make test-long``). The two four-iteration sectors start their
-       release 4.37 and 4.49 sector times after their gates, and 4.55 at
-       full load, later than the architecture's estimate of about 3.8, and
-       none is cut.
+       (``make test-long``, revision e0a89d5). The two four-iteration
+       sectors start their release 4.35 and 4.41 sector times after their
+       gates and end it at 4.40 and 4.46 (4.53 and 4.58 at full load), later
+       than the architecture's estimate of about 3.8, and none is cut.
    * - DR-10
      - medium
      - Interlock stalls depend on the loaded edge order, and a bad order gives
@@ -188,9 +188,12 @@ plainly that nothing covers it yet.
        queue, and merged overruns of different sector sizes share one length.
      - A nearly full queue counts as an overrun, and a change of sector size
        starts a new overrun entry.
-     - The ``order`` proof of ``make formal``, which excludes a gate arriving
-       when a flush has just closed every entry of a full queue. That case
-       still loses the gate (see the known issues).
+     - The ``order`` and ``size`` proofs of ``make formal``, which assume the
+       specification's limit of 4 x 65,535 waiting overruns, and the
+       ``fullgate`` task, which drops that assumption and checks to depth 24
+       that every read gate is recorded, including a gate that follows a
+       flush of a full queue. Beyond the limit a gate is lost (see the known
+       issues).
    * - R-6
      - medium
      - The next read gate changes front-end settings while the previous

@@ -34,9 +34,12 @@ Each unit gets its own folder under ``build/synth`` with the Yosys log, the
 cell statistics, the netlist and the OpenSTA report. One line per unit is
 collected in ``build/synth/summary.txt``. It gives the status, the run time,
 cells, area, worst slack, TNS, peak synthesis memory, the source revision and
-the worst path. The source revision is the last commit that changed one of
-the unit's own files or ``rtl/wp_defs.vh``, with a ``+`` when the working
-tree differs from it.
+the worst path. The source revision is the last commit that changed
+``rtl/wp_defs.vh`` or the file of a module that is left in the unit after
+elaboration, with a ``+`` when the working tree differs from it. Because
+``read_slang`` flattens the unit, that file is the unit's top file (and the
+file of a black-boxed engine), so a change to a submodule alone does not move
+the revision.
 
 A unit fails when synthesis or timing exits with an error, runs past its time
 limit (one hour) or its memory limit (12 GB), leaves a report line that
@@ -353,10 +356,21 @@ source revision as defined above.
      - ``killed[2]`` to ``wphy_nrz[1]``, 9 cells
 
 The revisions differ because the units were run as their sources landed.
-``wp_ctrl``, ``wp_release`` and ``wp_ldpc_enc`` were run before the last
-change to the write path, which does not touch their own files. The rule above
-sees only a unit's top file, so for the three write units, whose last changes
-are in their submodules, the column gives the commit that was synthesized.
+Eight units have RTL changes that the revision in the table does not hold,
+and they were not synthesized again:
+
+* ``wp_ctrl``: de06bb3, ac599b0 and ace87ff.
+* ``wp_interp``: 43032bc (the ZPS reset).
+* ``wp_agc``: f2f90f3 and 56f8a49 (the quiet-beat hold).
+* ``wp_sched``: 08b0919 and b2a3faf.
+* ``wp_det``: a56f126 and f6c1217.
+* ``wp_wenc``: 5b3b504, and 1806eea in the RAM wrapper ``wp_ram_1r1w``.
+* ``wp_ldpc_enc``: 419211d, and 1806eea in ``wp_ram_1r1w``.
+* ``wp_release``: 1806eea in the ``wp_ram_1r1w`` of its inverse codebook.
+
+The revision rule above sees only the top file, so for ``wp_wenc``,
+``wp_ldpc_enc`` and ``wp_wout``, which were synthesized together, the column
+gives the commit that was synthesized rather than the label of the script.
 
 Area is the cell area from Yosys, with flops mapped to ``DFFHQx4_ASAP7_75t_R``
 and macros at their Liberty area. A register name in the worst path column is
@@ -399,7 +413,7 @@ table above (``make synth``), so the total mixes the revisions given there.
      - Share
    * - Eight detector engines (8 x 230,428)
      - 1,843,424
-     - 61.5%
+     - 61.4%
    * - ``wp_ldpc_dec``
      - 460,276
      - 15.3%
@@ -698,10 +712,11 @@ the same kind of path: one AND3 drove the read enables of the 134
 check-message macros, 134 of the 200 worst endpoints were message-macro read
 enables, and the worst input path (``dld_rsp_valid`` to an APP macro read
 enable) failed by 820.4 ps. With the control copies described under Macro
-controls the unit meets the clock (worst slack 355.1 ps, on an input path,
-and 670.4 ps from register to register), and its cycle counts are unchanged (``make bench-tb_ldpc``: 285
-cycles per local iteration and 1,960 cycles per global iteration on the
-4 KiB code). ``wp_det`` failed by 499.8 ps at revision b90d186 on the window
+controls the unit met the clock at revision 1806eea (worst slack 355.1 ps, on
+an input path, and 670.4 ps from register to register), and its cycle counts
+are unchanged (``make bench-tb_ldpc``: 285 cycles per local iteration and
+1,960 cycles per global iteration on the 4 KiB code). The results table gives
+451.9 ps at revision dc7abac. ``wp_det`` failed by 499.8 ps at revision b90d186 on the window
 dispatch, which has since been restructured, and meets the clock at
 revision d740679.
 
@@ -1263,8 +1278,9 @@ units that have no layout.
        for accepted entries
 
 The routed netlists of ``wp_agc`` and ``wp_metrics`` come from the layout run
-of revision c00ffa0, whose RTL of the two units equals this revision's, and
-were run with the bench as it was then (without the table load). The other
+of revision c00ffa0, whose RTL of the two units equals this revision's except
+that the ``fe_cfg`` input of ``wp_agc`` has since grown from 272 to 288 bits,
+which the unit does not read. They were run with the bench as it was then (without the table load). The other
 rows are of this revision. Every control output of every unit in the table
 is known from the first cycle after reset, and every value equals the RTL's.
 
@@ -1483,8 +1499,9 @@ What was not done
   The gate-level run from unknown values covers the routed netlists of seven
   units and the synthesized netlists of five more, but not the slices.
 * The units whose RTL changed for the gate-level run (``wp_sched``,
-  ``wp_wenc``, ``wp_interp``, ``wp_det``) and ``wp_ctrl`` keep the synthesis
-  figures of their earlier revisions in the results table above.
+  ``wp_wenc``, ``wp_interp``, ``wp_det``), and ``wp_ctrl``, ``wp_agc``,
+  ``wp_ldpc_enc`` and ``wp_release``, keep the synthesis figures of their
+  earlier revisions in the results table above (see Results).
 * The top-level test on netlists replaces the ten units of the gate-level
   results at most. ``wp_interp``, ``wp_eq``, ``wp_frame``, ``wp_sbuf``,
   ``wp_det`` with its engines and ``wp_ldpc_dec`` stay RTL in every run.

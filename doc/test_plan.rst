@@ -56,8 +56,11 @@ failed while it ran.
      - Matches packets to read gates in order and checks each one as listed
        below.
 
-Every test starts with a hard reset, runs under a cycle watchdog (600,000
-cycles, 3,000,000 for the long tests) and fails if it ran no check. The bench
+Every test starts with a hard reset, runs under a cycle watchdog and fails if
+it ran no check. The watchdog allows 3,000,000 cycles to a test whose name
+begins with ``long_`` and 600,000 to every other test, including the write
+tests of the long set (``write_readback_4k``, ``write_back_to_back``,
+``write_full_rate``). The bench
 prints one ``TEST name PASS`` or ``FAIL`` line per test and ends with
 ``tb_top: N passed, N failed``.
 

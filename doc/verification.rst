@@ -264,45 +264,102 @@ Each check prints one line, ``TEST <name> PASS`` or ``TEST <name> FAIL`` with
 the reason, and the run ends with one summary line. The test runner collects
 the lines as ``model_selftest.<name>``. A run takes about 35 seconds.
 
+The table gives the checks of this revision's model, which last changed at
+revision 68c7b78, as ``make model-selftest`` ran them on revision 158f40c.
+The same 236 checks pass in ``make test`` in the ``.ci/run`` of revision
+fa1331d.
+
 .. list-table::
    :header-rows: 1
-   :widths: 55 45
+   :widths: 45 10 45
 
    * - Check
+     - Checks
      - Result
+   * - Sector layout at PPER 0, 3 and 5
+     - 5
+     - parity and systematic indices as specified
+   * - Scrambler period, seeds and round trip
+     - 5
+     - period 65,535, data restored
    * - Encoded sectors of all five codes, several layouts
-     - zero syndrome
-   * - Noiseless LLRs, 512-byte and 4 KiB codes
-     - converge in one iteration, exact
-   * - Noisy LLRs, about 4.7% and 1% channel errors
-     - 8 to 12 and 4 to 5 iterations, exact
-   * - Good and bad edge order
-     - identical results
+     - 33
+     - zero syndrome, and a flipped bit is seen
+   * - Decoder on the 512-byte and 4 KiB codes: noiseless LLRs, noisy LLRs at
+       about 4.7% and 1% channel errors, good and bad edge order, cuts
+     - 24
+     - noiseless in one iteration and noisy in 8 to 12 and 4 to 5 iterations,
+       exact, with identical results for both edge orders
    * - Decoder against a second, layer-wide implementation, including a cut
+     - 4
      - identical in 4 of 4 trials
+   * - Codebooks A and B
+     - 7
+     - round trip, invalid words flagged, duplicate codeword refused
    * - Invalid-codeword flag per beat, words at a beat boundary, inside a
        beat and last
+     - 5
      - set from the right beat on
-   * - Scrambler period
-     - 65,535
-   * - White and jitter noise power at 10 and 16 dB
-     - within 2% of the requested value
-   * - Detector, noiseless PR(12321) with the MTR table
-     - exact, no seam conflict
-   * - Detector output against the MTR table, noisy
-     - no violation
+   * - Branch table exclusions at y7 and y6, and the bound checker's rules
+     - 18
+     - the exclusions of the j=2/j=3 rule, and the checker flags exactly the
+       forbidden runs
+   * - MTR sector at PPER 0, 3 and 5
+     - 9
+     - zero syndrome, table positions and release as specified
+   * - Channel levels, white and jitter noise power at 10 and 16 dB, seeds,
+       asperity and ADC words
+     - 9
+     - noise power within 2% of the requested value
+   * - Sector bits (length, marks, precoder)
+     - 3
+     - as specified
+   * - Detector, noiseless PR(12321) with the MTR table, erasures, a priori
+       input, noisy against the MTR table at path memory 24 and 64
+     - 8
+     - exact, no seam conflict and no violation
+   * - Detector seams of 40 noisy MTR later passes and a 4 KiB later pass,
+       with the end mask and carried windows
+     - 2
+     - no seam conflict
    * - Detector BER at path memory 24 and 64, MTR format, 300 sectors
+     - 1
      - 2.251e-3 and 2.164e-3, 4.1% higher at 24 (target at most 5%), see
        `Path memory`_
+   * - Sector replay of a stored sector
+     - 4
+     - decode, repeat, low-reliability count and cut as specified
    * - Floating-point detector and decoder, noiseless and noisy
+     - 5
      - exact, and 99.5% or more of the decisions equal to the fixed-point
        detector's
    * - Front end from the tanh channel to decoded data, clean, backup mark,
        no sync, dropped gate, thermal asperity
+     - 14
      - status, beats and decoded data as expected, search start at
        ``q = 3`` with QUAL = 0
+   * - Front-end rules of the timing chapter (TA_THR in half steps, baseline
+       loop and window, DC bound, LMS gear, ``hb``, loop latency and scaling,
+       mark gear)
+     - 14
+     - each rule as specified
+   * - Preamble training of the equalizer decisions
+     - 4
+     - as specified, with and without a reference
+   * - A priori scaling
+     - 4
+     - unity, floor, saturation and rounding as specified
+   * - TUSER status word
+     - 2
+     - bit fields as specified
+   * - Write chain: scrambler, sector stream, precompensation table, and the
+       encoder on four codes and both codebooks
+     - 56
+     - zero syndrome, a flipped bit seen, release and decode of every
+       written sector
    * - Total
-     - 159 passed, 0 failed
+     - 236
+     - 236 passed, 0 failed
 
 Path memory
 ~~~~~~~~~~~
@@ -350,7 +407,10 @@ of 5%.
 
 The 4,000-sector run meets the target with its upper bound, and its interval
 lies inside that of the 300-sector run. The run took 14 minutes on a shared
-machine, 6.7 minutes of it on the processor.
+machine, 6.7 minutes of it on the processor. It was made on revision e9982b9,
+before the end mask and carried windows of the model (678d685), and was not
+run again. The 300-sector row is of revision 158f40c, whose model is this
+revision's.
 
 Front end
 ~~~~~~~~~
@@ -743,8 +803,10 @@ each run on its own (``+test=NAME``, seed 1). A decided LLR is a nonzero one.
      - 15,359 and 1
      - 0
 
-Every row was measured on this revision, with the end mask and carried
-windows of the detector chapter in place.
+The ``long_mtr_noisy`` row was measured with ``make test-long`` on revision
+430afb9, and the other rows on revision ac44b41 of the detector's own branch,
+before the merge of the front-end rules and the picker change. Both have the
+end mask and carried windows of the detector chapter in place.
 
 Decision check of every pass
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -787,8 +849,8 @@ into the seam state can disagree with bits already emitted, so reachability
 alone did not prevent the conflict. No first pass of the MTR tests raised a
 conflict. With the end mask both runs pass with the seam checkers on.
 
-The decision check gave the totals below on this revision, each test run on
-its own (``+test=NAME``, seed 1). No bound assertion fired in any of them,
+The decision check gave the totals below, each test run on its own
+(``+test=NAME``, seed 1). No bound assertion fired in any of them,
 ``a_seam`` and ``a_no_conflict`` included.
 
 .. list-table::
@@ -833,9 +895,9 @@ its own (``+test=NAME``, seed 1). No bound assertion fired in any of them,
      - not counted
      - 94 expected, in both passes
 
-The rows of the long runs were measured with ``make test-long`` on this
-revision, and the other rows on the detector's own revision, before the merge
-of the front-end rules and the picker change.
+The rows of the long runs were measured with ``make test-long`` on revision
+430afb9, and the other rows on revision ac44b41 of the detector's own branch,
+before the merge of the front-end rules and the picker change.
 
 Every expected violation in ``mtr_checker_catch`` lies at position 0 (y7)
 and ends the labels in ``0111``, the run of three transitions ``x1 x0 y7``
@@ -1157,8 +1219,9 @@ mark was found in 93.2%, 95.3% and 99.0% on the tanh zones and the timing held
 over the codeword in 0.6% to 77.5% of the trials.
 
 ``tb_timing`` programs its own settings. In ``tb_top`` the use case 1 runs,
-``next_sector_4k``, ``dc_offset_tanh``, ``mra_tanh``, ``long_eepr4_seams`` and
-the sync tests on zone files (``long_sync_tanh_*``, ``long_sync_lorentz_*_20db`` and
+``next_sector_4k``, ``dc_offset_tanh``, ``mra_tanh``, ``edge_list_short``,
+``noiseless_zones_512``, ``noiseless_zones_512_swap``, ``noiseless_zones_4k``,
+``long_eepr4_seams`` and the sync tests on zone files (``long_sync_tanh_*``, ``long_sync_lorentz_*_20db`` and
 ``long_sync_op_*``) load them, and the loss sweep reads the tanh zones and the
 Lorentzian zone at 2.2 Gb/s.
 
@@ -1287,13 +1350,13 @@ test of a bench on its own.
    * - Sync mark at first opportunity at the top level
      - 1,000 of 1,000 on each tanh zone file with PR(12321) at the zone
        table's 20 dB (``long_sync_tanh_0g9_20db``, ``_1g5_20db``,
-       ``_2g2_20db``; 985, 986 and 999 two revisions ago) and on the
-       Lorentzian zone file at 2.2 Gb/s (``long_sync_lorentz_2g2_20db``),
-       bit-exact with the model in every trial. Not rerun on this revision:
-       1,000 of 1,000 on the noiseless tanh channel at 2.2 Gb/s
-       (``long_sync_statistic``), on each Lorentzian zone with EEPR4 at 26 dB
-       (``long_sync_0g9``, ``_1g5``, ``_2g2``) and on each tanh zone file at
-       28 dB (``long_sync_tanh_0g9``, ``_1g5``, ``_2g2``)
+       ``_2g2_20db``; 985, 986 and 999 on an earlier revision), on each
+       Lorentzian zone file at 20 dB (``long_sync_lorentz_*_20db``), on the
+       noiseless tanh channel at 2.2 Gb/s (``long_sync_statistic``), on each
+       Lorentzian zone with EEPR4 at 26 dB (``long_sync_0g9``, ``_1g5``,
+       ``_2g2``) and on each tanh zone file at 28 dB (``long_sync_tanh_0g9``,
+       ``_1g5``, ``_2g2``), bit-exact with the model in every trial, on
+       revision 430afb9
      - 99%
      - ``make test-long``
    * - Sync mark at first opportunity with the zone files, model, 300 trials
@@ -1303,7 +1366,8 @@ test of a bench on its own.
        59.7%, 47.0% (tanh) and 86.7%, 84.7%, 87.0% (Lorentzian); all twelve
        noiseless sectors exact
      - 99%
-     - ``gen_zones --check --trials 300`` (see Results in the model)
+     - measured with ``build/zones/gen_zones --check --trials 300`` on
+       revision c8a4433 (see Results in the model)
    * - Use case 1 at 32 dB on the outer zone file, a four-iteration sector
        every eighth (hard sectors with a 6x asperity and 15 and 25 written-in
        errors)
@@ -1323,10 +1387,10 @@ test of a bench on its own.
    * - Sync mark at first opportunity at the top level, each 512-byte zone
        file at its operating point (see Operating points in the top-level test
        plan)
-     - 1,000 of 1,000 on tanh 2.2 Gb/s at 28 dB (581 on the previous
-       revision), bit-exact with the model in every trial. The other five
-       zones (1,000 of 1,000 each on the previous revision) were not all rerun
-       on this revision
+     - 1,000 of 1,000 on each of the six 512-byte zone files, the tanh zones
+       at 28 dB and the Lorentzian zones at 28, 22 and 24 dB (0.9, 1.5 and
+       2.2 Gb/s), bit-exact with the model in every trial, on revision
+       430afb9. Tanh 2.2 Gb/s gave 581 on an earlier revision
      - 99%
      - ``make test-long`` (``long_sync_op_*``)
    * - DC offset, 32 sectors on the tanh zone at 2.2 Gb/s, 10% DC, operating
@@ -1341,7 +1405,8 @@ test of a bench on its own.
        (``tanh_2200_512``) and 100% (``lorentz_2200_512``), against 28.3%,
        89.7% and 100% before the baseline wait and window
      - 99%
-     - ``gen_zones --check --carry --trials 300``
+     - measured with ``build/zones/gen_zones --check --carry --trials 300``
+       on revision c8a4433
    * - Detector decisions of every pass against the branch table
      - ``long_mtr_seams``: 24 sectors at 21 dB, 9 of them with several global
        iterations, 42 passes (18 later) and 322,560 decisions with no
@@ -1392,7 +1457,8 @@ test of a bench on its own.
      - failed sectors leave once, in order, flagged
      - ``make test-long`` (``long_use_case_1_op``)
    * - Core size, eight engines counted
-     - 3,082,283 cells (engines 60%), units at mixed revisions
+     - 3,004,203 cells (engines 61.4%), units at mixed revisions (see the
+       implementation chapter)
      -
      - ``make synth``
    * - RAM wrapper shapes
@@ -1433,8 +1499,9 @@ test of a bench on its own.
        (-0.73 to 0.79); ADC cost 0.35 and 0.20 dB; neither pilot resolves
        sector failure rate 1e-2
      - 0.3 dB
-     - ``build/accuracy/wp_accuracy tests/cases --zone tanh_0g9_512 --pilot
-       --pilot-sectors 30`` (and ``tanh_1g5_512``)
+     - measured with ``build/accuracy/wp_accuracy tests/cases --zone
+       tanh_0g9_512 --pilot --pilot-sectors 30`` (and ``tanh_1g5_512``), after
+       ``make accuracy`` built it
    * - Mutants
      - All 30 rows run in ``make mutants-ci``: 26 killed, M14 proved
        equivalent (``make mutant-proofs``), M07 and M37 waived with their
@@ -1640,13 +1707,16 @@ the tests that hit it.
      - TUSER CUT, a flushed packet, an accepted RETRY or RELEASE (a sector
        was held), TUSER RETRY
    * - ``cg_error``
-     - no sync, backup sync, thermal asperity, edge-list error, and each
-       WFAULT bit (EARLY, UNDERRUN, DROP, SHORT, LONG)
+     - no sync, backup sync, thermal asperity, edge-list error, and the
+       WFAULT bits EARLY, UNDERRUN, DROP, SHORT and LONG
      - the packet outcome and TUSER bits, UNSAT 4,095 on a not converged
        packet, a WFAULT read over APB with the bit set
    * - ``cg_corner``
      - the five corner cases of the requirements
      - see below
+
+WFAULT bit 5 (EDGE) has no bin in ``cg_error``, so a WFAULT read with EDGE set
+is not counted.
 
 The corner bins are defined as follows.
 

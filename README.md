@@ -57,7 +57,7 @@ Known issues.
 | Thermal-asperity detection with LLR erasure | `thermal_asperity` (all), `recovery_traffic` (all), `metrics_frontend` (ci), hard sectors of `long_use_case_1` and `long_use_case_1_full` (long) |
 | 64-phase polyphase interpolator, 0 to 4 samples per cycle | `tb_timing` `bitexact`, `bitexact_run`, `instants` (ci); `clean_1g5_512`, `clean_0g9_512` (all) |
 | Decision-directed timing detector and second-order loop with zero-phase start | `tb_timing` `lock_noiseless`, `lock_noisy`, `freq_acq_worst_phase`, `bitexact_gear` (ci) |
-| AGC | `tb_timing` bit-exact cases (ci), which compare `agc_gain` and the gain stage output with the model in every cycle; `pad_run` (ci) |
+| AGC | `tb_timing` bit-exact cases (ci), which compare `agc_gain` and the gain stage output with the model in every cycle; `tb_timing` `pad_run` (ci) |
 | 10-tap four-parallel equalizer, LMS-adapted | `tb_timing` `lms_drift`, `bitexact_adapt` (ci); zone-file tests with EQ_MU 3, such as `noiseless_zones_512` (ci) and `next_sector_4k` (all) |
 | Programmable five-tap target: PR(12321), EEPR4 or loaded | PR(12321) in most tests; EEPR4 in `tb_timing` `bitexact_eepr4` (ci), `noiseless_zones_512` (ci), `long_clean_eepr4` (long), `write_eepr4_0g9` (all); the loaded target 4, 14, 22, 20, 10 in `tb_timing` `bitexact_loaded` and `loaded_target` (ci) |
 | Preamble qualification | `tb_timing` `preamble_pr12321` (ci); every read test |
@@ -104,9 +104,9 @@ Known issues.
 
 | Feature | Tests |
 | --- | --- |
-| Noiseless input decodes exactly | every zone file of the zone table with the scrambler on and off, the MTR format and the rate-8/10 format whose codewords parity splits, each data back exactly and equal to the model: `noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`, `noiseless_mtr`, `noiseless_parity_split` pass | `make test-full` | met |
+| Noiseless input decodes exactly | `noiseless_zones_512` (ci); `noiseless_zones_512_swap`, `noiseless_zones_4k`, `noiseless_mtr`, `noiseless_parity_split` (all); `tb_sova` `noiseless`, `tb_ldpc` `noiseless` (ci) |
 | The buffer neither loses, duplicates nor reorders sectors | `make formal` order, size, slot and store tasks (ci); the scoreboard of every `tb_top` test |
-| A sector reported good has zero syndrome | checked by the bench's own syndrome on every good packet of every `tb_top` test, with no violation in `make test-full` and `make test-long`. `good_syndrome_count` shows that the check runs | `make test-full` | met |
+| A sector reported good has zero syndrome | the bench's own syndrome of every good packet in every `tb_top` test; `good_syndrome_count` (ci) shows that the check runs |
 | Sync mark on the last window position | `mark_last_window` (all) |
 | Parity straddling a codeword boundary in the branch table | `noiseless_parity_split` (all); `tb_sova` `mtr_parity_split` (ci). At the top level the MTR format places parity between codewords, as in `long_mtr_noisy` (long) |
 | The interpolator skipping a sample at a window edge | cover point `interp_skip_window_edge`, hit in `clean_0g9_512` and `clean_1g5_512` (all); `tb_timing` `instants` (ci) |
@@ -148,7 +148,7 @@ block is the only reset to test alone.
 
 ## Build and test
 
-The build needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla,
+The build needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Yices and bitwuzla,
 a C compiler, GNU make, Python 3 and, optionally, ccache. The test command is
 
 ```
@@ -213,40 +213,51 @@ the per-test results behind these rows.
 | Use case 1: data, status and sampled internal LLRs match the model bit for bit | 16 of 16 sectors bit-exact in data, status and first-pass LLRs, in order, at full load (`long_use_case_1_full`, 725 checks) and in `long_use_case_1` (710 checks). `long_use_case_1_op` decodes 22 of 24 sectors, and the 2 failed ones leave once, in order and bit-exact with the model | `make test-long` | met |
 | Use case 1: the rate is sustained with one global plus up to five local iterations per sector | every normal sector in one global iteration with all five local iterations, gates every 10,176 cycles (2.2 Gb/s back to back), no overrun, no cut (`long_use_case_1_full`) | `make test-long` | met |
 | Use case 1: a sector needing four global iterations every eighth sector is absorbed without stalling | hard sectors 3 and 11 in four global iterations, no stall, no cut, detector utilization 57.5% and decoder 22.6% over 176,238 cycles (`long_use_case_1_full`). Both hard sectors start their release 4.53 and end it 4.58 sector times after their gates, against the third follower's lead point at 3.95 and the architecture's estimate of about 3.8 (DR-9) | `make test-long` | met (the finish misses the estimate, see Known issues) |
-| Use case 2: bit-exact against the model over the zone table | every zone file (both sector sizes, both channels, three rates) with the scrambler on and off, data back exactly and equal to the model (`noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`) | `make test-full` | met |
-| Use case 2: zone changes between sectors through the shadow registers | `zone_change`, `format_scrambler_switch`, `write_zone_change`, `retry_zone_change` and `apb_shadow_commit` pass | `make test-full` | met |
-| Use case 2: sync mark at the first opportunity in at least 99% of 1,000 trials, random phase, ±0.3%, 128-bit preamble, misses printed | top level, 1,000 of 1,000 in each of 18 runs: the tanh zone files at 20 and 28 dB, the Lorentzian zone files at 20 dB and at their operating points (28, 22 and 24 dB), and the Lorentzian channel with EEPR4 at 26 dB, each at 0.9, 1.5 and 2.2 Gb/s (`long_sync_*`). `tb_timing` (in `make test`), Lorentzian with EEPR4: 1,000 of 1,000 at every rate at 26 dB, and 1,000, 999 and 999 at 2.2, 1.5 and 0.9 Gb/s at 20 dB, and tanh at 20 dB 997, 1,000 and 1,000. Every sync test prints its misses | `make test-long`, `make bench-tb_timing` | met |
-| Use case 2: the same statistic in the model's zone check, which starts every trial from a reset front end (300 trials at the zone files' reference noise of 20 dB) | mark in 98.0%, 99.7% and 100% (tanh) and 99.7%, 100% and 100% (Lorentzian) at 0.9, 1.5 and 2.2 Gb/s | `gen_zones --check --trials 300` | missed on the tanh zone at 0.9 Gb/s |
-| Use case 3: the detector never emits a sequence that the branch table forbids | no violation in 322,560 decisions of `long_mtr_seams` (42 passes, 18 of them later passes) and 737,280 of `long_eepr4_seams`, nor in the first passes of every MTR test (`long_mtr_noisy`: 183,568 decided branch-checker steps). `mtr_checker_catch` shows that the checker fails on a narrower table | `make test-full`, `make test-long` | met |
-| Use case 3: path memory 24 costs at most 5% in bit error rate against 64 | 3.85% over 4,000 MTR sectors (95% interval 3.21% to 4.49%, one-sided upper bound 4.39%), 4.1% over the 300 sectors of the self-test | `make path-memory`, `make model-selftest` | met |
+| Use case 2: bit-exact against the model over the zone table | every zone file (both sector sizes, both channels, three rates) with the scrambler on and off, data back exactly and equal to the model (`noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`), on revision 158f40c and again in the coverage run of revision eb9fa32 | `make test-full`, `make coverage` | met |
+| Use case 2: zone changes between sectors through the shadow registers | `zone_change`, `format_scrambler_switch`, `write_zone_change`, `retry_zone_change` and `apb_shadow_commit` pass on revision 158f40c and again in the coverage run of revision eb9fa32 | `make test-full`, `make coverage` | met |
+| Use case 2: sync mark at the first opportunity in at least 99% of 1,000 trials, random phase, ±0.3%, 128-bit preamble, misses printed | top level on revision 430afb9, 1,000 of 1,000 in each of 18 runs: the tanh zone files at 20 dB, at 28 dB and at their operating points (28 dB with other seeds, `long_sync_op_tanh_*`), the Lorentzian zone files at 20 dB and at their operating points (28, 22 and 24 dB), and the Lorentzian channel with EEPR4 at 26 dB, each at 0.9, 1.5 and 2.2 Gb/s (`long_sync_*`), and 1,000 of 1,000 on the noiseless channel (`long_sync_statistic`). `tb_timing` (also in `make test`) on revision 158f40c, Lorentzian with EEPR4: 1,000 of 1,000 at every rate at 26 dB, and 1,000, 999 and 999 at 2.2, 1.5 and 0.9 Gb/s at 20 dB, and tanh at 20 dB 997, 1,000 and 1,000. Every sync test prints its misses | `make test-long`, `make test-full` | met |
+| Use case 2: the same statistic in the model's zone check, which starts every trial from a reset front end (300 trials at the zone files' reference noise of 20 dB) | mark in 98.0%, 99.7% and 100% (tanh) and 99.7%, 100% and 100% (Lorentzian) at 0.9, 1.5 and 2.2 Gb/s, on revision c8a4433, whose zone files and model are this revision's | measured with `build/zones/gen_zones --check --trials 300 tests/cases/zones/*.zone` | missed on the tanh zone at 0.9 Gb/s |
+| Use case 3: the detector never emits a sequence that the branch table forbids | no violation in 322,560 decisions of `long_mtr_seams` (42 passes, 18 of them later passes) and 737,280 of `long_eepr4_seams`, nor in the first passes of every MTR test (`long_mtr_noisy`: 183,568 decided branch-checker steps). `mtr_checker_catch` shows that the checker fails on a narrower table. The long runs are of revision 430afb9, and the MTR tests of `+test=all` passed on revision 158f40c | `make test-full`, `make test-long` | met |
+| Use case 3: path memory 24 costs at most 5% in bit error rate against 64 | 3.85% over 4,000 MTR sectors (95% interval 3.21% to 4.49%, one-sided upper bound 4.39%) on revision e9982b9, before the model's end mask and carried windows, not re-measured since. 4.1% over the 300 sectors of the self-test on revision 158f40c, whose model is this revision's | `make path-memory`, `make model-selftest` | met |
 | Use case 4: within 0.3 dB of the floating-point model at detector BER 1e-3 | tanh 2.2 Gb/s, 512 bytes: no crossing in any chain, behind a floor of 1% to 3% failed sectors. Tanh 2.2 Gb/s, 4 KiB: 0.25 dB (95% interval 0.10 to 2.12). Lorentzian EEPR4 2.2 Gb/s: -0.01 dB (-0.39 to 0.34, open). Pilots of the slower tanh zones: 0.03 dB at 0.9 Gb/s, -0.07 dB at 1.5 Gb/s. All on the previous front-end rules and zone files | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` | missed on the previous rules, not measured on this revision |
 | Use case 4: within 0.3 dB at LDPC sector failure rate 1e-2 | tanh 2.2 Gb/s, 512 bytes: no crossing. Tanh 2.2 Gb/s, 4 KiB: 2.21 dB (0.27 to 4.98). Lorentzian EEPR4 2.2 Gb/s: 0.00 dB (-0.17 to 0.17). The pilots do not resolve 1e-2. Previous front-end rules and zone files | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` | missed on the previous rules, not measured on this revision |
-| Use case 5: every sector leaves exactly once, in order, with zero syndrome or flagged failed, and later sectors are unharmed | checked in every `tb_top` test. `thermal_asperity`, `sync_marks`, `never_converge`, `gate_drop`, `reset_traffic`, `recovery_traffic`, `next_sector_4k` and the retry tests pass, and `long_use_case_1_op` leaves its truncated and its not-converged sector once, in order and flagged, with the others bit-exact | `make test-full`, `make test-long` | met |
-| Use case 6: encoder output matches the model, every written codeword has zero syndrome, written data reads back | every write test passes (the 15 of `+test=all` and the long `write_readback_4k`, `write_back_to_back` and `write_full_rate`), each comparing the encoder output with the model and checking the written codeword's syndrome, and the read-back tests returning the data | `make test-full`, `make test-long` | met |
-| Noiseless input decodes exactly | every zone file of the zone table with the scrambler on and off, the MTR format and the rate-8/10 format whose codewords parity splits, each data back exactly and equal to the model: `noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`, `noiseless_mtr`, `noiseless_parity_split` pass (zone files of the previous revision) | `make coverage` | met |
+| Use case 5: every sector leaves exactly once, in order, with zero syndrome or flagged failed, and later sectors are unharmed | checked in every `tb_top` test. `thermal_asperity`, `sync_marks`, `never_converge`, `gate_drop`, `reset_traffic`, `recovery_traffic`, `next_sector_4k` and the retry tests pass on revision 158f40c, and `long_use_case_1_op` on revision 430afb9 leaves its truncated and its not-converged sector once, in order and flagged, with the others bit-exact | `make test-full`, `make test-long` | met |
+| Use case 6: encoder output matches the model, every written codeword has zero syndrome, written data reads back | every write test passes (the 15 of `+test=all` on revision 158f40c and the long `write_readback_4k`, `write_back_to_back` and `write_full_rate` on revision 430afb9), each comparing the encoder output with the model and checking the written codeword's syndrome, and the read-back tests returning the data | `make test-full`, `make test-long` | met |
+| Noiseless input decodes exactly | every zone file of the zone table with the scrambler on and off, the MTR format and the rate-8/10 format whose codewords parity splits, each data back exactly and equal to the model: `noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`, `noiseless_mtr`, `noiseless_parity_split` pass in the coverage run of revision eb9fa32, whose RTL, benches and zone files are this revision's | `make coverage` | met |
 | The buffer neither loses, duplicates nor reorders sectors (proved formally) | order, size, held, work, slot and store proved for every depth (slot and store without any rule on read-gate edges), fullgate to depth 24, all nine scheduler covers reached, the detector picker proved for every spread with four covers reached. 11 of 11 tasks pass, with the bounded progress run below, 1,147 s in `.ci/run` on two cores | `make formal` | met |
-| A sector reported good has zero syndrome | checked by the bench's own syndrome on every good packet of all 66 tests of the coverage run, with no violation. `good_syndrome_count` shows that the check runs | `make coverage` | met |
-| One 600 MHz clock (1,667 ps) at the slow corner | all 17 units meet it, at mixed revisions (`wp_ldpc_dec` +451.9 ps, `wp_eq` +344.4 ps, `wp_sched` +241.2 ps, `wp_cond` +145.5 ps, `wp_interp` +160.3 ps, `wp_timing_loop` +303.9 ps, `wp_sova` +211.5 ps, `wp_det` +333.5 ps on this revision). ACS slice 1,206 ps (slack +434 ps) with the loop closed through the path memory | `make synth`, `make acs-slice` | met for every unit |
-| The full-size design is synthesized and timed | the top level is not synthesized as a whole, because it needs more than 13 GB flattened. The units are synthesized one at a time (3,082,283 cells with eight engines counted) | `make synth` | missed |
+| A sector reported good has zero syndrome | checked by the bench's own syndrome on every good packet of all 81 tests of the coverage run of revision eb9fa32 and of the long runs of revision 430afb9, with no violation. `good_syndrome_count` shows that the check runs | `make coverage`, `make test-long` | met |
+| Corner case: sync mark on the last window position | `mark_last_window` passes on revision 158f40c, and the cover bin `sync_last_window` is hit in the coverage run of revision eb9fa32 | `make test-full`, `make coverage` | met |
+| Corner case: parity straddling a codeword boundary in the branch table | `noiseless_parity_split` passes on revision 158f40c, and the cover bin `parity_splits_codeword` is hit in the coverage run of revision eb9fa32. `tb_sova` `mtr_parity_split` passes in the same `make test-full` | `make test-full`, `make coverage` | met |
+| Corner case: the interpolator skipping a sample at a window edge | the cover bin `interp_skip_window_edge` is hit in the coverage run of revision eb9fa32 (by `clean_0g9_512` and `clean_1g5_512` in the test plan), and `tb_timing` `instants` passes in `make test-full` on revision 158f40c | `make coverage`, `make test-full` | met |
+| Corner case: iteration budget exhausted while the buffer is full | the cover bin `budget_buffer_full` is hit in the coverage run of revision eb9fa32 (by `hold_cut` and `metrics_events` in the test plan), and both tests pass on revision 158f40c | `make coverage`, `make test-full` | met |
+| Corner case: a zone change with a retry pending | `retry_zone_change` and `hold_retry` pass on revision 158f40c, and the cover bin `retry_zone_change` is hit in the coverage run of revision eb9fa32 | `make test-full`, `make coverage` | met |
+| One 600 MHz clock (1,667 ps) at the slow corner | all 17 units meet it, each on the revision that the implementation chapter gives for it, so the figures are of mixed revisions (worst slack `wp_cond` +112.1 ps at 2d4f06f, `wp_interp` +160.8 ps at 34aff08, `wp_sova` +211.5 ps at be64e7b, `wp_sched` +241.2 ps at a38f924, `wp_timing_loop` +272.7 ps at b50d70d, `wp_eq` +284.5 ps at 4938b71, `wp_det` +333.5 ps at be64e7b, `wp_ldpc_dec` +451.9 ps at dc7abac). `wp_ctrl`, `wp_interp`, `wp_agc`, `wp_sched`, `wp_det`, `wp_wenc`, `wp_ldpc_enc` and `wp_release` have changed since their synthesized revision and were not synthesized again. ACS slice 1,206 ps (slack +434 ps) with the loop closed through the path memory | `make synth`, `TOP=wp_acs_loop make acs-slice` | met for every unit at its synthesized revision |
+| The full-size design is synthesized and timed | the top level is not synthesized as a whole, because it needs more than 13 GB flattened. The units are synthesized one at a time (3,004,203 cells with eight engines counted, of mixed revisions) | `make synth` | missed |
+| Failing paths are fixed in the RTL, not by relaxing the clock, and every timing exception has a reason | every unit is timed at 1,667 ps. `wp_sbuf`, `wp_ldpc_dec` and `wp_det` failed at earlier revisions and were fixed in the RTL. The synthesis constraints hold one exception, the false path from `rst_n`, because the reset tree is built only at placement, and the layout constraints hold none (implementation chapter). The hold failure of the `wp_wenc` layout is not fixed yet (Known issues) | `make synth`, `make pnr` | met in synthesis, missed in layout (`wp_wenc`) |
+| A release has all its features and no known data corruption or hang | the features tables list every feature of the requirements with its tests, and Features not yet complete under Known issues names only sign-off runs (layout and gate level). No data corruption or hang is known within the specification's limits. Beyond them a read gate is lost once more than 4 x 65,535 overruns wait at a full order queue, and overrun packet lengths are exact only while fewer than 256 sectors are outstanding. Progress is checked only as a bounded run | none, from the known issues | none known within the specification's limits |
 | CI of lint, test, elab, formal and mutants within half an hour | passed in 45.7 minutes (2,744 s) on two cores (`taskset -c 0,1 .ci/run` on a clean clone of revision fa1331d, other work kept off both cores): `make test` 1,555 s with `make lint` 261 s, `make elab` 700 s and `make formal` 1,147 s beside it, then `make mutants-ci` 1,189 s. After it only documents and the gate-level scripts, which CI does not run, changed. Coverage is not part of `.ci/run` | `.ci/run` | missed |
 | lint: Verilator `-Wall` and slang on each shipped build, every waiver with a reason | passed in `.ci/run` (261 s on two cores) | `make lint` | met |
 | elab: no unintended latch, combinational loop, undriven or multiply driven net | passed in `.ci/run` (700 s on two cores) | `make elab` | met |
 | test: self-checking unit and top-level tests with assertions on | 334 passed, 0 failed in `.ci/run` (model self-test 236, `tb_ldpc` 15, `tb_sova` 28, `tb_timing` 25, and the 30 `tb_top` tests of `+test=ci`), with no known failure listed | `make test` | met |
 | coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | lines 96.8% (2,837 of 2,931 line and branch points), toggles 94.4%, over the 81 tests of `+test=all` (81 passed, 60.8 minutes) on revision eb9fa32, whose RTL is this revision's. 64 of 66 units at 90% of lines (`wp_sched_queue` now 94.4%), below it `wp_metrics_count` 88.9% (its saturation line) and `wp_ram_sp` 22.7% (elaboration-time shape functions). 65 of 66 cover points, all but `write_underrun` | `make coverage` | missed (two units) |
-| Coverage in CI | `make coverage` takes about 50 minutes on its own and is not part of `.ci/run` | `.ci/run` | missed |
-| formal: ordering, ownership, nothing lost or duplicated, and progress within a bound, each also as concurrent SVA in Verilator | ordering, ownership and the buffer properties proved as in the row above, and their concurrent twins run in every bench that compiles the scheduler. Progress (`a_head_progress`) is a bounded run: a non-empty queue never goes 49 cycles without a packet being taken, to a depth of 73 cycles from reset, with every neighbour answering within three cycles, one global iteration, no retry and one flush per packet (478 s alone on a loaded machine; a bound of 48 fails at step 52). It is not proved for every depth, nor for larger budgets or retries | `make formal` | met for ordering and ownership; progress met only as a bounded run at one global iteration |
+| Coverage in CI | `make coverage` takes about 61 minutes on its own (60.8 minutes on revision eb9fa32) and is not part of `.ci/run` | `.ci/run` | missed |
+| formal: ordering, ownership, nothing lost or duplicated, and progress within a bound, each also as concurrent SVA in Verilator | ordering, ownership and the buffer properties proved as in the row above, and the scheduler's concurrent twins run in every bench that compiles the scheduler. Of the detector picker's properties only `a_window_found`, `a_report_found` and the check that each pick is a candidate have concurrent twins. Its comparisons with the reference (`a_window_pick`, `a_report_pick`) and its order properties (`a_candidate_held`, `a_earlier_one_way`, `a_earlier_chain`, `a_arrival_kept`) are checked only in the proof. Progress (`a_head_progress`) is a bounded run: a non-empty queue never goes 49 cycles without a packet being taken, to a depth of 73 cycles from reset, with every neighbour answering within three cycles, one global iteration, no retry and one flush per packet (478 s alone on a loaded machine; a bound of 48 fails at step 52). It is not proved for every depth, nor for larger budgets or retries | `make formal` | met for the scheduler's ordering and ownership; missed for the detector picker, whose reference comparisons have no concurrent twin; progress met only as a bounded run at one global iteration |
 | mutants: 30 one-line RTL faults, each survivor caught by a new test or proved equivalent, at most two waived | 30 of 30 rows pass in `.ci/run`: 27 killed (M38 now by `apb_duplicate_close`), M14 proved equivalent, M07 and M37 waived with their reasons | `make mutants-ci`, `make mutant-proofs` | met |
 | Layout at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | nine units meet it, with no DRC violation and no open net: `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout` and `wp_ldpc_enc` laid out on this revision, and `wp_agc`, `wp_metrics` and `wp_release` (RTL unchanged since) and `wp_sched` (changed since) on revision c00ffa0. Worst setup slack at the slow corner +35.6 ps (`wp_release`) to +191.1 ps, worst hold slack at the fast corner +3.6 ps (`wp_ldpc_enc`) to +36.3 ps. `wp_wenc` stopped in the repair after the clock tree with -98.2 ps of hold, and `wp_interp`, `wp_det`, the slices and `wp_sched` on this revision were not laid out | `make pnr`, `make pnr-report` | missed (`wp_wenc`; units and slices not laid out) |
-| Gate level: started from X in Icarus, the netlist leaves reset with every control output known | 3,000 random cycles in four phases against the RTL, with every table bank loaded first. Every output of every netlist run is known after reset and equals the RTL's: the routed netlists of `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout` and `wp_ldpc_enc` (this revision) and of `wp_agc` and `wp_metrics` (c00ffa0, same RTL), and the synthesized netlists of `wp_sched`, `wp_release`, `wp_wenc`, `wp_interp` and the `wp_det` array logic. No reset flop turns unknown later, so no control decision reads a flop without reset | `make gate-sim`, `make gate-sim-synth` | met for the twelve units run; the slices were not run |
-| Gate level: the synthesized netlist passes one top-level test | `clean_2g2_512` and `write_encode_time` pass (119 and 370 checks) with `wp_sched`, `wp_release`, `wp_metrics`, `wp_agc`, `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_wenc` and `wp_ldpc_enc` replaced by their synthesized netlists of revision 68c7b78 (43-minute build, 23-minute run), and `clean_2g2_512` with the routed `wp_cond` and `wp_timing_loop`. The other units stay RTL, the checkers that read internal nets of a replaced unit are left out, and `wp_sched`, `wp_wenc` and `wp_ctrl` have changed since | `make gate-top` | met for unit netlists; the whole core is not run as a netlist |
+| Gate level: started from X in Icarus, the netlist leaves reset with every control output known | 3,000 random cycles in four phases against the RTL, with every table bank loaded first. Every output of every netlist run is known after reset and equals the RTL's: the routed netlists of `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout` and `wp_ldpc_enc` (this revision) and of `wp_agc` and `wp_metrics` (c00ffa0, same RTL except that the `fe_cfg` input of `wp_agc` has since grown from 272 to 288 bits, which the unit does not read), and the synthesized netlists of `wp_sched`, `wp_release`, `wp_wenc`, `wp_interp` and the `wp_det` array logic. No reset flop turns unknown later, so no control decision reads a flop without reset | `make gate-sim`, `make gate-sim-synth` | met for the twelve units run; the slices were not run |
+| Gate level: the synthesized netlist passes one top-level test | `clean_2g2_512` and `write_encode_time` pass (119 and 370 checks) with `wp_sched`, `wp_release`, `wp_metrics`, `wp_agc`, `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_wenc` and `wp_ldpc_enc` replaced by their synthesized netlists of revision 68c7b78 (43-minute build, 23-minute run), and `clean_2g2_512` with the routed `wp_cond` and `wp_timing_loop`. The bench binaries of the first two builds (`wp_agc`, `wp_cond` and `wp_timing_loop` synthesized, and the routed `wp_cond` and `wp_timing_loop`) also passed `noisy_512`, `metrics_frontend` and `sync_statistic`, run with the target's arguments. The other units stay RTL, the checkers that read internal nets of a replaced unit are left out, and `wp_sched`, `wp_wenc` and `wp_ctrl` have changed since | `make gate-top` | met for unit netlists; the whole core is not run as a netlist |
 
-Runs on this revision. `make test-full` passed with 378 tests and cases and no
-failure (74 `tb_top` tests) on revision 158f40c with the bench fix of the
-duplicate-codeword tests. The resets added to `wp_interp` and `wp_det` after
-it were checked by the CI set, `tb_timing`, `tb_sova` and 22 top-level tests
-on their own branch. All 30 other tests of `+test=long` passed on revision
-430afb9, which holds those resets, and `long_use_case_1` and
-`long_use_case_1_full` passed on their own branch after a merge of revision
+Top-level runs. No regression ran on this revision itself, so each run is
+named by its own revision. `make test-full` passed with 378 tests and cases
+and no failure (74 `tb_top` tests) on revision 158f40c with the bench fix of
+the duplicate-codeword tests. That revision predates the resets of
+`wp_interp` and `wp_det` and the seven order-queue tests. The resets were
+checked by the CI set, `tb_timing`, `tb_sova` and 22 top-level tests on their
+own branch, and the coverage run of revision eb9fa32, whose RTL, benches and
+test inputs are this revision's, passed all 81 tests of `+test=all`. All 30
+other tests of `+test=long` passed on revision 430afb9, which holds those
+resets, and `long_use_case_1` and `long_use_case_1_full` passed on their own
+branch after a merge of revision
 1e60d56, which holds them too. `.ci/run` (below) ran on the final revision. The coverage figures
 are from an earlier revision.
 
@@ -264,7 +275,7 @@ without failing.
 Features not yet complete:
 
 - Layout (`make pnr`): `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout` and `wp_ldpc_enc` are laid out on this revision, and `wp_agc`, `wp_metrics`, `wp_release` and `wp_sched` on revision c00ffa0. `wp_sched` has changed since (the dropped beat to a reassigned slot and the reset output stage), so it is not laid out on this revision. `wp_interp`, `wp_det` (array logic) and the slices of `wp_sova`, `wp_ldpc_dec`, `wp_sbuf`, `wp_frame` and `wp_eq` have configurations but were not run, because one layout runs at a time and a unit takes 16 to 81 minutes. None of the five large units is laid out whole.
-- The gate-level check from unknown values covers the routed netlists of `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_ldpc_enc`, `wp_agc` and `wp_metrics` and the synthesized netlists of the other units laid out or queued, but no slice. The top-level test on netlists replaces ten units at most (with netlists of revision 68c7b78) and runs two tests.
+- The gate-level check from unknown values covers the routed netlists of `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_ldpc_enc`, `wp_agc` and `wp_metrics` and the synthesized netlists of the other units laid out or queued, but no slice. The top-level test on netlists replaces ten units at most (with netlists of revision 68c7b78) and runs `clean_2g2_512` and `write_encode_time`, and the two front-end builds also ran `noisy_512`, `metrics_frontend` and `sync_statistic`.
 
 Failing tests:
 
@@ -274,7 +285,8 @@ Targets missed:
 
 - Line coverage of two units is below 90% (`make coverage` on this revision's RTL): `wp_metrics_count` (88.9%) misses its saturation line, which needs 2^32 events and cannot be reached from the ports in a simulation of useful length, and `wp_ram_sp` (22.7%) counts its elaboration-time shape functions as lines, which the coverage script has no way to exclude. `wp_sched_queue` is at 94.4%, with the front-end report of a waiting entry and its drop still unreached. The verification chapter gives the reason for every uncovered line.
 - The cover point `write_underrun` is never hit, because UNDERRUN cannot be raised from the ports.
-- `make coverage` is not part of `.ci/run`. It takes about 50 minutes on its own, two tests at a time.
+- The detector picker's comparisons with its reference (`a_window_pick`, `a_report_pick`) and its order properties (`a_candidate_held`, `a_earlier_one_way`, `a_earlier_chain`, `a_arrival_kept`) are proved but have no concurrent twin in Verilator, against the requirement that every formal property also runs as concurrent SVA. Its bound checker checks only that a pick is made and that it is a candidate, because no bench reaches a spread of more than half the sequence space.
+- `make coverage` is not part of `.ci/run`. It takes about 61 minutes on its own, two tests at a time.
 - Sync at the zone table's 20 dB in the model's zone check, which starts every trial from a reset front end: the mark is found in 98.0% of 300 trials on the tanh zone at 0.9 Gb/s, and on every zone the timing holds over the whole codeword in only 47% to 87% of the trials (see the verification chapter). At the top level the same zone files find all 1,000 marks at 20 dB. The requirements give no noise level for this statistic, and 20 dB is kept as the reference.
 - The fixed-point loss was not measured under the timing chapter's five new front-end rules or on the regenerated zone files. Its figures above come from the previous rules.
 - The fixed-point loss misses 0.3 dB at both points. A split chain (floating-point detector and decoder on the bit-true front end's samples) puts the whole gap in the front end, where the failed sectors are timing slips. With the equalizer taps frozen the gap fell to 0.27 and 0.21 dB on an earlier zone revision, so sign-error LMS in fixed point is the main cause. The failure-rate gap is not resolved within about 1 dB at this sample size.
@@ -290,7 +302,7 @@ Design weaknesses found by review, proof or probe:
 - The end mask relies on the branch table's reachability rule of the detector chapter (every state reaches every reachable state in exactly eight steps). Its generator checks it for the rate-6/8 test table, and it holds for any table with every branch enabled, but the core does not check a loaded table against it. A table that breaks it can still give a seam conflict, which the array reports.
 - The model self-test runs 40 noisy MTR later passes and a 4 KiB later pass through the end mask and carried windows without a seam conflict, but with the end mask taken out of a copy of the model, 400 such passes gave no conflict either. The need for the mask is therefore shown not by the self-test but by the top-level runs that saw conflicts before it (`metrics_stalls`, `mtr_noisy_25db`) and by the `tb_sova` cases `seam_later_noisy` and `seam_later_mtr`. A search of the model without the end mask found them among four conflicting seeds in 3,000 without the table and two in 3,000 with it, and the design before the mask stopped on `a_seam` in the first of them.
 - The zero-phase start is near the best a two-window estimate can do with the 96 usable preamble bits, so at 20 dB its frequency error stays near 0.1% rms at 2.2 Gb/s, where the band-limited preview table does not apply. The loop pulls the rest in after the mark.
-- The mark gear is fixed at twice the tracking gain and four times its integral gain, which makes the loop noisy with the recommended gains: in `tb_timing` at 20 dB with EEPR4 (KP_TRK 6, KI_TRK 12), MRK_LEN 4 found the mark with an intact codeword in 997, 998 and 996 of 1,000 trials at 2.2, 1.5 and 0.9 Gb/s against 1,000, 999 and 1,000 without it (`make bench-tb_timing PLUSARGS="+only=sync_2g2_20db,sync_1g5_20db,sync_0g9_20db +mrk_len=4"`). Zones must pick MRK_LEN from sync trials, and the bench runs with MRK_LEN 0.
+- The mark gear is fixed at twice the tracking gain and four times its integral gain, which makes the loop noisy with the recommended gains: in `tb_timing` at 20 dB with EEPR4 (KP_TRK 6, KI_TRK 12), MRK_LEN 4 found the mark with an intact codeword in 997, 998 and 996 of 1,000 trials at 2.2, 1.5 and 0.9 Gb/s against 1,000, 999 and 1,000 without it, on revision 71049ab (`make bench-tb_timing PLUSARGS="+only=sync_2g2_20db,sync_1g5_20db,sync_0g9_20db +mrk_len=4"`). `make test-full` on revision 158f40c gives 1,000, 999 and 999 without it, and the run with the gear was not repeated. Zones must pick MRK_LEN from sync trials, and the bench runs with MRK_LEN 0.
 - The 6-bit ADC cost was measured only at detector BER 1e-3 in the 30-sector pilots of the slower tanh zones, 0.35 dB at 0.9 Gb/s (95% interval 0.18 to 0.56) and 0.20 dB at 1.5 Gb/s (0.04 to 0.39), against 3.0 to 3.8 dB on the previous zone files. The zone at 2.2 Gb/s gives no figure because of its floor.
 - The mean DC loop integrates the samples before the MR-asymmetry stage, so the DC that the correction itself adds is seen only by the baseline loop, and a zone that uses the mean loop alone can carry that offset. This follows from the rule and was not measured.
 - The baseline loop measures the DC through the equalizer, so it sees nothing on a target without DC response (EEPR4), where the mean loop (DC_SHIFT) must be used. Its gain depends on the AGC gain and the equalizer's DC gain, so BLC_SHIFT must be chosen per zone, and a shift that is too small makes the loop ring.
@@ -298,7 +310,7 @@ Design weaknesses found by review, proof or probe:
 - The zone check (`gen_zones --check`) starts every trial from a reset front end unless `--carry` is given, so by default it cannot see state held across read gates. The loss sweep also starts every sector from a reset front end, so the baseline loop's carry-over does not enter its figures.
 - The operating points of the tanh zones are the first 2 dB pilot point without a failed sector in the floating-point chain (30 or 60 sectors a point), so they are coarse.
 - The floating-point chain's sector failure rate of 1e-2 was measured on 512-byte sectors (28.0 dB), not on the 4 KiB outer zone. On that zone the model fails none of the 24 sectors of `long_use_case_1_op` from 28 down to 25 dB, so the run lowers the SNR until the model fails a sector and runs at 24 dB (2 of 24 failing), below the zone's unmeasured operating point.
-- Only the use case 1 runs, `next_sector_4k`, `dc_offset_tanh`, `long_eepr4_seams` and the sync tests on zone files load a zone file. The other top-level tests program the bench's own starting settings, which give exact decoding on noiseless channels but are not tuned.
+- Only the use case 1 runs, `next_sector_4k`, `dc_offset_tanh`, `mra_tanh`, `edge_list_short`, `noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`, `long_eepr4_seams` and the sync tests on zone files load a zone file. The other top-level tests program the bench's own starting settings, which give exact decoding on noiseless channels but are not tuned.
 - The zone generator designs the equalizer on plain bit-rate samples, so at 0.9 and 1.5 Gb/s, where both interpolator paths filter with `hb`, the taps start a little off and the LMS takes up the roll-off above a quarter of the ADC rate.
 - With the timing chapter's recommended EEPR4 gains (KP_TRK 6, KI_TRK 12) the noiseless 4 KiB sector of the Lorentzian zone at 2.2 Gb/s does not converge in the model (nor with KP_TRK 5, or KI_TRK 11 to 14). The generator weakens KP_TRK to 7 there, with which both noiseless sectors decode exactly.
 - The floating-point front end follows the scaled loop, `hb` band-limiting (in the zero-phase start as well), the baseline wait and the baseline window, but not the 4-step bound, which is a fixed-point limit. It takes the wait as samples from 200 cycles into the gate, the figure the timing chapter gives, and the window around zero, because every sector of the loss sweep starts from a reset front end.
