@@ -217,7 +217,7 @@ the per-test results behind these rows.
 | Use case 2: zone changes between sectors through the shadow registers | `zone_change`, `format_scrambler_switch`, `write_zone_change`, `retry_zone_change` and `apb_shadow_commit` pass on revision 158f40c and again in the coverage run of revision eb9fa32 | `make test-full`, `make coverage` | met |
 | Use case 2: sync mark at the first opportunity in at least 99% of 1,000 trials, random phase, ±0.3%, 128-bit preamble, misses printed | top level on revision 430afb9, 1,000 of 1,000 in each of 18 runs: the tanh zone files at 20 dB, at 28 dB and at their operating points (28 dB with other seeds, `long_sync_op_tanh_*`), the Lorentzian zone files at 20 dB and at their operating points (28, 22 and 24 dB), and the Lorentzian channel with EEPR4 at 26 dB, each at 0.9, 1.5 and 2.2 Gb/s (`long_sync_*`), and 1,000 of 1,000 on the noiseless channel (`long_sync_statistic`). `tb_timing` (also in `make test`) on revision 158f40c, Lorentzian with EEPR4: 1,000 of 1,000 at every rate at 26 dB, and 1,000, 999 and 999 at 2.2, 1.5 and 0.9 Gb/s at 20 dB, and tanh at 20 dB 997, 1,000 and 1,000. Every sync test prints its misses | `make test-long`, `make test-full` | met |
 | Use case 2: the same statistic in the model's zone check, which starts every trial from a reset front end (300 trials at the zone files' reference noise of 20 dB) | mark in 98.0%, 99.7% and 100% (tanh) and 99.7%, 100% and 100% (Lorentzian) at 0.9, 1.5 and 2.2 Gb/s, on revision c8a4433, whose zone files and model are this revision's | measured with `build/zones/gen_zones --check --trials 300 tests/cases/zones/*.zone` | missed on the tanh zone at 0.9 Gb/s |
-| Use case 3: the detector never emits a sequence that the branch table forbids | no violation in 322,560 decisions of `long_mtr_seams` (42 passes, 18 of them later passes) and 737,280 of `long_eepr4_seams`, nor in the first passes of every MTR test (`long_mtr_noisy`: 183,568 decided branch-checker steps). `mtr_checker_catch` shows that the checker fails on a narrower table. The long runs are of revision 430afb9, and the MTR tests of `+test=all` passed on revision 158f40c | `make test-full`, `make test-long` | met |
+| Use case 3: the detector never emits a sequence that the branch table forbids | no violation in 322,560 decisions of `long_mtr_seams` (42 passes, 18 of them later passes) and 737,280 of `long_eepr4_seams`, nor in the first passes of every MTR test (`long_mtr_noisy`: 130,656 constrained steps and 183,568 decided LLRs). `mtr_checker_catch` shows that the checker fails on a narrower table. The long runs are of revision 430afb9, and the MTR tests of `+test=all` passed on revision 158f40c | `make test-full`, `make test-long` | met |
 | Use case 3: path memory 24 costs at most 5% in bit error rate against 64 | 3.85% over 4,000 MTR sectors (95% interval 3.21% to 4.49%, one-sided upper bound 4.39%) on revision e9982b9, before the model's end mask and carried windows, not re-measured since. 4.1% over the 300 sectors of the self-test on revision 158f40c, whose model is this revision's | `make path-memory`, `make model-selftest` | met |
 | Use case 4: within 0.3 dB of the floating-point model at detector BER 1e-3 | tanh 2.2 Gb/s, 512 bytes: no crossing in any chain, behind a floor of 1% to 3% failed sectors. Tanh 2.2 Gb/s, 4 KiB: 0.25 dB (95% interval 0.10 to 2.12). Lorentzian EEPR4 2.2 Gb/s: -0.01 dB (-0.39 to 0.34, open). Pilots of the slower tanh zones: 0.03 dB at 0.9 Gb/s, -0.07 dB at 1.5 Gb/s. All on the previous front-end rules and zone files | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` | missed on the previous rules, not measured on this revision |
 | Use case 4: within 0.3 dB at LDPC sector failure rate 1e-2 | tanh 2.2 Gb/s, 512 bytes: no crossing. Tanh 2.2 Gb/s, 4 KiB: 2.21 dB (0.27 to 4.98). Lorentzian EEPR4 2.2 Gb/s: 0.00 dB (-0.17 to 0.17). The pilots do not resolve 1e-2. Previous front-end rules and zone files | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` | missed on the previous rules, not measured on this revision |
