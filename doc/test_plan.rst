@@ -758,6 +758,10 @@ hits ``edge_list_error`` is ``edge_list_short``.
    * - ``cg_error.write_early``
      - 4
      - ``write_fault_early``, ``write_reset_gate``
+   * - ``cg_error.write_edge``
+     - not measured
+     - ``write_edge_list_short`` (bin added after the coverage run, seen in
+       the test's own cover note)
    * - ``cg_error.write_long``
      - 1
      - ``write_wrong_length``

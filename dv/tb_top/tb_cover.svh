@@ -19,6 +19,7 @@ localparam int ERR_WF_UNDERRUN = 4 + `WP_WFAULT_UNDERRUN;
 localparam int ERR_WF_DROP = 4 + `WP_WFAULT_DROP;
 localparam int ERR_WF_SHORT = 4 + `WP_WFAULT_SHORT;
 localparam int ERR_WF_LONG = 4 + `WP_WFAULT_LONG;
+localparam int ERR_WF_EDGE = 4 + `WP_WFAULT_EDGE;
 
 localparam int CORNER_LAST_WINDOW = 0;
 localparam int CORNER_PARITY_SPLITS_CODEWORD = 1;
@@ -58,6 +59,7 @@ covergroup cg_error with function sample (int kind);
     bins write_drop = {ERR_WF_DROP};
     bins write_short = {ERR_WF_SHORT};
     bins write_long = {ERR_WF_LONG};
+    bins write_edge = {ERR_WF_EDGE};
   }
 endgroup
 
@@ -105,7 +107,7 @@ function automatic void note_action(int kind);
 endfunction
 
 function automatic void note_error(int kind);
-  string names[9] = '{
+  string names[10] = '{
       "no_sync",
       "backup_sync",
       "thermal_asperity",
@@ -114,7 +116,8 @@ function automatic void note_error(int kind);
       "write_underrun",
       "write_drop",
       "write_short",
-      "write_long"
+      "write_long",
+      "write_edge"
   };
   cov_error.sample(kind);
   cover_note({"cg_error.cp_error.", names[kind]});
