@@ -638,13 +638,42 @@ no other candidate is ahead of in the order that applies.
        eligible jobs by acceptance order
      - 5 s
 
-The bound checker ``dv/assert/wp_det_jobs_chk.sv`` holds the concurrent twins
-of ``a_window_found`` and ``a_report_found`` and checks that each pick is a
-candidate. It runs in ``tb_top`` and ``tb_sova``. The comparison with the
-reference has no twin, because no bench reaches a spread of more than half the
-sequence space.
+The bound checker ``dv/assert/wp_det_jobs_chk.sv`` holds a concurrent twin of
+each property in the table above, under the same name, and also checks that
+each pick is a candidate. Like the harness, it keeps its own record of the jobs
+each job found held when it was accepted and picks by the same rule, so both
+picks are compared with the reference in every cycle of ``tb_top`` and
+``tb_sova``. Unlike the harness, its record is reset. No bench reaches a spread
+of more than half the sequence space, so in simulation the picks are compared
+in the sequence order only, while ``a_arrival_kept`` still checks the array's
+copy of the acceptance order in every cycle. No bench has two finished jobs in
+one cycle, so ``a_report_pick`` compares a single candidate or none. With the
+twins on, all 28 tests of ``make bench-tb_sova`` pass, and so do
+``make bench-tb_top PLUSARGS=+test=noisy_512`` and ``+test=cut_pressure``.
 
-Each fault below was applied to a copy of the RTL.
+Each fault below was applied to a copy of the RTL and run in simulation with
+the twins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Result
+   * - The sequence order is reversed
+     - fails ``a_window_pick`` in ``tb_sova`` and in both ``tb_top`` tests,
+       while the data still match the model
+   * - An accepted job is ranked ahead of the jobs held
+     - ``tb_sova`` fails ``a_arrival_kept``
+   * - A job may start a window in the cycle after its acceptance
+     - ``tb_sova`` fails ``a_candidate_held``
+   * - A job is reported before it finishes
+     - ``tb_sova`` fails ``a_report_pick``
+   * - An acceptance marks every free entry as held
+     - ``tb_sova`` fails ``a_earlier_one_way``
+   * - An acceptance also marks as held each free entry that held a job before
+     - ``noisy_512`` and ``cut_pressure`` fail ``a_earlier_chain``
+
+Each fault below was applied to a copy of the RTL and run through the proof.
 
 .. list-table::
    :header-rows: 1

@@ -241,7 +241,7 @@ the per-test results behind these rows.
 | test: self-checking unit and top-level tests with assertions on | 334 passed, 0 failed in `.ci/run` (model self-test 236, `tb_ldpc` 15, `tb_sova` 28, `tb_timing` 25, and the 30 `tb_top` tests of `+test=ci`), with no known failure listed | `make test` | met |
 | coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | lines 96.8% (2,837 of 2,931 line and branch points), toggles 94.4%, over the 81 tests of `+test=all` (81 passed, 60.8 minutes) on revision eb9fa32, whose RTL is this revision's. 64 of 66 units at 90% of lines (`wp_sched_queue` now 94.4%), below it `wp_metrics_count` 88.9% (its saturation line) and `wp_ram_sp` 22.7% (elaboration-time shape functions). 65 of 66 cover points, all but `write_underrun` | `make coverage` | missed (two units) |
 | Coverage in CI | `make coverage` takes about 61 minutes on its own (60.8 minutes on revision eb9fa32) and is not part of `.ci/run` | `.ci/run` | missed |
-| formal: ordering, ownership, nothing lost or duplicated, and progress within a bound, each also as concurrent SVA in Verilator | ordering, ownership and the buffer properties proved as in the row above, and the scheduler's concurrent twins run in every bench that compiles the scheduler. Of the detector picker's properties only `a_window_found`, `a_report_found` and the check that each pick is a candidate have concurrent twins. Its comparisons with the reference (`a_window_pick`, `a_report_pick`) and its order properties (`a_candidate_held`, `a_earlier_one_way`, `a_earlier_chain`, `a_arrival_kept`) are checked only in the proof. Progress (`a_head_progress`) is a bounded run: a non-empty queue never goes 49 cycles without a packet being taken, to a depth of 73 cycles from reset, with every neighbour answering within three cycles, one global iteration, no retry and one flush per packet (478 s alone on a loaded machine; a bound of 48 fails at step 52). It is not proved for every depth, nor for larger budgets or retries | `make formal` | met for the scheduler's ordering and ownership; missed for the detector picker, whose reference comparisons have no concurrent twin; progress met only as a bounded run at one global iteration |
+| formal: ordering, ownership, nothing lost or duplicated, and progress within a bound, each also as concurrent SVA in Verilator | ordering, ownership and the buffer properties proved as in the row above, and their concurrent twins run in every bench that compiles the scheduler or the detector array. The detector picker's twins compare both picks with a reference in the bound checker, as the proof does, in `tb_sova` and `tb_top`, and fire on each of six planted picker faults. Progress (`a_head_progress`) is a bounded run: a non-empty queue never goes 49 cycles without a packet being taken, to a depth of 73 cycles from reset, with every neighbour answering within three cycles, one global iteration, no retry and one flush per packet (478 s alone on a loaded machine; a bound of 48 fails at step 52). It is not proved for every depth, nor for larger budgets or retries | `make formal` | met for ordering and ownership; progress met only as a bounded run at one global iteration |
 | mutants: 30 one-line RTL faults, each survivor caught by a new test or proved equivalent, at most two waived | 30 of 30 rows pass in `.ci/run`: 27 killed (M38 now by `apb_duplicate_close`), M14 proved equivalent, M07 and M37 waived with their reasons | `make mutants-ci`, `make mutant-proofs` | met |
 | Layout at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | nine units meet it, with no DRC violation and no open net: `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout` and `wp_ldpc_enc` laid out on this revision, and `wp_agc`, `wp_metrics` and `wp_release` (RTL unchanged since) and `wp_sched` (changed since) on revision c00ffa0. Worst setup slack at the slow corner +35.6 ps (`wp_release`) to +191.1 ps, worst hold slack at the fast corner +3.6 ps (`wp_ldpc_enc`) to +36.3 ps. `wp_wenc` stopped in the repair after the clock tree with -98.2 ps of hold, and `wp_interp`, `wp_det`, the slices and `wp_sched` on this revision were not laid out | `make pnr`, `make pnr-report` | missed (`wp_wenc`; units and slices not laid out) |
 | Gate level: started from X in Icarus, the netlist leaves reset with every control output known | 3,000 random cycles in four phases against the RTL, with every table bank loaded first. Every output of every netlist run is known after reset and equals the RTL's: the routed netlists of `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout` and `wp_ldpc_enc` (this revision) and of `wp_agc` and `wp_metrics` (c00ffa0, same RTL except that the `fe_cfg` input of `wp_agc` has since grown from 272 to 288 bits, which the unit does not read), and the synthesized netlists of `wp_sched`, `wp_release`, `wp_wenc`, `wp_interp` and the `wp_det` array logic. No reset flop turns unknown later, so no control decision reads a flop without reset | `make gate-sim`, `make gate-sim-synth` | met for the twelve units run; the slices were not run |
@@ -285,7 +285,6 @@ Targets missed:
 
 - Line coverage of two units is below 90% (`make coverage` on this revision's RTL): `wp_metrics_count` (88.9%) misses its saturation line, which needs 2^32 events and cannot be reached from the ports in a simulation of useful length, and `wp_ram_sp` (22.7%) counts its elaboration-time shape functions as lines, which the coverage script has no way to exclude. `wp_sched_queue` is at 94.4%, with the front-end report of a waiting entry and its drop still unreached. The verification chapter gives the reason for every uncovered line.
 - The cover point `write_underrun` is never hit, because UNDERRUN cannot be raised from the ports.
-- The detector picker's comparisons with its reference (`a_window_pick`, `a_report_pick`) and its order properties (`a_candidate_held`, `a_earlier_one_way`, `a_earlier_chain`, `a_arrival_kept`) are proved but have no concurrent twin in Verilator, against the requirement that every formal property also runs as concurrent SVA. Its bound checker checks only that a pick is made and that it is a candidate, because no bench reaches a spread of more than half the sequence space.
 - `make coverage` is not part of `.ci/run`. It takes about 61 minutes on its own, two tests at a time.
 - Sync at the zone table's 20 dB in the model's zone check, which starts every trial from a reset front end: the mark is found in 98.0% of 300 trials on the tanh zone at 0.9 Gb/s, and on every zone the timing holds over the whole codeword in only 47% to 87% of the trials (see the verification chapter). At the top level the same zone files find all 1,000 marks at 20 dB. The requirements give no noise level for this statistic, and 20 dB is kept as the reference.
 - The fixed-point loss was not measured under the timing chapter's five new front-end rules or on the regenerated zone files. Its figures above come from the previous rules.
