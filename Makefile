@@ -60,7 +60,7 @@ export CCACHE_NOHASHDIR  := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
 .PHONY: all build-engine lint lint-verilator lint-slang elab test test-full test-long model-selftest path-memory accuracy acs-slice formal \
-        mutants mutants-ci mutant-proofs ram-macros coverage clean
+        mutants mutants-ci mutant-proofs ram-macros coverage coverage-report clean
 
 all: lint elab test
 
@@ -182,6 +182,10 @@ coverage:
 	  COVER_FLAGS="--coverage-line --coverage-toggle --coverage-user" build-tb_top
 	python3 dv/coverage.py --build $(COVER_BUILD) --jobs $(COVER_JOBS) --plusargs "$(COVER_ARGS)" \
 	  --known dv/known_failures.txt
+
+# Report the merged data in COVER_BUILD again, with no build and no test run
+coverage-report:
+	python3 dv/coverage.py --build $(COVER_BUILD) --report-only
 
 # Deliberate one-line RTL faults, each applied to a copy of the tree and run
 # against the bench and tests its row names. The unmutated benches are taken
