@@ -193,8 +193,10 @@ MUTANT_CI_BENCHES ?= tb_ldpc tb_sova tb_timing tb_top ram_macros
 MUTANT_BUILD_JOBS ?= 1
 MUTANT_HEAVY_JOBS ?= 2
 MUTANT_WRAPPER    ?=
+MUTANT_PROOF_TIMEOUT ?= 1800
 MUTANT_FLAGS       = --work $(abspath $(BUILD))/mutants --jobs $(MUTANT_JOBS) \
                      --heavy $(MUTANT_HEAVY) --timeout $(MUTANT_TIMEOUT) \
+                     --proof-timeout $(MUTANT_PROOF_TIMEOUT) \
                      --build-jobs $(MUTANT_BUILD_JOBS) --heavy-build-jobs $(MUTANT_HEAVY_JOBS) \
                      --build-wrapper "$(MUTANT_WRAPPER)" --base-build $(abspath $(BUILD))
 
@@ -204,9 +206,10 @@ mutants:
 mutants-ci:
 	@python3 dv/mutants/run.py $(MUTANT_FLAGS) --benches "$(MUTANT_CI_BENCHES)"
 
-# Equivalence proofs of surviving mutant rows, outside CI
+# Equivalence proofs of the surviving mutant rows and their controls, alone.
+# The mutant runs above run them as well, for every listed row that survives.
 mutant-proofs:
-	@python3 syn/eqy/prove.py $(abspath $(BUILD))
+	@python3 syn/eqy/prove.py $(abspath $(BUILD)) --timeout $(MUTANT_PROOF_TIMEOUT)
 
 # Bounded checks of every single-port RAM shape, macro-mapped and behavioural
 ram-macros:

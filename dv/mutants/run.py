@@ -5,7 +5,8 @@
 A row is killed when its bench reports a failure that the unmutated bench does
 not: a test that passed now fails, a bound checker fires, or the cycle
 watchdog expires. A build error, a crash or the wall-clock limit is never a
-kill.
+kill. A surviving row listed in proofs.txt passes only if its equivalence
+proof passes and its controls are rejected in the same run.
 """
 
 import argparse
@@ -288,6 +289,8 @@ def main():
     parser.add_argument("--heavy", type=int, default=1,
                         help="whole-design builds allowed at one time")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per run")
+    parser.add_argument("--proof-timeout", type=int, default=1800,
+                        help="wall-clock seconds per eqy run of a proof or a control")
     parser.add_argument("--build-wrapper", default="",
                         help="command put in front of each whole-design build, such as a "
                              "machine's job-slot script")
@@ -310,6 +313,10 @@ def main():
     known = read_known(args.known)
     if len(waivers) > 2:
         print(f"mutants: {len(waivers)} waivers, at most 2 are allowed")
+        return 1
+    both = sorted(set(waivers) & set(proofs))
+    if both:
+        print(f"mutants: {','.join(both)} both waived and proved, so neither note holds")
         return 1
     if not rows:
         print("mutants: no row selected")
@@ -391,9 +398,26 @@ def main():
         status, detail = judge(base_result, result)
         return row, status, detail, relative
 
+    # Import the proofs here, because they import this runner's table reader
+    sys.path.insert(0, os.path.join(ROOT, "syn", "eqy"))
+    from prove import check  # noqa: E402
+    all_rows = {row["id"]: row for row in read_rows(args.table)}
+    proved_rows = [row for row in rows if row["id"] in proofs]
+
+    # Prove the listed rows beside the benches, each with its controls. A row
+    # that its bench kills is killed whatever its proof gives.
+    def run_proof(row):
+        say(f"mutants: proving {row['id']} equivalent with eqy")
+        try:
+            return check(row["id"], all_rows, os.path.join(args.work, "proofs"),
+                         args.proof_timeout)
+        except SystemExit as error:
+            return False, f"proof did not run: {error}", []
+
     # Start the unmutated runs first, so that they take the first workers
     results = []
     base_problem = {}
+    proof_results = {}
     # Give the whole-design rows their own workers, so that rows waiting for a
     # whole-design build never hold up the others
     whole = [row for row in rows if row["bench"] in WHOLE_DESIGN]
@@ -401,6 +425,7 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs + len(benches)) as pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(whole))) as whole_pool:
         base_futures = {key: pool.submit(run_base, key) for key in benches}
+        proof_futures = {row["id"]: pool.submit(run_proof, row) for row in proved_rows}
         futures = [whole_pool.submit(run_row, row) for row in whole]
         futures += [pool.submit(run_row, row) for row in other]
         for key, future in base_futures.items():
@@ -415,7 +440,13 @@ def main():
             row, status, detail, relative = future.result()
             say(f"mutants: {row['id']} {status} ({detail})")
             results.append((row, status, detail, relative))
+        for name, future in proof_futures.items():
+            proof_results[name] = future.result()
+            say(f"mutants: {name} {'proved' if proof_results[name][0] else 'not proved'} "
+                f"({proof_results[name][1]})")
     if any(base_problem.values()):
+        print(f"mutants: {len(rows)} rows: 0 killed, 0 proved, 0 waived, 0 known, "
+              f"0 survived, {len(rows)} not run")
         print(f"0 passed, {len(rows)} failed")
         return 1
 
@@ -437,25 +468,36 @@ def main():
         for name in sorted(table):
             handle.write(table[name] + "\n")
     print(f"mutants: wall time {time.time() - start:.0f} s")
+    counts = {"killed": 0, "proved": 0, "waived": 0, "known": 0, "survived": 0, "not run": 0}
     for row, status, detail, relative in results:
         name = row["id"]
         if status == "killed":
-            verdict = "PASS"
+            verdict, kind = "PASS", "killed"
         elif status == "survived" and name in proofs:
-            verdict, detail = "PASS", f"proved equivalent: {proofs[name]}"
+            proved, proof_detail, _ = proof_results[name]
+            if proved:
+                verdict, kind = "PASS", "proved"
+                detail = f"proved equivalent ({proof_detail}): {proofs[name]}"
+            else:
+                verdict, kind = "FAIL", "survived"
+                detail = f"not proved ({proof_detail})"
         elif status == "survived" and name in waivers:
-            verdict, detail = "PASS", f"waived: {waivers[name]}"
+            verdict, kind, detail = "PASS", "waived", f"waived: {waivers[name]}"
         else:
-            verdict = "FAIL"
+            verdict, kind = "FAIL", "survived" if status == "survived" else "not run"
         print(f"TEST {name} {verdict} {row['bench']} {row['unit']} {row['kind']} "
               f"{row['operator']} {status}: {detail}")
         if verdict == "PASS":
             passed += 1
         elif name in known:
             print(f"mutants: known failure {name}: {known[name]}")
+            kind = "known"
         else:
             failed += 1
+        counts[kind] += 1
     print(f"mutants: kill table in {os.path.relpath(summary, ROOT)}")
+    print(f"mutants: {len(results)} rows: " + ", ".join(f"{count} {kind}"
+                                                        for kind, count in counts.items()))
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

@@ -1,16 +1,22 @@
 #!/usr/bin/env python3
 # Mutant equivalence proofs
-"""Prove surviving mutant rows equivalent to the design with SymbiYosys.
+"""Prove surviving mutant rows equivalent to the design with eqy.
 
-Each proof copies the row's module under the name <module>_mutant with the row
-applied, and runs its miter against the original. A control row that a bench
-kills is run through the same miter and must fail, so that a miter that cannot
-fail is caught.
+Gold is the row's module as it stands, and gate is a copy named
+<module>_mutant with the row applied, which the gate script renames back so
+that eqy can match the two. Every proof has controls, each a one-line fault of
+the same module applied the same way and run through the same setup, and each
+must be rejected with a counterexample. A row counts as proved only when its
+proof passes and every control is rejected in the same run.
 """
 
+import argparse
+import concurrent.futures
+import glob
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -20,10 +26,45 @@ ROOT = os.path.dirname(os.path.dirname(HERE))
 sys.path.insert(0, os.path.join(ROOT, "dv", "mutants"))
 from run import read_rows  # noqa: E402
 
-# Row, miter, and a killed row of the same module that the miter must reject
-PROOFS = [
-    ("M14", "timing_loop_acq_len", "M34"),
-]
+# Faults of our own for the controls, each on a line of the proved module
+OWN_FAULTS = {
+    "M37.short_sign": {
+        "file": "rtl/wp_eq.v",
+        "module": "wp_eq",
+        "old": "{{2{tone_q_hist_reg[0][TI_W-1]}}, tone_q_hist_reg[0]} +",
+        "new": "{{1{tone_q_hist_reg[0][TI_W-1]}}, tone_q_hist_reg[0]} +",
+    },
+    "M07.count_clear": {
+        "file": "rtl/wp_sova_pm.v",
+        "module": "wp_sova_pm",
+        "old": "seam_count_reg <= 2'd0;",
+        "new": "seam_count_reg <= 2'd1;",
+    },
+    "M14.gear_select": {
+        "file": "rtl/wp_timing_loop.v",
+        "module": "wp_timing_loop",
+        "old": "if (acquire) begin",
+        "new": "if (!(acquire)) begin",
+    },
+}
+
+# Row, eqy setup, and the controls that the setup must reject
+PROOFS = {
+    "M07": ("sova_pm_seam", ["M07.count_clear"]),
+    "M14": ("timing_loop_acq_len", ["M34", "M14.gear_select"]),
+    "M37": ("eq_tone_sum", ["M37.short_sign"]),
+}
+
+DONE_RE = re.compile(r"DONE \((\w+), rc=\d+\)")
+
+
+def fault(name, rows):
+    """Return the row or own fault of that name, with its id."""
+    if name in OWN_FAULTS:
+        return dict(OWN_FAULTS[name], id=name)
+    if name in rows:
+        return rows[name]
+    raise SystemExit(f"eqy: no row or fault named {name}")
 
 
 def mutant_source(row):
@@ -43,40 +84,125 @@ def mutant_source(row):
     return text
 
 
-def prove(row, miter, work):
-    """Run one miter on one row; returns the SymbiYosys verdict."""
+def setup_sources(setup):
+    """Return the source files that the setup's scripts read."""
+    with open(os.path.join(HERE, setup + ".eqy"), encoding="utf-8") as handle:
+        text = handle.read()
+    names = set(re.findall(r"\b(wp_\w+\.(?:v|vh))\b", text))
+    return sorted(name for name in names if not name.endswith("_mutant.v"))
+
+
+def stop(proc):
+    try:
+        os.killpg(proc.pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
+def run_eqy(row, setup, work, timeout):
+    """Run one setup on one fault. Returns (status, partition counts, seconds),
+    where the status is eqy's verdict, TIMEOUT or ERROR."""
     if os.path.exists(work):
         shutil.rmtree(work)
     os.makedirs(work)
-    for shared in ("wp_defs.vh", "wp_quiet.v"):
-        shutil.copy2(os.path.join(ROOT, "rtl", shared), work)
-    shutil.copy2(os.path.join(ROOT, row["file"]), work)
-    with open(os.path.join(work, f"{row['module']}_mutant.v"), "w", encoding="utf-8") as handle:
-        handle.write(mutant_source(row))
-    for suffix in (".sv", ".sby"):
-        shutil.copy2(os.path.join(HERE, miter + suffix), work)
-    with open(os.path.join(work, "sby.log"), "w", encoding="utf-8") as log:
-        subprocess.run(["sby", "-f", miter + ".sby"], cwd=work, stdout=log,
-                       stderr=subprocess.STDOUT)
-    with open(os.path.join(work, "sby.log"), encoding="utf-8") as log:
+    start = time.time()
+    try:
+        for name in setup_sources(setup) + ["wp_defs.vh"]:
+            shutil.copy2(os.path.join(ROOT, "rtl", name), work)
+        with open(os.path.join(work, f"{row['module']}_mutant.v"), "w",
+                  encoding="utf-8") as handle:
+            handle.write(mutant_source(row))
+    except (OSError, SystemExit) as error:
+        with open(os.path.join(work, "eqy.log"), "w", encoding="utf-8") as log:
+            log.write(f"eqy: setup failed: {error}\n")
+        return "ERROR", {}, time.time() - start
+    shutil.copy2(os.path.join(HERE, setup + ".eqy"), work)
+
+    # Run in its own process group, so that a time-out ends every solver
+    status = None
+    with open(os.path.join(work, "eqy.log"), "w", encoding="utf-8") as log:
+        try:
+            proc = subprocess.Popen(["eqy", "-f", setup + ".eqy"], cwd=work, stdout=log,
+                                    stderr=subprocess.STDOUT, start_new_session=True)
+        except OSError as error:
+            log.write(f"eqy: cannot start eqy: {error}\n")
+            return "ERROR", {}, time.time() - start
+        try:
+            proc.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            stop(proc)
+            proc.wait()
+            status = "TIMEOUT"
+    seconds = time.time() - start
+    with open(os.path.join(work, "eqy.log"), encoding="utf-8", errors="replace") as log:
         text = log.read()
-    match = re.search(r"DONE \((\w+), rc=\d+\)", text)
-    return match.group(1) if match else "ERROR"
+    if status is None:
+        match = DONE_RE.findall(text)
+        status = match[-1] if match else "ERROR"
+
+    # Count the partition verdicts of the last strategy that ran on each
+    counts = {}
+    for path in glob.glob(os.path.join(work, setup, "strategies", "*", "*", "status")):
+        with open(path, encoding="utf-8", errors="replace") as handle:
+            verdict = (handle.read().split() or ["ERROR"])[0]
+        counts[verdict] = counts.get(verdict, 0) + 1
+    return status, counts, seconds
+
+
+def check(row_id, rows, work, timeout):
+    """Run a row's proof and its controls. Returns (ok, detail, steps), where steps
+    lists (name, ok, text) for each run."""
+    if row_id not in PROOFS:
+        return False, "no proof is set up for this row", []
+    setup, controls = PROOFS[row_id]
+    steps = []
+    for name, expect in [(row_id, "PASS")] + [(control, "FAIL") for control in controls]:
+        status, counts, seconds = run_eqy(fault(name, rows), setup,
+                                          os.path.join(work, f"{setup}_{name}"), timeout)
+        refuted = counts.get("FAIL", 0)
+        if expect == "PASS":
+            ok = status == "PASS"
+            text = f"proof {status} in {seconds:.0f} s"
+        else:
+            # A control counts as rejected only on a counterexample, never on an
+            # undecided partition
+            ok = status == "FAIL" and refuted > 0
+            text = f"control {name} {status} in {seconds:.0f} s, {refuted} partitions refuted"
+        steps.append((name, ok, text))
+    ok = all(step[1] for step in steps)
+    detail = f"eqy {setup}: " + "; ".join(step[2] for step in steps)
+    return ok, detail, steps
 
 
 def main():
-    build = sys.argv[1] if len(sys.argv) > 1 else os.path.join(ROOT, "build")
-    rows = {row["id"]: row for row in read_rows(os.path.join(ROOT, "dv", "mutants", "mutants.tsv"))}
+    parser = argparse.ArgumentParser()
+    parser.add_argument("build", nargs="?", default=os.path.join(ROOT, "build"))
+    parser.add_argument("--ids", default="", help="only these rows")
+    parser.add_argument("--jobs", type=int, default=1, help="proofs run at one time")
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds per eqy run")
+    args = parser.parse_args()
+
+    # Check that eqy is there before any proof
+    if shutil.which("eqy") is None:
+        print("eqy: eqy is not installed, so no proof can run")
+        print(f"0 passed, {len(PROOFS)} failed")
+        return 1
+    rows = {row["id"]: row for row in read_rows(os.path.join(ROOT, "dv", "mutants",
+                                                             "mutants.tsv"))}
+    names = sorted(PROOFS)
+    if args.ids:
+        names = [name for name in names if name in args.ids.split(",")]
+    work = os.path.join(args.build, "eqy")
+
+    # Run the proofs and report each with its controls
     passed, failed = 0, 0
-    for name, miter, control in PROOFS:
-        for row_id, expected in ((name, "PASS"), (control, "FAIL")):
-            start = time.time()
-            print(f"eqy: {miter} on {row_id}, expecting {expected}", flush=True)
-            verdict = prove(rows[row_id], miter, os.path.join(build, "eqy", f"{miter}_{row_id}"))
-            ok = verdict == expected
-            label = "proved equivalent" if row_id == name else "control rejected"
-            print(f"TEST {miter}_{row_id} {'PASS' if ok else 'FAIL'} SymbiYosys {verdict} in "
-                  f"{time.time() - start:.0f} s" + (f", {label}" if ok else ""), flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {name: pool.submit(check, name, rows, work, args.timeout) for name in names}
+        for name in names:
+            print(f"eqy: proving {name} with {PROOFS[name][0]}", flush=True)
+        for name in names:
+            ok, detail, _ = futures[name].result()
+            print(f"TEST {name} {'PASS' if ok else 'FAIL'} {detail}", flush=True)
             if ok:
                 passed += 1
             else:
