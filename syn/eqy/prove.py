@@ -160,14 +160,16 @@ def check(row_id, rows, work, timeout):
         status, counts, seconds = run_eqy(fault(name, rows), setup,
                                           os.path.join(work, f"{setup}_{name}"), timeout)
         refuted = counts.get("FAIL", 0)
+        total = sum(counts.values())
         if expect == "PASS":
             ok = status == "PASS"
-            text = f"proof {status} in {seconds:.0f} s"
+            text = f"proof {status} in {seconds:.0f} s over {total} partitions"
         else:
             # A control counts as rejected only on a counterexample, never on an
             # undecided partition
             ok = status == "FAIL" and refuted > 0
-            text = f"control {name} {status} in {seconds:.0f} s, {refuted} partitions refuted"
+            text = (f"control {name} {status} in {seconds:.0f} s, counterexample in {refuted} "
+                    f"of {total} partitions")
         steps.append((name, ok, text))
     ok = all(step[1] for step in steps)
     detail = f"eqy {setup}: " + "; ".join(step[2] for step in steps)
