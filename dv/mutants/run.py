@@ -410,7 +410,7 @@ def main():
         say(f"mutants: proving {row['id']} equivalent with eqy")
         try:
             return check(row["id"], all_rows, os.path.join(args.work, "proofs"),
-                         args.proof_timeout)
+                         args.proof_timeout, say)
         except SystemExit as error:
             return False, f"proof did not run: {error}", []
 

@@ -12,13 +12,13 @@ proof passes and every control is rejected in the same run.
 
 import argparse
 import concurrent.futures
-import glob
 import os
 import re
 import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -56,6 +56,12 @@ PROOFS = {
 }
 
 DONE_RE = re.compile(r"DONE \((\w+), rc=\d+\)")
+print_lock = threading.Lock()
+
+
+def say(text):
+    with print_lock:
+        print(text, flush=True)
 
 
 def fault(name, rows):
@@ -140,16 +146,23 @@ def run_eqy(row, setup, work, timeout):
         match = DONE_RE.findall(text)
         status = match[-1] if match else "ERROR"
 
-    # Count the partition verdicts of the last strategy that ran on each
+    # Count the partition verdicts of the last strategy of each partition
     counts = {}
-    for path in glob.glob(os.path.join(work, setup, "strategies", "*", "*", "status")):
-        with open(path, encoding="utf-8", errors="replace") as handle:
-            verdict = (handle.read().split() or ["ERROR"])[0]
-        counts[verdict] = counts.get(verdict, 0) + 1
+    targets = os.path.join(work, setup, "summary_targets.list")
+    if os.path.exists(targets):
+        with open(targets, encoding="utf-8") as handle:
+            finals = handle.read().split()
+        for target in finals:
+            path = os.path.join(work, setup, target)
+            verdict = "ERROR"
+            if os.path.exists(path):
+                with open(path, encoding="utf-8", errors="replace") as handle:
+                    verdict = (handle.read().split() or ["ERROR"])[0]
+            counts[verdict] = counts.get(verdict, 0) + 1
     return status, counts, seconds
 
 
-def check(row_id, rows, work, timeout):
+def check(row_id, rows, work, timeout, report=print):
     """Run a row's proof and its controls. Returns (ok, detail, steps), where steps
     lists (name, ok, text) for each run."""
     if row_id not in PROOFS:
@@ -157,6 +170,7 @@ def check(row_id, rows, work, timeout):
     setup, controls = PROOFS[row_id]
     steps = []
     for name, expect in [(row_id, "PASS")] + [(control, "FAIL") for control in controls]:
+        report(f"eqy: {setup} on {name}, expecting {expect}")
         status, counts, seconds = run_eqy(fault(name, rows), setup,
                                           os.path.join(work, f"{setup}_{name}"), timeout)
         refuted = counts.get("FAIL", 0)
@@ -170,6 +184,7 @@ def check(row_id, rows, work, timeout):
             ok = status == "FAIL" and refuted > 0
             text = (f"control {name} {status} in {seconds:.0f} s, counterexample in {refuted} "
                     f"of {total} partitions")
+        report(f"eqy: {setup} on {name}: {text}")
         steps.append((name, ok, text))
     ok = all(step[1] for step in steps)
     detail = f"eqy {setup}: " + "; ".join(step[2] for step in steps)
@@ -199,12 +214,11 @@ def main():
     # Run the proofs and report each with its controls
     passed, failed = 0, 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {name: pool.submit(check, name, rows, work, args.timeout) for name in names}
-        for name in names:
-            print(f"eqy: proving {name} with {PROOFS[name][0]}", flush=True)
+        futures = {name: pool.submit(check, name, rows, work, args.timeout, say)
+                   for name in names}
         for name in names:
             ok, detail, _ = futures[name].result()
-            print(f"TEST {name} {'PASS' if ok else 'FAIL'} {detail}", flush=True)
+            say(f"TEST {name} {'PASS' if ok else 'FAIL'} {detail}")
             if ok:
                 passed += 1
             else:
