@@ -496,8 +496,9 @@ def main():
             failed += 1
         counts[kind] += 1
     print(f"mutants: kill table in {os.path.relpath(summary, ROOT)}")
-    print(f"mutants: {len(results)} rows: " + ", ".join(f"{count} {kind}"
-                                                        for kind, count in counts.items()))
+    rows_word = "row" if len(results) == 1 else "rows"
+    print(f"mutants: {len(results)} {rows_word}: " + ", ".join(f"{count} {kind}"
+                                                              for kind, count in counts.items()))
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
