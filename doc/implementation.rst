@@ -800,8 +800,12 @@ placement density ahead of the include, top parameters
        values (``wp_cond`` sets 45% and 0.60)
    * - Repair after the clock tree
      - ``SKIP_CTS_REPAIR_TIMING = 1`` and ``POST_CTS_TCL`` running
-       ``syn/pnr/cts_repair.tcl``, which is the flow's own repair with a
-       buffer budget of 60% of the cells instead of 20%
+       ``syn/pnr/cts_repair.tcl``. The script counts the minimum input delays
+       from the earliest flop clock (see Constraints), then runs the flow's
+       own repair with a buffer budget of 60% of the cells instead of 20% and
+       the unit's ``HOLD_SLACK_MARGIN`` (0 ps unless set). ``wp_wenc`` sets
+       ``CTS_ARGS`` with ``-macro_clustering_size 2`` and
+       ``HOLD_SLACK_MARGIN = 10``
    * - Sign-off report
      - ``POST_FINAL_REPORT_TCL`` runs ``syn/pnr/signoff.tcl``
 
@@ -820,26 +824,52 @@ the flow builds its buffer tree before it reports timing.
      - Value
    * - Clock ``clk``
      - 1,667 ps, propagated after clock tree synthesis
+   * - Virtual clock ``clk_io``
+     - 1,667 ps, the launching edge of the maximum input delays
    * - Input delay, every input but ``clk``
-     - 500 ps maximum, 40 ps minimum, driven by ``BUFx2_ASAP7_75t_R``
+     - 500 ps maximum on ``clk_io``, 5 ps minimum on ``clk``, counted from
+       the earliest flop clock pin after clock tree synthesis, driven by
+       ``BUFx2_ASAP7_75t_R``
    * - Output delay
      - 500 ps maximum, 0 ps minimum, with a 3 fF load
 
 The maximum delays leave 30% of the period to the logic outside the unit, as
-in synthesis. The minimum input delay is the fastest clock-to-output time of
-a launching flop at the fast corner. A minimum output delay of 0 ps asks that
-an output does not change before the clock edge at the receiving flop, which
-holds for units that register their inputs.
+in synthesis, and count from the ideal clock edge. OpenSTA keeps one
+reference pin for both delays of a port on one clock, so the maximum input
+delays are given on the virtual clock ``clk_io``. A minimum output delay of
+0 ps asks that an output does not change before the clock edge at the
+receiving flop, which holds for units that register their inputs.
 
-The minimum input delay does not include the clock tree of the launching
-flop, which in the core is about as long as the receiving unit's own. Every
-flop or macro pin that loads a port straight therefore needs hold buffers for
-the whole insertion delay of its own clock at the fast corner. This is
-pessimistic, and in the write-path units, where many flops and the buffer
-macros' write-data pins load a port, it ran out of the flow's default buffer
-budget after the clock tree (``RSZ-0060``). The larger budget of
-``syn/pnr/cts_repair.tcl`` keeps the constraint as it is. ``wp_cond`` and
-``wp_timing_loop`` were laid out before the change, with the default budget.
+The minimum input delay models the flop in the neighbouring unit that
+launches the input. Every unit hangs from the same balanced clock tree, so
+that flop's clock arrives no earlier than the earliest flop clock of the
+receiving unit, less the skew between units, which is taken as 35 ps at the
+fast corner (the largest flop skew measured inside a laid-out unit is 33 ps).
+The delay is the flop's fastest clock-to-output time of 40 ps less that skew,
+which gives 5 ps. While the clocks are ideal it counts from the clock edge.
+After clock tree synthesis, ``syn/pnr/cts_repair.tcl`` finds the flop clock
+pin with the earliest arrival at the fast corner and counts the minimum input
+delays from it, so the launching clock follows the tree at both corners. The
+SDC that the flow writes keeps the reference pin for the later stages. A
+clock tree of the whole core must keep the skew between units within the
+35 ps, which is not checked here, because the core is not laid out whole.
+
+The earlier rule counted a 40 ps minimum input delay from the ideal clock
+edge, so every flop or macro pin that loaded a port needed hold buffers for
+the whole insertion delay of its own clock. ``wp_cond``, ``wp_timing_loop``,
+``wp_ctrl``, ``wp_wout``, ``wp_ldpc_enc`` and ``wp_sched`` (revision
+a879ccb), and ``wp_agc``, ``wp_metrics`` and ``wp_release`` (revision
+c00ffa0) were laid out under that rule. The change raises only the hold slack
+of input paths, so those layouts meet the new constraint as well, but they
+carry hold buffers that it no longer needs (about 3,200 in ``wp_wout`` and
+6,000 in ``wp_ldpc_enc``). Under the old rule ``wp_wenc`` stopped twice in
+the repair after the clock tree (``RSZ-0060``, buffer budget exhausted), the
+last time with -98.2 ps of hold slack after 7,995 hold buffers, on the
+write-data pins of its buffer macros and on flops that load the ``s_axis``
+data straight. Its macro clock pins also arrived up to 50 ps after the flops
+that drive their write data, against the macros' 50 ps hold time, because the
+flow put up to four macros on one leaf of the tree, hence its
+``-macro_clustering_size 2``.
 
 Detector array logic
 ~~~~~~~~~~~~~~~~~~~~
@@ -959,15 +989,17 @@ Layout results
 
 Every figure below was measured with ``make pnr`` and printed by
 ``make pnr-report``. The revision column gives the commit that was laid out.
-The RTL of every unit in the table but ``wp_sched`` equals this revision's.
-``wp_cond``, ``wp_timing_loop``, ``wp_ctrl``, ``wp_wout`` and ``wp_ldpc_enc`` were laid out on this revision's RTL, and ``wp_agc``, ``wp_metrics``
-and ``wp_release`` have not changed since c00ffa0 (only the ``fe_cfg`` input
-of ``wp_agc`` has grown, by 16 bits that it does not read). ``wp_sched`` has
-changed since c00ffa0 (a beat in flight to a slot given to a new sector in the
-same cycle is dropped, and its output-stage registers are reset), so its row
-is a result of that revision only. ``wp_ctrl``, ``wp_wout`` and
-``wp_ldpc_enc`` were laid out with the repair script of Flow settings, and the
-cell counts of the last two include about 3,200 and 6,000 hold buffers. The run times were measured with four
+The RTL of every unit in the table equals this revision's.
+``wp_cond``, ``wp_timing_loop``, ``wp_ctrl``, ``wp_wout``, ``wp_ldpc_enc`` and
+``wp_sched`` were laid out on this revision's RTL, and ``wp_agc``,
+``wp_metrics`` and ``wp_release`` have not changed since c00ffa0 (only the
+``fe_cfg`` input of ``wp_agc`` has grown, by 16 bits that it does not read).
+``wp_sched`` replaces its layout of revision c00ffa0 (setup +79.0 ps, hold
++34.6 ps, 40,521 cells). ``wp_ctrl``, ``wp_wout``, ``wp_ldpc_enc`` and
+``wp_sched`` were laid out with the repair script of Flow settings, and the
+cell counts of ``wp_wout`` and ``wp_ldpc_enc`` include about 3,200 and 6,000
+hold buffers. Every unit in the table but WENC_NOTE was laid out under the
+earlier minimum input delay (see Constraints). The run times were measured with four
 threads on a shared machine under load.
 
 .. list-table:: Routed units at 1,667 ps (make pnr)
@@ -1092,18 +1124,18 @@ threads on a shared machine under load.
      - 0
      - 70
    * - ``wp_sched``
-     - c00ffa0
-     - 79.0
+     - a879ccb
+     - 75.0
      - 0.0
-     - 34.6
+     - 37.7
      - 74.5
-     - 40,521
-     - 11,922
-     - 44.8%
+     - 39,825
+     - 11,869
+     - 44.6%
      - 8.36
      - 0
      - 0
-     - 81
+     - 92
 
 Every unit in the table meets sign-off: no negative setup or hold slack at
 either corner, no router violation and every net routed. The cell counts are
@@ -1232,9 +1264,9 @@ units that have no layout.
      - The rate FIFO's storage (``u_phy.mem``), whose tag, first and last
        fields are read behind ``count_reg``
    * - ``wp_sched``
-     - Synthesized
+     - Routed, a879ccb
      - Pass
-     - 4,051 of 5,664
+     - 4,322 of 5,664
      - Queue entries (``e_count``, ``e_ended``, ``e_flushed``) behind
        ``e_run`` and the queue count, the front-end queue's ``fq_ignore`` and
        ``fq_run`` behind its count, the slot budget behind the slot state and

@@ -1503,15 +1503,9 @@ test of a bench on its own.
        tanh_0g9_512 --pilot --pilot-sectors 30`` (and ``tanh_1g5_512``), after
        ``make accuracy`` built it
    * - Mutants
-     - All 30 rows run in ``make mutants-ci``: 26 killed, M14 proved
-       equivalent (``make mutant-proofs``), M07 and M37 waived with their
-       reasons in ``dv/mutants/waivers.txt``, and M38 survives (listed in the
-       known issues). M08, M10 and M32 left the table because their
-       coefficient lines are gone, and M36 to M38 were drawn in their place.
-       M12 now runs ``cut_pressure``, because ``noisy_512`` no longer cancels
-       a detector pass on the current front end
-     - 30 rows, at most two waived
-     - ``make mutants-ci``, ``make mutant-proofs``
+     - MUTANTS_ROW
+     - 30 rows, each survivor killed or proved equivalent, at most two waived
+     - ``make mutants-ci``
    * - Code and functional coverage of ``tb_top`` over ``+test=all`` (81
        tests, each in its own process)
      - lines 96.8% (2,837 of 2,931 line and branch points), toggles 94.4%; 64
@@ -1523,6 +1517,139 @@ test of a bench on its own.
      - 90% of lines in every unit, every cover point
      - ``make coverage``
 
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds one-line faults of the RTL.
+They are deliberate test bugs. ``dv/mutants/run.py`` applies each row to its
+own copy of the tree, never to the design, builds the bench that the row names
+and runs it with the row's plus-arguments (a dash runs the bench's default
+selection). A row is killed when a test that passes on the unmutated copy
+fails, when a bound checker fires that did not fire there, or when the
+testbench's cycle watchdog expires. A build error, a crash or the wall-clock
+limit is never a kill, and it fails the row.
+
+A row gives its unit, its kind (control or data), the file and module, the
+operator, the bench and its arguments, and the old and new text of the line.
+The runner finds the line by its old text, which must occur exactly once in
+the tree, so a row follows a line that moves to another file. This is the case
+for M05 (now in ``wp_det_jobs.v``) and for M19 and M31 (now in
+``wp_sova_out.v``). ``dv/mutants/draw.py`` drew the first 30 rows with
+``shuf`` across the units' lines, half of them in control logic, each with an
+operator from a fixed list (``invert_condition``, ``swap_equality``,
+``constant_off_by_one``, ``swap_and_or``, ``drop_term`` and ``stuck_reset``).
+Later draws only append rows.
+
+Survivors
+~~~~~~~~~
+
+A row that survives its bench needs a test that kills it or a proof that it
+is equivalent to the design. At most two rows may be waived, each with its
+reason in ``dv/mutants/waivers.txt``. None is waived.
+
+A row that survives its bench and is listed in ``dv/mutants/proofs.txt`` is
+proved equivalent with eqy in the same mutant run, so ``make mutants-ci``
+passes such a row only when its proof has run there. The unmodified module is
+the gold design and a copy with the row applied is the gate, both read with
+``read_slang``. Each setup in ``syn/eqy`` leaves the nets that the row changes
+unmatched, together with the nets that keep the change from the outputs, so
+that one partition holds the whole argument. SAT induction proves the other
+partitions, and property-directed reachability (abc pdr) proves those that
+induction cannot. eqy starts the gold copy with every register undefined and
+the gate copy with any value, and compares a net only where the gold value is
+defined, so a row that changes a reset value is checked from the first reset
+on. Every proof runs with controls, one-line faults of the same module that
+the same setup must reject with a counterexample. A row fails when its proof
+errors, leaves a partition undecided, is missing or reaches
+``MUTANT_PROOF_TIMEOUT`` (1,800 s for each eqy run), and also when a control
+is not rejected. ``make mutant-proofs`` runs the same proofs alone. The times
+below were measured with it on one core of a shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 36 16 16
+
+   * - Row
+     - Setup
+     - Controls
+     - Proof
+     - Controls
+   * - M07
+     - ``sova_pm_seam``
+     - seam count cleared to one
+     - 312 s
+     - 228 s
+   * - M14
+     - ``timing_loop_acq_len``
+     - row M34, inverted gear select
+     - 11 s
+     - 10 s, 8 s
+   * - M37
+     - ``eq_tone_sum``
+     - tone sum operand one sign bit short
+     - 103 s
+     - 89 s
+
+M07 and M37 were waived by argument before these proofs, and M14 was proved
+by a SymbiYosys miter outside the mutant run. The eqy setups replace all
+three.
+
+Rows that came back
+~~~~~~~~~~~~~~~~~~~
+
+Eight rows left the table when their lines were rewritten: M21, M25 and M29
+when the write path and the metrics snapshot rule were built, M23 with the
+equalizer threshold rewrite, M16 with the sector buffer rewrite, and M08, M10
+and M32 when the interpolator's coefficient table gained its second band.
+``draw.py`` drew M31 to M38 in their place. All eight are back as extra rows
+at the end of the table, each with its first fault on the line that now does
+the same job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - Row
+     - Line and fault when drawn
+     - Line that does the job now, same fault
+   * - M08, M10, M32
+     - entries 6, 8 and 14 of the 64-entry table in ``wp_interp_coef``, the
+       second coefficient one higher
+     - entries 6, 8 and 14 of the first band, which hold the same
+       coefficients
+   * - M16
+     - ``dext_bank_used[j] = dext_stage_valid_reg &&`` in ``wp_sbuf``, with
+       ``||``
+     - ``dext_bank_next_used[j] = dext_valid &&``, the bank use of the
+       extrinsic write, now taken one stage earlier
+   * - M21
+     - ``assign wphy_precomp = 12'd0;`` in ``wp_top``, with ``12'd1``
+     - the value of ``wphy_precomp`` while ``wphy_valid`` is low in
+       ``wp_wout_phy``, with a one in its lowest bit
+   * - M23
+     - ``(dnear_reg[p&3] <<< 1) + denergy_d_reg[0]`` into ``cm01_reg`` in
+       ``wp_eq_const``, shifted by two
+     - ``(dnear_reg[p] <<< 1) + denergy_d_reg[0]``, shifted by two
+   * - M25, M29
+     - ``fails_reg <= fails_reg + 1'b1;`` and
+       ``sectors_reg <= sectors_reg + 1'b1;`` in ``wp_metrics``, with the
+       increment dropped
+     - the increment input of the ``u_fails`` and ``u_sectors`` counters,
+       tied to zero
+
+No row's fault was rewritten. Some rows now name one test of their bench
+instead of its whole selection, so that a whole-design row runs in minutes.
+M01, M17 and M30 run ``clean_2g2_512``, M09 runs ``format_scrambler_off``,
+M12 runs ``cut_pressure``, because ``noisy_512`` no longer cancels a detector
+pass on the current front end, and M38 runs ``apb_duplicate_close``, because
+``apb_errors`` places no CLOSE read in the cycle that the row changes. M27
+moved from ``tb_top`` to the RAM wrapper check (``ram_macros``).
+
+Results
+~~~~~~~
+
+MUTANTS_TABLE
 
 Coverage
 --------

@@ -174,7 +174,7 @@ implementation chapter lists the slices and what each leaves out.
 | `make elab` | Yosys elaboration of the design, module by module, failing on a latch, loop, undriven or multiply driven net, then a loop check of the flattened design |
 | `make test` | Model self-test, `tb_ldpc`, `tb_timing`, `tb_sova` and the CI selection of `tb_top` (`+test=ci`), with one closing count |
 | `make mutants-ci` | Every row of the mutant table (deliberate test bugs), each on a copy of the tree and run against the bench and test its row names |
-| `make mutant-proofs` | The equivalence proofs of the mutant rows listed in `dv/mutants/proofs.txt` |
+| `make mutant-proofs` | The eqy equivalence proofs of the mutant rows listed in `dv/mutants/proofs.txt`, with their controls, alone (`make mutants-ci` runs them too) |
 | `make ram-macros` | Bounded check of every RAM wrapper shape (single port and one read one write), macro-mapped and behavioural, against a reference memory |
 | `make path-memory` | The long path-memory comparison of the model (4,000 MTR sectors, about 15 minutes) |
 | `make test-full` | Every bench, with `tb_top` running all directed tests (`+test=all`) |
@@ -242,7 +242,7 @@ the per-test results behind these rows.
 | coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | lines 96.8% (2,837 of 2,931 line and branch points), toggles 94.4%, over the 81 tests of `+test=all` (81 passed, 60.8 minutes) on revision eb9fa32, whose RTL is this revision's. 64 of 66 units at 90% of lines (`wp_sched_queue` now 94.4%), below it `wp_metrics_count` 88.9% (its saturation line) and `wp_ram_sp` 22.7% (elaboration-time shape functions). 65 of 66 cover points, all but `write_underrun` | `make coverage` | missed (two units) |
 | Coverage in CI | `make coverage` takes about 61 minutes on its own (60.8 minutes on revision eb9fa32) and is not part of `.ci/run` | `.ci/run` | missed |
 | formal: ordering, ownership, nothing lost or duplicated, and progress within a bound, each also as concurrent SVA in Verilator | ordering, ownership and the buffer properties proved as in the row above, and their concurrent twins run in every bench that compiles the scheduler or the detector array. The detector picker's twins compare both picks with a reference in the bound checker, as the proof does, in `tb_sova` and `tb_top`, and fire on each of six planted picker faults. Progress (`a_head_progress`) is a bounded run: a non-empty queue never goes 49 cycles without a packet being taken, to a depth of 73 cycles from reset, with every neighbour answering within three cycles, one global iteration, no retry and one flush per packet (478 s alone on a loaded machine; a bound of 48 fails at step 52). It is not proved for every depth, nor for larger budgets or retries | `make formal` | met for ordering and ownership; progress met only as a bounded run at one global iteration |
-| mutants: 30 one-line RTL faults, each survivor caught by a new test or proved equivalent, at most two waived | 30 of 30 rows pass in `.ci/run`: 27 killed (M38 now by `apb_duplicate_close`), M14 proved equivalent, M07 and M37 waived with their reasons | `make mutants-ci`, `make mutant-proofs` | met |
+| mutants: 30 one-line RTL faults, each survivor caught by a new test or proved equivalent by eqy or mcy, at most two waived | 38 rows: the 30 drawn rows that remain and the eight that left the table when their lines were rewritten, back on the lines that now do their job. MUTANTS_RESULT | `make mutants-ci` | met |
 | Layout at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | nine units meet it, with no DRC violation and no open net: `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout` and `wp_ldpc_enc` laid out on this revision, and `wp_agc`, `wp_metrics` and `wp_release` (RTL unchanged since) and `wp_sched` (changed since) on revision c00ffa0. Worst setup slack at the slow corner +35.6 ps (`wp_release`) to +191.1 ps, worst hold slack at the fast corner +3.6 ps (`wp_ldpc_enc`) to +36.3 ps. `wp_wenc` stopped in the repair after the clock tree with -98.2 ps of hold, and `wp_interp`, `wp_det`, the slices and `wp_sched` on this revision were not laid out | `make pnr`, `make pnr-report` | missed (`wp_wenc`; units and slices not laid out) |
 | Gate level: started from X in Icarus, the netlist leaves reset with every control output known | 3,000 random cycles in four phases against the RTL, with every table bank loaded first. Every output of every netlist run is known after reset and equals the RTL's: the routed netlists of `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout` and `wp_ldpc_enc` (this revision) and of `wp_agc` and `wp_metrics` (c00ffa0, same RTL except that the `fe_cfg` input of `wp_agc` has since grown from 272 to 288 bits, which the unit does not read), and the synthesized netlists of `wp_sched`, `wp_release`, `wp_wenc`, `wp_interp` and the `wp_det` array logic. No reset flop turns unknown later, so no control decision reads a flop without reset | `make gate-sim`, `make gate-sim-synth` | met for the twelve units run; the slices were not run |
 | Gate level: the synthesized netlist passes one top-level test | `clean_2g2_512` and `write_encode_time` pass (119 and 370 checks) with `wp_sched`, `wp_release`, `wp_metrics`, `wp_agc`, `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_wenc` and `wp_ldpc_enc` replaced by their synthesized netlists of revision 68c7b78 (43-minute build, 23-minute run), and `clean_2g2_512` with the routed `wp_cond` and `wp_timing_loop`. The bench binaries of the first two builds (`wp_agc`, `wp_cond` and `wp_timing_loop` synthesized, and the routed `wp_cond` and `wp_timing_loop`) also passed `noisy_512`, `metrics_frontend` and `sync_statistic`, run with the target's arguments. The other units stay RTL, the checkers that read internal nets of a replaced unit are left out, and `wp_sched`, `wp_wenc` and `wp_ctrl` have changed since | `make gate-top` | met for unit netlists; the whole core is not run as a netlist |
