@@ -1422,6 +1422,9 @@ units is left out.
    * - ``wp_metrics``
      - None
      -
+   * - ``wp_interp``
+     - ``wp_interp_chk``
+     - Left out (``u_main.lane_valid_reg``, ``step_reg_nco``)
 
 The bench is built by the project's own bench rule, with the same Verilator
 options (``--x-initial unique``, random initial values from seed 1) and two
@@ -1447,7 +1450,8 @@ Results
 ~~~~~~~
 
 Every run below used ``JOBS=2`` on the netlists that ``make pnr-synth`` wrote
-from revision 68c7b78, with the bench of that revision, or on the routed
+from revision 68c7b78, with the bench of that revision, except where the
+netlist column names another revision, or on the routed
 netlists of ``make pnr`` where the netlist column says so (a layout run
 whose RTL of the two units equals that of 68c7b78), with the test ``clean_2g2_512`` (two clean 512-byte sectors at
 2.2 Gb/s, read, decoded and released, with the model comparing the front-end
@@ -1498,9 +1502,22 @@ load.
      - Pass, 119 and 370 checks
      - 43
      - 1,385
+   * - ``wp_sched``, ``wp_release``, ``wp_metrics``, ``wp_agc``,
+       ``wp_cond``, ``wp_timing_loop``, ``wp_ctrl``, ``wp_wout``,
+       ``wp_wenc``, ``wp_ldpc_enc``, ``wp_interp``
+     - Synthesized, a879ccb
+     - ``clean_2g2_512``, ``write_encode_time``, ``noisy_512``
+     - Pass, 119, 370 and 212 checks
+     - 60
+     - 2,739
 
 With all ten units replaced, ``write_encode_time`` measured 377 cycles from
-TLAST to ``wphy_valid`` for both sectors, as the RTL does. The earlier build
+TLAST to ``wphy_valid`` for both sectors, as the RTL does, and so it did with
+the eleven units of the last row, whose netlists were synthesized from
+revision a879ccb, the RTL of this revision. In that build ``wp_interp_chk``
+is left out (it reads ``u_main.lane_valid_reg`` and ``step_reg_nco``), and
+the front-end stage comparison of ``tb_top_mon`` still checks the
+``wp_interp`` outputs against the model. The earlier build
 of the same ten units without the flop-output delay failed
 ``clean_2g2_512`` as described above.
 
@@ -1534,14 +1551,13 @@ What was not done
   ``wp_wenc``, ``wp_interp``, ``wp_det``), and ``wp_ctrl``, ``wp_agc``,
   ``wp_ldpc_enc`` and ``wp_release``, keep the synthesis figures of their
   earlier revisions in the results table above (see Results).
-* The top-level test on netlists replaces the ten units of the gate-level
-  results at most. ``wp_interp``, ``wp_eq``, ``wp_frame``, ``wp_sbuf``,
-  ``wp_det`` with its engines and ``wp_ldpc_dec`` stay RTL in every run.
+* The top-level test on netlists replaces eleven units at most. ``wp_eq``,
+  ``wp_frame``, ``wp_sbuf``, ``wp_det`` with its engines and ``wp_ldpc_dec``
+  stay RTL in every run.
   ``wp_det`` is laid out with black-boxed engines, so its netlist is not the
   unit, and the others were not tried.
-* The top-level runs on netlists used the netlists of revision 68c7b78.
-  ``wp_sched``, ``wp_wenc`` and ``wp_ctrl`` have changed since and were not
-  run again.
+* No top-level run used routed netlists of more than ``wp_cond`` and
+  ``wp_timing_loop``.
 * Only the tests named in the gate-level results were run on netlists, not
   the rest of the CI set. The checkers left out of the gate-level build did
   not check the replaced units.
