@@ -754,7 +754,7 @@ Point ``FLOW_HOME`` at the flow directory and run from the repository root:
 
    make pnr
    make pnr PNR_UNITS="wp_cond wp_agc"
-   make pnr PNR_UNITS="wp_acs_slice wp_ldpc_read wp_sbuf_arb wp_frame_score"
+   make pnr PNR_UNITS="wp_acs_slice wp_ldpc_read wp_sbuf_arb_slice wp_frame_score"
    make pnr-report PNR_UNITS=wp_cond
    make pnr-report PNR_BUILD=../other/build PNR_UNITS=wp_agc
 

@@ -1,7 +1,7 @@
 # Unit layout on ASAP7 and gate-level simulation of the routed netlists
 PNR_ALL   := wp_cond wp_timing_loop wp_agc wp_metrics wp_wenc wp_ctrl wp_wout wp_ldpc_enc wp_release \
              wp_sched wp_interp wp_det
-PNR_SLICES := wp_acs_slice wp_ldpc_read wp_sbuf_arb wp_frame_score wp_eq_fdts
+PNR_SLICES := wp_acs_slice wp_ldpc_read wp_sbuf_arb_slice wp_frame_score wp_eq_fdts
 PNR_UNITS ?= $(PNR_ALL)
 GATE_UNITS ?= $(PNR_UNITS)
 PNR_BUILD ?= $(BUILD)
