@@ -931,11 +931,16 @@ the same flow, SDC and sign-off as a unit. ``PNR_SLICES`` in
        and its gate-level run cannot compare them. A slice of 128 lanes is
        exact but was judged too large for the memory here.
    * - ``wp_sbuf``
-     - ``wp_sbuf_arb``
+     - ``wp_sbuf_arb_slice``
      - The engine bank arbiter (eight requesters, 16 banks), which was on the
-       path that failed timing at revision 89fbaf9. The bank controls and
-       macros are written inline in ``wp_sbuf``, so no slice with macros
-       exists without copying RTL.
+       path that failed timing at revision 89fbaf9, with its requests and
+       bank uses registered in the harness
+       ``syn/pnr/wp_sbuf_arb_slice/wp_sbuf_arb_slice.v``, because the sector
+       buffer drives them from flops (the bank uses through a few gates).
+       The outputs keep the port budget for the enables and address muxes
+       that follow in the unit. The harness is not part of the shipped RTL.
+       The bank controls and macros are written inline in ``wp_sbuf``, so no
+       slice with macros exists without copying RTL.
    * - ``wp_frame``
      - ``wp_frame_score``
      - One mark correlator of the two, with its four lanes of 16 products
@@ -998,8 +1003,9 @@ The RTL of every unit in the table equals this revision's.
 +34.6 ps, 40,521 cells). ``wp_ctrl``, ``wp_wout``, ``wp_ldpc_enc`` and
 ``wp_sched`` were laid out with the repair script of Flow settings, and the
 cell counts of ``wp_wout`` and ``wp_ldpc_enc`` include about 3,200 and 6,000
-hold buffers. Every unit in the table but WENC_NOTE was laid out under the
-earlier minimum input delay (see Constraints). The run times were measured with four
+hold buffers. Every unit in the table but ``wp_wenc`` and
+``wp_sbuf_arb_slice`` was laid out under the earlier minimum input delay
+(see Constraints). The run times were measured with four
 threads on a shared machine under load.
 
 .. list-table:: Routed units at 1,667 ps (make pnr)
@@ -1123,6 +1129,19 @@ threads on a shared machine under load.
      - 0
      - 0
      - 70
+   * - ``wp_wenc``
+     - 06a6dc5
+     - 174.8
+     - 0.0
+     - 17.6
+     - 39.2
+     - 13,252
+     - 17,112
+     - 40.9%
+     - 39.20
+     - 0
+     - 0
+     - 32
    * - ``wp_sched``
      - a879ccb
      - 75.0
@@ -1151,22 +1170,26 @@ Units not laid out
 
    * - Unit
      - Reason
-   * - ``wp_wenc``
-     - Its one run on this revision stopped in the repair after the clock
-       tree (``RSZ-0060``, buffer budget exhausted) with a hold slack of
-       -98.2 ps at the fast corner after 7,995 hold buffers. The violations
-       are on the write-data pins of the buffer macros and on flops that load
-       the ``s_axis`` data straight, which the minimum input delay of the SDC
-       makes pessimistic (see Constraints). It was not run again.
-   * - ``wp_interp``, ``wp_det`` (array logic), ``wp_sched``
+   * - ``wp_interp``, ``wp_det`` (array logic)
      - Queued behind the units above in the same layout run, one layout at a
-       time, and not reached when this revision was recorded.
-       ``wp_sched`` has the layout of revision c00ffa0 in the table.
-   * - ``wp_acs_slice``, ``wp_ldpc_read``, ``wp_sbuf_arb``,
-       ``wp_frame_score``, ``wp_eq_fdts``
-     - The slices of ``wp_sova``, ``wp_ldpc_dec``, ``wp_sbuf``, ``wp_frame``
-       and ``wp_eq`` have configurations but were not run, for the same
-       reason. None of the five large units is laid out whole.
+       time, and not reached when this revision was recorded. A run of
+       ``wp_interp`` on an earlier revision reached detailed routing and was
+       stopped unfinished.
+   * - ``wp_sbuf_arb_slice``
+     - The first run laid out the bare arbiter (``wp_sbuf_arb``, revision
+       3ac0c0e, 2,705 cells, 5 minutes). It missed setup by 79.8 ps (TNS
+       -740.3 ps) on combinational paths from ``req_bank`` to ``grant``,
+       which then had 500 ps of input and 500 ps of output budget, although
+       in the unit those inputs come from flops. Hold (+21.7 ps), routing and
+       DRC were clean. The second run, on the harness above, was not finished when this revision
+       was recorded
+   * - ``wp_frame_score``
+     - Queued behind the units above in the same layout run and not finished
+       when this revision was recorded.
+   * - ``wp_acs_slice``, ``wp_ldpc_read``, ``wp_eq_fdts``
+     - The slices of ``wp_sova``, ``wp_ldpc_dec`` and ``wp_eq`` have
+       configurations but were not run, for the same reason. None of the five
+       large units is laid out whole.
 
 Gate-level simulation
 ---------------------
@@ -1284,6 +1307,16 @@ units that have no layout.
      - Pass
      - 2 of 1,067
      - None
+   * - ``wp_wenc``
+     - Routed, 06a6dc5
+     - Fail
+     - 2 of 1,067
+     - None. The data outputs ``out_rd_data`` and ``enc_buf_rdata`` are
+       unknown in 356 cycles from cycle 2,645, and unknown in the RTL run in
+       the same cycles, because the random stimulus reads buffer entries that
+       it never wrote. No known value differs from the RTL, and every control
+       output is known. The routed netlist has its ports in another order, so
+       its stimulus differs from that of the synthesized run, which passes
    * - ``wp_ldpc_enc``
      - Routed
      - Pass

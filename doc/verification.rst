@@ -1503,7 +1503,10 @@ test of a bench on its own.
        tanh_0g9_512 --pilot --pilot-sectors 30`` (and ``tanh_1g5_512``), after
        ``make accuracy`` built it
    * - Mutants
-     - MUTANTS_ROW
+     - 38 rows in ``make mutants-ci`` on two cores (revision 3ac0c0e):
+       35 killed, M07, M14 and M37 proved equivalent by eqy in the same run,
+       none waived. The eight rows that left the table when their lines were
+       rewritten are back (see Mutants)
      - 30 rows, each survivor killed or proved equivalent, at most two waived
      - ``make mutants-ci``
    * - Code and functional coverage of ``tb_top`` over ``+test=all`` (81
@@ -1649,7 +1652,250 @@ moved from ``tb_top`` to the RAM wrapper check (``ram_macros``).
 Results
 ~~~~~~~
 
-MUTANTS_TABLE
+The table gives the result of every row in the ``.ci/run`` of revision
+3ac0c0e on two cores, where ``make mutants-ci`` closed with ``mutants: 38
+rows: 35 killed, 3 proved, 0 waived, 0 known, 0 survived, 0 not run`` and
+``38 passed, 0 failed`` in 1,020 s. A row killed by several tests names the
+first three.
+
+.. list-table:: Mutant rows in the two-core CI run (make mutants-ci)
+   :header-rows: 1
+   :widths: 7 10 9 20 14 40
+
+   * - Row
+     - Unit
+     - Kind
+     - Operator
+     - Bench
+     - Result
+   * - M01
+     - sched
+     - control
+     - ``swap_and_or``
+     - tb_top ``clean_2g2_512``
+     - killed, fails ``clean_2g2_512``
+   * - M02
+     - eq
+     - control
+     - ``invert_condition``
+     - tb_timing
+     - killed, fails ``bitexact``
+   * - M03
+     - frame
+     - control
+     - ``invert_condition``
+     - tb_timing
+     - killed, fails ``bitexact``
+   * - M04
+     - frame
+     - control
+     - ``stuck_reset``
+     - tb_timing
+     - killed, fails ``reset_mid_sector``
+   * - M05
+     - sova
+     - control
+     - ``constant_off_by_one``
+     - tb_sova
+     - killed, fails ``noiseless``, ``noiseless_precoder``, ``noisy_pmem24`` and others
+   * - M06
+     - timing
+     - control
+     - ``stuck_reset``
+     - tb_timing
+     - killed, bound checker ``a_beat_gated`` fires
+   * - M07
+     - sova
+     - control
+     - ``constant_off_by_one``
+     - tb_sova
+     - survives its bench, proved equivalent by eqy in 231 s, control rejected in 205 s
+   * - M08
+     - timing
+     - data
+     - ``constant_off_by_one``
+     - tb_timing
+     - killed, fails ``bitexact``
+   * - M09
+     - release
+     - control
+     - ``swap_and_or``
+     - tb_top ``format_scrambler_off``
+     - killed, fails ``format_scrambler_off``
+   * - M10
+     - timing
+     - data
+     - ``constant_off_by_one``
+     - tb_timing
+     - killed, fails ``bitexact``
+   * - M11
+     - cond
+     - control
+     - ``stuck_reset``
+     - tb_timing
+     - killed, fails ``bitexact``, ``lock_noiseless``
+   * - M12
+     - sched
+     - control
+     - ``stuck_reset``
+     - tb_top ``cut_pressure``
+     - killed, fails ``cut_pressure``
+   * - M13
+     - ldpc
+     - data
+     - ``drop_term``
+     - tb_ldpc
+     - killed, fails ``noiseless``
+   * - M14
+     - timing
+     - control
+     - ``stuck_reset``
+     - tb_timing
+     - survives its bench, proved equivalent by eqy in 13 s, controls rejected in 20 s and 19 s
+   * - M15
+     - eq
+     - control
+     - ``constant_off_by_one``
+     - tb_timing
+     - killed, fails ``bitexact``
+   * - M16
+     - sbuf
+     - control
+     - ``swap_and_or``
+     - tb_top ``clean_2g2_512``
+     - killed, fails ``clean_2g2_512``
+   * - M17
+     - sbuf
+     - control
+     - ``invert_condition``
+     - tb_top ``clean_2g2_512``
+     - killed, fails ``clean_2g2_512``
+   * - M18
+     - ldpc
+     - control
+     - ``stuck_reset``
+     - tb_ldpc
+     - killed, fails ``noiseless``
+   * - M19
+     - sova
+     - data
+     - ``constant_off_by_one``
+     - tb_sova
+     - killed, fails ``concurrent_slot0``, ``mtr_low_snr``, ``mtr_parity_split`` and others
+   * - M20
+     - sova
+     - data
+     - ``constant_off_by_one``
+     - tb_sova
+     - killed, fails ``concurrent_slot0``, ``concurrent_slot1``, ``mtr_low_snr`` and others
+   * - M21
+     - wout
+     - data
+     - ``constant_off_by_one``
+     - tb_top ``write_encode_512``
+     - killed, bound checker ``a_data_reset`` fires
+   * - M22
+     - ldpc
+     - data
+     - ``constant_off_by_one``
+     - tb_ldpc
+     - killed, fails ``noiseless``
+   * - M23
+     - eq
+     - data
+     - ``constant_off_by_one``
+     - tb_timing
+     - killed, fails ``bitexact``
+   * - M24
+     - eq
+     - data
+     - ``drop_term``
+     - tb_timing
+     - killed, fails ``bitexact_eepr4``
+   * - M25
+     - ctrl
+     - data
+     - ``drop_term``
+     - tb_top ``metrics_events``
+     - killed, fails ``metrics_events``
+   * - M26
+     - frame
+     - data
+     - ``constant_off_by_one``
+     - tb_timing
+     - killed, fails ``sync_err_all_mismatch``
+   * - M27
+     - ram
+     - data
+     - ``constant_off_by_one``
+     - ram_macros
+     - killed, fails ``ram_sp_288x288_macro``
+   * - M28
+     - frame
+     - data
+     - ``constant_off_by_one``
+     - tb_timing
+     - killed, fails ``bitexact``
+   * - M29
+     - ctrl
+     - data
+     - ``drop_term``
+     - tb_top ``metrics_events``
+     - killed, fails ``metrics_events``
+   * - M30
+     - sbuf
+     - data
+     - ``drop_term``
+     - tb_top ``clean_2g2_512``
+     - killed, fails ``clean_2g2_512``
+   * - M31
+     - sova
+     - data
+     - ``drop_term``
+     - tb_sova
+     - killed, fails ``after_flush``, ``mtr_low_snr``, ``noisy_pmem24`` and others
+   * - M32
+     - timing
+     - data
+     - ``constant_off_by_one``
+     - tb_timing
+     - killed, fails ``bitexact``
+   * - M33
+     - timing
+     - data
+     - ``drop_term``
+     - tb_timing
+     - killed, fails ``bitexact``, ``lock_noiseless``
+   * - M34
+     - timing
+     - data
+     - ``constant_off_by_one``
+     - tb_timing
+     - killed, fails ``bitexact``
+   * - M35
+     - timing
+     - control
+     - ``invert_condition``
+     - tb_timing
+     - killed, fails ``bitexact``, ``lock_noiseless``
+   * - M36
+     - timing
+     - data
+     - ``constant_off_by_one``
+     - tb_timing
+     - killed, fails ``bitexact``
+   * - M37
+     - eq
+     - data
+     - ``constant_off_by_one``
+     - tb_timing
+     - survives its bench, proved equivalent by eqy in 100 s, control rejected in 83 s
+   * - M38
+     - ctrl
+     - data
+     - ``constant_off_by_one``
+     - tb_top ``apb_duplicate_close``
+     - killed, fails ``apb_duplicate_close``
 
 Coverage
 --------

@@ -235,17 +235,17 @@ the per-test results behind these rows.
 | The full-size design is synthesized and timed | the top level is not synthesized as a whole, because it needs more than 13 GB flattened. The units are synthesized one at a time (3,004,203 cells with eight engines counted, of mixed revisions) | `make synth` | missed |
 | Failing paths are fixed in the RTL, not by relaxing the clock, and every timing exception has a reason | every unit is timed at 1,667 ps. `wp_sbuf`, `wp_ldpc_dec` and `wp_det` failed at earlier revisions and were fixed in the RTL. The synthesis constraints hold one exception, the false path from `rst_n`, because the reset tree is built only at placement, and the layout constraints hold none (implementation chapter). The hold failure of the `wp_wenc` layout is not fixed yet (Known issues) | `make synth`, `make pnr` | met in synthesis, missed in layout (`wp_wenc`) |
 | A release has all its features and no known data corruption or hang | the features tables list every feature of the requirements with its tests, and Features not yet complete under Known issues names only sign-off runs (layout and gate level). No data corruption or hang is known within the specification's limits. Beyond them a read gate is lost once more than 4 x 65,535 overruns wait at a full order queue, and overrun packet lengths are exact only while fewer than 256 sectors are outstanding. Progress is checked only as a bounded run | none, from the known issues | none known within the specification's limits |
-| CI of lint, test, elab, formal and mutants within half an hour | passed in 45.7 minutes (2,744 s) on two cores (`taskset -c 0,1 .ci/run` on a clean clone of revision fa1331d, other work kept off both cores): `make test` 1,555 s with `make lint` 261 s, `make elab` 700 s and `make formal` 1,147 s beside it, then `make mutants-ci` 1,189 s. After it only documents and the gate-level scripts, which CI does not run, changed. Coverage is not part of `.ci/run` | `.ci/run` | missed |
-| lint: Verilator `-Wall` and slang on each shipped build, every waiver with a reason | passed in `.ci/run` (261 s on two cores) | `make lint` | met |
-| elab: no unintended latch, combinational loop, undriven or multiply driven net | passed in `.ci/run` (700 s on two cores) | `make elab` | met |
-| test: self-checking unit and top-level tests with assertions on | 334 passed, 0 failed in `.ci/run` (model self-test 236, `tb_ldpc` 15, `tb_sova` 28, `tb_timing` 25, and the 30 `tb_top` tests of `+test=ci`), with no known failure listed | `make test` | met |
+| CI of lint, test, elab, formal and mutants within half an hour | passed in 30.1 minutes (1,806 s) on two cores (`taskset -c 0,1 .ci/run` on a clean clone of revision 3ac0c0e, other work kept off both cores): `make test` 786 s with `make lint` 208 s, `make elab` 438 s and `make formal` 647 s beside it, then `make mutants-ci` 1,020 s with the eqy proofs. After it only documents and the layout scripts, which CI does not run, changed. Coverage is not part of `.ci/run` | `.ci/run` | missed by 6 s |
+| lint: Verilator `-Wall` and slang on each shipped build, every waiver with a reason | passed in `.ci/run` (208 s on two cores, revision 3ac0c0e) | `make lint` | met |
+| elab: no unintended latch, combinational loop, undriven or multiply driven net | passed in `.ci/run` (438 s on two cores, revision 3ac0c0e) | `make elab` | met |
+| test: self-checking unit and top-level tests with assertions on | 334 passed, 0 failed in `.ci/run` on revision 3ac0c0e (model self-test 236, `tb_ldpc` 15, `tb_sova` 28, `tb_timing` 25, and the 30 `tb_top` tests of `+test=ci`), with no known failure listed | `make test` | met |
 | coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | lines 96.8% (2,837 of 2,931 line and branch points), toggles 94.4%, over the 81 tests of `+test=all` (81 passed, 60.8 minutes) on revision eb9fa32, whose RTL is this revision's. 64 of 66 units at 90% of lines (`wp_sched_queue` now 94.4%), below it `wp_metrics_count` 88.9% (its saturation line) and `wp_ram_sp` 22.7% (elaboration-time shape functions). 65 of 66 cover points, all but `write_underrun` | `make coverage` | missed (two units) |
 | Coverage in CI | `make coverage` takes about 61 minutes on its own (60.8 minutes on revision eb9fa32) and is not part of `.ci/run` | `.ci/run` | missed |
 | formal: ordering, ownership, nothing lost or duplicated, and progress within a bound, each also as concurrent SVA in Verilator | ordering, ownership and the buffer properties proved as in the row above, and their concurrent twins run in every bench that compiles the scheduler or the detector array. The detector picker's twins compare both picks with a reference in the bound checker, as the proof does, in `tb_sova` and `tb_top`, and fire on each of six planted picker faults. Progress (`a_head_progress`) is a bounded run: a non-empty queue never goes 49 cycles without a packet being taken, to a depth of 73 cycles from reset, with every neighbour answering within three cycles, one global iteration, no retry and one flush per packet (478 s alone on a loaded machine; a bound of 48 fails at step 52). It is not proved for every depth, nor for larger budgets or retries | `make formal` | met for ordering and ownership; progress met only as a bounded run at one global iteration |
-| mutants: 30 one-line RTL faults, each survivor caught by a new test or proved equivalent by eqy or mcy, at most two waived | 38 rows: the 30 drawn rows that remain and the eight that left the table when their lines were rewritten, back on the lines that now do their job. MUTANTS_RESULT | `make mutants-ci` | met |
-| Layout at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | nine units meet it, with no DRC violation and no open net: `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout` and `wp_ldpc_enc` laid out on this revision, and `wp_agc`, `wp_metrics` and `wp_release` (RTL unchanged since) and `wp_sched` (changed since) on revision c00ffa0. Worst setup slack at the slow corner +35.6 ps (`wp_release`) to +191.1 ps, worst hold slack at the fast corner +3.6 ps (`wp_ldpc_enc`) to +36.3 ps. `wp_wenc` stopped in the repair after the clock tree with -98.2 ps of hold, and `wp_interp`, `wp_det`, the slices and `wp_sched` on this revision were not laid out | `make pnr`, `make pnr-report` | missed (`wp_wenc`; units and slices not laid out) |
-| Gate level: started from X in Icarus, the netlist leaves reset with every control output known | 3,000 random cycles in four phases against the RTL, with every table bank loaded first. Every output of every netlist run is known after reset and equals the RTL's: the routed netlists of `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout` and `wp_ldpc_enc` (this revision) and of `wp_agc` and `wp_metrics` (c00ffa0, same RTL except that the `fe_cfg` input of `wp_agc` has since grown from 272 to 288 bits, which the unit does not read), and the synthesized netlists of `wp_sched`, `wp_release`, `wp_wenc`, `wp_interp` and the `wp_det` array logic. No reset flop turns unknown later, so no control decision reads a flop without reset | `make gate-sim`, `make gate-sim-synth` | met for the twelve units run; the slices were not run |
-| Gate level: the synthesized netlist passes one top-level test | `clean_2g2_512` and `write_encode_time` pass (119 and 370 checks) with `wp_sched`, `wp_release`, `wp_metrics`, `wp_agc`, `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_wenc` and `wp_ldpc_enc` replaced by their synthesized netlists of revision 68c7b78 (43-minute build, 23-minute run), and `clean_2g2_512` with the routed `wp_cond` and `wp_timing_loop`. The bench binaries of the first two builds (`wp_agc`, `wp_cond` and `wp_timing_loop` synthesized, and the routed `wp_cond` and `wp_timing_loop`) also passed `noisy_512`, `metrics_frontend` and `sync_statistic`, run with the target's arguments. The other units stay RTL, the checkers that read internal nets of a replaced unit are left out, and `wp_sched`, `wp_wenc` and `wp_ctrl` have changed since | `make gate-top` | met for unit netlists; the whole core is not run as a netlist |
+| mutants: 30 one-line RTL faults, each survivor caught by a new test or proved equivalent by eqy or mcy, at most two waived | 38 rows: the 30 drawn rows that remain and the eight that left the table when their lines were rewritten, back on the lines that now do their job. All 38 pass in `make mutants-ci` of `.ci/run` on two cores (revision 3ac0c0e): 35 killed by their tests, M07, M14 and M37 proved equivalent by eqy in the same run with their controls rejected, none waived. The verification chapter (Mutants) gives every row, the lines of the rows that came back, and the rows whose test changed | `make mutants-ci` | met |
+| Layout at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with separate minimum and maximum delays on all ports | ten units meet it, with no DRC violation and no open net: `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_ldpc_enc`, `wp_sched` and `wp_wenc` laid out on this revision's RTL, and `wp_agc`, `wp_metrics` and `wp_release` on revision c00ffa0 (RTL unchanged since). Worst setup slack at the slow corner +35.6 ps (`wp_release`) to +199.1 ps (`wp_ctrl`), worst hold slack at the fast corner +3.6 ps (`wp_ldpc_enc`) to +37.7 ps (`wp_sched`). `wp_wenc`, which had stopped in the hold repair after the clock tree under the earlier minimum input delay, met with the delay counted from the earliest flop clock and two macros per clock leaf (implementation chapter, Constraints). Every unit has one config and the one SDC. `wp_interp`, `wp_det` and four slices were not laid out on this revision, and the bare bank arbiter slice missed setup by 79.8 ps on port-to-port paths (its second run, with a harness that registers the inputs as the sector buffer does, was not finished when this revision was recorded) | `make pnr`, `make pnr-report` | missed (units and slices not laid out) |
+| Gate level: started from X in Icarus, the netlist leaves reset with every control output known | 3,000 random cycles in four phases against the RTL, with every table bank loaded first. Every output of every netlist run is known after reset and equals the RTL's: the routed netlists of `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_ldpc_enc`, and `wp_sched` (this revision's RTL) and of `wp_agc` and `wp_metrics` (c00ffa0, same RTL except that the `fe_cfg` input of `wp_agc` has since grown from 272 to 288 bits, which the unit does not read), and the synthesized netlists of `wp_release`, `wp_wenc`, `wp_interp` and the `wp_det` array logic. The routed `wp_wenc` fails the script's rule that every output is known: its buffer read data is unknown in 356 cycles, in the RTL run as well, because the random stimulus reads entries it never wrote. Its control outputs are known and no known value differs. No reset flop turns unknown later in any unit, so no control decision reads a flop without reset | `make gate-sim`, `make gate-sim-synth` | met for the control outputs of the twelve units run; the slices were not run |
+| Gate level: the synthesized netlist passes one top-level test | `clean_2g2_512`, `write_encode_time` and `noisy_512` pass (119, 370 and 212 checks) with `wp_sched`, `wp_release`, `wp_metrics`, `wp_agc`, `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_wenc`, `wp_ldpc_enc` and `wp_interp` replaced by their synthesized netlists of revision a879ccb, whose RTL is this revision's (60-minute build, 2,739 s run). `clean_2g2_512` also passes with the routed `wp_cond` and `wp_timing_loop`. The other units stay RTL, and the checkers that read internal nets of a replaced unit are left out | `make gate-top` | met for unit netlists; the whole core is not run as a netlist |
 
 Top-level runs. No regression ran on this revision itself, so each run is
 named by its own revision. `make test-full` passed with 378 tests and cases
@@ -274,8 +274,8 @@ without failing.
 
 Features not yet complete:
 
-- Layout (`make pnr`): `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout` and `wp_ldpc_enc` are laid out on this revision, and `wp_agc`, `wp_metrics`, `wp_release` and `wp_sched` on revision c00ffa0. `wp_sched` has changed since (the dropped beat to a reassigned slot and the reset output stage), so it is not laid out on this revision. `wp_interp`, `wp_det` (array logic) and the slices of `wp_sova`, `wp_ldpc_dec`, `wp_sbuf`, `wp_frame` and `wp_eq` have configurations but were not run, because one layout runs at a time and a unit takes 16 to 81 minutes. None of the five large units is laid out whole.
-- The gate-level check from unknown values covers the routed netlists of `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_ldpc_enc`, `wp_agc` and `wp_metrics` and the synthesized netlists of the other units laid out or queued, but no slice. The top-level test on netlists replaces ten units at most (with netlists of revision 68c7b78) and runs `clean_2g2_512` and `write_encode_time`, and the two front-end builds also ran `noisy_512`, `metrics_frontend` and `sync_statistic`.
+- Layout (`make pnr`): `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_ldpc_enc`, `wp_sched` and `wp_wenc` are laid out on this revision's RTL, and `wp_agc`, `wp_metrics` and `wp_release` on revision c00ffa0 with the same RTL. `wp_interp`, `wp_det` (array logic) and the slices of `wp_sova`, `wp_ldpc_dec`, `wp_frame` and `wp_eq` have configurations but were not laid out on this revision, because one layout runs at a time and a unit takes 5 to 92 minutes. The bank arbiter slice of `wp_sbuf` missed on its first run (its second run, with a harness that registers the inputs as the sector buffer does, was not finished when this revision was recorded). None of the five large units is laid out whole.
+- The gate-level check from unknown values covers the routed netlists of `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_ldpc_enc`, `wp_sched`, `wp_wenc`, `wp_agc` and `wp_metrics` and the synthesized netlists of `wp_release`, `wp_wenc`, `wp_interp` and `wp_det`, but no slice. The routed `wp_wenc` run fails the script's every-output rule on buffer read data that its random stimulus never wrote (unknown in the RTL run too). The top-level test on netlists replaces eleven units at most (synthesized netlists of this revision's RTL) and runs `clean_2g2_512`, `write_encode_time` and `noisy_512`. `wp_eq`, `wp_frame`, `wp_sbuf`, `wp_det` and `wp_ldpc_dec` stay RTL.
 
 Failing tests:
 
@@ -290,10 +290,10 @@ Targets missed:
 - The fixed-point loss was not measured under the timing chapter's five new front-end rules or on the regenerated zone files. Its figures above come from the previous rules.
 - The fixed-point loss misses 0.3 dB at both points. A split chain (floating-point detector and decoder on the bit-true front end's samples) puts the whole gap in the front end, where the failed sectors are timing slips. With the equalizer taps frozen the gap fell to 0.27 and 0.21 dB on an earlier zone revision, so sign-error LMS in fixed point is the main cause. The failure-rate gap is not resolved within about 1 dB at this sample size.
 - The hard sector of use case 1 finishes at 4.40 to 4.46 sector times (4.58 at full load) against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
-- `.ci/run` takes 45.7 minutes on two cores against the aim of half an hour. `make test` (1,555 s) grew with ten more CI tests and shares the two cores with the bounded progress proof (695 s of the 1,147 s of `make formal`), and `make mutants-ci` (1,189 s) rebuilds the detector engine for each `tb_sova` row and the whole design for each `tb_top` row. Coverage is not part of it, as noted above.
+- `.ci/run` takes 30.1 minutes (1,806 s) on two cores against the aim of half an hour. `make mutants-ci` (1,020 s) runs after the tests and rebuilds the detector engine for each `tb_sova` row and the whole design for each of the ten `tb_top` rows, and its eqy proofs take about 6 minutes of one core. Coverage is not part of it, as noted above.
 - The detector pass takes 5,783 cycles against the budget of about 5,700. No window waits for a seam any more, but every window spends about 30 cycles beyond its steps and its flush against the 25 of the budget, and the first round starts its eight windows five cycles apart, which the last engine carries to the end of the pass.
 - The top level is not synthesized as a whole, because it needs more than 13 GB flattened. The units are synthesized and timed one at a time.
-- `wp_wenc` does not meet the layout sign-off: its run stopped in the repair after the clock tree with -98.2 ps of hold slack at the fast corner after 7,995 hold buffers, on the write-data pins of the buffer macros and on flops that load the `s_axis` data straight. The run was not repeated on this revision.
+- The minimum input delay of the layout constraints assumes that the clock skew between units stays within 35 ps at the fast corner. The core is not laid out whole, so no clock tree of the whole core checks it.
 
 Design weaknesses found by review, proof or probe:
 
