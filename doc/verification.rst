@@ -267,7 +267,7 @@ the lines as ``model_selftest.<name>``. A run takes about 35 seconds.
 The table gives the checks of this revision's model, which last changed at
 revision 68c7b78, as ``make model-selftest`` ran them on revision 158f40c.
 The same 236 checks pass in ``make test`` in the ``.ci/run`` of revision
-fa1331d.
+3ac0c0e.
 
 .. list-table::
    :header-rows: 1
@@ -1245,11 +1245,11 @@ test of a bench on its own.
      - Make target
    * - ``.ci/run`` on a clean clone, two cores (``taskset -c 0,1 .ci/run``,
        other work kept off both cores)
-     - 45.7 minutes (2,744 s), passed: ``make test`` 1,555 s (334 passed, 0
-       failed) with ``make lint`` 261 s, ``make elab`` 700 s and ``make
-       formal`` 1,147 s (11 tasks) beside it, then ``make mutants-ci``
-       1,189 s (30 passed). Earlier revisions took 30.3 minutes on two cores
-       and 23.2 minutes on six, before ten more CI tests and the progress task
+     - 30.1 minutes (1,806 s) on revision 3ac0c0e, passed: ``make test``
+       786 s (334 passed, 0 failed) with ``make lint`` 208 s, ``make elab``
+       438 s and ``make formal`` 647 s (11 tasks, progress 326 s) beside it,
+       then ``make mutants-ci`` 1,020 s (38 passed, with the eqy proofs).
+       Revision fa1331d took 45.7 minutes on a more heavily loaded machine
      - aim of half an hour
      - ``.ci/run``
    * - ``tb_top`` C++ compile
