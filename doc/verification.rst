@@ -1249,7 +1249,8 @@ test of a bench on its own.
        786 s (334 passed, 0 failed) with ``make lint`` 208 s, ``make elab``
        438 s and ``make formal`` 647 s (11 tasks, progress 326 s) beside it,
        then ``make mutants-ci`` 1,020 s (38 passed, with the eqy proofs).
-       Revision fa1331d took 45.7 minutes on a more heavily loaded machine
+       The same measure took 45.7 minutes on revision fa1331d, and the cause
+       of the difference was not measured
      - aim of half an hour
      - ``.ci/run``
    * - ``tb_top`` C++ compile
