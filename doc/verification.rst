@@ -1911,28 +1911,62 @@ data files with ``verilator_coverage`` and writes
 report reads the merged data file, because ``get_coverage()`` returns 0 in
 this Verilator. It gives line and toggle coverage for every RTL module, with
 the instances of a module merged, and the hit count of every bin of the
-top-level covergroups with the tests that hit it. The unit benches (``tb_sova``, ``tb_ldpc``
-and ``tb_timing``) and the long tests are not part of the measurement. The
-target is 90% of lines in every unit. The make target fails if a test gives no result or no data
-file, a test outside ``dv/known_failures.txt`` fails, a line of the data file
-cannot be parsed, or the line, toggle or covergroup section or one of the five
-covergroups is missing. A unit below the target is reported and does not fail
-the target.
+top-level covergroups with the tests that hit it. The unit benches
+(``tb_sova``, ``tb_ldpc`` and ``tb_timing``) and the long tests are not part
+of the measurement.
+
+The target is 90% of lines in every unit and every cover point of the test
+plan, counted without the points in ``dv/coverage_exclusions.txt``. That list
+holds only points that no simulation from the ports can reach, each with its
+reason. These are the constant functions of ``wp_ram_sp`` (17 points), the
+saturation of ``wp_metrics_count`` (one point) and the bin
+``write_underrun``. A point that is merely unhit stays counted. A row names
+the unit, the file, the kind of point, an anchor and the reason. The anchor of
+a line point is text that must occur on exactly one line of the RTL file, so
+the row follows a line that moves. The anchor of a bin is its name in the
+data. The report gives the line figure of every unit both raw and with the
+exclusions taken out, and lists every exclusion with its reason.
+
+The bins are read from the covergroups in ``dv/tb_top/tb_cover.svh`` and
+compared with those of the data. A bin that the bench defines and the data
+lacks is reported as missing from the data, never as hit, which is what you
+see when you add a bin to the bench and report older data again.
+
+``make coverage-report`` reports the merged data in ``build/cov`` again, with
+no build and no test run. It reads ``coverage.dat`` and the test logs in
+``build/cov/tests``, which hold the ``cover`` lines. ``make coverage`` also
+writes ``build/cov/coverage_run.txt`` with its revision and the merged tests,
+and the report of that data shows this revision next to that of your tree.
+Data without that file is reported as not tied to any revision.
+
+Both targets fail in the cases below. A unit below the target is reported and
+does not fail them.
+
+* A test gives no result or no data file, or a test outside
+  ``dv/known_failures.txt`` fails (``make coverage`` only).
+* A line of the data file cannot be parsed, or the line, toggle or covergroup
+  section or one of the five covergroups is missing.
+* The bins of the bench and of the data differ, or a covergroup uses syntax
+  that the script does not read.
+* A row of the exclusion list cannot be read, its anchor is on no line or on
+  several, it matches no point of the data or more than one, or the point it
+  excludes was hit.
 
 Line coverage counts Verilator's line and branch points. Toggle coverage
 counts every bit of every signal in both directions, so wide buses whose
 upper bits never move (counters, saturating sums) keep it well below line
-coverage.
+coverage. No toggle point is excluded.
 
 Uncovered lines
 ~~~~~~~~~~~~~~~
 
-The table lists every line point that ``make coverage`` leaves unhit, by unit
-and line of the RTL file. The reason is taken from the line the report names
-and the stimulus of the tests. Most are saturation limits, ``default`` arms of
-fully decoded cases and settings that no test programs. The functions of ``wp_ram_sp`` choose the macro shape while the
-design is elaborated, so no simulation can reach them, and ``make ram-macros``
-checks the mapping they choose.
+The table lists every counted line point that ``make coverage`` left unhit on
+revision eb9fa32, by unit and line of the RTL file. The reason is taken from
+the line the report names and the stimulus of the tests. Most are saturation
+limits, ``default`` arms of fully decoded cases and settings that no test
+programs. The excluded points of ``wp_ram_sp`` (lines 18 to 64) and
+``wp_metrics_count`` (line 26) are left out, because the exclusion list gives
+their reasons.
 
 .. list-table::
    :header-rows: 1
@@ -1945,8 +1979,8 @@ checks the mapping they choose.
      - 330, 332
      - The gain never reaches GAIN_MIN or GAIN_MAX at the tests' signal levels.
    * - ``wp_cond``
-     - 235, 237
-     - No DC offset drives the DC sum to its limits.
+     - 271
+     - No DC offset drives the DC sum above its upper limit.
    * - ``wp_ctrl_tables``
      - 69
      - No table write carries a select that is not valid.
@@ -1970,15 +2004,18 @@ checks the mapping they choose.
        takes the order of acceptance (the Known issues of the README list
        this). The proof of the picker covers both orders.
    * - ``wp_eq``, ``wp_eq_fdts``
-     - 279, 731, 732; 452, 453
-     - FIR output, LMS accumulator and ideal-sample saturation are not reached.
+     - 739, 740; 492, 493
+     - LMS accumulator and ideal-sample saturation are not reached.
    * - ``wp_frame``
      - 134
      - No LEAD setting puts the lead point before the codeword.
    * - ``wp_interp``, ``wp_timing_loop``
-     - 111, 146; 334, 336, 347, 349
+     - 114, 149; 344, 346, 357, 359
      - The preview and step sums and the loop's phase and frequency terms stay
        inside their limits.
+   * - ``wp_timing_loop``
+     - 228
+     - The mark gear is never on, because every zone file has MRK_LEN 0.
    * - ``wp_interp_coef``, ``wp_interp_path``
      - 142; 96
      - ``default`` arms of cases that list every value.
@@ -1994,16 +2031,13 @@ checks the mapping they choose.
      - 188; 27
      - Not reached by the tests' codes. The reason was not established.
    * - ``wp_ldpc_enc``
-     - 257, 275, 298, 301, 329
-     - Writes with MB 0, 1 or 2 (every written code has MB 4), the branch of
-       line 275, and the ``default`` state.
-   * - ``wp_metrics``, ``wp_metrics_count``
-     - 276, 277, 283, 284; 26
+     - 293, 330, 333, 361
+     - Writes with MB 0, 1 or 2 (the zone files have MB 4 or 8), and the
+       ``default`` state.
+   * - ``wp_metrics``
+     - 276, 277, 283, 284
      - Saturation of the metric sums and counts, which needs more samples
        than a simulation runs.
-   * - ``wp_ram_sp``
-     - 18 to 64
-     - Shape functions evaluated at elaboration.
    * - ``wp_release``, ``wp_wenc_intake``
      - 113, 150; 92
      - Block-code M of 0 or above 8, and a binding whose systematic block
@@ -2033,8 +2067,9 @@ checks the mapping they choose.
      - No path memory above 64, the discard and advance branches of lines 135
        and 137, the ``default`` state, and no a priori term beyond +-31.
    * - ``wp_sova_out``, ``wp_sova_pm``
-     - 164; 323
-     - The branch of line 164, and a ``default`` state.
+     - 154, 158; 315
+     - A window discarded while the output buffer holds a word, and a
+       ``default`` state.
    * - ``wp_sova_walk``
      - 34, 38, 39
      - Remainder entries for BT_LEN 7, 13, 17 and 19.

@@ -181,6 +181,7 @@ implementation chapter lists the slices and what each leaves out.
 | `make test-long` | The long top-level runs (`+test=long`) |
 | `make mutants` | Every row of the mutant table |
 | `make coverage` | Line, toggle and functional coverage of `tb_top` over `+test=all` in its own build (`build/cov`), one test per process, with the report in `build/cov/coverage_report.txt` |
+| `make coverage-report` | The report of `make coverage` again from the merged data in `build/cov`, with no build and no test run |
 | `make bench-tb_ldpc` (or another bench) | Build and run one bench, with `PLUSARGS` passed to it |
 | `make model-selftest` | The reference model's own checks |
 | `make accuracy` | Loss sweep of the bit-true chain against the floating-point chain, front end included, on one worker process per core. Set the worker count with `ACCURACY_ARGS="--workers N"` on a shared machine, and the CPU budget per zone with `--budget SECONDS` (4,000 by default; 2,000 took about 100 minutes on three workers of a shared machine) |
