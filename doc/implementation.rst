@@ -1003,7 +1003,8 @@ The RTL of every unit in the table equals this revision's.
 +34.6 ps, 40,521 cells). ``wp_ctrl``, ``wp_wout``, ``wp_ldpc_enc`` and
 ``wp_sched`` were laid out with the repair script of Flow settings, and the
 cell counts of ``wp_wout`` and ``wp_ldpc_enc`` include about 3,200 and 6,000
-hold buffers. Every unit in the table but ``wp_wenc`` and
+hold buffers. ``wp_frame_score`` is the slice of ``wp_frame`` (one mark
+correlator). Every unit in the table but ``wp_wenc``, ``wp_frame_score`` and
 ``wp_sbuf_arb_slice`` was laid out under the earlier minimum input delay
 (see Constraints). The run times were measured with four
 threads on a shared machine under load.
@@ -1142,6 +1143,19 @@ threads on a shared machine under load.
      - 0
      - 0
      - 32
+   * - ``wp_frame_score``
+     - 3ac0c0e
+     - 82.2
+     - 0.0
+     - 14.6
+     - 32.3
+     - 27,669
+     - 8,348
+     - 42.0%
+     - 30.40
+     - 0
+     - 0
+     - 22
    * - ``wp_sched``
      - a879ccb
      - 75.0
@@ -1183,9 +1197,6 @@ Units not laid out
        in the unit those inputs come from flops. Hold (+21.7 ps), routing and
        DRC were clean. The second run, on the harness above, was not finished when this revision
        was recorded
-   * - ``wp_frame_score``
-     - Queued behind the units above in the same layout run and not finished
-       when this revision was recorded.
    * - ``wp_acs_slice``, ``wp_ldpc_read``, ``wp_eq_fdts``
      - The slices of ``wp_sova``, ``wp_ldpc_dec`` and ``wp_eq`` have
        configurations but were not run, for the same reason. None of the five
