@@ -1003,8 +1003,14 @@ The RTL of every unit in the table equals this revision's.
 +34.6 ps, 40,521 cells). ``wp_ctrl``, ``wp_wout``, ``wp_ldpc_enc`` and
 ``wp_sched`` were laid out with the repair script of Flow settings, and the
 cell counts of ``wp_wout`` and ``wp_ldpc_enc`` include about 3,200 and 6,000
-hold buffers. ``wp_frame_score`` is the slice of ``wp_frame`` (one mark
-correlator). Every unit in the table but ``wp_wenc``, ``wp_frame_score`` and
+hold buffers. ``wp_frame_score`` and ``wp_sbuf_arb_slice`` are the slices of
+``wp_frame`` and ``wp_sbuf``. The first run of the bank arbiter slice laid
+out the bare arbiter (``wp_sbuf_arb``, revision 3ac0c0e, 2,705 cells, 5
+minutes) and missed setup by 79.8 ps (TNS -740.3 ps) on combinational paths
+from ``req_bank`` to ``grant``, which then had 500 ps of input and 500 ps of
+output budget, although in the unit those inputs come from flops. Hold
+(+21.7 ps), routing and DRC were clean. The row is its second run, with the
+harness that registers the inputs. Every unit in the table but ``wp_wenc``, ``wp_frame_score`` and
 ``wp_sbuf_arb_slice`` was laid out under the earlier minimum input delay
 (see Constraints). The run times were measured with four
 threads on a shared machine under load.
@@ -1156,6 +1162,19 @@ threads on a shared machine under load.
      - 0
      - 0
      - 22
+   * - ``wp_sbuf_arb_slice``
+     - 60bd206
+     - 44.1
+     - 0.0
+     - 16.3
+     - 29.8
+     - 2,072
+     - 568
+     - 40.8%
+     - 0.23
+     - 0
+     - 0
+     - 6
    * - ``wp_sched``
      - a879ccb
      - 75.0
@@ -1189,14 +1208,6 @@ Units not laid out
        time, and not reached when this revision was recorded. A run of
        ``wp_interp`` on an earlier revision reached detailed routing and was
        stopped unfinished.
-   * - ``wp_sbuf_arb_slice``
-     - The first run laid out the bare arbiter (``wp_sbuf_arb``, revision
-       3ac0c0e, 2,705 cells, 5 minutes). It missed setup by 79.8 ps (TNS
-       -740.3 ps) on combinational paths from ``req_bank`` to ``grant``,
-       which then had 500 ps of input and 500 ps of output budget, although
-       in the unit those inputs come from flops. Hold (+21.7 ps), routing and
-       DRC were clean. The second run, on the harness above, was not finished when this revision
-       was recorded
    * - ``wp_acs_slice``, ``wp_ldpc_read``, ``wp_eq_fdts``
      - The slices of ``wp_sova``, ``wp_ldpc_dec`` and ``wp_eq`` have
        configurations but were not run, for the same reason. None of the five
@@ -1346,6 +1357,19 @@ units that have no layout.
      - The zero-phase start's ``ref_angle_reg``, ``a_angle_reg``,
        ``phase_reg`` and ``jump_phase_reg``, read only while ``jump_valid`` is
        set, by which time the gated run has loaded them
+   * - ``wp_frame_score``
+     - Routed, 3ac0c0e
+     - Fail
+     - 172 of 782
+     - None. The data output ``m_score`` is unknown in cycles 1 and 2 after
+       reset, in the RTL run as well, because the correlator's data pipeline
+       has no reset and the slice has no valid output. It is known from cycle
+       3 on and never differs from the RTL
+   * - ``wp_sbuf_arb_slice``
+     - Routed, 60bd206
+     - Pass
+     - 0 of 59
+     - None
    * - ``wp_det``
      - Synthesized
      - Pass
