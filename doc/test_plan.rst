@@ -700,11 +700,11 @@ Cover points
 
 The functional covergroups of the verification chapter are read from the
 merged data of ``make coverage``. The table gives every bin of the crosses and
-of the action, error and corner groups, its hits over ``+test=all``, and one
-or two of the tests that hit it, as the report names them from each test's
-``cover`` lines. ``write_underrun`` is never hit, because UNDERRUN cannot be
-raised from the ports while the core works as specified. The only test that
-hits ``edge_list_error`` is ``edge_list_short``.
+of the action, error and corner groups, its hits over ``+test=all`` in the
+coverage run of revision 06a6dc5, and the first two of the tests that hit it,
+as the report names them from each test's ``cover`` lines. ``write_underrun``
+is never hit, because UNDERRUN cannot be raised from the ports while the core
+works as specified, and the exclusion list gives that reason.
 
 .. list-table::
    :header-rows: 1
@@ -714,23 +714,23 @@ hits ``edge_list_error`` is ``edge_list_short``.
      - Hits
      - Tests that hit it
    * - ``cg_action.cut``
-     - 43
-     - ``cut_pressure``, ``hold_cut``
+     - 42
+     - ``cut_pressure``, ``format_scrambler_off_noisy``
    * - ``cg_action.flush``
-     - 3
-     - ``flush_beat_200``, ``retry_pslverr``
+     - 31
+     - ``flush_beat_200``, ``flush_no_slot``
    * - ``cg_action.hold``
-     - 13
+     - 46
      - ``hold_cut``, ``hold_release``
    * - ``cg_action.retry``
      - 5
      - ``hold_retry``, ``retry_hold``
    * - ``cg_corner.budget_buffer_full``
-     - 6
+     - 36
      - ``hold_cut``, ``metrics_events``
    * - ``cg_corner.interp_skip_window_edge``
-     - 953
-     - ``clean_0g9_512``, ``clean_1g5_512``
+     - 1094
+     - ``apb_bank_in_use``, ``clean_0g9_512``
    * - ``cg_corner.parity_splits_codeword``
      - 4
      - ``noiseless_parity_split``
@@ -742,16 +742,16 @@ hits ``edge_list_error`` is ``edge_list_short``.
      - ``mark_last_window``
    * - ``cg_error.backup_sync``
      - 4
-     - ``sync_marks``, ``metrics_frontend``
+     - ``metrics_frontend``, ``metrics_snapshot_edge``
    * - ``cg_error.edge_list_error``
-     - 1
-     - ``edge_list_short``
+     - 2
+     - ``edge_list_nb``, ``edge_list_short``
    * - ``cg_error.no_sync``
-     - 10
-     - ``mark_last_window``, ``apb_shadow_commit``
+     - 40
+     - ``apb_shadow_commit``, ``mark_last_window``
    * - ``cg_error.thermal_asperity``
-     - 4
-     - ``thermal_asperity``, ``metrics_frontend``
+     - 5
+     - ``metrics_frontend``, ``metrics_snapshot_edge``
    * - ``cg_error.write_drop``
      - 2
      - ``write_fault_drop``, ``write_gate_pull``
@@ -759,9 +759,8 @@ hits ``edge_list_error`` is ``edge_list_short``.
      - 4
      - ``write_fault_early``, ``write_reset_gate``
    * - ``cg_error.write_edge``
-     - not measured
-     - ``write_edge_list_short`` (bin added after the coverage run, seen in
-       the test's own cover note)
+     - 2
+     - ``write_edge_list_short``
    * - ``cg_error.write_long``
      - 1
      - ``write_wrong_length``
@@ -770,7 +769,7 @@ hits ``edge_list_error`` is ``edge_list_short``.
      - ``write_wrong_length``
    * - ``cg_error.write_underrun``
      - 0
-     - none (see below)
+     - none (excluded, see below)
    * - ``cg_format.x_format.rate_0g9_x_size_4k_x_eepr4``
      - 2
      - ``noiseless_zones_4k``
@@ -799,35 +798,35 @@ hits ``edge_list_error`` is ``edge_list_short``.
      - 2
      - ``noiseless_zones_4k``
    * - ``cg_format.x_format.rate_2g2_x_size_4k_x_pr12321``
-     - 11
+     - 14
      - ``clean_2g2_4k``, ``flush_beat_200``
    * - ``cg_format.x_format.rate_2g2_x_size_512_x_eepr4``
      - 2
      - ``noiseless_zones_512``, ``noiseless_zones_512_swap``
    * - ``cg_format.x_format.rate_2g2_x_size_512_x_pr12321``
-     - 271
-     - ``clean_2g2_512``, ``cut_pressure``
+     - 356
+     - ``apb_bank_in_use``, ``clean_2g2_512``
    * - ``cg_iterations.x_iterations.glob_1_x_loc_1``
-     - 75
-     - ``clean_0g9_512``, ``clean_1g5_512``
+     - 154
+     - ``apb_bank_in_use``, ``clean_1g5_512``
    * - ``cg_iterations.x_iterations.glob_1_x_loc_2``
-     - 105
-     - ``clean_2g2_4k``, ``clean_2g2_512``
+     - 119
+     - ``apb_bank_in_use``, ``clean_0g9_512``
    * - ``cg_iterations.x_iterations.glob_1_x_loc_3``
-     - 11
+     - 12
      - ``iteration_budgets``, ``metrics_events``
    * - ``cg_iterations.x_iterations.glob_1_x_loc_4``
      - 5
      - ``cut_pressure``, ``iteration_budgets``
    * - ``cg_iterations.x_iterations.glob_1_x_loc_5``
-     - 7
+     - 6
      - ``cut_pressure``, ``iteration_budgets``
    * - ``cg_iterations.x_iterations.glob_2_x_loc_1``
-     - 5
+     - 4
      - ``iteration_budgets``, ``metrics_events``
    * - ``cg_iterations.x_iterations.glob_2_x_loc_2``
-     - 1
-     - ``iteration_budgets``
+     - 2
+     - ``iteration_budgets``, ``metrics_events``
    * - ``cg_iterations.x_iterations.glob_2_x_loc_3``
      - 5
      - ``hold_cut``, ``hold_release``
@@ -835,11 +834,11 @@ hits ``edge_list_error`` is ``edge_list_short``.
      - 2
      - ``iteration_budgets``, ``thermal_asperity``
    * - ``cg_iterations.x_iterations.glob_2_x_loc_5``
-     - 12
-     - ``cut_pressure``, ``iteration_budgets``
+     - 8
+     - ``iteration_budgets``, ``metrics_events``
    * - ``cg_iterations.x_iterations.glob_3_x_loc_1``
-     - 6
-     - ``iteration_budgets``, ``format_scrambler_off_noisy``
+     - 5
+     - ``format_scrambler_off_noisy``, ``iteration_budgets``
    * - ``cg_iterations.x_iterations.glob_3_x_loc_2``
      - 1
      - ``iteration_budgets``
@@ -850,14 +849,14 @@ hits ``edge_list_error`` is ``edge_list_short``.
      - 1
      - ``iteration_budgets``
    * - ``cg_iterations.x_iterations.glob_3_x_loc_5``
-     - 2
-     - ``iteration_budgets``, ``metrics_events``
+     - 1
+     - ``iteration_budgets``
    * - ``cg_iterations.x_iterations.glob_4_x_loc_1``
      - 1
      - ``iteration_budgets``
    * - ``cg_iterations.x_iterations.glob_4_x_loc_2``
-     - 1
-     - ``iteration_budgets``
+     - 2
+     - ``iteration_budgets``, ``mtr_noisy_25db``
    * - ``cg_iterations.x_iterations.glob_4_x_loc_3``
      - 1
      - ``iteration_budgets``
@@ -865,8 +864,8 @@ hits ``edge_list_error`` is ``edge_list_short``.
      - 1
      - ``iteration_budgets``
    * - ``cg_iterations.x_iterations.glob_4_x_loc_5``
-     - 15
-     - ``iteration_budgets``, ``format_scrambler_off_noisy``
+     - 14
+     - ``format_scrambler_off_noisy``, ``iteration_budgets``
 
 Operating points
 ----------------

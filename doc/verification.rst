@@ -1512,12 +1512,13 @@ test of a bench on its own.
      - ``make mutants-ci``
    * - Code and functional coverage of ``tb_top`` over ``+test=all`` (81
        tests, each in its own process)
-     - lines 96.8% (2,837 of 2,931 line and branch points), toggles 94.4%; 64
-       of 66 units at 90% of lines, below it ``wp_metrics_count`` 88.9% (one
-       saturation line) and ``wp_ram_sp`` 22.7% (shape functions evaluated at
-       elaboration), ``wp_sched_queue`` at 94.4%; 65 of 66 cover points hit,
-       all but ``write_underrun``. 81 passed in 60.8 minutes, two at a time
-       on a shared 8-core machine, on revision eb9fa32
+     - lines 97.4% (2,837 of 2,913 counted line and branch points, 18
+       excluded with their reasons; 96.8% of 2,931 raw), toggles 94.4%;
+       every one of the 66 units at 90% of lines with the exclusions
+       (``wp_metrics_count`` and ``wp_ram_sp`` at 88.9% and 22.7% raw);
+       66 of 66 counted cover points hit, ``write_underrun`` excluded. 81
+       passed in 77.7 minutes, two at a time on a shared machine, on
+       revision 06a6dc5, whose RTL and benches are this revision's
      - 90% of lines in every unit, every cover point
      - ``make coverage``
 
@@ -1961,7 +1962,7 @@ Uncovered lines
 ~~~~~~~~~~~~~~~
 
 The table lists every counted line point that ``make coverage`` left unhit on
-revision eb9fa32, by unit and line of the RTL file. The reason is taken from
+revisions eb9fa32 and 06a6dc5 (the same points in both), by unit and line of the RTL file. The reason is taken from
 the line the report names and the stimulus of the tests. Most are saturation
 limits, ``default`` arms of fully decoded cases and settings that no test
 programs. The excluded points of ``wp_ram_sp`` (lines 18 to 64) and

@@ -240,8 +240,8 @@ the per-test results behind these rows.
 | lint: Verilator `-Wall` and slang on each shipped build, every waiver with a reason | passed in `.ci/run` (208 s on two cores, revision 3ac0c0e) | `make lint` | met |
 | elab: no unintended latch, combinational loop, undriven or multiply driven net | passed in `.ci/run` (438 s on two cores, revision 3ac0c0e) | `make elab` | met |
 | test: self-checking unit and top-level tests with assertions on | 334 passed, 0 failed in `.ci/run` on revision 3ac0c0e (model self-test 236, `tb_ldpc` 15, `tb_sova` 28, `tb_timing` 25, and the 30 `tb_top` tests of `+test=ci`), with no known failure listed | `make test` | met |
-| coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | lines 96.8% (2,837 of 2,931 line and branch points), toggles 94.4%, over the 81 tests of `+test=all` (81 passed, 60.8 minutes) on revision eb9fa32, whose RTL is this revision's. 64 of 66 units at 90% of lines (`wp_sched_queue` now 94.4%), below it `wp_metrics_count` 88.9% (its saturation line) and `wp_ram_sp` 22.7% (elaboration-time shape functions). 65 of 66 cover points, all but `write_underrun` | `make coverage` | missed (two units) |
-| Coverage in CI | `make coverage` takes about 61 minutes on its own (60.8 minutes on revision eb9fa32) and is not part of `.ci/run` | `.ci/run` | missed |
+| coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | every one of the 66 units at 90% of lines with the 18 excluded line points of `dv/coverage_exclusions.txt` taken out, each with its reason (`wp_metrics_count` and `wp_ram_sp` at 100%, raw 88.9% and 22.7%). Lines 97.4% (2,837 of 2,913 counted points, raw 96.8% of 2,931), toggles 94.4%, and 66 of 66 counted cover points with `write_underrun` excluded, over the 81 tests of `+test=all` (81 passed, 77.7 minutes) on revision 06a6dc5, whose RTL and benches are this revision's | `make coverage` | met |
+| Coverage in CI | `make coverage` took 77.7 minutes on revision 06a6dc5, two tests at a time on a shared machine, and is not part of `.ci/run` | `.ci/run` | missed |
 | formal: ordering, ownership, nothing lost or duplicated, and progress within a bound, each also as concurrent SVA in Verilator | ordering, ownership and the buffer properties proved as in the row above, and their concurrent twins run in every bench that compiles the scheduler or the detector array. The detector picker's twins compare both picks with a reference in the bound checker, as the proof does, in `tb_sova` and `tb_top`, and fire on each of six planted picker faults. Progress (`a_head_progress`) is a bounded run: a non-empty queue never goes 49 cycles without a packet being taken, to a depth of 73 cycles from reset, with every neighbour answering within three cycles, one global iteration, no retry and one flush per packet (478 s alone on a loaded machine; a bound of 48 fails at step 52). It is not proved for every depth, nor for larger budgets or retries | `make formal` | met for ordering and ownership; progress met only as a bounded run at one global iteration |
 | mutants: 30 one-line RTL faults, each survivor caught by a new test or proved equivalent by eqy or mcy, at most two waived | 38 rows: the 30 drawn rows that remain and the eight that left the table when their lines were rewritten, back on the lines that now do their job. All 38 pass in `make mutants-ci` of `.ci/run` on two cores (revision 3ac0c0e): 35 killed by their tests, M07, M14 and M37 proved equivalent by eqy in the same run with their controls rejected, none waived. The verification chapter (Mutants) gives every row, the lines of the rows that came back, and the rows whose test changed | `make mutants-ci` | met |
 | Layout at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with separate minimum and maximum delays on all ports | ten units meet it, with no DRC violation and no open net: `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_ldpc_enc`, `wp_sched` and `wp_wenc` laid out on this revision's RTL, and `wp_agc`, `wp_metrics` and `wp_release` on revision c00ffa0 (RTL unchanged since). Worst setup slack at the slow corner +35.6 ps (`wp_release`) to +199.1 ps (`wp_ctrl`), worst hold slack at the fast corner +3.6 ps (`wp_ldpc_enc`) to +37.7 ps (`wp_sched`). `wp_wenc`, which had stopped in the hold repair after the clock tree under the earlier minimum input delay, met with the delay counted from the earliest flop clock and two macros per clock leaf (implementation chapter, Constraints). Every unit has one config and the one SDC. The slices of `wp_frame` (`wp_frame_score`, one mark correlator: +82.2 ps, hold +14.6 ps, 27,669 cells) and `wp_sbuf` (`wp_sbuf_arb_slice`, the bank arbiter between flops: +44.1 ps, hold +16.3 ps) meet it too. The bare arbiter had missed setup by 79.8 ps on port-to-port paths that the unit drives from flops. `wp_interp`, `wp_det` and the slices of `wp_sova`, `wp_ldpc_dec` and `wp_eq` were not laid out on this revision | `make pnr`, `make pnr-report` | missed (units and slices not laid out) |
@@ -284,9 +284,9 @@ Failing tests:
 
 Targets missed:
 
-- Line coverage of two units is below 90% (`make coverage` on this revision's RTL): `wp_metrics_count` (88.9%) misses its saturation line, which needs 2^32 events and cannot be reached from the ports in a simulation of useful length, and `wp_ram_sp` (22.7%) counts its elaboration-time shape functions as lines, which the coverage script has no way to exclude. `wp_sched_queue` is at 94.4%, with the front-end report of a waiting entry and its drop still unreached. The verification chapter gives the reason for every uncovered line.
-- The cover point `write_underrun` is never hit, because UNDERRUN cannot be raised from the ports.
-- `make coverage` is not part of `.ci/run`. It takes about 61 minutes on its own, two tests at a time.
+- Without its exclusions, line coverage of two units is below 90%: `wp_metrics_count` (88.9%) misses its saturation line, which needs 2^32 events in one interval and cannot be reached from the ports in a simulation of useful length, and `wp_ram_sp` (22.7%) counts its elaboration-time shape functions as lines. Both are in the exclusion list with these reasons. `wp_sched_queue` is at 94.4%, with the front-end report of a waiting entry and its drop still unreached. The verification chapter gives the reason for every uncovered line.
+- The cover point `write_underrun` is never hit, because UNDERRUN cannot be raised from the ports. It is excluded with that reason.
+- `make coverage` is not part of `.ci/run`. It took 77.7 minutes on its own, two tests at a time on a shared machine.
 - Sync at the zone table's 20 dB in the model's zone check, which starts every trial from a reset front end: the mark is found in 98.0% of 300 trials on the tanh zone at 0.9 Gb/s, and on every zone the timing holds over the whole codeword in only 47% to 87% of the trials (see the verification chapter). At the top level the same zone files find all 1,000 marks at 20 dB. The requirements give no noise level for this statistic, and 20 dB is kept as the reference.
 - The fixed-point loss was not measured under the timing chapter's five new front-end rules or on the regenerated zone files. Its figures above come from the previous rules.
 - The fixed-point loss misses 0.3 dB at both points. A split chain (floating-point detector and decoder on the bit-true front end's samples) puts the whole gap in the front end, where the failed sectors are timing slips. With the equalizer taps frozen the gap fell to 0.27 and 0.21 dB on an earlier zone revision, so sign-error LMS in fixed point is the main cause. The failure-rate gap is not resolved within about 1 dB at this sample size.
