@@ -284,8 +284,6 @@ Failing tests:
 
 Targets missed:
 
-- Without its exclusions, line coverage of two units is below 90%: `wp_metrics_count` (88.9%) misses its saturation line, which needs 2^32 events in one interval and cannot be reached from the ports in a simulation of useful length, and `wp_ram_sp` (22.7%) counts its elaboration-time shape functions as lines. Both are in the exclusion list with these reasons. `wp_sched_queue` is at 94.4%, with the front-end report of a waiting entry and its drop still unreached. The verification chapter gives the reason for every uncovered line.
-- The cover point `write_underrun` is never hit, because UNDERRUN cannot be raised from the ports. It is excluded with that reason.
 - `make coverage` is not part of `.ci/run`. It took 77.7 minutes on its own, two tests at a time on a shared machine.
 - Sync at the zone table's 20 dB in the model's zone check, which starts every trial from a reset front end: the mark is found in 98.0% of 300 trials on the tanh zone at 0.9 Gb/s, and on every zone the timing holds over the whole codeword in only 47% to 87% of the trials (see the verification chapter). At the top level the same zone files find all 1,000 marks at 20 dB. The requirements give no noise level for this statistic, and 20 dB is kept as the reference.
 - The fixed-point loss was not measured under the timing chapter's five new front-end rules or on the regenerated zone files. Its figures above come from the previous rules.
@@ -294,6 +292,12 @@ Targets missed:
 - `.ci/run` takes 30.1 minutes (1,806 s) on two cores against the aim of half an hour. `make mutants-ci` (1,020 s) runs after the tests and rebuilds the detector engine for each `tb_sova` row and the whole design for each of the ten `tb_top` rows, and its eqy proofs take about 6 minutes of one core. Coverage is not part of it, as noted above.
 - The detector pass takes 5,783 cycles against the budget of about 5,700. No window waits for a seam any more, but every window spends about 30 cycles beyond its steps and its flush against the 25 of the budget, and the first round starts its eight windows five cycles apart, which the last engine carries to the end of the pass.
 - The top level is not synthesized as a whole, because it needs more than 13 GB flattened. The units are synthesized and timed one at a time.
+
+Exclusions, waivers and assumptions:
+
+- Without its exclusions, line coverage of two units is below 90%: `wp_metrics_count` (88.9%) misses its saturation line, which needs 2^32 events in one interval and cannot be reached from the ports in a simulation of useful length, and `wp_ram_sp` (22.7%) counts its elaboration-time shape functions as lines. Both are in the exclusion list with these reasons. `wp_sched_queue` is at 94.4%, with the front-end report of a waiting entry and its drop still unreached. The verification chapter gives the reason for every uncovered line.
+- The cover point `write_underrun` is never hit, because UNDERRUN cannot be raised from the ports. It is excluded with that reason.
+- No mutant row is waived. The three rows that survive their benches (M07, M14 and M37) are proved equivalent by eqy in every mutant run.
 - The minimum input delay of the layout constraints assumes that the clock skew between units stays within 35 ps at the fast corner. The core is not laid out whole, so no clock tree of the whole core checks it.
 
 Design weaknesses found by review, proof or probe:
