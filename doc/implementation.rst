@@ -1381,8 +1381,11 @@ The routed netlists of ``wp_agc`` and ``wp_metrics`` come from the layout run
 of revision c00ffa0, whose RTL of the two units equals this revision's except
 that the ``fe_cfg`` input of ``wp_agc`` has since grown from 272 to 288 bits,
 which the unit does not read. They were run with the bench as it was then (without the table load). The other
-rows are of this revision. Every control output of every unit in the table
-is known from the first cycle after reset, and every value equals the RTL's.
+rows are of this revision's RTL. Every control output of every unit in the
+table is known from the first cycle after reset, and every known value equals
+the RTL's. Two routed runs fail the script's stricter rule that every output
+is known, on data outputs that are unknown in the RTL run as well: the buffer
+read data of ``wp_wenc`` and the first two scores of ``wp_frame_score``.
 
 Four units needed RTL changes to pass, all of them resets of small registers
 and none of a storage array:
@@ -1613,8 +1616,9 @@ What was not done
   parasitics and the clock tree are covered by the layout, for the units
   that were laid out.
 * Several units have no layout on this revision (see Units not laid out).
-  The gate-level run from unknown values covers the routed netlists of seven
-  units and the synthesized netlists of five more, but not the slices.
+  The gate-level run from unknown values covers the routed netlists of nine
+  units and two slices and the synthesized netlists of four more units, but
+  not the slices of ``wp_sova``, ``wp_ldpc_dec`` and ``wp_eq``.
 * The units whose RTL changed for the gate-level run (``wp_sched``,
   ``wp_wenc``, ``wp_interp``, ``wp_det``), and ``wp_ctrl``, ``wp_agc``,
   ``wp_ldpc_enc`` and ``wp_release``, keep the synthesis figures of their
