@@ -1003,15 +1003,14 @@ The RTL of every unit in the table equals this revision's.
 +34.6 ps, 40,521 cells). ``wp_ctrl``, ``wp_wout``, ``wp_ldpc_enc`` and
 ``wp_sched`` were laid out with the repair script of Flow settings, and the
 cell counts of ``wp_wout`` and ``wp_ldpc_enc`` include about 3,200 and 6,000
-hold buffers. ``wp_frame_score`` and ``wp_sbuf_arb_slice`` are the slices of
-``wp_frame`` and ``wp_sbuf``. The first run of the bank arbiter slice laid
+hold buffers. ``wp_acs_slice``, ``wp_frame_score`` and ``wp_sbuf_arb_slice``
+are the slices of ``wp_sova``, ``wp_frame`` and ``wp_sbuf``. The first run of the bank arbiter slice laid
 out the bare arbiter (``wp_sbuf_arb``, revision 3ac0c0e, 2,705 cells, 5
 minutes) and missed setup by 79.8 ps (TNS -740.3 ps) on combinational paths
 from ``req_bank`` to ``grant``, which then had 500 ps of input and 500 ps of
 output budget, although in the unit those inputs come from flops. Hold
 (+21.7 ps), routing and DRC were clean. The row is its second run, with the
-harness that registers the inputs. Every unit in the table but ``wp_wenc``, ``wp_frame_score`` and
-``wp_sbuf_arb_slice`` was laid out under the earlier minimum input delay
+harness that registers the inputs. Every unit in the table but ``wp_wenc`` and the three slices was laid out under the earlier minimum input delay
 (see Constraints). The run times were measured with four
 threads on a shared machine under load.
 
@@ -1149,6 +1148,19 @@ threads on a shared machine under load.
      - 0
      - 0
      - 32
+   * - ``wp_acs_slice``
+     - 60bd206
+     - 394.9
+     - 0.0
+     - 1.4
+     - 2.8
+     - 18,768
+     - 6,491
+     - 43.8%
+     - 6.10
+     - 0
+     - 0
+     - 17
    * - ``wp_frame_score``
      - 3ac0c0e
      - 82.2
@@ -1208,9 +1220,9 @@ Units not laid out
        time, and not reached when this revision was recorded. A run of
        ``wp_interp`` on an earlier revision reached detailed routing and was
        stopped unfinished.
-   * - ``wp_acs_slice``, ``wp_ldpc_read``, ``wp_eq_fdts``
-     - The slices of ``wp_sova``, ``wp_ldpc_dec`` and ``wp_eq`` have
-       configurations but were not run, for the same reason. None of the five
+   * - ``wp_ldpc_read``, ``wp_eq_fdts``
+     - The slices of ``wp_ldpc_dec`` and ``wp_eq`` have configurations but
+       were not run, for the same reason. None of the five
        large units is laid out whole.
 
 Gate-level simulation
@@ -1369,6 +1381,11 @@ units that have no layout.
      - Routed, 60bd206
      - Pass
      - 0 of 59
+     - None
+   * - ``wp_acs_slice``
+     - Routed, 60bd206
+     - Pass
+     - 0 of 3,012
      - None
    * - ``wp_det``
      - Synthesized
@@ -1617,8 +1634,8 @@ What was not done
   that were laid out.
 * Several units have no layout on this revision (see Units not laid out).
   The gate-level run from unknown values covers the routed netlists of nine
-  units and two slices and the synthesized netlists of four more units, but
-  not the slices of ``wp_sova``, ``wp_ldpc_dec`` and ``wp_eq``.
+  units and three slices and the synthesized netlists of four more units,
+  but not the slices of ``wp_ldpc_dec`` and ``wp_eq``.
 * The units whose RTL changed for the gate-level run (``wp_sched``,
   ``wp_wenc``, ``wp_interp``, ``wp_det``), and ``wp_ctrl``, ``wp_agc``,
   ``wp_ldpc_enc`` and ``wp_release``, keep the synthesis figures of their
