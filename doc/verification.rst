@@ -449,12 +449,18 @@ with the windowed-sinc interpolator evaluated at the exact instant, the
 Mueller and Muller loop with the zone's gains in their three gears and its
 detector output scaled by STEP >> 10, the AGC in
 acquisition and tracking, sign-error LMS with the zone's step and its gear,
-the tentative tree search and the mark search. It works bit by bit rather than
-cycle by cycle, so it copies the pipeline latencies of the bit-true front end
-in the table below. Its ZPS correction lands at bit 66, where the bit-true
-model lands at bit 63 on the 2.2 Gb/s zones. Over the acquisition beats both
-front ends take their decisions from the preamble pattern, as the equalizer
-chapter prescribes. At STEP >= 24576 the interpolator and the zero-phase
+the tentative tree search and the mark search. Its NCO, interpolator, AGC and
+equalizer filter work bit by bit rather than cycle by cycle, so it copies the
+pipeline latencies of the bit-true front end in the table below. The
+tentative decisions are taken four at a time in the equalizer's output beats
+(samples ``4n-2`` to ``4n+1``, once input beat ``n`` is complete), and the
+timing loop, the gain tracking, the baseline loop and the LMS run on those
+beats. Its ZPS correction lands at bit 66, where the bit-true model lands at
+bit 63 on the 2.2 Gb/s zones. Over the acquisition beats both front ends take
+their decisions from the preamble pattern with the rotation fitted to samples
+``4n-12`` to ``4n+3``, as the equalizer chapter prescribes, and the timing
+loop starts on the first beat whose first position lies 12 bits past the first
+bit after the jump. At STEP >= 24576 the interpolator and the zero-phase
 start use the windowed sinc stretched to half the ADC band, as ``hb`` does in
 both paths of the bit-true front end. The baseline loop takes its first error
 from samples 200 cycles into the gate and holds a step that would take its
@@ -462,6 +468,43 @@ correction further than one ADC step from zero, where every sweep sector
 starts. The 4-step bound of the DC correction is not copied, because it is a
 fixed-point limit. The loss figures in the README were measured before these
 rules and have not been measured again.
+
+Earlier revisions of the floating-point front end decided bit by bit and
+fitted the rotation of a trained beat to the 16 samples that end two samples
+past its first decision. That window lies three samples before the one the
+equalizer chapter gives, because the samples past it were not yet computed.
+The difference shows only when the zero-phase start jumps by nearly a whole
+bit, which happens whenever its phase estimate falls just below zero and
+wraps. The trained beats right after the jump then kept the rotation from
+before it, their ideal samples stood one bit out of place, and the first
+updates of the timing loop, in its acquisition gear, took that as a large
+phase error. On the Lorentzian zone with EEPR4 at 2.2 Gb/s, where the
+zero-phase start leaves a frequency error of up to about 0.1%, the kick was
+enough for the loop to slip a bit some hundreds of bits into the codeword.
+The floating-point chain therefore failed 1.0% to 1.3% of the sectors at
+every point from 24 to 27 dB, from the ADC codes and from the values before
+the ADC alike, where the bit-true chain failed 0.02% to 0.07% (``make
+accuracy ACCURACY_ARGS="--workers 6 --budget 8000"`` on the previous
+revision).
+
+With the corrected front end a pilot of the Lorentzian zone (``make accuracy
+ACCURACY_ARGS="--zone lorentz_2g2_512 --pilot --pilot-sectors 300 --workers
+2"``) failed 1 of 300 sectors at 24 dB and none at 26 dB and above in the
+floating-point chain from the ADC codes, none from 24 dB on before the ADC,
+and none from 24 dB on in the bit-true chain.
+
+The model self-test (``make model-selftest``) keeps the floor from coming
+back. ``float_fe_lorentz_floor`` reads 32 sectors of the Lorentzian zone file
+at 2.2 Gb/s through the floating-point chain at 26 dB, with the ADC phase at
+2.02 samples and no frequency offset. There the zero-phase start of 31 of
+the sectors jumps by more than 0.9 bit, and ``float_fe_lorentz_wrap`` checks
+that at least half of them do, because the case tests nothing without the
+jump.
+The earlier front end failed 7 of the 32 sectors and the corrected one fails
+none. The case allows one failure, so that a single slip of the kind the
+bit-true chain also shows at this SNR does not fail it. At the earlier front
+end's rate of 7 in 32, the chance that it fails at most one of 32 sectors is
+below 1%.
 
 The floating-point back end runs three times on each sector: on the
 floating-point front end's output from the ADC codes, on its output from the

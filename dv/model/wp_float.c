@@ -436,6 +436,13 @@ void wp_float_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud,
 #define ZPS_SPAN 64.0
 #define MARK_BITS 16
 
+static double last_jump;
+
+double wp_float_fe_jump(void)
+{
+  return last_jump;
+}
+
 /* Sample of the conditioned stream at time t, in ADC sample periods, band-limited to half
    the ADC band when the stretch is 2 */
 static double interp_band(const double *x, int count, double t, double stretch)
@@ -573,7 +580,7 @@ int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *a
   int base_wait = (int)lrint(BASE_WAIT_CYCLES * bits_per_cycle);
   int s0 = 4 * gate_cycle, lock_bit = lat->zps_bit, acq_beats = cfg[WP_FC_ACQ_LEN] >> 2;
   int agc_shift = cfg[WP_FC_AGC_SHIFT];
-  int bits, n, i, k, p, qual, start, quiet, rotation = 0;
+  int bits, n, i, j, k, p, qual, start, quiet, beat, first, trained_beat, rotation = 0;
   int trained = cfg[WP_FC_G0] - cfg[WP_FC_G0 + 2] + cfg[WP_FC_G0 + 4] != 0 ||
                 cfg[WP_FC_G0 + 3] - cfg[WP_FC_G0 + 1] != 0;
 
@@ -615,6 +622,7 @@ int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *a
     f = period * nd / ZPS_SPAN;
     u = nt + nd * (lock_bit - ZPS_CENTRE) / ZPS_SPAN;
     jump = (u - floor(u)) * period;
+    last_jump = u - floor(u);
   }
 
   /* Main path: NCO, interpolator, AGC, equalizer, decisions and both loops, bit by bit */
@@ -646,31 +654,17 @@ int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *a
       r_state[k] = r_state[k - 1];
     }
 
-    /* Equalizer output of sample k and the decision two samples back */
+    /* Equalizer output of sample k */
     y[k] = 0.0;
     for (i = 0; i < FE_EQ_TAPS && i <= k; i++)
       y[k] += w[i] * ag[k - i];
-    a[k] = -1;
-    z[k] = 0.0;
-    if (k >= 2) {
-      double hist[4];
-      int d = k - 2, beat = d / 4;
-      for (i = 0; i < 4; i++)
-        hist[i] = d - 1 - i >= 0 ? a[d - 1 - i] : -1.0;
-
-      /* Follow the preamble pattern over the acquisition beats, the search elsewhere */
-      if (trained && beat >= 4 && 4 * beat < cfg[WP_FC_ACQ_LEN]) {
-        if (d % 4 == 0)
-          rotation = preamble_rotation(g, y, k);
-        a[d] = (d + rotation) % 4 < 2 ? 1 : -1;
-      } else {
-        a[d] = float_fdts(g, hist, y[d], y[d + 1], y[k]) ? 1 : -1;
-      }
-      z[d] = g[0] * a[d] + g[1] * hist[0] + g[2] * hist[1] + g[3] * hist[2] + g[4] * hist[3];
-    }
+    if (k % 4 != 3)
+      continue;
+    beat = k / 4;
+    first = k - 5;
 
     /* Gain acquisition on the mean square of each beat of four gain-corrected samples */
-    if (k % 4 == 3 && k / 4 < acq_beats) {
+    if (beat < acq_beats) {
       double power = 0.0, tgt = cfg[WP_FC_AGC_TGT];
       for (i = 0; i < 4; i++)
         power += ag[k - i] * ag[k - i];
@@ -678,14 +672,35 @@ int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *a
         gain_step[k + acq_delay] += (4.0 * tgt * tgt - power) * ldexp(1.0, -agc_shift - 16);
     }
 
-    /* Every fourth sample closes a beat of decided samples k-5 .. k-2 */
-    if (k >= 5 && (k - 1) % 4 == 0) {
-      int first = k - 5, beat = first / 4, j;
+    /* Decide output beat n, samples 4n-2 .. 4n+1, once input beat n is in. Over the
+       acquisition beats the decisions follow the preamble pattern, its rotation fitted to
+       samples 4n-12 .. 4n+3 as the equalizer chapter prescribes. */
+    trained_beat = trained && beat >= 4 && 4 * beat < cfg[WP_FC_ACQ_LEN];
+    if (trained_beat)
+      rotation = preamble_rotation(g, y, k);
+    for (j = 0; j < 4; j++) {
+      int s = first + j;
+      double hist[4];
+      if (s < 0)
+        continue;
+      for (i = 0; i < 4; i++)
+        hist[i] = s - 1 - i >= 0 ? a[s - 1 - i] : -1.0;
+      if (trained_beat)
+        a[s] = (s + rotation) % 4 < 2 ? 1 : -1;
+      else
+        a[s] = float_fdts(g, hist, y[s], y[s + 1], y[s + 2]) ? 1 : -1;
+      z[s] = g[0] * a[s] + g[1] * hist[0] + g[2] * hist[1] + g[3] * hist[2] + g[4] * hist[3];
+    }
+    if (first < 1)
+      continue;
+
+    /* Detector error and gain error of the output beat */
+    {
       double e = 0.0, err = 0.0, adapt[FE_EQ_TAPS];
 
       for (j = 0; j < 4; j++) {
         int s = first + j;
-        e += y[s] * (s > 0 ? z[s - 1] : 0.0) - (s > 0 ? y[s - 1] : 0.0) * z[s];
+        e += y[s] * z[s - 1] - y[s - 1] * z[s];
         err += z[s] * (z[s] - y[s]);
       }
 
@@ -696,8 +711,9 @@ int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *a
         if ((j >= 0 ? a[j] : -1) != (first - 12 >= 0 ? a[first - 12] : -1))
           quiet = 0;
 
-      /* Timing loop, with the acquisition gains over the first ACQ_LEN positions */
-      if (k > lock_bit && first >= lock_bit + 12) {
+      /* Timing loop from the beat whose first position (sample + 2) is 12 past the first
+         bit after the jump, with the gear of that position */
+      if (k > lock_bit && first + 2 >= lock_bit + 1 + 12) {
         int acq = 4 * beat < cfg[WP_FC_ACQ_LEN];
         int mark = !acq && 4 * beat < cfg[WP_FC_ACQ_LEN] + 64 * cfg[WP_FC_MRK_LEN];
         int kp = acq ? cfg[WP_FC_KP_ACQ]
@@ -715,7 +731,8 @@ int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *a
 
       /* Decision-directed baseline loop on the beat's summed error, from samples about 200
          cycles into the gate */
-      if (cfg[WP_FC_BLC_SHIFT] != 0 && !quiet && first >= base_wait && k + base_delay < bits) {
+      if (cfg[WP_FC_BLC_SHIFT] != 0 && !quiet && 4 * beat >= cfg[WP_FC_ACQ_LEN] &&
+          first >= base_wait && k + base_delay < bits) {
         double sum = 0.0;
         for (j = 0; j < 4; j++)
           sum += y[first + j] - z[first + j];

@@ -378,6 +378,9 @@ typedef struct {
 int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *analog, int count,
                        int gate_cycle, int n_bits, double *out);
 
+/* Forward jump of the zero-phase start in the last floating-point front-end run, in bits */
+double wp_float_fe_jump(void);
+
 /* ---- Sector replay ---- */
 
 /* Replay status fields */

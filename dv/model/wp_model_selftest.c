@@ -1109,6 +1109,182 @@ static void test_float_chain(void)
         "residual %.2f floating point, %.2f fixed point", power_real, power_fixed);
 }
 
+/* Lorentzian zone at 2.2 Gb/s through the floating-point chain */
+#define LZ_SECTORS 32
+#define LZ_SNR_DB 26.0
+#define LZ_PHASE 2.02
+/* Detector weight that the loss sweep's calibration gives at 26 dB */
+#define LZ_WEIGHT 24.0
+#define LZ_LEAD 300
+#define LZ_FAIL_MAX 1
+#define LZ_WRAP_MIN (LZ_SECTORS / 2)
+
+/* Front-end fields of a zone file and the channel it was tuned for */
+static int load_zone_front_end(const char *name, int *cfg, double *channel)
+{
+  static const struct {
+    const char *key;
+    int index;
+  } fields[] = {
+      {"DC_SHIFT", WP_FC_DC_SHIFT},   {"MRA", WP_FC_MRA},
+      {"STEP", WP_FC_STEP},           {"KP_ACQ", WP_FC_KP_ACQ},
+      {"KI_ACQ", WP_FC_KI_ACQ},       {"KP_TRK", WP_FC_KP_TRK},
+      {"KI_TRK", WP_FC_KI_TRK},       {"ACQ_LEN", WP_FC_ACQ_LEN},
+      {"AGC_TGT", WP_FC_AGC_TGT},     {"AGC_SHIFT", WP_FC_AGC_SHIFT},
+      {"EQ_MU", WP_FC_EQ_MU},         {"EQ_FREEZE", WP_FC_EQ_FREEZE},
+      {"EQ_TAP0", WP_FC_EQ_TAP0},     {"EQ_TAP1", WP_FC_EQ_TAP0 + 1},
+      {"EQ_TAP2", WP_FC_EQ_TAP0 + 2}, {"EQ_TAP3", WP_FC_EQ_TAP0 + 3},
+      {"EQ_TAP4", WP_FC_EQ_TAP0 + 4}, {"EQ_TAP5", WP_FC_EQ_TAP0 + 5},
+      {"EQ_TAP6", WP_FC_EQ_TAP0 + 6}, {"EQ_TAP7", WP_FC_EQ_TAP0 + 7},
+      {"EQ_TAP8", WP_FC_EQ_TAP0 + 8}, {"EQ_TAP9", WP_FC_EQ_TAP0 + 9},
+      {"TARGET_G0", WP_FC_G0},        {"TARGET_G1", WP_FC_G0 + 1},
+      {"TARGET_G2", WP_FC_G0 + 2},    {"TARGET_G3", WP_FC_G0 + 3},
+      {"TARGET_G4", WP_FC_G0 + 4},    {"PRE_LEN", WP_FC_PRE_LEN},
+      {"SYNC_PRI", WP_FC_SYNC_PRI},   {"SYNC_BAK", WP_FC_SYNC_BAK},
+      {"SYNC_TOL", WP_FC_SYNC_TOL},   {"SYNC_WIN", WP_FC_SYNC_WIN},
+      {"BAK_OFF", WP_FC_BAK_OFF},     {"LEAD", WP_FC_LEAD},
+      {"NB", WP_FC_NB},               {"BLC_SHIFT", WP_FC_BLC_SHIFT},
+      {"EQ_GEAR", WP_FC_EQ_GEAR},     {"EQ_GLEN", WP_FC_EQ_GLEN},
+      {"MRK_LEN", WP_FC_MRK_LEN}};
+  static const char *lines[4] = {"CH_DENSITY", "CH_ADC_SCALE", "CH_DC_FRAC", "CH_JITTER_FRAC"};
+  int field_count = (int)(sizeof(fields) / sizeof(fields[0])), seen = 0, found = 0, f;
+  char path[512], line[256], key[64], value[64];
+  FILE *in;
+
+  snprintf(path, sizeof(path), "%s/zones/%s.zone", case_dir, name);
+  in = fopen(path, "r");
+  if (!in)
+    return -1;
+  memset(cfg, 0, sizeof(int) * WP_FC_COUNT);
+  while (fgets(line, sizeof(line), in)) {
+    if (line[0] == '#' || sscanf(line, "%63s %63s", key, value) != 2)
+      continue;
+    for (f = 0; f < field_count; f++)
+      if (strcmp(key, fields[f].key) == 0) {
+        cfg[fields[f].index] = (int)strtol(value, NULL, 0);
+        seen++;
+      }
+    for (f = 0; f < 4; f++)
+      if (strcmp(key, lines[f]) == 0) {
+        channel[f] = atof(value);
+        found++;
+      }
+  }
+  fclose(in);
+  return seen == field_count && found == 4 ? 0 : -1;
+}
+
+/* Read sectors of the Lorentzian zone at an ADC phase where the zero-phase start's phase
+   estimate lies close to the one-bit wrap, so that about half of them jump by nearly a whole
+   bit, and decode them through the floating-point chain */
+static void test_float_front_end_lorentz(void)
+{
+  static const wp_float_fe_t latency = {66, 24.0, 6.0, 16.0, 56.0};
+  static wp_code_t code;
+  static unsigned char u[WP_D_512], c[WP_CW_BITS_MAX], hard[WP_CW_BITS_MAX], back[WP_D_512];
+  static char nrz[2 * LZ_LEAD + 1024 + WP_CW_BITS_MAX], adc[4 * 65536], erase[WP_CW_BITS_MAX];
+  static double analog[4 * 65536], codes[4 * 65536], samples[WP_CW_BITS_MAX];
+  static double llr[WP_CW_BITS_MAX], ext[WP_CW_BITS_MAX];
+  double channel[4], ddnp[24], period;
+  int fe_cfg[WP_FC_COUNT], cfg[WP_DC_COUNT], n, coded, length, total, count, gate_cycle;
+  int failures = 0, wraps = 0, nosync = 0, sector, g, i, h;
+  wp_ldpc_result_t res;
+
+  printf("model_selftest: floating-point front end on the Lorentzian zone\n");
+  if (load_case_code(&code, "code_512") != 0 ||
+      load_zone_front_end("lorentz_2200_512", fe_cfg, channel) != 0) {
+    check(0, "float_fe_lorentz_load", "cannot load code_512 or the lorentz_2200_512 zone");
+    return;
+  }
+  code.pper = 0;
+  n = code.nb * WP_Z;
+  fe_cfg[WP_FC_NB] = code.nb;
+  period = fe_cfg[WP_FC_STEP] / 16384.0;
+  memset(erase, 0, sizeof(erase));
+
+  /* Set the detector as the loss sweep does, with a flat predictor */
+  memset(cfg, 0, sizeof(cfg));
+  for (i = 0; i < 5; i++)
+    cfg[WP_DC_G0 + i] = fe_cfg[WP_FC_G0 + i];
+  cfg[WP_DC_START] = fe_cfg[WP_FC_SYNC_BAK] & 15;
+  cfg[WP_DC_PMEM] = 32;
+  cfg[WP_DC_SDET] = 8;
+  cfg[WP_DC_SDEC] = 8;
+  cfg[WP_DC_NB] = code.nb;
+  cfg[WP_DC_MB] = code.mb;
+  cfg[WP_DC_PPER] = code.pper;
+  cfg[WP_DC_CODED] = WP_D_512;
+  cfg[WP_DC_BT_LEN] = 1;
+  for (i = 0; i < 8; i++) {
+    ddnp[3 * i] = 0.0;
+    ddnp[3 * i + 1] = LZ_WEIGHT;
+    ddnp[3 * i + 2] = 0.0;
+  }
+
+  rng_state = 0x4c5a2600u;
+  for (sector = 0; sector < LZ_SECTORS; sector++) {
+    int failed_sector;
+
+    /* Write random data with its preamble and marks between random runs */
+    for (i = 0; i < WP_D_512; i++)
+      u[i] = (unsigned char)(next_random() & 1);
+    coded = wp_write_codeword(&code, NULL, 1, 0x2b2b, u, WP_D_512, c);
+    for (i = 0; i < n; i++)
+      c[i] &= 1;
+    for (i = 0; i < LZ_LEAD; i++)
+      nrz[i] = (char)(next_random() & 1);
+    length = wp_sector_nrz(fe_cfg[WP_FC_PRE_LEN], fe_cfg[WP_FC_SYNC_PRI], fe_cfg[WP_FC_SYNC_BAK],
+                           fe_cfg[WP_FC_BAK_OFF], (const char *)c, n, 0, 64, nrz + LZ_LEAD);
+    total = LZ_LEAD + length + LZ_LEAD;
+    for (i = LZ_LEAD + length; i < total; i++)
+      nrz[i] = (char)(next_random() & 1);
+
+    /* Record it at the sweep's noise with the chosen phase and no frequency offset */
+    h = wp_ch_open(7100u + (unsigned int)sector);
+    wp_ch_set(h, WP_CHP_KIND, WP_CH_LORENTZ);
+    wp_ch_set(h, WP_CHP_DENSITY, channel[0]);
+    wp_ch_set(h, WP_CHP_SNR_DB, LZ_SNR_DB);
+    wp_ch_set(h, WP_CHP_DC_FRAC, channel[2]);
+    wp_ch_set(h, WP_CHP_JITTER_FRAC, channel[3]);
+    wp_ch_set(h, WP_CHP_RATIO, period);
+    wp_ch_set(h, WP_CHP_PHASE, LZ_PHASE);
+    wp_ch_set(h, WP_CHP_ADC_SCALE, channel[1]);
+    wp_ch_push(h, nrz, total);
+    count = wp_ch_drain_analog(h, adc, analog, (int)sizeof(adc));
+    wp_ch_close(h);
+    for (i = 0; i < count; i++)
+      codes[i] = adc[i];
+
+    /* Run the front end on the ADC codes, the gate rising in the first four preamble bits */
+    gate_cycle = (int)ceil((LZ_LEAD * period - LZ_PHASE) / 4.0);
+    failed_sector = wp_float_front_end(fe_cfg, &latency, codes, count, gate_cycle, n, samples) != 0;
+    wraps += wp_float_fe_jump() > 0.9;
+    nosync += failed_sector;
+
+    /* Run the global iterations of the floating-point detector and decoder */
+    memset(ext, 0, sizeof(ext));
+    for (g = 1; g <= 4 && !failed_sector; g++) {
+      cfg[WP_DC_FIRST] = g == 1;
+      wp_float_det_pass(cfg, ddnp, samples, erase, ext, llr, NULL);
+      wp_float_ldpc_decode(&code, coded, 5, llr, ext, hard, &res);
+      if (res.converged)
+        break;
+    }
+    if (!failed_sector) {
+      wp_release_data(&code, NULL, 1, 0x2b2b, coded, hard, WP_D_512, back);
+      failed_sector = !res.converged || memcmp(back, u, WP_D_512) != 0;
+    }
+    failures += failed_sector;
+  }
+
+  /* Require the jump, without which the case tests nothing */
+  check(wraps >= LZ_WRAP_MIN, "float_fe_lorentz_wrap",
+        "%d of %d sectors jump by more than 0.9 bit, %d needed", wraps, LZ_SECTORS, LZ_WRAP_MIN);
+  check(failures <= LZ_FAIL_MAX, "float_fe_lorentz_floor",
+        "%d of %d sectors fail (%d without a mark), at most %d allowed", failures, LZ_SECTORS,
+        nosync, LZ_FAIL_MAX);
+}
+
 /* Front-end settings for the tanh channel at 2.2 Gb/s and PR(12321) */
 #define FE_ADC_SCALE 14.0
 #define FE_GATE_BIT 300.0
@@ -2169,6 +2345,7 @@ int main(int argc, char **argv)
   test_path_memory(PMEM_SECTORS, 24064u, 0);
   test_replay();
   test_float_chain();
+  test_float_front_end_lorentz();
   test_front_end();
   test_front_end_rules();
   test_preamble_training();

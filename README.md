@@ -317,7 +317,7 @@ Design weaknesses found by review, proof or probe:
 - Only the use case 1 runs, `next_sector_4k`, `dc_offset_tanh`, `mra_tanh`, `edge_list_short`, `noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`, `long_eepr4_seams` and the sync tests on zone files load a zone file. The other top-level tests program the bench's own starting settings, which give exact decoding on noiseless channels but are not tuned.
 - The zone generator designs the equalizer on plain bit-rate samples, so at 0.9 and 1.5 Gb/s, where both interpolator paths filter with `hb`, the taps start a little off and the LMS takes up the roll-off above a quarter of the ADC rate.
 - With the timing chapter's recommended EEPR4 gains (KP_TRK 6, KI_TRK 12) the noiseless 4 KiB sector of the Lorentzian zone at 2.2 Gb/s does not converge in the model (nor with KP_TRK 5, or KI_TRK 11 to 14). The generator weakens KP_TRK to 7 there, with which both noiseless sectors decode exactly.
-- The floating-point front end follows the scaled loop, `hb` band-limiting (in the zero-phase start as well), the baseline wait and the baseline window, but not the 4-step bound, which is a fixed-point limit. It takes the wait as samples from 200 cycles into the gate, the figure the timing chapter gives, and the window around zero, because every sector of the loss sweep starts from a reset front end.
+- The floating-point front end follows the scaled loop, `hb` band-limiting (in the zero-phase start as well), the baseline wait and the baseline window, but not the 4-step bound, which is a fixed-point limit. It takes the wait as samples from 200 cycles into the gate, the figure the timing chapter gives, and the window around zero, because every sector of the loss sweep starts from a reset front end. It decides in the equalizer's output beats and fits the preamble rotation to the window the equalizer chapter gives. Before this revision it fitted the rotation three samples early, which after a zero-phase jump of nearly one bit misled the timing loop and gave the floating-point chain a floor of about 1% failed sectors on the Lorentzian zone. The loss figures above predate that correction.
 - An asperity alone rarely gives use case 1 a sector that needs exactly four global iterations (none in 320 seeds at 4 to 14 times the settled level), so each hard sector also carries its own count of written-in errors. `+test=uc1_search +uc1_flip_edge=64` finds that count by bisection, as the largest count the model still decodes. A single flip separates four global iterations from a failure, so a front-end or model change will probably move the plan. The tests then fail on the model's plan before the first gate, and the search (with `+uc1_plain` for `long_use_case_1`) must be run again.
 - With the block code on, write intake runs at one codeword per cycle, so a 64-bit beat takes about 64/m cycles. `wphy_valid`, `wphy_nrz` and `wphy_precomp` come combinationally from the rate FIFO head, and the write-path units have no placed timing.
 - UNDERRUN cannot be raised from the ports while the core works as specified, so no test raises it.
