@@ -491,7 +491,13 @@ With the corrected front end a pilot of the Lorentzian zone (``make accuracy
 ACCURACY_ARGS="--zone lorentz_2g2_512 --pilot --pilot-sectors 300 --workers
 2"``) failed 1 of 300 sectors at 24 dB and none at 26 dB and above in the
 floating-point chain from the ADC codes, none from 24 dB on before the ADC,
-and none from 24 dB on in the bit-true chain.
+and none from 24 dB on in the bit-true chain. Its floating-point chain
+crosses detector BER 1e-3 at 24.13 dB and the bit-true chain at 22.98 dB,
+because the one failed sector at 24 dB is a slip that carries most of the
+errors at that point. The same pilot on the previous revision failed 4, 3, 2
+and 1 of the 300 sectors at 24, 26, 28 and 30 dB in the floating-point chain
+from the ADC codes and crossed detector BER 1e-3 at 30.17 dB, with the
+bit-true chain unchanged.
 
 The model self-test (``make model-selftest``) keeps the floor from coming
 back. ``float_fe_lorentz_floor`` reads 32 sectors of the Lorentzian zone file
