@@ -107,6 +107,45 @@ module wp_det (
     end
   end
 
+  // Follow each engine's last LLR word until the buffer has written it
+  // The buffer raises the write ready again only in the cycle in which it
+  // writes the waiting word. A flush leaves these flags alone, because it does
+  // not reach a word already in the buffer.
+  reg [   ENGINES-1:0] wr_open_reg;
+  reg [`WP_SLOT_W-1:0] wr_slot_reg [0:ENGINES-1];
+  reg [ `WP_SLOTS-1:0] slot_writing;
+
+  always @(posedge clk) begin : write_track
+    integer k;
+
+    for (k = 0; k < ENGINES; k = k + 1) begin
+      if (!rst_n) begin
+        wr_open_reg[k] <= 1'b0;
+        wr_slot_reg[k] <= {`WP_SLOT_W{1'b0}};
+      end else if (dwr_valid[k] && dwr_ready[k]) begin
+        wr_open_reg[k] <= 1'b1;
+        wr_slot_reg[k] <= dwr_slot[k*`WP_SLOT_W+:`WP_SLOT_W];
+      end else if (dwr_ready[k]) begin
+        wr_open_reg[k] <= 1'b0;
+      end
+    end
+  end
+
+  // Mark the slots with a word not yet written
+  always @* begin : write_slots
+    integer k;
+    integer s;
+
+    for (s = 0; s < `WP_SLOTS; s = s + 1) begin
+      slot_writing[s] = 1'b0;
+      for (k = 0; k < ENGINES; k = k + 1) begin
+        if (wr_open_reg[k] && wr_slot_reg[k] == s[`WP_SLOT_W-1:0]) begin
+          slot_writing[s] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Job table and window dispatch
   wire                    dispatch;
   wire [             1:0] dispatch_job;
@@ -149,6 +188,7 @@ module wp_det (
       .det_cancel_done  (det_cancel_done),
       .job_done_valid   (job_done_valid),
       .job_done_slot    (job_done_slot),
+      .slot_writing     (slot_writing),
       .engine_free      (free_engine_any),
       .finishing_count  (finishing_count),
       .dispatch         (dispatch),

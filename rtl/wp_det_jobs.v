@@ -20,6 +20,7 @@ module wp_det_jobs (
     output wire                                    det_cancel_done,
     output wire                                    job_done_valid,
     output wire [                  `WP_SLOT_W-1:0] job_done_slot,
+    input  wire [                   `WP_SLOTS-1:0] slot_writing,
     input  wire                                    engine_free,
     input  wire [                            15:0] finishing_count,
     output wire                                    dispatch,
@@ -199,8 +200,9 @@ module wp_det_jobs (
     end
   end
 
+  // Take no job for a slot that still has a word on its way to the buffer
   assign job_ready = rst_n && !dp_flush && free_any && !(|slot_taken) &&
-      !(cancel_pending_reg && cancel_slot_reg == job_slot);
+      !(cancel_pending_reg && cancel_slot_reg == job_slot) && !slot_writing[job_slot];
 
   wire job_fire = job_valid && job_ready;
 
@@ -317,6 +319,8 @@ module wp_det_jobs (
   end
 
   // Jobs that have finished or drained after a cancel
+  // A job ends only once every LLR word of its slot has been written, so the
+  // decoder's load of the slot and the next sector in it never meet a late word.
   reg [JOBS-1:0] complete;
   reg [JOBS-1:0] drained;
 
@@ -326,8 +330,10 @@ module wp_det_jobs (
     for (j = 0; j < JOBS; j = j + 1) begin
       complete[j] = job_valid_reg[j] && !job_cancel_reg[j] &&
           (job_window_reg[j] > job_last_reg[j]) && (job_running_reg[j] == 4'd0) &&
+          !slot_writing[job_slot_reg[j]] &&
           !(cancel_pending_reg && (job_slot_reg[j] == cancel_slot_reg));
-      drained[j] = job_valid_reg[j] && job_cancel_reg[j] && (job_running_reg[j] == 4'd0);
+      drained[j] = job_valid_reg[j] && job_cancel_reg[j] && (job_running_reg[j] == 4'd0) &&
+          !slot_writing[job_slot_reg[j]];
     end
   end
 

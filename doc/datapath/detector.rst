@@ -311,8 +311,8 @@ Array operation
 ---------------
 
 The array accepts a job on ``job_valid`` and ``job_ready`` while it holds
-fewer than four jobs, no job of the same slot and no running cancel of that
-slot. Jobs are ordered by age. A
+fewer than four jobs, no job of the same slot, no running cancel of that slot
+and no unwritten word of that slot (below). Jobs are ordered by age. A
 job is older than another if its ``job_seq`` is behind the other's by 1 to
 127, modulo 256. Of two jobs with equal numbers, or numbers exactly 128 apart,
 the one in the lower entry is older. While the jobs held lie within half the
@@ -346,15 +346,25 @@ is loaded, when a newer window waits one more cycle.
 A window reads the words ``floor(f / 32)`` to ``floor(e / 32)``, where ``f``
 is its first step, with at most two reads outstanding.
 
+The buffer may hold an accepted ``dwr`` word for several cycles before it
+writes it, and it raises that engine's ``dwr_ready`` again in the cycle in
+which it writes the word. The array therefore keeps each engine's last
+accepted word, with its slot, as unwritten up to and including the first
+later cycle in which ``dwr_ready`` is high. A flush leaves this record alone, because the buffer
+still writes a word that it has taken.
+
 ``job_done_valid`` pulses once per job when its last window has finished and
-every LLR write of the job has been accepted. If two jobs finish in one cycle
-the older reports first.
+no word of its slot is unwritten, which is at least two cycles after the
+cycle in which the last word was written. The decoder's load of the slot,
+which follows the report, therefore reads every word of the pass. If two
+jobs finish in one cycle the older reports first.
 
 ``det_cancel`` drops the queued windows of ``det_cancel_slot`` and aborts its
 running windows. An aborting engine completes a write transfer already
 offered and writes nothing more. ``det_cancel_done`` pulses once for every
-``det_cancel`` when no engine holds a window of that slot, also if the slot
-had no job, and no ``job_done_valid`` for that job follows. A second cancel
+``det_cancel`` when no engine holds a window of that slot and no word of the
+slot is unwritten, also if the slot had no job, and no ``job_done_valid`` for
+that job follows. A second cancel
 waits until the first has reported.
 
 ``dp_flush`` aborts every engine and drops every job and pending report at
@@ -497,7 +507,8 @@ Verification
 
 The unit bench ``tb_sova`` drives the whole array (``wp_det`` with its eight
 engines) from a behavioural sector buffer whose read and write ports are ready
-at random and answer reads in order after three to six cycles. Each case is
+at random (except in the slow-writes cases) and answer reads in order after
+three to six cycles. Each case is
 built in C, and the bit-true model (``wp_det_pass``) gives the expected LLR of
 every bit. The bench compares every LLR written by the array with the model
 and checks that each bit is written exactly once. You run it with
@@ -513,6 +524,10 @@ start), an unstable read or write offer, more than two reads in flight or a
 word buffer overflow. ``wp_det_chk`` checks the job handshake, the cancel
 protocol, that windows go only to idle engines and the range of
 ``det_lowrel_inc``, and fails on a seam conflict of any engine (``a_seam``).
+It also fails if a pass is reported, a cancel answered or a job taken while a
+word of that slot was accepted in the same cycle or has not seen its
+``dwr_ready`` return (``a_done_written``, ``a_cancel_written``,
+``a_job_written``). The bench itself makes the same check at the ports.
 
 The bench results below were measured with ``make bench-tb_sova`` (seed 1).
 
@@ -554,6 +569,13 @@ The bench results below were measured with ``make bench-tb_sova`` (seed 1).
      - A later pass of 96 blocks (72 windows, eight of them carried) with an
        always-ready buffer
      - pass, 5,783 cycles against the budget of about 5,700
+   * - ``slow_writes``, ``slow_writes_after_cancel``, ``slow_writes_order``
+     - A buffer that holds every accepted word for eight cycles before it
+       writes it and raises ``dwr_ready`` again, with a pass, a cancel in mid
+       pass and a pass of the cancelled slot. The order row counts, over the
+       whole run, the reports, cancel answers and accepted jobs of a slot
+       with a word not yet written
+     - pass, 0 mismatches, no report or job ahead of a word
    * - ``seam_later_noisy``, ``seam_later_mtr``
      - Later passes of 12 blocks (seeds 2597 and 2184, without and with the MTR
        table) in which window 1 found the seam state of window 2 invalid

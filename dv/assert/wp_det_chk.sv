@@ -17,7 +17,12 @@ module wp_det_chk (
     input logic [           7:0] eng_start_reg,
     input logic [           7:0] eng_busy,
     input logic [           7:0] eng_active_reg,
-    input logic [           7:0] eng_conflict
+    input logic [           7:0] eng_conflict,
+    input logic [`WP_SLOT_W-1:0] job_done_slot,
+    input logic [`WP_SLOT_W-1:0] det_cancel_slot,
+    input logic [           7:0] dwr_valid,
+    input logic [           7:0] dwr_ready,
+    input logic [`WP_SLOT_W*8-1:0] dwr_slot
 );
 
   // Job offers hold until accepted
@@ -91,6 +96,62 @@ module wp_det_chk (
   assert property (p_started_active)
   else $error("wp_det: started engine not marked active");
 
+  // Follow each engine word from acceptance until the write ready returns,
+  // which the buffer raises in the cycle in which it writes the word
+  logic [           7:0] wr_waiting;
+  logic [`WP_SLOT_W-1:0] wr_waiting_slot[8];
+  logic [`WP_SLOT_W-1:0] cancel_slot;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_waiting <= '0;
+    end else begin
+      for (int e = 0; e < 8; e++) begin
+        if (dwr_valid[e] && dwr_ready[e]) begin
+          wr_waiting[e] <= 1'b1;
+          wr_waiting_slot[e] <= dwr_slot[e*`WP_SLOT_W+:`WP_SLOT_W];
+        end else if (dwr_ready[e]) begin
+          wr_waiting[e] <= 1'b0;
+        end
+      end
+    end
+    if (det_cancel && !cancel_pending_reg) cancel_slot <= det_cancel_slot;
+  end
+
+  // Mark the slots with a word accepted in this cycle or not yet written
+  logic [`WP_SLOTS-1:0] slot_unwritten;
+
+  always_comb begin
+    slot_unwritten = '0;
+    for (int e = 0; e < 8; e++) begin
+      if (dwr_valid[e] && dwr_ready[e]) slot_unwritten[dwr_slot[e*`WP_SLOT_W+:`WP_SLOT_W]] = 1'b1;
+      if (wr_waiting[e] && !dwr_ready[e]) slot_unwritten[wr_waiting_slot[e]] = 1'b1;
+    end
+  end
+
+  // A pass ends, a cancel is answered and a job is taken only once every word
+  // of the slot is written, so a read of the slot after the report sees them all
+  property p_done_written;
+    @(posedge clk) disable iff (!rst_n) job_done_valid |-> !slot_unwritten[job_done_slot];
+  endproperty
+  a_done_written :
+  assert property (p_done_written)
+  else $error("wp_det: pass of slot %0d reported with a word not yet written", job_done_slot);
+
+  property p_cancel_written;
+    @(posedge clk) disable iff (!rst_n) det_cancel_done |-> !slot_unwritten[cancel_slot];
+  endproperty
+  a_cancel_written :
+  assert property (p_cancel_written)
+  else $error("wp_det: cancel of slot %0d answered with a word not yet written", cancel_slot);
+
+  property p_job_written;
+    @(posedge clk) disable iff (!rst_n) job_valid && job_ready |-> !slot_unwritten[job_slot];
+  endproperty
+  a_job_written :
+  assert property (p_job_written)
+  else $error("wp_det: job of slot %0d taken with a word not yet written", job_slot);
+
 endmodule
 
 bind wp_det wp_det_chk u_wp_det_chk (
@@ -109,5 +170,10 @@ bind wp_det wp_det_chk u_wp_det_chk (
     .eng_start_reg     (eng_start_reg),
     .eng_busy          (eng_busy),
     .eng_active_reg    (eng_active_reg),
-    .eng_conflict      (eng_conflict)
+    .eng_conflict      (eng_conflict),
+    .job_done_slot     (job_done_slot),
+    .det_cancel_slot   (det_cancel_slot),
+    .dwr_valid         (dwr_valid),
+    .dwr_ready         (dwr_ready),
+    .dwr_slot          (dwr_slot)
 );

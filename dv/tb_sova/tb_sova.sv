@@ -164,6 +164,12 @@ module tb_sova;
   int                     done_count               [SLOTS];
   int                     done_expected            [SLOTS];
   int                     cancel_done_count = 0;
+  int                     write_hold = 0;
+  int                     hold_left                [ENGINES];
+  bit                     wr_pending               [ENGINES];
+  int                     wr_pending_slot          [ENGINES];
+  int                     cancel_slot = 0;
+  int                     late_reports = 0;
 
   // Words arrive one every eight cycles while a slot is filling
   always @(posedge clk) begin
@@ -212,8 +218,55 @@ module tb_sova;
         pending[e].push_back(r);
       end
       drd_ready[e] <= ($urandom_range(0, 99) < read_ready_percent);
-      dwr_ready[e] <= ($urandom_range(0, 99) < write_ready_percent);
+      if (write_hold == 0) begin
+        dwr_ready[e] <= ($urandom_range(0, 99) < write_ready_percent);
+      end else if (dwr_valid[e] && dwr_ready[e]) begin
+        dwr_ready[e] <= 1'b0;
+        hold_left[e] <= write_hold;
+      end else if (hold_left[e] > 1) begin
+        dwr_ready[e] <= 1'b0;
+        hold_left[e] <= hold_left[e] - 1;
+      end else begin
+        dwr_ready[e] <= 1'b1;
+        hold_left[e] <= 0;
+      end
     end
+  end
+
+  // Write each accepted word in the first later cycle with its ready high, as
+  // the sector buffer does, and check that no report of its slot comes sooner
+  always @(posedge clk) begin
+    int late;
+    int late_slot;
+    late_slot = det_cancel_done ? cancel_slot : int'(job_done_slot);
+    late = 0;
+    for (int e = 0; e < ENGINES; e++) begin
+      int s;
+      s = int'(dwr_slot[e*`WP_SLOT_W+:`WP_SLOT_W]);
+      if ((job_done_valid || det_cancel_done) &&
+          ((wr_pending[e] && !dwr_ready[e] && wr_pending_slot[e] == late_slot) ||
+           (dwr_valid[e] && dwr_ready[e] && s == late_slot))) begin
+        late++;
+      end
+      if (job_valid && job_ready &&
+          ((wr_pending[e] && !dwr_ready[e] && wr_pending_slot[e] == int'(job_slot)) ||
+           (dwr_valid[e] && dwr_ready[e] && s == int'(job_slot)))) begin
+        late++;
+      end
+      if (!rst_n) begin
+        wr_pending[e] <= 1'b0;
+      end else if (dwr_valid[e] && dwr_ready[e]) begin
+        wr_pending[e] <= 1'b1;
+        wr_pending_slot[e] <= s;
+      end else if (wr_pending[e] && dwr_ready[e]) begin
+        wr_pending[e] <= 1'b0;
+      end
+    end
+    if (rst_n && late != 0) begin
+      $display("ERROR: slot %0d reported or taken with %0d words not yet written", late_slot, late);
+      late_reports++;
+    end
+    if (det_cancel) cancel_slot <= int'(det_cancel_slot);
   end
 
   // Capture engine writes
@@ -497,6 +550,31 @@ module tb_sova;
              "(%0d cycles, %0d mismatches)", cycle - started, bad));
       read_ready_percent  = 70;
       write_ready_percent = 80;
+    end
+
+    // Slow buffer writes: each word waits eight cycles, so a pass may end
+    // before its last word is written and its report must wait for it
+    begin
+      int lates;
+      lates = late_reports;
+      read_ready_percent = 100;
+      write_hold = 8;
+      run_case("slow_writes", 1, KIND_NOISY, 8, 1, 0, 24, 0, 1, 0, 4.0, 2, 1'b0);
+      n = tb_case(2, KIND_NOISY, 8, 1, 0, 32, 1, 1, 0, 4.0, 0);
+      load_slot(2, n, 1'b0);
+      offer_job(2, 70, 1'b1);
+      repeat (300) @(posedge clk);
+      det_cancel      <= 1'b1;
+      det_cancel_slot <= 2'd2;
+      @(posedge clk);
+      det_cancel <= 1'b0;
+      repeat (400) @(posedge clk);
+      run_case("slow_writes_after_cancel", 2, KIND_NOISY, 4, 1, 0, 32, 0, 1, 0, 4.0, 0, 1'b0);
+      report("slow_writes_order", late_reports == 0, $sformatf(
+             "(%0d reports or jobs of a slot with a word not yet written, in this case %0d)",
+             late_reports, late_reports - lates));
+      write_hold = 0;
+      read_ready_percent = 70;
     end
 
     // Later passes whose window 1 found its seam state invalid under the unmasked seam rule
