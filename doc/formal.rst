@@ -157,6 +157,13 @@ Properties
    * - ``a_job_offer``, ``a_dec_offer``
      - A job or decode is offered only for a slot waiting for that offer.
      - work
+   * - ``a_dec_after_pass``, ``a_pass_after_dec``
+     - A decode is offered for a slot only when no pass of that slot is open,
+       and a job only when no decode of its slot is running. The sector buffer
+       therefore serves a slot's detector pass and its decode one after the
+       other, which is the scheduler's part of the write and read order in
+       the scheduler chapter.
+     - work
    * - ``a_cancel_after_flush``
      - No cancel pulse leaves in the cycle after ``dp_flush``, so every cancel
        reaches the detector after the flush and its answer closes only that
@@ -322,7 +329,7 @@ FORMAL_JOBS=sched:progress`` at a load of 13 to 17, and three runs took
      - abc pdr
      - proved
      - unbounded
-     - 4 s
+     - 4 s (9 s with ``a_dec_after_pass`` and ``a_pass_after_dec``, alone)
    * - slot
      - smtbmc yices, k-induction
      - proved
@@ -485,6 +492,20 @@ named, to show that the checks can fail.
      - work
      - fails ``a_cancel_after_flush`` (within the joined output of the PDR
        task) at step 15
+   * - An accepted job moves its slot straight on to wait for the decoder,
+       so the decode is offered while the pass runs
+     - work, and a bounded run of 24 cycles of the work properties as
+       separate assertions
+     - the work task fails (116 s). In the bounded run ``a_job_owned`` fails
+       first, at step 14, and with it and ``a_dec_owned`` taken out of the
+       copy, ``a_dec_after_pass`` fails at step 15
+   * - An accepted decode sends its slot back to wait for a job, so the next
+       pass is offered while the decode runs
+     - bounded run of 24 cycles of the work properties as separate
+       assertions
+     - ``a_dec_owned`` fails first, at step 18, and with it and
+       ``a_job_owned`` taken out of the copy, ``a_pass_after_dec`` fails at
+       step 19. The PDR work task had not ended after 172 s and was stopped
    * - The progress bound is lowered from 49 to 48 cycles
      - progress
      - fails ``a_head_progress`` at step 52

@@ -73,7 +73,8 @@ latencies from the accepting cycle to the response:
      - one request buffer per engine, ready while it is empty
      - 4 cycles or more, in order per engine
    * - ``dwr`` engine write
-     - as ``drd``
+     - as ``drd``, and high again in the cycle in which the waiting word is
+       written
      - written 2 cycles or more after acceptance
    * - ``dld`` block read
      - always
@@ -99,6 +100,68 @@ accepted, gave the ready while the buffer was empty or being served, and
 answered reads after 3 cycles. That ready and the macro controls then came
 through the arbiter in one cycle, which did not meet the clock at the slow
 corner.
+
+Write and read order
+--------------------
+
+Every store is written by one unit and read by another, and a read must never
+be taken before the write of the same word. The ports do not give that order
+by themselves, because an engine write can wait in its buffer for any number
+of cycles while decoder block reads and other engines take its bank. The
+units keep the order by the rules below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 27 55
+
+   * - Store
+     - Write, then read
+     - Rule that orders them
+   * - Detector LLRs
+     - engine writes of a pass, then the decoder's load
+     - The detector array reports a pass done, answers a cancel and takes a
+       job only when the buffer has written every word of that slot. It keeps
+       each engine's last accepted word until ``dwr_ready`` is high again,
+       which the buffer does in the cycle in which it writes the word. The
+       decode of a slot is offered only after ``job_done_valid`` of its pass.
+   * - Detector LLRs
+     - the decoder's load, then engine writes of the next pass
+     - The next job of a slot is offered only after ``dec_done_valid``, which
+       follows the last load.
+   * - Extrinsic LLRs
+     - decoder writes of a decode, then engine reads of the next pass
+     - A ``dext`` block is written in the cycle after it is taken, and no
+       engine read is granted on its banks in the cycle it is taken.
+       ``dec_done_valid`` follows the last ``dext`` transfer, and the next job
+       of the slot is offered only after it.
+   * - Samples
+     - front-end words, then engine reads
+     - ``slot_words`` counts a word in the cycle after it is written, and a
+       window starts only when the count covers its last word.
+   * - Decisions
+     - decoder writes, then release reads
+     - A ``ddec`` block is written in the cycle after it is taken, and a
+       release read waits while that write holds its bank. A sector is offered
+       for release only after its last decode has reported, and its store is
+       given to another decode only after ``rel_done``.
+
+A flush does not reach a word that the buffer has already taken. That word is
+still written, and the detector array takes no job of its slot until it is, so
+it can never land over a word of the next sector in that slot.
+
+Assertions check the first rule where the units meet, in every ``tb_top``
+test. In the detector array, ``a_done_written``, ``a_cancel_written`` and
+``a_job_written`` fail if a pass is reported, a cancel answered or a job
+taken while a word of its slot was accepted in that cycle or waits unwritten.
+In the buffer, ``a_dwr_waits`` and ``a_dwr_written`` check the ready rule that
+the array relies on, and ``a_dld_after_dwr`` fails if a decoder load of a slot
+is taken while an engine word of that slot is accepted or waiting. The buffer
+also checks that no engine read of a slot is open while the decoder writes
+the slot's extrinsic LLRs (``a_dext_apart``), and that no release read of a
+store is open while the decoder writes its decisions (``a_ddec_apart``). The
+scheduler's share of the order, a decode only after its pass and a pass only
+after the decode (``a_dec_after_pass``, ``a_pass_after_dec``), is proved in
+the formal work task.
 
 Order queue
 -----------
@@ -356,6 +419,8 @@ The scheduler relies on these behaviours of the neighbouring units.
 * ``dec_done_valid`` comes after the last ``dext`` and ``ddec`` transfer of the
   decode.
 * ``fe_done_valid`` comes after the last beat of its sector.
+* ``job_done_valid`` and ``det_cancel_done`` come after the buffer has written
+  every engine word of the slot.
 
 Cases settled in review
 -----------------------

@@ -984,6 +984,11 @@ same search, which picks each sector's seed with the sectors before it in
 place and takes one that needs one global and five local iterations with 75
 flipped bits.
 
+The write and read order of the sector buffer (scheduler chapter) is
+checked in every test by the assertions of the detector array and the buffer,
+but no test controls how long an engine write waits for its bank. The
+``tb_sova`` slow-writes cases hold every write for eight cycles.
+
 The cut check is a necessary condition only. It confirms a lead
 point just before each cut action and at least four sectors with a codeword in
 flight, but it cannot see which of them still hold a working slot.

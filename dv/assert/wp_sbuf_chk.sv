@@ -2,8 +2,11 @@
 `include "wp_defs.vh"
 
 module wp_sbuf_chk #(
-    parameter integer NE    = `WP_ENGINES,
-    parameter integer BANKS = 16
+    parameter integer NE          = `WP_ENGINES,
+    parameter integer BANKS       = 16,
+    parameter integer BANK_W      = 4,
+    parameter integer ENG_W       = `WP_ENG_W,
+    parameter integer SLOT_ADDR_W = `WP_WORD_IDX_W - BANK_W + `WP_SLOT_W
 ) (
     input wire                      clk,
     input wire                      rst_n,
@@ -38,7 +41,20 @@ module wp_sbuf_chk #(
     input wire [         BANKS-1:0] rd_bank_go,
     input wire [         BANKS-1:0] rd_bank_taken,
     input wire [         BANKS-1:0] wr_bank_go,
-    input wire [         BANKS-1:0] dld_bank_next_used
+    input wire [         BANKS-1:0] dld_bank_next_used,
+    input wire [ NE*`WP_SLOT_W-1:0] drd_slot,
+    input wire [ NE*`WP_SLOT_W-1:0] dwr_slot,
+    input wire [    `WP_SLOT_W-1:0] dld_slot,
+    input wire                      dext_valid,
+    input wire [    `WP_SLOT_W-1:0] dext_slot,
+    input wire                      ddec_valid,
+    input wire [   `WP_STORE_W-1:0] ddec_store,
+    input wire [   `WP_STORE_W-1:0] rrd_store,
+    input wire [NE*SLOT_ADDR_W-1:0] wr_req_addr_reg,
+    input wire [     NE*BANK_W-1:0] wr_req_bank_reg,
+    input wire [         BANKS-1:0] det_en_reg,
+    input wire [         BANKS-1:0] det_we_reg,
+    input wire [   BANKS*ENG_W-1:0] det_sel_reg
 );
 
   // Track front-end beats within a word
@@ -139,6 +155,76 @@ module wp_sbuf_chk #(
   a_rrd_cause :
   assert property (@(posedge clk) disable iff (!rst_n) rrd_rsp_valid |-> rrd_open > 0);
 
+  // Find the word each engine has accepted but not yet written
+  logic [NE-1:0] wr_written;
+
+  always_comb begin
+    for (int n = 0; n < NE; n++) begin
+      wr_written[n] = 1'b0;
+      for (int b = 0; b < BANKS; b++) begin
+        if (det_en_reg[b] && det_we_reg[b] && int'(det_sel_reg[b*ENG_W+:ENG_W]) == n &&
+            int'(wr_req_bank_reg[n*BANK_W+:BANK_W]) == b) begin
+          wr_written[n] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // An engine's write ready stays low while its word waits and returns in the
+  // cycle in which the word is written, which the detector array relies on
+  generate
+    for (g = 0; g < NE; g = g + 1) begin : g_write
+      a_dwr_waits :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          dwr_valid[g] && dwr_ready[g] |=> !dwr_ready[g]);
+      a_dwr_written :
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(dwr_ready[g]) |-> wr_written[g]);
+    end
+  endgenerate
+
+  // Keep the slot of each engine's open reads and the store of the release's
+  logic [`WP_SLOT_W-1:0] rd_slot_open[NE];
+  logic [`WP_STORE_W-1:0] rrd_store_open;
+
+  always @(posedge clk) begin
+    for (int n = 0; n < NE; n++) begin
+      if (drd_valid[n] && drd_ready[n]) rd_slot_open[n] <= drd_slot[n*`WP_SLOT_W+:`WP_SLOT_W];
+    end
+    if (rrd_valid && rrd_ready) rrd_store_open <= rrd_store;
+  end
+
+  // Mark the slots with an engine word accepted or waiting, and those with an
+  // engine read accepted, waiting or on its way back
+  logic [`WP_SLOTS-1:0] slot_writing;
+  logic [`WP_SLOTS-1:0] slot_reading;
+
+  always_comb begin
+    slot_writing = '0;
+    slot_reading = '0;
+    for (int n = 0; n < NE; n++) begin
+      if (dwr_valid[n] && dwr_ready[n]) slot_writing[dwr_slot[n*`WP_SLOT_W+:`WP_SLOT_W]] = 1'b1;
+      if (wr_req_valid_reg[n])
+        slot_writing[wr_req_addr_reg[n*SLOT_ADDR_W+:`WP_SLOT_W]] = 1'b1;
+      if (drd_valid[n] && drd_ready[n]) slot_reading[drd_slot[n*`WP_SLOT_W+:`WP_SLOT_W]] = 1'b1;
+      if (rd_open[n] > 0) slot_reading[rd_slot_open[n]] = 1'b1;
+    end
+  end
+
+  // The decoder loads a slot only after every engine word of it is written,
+  // so no load can be taken within the write latency of a word of its slot
+  a_dld_after_dwr :
+  assert property (@(posedge clk) disable iff (!rst_n) dld_valid |-> !slot_writing[dld_slot]);
+
+  // No engine reads a slot while the decoder writes its extrinsic LLRs
+  a_dext_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) dext_valid |-> !slot_reading[dext_slot]);
+
+  // No release read of a store is open while the decoder writes its decisions
+  a_ddec_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ddec_valid |-> !(rrd_valid && rrd_ready && rrd_store == ddec_store) &&
+      !(rrd_open > 0 && rrd_store_open == ddec_store));
+
 endmodule
 
 bind wp_sbuf wp_sbuf_chk u_wp_sbuf_chk (
@@ -175,5 +261,18 @@ bind wp_sbuf wp_sbuf_chk u_wp_sbuf_chk (
     .rd_bank_go       (rd_bank_go),
     .rd_bank_taken    (rd_bank_taken),
     .wr_bank_go       (wr_bank_go),
-    .dld_bank_next_used(dld_bank_next_used)
+    .dld_bank_next_used(dld_bank_next_used),
+    .drd_slot         (drd_slot),
+    .dwr_slot         (dwr_slot),
+    .dld_slot         (dld_slot),
+    .dext_valid       (dext_valid),
+    .dext_slot        (dext_slot),
+    .ddec_valid       (ddec_valid),
+    .ddec_store       (ddec_store),
+    .rrd_store        (rrd_store),
+    .wr_req_addr_reg  (wr_req_addr_reg),
+    .wr_req_bank_reg  (wr_req_bank_reg),
+    .det_en_reg       (det_en_reg),
+    .det_we_reg       (det_we_reg),
+    .det_sel_reg      (det_sel_reg)
 );

@@ -373,6 +373,14 @@ module wp_sched_chk #(
   a_dec_offer :
   assert property (@(posedge clk) disable iff (!rst_n)
       dec_start_valid |-> sl_state[dec_slot*4+:4] == SL_DEC_OFFER);
+
+  // A slot's decode follows the end of its pass, and its next pass the end of
+  // the decode, so the buffer serves the two one after the other
+  a_dec_after_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_start_valid |-> !job_open[dec_slot]);
+  a_pass_after_dec :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid |-> !(dec_open && dec_open_slot == job_slot));
   a_fe_write_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
       fe_beat_valid && fe_wr_en && sl_state[fe_wr_slot*4+:4] != SL_FREE |->

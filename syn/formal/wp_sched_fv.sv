@@ -643,6 +643,9 @@ module wp_sched_fv #(
       if (dec_open_reg) `WP_FV_CHECK(a_dec_owned, sl_state[dec_open_slot_reg*4+:4] == SL_DECODE)
       if (job_valid) `WP_FV_CHECK(a_job_offer, sl_state[job_slot*4+:4] == SL_JOB_OFFER)
       if (dec_start_valid) `WP_FV_CHECK(a_dec_offer, sl_state[dec_slot*4+:4] == SL_DEC_OFFER)
+      if (dec_start_valid) `WP_FV_CHECK(a_dec_after_pass, !job_open_reg[dec_slot])
+      if (job_valid)
+        `WP_FV_CHECK(a_pass_after_dec, !(dec_open_reg && dec_open_slot_reg == job_slot))
 `endif
 
 `ifdef WP_FV_STORE

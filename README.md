@@ -67,7 +67,7 @@ Known issues.
 | Eight data-dependent noise-predictive filter sets | `tb_sova` `noisy_pmem24`, `noisy_pmem64`, `noisy_pmem16`, `mtr_low_snr` (ci); the zone-file tests, which load non-zero predictors (`noiseless_zones_512` (ci), `dc_offset_tanh` (all)) |
 | Path memory programmable from 16 to 64 | `tb_sova` `noisy_pmem16`, `noisy_pmem24`, `noisy_pmem40_arriving`, `noisy_pmem64` (ci); 32 in `tb_top` zones and 48 in the retry sets of `retry_hold` and `hold_retry` (all) |
 | Branch-enable table indexed by codeword position, suspended over parity | `tb_sova` `mtr_parity_split`, `mtr_low_snr`, `seam_later_mtr` (ci); `mtr_clean`, `mtr_noisy`, `mtr_checker_catch`, `noiseless_parity_split` (all); `long_mtr_noisy`, `long_mtr_seams` (long) |
-| Sector buffer for four sectors in SRAM macros | every read test; `make ram-macros` checks every wrapper shape (outside CI) |
+| Sector buffer for four sectors in SRAM macros | every read test; `make ram-macros` checks every wrapper shape (outside CI); the write and read order in the bound checkers of every `tb_top` test, `tb_sova` `slow_writes`, `slow_writes_after_cancel`, `slow_writes_order` (ci) and `make formal` work task (ci) |
 | Global and local iteration policy | `noisy_512` (ci), `iteration_budgets` (all), `never_converge` (all), `tb_ldpc` `zero_budget` (ci) |
 | Deadline cut under buffer pressure | `cut_pressure` (ci), `hold_cut` (all), `long_mtr_noisy` (long) |
 | In-order release and overrun runs | `overrun`, `overrun_no_slot`, `no_slot_reports`, `report_edge` (ci); `overrun_sizes`, `retry_stream`, `release_report` (all); `make formal` order task (ci) |
@@ -322,7 +322,6 @@ Design weaknesses found by review, proof or probe:
 - With the block code on, write intake runs at one codeword per cycle, so a 64-bit beat takes about 64/m cycles. `wphy_valid`, `wphy_nrz` and `wphy_precomp` come combinationally from the rate FIFO head, and the write-path units have no placed timing.
 - UNDERRUN cannot be raised from the ports while the core works as specified, so no test raises it.
 - The write path keeps its own copy of the edge list (about 17 kbit) beside the decoder's. Both copies mark the end of the list the same way, but nothing checks that they hold the same entries.
-- Engine writes to the sector buffer land two cycles after acceptance. The decoder's read of a sector's LLRs is ordered after them only by the delay between the end of a detector pass and the start of its decode.
 - The decoder's APP macros read in every cycle of the reading states, stall cycles included, which costs read power but no cycles. Assertions compare the registered control copies of the decoder's macros, and the other units' copies are not compared.
 - A read gate is lost only once more than 4 x 65,535 overruns wait at a full order queue, and overrun packet lengths are exact only while fewer than 256 sectors are outstanding.
 - The layout SDC's minimum input delay of 40 ps leaves out the launching flop's clock tree, so every flop or macro pin that loads a port needs hold buffers for its own clock's insertion delay. `wp_wout` and `wp_ldpc_enc` carry about 3,200 and 6,000 such buffers, and the flow's repair after the clock tree runs with a buffer budget of 60% of the cells (`syn/pnr/cts_repair.tcl`).
