@@ -163,6 +163,14 @@ scheduler's share of the order, a decode only after its pass and a pass only
 after the decode (``a_dec_after_pass``, ``a_pass_after_dec``), is proved in
 the formal work task.
 
+With a fault planted in a copy of the RTL that reports a pass once its last
+window has started, ``clean_2g2_512`` fails on ``a_done_written``,
+``a_dld_after_dwr`` and ``a_dext_apart``. The detector chapter gives the
+faults that the ``tb_sova`` slow-writes cases catch. With only the
+written-word rule of the detector array taken out, the whole ``tb_top`` CI set
+passes with no assertion firing, so in those tests the old array kept the
+order through the delay between its report and the decoder's load alone.
+
 Order queue
 -----------
 

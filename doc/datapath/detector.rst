@@ -575,7 +575,13 @@ The bench results below were measured with ``make bench-tb_sova`` (seed 1).
        pass and a pass of the cancelled slot. The order row counts, over the
        whole run, the reports, cancel answers and accepted jobs of a slot
        with a word not yet written
-     - pass, 0 mismatches, no report or job ahead of a word
+     - pass, 0 mismatches, no report or job ahead of a word. With the
+       written-word rule taken out of a copy of the RTL, or with a word
+       counted as written in the cycle after its acceptance, the order row
+       fails with two pass reports and one cancel answer ahead of a word, and
+       ``a_done_written`` and ``a_cancel_written`` fire. No other case fires
+       them, and ``slow_writes`` takes 7 cycles more with the rule (634
+       against 627)
    * - ``seam_later_noisy``, ``seam_later_mtr``
      - Later passes of 12 blocks (seeds 2597 and 2184, without and with the MTR
        table) in which window 1 found the seam state of window 2 invalid

@@ -322,6 +322,7 @@ Design weaknesses found by review, proof or probe:
 - With the block code on, write intake runs at one codeword per cycle, so a 64-bit beat takes about 64/m cycles. `wphy_valid`, `wphy_nrz` and `wphy_precomp` come combinationally from the rate FIFO head, and the write-path units have no placed timing.
 - UNDERRUN cannot be raised from the ports while the core works as specified, so no test raises it.
 - The write path keeps its own copy of the edge list (about 17 kbit) beside the decoder's. Both copies mark the end of the list the same way, but nothing checks that they hold the same entries.
+- No assertion checks that every `dext` and `ddec` transfer of a decode comes before its `dec_done_valid`, on which the order of extrinsic and decision writes before the next pass and the release rests (scheduler chapter, Write and read order). The buffer checker fails only if such a write meets an open engine or release read of its slot or store.
 - The decoder's APP macros read in every cycle of the reading states, stall cycles included, which costs read power but no cycles. Assertions compare the registered control copies of the decoder's macros, and the other units' copies are not compared.
 - A read gate is lost only once more than 4 x 65,535 overruns wait at a full order queue, and overrun packet lengths are exact only while fewer than 256 sectors are outstanding.
 - The layout SDC's minimum input delay of 40 ps leaves out the launching flop's clock tree, so every flop or macro pin that loads a port needs hold buffers for its own clock's insertion delay. `wp_wout` and `wp_ldpc_enc` carry about 3,200 and 6,000 such buffers, and the flow's repair after the clock tree runs with a buffer budget of 60% of the cells (`syn/pnr/cts_repair.tcl`).
