@@ -60,7 +60,7 @@ export CCACHE_NOHASHDIR  := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
 .PHONY: all build-engine lint lint-verilator lint-slang elab test test-full test-long model-selftest path-memory accuracy acs-slice formal \
-        mutants mutants-ci mutant-proofs ram-macros coverage coverage-report clean
+        mutants mutants-ci mutant-proofs ram-macros coverage coverage-report coverage-ci clean
 
 all: lint elab test
 
@@ -186,6 +186,21 @@ coverage:
 # Report the merged data in COVER_BUILD again, with no build and no test run
 coverage-report:
 	python3 dv/coverage.py --build $(COVER_BUILD) --report-only
+
+# Line coverage of the tb_top CI set, failing below the line target in any unit.
+# write_mtr and write_wrong_length join the set here alone, because without them
+# the block decode and the write intake stay below the target.
+# It builds in a folder of its own with its own object cache, so that the plain
+# benches of make test stay the unmutated benches of the mutant runs and their
+# cached objects stay those of the plain build.
+COVER_CI_BUILD ?= $(BUILD)/cov-ci
+COVER_CI_ARGS  ?= $(TOP_CI_ARGS),write_mtr,write_wrong_length
+
+coverage-ci:
+	$(MAKE) --no-print-directory BUILD=$(COVER_CI_BUILD) JOBS=$(JOBS) COVER_FLAGS="--coverage-line" \
+	  CCACHE_DIR=$(abspath $(COVER_CI_BUILD))/ccache build-tb_top
+	python3 dv/coverage.py --build $(COVER_CI_BUILD) --jobs $(COVER_JOBS) --plusargs "$(COVER_CI_ARGS)" \
+	  --known dv/known_failures.txt --lines-only --fail-below
 
 # Deliberate one-line RTL faults, each applied to a copy of the tree and run
 # against the bench and tests its row names. The unmutated benches are taken

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the coverage build of tb_top one test per process, merge the data and report it."""
+"""Run a coverage build of tb_top one test per process, merge the data and report it."""
 
 import argparse
 import collections
@@ -317,6 +317,17 @@ def load_exclusions(path, cover_source, defined_bins):
     return rows, errors
 
 
+def listed_units(path):
+    """Units of the design's file list, each named after its RTL file."""
+    units = set()
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            module = rtl_module({"f": line.split("#", 1)[0].strip()})
+            if module:
+                units.add(module)
+    return units
+
+
 def same_file(data_file, source):
     return data_file == source or data_file.endswith("/" + source)
 
@@ -406,15 +417,27 @@ def report(args):
 
     if not lines:
         errors.append("no line coverage section")
-    if not toggles:
+    if args.lines_only and toggles:
+        errors.append("toggle points in data that should hold lines only")
+    if not args.lines_only and not toggles:
         errors.append("no toggle coverage section")
-    if not bins:
+    if not args.lines_only and not bins:
         errors.append("no covergroup section")
-    for group in COVERGROUPS:
+    for group in [] if args.lines_only else COVERGROUPS:
         if not any(name.startswith(group + ".") for name in bins):
             errors.append(f"covergroup {group} missing")
 
+    # Name the units of the file list that have no line point, which a build with
+    # toggles shows with toggle points alone
+    try:
+        absent = sorted(listed_units(args.file_list) - set(lines))
+    except OSError as error:
+        absent = []
+        errors.append(str(error))
+
     # Bins of the bench and of the data must agree
+    if args.lines_only:
+        defined_bins = []
     missing_bins = [name for name in defined_bins if name not in bins]
     undefined_bins = sorted(name for name in bins if defined_bins and name not in defined_bins)
     if missing_bins:
@@ -428,6 +451,8 @@ def report(args):
     excluded_places = {}
     excluded_bins = {}
     for row in exclusions:
+        if row["point"] == "bin" and args.lines_only:
+            continue
         if row["point"] == "bin":
             if row["anchor"] not in bins:
                 errors.append(f"{row['where']}: bin {row['anchor']} is not in the data")
@@ -454,11 +479,13 @@ def report(args):
             row["matched"] = True
 
     # Per-unit table, raw and with the exclusions taken out
+    toggle_head = "" if args.lines_only else f" {'toggles':>15} {'toggle %':>8}"
     out.append(f"{'unit':<24} {'lines':>13} {'line %':>7} {'excl':>5} {'counted':>13}"
-               f" {'line %':>7} {'toggles':>15} {'toggle %':>8}")
+               f" {'line %':>7}{toggle_head}")
     total = collections.Counter()
     below_raw = []
     below = []
+    below_figures = {}
     uncovered = []
     for module in sorted(set(lines) | set(toggles)):
         line_points = lines.get(module, {})
@@ -476,46 +503,40 @@ def report(args):
             below_raw.append(module)
         if counted_pct < LINE_TARGET:
             below.append(module)
+            below_figures[module] = (line_hit, counted)
+        toggle_text = "" if args.lines_only else (f" {toggle_hit:>7}/{len(toggle_points):<7}"
+                                                   f" {toggle_pct:>8.1f}")
         out.append(f"{module:<24} {line_hit:>6}/{len(line_points):<6} {line_pct:>7.1f}"
-                   f" {excluded:>5} {line_hit:>6}/{counted:<6} {counted_pct:>7.1f}"
-                   f" {toggle_hit:>7}/{len(toggle_points):<7} {toggle_pct:>8.1f}")
+                   f" {excluded:>5} {line_hit:>6}/{counted:<6} {counted_pct:>7.1f}{toggle_text}")
         for place, hits in sorted(line_points.items(), key=lambda item: int(item[0][1] or 0)):
             if hits == 0:
                 mark = " excluded" if (module, place) in excluded_places else ""
                 uncovered.append(f"{place[0]}:{place[1]} {module} {place[3] or ''}".rstrip()
                                  + mark)
+    toggle_text = "" if args.lines_only else (f" {total['toggle_hit']:>7}/{total['toggles']:<7}"
+                                               f" {pct(total['toggle_hit'], total['toggles']):>8.1f}")
     out.append(f"{'total':<24} {total['line_hit']:>6}/{total['lines']:<6}"
                f" {pct(total['line_hit'], total['lines']):>7.1f} {total['excluded']:>5}"
                f" {total['line_hit']:>6}/{total['counted']:<6}"
-               f" {pct(total['line_hit'], total['counted']):>7.1f}"
-               f" {total['toggle_hit']:>7}/{total['toggles']:<7}"
-               f" {pct(total['toggle_hit'], total['toggles']):>8.1f}")
+               f" {pct(total['line_hit'], total['counted']):>7.1f}{toggle_text}")
     out.append(f"units below {LINE_TARGET:.0f}% of lines: {len(below)} with the exclusions"
                + (f" ({', '.join(below)})" if below else "")
                + f", {len(below_raw)} raw" + (f" ({', '.join(below_raw)})" if below_raw else ""))
+    if absent:
+        out.append(f"units of {os.path.relpath(args.file_list, ROOT)} without a line point:"
+                   f" {', '.join(absent)}")
+    if args.fail_below and below:
+        errors.append(f"units below {LINE_TARGET:.0f}% of lines with the exclusions: "
+                      + ", ".join(f"{module} {pct(*below_figures[module]):.1f}%"
+                                  for module in below))
     out.append("")
 
     # Bins with their hits and the tests that hit them
-    out.append("cover point hits and the tests that hit them")
-    hitters = attribution(args)
-    for name in sorted(set(defined_bins) | set(bins)):
-        short = name.replace(".cp_action.", ".").replace(".cp_error.", ".").replace(
-            ".cp_corner.", ".")
-        if name not in bins:
-            out.append(f"{short:<58} {'-':>7}  missing from the data")
-            continue
-        if name in excluded_bins:
-            out.append(f"{short:<58} {bins[name]:>7}  excluded")
-            continue
-        who = sorted(set(hitters.get(name, [])))
-        shown = ", ".join(who[:4]) + (f" and {len(who) - 4} more" if len(who) > 4 else "")
-        state = "  not defined by the bench" if name in undefined_bins else ""
-        out.append(f"{short:<58} {bins[name]:>7}  {shown}{state}".rstrip())
-    hit = sum(1 for name in defined_bins if bins.get(name, 0) > 0)
-    counted_bins = len(defined_bins) - len(excluded_bins)
-    out.append(f"cover points hit: {hit} of {len(defined_bins)} raw, {hit} of {counted_bins}"
-               f" with {len(excluded_bins)} excluded"
-               + (f", {len(missing_bins)} missing from the data" if missing_bins else ""))
+    if args.lines_only:
+        out.append("cover points: not reported, because the run checks lines only")
+    else:
+        out.extend(bin_report(args, defined_bins, bins, excluded_bins, missing_bins,
+                              undefined_bins))
     out.append("")
 
     # Exclusions with their reasons
@@ -542,6 +563,31 @@ def report(args):
     return 1 if errors else 0
 
 
+def bin_report(args, defined_bins, bins, excluded_bins, missing_bins, undefined_bins):
+    """Lines of the report that give every bin with its hits and the tests that hit it."""
+    out = ["cover point hits and the tests that hit them"]
+    hitters = attribution(args)
+    for name in sorted(set(defined_bins) | set(bins)):
+        short = name.replace(".cp_action.", ".").replace(".cp_error.", ".").replace(
+            ".cp_corner.", ".")
+        if name not in bins:
+            out.append(f"{short:<58} {'-':>7}  missing from the data")
+            continue
+        if name in excluded_bins:
+            out.append(f"{short:<58} {bins[name]:>7}  excluded")
+            continue
+        who = sorted(set(hitters.get(name, [])))
+        shown = ", ".join(who[:4]) + (f" and {len(who) - 4} more" if len(who) > 4 else "")
+        state = "  not defined by the bench" if name in undefined_bins else ""
+        out.append(f"{short:<58} {bins[name]:>7}  {shown}{state}".rstrip())
+    hit = sum(1 for name in defined_bins if bins.get(name, 0) > 0)
+    counted_bins = len(defined_bins) - len(excluded_bins)
+    out.append(f"cover points hit: {hit} of {len(defined_bins)} raw, {hit} of {counted_bins}"
+               f" with {len(excluded_bins)} excluded"
+               + (f", {len(missing_bins)} missing from the data" if missing_bins else ""))
+    return out
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build/cov")
@@ -554,6 +600,13 @@ def main():
                         help="bench file that defines the covergroups")
     parser.add_argument("--report-only", action="store_true",
                         help="report the merged data of an earlier run again")
+    parser.add_argument("--lines-only", action="store_true",
+                        help="the build counts lines without toggles, and bins are not reported")
+    parser.add_argument("--fail-below", action="store_true",
+                        help=f"fail when a unit is below {LINE_TARGET:.0f}%% of its lines"
+                             " with the exclusions taken out")
+    parser.add_argument("--file-list", default=os.path.join(ROOT, "rtl", "wp_top.f"),
+                        help="file list whose every unit must have line points")
     args = parser.parse_args()
     status = 0
     if not args.report_only:
