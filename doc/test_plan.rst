@@ -111,7 +111,9 @@ Tests
 Run one test with ``+test=NAME``, several with a comma-separated list, a group
 with a trailing ``*``, the CI set with ``+test=ci``, every directed test with
 ``+test=all`` (the default) and the long tests with ``+test=long``. The CI set
-runs mostly at 2.2 Gb/s on 512-byte sectors. Add ``+list`` to print the
+runs mostly at 2.2 Gb/s on 512-byte sectors. ``make coverage-ci`` runs it with
+``write_mtr`` and ``write_wrong_length`` added, because the CI set alone leaves
+the block decode and the write intake below the line target. Add ``+list`` to print the
 selected names, one ``TESTLIST name`` line each, without running them.
 
 .. list-table::

@@ -1521,6 +1521,18 @@ test of a bench on its own.
        revision 06a6dc5, whose RTL and benches are this revision's
      - 90% of lines in every unit, every cover point
      - ``make coverage``
+   * - Line coverage of ``tb_top`` over ``+test=ci`` with ``write_mtr`` and
+       ``write_wrong_length`` (32 tests, each in its own process)
+     - 96.9% of lines (2,824 of 2,913 counted points), every unit at 90% with
+       the exclusions, lowest ``wp_ldpc_enc`` 90.2%; 32 passed. On revision
+       2ab5c4e with ``JOBS=2`` on a machine shared with other builds (load 20
+       to 24 on 8 cores): build 45.7 minutes (46 CPU-minutes, against 12.8
+       minutes and 14 CPU-minutes for the plain ``tb_top`` build measured
+       next), the 30 tests of the CI set 25.9 minutes (26 CPU-minutes), the
+       two added tests about one CPU-minute. Not yet measured inside
+       ``.ci/run``, where half the CPU time, about 37 minutes, is expected
+     - 90% of lines in every unit
+     - ``make coverage-ci``
 
 
 Mutants
@@ -1941,7 +1953,7 @@ and the report of that data shows this revision next to that of your tree.
 Data without that file is reported as not tied to any revision.
 
 Both targets fail in the cases below. A unit below the target is reported and
-does not fail them.
+does not fail them, but it fails ``make coverage-ci`` (below).
 
 * A test gives no result or no data file, or a test outside
   ``dv/known_failures.txt`` fails (``make coverage`` only).
@@ -1957,6 +1969,83 @@ Line coverage counts Verilator's line and branch points. Toggle coverage
 counts every bit of every signal in both directions, so wide buses whose
 upper bits never move (counters, saturating sums) keep it well below line
 coverage. No toggle point is excluded.
+
+Line coverage in CI
+~~~~~~~~~~~~~~~~~~~
+
+``make coverage-ci`` is the coverage check that ``.ci/run`` runs after
+``make test``. It verilates ``tb_top`` and the detector engine library with
+``--coverage-line`` alone into ``build/cov-ci``, runs the CI set with
+``write_mtr`` and ``write_wrong_length`` added (``COVER_CI_ARGS``, by default
+``+test=ci,write_mtr,write_wrong_length``) one test per process, and reports
+as ``make coverage`` does, with the exclusion list applied. It fails when a
+unit is below 90% of its counted lines, when a test outside
+``dv/known_failures.txt`` fails, and in every case listed above except those
+of toggles and bins, which it does not report. The bin rows of the exclusion
+list are read and checked against the bench but not matched to the data.
+Three units (``wp_frame_popcount``, ``wp_wout`` and ``wp_top``) have no line
+point in the data, and the report names them.
+
+The CI set alone leaves two units below the target (``wp_release`` at 83.6%
+and ``wp_wenc_intake`` at 74.2%). Each test of ``+test=all`` that could reach
+them was run with coverage and merged with the CI set, and the cheapest pair
+that lifts both was taken. ``write_mtr`` covers the block decode of the
+release (``wp_release`` 98.4%) and part of the intake, and
+``write_wrong_length`` the rest of the intake (``wp_wenc_intake`` 92.8%).
+Both run only in this check, so ``make test`` and the test plan's CI set are
+unchanged.
+
+The check builds a bench of its own instead of instrumenting the one of
+``make test``. ``make mutants-ci`` takes the plain ``tb_top`` and ``tb_sova``
+in ``build`` as its unmutated benches, and its rows compile plain benches from
+the object cache that the plain build fills. An instrumented bench in their
+place would be the unmutated run that every plain row is compared with, and
+its objects would serve none of the row builds. The plain build is needed
+either way, so building with coverage in its place would not save a build.
+``build/cov-ci`` has an object cache of its own for the same reason.
+
+The table gives the line figures of ``make coverage-ci`` by unit, with the
+exclusions taken out. They were measured on revision 2ab5c4e, with the
+target's build command and its tests run in two parts (the 30 tests of the
+CI set, then the two added tests) and merged. All 32 passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Units
+     - Counted lines hit
+   * - ``wp_acs``, ``wp_branch_table``, ``wp_ctrl``, ``wp_ddnp``, ``wp_det``,
+       ``wp_eq_const``, ``wp_frame_deliver``, ``wp_frame_ref``,
+       ``wp_frame_score``, ``wp_interp_cordic``, ``wp_interp_lane``,
+       ``wp_interp_pack``, ``wp_ldpc_final``, ``wp_ldpc_layout``,
+       ``wp_ldpc_popcount``, ``wp_ldpc_read``, ``wp_ldpc_rotate``,
+       ``wp_ldpc_write``, ``wp_metrics_count``, ``wp_quiet``,
+       ``wp_ram_1r1w``, ``wp_ram_sp``, ``wp_release_fetch``,
+       ``wp_release_inverse``, ``wp_sbuf``, ``wp_sbuf_arb``, ``wp_sched``,
+       ``wp_sched_front``, ``wp_sched_pick``, ``wp_sched_report``,
+       ``wp_sched_store``, ``wp_sova_in``, ``wp_sova_mask``
+     - 100%
+   * - ``wp_frame``, ``wp_interp_coef``, ``wp_sova_pm``, ``wp_wout_emit``,
+       ``wp_release``, ``wp_cond``, ``wp_wenc``, ``wp_eq``, ``wp_eq_fdts``,
+       ``wp_ldpc_edges``, ``wp_ctrl_tables``
+     - 99.2% to 97.4%
+   * - ``wp_interp_path``, ``wp_ctrl_zone``, ``wp_sova_out``, ``wp_agc``,
+       ``wp_metrics``, ``wp_sched_reserve``, ``wp_ldpc_dec``,
+       ``wp_interp_zps``, ``wp_wout_phy``, ``wp_interp``
+     - 96.6% to 93.9%
+   * - ``wp_wenc_intake`` 92.8%, ``wp_sched_queue`` 92.6%,
+       ``wp_timing_loop`` 92.2%, ``wp_det_jobs`` 91.6%, ``wp_sched_slot``
+       91.2%, ``wp_sova`` 91.2%, ``wp_ldpc_rotate_stage`` 90.9%,
+       ``wp_sova_walk`` 90.9%, ``wp_ldpc_enc`` 90.2% (55 of 61)
+     - below 93%
+   * - Total
+     - 96.9% (2,824 of 2,913 counted points, 18 excluded; 96.3% of 2,931
+       raw)
+
+``wp_ldpc_enc``, ``wp_ldpc_rotate_stage``, ``wp_sova_walk`` and ``wp_sova``
+fall below the target if one more of their lines goes unhit, so a change
+there may need a test added to ``COVER_CI_ARGS``.
 
 Uncovered lines
 ~~~~~~~~~~~~~~~
