@@ -1528,8 +1528,9 @@ test of a bench on its own.
        2ab5c4e with ``JOBS=2`` on a machine shared with other builds (load 20
        to 24 on 8 cores): build 45.7 minutes (46 CPU-minutes, against 12.8
        minutes and 14 CPU-minutes for the plain ``tb_top`` build measured
-       next), the 30 tests of the CI set 25.9 minutes (26 CPU-minutes), the
-       two added tests about one CPU-minute. Not yet measured inside
+       next), the 30 tests of the CI set 25.9 minutes (26 CPU-minutes, against
+       4.3 minutes and 6 CPU-minutes for a plain run of them in two
+       processes), the two added tests about one CPU-minute. Not yet measured inside
        ``.ci/run``, where half the CPU time, about 37 minutes, is expected
      - 90% of lines in every unit
      - ``make coverage-ci``

@@ -245,7 +245,7 @@ the per-test results behind these rows.
 | elab: no unintended latch, combinational loop, undriven or multiply driven net | passed in `.ci/run` (438 s on two cores, revision 3ac0c0e) | `make elab` | met |
 | test: self-checking unit and top-level tests with assertions on | 334 passed, 0 failed in `.ci/run` on revision 3ac0c0e (model self-test 236, `tb_ldpc` 15, `tb_sova` 28, `tb_timing` 25, and the 30 `tb_top` tests of `+test=ci`), with no known failure listed | `make test` | met |
 | coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | every one of the 66 units at 90% of lines with the 18 excluded line points of `dv/coverage_exclusions.txt` taken out, each with its reason (`wp_metrics_count` and `wp_ram_sp` at 100%, raw 88.9% and 22.7%). Lines 97.4% (2,837 of 2,913 counted points, raw 96.8% of 2,931), toggles 94.4%, and 66 of 66 counted cover points with `write_underrun` excluded, over the 81 tests of `+test=all` (81 passed, 77.7 minutes) on revision 06a6dc5, whose RTL and benches are this revision's | `make coverage` | met |
-| Coverage in CI | `make coverage-ci` in `.ci/run`: line coverage of the 30 tests of `+test=ci` with `write_mtr` and `write_wrong_length` (32 passed) brings every unit to 90% of its lines with the exclusion list applied, 96.9% in total (2,824 of 2,913 counted points). The lowest units are `wp_ldpc_enc` (90.2%), `wp_ldpc_rotate_stage` and `wp_sova_walk` (90.9%). The CI set alone leaves `wp_release` at 83.6% and `wp_wenc_intake` at 74.2%, and fails the check. Measured on revision 2ab5c4e with `JOBS=2` on a machine shared with other builds (load 20 to 24 on 8 cores): build 45.7 minutes (46 CPU-minutes, against 12.8 minutes and 14 CPU-minutes for the plain `tb_top` build at the same time), the 30 tests 25.9 minutes (26 CPU-minutes), the two added tests about one CPU-minute. Half the CPU time, about 37 minutes, is the estimate for two free cores | `make coverage-ci` | met for line coverage; its time in `.ci/run` not measured |
+| Coverage in CI | `make coverage-ci` in `.ci/run`: line coverage of the 30 tests of `+test=ci` with `write_mtr` and `write_wrong_length` (32 passed) brings every unit to 90% of its lines with the exclusion list applied, 96.9% in total (2,824 of 2,913 counted points). The lowest units are `wp_ldpc_enc` (90.2%), `wp_ldpc_rotate_stage` and `wp_sova_walk` (90.9%). The CI set alone leaves `wp_release` at 83.6% and `wp_wenc_intake` at 74.2%, and fails the check. Measured on revision 2ab5c4e with `JOBS=2` on a machine shared with other builds (load 20 to 24 on 8 cores): build 45.7 minutes (46 CPU-minutes, against 12.8 minutes and 14 CPU-minutes for the plain `tb_top` build at the same time), the 30 tests 25.9 minutes (26 CPU-minutes, against 4.3 minutes and 6 CPU-minutes for a plain run of them in two processes), the two added tests about one CPU-minute. Half the CPU time, about 37 minutes, is the estimate for two free cores | `make coverage-ci` | met for line coverage; its time in `.ci/run` not measured |
 | formal: ordering, ownership, nothing lost or duplicated, and progress within a bound, each also as concurrent SVA in Verilator | ordering, ownership and the buffer properties proved as in the row above, and their concurrent twins run in every bench that compiles the scheduler or the detector array. The detector picker's twins compare both picks with a reference in the bound checker, as the proof does, in `tb_sova` and `tb_top`, and fire on each of six planted picker faults. Progress (`a_head_progress`) is a bounded run: a non-empty queue never goes 49 cycles without a packet being taken, to a depth of 73 cycles from reset, with every neighbour answering within three cycles, one global iteration, no retry and one flush per packet (478 s alone on a loaded machine; a bound of 48 fails at step 52). It is not proved for every depth, nor for larger budgets or retries | `make formal` | met for ordering and ownership; progress met only as a bounded run at one global iteration |
 | mutants: 30 one-line RTL faults, each survivor caught by a new test or proved equivalent by eqy or mcy, at most two waived | 38 rows: the 30 drawn rows that remain and the eight that left the table when their lines were rewritten, back on the lines that now do their job. All 38 pass in `make mutants-ci` of `.ci/run` on two cores (revision 3ac0c0e): 35 killed by their tests, M07, M14 and M37 proved equivalent by eqy in the same run with their controls rejected, none waived. The verification chapter (Mutants) gives every row, the lines of the rows that came back, and the rows whose test changed | `make mutants-ci` | met |
 | Layout at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with separate minimum and maximum delays on all ports | ten units meet it, with no DRC violation and no open net: `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_ldpc_enc`, `wp_sched` and `wp_wenc` laid out on this revision's RTL, and `wp_agc`, `wp_metrics` and `wp_release` on revision c00ffa0 (RTL unchanged since). Worst setup slack at the slow corner +35.6 ps (`wp_release`) to +199.1 ps (`wp_ctrl`), worst hold slack at the fast corner +3.6 ps (`wp_ldpc_enc`) to +37.7 ps (`wp_sched`). `wp_wenc`, which had stopped in the hold repair after the clock tree under the earlier minimum input delay, met with the delay counted from the earliest flop clock and two macros per clock leaf (implementation chapter, Constraints). Every unit has one config and the one SDC. The slices of `wp_sova` (`wp_acs_slice`, the 16-state ACS array: +394.9 ps, hold +1.4 ps, 18,768 cells), `wp_frame` (`wp_frame_score`, one mark correlator: +82.2 ps, hold +14.6 ps, 27,669 cells) and `wp_sbuf` (`wp_sbuf_arb_slice`, the bank arbiter between flops: +44.1 ps, hold +16.3 ps) meet it too. The bare arbiter had missed setup by 79.8 ps on port-to-port paths that the unit drives from flops. `wp_interp`, `wp_det` and the slices of `wp_ldpc_dec` and `wp_eq` were not laid out on this revision | `make pnr`, `make pnr-report` | missed (units and slices not laid out) |
@@ -288,7 +288,7 @@ Failing tests:
 
 Targets missed:
 
-- `make coverage-ci` is estimated to add about 37 minutes to `.ci/run` on two cores (half the CPU time of its build and tests, measured on a shared machine), which would bring `.ci/run` to about 67 minutes against the aim of half an hour. The whole `.ci/run` was not measured with it. Its line-coverage build costs about 3.4 times the CPU time of the plain `tb_top` build. `make coverage` (toggles and cover points over `+test=all`) stays out of `.ci/run`. It took 77.7 minutes, two tests at a time on a shared machine.
+- `make coverage-ci` is estimated to add about 37 minutes to `.ci/run` on two cores (half the CPU time of its build and tests, measured on a shared machine), which would bring `.ci/run` to about 67 minutes against the aim of half an hour. The whole `.ci/run` was not measured with it. Its line-coverage build takes about 3.4 times the CPU time of the plain `tb_top` build, and its tests about 4.3 times that of a plain run of the CI set, measured side by side. The bench's own files are instrumented too and hold about 44% of its line and branch points. `make coverage` (toggles and cover points over `+test=all`) stays out of `.ci/run`. It took 77.7 minutes, two tests at a time on a shared machine.
 - Sync at the zone table's 20 dB in the model's zone check, which starts every trial from a reset front end: the mark is found in 98.0% of 300 trials on the tanh zone at 0.9 Gb/s, and on every zone the timing holds over the whole codeword in only 47% to 87% of the trials (see the verification chapter). At the top level the same zone files find all 1,000 marks at 20 dB. The requirements give no noise level for this statistic, and 20 dB is kept as the reference.
 - The fixed-point loss was not measured under the timing chapter's five new front-end rules or on the regenerated zone files. Its figures above come from the previous rules.
 - The fixed-point loss misses 0.3 dB at both points. A split chain (floating-point detector and decoder on the bit-true front end's samples) puts the whole gap in the front end, where the failed sectors are timing slips. With the equalizer taps frozen the gap fell to 0.27 and 0.21 dB on an earlier zone revision, so sign-error LMS in fixed point is the main cause. The failure-rate gap is not resolved within about 1 dB at this sample size.
