@@ -528,6 +528,107 @@ whether its interval is within +-0.3 dB. Run ``build/accuracy/wp_accuracy
 tests/cases --frozen`` to hold the equalizer taps at the zone's values in
 every chain, ``--zone NAME`` for one zone, and ``--pilot`` for the pilot alone.
 
+Causes of failed sectors
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every front end records, for each codeword sample it delivers, the instant at
+which it interpolated the sample, the gain applied to it, the DC and baseline
+correction subtracted from it, and the equalizer gains that filtered it. The
+sweep compares these with what the channel model wrote. The timing offset of
+codeword bit ``i`` is its recovered instant against the instant at which bit
+``i`` was written, in bits, and its median over the first 32 bits is the
+sector's mark offset. After every run the program prints, beside the rates of
+each point, the cause of every failed sector of every chain, taken in this
+order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Cause
+     - Test
+   * - no mark
+     - The front end found neither mark.
+   * - wrong mark
+     - The mark offset is more than half a bit from the chain's usual one,
+       which is the median mark offset over all sectors of the run.
+   * - slip
+     - The timing offset of some codeword bit is more than half a bit from the
+       mark offset. The first such bit is printed with the seed.
+   * - equalizer
+     - The distance of the equalizer gains from their mean over the first 512
+       codeword bits exceeds 0.25 of that mean's norm at some bit.
+   * - gain
+     - The gain leaves its mean over the first 512 codeword bits by more than
+       20%.
+   * - DC
+     - The correction leaves its mean over the first 512 codeword bits by
+       more than 6 conditioned sample units (1.5 ADC steps), which the
+       baseline loop's window of one ADC step either side of the sector's
+       start value cannot reach in a sector that keeps its estimate.
+   * - noise
+     - None of the above.
+
+The same tests are counted on the decoded sectors, and the upper 1% of each
+excursion among decoded sectors is printed with the limits, so that you can
+see how often a limit is reached without a failure. The table also gives, for
+every chain, the sectors that it fails and the bit-true chain decodes, and the
+reverse. The seeds of the slipped sectors and of those that took the wrong
+mark are listed, 12 a chain, so that a sector can be run again. Run
+``build/accuracy/wp_accuracy tests/cases --zone NAME --points SNR --dump
+SEED`` to print the trace of one sector in every chain at every eighth bit.
+
+Substitution chains
+~~~~~~~~~~~~~~~~~~~
+
+``--subst LIST`` adds chains that run the bit-true front end with some of its
+stages in floating-point form, followed by the bit-true detector and decoder.
+Each item of the comma-separated list is a stage or stages joined by ``+``,
+``all`` adds one chain for each stage, and ``float`` stands for all eight
+stages. The values at the stage boundaries keep the widths of the datapath
+chapters (8-bit samples, the 24-bit step correction, the NCO position in
+2^-21 ADC samples), so a chain shows what the arithmetic inside its stage
+costs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Stage
+     - Floating-point form
+   * - ``cond``
+     - DC correction subtracted and rounded to nearest instead of floored,
+       mean loop step unrounded and unsaturated, MR-asymmetry product
+       unrounded
+   * - ``zps``
+     - Preview angles from ``atan2`` of the same window sums instead of the
+       CORDIC, frequency and jump from the unrounded angles
+   * - ``interp``
+     - Unrounded windowed-sinc weights at the exact NCO fraction instead of
+       the 64-phase table of 8-bit coefficients
+   * - ``timing``
+     - Loop registers in double precision, without the floor of either gain
+       shift, rounded to the 24-bit step correction at the NCO
+   * - ``gain``
+     - Gain register and its updates in double precision, the full gain
+       applied instead of its upper 12 bits
+   * - ``filter``
+     - The full accumulators used as gains instead of ``A[i] >>> 18``, the
+       output still rounded to 8 bits
+   * - ``lms``
+     - The sign of the error taken from the filter output before rounding, so
+       that an error below half a step still adapts, and no accumulator clamp
+   * - ``base``
+     - Baseline error from the filter output before rounding, and the
+       correction integrated without rounding
+
+The substitution chains are run at a few points with ``--points LIST
+--sectors N``, which skips the pilot and the plan and runs N sectors at each
+listed SNR after the usual calibration, on seeds 100,000 apart between the
+points. For each chain and target the program prints the crossing, its gap to
+the floating-point chain and how much of the bit-true gap it closes, each with
+the paired bootstrap interval.
+
 The table gives the main run of the tanh zone at 2.2 Gb/s with 512-byte
 sectors (``make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"``, three
 workers on a shared machine). Its budget of 2,000 CPU seconds kept 16% of

@@ -29,6 +29,7 @@ typedef struct {
   int gate_prev;
   long long pos, bits;
   int queue[3], queue_erase[3], queued;
+  double queue_instant[3], queue_dc[3];
   int beat_count, active;
 } nco_path_t;
 
@@ -36,11 +37,13 @@ typedef struct {
 typedef struct {
   int valid, gate;
   int data[4], erase[4];
+  double instant[4], dc[4], gain;
 } beat_t;
 
 typedef struct {
   int cycle, effect;
   long long delta;
+  double delta_real;
 } gain_update_t;
 
 typedef struct {
@@ -51,6 +54,18 @@ typedef struct {
 typedef struct {
   long long cycle;
   int cfg[RING][WP_FC_COUNT];
+
+  /* Floating-point stages and trace of the accuracy sweep */
+  int subst;
+  wp_fe_trace_t *trace;
+  double dc_real[RING], dc_start_real;
+  double nt_real, nd_real;
+  double gain_real;
+  double tl_f_real, tl_r_real;
+  double y_real_hist[HIST], x_instant[HIST], x_dc[HIST], x_gain[HIST];
+  double eq_base_real[RING];
+  double taps_out[RING][EQ_TAPS];
+  double fr_instant[HIST], fr_dc[HIST], fr_gain[HIST], fr_taps[HIST][EQ_TAPS];
 
   /* Conditioning */
   int cond_set[WP_FC_COUNT];
@@ -261,7 +276,20 @@ int wp_fe_open(void)
   if (!fe_handle[h])
     return -1;
   fe_handle[h]->gain = 1 << 16;
+  fe_handle[h]->gain_real = 1 << 16;
   return h;
+}
+
+void wp_fe_substitute(int h, int stages)
+{
+  if (h >= 0 && h < FE_HANDLES && fe_handle[h])
+    fe_handle[h]->subst = stages;
+}
+
+void wp_fe_trace(int h, wp_fe_trace_t *trace)
+{
+  if (h >= 0 && h < FE_HANDLES && fe_handle[h])
+    fe_handle[h]->trace = trace;
 }
 
 void wp_fe_close(int h)
@@ -283,6 +311,9 @@ static void cond_step(fe_t *fe, long long n)
   int *set = fe->cond_set;
   int gate = fe->gate_hist[slot(n)], gate_before = n > 0 ? fe->gate_hist[slot(n - 1)] : 0;
   long long dc_old = n >= 4 ? fe->dc[slot(n - 4)] : 0, dc_prev = n >= 1 ? fe->dc[slot(n - 1)] : 0;
+  int real = (fe->subst & (WP_FS_COND | WP_FS_BASE)) != 0;
+  double old_real = n >= 4 ? fe->dc_real[slot(n - 4)] : 0.0;
+  double prev_real = n >= 1 ? fe->dc_real[slot(n - 1)] : 0.0;
   int b[4], s = 0, hit, hold = 0, i;
   long long mean_step = 0, base_step = 0;
   beat_t *out = &fe->cnd[slot(n + 5)];
@@ -291,13 +322,21 @@ static void cond_step(fe_t *fe, long long n)
   if (gate && !gate_before) {
     memcpy(set, fe->cfg[slot(n + 1)], sizeof(fe->cond_set));
     fe->dc_start = dc_prev;
+    fe->dc_start_real = prev_real;
   }
 
   /* Count the cycles the gate has been high */
   fe->gate_run = gate ? (fe->gate_run < BLC_WAIT ? fe->gate_run + 1 : BLC_WAIT) : 0;
 
   for (i = 0; i < 4; i++) {
-    b[i] = (int)sat(4 * fe->adc_hist[slot(n)][i] - floor_shift(dc_old, 16), 8);
+    long long a4 = 4LL * fe->adc_hist[slot(n)][i];
+    if (!real)
+      b[i] = (int)sat(a4 - floor_shift(dc_old, 16), 8);
+    else if (fe->subst & WP_FS_COND)
+      b[i] = (int)sat(llround((double)a4 - old_real / 65536.0), 8);
+    else
+      b[i] = (int)sat(a4 - (long long)floor(old_real / 65536.0), 8);
+    out->dc[i] = (real ? old_real : (double)dc_old) / 65536.0;
     s += b[i];
   }
 
@@ -321,9 +360,33 @@ static void cond_step(fe_t *fe, long long n)
     base_step = 0;
   fe->dc[slot(n)] = sat(dc_prev + mean_step + base_step, DC_BITS);
 
+  /* Run both loops in double precision when either is substituted */
+  if (real) {
+    double mean_real = 0.0, base_real = 0.0, next;
+    if (set[WP_FC_DC_SHIFT] != 0 && !hold)
+      mean_real = fe->subst & WP_FS_COND ? ldexp((double)s, 12 - set[WP_FC_DC_SHIFT])
+                                          : (double)mean_step;
+    if (set[WP_FC_BLC_SHIFT] != 0 && fe->eq_base_valid[slot(n + 2)] && fe->gate_run >= BLC_WAIT)
+      base_real = fe->subst & WP_FS_BASE
+                      ? ldexp(fe->eq_base_real[slot(n + 2)], 12 - set[WP_FC_BLC_SHIFT])
+                      : (double)floor_shift((long long)fe->eq_base_error[slot(n + 2)] << 12,
+                                            set[WP_FC_BLC_SHIFT]);
+    if ((prev_real - fe->dc_start_real >= BLC_WINDOW && base_real > 0.0) ||
+        (prev_real - fe->dc_start_real < -BLC_WINDOW && base_real < 0.0))
+      base_real = 0.0;
+    next = prev_real + mean_real + base_real;
+    if (!(fe->subst & WP_FS_COND))
+      next = next > (1 << (DC_BITS - 1)) - 1 ? (1 << (DC_BITS - 1)) - 1
+                                             : (next < -(1 << (DC_BITS - 1)) ? -(1 << (DC_BITS - 1)) : next);
+    fe->dc_real[slot(n)] = next;
+  }
+
   /* MR asymmetry */
   for (i = 0; i < 4; i++)
-    out->data[i] = (int)sat(b[i] - floor_shift((long long)set[WP_FC_MRA] * b[i] * b[i], 14), 8);
+    if (fe->subst & WP_FS_COND)
+      out->data[i] = (int)sat(llround(b[i] - set[WP_FC_MRA] * (double)b[i] * b[i] / 16384.0), 8);
+    else
+      out->data[i] = (int)sat(b[i] - floor_shift((long long)set[WP_FC_MRA] * b[i] * b[i], 14), 8);
   out->gate = gate;
   out->valid = 1;
 }
@@ -382,20 +445,34 @@ static void zps_measure(fe_t *fe)
   fe->nt = wrap12((long long)zr - zb);
   fe->nd = wrap12((long long)za - zb);
   fe->freq_f = sat(floor_shift((long long)fe->nd * fe->preview.set[WP_FC_STEP], 11), 24);
+
+  /* Take the angles with atan2 when the ZPS is substituted */
+  if (fe->subst & WP_FS_ZPS) {
+    double ar = atan2((double)(hi - hr), (double)(hr + hi)) * 8192.0 / PI;
+    double aa = atan2((double)fe->zq[0], (double)fe->zi[0]) * 8192.0 / PI;
+    double ab = atan2((double)fe->zq[1], (double)fe->zi[1]) * 8192.0 / PI;
+    fe->nt_real = ar - ab - 4096.0 * floor((ar - ab + 2048.0) / 4096.0);
+    fe->nd_real = aa - ab - 4096.0 * floor((aa - ab + 2048.0) / 4096.0);
+    fe->freq_f = sat(llround(fe->nd_real * fe->preview.set[WP_FC_STEP] / 2048.0), 24);
+  }
   if (fe->zps_erased) {
     fe->nt = fe->nd = 0;
+    fe->nt_real = fe->nd_real = 0.0;
     fe->freq_f = 0;
   }
 }
 
 /* Add one sample to a path's packer, completing a beat every fourth */
-static void pack_sample(nco_path_t *path, int y, int er, beat_t *pending, int *have)
+static void pack_sample(nco_path_t *path, int y, int er, double instant, double dc,
+                        beat_t *pending, int *have)
 {
   int i;
 
   if (path->queued < 3) {
     path->queue[path->queued] = y;
     path->queue_erase[path->queued] = er;
+    path->queue_instant[path->queued] = instant;
+    path->queue_dc[path->queued] = dc;
     path->queued++;
     return;
   }
@@ -404,9 +481,13 @@ static void pack_sample(nco_path_t *path, int y, int er, beat_t *pending, int *h
   for (i = 0; i < 3; i++) {
     pending->data[i] = path->queue[i];
     pending->erase[i] = path->queue_erase[i];
+    pending->instant[i] = path->queue_instant[i];
+    pending->dc[i] = path->queue_dc[i];
   }
   pending->data[3] = y;
   pending->erase[3] = er;
+  pending->instant[3] = instant;
+  pending->dc[3] = dc;
   path->queued = 0;
   *have = 1;
 }
@@ -445,8 +526,21 @@ static int path_beat(fe_t *fe, nco_path_t *path, long long n, long long correcti
       acc += (long long)table[phi][j] * x;
     }
     y = (int)sat(floor_shift(acc + 128, 8), 8);
+
+    /* Interpolate at the exact instant with unrounded weights when substituted */
+    if (fe->subst & WP_FS_INTERP) {
+      double w[TAPS], sum = 0.0;
+      wp_float_interp_weights((double)(t & (NCO_ONE - 1)) / NCO_ONE,
+                              path->set[WP_FC_STEP] >= HB_STEP ? 2.0 : 1.0, w);
+      for (j = 0; j < TAPS; j++) {
+        long long idx = m - 3 + j;
+        sum += w[j] * (idx >= 0 ? fe->cnd[slot(idx >> 2)].data[idx & 3] : 0);
+      }
+      y = (int)sat(llround(sum), 8);
+    }
     er = fe->cnd[slot(m >> 2)].erase[m & 3] || fe->cnd[slot((m + 1) >> 2)].erase[(m + 1) & 3];
-    pack_sample(path, y, er, beat, have);
+    pack_sample(path, y, er, (double)(m - 20) + (double)(t & (NCO_ONE - 1)) / NCO_ONE,
+                fe->cnd[slot(m >> 2)].dc[m & 3], beat, have);
   }
   path->pos = p + k * step - NCO_BEAT;
   path->bits += k;
@@ -531,6 +625,10 @@ static void main_step(fe_t *fe, long long n, long long h)
     long long big_p = (long long)fe->nd * (2 * fe->bit_at_nf - 167);
     int u = low_bits(fe->nt + floor_shift(big_p, 7), 12);
     fe->jump = ((long long)u * fe->main.set[WP_FC_STEP]) >> 5;
+    if (fe->subst & WP_FS_ZPS) {
+      double v = fe->nt_real + fe->nd_real * (2.0 * fe->bit_at_nf - 167.0) / 128.0;
+      fe->jump = llround((v - 4096.0 * floor(v / 4096.0)) * fe->main.set[WP_FC_STEP] / 32.0);
+    }
     fe->main.pos += fe->jump;
     fe->zps_state = 2;
   }
@@ -555,9 +653,12 @@ static long long gain_at(fe_t *fe, long long c)
   /* Apply every update whose effect cycle has come */
   for (i = 0; i < fe->gain_pending_n; i++) {
     gain_update_t *u = &fe->gain_pending[i];
-    if (u->effect <= c)
+    if (u->effect <= c) {
       fe->gain = clampll(fe->gain + u->delta, 1 << 14, (1 << 20) - 1);
-    else
+      fe->gain_real += u->delta_real;
+      fe->gain_real = fe->gain_real < (1 << 14) ? (1 << 14)
+                                                : (fe->gain_real > (1 << 20) ? (1 << 20) : fe->gain_real);
+    } else
       fe->gain_pending[kept++] = *u;
   }
   fe->gain_pending_n = kept;
@@ -569,6 +670,7 @@ static void gain_push(fe_t *fe, long long effect, long long err)
   if (fe->gain_pending_n < PENDING) {
     fe->gain_pending[fe->gain_pending_n].effect = (int)effect;
     fe->gain_pending[fe->gain_pending_n].delta = floor_shift(err, fe->agc_set[WP_FC_AGC_SHIFT]);
+    fe->gain_pending[fe->gain_pending_n].delta_real = ldexp((double)err, -fe->agc_set[WP_FC_AGC_SHIFT]);
     fe->gain_pending_n++;
   }
 }
@@ -591,8 +693,13 @@ static void agc_step(fe_t *fe, long long c)
   fe->gain_out[slot(c)] = (int)(g >> 8);
   if (!in->valid)
     return;
+  out->gain = (g >> 8) / 256.0;
+  if (fe->subst & WP_FS_GAIN)
+    out->gain = fe->gain_real / 65536.0;
   for (i = 0; i < 4; i++) {
     out->data[i] = (int)sat(floor_shift((long long)in->data[i] * (g >> 8) + 128, 8), 8);
+    if (fe->subst & WP_FS_GAIN)
+      out->data[i] = (int)sat(llround(in->data[i] * out->gain), 8);
     energy += (long long)out->data[i] * out->data[i];
     erased |= in->erase[i];
   }
@@ -657,6 +764,7 @@ static void eq_step(fe_t *fe, long long c)
   fe->eq_quiet[slot(c + 9)] = 0;
   fe->eq_base_valid[slot(c + 9)] = 0;
   fe->eq_base_error[slot(c + 9)] = 0;
+  fe->eq_base_real[slot(c + 9)] = 0.0;
   out->gate = in->gate;
   if (!in->valid)
     return;
@@ -684,7 +792,9 @@ static void eq_step(fe_t *fe, long long c)
     tap_update_t *u = &fe->tap_pending[i];
     if (u->effect <= c) {
       for (j = 0; j < EQ_TAPS; j++)
-        fe->acc[j] = clampll(fe->acc[j] - u->delta[j], -(1LL << 27), (1LL << 27) - 1);
+        fe->acc[j] = fe->subst & WP_FS_LMS
+                         ? fe->acc[j] - u->delta[j]
+                         : clampll(fe->acc[j] - u->delta[j], -(1LL << 27), (1LL << 27) - 1);
     } else {
       fe->tap_pending[kept++] = *u;
     }
@@ -695,12 +805,27 @@ static void eq_step(fe_t *fe, long long c)
   n = fe->in_count++;
   for (j = 0; j < 4; j++) {
     long long k = 4 * n + j, acc = 0;
+    double sum = 0.0;
     fe->x_hist[k % HIST] = in->data[j];
     fe->e_hist[k % HIST] = in->erase[j];
-    for (i = 0; i < EQ_TAPS; i++)
-      acc += floor_shift(fe->acc[i], 18) * (k - i >= 0 ? fe->x_hist[(k - i) % HIST] : 0);
+    fe->x_instant[k % HIST] = in->instant[j];
+    fe->x_dc[k % HIST] = in->dc[j];
+    fe->x_gain[k % HIST] = in->gain;
+    for (i = 0; i < EQ_TAPS; i++) {
+      int x = k - i >= 0 ? fe->x_hist[(k - i) % HIST] : 0;
+      acc += floor_shift(fe->acc[i], 18) * x;
+      sum += (double)fe->acc[i] * x;
+    }
     fe->y_hist[k % HIST] = (int)clampll(floor_shift(acc + 64, 7), -128, 127);
+
+    /* Keep the output before rounding, from the unrounded gains when substituted */
+    fe->y_real_hist[k % HIST] = fe->subst & WP_FS_FILTER ? ldexp(sum, -25) : acc / 128.0;
+    if (fe->subst & WP_FS_FILTER)
+      fe->y_hist[k % HIST] = (int)clampll(llround(fe->y_real_hist[k % HIST]), -128, 127);
   }
+  for (i = 0; i < EQ_TAPS; i++)
+    fe->taps_out[slot(c + 9)][i] = fe->subst & WP_FS_FILTER ? ldexp((double)fe->acc[i], -25)
+                                                             : floor_shift(fe->acc[i], 18) / 128.0;
 
   /* Preamble training: the rotation of 1100 that fits input beats n-3 .. n best */
   if (gated >= 4 && 4 * gated < set[WP_FC_ACQ_LEN]) {
@@ -749,6 +874,9 @@ static void eq_step(fe_t *fe, long long c)
       z += (long long)set[WP_FC_G0 + 1 + m] * a[m];
     out->data[j] = yy[0];
     out->erase[j] = k >= 0 ? fe->e_hist[k % HIST] : 0;
+    out->instant[j] = k >= 0 ? fe->x_instant[k % HIST] : 0.0;
+    out->dc[j] = k >= 0 ? fe->x_dc[k % HIST] : 0.0;
+    out->gain = k >= 0 ? fe->x_gain[k % HIST] : 0.0;
     fe->eq_ideal[slot(c + 9)][j] = (int)clampll(z, -128, 127);
     fe->eq_dec[slot(c + 9)][j] = d;
   }
@@ -766,13 +894,17 @@ static void eq_step(fe_t *fe, long long c)
   /* Baseline error of the output beat, left out over acquisition, quiet and erased beats */
   if (in->gate && !fe->eq_quiet[slot(c + 9)] && 4 * gated >= set[WP_FC_ACQ_LEN]) {
     int error = 0, erased = 0;
+    double error_real = 0.0;
     for (j = 0; j < 4; j++) {
       error += out->data[j] - fe->eq_ideal[slot(c + 9)][j];
+      error_real += (k0 + j >= 0 ? fe->y_real_hist[(k0 + j) % HIST] : 0.0) -
+                    fe->eq_ideal[slot(c + 9)][j];
       erased |= out->erase[j];
     }
     if (!erased) {
       fe->eq_base_valid[slot(c + 9)] = 1;
       fe->eq_base_error[slot(c + 9)] = error;
+      fe->eq_base_real[slot(c + 9)] = error_real;
     }
   }
 
@@ -790,7 +922,12 @@ static void eq_step(fe_t *fe, long long c)
       for (j = 0; j < 4; j++) {
         long long k = k0 + j;
         int diff = out->data[j] - fe->eq_ideal[slot(c + 9)][j];
-        int sgn = out->erase[j] ? 0 : (diff > 0) - (diff < 0);
+        int sgn;
+        if (fe->subst & WP_FS_LMS) {
+          double real = (k >= 0 ? fe->y_real_hist[k % HIST] : 0.0) - fe->eq_ideal[slot(c + 9)][j];
+          diff = (real > 0.0) - (real < 0.0);
+        }
+        sgn = out->erase[j] ? 0 : (diff > 0) - (diff < 0);
         sum += (long long)sgn * (k - i >= 0 ? fe->x_hist[(k - i) % HIST] : 0);
       }
       u->delta[i] = sum * (1LL << step);
@@ -829,6 +966,7 @@ static void tl_step(fe_t *fe, long long v)
   /* Lock on the ZPS result, showing F on tl_adj from the next cycle */
   if (fe->zps_valid[slot(v)] && in->gate && !fe->tl_locked) {
     fe->tl_f = (long long)fe->zps_freq[slot(v)];
+    fe->tl_f_real = (double)fe->tl_f;
     fe->tl_b = fe->zps_bit_out[slot(v)];
     fe->tl_r = 0;
     fe->tl_locked = 1;
@@ -876,10 +1014,19 @@ static void tl_step(fe_t *fe, long long v)
                          : fe->tl_set[WP_FC_KI_TRK]);
     if (erased || quiet) {
       fe->tl_r = 0;
+      fe->tl_r_real = 0.0;
     } else {
       long long scale = fe->tl_set[WP_FC_STEP] >> 10;
       fe->tl_r = sat(floor_shift(e * scale * 16, kp), 24);
       fe->tl_f = sat(fe->tl_f + floor_shift(e * scale, ki), 24);
+      fe->tl_r_real = ldexp((double)(e * scale * 16), -kp);
+      fe->tl_f_real += ldexp((double)(e * scale), -ki);
+    }
+
+    /* Carry both registers unrounded when the loop is substituted */
+    if (fe->subst & WP_FS_TIMING) {
+      fe->tl_f = sat(llround(fe->tl_f_real), 24);
+      fe->tl_r = sat(llround(fe->tl_f_real + fe->tl_r_real), 24) - fe->tl_f;
     }
     tl_post(fe->adj_pend, fe->adj_pend_valid, v + 5, (int)sat(fe->tl_f + fe->tl_r, 24));
     tl_post(fe->freq_pend, fe->freq_pend_valid, v + 5, (int)sat(floor_shift(fe->tl_f, 5), 16));
@@ -1009,6 +1156,10 @@ static void frame_step(fe_t *fe, long long v)
 
     fe->fr_y[now % HIST] = in->data[j];
     fe->fr_e[now % HIST] = in->erase[j];
+    fe->fr_instant[now % HIST] = in->instant[j];
+    fe->fr_dc[now % HIST] = in->dc[j];
+    fe->fr_gain[now % HIST] = in->gain;
+    memcpy(fe->fr_taps[now % HIST], fe->taps_out[slot(v)], sizeof(fe->fr_taps[0]));
     fe->fr_dec = (fe->fr_dec << 1) | (unsigned int)d;
     fe->fr_score[0][now % HIST] = mark_score(fe, 0, now);
     fe->fr_score[1][now % HIST] = mark_score(fe, 1, now);
@@ -1045,6 +1196,13 @@ static void frame_step(fe_t *fe, long long v)
       out[WP_FO_BEAT_VALID] = 1;
       out[WP_FO_BEAT_INDEX] = fe->fr_beat;
       for (i = 0; i < 4; i++) {
+        if (fe->trace && 4 * fe->fr_beat + i < WP_CW_BITS_MAX) {
+          long long at = (now - 3 + i) % HIST;
+          fe->trace->instant[4 * fe->fr_beat + i] = fe->fr_instant[at];
+          fe->trace->gain[4 * fe->fr_beat + i] = fe->fr_gain[at];
+          fe->trace->dc[4 * fe->fr_beat + i] = fe->fr_dc[at];
+          memcpy(fe->trace->taps[4 * fe->fr_beat + i], fe->fr_taps[at], sizeof(fe->fr_taps[0]));
+        }
         out[WP_FO_BEAT_DATA0 + i] = fe->fr_y[(now - 3 + i) % HIST];
         out[WP_FO_BEAT_ERASE] |= fe->fr_e[(now - 3 + i) % HIST] << i;
         fe->fr_ta |= fe->fr_e[(now - 3 + i) % HIST];

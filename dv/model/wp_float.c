@@ -53,6 +53,11 @@ static void interp_weights(double mu, double *w)
   interp_weights_stretched(mu, 1.0, w);
 }
 
+void wp_float_interp_weights(double mu, double stretch, double *w)
+{
+  interp_weights_stretched(mu, stretch, w);
+}
+
 int wp_path_samples(const wp_path_t *path, const char *adc, const double *analog, int count,
                     int first_bit, int n_bits, char *fixed_out, double *float_out)
 {
@@ -436,6 +441,13 @@ void wp_float_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud,
 #define ZPS_SPAN 64.0
 #define MARK_BITS 16
 
+static wp_fe_trace_t *fe_trace;
+
+void wp_float_fe_trace(wp_fe_trace_t *trace)
+{
+  fe_trace = trace;
+}
+
 /* Sample of the conditioned stream at time t, in ADC sample periods, band-limited to half
    the ADC band when the stretch is 2 */
 static double interp_band(const double *x, int count, double t, double stretch)
@@ -560,6 +572,8 @@ int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *a
   static double cond[4 * 65536], y[FE_BITS_MAX], ag[FE_BITS_MAX], z[FE_BITS_MAX];
   static double f_state[FE_BITS_MAX], r_state[FE_BITS_MAX], gain_step[FE_BITS_MAX];
   static double base_step[FE_BITS_MAX];
+  static double trace_t[FE_BITS_MAX], trace_gain[FE_BITS_MAX], trace_base[FE_BITS_MAX];
+  static double trace_w[FE_BITS_MAX][FE_EQ_TAPS];
   static signed char a[FE_BITS_MAX];
   double g[5], w[FE_EQ_TAPS], dc[4] = {0.0, 0.0, 0.0, 0.0}, ref[MARK_BITS], energy;
   double period = cfg[WP_FC_STEP] / 16384.0, t, f = 0.0, gain = 1.0, jump = 0.0, base = 0.0;
@@ -650,6 +664,12 @@ int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *a
     y[k] = 0.0;
     for (i = 0; i < FE_EQ_TAPS && i <= k; i++)
       y[k] += w[i] * ag[k - i];
+    if (fe_trace) {
+      trace_t[k] = t - step - (k == lock_bit ? jump : 0.0);
+      trace_gain[k] = gain;
+      trace_base[k] = base;
+      memcpy(trace_w[k], w, sizeof(w));
+    }
     a[k] = -1;
     z[k] = 0.0;
     if (k >= 2) {
@@ -758,5 +778,14 @@ int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *a
     return 1;
   for (i = 0; i < n_bits; i++)
     out[i] = y[start + i];
+
+  /* Copy the trace of the delivered samples */
+  if (fe_trace)
+    for (i = 0; i < n_bits; i++) {
+      fe_trace->instant[i] = trace_t[start + i];
+      fe_trace->gain[i] = trace_gain[start + i];
+      fe_trace->dc[i] = trace_base[start + i];
+      memcpy(fe_trace->taps[i], trace_w[start + i], sizeof(trace_w[0]));
+    }
   return 0;
 }

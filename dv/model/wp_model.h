@@ -333,6 +333,31 @@ int wp_fe_coef_hb(int phase, int tap);
 /* Release a front-end handle */
 void wp_fe_close(int h);
 
+/* Front-end stages that the accuracy sweep can replace by their floating-point form */
+#define WP_FS_COND 1
+#define WP_FS_ZPS 2
+#define WP_FS_INTERP 4
+#define WP_FS_TIMING 8
+#define WP_FS_GAIN 16
+#define WP_FS_FILTER 32
+#define WP_FS_LMS 64
+#define WP_FS_BASE 128
+#define WP_FS_STAGES 8
+
+/* What a front end knows of every codeword sample it delivers */
+typedef struct {
+  double instant[WP_CW_BITS_MAX]; /* interpolation instant in ADC samples from the first */
+  double gain[WP_CW_BITS_MAX];    /* gain applied to the sample */
+  double dc[WP_CW_BITS_MAX];      /* DC and baseline correction in conditioned sample units */
+  double taps[WP_CW_BITS_MAX][10];/* equalizer gains that filtered the sample */
+} wp_fe_trace_t;
+
+/* Replace the stages of a mask by their floating-point form, the values at the stage
+   boundaries kept at the datapath widths; 0, the reset value, is the bit-true model */
+void wp_fe_substitute(int h, int stages);
+/* Record the trace of the delivered codeword samples, or nothing with NULL */
+void wp_fe_trace(int h, wp_fe_trace_t *trace);
+
 /* ---- Floating-point chain and the matching fixed-point sample path ---- */
 
 #define WP_FP_EQ_TAPS 10
@@ -377,6 +402,10 @@ typedef struct {
    n_bits codeword samples and returns 0, 1 without a mark, or -1 */
 int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *analog, int count,
                        int gate_cycle, int n_bits, double *out);
+/* Record the trace of the next floating-point front-end runs, or nothing with NULL */
+void wp_float_fe_trace(wp_fe_trace_t *trace);
+/* Windowed-sinc interpolator weights of a fractional delay, the sinc stretched by a factor */
+void wp_float_interp_weights(double mu, double stretch, double *w);
 
 /* ---- Sector replay ---- */
 

@@ -55,11 +55,33 @@
 #define MAIN_MAX 40000
 #define BOOTSTRAP 1000
 
-/* The split chain runs the floating-point back end on the bit-true front end's samples */
-enum { FIXED, REAL, ANALOG, SPLIT, CHAINS };
+/* The split chain runs the floating-point back end on the bit-true front end's samples. The
+   substitution chains follow the four main chains, each the bit-true chain with some
+   front-end stages in their floating-point form. */
+enum { FIXED, REAL, ANALOG, SPLIT, MAIN_CHAINS };
 enum { BER_METRIC, FER_METRIC, METRICS };
+#define CHAINS_MAX 16
 
-static const char *chain_name[CHAINS] = {"fixed", "real", "analog", "split"};
+/* Failure causes, from the trace of the chain's front end */
+enum { CAUSE_NOSYNC, CAUSE_MARK, CAUSE_SLIP, CAUSE_EQ, CAUSE_GAIN, CAUSE_DC, CAUSE_NOISE, CAUSES };
+
+static const char *cause_name[CAUSES] = {"no mark", "wrong mark", "slip", "equalizer", "gain",
+                                          "DC", "noise"};
+
+/* Limits of a settled estimate: the largest distance of the equalizer gains from their mean
+   over the first 512 codeword bits relative to its norm, of the gain relative to its mean, and
+   of the DC correction in conditioned sample units (a quarter ADC step) */
+#define EQ_LIMIT 0.25
+#define GAIN_LIMIT 0.20
+#define DC_LIMIT 6.0
+#define SETTLE_BITS 512
+#define EARLY_BITS 32
+
+static const char *stage_name[WP_FS_STAGES] = {"cond", "zps", "interp", "timing",
+                                               "gain", "filter", "lms", "base"};
+static char chain_name[CHAINS_MAX][48] = {"fixed", "real", "analog", "split"};
+static int chain_stages[CHAINS_MAX];
+static int chains = MAIN_CHAINS;
 static const char *metric_name[METRICS] = {"detector BER", "sector failure rate"};
 static const char *metric_test[METRICS] = {"detector_ber", "sector_failure"};
 static const double metric_target[METRICS] = {BER_TARGET, FER_TARGET};
@@ -89,8 +111,10 @@ static const sweep_t sweeps[] = {
 
 /* Result of one sector in every chain, written by the workers into shared memory */
 typedef struct {
-  int errors[CHAINS];
-  unsigned char fail[CHAINS], nosync[CHAINS];
+  int errors[CHAINS_MAX];
+  unsigned char fail[CHAINS_MAX], nosync[CHAINS_MAX];
+  float early[CHAINS_MAX], eq_dev[CHAINS_MAX], gain_dev[CHAINS_MAX], dc_dev[CHAINS_MAX];
+  int slip_bit[CHAINS_MAX];
   double noise_real, noise_fixed, seconds;
   int status;
 } record_t;
@@ -101,7 +125,7 @@ typedef struct {
   double snr[POINTS_MAX];
   int sectors[POINTS_MAX], first[POINTS_MAX];
   double weight[POINTS_MAX];
-  unsigned int seed_base;
+  unsigned int seed_base, seed_stride;
   int calibrating;
 } stage_t;
 
@@ -114,6 +138,11 @@ static const wp_float_fe_t latency = {ZPS_BIT, LOOP_CYCLES, AGC_ACQ_CYCLES, AGC_
                                       BASE_CYCLES};
 static int workers = 0, frozen = 0, pilot_override = 0, passed, failed;
 static double budget_seconds = 4000.0;
+
+/* Points and sectors of a direct run (--points, --sectors) */
+static double direct_snr[POINTS_MAX];
+static int direct_points = 0, direct_sectors = 200;
+static long dump_seed = -1;
 
 /* Small deterministic generator per sector */
 static unsigned long long rng_state;
@@ -161,12 +190,16 @@ static void report(int ok, const char *name, const char *why)
 typedef struct {
   unsigned char u[WP_D_4K], c[WP_CW_BITS_MAX];
   char nrz[SECTOR_BITS_MAX];
-  char fixed[WP_CW_BITS_MAX];
+  char fixed[CHAINS_MAX][WP_CW_BITS_MAX];
   double real[WP_CW_BITS_MAX], analog[WP_CW_BITS_MAX], split[WP_CW_BITS_MAX];
-  int coded, start, n, sync[CHAINS];
+  int coded, start, n, sync[CHAINS_MAX];
+  double phase, period;
+  float early[CHAINS_MAX], eq_dev[CHAINS_MAX], gain_dev[CHAINS_MAX], dc_dev[CHAINS_MAX];
+  int slip_bit[CHAINS_MAX];
 } sector_t;
 
 static sector_t sector;
+static wp_fe_trace_t trace;
 
 /* Read the channel and front-end settings of a zone file, KEY VALUE a line */
 static int load_zone(const char *file)
@@ -242,20 +275,23 @@ static int load_zone(const char *file)
 }
 
 /* Bit-true front end over the whole run; returns its end status */
-static int run_fixed_front_end(const char *adc, int count, int gate_cycle, sector_t *s)
+static int run_fixed_front_end(const char *adc, int count, int gate_cycle, sector_t *s, int chain)
 {
   int out[WP_FO_COUNT], status = WP_FE_NOSYNC, done = 0, fe, cycle, i;
+  char *samples = s->fixed[chain];
 
-  memset(s->fixed, 0, (size_t)s->n);
+  memset(samples, 0, (size_t)s->n);
   fe = wp_fe_open();
   if (fe < 0)
     return -1;
+  wp_fe_substitute(fe, chain_stages[chain]);
+  wp_fe_trace(fe, &trace);
   for (cycle = 0; cycle < count / 4 + 200 && !done; cycle++) {
     int word = cycle < count / 4 ? wp_adc_word(adc + 4 * cycle) : 0;
     wp_fe_cycle(fe, fe_cfg, word, cycle >= gate_cycle && cycle < count / 4, out);
     if (out[WP_FO_BEAT_VALID])
       for (i = 0; i < 4 && 4 * out[WP_FO_BEAT_INDEX] + i < s->n; i++)
-        s->fixed[4 * out[WP_FO_BEAT_INDEX] + i] = (char)out[WP_FO_BEAT_DATA0 + i];
+        samples[4 * out[WP_FO_BEAT_INDEX] + i] = (char)out[WP_FO_BEAT_DATA0 + i];
     if (out[WP_FO_DONE_VALID]) {
       status = out[WP_FO_DONE_STATUS];
       done = 1;
@@ -265,8 +301,83 @@ static int run_fixed_front_end(const char *adc, int count, int gate_cycle, secto
   return status;
 }
 
+static int compare_float(const void *a, const void *b)
+{
+  float x = *(const float *)a, y = *(const float *)b;
+
+  return x < y ? -1 : (x > y ? 1 : 0);
+}
+
+/* Timing offset, first slip and estimate excursions of a chain from its front end's trace.
+   The offset of codeword bit i is its recovered instant against the written one, in bits,
+   and its median over the first bits shows the mark position. */
+static void read_trace(sector_t *s, int chain)
+{
+  float early[EARLY_BITS];
+  double gain_mean = 0.0, dc_mean = 0.0, taps_mean[10], norm = 0.0;
+  double eq_dev = 0.0, gain_dev = 0.0, dc_dev = 0.0;
+  int settle = s->n < SETTLE_BITS ? s->n : SETTLE_BITS, i, t;
+
+  s->early[chain] = 0.0f;
+  s->slip_bit[chain] = -1;
+  s->eq_dev[chain] = s->gain_dev[chain] = s->dc_dev[chain] = 0.0f;
+  if (!s->sync[chain])
+    return;
+  for (i = 0; i < EARLY_BITS; i++)
+    early[i] = (float)((trace.instant[i] + s->phase) / s->period - i);
+  qsort(early, EARLY_BITS, sizeof(float), compare_float);
+  s->early[chain] = early[EARLY_BITS / 2];
+
+  /* First bit whose instant is half a bit off the early offset */
+  for (i = 0; i < s->n; i++)
+    if (fabs((trace.instant[i] + s->phase) / s->period - i - s->early[chain]) > 0.5) {
+      s->slip_bit[chain] = i;
+      break;
+    }
+
+  /* Settled estimates over the first bits, and the largest distance from them */
+  memset(taps_mean, 0, sizeof(taps_mean));
+  for (i = 0; i < settle; i++) {
+    gain_mean += trace.gain[i] / settle;
+    dc_mean += trace.dc[i] / settle;
+    for (t = 0; t < 10; t++)
+      taps_mean[t] += trace.taps[i][t] / settle;
+  }
+  for (t = 0; t < 10; t++)
+    norm += taps_mean[t] * taps_mean[t];
+  norm = sqrt(norm);
+  for (i = 0; i < s->n; i++) {
+    double distance = 0.0;
+    for (t = 0; t < 10; t++)
+      distance += (trace.taps[i][t] - taps_mean[t]) * (trace.taps[i][t] - taps_mean[t]);
+    distance = sqrt(distance) / (norm > 0.0 ? norm : 1.0);
+    if (distance > eq_dev)
+      eq_dev = distance;
+    if (fabs(trace.gain[i] / gain_mean - 1.0) > gain_dev)
+      gain_dev = fabs(trace.gain[i] / gain_mean - 1.0);
+    if (fabs(trace.dc[i] - dc_mean) > dc_dev)
+      dc_dev = fabs(trace.dc[i] - dc_mean);
+  }
+  s->eq_dev[chain] = (float)eq_dev;
+  s->gain_dev[chain] = (float)gain_dev;
+  s->dc_dev[chain] = (float)dc_dev;
+
+  /* Print every eighth bit of the trace of a sector asked for with --dump */
+  if (dump_seed >= 0)
+    for (i = 0; i + 8 < s->n; i += 8) {
+      double distance = 0.0;
+      for (t = 0; t < 10; t++)
+        distance += (trace.taps[i][t] - taps_mean[t]) * (trace.taps[i][t] - taps_mean[t]);
+      printf("accuracy: dump %-12s bit %5d offset %7.3f period %8.5f gain %7.4f DC %6.2f "
+             "equalizer %6.4f\n",
+             chain_name[chain], i, (trace.instant[i] + s->phase) / s->period - i - s->early[chain],
+             (trace.instant[i + 8] - trace.instant[i]) / 8.0 / s->period, trace.gain[i],
+             trace.dc[i], sqrt(distance) / (norm > 0.0 ? norm : 1.0));
+    }
+}
+
 /* Write, record and read one sector in every front end */
-static int make_sector(double snr, unsigned int seed, sector_t *s)
+static int make_sector(double snr, unsigned int seed, sector_t *s, int calibrating)
 {
   static char adc[SAMPLES_MAX];
   static double analog[SAMPLES_MAX], codes[SAMPLES_MAX];
@@ -315,18 +426,36 @@ static int make_sector(double snr, unsigned int seed, sector_t *s)
   /* Raise the gate in the cycle whose first sample falls in the first four preamble bits */
   period = bit_period * (1.0 + offset);
   gate_cycle = (int)ceil((LEAD_BITS * period - phase) / 4.0);
+  s->phase = phase;
+  s->period = period;
 
   /* The bit-true front end sees the ADC codes, the floating-point one the codes and the
      values before the ADC */
   for (i = 0; i < count; i++)
     codes[i] = adc[i];
-  s->sync[FIXED] = run_fixed_front_end(adc, count, gate_cycle, s) == WP_FE_OK;
+  s->sync[FIXED] = run_fixed_front_end(adc, count, gate_cycle, s, FIXED) == WP_FE_OK;
+  read_trace(s, FIXED);
   s->sync[SPLIT] = s->sync[FIXED];
   for (i = 0; i < s->n; i++)
-    s->split[i] = s->fixed[i];
+    s->split[i] = s->fixed[FIXED][i];
+  s->early[SPLIT] = s->early[FIXED];
+  s->slip_bit[SPLIT] = s->slip_bit[FIXED];
+  s->eq_dev[SPLIT] = s->eq_dev[FIXED];
+  s->gain_dev[SPLIT] = s->gain_dev[FIXED];
+  s->dc_dev[SPLIT] = s->dc_dev[FIXED];
+  wp_float_fe_trace(&trace);
   s->sync[REAL] = wp_float_front_end(fe_cfg, &latency, codes, count, gate_cycle, s->n, s->real) == 0;
+  read_trace(s, REAL);
   s->sync[ANALOG] =
       wp_float_front_end(fe_cfg, &latency, analog, count, gate_cycle, s->n, s->analog) == 0;
+  read_trace(s, ANALOG);
+  wp_float_fe_trace(NULL);
+
+  /* Substitution chains, left out of the calibration */
+  for (i = MAIN_CHAINS; i < chains && !calibrating; i++) {
+    s->sync[i] = run_fixed_front_end(adc, count, gate_cycle, s, i) == WP_FE_OK;
+    read_trace(s, i);
+  }
   return 0;
 }
 
@@ -368,7 +497,7 @@ static void detector_cfg(int *cfg, int start, int weight)
 }
 
 /* Global iterations of the fixed-point chain; returns 1 on a failed sector */
-static int run_fixed(const sector_t *s, int weight, int *errors)
+static int run_fixed(const sector_t *s, int chain, int weight, int *errors)
 {
   static char llr[WP_CW_BITS_MAX], ext[WP_CW_BITS_MAX], erase[WP_CW_BITS_MAX];
   static signed char ext_next[WP_CW_BITS_MAX];
@@ -377,7 +506,7 @@ static int run_fixed(const sector_t *s, int weight, int *errors)
   wp_ldpc_result_t res;
 
   *errors = 0;
-  if (!s->sync[FIXED]) {
+  if (!s->sync[chain]) {
     *errors = s->n / 2;
     return 1;
   }
@@ -385,7 +514,7 @@ static int run_fixed(const sector_t *s, int weight, int *errors)
   memset(ext, 0, sizeof(ext));
   for (g = 1; g <= GBUD; g++) {
     cfg[WP_DC_FIRST] = g == 1;
-    wp_det_pass(cfg, s->fixed, erase, ext, llr, NULL);
+    wp_det_pass(cfg, s->fixed[chain], erase, ext, llr, NULL);
     if (g == 1)
       for (k = 0; k < s->n; k++)
         *errors += (llr[k] < 0) != s->c[k];
@@ -435,6 +564,14 @@ static int run_real(const sector_t *s, int chain, const double *samples, double 
   return !res.converged || memcmp(back, s->u, (size_t)user_bits) != 0;
 }
 
+/* Seed of a sector, 1,000 apart between the points unless the stage sets its own distance */
+static unsigned int sector_seed(const stage_t *stage, int point, int index)
+{
+  unsigned int stride = stage->seed_stride ? stage->seed_stride : 1000u;
+
+  return stage->seed_base + stride * (unsigned int)point + (unsigned int)index;
+}
+
 /* One sector of a stage: a calibration sector gives its noise, any other every chain's result */
 static void run_sector(const stage_t *stage, int point, int index, record_t *r)
 {
@@ -442,25 +579,33 @@ static void run_sector(const stage_t *stage, int point, int index, record_t *r)
   int weight, c;
 
   memset(r, 0, sizeof(*r));
-  if (make_sector(stage->snr[point], stage->seed_base + 1000u * (unsigned int)point + (unsigned int)index,
-                  &sector) != 0) {
+  if (make_sector(stage->snr[point], sector_seed(stage, point, index), &sector,
+                  stage->calibrating) != 0) {
     r->status = -1;
     return;
   }
   if (stage->calibrating) {
     r->noise_real = sector.sync[REAL] ? stream_sigma(&sector, sector.real, NULL) : HUGE_VAL;
-    r->noise_fixed = sector.sync[FIXED] ? stream_sigma(&sector, NULL, sector.fixed) : HUGE_VAL;
+    r->noise_fixed = sector.sync[FIXED] ? stream_sigma(&sector, NULL, sector.fixed[FIXED]) : HUGE_VAL;
   } else {
     weight_real = stage->weight[point];
     weight = (int)lrint(weight_real);
-    r->fail[FIXED] = (unsigned char)run_fixed(&sector, weight, &r->errors[FIXED]);
+    r->fail[FIXED] = (unsigned char)run_fixed(&sector, FIXED, weight, &r->errors[FIXED]);
     r->fail[REAL] = (unsigned char)run_real(&sector, REAL, sector.real, weight_real, &r->errors[REAL]);
     r->fail[ANALOG] =
         (unsigned char)run_real(&sector, ANALOG, sector.analog, weight_real, &r->errors[ANALOG]);
     r->fail[SPLIT] =
         (unsigned char)run_real(&sector, SPLIT, sector.split, weight_real, &r->errors[SPLIT]);
-    for (c = 0; c < CHAINS; c++)
+    for (c = MAIN_CHAINS; c < chains; c++)
+      r->fail[c] = (unsigned char)run_fixed(&sector, c, weight, &r->errors[c]);
+    for (c = 0; c < chains; c++) {
       r->nosync[c] = (unsigned char)!sector.sync[c];
+      r->early[c] = sector.early[c];
+      r->slip_bit[c] = sector.slip_bit[c];
+      r->eq_dev[c] = sector.eq_dev[c];
+      r->gain_dev[c] = sector.gain_dev[c];
+      r->dc_dev[c] = sector.dc_dev[c];
+    }
   }
   r->seconds = cpu_seconds() - start;
   r->status = 1;
@@ -676,11 +821,11 @@ static void print_table(const char *name, const stage_t *stage, const record_t *
     double events, trials;
     int nosync[2] = {0, 0};
     printf("accuracy: %s %5.1f %8d", name, stage->snr[p], stage->sectors[p]);
-    for (c = 0; c < CHAINS; c++) {
+    for (c = 0; c < MAIN_CHAINS; c++) {
       point_counts(stage, records, p, NULL, c, BER_METRIC, &events, &trials);
       printf("  %10.3e", events / trials);
     }
-    for (c = 0; c < CHAINS; c++) {
+    for (c = 0; c < MAIN_CHAINS; c++) {
       point_counts(stage, records, p, NULL, c, FER_METRIC, &events, &trials);
       printf("  %10.3e", events / trials);
     }
@@ -689,6 +834,139 @@ static void print_table(const char *name, const stage_t *stage, const record_t *
       nosync[1] += records[stage->first[p] + k].nosync[REAL];
     }
     printf("  %5d %5d\n", nosync[0], nosync[1]);
+  }
+  fflush(stdout);
+}
+
+/* Cause of a failed sector in one chain, the mark offset being the chain's usual one */
+static int cause_of(const record_t *r, int c, double offset)
+{
+  if (r->nosync[c])
+    return CAUSE_NOSYNC;
+  if (fabs(r->early[c] - offset) > 0.5)
+    return CAUSE_MARK;
+  if (r->slip_bit[c] >= 0)
+    return CAUSE_SLIP;
+  if (r->eq_dev[c] > EQ_LIMIT)
+    return CAUSE_EQ;
+  if (r->gain_dev[c] > GAIN_LIMIT)
+    return CAUSE_GAIN;
+  if (r->dc_dev[c] > DC_LIMIT)
+    return CAUSE_DC;
+  return CAUSE_NOISE;
+}
+
+/* Usual mark offset of a chain: the median early offset over its sectors with a mark */
+static double chain_offset(const stage_t *stage, const record_t *records, int c)
+{
+  int total = stage->first[stage->points - 1] + stage->sectors[stage->points - 1], n = 0, k;
+  float *values = malloc(sizeof(float) * (size_t)total);
+  double offset;
+
+  for (k = 0; k < total; k++)
+    if (!records[k].nosync[c])
+      values[n++] = records[k].early[c];
+  if (n == 0) {
+    free(values);
+    return 0.0;
+  }
+  qsort(values, (size_t)n, sizeof(float), compare_float);
+  offset = values[n / 2];
+  free(values);
+  return offset;
+}
+
+/* Upper 1% point of an excursion among the decoded sectors of a chain */
+static double decoded_quantile(const stage_t *stage, const record_t *records, int c, int which)
+{
+  int total = stage->first[stage->points - 1] + stage->sectors[stage->points - 1], n = 0, k;
+  float *values = malloc(sizeof(float) * (size_t)total);
+  double q;
+
+  for (k = 0; k < total; k++)
+    if (!records[k].fail[c])
+      values[n++] = which == 0 ? records[k].eq_dev[c]
+                               : (which == 1 ? records[k].gain_dev[c] : records[k].dc_dev[c]);
+  if (n == 0) {
+    free(values);
+    return NAN;
+  }
+  qsort(values, (size_t)n, sizeof(float), compare_float);
+  q = values[(int)(0.99 * (n - 1))];
+  free(values);
+  return q;
+}
+
+/* Print the causes of the failed sectors of every chain at every point, the decoded sectors
+   that the same tests flag, and the sectors that slipped or took the wrong mark */
+static void print_causes(const char *name, const stage_t *stage, const record_t *records)
+{
+  double offset[CHAINS_MAX];
+  int p, c, k, listed;
+
+  for (c = 0; c < chains; c++)
+    offset[c] = chain_offset(stage, records, c);
+  printf("accuracy: %s causes   SNR  chain             sectors   BER         FER         failed  "
+         "no mark  wrong mark  slip  equalizer  gain  DC  noise   decoded but slip eq gain DC   "
+         "fails alone  fixed fails alone\n",
+         name);
+  for (p = 0; p < stage->points; p++)
+    for (c = 0; c < chains; c++) {
+      int count[CAUSES], flagged[4] = {0, 0, 0, 0}, alone = 0, fixed_alone = 0, fails = 0;
+      double events, trials, ber;
+      memset(count, 0, sizeof(count));
+      point_counts(stage, records, p, NULL, c, BER_METRIC, &events, &trials);
+      ber = events / trials;
+      for (k = 0; k < stage->sectors[p]; k++) {
+        const record_t *r = &records[stage->first[p] + k];
+        if (r->fail[c]) {
+          fails++;
+          count[cause_of(r, c, offset[c])]++;
+        } else {
+          flagged[0] += r->slip_bit[c] >= 0 || fabs(r->early[c] - offset[c]) > 0.5;
+          flagged[1] += r->eq_dev[c] > EQ_LIMIT;
+          flagged[2] += r->gain_dev[c] > GAIN_LIMIT;
+          flagged[3] += r->dc_dev[c] > DC_LIMIT;
+        }
+        alone += r->fail[c] && !r->fail[FIXED];
+        fixed_alone += r->fail[FIXED] && !r->fail[c];
+      }
+      printf("accuracy: %s causes %5.1f  %-16s %8d  %10.3e  %10.3e  %6d  %7d  %10d  %4d  %9d  %4d  "
+             "%2d  %5d   %15d %2d %4d %2d   %11d  %17d\n",
+             name, stage->snr[p], chain_name[c], stage->sectors[p], ber,
+             (double)fails / stage->sectors[p], fails, count[CAUSE_NOSYNC], count[CAUSE_MARK],
+             count[CAUSE_SLIP], count[CAUSE_EQ], count[CAUSE_GAIN], count[CAUSE_DC],
+             count[CAUSE_NOISE], flagged[0], flagged[1], flagged[2], flagged[3], alone,
+             fixed_alone);
+    }
+
+  /* Excursions of decoded sectors, against which the limits can be judged */
+  for (c = 0; c < chains; c++)
+    printf("accuracy: %s %s: usual mark offset %.2f bits, 99%% of decoded sectors within "
+           "equalizer %.3f, gain %.3f, DC %.2f (limits %.2f, %.2f, %.1f)\n",
+           name, chain_name[c], offset[c], decoded_quantile(stage, records, c, 0),
+           decoded_quantile(stage, records, c, 1), decoded_quantile(stage, records, c, 2),
+           EQ_LIMIT, GAIN_LIMIT, DC_LIMIT);
+
+  /* Seeds of the failed sectors that slipped or took the wrong mark */
+  for (c = 0; c < chains; c++) {
+    listed = 0;
+    for (p = 0; p < stage->points; p++)
+      for (k = 0; k < stage->sectors[p]; k++) {
+        const record_t *r = &records[stage->first[p] + k];
+        int cause = r->fail[c] ? cause_of(r, c, offset[c]) : -1;
+        if (cause != CAUSE_SLIP && cause != CAUSE_MARK)
+          continue;
+        if (listed++ < 12)
+          printf("accuracy: %s %s %s at %.1f dB, seed %u, %s%d\n", name, chain_name[c],
+                 cause_name[cause], stage->snr[p],
+                 sector_seed(stage, p, k),
+                 cause == CAUSE_SLIP ? "from codeword bit " : "offset by ",
+                 cause == CAUSE_SLIP ? r->slip_bit[c]
+                                     : (int)lrint(r->early[c] - offset[c]));
+      }
+    if (listed > 12)
+      printf("accuracy: %s %s and %d more\n", name, chain_name[c], listed - 12);
   }
   fflush(stdout);
 }
@@ -760,7 +1038,7 @@ static int plan_main(const char *name, const stage_t *pilot, const record_t *rec
 
   memset(plan, 0, sizeof(*plan));
   memset(need, 0, sizeof(need));
-  for (c = 0; c < CHAINS; c++)
+  for (c = 0; c < MAIN_CHAINS; c++)
     for (m = 0; m < METRICS; m++) {
       double slope = 1.0, at = chain_crossing(pilot, records, c, m, NULL, &slope), width, cv2, n;
 
@@ -872,11 +1150,11 @@ static void bootstrap(const stage_t *stage, const record_t *records, int metric,
 /* Gaps of one metric with their intervals, and the checks of the fixed-point loss */
 static void judge(const char *name, const stage_t *stage, const record_t *records, int metric)
 {
-  double at[CHAINS], low, high;
+  double at[CHAINS_MAX], low, high;
   char test[96], why[200];
   int c, open;
 
-  for (c = 0; c < CHAINS; c++)
+  for (c = 0; c < chains; c++)
     at[c] = chain_crossing(stage, records, c, metric, NULL, NULL);
   printf("accuracy: %s %s %.0e at %.2f dB fixed point, %.2f dB floating point, %.2f dB before "
          "the ADC, %.2f dB split\n",
@@ -892,6 +1170,18 @@ static void judge(const char *name, const stage_t *stage, const record_t *record
   bootstrap(stage, records, metric, REAL, ANALOG, &low, &high, &open);
   printf("accuracy: %s %s ADC cost %.2f dB (95%% interval %.2f to %.2f%s)\n", name,
          metric_name[metric], at[REAL] - at[ANALOG], low, high, open ? ", open" : "");
+
+  /* Substitution chains: their own gap and the part of the bit-true gap each closes */
+  for (c = MAIN_CHAINS; c < chains; c++) {
+    double low2, high2;
+    int open2;
+    bootstrap(stage, records, metric, c, REAL, &low, &high, &open);
+    bootstrap(stage, records, metric, FIXED, c, &low2, &high2, &open2);
+    printf("accuracy: %s %s %s at %.2f dB, gap %.2f dB (95%% interval %.2f to %.2f%s), closes "
+           "%.2f dB (%.2f to %.2f%s)\n",
+           name, metric_name[metric], chain_name[c], at[c], at[c] - at[REAL], low, high,
+           open ? ", open" : "", at[FIXED] - at[c], low2, high2, open2 ? ", open" : "");
+  }
 
   bootstrap(stage, records, metric, FIXED, REAL, &low, &high, &open);
   printf("accuracy: %s %s gap %.2f dB (95%% interval %.2f to %.2f%s)\n", name,
@@ -939,6 +1229,39 @@ static int run_sweep(const char *case_dir, const sweep_t *sweep, int pilot_only)
          fe_cfg[WP_FC_EQ_MU], fe_cfg[WP_FC_EQ_FREEZE], target[0], target[1], target[2], target[3],
          target[4]);
 
+  /* One sector's trace at the first point */
+  if (dump_seed >= 0) {
+    if (direct_points < 1)
+      return -1;
+    if (make_sector(direct_snr[0], (unsigned int)dump_seed, &sector, 0) != 0)
+      return -1;
+    return 0;
+  }
+
+  /* Points given on the command line: one stage, no pilot and no plan */
+  if (direct_points > 0) {
+    memset(&plan, 0, sizeof(plan));
+    plan.points = direct_points;
+    for (p = 0; p < direct_points; p++) {
+      plan.snr[p] = direct_snr[p];
+      plan.sectors[p] = direct_sectors;
+    }
+    plan.seed_base = 3000000u;
+    plan.seed_stride = 100000u;
+    if (calibrate(sweep->name, &plan) != 0)
+      return -1;
+    snprintf(label, sizeof(label), "%s points", sweep->name);
+    records = run_stage(label, &plan);
+    if (!records)
+      return -1;
+    print_table(sweep->name, &plan, records);
+    print_causes(sweep->name, &plan, records);
+    judge(sweep->name, &plan, records, BER_METRIC);
+    judge(sweep->name, &plan, records, FER_METRIC);
+    free_stage(&plan, records);
+    return 0;
+  }
+
   /* Pilot over a wide range */
   memset(&pilot, 0, sizeof(pilot));
   for (p = 0; sweep->pilot_low + p * sweep->pilot_step <= sweep->pilot_high + 1e-9; p++) {
@@ -957,6 +1280,7 @@ static int run_sweep(const char *case_dir, const sweep_t *sweep, int pilot_only)
   for (p = 0; p < total; p++)
     seconds += records[p].seconds;
   print_table(label, &pilot, records);
+  print_causes(label, &pilot, records);
   if (pilot_only) {
     snprintf(label, sizeof(label), "%s_pilot", sweep->name);
     judge(label, &pilot, records, BER_METRIC);
@@ -981,9 +1305,54 @@ static int run_sweep(const char *case_dir, const sweep_t *sweep, int pilot_only)
   if (!records)
     return -1;
   print_table(sweep->name, &plan, records);
+  print_causes(sweep->name, &plan, records);
   judge(sweep->name, &plan, records, BER_METRIC);
   judge(sweep->name, &plan, records, FER_METRIC);
   free_stage(&plan, records);
+  return 0;
+}
+
+/* Add substitution chains: each comma-separated item names stages joined by +, float stands
+   for every stage and all adds one chain per stage */
+static int add_chains(const char *list)
+{
+  char text[256], *item, *save = NULL;
+
+  snprintf(text, sizeof(text), "%s", list);
+  for (item = strtok_r(text, ",", &save); item; item = strtok_r(NULL, ",", &save)) {
+    char part[64], *name, *save_part = NULL;
+    int stages = 0, st;
+
+    if (strcmp(item, "all") == 0) {
+      for (st = 0; st < WP_FS_STAGES; st++)
+        if (add_chains(stage_name[st]) != 0)
+          return -1;
+      continue;
+    }
+
+    /* Collect the stages of one chain */
+    snprintf(part, sizeof(part), "%s", item);
+    for (name = strtok_r(part, "+", &save_part); name; name = strtok_r(NULL, "+", &save_part)) {
+      if (strcmp(name, "float") == 0) {
+        stages |= (1 << WP_FS_STAGES) - 1;
+        continue;
+      }
+      for (st = 0; st < WP_FS_STAGES && strcmp(name, stage_name[st]) != 0; st++)
+        ;
+      if (st == WP_FS_STAGES) {
+        printf("accuracy: unknown stage %s\n", name);
+        return -1;
+      }
+      stages |= 1 << st;
+    }
+    if (chains == CHAINS_MAX) {
+      printf("accuracy: at most %d substitution chains\n", CHAINS_MAX - MAIN_CHAINS);
+      return -1;
+    }
+    chain_stages[chains] = stages;
+    snprintf(chain_name[chains], sizeof(chain_name[0]), "sub %s", item);
+    chains++;
+  }
   return 0;
 }
 
@@ -1005,6 +1374,22 @@ int main(int argc, char **argv)
       pilot_override = atoi(argv[++i]);
     else if (strcmp(argv[i], "--pilot") == 0)
       pilot_only = 1;
+    else if (strcmp(argv[i], "--subst") == 0 && i + 1 < argc) {
+      if (add_chains(argv[++i]) != 0)
+        return 2;
+    } else if (strcmp(argv[i], "--points") == 0 && i + 1 < argc) {
+      char *text = argv[++i], *end;
+      for (direct_points = 0; *text && direct_points < POINTS_MAX; text = *end ? end + 1 : end) {
+        direct_snr[direct_points++] = strtod(text, &end);
+        if (end == text) {
+          printf("accuracy: cannot read the points %s\n", argv[i]);
+          return 2;
+        }
+      }
+    } else if (strcmp(argv[i], "--dump") == 0 && i + 1 < argc)
+      dump_seed = atol(argv[++i]);
+    else if (strcmp(argv[i], "--sectors") == 0 && i + 1 < argc)
+      direct_sectors = atoi(argv[++i]);
     else if (argv[i][0] != '-')
       case_dir = argv[i];
     else {
