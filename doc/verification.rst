@@ -629,6 +629,129 @@ points. For each chain and target the program prints the crossing, its gap to
 the floating-point chain and how much of the bit-true gap it closes, each with
 the paired bootstrap interval.
 
+Where the tanh loss comes from
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The substitution chains ran on the tanh zone at 2.2 Gb/s with 512-byte sectors
+at 25 to 28 dB, 1,500 sectors a point, with every stage alone and all eight
+together (``build/accuracy/wp_accuracy tests/cases --zone tanh_2g2_512
+--points 25,26,27,28 --sectors 1500 --subst all,float --workers 3``, 67
+minutes on three workers of a shared machine). Every failed sector of every
+chain at every point was a timing slip. In the listed sectors the slip starts
+between codeword bits 200 and 920, while the LMS step is still the large one. No sector lost or
+misplaced its mark, and none failed on noise with the timing held. At most
+two decoded sectors of a chain at a point were flagged by any test. The
+table gives the failed sectors.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 7 7 7 7 7 7 7 7 7 7 7 7 8
+
+   * - SNR
+     - Fixed
+     - Float
+     - Before ADC
+     - cond
+     - zps
+     - interp
+     - timing
+     - gain
+     - filter
+     - lms
+     - base
+     - All eight
+     - Sectors
+   * - 25 dB
+     - 34
+     - 17
+     - 18
+     - 34
+     - 33
+     - 35
+     - 36
+     - 33
+     - 25
+     - 31
+     - 34
+     - 19
+     - 1,500
+   * - 26 dB
+     - 13
+     - 4
+     - 5
+     - 13
+     - 14
+     - 14
+     - 12
+     - 10
+     - 5
+     - 10
+     - 13
+     - 7
+     - 1,500
+   * - 27 dB
+     - 4
+     - 2
+     - 2
+     - 4
+     - 3
+     - 3
+     - 4
+     - 2
+     - 4
+     - 2
+     - 4
+     - 4
+     - 1,500
+   * - 28 dB
+     - 1
+     - 1
+     - 1
+     - 1
+     - 1
+     - 1
+     - 3
+     - 1
+     - 1
+     - 1
+     - 1
+     - 0
+     - 1,500
+
+At sector failure rate 1e-2 the bit-true chain crossed at 25.85 dB and the
+floating-point chain at 25.09 dB, a gap of 0.76 dB (95% interval 0.36 dB to
+open). The equalizer filter closed 0.53 dB of it (0.16 to 1.13 dB), all eight
+stages 0.61 dB (0.18 dB to open), the LMS 0.21 dB (0.02 to 0.48 dB) and the
+gain 0.19 dB (-0.07 to 0.52 dB). Conditioning, the baseline loop, the ZPS,
+the interpolator and the timing loop closed between -0.07 and 0.05 dB. At
+25 and 26 dB, 24 sectors failed in the bit-true chain alone against 7 in the
+chain with the floating-point filter alone. At detector BER 1e-3 (27.21 dB
+against 26.53 dB, a gap of 0.68 dB) every interval is open, because the BER
+at these points is carried by the few slipped sectors.
+
+The filter's floating-point form differs from the bit-true one only in the
+applied gains: the bit-true equalizer filters with ``W[i] = A[i] >>> 18``,
+which truncates. At the gate edge the accumulators are loaded with
+``A[i] = tap_i * 2^20``, which is exactly on a step of ``W``. The first LMS
+update that lowers a tap by any amount, a few hundredths of a step in a
+typical beat at the large step, therefore lowers the applied gain by a whole step
+(2^-7, about 0.9% of the main tap), while a rise has to accumulate a whole
+step before it shows. While the LMS runs at its large step in the first
+thousand bits of the gate, the truncation turns the small, symmetric tap
+noise of sign-error LMS into one-sided steps of the applied gains with a mean
+of half a step down. The timing loop works on the same equalized samples, and
+the slips start in that part of the sector. Two bit-true forms that remove the
+truncation were measured against the floating-point filter (see the next
+table): rounding the applied gains, ``W[i] = (A[i] + 2^17) >>> 18``, and two
+more fraction bits, ``W[i] = A[i] >>> 16`` with the output taken as
+``(acc + 2^8) >>> 9``. Rounding is the same as loading the accumulators half
+a step up at the gate edge, ``A[i] = tap_i * 2^20 + 2^17``, with the
+truncation kept, because every later update subtracts the same amount in
+both forms, and only the clamp at +-2^27, which the taps never reach, moves
+by 2^17. The sweep gives these forms as ``--subst tapround``, ``tapwide`` and
+``tapcentre``, and the traces of ``tapround`` and ``tapcentre`` were the same
+in every printed value over three sectors run with ``--dump``.
+
 The table gives the main run of the tanh zone at 2.2 Gb/s with 512-byte
 sectors (``make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"``, three
 workers on a shared machine). Its budget of 2,000 CPU seconds kept 16% of

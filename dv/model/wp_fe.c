@@ -735,6 +735,21 @@ static int tree_decision(const int *g, const int *y, const int *a)
   return best_plus < best_minus;
 }
 
+/* Applied gain of a tap: A >>> 18, or a proposed form with rounding or two more bits */
+static int tap_shift(const fe_t *fe)
+{
+  return fe->subst & WP_FV_TAP_WIDE ? 16 : 18;
+}
+
+static long long tap_of(const fe_t *fe, int i)
+{
+  int shift = tap_shift(fe);
+
+  if (fe->subst & WP_FV_TAP_ROUND)
+    return floor_shift(fe->acc[i] + (1LL << (shift - 1)), shift);
+  return floor_shift(fe->acc[i], shift);
+}
+
 /* ---- Equalizer for the ag beat of cycle c ---- */
 static void eq_step(fe_t *fe, long long c)
 {
@@ -749,7 +764,8 @@ static void eq_step(fe_t *fe, long long c)
     fe->tone_beats = 0;
     memcpy(set, fe->cfg[slot(c)], sizeof(fe->eq_set_in));
     for (i = 0; i < EQ_TAPS; i++)
-      fe->acc[i] = (long long)set[WP_FC_EQ_TAP0 + i] << 20;
+      fe->acc[i] = ((long long)set[WP_FC_EQ_TAP0 + i] << 20) +
+                   (fe->subst & WP_FV_TAP_CENTRE ? 1LL << 17 : 0);
     for (i = 0; i < fe->tap_pending_n; i++)
       if (fe->tap_pending[i].presented >= c)
         fe->tap_pending[kept++] = fe->tap_pending[i];
@@ -813,19 +829,23 @@ static void eq_step(fe_t *fe, long long c)
     fe->x_gain[k % HIST] = in->gain;
     for (i = 0; i < EQ_TAPS; i++) {
       int x = k - i >= 0 ? fe->x_hist[(k - i) % HIST] : 0;
-      acc += floor_shift(fe->acc[i], 18) * x;
+      acc += tap_of(fe, i) * x;
       sum += (double)fe->acc[i] * x;
     }
-    fe->y_hist[k % HIST] = (int)clampll(floor_shift(acc + 64, 7), -128, 127);
+    fe->y_hist[k % HIST] = (int)clampll(floor_shift(acc + (1LL << (24 - tap_shift(fe))),
+                                                    25 - tap_shift(fe)),
+                                        -128, 127);
 
     /* Keep the output before rounding, from the unrounded gains when substituted */
-    fe->y_real_hist[k % HIST] = fe->subst & WP_FS_FILTER ? ldexp(sum, -25) : acc / 128.0;
+    fe->y_real_hist[k % HIST] =
+        fe->subst & WP_FS_FILTER ? ldexp(sum, -25) : ldexp((double)acc, tap_shift(fe) - 25);
     if (fe->subst & WP_FS_FILTER)
       fe->y_hist[k % HIST] = (int)clampll(llround(fe->y_real_hist[k % HIST]), -128, 127);
   }
   for (i = 0; i < EQ_TAPS; i++)
-    fe->taps_out[slot(c + 9)][i] = fe->subst & WP_FS_FILTER ? ldexp((double)fe->acc[i], -25)
-                                                             : floor_shift(fe->acc[i], 18) / 128.0;
+    fe->taps_out[slot(c + 9)][i] = fe->subst & WP_FS_FILTER
+                                       ? ldexp((double)fe->acc[i], -25)
+                                       : ldexp((double)tap_of(fe, i), tap_shift(fe) - 25);
 
   /* Preamble training: the rotation of 1100 that fits input beats n-3 .. n best */
   if (gated >= 4 && 4 * gated < set[WP_FC_ACQ_LEN]) {

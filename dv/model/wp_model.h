@@ -344,6 +344,13 @@ void wp_fe_close(int h);
 #define WP_FS_BASE 128
 #define WP_FS_STAGES 8
 
+/* Proposed equalizer datapath changes that the sweep can measure in the same way: gains
+   rounded from their accumulators, carried with two more fraction bits, or truncated from
+   accumulators loaded half a gain step up at the gate edge */
+#define WP_FV_TAP_ROUND 256
+#define WP_FV_TAP_WIDE 512
+#define WP_FV_TAP_CENTRE 1024
+
 /* What a front end knows of every codeword sample it delivers */
 typedef struct {
   double instant[WP_CW_BITS_MAX]; /* interpolation instant in ADC samples from the first */
@@ -353,7 +360,8 @@ typedef struct {
 } wp_fe_trace_t;
 
 /* Replace the stages of a mask by their floating-point form, the values at the stage
-   boundaries kept at the datapath widths; 0, the reset value, is the bit-true model */
+   boundaries kept at the datapath widths, or apply a proposed change (WP_FV_*); 0, the
+   reset value, is the bit-true model */
 void wp_fe_substitute(int h, int stages);
 /* Record the trace of the delivered codeword samples, or nothing with NULL */
 void wp_fe_trace(int h, wp_fe_trace_t *trace);

@@ -143,6 +143,7 @@ static double budget_seconds = 4000.0;
 static double direct_snr[POINTS_MAX];
 static int direct_points = 0, direct_sectors = 200;
 static long dump_seed = -1;
+static unsigned int direct_seed_base = 3000000u;
 
 /* Small deterministic generator per sector */
 static unsigned long long rng_state;
@@ -1246,7 +1247,7 @@ static int run_sweep(const char *case_dir, const sweep_t *sweep, int pilot_only)
       plan.snr[p] = direct_snr[p];
       plan.sectors[p] = direct_sectors;
     }
-    plan.seed_base = 3000000u;
+    plan.seed_base = direct_seed_base;
     plan.seed_stride = 100000u;
     if (calibrate(sweep->name, &plan) != 0)
       return -1;
@@ -1337,6 +1338,11 @@ static int add_chains(const char *list)
         stages |= (1 << WP_FS_STAGES) - 1;
         continue;
       }
+      if (strcmp(name, "tapround") == 0 || strcmp(name, "tapwide") == 0 ||
+          strcmp(name, "tapcentre") == 0) {
+        stages |= name[3] == 'r' ? WP_FV_TAP_ROUND : (name[3] == 'w' ? WP_FV_TAP_WIDE : WP_FV_TAP_CENTRE);
+        continue;
+      }
       for (st = 0; st < WP_FS_STAGES && strcmp(name, stage_name[st]) != 0; st++)
         ;
       if (st == WP_FS_STAGES) {
@@ -1386,7 +1392,9 @@ int main(int argc, char **argv)
           return 2;
         }
       }
-    } else if (strcmp(argv[i], "--dump") == 0 && i + 1 < argc)
+    } else if (strcmp(argv[i], "--seed-base") == 0 && i + 1 < argc)
+      direct_seed_base = (unsigned int)strtoul(argv[++i], NULL, 0);
+    else if (strcmp(argv[i], "--dump") == 0 && i + 1 < argc)
       dump_seed = atol(argv[++i]);
     else if (strcmp(argv[i], "--sectors") == 0 && i + 1 < argc)
       direct_sectors = atoi(argv[++i]);

@@ -184,7 +184,7 @@ implementation chapter lists the slices and what each leaves out.
 | `make coverage-report` | The report of `make coverage` again from the merged data in `build/cov`, with no build and no test run |
 | `make bench-tb_ldpc` (or another bench) | Build and run one bench, with `PLUSARGS` passed to it |
 | `make model-selftest` | The reference model's own checks |
-| `make accuracy` | Loss sweep of the bit-true chain against the floating-point chain, front end included, on one worker process per core. Set the worker count with `ACCURACY_ARGS="--workers N"` on a shared machine, and the CPU budget per zone with `--budget SECONDS` (4,000 by default; 2,000 took about 100 minutes on three workers of a shared machine) |
+| `make accuracy` | Loss sweep of the bit-true chain against the floating-point chain, front end included, on one worker process per core. Set the worker count with `ACCURACY_ARGS="--workers N"` on a shared machine, and the CPU budget per zone with `--budget SECONDS` (4,000 by default; 2,000 took about 100 minutes on three workers of a shared machine). Beside the rates of every point it prints the cause of each failed sector in each chain (no mark, wrong mark, timing slip, equalizer, gain or DC excursion, noise). `--points 26,27,28 --sectors N` runs the listed SNRs alone with N sectors each, `--subst all` adds one chain per front-end stage in floating-point form (stages joined by `+`, or `float` for all), and `--zone NAME --points SNR --dump SEED` prints one sector's trace in every chain (see Fixed-point loss in the verification chapter) |
 | `make acs-slice` | Synthesis and timing of one 16-state ACS slice |
 | `make synth` | Unit synthesis and slow-corner timing |
 | `make pnr` | Unit layout with the OpenROAD flow at both corners, one unit at a time, then the layout report (`PNR_UNITS` picks units or slices, `make pnr-report` prints the report again, `PNR_BUILD` reads another build folder) |
