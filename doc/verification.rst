@@ -50,7 +50,8 @@ Parts of the model
    * - ``wp_fe.c``
      - Conditioning, interpolator with ZPS, AGC, equalizer, timing loop and
        framer, cycle by cycle with the specified latencies
-     - ``wp_fe_open``, ``wp_fe_cycle``, ``wp_fe_cfg_from_words``
+     - ``wp_fe_open``, ``wp_fe_cycle``, ``wp_fe_cfg_from_words``, and for the
+       accuracy sweep ``wp_fe_substitute`` and ``wp_fe_trace``
    * - ``wp_channel.c``
      - Recording channel, noise, asperity, asymmetry and ADC, sector bit
        layout, equalizer tap design
@@ -625,7 +626,9 @@ costs.
 The substitution chains are run at a few points with ``--points LIST
 --sectors N``, which skips the pilot and the plan and runs N sectors at each
 listed SNR after the usual calibration, on seeds 100,000 apart between the
-points. For each chain and target the program prints the crossing, its gap to
+points (``--seed-base`` sets the first). The pilot and the main run keep
+their seeds 1,000 apart, so a main run of more than 1,000 sectors a point
+reuses seeds of the neighbouring points. For each chain and target the program prints the crossing, its gap to
 the floating-point chain and how much of the bit-true gap it closes, each with
 the paired bootstrap interval.
 
@@ -636,7 +639,10 @@ The substitution chains ran on the tanh zone at 2.2 Gb/s with 512-byte sectors
 at 25 to 28 dB, 1,500 sectors a point, with every stage alone and all eight
 together (``build/accuracy/wp_accuracy tests/cases --zone tanh_2g2_512
 --points 25,26,27,28 --sectors 1500 --subst all,float --workers 3``, 67
-minutes on three workers of a shared machine). Every failed sector of every
+minutes on three workers of a shared machine). That run still placed the
+seeds of neighbouring points 1,000 apart, as the pilot and the main run do, so
+the last 500 sectors of each point had the noise and data of the first 500 of
+the next point at 1 dB more. The same command now runs other sectors. Every failed sector of every
 chain at every point was a timing slip. In the listed sectors the slip starts
 between codeword bits 200 and 920, while the LMS step is still the large one. No sector lost or
 misplaced its mark, and none failed on noise with the timing held. At most
@@ -751,6 +757,69 @@ both forms, and only the clamp at +-2^27, which the taps never reach, moves
 by 2^17. The sweep gives these forms as ``--subst tapround``, ``tapwide`` and
 ``tapcentre``, and the traces of ``tapround`` and ``tapcentre`` were the same
 in every printed value over three sectors run with ``--dump``.
+
+The three forms ran against the floating-point filter on new seeds, 1,400
+sectors at each of 25, 26 and 27 dB (``build/accuracy/wp_accuracy tests/cases
+--zone tanh_2g2_512 --points 25,26,27 --sectors 1400 --seed-base 5000000
+--subst filter,tapround,tapwide --workers 3``, 17 minutes on three workers).
+Every failure was again a slip.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - Chain
+     - Failed at 25 dB
+     - 26 dB
+     - 27 dB
+     - FER 1e-2 at
+     - Gap
+     - Closes (95% interval)
+   * - Bit-true
+     - 31
+     - 20
+     - 3
+     - 26.19 dB
+     - 0.83 dB
+     -
+   * - Floating point
+     - 19
+     - 8
+     - 2
+     - 25.35 dB
+     -
+     -
+   * - Floating-point filter
+     - 21
+     - 11
+     - 1
+     - 25.63 dB
+     - 0.27 dB
+     - 0.56 dB (0.10 to open)
+   * - Rounded gains (``tapround``)
+     - 18
+     - 12
+     - 2
+     - 25.62 dB
+     - 0.27 dB
+     - 0.57 dB (0.08 to open)
+   * - Two more gain bits (``tapwide``)
+     - 22
+     - 10
+     - 3
+     - 25.57 dB
+     - 0.22 dB
+     - 0.61 dB (0.14 to open)
+
+Over the three points, 30 sectors failed in the bit-true chain and not with
+rounded gains, and 8 the other way round. The bit-true chain's detector BER is
+above 1e-3 at all three points (1.1e-3 at 27 dB), so its BER gap is more than
+0.24 dB and is not measured here. With rounded gains the chain crosses BER
+1e-3 at 26.84 dB against 26.76 dB, a gap of 0.08 dB (0.01 dB to open). The
+gaps of the changed chains are within 0.3 dB, but none of their intervals is
+closed, so this run does not show that the target is met. Sector 5000121 at
+25 dB is one that slips in the bit-true chain alone (from codeword bit 394)
+and holds its timing with rounded gains and in the floating-point chain.
 
 The table gives the main run of the tanh zone at 2.2 Gb/s with 512-byte
 sectors (``make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"``, three
@@ -1727,6 +1796,24 @@ test of a bench on its own.
      - measured with ``build/accuracy/wp_accuracy tests/cases --zone
        tanh_0g9_512 --pilot --pilot-sectors 30`` (and ``tanh_1g5_512``), after
        ``make accuracy`` built it
+   * - Fixed-point loss at sector failure rate 1e-2 by front-end stage, tanh
+       2.2 Gb/s, 512 bytes, 1,500 sectors at each of 25 to 28 dB, on the
+       current rules and zone files, with the seeds of the points then 1,000
+       apart (see Where the tanh loss comes from)
+     - gap 0.76 dB (95% interval 0.36 dB to open), every failure a timing
+       slip; the floating-point equalizer filter closes 0.53 dB (0.16 to
+       1.13), every other stage alone at most 0.21 dB
+     - 0.3 dB
+     - ``make accuracy ACCURACY_ARGS="--zone tanh_2g2_512 --points
+       25,26,27,28 --sectors 1500 --subst all,float --workers 3"``
+   * - The same with the equalizer gains rounded from their accumulators, a
+       proposed change that is not in the specification, 1,400 sectors at
+       each of 25 to 27 dB on other seeds
+     - gap 0.27 dB against 0.83 dB for the bit-true chain, intervals open
+     - 0.3 dB
+     - ``make accuracy ACCURACY_ARGS="--zone tanh_2g2_512 --points 25,26,27
+       --sectors 1400 --seed-base 5000000 --subst filter,tapround,tapwide
+       --workers 3"``
    * - Mutants
      - 38 rows in ``make mutants-ci`` on two cores (revision 3ac0c0e):
        35 killed, M07, M14 and M37 proved equivalent by eqy in the same run,
