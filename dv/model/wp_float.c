@@ -53,11 +53,6 @@ static void interp_weights(double mu, double *w)
   interp_weights_stretched(mu, 1.0, w);
 }
 
-void wp_float_interp_weights(double mu, double stretch, double *w)
-{
-  interp_weights_stretched(mu, stretch, w);
-}
-
 int wp_path_samples(const wp_path_t *path, const char *adc, const double *analog, int count,
                     int first_bit, int n_bits, char *fixed_out, double *float_out)
 {

@@ -412,8 +412,6 @@ int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *a
                        int gate_cycle, int n_bits, double *out);
 /* Record the trace of the next floating-point front-end runs, or nothing with NULL */
 void wp_float_fe_trace(wp_fe_trace_t *trace);
-/* Windowed-sinc interpolator weights of a fractional delay, the sinc stretched by a factor */
-void wp_float_interp_weights(double mu, double stretch, double *w);
 
 /* ---- Sector replay ---- */
 
