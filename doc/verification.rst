@@ -817,7 +817,21 @@ above 1e-3 at all three points (1.1e-3 at 27 dB), so its BER gap is more than
 0.24 dB and is not measured here. With rounded gains the chain crosses BER
 1e-3 at 26.84 dB against 26.76 dB, a gap of 0.08 dB (0.01 dB to open). The
 gaps of the changed chains are within 0.3 dB, but none of their intervals is
-closed, so this run does not show that the target is met. Sector 5000121 at
+closed, so this run does not show that the target is met.
+
+The accumulators loaded half a step up (``tapcentre``, the form that changes
+only the load at the gate edge) ran on a third set of seeds, 1,500 sectors at
+each of 25, 26 and 27 dB (the same command with ``--seed-base 7000000 --subst
+tapcentre --sectors 1500``, 13 minutes). The bit-true chain failed 35, 11 and
+4 sectors, the floating-point chain 22, 7 and 3, and the changed chain 19, 10
+and 2. At sector failure rate 1e-2 the gap was 0.40 dB for the bit-true chain
+(95% interval 0.03 dB to open) and 0.03 dB for the changed chain (-0.25 dB to
+open). 26 sectors failed in the bit-true chain alone and 7 in the changed
+chain alone. The changed chain crossed detector BER 1e-3 at 26.80 dB against
+26.98 dB for the floating-point chain, while the bit-true chain stayed above
+1e-3 at 27 dB.
+
+Sector 5000121 at
 25 dB is one that slips in the bit-true chain alone (from codeword bit 394)
 and holds its timing with rounded gains and in the floating-point chain.
 
@@ -1814,6 +1828,13 @@ test of a bench on its own.
      - ``make accuracy ACCURACY_ARGS="--zone tanh_2g2_512 --points 25,26,27
        --sectors 1400 --seed-base 5000000 --subst filter,tapround,tapwide
        --workers 3"``
+   * - The same with the accumulators loaded half a step up, 1,500 sectors at
+       each of 25 to 27 dB on a third set of seeds
+     - gap 0.03 dB (95% interval -0.25 dB to open) against 0.40 dB (0.03 dB
+       to open) for the bit-true chain
+     - 0.3 dB
+     - ``make accuracy ACCURACY_ARGS="--zone tanh_2g2_512 --points 25,26,27
+       --sectors 1500 --seed-base 7000000 --subst tapcentre --workers 3"``
    * - Mutants
      - 38 rows in ``make mutants-ci`` on two cores (revision 3ac0c0e):
        35 killed, M07, M14 and M37 proved equivalent by eqy in the same run,
