@@ -50,7 +50,8 @@ Parts of the model
    * - ``wp_fe.c``
      - Conditioning, interpolator with ZPS, AGC, equalizer, timing loop and
        framer, cycle by cycle with the specified latencies
-     - ``wp_fe_open``, ``wp_fe_cycle``, ``wp_fe_cfg_from_words``
+     - ``wp_fe_open``, ``wp_fe_cycle``, ``wp_fe_cfg_from_words``, and for the
+       accuracy sweep ``wp_fe_substitute`` and ``wp_fe_trace``
    * - ``wp_channel.c``
      - Recording channel, noise, asperity, asymmetry and ADC, sector bit
        layout, equalizer tap design
@@ -576,6 +577,312 @@ open. Each zone reports two checks per target: the gap against 0.3 dB, and
 whether its interval is within +-0.3 dB. Run ``build/accuracy/wp_accuracy
 tests/cases --frozen`` to hold the equalizer taps at the zone's values in
 every chain, ``--zone NAME`` for one zone, and ``--pilot`` for the pilot alone.
+
+Causes of failed sectors
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every front end records, for each codeword sample it delivers, the instant at
+which it interpolated the sample, the gain applied to it, the DC and baseline
+correction subtracted from it, and the equalizer gains that filtered it. The
+sweep compares these with what the channel model wrote. The timing offset of
+codeword bit ``i`` is its recovered instant against the instant at which bit
+``i`` was written, in bits, and its median over the first 32 bits is the
+sector's mark offset. After every run the program prints, beside the rates of
+each point, the cause of every failed sector of every chain, taken in this
+order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Cause
+     - Test
+   * - no mark
+     - The front end found neither mark.
+   * - wrong mark
+     - The mark offset is more than half a bit from the chain's usual one,
+       which is the median mark offset over all sectors of the run.
+   * - slip
+     - The timing offset of some codeword bit is more than half a bit from the
+       mark offset. The first such bit is printed with the seed.
+   * - equalizer
+     - The distance of the equalizer gains from their mean over the first 512
+       codeword bits exceeds 0.25 of that mean's norm at some bit.
+   * - gain
+     - The gain leaves its mean over the first 512 codeword bits by more than
+       20%.
+   * - DC
+     - The correction leaves its mean over the first 512 codeword bits by
+       more than 6 conditioned sample units (1.5 ADC steps), which the
+       baseline loop's window of one ADC step either side of the sector's
+       start value cannot reach in a sector that keeps its estimate.
+   * - noise
+     - None of the above.
+
+The same tests are counted on the decoded sectors, and the upper 1% of each
+excursion among decoded sectors is printed with the limits, so that you can
+see how often a limit is reached without a failure. The table also gives, for
+every chain, the sectors that it fails and the bit-true chain decodes, and the
+reverse. The seeds of the slipped sectors and of those that took the wrong
+mark are listed, 12 a chain, so that a sector can be run again. Run
+``build/accuracy/wp_accuracy tests/cases --zone NAME --points SNR --dump
+SEED`` to print the trace of one sector in every chain at every eighth bit.
+
+Substitution chains
+~~~~~~~~~~~~~~~~~~~
+
+``--subst LIST`` adds chains that run the bit-true front end with some of its
+stages in floating-point form, followed by the bit-true detector and decoder.
+Each item of the comma-separated list is a stage or stages joined by ``+``,
+``all`` adds one chain for each stage, and ``float`` stands for all eight
+stages. The values at the stage boundaries keep the widths of the datapath
+chapters (8-bit samples, the 24-bit step correction, the NCO position in
+2^-21 ADC samples), so a chain shows what the arithmetic inside its stage
+costs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Stage
+     - Floating-point form
+   * - ``cond``
+     - DC correction subtracted and rounded to nearest instead of floored,
+       mean loop step unrounded and unsaturated, MR-asymmetry product
+       unrounded
+   * - ``zps``
+     - Preview angles from ``atan2`` of the same window sums instead of the
+       CORDIC, frequency and jump from the unrounded angles
+   * - ``interp``
+     - Unrounded windowed-sinc weights at the exact NCO fraction instead of
+       the 64-phase table of 8-bit coefficients
+   * - ``timing``
+     - Loop registers in double precision, without the floor of either gain
+       shift, rounded to the 24-bit step correction at the NCO
+   * - ``gain``
+     - Gain register and its updates in double precision, the full gain
+       applied instead of its upper 12 bits
+   * - ``filter``
+     - The full accumulators used as gains instead of ``A[i] >>> 18``, the
+       output still rounded to 8 bits
+   * - ``lms``
+     - The sign of the error taken from the filter output before rounding, so
+       that an error below half a step still adapts, and no accumulator clamp
+   * - ``base``
+     - Baseline error from the filter output before rounding, and the
+       correction integrated without rounding
+
+The substitution chains are run at a few points with ``--points LIST
+--sectors N``, which skips the pilot and the plan and runs N sectors at each
+listed SNR after the usual calibration, on seeds 100,000 apart between the
+points (``--seed-base`` sets the first). The pilot and the main run keep
+their seeds 1,000 apart, so a main run of more than 1,000 sectors a point
+reuses seeds of the neighbouring points. For each chain and target the program prints the crossing, its gap to
+the floating-point chain and how much of the bit-true gap it closes, each with
+the paired bootstrap interval.
+
+Where the tanh loss comes from
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The substitution chains ran on the tanh zone at 2.2 Gb/s with 512-byte sectors
+at 25 to 28 dB, 1,500 sectors a point, with every stage alone and all eight
+together (``build/accuracy/wp_accuracy tests/cases --zone tanh_2g2_512
+--points 25,26,27,28 --sectors 1500 --subst all,float --workers 3``, 67
+minutes on three workers of a shared machine). That run still placed the
+seeds of neighbouring points 1,000 apart, as the pilot and the main run do, so
+the last 500 sectors of each point had the noise and data of the first 500 of
+the next point at 1 dB more. The same command now runs other sectors. Every failed sector of every
+chain at every point was a timing slip. In the listed sectors the slip starts
+between codeword bits 200 and 920, while the LMS step is still the large one. No sector lost or
+misplaced its mark, and none failed on noise with the timing held. At most
+two decoded sectors of a chain at a point were flagged by any test. The
+table gives the failed sectors.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 7 7 7 7 7 7 7 7 7 7 7 7 8
+
+   * - SNR
+     - Fixed
+     - Float
+     - Before ADC
+     - cond
+     - zps
+     - interp
+     - timing
+     - gain
+     - filter
+     - lms
+     - base
+     - All eight
+     - Sectors
+   * - 25 dB
+     - 34
+     - 17
+     - 18
+     - 34
+     - 33
+     - 35
+     - 36
+     - 33
+     - 25
+     - 31
+     - 34
+     - 19
+     - 1,500
+   * - 26 dB
+     - 13
+     - 4
+     - 5
+     - 13
+     - 14
+     - 14
+     - 12
+     - 10
+     - 5
+     - 10
+     - 13
+     - 7
+     - 1,500
+   * - 27 dB
+     - 4
+     - 2
+     - 2
+     - 4
+     - 3
+     - 3
+     - 4
+     - 2
+     - 4
+     - 2
+     - 4
+     - 4
+     - 1,500
+   * - 28 dB
+     - 1
+     - 1
+     - 1
+     - 1
+     - 1
+     - 1
+     - 3
+     - 1
+     - 1
+     - 1
+     - 1
+     - 0
+     - 1,500
+
+At sector failure rate 1e-2 the bit-true chain crossed at 25.85 dB and the
+floating-point chain at 25.09 dB, a gap of 0.76 dB (95% interval 0.36 dB to
+open). The equalizer filter closed 0.53 dB of it (0.16 to 1.13 dB), all eight
+stages 0.61 dB (0.18 dB to open), the LMS 0.21 dB (0.02 to 0.48 dB) and the
+gain 0.19 dB (-0.07 to 0.52 dB). Conditioning, the baseline loop, the ZPS,
+the interpolator and the timing loop closed between -0.07 and 0.05 dB. At
+25 and 26 dB, 24 sectors failed in the bit-true chain alone against 7 in the
+chain with the floating-point filter alone. At detector BER 1e-3 (27.21 dB
+against 26.53 dB, a gap of 0.68 dB) every interval is open, because the BER
+at these points is carried by the few slipped sectors.
+
+The filter's floating-point form differs from the bit-true one only in the
+applied gains: the bit-true equalizer filters with ``W[i] = A[i] >>> 18``,
+which truncates. At the gate edge the accumulators are loaded with
+``A[i] = tap_i * 2^20``, which is exactly on a step of ``W``. The first LMS
+update that lowers a tap by any amount, a few hundredths of a step in a
+typical beat at the large step, therefore lowers the applied gain by a whole step
+(2^-7, about 0.9% of the main tap), while a rise has to accumulate a whole
+step before it shows. While the LMS runs at its large step in the first
+thousand bits of the gate, the truncation turns the small, symmetric tap
+noise of sign-error LMS into one-sided steps of the applied gains with a mean
+of half a step down. The timing loop works on the same equalized samples, and
+the slips start in that part of the sector. Two bit-true forms that remove the
+truncation were measured against the floating-point filter (see the next
+table): rounding the applied gains, ``W[i] = (A[i] + 2^17) >>> 18``, and two
+more fraction bits, ``W[i] = A[i] >>> 16`` with the output taken as
+``(acc + 2^8) >>> 9``. Rounding is the same as loading the accumulators half
+a step up at the gate edge, ``A[i] = tap_i * 2^20 + 2^17``, with the
+truncation kept, because every later update subtracts the same amount in
+both forms, and only the clamp at +-2^27, which the taps never reach, moves
+by 2^17. The sweep gives these forms as ``--subst tapround``, ``tapwide`` and
+``tapcentre``, and the traces of ``tapround`` and ``tapcentre`` were the same
+in every printed value over three sectors run with ``--dump``.
+
+The three forms ran against the floating-point filter on new seeds, 1,400
+sectors at each of 25, 26 and 27 dB (``build/accuracy/wp_accuracy tests/cases
+--zone tanh_2g2_512 --points 25,26,27 --sectors 1400 --seed-base 5000000
+--subst filter,tapround,tapwide --workers 3``, 17 minutes on three workers).
+Every failure was again a slip.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - Chain
+     - Failed at 25 dB
+     - 26 dB
+     - 27 dB
+     - FER 1e-2 at
+     - Gap
+     - Closes (95% interval)
+   * - Bit-true
+     - 31
+     - 20
+     - 3
+     - 26.19 dB
+     - 0.83 dB
+     -
+   * - Floating point
+     - 19
+     - 8
+     - 2
+     - 25.35 dB
+     -
+     -
+   * - Floating-point filter
+     - 21
+     - 11
+     - 1
+     - 25.63 dB
+     - 0.27 dB
+     - 0.56 dB (0.10 to open)
+   * - Rounded gains (``tapround``)
+     - 18
+     - 12
+     - 2
+     - 25.62 dB
+     - 0.27 dB
+     - 0.57 dB (0.08 to open)
+   * - Two more gain bits (``tapwide``)
+     - 22
+     - 10
+     - 3
+     - 25.57 dB
+     - 0.22 dB
+     - 0.61 dB (0.14 to open)
+
+Over the three points, 30 sectors failed in the bit-true chain and not with
+rounded gains, and 8 the other way round. The bit-true chain's detector BER is
+above 1e-3 at all three points (1.1e-3 at 27 dB), so its BER gap is more than
+0.24 dB and is not measured here. With rounded gains the chain crosses BER
+1e-3 at 26.84 dB against 26.76 dB, a gap of 0.08 dB (0.01 dB to open). The
+gaps of the changed chains are within 0.3 dB, but none of their intervals is
+closed, so this run does not show that the target is met.
+
+The accumulators loaded half a step up (``tapcentre``, the form that changes
+only the load at the gate edge) ran on a third set of seeds, 1,500 sectors at
+each of 25, 26 and 27 dB (the same command with ``--seed-base 7000000 --subst
+tapcentre --sectors 1500``, 13 minutes). The bit-true chain failed 35, 11 and
+4 sectors, the floating-point chain 22, 7 and 3, and the changed chain 19, 10
+and 2. At sector failure rate 1e-2 the gap was 0.40 dB for the bit-true chain
+(95% interval 0.03 dB to open) and 0.03 dB for the changed chain (-0.25 dB to
+open). 26 sectors failed in the bit-true chain alone and 7 in the changed
+chain alone. The changed chain crossed detector BER 1e-3 at 26.80 dB against
+26.98 dB for the floating-point chain, while the bit-true chain stayed above
+1e-3 at 27 dB.
+
+Sector 5000121 at
+25 dB is one that slips in the bit-true chain alone (from codeword bit 394)
+and holds its timing with rounded gains and in the floating-point chain.
 
 The table gives the main run of the tanh zone at 2.2 Gb/s with 512-byte
 sectors (``make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"``, three
@@ -1552,6 +1859,31 @@ test of a bench on its own.
      - measured with ``build/accuracy/wp_accuracy tests/cases --zone
        tanh_0g9_512 --pilot --pilot-sectors 30`` (and ``tanh_1g5_512``), after
        ``make accuracy`` built it
+   * - Fixed-point loss at sector failure rate 1e-2 by front-end stage, tanh
+       2.2 Gb/s, 512 bytes, 1,500 sectors at each of 25 to 28 dB, on the
+       current rules and zone files, with the seeds of the points then 1,000
+       apart (see Where the tanh loss comes from)
+     - gap 0.76 dB (95% interval 0.36 dB to open), every failure a timing
+       slip; the floating-point equalizer filter closes 0.53 dB (0.16 to
+       1.13), every other stage alone at most 0.21 dB
+     - 0.3 dB
+     - ``make accuracy ACCURACY_ARGS="--zone tanh_2g2_512 --points
+       25,26,27,28 --sectors 1500 --subst all,float --workers 3"``
+   * - The same with the equalizer gains rounded from their accumulators, a
+       proposed change that is not in the specification, 1,400 sectors at
+       each of 25 to 27 dB on other seeds
+     - gap 0.27 dB against 0.83 dB for the bit-true chain, intervals open
+     - 0.3 dB
+     - ``make accuracy ACCURACY_ARGS="--zone tanh_2g2_512 --points 25,26,27
+       --sectors 1400 --seed-base 5000000 --subst filter,tapround,tapwide
+       --workers 3"``
+   * - The same with the accumulators loaded half a step up, 1,500 sectors at
+       each of 25 to 27 dB on a third set of seeds
+     - gap 0.03 dB (95% interval -0.25 dB to open) against 0.40 dB (0.03 dB
+       to open) for the bit-true chain
+     - 0.3 dB
+     - ``make accuracy ACCURACY_ARGS="--zone tanh_2g2_512 --points 25,26,27
+       --sectors 1500 --seed-base 7000000 --subst tapcentre --workers 3"``
    * - Mutants
      - 38 rows in ``make mutants-ci`` on two cores (revision 3ac0c0e):
        35 killed, M07, M14 and M37 proved equivalent by eqy in the same run,

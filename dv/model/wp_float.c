@@ -437,10 +437,16 @@ void wp_float_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud,
 #define MARK_BITS 16
 
 static double last_jump;
+static wp_fe_trace_t *fe_trace;
 
 double wp_float_fe_jump(void)
 {
   return last_jump;
+}
+
+void wp_float_fe_trace(wp_fe_trace_t *trace)
+{
+  fe_trace = trace;
 }
 
 /* Sample of the conditioned stream at time t, in ADC sample periods, band-limited to half
@@ -567,6 +573,8 @@ int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *a
   static double cond[4 * 65536], y[FE_BITS_MAX], ag[FE_BITS_MAX], z[FE_BITS_MAX];
   static double f_state[FE_BITS_MAX], r_state[FE_BITS_MAX], gain_step[FE_BITS_MAX];
   static double base_step[FE_BITS_MAX];
+  static double trace_t[FE_BITS_MAX], trace_gain[FE_BITS_MAX], trace_base[FE_BITS_MAX];
+  static double trace_w[FE_BITS_MAX][FE_EQ_TAPS];
   static signed char a[FE_BITS_MAX];
   double g[5], w[FE_EQ_TAPS], dc[4] = {0.0, 0.0, 0.0, 0.0}, ref[MARK_BITS], energy;
   double period = cfg[WP_FC_STEP] / 16384.0, t, f = 0.0, gain = 1.0, jump = 0.0, base = 0.0;
@@ -658,6 +666,12 @@ int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *a
     y[k] = 0.0;
     for (i = 0; i < FE_EQ_TAPS && i <= k; i++)
       y[k] += w[i] * ag[k - i];
+    if (fe_trace) {
+      trace_t[k] = t - step - (k == lock_bit ? jump : 0.0);
+      trace_gain[k] = gain;
+      trace_base[k] = base;
+      memcpy(trace_w[k], w, sizeof(w));
+    }
     if (k % 4 != 3)
       continue;
     beat = k / 4;
@@ -775,5 +789,14 @@ int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *a
     return 1;
   for (i = 0; i < n_bits; i++)
     out[i] = y[start + i];
+
+  /* Copy the trace of the delivered samples */
+  if (fe_trace)
+    for (i = 0; i < n_bits; i++) {
+      fe_trace->instant[i] = trace_t[start + i];
+      fe_trace->gain[i] = trace_gain[start + i];
+      fe_trace->dc[i] = trace_base[start + i];
+      memcpy(fe_trace->taps[i], trace_w[start + i], sizeof(trace_w[0]));
+    }
   return 0;
 }
