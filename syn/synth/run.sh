@@ -6,7 +6,7 @@ ROOT=$(cd "$(dirname "$0")/../.." && pwd)
 SCRIPTS=$ROOT/syn/synth
 OUT_BASE=${OUT:-$ROOT/build/synth}
 LIB_DIR=${FLOW_HOME:?set FLOW_HOME to the OpenROAD flow directory}/platforms/asap7/lib/NLDM
-UNIT_TIMEOUT=${UNIT_TIMEOUT:-3600}
+TIMEOUT_OVERRIDE=${UNIT_TIMEOUT:-}
 MEM_LIMIT_KB=${MEM_LIMIT_KB:-12000000}
 ALL_UNITS="wp_ctrl wp_metrics wp_cond wp_interp wp_agc wp_timing_loop wp_eq wp_frame wp_sched wp_sbuf
   wp_sova wp_det wp_ldpc_dec wp_release wp_wenc wp_ldpc_enc wp_wout"
@@ -14,18 +14,23 @@ UNITS=${*:-$ALL_UNITS}
 
 mkdir -p "$OUT_BASE/lib"
 
-# Unpack the RVT slow-corner libraries
+# Unpack the RVT slow-corner libraries. Each file is renamed into place, so a
+# second run started on the same folder never truncates a library that a
+# running synthesis still reads.
 echo "synth: unpacking liberty files"
 CELL_LIBS=""
 for lib in SIMPLE_RVT_SS_nldm_211120 AO_RVT_SS_nldm_211120 OA_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122; do
-  gunzip -c "$LIB_DIR/asap7sc7p5t_$lib.lib.gz" >"$OUT_BASE/lib/$lib.lib" || exit 1
+  gunzip -c "$LIB_DIR/asap7sc7p5t_$lib.lib.gz" >"$OUT_BASE/lib/$lib.lib.$$" &&
+    mv "$OUT_BASE/lib/$lib.lib.$$" "$OUT_BASE/lib/$lib.lib" || exit 1
   CELL_LIBS="$CELL_LIBS $OUT_BASE/lib/$lib.lib"
 done
-cp "$LIB_DIR/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib" "$OUT_BASE/lib/SEQ_RVT_SS_nldm_220123.lib" || exit 1
+cp "$LIB_DIR/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib" "$OUT_BASE/lib/SEQ.lib.$$" &&
+  mv "$OUT_BASE/lib/SEQ.lib.$$" "$OUT_BASE/lib/SEQ_RVT_SS_nldm_220123.lib" || exit 1
 MACRO_LIBS=""
 for macro in fakeram7_64x256 fakeram7_128x64 fakeram7_256x256 fakeram7_256x32 fakeram7_2048x39 \
   fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64; do
-  cp "$LIB_DIR/$macro.lib" "$OUT_BASE/lib/" || exit 1
+  cp "$LIB_DIR/$macro.lib" "$OUT_BASE/lib/$macro.lib.$$" &&
+    mv "$OUT_BASE/lib/$macro.lib.$$" "$OUT_BASE/lib/$macro.lib" || exit 1
   MACRO_LIBS="$MACRO_LIBS $OUT_BASE/lib/$macro.lib"
 done
 WP_CELL_LIBS=${CELL_LIBS# }
@@ -74,6 +79,13 @@ for unit in $UNITS; do
   fi
   export WP_BLACK_BOXES WP_TOP=$unit WP_OUT=$out
 
+  # Give the decoder three hours unless UNIT_TIMEOUT is set, because its
+  # synthesis alone runs past the one-hour default
+  UNIT_TIMEOUT=${TIMEOUT_OVERRIDE:-3600}
+  if [ "$unit" = wp_ldpc_dec ] && [ -z "$TIMEOUT_OVERRIDE" ]; then
+    UNIT_TIMEOUT=10800
+  fi
+
   start=$(date +%s)
   if [ "${SYNTH_STEP:-all}" != sta ]; then
     echo "synth: $unit synthesis"
@@ -105,7 +117,12 @@ for unit in $UNITS; do
     >"$out/sta.log" 2>&1
   rc=$?
   end=$(date +%s)
-  seconds=$(($(cat "$out/synth_seconds" 2>/dev/null || echo 0) + end - start))
+  # Count the synthesis once, also when only the timing is run again
+  if [ "${SYNTH_STEP:-all}" = sta ]; then
+    seconds=$(($(cat "$out/synth_seconds" 2>/dev/null || echo 0) + end - start))
+  else
+    seconds=$((end - start))
+  fi
   if [ $rc -ne 0 ] || ! grep -q "^sta: done" "$out/sta.log"; then
     echo "synth: $unit FAILED in timing (exit $rc, see $out/sta.log)"
     echo "$unit sta_failed $seconds" >"$out/result.txt"
