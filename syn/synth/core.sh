@@ -1,0 +1,89 @@
+#!/bin/sh
+# Port budgets of every unit and whole-core timing at the slow corner
+set -u
+
+ROOT=$(cd "$(dirname "$0")/../.." && pwd)
+SCRIPTS=$ROOT/syn/synth
+SYNTH=${SYNTH_OUT:-$ROOT/build/synth}
+OUT=${OUT:-$ROOT/build/sta_core}
+STEPS=${*:-boundary core}
+CORE_MEMORY=${CORE_MEMORY:-16000000000}
+UNITS="wp_ctrl wp_metrics wp_cond wp_interp wp_agc wp_timing_loop wp_eq wp_frame wp_sched wp_sbuf
+  wp_sova wp_det wp_ldpc_dec wp_release wp_wenc wp_ldpc_enc wp_wout"
+BUDGET=500
+
+fail() {
+  echo "sta-core: FAILED, $*"
+  exit 1
+}
+
+# Use the libraries and unit netlists of make synth
+WP_CELL_LIBS=""
+for lib in SIMPLE_RVT_SS_nldm_211120 AO_RVT_SS_nldm_211120 OA_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122; do
+  WP_CELL_LIBS="$WP_CELL_LIBS $SYNTH/lib/$lib.lib"
+done
+WP_SEQ_LIB=$SYNTH/lib/SEQ_RVT_SS_nldm_220123.lib
+WP_MACRO_LIBS=$(echo $(ls "$SYNTH"/lib/fake*.lib 2>/dev/null))
+[ -n "$WP_MACRO_LIBS" ] && [ -s "$WP_SEQ_LIB" ] || fail "no libraries in $SYNTH/lib, run make synth first"
+for unit in $UNITS; do
+  [ -s "$SYNTH/$unit/$unit.v" ] || fail "no netlist $SYNTH/$unit/$unit.v, run make synth first"
+done
+WP_ROOT=$ROOT
+export WP_CELL_LIBS WP_SEQ_LIB WP_MACRO_LIBS WP_ROOT
+mkdir -p "$OUT"
+
+# Check every unit output against the budget that its neighbour assumes
+if echo "$STEPS" | grep -qw boundary; then
+  : >"$OUT/boundary.txt"
+  for unit in $UNITS; do
+    # Keep a finished report that is newer than its netlist
+    log=$OUT/boundary_$unit.log
+    if [ "$log" -nt "$SYNTH/$unit/$unit.v" ] && grep -q "^boundary: done" "$log"; then
+      echo "sta-core: $unit output arrival, report kept"
+    else
+      echo "sta-core: $unit output arrival"
+      WP_TOP=$unit WP_OUT=$SYNTH/$unit sta -no_init -no_splash -exit "$SCRIPTS/boundary.tcl" >"$log" 2>&1
+    fi
+    grep -q "^boundary: done" "$OUT/boundary_$unit.log" || fail "$unit, see $OUT/boundary_$unit.log"
+    if grep -v -E "^(REG2OUT|IN2OUT) \S+ -?[0-9.]+ \S+$|^boundary: done$" "$OUT/boundary_$unit.log" |
+      grep -q -E "^(REG2OUT|IN2OUT)"; then
+      fail "unparsed line in $OUT/boundary_$unit.log"
+    fi
+    grep -E "^(REG2OUT|IN2OUT)" "$OUT/boundary_$unit.log" | sed "s/^/$unit /" >>"$OUT/boundary.txt"
+  done
+  awk -v budget=$BUDGET '
+    $2 == "REG2OUT" && $4 > budget { late++; printf "sta-core: %s %s from a flop at %.1f ps\n", $1, $3, $4 }
+    $2 == "IN2OUT" { through++; printf "sta-core: %s %s from input %s after %.1f ps\n", $1, $3, $5, $4 }
+    END { printf "sta-core: %d outputs later than %d ps from a flop, %d input-to-output paths\n",
+      late, budget, through }' "$OUT/boundary.txt" | tee "$OUT/boundary_summary.txt"
+fi
+
+# Time the linked core
+if echo "$STEPS" | grep -qw core; then
+  echo "sta-core: glue logic of wp_top"
+  WP_OUT=$OUT WP_UNITS="$UNITS" yosys -q -l "$OUT/glue.log" -c "$SCRIPTS/core_glue.tcl" >"$OUT/glue.out" 2>&1 ||
+    fail "glue synthesis, see $OUT/glue.log"
+  # Drop the parameters of the unit instances, which the netlist reader refuses
+  perl -0pi -e 's/ #\(\n.*?\n  \) (u_\w+) \(/ $1 (/gs' "$OUT/wp_top.v" || fail "glue parameters"
+  python3 "$SCRIPTS/core_det.py" "$SYNTH/wp_det/wp_det.v" "$OUT/wp_det.v" || fail "detector array wrapper"
+  WP_NETLISTS="$OUT/wp_top.v $OUT/wp_det.v"
+  for unit in $UNITS; do
+    [ "$unit" = wp_det ] || WP_NETLISTS="$WP_NETLISTS $SYNTH/$unit/$unit.v"
+  done
+  echo "sta-core: timing the linked core (memory limit $CORE_MEMORY bytes)"
+  WP_OUT=$OUT WP_NETLISTS="$WP_NETLISTS" /usr/bin/time -v -o "$OUT/core_time.txt" \
+    prlimit --as="$CORE_MEMORY" sta -no_init -no_splash -exit "$SCRIPTS/core_sta.tcl" >"$OUT/core.log" 2>&1
+  rc=$?
+  memory=$(awk -F: '/Maximum resident set size/ {printf "%.0f", $2 / 1024}' "$OUT/core_time.txt")
+  seconds=$(awk -F': ' '/Elapsed \(wall clock\)/ {print $2}' "$OUT/core_time.txt")
+  echo "sta-core: OpenSTA exit $rc, peak memory ${memory:-?} MB, wall clock ${seconds:-?}"
+  [ $rc -eq 0 ] && grep -q "^sta-core: done" "$OUT/core.log" || fail "core timing, see $OUT/core.log"
+  wns=$(awk '/^worst slack max/ {print $NF}' "$OUT/core.log")
+  tns=$(awk '/^tns max/ {print $NF}' "$OUT/core.log")
+  reg2reg=$(awk '$1 == "CLASS" && $2 == "reg2reg" {print $3}' "$OUT/core.log")
+  cross=$(awk '$1 == "CROSS" && $3 != "none" {print $3, $2, $4, $5}' "$OUT/core.log" | sort -g | head -1)
+  [ -n "$wns" ] && [ -n "$tns" ] && [ -n "$reg2reg" ] && [ -n "$cross" ] || fail "unparsed report in $OUT/core.log"
+  grep "^CLASS\|^CROSS" "$OUT/core.log"
+  echo "sta-core: worst slack $wns ps, tns $tns ps, register to register $reg2reg ps"
+  echo "sta-core: worst crossing path (slack, boundary, start, end): $cross"
+fi
