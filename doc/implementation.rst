@@ -42,7 +42,8 @@ file of a black-boxed engine), so a change to a submodule alone does not move
 the revision.
 
 A unit fails when synthesis or timing exits with an error, runs past its time
-limit (one hour) or its memory limit (12 GB), leaves a report line that
+limit (one hour each, three hours for ``wp_ldpc_dec``, or ``UNIT_TIMEOUT``
+seconds when set) or its memory limit (12 GB), leaves a report line that
 cannot be parsed, or holds an array of more than 4,096 bits outside the RAM
 wrappers. The script then exits non-zero. Negative slack is reported but does
 not fail the run, because the failing paths are tracked as RTL work.
@@ -182,195 +183,169 @@ that port, while a register-to-register path is complete within the unit.
 Results
 -------
 
-Every figure below was measured with ``make synth`` (or ``SYNTH_UNITS`` set
-to the unit) at the slow corner and 1,667 ps. The revision column gives the
-source revision as defined above.
+Every unit was synthesized and timed with ``make synth`` on revision 2ab5c4e,
+at the slow corner and 1,667 ps, so every figure below is of that one
+revision. The run time is given as synthesis plus timing, measured with three
+units running at once on a shared machine under a load of 16 to 24, so it
+varies with the load (``wp_sbuf`` took 1,581 s of synthesis and 3,369 s of
+timing).
 
-.. list-table:: Unit results at the slow corner, 1,667 ps (make synth)
+.. list-table:: Unit results at the slow corner, 1,667 ps, revision 2ab5c4e (make synth)
    :header-rows: 1
-   :widths: 13 9 9 10 8 9 7 7 28
+   :widths: 13 9 9 8 7 10 7 37
 
    * - Unit
-     - Revision
      - Cells
      - Area (µm²)
      - Worst slack (ps)
      - TNS (ps)
-     - Synthesis (s)
+     - Run time (s)
      - Peak memory (MB)
      - Worst path
    * - ``wp_ctrl``
-     - 7611062
-     - 11,591
-     - 1,601
-     - 528.9
+     - 11,812
+     - 1,636
+     - 538.8
      - 0.0
-     - 49
-     - 127
-     - ``s_apb_penable`` to ``s_apb_pready``, 5 cells
+     - 39 + 23
+     - 130
+     - ``s_apb_paddr[6]`` to ``u_zone.shadow_reg[69]``, 12 cells
    * - ``wp_metrics``
-     - 89fbaf9
      - 10,827
      - 1,512
      - 151.9
      - 0.0
-     - 81
-     - 128
+     - 21 + 7
+     - 127
      - ``met_snap`` to ``u_fails.live_reg[20]``, 23 cells
    * - ``wp_cond``
-     - 2d4f06f
      - 4,570
      - 595
      - 112.1
      - 0.0
-     - 24
-     - 112
-     - ``fe_cfg[5]`` (MRA) to ``corr3_reg[21]``
+     - 26 + 19
+     - 113
+     - ``fe_cfg[5]`` to ``corr3_reg[21]``, 26 cells
    * - ``wp_interp``
-     - 34aff08
-     - 46,085
-     - 6,340
-     - 160.8
+     - 46,058
+     - 6,342
+     - 193.9
      - 0.0
-     - 321
-     - 347
-     - ``tl_lock`` to ``step_reg_nco[1]``
+     - 222 + 32
+     - 345
+     - ``tl_lock`` to ``step_reg_nco[19]``, 21 cells
    * - ``wp_agc``
-     - 89fbaf9
-     - 6,403
-     - 837
-     - 182.8
+     - 6,559
+     - 851
+     - 230.7
      - 0.0
-     - 55
-     - 114
-     - ``ip_data[28]`` to ``g_gain[3].product[18]``, 21 cells
+     - 52 + 23
+     - 116
+     - ``ip_data[14]`` to ``g_gain[1].product[18]``, 20 cells
    * - ``wp_timing_loop``
-     - b50d70d
      - 6,561
      - 831
      - 272.7
      - 0.0
-     - 51
+     - 27 + 14
      - 117
-     - ``eq_ideal[28]`` to ``g_ted[3].late[15]``
+     - ``eq_ideal[28]`` to ``g_ted[3].late[15]``, 22 cells
    * - ``wp_eq``
-     - 4938b71
      - 95,695
      - 12,950
      - 284.5
      - 0.0
-     - 379
-     - 730
+     - 752 + 103
+     - 740
      - ``u_fdts.bits[3]`` to ``target_delay_reg[6][12]``, 30 cells
    * - ``wp_frame``
-     - cc4e808
      - 79,878
      - 10,369
      - 178.0
      - 0.0
-     - 610
-     - 468
-     - ``fe_cfg[160]`` (TARGET) through a mark response and its Booth
-       recoding to a primary mark digit register (net
-       ``g_mark[0].u_score.g_lane[0].g_tap[8].g_digit[3].digit[0]``), 23 cells
+     - 640 + 69
+     - 457
+     - ``fe_cfg[160]`` to ``g_mark[0].u_score.g_lane[0].g_tap[8].g_digit[3].digit[0]``, 23 cells
    * - ``wp_sched``
-     - a38f924
-     - 32,302
-     - 4,514
-     - 241.2
+     - 33,022
+     - 4,566
+     - 241.9
      - 0.0
-     - 667
-     - 205
-     - ``dec_iter_cycles[2]`` to ``u_reserve.prod_reg[2]``
+     - 245 + 73
+     - 213
+     - ``dec_iter_cycles[2]`` to ``u_reserve.lbud_reg[3]``, 22 cells
    * - ``wp_sbuf``
-     - 4e984d5
      - 294,812
      - 368,993
      - 346.7
      - 0.0
-     - 3211
-     - 1244
-     - ``dext_block[1]`` to ``rd_req_bank_reg[3]``
+     - 1,581 + 3,369
+     - 1,237
+     - ``dext_block[1]`` to ``rd_req_bank_reg[3]``, 17 cells
    * - ``wp_det``
-     - be64e7b
-     - 40,312
-     - 4,818
+     - 40,629
+     - 4,869
      - 333.5
      - 0.0
-     - 198
-     - 505
-     - ``clk`` to the clock pin of a black-boxed engine, which counts as a unit output. The worst data input path has 390.7 ps of slack and register to register 727.2.
+     - 352 + 1,193
+     - 514
+     - ``clk`` to the clock pin of a black-boxed engine, which counts as a unit
+       output. The worst data input path has 414.7 ps of slack and register
+       to register 685.5.
    * - ``wp_sova``
-     - be64e7b
      - 230,428
      - 30,053
      - 211.5
      - 0.0
-     - 1473
-     - 1417
-     - ``s_seam_valid`` to ``m_table_enable``, input to output through the seam hold and the step enable. Register to register 516.6 ps, in the DDNP arithmetic.
+     - 2,536 + 498
+     - 1,391
+     - ``s_seam_valid`` to ``m_table_enable``, 11 cells, input to output
+       through the seam hold and the step enable. Register to register
+       516.6 ps, in the DDNP arithmetic.
    * - ``wp_ldpc_dec``
-     - dc7abac
      - 460,276
      - 109,882
      - 451.9
      - 0.0
-     - 4572
-     - 3065
-     - ``dec_start_valid`` to ``u_edges.addr_reg[8]``
+     - 3,047 + 1,843
+     - 3,096
+     - ``dec_start_valid`` to ``u_edges.addr_reg[8]``, 17 cells
    * - ``wp_release``
-     - 7611062
      - 27,516
      - 7,936
      - 151.2
      - 0.0
-     - 249
-     - 501
+     - 87 + 16
+     - 506
      - ``tbl_wr_data[0]`` to ``tbl_dup_err``, 15 cells
    * - ``wp_wenc``
-     - d58c21a
-     - 11,099
-     - 6,586
-     - 510.4
+     - 10,310
+     - 6,529
+     - 511.5
      - 0.0
-     - 426
-     - 143
-     - ``enc_busy`` to ``enc_start``, 5 cells
+     - 66 + 26
+     - 147
+     - ``dp_flush`` to ``enc_abort``, 4 cells
    * - ``wp_ldpc_enc``
-     - d58c21a
-     - 21,248
-     - 5,042
-     - 539.0
+     - 21,256
+     - 5,038
+     - 548.4
      - 0.0
-     - 100
-     - 157
-     - ``enc_abort`` to ``buf_en``, 4 cells
+     - 35 + 16
+     - 156
+     - ``enc_abort`` to ``enc_list_short``, 3 cells
    * - ``wp_wout``
-     - d58c21a
      - 11,604
      - 1,551
      - 291.6
      - 0.0
-     - 64
-     - 127
+     - 26 + 13
+     - 128
      - ``killed[2]`` to ``wphy_nrz[1]``, 9 cells
 
-The revisions differ because the units were run as their sources landed.
-Eight units have RTL changes that the revision in the table does not hold,
-and they were not synthesized again:
-
-* ``wp_ctrl``: de06bb3, ac599b0 and ace87ff.
-* ``wp_interp``: 43032bc (the ZPS reset).
-* ``wp_agc``: f2f90f3 and 56f8a49 (the quiet-beat hold).
-* ``wp_sched``: 08b0919 and b2a3faf.
-* ``wp_det``: a56f126 and f6c1217.
-* ``wp_wenc``: 5b3b504, and 1806eea in the RAM wrapper ``wp_ram_1r1w``.
-* ``wp_ldpc_enc``: 419211d, and 1806eea in ``wp_ram_1r1w``.
-* ``wp_release``: 1806eea in the ``wp_ram_1r1w`` of its inverse codebook.
-
-The revision rule above sees only the top file, so for ``wp_wenc``,
-``wp_ldpc_enc`` and ``wp_wout``, which were synthesized together, the column
-gives the commit that was synthesized rather than the label of the script.
+Every unit meets the clock. The source revision that ``summary.txt`` gives
+for each unit is the last commit up to 2ab5c4e that changed the unit's
+files, as defined above.
 
 Area is the cell area from Yosys, with flops mapped to ``DFFHQx4_ASAP7_75t_R``
 and macros at their Liberty area. A register name in the worst path column is
@@ -402,7 +377,7 @@ Core cell count
 
 The core is the sum of its units, with ``wp_det`` counted once for the array
 logic and ``wp_sova`` counted eight times. Every figure is from the results
-table above (``make synth``), so the total mixes the revisions given there.
+table above (``make synth``, revision 2ab5c4e).
 
 .. list-table:: Cells of the core (make synth)
    :header-rows: 1
@@ -413,7 +388,7 @@ table above (``make synth``), so the total mixes the revisions given there.
      - Share
    * - Eight detector engines (8 x 230,428)
      - 1,843,424
-     - 61.4%
+     - 61.3%
    * - ``wp_ldpc_dec``
      - 460,276
      - 15.3%
@@ -427,37 +402,37 @@ table above (``make synth``), so the total mixes the revisions given there.
      - 79,878
      - 2.7%
    * - ``wp_interp``
-     - 46,085
+     - 46,058
      - 1.5%
    * - ``wp_det`` array logic
-     - 40,312
-     - 1.3%
+     - 40,629
+     - 1.4%
    * - ``wp_sched``
-     - 32,302
+     - 33,022
      - 1.1%
    * - ``wp_release``
      - 27,516
      - 0.9%
    * - ``wp_ldpc_enc``
-     - 21,248
+     - 21,256
      - 0.7%
    * - ``wp_ctrl``
-     - 11,591
+     - 11,812
      - 0.4%
    * - ``wp_wout``
      - 11,604
      - 0.4%
-   * - ``wp_wenc``
-     - 11,099
-     - 0.4%
    * - ``wp_metrics``
      - 10,827
      - 0.4%
+   * - ``wp_wenc``
+     - 10,310
+     - 0.3%
    * - ``wp_agc``, ``wp_timing_loop``, ``wp_cond``
-     - 17,534
+     - 17,690
      - 0.6%
    * - Total
-     - 3,004,203
+     - 3,004,809
      - 100%
 
 The eight detector engines are about three fifths of the core. Each engine
@@ -705,7 +680,7 @@ drove 21 macro enable pins and 15 macro address pins. Every macro's enable,
 write enable and address now comes straight from flops, one copy per store and
 bank, the engine arbiters decide one cycle ahead, and the engine ready comes
 from a flop. The engine-side rule that this changes is given in the scheduler
-chapter. At revision 4e984d5 the unit has 346.7 ps of slack.
+chapter. At revision 2ab5c4e the unit has 346.7 ps of slack.
 
 ``wp_ldpc_dec`` failed by 4,076.4 ps at revision 89fbaf9 (460,272 cells), on
 the same kind of path: one AND3 drove the read enables of the 134
@@ -715,17 +690,17 @@ enable) failed by 820.4 ps. With the control copies described under Macro
 controls the unit met the clock at revision 1806eea (worst slack 355.1 ps, on
 an input path, and 670.4 ps from register to register), and its cycle counts
 are unchanged (``make bench-tb_ldpc``: 285 cycles per local iteration and
-1,960 cycles per global iteration on the 4 KiB code). The results table gives
-451.9 ps at revision dc7abac. ``wp_det`` failed by 499.8 ps at revision b90d186 on the window
-dispatch, which has since been restructured, and meets the clock at
-revision d740679.
+1,960 cycles per global iteration on the 4 KiB code). At revision 2ab5c4e it
+has 451.9 ps. ``wp_det`` failed by 499.8 ps at revision b90d186 on the window
+dispatch, which has since been restructured, and has 333.5 ps at revision
+2ab5c4e.
 
 No unit in the results table holds an array of more than 4,096 bits outside
 the RAM wrappers. The two that did, the path memory reliabilities of
 ``wp_sova`` (``u_pm.rel_reg``, 16 x 520 bits, at revision b90d186) and the
 final-pass queue of ``wp_ldpc_dec`` (``u_final.queue_reg``, 6 x 2,695 bits, at
-revision 7611062), are now kept in registers. Neither unit reports a large
-memory at the revisions in the table, nor ``wp_ldpc_dec`` at 89fbaf9.
+revision 7611062), are now kept in registers. No unit reports a large memory
+at revision 2ab5c4e.
 
 Constant tables without a write port are not counted as memories, because
 they map to logic. ``wp_interp`` holds eight such tables of polyphase
@@ -733,6 +708,133 @@ coefficients, one per FIR lane. The four lanes of the preview path select
 from 128 entries of 80 bits (tables ``h`` and ``hb``), and the four of the
 main path from the 64 entries of ``h``. The OpenROAD flow may count them against its own
 memory limit, which has to be checked when the design is placed.
+
+Paths between units
+-------------------
+
+Every unit is timed with 500 ps of input and 500 ps of output budget. The
+budgets agree with each other only if every output that feeds another unit
+arrives within 500 ps of the clock edge. An output driven straight from a flop
+does, but an output behind logic or behind a path from an input may not.
+``make sta-core`` checks this on the netlists of ``make synth`` in two steps:
+
+.. code-block:: sh
+
+   make synth
+   make sta-core
+   make sta-core STA_CORE_STEPS=boundary
+
+In the first step OpenSTA reads each unit netlist with the unit constraints
+and lists, for every output bus, the latest arrival from a flop or macro and,
+for every input bus that reaches the output without a flop, the delay from
+that input. The lists are in ``build/sta_core/boundary.txt``, and
+``build/sta_core/boundary_summary.txt`` keeps every output later than 500 ps
+and every input-to-output path. A report that is older than its netlist is
+made again, and a newer one is kept.
+
+In the second step Yosys synthesizes ``wp_top`` with every unit as a black
+box, which leaves the unit instances and six ``OR2x2`` cells of the table-bank
+OR. The ``wp_det`` netlist has its engine pins as ports, so
+``syn/synth/core_det.py`` wraps it with eight instances of the one ``wp_sova``
+netlist. OpenSTA then links every netlist under ``wp_top``, with the macros as
+their Liberty models, and times the core with the unit constraints applied at
+its own ports, which are the core's port budgets: one ideal 1,667 ps clock,
+500 ps in and out, and the false path from ``rst_n``. It reports the worst
+slack and TNS, the worst slack per path class at the core ports, and, for
+every unit instance, the worst register-to-register path through the unit's
+pins, which is the worst path that crosses that unit's boundary. OpenSTA runs
+with a limit of 16 GB of address space (``CORE_MEMORY``).
+
+A step fails when OpenSTA fails, a report is missing or a line cannot be
+parsed. Negative slack is reported but does not fail the run.
+
+Results
+~~~~~~~
+
+Every figure is of revision 2ab5c4e. The outputs in the two tables below
+break the 500 ps assumption. Outputs that leave the core are left out,
+because the core's own output budget applies to them, and so are the
+sector-buffer buses that pass through ``wp_det`` without logic (11.0 ps in the
+unit netlist, from its port buffers).
+
+.. list-table:: Unit outputs later than 500 ps from a flop (make sta-core)
+   :header-rows: 1
+   :widths: 20 30 15 35
+
+   * - Unit
+     - Output
+     - Arrival (ps)
+     - Receiver
+   * - ``wp_sova``
+     - ``m_table_enable``
+     - 584.7
+     - Branch table of ``wp_det``
+   * - ``wp_sova``
+     - ``m_wr_data``, ``m_wr_word``
+     - 519.7, 505.6
+     - ``wp_sbuf``, through ``wp_det``
+   * - ``wp_ldpc_enc``
+     - ``buf_addr``, ``buf_en``, ``enc_list_short``
+     - 616.8, 601.1, 555.8
+     - ``wp_wenc``
+
+.. list-table:: Paths from a unit input to a unit output (make sta-core)
+   :header-rows: 1
+   :widths: 20 30 30 20
+
+   * - Unit
+     - Output
+     - From input
+     - Delay (ps)
+   * - ``wp_sova``
+     - ``m_table_enable``
+     - ``s_seam_valid``, ``s_carry_valid``
+     - 455.5, 452.0
+   * - ``wp_det``
+     - ``job_ready``
+     - ``job_slot``, ``dp_flush``
+     - 226.9, 195.6
+   * - ``wp_det``
+     - engine ``dp_flush``
+     - ``dp_flush``
+     - 85.5
+   * - ``wp_sched``
+     - ``job_valid``, ``dec_start_valid``, ``rel_valid``
+     - ``dp_flush``
+     - 86.8, 84.9, 84.9
+   * - ``wp_wenc``
+     - ``enc_abort``, ``enc_start``, ``out_start``
+     - ``dp_flush``, ``enc_busy``, ``out_busy``
+     - 155.5, 104.8, 131.2
+   * - ``wp_wenc``
+     - ``wr_status``
+     - ``phy_seq``, ``wdone``
+     - 102.3, 11.0
+   * - ``wp_ldpc_enc``
+     - ``enc_list_short``, ``buf_en``
+     - ``enc_abort``
+     - 118.6, 96.9
+   * - ``wp_release``
+     - ``rel_done``
+     - ``m_axis_tready``
+     - 70.6
+   * - ``wp_ctrl``
+     - ``met_rd_addr``, ``s_apb_prdata``
+     - ``s_apb_paddr``, ``met_rd_data``
+     - 22.7, 74.9
+
+The linked core holds 3,004,840 instances. OpenSTA linked and timed it and
+gave a worst slack of +284.5 ps and a TNS of 0.0 ps. The worst path is the
+one of ``wp_eq`` in the results table (``u_fdts.bits[3]`` to
+``target_delay_reg[6][12]``, register to register inside ``wp_eq``). Every
+path of the core, the paths that cross a unit boundary and those at the core
+ports included, therefore has at least 284.5 ps of slack, and no output in the
+two tables above makes a failing path. The process reached 13.1 GB of
+resident memory. The per-class and per-boundary reports that follow did not
+finish, because their register-to-register queries over the whole core ran
+for more than 15 minutes and the process ended before they were written, so
+the worst crossing path and its units are not named. No output has been registered for the budget,
+and the unit constraints state no budget split yet.
 
 Layout
 ------
@@ -1623,12 +1725,12 @@ from the written data and from the model. That run, and the rows marked
 What was not done
 -----------------
 
-* The units were not all run on one revision, as the results table shows.
 * The simulation model of ``wp_ram_1r1w`` reads only the first control copy,
   so simulation would not show a copy that differs from the others. The
   copies are registered from one signal each, and no assertion compares them.
 * The top level is not synthesized as a whole, because it needs more than
-  13 GB flattened.
+  13 GB flattened. Its unit netlists are timed together instead (see Paths
+  between units).
 * Synthesis times the slow corner only. Hold, the fast corner, wire
   parasitics and the clock tree are covered by the layout, for the units
   that were laid out.
@@ -1636,10 +1738,6 @@ What was not done
   The gate-level run from unknown values covers the routed netlists of nine
   units and three slices and the synthesized netlists of four more units,
   but not the slices of ``wp_ldpc_dec`` and ``wp_eq``.
-* The units whose RTL changed for the gate-level run (``wp_sched``,
-  ``wp_wenc``, ``wp_interp``, ``wp_det``), and ``wp_ctrl``, ``wp_agc``,
-  ``wp_ldpc_enc`` and ``wp_release``, keep the synthesis figures of their
-  earlier revisions in the results table above (see Results).
 * The top-level test on netlists replaces eleven units at most. ``wp_eq``,
   ``wp_frame``, ``wp_sbuf``, ``wp_det`` with its engines and ``wp_ldpc_dec``
   stay RTL in every run.
