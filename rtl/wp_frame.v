@@ -282,7 +282,8 @@ module wp_frame (
   end
 
   // Fit scores of both marks at the four positions of the beat
-  wire [LANES*SCORE_W-1:0] score[0:MARKS-1];
+  wire [        MARKS-1:0] score_valid;
+  wire [LANES*SCORE_W-1:0] score       [0:MARKS-1];
 
   generate
     for (gm = 0; gm < MARKS; gm = gm + 1) begin : g_mark
@@ -297,6 +298,7 @@ module wp_frame (
           .ref_booth (ref_booth[gm]),
           .ref_offset(ref_offset[gm]),
           .s_energy  (energy_reg),
+          .m_valid   (score_valid[gm]),
           .m_score   (score[gm])
       );
     end
@@ -486,12 +488,14 @@ module wp_frame (
   always @(posedge clk) begin : p_prev_score
     integer m;
 
-    if (!rst_n) begin
-      for (m = 0; m < MARKS; m = m + 1) prev_score_reg[m] <= {(LANES * SCORE_W) {1'b0}};
-    end else if (s4_beat_reg) begin
-      for (m = 0; m < MARKS; m = m + 1) prev_score_reg[m] <= score[m];
-    end else if (s4_rise_reg) begin
-      for (m = 0; m < MARKS; m = m + 1) prev_score_reg[m] <= {(LANES * SCORE_W) {1'b0}};
+    for (m = 0; m < MARKS; m = m + 1) begin
+      if (!rst_n) begin
+        prev_score_reg[m] <= {(LANES * SCORE_W) {1'b0}};
+      end else if (score_valid[m]) begin
+        prev_score_reg[m] <= score[m];
+      end else if (s4_rise_reg) begin
+        prev_score_reg[m] <= {(LANES * SCORE_W) {1'b0}};
+      end
     end
   end
 

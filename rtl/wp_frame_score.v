@@ -12,6 +12,7 @@ module wp_frame_score #(
     input  wire [                     `WP_SYNC_W*15-1:0] ref_booth,
     input  wire [                           SCORE_W-2:0] ref_offset,
     input  wire [                `WP_LANES*ENERGY_W-1:0] s_energy,
+    output wire                                          m_valid,
     output wire [                 `WP_LANES*SCORE_W-1:0] m_score
 );
 
@@ -123,7 +124,16 @@ module wp_frame_score #(
   end
 
   // Stage 3: score of each lane, twice the correlation less the window energy
+  reg                     c_valid_reg;
   reg [LANES*SCORE_W-1:0] c_score_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      c_valid_reg <= 1'b0;
+    end else begin
+      c_valid_reg <= b_valid_reg;
+    end
+  end
 
   generate
     for (gl = 0; gl < LANES; gl = gl + 1) begin : g_score
@@ -135,6 +145,7 @@ module wp_frame_score #(
     end
   endgenerate
 
+  assign m_valid = c_valid_reg;
   assign m_score = c_score_reg;
 
 endmodule

@@ -615,6 +615,53 @@ ok sector and the lead pulse leave 7 cycles after the equalizer beat that
 completes them. A done pulse for a falling edge or for the end of the search
 leaves 7 cycles after that edge or that beat.
 
+Mark correlator
+~~~~~~~~~~~~~~~
+
+Each mark has a correlator of its own (``wp_frame_score``), which forms
+``S_M`` at the four positions of a gated beat in three pipeline stages. It is
+laid out and simulated at gate level as a unit, so its ports are given here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 10 64
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_valid``
+     - in
+     - 1
+     - A gated beat enters, with its samples in ``s_window``.
+   * - ``s_window``
+     - in
+     - 152
+     - The 19 equalized samples (8-bit) that the four windows of the beat
+       span, oldest at the lowest bits.
+   * - ``ref_booth``, ``ref_offset``
+     - in
+     - 240, 21
+     - Booth digits of the mark reference and the offset of their rows,
+       formed at the gate edge and held over the sector.
+   * - ``s_energy``
+     - in
+     - 76
+     - Energy of each of the four windows (19 bits each), given two cycles
+       after the beat.
+   * - ``m_valid``
+     - out
+     - 1
+     - High three cycles after ``s_valid``. It is low in reset.
+   * - ``m_score``
+     - out
+     - 88
+     - ``S_M`` of the four windows of that beat (22 bits each, window 0 at
+       the lowest bits). The value is undefined while ``m_valid`` is low, and
+       the data pipeline has no reset, so it is unknown after reset until the
+       first ``m_valid``. The framer reads a score only with its
+       ``m_valid``.
+
 Settings used
 -------------
 

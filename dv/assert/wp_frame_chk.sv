@@ -13,7 +13,9 @@ module wp_frame_chk (
     input wire [   `WP_FE_ST_W-1:0] fe_done_status,
     input wire                      fe_lead,
     input wire [`WP_BEAT_IDX_W-1:0] last_index_reg,
-    input wire                      qual_reg
+    input wire                      qual_reg,
+    input wire [               1:0] score_valid,
+    input wire                      s4_beat_reg
 );
 
   localparam [3:0] DRAIN = 4'd9;
@@ -88,6 +90,10 @@ module wp_frame_chk (
   // Codeword beats only after qualification
   a_beat_after_qual :
   assert property (fe_beat_valid |-> qual_reg);
+
+  // Both correlators deliver their scores with the stage-4 beat
+  a_score_valid :
+  assert property (score_valid == {2{s4_beat_reg}});
 
   a_known :
   assert property (fe_beat_valid |-> !$isunknown({fe_beat_data, fe_beat_index, fe_beat_last}));
