@@ -29,6 +29,17 @@ CELL = re.compile(r"^\s*(DFF\S*)\s+(\S+)\s*\(")
 TABLE_PORTS = ("tbl_wr_valid", "tbl_wr_sel", "tbl_wr_addr", "tbl_wr_data")
 TABLE_OPEN_PORTS = ("tbl_open", "tbl_open_sel")
 
+# Data outputs that may be unknown while their valid is low
+# Every other output must be known in every cycle after reset. A port is
+# listed here only where the specification leaves its value undefined while
+# the valid is low, and the valid itself must always be known.
+QUALIFIED = {
+    "wp_frame_score": {
+        "m_score": ("m_valid", "the correlator's data pipeline has no reset, and the framer reads a "
+                    "score only with its valid (Equalizer and framing, Mark correlator)"),
+    },
+}
+
 
 def log(message):
     print(f"gate-sim: {message}", flush=True)
@@ -61,9 +72,12 @@ def hier(name):
 
 
 def write_bench(path, unit, ports, flops, parameters):
-    inputs = [(name, width) for direction, name, width in ports
-              if direction == "input" and name not in ("clk", "rst_n")]
-    outputs = [(name, width) for direction, name, width in ports if direction == "output"]
+    # Draw the stimulus in name order, so that it does not depend on the netlist's port order
+    inputs = sorted((name, width) for direction, name, width in ports
+                    if direction == "input" and name not in ("clk", "rst_n"))
+    outputs = sorted((name, width) for direction, name, width in ports if direction == "output")
+    models = NEIGHBOURS.get(unit)
+    owned, model_lines = models(dict(inputs), dict(outputs)) if models else (set(), [])
     lines = ["`timescale 1ns / 1ps", "module tb;", "  reg clk = 1'b0;", "  reg rst_n = 1'b0;"]
     for name, width in inputs:
         lines.append(f"  reg [{width - 1}:0] {name};")
@@ -88,6 +102,8 @@ def write_bench(path, unit, ports, flops, parameters):
     lines.append("  task drive(input integer first);")
     lines.append("    begin")
     for name, width in inputs:
+        if name in owned:
+            continue
         if HELD.search(name):
             lines.append("      if (first) begin")
             lines.append(f"        randomize_input(value, {width});")
@@ -101,7 +117,10 @@ def write_bench(path, unit, ports, flops, parameters):
         else:
             lines.append(f"      randomize_input(value, {width});")
             lines.append(f"      {name} = value[{width - 1}:0];")
+    if models:
+        lines.append("      neighbours(first);")
     lines += ["    end", "  endtask", ""]
+    lines += model_lines
 
     # Open and load every table bank while reset is first held
     lines += table_load(dict(inputs))
@@ -217,6 +236,130 @@ def table_load(inputs):
     return lines
 
 
+def write_path_neighbours(inputs, outputs):
+    """Return the inputs that the models of the encoder and the output stage drive, and the models.
+
+    The buffer holds unknown data until an entry is written, so the bench
+    drives the buffer ports as the two stages do: the encoder, between its
+    start and its done, writes the sector's parity blocks (NB - MB to NB - 1)
+    and reads only blocks that the intake or it has written, and the output
+    stage, between its start and its release, reads blocks 0 to NB - 1. The
+    write settings carry an MB from 3 to 8 and an NB from MB + 1 to 96, as
+    the Register map allows. A flush lasts one cycle, as the CTRL write gives
+    it (Interface specification, Flush and reset), and comes in about one
+    cycle of 1,024, and a sector is drained in about one cycle of 256, so
+    that most sectors reach both stages. The models read the unit's outputs at the
+    clock edge and answer from the next falling edge.
+    """
+    owned = {"write_bind", "enc_busy", "enc_done", "enc_buf_en", "enc_buf_we", "enc_buf_addr",
+             "enc_buf_wdata", "out_busy", "out_release", "out_rd_en", "out_rd_addr", "drain_valid",
+             "drain_seq", "dp_flush"}
+    missing = sorted((owned - set(inputs)) | ({"enc_start", "enc_abort", "enc_nb", "enc_mb", "out_start",
+                                                "out_bind"} - set(outputs)))
+    if missing:
+        raise ValueError(f"write path ports not found: {' '.join(missing)}")
+    bind, data = inputs["write_bind"], inputs["enc_buf_wdata"]
+    address, sequence = inputs["enc_buf_addr"], inputs["drain_seq"]
+    nb, mb = outputs["enc_nb"], outputs["enc_mb"]
+    lines = [
+        "  // Encoder and output stage as the unit sees them at the clock edge",
+        "  reg edge_reset;", "  reg edge_enc_start;", "  reg edge_enc_abort;", "  reg edge_out_start;",
+        f"  reg [{nb - 1}:0] edge_enc_nb;", f"  reg [{mb - 1}:0] edge_enc_mb;",
+        f"  reg [{nb - 1}:0] edge_out_nb;",
+        "  reg encoder_on;", f"  reg [{nb - 1}:0] encoder_nb;", f"  reg [{mb - 1}:0] encoder_mb;",
+        f"  reg [{mb - 1}:0] encoder_written;", "  reg output_on;", f"  reg [{nb - 1}:0] output_nb;",
+        "  integer legal_mb;", "",
+        "  always @(posedge clk) begin",
+        "    edge_reset = !rst_n;",
+        "    edge_enc_start = enc_start;",
+        "    edge_enc_abort = enc_abort;",
+        "    edge_out_start = out_start;",
+        "    edge_enc_nb = enc_nb;",
+        "    edge_enc_mb = enc_mb;",
+        # NB is bits 7:1 of the write settings (Register map)
+        f"    edge_out_nb = out_bind[{nb}:1];",
+        "  end", "",
+        "  task neighbours(input integer first);",
+        "    begin",
+        "      // Draw the write settings with a legal NB and MB",
+        "      if (first) begin",
+        f"        randomize_input(value, {bind});",
+        f"        write_bind = value[{bind - 1}:0];",
+        "        legal_mb = 3 + $unsigned($random(seed)) % 6;",
+        f"        write_bind[{7 + mb}:8] = legal_mb;",
+        f"        write_bind[{nb}:1] = legal_mb + 1 + $unsigned($random(seed)) % (96 - legal_mb);",
+        "        encoder_on = 1'b0;",
+        "        output_on = 1'b0;",
+        "      end",
+        "",
+        "      // Flush and drain now and then",
+        "      dp_flush = ($random(seed) & 1023) == 0;",
+        "      drain_valid = ($random(seed) & 255) == 0;",
+        f"      randomize_input(value, {sequence});",
+        f"      drain_seq = value[{sequence - 1}:0];",
+        "",
+        "      // Write the parity blocks and read written blocks until done",
+        "      enc_done = 1'b0;",
+        "      enc_buf_en = 1'b0;",
+        "      enc_buf_we = 1'b0;",
+        f"      enc_buf_addr = {address}'d0;",
+        f"      randomize_input(value, {data});",
+        f"      enc_buf_wdata = value[{data - 1}:0];",
+        "      if (edge_reset || edge_enc_abort) begin",
+        "        encoder_on = 1'b0;",
+        "      end else if (encoder_on) begin",
+        "        if ($random(seed) & 1) begin",
+        "          if (encoder_written < encoder_mb && ($random(seed) & 1)) begin",
+        "            enc_buf_en = 1'b1;",
+        "            enc_buf_we = 1'b1;",
+        "            enc_buf_addr = encoder_nb - encoder_mb + encoder_written;",
+        "            encoder_written = encoder_written + 1'b1;",
+        "          end else if (encoder_written == encoder_mb && ($random(seed) & 7) == 0) begin",
+        "            enc_done = 1'b1;",
+        "            encoder_on = 1'b0;",
+        "          end else begin",
+        "            enc_buf_en = 1'b1;",
+        "            enc_buf_addr = $unsigned($random(seed)) % (encoder_nb - encoder_mb + encoder_written);",
+        "          end",
+        "        end",
+        "      end else if (edge_enc_start) begin",
+        "        encoder_on = 1'b1;",
+        "        encoder_nb = edge_enc_nb;",
+        "        encoder_mb = edge_enc_mb;",
+        "        encoder_written = 0;",
+        "      end",
+        "      enc_busy = encoder_on;",
+        "",
+        "      // Read the sector's blocks until the release",
+        "      out_rd_en = 1'b0;",
+        f"      out_rd_addr = {inputs['out_rd_addr']}'d0;",
+        "      out_release = 1'b0;",
+        "      if (edge_reset) begin",
+        "        output_on = 1'b0;",
+        "      end else if (output_on) begin",
+        "        if ($random(seed) & 1) begin",
+        "          if (($random(seed) & 63) == 0) begin",
+        "            out_release = 1'b1;",
+        "            output_on = 1'b0;",
+        "          end else begin",
+        "            out_rd_en = 1'b1;",
+        "            out_rd_addr = $unsigned($random(seed)) % output_nb;",
+        "          end",
+        "        end",
+        "      end else if (edge_out_start) begin",
+        "        output_on = 1'b1;",
+        "        output_nb = edge_out_nb;",
+        "      end",
+        "      out_busy = output_on;",
+        "    end",
+        "  endtask", ""]
+    return owned, lines
+
+
+# Models of the neighbours that drive a unit's ports as its specification requires
+NEIGHBOURS = {"wp_wenc": write_path_neighbours}
+
+
 def gate_models(folder):
     """Copy the cell models, giving flop outputs a 10 ps delay.
 
@@ -311,22 +454,25 @@ def rtl_files():
     return files
 
 
-def unknown_outputs(line):
+def unknown_outputs(line, qualified=None):
     """Return the outputs of a trace line with an unknown bit.
 
     Only the values are searched, because port names such as wphy_nrz
-    contain the letters of an unknown bit.
+    contain the letters of an unknown bit. A port of QUALIFIED is left out
+    in a cycle where its valid is known and low.
     """
-    fields = (field.split("=", 1) for field in line.split()[1:])
-    return [name for name, value in fields if re.search(r"[xXzZ]", value)]
+    fields = dict(field.split("=", 1) for field in line.split()[1:])
+    rules = qualified or {}
+    return [name for name, value in fields.items() if re.search(r"[xXzZ]", value)
+            and not (name in rules and re.fullmatch(r"0+", fields.get(rules[name][0], "x")))]
 
 
-def first_known_cycle(lines):
+def first_known_cycle(lines, qualified=None):
     """Return the first traced cycle from which every output stays known."""
     first = None
     for line in lines:
         cycle = int(line.split()[0])
-        if unknown_outputs(line):
+        if unknown_outputs(line, qualified):
             first = None
         elif first is None:
             first = cycle
@@ -351,7 +497,18 @@ def check_unit(unit, build, flow_build, models):
     if not any(name == "clk" for _, name, _ in ports) or not flops:
         log(f"{unit} FAIL, netlist ports or flops not found")
         return False
-    write_bench(os.path.join(folder, "tb.v"), unit, ports, flops, config["parameters"])
+    qualified = QUALIFIED.get(unit, {})
+    outputs = {name for direction, name, _ in ports if direction == "output"}
+    for port, (valid, reason) in sorted(qualified.items()):
+        if port not in outputs or valid not in outputs:
+            log(f"{unit} FAIL, no {port} or {valid} output for the valid rule")
+            return False
+        log(f"{unit} {port} may be unknown while {valid} is low, because {reason}")
+    try:
+        write_bench(os.path.join(folder, "tb.v"), unit, ports, flops, config["parameters"])
+    except ValueError as error:
+        log(f"{unit} FAIL, {error}")
+        return False
 
     # Build and run the RTL and the routed netlist on the same stimulus
     traces = {}
@@ -394,7 +551,7 @@ def check_unit(unit, build, flow_build, models):
     passed = True
     mismatches = [index for index, (rtl, gate) in enumerate(zip(traces["rtl"], traces["gate"]))
                   if rtl != gate]
-    unknown = [line for line in traces["gate"] if unknown_outputs(line)]
+    unknown = [line for line in traces["gate"] if unknown_outputs(line, qualified)]
     if mismatches:
         index = mismatches[0]
         log(f"{unit} {len(mismatches)} cycles differ from the RTL, first:")
@@ -402,9 +559,9 @@ def check_unit(unit, build, flow_build, models):
         log(f"  gate {traces['gate'][index]}")
         passed = False
     if unknown:
-        known = first_known_cycle(traces["gate"])
+        known = first_known_cycle(traces["gate"], qualified)
         log(f"{unit} {len(unknown)} cycles with an unknown output, first at cycle "
-            f"{unknown[0].split()[0]} ({' '.join(unknown_outputs(unknown[0]))}), "
+            f"{unknown[0].split()[0]} ({' '.join(unknown_outputs(unknown[0], qualified))}), "
             f"all known from cycle {known}")
         passed = False
 
