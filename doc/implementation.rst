@@ -1241,7 +1241,9 @@ race the data into a flop on a long one.
 ``syn/pnr/gate_sim.py`` writes one bench per unit from the netlist's port
 list. It holds reset for 16 cycles and then drives every input with random
 values from a fixed seed (``GATE_SEED``, 1) for 3,000 cycles
-(``GATE_CYCLES``). Settings inputs (names with ``cfg``, ``bind``, ``tune``,
+(``GATE_CYCLES``). The inputs are drawn in the order of their names, so a
+routed netlist and a synthesized one with their ports in another order get
+the same stimulus. Settings inputs (names with ``cfg``, ``bind``, ``tune``,
 ``_sel`` or ``bank``) are held, and flush, abort, snapshot, gate and release
 inputs change in about one cycle of 32. The run is split into four phases
 (``GATE_PHASES``), and each later phase begins with another 16 cycles of
@@ -1249,14 +1251,38 @@ reset and a new draw of the settings. Before the first reset ends, the bench
 opens every table bank and writes each of its entries with random data,
 because a bank holds unknown data after power-up and must be loaded before a
 zone names it (Register map, Tables). Every output is traced at the falling
-edge of each cycle outside reset, and a value with an unknown bit fails the
-unit whatever the port.
+edge of each cycle outside reset.
+
+The write buffers of ``wp_wenc`` hold unknown data until an entry is
+written, and random reads would return it. The bench therefore drives the
+buffer ports of ``wp_wenc`` from models of the LDPC encoder and the output
+stage, which follow the start, busy, done and release handshakes of the two
+stages. Between its start and its done the encoder model writes the sector's
+parity blocks (NB - MB to NB - 1) and reads only blocks that the intake or
+it has written. Between its start and its release the output model reads
+blocks 0 to NB - 1. Both models read the unit's outputs at the clock edge and
+answer from the next falling edge. The same bench draws the write settings
+with MB from 3 to 8 and NB from MB + 1 to 96 (Register map), gives a flush
+as a single cycle (Interface specification, Flush and reset) in about one
+cycle of 1,024, and drains a sector in about one cycle of 256, so that most
+sectors reach both stages. In the run of the synthesized netlist six sectors
+were encoded and five were read out.
 
 A unit passes when every traced output of the netlist is known in every cycle
-after reset and equals the RTL's. The bench also reads every flop of the
-netlist. It lists the flops that reset leaves unknown, and it fails the unit
-when a flop that was known after reset turns unknown later, because that
-means a control decision read a flop without reset. The target exits non-zero
+after reset and equals the RTL's. The only exception is a data output that
+the specification leaves undefined while its valid is low. The script lists
+each such port, with its valid and the reason, in one table
+(``QUALIFIED``), and it passes unknown bits of the port only in cycles where
+the valid is known and low. The valid must be known in every cycle, and the
+port must equal the RTL's in every cycle, valid or not. The table holds one
+port, ``m_score`` of ``wp_frame_score`` with ``m_valid`` (Equalizer and
+framing, Mark correlator), because the correlator's data pipeline has no
+reset and the framer reads a score only with its valid.
+
+The bench also reads every flop of the netlist. It lists the flops that
+reset leaves unknown, and it fails the unit when a flop that was known after
+reset turns unknown later, because that means a control decision read a flop
+without reset. The target exits non-zero
 when a unit fails or has no routed netlist, and it prints a pass and fail
 count.
 
@@ -1337,20 +1363,21 @@ units that have no layout.
      - The inverse codebook flags (``inv_valid_reg``), which are table state
        cleared by OPEN, and the output FIFO's fields behind its count
    * - ``wp_wenc``
-     - Synthesized
+     - Synthesized, b3fee53
      - Pass
      - 2 of 1,067
-     - None
+     - None. The two flops are the codebook RAM's read row
+       (``rrow_reg``), which selects read data only and is loaded by the
+       first read
    * - ``wp_wenc``
-     - Routed, 06a6dc5
+     - Routed, 06a6dc5, earlier bench
      - Fail
      - 2 of 1,067
-     - None. The data outputs ``out_rd_data`` and ``enc_buf_rdata`` are
+     - None. The data outputs ``out_rd_data`` and ``enc_buf_rdata`` were
        unknown in 356 cycles from cycle 2,645, and unknown in the RTL run in
-       the same cycles, because the random stimulus reads buffer entries that
-       it never wrote. No known value differs from the RTL, and every control
-       output is known. The routed netlist has its ports in another order, so
-       its stimulus differs from that of the synthesized run, which passes
+       the same cycles, because the random stimulus of the earlier bench read
+       buffer entries that it never wrote. No known value differed from the
+       RTL, and every control output was known
    * - ``wp_ldpc_enc``
      - Routed
      - Pass
@@ -1363,20 +1390,28 @@ units that have no layout.
      - 0 of 2,032
      - None
    * - ``wp_interp``
-     - Synthesized
+     - Synthesized, 2ab5c4e
      - Pass
      - 44 of 5,310
      - The zero-phase start's ``ref_angle_reg``, ``a_angle_reg``,
        ``phase_reg`` and ``jump_phase_reg``, read only while ``jump_valid`` is
        set, by which time the gated run has loaded them
    * - ``wp_frame_score``
-     - Routed, 3ac0c0e
+     - Synthesized, b3fee53
+     - Pass
+     - 172 of 783
+     - None. The unknown flops are the data registers ``b_half_reg`` and
+       ``c_score_reg`` (``m_score``), read only behind the reset valid
+       chain. ``m_score`` is unknown in cycles 1 to 4 after reset, in the RTL
+       run as well, while ``m_valid`` is low
+   * - ``wp_frame_score``
+     - Routed, 3ac0c0e, earlier bench
      - Fail
      - 172 of 782
-     - None. The data output ``m_score`` is unknown in cycles 1 and 2 after
+     - None. The data output ``m_score`` was unknown in cycles 1 and 2 after
        reset, in the RTL run as well, because the correlator's data pipeline
-       has no reset and the slice has no valid output. It is known from cycle
-       3 on and never differs from the RTL
+       has no reset and the slice had no valid output then. It was known from
+       cycle 3 on and never differed from the RTL
    * - ``wp_sbuf_arb_slice``
      - Routed, 60bd206
      - Pass
@@ -1397,15 +1432,26 @@ units that have no layout.
 The routed netlists of ``wp_agc`` and ``wp_metrics`` come from the layout run
 of revision c00ffa0, whose RTL of the two units equals this revision's except
 that the ``fe_cfg`` input of ``wp_agc`` has since grown from 272 to 288 bits,
-which the unit does not read. They were run with the bench as it was then (without the table load). The other
-rows are of this revision's RTL. Every control output of every unit in the
-table is known from the first cycle after reset, and every known value equals
-the RTL's. Two routed runs fail the script's stricter rule that every output
-is known, on data outputs that are unknown in the RTL run as well: the buffer
-read data of ``wp_wenc`` and the first two scores of ``wp_frame_score``.
+which the unit does not read. They were run with the bench as it was then
+(without the table load). The synthesized ``wp_wenc`` and
+``wp_frame_score`` (revision b3fee53) and the synthesized ``wp_interp`` (the
+synthesis step of the layout run of revision 2ab5c4e, whose RTL of the unit
+is this revision's) were run with this revision's bench. The other rows were
+run with the earlier bench, which drew the inputs in the netlist's port order
+and drove the buffer ports of ``wp_wenc`` at random, and are of this
+revision's RTL except for ``wp_frame_score``, which has since gained
+``m_valid``. The new rows were run with ``make pnr-synth`` and ``make
+gate-sim-synth`` with ``PNR_UNITS`` and ``GATE_UNITS`` naming ``wp_wenc`` and
+``wp_frame_score``, and with ``make gate-sim-synth GATE_UNITS=wp_interp`` with
+``PNR_BUILD`` naming the build folder of the layout run. Every control output
+of every unit in the table is known from the first cycle after reset, and
+every known value equals the RTL's. The two routed runs that fail were of the
+earlier bench and RTL. Their synthesized netlists pass with this revision's
+bench and RTL, but the routed netlists were not kept, so the fixes have not
+been run on a routed ``wp_wenc`` or ``wp_frame_score``.
 
 Four units needed RTL changes to pass, all of them resets of small registers
-and none of a storage array:
+and none of a storage array, and the mark correlator gained a valid:
 
 * ``wp_sched``: the output-stage registers (job, decode, cancel, release
   offer, metrics, ``res_slot``) are reset, ``held_seq_reg`` loads the head's
@@ -1415,6 +1461,15 @@ and none of a storage array:
   after reset (two flops).
 * ``wp_interp``: the zero-phase start's drift register is reset (12 flops),
   which keeps ``ip_zps_freq`` known from reset.
+* ``wp_frame_score``: the correlator has an ``m_valid`` output (one reset
+  flop), three cycles after ``s_valid``, and the framer loads each mark's
+  previous scores with it, so the scores are qualified by a valid at the
+  slice's ports (Equalizer and framing, Mark correlator). The 88 score flops
+  are not reset, because the framer never reads a score without its valid.
+  The bound checker of ``wp_frame`` asserts that both valids equal the
+  stage-4 beat. ``tb_timing`` (25 tests) and the CI selection of ``tb_top``
+  (30 tests), with ``sync_marks`` and ``recovery_traffic``, pass bit-exact on
+  revision b3fee53.
 * ``wp_det``: every job-table field but the binding record, the descriptor
   outputs, ``cancel_slot_reg``, ``done_slot_reg`` and the engine bookkeeping
   (engine job and window, seam and carry state) are reset. The netlist read
@@ -1634,10 +1689,15 @@ What was not done
   that were laid out.
 * Several units have no layout on this revision (see Units not laid out).
   The gate-level run from unknown values covers the routed netlists of nine
-  units and three slices and the synthesized netlists of four more units,
-  but not the slices of ``wp_ldpc_dec`` and ``wp_eq``.
+  units and three slices and the synthesized netlists of four more units
+  and one slice, but not the slices of ``wp_ldpc_dec`` and ``wp_eq``. Only
+  the synthesized ``wp_wenc``, ``wp_frame_score`` and ``wp_interp`` were run
+  with this revision's bench, and the routed ``wp_wenc`` and
+  ``wp_frame_score`` were not run with it, because their netlists were not
+  kept.
 * The units whose RTL changed for the gate-level run (``wp_sched``,
-  ``wp_wenc``, ``wp_interp``, ``wp_det``), and ``wp_ctrl``, ``wp_agc``,
+  ``wp_wenc``, ``wp_interp``, ``wp_det``, ``wp_frame`` and
+  ``wp_frame_score``), and ``wp_ctrl``, ``wp_agc``,
   ``wp_ldpc_enc`` and ``wp_release``, keep the synthesis figures of their
   earlier revisions in the results table above (see Results).
 * The top-level test on netlists replaces eleven units at most. ``wp_eq``,
