@@ -1443,7 +1443,11 @@ revision's RTL except for ``wp_frame_score``, which has since gained
 ``m_valid``. The new rows were run with ``make pnr-synth`` and ``make
 gate-sim-synth`` with ``PNR_UNITS`` and ``GATE_UNITS`` naming ``wp_wenc`` and
 ``wp_frame_score``, and with ``make gate-sim-synth GATE_UNITS=wp_interp`` with
-``PNR_BUILD`` naming the build folder of the layout run. Every control output
+``PNR_BUILD`` naming the build folder of the layout run. With the same bench
+the synthesized netlists of ``wp_cond``, ``wp_timing_loop``, ``wp_agc`` and
+``wp_ctrl`` of revision bc4c4b4 pass as well, with no flop unknown after
+reset (392, 412, 453 and 2,032 flops), and are not listed in the table.
+Every control output
 of every unit in the table is known from the first cycle after reset, and
 every known value equals the RTL's. The two routed runs that fail were of the
 earlier bench and RTL. Their synthesized netlists pass with this revision's
@@ -1691,10 +1695,13 @@ What was not done
   The gate-level run from unknown values covers the routed netlists of nine
   units and three slices and the synthesized netlists of four more units
   and one slice, but not the slices of ``wp_ldpc_dec`` and ``wp_eq``. Only
-  the synthesized ``wp_wenc``, ``wp_frame_score`` and ``wp_interp`` were run
-  with this revision's bench, and the routed ``wp_wenc`` and
+  the synthesized ``wp_wenc``, ``wp_frame_score``, ``wp_interp``,
+  ``wp_cond``, ``wp_timing_loop``, ``wp_agc`` and ``wp_ctrl`` were run with
+  this revision's bench, and the routed ``wp_wenc`` and
   ``wp_frame_score`` were not run with it, because their netlists were not
-  kept.
+  kept. The routed netlist of the ``wp_interp`` layout run of revision
+  2ab5c4e was not simulated, because that layout was still in detailed
+  routing when these results were recorded.
 * The units whose RTL changed for the gate-level run (``wp_sched``,
   ``wp_wenc``, ``wp_interp``, ``wp_det``, ``wp_frame`` and
   ``wp_frame_score``), and ``wp_ctrl``, ``wp_agc``,
