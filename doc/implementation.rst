@@ -1444,9 +1444,12 @@ revision's RTL except for ``wp_frame_score``, which has since gained
 gate-sim-synth`` with ``PNR_UNITS`` and ``GATE_UNITS`` naming ``wp_wenc`` and
 ``wp_frame_score``, and with ``make gate-sim-synth GATE_UNITS=wp_interp`` with
 ``PNR_BUILD`` naming the build folder of the layout run. With the same bench
-the synthesized netlists of ``wp_cond``, ``wp_timing_loop``, ``wp_agc`` and
-``wp_ctrl`` of revision bc4c4b4 pass as well, with no flop unknown after
-reset (392, 412, 453 and 2,032 flops), and are not listed in the table.
+the synthesized netlists of ``wp_cond``, ``wp_timing_loop``, ``wp_agc``,
+``wp_ctrl``, ``wp_wout``, ``wp_ldpc_enc``, ``wp_metrics`` and ``wp_release``
+of revision bc4c4b4 pass as well, with the same counts of flops unknown after
+reset as in the table, and are not listed in it. In the ``wp_wout`` run its
+672 rate FIFO flops stay unknown to the end, so that run never writes the
+FIFO.
 Every control output
 of every unit in the table is known from the first cycle after reset, and
 every known value equals the RTL's. The two routed runs that fail were of the
@@ -1694,12 +1697,11 @@ What was not done
 * Several units have no layout on this revision (see Units not laid out).
   The gate-level run from unknown values covers the routed netlists of nine
   units and three slices and the synthesized netlists of four more units
-  and one slice, but not the slices of ``wp_ldpc_dec`` and ``wp_eq``. Only
-  the synthesized ``wp_wenc``, ``wp_frame_score``, ``wp_interp``,
-  ``wp_cond``, ``wp_timing_loop``, ``wp_agc`` and ``wp_ctrl`` were run with
-  this revision's bench, and the routed ``wp_wenc`` and
-  ``wp_frame_score`` were not run with it, because their netlists were not
-  kept. The routed netlist of the ``wp_interp`` layout run of revision
+  and one slice, but not the slices of ``wp_ldpc_dec`` and ``wp_eq``. Of
+  the synthesized netlists, those of ``wp_sched``, ``wp_det`` and the slices
+  other than ``wp_frame_score`` were not run with this revision's bench, and
+  no routed netlist was run with it. The routed ``wp_wenc`` and
+  ``wp_frame_score`` were not kept. The routed netlist of the ``wp_interp`` layout run of revision
   2ab5c4e was not simulated, because that layout was still in detailed
   routing when these results were recorded.
 * The units whose RTL changed for the gate-level run (``wp_sched``,
