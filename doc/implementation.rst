@@ -1445,8 +1445,8 @@ gate-sim-synth`` with ``PNR_UNITS`` and ``GATE_UNITS`` naming ``wp_wenc`` and
 ``wp_frame_score``, and with ``make gate-sim-synth GATE_UNITS=wp_interp`` with
 ``PNR_BUILD`` naming the build folder of the layout run. With the same bench
 the synthesized netlists of ``wp_cond``, ``wp_timing_loop``, ``wp_agc``,
-``wp_ctrl``, ``wp_wout``, ``wp_ldpc_enc``, ``wp_metrics`` and ``wp_release``
-of revision bc4c4b4 pass as well, with the same counts of flops unknown after
+``wp_ctrl``, ``wp_wout``, ``wp_ldpc_enc``, ``wp_metrics``, ``wp_release``
+and ``wp_sched`` of revision bc4c4b4 pass as well, with the same counts of flops unknown after
 reset as in the table, and are not listed in it. In the ``wp_wout`` run its
 672 rate FIFO flops stay unknown to the end, so that run never writes the
 FIFO.
@@ -1698,7 +1698,7 @@ What was not done
   The gate-level run from unknown values covers the routed netlists of nine
   units and three slices and the synthesized netlists of four more units
   and one slice, but not the slices of ``wp_ldpc_dec`` and ``wp_eq``. Of
-  the synthesized netlists, those of ``wp_sched``, ``wp_det`` and the slices
+  the synthesized netlists, those of ``wp_det`` and the slices
   other than ``wp_frame_score`` were not run with this revision's bench, and
   no routed netlist was run with it. The routed ``wp_wenc`` and
   ``wp_frame_score`` were not kept. The routed netlist of the ``wp_interp`` layout run of revision
