@@ -1447,7 +1447,8 @@ gate-sim-synth`` with ``PNR_UNITS`` and ``GATE_UNITS`` naming ``wp_wenc`` and
 the synthesized netlists of ``wp_cond``, ``wp_timing_loop``, ``wp_agc``,
 ``wp_ctrl``, ``wp_wout``, ``wp_ldpc_enc``, ``wp_metrics``, ``wp_release``
 and ``wp_sched`` of revision bc4c4b4 pass as well, with the same counts of flops unknown after
-reset as in the table, and are not listed in it. In the ``wp_wout`` run its
+reset as in the table except ``wp_sched`` (4,051 of 5,664, against 4,322 in
+its routed run), and are not listed in it. In the ``wp_wout`` run its
 672 rate FIFO flops stay unknown to the end, so that run never writes the
 FIFO.
 Every control output
