@@ -45,7 +45,11 @@ ENGINE_FILES   := rtl/wp_acs.v rtl/wp_ddnp.v rtl/wp_sova_mask.v rtl/wp_sova_pm.v
 ENGINE_DIR     := $(BUILD)/engine
 VFLAGS_ENGINE  := --cc --lib-create wp_sova --top-module wp_sova --assert \
                   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-                  -I$(ENGINE_DIR)/include -j $(JOBS) --output-groups 0 $(COVER_FLAGS)
+                  -I$(ENGINE_DIR)/include -j $(JOBS) --output-groups 0 $(COVER_FLAGS) $(ENGINE_EXTRA_FLAGS)
+
+# The gate-level top-level build verilates the engine's netlist instead
+ENGINE_SOURCES     ?= $(ENGINE_FILES)
+ENGINE_EXTRA_FLAGS ?=
 
 # Sub-makes join the jobserver when make runs with -j, and take JOBS otherwise
 SUB_JOBS      = $(if $(filter -j%,$(MAKEFLAGS)),,-j $(JOBS))
@@ -125,7 +129,7 @@ endef
 build-engine: FORCE
 	@mkdir -p $(ENGINE_DIR)/include
 	cp rtl/*.vh $(ENGINE_DIR)/include/
-	$(VERILATOR) $(VFLAGS_ENGINE) $(ENGINE_FILES) -Mdir $(ENGINE_DIR) > $(ENGINE_DIR)/build.log 2>&1 \
+	$(VERILATOR) $(VFLAGS_ENGINE) $(ENGINE_SOURCES) -Mdir $(ENGINE_DIR) > $(ENGINE_DIR)/build.log 2>&1 \
 	  || { tail -40 $(ENGINE_DIR)/build.log; exit 1; }
 	$(if $(COVER_FLAGS),$(ENGINE_KEEP))
 	$(MAKE) --no-print-directory -C $(ENGINE_DIR) -f Vwp_sova.mk -f $(CURDIR)/dv/bench.mk $(SUB_JOBS) \

@@ -15,7 +15,10 @@ FLOW_HOME = os.environ.get("FLOW_HOME", "")
 CELL_DIR = os.path.join(FLOW_HOME, "platforms", "asap7", "verilog", "stdcell")
 MACRO_MODELS = os.path.join(ROOT, "syn", "models", "asap7_macros.v")
 BENCH_FILES = os.path.join(ROOT, "dv", "tb_top", "files.f")
-NETLISTS = {"synth": ("pnr_synth", "1_2_yosys.v"), "final": ("pnr", "6_final.v")}
+NETLISTS = {"synth": ("pnr_synth", "1_2_yosys.v"), "final": ("pnr", "6_final.v"), "unit": ("synth", "")}
+ENGINE = "wp_sova"
+ARRAY = "wp_det"
+ENGINE_PIN = re.compile(r"^g_engine\[(\d+)\]\.u_sova\.(\w+)$")
 
 MODULE = re.compile(r"^\s*module\s+([A-Za-z_]\w*)", re.M)
 BIND = re.compile(r"^[ \t]*bind\s+([A-Za-z_]\w*)\s+([A-Za-z_]\w*)", re.M)
@@ -166,6 +169,36 @@ def bind_signals(body, checker, sources):
     return names
 
 
+def declaration(direction, name, width):
+    return f"{direction} wire {f'[{width - 1}:0] ' if width > 1 else ''}{name}"
+
+
+def array_wrapper(netlist, rtl_ports, engine_pins, folder):
+    """Write the array netlist under another name and a wp_det around it and its engines."""
+    copy = os.path.join(folder, "wp_det_array.v")
+    with open(netlist) as source, open(copy, "w") as target:
+        target.write(re.sub(r"^(\s*module\s+)wp_det\b", r"\1wp_det_array", source.read(), count=1, flags=re.M))
+    lines = ["// Detector array netlist with its engines", "module wp_det ("]
+    lines.append(",\n".join(f"    {declaration(direction, name, width)}"
+                            for name, (direction, width) in sorted(rtl_ports.items())))
+    lines.append(");")
+    engines = sorted({engine for engine, _ in engine_pins})
+    for (engine, pin), (_, width) in sorted(engine_pins.items()):
+        lines.append(f"  {declaration('', f'engine{engine}_{pin}', width).strip()};")
+    connections = [f"    .{name}({name})" for name in sorted(rtl_ports)]
+    connections += [f"    .\\g_engine[{engine}].u_sova.{pin} (engine{engine}_{pin})"
+                    for engine, pin in sorted(engine_pins)]
+    lines.append("  wp_det_array u_array (\n" + ",\n".join(connections) + "\n  );")
+    for engine in engines:
+        pins = [f"    .{pin}(engine{engine}_{pin})" for number, pin in sorted(engine_pins) if number == engine]
+        lines.append(f"  wp_sova u_engine{engine} (\n" + ",\n".join(pins) + "\n  );")
+    lines.append("endmodule")
+    wrapper = os.path.join(folder, "wp_det_wrapper.v")
+    with open(wrapper, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    return [copy, wrapper]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True)
@@ -207,7 +240,7 @@ def main():
     netlists = {}
     flow_folder, netlist_name = NETLISTS[arguments.stage]
     for unit in units:
-        settings = unit_settings(unit)
+        settings = unit_settings(unit) if arguments.stage != "unit" else {}
         if settings is None:
             log(f"{unit} FAIL, no flow configuration syn/pnr/{unit}/config.mk")
             failed = True
@@ -222,8 +255,8 @@ def main():
             log(f"{unit} FAIL, not defined exactly once in the RTL file list, in a file of its own")
             failed = True
             continue
-        netlist = os.path.join(flow_build, flow_folder, unit, "results", "asap7", unit, "base",
-                               netlist_name)
+        netlist = (os.path.join(flow_build, flow_folder, unit, f"{unit}.v") if arguments.stage == "unit" else
+                   os.path.join(flow_build, flow_folder, unit, "results", "asap7", unit, "base", netlist_name))
         layout_netlist = os.path.join(flow_build, "pnr", unit, "results", "asap7", unit, "base",
                                       netlist_name)
         if arguments.stage == "synth" and not os.path.isfile(netlist) and os.path.isfile(layout_netlist):
@@ -250,6 +283,28 @@ def main():
             log(f"{unit} FAIL, the port list of the RTL or the netlist could not be read")
             failed = True
             continue
+
+        # Take the engine pins that unit synthesis makes ports of the array
+        engine_pins = {}
+        if unit == ARRAY and arguments.stage == "unit":
+            engine_ports = port_list(
+                f"read_slang -I{ROOT}/rtl --top {ENGINE} --ignore-assertions "
+                + " ".join(os.path.join(ROOT, path) for path in rtl_files),
+                os.path.join(build, f"{ENGINE}_rtl_ports.log")) or {}
+            flipped = {"input": "output", "output": "input"}
+            for name in [name for name in gate_ports if ENGINE_PIN.match(name)]:
+                engine, pin = ENGINE_PIN.match(name).groups()
+                direction, width = gate_ports.pop(name)
+                engine_pins[(int(engine), pin)] = (direction, width)
+                if engine_ports.get(pin) != (flipped.get(direction), width):
+                    log(f"{unit} engine pin {name}: netlist {direction} {width}, engine {engine_ports.get(pin)}")
+                    failed = True
+            engines = sorted({engine for engine, _ in engine_pins})
+            if not engines or any(len([key for key in engine_pins if key[0] == engine]) != len(engine_ports)
+                                  for engine in engines):
+                log(f"{unit} FAIL, the netlist does not hold every pin of each engine as a port")
+                failed = True
+                continue
         if rtl_ports != gate_ports:
             for name in sorted(set(rtl_ports) | set(gate_ports)):
                 if rtl_ports.get(name) != gate_ports.get(name):
@@ -258,10 +313,17 @@ def main():
             failed = True
             continue
         log(f"{unit} netlist {netlist}, {len(gate_ports)} ports as in the RTL")
+        if engine_pins:
+            log(f"{unit} {len(engine_pins)} engine pins of {len({key[0] for key in engine_pins})} engines, "
+                "joined to the engines in a wrapper")
+            netlist = array_wrapper(netlist, rtl_ports, engine_pins, build)
         netlists[unit] = (netlist, set(gate_ports))
     if failed:
         log("FAIL, the gate build was not made")
         return 1
+
+    # Verilate a netlist engine into the engine library in place of its RTL
+    engine_netlist = netlists.pop(ENGINE, (None,))[0]
 
     # Modules that exist only inside the replaced units
     modules = set(defined)
@@ -285,7 +347,13 @@ def main():
             if child not in inside:
                 inside.add(child)
                 stack.append(child)
-    gone = inside - reachable
+    engine_modules, stack = {ENGINE}, [ENGINE]
+    while stack:
+        for child in children.get(stack.pop(), ()):
+            if child not in engine_modules:
+                engine_modules.add(child)
+                stack.append(child)
+    gone = inside - reachable - engine_modules
 
     # Leave out binds into the replaced units unless they read unit ports only
     replaced_files = {defined[unit][0] for unit in netlists}
@@ -303,6 +371,11 @@ def main():
             text = handle.read()
         pieces, last, changed = [], 0, False
         for start, end, target, checker, body in bind_statements(text):
+            if target in engine_modules:
+                # The engine library build takes these files or, for a netlist engine, leaves them out
+                if engine_netlist:
+                    left_out.append(f"{checker} in {target} ({entry}), the engine library holds the netlist")
+                continue
             if target in netlists:
                 signals = bind_signals(body, checker, [os.path.join(ROOT, path) for path in sources])
                 if signals is not None and set(signals) <= netlists[target][1]:
@@ -339,7 +412,8 @@ def main():
         log(f"FAIL, expected five RVT cell model files with flop output buffers and empty.v in "
             f"{CELL_DIR}, found {len(cells)}")
         return 1
-    file_list += [netlist for netlist, _ in netlists.values()]
+    file_list += [path for netlist, _ in netlists.values()
+                  for path in (netlist if isinstance(netlist, list) else [netlist])]
     file_list += cells + [MACRO_MODELS]
     # Check that every module of the build is defined once
     owners = {}
@@ -364,11 +438,21 @@ def main():
     command = ["make", "--no-print-directory", "-C", ROOT, f"BUILD={build}", f"JOBS={arguments.jobs}",
                f"BENCH_FILES_tb_top={list_path}",
                "BENCH_EXTRA_FLAGS=-Wno-SPECIFYIGN -Wno-TIMESCALEMOD", "build-tb_top"]
+    if engine_netlist:
+        # The library has no timing, so the flop output delay is dropped. Its
+        # flops share one ideal clock, and the wrapper samples its outputs as
+        # it does those of the RTL engine.
+        command += [f"ENGINE_SOURCES={' '.join([engine_netlist] + cells + [MACRO_MODELS])}",
+                    "ENGINE_EXTRA_FLAGS=--no-timing -Wno-SPECIFYIGN -Wno-TIMESCALEMOD"]
+        log(f"engine library from {engine_netlist}, log in {build}/engine/build.log")
     if stream(command, os.path.join(build, "make_build.log")) != 0:
         log(f"FAIL, the gate-level build of tb_top failed (see {build}/make_build.log)")
         return 1
-    with open(os.path.join(bench_build, "build.log"), errors="replace") as handle:
-        warnings = [line for line in handle if re.match(r"%Warning-(PINMISSING|PINNOTFOUND|MODDUP)", line)]
+    warnings = []
+    for path in [os.path.join(bench_build, "build.log")] + ([os.path.join(build, "engine", "build.log")]
+                                                           if engine_netlist else []):
+        with open(path, errors="replace") as handle:
+            warnings += [line for line in handle if re.match(r"%Warning-(PINMISSING|PINNOTFOUND|MODDUP)", line)]
     if warnings:
         for line in warnings[:10]:
             log(f"  {line.rstrip()}")
@@ -399,7 +483,7 @@ def main():
         passed = passed and result == "PASS"
         log(f"{name} {result}")
     log(f"{'PASS' if passed else 'FAIL'}, {arguments.test} with gate-level "
-        f"{' '.join(netlists)} (exit {code}, {seconds:.0f} s)")
+        f"{' '.join(units)} (exit {code}, {seconds:.0f} s)")
     return 0 if passed else 1
 
 
