@@ -1443,6 +1443,14 @@ netlist is the one of the flow's synthesis step (``1_2_yosys.v``), which
 ``make pnr``, and ``PNR_BUILD`` to read the netlists from another build
 folder.
 
+``GATE_TOP_STAGE=unit`` takes the netlists of ``make synth`` instead
+(``build/synth/<unit>/<unit>.v``), which are the netlists timed in the unit
+results above. The stage is there for ``wp_eq``, ``wp_frame``, ``wp_sbuf``,
+``wp_ldpc_dec``, ``wp_det`` and ``wp_sova``, because these units have no
+flow configuration of their own, only slices. The stage checks
+neither a flow configuration nor its parameters, since ``make synth``
+synthesizes every unit with its default parameters.
+
 .. code-block:: sh
 
    make pnr-synth PNR_UNITS="wp_agc wp_cond wp_timing_loop"
@@ -1450,6 +1458,8 @@ folder.
    make gate-top GATE_TOP_UNITS="wp_cond wp_timing_loop" GATE_TOP_STAGE=final
    make gate-top GATE_TOP_TEST=clean_2g2_512,write_encode_time \
      GATE_TOP_UNITS="wp_sched wp_release wp_metrics wp_agc wp_cond wp_timing_loop wp_ctrl wp_wout wp_wenc wp_ldpc_enc"
+   make synth SYNTH_UNITS="wp_det wp_sova"
+   make gate-top GATE_TOP_STAGE=unit GATE_TOP_UNITS="wp_det wp_sova" JOBS=3
 
 ``syn/pnr/gate_top.py`` first checks that each netlist stands for the unit
 that ``rtl/wp_top.v`` instantiates. The unit's flow configuration must set no
@@ -1462,6 +1472,31 @@ unit and adds the netlists, the ASAP7 RVT cell models and ``empty.v`` from
 the platform's ``verilog/stdcell`` folder, and the macro models in
 ``syn/models/asap7_macros.v``. The RTL files of a unit's submodules stay in
 the list, but nothing instantiates them.
+
+Detector array and engines
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Unit synthesis reads the engines of ``wp_det`` as black boxes and turns
+their pins into ports of the array (``g_engine[3].u_sova.s_bind``), so the
+array netlist is not the unit. With ``GATE_TOP_STAGE=unit`` the script
+checks every such port against the port of the same name in the ``wp_sova``
+RTL, with the opposite direction and the same width, and requires every pin
+of each engine. The ports that remain must equal the ``wp_det`` RTL ports.
+The netlist is then written under the name ``wp_det_array``, and a wrapper
+named ``wp_det`` with the RTL ports instantiates it and eight ``wp_sova``
+engines, each pin joined to its port of the array. Both files are in the
+build folder (``wp_det_array.v`` and ``wp_det_wrapper.v``).
+
+The engines are the RTL engine library of the bench unless ``wp_sova`` is
+named too. Then the ``make synth`` netlist of ``wp_sova`` is verilated once
+into the engine library (``ENGINE_SOURCES``) with the cell and macro models,
+and the eight engines share its code, as they share the RTL engine's. The
+library is built with ``--no-timing``, so the 10 ps flop-output delay
+described below is dropped inside it. All its flops sit on one ideal clock,
+and the library wrapper samples the engine outputs at the clock edge as it
+does for the RTL engine, so no race between RTL and netlist flops can occur
+at the engine pins. ``wp_sova_chk`` reads engine internals and is left out
+with a netlist engine.
 
 A bound checker that reads signals inside a replaced unit cannot bind into
 its netlist. Such a bind is left out of a copy of its bench file in
@@ -1620,6 +1655,60 @@ changed to the inverting flop (``DFFHQNx1`` driving the port from ``QN``).
 from the written data and from the model. That run, and the rows marked
 "no delay", used the cell models before the flop-output delay was added.
 
+Large units
+~~~~~~~~~~~
+
+The five largest units were started with the netlists of ``make synth``
+(``GATE_TOP_STAGE=unit``), one large unit per build and every other unit
+RTL, with the tests ``clean_2g2_512`` and ``noisy_512``. The netlists were
+synthesized from revision 2ab5c4e, whose RTL is this revision's, and their
+cell counts equal those of the unit results above. No run reached its test.
+The builds ran on a shared machine at a load of 23 to 27 on eight cores,
+with ``JOBS=2``, and were stopped at the end of the working day at the
+point given below. ``wp_sbuf`` and ``wp_ldpc_dec`` were not started.
+
+.. list-table:: Large units on their unit synthesis netlists (make gate-top GATE_TOP_STAGE=unit)
+   :header-rows: 1
+   :widths: 18 16 66
+
+   * - Replaced unit
+     - Cells
+     - Outcome
+   * - ``wp_eq``
+     - 95,695
+     - Not run. The port check passed and ``wp_eq_chk`` was left out (it
+       reads ``dec_trained``). Verilator took 50 minutes of wall time
+       (853 s of CPU time) and 3.5 GB to write 273 MB of C++ in 344 files,
+       and 219 of the files had been compiled 110 minutes after the start,
+       when the build was stopped.
+   * - ``wp_frame``
+     - 79,878
+     - Not run. The port check passed. The build was stopped in its C++
+       compile, 179 of its files compiled after 85 minutes.
+   * - ``wp_det`` with ``wp_sova``
+     - 40,629 and 230,428
+     - Not run. The port checks passed for the array, its 392 engine pins
+       (49 on each of eight engines) and the engine. ``wp_det_chk``,
+       ``wp_det_jobs_chk`` and ``wp_sova_chk`` were left out, and
+       ``wp_mtr_bound_chk`` was kept, because it reads the array's ports
+       only. The engine library had been in Verilator for 41 minutes
+       (13 minutes of CPU time, 3.7 GB resident) when the build was stopped,
+       because it held the lock for large jobs that another job waited on
+       and could not have finished that day.
+   * - ``wp_sbuf``
+     - 294,812
+     - Not started. Its unit synthesis takes 53 minutes on an idle machine,
+       and its netlist is three times that of ``wp_eq``, whose build did not
+       finish.
+   * - ``wp_ldpc_dec``
+     - 460,276
+     - Not started, for the same reason (76 minutes of synthesis, five times
+       the cells of ``wp_eq``).
+
+Unit synthesis of the four netlists took 668 s (``wp_eq``), 1,088 s
+(``wp_frame``), 433 s (``wp_det``) and 2,775 s (``wp_sova``) on the same
+machine, with 697, 481, 513 and 1,398 MB of peak memory in Yosys.
+
 What was not done
 -----------------
 
@@ -1642,9 +1731,12 @@ What was not done
   earlier revisions in the results table above (see Results).
 * The top-level test on netlists replaces eleven units at most. ``wp_eq``,
   ``wp_frame``, ``wp_sbuf``, ``wp_det`` with its engines and ``wp_ldpc_dec``
-  stay RTL in every run.
-  ``wp_det`` is laid out with black-boxed engines, so its netlist is not the
-  unit, and the others were not tried.
+  have not passed a top-level test as netlists. The builds of ``wp_eq``,
+  ``wp_frame`` and ``wp_det`` with ``wp_sova`` were stopped before their
+  tests, and ``wp_sbuf`` and ``wp_ldpc_dec`` were not started (see Large
+  units).
+* The wrapper that joins the ``wp_det`` array netlist to its engines was
+  written and its ports checked, but no build compiled it into ``tb_top``.
 * No top-level run used routed netlists of more than ``wp_cond`` and
   ``wp_timing_loop``.
 * Only the tests named in the gate-level results were run on netlists, not
