@@ -1557,7 +1557,10 @@ have. Verilator 5.052 evaluates the cell models' UDP tables, the flops of the
 SEQ library included. The target fails when a netlist is missing or fails a
 check above, when the build fails or warns of a missing pin or a duplicate
 module, or when the run does not end with a pass line for every test named
-and no failure.
+and no failure. Note that the bench is verilated with ``-Wno-lint``, which
+turns off the missing-pin warning (``PINMISSING``), so that part of the
+check cannot fail. A netlist instance has every pin connected because its
+ports equal the RTL's, which the port check above compares.
 
 The flop outputs of the SEQ models are delayed by 10 ps in a copy under
 ``build/gate_top/models``, as in ``make gate-sim``. Without the delay,
@@ -1736,7 +1739,10 @@ What was not done
   tests, and ``wp_sbuf`` and ``wp_ldpc_dec`` were not started (see Large
   units).
 * The wrapper that joins the ``wp_det`` array netlist to its engines was
-  written and its ports checked, but no build compiled it into ``tb_top``.
+  written and its ports checked, and Verilator linted it with the array
+  netlist, the cell models and the RTL engine (22 minutes, 1.6 GB, no
+  error), but no build compiled it into ``tb_top``. The lint ran with the
+  bench's ``-Wno-lint``, so it did not report a missing pin.
 * No top-level run used routed netlists of more than ``wp_cond`` and
   ``wp_timing_loop``.
 * Only the tests named in the gate-level results were run on netlists, not
