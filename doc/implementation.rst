@@ -1682,12 +1682,13 @@ point given below. ``wp_sbuf`` and ``wp_ldpc_dec`` were not started.
      - Not run. The port check passed and ``wp_eq_chk`` was left out (it
        reads ``dec_trained``). Verilator took 50 minutes of wall time
        (853 s of CPU time) and 3.5 GB to write 273 MB of C++ in 344 files,
-       and 219 of the files had been compiled 110 minutes after the start,
+       and 309 of the files had been compiled 131 minutes after the start,
        when the build was stopped.
    * - ``wp_frame``
      - 79,878
-     - Not run. The port check passed. The build was stopped in its C++
-       compile, 179 of its files compiled after 85 minutes.
+     - Not run. The port check passed. Verilator took 31 minutes (609 s of
+       CPU time) and 2.8 GB, and 259 of its 279 C++ files had been compiled
+       102 minutes after the start, when the build was stopped.
    * - ``wp_det`` with ``wp_sova``
      - 40,629 and 230,428
      - Not run. The port checks passed for the array, its 392 engine pins

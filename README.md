@@ -246,7 +246,7 @@ the per-test results behind these rows.
 | mutants: 30 one-line RTL faults, each survivor caught by a new test or proved equivalent by eqy or mcy, at most two waived | 38 rows: the 30 drawn rows that remain and the eight that left the table when their lines were rewritten, back on the lines that now do their job. All 38 pass in `make mutants-ci` of `.ci/run` on two cores (revision 3ac0c0e): 35 killed by their tests, M07, M14 and M37 proved equivalent by eqy in the same run with their controls rejected, none waived. The verification chapter (Mutants) gives every row, the lines of the rows that came back, and the rows whose test changed | `make mutants-ci` | met |
 | Layout at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with separate minimum and maximum delays on all ports | ten units meet it, with no DRC violation and no open net: `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_ldpc_enc`, `wp_sched` and `wp_wenc` laid out on this revision's RTL, and `wp_agc`, `wp_metrics` and `wp_release` on revision c00ffa0 (RTL unchanged since). Worst setup slack at the slow corner +35.6 ps (`wp_release`) to +199.1 ps (`wp_ctrl`), worst hold slack at the fast corner +3.6 ps (`wp_ldpc_enc`) to +37.7 ps (`wp_sched`). `wp_wenc`, which had stopped in the hold repair after the clock tree under the earlier minimum input delay, met with the delay counted from the earliest flop clock and two macros per clock leaf (implementation chapter, Constraints). Every unit has one config and the one SDC. The slices of `wp_sova` (`wp_acs_slice`, the 16-state ACS array: +394.9 ps, hold +1.4 ps, 18,768 cells), `wp_frame` (`wp_frame_score`, one mark correlator: +82.2 ps, hold +14.6 ps, 27,669 cells) and `wp_sbuf` (`wp_sbuf_arb_slice`, the bank arbiter between flops: +44.1 ps, hold +16.3 ps) meet it too. The bare arbiter had missed setup by 79.8 ps on port-to-port paths that the unit drives from flops. `wp_interp`, `wp_det` and the slices of `wp_ldpc_dec` and `wp_eq` were not laid out on this revision | `make pnr`, `make pnr-report` | missed (units and slices not laid out) |
 | Gate level: started from X in Icarus, the netlist leaves reset with every control output known | 3,000 random cycles in four phases against the RTL, with every table bank loaded first. Every output of every netlist run is known after reset and equals the RTL's: the routed netlists of `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_ldpc_enc`, and `wp_sched` (this revision's RTL) and of `wp_agc` and `wp_metrics` (c00ffa0, same RTL except that the `fe_cfg` input of `wp_agc` has since grown from 272 to 288 bits, which the unit does not read), and the synthesized netlists of `wp_release`, `wp_wenc`, `wp_interp` and the `wp_det` array logic. The routed `wp_wenc` fails the script's rule that every output is known: its buffer read data is unknown in 356 cycles, in the RTL run as well, because the random stimulus reads entries it never wrote. Its control outputs are known and no known value differs. Of the slices, the routed `wp_acs_slice` and `wp_sbuf_arb_slice` pass, and the routed `wp_frame_score` fails the same rule because its score output, a data output with no valid beside it in the slice, is unknown in the first two cycles after reset, in the RTL run as well. No reset flop turns unknown later in any unit, so no control decision reads a flop without reset | `make gate-sim`, `make gate-sim-synth` | met for the control outputs of the twelve units and three slices run; two slices were not run |
-| Gate level: the synthesized netlist passes one top-level test | `clean_2g2_512`, `write_encode_time` and `noisy_512` pass (119, 370 and 212 checks) with `wp_sched`, `wp_release`, `wp_metrics`, `wp_agc`, `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_wenc`, `wp_ldpc_enc` and `wp_interp` replaced by their synthesized netlists of revision a879ccb, whose RTL is this revision's (60-minute build, 2,739 s run). `clean_2g2_512` also passes with the routed `wp_cond` and `wp_timing_loop`. The other units stay RTL, and the checkers that read internal nets of a replaced unit are left out. The netlists of `make synth` (`GATE_TOP_STAGE=unit`, revision 2ab5c4e, this revision's RTL) of `wp_eq`, `wp_frame` and `wp_det` with `wp_sova` passed the port checks, but their builds were stopped before `clean_2g2_512` and `noisy_512` ran (over 85 minutes each on a loaded machine), and `wp_sbuf` and `wp_ldpc_dec` were not started | `make gate-top` | met for eleven unit netlists; the five largest units have not run as netlists at the top level |
+| Gate level: the synthesized netlist passes one top-level test | `clean_2g2_512`, `write_encode_time` and `noisy_512` pass (119, 370 and 212 checks) with `wp_sched`, `wp_release`, `wp_metrics`, `wp_agc`, `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_wenc`, `wp_ldpc_enc` and `wp_interp` replaced by their synthesized netlists of revision a879ccb, whose RTL is this revision's (60-minute build, 2,739 s run). `clean_2g2_512` also passes with the routed `wp_cond` and `wp_timing_loop`. The other units stay RTL, and the checkers that read internal nets of a replaced unit are left out. The netlists of `make synth` (`GATE_TOP_STAGE=unit`, revision 2ab5c4e, this revision's RTL) of `wp_eq`, `wp_frame` and `wp_det` with `wp_sova` passed the port checks, but their builds were stopped before `clean_2g2_512` and `noisy_512` ran (after 131, 102 and 41 minutes on a loaded machine), and `wp_sbuf` and `wp_ldpc_dec` were not started | `make gate-top` | met for eleven unit netlists; the five largest units have not run as netlists at the top level |
 
 Top-level runs. No regression ran on this revision itself, so each run is
 named by its own revision. `make test-full` passed with 378 tests and cases
