@@ -884,6 +884,22 @@ Sector 5000121 at
 25 dB is one that slips in the bit-true chain alone (from codeword bit 394)
 and holds its timing with rounded gains and in the floating-point chain.
 
+The load half a step up was also tried in the specification, the bit-true
+model and ``wp_eq`` together, and it is not in this revision. The model and
+the RTL stayed bit-exact in ``tb_timing`` and in the ``tb_top`` CI set, and
+``wp_eq`` met 1,667 ps with +376.1 ps in ``make synth``. Two results stopped
+it. ``tb_timing`` ``pad_run`` tracked its 1,024-bit zero run with an error of
+0.206 bit against the 0.2 bit it requires (0.172 bit with the load on a step),
+so a test that passes today would fail. The cause was not found. A scan of
+1,000 tanh sectors in the bit-true model gave 27 slips against 35 at 24 dB
+and 105 against 116 at 22 dB, with sectors flipping both ways (14 slipped only
+with the old load, 6 only with the new), so the scan does not resolve the
+improvement either. The hard-sector plans of ``long_use_case_1`` and
+``long_use_case_1_full`` also moved under the new load and had to be searched
+again. Before the change can be taken, ``pad_run`` must be understood, the
+slip scan resolved with more sectors, and the loss measured with
+``make accuracy`` at a resolving budget.
+
 The table gives the main run of the tanh zone at 2.2 Gb/s with 512-byte
 sectors (``make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"``, three
 workers on a shared machine). Its budget of 2,000 CPU seconds kept 16% of
