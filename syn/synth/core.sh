@@ -10,7 +10,6 @@ STEPS=${*:-boundary core}
 CORE_MEMORY=${CORE_MEMORY:-16000000000}
 UNITS="wp_ctrl wp_metrics wp_cond wp_interp wp_agc wp_timing_loop wp_eq wp_frame wp_sched wp_sbuf
   wp_sova wp_det wp_ldpc_dec wp_release wp_wenc wp_ldpc_enc wp_wout"
-BUDGET=500
 
 fail() {
   echo "sta-core: FAILED, $*"
@@ -36,26 +35,28 @@ mkdir -p "$OUT"
 if echo "$STEPS" | grep -qw boundary; then
   : >"$OUT/boundary.txt"
   for unit in $UNITS; do
-    # Keep a finished report that is newer than its netlist
+    # Keep a finished report that is newer than its netlist and the constraints
     log=$OUT/boundary_$unit.log
-    if [ "$log" -nt "$SYNTH/$unit/$unit.v" ] && grep -q "^boundary: done" "$log"; then
+    if [ "$log" -nt "$SYNTH/$unit/$unit.v" ] && [ "$log" -nt "$SCRIPTS/wp_unit.sdc" ] &&
+      [ "$log" -nt "$SCRIPTS/boundary.tcl" ] && grep -q "^boundary: done" "$log"; then
       echo "sta-core: $unit output arrival, report kept"
     else
       echo "sta-core: $unit output arrival"
       WP_TOP=$unit WP_OUT=$SYNTH/$unit sta -no_init -no_splash -exit "$SCRIPTS/boundary.tcl" >"$log" 2>&1
     fi
     grep -q "^boundary: done" "$OUT/boundary_$unit.log" || fail "$unit, see $OUT/boundary_$unit.log"
-    if grep -v -E "^(REG2OUT|IN2OUT) \S+ -?[0-9.]+ \S+$|^boundary: done$" "$OUT/boundary_$unit.log" |
+    if grep -v -E "^REG2OUT \S+ -?[0-9.]+ \S+ [0-9.]+$|^IN2OUT \S+ -?[0-9.]+ \S+ -?[0-9.]+ [0-9.]+$|^boundary: done$" "$OUT/boundary_$unit.log" |
       grep -q -E "^(REG2OUT|IN2OUT)"; then
       fail "unparsed line in $OUT/boundary_$unit.log"
     fi
     grep -E "^(REG2OUT|IN2OUT)" "$OUT/boundary_$unit.log" | sed "s/^/$unit /" >>"$OUT/boundary.txt"
   done
-  awk -v budget=$BUDGET '
-    $2 == "REG2OUT" && $4 > budget { late++; printf "sta-core: %s %s from a flop at %.1f ps\n", $1, $3, $4 }
-    $2 == "IN2OUT" { through++; printf "sta-core: %s %s from input %s after %.1f ps\n", $1, $3, $5, $4 }
-    END { printf "sta-core: %d outputs later than %d ps from a flop, %d input-to-output paths\n",
-      late, budget, through }' "$OUT/boundary.txt" | tee "$OUT/boundary_summary.txt"
+  awk '
+    $2 == "REG2OUT" && $4 > $6 { late++; printf "sta-core: %s %s from a flop at %.1f ps, budget %.1f ps\n", $1, $3, $4, $6 }
+    $2 == "IN2OUT" && $4 > $7 { late++; printf "sta-core: %s %s from input %s at %.1f ps, budget %.1f ps\n", $1, $3, $5, $4, $7 }
+    $2 == "IN2OUT" { through++ }
+    END { printf "sta-core: %d outputs later than their budget, %d input-to-output paths\n", late, through }' \
+    "$OUT/boundary.txt" | tee "$OUT/boundary_summary.txt"
 fi
 
 # Time the linked core
@@ -71,7 +72,7 @@ if echo "$STEPS" | grep -qw core; then
     [ "$unit" = wp_det ] || WP_NETLISTS="$WP_NETLISTS $SYNTH/$unit/$unit.v"
   done
   echo "sta-core: timing the linked core (memory limit $CORE_MEMORY bytes)"
-  WP_OUT=$OUT WP_NETLISTS="$WP_NETLISTS" /usr/bin/time -v -o "$OUT/core_time.txt" \
+  WP_TOP=wp_top WP_OUT=$OUT WP_NETLISTS="$WP_NETLISTS" /usr/bin/time -v -o "$OUT/core_time.txt" \
     prlimit --as="$CORE_MEMORY" sta -no_init -no_splash -exit "$SCRIPTS/core_sta.tcl" >"$OUT/core.log" 2>&1
   rc=$?
   memory=$(awk -F: '/Maximum resident set size/ {printf "%.0f", $2 / 1024}' "$OUT/core_time.txt")
@@ -80,10 +81,16 @@ if echo "$STEPS" | grep -qw core; then
   [ $rc -eq 0 ] && grep -q "^sta-core: done" "$OUT/core.log" || fail "core timing, see $OUT/core.log"
   wns=$(awk '/^worst slack max/ {print $NF}' "$OUT/core.log")
   tns=$(awk '/^tns max/ {print $NF}' "$OUT/core.log")
-  reg2reg=$(awk '$1 == "CLASS" && $2 == "reg2reg" {print $3}' "$OUT/core.log")
-  cross=$(awk '$1 == "CROSS" && $3 != "none" {print $3, $2, $4, $5}' "$OUT/core.log" | sort -g | head -1)
-  [ -n "$wns" ] && [ -n "$tns" ] && [ -n "$reg2reg" ] && [ -n "$cross" ] || fail "unparsed report in $OUT/core.log"
-  grep "^CLASS\|^CROSS" "$OUT/core.log"
-  echo "sta-core: worst slack $wns ps, tns $tns ps, register to register $reg2reg ps"
-  echo "sta-core: worst crossing path (slack, boundary, start, end): $cross"
+  worst=$(awk '$1 == "WORST" {print $2, $3, $4}' "$OUT/core.log")
+  cross=$(awk '$1 == "CROSSPATH" {print $2, $3, $4, $5, $6}' "$OUT/core.log")
+  [ -n "$wns" ] && [ -n "$tns" ] && [ -n "$worst" ] && [ -n "$cross" ] || fail "missing report in $OUT/core.log"
+  grep -q "^CROSS " "$OUT/core.log" || fail "no crossing report in $OUT/core.log"
+  if grep -E "^(WORST|CROSS|CROSSPATH) " "$OUT/core.log" |
+    grep -v -q -E "^WORST -?[0-9.]+ \S+ \S+$|^CROSS \S+ \S+ -?[0-9.]+ \S+ \S+$|^CROSSPATH -?[0-9.]+ \S+ \S+ \S+ \S+$"; then
+    fail "unparsed line in $OUT/core.log"
+  fi
+  grep "^CROSS " "$OUT/core.log" | sort -k4 -g >"$OUT/crossing.txt"
+  head -20 "$OUT/crossing.txt"
+  echo "sta-core: worst slack $wns ps, tns $tns ps, worst path (slack, start, end): $worst"
+  echo "sta-core: worst crossing path (slack, from unit, to unit, start, end): $cross"
 fi
