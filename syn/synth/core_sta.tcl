@@ -109,13 +109,14 @@ foreach unit $units {
 puts [format "sta-core: %d unit output bits, %d with a load in another unit or the glue" \
   $output_bits $crossing_bits]
 
-# Report the worst crossing path in full, through its load only
+# Report the worst crossing path in full, from one filtered search through its
+# load only
 if {$worst_slack ne ""} {
   puts "sta-core: worst crossing path, through [get_full_name $worst_load]"
   set path_end [find_timing_paths -path_delay max -through $worst_load -group_path_count 1]
   puts [format "CROSSPATH %.1f %s %s %s %s" [get_property $path_end slack] \
     [unit_of [get_property $path_end startpoint] $units] [unit_of [get_property $path_end endpoint] $units] \
     [get_full_name [get_property $path_end startpoint]] [get_full_name [get_property $path_end endpoint]]]
-  report_checks -path_delay max -through $worst_load -fields {fanout} -digits 1
+  sta::report_path_end $path_end
 }
 puts "sta-core: done"
