@@ -160,9 +160,11 @@ The constraints are in ``syn/synth/wp_unit.sdc``.
    * - Clock ``clk``
      - 1,667 ps, ideal (no clock tree before placement)
    * - Input delay, data inputs
-     - 500 ps (30% of the period), driven by ``BUFx2_ASAP7_75t_R``
+     - 500 ps (30% of the period), driven by ``BUFx2_ASAP7_75t_R``, except
+       where a budget split gives the arrival (Paths between units)
    * - Output delay
-     - 500 ps, with a 3 fF load
+     - 500 ps, with a 3 fF load, except where a budget split gives the
+       period less the arrival
    * - ``rst_n``
      - False path (see below)
    * - Corner
@@ -177,18 +179,23 @@ the clock is ideal.
 
 The report splits the worst slack by path class (register to register, input
 to register, register to output, input to output) in lines marked ``CLASS``.
-A path that starts or ends at a unit port carries the assumed 500 ps budget at
-that port, while a register-to-register path is complete within the unit.
+A path that starts or ends at a unit port carries the assumed budget at that
+port, while a register-to-register path is complete within the unit.
 
 Results
 -------
 
 Every unit was synthesized and timed with ``make synth`` on revision 2ab5c4e,
 at the slow corner and 1,667 ps, so every figure below is of that one
-revision. The run time is given as synthesis plus timing, measured with three
-units running at once on a shared machine under a load of 16 to 24, so it
-varies with the load (``wp_sbuf`` took 1,581 s of synthesis and 3,369 s of
-timing).
+revision. The ten units with a budget split (Paths between units) were
+timed again on the same netlists with the splits in place
+(``SYNTH_STEP=sta make synth SYNTH_UNITS=...``), and their rows give that
+timing. In those units the worst slack is now the margin of an output or
+input-to-output path against its split, and the register-to-register figure
+is given beside it. The run time is given as synthesis plus timing, measured
+with three units running at once on a shared machine under a load of 16 to
+24, so it varies with the load (``wp_sbuf`` took 3,369 s of timing in the
+first run and 598 s in the second).
 
 .. list-table:: Unit results at the slow corner, 1,667 ps, revision 2ab5c4e (make synth)
    :header-rows: 1
@@ -205,19 +212,21 @@ timing).
    * - ``wp_ctrl``
      - 11,812
      - 1,636
-     - 538.8
+     - 27.3
      - 0.0
-     - 39 + 23
+     - 39 + 10
      - 130
-     - ``s_apb_paddr[6]`` to ``u_zone.shadow_reg[69]``, 12 cells
+     - ``s_apb_paddr[3]`` to ``met_rd_addr[1]`` against its 550 ps split.
+       Register to register 1,135.4 ps
    * - ``wp_metrics``
      - 10,827
      - 1,512
-     - 151.9
+     - 44.4
      - 0.0
-     - 21 + 7
+     - 21 + 10
      - 127
-     - ``met_snap`` to ``u_fails.live_reg[20]``, 23 cells
+     - ``ta_snap[0]`` to ``met_rd_data[0]`` against its 150 ps split.
+       Register to register 548.2 ps
    * - ``wp_cond``
      - 4,570
      - 595
@@ -269,39 +278,42 @@ timing).
    * - ``wp_sched``
      - 33,022
      - 4,566
-     - 241.9
+     - 39.2
      - 0.0
-     - 245 + 73
+     - 245 + 25
      - 213
-     - ``dec_iter_cycles[2]`` to ``u_reserve.lbud_reg[3]``, 22 cells
+     - ``job_slot`` from its flop against its 150 ps split. Register to
+       register 320.9 ps
    * - ``wp_sbuf``
      - 294,812
      - 368,993
-     - 346.7
+     - 151.8
      - 0.0
-     - 1,581 + 3,369
+     - 1,581 + 598
      - 1,237
-     - ``dext_block[1]`` to ``rd_req_bank_reg[3]``, 17 cells
+     - ``u_wr_arb.req_valid[1]`` to ``dwr_ready[1]`` against its 450 ps
+       split, 5 cells. Register to register 675.9 ps
    * - ``wp_det``
      - 40,629
      - 4,869
-     - 333.5
+     - 38.2
      - 0.0
-     - 352 + 1,193
+     - 352 + 283
      - 514
-     - ``clk`` to the clock pin of a black-boxed engine, which counts as a unit
-       output. The worst data input path has 414.7 ps of slack and register
-       to register 685.5.
+     - ``s_carry_valid`` of engine 0 from its flop against its 150 ps split.
+       The worst data input path has 414.7 ps of slack and register to
+       register 685.5
    * - ``wp_sova``
      - 230,428
      - 30,053
-     - 211.5
+     - 30.3
      - 0.0
-     - 2,536 + 498
+     - 2,536 + 156
      - 1,391
-     - ``s_seam_valid`` to ``m_table_enable``, 11 cells, input to output
-       through the seam hold and the step enable. Register to register
-       516.6 ps, in the DDNP arithmetic.
+     - ``u_out.out_head_reg[1]`` to ``m_wr_data[181]`` against its 550 ps
+       split, 11 cells. ``s_seam_valid`` to ``m_table_enable`` has 44.5 ps
+       against its 650 ps split. Register to register 516.6 ps, in the DDNP
+       arithmetic
    * - ``wp_ldpc_dec``
      - 460,276
      - 109,882
@@ -313,35 +325,39 @@ timing).
    * - ``wp_release``
      - 27,516
      - 7,936
-     - 151.2
+     - 29.4
      - 0.0
-     - 87 + 16
+     - 87 + 17
      - 506
-     - ``tbl_wr_data[0]`` to ``tbl_dup_err``, 15 cells
+     - ``m_axis_tready`` to ``rel_done`` against its 600 ps split.
+       Register to register 706.1 ps
    * - ``wp_wenc``
      - 10,310
      - 6,529
-     - 511.5
+     - 754.9
      - 0.0
-     - 66 + 26
+     - 66 + 13
      - 147
-     - ``dp_flush`` to ``enc_abort``, 4 cells
+     - ``enc_buf_en``, arriving at 650 ps, to the enable of an encoder
+       buffer macro, 4 cells
    * - ``wp_ldpc_enc``
      - 21,256
      - 5,038
-     - 548.4
+     - 21.1
      - 0.0
-     - 35 + 16
+     - 35 + 15
      - 156
-     - ``enc_abort`` to ``enc_list_short``, 3 cells
+     - ``enc_start`` to ``enc_busy`` against its 250 ps split, 4 cells.
+       Register to register 964.0 ps
    * - ``wp_wout``
      - 11,604
      - 1,551
-     - 291.6
+     - 29.4
      - 0.0
-     - 26 + 13
+     - 26 + 16
      - 128
-     - ``killed[2]`` to ``wphy_nrz[1]``, 9 cells
+     - ``out_busy`` against its 250 ps split, 4 cells. Register to register
+       815.6 ps
 
 Every unit meets the clock. The source revision that ``summary.txt`` gives
 for each unit is the last commit up to 2ab5c4e that changed the unit's
@@ -680,7 +696,8 @@ drove 21 macro enable pins and 15 macro address pins. Every macro's enable,
 write enable and address now comes straight from flops, one copy per store and
 bank, the engine arbiters decide one cycle ahead, and the engine ready comes
 from a flop. The engine-side rule that this changes is given in the scheduler
-chapter. At revision 2ab5c4e the unit has 346.7 ps of slack.
+chapter. At revision 2ab5c4e the unit has 346.7 ps of slack with 500 ps
+port budgets, and 151.8 ps with the budget splits.
 
 ``wp_ldpc_dec`` failed by 4,076.4 ps at revision 89fbaf9 (460,272 cells), on
 the same kind of path: one AND3 drove the read enables of the 134
@@ -693,7 +710,7 @@ are unchanged (``make bench-tb_ldpc``: 285 cycles per local iteration and
 1,960 cycles per global iteration on the 4 KiB code). At revision 2ab5c4e it
 has 451.9 ps. ``wp_det`` failed by 499.8 ps at revision b90d186 on the window
 dispatch, which has since been restructured, and has 333.5 ps at revision
-2ab5c4e.
+2ab5c4e with 500 ps port budgets, and 38.2 ps with the budget splits.
 
 No unit in the results table holds an array of more than 4,096 bits outside
 the RAM wrappers. The two that did, the path memory reliabilities of
@@ -712,11 +729,16 @@ memory limit, which has to be checked when the design is placed.
 Paths between units
 -------------------
 
-Every unit is timed with 500 ps of input and 500 ps of output budget. The
-budgets agree with each other only if every output that feeds another unit
-arrives within 500 ps of the clock edge. An output driven straight from a flop
-does, but an output behind logic or behind a path from an input may not.
-``make sta-core`` checks this on the netlists of ``make synth`` in two steps:
+Every unit is timed on its own, so each unit port carries a budget: the time
+after the clock edge at which the signal is valid at the boundary. The
+receiving unit takes the budget as its input delay, and the driving unit must
+deliver the signal by then. The default budget is 500 ps (30% of the period).
+It holds for an output driven from a flop, but not always for an output behind
+logic or behind a path from an input (a ready computed from a valid, a mux on
+a registered bus). Where it does not hold, the constraints split the period
+differently for that connection, as given in the next section.
+``make sta-core`` checks the budgets on the netlists of ``make synth`` and
+then times the whole core:
 
 .. code-block:: sh
 
@@ -724,117 +746,250 @@ does, but an output behind logic or behind a path from an input may not.
    make sta-core
    make sta-core STA_CORE_STEPS=boundary
 
+Budget splits
+~~~~~~~~~~~~~
+
+A split gives one connection an arrival other than 500 ps. The receiving unit
+is timed with that arrival as its input delay, and the driving unit with the
+rest of the period as its output delay, so the driving unit's own timing
+fails if the output is later than the split. Earlier arrivals are given to
+flop outputs that feed a path to another output, so that the path fits the
+500 ps of that output. Later arrivals are given where the output is late by
+structure, and the receiver has the time to spare. Each split is one call of
+``wp_split`` in ``syn/synth/wp_unit.sdc``, with its reason on the line above.
+
+.. list-table:: Budget splits (syn/synth/wp_unit.sdc)
+   :header-rows: 1
+   :widths: 14 24 14 10 38
+
+   * - Driving unit
+     - Outputs
+     - Receiving unit
+     - Arrival (ps)
+     - Reason
+   * - ``wp_ctrl``
+     - ``dp_flush``
+     - ``wp_sched``, ``wp_det``, ``wp_wenc``
+     - 150
+     - Flop output (106 ps) that reaches ``job_valid``, ``job_ready`` and ``enc_abort`` through logic
+   * - ``wp_sched``
+     - ``job_slot``
+     - ``wp_det``
+     - 150
+     - Flop output (111 ps) that reaches ``job_ready``
+   * - ``wp_ldpc_enc``
+     - ``enc_busy``
+     - ``wp_wenc``
+     - 250
+     - Flop behind one gate (229 ps) that reaches ``enc_start``
+   * - ``wp_wout``
+     - ``out_busy``
+     - ``wp_wenc``
+     - 250
+     - Flop behind two gates (221 ps) that reaches ``out_start``
+   * - ``wp_wout``
+     - ``phy_seq``, ``wdone``
+     - ``wp_wenc``
+     - 150
+     - Flop outputs (114 ps) that reach ``wr_status``
+   * - ``wp_det``
+     - ``s_seam_valid``, ``s_carry_valid`` of every engine
+     - ``wp_sova``
+     - 150
+     - Flop outputs (112 ps) that reach ``m_table_enable``
+   * - ``wp_metrics``
+     - ``met_rd_data``
+     - ``wp_ctrl``
+     - 150
+     - Flop output (106 ps) that reaches ``s_apb_prdata``
+   * - ``wp_sova``
+     - ``m_rd_valid``, ``m_rd_slot``, ``m_rd_word``, ``m_wr_valid``, ``m_wr_slot``
+     - ``wp_det``
+     - 450
+     - Flop outputs (193 ps at most) that ``wp_det`` passes on to ``wp_sbuf`` through its port buffers (11 ps)
+   * - ``wp_sbuf``
+     - ``drd_ready``, ``drd_rsp_data``, ``drd_rsp_valid``, ``dwr_ready``
+     - ``wp_det``
+     - 450
+     - Flop outputs (298 ps at most) that ``wp_det`` passes on to the engines (11 ps)
+   * - ``wp_ldpc_enc``
+     - ``buf_addr``, ``buf_en``
+     - ``wp_wenc``
+     - 650
+     - Edge-table macro read and address decode (617 ps)
+   * - ``wp_ldpc_enc``
+     - ``enc_list_short``
+     - ``wp_ctrl`` (``wr_fault_set[5]``)
+     - 650
+     - Follows the edge-table read (556 ps) and ``enc_abort`` (619 ps)
+   * - ``wp_sova``
+     - ``m_table_enable``
+     - ``wp_det``
+     - 650
+     - Decoded from the engine state (585 ps) and from ``s_seam_valid`` (606 ps)
+   * - ``wp_sova``
+     - ``m_wr_data``, ``m_wr_word``
+     - ``wp_det``
+     - 550
+     - Selected behind the output head register (520 ps)
+   * - ``wp_det``
+     - ``dwr_data``, ``dwr_word``
+     - ``wp_sbuf``
+     - 600
+     - The engine write buses at 550 ps, passed through the port buffers (11 ps)
+   * - ``wp_release``
+     - ``rel_done``
+     - ``wp_sched``
+     - 600
+     - Passes ``m_axis_tready``, a core input at 500 ps, through 71 ps of logic
+   * - ``wp_ctrl``
+     - ``met_rd_addr``
+     - ``wp_metrics``
+     - 550
+     - Passes ``s_apb_paddr``, a core input at 500 ps, through 23 ps of logic
+
+Outputs that leave the core (``m_axis_*``, ``s_axis_tready``, ``wphy_*``,
+``s_apb_*`` and ``irq``) have an arrival of 1,167 ps, because the core's own
+output budget of 500 ps applies to them. Their output delay stays 500 ps.
+No output has been registered for the budget. A register would add a cycle of
+latency to a handshake or a table read, and every split above leaves the
+receiver the time it needs, as the unit results show.
+
+Output arrival
+~~~~~~~~~~~~~~
+
 In the first step OpenSTA reads each unit netlist with the unit constraints
 and lists, for every output bus, the latest arrival from a flop or macro and,
-for every input bus that reaches the output without a flop, the delay from
-that input. The lists are in ``build/sta_core/boundary.txt``, and
-``build/sta_core/boundary_summary.txt`` keeps every output later than 500 ps
-and every input-to-output path. A report that is older than its netlist is
-made again, and a newer one is kept.
+for every input bus that reaches the output without a flop, the arrival at
+the output from that input's own input delay. Each line carries the budget of
+its output, and ``build/sta_core/boundary_summary.txt`` lists every output
+later than its budget. The lists are in ``build/sta_core/boundary.txt``. A
+report that is older than its netlist, the constraints or the script is made
+again, and a newer one is kept.
+
+Linked core
+~~~~~~~~~~~
 
 In the second step Yosys synthesizes ``wp_top`` with every unit as a black
 box, which leaves the unit instances and six ``OR2x2`` cells of the table-bank
 OR. The ``wp_det`` netlist has its engine pins as ports, so
 ``syn/synth/core_det.py`` wraps it with eight instances of the one ``wp_sova``
 netlist. OpenSTA then links every netlist under ``wp_top``, with the macros as
-their Liberty models, and times the core with the unit constraints applied at
-its own ports, which are the core's port budgets: one ideal 1,667 ps clock,
-500 ps in and out, and the false path from ``rst_n``. It reports the worst
-slack and TNS, the worst slack per path class at the core ports, and, for
-every unit instance, the worst register-to-register path through the unit's
-pins, which is the worst path that crosses that unit's boundary. OpenSTA runs
-with a limit of 16 GB of address space (``CORE_MEMORY``).
+their Liberty models, and times the core with the core's own port budgets:
+one ideal 1,667 ps clock, 500 ps in and out, and the false path from
+``rst_n``. The budget splits do not apply inside the linked core, which times
+the real arrivals. OpenSTA runs with a limit of 16 GB of address space
+(``CORE_MEMORY``).
+
+The core step reports the worst slack and TNS, and then the worst path that
+crosses a unit boundary. A path filter over the whole core (``-from`` all
+registers, or ``-through`` the pins of a unit) did not finish within 15
+minutes, so the crossing paths are found from the slacks of the base timing
+instead. For every output bit of every unit instance (the detector array and
+its eight engines counted as units), the script takes every leaf load on that
+net that lies outside the driving unit. Every path through such a load
+crosses the boundary, so the worst slack of those loads is the slack of the
+worst crossing path. The lines marked ``CROSS`` give the worst per pair of
+driving and receiving unit, sorted in ``build/sta_core/crossing.txt``. Only
+the worst crossing path is then reported in full, through its load pin.
 
 A step fails when OpenSTA fails, a report is missing or a line cannot be
-parsed. Negative slack is reported but does not fail the run.
+parsed. Negative slack and late outputs are reported but do not fail the run.
 
 Results
 ~~~~~~~
 
-Every figure is of revision 2ab5c4e. The outputs in the two tables below
-break the 500 ps assumption. Outputs that leave the core are left out,
-because the core's own output budget applies to them, and so are the
-sector-buffer buses that pass through ``wp_det`` without logic (11.0 ps in the
-unit netlist, from its port buffers).
+Every figure is of revision 2ab5c4e. With the splits in place no unit output
+arrives later than its budget. The boundary step lists 120 input-to-output
+paths, most of them the buses that ``wp_det`` passes between the engines and
+``wp_sbuf``, and every one of them fits the budget of its output. The
+smallest margins are these:
 
-.. list-table:: Unit outputs later than 500 ps from a flop (make sta-core)
+.. list-table:: Smallest output margins against the budget (make sta-core STA_CORE_STEPS=boundary)
    :header-rows: 1
-   :widths: 20 30 15 35
+   :widths: 16 24 24 12 12 12
 
    * - Unit
      - Output
+     - From
      - Arrival (ps)
-     - Receiver
-   * - ``wp_sova``
-     - ``m_table_enable``
-     - 584.7
-     - Branch table of ``wp_det``
-   * - ``wp_sova``
-     - ``m_wr_data``, ``m_wr_word``
-     - 519.7, 505.6
-     - ``wp_sbuf``, through ``wp_det``
+     - Budget (ps)
+     - Margin (ps)
    * - ``wp_ldpc_enc``
-     - ``buf_addr``, ``buf_en``, ``enc_list_short``
-     - 616.8, 601.1, 555.8
-     - ``wp_wenc``
-
-.. list-table:: Paths from a unit input to a unit output (make sta-core)
-   :header-rows: 1
-   :widths: 20 30 30 20
-
-   * - Unit
-     - Output
-     - From input
-     - Delay (ps)
-   * - ``wp_sova``
-     - ``m_table_enable``
-     - ``s_seam_valid``, ``s_carry_valid``
-     - 455.5, 452.0
-   * - ``wp_det``
-     - ``job_ready``
-     - ``job_slot``, ``dp_flush``
-     - 226.9, 195.6
-   * - ``wp_det``
-     - engine ``dp_flush``
-     - ``dp_flush``
-     - 85.5
-   * - ``wp_sched``
-     - ``job_valid``, ``dec_start_valid``, ``rel_valid``
-     - ``dp_flush``
-     - 86.8, 84.9, 84.9
-   * - ``wp_wenc``
-     - ``enc_abort``, ``enc_start``, ``out_start``
-     - ``dp_flush``, ``enc_busy``, ``out_busy``
-     - 155.5, 104.8, 131.2
-   * - ``wp_wenc``
-     - ``wr_status``
-     - ``phy_seq``, ``wdone``
-     - 102.3, 11.0
-   * - ``wp_ldpc_enc``
-     - ``enc_list_short``, ``buf_en``
-     - ``enc_abort``
-     - 118.6, 96.9
+     - ``enc_busy``
+     - flop
+     - 228.9
+     - 250
+     - 21.1
+   * - ``wp_ctrl``
+     - ``met_rd_addr``
+     - ``s_apb_paddr``
+     - 522.7
+     - 550
+     - 27.3
    * - ``wp_release``
      - ``rel_done``
      - ``m_axis_tready``
-     - 70.6
-   * - ``wp_ctrl``
-     - ``met_rd_addr``, ``s_apb_prdata``
-     - ``s_apb_paddr``, ``met_rd_data``
-     - 22.7, 74.9
+     - 570.6
+     - 600
+     - 29.4
+   * - ``wp_wout``
+     - ``out_busy``
+     - flop
+     - 220.6
+     - 250
+     - 29.4
+   * - ``wp_sova``
+     - ``m_wr_data``
+     - flop
+     - 519.7
+     - 550
+     - 30.3
+   * - ``wp_ldpc_dec``
+     - ``ddec_block``, ``dext_block``
+     - flop
+     - 469.0
+     - 500
+     - 31.0
+   * - ``wp_ldpc_enc``
+     - ``enc_list_short``
+     - ``enc_abort``
+     - 618.6
+     - 650
+     - 31.4
+   * - ``wp_ldpc_enc``
+     - ``buf_addr``
+     - flop
+     - 616.8
+     - 650
+     - 33.2
+   * - ``wp_sova``
+     - ``m_table_enable``
+     - ``s_seam_valid``
+     - 605.5
+     - 650
+     - 44.5
 
-The linked core holds 3,004,840 instances. OpenSTA linked and timed it and
-gave a worst slack of +284.5 ps and a TNS of 0.0 ps. The worst path is the
-one of ``wp_eq`` in the results table (``u_fdts.bits[3]`` to
-``target_delay_reg[6][12]``, register to register inside ``wp_eq``). Every
-path of the core, the paths that cross a unit boundary and those at the core
-ports included, therefore has at least 284.5 ps of slack, and no output in the
-two tables above makes a failing path. The process reached 13.1 GB of
-resident memory. The per-class and per-boundary reports that follow did not
-finish, because their register-to-register queries over the whole core ran
-for more than 15 minutes and the process ended before they were written, so
-the worst crossing path and its units are not named. No output has been registered for the budget,
-and the unit constraints state no budget split yet.
+The receiving side of every late split has time to spare in its unit timing:
+``wp_wenc`` has 754.9 ps from ``enc_buf_en`` at 650 ps, ``wp_det`` at least
+414.7 ps on every input path with ``m_table_enable`` at 650 ps, and
+``wp_sbuf`` at least 346.7 ps on every input path with ``dwr_data`` at 600 ps.
+
+The linked core was timed before the splits on the same netlists, which the
+splits do not change: 3,004,840 instances, a worst slack of +284.5 ps on the
+path of ``wp_eq`` in the results table (``u_fdts.bits[3]`` to
+``target_delay_reg[6][12]``, register to register inside ``wp_eq``), a TNS of
+0.0 ps and 13.1 GB of resident memory. Every path of the core, the crossing
+paths included, therefore has at least 284.5 ps of slack. The crossing report
+described above has not been run on the whole core, because the machine did
+not have the 15 GB of free memory that the run needs while a layout run held
+13 GB, so the worst crossing path and its units are not named yet.
+
+The budgets are the bound for timing one unit at a time, and the linked core
+is the check of the real paths. A split is a claim about the neighbour that
+the unit timing alone cannot verify, and the linked core shows that the real
+paths across every boundary meet the clock with at least the worst slack of
+the core.
 
 Layout
 ------

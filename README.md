@@ -191,7 +191,7 @@ implementation chapter lists the slices and what each leaves out.
 | `make accuracy` | Loss sweep of the bit-true chain against the floating-point chain, front end included, on one worker process per core. Set the worker count with `ACCURACY_ARGS="--workers N"` on a shared machine, and the CPU budget per zone with `--budget SECONDS` (4,000 by default; 2,000 took about 100 minutes on three workers of a shared machine). Beside the rates of every point it prints the cause of each failed sector in each chain (no mark, wrong mark, timing slip, equalizer, gain or DC excursion, noise). `--points 26,27,28 --sectors N` runs the listed SNRs alone with N sectors each, `--subst all` adds one chain per front-end stage in floating-point form (stages joined by `+`, or `float` for all), and `--zone NAME --points SNR --dump SEED` prints one sector's trace in every chain (see Fixed-point loss in the verification chapter) |
 | `make acs-slice` | Synthesis and timing of one 16-state ACS slice |
 | `make synth` | Unit synthesis and slow-corner timing |
-| `make sta-core` | Output arrival of every unit netlist against the 500 ps port budget of its neighbours, then the unit netlists linked under `wp_top` and timed as one at the slow corner (after `make synth`) |
+| `make sta-core` | Output arrival of every unit netlist against the port budget that its neighbour assumes (500 ps, or the budget split of the unit constraints), then the unit netlists linked under `wp_top` and timed as one at the slow corner, with the worst path that crosses a unit boundary (after `make synth`) |
 | `make pnr` | Unit layout with the OpenROAD flow at both corners, one unit at a time, then the layout report (`PNR_UNITS` picks units or slices, `make pnr-report` prints the report again, `PNR_BUILD` reads another build folder) |
 | `make gate-sim` | Routed netlists simulated from unknown values in Icarus Verilog against the RTL (`GATE_UNITS` picks units) |
 | `make pnr-synth`, `make gate-sim-synth` | The flow's synthesis step alone, and the same gate-level check on its netlists |
@@ -237,10 +237,10 @@ the per-test results behind these rows.
 | Corner case: the interpolator skipping a sample at a window edge | the cover bin `interp_skip_window_edge` is hit in the coverage run of revision eb9fa32 (by `clean_0g9_512` and `clean_1g5_512` in the test plan), and `tb_timing` `instants` passes in `make test-full` on revision 158f40c | `make coverage`, `make test-full` | met |
 | Corner case: iteration budget exhausted while the buffer is full | the cover bin `budget_buffer_full` is hit in the coverage run of revision eb9fa32 (by `hold_cut` and `metrics_events` in the test plan), and both tests pass on revision 158f40c | `make coverage`, `make test-full` | met |
 | Corner case: a zone change with a retry pending | `retry_zone_change` and `hold_retry` pass on revision 158f40c, and the cover bin `retry_zone_change` is hit in the coverage run of revision eb9fa32 | `make test-full`, `make coverage` | met |
-| One 600 MHz clock (1,667 ps) at the slow corner | all 17 units meet it on revision 2ab5c4e, with worst slack from +112.1 ps (`wp_cond`) to +548.4 ps (`wp_ldpc_enc`), and below +200 ps also `wp_release` +151.2, `wp_metrics` +151.9, `wp_frame` +178.0 and `wp_interp` +193.9 ps. ACS slice 1,206 ps (slack +434 ps) with the loop closed through the path memory | `make synth`, `TOP=wp_acs_loop make acs-slice` | met |
+| One 600 MHz clock (1,667 ps) at the slow corner | all 17 units meet it on revision 2ab5c4e with the budget splits between units in their constraints. Where a unit has a split, its worst slack is the margin of a port against the split, from +21.1 ps (`wp_ldpc_enc` `enc_busy`) to +44.4 ps (`wp_metrics`) in eight units, +151.8 ps in `wp_sbuf` and +754.9 ps in `wp_wenc`. The other units have +112.1 ps (`wp_cond`) to +451.9 ps (`wp_ldpc_dec`). ACS slice 1,206 ps (slack +434 ps) with the loop closed through the path memory | `make synth`, `TOP=wp_acs_loop make acs-slice` | met |
 | The full-size design is synthesized and timed | every unit synthesized on revision 2ab5c4e (3,004,809 cells with the eight engines counted), and the unit netlists linked under `wp_top` (3,004,840 instances, macros as Liberty models) and timed as one at the slow corner with one ideal 1,667 ps clock and 500 ps core port budgets: worst slack +284.5 ps (inside `wp_eq`), TNS 0.0 ps, 13.1 GB resident. The flattened top level is not synthesized, because it needs more than 13 GB | `make synth`, `make sta-core` | met for the linked unit netlists |
-| Paths between units fit the 500 ps port budget that each unit's constraints assume | in the linked core every path, the crossing paths included, has at least +284.5 ps. Six unit outputs that feed another unit arrive later than 500 ps from a flop (`wp_ldpc_enc` `buf_addr` 616.8 ps, `buf_en` 601.1 ps and `enc_list_short` 555.8 ps, `wp_sova` `m_table_enable` 584.7 ps, `m_wr_data` 519.7 ps and `m_wr_word` 505.6 ps) and input-to-output paths in `wp_sova`, `wp_det`, `wp_sched`, `wp_wenc`, `wp_ldpc_enc`, `wp_release` and `wp_ctrl` (implementation chapter, Paths between units). None is registered and the unit constraints state no budget split, and the worst crossing path was not named | `make sta-core` | missed (budget split or registers not done) |
-| Failing paths are fixed in the RTL, not by relaxing the clock, and every timing exception has a reason | every unit is timed at 1,667 ps. `wp_sbuf`, `wp_ldpc_dec` and `wp_det` failed at earlier revisions and were fixed in the RTL. The synthesis constraints hold one exception, the false path from `rst_n`, because the reset tree is built only at placement, and the layout constraints hold none (implementation chapter). The hold failure of the `wp_wenc` layout is not fixed yet (Known issues) | `make synth`, `make pnr` | met in synthesis, missed in layout (`wp_wenc`) |
+| Paths between units fit the 500 ps port budget that each unit's constraints assume | every unit output meets the budget that its receiver assumes, 500 ps or one of 16 budget splits stated with their reasons in the unit constraints (implementation chapter, Paths between units), with the smallest margin +21.1 ps (`wp_ldpc_enc` `enc_busy` against 250 ps). The ten units with a split meet the clock with it. In the linked core every path, the crossing paths included, has at least +284.5 ps, but the worst crossing path was not named, because its run did not get the memory | `make sta-core`, `make synth` | met for the budgets, worst crossing path not named |
+| Failing paths are fixed in the RTL, not by relaxing the clock, and every timing exception has a reason | every unit is timed at 1,667 ps. `wp_sbuf`, `wp_ldpc_dec` and `wp_det` failed at earlier revisions and were fixed in the RTL. The synthesis constraints hold one exception, the false path from `rst_n`, because the reset tree is built only at placement, and the layout constraints hold none (implementation chapter). The budget splits between units are port delays, each with its reason in the synthesis constraints. The hold failure of the `wp_wenc` layout is not fixed yet (Known issues) | `make synth`, `make pnr` | met in synthesis, missed in layout (`wp_wenc`) |
 | A release has all its features and no known data corruption or hang | the features tables list every feature of the requirements with its tests, and Features not yet complete under Known issues names only sign-off runs (layout and gate level). No data corruption or hang is known within the specification's limits. Beyond them a read gate is lost once more than 4 x 65,535 overruns wait at a full order queue, and overrun packet lengths are exact only while fewer than 256 sectors are outstanding. Progress is checked only as a bounded run | none, from the known issues | none known within the specification's limits |
 | CI of lint, test, elab, formal and mutants within half an hour | passed in 30.1 minutes (1,806 s) on two cores (`taskset -c 0,1 .ci/run` on a clean clone of revision 3ac0c0e, other work kept off both cores): `make test` 786 s with `make lint` 208 s, `make elab` 438 s and `make formal` 647 s beside it, then `make mutants-ci` 1,020 s with the eqy proofs. After it only documents and the layout scripts, which CI does not run, changed. `make coverage-ci`, added to `.ci/run` since, was not part of that run. From its parts measured on a shared machine (row Coverage in CI) it is estimated to add about 37 minutes on two cores, which would bring `.ci/run` to about 67 minutes | `.ci/run` | missed by 6 s without coverage; not measured with it |
 | lint: Verilator `-Wall` and slang on each shipped build, every waiver with a reason | passed in `.ci/run` (208 s on two cores, revision 3ac0c0e) | `make lint` | met |
@@ -298,7 +298,8 @@ Targets missed:
 - `.ci/run` takes 30.1 minutes (1,806 s) on two cores against the aim of half an hour. `make mutants-ci` (1,020 s) runs after the tests and rebuilds the detector engine for each `tb_sova` row and the whole design for each of the ten `tb_top` rows, and its eqy proofs take about 6 minutes of one core. That figure is without `make coverage-ci`, as noted above.
 - The detector pass takes 5,783 cycles against the budget of about 5,700. No window waits for a seam any more, but every window spends about 30 cycles beyond its steps and its flush against the 25 of the budget, and the first round starts its eight windows five cycles apart, which the last engine carries to the end of the pass.
 - The top level is not synthesized as a whole, because it needs more than 13 GB flattened. The units are synthesized one at a time, and their netlists are linked and timed as one by `make sta-core`.
-- Several unit outputs that feed another unit arrive later than the 500 ps input budget of the receiving unit, or pass through logic from an input (`wp_sova` `m_table_enable`, `m_wr_data` and `m_wr_word`, `wp_ldpc_enc` `buf_addr`, `buf_en` and `enc_list_short`, and the paths listed in the implementation chapter under Paths between units). The linked core meets the clock with at least +284.5 ps on every path, but none of these outputs is registered and the unit constraints state no budget split for them. The per-boundary report of `make sta-core` did not finish within 15 minutes on the whole core, so the worst crossing path is not named.
+- The worst path that crosses a unit boundary is not named. `make sta-core` now finds it from the load pins of every unit output, but the run on the whole core needs about 14 GB and did not get the memory while a layout run held 13 GB. The budgets between units are met with their splits, and the linked core met the clock with +284.5 ps on every path before the splits, which do not change it.
+- The layout constraints keep 500 ps at every port and do not carry the budget splits of the synthesis constraints, so a unit's layout does not check the split outputs (for example `wp_ldpc_enc` `buf_addr` against 650 ps).
 
 Exclusions, waivers and assumptions:
 
