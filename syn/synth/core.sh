@@ -8,6 +8,8 @@ SYNTH=${SYNTH_OUT:-$ROOT/build/synth}
 OUT=${OUT:-$ROOT/build/sta_core}
 STEPS=${*:-boundary core}
 CORE_MEMORY=${CORE_MEMORY:-16000000000}
+CORE_ENGINES=${CORE_ENGINES:-8}
+CORE_BOXES=${CORE_BOXES:-}
 UNITS="wp_ctrl wp_metrics wp_cond wp_interp wp_agc wp_timing_loop wp_eq wp_frame wp_sched wp_sbuf
   wp_sova wp_det wp_ldpc_dec wp_release wp_wenc wp_ldpc_enc wp_wout"
 
@@ -66,12 +68,21 @@ if echo "$STEPS" | grep -qw core; then
     fail "glue synthesis, see $OUT/glue.log"
   # Drop the parameters of the unit instances, which the netlist reader refuses
   perl -0pi -e 's/ #\(\n.*?\n  \) (u_\w+) \(/ $1 (/gs' "$OUT/wp_top.v" || fail "glue parameters"
-  python3 "$SCRIPTS/core_det.py" "$SYNTH/wp_det/wp_det.v" "$OUT/wp_det.v" || fail "detector array wrapper"
+  python3 "$SCRIPTS/core_det.py" "$SYNTH/wp_det/wp_det.v" "$OUT/wp_det.v" "$CORE_ENGINES" ||
+    fail "detector array wrapper"
   WP_NETLISTS="$OUT/wp_top.v $OUT/wp_det.v"
   for unit in $UNITS; do
-    [ "$unit" = wp_det ] || WP_NETLISTS="$WP_NETLISTS $SYNTH/$unit/$unit.v"
+    [ "$unit" = wp_det ] && continue
+    # Leave the units of CORE_BOXES empty, for a partial run on less memory
+    if echo " $CORE_BOXES " | grep -q " $unit "; then
+      python3 "$SCRIPTS/core_box.py" "$SYNTH/$unit/$unit.v" "$OUT/box_$unit.v" || fail "empty $unit"
+      WP_NETLISTS="$WP_NETLISTS $OUT/box_$unit.v"
+    else
+      WP_NETLISTS="$WP_NETLISTS $SYNTH/$unit/$unit.v"
+    fi
   done
-  echo "sta-core: timing the linked core (memory limit $CORE_MEMORY bytes)"
+  echo "sta-core: timing the linked core with $CORE_ENGINES of 8 engines and ${CORE_BOXES:-no unit} left empty" \
+    "(memory limit $CORE_MEMORY bytes)"
   WP_TOP=wp_top WP_OUT=$OUT WP_NETLISTS="$WP_NETLISTS" /usr/bin/time -v -o "$OUT/core_time.txt" \
     prlimit --as="$CORE_MEMORY" sta -no_init -no_splash -exit "$SCRIPTS/core_sta.tcl" >"$OUT/core.log" 2>&1
   rc=$?

@@ -9,6 +9,7 @@ DECLARATION = re.compile(r"^\s*(input|output)\s+(\[\d+:\d+\]\s+)?(\\\S+|\w+)\s*;
 
 def main():
     source, target = sys.argv[1], sys.argv[2]
+    kept = int(sys.argv[3]) if len(sys.argv) > 3 else 8
     text = open(source).read()
 
     # Rename the array module so that the wrapper takes its name
@@ -43,12 +44,23 @@ def main():
     lines.append("  wp_det_array u_array (")
     lines.append(",\n".join(f"    .{name} ({name} )" for name in names))
     lines.append("  );")
-    for engine, pins in sorted(engines.items()):
+    for index, (engine, pins) in enumerate(sorted(engines.items())):
         instance = re.sub(r"\W+", "_", engine).strip("_")
-        lines.append(f"  wp_sova {instance} (")
+        module = "wp_sova" if index < kept else "wp_sova_box"
+        lines.append(f"  {module} {instance} (")
         lines.append(",\n".join(f"    .{pin}(\\{plain} )" for _, _, plain, pin in pins))
         lines.append("  );")
     lines.append("endmodule")
+
+    # Leave the engines past the kept count empty, so that a machine with less
+    # memory can time the core with fewer engine copies
+    if kept < len(engines):
+        pins = next(iter(engines.values()))
+        turned = {"input": "output", "output": "input"}
+        lines.append("module wp_sova_box(" + ", ".join(pin for _, _, _, pin in pins) + ");")
+        lines += [f"  {turned[direction]} {width} {pin} ;" for direction, width, _, pin in pins]
+        lines.append("endmodule")
+        print(f"core-det: {kept} engines kept, {len(engines) - kept} left empty")
     with open(target, "w") as output:
         output.write(text)
         output.write("\n" + "\n".join(lines) + "\n")

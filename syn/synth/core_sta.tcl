@@ -85,6 +85,12 @@ foreach unit $units {
       if {$receiver eq $unit} {
         continue
       }
+      # Skip the clock network, which the engine clock pins of the detector
+      # array join, because a flop clock pin carries the slack of the paths
+      # that the flop launches
+      if {[get_property $pin clocks] ne ""} {
+        continue
+      }
       set crossed 1
       set slack [get_property $pin slack_max]
       if {$slack eq "INF"} {
