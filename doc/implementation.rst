@@ -889,7 +889,9 @@ instead. For every output bit of every unit instance (the detector array and
 its eight engines counted as units), the script takes every leaf load on that
 net that lies outside the driving unit. Every path through such a load
 crosses the boundary, so the worst slack of those loads is the slack of the
-worst crossing path. The lines marked ``CROSS`` give the worst per pair of
+worst crossing path. Loads on the clock network are skipped, because the
+engine clock pins of the detector array are outputs of its netlist and join
+the clock net. The lines marked ``CROSS`` give the worst per pair of
 driving and receiving unit, sorted in ``build/sta_core/crossing.txt``. Only
 the worst crossing path is then reported in full, through its load pin.
 
@@ -975,21 +977,115 @@ The receiving side of every late split has time to spare in its unit timing:
 414.7 ps on every input path with ``m_table_enable`` at 650 ps, and
 ``wp_sbuf`` at least 346.7 ps on every input path with ``dwr_data`` at 600 ps.
 
-The linked core was timed before the splits on the same netlists, which the
-splits do not change: 3,004,840 instances, a worst slack of +284.5 ps on the
-path of ``wp_eq`` in the results table (``u_fdts.bits[3]`` to
-``target_delay_reg[6][12]``, register to register inside ``wp_eq``), a TNS of
-0.0 ps and 13.1 GB of resident memory. Every path of the core, the crossing
-paths included, therefore has at least 284.5 ps of slack. The crossing report
-described above has not been run on the whole core, because the machine did
-not have the 15 GB of free memory that the run needs while a layout run held
-13 GB, so the worst crossing path and its units are not named yet.
+The whole linked core was timed once, before the splits, on the same
+netlists, which the splits do not change: 3,004,840 instances, a worst slack
+of +284.5 ps on the path of ``wp_eq`` in the results table
+(``u_fdts.bits[3]`` to ``target_delay_reg[6][12]``, register to register
+inside ``wp_eq``), a TNS of 0.0 ps and 13.1 GB of resident memory. Every path
+of the core, the crossing paths included, therefore has at least 284.5 ps of
+slack.
 
-The budgets are the bound for timing one unit at a time, and the linked core
-is the check of the real paths. A split is a claim about the neighbour that
-the unit timing alone cannot verify, and the linked core shows that the real
-paths across every boundary meet the clock with at least the worst slack of
-the core.
+The crossing report has not been run on the whole core. It needs about 14 GB,
+and while a layout run held 15 GB the machine had 2 to 9 GB free. It was run
+instead on partial links that fit the free memory, with the other units left
+empty (``CORE_BOXES``) and one or none of the eight engines kept
+(``CORE_ENGINES``):
+
+.. code-block:: sh
+
+   make sta-core STA_CORE_STEPS=core CORE_ENGINES=1 CORE_BOXES="wp_ldpc_dec wp_eq"
+
+An empty unit has its ports and nothing behind them, so no path into or out of
+it is timed, and a partial link names the worst crossing path only among the
+pairs of units it holds.
+
+.. list-table:: Crossing report on partial links (make sta-core STA_CORE_STEPS=core)
+   :header-rows: 1
+   :widths: 30 12 10 12 36
+
+   * - Units left empty
+     - Instances
+     - Peak memory
+     - Worst slack (ps)
+     - Worst crossing path
+   * - ``wp_ldpc_dec``, ``wp_eq``, engines 1 to 7
+     - 835,873
+     - 3.6 GB
+     - 320.9 (inside ``wp_sched``)
+     - +521.4 ps, ``wp_ctrl`` to ``wp_cond``
+   * - ``wp_sbuf``, ``wp_ldpc_dec``, ``wp_sched``, ``wp_release``,
+       ``wp_wenc``, ``wp_ldpc_enc``, ``wp_wout``, every engine
+     - 302,620
+     - 1.4 GB
+     - 284.5 (inside ``wp_eq``)
+     - +521.4 ps, ``wp_ctrl`` to ``wp_cond``. The worst from ``wp_eq`` is
+       +656.7 ps, ``eq_ideal[28]`` into ``wp_timing_loop``
+   * - ``wp_eq``, ``wp_frame``, ``wp_interp``, ``wp_agc``, ``wp_cond``,
+       ``wp_timing_loop``, ``wp_wenc``, ``wp_ldpc_enc``, ``wp_wout``, every
+       engine
+     - 878,925
+     - 3.4 GB
+     - not finished
+     - not finished. The run was stopped when the free memory fell to 1.1 GB
+
+The worst crossing path found starts at the configuration flop
+``u_zone.armed_reg[517]`` of ``wp_ctrl``, which drives ``fe_cfg[5]`` at
+91 ps, and ends at ``corr3_reg[21]`` of ``wp_cond`` after 1,031 ps of logic in
+``wp_cond``, with +521.4 ps of slack. It is the worst path of ``wp_cond`` in
+the results table (+112.1 ps), which the unit timing starts at the 500 ps
+budget. The crossing paths of ``wp_ldpc_dec`` with every neighbour and of
+engines 1 to 7 (engine 0 stands for their netlist, but not for the array
+logic of each) were not timed in any partial run. The smallest crossing slacks per pair of units in the first run are these:
+
+.. list-table:: Worst crossing slack per pair of units, first partial link
+   :header-rows: 1
+   :widths: 22 22 16 40
+
+   * - Driving unit
+     - Receiving unit
+     - Slack (ps)
+     - Through
+   * - ``wp_ctrl``
+     - ``wp_cond``
+     - 521.4
+     - ``fe_cfg[5]``
+   * - ``wp_det``
+     - ``wp_metrics``
+     - 558.7
+     - ``det_lowrel_inc[0]``
+   * - ``wp_ctrl``
+     - ``wp_metrics``
+     - 567.8
+     - ``met_snap``
+   * - ``wp_ctrl``
+     - ``wp_frame``
+     - 576.1
+     - ``fe_cfg[160]``
+   * - ``wp_frame``
+     - ``wp_metrics``
+     - 588.4
+     - ``fe_done_valid``
+   * - ``wp_timing_loop``
+     - ``wp_interp``
+     - 593.9
+     - ``tl_lock``
+   * - ``wp_sova`` (engine 0)
+     - ``wp_det``
+     - 662.6
+     - ``m_busy``
+   * - ``wp_ldpc_enc``
+     - ``wp_wenc``
+     - 811.1
+     - ``buf_addr[4]``
+
+The budgets bound each unit's timing on its own, and the linked core times
+the real arrivals. A flop output that feeds another unit arrives at about
+100 ps, far ahead of the 500 ps budget, so the crossing paths in the partial
+links have more slack than the unit timing gives the same paths, as the worst
+one shows. The split
+outputs keep their margin in the core too (``buf_addr`` +811.1 ps). The split
+ports themselves carry the smallest margins of the unit timing, 21.1 to
+44.5 ps.
 
 Layout
 ------
