@@ -1021,23 +1021,31 @@ pairs of units it holds.
      - +521.4 ps, ``wp_ctrl`` to ``wp_cond``. The worst from ``wp_eq`` is
        +656.7 ps, ``eq_ideal[28]`` into ``wp_timing_loop``
    * - ``wp_eq``, ``wp_frame``, ``wp_interp``, ``wp_agc``, ``wp_cond``,
-       ``wp_timing_loop``, ``wp_wenc``, ``wp_ldpc_enc``, ``wp_wout``, every
-       engine
-     - 878,925
+       ``wp_timing_loop``, ``wp_release``, ``wp_wenc``, ``wp_ldpc_enc``,
+       ``wp_wout``, every engine
+     - 851,409
      - 3.4 GB
-     - not finished
-     - not finished. The run was stopped when the free memory fell to 1.1 GB
+     - 320.9 (inside ``wp_sched``)
+     - +382.4 ps, ``wp_ldpc_dec`` to ``wp_sbuf``
 
-The worst crossing path found starts at the configuration flop
-``u_zone.armed_reg[517]`` of ``wp_ctrl``, which drives ``fe_cfg[5]`` at
-91 ps, and ends at ``corr3_reg[21]`` of ``wp_cond`` after 1,031 ps of logic in
-``wp_cond``, with +521.4 ps of slack. It is the worst path of ``wp_cond`` in
-the results table (+112.1 ps), which the unit timing starts at the 500 ps
-budget. The crossing paths of ``wp_ldpc_dec`` with every neighbour and of
-engines 1 to 7 (engine 0 stands for their netlist, but not for the array
-logic of each) were not timed in any partial run. The smallest crossing slacks per pair of units in the first run are these:
+The worst crossing path found starts at ``u_final.read_ptr_reg[2]`` of
+``wp_ldpc_dec``, leaves it on ``dext_block[0]`` at 456 ps and ends at
+``rd_req_bank_reg[3]`` of ``wp_sbuf`` at 1,264 ps, with +382.4 ps of slack.
+Its second half is the worst input path of ``wp_sbuf`` (+346.7 ps from the
+500 ps budget of ``dext_block``), and its first half is the output of
+``wp_ldpc_dec`` with the smallest margin at the boundary (469.0 ps against
+500 ps in the unit netlist). The next is +521.4 ps from the configuration flop
+``u_zone.armed_reg[517]`` of ``wp_ctrl`` through ``fe_cfg[5]`` to
+``corr3_reg[21]`` of ``wp_cond``, which is the worst path of ``wp_cond`` in
+the results table (+112.1 ps from the 500 ps budget). A third partial link
+with ``wp_ldpc_dec`` and ``wp_sbuf`` and no engines was stopped at 3.4 GB
+when the free memory fell to 1.1 GB, and was run again with ``wp_release``
+left empty as well (the third row). The crossing paths of engines 1 to 7
+(engine 0 stands for their netlist, but not for the array logic of each) and
+of ``wp_release`` with ``wp_ldpc_dec`` were not timed in any partial run.
+The smallest crossing slacks per pair of units over the three runs are these:
 
-.. list-table:: Worst crossing slack per pair of units, first partial link
+.. list-table:: Worst crossing slack per pair of units, partial links
    :header-rows: 1
    :widths: 22 22 16 40
 
@@ -1045,6 +1053,10 @@ logic of each) were not timed in any partial run. The smallest crossing slacks p
      - Receiving unit
      - Slack (ps)
      - Through
+   * - ``wp_ldpc_dec``
+     - ``wp_sbuf``
+     - 382.4
+     - ``dext_block[0]``
    * - ``wp_ctrl``
      - ``wp_cond``
      - 521.4
@@ -1069,6 +1081,14 @@ logic of each) were not timed in any partial run. The smallest crossing slacks p
      - ``wp_interp``
      - 593.9
      - ``tl_lock``
+   * - ``wp_ldpc_dec``
+     - ``wp_metrics``
+     - 596.3
+     - ``dec_done_stalls[1]``
+   * - ``wp_ldpc_dec``
+     - ``wp_sched``
+     - 641.2
+     - ``dec_iter_cycles[2]``
    * - ``wp_sova`` (engine 0)
      - ``wp_det``
      - 662.6
