@@ -1040,9 +1040,10 @@ Its second half is the worst input path of ``wp_sbuf`` (+346.7 ps from the
 the results table (+112.1 ps from the 500 ps budget). A third partial link
 with ``wp_ldpc_dec`` and ``wp_sbuf`` and no engines was stopped at 3.4 GB
 when the free memory fell to 1.1 GB, and was run again with ``wp_release``
-left empty as well (the third row). The crossing paths of engines 1 to 7
-(engine 0 stands for their netlist, but not for the array logic of each) and
-of ``wp_release`` with ``wp_ldpc_dec`` were not timed in any partial run.
+left empty as well (the third row), which has no connection to
+``wp_ldpc_dec``. Every pair of connected units is held whole in at least one
+of the three runs, except engines 1 to 7, whose paths were not timed (engine 0
+stands for their netlist, but not for the array logic of each).
 The smallest crossing slacks per pair of units over the three runs are these:
 
 .. list-table:: Worst crossing slack per pair of units, partial links
