@@ -1368,7 +1368,13 @@ Layout results
 
 Every figure below was measured with ``make pnr`` and printed by
 ``make pnr-report``. The revision column gives the commit that was laid out.
-The RTL of every unit in the table equals this revision's.
+The RTL of every unit in the table but ``wp_frame_score`` equals this
+revision's. The correlator has since gained its score valid (one flop and
+its port), which the layout does not hold.
+``wp_interp`` was laid out on revision 2ab5c4e, whose ``wp_interp`` RTL is
+this revision's, under the current minimum input delay, in 189 minutes on a
+machine loaded to about 20 on eight cores. Its detailed routing peaked at
+14.8 GB.
 ``wp_cond``, ``wp_timing_loop``, ``wp_ctrl``, ``wp_wout``, ``wp_ldpc_enc`` and
 ``wp_sched`` were laid out on this revision's RTL, and ``wp_agc``,
 ``wp_metrics`` and ``wp_release`` have not changed since c00ffa0 (only the
@@ -1574,6 +1580,19 @@ threads on a shared machine under load.
      - 0
      - 0
      - 92
+   * - ``wp_interp``
+     - 2ab5c4e
+     - 169.3
+     - 0.0
+     - 12.4
+     - 29.8
+     - 47,576
+     - 16,880
+     - 40.1%
+     - 15.00
+     - 0
+     - 0
+     - 189
 
 Every unit in the table meets sign-off: no negative setup or hold slack at
 either corner, no router violation and every net routed. The cell counts are
@@ -1589,11 +1608,10 @@ Units not laid out
 
    * - Unit
      - Reason
-   * - ``wp_interp``, ``wp_det`` (array logic)
-     - Queued behind the units above in the same layout run, one layout at a
-       time, and not reached when this revision was recorded. A run of
-       ``wp_interp`` on an earlier revision reached detailed routing and was
-       stopped unfinished.
+   * - ``wp_det`` (array logic)
+     - Queued behind the units above, one layout at a time, and not reached
+       when this revision was recorded. Its RTL has changed since its last
+       synthesis in the flow.
    * - ``wp_ldpc_read``, ``wp_eq_fdts``
      - The slices of ``wp_ldpc_dec`` and ``wp_eq`` have configurations but
        were not run, for the same reason. None of the five
@@ -1763,6 +1781,11 @@ units that have no layout.
      - Pass
      - 0 of 2,032
      - None
+   * - ``wp_interp``
+     - Routed, 2ab5c4e
+     - Pass
+     - 44 of 5,310
+     - The same registers as in the synthesized run below
    * - ``wp_interp``
      - Synthesized, 2ab5c4e
      - Pass
@@ -2169,9 +2192,8 @@ What was not done
   the synthesized netlists, those of ``wp_det`` and the slices
   other than ``wp_frame_score`` were not run with this revision's bench, and
   no routed netlist was run with it. The routed ``wp_wenc`` and
-  ``wp_frame_score`` were not kept. The routed netlist of the ``wp_interp`` layout run of revision
-  2ab5c4e was not simulated, because that layout was still in detailed
-  routing when these results were recorded.
+  ``wp_frame_score`` were not kept. The routed ``wp_interp`` of revision
+  2ab5c4e is the one routed netlist run with this revision's bench.
 * The top-level test on netlists replaces eleven units at most. ``wp_eq``,
   ``wp_frame``, ``wp_sbuf``, ``wp_det`` with its engines and ``wp_ldpc_dec``
   have not passed a top-level test as netlists. The builds of ``wp_eq``,
