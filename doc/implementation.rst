@@ -2186,7 +2186,7 @@ What was not done
   parasitics and the clock tree are covered by the layout, for the units
   that were laid out.
 * Several units have no layout on this revision (see Units not laid out).
-  The gate-level run from unknown values covers the routed netlists of nine
+  The gate-level run from unknown values covers the routed netlists of ten
   units and three slices and the synthesized netlists of four more units
   and one slice, but not the slices of ``wp_ldpc_dec`` and ``wp_eq``. Of
   the synthesized netlists, those of ``wp_det`` and the slices
