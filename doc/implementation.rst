@@ -985,11 +985,20 @@ inside ``wp_eq``), a TNS of 0.0 ps and 13.1 GB of resident memory. Every path
 of the core, the crossing paths included, therefore has at least 284.5 ps of
 slack.
 
-The crossing report has not been run on the whole core. It needs about 14 GB,
-and while a layout run held 15 GB the machine had 2 to 9 GB free. It was run
-instead on partial links that fit the free memory, with the other units left
-empty (``CORE_BOXES``) and one or none of the eight engines kept
-(``CORE_ENGINES``):
+The whole core was then timed again with the crossing report, on the
+netlists of the results table (``wp_det`` and ``wp_frame`` of revision
+409f109, every other unit of 2ab5c4e, whose RTL is this revision's), with all
+eight engines and no unit left empty (``make sta-core``, 17.8 minutes, of which
+OpenSTA took 9.7 minutes with a peak of 12.8 GB). The worst slack is +284.5 ps
+inside ``wp_eq`` with a TNS of 0.0 ps, and the worst path that crosses a unit
+boundary is +382.4 ps, from ``wp_ldpc_dec`` to ``wp_sbuf`` (below). Every
+crossing path of the core, those of engines 1 to 7 included, has at least
+that much slack.
+
+Before that run, when a layout run held 15 GB and the machine had 2 to 9 GB
+free, the crossing report was run on partial links that fit the free memory,
+with the other units left empty (``CORE_BOXES``) and one or none of the eight
+engines kept (``CORE_ENGINES``):
 
 .. code-block:: sh
 

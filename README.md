@@ -239,7 +239,7 @@ the per-test results behind these rows.
 | Corner case: a zone change with a retry pending | `retry_zone_change` and `hold_retry` pass on revision 158f40c, and the cover bin `retry_zone_change` is hit in the coverage run of revision eb9fa32 | `make test-full`, `make coverage` | met |
 | One 600 MHz clock (1,667 ps) at the slow corner | all 17 units meet it on revision 2ab5c4e with the budget splits between units in their constraints. Where a unit has a split, its worst slack is the margin of a port against the split, from +21.1 ps (`wp_ldpc_enc` `enc_busy`) to +44.4 ps (`wp_metrics`) in eight units, +151.8 ps in `wp_sbuf` and +754.9 ps in `wp_wenc`. The other units have +112.1 ps (`wp_cond`) to +451.9 ps (`wp_ldpc_dec`). ACS slice 1,206 ps (slack +434 ps) with the loop closed through the path memory | `make synth`, `TOP=wp_acs_loop make acs-slice` | met |
 | The full-size design is synthesized and timed | every unit synthesized on revision 2ab5c4e (3,004,809 cells with the eight engines counted), and the unit netlists linked under `wp_top` (3,004,840 instances, macros as Liberty models) and timed as one at the slow corner with one ideal 1,667 ps clock and 500 ps core port budgets: worst slack +284.5 ps (inside `wp_eq`), TNS 0.0 ps, 13.1 GB resident. The flattened top level is not synthesized, because it needs more than 13 GB | `make synth`, `make sta-core` | met for the linked unit netlists |
-| Paths between units fit the 500 ps port budget that each unit's constraints assume | every unit output meets the budget that its receiver assumes, 500 ps or one of 16 budget splits stated with their reasons in the unit constraints (implementation chapter, Paths between units), with the smallest margin +21.1 ps (`wp_ldpc_enc` `enc_busy` against 250 ps), and the ten units with a split meet the clock with it. The whole linked core met the clock with +284.5 ps on every path before the splits, which do not change it. The worst crossing path found is +382.4 ps, `wp_ldpc_dec` `dext_block[0]` into `wp_sbuf`, on three partial links of up to 851,409 instances, because the crossing report on the whole core did not get its 14 GB. Every pair of connected units is in one of them, except engines 1 to 7 | `make sta-core`, `make synth` | met for the budgets, crossing report partial |
+| Paths between units fit the 500 ps port budget that each unit's constraints assume | every unit output meets the budget that its receiver assumes, 500 ps or one of 16 budget splits stated with their reasons in the unit constraints (implementation chapter, Paths between units), with the smallest margin +21.1 ps (`wp_ldpc_enc` `enc_busy` against 250 ps), and the ten units with a split meet the clock with it. The whole linked core met the clock with +284.5 ps on every path before the splits, which do not change it. The whole linked core with the crossing report (`wp_det` and `wp_frame` of 409f109, the other units of 2ab5c4e with this revision's RTL, all eight engines, 12.8 GB, 17.8 minutes) has a worst slack of +284.5 ps inside `wp_eq`, and its worst path across a unit boundary is +382.4 ps, `wp_ldpc_dec` `dext_block[0]` into `wp_sbuf` | `make sta-core`, `make synth` | met |
 | Failing paths are fixed in the RTL, not by relaxing the clock, and every timing exception has a reason | every unit is timed at 1,667 ps. `wp_sbuf`, `wp_ldpc_dec` and `wp_det` failed at earlier revisions and were fixed in the RTL. The synthesis constraints hold one exception, the false path from `rst_n`, because the reset tree is built only at placement, and the layout constraints hold none (implementation chapter). The budget splits between units are port delays, each with its reason in the synthesis constraints. The hold failure of the `wp_wenc` layout is not fixed yet (Known issues) | `make synth`, `make pnr` | met in synthesis, missed in layout (`wp_wenc`) |
 | A release has all its features and no known data corruption or hang | the features tables list every feature of the requirements with its tests, and Features not yet complete under Known issues names only sign-off runs (layout and gate level). No data corruption or hang is known within the specification's limits. Beyond them a read gate is lost once more than 4 x 65,535 overruns wait at a full order queue, and overrun packet lengths are exact only while fewer than 256 sectors are outstanding. Progress is checked only as a bounded run | none, from the known issues | none known within the specification's limits |
 | CI of lint, test, elab, formal and mutants within half an hour | passed in 30.1 minutes (1,806 s) on two cores (`taskset -c 0,1 .ci/run` on a clean clone of revision 3ac0c0e, other work kept off both cores): `make test` 786 s with `make lint` 208 s, `make elab` 438 s and `make formal` 647 s beside it, then `make mutants-ci` 1,020 s with the eqy proofs. After it only documents and the layout scripts, which CI does not run, changed. `make coverage-ci`, added to `.ci/run` since, was not part of that run. From its parts measured on a shared machine (row Coverage in CI) it is estimated to add about 37 minutes on two cores, which would bring `.ci/run` to about 67 minutes | `.ci/run` | missed by 6 s without coverage; not measured with it |
@@ -298,7 +298,6 @@ Targets missed:
 - `.ci/run` takes 30.1 minutes (1,806 s) on two cores against the aim of half an hour. `make mutants-ci` (1,020 s) runs after the tests and rebuilds the detector engine for each `tb_sova` row and the whole design for each of the ten `tb_top` rows, and its eqy proofs take about 6 minutes of one core. That figure is without `make coverage-ci`, as noted above.
 - The detector pass takes 5,783 cycles against the budget of about 5,700. No window waits for a seam any more, but every window spends about 30 cycles beyond its steps and its flush against the 25 of the budget, and the first round starts its eight windows five cycles apart, which the last engine carries to the end of the pass.
 - The top level is not synthesized as a whole, because it needs more than 13 GB flattened. The units are synthesized one at a time, and their netlists are linked and timed as one by `make sta-core`.
-- The crossing report of `make sta-core` has not run on the whole linked core, because it needs about 14 GB and the machine had 2 to 9 GB free while a layout run held 15 GB. It ran on three partial links with some units left empty, which name +382.4 ps (`wp_ldpc_dec` to `wp_sbuf`) as the worst crossing path among the pairs they hold. Every pair of connected units is in one of them, except engines 1 to 7, whose crossing paths were not timed. The whole core met the clock with +284.5 ps on every path in its run before the splits.
 - The layout constraints keep 500 ps at every port and do not carry the budget splits of the synthesis constraints, so a unit's layout does not check the split outputs (for example `wp_ldpc_enc` `buf_addr` against 650 ps).
 
 Exclusions, waivers and assumptions:
