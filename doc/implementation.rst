@@ -184,13 +184,18 @@ Results
 -------
 
 Every unit was synthesized and timed with ``make synth`` on revision 2ab5c4e,
-at the slow corner and 1,667 ps, so every figure below is of that one
-revision. The run time is given as synthesis plus timing, measured with three
-units running at once on a shared machine under a load of 16 to 24, so it
-varies with the load (``wp_sbuf`` took 1,581 s of synthesis and 3,369 s of
-timing).
+at the slow corner and 1,667 ps. ``wp_det`` and ``wp_frame`` were synthesized
+again on revision 409f109 after their RTL changed, and their rows give that
+revision. Every other unit's RTL is unchanged since 2ab5c4e: between the two
+revisions ``git diff`` shows changes to ``rtl/wp_det.v``,
+``rtl/wp_det_jobs.v``, ``rtl/wp_frame.v`` and ``rtl/wp_frame_score.v`` only,
+and no other unit instantiates those modules. The run time is given as
+synthesis plus timing. For 2ab5c4e it was measured with three units running
+at once on a shared machine under a load of 16 to 24, so it varies with the
+load (``wp_sbuf`` took 1,581 s of synthesis and 3,369 s of timing). The two
+units of 409f109 ran side by side under a load of about 8.
 
-.. list-table:: Unit results at the slow corner, 1,667 ps, revision 2ab5c4e (make synth)
+.. list-table:: Unit results at the slow corner, 1,667 ps, revision 2ab5c4e unless the row names 409f109 (make synth)
    :header-rows: 1
    :widths: 13 9 9 8 7 10 7 37
 
@@ -258,14 +263,14 @@ timing).
      - 752 + 103
      - 740
      - ``u_fdts.bits[3]`` to ``target_delay_reg[6][12]``, 30 cells
-   * - ``wp_frame``
-     - 79,878
-     - 10,369
-     - 178.0
+   * - ``wp_frame`` (409f109)
+     - 78,543
+     - 10,242
+     - 153.8
      - 0.0
-     - 640 + 69
+     - 182 + 34
      - 457
-     - ``fe_cfg[160]`` to ``g_mark[0].u_score.g_lane[0].g_tap[8].g_digit[3].digit[0]``, 23 cells
+     - ``fe_cfg[161]`` to ``g_mark[1].u_score.g_lane[0].g_tap[11].g_digit[3].digit[2]``, 21 cells
    * - ``wp_sched``
      - 33,022
      - 4,566
@@ -282,16 +287,17 @@ timing).
      - 1,581 + 3,369
      - 1,237
      - ``dext_block[1]`` to ``rd_req_bank_reg[3]``, 17 cells
-   * - ``wp_det``
-     - 40,629
-     - 4,869
+   * - ``wp_det`` (409f109)
+     - 41,055
+     - 4,914
      - 333.5
      - 0.0
-     - 352 + 1,193
-     - 514
+     - 74 + 170
+     - 513
      - ``clk`` to the clock pin of a black-boxed engine, which counts as a unit
-       output. The worst data input path has 414.7 ps of slack and register
-       to register 685.5.
+       output. The worst data path has 346.0 ps of slack (``dp_flush`` to
+       ``job_ready``, input to output), input to register 379.9 and register
+       to register 681.0.
    * - ``wp_sova``
      - 230,428
      - 30,053
@@ -345,7 +351,8 @@ timing).
 
 Every unit meets the clock. The source revision that ``summary.txt`` gives
 for each unit is the last commit up to 2ab5c4e that changed the unit's
-files, as defined above.
+files, as defined above, and for ``wp_det`` and ``wp_frame`` the last one up to
+409f109 (43a6b56 and fbc76b3).
 
 Area is the cell area from Yosys, with flops mapped to ``DFFHQx4_ASAP7_75t_R``
 and macros at their Liberty area. A register name in the worst path column is
@@ -377,7 +384,8 @@ Core cell count
 
 The core is the sum of its units, with ``wp_det`` counted once for the array
 logic and ``wp_sova`` counted eight times. Every figure is from the results
-table above (``make synth``, revision 2ab5c4e).
+table above (``make synth``), of revision 2ab5c4e except ``wp_det`` and
+``wp_frame``, which are of 409f109.
 
 .. list-table:: Cells of the core (make synth)
    :header-rows: 1
@@ -388,7 +396,7 @@ table above (``make synth``, revision 2ab5c4e).
      - Share
    * - Eight detector engines (8 x 230,428)
      - 1,843,424
-     - 61.3%
+     - 61.4%
    * - ``wp_ldpc_dec``
      - 460,276
      - 15.3%
@@ -399,13 +407,13 @@ table above (``make synth``, revision 2ab5c4e).
      - 95,695
      - 3.2%
    * - ``wp_frame``
-     - 79,878
-     - 2.7%
+     - 78,543
+     - 2.6%
    * - ``wp_interp``
      - 46,058
      - 1.5%
    * - ``wp_det`` array logic
-     - 40,629
+     - 41,055
      - 1.4%
    * - ``wp_sched``
      - 33,022
@@ -432,7 +440,7 @@ table above (``make synth``, revision 2ab5c4e).
      - 17,690
      - 0.6%
    * - Total
-     - 3,004,809
+     - 3,003,900
      - 100%
 
 The eight detector engines are about three fifths of the core. Each engine
@@ -692,15 +700,15 @@ an input path, and 670.4 ps from register to register), and its cycle counts
 are unchanged (``make bench-tb_ldpc``: 285 cycles per local iteration and
 1,960 cycles per global iteration on the 4 KiB code). At revision 2ab5c4e it
 has 451.9 ps. ``wp_det`` failed by 499.8 ps at revision b90d186 on the window
-dispatch, which has since been restructured, and has 333.5 ps at revision
-2ab5c4e.
+dispatch, which has since been restructured, and has 333.5 ps at revisions
+2ab5c4e and 409f109.
 
 No unit in the results table holds an array of more than 4,096 bits outside
 the RAM wrappers. The two that did, the path memory reliabilities of
 ``wp_sova`` (``u_pm.rel_reg``, 16 x 520 bits, at revision b90d186) and the
 final-pass queue of ``wp_ldpc_dec`` (``u_final.queue_reg``, 6 x 2,695 bits, at
 revision 7611062), are now kept in registers. No unit reports a large memory
-at revision 2ab5c4e.
+at revision 2ab5c4e, nor ``wp_det`` and ``wp_frame`` at 409f109.
 
 Constant tables without a write port are not counted as memories, because
 they map to logic. ``wp_interp`` holds eight such tables of polyphase
@@ -751,8 +759,10 @@ parsed. Negative slack is reported but does not fail the run.
 Results
 ~~~~~~~
 
-Every figure is of revision 2ab5c4e. The outputs in the two tables below
-break the 500 ps assumption. Outputs that leave the core are left out,
+Every figure is of the netlists of revision 2ab5c4e. ``make sta-core`` was not
+run again with the ``wp_det`` and ``wp_frame`` netlists of 409f109, so the
+``wp_det`` rows below and the linked-core figures are of its earlier RTL. The
+outputs in the two tables below break the 500 ps assumption. Outputs that leave the core are left out,
 because the core's own output budget applies to them, and so are the
 sector-buffer buses that pass through ``wp_det`` without logic (11.0 ps in the
 unit netlist, from its port buffers).

@@ -237,9 +237,9 @@ the per-test results behind these rows.
 | Corner case: the interpolator skipping a sample at a window edge | the cover bin `interp_skip_window_edge` is hit in the coverage run of revision eb9fa32 (by `clean_0g9_512` and `clean_1g5_512` in the test plan), and `tb_timing` `instants` passes in `make test-full` on revision 158f40c | `make coverage`, `make test-full` | met |
 | Corner case: iteration budget exhausted while the buffer is full | the cover bin `budget_buffer_full` is hit in the coverage run of revision eb9fa32 (by `hold_cut` and `metrics_events` in the test plan), and both tests pass on revision 158f40c | `make coverage`, `make test-full` | met |
 | Corner case: a zone change with a retry pending | `retry_zone_change` and `hold_retry` pass on revision 158f40c, and the cover bin `retry_zone_change` is hit in the coverage run of revision eb9fa32 | `make test-full`, `make coverage` | met |
-| One 600 MHz clock (1,667 ps) at the slow corner | all 17 units meet it on revision 2ab5c4e, with worst slack from +112.1 ps (`wp_cond`) to +548.4 ps (`wp_ldpc_enc`), and below +200 ps also `wp_release` +151.2, `wp_metrics` +151.9, `wp_frame` +178.0 and `wp_interp` +193.9 ps. ACS slice 1,206 ps (slack +434 ps) with the loop closed through the path memory | `make synth`, `TOP=wp_acs_loop make acs-slice` | met |
-| The full-size design is synthesized and timed | every unit synthesized on revision 2ab5c4e (3,004,809 cells with the eight engines counted), and the unit netlists linked under `wp_top` (3,004,840 instances, macros as Liberty models) and timed as one at the slow corner with one ideal 1,667 ps clock and 500 ps core port budgets: worst slack +284.5 ps (inside `wp_eq`), TNS 0.0 ps, 13.1 GB resident. The flattened top level is not synthesized, because it needs more than 13 GB | `make synth`, `make sta-core` | met for the linked unit netlists |
-| Paths between units fit the 500 ps port budget that each unit's constraints assume | in the linked core every path, the crossing paths included, has at least +284.5 ps. Six unit outputs that feed another unit arrive later than 500 ps from a flop (`wp_ldpc_enc` `buf_addr` 616.8 ps, `buf_en` 601.1 ps and `enc_list_short` 555.8 ps, `wp_sova` `m_table_enable` 584.7 ps, `m_wr_data` 519.7 ps and `m_wr_word` 505.6 ps) and input-to-output paths in `wp_sova`, `wp_det`, `wp_sched`, `wp_wenc`, `wp_ldpc_enc`, `wp_release` and `wp_ctrl` (implementation chapter, Paths between units). None is registered and the unit constraints state no budget split, and the worst crossing path was not named | `make sta-core` | missed (budget split or registers not done) |
+| One 600 MHz clock (1,667 ps) at the slow corner | all 17 units meet it, `wp_det` and `wp_frame` on revision 409f109, where they were synthesized again after their RTL changed, and every other unit on revision 2ab5c4e, its RTL unchanged since. Worst slack runs from +112.1 ps (`wp_cond`) to +548.4 ps (`wp_ldpc_enc`), and below +200 ps also `wp_release` +151.2, `wp_metrics` +151.9, `wp_frame` +153.8 and `wp_interp` +193.9 ps. ACS slice 1,206 ps (slack +434 ps) with the loop closed through the path memory | `make synth`, `TOP=wp_acs_loop make acs-slice` | met |
+| The full-size design is synthesized and timed | every unit synthesized, `wp_det` and `wp_frame` on revision 409f109 and the others on 2ab5c4e with unchanged RTL (3,003,900 cells with the eight engines counted). The unit netlists of 2ab5c4e were linked under `wp_top` (3,004,840 instances, macros as Liberty models) and timed as one at the slow corner with one ideal 1,667 ps clock and 500 ps core port budgets: worst slack +284.5 ps (inside `wp_eq`), TNS 0.0 ps, 13.1 GB resident. The linked core was not timed again with the `wp_det` and `wp_frame` netlists of 409f109. The flattened top level is not synthesized, because it needs more than 13 GB | `make synth`, `make sta-core` | met for the linked unit netlists of 2ab5c4e |
+| Paths between units fit the 500 ps port budget that each unit's constraints assume | in the linked core of the 2ab5c4e netlists every path, the crossing paths included, has at least +284.5 ps. Six unit outputs that feed another unit arrive later than 500 ps from a flop (`wp_ldpc_enc` `buf_addr` 616.8 ps, `buf_en` 601.1 ps and `enc_list_short` 555.8 ps, `wp_sova` `m_table_enable` 584.7 ps, `m_wr_data` 519.7 ps and `m_wr_word` 505.6 ps) and input-to-output paths in `wp_sova`, `wp_det`, `wp_sched`, `wp_wenc`, `wp_ldpc_enc`, `wp_release` and `wp_ctrl` (implementation chapter, Paths between units). None is registered and the unit constraints state no budget split, and the worst crossing path was not named | `make sta-core` | missed (budget split or registers not done) |
 | Failing paths are fixed in the RTL, not by relaxing the clock, and every timing exception has a reason | every unit is timed at 1,667 ps. `wp_sbuf`, `wp_ldpc_dec` and `wp_det` failed at earlier revisions and were fixed in the RTL. The synthesis constraints hold one exception, the false path from `rst_n`, because the reset tree is built only at placement, and the layout constraints hold none (implementation chapter). The hold failure of the `wp_wenc` layout is not fixed yet (Known issues) | `make synth`, `make pnr` | met in synthesis, missed in layout (`wp_wenc`) |
 | A release has all its features and no known data corruption or hang | the features tables list every feature of the requirements with its tests, and Features not yet complete under Known issues names only sign-off runs (layout and gate level). No data corruption or hang is known within the specification's limits. Beyond them a read gate is lost once more than 4 x 65,535 overruns wait at a full order queue, and overrun packet lengths are exact only while fewer than 256 sectors are outstanding. Progress is checked only as a bounded run | none, from the known issues | none known within the specification's limits |
 | CI of lint, test, elab, formal and mutants within half an hour | passed in 30.1 minutes (1,806 s) on two cores (`taskset -c 0,1 .ci/run` on a clean clone of revision 3ac0c0e, other work kept off both cores): `make test` 786 s with `make lint` 208 s, `make elab` 438 s and `make formal` 647 s beside it, then `make mutants-ci` 1,020 s with the eqy proofs. After it only documents and the layout scripts, which CI does not run, changed. `make coverage-ci`, added to `.ci/run` since, was not part of that run. From its parts measured on a shared machine (row Coverage in CI) it is estimated to add about 37 minutes on two cores, which would bring `.ci/run` to about 67 minutes | `.ci/run` | missed by 6 s without coverage; not measured with it |
@@ -269,7 +269,7 @@ branch after a merge of revision
 are from an earlier revision.
 
 The synthesis figures are per unit, before placement, and of revision
-2ab5c4e for every unit. The SNR of the channel model is
+2ab5c4e, except those of `wp_det` and `wp_frame`, which are of 409f109. The SNR of the channel model is
 10 log10 of one over the total noise power (DC offset, jitter and white noise
 together), with the tanh saturation level or the Lorentzian pulse peak as one.
 
