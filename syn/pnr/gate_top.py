@@ -19,6 +19,11 @@ NETLISTS = {"synth": ("pnr_synth", "1_2_yosys.v"), "final": ("pnr", "6_final.v")
 ENGINE = "wp_sova"
 ARRAY = "wp_det"
 ENGINE_PIN = re.compile(r"^g_engine\[(\d+)\]\.u_sova\.(\w+)$")
+LIB_DIR = os.path.join(FLOW_HOME, "platforms", "asap7", "lib", "NLDM")
+CELL_LIBS = ("SIMPLE_RVT_SS_nldm_211120", "AO_RVT_SS_nldm_211120", "OA_RVT_SS_nldm_211120",
+             "INVBUF_RVT_SS_nldm_220122", "SEQ_RVT_SS_nldm_220123")
+# Cell types that a flattened netlist may hold, besides the RAM macros
+FLAT_GATES = {"$_AND_", "$_OR_", "$_NOT_", "$_XOR_", "$_DFF_P_"}
 
 MODULE = re.compile(r"^\s*module\s+([A-Za-z_]\w*)", re.M)
 BIND = re.compile(r"^[ \t]*bind\s+([A-Za-z_]\w*)\s+([A-Za-z_]\w*)", re.M)
@@ -199,6 +204,93 @@ def array_wrapper(netlist, rtl_ports, engine_pins, folder):
     return [copy, wrapper]
 
 
+def liberty_files(folder):
+    """Unpack the RVT slow-corner cell libraries, whose functions define the cells."""
+    os.makedirs(folder, exist_ok=True)
+    paths = []
+    for name in CELL_LIBS:
+        source = os.path.join(LIB_DIR, f"asap7sc7p5t_{name}.lib")
+        target = os.path.join(folder, f"{name}.lib")
+        if os.path.isfile(source + ".gz"):
+            with open(target, "wb") as handle:
+                if subprocess.run(["gunzip", "-c", source + ".gz"], stdout=handle).returncode != 0:
+                    return None
+        elif os.path.isfile(source):
+            shutil.copyfile(source, target)
+        else:
+            return None
+        paths.append(target)
+    return paths
+
+
+def liberty_models(libraries, folder):
+    """Write every cell as a module of the gates and flops of its Liberty function."""
+    models = os.path.join(folder, "liberty_cells.v")
+    log_path = os.path.join(folder, "liberty_cells.log")
+    command = f"read_liberty -ignore_miss_func {' '.join(libraries)}; write_verilog -noattr {models}"
+    if run(["yosys", "-q", "-l", log_path, "-p", command], log_path + ".out") != 0 or not os.path.isfile(models):
+        log(f"FAIL, the Liberty cell models could not be written (see {log_path})")
+        return None
+    return models
+
+
+def flatten_netlist(netlist, unit, libraries, folder):
+    """Write a netlist as one module of plain gates and flops from the Liberty cell functions.
+
+    Every cell becomes the gates of its Liberty function and every flop a
+    positive-edge register, and the RAM macros stay instances of their
+    simulation models. Returns the flat file, or None with the reason logged.
+    """
+    flat = os.path.join(folder, f"{unit}_flat.v")
+    stat = os.path.join(folder, f"{unit}_flat_cells.txt")
+    script = os.path.join(folder, f"{unit}_flat.ys")
+    for path in (flat, stat):
+        if os.path.exists(path):
+            os.remove(path)
+    with open(script, "w") as handle:
+        handle.write("\n".join([
+            f"read_liberty -ignore_miss_func {' '.join(libraries)}",
+            f"read_verilog -lib {MACRO_MODELS}",
+            f"read_verilog {netlist}",
+            f"hierarchy -check -top {unit}",
+            "flatten",
+            "opt_clean -purge",
+            "check -assert",
+            f"tee -q -o {stat} stat",
+            # Give internal nets short names, because flattening joins the instance names
+            "rename -hide w:* x:* %d",
+            f"write_verilog -noattr {flat}",
+        ]) + "\n")
+    log_path = os.path.join(folder, f"{unit}_flat.log")
+    started = time.time()
+    if run(["yosys", "-q", "-l", log_path, "-s", script], log_path + ".out") != 0 or not os.path.isfile(flat):
+        log(f"{unit} FAIL, the netlist could not be flattened (see {log_path})")
+        return None
+    types = {}
+    with open(stat) as handle:
+        for line in handle:
+            # Cell types are indented below the cell count
+            match = re.match(r"^\s+(\d+) {2,}(\S+)\s*$", line)
+            if match:
+                types[match.group(2)] = int(match.group(1))
+    with open(MACRO_MODELS) as handle:
+        macros = set(MODULE.findall(strip_comments(handle.read())))
+    other = sorted(name for name in types if name not in FLAT_GATES and name not in macros)
+    if not types or other:
+        log(f"{unit} FAIL, the flattened netlist holds cells other than gates, flops and macros: "
+            f"{' '.join(other[:8]) or 'none read'}")
+        return None
+    with open(flat) as handle:
+        text = handle.read()
+    clocks = set(re.findall(r"always\s*@\(\s*(\w+)\s+([^)\s]+)\s*\)", text))
+    if clocks - {("posedge", "clk")} or len(re.findall(r"\balways\b", text)) != types.get("$_DFF_P_", 0):
+        log(f"{unit} FAIL, a flop of the flattened netlist is not clocked by the rising edge of clk")
+        return None
+    summary = ", ".join(f"{count} {name}" for name, count in sorted(types.items()))
+    log(f"{unit} flattened in {time.time() - started:.0f} s to {summary}")
+    return flat
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True)
@@ -206,6 +298,7 @@ def main():
     parser.add_argument("--stage", default="synth")
     parser.add_argument("--test", required=True)
     parser.add_argument("--jobs", default="2")
+    parser.add_argument("--cells", default="liberty", choices=("liberty", "udp"))
     parser.add_argument("units", nargs="+")
     arguments = parser.parse_args()
 
@@ -239,6 +332,7 @@ def main():
     failed = False
     netlists = {}
     flow_folder, netlist_name = NETLISTS[arguments.stage]
+    libraries = None
     for unit in units:
         settings = unit_settings(unit) if arguments.stage != "unit" else {}
         if settings is None:
@@ -313,6 +407,19 @@ def main():
             failed = True
             continue
         log(f"{unit} netlist {netlist}, {len(gate_ports)} ports as in the RTL")
+        if arguments.cells == "liberty":
+            if libraries is None:
+                libraries = liberty_files(os.path.join(build, "lib"))
+                if not libraries:
+                    log(f"FAIL, the RVT cell libraries are missing from {LIB_DIR}")
+                    return 1
+            # Keep the engine's hierarchy, because flattening its cells takes
+            # Yosys more memory than the machine has to spare
+            netlist = (flatten_netlist(netlist, unit, libraries, build) if unit != ENGINE
+                       else netlist)
+            if netlist is None:
+                failed = True
+                continue
         if engine_pins:
             log(f"{unit} {len(engine_pins)} engine pins of {len({key[0] for key in engine_pins})} engines, "
                 "joined to the engines in a wrapper")
@@ -407,14 +514,18 @@ def main():
         log(f"bind kept: {line}")
 
     # Add the netlists, the cell models and the macro models
-    cells = gate_models(os.path.join(build, "models"))
-    if len(cells) != 6:
+    cells = gate_models(os.path.join(build, "models")) if arguments.cells == "udp" else []
+    if engine_netlist and arguments.cells == "liberty":
+        cells = [liberty_models(libraries, build)]
+        if cells[0] is None:
+            return 1
+    if arguments.cells == "udp" and len(cells) != 6:
         log(f"FAIL, expected five RVT cell model files with flop output buffers and empty.v in "
             f"{CELL_DIR}, found {len(cells)}")
         return 1
     file_list += [path for netlist, _ in netlists.values()
                   for path in (netlist if isinstance(netlist, list) else [netlist])]
-    file_list += cells + [MACRO_MODELS]
+    file_list += (cells if arguments.cells == "udp" else []) + [MACRO_MODELS]
     # Check that every module of the build is defined once
     owners = {}
     for entry in file_list:
@@ -439,9 +550,9 @@ def main():
                f"BENCH_FILES_tb_top={list_path}",
                "BENCH_EXTRA_FLAGS=-Wno-SPECIFYIGN -Wno-TIMESCALEMOD", "build-tb_top"]
     if engine_netlist:
-        # The library has no timing, so the flop output delay is dropped. Its
-        # flops share one ideal clock, and the wrapper samples its outputs as
-        # it does those of the RTL engine.
+        # The library has no timing, so the flop output delay of the UDP models
+        # is dropped. Its flops share one ideal clock, and the wrapper samples
+        # its outputs as it does those of the RTL engine.
         command += [f"ENGINE_SOURCES={' '.join([engine_netlist] + cells + [MACRO_MODELS])}",
                     "ENGINE_EXTRA_FLAGS=--no-timing -Wno-SPECIFYIGN -Wno-TIMESCALEMOD"]
         log(f"engine library from {engine_netlist}, log in {build}/engine/build.log")
