@@ -1635,6 +1635,8 @@ synthesizes every unit with its default parameters.
      GATE_TOP_UNITS="wp_sched wp_release wp_metrics wp_agc wp_cond wp_timing_loop wp_ctrl wp_wout wp_wenc wp_ldpc_enc"
    make synth SYNTH_UNITS="wp_det wp_sova"
    make gate-top GATE_TOP_STAGE=unit GATE_TOP_UNITS="wp_det wp_sova" JOBS=3
+   make gate-top GATE_TOP_STAGE=unit GATE_TOP_UNITS=wp_frame \
+     GATE_TOP_TEST=clean_2g2_512,noisy_512 JOBS=3
 
 ``syn/pnr/gate_top.py`` first checks that each netlist stands for the unit
 that ``rtl/wp_top.v`` instantiates. The unit's flow configuration must set no
@@ -1643,10 +1645,48 @@ with its default parameters. The netlist must define the unit's module alone,
 and its ports must equal the RTL's in name, direction and width, as Yosys
 reads them from the netlist and from the RTL through ``read_slang``. The
 script then takes the bench's file list, removes the file of each replaced
-unit and adds the netlists, the ASAP7 RVT cell models and ``empty.v`` from
-the platform's ``verilog/stdcell`` folder, and the macro models in
-``syn/models/asap7_macros.v``. The RTL files of a unit's submodules stay in
-the list, but nothing instantiates them.
+unit and adds the netlists, written as described under Cell models, and the
+macro models in ``syn/models/asap7_macros.v``. The RTL files of a unit's
+submodules stay in the list, but nothing instantiates them.
+
+Cell models
+~~~~~~~~~~~
+
+By default (``GATE_TOP_CELLS=liberty``) each netlist is rewritten from the
+cell functions of the Liberty files before Verilator sees it. Yosys reads the
+five RVT slow-corner cell libraries with ``read_liberty -ignore_miss_func``,
+which turns every cell into a module of AND, OR and NOT gates and every flop
+into a rising-edge register loaded from its ``next_state``. It then reads the
+netlist, flattens it, removes the gates and nets that drive nothing
+(``opt_clean -purge``), gives the internal nets short names and writes one
+plain Verilog module, ``build/gate_top/<unit>_flat.v``. No other pass runs,
+so the logic is that of the netlist's cells, gate for gate. The RAM macros
+are read as black boxes and stay instances of their simulation models.
+
+The script checks the result and fails the target when one of these holds:
+
+* Yosys finds an undriven or multiply driven net (``check -assert``) or a
+  cell that is not defined. The Liberty files give the clock-gating cells no
+  function, so those cells are not defined.
+* The flat module holds a cell other than an AND, OR, NOT or XOR gate, a
+  rising-edge flop or a RAM macro.
+* A flop is clocked by anything other than the unit's ``clk`` port.
+
+Every flop is written as ``always @(posedge clk) q <= d`` on the port net
+that also clocks the RTL, so Verilator orders netlist and RTL flops on one
+edge as it orders RTL flops, and the flop-output delay of the UDP models
+below is not needed. Verilator is two-state. Every netlist flop, like every
+RTL register, starts from a random value (``--x-initial unique``,
+``+verilator+rand+reset+2``, seed 1), and a flop without reset holds a random
+value until it is loaded. Unknown values are therefore not propagated in this
+test. ``make gate-sim`` runs the netlists from unknown values in Icarus
+Verilog for that.
+
+``GATE_TOP_CELLS=udp`` takes the platform's cell models instead, with the
+``verilog/stdcell`` RVT files and ``empty.v`` from the platform folder and
+the flop-output delay described below. Verilator evaluates their UDP tables,
+which it builds slowly for a large netlist (see Large units). The rows of
+the first results table below were run with these models.
 
 Detector array and engines
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1660,14 +1700,16 @@ of each engine. The ports that remain must equal the ``wp_det`` RTL ports.
 The netlist is then written under the name ``wp_det_array``, and a wrapper
 named ``wp_det`` with the RTL ports instantiates it and eight ``wp_sova``
 engines, each pin joined to its port of the array. Both files are in the
-build folder (``wp_det_array.v`` and ``wp_det_wrapper.v``).
+build folder (``wp_det_array.v`` and ``wp_det_wrapper.v``). With the Liberty
+models the array netlist is flattened first, and the flat module is the one
+renamed.
 
 The engines are the RTL engine library of the bench unless ``wp_sova`` is
 named too. Then the ``make synth`` netlist of ``wp_sova`` is verilated once
 into the engine library (``ENGINE_SOURCES``) with the cell and macro models,
 and the eight engines share its code, as they share the RTL engine's. The
-library is built with ``--no-timing``, so the 10 ps flop-output delay
-described below is dropped inside it. All its flops sit on one ideal clock,
+library is built with ``--no-timing``, so with the UDP models the 10 ps
+flop-output delay described below is dropped inside it. All its flops sit on one ideal clock,
 and the library wrapper samples the engine outputs at the clock edge as it
 does for the RTL engine, so no race between RTL and netlist flops can occur
 at the engine pins. ``wp_sova_chk`` reads engine internals and is left out
@@ -1726,10 +1768,10 @@ units is left out.
 
 The bench is built by the project's own bench rule, with the same Verilator
 options (``--x-initial unique``, random initial values from seed 1) and two
-more warnings turned off. The cell models have ``specify`` blocks, which
+more warnings turned off. The UDP cell models have ``specify`` blocks, which
 Verilator ignores, and a ```timescale`` that the rest of the design does not
-have. Verilator 5.052 evaluates the cell models' UDP tables, the flops of the
-SEQ library included. The target fails when a netlist is missing or fails a
+have. Verilator 5.052 evaluates the UDP tables of those models, the flops of
+the SEQ library included. The target fails when a netlist is missing or fails a
 check above, when the build fails or warns of a missing pin or a duplicate
 module, or when the run does not end with a pass line for every test named
 and no failure. Note that the bench is verilated with ``-Wno-lint``, which
@@ -1737,8 +1779,8 @@ turns off the missing-pin warning (``PINMISSING``), so that part of the
 check cannot fail. A netlist instance has every pin connected because its
 ports equal the RTL's, which the port check above compares.
 
-The flop outputs of the SEQ models are delayed by 10 ps in a copy under
-``build/gate_top/models``, as in ``make gate-sim``. Without the delay,
+With ``GATE_TOP_CELLS=udp`` the flop outputs of the SEQ models are delayed by
+10 ps in a copy under ``build/gate_top/models``, as in ``make gate-sim``. Without the delay,
 Verilator can update a netlist flop before an RTL flop on the same clock edge
 has sampled it. In a build with all ten units below and the models
 unchanged, ``wp_eq_chk`` reported ``a_valid_latency`` failures, although
@@ -1759,7 +1801,7 @@ whose RTL of the two units equals that of 68c7b78), with the test ``clean_2g2_51
 stages, the data and the status) and, where named, the write test
 ``write_encode_time`` (the encoding time of two 4 KiB sectors, one with its
 parity spread and one with its parity at the end). Build and run times were measured on a shared machine under heavy
-load.
+load. These runs used the UDP cell models (now ``GATE_TOP_CELLS=udp``).
 
 .. list-table:: Top-level tests on unit netlists (make gate-top)
    :header-rows: 1
@@ -1836,57 +1878,84 @@ from the written data and from the model. That run, and the rows marked
 Large units
 ~~~~~~~~~~~
 
-The five largest units were started with the netlists of ``make synth``
-(``GATE_TOP_STAGE=unit``), one large unit per build and every other unit
-RTL, with the tests ``clean_2g2_512`` and ``noisy_512``. The netlists were
-synthesized from revision 2ab5c4e, whose RTL is this revision's, and their
-cell counts equal those of the unit results above. No run reached its test.
-The builds ran on a shared machine at a load of 23 to 27 on eight cores,
-with ``JOBS=2``, and were stopped at the end of the working day at the
-point given below. ``wp_sbuf`` and ``wp_ldpc_dec`` were not started.
+The large units were run with the netlists of ``make synth``
+(``GATE_TOP_STAGE=unit``) and the Liberty cell models, one large unit per
+build and every other unit RTL, with the tests ``clean_2g2_512`` and
+``noisy_512`` and ``JOBS=3``, on three cores of a shared machine at a load
+of about 6 to 8 on eight cores. The bench and the RTL are those of revision
+409f109. The ``wp_frame`` and ``wp_det`` netlists were synthesized from
+409f109, and the ``wp_eq`` netlist from 2ab5c4e, whose ``wp_eq`` RTL is that
+of 409f109. The flat module of each unit holds as many flops as its netlist
+holds ``DFFHQx4_ASAP7_75t_R`` cells.
 
 .. list-table:: Large units on their unit synthesis netlists (make gate-top GATE_TOP_STAGE=unit)
    :header-rows: 1
-   :widths: 18 16 66
+   :widths: 18 12 28 10 10 22
 
    * - Replaced unit
      - Cells
-     - Outcome
+     - Flat module
+     - Build (min)
+     - Peak memory (GB)
+     - Result
+   * - ``wp_frame``
+     - 78,543
+     - 115,393 AND, 66,447 OR, 78,615 NOT, 4,193 flops (42 s)
+     - 14
+     - 4.0
+     - Pass, 119 and 162 checks, 20 s
+   * - ``wp_det`` array, RTL engines
+     - 41,055
+     - 48,344 AND, 24,802 OR, 15,855 NOT, 4,147 flops (16 s)
+     - 9
+     - 4.0
+     - Pass, 119 and 162 checks, 19 s
    * - ``wp_eq``
      - 95,695
-     - Not run. The port check passed and ``wp_eq_chk`` was left out (it
-       reads ``dec_trained``). Verilator took 50 minutes of wall time
-       (853 s of CPU time) and 3.5 GB to write 273 MB of C++ in 344 files,
-       and 309 of the files had been compiled 131 minutes after the start,
-       when the build was stopped.
-   * - ``wp_frame``
-     - 79,878
-     - Not run. The port check passed. Verilator took 31 minutes (609 s of
-       CPU time) and 2.8 GB, and 259 of its 279 C++ files had been compiled
-       102 minutes after the start, when the build was stopped.
+     - 142,620 AND, 81,440 OR, 77,885 NOT, 7,653 flops (51 s)
+     - 13 + 19
+     - 1.9
+     - Pass, 119 and 162 checks, 39 s
    * - ``wp_det`` with ``wp_sova``
-     - 40,629 and 230,428
-     - Not run. The port checks passed for the array, its 392 engine pins
-       (49 on each of eight engines) and the engine. ``wp_det_chk``,
-       ``wp_det_jobs_chk`` and ``wp_sova_chk`` were left out, and
-       ``wp_mtr_bound_chk`` was kept, because it reads the array's ports
-       only. The engine library had been in Verilator for 41 minutes
-       (13 minutes of CPU time, 3.7 GB resident) when the build was stopped,
-       because it held the lock for large jobs that another job waited on
-       and could not have finished that day.
-   * - ``wp_sbuf``
-     - 294,812
-     - Not started. Its unit synthesis takes 53 minutes on an idle machine,
-       and its netlist is three times that of ``wp_eq``, whose build did not
-       finish.
-   * - ``wp_ldpc_dec``
-     - 460,276
-     - Not started, for the same reason (76 minutes of synthesis, five times
-       the cells of ``wp_eq``).
+     - 41,055 and 230,428
+     - Engine 312,899 AND, 190,326 OR, 115,361 NOT, 22,760 flops (129 s, 4.2 GB in Yosys)
+     - Stopped
+     - 4.2
+     - Not run, see below
 
-Unit synthesis of the four netlists took 668 s (``wp_eq``), 1,088 s
-(``wp_frame``), 433 s (``wp_det``) and 2,775 s (``wp_sova``) on the same
-machine, with 697, 481, 513 and 1,398 MB of peak memory in Yosys.
+The build time is the wall time of the target without the test run, so with
+the flattening, the engine library, Verilator and the C++ compile. The
+peak memory is the largest resident set of one process of the target, as
+GNU ``time`` reports it. The ``wp_eq`` build was first started with
+``JOBS=1`` and stopped after 13 minutes, then started again with ``JOBS=3``,
+which reused the 111 objects already compiled and took 19 minutes. Its peak
+memory is that of the second build only. In each build ``wp_frame_chk``,
+``wp_eq_chk`` (it reads ``dec_trained``), ``wp_det_chk`` and
+``wp_det_jobs_chk`` were left out for the replaced unit, and
+``wp_mtr_bound_chk`` was kept, because it reads the array's ports only.
+
+``wp_det`` with its eight engines on the ``wp_sova`` netlist did not reach
+its tests. A first build kept the engine netlist hierarchical and read the
+Liberty functions as one Verilog module per cell, written by Yosys. Verilator
+had not finished the engine library after 11.5 minutes at 3.7 GB and was
+stopped. The second build flattened the engine like the other units, in
+129 s with 4.2 GB in Yosys, and Verilator wrote the engine library in 252 s
+with 3.3 GB (131 C++ files). The compile of those files had reached 55 of
+them 8 minutes later, when the build was stopped at the end of the working
+time, so the bench was not built. The port checks of both builds passed for
+the array, its 392 engine pins (49 on each of eight engines) and the engine,
+and ``wp_sova_chk`` was left out because it reads engine internals.
+
+Earlier builds of ``wp_eq``, ``wp_frame`` and ``wp_det`` with ``wp_sova`` on
+the UDP cell models, on the 2ab5c4e netlists and a machine loaded to 23 to
+27, did not reach their tests. Verilator took 50 and 31 minutes for the first
+two, and their C++ had not finished compiling 131 and 102 minutes after the
+start. The engine library of the third had been in Verilator for 41 minutes
+when it was stopped.
+
+``wp_sbuf`` (294,812 cells) and ``wp_ldpc_dec`` (460,276 cells) were not
+run. Their netlists are three and five times that of ``wp_eq``, and there
+was no time left for them.
 
 What was not done
 -----------------
@@ -1910,21 +1979,18 @@ What was not done
   ``wp_frame_score`` were not kept. The routed netlist of the ``wp_interp`` layout run of revision
   2ab5c4e was not simulated, because that layout was still in detailed
   routing when these results were recorded.
-* The top-level test on netlists replaces eleven units at most. ``wp_eq``,
-  ``wp_frame``, ``wp_sbuf``, ``wp_det`` with its engines and ``wp_ldpc_dec``
-  have not passed a top-level test as netlists. The builds of ``wp_eq``,
-  ``wp_frame`` and ``wp_det`` with ``wp_sova`` were stopped before their
-  tests, and ``wp_sbuf`` and ``wp_ldpc_dec`` were not started (see Large
-  units).
-* The wrapper that joins the ``wp_det`` array netlist to its engines was
-  written and its ports checked, and Verilator linted it with the array
-  netlist, the cell models and the RTL engine (22 minutes, 1.6 GB, no
-  error), but no build compiled it into ``tb_top``. The lint ran with the
-  bench's ``-Wno-lint``, so it did not report a missing pin.
+* The top-level test on netlists replaces eleven units at most. The large
+  units ran one per build: ``wp_frame``, ``wp_eq`` and the ``wp_det`` array
+  with RTL engines passed. ``wp_det`` with
+  ``wp_sova`` netlist engines was stopped in its C++ compile, and ``wp_sbuf`` and ``wp_ldpc_dec`` have
+  not run as netlists (see Large units).
+* The runs on the Liberty cell models are two-state, with every flop started
+  from a random value, so they do not show a flop that is read before it is
+  loaded unless the random value changes the result.
 * No top-level run used routed netlists of more than ``wp_cond`` and
   ``wp_timing_loop``.
 * Only the tests named in the gate-level results were run on netlists, not
   the rest of the CI set. The checkers left out of the gate-level build did
   not check the replaced units.
-* The netlists run at zero delay apart from the 10 ps flop outputs, so the
-  runs check function, not timing.
+* The netlists run at zero delay apart from the 10 ps flop outputs of the
+  UDP models, so the runs check function, not timing.

@@ -223,17 +223,6 @@ def liberty_files(folder):
     return paths
 
 
-def liberty_models(libraries, folder):
-    """Write every cell as a module of the gates and flops of its Liberty function."""
-    models = os.path.join(folder, "liberty_cells.v")
-    log_path = os.path.join(folder, "liberty_cells.log")
-    command = f"read_liberty -ignore_miss_func {' '.join(libraries)}; write_verilog -noattr {models}"
-    if run(["yosys", "-q", "-l", log_path, "-p", command], log_path + ".out") != 0 or not os.path.isfile(models):
-        log(f"FAIL, the Liberty cell models could not be written (see {log_path})")
-        return None
-    return models
-
-
 def flatten_netlist(netlist, unit, libraries, folder):
     """Write a netlist as one module of plain gates and flops from the Liberty cell functions.
 
@@ -413,10 +402,7 @@ def main():
                 if not libraries:
                     log(f"FAIL, the RVT cell libraries are missing from {LIB_DIR}")
                     return 1
-            # Keep the engine's hierarchy, because flattening its cells takes
-            # Yosys more memory than the machine has to spare
-            netlist = (flatten_netlist(netlist, unit, libraries, build) if unit != ENGINE
-                       else netlist)
+            netlist = flatten_netlist(netlist, unit, libraries, build)
             if netlist is None:
                 failed = True
                 continue
@@ -515,10 +501,6 @@ def main():
 
     # Add the netlists, the cell models and the macro models
     cells = gate_models(os.path.join(build, "models")) if arguments.cells == "udp" else []
-    if engine_netlist and arguments.cells == "liberty":
-        cells = [liberty_models(libraries, build)]
-        if cells[0] is None:
-            return 1
     if arguments.cells == "udp" and len(cells) != 6:
         log(f"FAIL, expected five RVT cell model files with flop output buffers and empty.v in "
             f"{CELL_DIR}, found {len(cells)}")
