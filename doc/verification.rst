@@ -1617,12 +1617,12 @@ test of a bench on its own.
      - Make target
    * - ``.ci/run`` on a clean clone, two cores (``taskset -c 0,1 .ci/run``,
        other work kept off both cores)
-     - 30.1 minutes (1,806 s) on revision 3ac0c0e, passed: ``make test``
-       786 s (334 passed, 0 failed) with ``make lint`` 208 s, ``make elab``
-       438 s and ``make formal`` 647 s (11 tasks, progress 326 s) beside it,
-       then ``make mutants-ci`` 1,020 s (38 passed, with the eqy proofs).
-       The same measure took 45.7 minutes on revision fa1331d, and the cause
-       of the difference was not measured
+     - 110.4 minutes (6,621 s) on revision 88783b4, passed: ``make test``
+       1,939 s (339 passed, 0 failed) with ``make lint`` 301 s, ``make elab``
+       1,105 s and ``make formal`` 1,433 s beside it, then
+       ``make coverage-ci`` 1,784 s (32 passed) and ``make mutants-ci``
+       2,898 s (with the eqy proofs). Earlier, without coverage, 30.1
+       minutes on revision 3ac0c0e and 45.7 minutes on revision fa1331d
      - aim of half an hour
      - ``.ci/run``
    * - ``tb_top`` C++ compile

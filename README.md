@@ -242,12 +242,12 @@ the per-test results behind these rows.
 | Paths between units fit the 500 ps port budget that each unit's constraints assume | every unit output meets the budget that its receiver assumes, 500 ps or one of 16 budget splits stated with their reasons in the unit constraints (implementation chapter, Paths between units), with the smallest margin +21.1 ps (`wp_ldpc_enc` `enc_busy` against 250 ps), and the ten units with a split meet the clock with it. The whole linked core met the clock with +284.5 ps on every path before the splits, which do not change it. The whole linked core with the crossing report (`wp_det` and `wp_frame` of 409f109, the other units of 2ab5c4e with this revision's RTL, all eight engines, 12.8 GB, 17.8 minutes) has a worst slack of +284.5 ps inside `wp_eq`, and its worst path across a unit boundary is +382.4 ps, `wp_ldpc_dec` `dext_block[0]` into `wp_sbuf` | `make sta-core`, `make synth` | met |
 | Failing paths are fixed in the RTL, not by relaxing the clock, and every timing exception has a reason | every unit is timed at 1,667 ps. `wp_sbuf`, `wp_ldpc_dec` and `wp_det` failed at earlier revisions and were fixed in the RTL. The synthesis constraints hold one exception, the false path from `rst_n`, because the reset tree is built only at placement, and the layout constraints hold none (implementation chapter). The budget splits between units are port delays, each with its reason in the synthesis constraints. The hold failure of the `wp_wenc` layout is not fixed yet (Known issues) | `make synth`, `make pnr` | met in synthesis, missed in layout (`wp_wenc`) |
 | A release has all its features and no known data corruption or hang | the features tables list every feature of the requirements with its tests, and Features not yet complete under Known issues names only sign-off runs (layout and gate level). No data corruption or hang is known within the specification's limits. Beyond them a read gate is lost once more than 4 x 65,535 overruns wait at a full order queue, and overrun packet lengths are exact only while fewer than 256 sectors are outstanding. Progress is checked only as a bounded run | none, from the known issues | none known within the specification's limits |
-| CI of lint, test, elab, formal and mutants within half an hour | passed in 30.1 minutes (1,806 s) on two cores (`taskset -c 0,1 .ci/run` on a clean clone of revision 3ac0c0e, other work kept off both cores): `make test` 786 s with `make lint` 208 s, `make elab` 438 s and `make formal` 647 s beside it, then `make mutants-ci` 1,020 s with the eqy proofs. After it only documents and the layout scripts, which CI does not run, changed. `make coverage-ci`, added to `.ci/run` since, was not part of that run. From its parts measured on a shared machine (row Coverage in CI) it is estimated to add about 37 minutes on two cores, which would bring `.ci/run` to about 67 minutes | `.ci/run` | missed by 6 s without coverage; not measured with it |
+| CI of lint, test, elab, formal and mutants within half an hour | passed in 110.4 minutes (6,621 s) on two cores (`taskset -c 0,1 .ci/run` on a clean clone of revision 88783b4, with `CI=true`, other work kept off both cores): `make test` 1,939 s (339 passed) with `make lint` 301 s, `make elab` 1,105 s and `make formal` 1,433 s beside it, then `make coverage-ci` 1,784 s (32 passed, every unit at 90% of its lines or more), then `make mutants-ci` 2,898 s with the eqy proofs. After it only documents and the synthesis and layout scripts, which CI does not run, changed | `.ci/run` | missed: over half an hour, and over the 60 minutes kept as the limit for two cores |
 | lint: Verilator `-Wall` and slang on each shipped build, every waiver with a reason | passed in `.ci/run` (208 s on two cores, revision 3ac0c0e) | `make lint` | met |
 | elab: no unintended latch, combinational loop, undriven or multiply driven net | passed in `.ci/run` (438 s on two cores, revision 3ac0c0e) | `make elab` | met |
 | test: self-checking unit and top-level tests with assertions on | 334 passed, 0 failed in `.ci/run` on revision 3ac0c0e (model self-test 236, `tb_ldpc` 15, `tb_sova` 28, `tb_timing` 25, and the 30 `tb_top` tests of `+test=ci`), with no known failure listed | `make test` | met |
 | coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | every one of the 66 units at 90% of lines with the 18 excluded line points of `dv/coverage_exclusions.txt` taken out, each with its reason (`wp_metrics_count` and `wp_ram_sp` at 100%, raw 88.9% and 22.7%). Lines 97.4% (2,837 of 2,913 counted points, raw 96.8% of 2,931), toggles 94.4%, and 66 of 66 counted cover points with `write_underrun` excluded, over the 81 tests of `+test=all` (81 passed, 77.7 minutes) on revision 06a6dc5, whose RTL and benches are this revision's | `make coverage` | met |
-| Coverage in CI | `make coverage-ci` in `.ci/run`: line coverage of the 30 tests of `+test=ci` with `write_mtr` and `write_wrong_length` (32 passed) brings every unit to 90% of its lines with the exclusion list applied, 96.9% in total (2,824 of 2,913 counted points). The lowest units are `wp_ldpc_enc` (90.2%), `wp_ldpc_rotate_stage` and `wp_sova_walk` (90.9%). The CI set alone leaves `wp_release` at 83.6% and `wp_wenc_intake` at 74.2%, and fails the check. Measured on revision 2ab5c4e with `JOBS=2` on a machine shared with other builds (load 20 to 24 on 8 cores): build 45.7 minutes (46 CPU-minutes, against 12.8 minutes and 14 CPU-minutes for the plain `tb_top` build at the same time), the 30 tests 25.9 minutes (26 CPU-minutes, against 4.3 minutes and 6 CPU-minutes for a plain run of them in two processes), the two added tests about one CPU-minute. Half the CPU time, about 37 minutes, is the estimate for two free cores | `make coverage-ci` | met for line coverage; its time in `.ci/run` not measured |
+| Coverage in CI | `make coverage-ci` in `.ci/run`: line coverage of the 30 tests of `+test=ci` with `write_mtr` and `write_wrong_length` (32 passed) brings every unit to 90% of its lines with the exclusion list applied, 96.9% in total (2,824 of 2,913 counted points). The lowest units are `wp_ldpc_enc` (90.2%), `wp_ldpc_rotate_stage` and `wp_sova_walk` (90.9%). The CI set alone leaves `wp_release` at 83.6% and `wp_wenc_intake` at 74.2%, and fails the check. Measured on revision 2ab5c4e with `JOBS=2` on a machine shared with other builds (load 20 to 24 on 8 cores): build 45.7 minutes (46 CPU-minutes, against 12.8 minutes and 14 CPU-minutes for the plain `tb_top` build at the same time), the 30 tests 25.9 minutes (26 CPU-minutes, against 4.3 minutes and 6 CPU-minutes for a plain run of them in two processes), the two added tests about one CPU-minute. Half the CPU time, about 37 minutes, is the estimate for two free cores | `make coverage-ci` | met for line coverage; it took 1,784 s of `.ci/run` on two cores (row above) |
 | formal: ordering, ownership, nothing lost or duplicated, and progress within a bound, each also as concurrent SVA in Verilator | ordering, ownership and the buffer properties proved as in the row above, and their concurrent twins run in every bench that compiles the scheduler or the detector array. The detector picker's twins compare both picks with a reference in the bound checker, as the proof does, in `tb_sova` and `tb_top`, and fire on each of six planted picker faults. Progress (`a_head_progress`) is a bounded run: a non-empty queue never goes 49 cycles without a packet being taken, to a depth of 73 cycles from reset, with every neighbour answering within three cycles, one global iteration, no retry and one flush per packet (478 s alone on a loaded machine; a bound of 48 fails at step 52). It is not proved for every depth, nor for larger budgets or retries | `make formal` | met for ordering and ownership; progress met only as a bounded run at one global iteration |
 | mutants: 30 one-line RTL faults, each survivor caught by a new test or proved equivalent by eqy or mcy, at most two waived | 38 rows: the 30 drawn rows that remain and the eight that left the table when their lines were rewritten, back on the lines that now do their job. All 38 pass in `make mutants-ci` of `.ci/run` on two cores (revision 3ac0c0e): 35 killed by their tests, M07, M14 and M37 proved equivalent by eqy in the same run with their controls rejected, none waived. The verification chapter (Mutants) gives every row, the lines of the rows that came back, and the rows whose test changed | `make mutants-ci` | met |
 | Layout at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with separate minimum and maximum delays on all ports | eleven units meet it, with no DRC violation and no open net: `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_ldpc_enc`, `wp_sched`, `wp_wenc` and `wp_interp` (+169.3 ps, hold +12.4 ps, 47,576 cells, revision 2ab5c4e) laid out on this revision's RTL, and `wp_agc`, `wp_metrics` and `wp_release` on revision c00ffa0 (RTL unchanged since). Worst setup slack at the slow corner +35.6 ps (`wp_release`) to +199.1 ps (`wp_ctrl`), worst hold slack at the fast corner +3.6 ps (`wp_ldpc_enc`) to +37.7 ps (`wp_sched`). `wp_wenc`, which had stopped in the hold repair after the clock tree under the earlier minimum input delay, met with the delay counted from the earliest flop clock and two macros per clock leaf (implementation chapter, Constraints). Every unit has one config and the one SDC. The slices of `wp_sova` (`wp_acs_slice`, the 16-state ACS array: +394.9 ps, hold +1.4 ps, 18,768 cells), `wp_frame` (`wp_frame_score`, one mark correlator, before its score valid was added: +82.2 ps, hold +14.6 ps, 27,669 cells) and `wp_sbuf` (`wp_sbuf_arb_slice`, the bank arbiter between flops: +44.1 ps, hold +16.3 ps) meet it too. The bare arbiter had missed setup by 79.8 ps on port-to-port paths that the unit drives from flops. `wp_det` and the slices of `wp_ldpc_dec` and `wp_eq` were not laid out on this revision | `make pnr`, `make pnr-report` | missed (units and slices not laid out) |
@@ -290,12 +290,11 @@ Failing tests:
 
 Targets missed:
 
-- `make coverage-ci` is estimated to add about 37 minutes to `.ci/run` on two cores (half the CPU time of its build and tests, measured on a shared machine), which would bring `.ci/run` to about 67 minutes against the aim of half an hour. The whole `.ci/run` was not measured with it. Its line-coverage build takes about 3.4 times the CPU time of the plain `tb_top` build, and its tests about 4.3 times that of a plain run of the CI set, measured side by side. The bench's own files are instrumented too and hold about 44% of its line and branch points. `make coverage` (toggles and cover points over `+test=all`) stays out of `.ci/run`. It took 77.7 minutes, two tests at a time on a shared machine.
+- `.ci/run` took 110.4 minutes (6,621 s) on two cores on revision 88783b4, against the aim of half an hour and the 60 minutes kept as the limit on two cores. `make coverage-ci` took 1,784 s of it, as a line-only build of its own (about 3.4 times the CPU time of the plain `tb_top` build, because the bench's own files are instrumented too) and its 32 tests one per process. The plain build stays, because `make mutants-ci` compares against it and reuses its cached objects. `make mutants-ci` took 2,898 s, and `make elab` 1,105 s beside `make test`. `make coverage` (toggles and cover points over `+test=all`) stays out of `.ci/run`. It took 77.7 minutes, two tests at a time on a shared machine.
 - Sync at the zone table's 20 dB in the model's zone check, which starts every trial from a reset front end: the mark is found in 98.0% of 300 trials on the tanh zone at 0.9 Gb/s, and on every zone the timing holds over the whole codeword in only 47% to 87% of the trials (see the verification chapter). At the top level the same zone files find all 1,000 marks at 20 dB. The requirements give no noise level for this statistic, and 20 dB is kept as the reference.
 - The fixed-point loss was not measured under the timing chapter's five new front-end rules or on the regenerated zone files. Its figures above come from the previous rules.
 - The fixed-point loss misses 0.3 dB at both points. A split chain (floating-point detector and decoder on the bit-true front end's samples) puts the whole gap in the front end. On the tanh zone at 2.2 Gb/s with 512-byte sectors every failed sector of every chain from 25 to 28 dB is a timing slip, and the bit-true chain reaches sector failure rate 1e-2 0.76 dB and, on other seeds, 0.83 dB after the floating-point chain (95% intervals open above 0.36 and 0.33 dB). Chains with one front-end stage in floating-point form put most of it in the equalizer's applied gains, which truncate their accumulators (`W[i] = A[i] >>> 18`, loaded exactly on a step at the gate edge). Rounding them brought the gap to 0.27 dB against 0.83 dB, and loading the accumulators half a step up at the gate edge, which is the same change, to 0.03 dB against 0.40 dB on a third set of seeds (intervals open) in the model. Both runs are `make accuracy` with `ACCURACY_ARGS="--zone tanh_2g2_512 --points ... --subst ..."`, listed under Fixed-point loss in the verification chapter. The specification, the bit-true model's default and the RTL are unchanged, and the detector-BER gap is not resolved by these runs. The load half a step up was tried in the specification, model and RTL together (bit-exact, `wp_eq` +376.1 ps) and left out, because `tb_timing` `pad_run` then tracks its zero run with 0.206 bit of error against the 0.2 bit it requires (0.172 bit today), for a cause not yet found (verification chapter, Where the tanh loss comes from).
 - The hard sector of use case 1 finishes at 4.40 to 4.46 sector times (4.58 at full load) against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
-- `.ci/run` takes 30.1 minutes (1,806 s) on two cores against the aim of half an hour. `make mutants-ci` (1,020 s) runs after the tests and rebuilds the detector engine for each `tb_sova` row and the whole design for each of the ten `tb_top` rows, and its eqy proofs take about 6 minutes of one core. That figure is without `make coverage-ci`, as noted above.
 - The detector pass takes 5,783 cycles against the budget of about 5,700. No window waits for a seam any more, but every window spends about 30 cycles beyond its steps and its flush against the 25 of the budget, and the first round starts its eight windows five cycles apart, which the last engine carries to the end of the pass.
 - The top level is not synthesized as a whole, because it needs more than 13 GB flattened. The units are synthesized one at a time, and their netlists are linked and timed as one by `make sta-core`.
 - The layout constraints keep 500 ps at every port and do not carry the budget splits of the synthesis constraints, so a unit's layout does not check the split outputs (for example `wp_ldpc_enc` `buf_addr` against 650 ps).
