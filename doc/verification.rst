@@ -61,6 +61,10 @@ Parts of the model
        instants that gives fixed-point and floating-point samples of one
        channel run
      - ``wp_float_det_pass``, ``wp_float_ldpc_decode``, ``wp_path_samples``
+   * - ``wp_sinc.h``
+     - Windowed-sinc weights at a fractional delay, used by the front end's
+       substituted interpolator and by the floating-point chain
+     - ``wp_sinc_weights``
    * - ``accuracy/wp_accuracy.c``
      - The SNR sweep that measures the fixed-point loss (its own program,
        not part of the self-test)

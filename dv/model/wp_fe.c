@@ -4,6 +4,7 @@
 #include <string.h>
 
 #include "wp_model.h"
+#include "wp_sinc.h"
 
 #define FE_HANDLES 8
 #define RING 64
@@ -185,22 +186,6 @@ static void build_table(int table[PHASES][TAPS], double stretch)
     }
     table[phi][phi < 32 ? 3 : 4] += 256 - sum;
   }
-}
-
-/* Unrounded weights of the same window at any fraction, for the substituted interpolator */
-static void sinc_weights(double mu, double stretch, double *w)
-{
-  double total = 0.0;
-  int q;
-
-  for (q = 0; q < TAPS; q++) {
-    double d = q - 3 - mu, x = d / stretch;
-    double sinc = fabs(x) < 1e-12 ? 1.0 : sin(PI * x) / (PI * x);
-    w[q] = sinc * (0.5 + 0.5 * cos(PI * d / 4.0));
-    total += w[q];
-  }
-  for (q = 0; q < TAPS; q++)
-    w[q] /= total;
 }
 
 /* The main table h and the band-limited preview table hb */
@@ -546,8 +531,8 @@ static int path_beat(fe_t *fe, nco_path_t *path, long long n, long long correcti
     /* Interpolate at the exact instant with unrounded weights when substituted */
     if (fe->subst & WP_FS_INTERP) {
       double w[TAPS], sum = 0.0;
-      sinc_weights((double)(t & (NCO_ONE - 1)) / NCO_ONE,
-                   path->set[WP_FC_STEP] >= HB_STEP ? 2.0 : 1.0, w);
+      wp_sinc_weights((double)(t & (NCO_ONE - 1)) / NCO_ONE,
+                      path->set[WP_FC_STEP] >= HB_STEP ? 2.0 : 1.0, w);
       for (j = 0; j < TAPS; j++) {
         long long idx = m - 3 + j;
         sum += w[j] * (idx >= 0 ? fe->cnd[slot(idx >> 2)].data[idx & 3] : 0);

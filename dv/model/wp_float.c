@@ -3,6 +3,7 @@
 #include <string.h>
 
 #include "wp_model.h"
+#include "wp_sinc.h"
 
 #define STATES 16
 #define BRANCHES 32
@@ -30,27 +31,6 @@ static long long sat_ll(long long value, int width)
 {
   long long high = (1LL << (width - 1)) - 1, low = -(1LL << (width - 1));
   return value > high ? high : (value < low ? low : value);
-}
-
-/* Windowed-sinc weights of a fractional delay, unrounded, the sinc stretched by a factor */
-static void interp_weights_stretched(double mu, double stretch, double *w)
-{
-  double total = 0.0;
-  int q;
-
-  for (q = 0; q < INTERP_TAPS; q++) {
-    double d = q - 3 - mu, x = d / stretch;
-    double sinc = fabs(x) < 1e-12 ? 1.0 : sin(PI * x) / (PI * x);
-    w[q] = sinc * (0.5 + 0.5 * cos(PI * d / 4.0));
-    total += w[q];
-  }
-  for (q = 0; q < INTERP_TAPS; q++)
-    w[q] /= total;
-}
-
-static void interp_weights(double mu, double *w)
-{
-  interp_weights_stretched(mu, 1.0, w);
 }
 
 int wp_path_samples(const wp_path_t *path, const char *adc, const double *analog, int count,
@@ -95,7 +75,7 @@ int wp_path_samples(const wp_path_t *path, const char *adc, const double *analog
     long long m = nco >> 21, m_real = (long long)floor(position), acc = 0;
     int phi = (int)((nco >> 15) & 63), q, y;
     double y_real = 0.0;
-    interp_weights(position - (double)m_real, weight);
+    wp_sinc_weights(position - (double)m_real, 1.0, weight);
     for (q = 0; q < INTERP_TAPS; q++) {
       long long index = m - 3 + q, index_real = m_real - 3 + q;
       if (index >= 0 && index < count)
@@ -457,7 +437,7 @@ static double interp_band(const double *x, int count, double t, double stretch)
   long long m = (long long)floor(t);
   int q;
 
-  interp_weights_stretched(t - (double)m, stretch, weight);
+  wp_sinc_weights(t - (double)m, stretch, weight);
   for (q = 0; q < INTERP_TAPS; q++) {
     long long index = m - 3 + q;
     if (index >= 0 && index < count)
