@@ -65,6 +65,10 @@ Parts of the model
      - Windowed-sinc weights at a fractional delay, used by the front end's
        substituted interpolator and by the floating-point chain
      - ``wp_sinc_weights``
+   * - ``wp_zone_settings.c``
+     - Front-end fields and channel lines of a zone file, for the self-test
+       and the accuracy sweep
+     - ``wp_zone_settings``
    * - ``accuracy/wp_accuracy.c``
      - The SNR sweep that measures the fixed-point loss (its own program,
        not part of the self-test)

@@ -7,6 +7,7 @@
 #include <time.h>
 
 #include "wp_model.h"
+#include "wp_zone_settings.h"
 
 #define NAMES_MAX 512
 
@@ -1122,56 +1123,19 @@ static void test_float_chain(void)
 /* Front-end fields of a zone file and the channel it was tuned for */
 static int load_zone_front_end(const char *name, int *cfg, double *channel)
 {
-  static const struct {
-    const char *key;
-    int index;
-  } fields[] = {
-      {"DC_SHIFT", WP_FC_DC_SHIFT},   {"MRA", WP_FC_MRA},
-      {"STEP", WP_FC_STEP},           {"KP_ACQ", WP_FC_KP_ACQ},
-      {"KI_ACQ", WP_FC_KI_ACQ},       {"KP_TRK", WP_FC_KP_TRK},
-      {"KI_TRK", WP_FC_KI_TRK},       {"ACQ_LEN", WP_FC_ACQ_LEN},
-      {"AGC_TGT", WP_FC_AGC_TGT},     {"AGC_SHIFT", WP_FC_AGC_SHIFT},
-      {"EQ_MU", WP_FC_EQ_MU},         {"EQ_FREEZE", WP_FC_EQ_FREEZE},
-      {"EQ_TAP0", WP_FC_EQ_TAP0},     {"EQ_TAP1", WP_FC_EQ_TAP0 + 1},
-      {"EQ_TAP2", WP_FC_EQ_TAP0 + 2}, {"EQ_TAP3", WP_FC_EQ_TAP0 + 3},
-      {"EQ_TAP4", WP_FC_EQ_TAP0 + 4}, {"EQ_TAP5", WP_FC_EQ_TAP0 + 5},
-      {"EQ_TAP6", WP_FC_EQ_TAP0 + 6}, {"EQ_TAP7", WP_FC_EQ_TAP0 + 7},
-      {"EQ_TAP8", WP_FC_EQ_TAP0 + 8}, {"EQ_TAP9", WP_FC_EQ_TAP0 + 9},
-      {"TARGET_G0", WP_FC_G0},        {"TARGET_G1", WP_FC_G0 + 1},
-      {"TARGET_G2", WP_FC_G0 + 2},    {"TARGET_G3", WP_FC_G0 + 3},
-      {"TARGET_G4", WP_FC_G0 + 4},    {"PRE_LEN", WP_FC_PRE_LEN},
-      {"SYNC_PRI", WP_FC_SYNC_PRI},   {"SYNC_BAK", WP_FC_SYNC_BAK},
-      {"SYNC_TOL", WP_FC_SYNC_TOL},   {"SYNC_WIN", WP_FC_SYNC_WIN},
-      {"BAK_OFF", WP_FC_BAK_OFF},     {"LEAD", WP_FC_LEAD},
-      {"NB", WP_FC_NB},               {"BLC_SHIFT", WP_FC_BLC_SHIFT},
-      {"EQ_GEAR", WP_FC_EQ_GEAR},     {"EQ_GLEN", WP_FC_EQ_GLEN},
-      {"MRK_LEN", WP_FC_MRK_LEN}};
-  static const char *lines[4] = {"CH_DENSITY", "CH_ADC_SCALE", "CH_DC_FRAC", "CH_JITTER_FRAC"};
-  int field_count = (int)(sizeof(fields) / sizeof(fields[0])), seen = 0, found = 0, f;
-  char path[512], line[256], key[64], value[64];
-  FILE *in;
+  wp_zone_settings_t zone;
+  char path[512];
+  int found = 0, f;
 
   snprintf(path, sizeof(path), "%s/zones/%s.zone", case_dir, name);
-  in = fopen(path, "r");
-  if (!in)
+  if (wp_zone_settings(path, &zone) != 0)
     return -1;
-  memset(cfg, 0, sizeof(int) * WP_FC_COUNT);
-  while (fgets(line, sizeof(line), in)) {
-    if (line[0] == '#' || sscanf(line, "%63s %63s", key, value) != 2)
-      continue;
-    for (f = 0; f < field_count; f++)
-      if (strcmp(key, fields[f].key) == 0) {
-        cfg[fields[f].index] = (int)strtol(value, NULL, 0);
-        seen++;
-      }
-    for (f = 0; f < 4; f++)
-      if (strcmp(key, lines[f]) == 0) {
-        channel[f] = atof(value);
-        found++;
-      }
+  memcpy(cfg, zone.fe_cfg, sizeof(zone.fe_cfg));
+  for (f = WP_ZS_DENSITY; f <= WP_ZS_JITTER_FRAC; f++) {
+    channel[f] = zone.channel[f];
+    found += zone.line_count[f];
   }
-  fclose(in);
-  return seen == field_count && found == 4 ? 0 : -1;
+  return zone.fields_seen == zone.fields_total && found == 4 ? 0 : -1;
 }
 
 /* Read sectors of the Lorentzian zone at an ADC phase where the zero-phase start's phase

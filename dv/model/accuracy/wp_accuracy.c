@@ -10,6 +10,7 @@
 #include <unistd.h>
 
 #include "wp_model.h"
+#include "wp_zone_settings.h"
 
 /* Sector framing around the written sector */
 #define LEAD_BITS 300
@@ -202,67 +203,28 @@ typedef struct {
 static sector_t sector;
 static wp_fe_trace_t trace;
 
-/* Read the channel and front-end settings of a zone file, KEY VALUE a line */
+/* Read the channel and front-end settings of a zone file */
 static int load_zone(const char *file)
 {
-  static const struct {
-    const char *key;
-    int index;
-  } fields[] = {
-      {"DC_SHIFT", WP_FC_DC_SHIFT}, {"MRA", WP_FC_MRA},           {"STEP", WP_FC_STEP},
-      {"KP_ACQ", WP_FC_KP_ACQ},     {"KI_ACQ", WP_FC_KI_ACQ},     {"KP_TRK", WP_FC_KP_TRK},
-      {"KI_TRK", WP_FC_KI_TRK},     {"ACQ_LEN", WP_FC_ACQ_LEN},   {"AGC_TGT", WP_FC_AGC_TGT},
-      {"AGC_SHIFT", WP_FC_AGC_SHIFT}, {"EQ_MU", WP_FC_EQ_MU},     {"EQ_FREEZE", WP_FC_EQ_FREEZE},
-      {"EQ_TAP0", WP_FC_EQ_TAP0},   {"EQ_TAP1", WP_FC_EQ_TAP0 + 1}, {"EQ_TAP2", WP_FC_EQ_TAP0 + 2},
-      {"EQ_TAP3", WP_FC_EQ_TAP0 + 3}, {"EQ_TAP4", WP_FC_EQ_TAP0 + 4}, {"EQ_TAP5", WP_FC_EQ_TAP0 + 5},
-      {"EQ_TAP6", WP_FC_EQ_TAP0 + 6}, {"EQ_TAP7", WP_FC_EQ_TAP0 + 7}, {"EQ_TAP8", WP_FC_EQ_TAP0 + 8},
-      {"EQ_TAP9", WP_FC_EQ_TAP0 + 9}, {"TARGET_G0", WP_FC_G0},    {"TARGET_G1", WP_FC_G0 + 1},
-      {"TARGET_G2", WP_FC_G0 + 2},  {"TARGET_G3", WP_FC_G0 + 3},  {"TARGET_G4", WP_FC_G0 + 4},
-      {"PRE_LEN", WP_FC_PRE_LEN},   {"SYNC_PRI", WP_FC_SYNC_PRI}, {"SYNC_BAK", WP_FC_SYNC_BAK},
-      {"SYNC_TOL", WP_FC_SYNC_TOL}, {"SYNC_WIN", WP_FC_SYNC_WIN}, {"BAK_OFF", WP_FC_BAK_OFF},
-      {"LEAD", WP_FC_LEAD},         {"NB", WP_FC_NB},             {"BLC_SHIFT", WP_FC_BLC_SHIFT},
-      {"EQ_GEAR", WP_FC_EQ_GEAR},   {"EQ_GLEN", WP_FC_EQ_GLEN},   {"MRK_LEN", WP_FC_MRK_LEN}};
-  FILE *in = fopen(file, "r");
-  char line[256], key[64], value[64];
-  int seen = 0, channel = 0, f;
+  wp_zone_settings_t zone;
+  int channel = 0, f;
 
-  if (!in) {
+  if (wp_zone_settings(file, &zone) != 0) {
     printf("accuracy: cannot open %s\n", file);
     return -1;
   }
-  memset(fe_cfg, 0, sizeof(fe_cfg));
-  adc_scale = density = -1.0;
-  dc_frac = jitter_frac = -1.0;
-  channel_kind = -1;
-  while (fgets(line, sizeof(line), in)) {
-    if (line[0] == '#' || sscanf(line, "%63s %63s", key, value) != 2)
-      continue;
-    if (strcmp(key, "CH_ADC_SCALE") == 0)
-      adc_scale = atof(value);
-    else if (strcmp(key, "CH_DENSITY") == 0)
-      density = atof(value);
-    else if (strcmp(key, "CH_DC_FRAC") == 0)
-      dc_frac = atof(value);
-    else if (strcmp(key, "CH_JITTER_FRAC") == 0)
-      jitter_frac = atof(value);
-    else if (strcmp(key, "CH_KIND") == 0)
-      channel_kind = strcmp(value, "lorentz") == 0 ? WP_CH_LORENTZ
-                     : strcmp(value, "tanh") == 0  ? WP_CH_TANH
-                                                   : -1;
-    else
-      channel--;
-    channel++;
-    for (f = 0; f < (int)(sizeof(fields) / sizeof(fields[0])); f++)
-      if (strcmp(key, fields[f].key) == 0) {
-        fe_cfg[fields[f].index] = (int)strtol(value, NULL, 0);
-        seen++;
-      }
-  }
-  fclose(in);
-  if (seen != (int)(sizeof(fields) / sizeof(fields[0])) || channel != 5 || adc_scale <= 0.0 ||
+  memcpy(fe_cfg, zone.fe_cfg, sizeof(fe_cfg));
+  density = zone.channel[WP_ZS_DENSITY];
+  adc_scale = zone.channel[WP_ZS_ADC_SCALE];
+  dc_frac = zone.channel[WP_ZS_DC_FRAC];
+  jitter_frac = zone.channel[WP_ZS_JITTER_FRAC];
+  channel_kind = (int)zone.channel[WP_ZS_KIND];
+  for (f = 0; f < WP_ZS_LINES; f++)
+    channel += zone.line_count[f];
+  if (zone.fields_seen != zone.fields_total || channel != 5 || adc_scale <= 0.0 ||
       density <= 0.0 || dc_frac < 0.0 || jitter_frac < 0.0 || channel_kind < 0) {
-    printf("accuracy: %s gives %d of %d front-end fields and %d of 5 channel fields\n", file, seen,
-           (int)(sizeof(fields) / sizeof(fields[0])), channel);
+    printf("accuracy: %s gives %d of %d front-end fields and %d of 5 channel fields\n", file,
+           zone.fields_seen, zone.fields_total, channel);
     return -1;
   }
 
