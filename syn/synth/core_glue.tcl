@@ -5,6 +5,7 @@ set root $::env(WP_ROOT)
 set out $::env(WP_OUT)
 set cell_libs [split [string trim $::env(WP_CELL_LIBS)]]
 set units [split [string trim $::env(WP_UNITS)]]
+source [file dirname [info script]]/read_design.tcl
 
 # Read macro timing models as black boxes
 foreach lib [split [string trim $::env(WP_MACRO_LIBS)]] {
@@ -12,19 +13,7 @@ foreach lib [split [string trim $::env(WP_MACRO_LIBS)]] {
 }
 
 # Elaborate the top level without the units
-set slang_args [list -D WP_ASAP7_MACROS -I $root/rtl --top wp_top --ignore-assertions]
-foreach unit $units {
-  lappend slang_args --blackboxed-module $unit
-}
-set sources {}
-foreach line [split [read [open $root/rtl/wp_top.f]] "\n"] {
-  set line [string trim [regsub {#.*} $line ""]]
-  if {$line ne ""} {
-    lappend sources $root/$line
-  }
-}
-read_slang {*}$slang_args {*}$sources
-hierarchy -check -top wp_top
+wp_read_design $root wp_top {} $units
 
 # Map the glue logic, keeping the unit instances
 synth -top wp_top -run :fine

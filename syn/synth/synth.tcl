@@ -9,6 +9,7 @@ set cell_libs [split $::env(WP_CELL_LIBS)]
 set seq_lib $::env(WP_SEQ_LIB)
 set macro_libs [split $::env(WP_MACRO_LIBS)]
 set black_boxes [split [string trim $::env(WP_BLACK_BOXES)]]
+source $script_dir/read_design.tcl
 
 # Read macro timing models as black boxes
 foreach lib $macro_libs {
@@ -16,22 +17,11 @@ foreach lib $macro_libs {
 }
 
 # Elaborate the unit with macros mapped
-set slang_args [list -D WP_ASAP7_MACROS -I $root/rtl --top $top --ignore-assertions]
+set extra_args {}
 if {[info exists ::env(WP_KEEP_HIERARCHY)] && $::env(WP_KEEP_HIERARCHY) ne ""} {
-  lappend slang_args --best-effort-hierarchy
+  lappend extra_args --best-effort-hierarchy
 }
-foreach module $black_boxes {
-  lappend slang_args --blackboxed-module $module
-}
-set sources {}
-foreach line [split [read [open $root/rtl/wp_top.f]] "\n"] {
-  set line [string trim [regsub {#.*} $line ""]]
-  if {$line ne ""} {
-    lappend sources $root/$line
-  }
-}
-read_slang {*}$slang_args {*}$sources
-hierarchy -check -top $top
+wp_read_design $root $top $extra_args $black_boxes
 
 # Keep the register copies that drive groups of macro pins. The frontend puts
 # the keep attribute on the register's wire only, and opt_merge would fold the
