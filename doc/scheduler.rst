@@ -132,8 +132,9 @@ units keep the order by the rules below.
      - decoder writes of a decode, then engine reads of the next pass
      - A ``dext`` block is written in the cycle after it is taken, and no
        engine read is granted on its banks in the cycle it is taken.
-       ``dec_done_valid`` follows the last ``dext`` transfer, and the next job
-       of the slot is offered only after it.
+       ``dec_done_valid`` comes only after every ``dext`` block of the decode
+       has been taken and written (below), and the next job of the slot is
+       offered only after it.
    * - Samples
      - front-end words, then engine reads
      - ``slot_words`` counts a word in the cycle after it is written, and a
@@ -141,9 +142,27 @@ units keep the order by the rules below.
    * - Decisions
      - decoder writes, then release reads
      - A ``ddec`` block is written in the cycle after it is taken, and a
-       release read waits while that write holds its bank. A sector is offered
-       for release only after its last decode has reported, and its store is
-       given to another decode only after ``rel_done``.
+       release read waits while that write holds its bank. ``dec_done_valid``
+       comes only after every ``ddec`` block of the decode has been taken and
+       written (below). A sector is offered for release only after its last
+       decode has reported, and its store is given to another decode only
+       after ``rel_done``.
+
+The decoder keeps the same rule as the detector array. A decode writes every
+column block of its slot's extrinsic LLRs on ``dext`` and of its decision
+store on ``ddec`` exactly once, in media order from block 0, and offers no
+block before its start or after its report. It raises ``dec_done_valid`` only
+in a cycle after the last block has been taken on both ports, never while a
+block is still offered and never in the cycle in which one is taken. The
+buffer writes a decoder block in the cycle after it takes it, and a read
+accepted in or after that cycle returns the new word. Every word of the
+decode can therefore be read from the cycle of ``dec_done_valid`` on, which is
+what the next detector pass and the release rely on.
+
+Column block ``b`` covers words ``12b`` to ``12b + 11`` (``drd_word``,
+``dwr_word``) of a slot store and release words ``6b`` to ``6b + 5``
+(``rrd_addr``) of a decision store. Release word ``6b + k`` holds bits
+``64k`` to ``64k + 63`` of the ``ddec_data`` of block ``b``.
 
 A flush does not reach a word that the buffer has already taken. That word is
 still written, and the detector array takes no job of its slot until it is, so
@@ -162,6 +181,28 @@ store is open while the decoder writes its decisions (``a_ddec_apart``). The
 scheduler's share of the order, a decode only after its pass and a pass only
 after the decode (``a_dec_after_pass``, ``a_pass_after_dec``), is proved in
 the formal work task.
+
+Two checkers read only unit ports, so they stay bound when a unit is replaced
+by its netlist. ``wp_ldpc_dec_order_chk``, bound to the decoder in ``tb_top``
+and ``tb_ldpc``, follows each decode from its start. It fails if a block is
+offered outside the decode or for another slot or store
+(``a_dext_in_decode``, ``a_ddec_in_decode``), if the blocks are not taken in
+media order from 0 (``a_dext_media_order``, ``a_ddec_media_order``), and if
+``dec_done_valid`` comes while a block of its slot or store is offered or not
+yet written, or before NB blocks have been taken on each port
+(``a_done_ext_written``, ``a_done_ddec_written``, ``a_done_all_blocks``).
+``wp_sbuf_order_chk``, bound to the buffer in ``tb_top``, works per column
+block. It fails if a read is taken within the write latency of a write of
+its block, or a write is taken while a read of its block is open, for engine
+reads against ``dext`` writes (``a_drd_after_dext``, ``a_dext_after_drd``),
+release reads against ``ddec`` writes (``a_rrd_after_ddec``,
+``a_ddec_after_rrd``) and decoder loads against engine writes
+(``a_dld_after_dwr_word``, ``a_dwr_after_dld``). It also keeps a copy of
+every decision word written and checks that each release read returns the
+word last written before the read was taken (``a_rrd_data``). The scheduler
+takes a packet from a store only while no decode of that store is open, and
+starts a decode on a store only while no packet of it is out
+(``a_rel_after_dec``, ``a_dec_after_rel`` in its bound checker).
 
 With a fault planted in a copy of the RTL that reports a pass once its last
 window has started, ``clean_2g2_512`` fails on ``a_done_written``,
@@ -424,8 +465,8 @@ The scheduler relies on these behaviours of the neighbouring units.
 * ``det_cancel_done`` pulses once for every ``det_cancel``, including when the
   job has already ended, and no ``job_done_valid`` for that slot follows it.
   After ``dp_flush`` neither pulse comes for work issued before the flush.
-* ``dec_done_valid`` comes after the last ``dext`` and ``ddec`` transfer of the
-  decode.
+* ``dec_done_valid`` comes in a cycle after the last ``dext`` and ``ddec``
+  transfer of the decode, once every block of it has been written.
 * ``fe_done_valid`` comes after the last beat of its sector.
 * ``job_done_valid`` and ``det_cancel_done`` come after the buffer has written
   every engine word of the slot.

@@ -9,6 +9,7 @@ rtl/wp_ldpc_popcount.v
 rtl/wp_ldpc_final.v
 rtl/wp_ldpc_dec.v
 dv/assert/wp_ldpc_dec_chk.sv
+dv/assert/wp_ldpc_dec_order_chk.sv
 dv/tb_ldpc/tb_ldpc.sv
 dv/tb_ldpc/tb_ldpc_dpi.c
 dv/model/wp_code.c

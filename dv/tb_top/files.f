@@ -7,6 +7,7 @@ dv/assert/wp_agc_chk.sv
 dv/assert/wp_eq_chk.sv
 dv/assert/wp_frame_chk.sv
 dv/assert/wp_sbuf_chk.sv
+dv/assert/wp_sbuf_order_chk.sv
 dv/assert/wp_sched_chk.sv
 dv/assert/wp_det_chk.sv
 dv/assert/wp_det_jobs_chk.sv
@@ -14,6 +15,7 @@ dv/assert/wp_mtr_bound_chk.sv
 dv/assert/wp_det_path.c
 dv/assert/wp_sova_chk.sv
 dv/assert/wp_ldpc_dec_chk.sv
+dv/assert/wp_ldpc_dec_order_chk.sv
 dv/assert/wp_release_chk.sv
 dv/assert/wp_ctrl_chk.sv
 dv/assert/wp_wenc_chk.sv
