@@ -193,6 +193,13 @@ Properties
    * - ``a_dec_store``, ``a_rel_store``
      - A decode and a packet with payload use a taken store.
      - store
+   * - ``a_rel_after_dec``, ``a_dec_after_rel``
+     - A packet with payload is taken only while no decode of its store is
+       open, and a decode is offered a store only while no packet of that
+       store is out. The decoder's writes and the release's reads of a
+       decision store therefore never overlap, which is the scheduler's part
+       of the decision order in the scheduler chapter.
+     - store
    * - ``a_head_progress``
      - A non-empty queue never goes 49 cycles without a packet being taken.
      - progress
@@ -274,6 +281,11 @@ ports show.
        The release offer carries the head's store and the decode offer its
        slot's store.
      - store
+   * - ``a_dec_open_store``, ``a_rel_open_store``
+     - The open decode's slot is decoding and holds the decode's store, and
+       the packet out holds the store that the release marks busy, or none.
+       These two have no twin in the bound checker.
+     - store
 
 The size task follows one sequence number, chosen freely at the start and then
 held, instead of a table of all 256. Because the choice is free, the proof
@@ -339,7 +351,7 @@ FORMAL_JOBS=sched:progress`` at a load of 13 to 17, and three runs took
      - smtbmc yices, k-induction
      - proved
      - unbounded (k = 16)
-     - 151 s
+     - 151 s (201 s with ``a_rel_after_dec`` and ``a_dec_after_rel``)
    * - fullgate
      - smtbmc yices
      - passed
@@ -347,9 +359,9 @@ FORMAL_JOBS=sched:progress`` at a load of 13 to 17, and three runs took
      - 167 s
    * - reach
      - smtbmc yices (cover)
-     - all 9 covers reached
-     - 26 cycles
-     - 23 s
+     - all 11 covers reached
+     - 29 cycles
+     - 23 s (56 s with the two store covers)
    * - progress
      - abc bmc3
      - passed
@@ -367,7 +379,10 @@ The reach task shows that the neighbour rules leave the interesting cases
 reachable within the bounded depth: a packet with payload, a cut, a held sector
 and its retry, an overrun joining a run, a packet taken from a run of two or
 more sectors (at step 26), a flush while a packet with a store is out, two
-slots in use at once and a completed cancel.
+slots in use at once and a completed cancel. Two covers show that the store
+order properties are not empty: a packet with payload taken while a decode is
+open (step 29), and a decode started while a packet with payload is out
+(step 28).
 
 Progress
 --------

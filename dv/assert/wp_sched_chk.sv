@@ -281,6 +281,19 @@ module wp_sched_chk #(
     if (dec_take) dec_open_slot <= dec_slot;
   end
 
+  // Keep the decision store of the open decode and of the open packet
+  reg [`WP_STORE_W-1:0] dec_open_store;
+  reg [`WP_STORE_W-1:0] rel_open_store;
+  reg                   rel_open_stored;
+
+  always @(posedge clk) begin
+    if (dec_take) dec_open_store <= dec_store;
+    if (rel_take) begin
+      rel_open_store  <= rel_store;
+      rel_open_stored <= !rel_zero;
+    end
+  end
+
   // Sum the sectors recorded in the queue
   logic [QD-1:0] in_queue;
   integer queued;
@@ -381,6 +394,14 @@ module wp_sched_chk #(
   a_pass_after_dec :
   assert property (@(posedge clk) disable iff (!rst_n)
       job_valid |-> !(dec_open && dec_open_slot == job_slot));
+  // A packet is taken from a store only when no decode writes it, and a
+  // decode is started on a store only when no packet reads it
+  a_rel_after_dec :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_take && !rel_zero |-> !(dec_open && dec_open_store == rel_store));
+  a_dec_after_rel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_start_valid |-> !(rel_open && rel_open_stored && rel_open_store == dec_store));
   a_fe_write_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
       fe_beat_valid && fe_wr_en && sl_state[fe_wr_slot*4+:4] != SL_FREE |->

@@ -262,6 +262,19 @@ module wp_sched_fv #(
     if (dec_take) dec_open_slot_reg <= dec_slot;
   end
 
+  // Decision store of the open decode and of the open packet
+  reg [STW-1:0] dec_open_store_reg;
+  reg [STW-1:0] rel_open_store_reg;
+  reg           rel_open_stored_reg;
+
+  always @(posedge clk) begin
+    if (dec_take) dec_open_store_reg <= dec_store;
+    if (rel_take) begin
+      rel_open_store_reg  <= rel_store;
+      rel_open_stored_reg <= !rel_zero;
+    end
+  end
+
   // Answer only work that is open
   always @(*) begin
     if (!rst_n) begin
@@ -691,6 +704,23 @@ module wp_sched_fv #(
                      sl_store_valid[dec_slot_reg] && sl_store[dec_slot_reg*STW+:STW] == dec_store)
       if (rel_take && !rel_zero)
         `WP_FV_CHECK(a_rel_store, rel_store < NST && store_busy_reg[rel_store])
+
+      // Decoder writes and release reads of a store never overlap
+      if (rel_take && !rel_zero)
+        `WP_FV_CHECK(a_rel_after_dec, !(dec_open_reg && dec_open_store_reg == rel_store))
+      if (dec_start_valid)
+        `WP_FV_CHECK(a_dec_after_rel, !(rel_open_reg && rel_open_stored_reg &&
+                                        rel_open_store_reg == dec_store))
+
+      // Strengthening: the open decode writes its slot's store, and the open
+      // packet reads the store that the release holds
+      if (dec_open_reg)
+        `WP_FV_CHECK(a_dec_open_store, sl_state[dec_open_slot_reg*4+:4] == SL_DECODE &&
+                     sl_store_valid[dec_open_slot_reg] &&
+                     sl_store[dec_open_slot_reg*STW+:STW] == dec_open_store_reg)
+      if (rel_open_reg)
+        `WP_FV_CHECK(a_rel_open_store, rel_busy_store_valid_reg == rel_open_stored_reg &&
+                     (!rel_open_stored_reg || rel_busy_store_reg == rel_open_store_reg))
 `endif
     end
   end
@@ -714,6 +744,8 @@ module wp_sched_fv #(
       c_flush_store : cover (flush_reg && rel_busy_reg && rel_busy_store_valid_reg);
       c_two_slots : cover (sl_state[3:0] != SL_FREE && sl_state[7:4] != SL_FREE);
       c_cancel : cover (det_cancel_done && cancel_open_reg);
+      c_packet_beside_decode : cover (rel_take && !rel_zero && dec_open_reg);
+      c_decode_beside_packet : cover (dec_take && rel_open_reg && rel_open_stored_reg);
     end
   end
 `endif
