@@ -1276,6 +1276,90 @@ and ends the labels in ``0111``, the run of three transitions ``x1 x0 y7``
 that only codebook A writes. The checker also ran, with no violation, in
 ``mtr_invalid`` and ``write_mtr``, whose totals are not printed.
 
+Write and read order assertions
+-------------------------------
+
+The write and read order of the sector buffer (scheduler chapter, Write and
+read order) is checked where the units meet. On the detector side the
+detector array, the buffer and the scheduler carry the assertions listed
+there. On the decoder side two checkers read unit ports only, so they stay
+bound when a unit is replaced by its netlist:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 56
+
+   * - Checker
+     - Benches
+     - Fails when
+   * - ``wp_ldpc_dec_order_chk``, bound to ``wp_ldpc_dec``
+     - ``tb_top``, ``tb_ldpc``
+     - a block is offered outside its decode or for another slot or store, the
+       blocks are not taken in media order from 0, or ``dec_done_valid`` comes
+       while a block of its slot or store is offered or not yet written, or
+       before NB blocks were taken on each port
+   * - ``wp_sbuf_order_chk``, bound to ``wp_sbuf``
+     - ``tb_top``
+     - a read is taken within the write latency of a write of its column
+       block, or a write is taken while a read of its block is open (engine
+       reads and ``dext``, release reads and ``ddec``, decoder loads and
+       engine writes), or a release read returns another word than the
+       decision word last written before it was taken
+
+The scheduler's share for the decision stores, ``a_rel_after_dec`` and
+``a_dec_after_rel``, is in its bound checker and is proved in the formal store
+task (formal chapter, Properties).
+
+Deliberate test faults
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each fault below was planted in a copy of the tree, never in the product.
+Because the checkers are written from the specification and the port lists,
+the faults sit at the decoder's ports. The copy renames the decoder module
+and wraps it in a queue that takes each ``dext`` and ``ddec`` block from the
+unchanged decoder and offers it to the buffer later. ``dec_done_valid`` keeps
+its own timing, so the decoder reports done before its last writes reach the
+buffer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Fault
+     - Run
+     - Result
+   * - Every block reaches the buffer one cycle late, so ``dec_done_valid``
+       comes in the cycle of the last transfer (done one cycle early)
+     - ``tb_ldpc``, all cases
+     - All 15 cases fail. The first failure, in ``noiseless``, is
+       ``a_done_ext_written``, ``a_done_ddec_written`` and
+       ``a_done_all_blocks`` at the report of a 4 KiB decode with 95 of 96
+       blocks taken. Over the run these fire 60, 60 and 59 times, and the
+       late blocks then fail ``a_dext_in_decode``, ``a_ddec_in_decode`` and
+       the media-order assertions. The bench's own block count fails too.
+   * - The same fault
+     - ``tb_top`` ``clean_2g2_512``
+     - Fails. ``a_done_ext_written``, ``a_done_ddec_written`` and
+       ``a_done_all_blocks`` fire at both decodes (15 of 16 blocks taken at
+       the report). The bench also counts 15 decision blocks and finds a
+       packet reported good with a non-zero syndrome.
+   * - Every block reaches the buffer eight cycles late
+     - ``tb_ldpc``, all cases
+     - All 15 cases fail, first on ``a_done_all_blocks`` (91 of 96 blocks
+       taken at the report) and then on ``a_dext_in_decode`` and
+       ``a_ddec_in_decode`` for the blocks offered after it.
+       ``a_done_ext_written`` and ``a_done_ddec_written`` fire 52 and 45
+       times.
+   * - The blocks reach the buffer one every eight cycles, so the last ones
+       land long after the report
+     - ``tb_top`` ``clean_2g2_512``
+     - Fails on ``a_done_all_blocks`` (2 of 16 blocks taken at the report),
+       ``a_dext_in_decode`` and ``a_ddec_in_decode``, and on the existing
+       store-level ``a_ddec_apart``. ``wp_sbuf_order_chk`` stays silent. The
+       late decision writes stay ahead of the release's reads, so no read
+       meets a write of its own block and every release read returns the
+       word already written.
+
 What the model does not cover
 -----------------------------
 

@@ -67,7 +67,7 @@ Known issues.
 | Eight data-dependent noise-predictive filter sets | `tb_sova` `noisy_pmem24`, `noisy_pmem64`, `noisy_pmem16`, `mtr_low_snr` (ci); the zone-file tests, which load non-zero predictors (`noiseless_zones_512` (ci), `dc_offset_tanh` (all)) |
 | Path memory programmable from 16 to 64 | `tb_sova` `noisy_pmem16`, `noisy_pmem24`, `noisy_pmem40_arriving`, `noisy_pmem64` (ci); 32 in `tb_top` zones and 48 in the retry sets of `retry_hold` and `hold_retry` (all) |
 | Branch-enable table indexed by codeword position, suspended over parity | `tb_sova` `mtr_parity_split`, `mtr_low_snr`, `seam_later_mtr` (ci); `mtr_clean`, `mtr_noisy`, `mtr_checker_catch`, `noiseless_parity_split` (all); `long_mtr_noisy`, `long_mtr_seams` (long) |
-| Sector buffer for four sectors in SRAM macros | every read test; `make ram-macros` checks every wrapper shape (outside CI); the write and read order in the bound checkers of every `tb_top` test, `tb_sova` `slow_writes`, `slow_writes_after_cancel`, `slow_writes_order` (ci) and `make formal` work task (ci) |
+| Sector buffer for four sectors in SRAM macros | every read test; `make ram-macros` checks every wrapper shape (outside CI); the write and read order in the bound checkers of every `tb_top` test, the decoder's share of it in every `tb_ldpc` case, `tb_sova` `slow_writes`, `slow_writes_after_cancel`, `slow_writes_order` (ci) and `make formal` work and store tasks (ci) |
 | Global and local iteration policy | `noisy_512` (ci), `iteration_budgets` (all), `never_converge` (all), `tb_ldpc` `zero_budget` (ci) |
 | Deadline cut under buffer pressure | `cut_pressure` (ci), `hold_cut` (all), `long_mtr_noisy` (long) |
 | In-order release and overrun runs | `overrun`, `overrun_no_slot`, `no_slot_reports`, `report_edge` (ci); `overrun_sizes`, `retry_stream`, `release_report` (all); `make formal` order task (ci) |
@@ -230,7 +230,7 @@ the per-test results behind these rows.
 | Use case 5: every sector leaves exactly once, in order, with zero syndrome or flagged failed, and later sectors are unharmed | checked in every `tb_top` test. `thermal_asperity`, `sync_marks`, `never_converge`, `gate_drop`, `reset_traffic`, `recovery_traffic`, `next_sector_4k` and the retry tests pass on revision 158f40c, and `long_use_case_1_op` on revision 430afb9 leaves its truncated and its not-converged sector once, in order and flagged, with the others bit-exact | `make test-full`, `make test-long` | met |
 | Use case 6: encoder output matches the model, every written codeword has zero syndrome, written data reads back | every write test passes (the 15 of `+test=all` on revision 158f40c and the long `write_readback_4k`, `write_back_to_back` and `write_full_rate` on revision 430afb9), each comparing the encoder output with the model and checking the written codeword's syndrome, and the read-back tests returning the data | `make test-full`, `make test-long` | met |
 | Noiseless input decodes exactly | every zone file of the zone table with the scrambler on and off, the MTR format and the rate-8/10 format whose codewords parity splits, each data back exactly and equal to the model: `noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`, `noiseless_mtr`, `noiseless_parity_split` pass in the coverage run of revision eb9fa32, whose RTL, benches and zone files are this revision's | `make coverage` | met |
-| The buffer neither loses, duplicates nor reorders sectors (proved formally) | order, size, held, work, slot and store proved for every depth (slot and store without any rule on read-gate edges), fullgate to depth 24, all nine scheduler covers reached, the detector picker proved for every spread with four covers reached. 11 of 11 tasks pass, with the bounded progress run below, 1,147 s in `.ci/run` on two cores | `make formal` | met |
+| The buffer neither loses, duplicates nor reorders sectors (proved formally) | order, size, held, work, slot and store proved for every depth (slot and store without any rule on read-gate edges), fullgate to depth 24, all eleven scheduler covers reached (nine in the `.ci/run` figure below, before the two store-order covers), the detector picker proved for every spread with four covers reached. 11 of 11 tasks pass, with the bounded progress run below, 1,147 s in `.ci/run` on two cores | `make formal` | met |
 | A sector reported good has zero syndrome | checked by the bench's own syndrome on every good packet of all 81 tests of the coverage run of revision eb9fa32 and of the long runs of revision 430afb9, with no violation. `good_syndrome_count` shows that the check runs | `make coverage`, `make test-long` | met |
 | Corner case: sync mark on the last window position | `mark_last_window` passes on revision 158f40c, and the cover bin `sync_last_window` is hit in the coverage run of revision eb9fa32 | `make test-full`, `make coverage` | met |
 | Corner case: parity straddling a codeword boundary in the branch table | `noiseless_parity_split` passes on revision 158f40c, and the cover bin `parity_splits_codeword` is hit in the coverage run of revision eb9fa32. `tb_sova` `mtr_parity_split` passes in the same `make test-full` | `make test-full`, `make coverage` | met |
@@ -328,7 +328,7 @@ Design weaknesses found by review, proof or probe:
 - With the block code on, write intake runs at one codeword per cycle, so a 64-bit beat takes about 64/m cycles. `wphy_valid`, `wphy_nrz` and `wphy_precomp` come combinationally from the rate FIFO head, and the write-path units have no placed timing.
 - UNDERRUN cannot be raised from the ports while the core works as specified, so no test raises it.
 - The write path keeps its own copy of the edge list (about 17 kbit) beside the decoder's. Both copies mark the end of the list the same way, but nothing checks that they hold the same entries.
-- No assertion checks that every `dext` and `ddec` transfer of a decode comes before its `dec_done_valid`, on which the order of extrinsic and decision writes before the next pass and the release rests (scheduler chapter, Write and read order). The buffer checker fails only if such a write meets an open engine or release read of its slot or store.
+- The decoder's write order before `dec_done_valid` (scheduler chapter, Write and read order) is checked in simulation only, by the port checkers `wp_ldpc_dec_order_chk` and `wp_sbuf_order_chk`, and is not proved, because the formal harness holds the scheduler alone. The checkers take the buffer's one-cycle write latency from the specification and cannot see the macro write itself. Release reads are compared with a copy of the decision words written, but the extrinsic words that engines read back are not, because the packing of `drd_rsp_data` is not given at the port. The detector-side assertions of `wp_sbuf_order_chk` (`a_dld_after_dwr_word`, `a_dwr_after_dld`) have not been shown to fail with a planted fault. The store task's strengthening invariants `a_dec_open_store` and `a_rel_open_store` have no twin in the bound checker.
 - The decoder's APP macros read in every cycle of the reading states, stall cycles included, which costs read power but no cycles. Assertions compare the registered control copies of the decoder's macros, and the other units' copies are not compared.
 - A read gate is lost only once more than 4 x 65,535 overruns wait at a full order queue, and overrun packet lengths are exact only while fewer than 256 sectors are outstanding.
 - The layout SDC's minimum input delay of 40 ps leaves out the launching flop's clock tree, so every flop or macro pin that loads a port needs hold buffers for its own clock's insertion delay. `wp_wout` and `wp_ldpc_enc` carry about 3,200 and 6,000 such buffers, and the flow's repair after the clock tree runs with a buffer budget of 60% of the cells (`syn/pnr/cts_repair.tcl`).
