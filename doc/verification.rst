@@ -1359,6 +1359,30 @@ buffer.
        late decision writes stay ahead of the release's reads, so no read
        meets a write of its own block and every release read returns the
        word already written.
+   * - The blocks reach the buffer one every 32 cycles
+     - ``tb_top`` ``clean_2g2_512``
+     - Fails. Beside the decoder checker and ``a_ddec_apart``,
+       ``wp_sbuf_order_chk`` fires at both packets. A release read of word 11
+       is taken in the cycle in which block 1 is written
+       (``a_rrd_after_ddec``, ``a_ddec_after_rrd``), and four cycles later it
+       returns another word than the one written before it was taken
+       (``a_rrd_data``). At one block every 16 or 64 cycles the release never
+       meets a write of its own block in this test, and the buffer checker
+       stays silent.
+   * - The blocks reach the buffer one every 16, 32 or 64 cycles
+     - ``tb_top`` ``noisy_512``
+     - Fails at every rate. The next detector pass of a slot reads extrinsic
+       words while the late blocks arrive. ``a_dext_after_drd`` fires at all
+       three rates (4, 4 and 5 times) and ``a_drd_after_dext`` at 32 and 64
+       (4 and 6 times). At 32 the release assertions fire as well.
+
+The rate of the last rows was set by a plusarg of the fault wrapper, so that
+one build of the copy served all six runs. No fault was planted on the
+detector side for ``a_dld_after_dwr_word`` and ``a_dwr_after_dld``, so those
+two have not been shown to fail. On the unmodified design ``tb_ldpc`` passes
+all 15 cases and the ``tb_top`` CI set all 30 tests with both checkers bound
+and no assertion failing (``make test`` selection run alone, 1,221 s with
+three jobs on a shared machine).
 
 What the model does not cover
 -----------------------------
