@@ -1363,7 +1363,7 @@ buffer.
      - ``tb_top`` ``clean_2g2_512``
      - Fails. Beside the decoder checker and ``a_ddec_apart``,
        ``wp_sbuf_order_chk`` fires at both packets. A release read of word 11
-       is taken in the cycle in which block 1 is written
+       is taken in the cycle in which the buffer takes block 1
        (``a_rrd_after_ddec``, ``a_ddec_after_rrd``), and four cycles later it
        returns another word than the one written before it was taken
        (``a_rrd_data``). At one block every 16 or 64 cycles the release never
@@ -1381,8 +1381,8 @@ one build of the copy served all six runs. No fault was planted on the
 detector side for ``a_dld_after_dwr_word`` and ``a_dwr_after_dld``, so those
 two have not been shown to fail. On the unmodified design ``tb_ldpc`` passes
 all 15 cases and the ``tb_top`` CI set all 30 tests with both checkers bound
-and no assertion failing (``make test`` selection run alone, 1,221 s with
-three jobs on a shared machine).
+and no assertion failing (the ``tb_top`` part of ``make test``, run alone
+with three jobs on a shared machine in 1,221 s, build included).
 
 What the model does not cover
 -----------------------------
