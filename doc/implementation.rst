@@ -201,6 +201,11 @@ figure is given beside it. The run time is given as synthesis plus timing. For
 under a load of 16 to 24, so it varies with the load (``wp_sbuf`` took 3,369 s
 of timing in the first run and 598 s in the second). The two units of 409f109
 ran side by side under a load of about 8.
+``wp_sbuf`` was synthesized and timed again on revision 4ca5dbf, its RTL
+unchanged, for the top-level run on its netlist (Large units). The netlist
+had the same cells, area, worst slack and TNS, the run took 593 + 511 s with
+a peak of 1,229 MB beside two other syntheses under a load of 6 to 37, and
+the row's worst path is taken from it.
 
 .. list-table:: Unit results at the slow corner, 1,667 ps, revision 2ab5c4e unless the row names 409f109 (make synth)
    :header-rows: 1
@@ -296,6 +301,8 @@ ran side by side under a load of about 8.
      - 0.0
      - 1,581 + 598
      - 1,237
+     - ``dwr_ready[1]`` from its flop against its 450 ps split. Register to
+       register 675.9 ps
    * - ``wp_det`` (409f109)
      - 41,055
      - 4,914
