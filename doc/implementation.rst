@@ -2237,6 +2237,12 @@ holds ``DFFHQx4_ASAP7_75t_R`` cells.
      - 13 + 19
      - 1.9
      - Pass, 119 and 162 checks, 39 s
+   * - ``wp_sbuf`` (4ca5dbf)
+     - 294,812
+     - 361,838 AND, 214,800 OR, 143,492 NOT, 11,783 flops, 440 RAM macros (133 s)
+     - 29
+     - 4.3
+     - Pass, 119 and 162 checks, 13 s
    * - ``wp_det`` with ``wp_sova``
      - 41,055 and 230,428
      - Engine 312,899 AND, 190,326 OR, 115,361 NOT, 22,760 flops (129 s, 4.2 GB in Yosys)
@@ -2274,9 +2280,32 @@ two, and their C++ had not finished compiling 131 and 102 minutes after the
 start. The engine library of the third had been in Verilator for 41 minutes
 when it was stopped.
 
-``wp_sbuf`` (294,812 cells) and ``wp_ldpc_dec`` (460,276 cells) were not
-run. Their netlists are three and five times that of ``wp_eq``, and there
-was no time left for them.
+``wp_sbuf`` was run on the bench and RTL of revision 4ca5dbf, with a
+netlist that ``make synth`` wrote from that revision. Its RTL is that of
+2ab5c4e, and the netlist has the cells, area and slack of the unit results
+above. The machine was loaded to about 18 to 24 on eight cores. Of the
+29-minute build, the port checks took 46 s, the flattening 133 s and
+Verilator 302 s. The peak of 4.3 GB (4,485,092 kB in GNU ``time``) is that
+of Verilator. The C++ compile took the other 21 minutes, and about 20 of
+them went to one file. It holds a function of 6,400 lines that commits the
+clocked updates of the design at the edge, most of them netlist flops and
+macro writes, and it is compiled at ``-O2`` like the rest of the design.
+The build script was not changed for this unit. The two tests ran in 13 s,
+as long as on the RTL build of the same revision.
+
+The 440 macros are the 280 RAMs of 128 x 64 bits of the sample and decision
+banks and the 160 RAMs of 64 x 256 bits of the two LLR banks, and they ran
+as instances of their simulation models. The bench builds ``wp_ram_sp``
+without ``WP_ASAP7_MACROS``, so the RTL run reads and writes one array per
+bank, while this run goes through the macro tiling of each bank (three rows
+of five macros for the samples, five rows of one for the others, with a
+registered row select). ``wp_sbuf_chk`` was left out, because it reads the
+unit's bank controls, grants and request registers (``ddec_bank_used``,
+``det_en_reg``, ``det_sel_reg``, ``det_we_reg`` and others), and no bind
+into ``wp_sbuf`` was kept.
+
+``wp_ldpc_dec`` (460,276 cells) was not run. Its netlist is five times that
+of ``wp_eq``, and there was no time left for it.
 
 What was not done
 -----------------
@@ -2300,10 +2329,10 @@ What was not done
   ``wp_frame_score`` were not kept. The routed ``wp_interp`` of revision
   2ab5c4e is the one routed netlist run with this revision's bench.
 * The top-level test on netlists replaces eleven units at most. The large
-  units ran one per build: ``wp_frame``, ``wp_eq`` and the ``wp_det`` array
-  with RTL engines passed. ``wp_det`` with
-  ``wp_sova`` netlist engines was stopped in its C++ compile, and ``wp_sbuf`` and ``wp_ldpc_dec`` have
-  not run as netlists (see Large units).
+  units ran one per build: ``wp_frame``, ``wp_eq``, ``wp_sbuf`` and the
+  ``wp_det`` array with RTL engines passed. ``wp_det`` with
+  ``wp_sova`` netlist engines was stopped in its C++ compile, and ``wp_ldpc_dec`` has
+  not run as a netlist (see Large units).
 * The runs on the Liberty cell models are two-state, with every flop started
   from a random value, so they do not show a flop that is read before it is
   loaded unless the random value changes the result.
