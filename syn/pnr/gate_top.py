@@ -63,10 +63,10 @@ def run(command, log_path, cwd=None):
         return subprocess.run(command, cwd=cwd, stdout=output, stderr=subprocess.STDOUT).returncode
 
 
-def stream(command, log_path, cwd=None):
+def stream(command, log_path, cwd=None, env=None):
     """Run a command, echoing its output as it comes and keeping it in a log."""
     with open(log_path, "w") as output:
-        process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE,
+        process = subprocess.Popen(command, cwd=cwd, env=env, stdout=subprocess.PIPE,
                                    stderr=subprocess.STDOUT, text=True, errors="replace")
         for line in process.stdout:
             output.write(line)
@@ -233,28 +233,41 @@ def flatten_netlist(netlist, unit, libraries, folder):
     flat = os.path.join(folder, f"{unit}_flat.v")
     stat = os.path.join(folder, f"{unit}_flat_cells.txt")
     script = os.path.join(folder, f"{unit}_flat.ys")
-    for path in (flat, stat):
-        if os.path.exists(path):
-            os.remove(path)
-    with open(script, "w") as handle:
-        handle.write("\n".join([
-            f"read_liberty -ignore_miss_func {' '.join(libraries)}",
-            f"read_verilog -lib {MACRO_MODELS}",
-            f"read_verilog {netlist}",
-            f"hierarchy -check -top {unit}",
-            "flatten",
-            "opt_clean -purge",
-            "check -assert",
-            f"tee -q -o {stat} stat",
-            # Give internal nets short names, because flattening joins the instance names
-            "rename -hide w:* x:* %d",
-            f"write_verilog -noattr {flat}",
-        ]) + "\n")
+    commands = "\n".join([
+        f"read_liberty -ignore_miss_func {' '.join(libraries)}",
+        f"read_verilog -lib {MACRO_MODELS}",
+        f"read_verilog {netlist}",
+        f"hierarchy -check -top {unit}",
+        "flatten",
+        "opt_clean -purge",
+        "check -assert",
+        f"tee -q -o {stat} stat",
+        # Give internal nets short names, because flattening joins the instance names
+        "rename -hide w:* x:* %d",
+        f"write_verilog -noattr {flat}",
+    ]) + "\n"
     log_path = os.path.join(folder, f"{unit}_flat.log")
     started = time.time()
-    if run(["yosys", "-q", "-l", log_path, "-s", script], log_path + ".out") != 0 or not os.path.isfile(flat):
-        log(f"{unit} FAIL, the netlist could not be flattened (see {log_path})")
-        return None
+
+    # Reuse a flat module written by the same script from the same netlist,
+    # because a large unit takes minutes and gigabytes to flatten
+    done = os.path.join(folder, f"{unit}_flat.done")
+    previous = open(script).read() if os.path.isfile(script) else None
+    if (previous == commands and all(os.path.isfile(path) for path in (flat, stat, done))
+            and os.path.getmtime(done) > os.path.getmtime(netlist)
+            and open(done).read() == f"{os.path.getsize(flat)}\n"):
+        log(f"{unit} reusing {flat}, written from the same netlist by the same script")
+    else:
+        for path in (flat, stat, done):
+            if os.path.exists(path):
+                os.remove(path)
+        with open(script, "w") as handle:
+            handle.write(commands)
+        if run(["yosys", "-q", "-l", log_path, "-s", script], log_path + ".out") != 0 or not os.path.isfile(flat):
+            log(f"{unit} FAIL, the netlist could not be flattened (see {log_path})")
+            return None
+        with open(done, "w") as handle:
+            handle.write(f"{os.path.getsize(flat)}\n")
     types = {}
     with open(stat) as handle:
         for line in handle:
@@ -280,6 +293,309 @@ def flatten_netlist(netlist, unit, libraries, folder):
     return flat
 
 
+def liberty_cells(libraries):
+    """Return {cell: (outputs, flop, inputs)} from the Liberty files.
+
+    outputs maps each output pin to its Liberty function, flop is (state,
+    inverted state, fields) for a cell with an ff group, and inputs lists the
+    input pins.
+    """
+    cells = {}
+    for path in libraries:
+        with open(path) as handle:
+            text = handle.read()
+        starts = [match for match in re.finditer(r"^\s*cell\s*\(\s*\"?(\w+)\"?\s*\)\s*\{", text, re.M)]
+        for index, match in enumerate(starts):
+            body = text[match.end():starts[index + 1].start() if index + 1 < len(starts) else len(text)]
+            outputs, inputs = {}, []
+            for pin in re.finditer(r"^\s*pin\s*\(\s*\"?(\w+)\"?\s*\)\s*\{", body, re.M):
+                depth, position = 1, pin.end()
+                while depth and position < len(body):
+                    depth += {"{": 1, "}": -1}.get(body[position], 0)
+                    position += 1
+                group = body[pin.end():position]
+                function = re.search(r"(?<![\w])function\s*:\s*\"([^\"]*)\"", group)
+                if re.search(r"direction\s*:\s*\"?output", group) and function:
+                    outputs[pin.group(1)] = function.group(1)
+                elif re.search(r"direction\s*:\s*\"?input", group):
+                    inputs.append(pin.group(1))
+            flop = None
+            group = re.search(r"^\s*ff\s*\(\s*(\w+)\s*,\s*(\w+)\s*\)\s*\{([^}]*)\}", body, re.M)
+            if group:
+                fields = dict(re.findall(r"(\w+)\s*:\s*\"([^\"]*)\"", group.group(3)))
+                flop = (group.group(1), group.group(2), fields)
+            if re.search(r"^\s*(latch|statetable|clock_gating_integrated_cell)\b", body, re.M):
+                flop = ("unsupported", None, {})
+            cells[match.group(1)] = (outputs, flop, inputs)
+    return cells
+
+
+def verilog_function(function):
+    """Translate a Liberty function into a Verilog expression of its pin names."""
+    if not re.fullmatch(r"[\w\s!*+^()&|]*", function):
+        return None
+    expression = re.sub(r"\)\s*\(", ") & (", function)
+    expression = expression.replace("!", "~").replace("*", "&").replace("+", "|")
+    # Two names side by side are an AND in Liberty
+    expression = re.sub(r"(\w)\s+(?=[\w(~])", r"\1 & ", expression)
+    return re.sub(r"\b([01])\b", r"1'b\1", expression)
+
+
+def stream_ports(netlist):
+    """Return {name: (direction, width)} from the port declarations of a written netlist."""
+    ports = {}
+    with open(netlist) as handle:
+        for line in handle:
+            match = re.match(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\w+)\s*;", line)
+            if match:
+                direction, msb, lsb, name = match.groups()
+                ports[name] = (direction, abs(int(msb) - int(lsb)) + 1 if msb else 1)
+            elif re.match(r"^\s*\w+\s+\S.*\($", line) and not re.match(r"^\s*(module|wire|assign)\b", line):
+                break
+    return ports
+
+
+def stream_flatten(netlist, unit, libraries, folder):
+    """Rewrite a netlist line by line and prove the rewrite of its cell types."""
+    started = time.time()
+    cells = liberty_cells(libraries)
+    flat, counts = stream_flatten_cells(netlist, unit, cells, folder)
+    if not flat:
+        return None
+    if not check_cell_rewrite(sorted(kind for kind in counts if kind in cells), cells, libraries, folder):
+        return None
+    log(f"{unit} flattened line by line in {time.time() - started:.0f} s")
+    return flat
+
+
+def stream_flatten_cells(netlist, unit, cells, folder):
+    """Write a netlist as one module of cell functions and flops, reading it line by line.
+
+    Every cell becomes one assign of its Liberty output function and every flop
+    a rising-edge register loaded from its next_state, and the RAM macros stay
+    instances of their simulation models. Unlike the Yosys flattening, it holds
+    only the net names in memory, so it runs in well under 1 GB for a netlist
+    that Yosys cannot read in 4 GB. Returns the flat file, or None with the
+    reason logged, and the cell counts.
+    """
+    os.makedirs(folder, exist_ok=True)
+    flat = os.path.join(folder, f"{unit}_flat.v")
+    with open(MACRO_MODELS) as handle:
+        models = strip_comments(handle.read())
+    macro_outputs = {}
+    for part in re.split(r"^\s*endmodule\b", models, flags=re.M):
+        names = MODULE.findall(part)
+        if names:
+            macro_outputs[names[0]] = set(re.findall(r"\boutput\s+(?:wire\s+|reg\s+)?(?:\[[^\]]*\]\s*)?(\w+)", part))
+    names = {}
+    problems = []
+
+    def short(match):
+        return names.setdefault(match.group(1), f"_n{len(names)}_")
+
+    def rename(text):
+        return re.sub(r"\\(\S+)\s", short, text)
+
+    widths = {}
+
+    def bits(expression):
+        """Return the single bits that an expression names, with vectors expanded."""
+        found = []
+        for item in expression.strip().strip("{}").split(","):
+            item = item.strip()
+            if not item or re.match(r"^\d+'[hbd]", item):
+                continue
+            select = re.match(r"^(\w+)\s*(?:\[(\d+)(?::(\d+))?\])?$", item)
+            if not select:
+                problems.append(f"unread expression {item[:80]}")
+                continue
+            name, high, low = select.groups()
+            if high is None and name in widths:
+                high, low = widths[name]
+            if high is None:
+                found.append(name)
+            elif low is None:
+                found.append(f"{name}[{high}]")
+            else:
+                step = 1 if int(high) >= int(low) else -1
+                found += [f"{name}[{index}]" for index in range(int(low), int(high) + step, step)]
+        return found
+
+    ports = stream_ports(netlist)
+    inputs = {name for name, (direction, _) in ports.items() if direction == "input"}
+    driven, read = {}, set()
+    counts, flops, macros = {}, 0, 0
+
+    def drive(net, owner):
+        if net in driven:
+            problems.append(f"{net} driven by {driven[net]} and {owner}")
+        driven[net] = owner
+
+    with open(netlist) as source, open(flat + ".part", "w") as target:
+        instance = None
+        for line in source:
+            stripped = line.strip()
+            if instance is not None:
+                pin = re.match(r"^\.(\w+)\((.*)\),?$", stripped)
+                if pin:
+                    instance[2][pin.group(1)] = rename(pin.group(2) + " ").strip()
+                    continue
+                if stripped != ");":
+                    problems.append(f"unread line in {instance[1]}: {stripped[:80]}")
+                    continue
+                kind, name, pins = instance
+                instance = None
+                counts[kind] = counts.get(kind, 0) + 1
+                if kind in macro_outputs:
+                    macros += 1
+                    for pin, net in pins.items():
+                        for bit in bits(net):
+                            if pin in macro_outputs[kind]:
+                                drive(bit, name)
+                            else:
+                                read.add(bit)
+                    connections = ",\n".join(f"    .{pin}({net})" for pin, net in pins.items())
+                    target.write(f"  {kind} {rename(name + ' ')} (\n{connections}\n  );\n")
+                    continue
+                if kind not in cells:
+                    problems.append(f"{name} is a {kind}, which no Liberty file defines")
+                    continue
+                outputs, flop, _ = cells[kind]
+                inputs_of = {pin: net for pin, net in pins.items() if pin not in outputs}
+                for net in inputs_of.values():
+                    read.update(bits(net))
+                if flop:
+                    state, _, fields = flop
+                    if state == "unsupported" or set(fields) - {"next_state", "clocked_on", "power_down_function"}:
+                        problems.append(f"{name} is a {kind}, which is not a plain rising-edge flop")
+                        continue
+                    clock = fields.get("clocked_on")
+                    if clock not in inputs_of or inputs_of[clock] != "clk":
+                        problems.append(f"{name} is not clocked by the rising edge of clk")
+                        continue
+                    load = substitute(fields.get("next_state", ""), inputs_of)
+                    if load is None:
+                        problems.append(f"{name} has the next state {fields.get('next_state')}, which is not read")
+                        continue
+                    flops += 1
+                    register = f"_f{flops}_"
+                    target.write(f"  reg {register};\n  always @(posedge clk) {register} <= {load};\n")
+                for pin, function in outputs.items():
+                    if not pins.get(pin):
+                        continue
+                    if flop:
+                        expression = register if function == flop[0] else (
+                            f"~{register}" if function == f"!{flop[0]}" else None)
+                    else:
+                        expression = substitute(function, inputs_of)
+                    if expression is None:
+                        problems.append(f"{name} output {pin} has the function {function}, which is not read")
+                        continue
+                    drive(pins[pin], name)
+                    target.write(f"  assign {pins[pin]} = {expression};\n")
+                continue
+            start = re.match(r"^\s*([A-Za-z_]\w*)\s+(\\\S+\s|[A-Za-z_]\w*)\s*\($", line)
+            if start and start.group(1) not in ("module", "assign", "wire", "input", "output"):
+                instance = (start.group(1), start.group(2).strip(), {})
+                continue
+            renamed = rename(line)
+            vector = re.match(r"^\s*(?:input|output|inout|wire|reg)\s+\[(\d+):(\d+)\]\s+(\w+)\s*;", renamed)
+            if vector:
+                widths[vector.group(3)] = (vector.group(1), vector.group(2))
+            assign = re.match(r"^\s*assign\s+(.*?)\s*=\s*(.*?)\s*;\s*$", renamed)
+            if assign:
+                left, right = bits(assign.group(1)), bits(assign.group(2))
+                for net in left:
+                    drive(net, "an assign")
+                read.update(right)
+            target.write(renamed)
+    if instance is not None:
+        problems.append("the netlist ends inside an instance")
+
+    # Check every net that is read for a driver
+    for net in sorted(read):
+        if net not in driven and net.split("[")[0] not in inputs:
+            problems.append(f"{net} is read but not driven")
+            if len(problems) > 20:
+                break
+    if problems:
+        for problem in problems[:10]:
+            log(f"{unit}   {problem}")
+        log(f"{unit} FAIL, the netlist could not be flattened line by line ({len(problems)} problems)")
+        return None, counts
+    os.replace(flat + ".part", flat)
+    summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
+    log(f"{unit} rewritten to {flops} flops, {macros} macros and "
+        f"{sum(counts.values()) - flops - macros} cell assigns ({summary})")
+    return flat, counts
+
+
+def check_cell_rewrite(kinds, cells, libraries, folder):
+    """Prove that the line-by-line rewrite of each cell type equals the Yosys flattening.
+
+    A netlist with one cell of every type, each pin on a port of its own, is
+    flattened both ways, and Yosys proves the two equal from equal flop states.
+    """
+    sample = os.path.join(folder, "cell_sample")
+    os.makedirs(sample, exist_ok=True)
+    lines, used_inputs, used_outputs = [], 0, 0
+    for index, kind in enumerate(kinds):
+        outputs, flop, inputs = cells[kind]
+        pins = []
+        for pin in inputs:
+            if flop and pin == flop[2].get("clocked_on"):
+                pins.append(f"    .{pin}(clk)")
+            else:
+                pins.append(f"    .{pin}(din[{used_inputs}])")
+                used_inputs += 1
+        for pin in outputs:
+            pins.append(f"    .{pin}(dout[{used_outputs}])")
+            used_outputs += 1
+        lines.append(f"  {kind} \\cell_{index}.u  (\n" + ",\n".join(pins) + "\n  );")
+    netlist = os.path.join(sample, "cell_sample.v")
+    with open(netlist, "w") as handle:
+        handle.write("module cell_sample(clk, din, dout);\n  input clk;\n  wire clk;\n"
+                     f"  input [{used_inputs - 1}:0] din;\n  wire [{used_inputs - 1}:0] din;\n"
+                     f"  output [{used_outputs - 1}:0] dout;\n  wire [{used_outputs - 1}:0] dout;\n"
+                     + "\n".join(lines) + "\nendmodule\n")
+    os.makedirs(os.path.join(sample, "yosys"), exist_ok=True)
+    reference = flatten_netlist(netlist, "cell_sample", libraries, os.path.join(sample, "yosys"))
+    rewrite, _ = stream_flatten_cells(netlist, "cell_sample", cells, os.path.join(sample, "stream"))
+    if not reference or not rewrite:
+        log(f"FAIL, the sample of {len(kinds)} cell types could not be flattened both ways ({sample})")
+        return False
+    script = os.path.join(sample, "prove.ys")
+    with open(script, "w") as handle:
+        handle.write("\n".join([
+            f"read_verilog {reference}",
+            "rename cell_sample reference",
+            f"read_verilog {rewrite}",
+            "rename cell_sample rewrite",
+            "proc",
+            "miter -equiv -flatten -make_assert reference rewrite miter",
+            "hierarchy -top miter",
+            "sat -verify -prove-asserts -tempinduct -set-init-zero -seq 1 miter",
+        ]) + "\n")
+    log_path = os.path.join(sample, "prove.log")
+    if run(["yosys", "-q", "-l", log_path, "-s", script], log_path + ".out") != 0:
+        log(f"FAIL, the line-by-line rewrite of the {len(kinds)} cell types differs from the Yosys "
+            f"flattening (see {log_path})")
+        return False
+    log(f"rewrite of the {len(kinds)} cell types proven equal to the Yosys flattening")
+    return True
+
+
+def substitute(function, pins):
+    """Return a Liberty function with its pin names replaced by the connected nets."""
+    expression = verilog_function(function)
+    if expression is None:
+        return None
+    unknown = [name for name in re.findall(r"(?<!')\b[A-Za-z_]\w*", expression) if name not in pins]
+    if unknown:
+        return None
+    return "(" + re.sub(r"(?<!')\b[A-Za-z_]\w*", lambda match: f"({pins[match.group(0)]})", expression) + ")"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True)
@@ -288,6 +604,8 @@ def main():
     parser.add_argument("--test", required=True)
     parser.add_argument("--jobs", default="2")
     parser.add_argument("--cells", default="liberty", choices=("liberty", "udp"))
+    parser.add_argument("--netlist-opt", default="", choices=("", "-O0", "-O1", "-O2"))
+    parser.add_argument("--flatten", default="yosys", choices=("yosys", "stream"))
     parser.add_argument("units", nargs="+")
     arguments = parser.parse_args()
 
@@ -320,6 +638,7 @@ def main():
     # Find each unit's netlist and check that it stands for the RTL instance
     failed = False
     netlists = {}
+    flat_modules = []
     flow_folder, netlist_name = NETLISTS[arguments.stage]
     libraries = None
     for unit in units:
@@ -360,8 +679,11 @@ def main():
             f"read_slang -I{ROOT}/rtl --top {unit} --ignore-assertions "
             + " ".join(os.path.join(ROOT, path) for path in rtl_files),
             os.path.join(build, f"{unit}_rtl_ports.log"))
-        gate_ports = port_list(f"read_verilog {netlist}; hierarchy -top {unit}",
-                               os.path.join(build, f"{unit}_gate_ports.log"))
+        if arguments.flatten == "stream":
+            gate_ports = stream_ports(netlist)
+        else:
+            gate_ports = port_list(f"read_verilog {netlist}; hierarchy -top {unit}",
+                                   os.path.join(build, f"{unit}_gate_ports.log"))
         if not rtl_ports or not gate_ports:
             log(f"{unit} FAIL, the port list of the RTL or the netlist could not be read")
             failed = True
@@ -402,10 +724,14 @@ def main():
                 if not libraries:
                     log(f"FAIL, the RVT cell libraries are missing from {LIB_DIR}")
                     return 1
-            netlist = flatten_netlist(netlist, unit, libraries, build)
+            if arguments.flatten == "stream":
+                netlist = stream_flatten(netlist, unit, libraries, build)
+            else:
+                netlist = flatten_netlist(netlist, unit, libraries, build)
             if netlist is None:
                 failed = True
                 continue
+            flat_modules.append("wp_det_array" if engine_pins else unit)
         if engine_pins:
             log(f"{unit} {len(engine_pins)} engine pins of {len({key[0] for key in engine_pins})} engines, "
                 "joined to the engines in a wrapper")
@@ -528,9 +854,28 @@ def main():
     # Build the bench through the project's own bench rule
     bench_build = os.path.join(build, "tb_top")
     log(f"building tb_top, log in {bench_build}/build.log")
+    extra_flags = "-Wno-SPECIFYIGN -Wno-TIMESCALEMOD"
+    environment = None
+    if arguments.netlist_opt and flat_modules:
+        # Keep each flat module in a class of its own and compile that class
+        # at the level asked for, because GCC takes about 30 s per file of a
+        # flat netlist at -O2 and a large unit writes hundreds of files.
+        # The objects then include the Verilator headers as text, since the
+        # precompiled header was built at the level of the other objects.
+        config = os.path.join(build, "netlist_class.vlt")
+        with open(config, "w") as handle:
+            handle.write("`verilator_config\n" + "".join(f'no_inline -module "{name}"\n'
+                                                       for name in flat_modules))
+        fragment = os.path.join(build, "netlist_class.mk")
+        with open(fragment, "w") as handle:
+            handle.write("# Flat netlist classes of the gate-level build\n" + "".join(
+                f"Vtb_top_{name}__%.o: private OPT_FAST := {arguments.netlist_opt}\n"
+                f"Vtb_top_{name}__%.o: private VK_PCH_I_FAST :=\n" for name in flat_modules))
+        extra_flags += f" {config}"
+        environment = dict(os.environ, MAKEFILES=fragment)
+        log(f"flat modules {' '.join(flat_modules)} compiled at {arguments.netlist_opt} ({fragment})")
     command = ["make", "--no-print-directory", "-C", ROOT, f"BUILD={build}", f"JOBS={arguments.jobs}",
-               f"BENCH_FILES_tb_top={list_path}",
-               "BENCH_EXTRA_FLAGS=-Wno-SPECIFYIGN -Wno-TIMESCALEMOD", "build-tb_top"]
+               f"BENCH_FILES_tb_top={list_path}", f"BENCH_EXTRA_FLAGS={extra_flags}", "build-tb_top"]
     if engine_netlist:
         # The library has no timing, so the flop output delay of the UDP models
         # is dropped. Its flops share one ideal clock, and the wrapper samples
@@ -538,9 +883,18 @@ def main():
         command += [f"ENGINE_SOURCES={' '.join([engine_netlist] + cells + [MACRO_MODELS])}",
                     "ENGINE_EXTRA_FLAGS=--no-timing -Wno-SPECIFYIGN -Wno-TIMESCALEMOD"]
         log(f"engine library from {engine_netlist}, log in {build}/engine/build.log")
-    if stream(command, os.path.join(build, "make_build.log")) != 0:
+    if stream(command, os.path.join(build, "make_build.log"), env=environment) != 0:
         log(f"FAIL, the gate-level build of tb_top failed (see {build}/make_build.log)")
         return 1
+    # Check that each flat module was compiled as a class of its own
+    if environment:
+        for name in flat_modules:
+            files = [entry for entry in os.listdir(bench_build)
+                     if entry.startswith(f"Vtb_top_{name}__") and entry.endswith(".o")]
+            if not files:
+                log(f"FAIL, no object of a class {name} was built, so {arguments.netlist_opt} was not applied")
+                return 1
+            log(f"{name} class compiled at {arguments.netlist_opt} in {len(files)} objects")
     warnings = []
     for path in [os.path.join(bench_build, "build.log")] + ([os.path.join(build, "engine", "build.log")]
                                                            if engine_netlist else []):

@@ -29,7 +29,10 @@ GATE_TOP_UNITS ?= wp_agc wp_cond wp_timing_loop
 GATE_TOP_TEST  ?= clean_2g2_512
 GATE_TOP_STAGE ?= synth
 GATE_TOP_CELLS ?= liberty
+GATE_TOP_NETLIST_OPT ?=
+GATE_TOP_FLATTEN ?= yosys
 
 gate-top:
 	python3 syn/pnr/gate_top.py --build $(BUILD)/gate_top --flow-build $(PNR_BUILD) \
-	  --stage $(GATE_TOP_STAGE) --cells $(GATE_TOP_CELLS) --test $(GATE_TOP_TEST) --jobs $(JOBS) $(GATE_TOP_UNITS)
+	  --stage $(GATE_TOP_STAGE) --cells $(GATE_TOP_CELLS) --flatten $(GATE_TOP_FLATTEN) --test $(GATE_TOP_TEST) --jobs $(JOBS) \
+	  $(if $(GATE_TOP_NETLIST_OPT),--netlist-opt=$(GATE_TOP_NETLIST_OPT)) $(GATE_TOP_UNITS)
