@@ -1996,6 +1996,51 @@ value until it is loaded. Unknown values are therefore not propagated in this
 test. ``make gate-sim`` runs the netlists from unknown values in Icarus
 Verilog for that.
 
+Yosys needs more than 4 GB to read a netlist of the size of ``wp_ldpc_dec``
+(460,276 cells, 195 MB of Verilog). For such a unit, set
+``GATE_TOP_FLATTEN=stream``. The script then reads the netlist line by line
+and writes each cell as one ``assign`` of its Liberty output function, with
+the connected nets in place of the pins, and each flop as a rising-edge
+register loaded from the ``next_state`` of its ``ff`` group. The RAM macros
+stay instances, and escaped net names are given short ones. Only the net
+names are held in memory, so ``wp_ldpc_dec`` is rewritten in under 30 s with
+0.3 GB, and the proof of its cell types below takes a few seconds. The ports
+are read from the netlist's declarations instead of from Yosys. The target
+fails when one of these holds:
+
+* A cell has no Liberty file entry, or an output that the script cannot
+  translate.
+* A sequential cell is not a plain flop (its ``ff`` group holds more than a
+  clock and a next state, or the cell has a latch or a clock-gating group), or
+  its clock pin is not on ``clk``.
+* A net has two drivers, or a net that is read is driven by no cell, macro
+  output, ``assign`` or input port.
+* The rewrite of the cell types differs from the Yosys flattening. The
+  script writes a netlist with one cell of every type that the unit uses,
+  flattens it both ways and has Yosys prove the two equal from equal flop
+  states (``sat -tempinduct``). In a trial with one AND of the ``AO21x1``
+  function changed to an OR, the proof failed.
+
+The stream rewrite holds the same logic as the Yosys flattening, written per
+cell instead of per gate, so Verilator reads one assignment per cell (397,057
+for ``wp_ldpc_dec``) instead of one per AND, OR and NOT gate, and fewer nets.
+
+A flat module is compiled with the rest of the bench at ``-O2`` by default.
+On a 1 MB file that Verilator wrote for a generated gate netlist, GCC took
+34 s of processor time at ``-O2``, 13 s at ``-O1`` and 2 s at ``-O0``, and
+Verilator writes 184 such files for ``wp_ldpc_dec``. Set
+``GATE_TOP_NETLIST_OPT=-O0`` (or ``-O1``) to keep each flat module in a
+class of its own (a ``no_inline`` line in ``build/gate_top/netlist_class.vlt``)
+and to compile only that class at the level given, through the make fragment
+``build/gate_top/netlist_class.mk`` that the bench's make reads through
+``MAKEFILES``. Those files include the Verilator
+headers as text, because the precompiled header is built at ``-O2``. The
+target fails when no object of the class is built. The level changes the
+speed of the simulation, not what it computes.
+
+When the flat module of a unit exists and was written from the same netlist
+by the same Yosys script, the Yosys flattening reuses it.
+
 ``GATE_TOP_CELLS=udp`` takes the platform's cell models instead, with the
 ``verilog/stdcell`` RVT files and ``empty.v`` from the platform folder and
 the flop-output delay described below. Verilator evaluates their UDP tables,
@@ -2236,6 +2281,12 @@ holds ``DFFHQx4_ASAP7_75t_R`` cells.
      - Stopped
      - 4.2
      - Not run, see below
+   * - ``wp_ldpc_dec``, 4ca5dbf
+     - 460,276
+     - 397,057 cell functions, 62,938 flops, 281 RAM macros, rewritten line by line (29 s with the cell proof)
+     - 24 + 11
+     - 4.0
+     - Pass, 119 and 162 checks, 30 s
 
 The build time is the wall time of the target without the test run, so with
 the flattening, the engine library, Verilator and the C++ compile. The
@@ -2267,9 +2318,38 @@ two, and their C++ had not finished compiling 131 and 102 minutes after the
 start. The engine library of the third had been in Verilator for 41 minutes
 when it was stopped.
 
-``wp_sbuf`` (294,812 cells) and ``wp_ldpc_dec`` (460,276 cells) were not
-run. Their netlists are three and five times that of ``wp_eq``, and there
-was no time left for them.
+``wp_sbuf`` (294,812 cells) was not run. Its netlist is three times that of
+``wp_eq``, and there was no time left for it.
+
+``wp_ldpc_dec`` was run on the bench and RTL of revision 4ca5dbf, whose
+decoder RTL equals that of 2ab5c4e, with a netlist synthesized from 4ca5dbf
+for this run. That synthesis gave the cells, area, worst slack and worst path
+of the unit results table again, in 939 s of synthesis and 765 s of timing
+with 3,175 MB, against the 3,047 s, 1,843 s and 3,096 MB given there. The
+run used ``GATE_TOP_FLATTEN=stream`` and ``GATE_TOP_NETLIST_OPT=-O0`` (see
+Cell models), because Yosys cannot read the netlist in 4 GB. Verilator took
+330 s with 3.6 GB and wrote 184 files for the decoder's class. Every process
+of the first build was limited to 4.0 GB of address space, and the build was
+stopped in its C++ compile after a trial compile of the bench's test tasks
+(``Vtb_top_tb_top__0.cpp``) failed at that limit. The second build, limited
+to 4.4 GB, reused 286 objects through ccache and took 11 minutes, so the
+build time is given as both parts. Its peak memory (4,002,108 KB) is that
+of the compile of the test tasks, since Verilator stayed at 3.6 GB and the
+decoder's files compile in about 0.3 GB each. The same compile needs
+3,966,712 KB in the RTL bench.
+Both tests ran the same number of cycles as the RTL bench (4,823 and 22,784),
+in 30 s against 10 s for the RTL bench. ``wp_ldpc_dec_chk`` was left out,
+because it reads the decoder's state and its RAM controls (``state_reg``,
+``app_ren``, ``app_raddr``, ``app_wen`` and others), and ``tb_dec_mon`` was
+kept, because it reads the decoder's ports only.
+
+A planted fault shows that the test reads the decoder netlist. In a copy of
+the netlist, the ``AO221x1`` cell that drives ``ddec_data[5]`` was changed to
+an ``OA221x2`` with the same pins, and the same build was run with
+``PNR_BUILD`` on the copy. ``clean_2g2_512`` then failed 8 of its 119
+checks: both decodes reported convergence while ``tb_dec_mon`` counted 11 and
+20 unsatisfied rows in the decisions, and 3 and 6 beats of the two packets
+differed from the written data and from the model.
 
 What was not done
 -----------------
@@ -2295,8 +2375,10 @@ What was not done
 * The top-level test on netlists replaces eleven units at most. The large
   units ran one per build: ``wp_frame``, ``wp_eq`` and the ``wp_det`` array
   with RTL engines passed. ``wp_det`` with
-  ``wp_sova`` netlist engines was stopped in its C++ compile, and ``wp_sbuf`` and ``wp_ldpc_dec`` have
-  not run as netlists (see Large units).
+  ``wp_sova`` netlist engines was stopped in its C++ compile, and ``wp_sbuf`` has
+  not run as a netlist. ``wp_ldpc_dec`` passed on its own, rewritten line by
+  line from the cell functions, with ``wp_ldpc_dec_chk`` left out (see Large
+  units).
 * The runs on the Liberty cell models are two-state, with every flop started
   from a random value, so they do not show a flop that is read before it is
   loaded unless the random value changes the result.
