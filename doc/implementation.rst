@@ -2028,7 +2028,7 @@ for ``wp_ldpc_dec``) instead of one per AND, OR and NOT gate, and fewer nets.
 A flat module is compiled with the rest of the bench at ``-O2`` by default.
 On a 1 MB file that Verilator wrote for a generated gate netlist, GCC took
 34 s of processor time at ``-O2``, 13 s at ``-O1`` and 2 s at ``-O0``, and
-Verilator writes 184 such files for ``wp_ldpc_dec``. Set
+Verilator writes 184 files for the class of ``wp_ldpc_dec``. Set
 ``GATE_TOP_NETLIST_OPT=-O0`` (or ``-O1``) to keep each flat module in a
 class of its own (a ``no_inline`` line in ``build/gate_top/netlist_class.vlt``)
 and to compile only that class at the level given, through the make fragment
@@ -2332,12 +2332,11 @@ Cell models), because Yosys cannot read the netlist in 4 GB. Verilator took
 of the first build was limited to 4.0 GB of address space, and the build was
 stopped in its C++ compile after a trial compile of the bench's test tasks
 (``Vtb_top_tb_top__0.cpp``) failed at that limit. The second build, limited
-to 4.4 GB, reused 286 objects through ccache and took 11 minutes, so the
-build time is given as both parts. Its peak memory (4,002,108 KB) is that
-of the compile of the test tasks, since Verilator stayed at 3.6 GB and the
-decoder's files compile in about 0.3 GB each. The same compile needs
-3,966,712 KB in the RTL bench.
-Both tests ran the same number of cycles as the RTL bench (4,823 and 22,784),
+to 4.4 GB, reused the objects of the first through ccache and took 11
+minutes, so the build time is given as both parts. Its peak memory
+(4,002,108 KB) is that of the compile of the test tasks, since Verilator
+stayed at 3.6 GB and the decoder's files compile in about 0.3 GB each. The
+same compile needs 3,966,712 KB in the RTL bench. Both tests ran the same number of cycles as the RTL bench (4,823 and 22,784),
 in 30 s against 10 s for the RTL bench. ``wp_ldpc_dec_chk`` was left out,
 because it reads the decoder's state and its RAM controls (``state_reg``,
 ``app_ren``, ``app_raddr``, ``app_wen`` and others), and ``tb_dec_mon`` was
