@@ -2034,7 +2034,13 @@ its netlist. Such a bind is left out of a copy of its bench file in
 ``build/gate_top/bench``, and the run prints one line for each bind left out
 and each bind kept. A bind into a replaced unit is kept when it reads the
 unit's ports only, and a bind into a module that exists only inside replaced
-units is left out.
+units is left out. A kept checker is left out as well when it calls a DPI
+function of the same C file as a checker that is left out, because that file
+can hold a store that only the left-out checker fills.
+``wp_mtr_bound_chk`` reads only the ``wp_det`` ports, but its decision check
+reads the engine decisions that ``wp_sova_chk`` stores in
+``dv/assert/wp_det_path.c``, so it is left out with a netlist engine and kept
+with RTL engines.
 
 .. list-table:: Bound checkers in the gate-level build
    :header-rows: 1
@@ -2079,6 +2085,16 @@ units is left out.
    * - ``wp_interp``
      - ``wp_interp_chk``
      - Left out (``u_main.lane_valid_reg``, ``step_reg_nco``)
+   * - ``wp_det``
+     - ``wp_det_chk``, ``wp_det_jobs_chk``
+     - Left out (``eng_start_reg``, ``u_jobs.cancel_pending_reg`` and other registers)
+   * - ``wp_det``
+     - ``wp_mtr_bound_chk``
+     - Kept with RTL engines (ports only), left out with netlist engines
+       (decision store of ``wp_sova_chk``)
+   * - ``wp_sova``
+     - ``wp_sova_chk``
+     - Left out (``pm_out_bit``, ``u_out.out_pos_reg`` and other engine internals)
 
 The bench is built by the project's own bench rule, with the same Verilator
 options (``--x-initial unique``, random initial values from seed 1) and two

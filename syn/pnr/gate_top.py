@@ -174,6 +174,28 @@ def bind_signals(body, checker, sources):
     return names
 
 
+def dpi_stores(texts, entries):
+    """Return {module: C files} of the DPI functions that each bench module imports."""
+    defined_in = {}
+    for entry in entries:
+        if entry.startswith(("+", "-")) or not entry.endswith((".c", ".cc", ".cpp")):
+            continue
+        with open(os.path.join(ROOT, entry), errors="replace") as handle:
+            code = strip_comments(handle.read())
+        for match in re.finditer(r"\b([A-Za-z_]\w*)\s*\([^;{}]*\)\s*\{", code):
+            defined_in.setdefault(match.group(1), entry)
+    stores = {}
+    for text in texts.values():
+        for part in re.split(r"^\s*endmodule\b", text, flags=re.M):
+            names = MODULE.findall(part)
+            if not names:
+                continue
+            for function in re.findall(r'import\s+"DPI-C"[^;]*?\bfunction\b[^;(]*?(\w+)\s*\(', part):
+                if function in defined_in:
+                    stores.setdefault(names[0], set()).add(defined_in[function])
+    return stores
+
+
 def declaration(direction, name, width):
     return f"{direction} wire {f'[{width - 1}:0] ' if width > 1 else ''}{name}"
 
@@ -448,11 +470,56 @@ def main():
                 stack.append(child)
     gone = inside - reachable - engine_modules
 
-    # Leave out binds into the replaced units unless they read unit ports only
+    # Sort the binds into the replaced units, keeping those that read unit ports only
     replaced_files = {defined[unit][0] for unit in netlists}
+    binds = []
+    for entry in entries:
+        if entry in replaced_files or entry.startswith(("+", "-")) or not entry.endswith((".v", ".sv")):
+            continue
+        with open(os.path.join(ROOT, entry)) as handle:
+            text = handle.read()
+        for start, end, target, checker, body in bind_statements(text):
+            if target in engine_modules:
+                # The engine library build takes these files or, for a netlist engine, leaves them out
+                if engine_netlist:
+                    binds.append([entry, None, None, target, checker, "engine",
+                                  "the engine library holds the netlist"])
+                continue
+            if target in netlists:
+                signals = bind_signals(body, checker, [os.path.join(ROOT, path) for path in sources])
+                if signals is not None and set(signals) <= netlists[target][1]:
+                    binds.append([entry, start, end, target, checker, None, "unit ports only"])
+                    continue
+                inner = sorted(set(signals) - netlists[target][1]) if signals is not None else []
+                reason = ("reads signals inside the unit"
+                          + (f" ({' '.join(inner[:4])}{' and others' if len(inner) > 4 else ''})"
+                             if inner else ", or a hierarchical name or a parameter"))
+            elif target in gone:
+                reason = "binds into a module that exists only inside a replaced unit"
+            else:
+                continue
+            binds.append([entry, start, end, target, checker, "out", reason])
+
+    # Leave out a kept checker that reads a DPI store which a left-out checker
+    # fills, because it would find the store empty
+    stores = dpi_stores(texts, entries)
+    filled = {}
+    for bind in binds:
+        if bind[5]:
+            for store in stores.get(bind[4], ()):
+                filled.setdefault(store, bind[4])
+    for bind in binds:
+        shared = sorted(store for store in stores.get(bind[4], ()) if store in filled)
+        if bind[5] is None and shared:
+            bind[5] = "out"
+            bind[6] = f"shares the DPI store of {shared[0]} with {filled[shared[0]]}, which is left out"
+
+    # Write a copy of each bench file that loses a bind
     file_list = []
-    left_out = []
-    kept = []
+    left_out = [f"{checker} in {target} ({entry}), {reason}"
+                for entry, _, _, target, checker, outcome, reason in binds if outcome]
+    kept = [f"{checker} in {target} ({reason})"
+            for _, _, _, target, checker, outcome, reason in binds if not outcome]
     for entry in entries:
         if entry in replaced_files:
             continue
@@ -460,40 +527,23 @@ def main():
             file_list.append(entry if not entry.startswith("+incdir+") else
                              "+incdir+" + os.path.join(ROOT, entry[len("+incdir+"):]))
             continue
+        removed = sorted((bind for bind in binds if bind[0] == entry and bind[5] == "out"),
+                         key=lambda bind: bind[1])
+        if not removed:
+            file_list.append(entry)
+            continue
         with open(os.path.join(ROOT, entry)) as handle:
             text = handle.read()
-        pieces, last, changed = [], 0, False
-        for start, end, target, checker, body in bind_statements(text):
-            if target in engine_modules:
-                # The engine library build takes these files or, for a netlist engine, leaves them out
-                if engine_netlist:
-                    left_out.append(f"{checker} in {target} ({entry}), the engine library holds the netlist")
-                continue
-            if target in netlists:
-                signals = bind_signals(body, checker, [os.path.join(ROOT, path) for path in sources])
-                if signals is not None and set(signals) <= netlists[target][1]:
-                    kept.append(f"{checker} in {target} (unit ports only)")
-                    continue
-                inner = sorted(set(signals) - netlists[target][1]) if signals is not None else []
-                reason = ("reads signals inside the unit"
-                          + (f" ({' '.join(inner[:4])}{' and others' if len(inner) > 4 else ''})"
-                             if inner else ", or a hierarchical name or a parameter"))
-            elif target in gone:
-                reason = f"binds into a module that exists only inside a replaced unit"
-            else:
-                continue
-            left_out.append(f"{checker} in {target} ({entry}), {reason}")
+        pieces, last = [], 0
+        for _, start, end, target, checker, _, _ in removed:
             pieces.append(text[last:start])
             pieces.append(f"// bind of {checker} into {target} left out in the gate-level build\n")
-            last, changed = end, True
-        if changed:
-            pieces.append(text[last:])
-            copy = os.path.join(build, "bench", os.path.basename(entry))
-            with open(copy, "w") as handle:
-                handle.write("".join(pieces))
-            file_list.append(copy)
-        else:
-            file_list.append(entry)
+            last = end
+        pieces.append(text[last:])
+        copy = os.path.join(build, "bench", os.path.basename(entry))
+        with open(copy, "w") as handle:
+            handle.write("".join(pieces))
+        file_list.append(copy)
     for line in left_out:
         log(f"bind left out: {line}")
     for line in kept:
