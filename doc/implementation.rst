@@ -2215,7 +2215,11 @@ build and every other unit RTL, with the tests ``clean_2g2_512`` and
 of about 6 to 8 on eight cores. The bench and the RTL are those of revision
 409f109. The ``wp_frame`` and ``wp_det`` netlists were synthesized from
 409f109, and the ``wp_eq`` netlist from 2ab5c4e, whose ``wp_eq`` RTL is that
-of 409f109. The flat module of each unit holds as many flops as its netlist
+of 409f109. The last row was run on the bench and the RTL of revision
+4ca5dbf, with both netlists synthesized from it, at a load of about 10 to 30.
+Its ``wp_det`` RTL is that of 409f109 and its ``wp_sova`` RTL that of
+2ab5c4e, and both netlists have the cells, area and worst slack of the
+results table. The flat module of each unit holds as many flops as its netlist
 holds ``DFFHQx4_ASAP7_75t_R`` cells.
 
 .. list-table:: Large units on their unit synthesis netlists (make gate-top GATE_TOP_STAGE=unit)
@@ -2248,10 +2252,10 @@ holds ``DFFHQx4_ASAP7_75t_R`` cells.
      - Pass, 119 and 162 checks, 39 s
    * - ``wp_det`` with ``wp_sova``
      - 41,055 and 230,428
-     - Engine 312,899 AND, 190,326 OR, 115,361 NOT, 22,760 flops (129 s, 4.2 GB in Yosys)
-     - Stopped
+     - Engine 312,899 AND, 190,326 OR, 115,361 NOT, 22,760 flops (99 s, 4.2 GB in Yosys)
+     - 30
      - 4.2
-     - Not run, see below
+     - Pass, 119 and 162 checks, 59 s
 
 The build time is the wall time of the target without the test run, so with
 the flattening, the engine library, Verilator and the C++ compile. The
@@ -2261,20 +2265,42 @@ GNU ``time`` reports it. The ``wp_eq`` build was first started with
 which reused the 111 objects already compiled and took 19 minutes. Its peak
 memory is that of the second build only. In each build ``wp_frame_chk``,
 ``wp_eq_chk`` (it reads ``dec_trained``), ``wp_det_chk`` and
-``wp_det_jobs_chk`` were left out for the replaced unit, and
+``wp_det_jobs_chk`` were left out for the replaced unit. With RTL engines
 ``wp_mtr_bound_chk`` was kept, because it reads the array's ports only.
 
-``wp_det`` with its eight engines on the ``wp_sova`` netlist did not reach
-its tests. A first build kept the engine netlist hierarchical and read the
-Liberty functions as one Verilog module per cell, written by Yosys. Verilator
-had not finished the engine library after 11.5 minutes at 3.7 GB and was
-stopped. The second build flattened the engine like the other units, in
-129 s with 4.2 GB in Yosys, and Verilator wrote the engine library in 252 s
-with 3.3 GB (131 C++ files). The compile of those files had reached 55 of
-them 8 minutes later, when the build was stopped at the end of the working
-time, so the bench was not built. The port checks of both builds passed for
-the array, its 392 engine pins (49 on each of eight engines) and the engine,
-and ``wp_sova_chk`` was left out because it reads engine internals.
+With its eight engines on the ``wp_sova`` netlist, ``wp_det`` passed both
+tests. The array was flattened in 14 s and the engine in 99 s with 4.2 GB
+in Yosys, the largest process of the build. Verilator wrote the engine
+library in 204 s with 3.3 GB (131 C++ files), the library took 15 minutes to
+compile at ``JOBS=3``, up to 2 minutes a file at ``-O2``, and the bench
+took 8 minutes more. The port checks passed for the array, its 392 engine
+pins (49 on each of eight engines) and the engine. A file of the flattened
+array compiled only 13% faster at ``-O1`` than at ``-O2``, so the build
+options were left as they are. The run took 59 s, against 13 s for the RTL run of the same tests,
+and the eight engines ran from the one library.
+
+The first build failed both tests on one check each, ``no bound assertion
+failed``, with 10 and 42 failures of ``wp_mtr_bound_chk``. Each detector
+pass was reported with all its 6,144 decisions missing and with labels
+against the LLR signs. Every other check passed, and the run printed the
+same packets, iteration counts, cut sectors and cycle counts (4,823 and
+22,784) as the RTL run. The front-end stages, the first-pass LLRs at the
+buffer and the released data matched the model, so no unit boundary
+departed from the RTL run. The checker had been kept because it reads the
+array's ports, but its decision check reads the store that ``wp_sova_chk``
+fills from the engine's path memory, and ``wp_sova_chk`` is left out with a
+netlist engine. The script now leaves out a checker that reads such a store
+(Detector array and engines), and the second build, which took 13
+minutes because it reused the unchanged objects of the first, passed. In
+it ``wp_det_chk``, ``wp_det_jobs_chk``, ``wp_sova_chk`` and
+``wp_mtr_bound_chk`` were left out, so the branch-table check of the
+detector decisions and the engine assertions did not check the netlist.
+
+An earlier build on another machine kept the engine netlist hierarchical,
+with one Verilog module per Liberty cell, and had not finished the engine
+library in Verilator after 11.5 minutes at 3.7 GB. The next, flattened as
+above, was stopped at the end of its working time with 55 of the 131 library
+files compiled.
 
 Earlier builds of ``wp_eq``, ``wp_frame`` and ``wp_det`` with ``wp_sova`` on
 the UDP cell models, on the 2ab5c4e netlists and a machine loaded to 23 to
@@ -2309,10 +2335,11 @@ What was not done
   ``wp_frame_score`` were not kept. The routed ``wp_interp`` of revision
   2ab5c4e is the one routed netlist run with this revision's bench.
 * The top-level test on netlists replaces eleven units at most. The large
-  units ran one per build: ``wp_frame``, ``wp_eq`` and the ``wp_det`` array
-  with RTL engines passed. ``wp_det`` with
-  ``wp_sova`` netlist engines was stopped in its C++ compile, and ``wp_sbuf`` and ``wp_ldpc_dec`` have
-  not run as netlists (see Large units).
+  units ran one per build: ``wp_frame``, ``wp_eq``, the ``wp_det`` array
+  with RTL engines and ``wp_det`` with its eight ``wp_sova`` netlist engines
+  passed. ``wp_sbuf`` and ``wp_ldpc_dec`` have not run as netlists (see
+  Large units). With netlist engines the branch-table checker
+  ``wp_mtr_bound_chk`` and the engine assertions do not run.
 * The runs on the Liberty cell models are two-state, with every flop started
   from a random value, so they do not show a flop that is read before it is
   loaded unless the random value changes the result.

@@ -252,7 +252,7 @@ the per-test results behind these rows.
 | mutants: 30 one-line RTL faults, each survivor caught by a new test or proved equivalent by eqy or mcy, at most two waived | 38 rows: the 30 drawn rows that remain and the eight that left the table when their lines were rewritten, back on the lines that now do their job. All 38 pass in `make mutants-ci` of `.ci/run` on two cores (revision 3ac0c0e): 35 killed by their tests, M07, M14 and M37 proved equivalent by eqy in the same run with their controls rejected, none waived. The verification chapter (Mutants) gives every row, the lines of the rows that came back, and the rows whose test changed | `make mutants-ci` | met |
 | Layout at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with separate minimum and maximum delays on all ports | eleven units meet it, with no DRC violation and no open net: `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_ldpc_enc`, `wp_sched`, `wp_wenc` and `wp_interp` (+169.3 ps, hold +12.4 ps, 47,576 cells, revision 2ab5c4e) laid out on this revision's RTL, and `wp_agc`, `wp_metrics` and `wp_release` on revision c00ffa0 (RTL unchanged since). Worst setup slack at the slow corner +35.6 ps (`wp_release`) to +199.1 ps (`wp_ctrl`), worst hold slack at the fast corner +3.6 ps (`wp_ldpc_enc`) to +37.7 ps (`wp_sched`). `wp_wenc`, which had stopped in the hold repair after the clock tree under the earlier minimum input delay, met with the delay counted from the earliest flop clock and two macros per clock leaf (implementation chapter, Constraints). Every unit has one config and the one SDC. The slices of `wp_sova` (`wp_acs_slice`, the 16-state ACS array: +394.9 ps, hold +1.4 ps, 18,768 cells), `wp_frame` (`wp_frame_score`, one mark correlator, before its score valid was added: +82.2 ps, hold +14.6 ps, 27,669 cells) and `wp_sbuf` (`wp_sbuf_arb_slice`, the bank arbiter between flops: +44.1 ps, hold +16.3 ps) meet it too. The bare arbiter had missed setup by 79.8 ps on port-to-port paths that the unit drives from flops. `wp_det` and the slices of `wp_ldpc_dec` and `wp_eq` were not laid out on this revision | `make pnr`, `make pnr-report` | missed (units and slices not laid out) |
 | Gate level: started from X in Icarus, the netlist leaves reset with every control output known | 3,000 random cycles in four phases against the RTL, with every table bank loaded first. The bench draws the inputs in name order, drives the write buffer ports of `wp_wenc` from models of the encoder and output stage, which write an entry before they read it, and passes `m_score` of `wp_frame_score` unknown only while its `m_valid` is low, where the specification leaves it undefined. With this bench every output of the synthesized netlists of `wp_wenc` and `wp_frame_score` (b3fee53), `wp_cond`, `wp_timing_loop`, `wp_agc`, `wp_ctrl`, `wp_wout`, `wp_ldpc_enc`, `wp_metrics`, `wp_release` and `wp_sched` (bc4c4b4) and `wp_interp` (layout run of 2ab5c4e, same RTL), and of the routed `wp_interp` of that layout, is known after reset and equals the RTL's. With the earlier bench, which drew the inputs in the netlist's port order, the same holds for the routed netlists of `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_ldpc_enc` and `wp_sched` (this revision's RTL) and of `wp_agc` and `wp_metrics` (c00ffa0, same RTL except that the `fe_cfg` input of `wp_agc` has since grown from 272 to 288 bits, which the unit does not read), the synthesized netlists of `wp_release`, `wp_interp` and the `wp_det` array logic, and the routed slices `wp_acs_slice` and `wp_sbuf_arb_slice`. The earlier bench failed the routed `wp_wenc` (06a6dc5) on buffer read data of entries its random stimulus never wrote, and the routed `wp_frame_score` (3ac0c0e) on its scores in the first two cycles after reset, both unknown in the RTL run as well. Those routed netlists were not kept, so the fixes were run on the synthesized netlists only. No reset flop turns unknown later in any unit, so no control decision reads a flop without reset | `make gate-sim`, `make gate-sim-synth` | met for the control outputs of the twelve units and three slices run; two slices were not run, and the routed `wp_wenc` and `wp_frame_score` were not run with this bench |
-| Gate level: the synthesized netlist passes one top-level test | `clean_2g2_512`, `write_encode_time` and `noisy_512` pass (119, 370 and 212 checks) with `wp_sched`, `wp_release`, `wp_metrics`, `wp_agc`, `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_wenc`, `wp_ldpc_enc` and `wp_interp` replaced by their synthesized netlists of revision a879ccb, whose RTL is this revision's (60-minute build, 2,739 s run). `clean_2g2_512` also passes with the routed `wp_cond` and `wp_timing_loop`. The other units stay RTL, and the checkers that read internal nets of a replaced unit are left out. With the netlists of `make synth` (`GATE_TOP_STAGE=unit`), flattened by Yosys to gates and flops from their Liberty cell functions, `clean_2g2_512` and `noisy_512` pass (119 and 162 checks) on the bench and RTL of revision 409f109 with, one per build, `wp_frame` (409f109 netlist, 14-minute build, 4.0 GB peak), `wp_eq` (2ab5c4e netlist, same RTL, 19-minute build after a stopped first build) and the `wp_det` array logic with RTL engines (409f109 netlist, 9-minute build). `wp_det` with its eight `wp_sova` netlist engines was stopped in the C++ compile of the engine library (55 of 131 files) at the end of the working time, after the engine was flattened (129 s, 4.2 GB) and verilated (252 s, 3.3 GB), so it has not run. `wp_sbuf` and `wp_ldpc_dec` were not run | `make gate-top` | met for eleven unit netlists together and for `wp_frame`, `wp_eq` and the `wp_det` array one at a time; `wp_det` with netlist engines, `wp_sbuf` and `wp_ldpc_dec` have not run as netlists at the top level |
+| Gate level: the synthesized netlist passes one top-level test | `clean_2g2_512`, `write_encode_time` and `noisy_512` pass (119, 370 and 212 checks) with `wp_sched`, `wp_release`, `wp_metrics`, `wp_agc`, `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_wenc`, `wp_ldpc_enc` and `wp_interp` replaced by their synthesized netlists of revision a879ccb, whose RTL is this revision's (60-minute build, 2,739 s run). `clean_2g2_512` also passes with the routed `wp_cond` and `wp_timing_loop`. The other units stay RTL, and the checkers that read internal nets of a replaced unit are left out. With the netlists of `make synth` (`GATE_TOP_STAGE=unit`), flattened by Yosys to gates and flops from their Liberty cell functions, `clean_2g2_512` and `noisy_512` pass (119 and 162 checks) on the bench and RTL of revision 409f109 with, one per build, `wp_frame` (409f109 netlist, 14-minute build, 4.0 GB peak), `wp_eq` (2ab5c4e netlist, same RTL, 19-minute build after a stopped first build) and the `wp_det` array logic with RTL engines (409f109 netlist, 9-minute build). `wp_det` with its eight `wp_sova` netlist engines passes both tests (119 and 162 checks) on the bench and RTL of revision 4ca5dbf with netlists of that revision (30-minute build, 4.2 GB peak, 59 s run), with the branch-table checker and the engine assertions left out, because they read engine internals. `wp_sbuf` and `wp_ldpc_dec` were not run | `make gate-top` | met for eleven unit netlists together and for `wp_frame`, `wp_eq`, the `wp_det` array and `wp_det` with netlist engines one at a time; `wp_sbuf` and `wp_ldpc_dec` have not run as netlists at the top level |
 
 Top-level runs. No regression ran on this revision itself, so each run is
 named by its own revision. `make test-full` passed with 378 tests and cases
@@ -282,7 +282,7 @@ without failing.
 Features not yet complete:
 
 - Layout (`make pnr`): `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_ldpc_enc`, `wp_sched`, `wp_wenc` and `wp_interp` are laid out on this revision's RTL, and `wp_agc`, `wp_metrics` and `wp_release` on revision c00ffa0 with the same RTL. `wp_det` (array logic) and the slices of `wp_ldpc_dec` and `wp_eq` have configurations but were not laid out on this revision (the `wp_sova`, `wp_frame` and `wp_sbuf` slices are laid out), because one layout runs at a time and a unit takes 5 to 189 minutes on a loaded machine. None of the five large units is laid out whole.
-- The gate-level check from unknown values covers the routed netlists of `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_ldpc_enc`, `wp_sched`, `wp_agc` and `wp_metrics` and the synthesized netlists of `wp_release` and `wp_det` with the earlier bench, the routed `wp_interp` and the synthesized netlists of `wp_wenc`, `wp_frame_score`, `wp_interp`, `wp_cond`, `wp_timing_loop`, `wp_agc`, `wp_ctrl`, `wp_wout`, `wp_ldpc_enc`, `wp_metrics`, `wp_release` and `wp_sched` with this revision's bench, and the routed slices `wp_acs_slice` and `wp_sbuf_arb_slice` with the earlier bench. The slices of `wp_ldpc_dec` and `wp_eq` were not run. The routed `wp_wenc` and `wp_frame_score` failed the every-output rule with the earlier bench and RTL, on data outputs unknown in the RTL run too. The bench now drives the write buffer as the encoder and output stage do, and the correlator has a score valid, but the routed netlists were not kept, so neither fix has been run on a routed netlist. The other routed netlists, and the synthesized netlists of `wp_det` and the other slices, were not run again with the new bench, whose stimulus differs. In the `wp_wout` run with the new bench the rate FIFO is never written. The top-level test on netlists replaces eleven units at most (synthesized netlists of this revision's RTL) and runs `clean_2g2_512`, `write_encode_time` and `noisy_512`. Of the large units, `wp_frame`, `wp_eq` and the `wp_det` array logic passed `clean_2g2_512` and `noisy_512` one at a time on their `make synth` netlists, with the Liberty cell functions and two-state flops from random initial values, so unknown values are not propagated at the top level. `wp_det` with its `wp_sova` netlist engines was stopped in its build, and `wp_sbuf` and `wp_ldpc_dec` have not run as netlists in `tb_top` (implementation chapter, Large units).
+- The gate-level check from unknown values covers the routed netlists of `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_ldpc_enc`, `wp_sched`, `wp_agc` and `wp_metrics` and the synthesized netlists of `wp_release` and `wp_det` with the earlier bench, the routed `wp_interp` and the synthesized netlists of `wp_wenc`, `wp_frame_score`, `wp_interp`, `wp_cond`, `wp_timing_loop`, `wp_agc`, `wp_ctrl`, `wp_wout`, `wp_ldpc_enc`, `wp_metrics`, `wp_release` and `wp_sched` with this revision's bench, and the routed slices `wp_acs_slice` and `wp_sbuf_arb_slice` with the earlier bench. The slices of `wp_ldpc_dec` and `wp_eq` were not run. The routed `wp_wenc` and `wp_frame_score` failed the every-output rule with the earlier bench and RTL, on data outputs unknown in the RTL run too. The bench now drives the write buffer as the encoder and output stage do, and the correlator has a score valid, but the routed netlists were not kept, so neither fix has been run on a routed netlist. The other routed netlists, and the synthesized netlists of `wp_det` and the other slices, were not run again with the new bench, whose stimulus differs. In the `wp_wout` run with the new bench the rate FIFO is never written. The top-level test on netlists replaces eleven units at most (synthesized netlists of this revision's RTL) and runs `clean_2g2_512`, `write_encode_time` and `noisy_512`. Of the large units, `wp_frame`, `wp_eq` and the `wp_det` array logic passed `clean_2g2_512` and `noisy_512` one at a time on their `make synth` netlists, with the Liberty cell functions and two-state flops from random initial values, so unknown values are not propagated at the top level. So did `wp_det` with its eight `wp_sova` netlist engines, without the branch-table checker and the engine assertions. `wp_sbuf` and `wp_ldpc_dec` have not run as netlists in `tb_top` (implementation chapter, Large units).
 
 Failing tests:
 
