@@ -63,6 +63,11 @@ module wp_eq (
   localparam signed [UPD_W-1:0] ACC_MAX = (1 <<< (ACC_W - 1)) - 1;
   localparam signed [UPD_W-1:0] ACC_MIN = -(1 <<< (ACC_W - 1));
 
+  // Load half an applied step up, so that the truncated gain rounds the accumulator
+  localparam [LOAD_SHIFT-1:0] LOAD_CENTRE = {
+    {(LOAD_SHIFT - ACC_FRAC) {1'b0}}, 1'b1, {(ACC_FRAC - 1) {1'b0}}
+  };
+
 
   // Gate edge and sector settings
   reg                     gate_prev_reg;
@@ -733,7 +738,7 @@ module wp_eq (
           acc_reg[gi] <= {ACC_W{1'b0}};
         end else if (rise) begin
           acc_reg[gi] <= {
-            {(ACC_W - REG_TAP_W - LOAD_SHIFT) {load_tap[REG_TAP_W-1]}}, load_tap, {LOAD_SHIFT{1'b0}}
+            {(ACC_W - REG_TAP_W - LOAD_SHIFT) {load_tap[REG_TAP_W-1]}}, load_tap, LOAD_CENTRE
           };
         end else if (apply) begin
           acc_reg[gi] <= (next > ACC_MAX) ? ACC_MAX[ACC_W-1:0] :

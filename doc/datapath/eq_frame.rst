@@ -304,9 +304,14 @@ A gate rising edge reaches the equalizer in the first cycle in which
 The previous level is taken as low after reset, so a gate that is high in the
 first cycle after reset counts as a rising edge.
 
-At that edge the accumulators are loaded with the EQ_TAPS field,
-``A[i] = tap_i * 2^20`` (so ``W[i] = 4 * tap_i``, and a register tap of 32 is
-a gain of 1). Every input beat presented in that cycle or later uses the new
+At that edge the accumulators are loaded with the EQ_TAPS field half an
+applied step up, ``A[i] = tap_i * 2^20 + 2^17`` (so ``W[i] = 4 * tap_i``, and
+a register tap of 32 is a gain of 1). The half step makes the truncated gain
+``A[i] >>> 18`` round the accumulator from the start of the sector. A load
+exactly on a step would let the first update that lowers a tap by any amount
+lower its gain by a whole step, while a rise has to build up a whole step, so
+the small symmetric tap noise of sign-error LMS at the large step would become
+one-sided steps down in the first bits of the sector. Every input beat presented in that cycle or later uses the new
 taps. EQ_MU, EQ_FREEZE, EQ_GEAR, EQ_GLEN, ACQ_LEN and the target taps are
 taken from ``fe_cfg`` in the same cycle. Each pipeline stage keeps its own copy and switches when the beat
 presented in the edge cycle reaches it, so every output beat is computed

@@ -757,6 +757,17 @@ static int tap_shift(const fe_t *fe)
   return fe->subst & WP_FV_TAP_WIDE ? 16 : 18;
 }
 
+/* Accumulator of a register tap at the gate edge, half a gain step up so that the truncated
+   gain rounds, or on a step for the other gain forms */
+static long long tap_load(const fe_t *fe, int tap)
+{
+  long long on_step = (long long)tap << 20;
+
+  if (fe->subst & (WP_FV_TAP_ROUND | WP_FV_TAP_WIDE | WP_FV_TAP_STEP))
+    return on_step;
+  return on_step + (1LL << 17);
+}
+
 static long long tap_of(const fe_t *fe, int i)
 {
   int shift = tap_shift(fe);
@@ -780,8 +791,7 @@ static void eq_step(fe_t *fe, long long c)
     fe->tone_beats = 0;
     memcpy(set, fe->cfg[slot(c)], sizeof(fe->eq_set_in));
     for (i = 0; i < EQ_TAPS; i++)
-      fe->acc[i] = ((long long)set[WP_FC_EQ_TAP0 + i] << 20) +
-                   (fe->subst & WP_FV_TAP_CENTRE ? 1LL << 17 : 0);
+      fe->acc[i] = tap_load(fe, set[WP_FC_EQ_TAP0 + i]);
     for (i = 0; i < fe->tap_pending_n; i++)
       if (fe->tap_pending[i].presented >= c)
         fe->tap_pending[kept++] = fe->tap_pending[i];

@@ -344,12 +344,13 @@ void wp_fe_close(int h);
 #define WP_FS_BASE 128
 #define WP_FS_STAGES 8
 
-/* Proposed equalizer datapath changes that the sweep can measure in the same way: gains
-   rounded from their accumulators, carried with two more fraction bits, or truncated from
-   accumulators loaded half a gain step up at the gate edge */
+/* Other equalizer gain forms that the sweep can measure in the same way, each on accumulators
+   loaded exactly on a gain step at the gate edge: gains rounded from their accumulators,
+   carried with two more fraction bits, or truncated as in the design (the load of earlier
+   revisions) */
 #define WP_FV_TAP_ROUND 256
 #define WP_FV_TAP_WIDE 512
-#define WP_FV_TAP_CENTRE 1024
+#define WP_FV_TAP_STEP 1024
 
 /* What a front end knows of every codeword sample it delivers */
 typedef struct {

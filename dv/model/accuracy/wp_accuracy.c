@@ -1339,10 +1339,14 @@ static int add_chains(const char *list)
         continue;
       }
       if (strcmp(name, "tapround") == 0 || strcmp(name, "tapwide") == 0 ||
-          strcmp(name, "tapcentre") == 0) {
-        stages |= name[3] == 'r' ? WP_FV_TAP_ROUND : (name[3] == 'w' ? WP_FV_TAP_WIDE : WP_FV_TAP_CENTRE);
+          strcmp(name, "tapstep") == 0) {
+        stages |= name[3] == 'r' ? WP_FV_TAP_ROUND : (name[3] == 'w' ? WP_FV_TAP_WIDE : WP_FV_TAP_STEP);
         continue;
       }
+
+      /* Accept the centred load of earlier sweeps, now the design's own */
+      if (strcmp(name, "tapcentre") == 0)
+        continue;
       for (st = 0; st < WP_FS_STAGES && strcmp(name, stage_name[st]) != 0; st++)
         ;
       if (st == WP_FS_STAGES) {
