@@ -253,6 +253,10 @@ module wp_timing_loop (
   wire signed [WIDE_W-1:0] err_long = {{PROP_SHIFT{err_reg[SCALED_W-1]}}, err_reg};
   wire signed [WIDE_W-1:0] prop_wide = err_wide >>> kp_reg;
   wire signed [WIDE_W-1:0] int_wide = err_long >>> ki_reg;
+
+  // Round the integral step half up by adding the first bit shifted out
+  wire [GAIN_W:0] round_index = {1'b0, ki_reg} - 1'b1;
+  wire int_round = (ki_reg != {GAIN_W{1'b0}}) && err_reg[round_index];
   wire signed [NCO_W-1:0] prop_step = sat_nco(prop_wide);
 
   // Pipeline valid chain
@@ -274,7 +278,8 @@ module wp_timing_loop (
   // loop delay.
   reg signed [NCO_W-1:0] freq_reg;
   reg signed [NCO_W-1:0] prop_reg;
-  wire signed [WIDE_W-1:0] freq_sum = {{(WIDE_W - NCO_W) {freq_reg[NCO_W-1]}}, freq_reg} + int_wide;
+  wire signed [WIDE_W-1:0] freq_sum = {{(WIDE_W - NCO_W) {freq_reg[NCO_W-1]}}, freq_reg} + int_wide
+                                      + {{(WIDE_W - 1) {1'b0}}, int_round};
 
   always @(posedge clk) begin
     if (!rst_n) begin

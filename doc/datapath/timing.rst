@@ -550,8 +550,9 @@ updates the filter with the detector output scaled by the bit period:
 .. code-block:: text
 
    s = STEP >> 10                       ADC samples per bit times 16
+   h = 2^(KI - 1), or 0 when KI = 0
    r = sat_24((E * s * 2^4) >>> KP)
-   f = sat_24(f + ((E * s) >>> KI))
+   f = sat_24(f + ((E * s + h) >>> KI))
    tl_adj = sat_24(f + r)
 
 The correction ``tl_adj`` is counted in ADC samples per bit, so a correction
@@ -563,6 +564,14 @@ times slower than at 2.2 Gb/s and could not pull in the frequency error that
 the zero-phase start leaves before the phase had moved by more than a tenth
 of a bit. ``s`` is 17 at 2.2 Gb/s, 25 at 1.5 Gb/s and 42 at 0.9 Gb/s, and
 ``s = 16`` gives the filter of earlier revisions.
+
+The integral step is rounded to the nearest value (``h``). Truncated, it
+would lower ``f`` by half an LSB per beat on average. The loop can cancel that
+only with a standing detector output, that is a standing phase error, and with
+LMS on the equalizer keeps adapting its taps to remove it, so the sampling
+phase walks the same way over the whole sector. Over a quiet run, where
+``r = 0``, the biased ``f`` would also drift the phase. Measured results
+below gives the size of both.
 
 A beat with an erased sample in ``y_-1`` to ``y_3``, or a quiet beat (see the
 equalizer chapter), updates nothing and sets ``r = 0``, so the loop holds

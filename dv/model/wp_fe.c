@@ -1064,7 +1064,9 @@ static void tl_step(fe_t *fe, long long v)
     } else {
       long long scale = fe->tl_set[WP_FC_STEP] >> 10;
       fe->tl_r = sat(floor_shift(e * scale * 16, kp), 24);
-      fe->tl_f = sat(fe->tl_f + floor_shift(e * scale, ki), 24);
+
+      /* Round the integral step half up */
+      fe->tl_f = sat(fe->tl_f + floor_shift(e * scale + (ki > 0 ? 1LL << (ki - 1) : 0), ki), 24);
       fe->tl_r_real = ldexp((double)(e * scale * 16), -kp);
       fe->tl_f_real += ldexp((double)(e * scale), -ki);
     }
