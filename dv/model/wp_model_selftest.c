@@ -2063,11 +2063,13 @@ static void test_front_end_rules(void)
   check(bad == 0 && valid_seen > 500, "fe_loop_latency",
         "%d of %d tl_adj changes not five cycles after a gated eq beat", bad, valid_seen);
 
-  /* Tracking updates of tl_adj follow the detector output scaled by STEP >> 10 */
+  /* Tracking updates of tl_adj follow the detector output scaled by STEP >> 10, with the
+     integral step rounded */
   {
     int scale = cfg[WP_FC_STEP] >> 10, beat = -1, prev_y = 0, prev_z = 0, quiet_run[16];
     int decisions = 0, last_beat = -9, last_cycle = 0, checked = 0, unscaled = 0, gate_last = 0;
     long long last_r = 0, last_r16 = 0;
+    long long half = cfg[WP_FC_KI_TRK] > 0 ? 1LL << (cfg[WP_FC_KI_TRK] - 1) : 0;
     bad = 0;
     for (t = 0; t + 5 < count; t++) {
       const int *o = trace.out[t];
@@ -2105,8 +2107,8 @@ static void test_front_end_rules(void)
       if (last_beat == beat - 1) {
         delta = trace.out[t + 5][WP_FO_TL_ADJ] - (long long)trace.out[last_cycle + 5][WP_FO_TL_ADJ];
         checked++;
-        bad += delta != shift_down(e * scale, cfg[WP_FC_KI_TRK]) + r - last_r;
-        unscaled += delta == shift_down(e * 16, cfg[WP_FC_KI_TRK]) + r16 - last_r16;
+        bad += delta != shift_down(e * scale + half, cfg[WP_FC_KI_TRK]) + r - last_r;
+        unscaled += delta == shift_down(e * 16 + half, cfg[WP_FC_KI_TRK]) + r16 - last_r16;
       }
       last_beat = beat;
       last_cycle = t;
