@@ -100,6 +100,12 @@ module tb_timing;
   localparam int CHP_ADC_SCALE = 8;
   localparam int CHP_MRA = 9;
   localparam int LOADED_TARGET[5] = '{4, 14, 22, 20, 10};
+  localparam int SLIP_SEED = 901093;
+  localparam int SLIP_DATA_SEED = 425335;
+  localparam int SLIP_PHASE_STEPS = 5467;
+  localparam real SLIP_OFFSET = -0.003;
+  localparam real SLIP_SNR_DB = 24.0;
+  localparam int SLIP_NB = 11;
 
   // Clock and reset
   reg clk = 1'b0;
@@ -305,6 +311,7 @@ module tb_timing;
   real channel_scale = 0.0;
   int eq_gear = 0;
   int eq_glen = 0;
+  int nb = NB;
   int target_taps[5];
   bit [63:0] eq_low;
   bit [15:0] eq_high;
@@ -395,7 +402,7 @@ module tb_timing;
     fe_cfg[`WP_F_SYNC_WIN_LSB+:8] = 8'd160;
     fe_cfg[`WP_F_BAK_OFF_LSB+:8] = BAK_OFF[7:0];
     fe_cfg[`WP_F_LEAD_LSB+:16] = 16'd100;
-    fe_cfg[`WP_F_NB_LSB+:7] = NB[6:0];
+    fe_cfg[`WP_F_NB_LSB+:7] = nb[6:0];
     fe_cfg[`WP_F_BLC_SHIFT_LSB+:4] = blc_shift[3:0];
     fe_cfg[`WP_F_EQ_GEAR_LSB+:2] = eq_gear[1:0];
     fe_cfg[`WP_F_EQ_GLEN_LSB+:6] = eq_glen[5:0];
@@ -920,6 +927,28 @@ module tb_timing;
            ));
   endtask
 
+  // A long codeword on the tanh channel at 24 dB that slipped from about bit 860 with the
+  // equalizer accumulators loaded exactly on a step, bit-exact with the model and found at
+  // the first opportunity with its codeword intact. Its data come from their own sequence, so
+  // the trial is the same wherever it runs.
+  task automatic test_slip(input string name, input int step);
+    trial_t r;
+    int saved_seed = data_seed;
+    real phase = real'(SLIP_PHASE_STEPS) / 10000.0 * real'(step) / 16384.0;
+    nb = SLIP_NB;
+    data_seed = SLIP_DATA_SEED;
+    run_trial(SLIP_SEED, step, SLIP_OFFSET, phase, SLIP_SNR_DB, 384 * SLIP_NB, 1, r);
+    nb = NB;
+    data_seed = saved_seed;
+    $display("tb_timing: %s STEP %0d at %0.1f dB: %0d model mismatches, codeword match %0.3f, sync %0s",
+             name, step, SLIP_SNR_DB, r.mismatches, r.match, first_opportunity(r) ?
+             "at the first opportunity" : "missed");
+    report(name, !r.hung && r.mismatches == 0 && first_opportunity(r), (r.mismatches != 0) ?
+           $sformatf("%0d model mismatches, first at %s", r.mismatches, r.first_mismatch) :
+           $sformatf("status %0d backup %0d, codeword match %0.3f over %0d bits", r.status,
+                     r.backup, r.match, 384 * SLIP_NB));
+  endtask
+
   // Trained preamble decisions with PR(12321) on the tanh channel, bit-exact and against the
   // written preamble
   task automatic test_preamble(input string name, input int step, input real snr, input int trials);
@@ -1058,6 +1087,7 @@ module tb_timing;
     if (selected("sync_tanh_2g2_20db")) test_sync("sync_tanh_2g2_20db", 17873, ZONE_SNR_DB);
     if (selected("sync_tanh_1g5_20db")) test_sync("sync_tanh_1g5_20db", 26214, ZONE_SNR_DB);
     if (selected("sync_tanh_0g9_20db")) test_sync("sync_tanh_0g9_20db", 43691, ZONE_SNR_DB);
+    if (selected("slip_tanh_24db")) test_slip("slip_tanh_24db", 17873);
 
     // MR-asymmetry correction and the loaded target, after every other trial for the same
     // reason
