@@ -2307,6 +2307,155 @@ static void test_tuser(void)
   check(wp_tuser_hi(0xabc) == (0xabcu >> 9), "tuser_high", "bits %x", wp_tuser_hi(0xabc));
 }
 
+/* Settings record field at its bit position */
+static void put_field(unsigned int *words, int lsb, int width, long long value)
+{
+  int i;
+
+  for (i = 0; i < width; i++)
+    if ((value >> i) & 1)
+      words[(lsb + i) / 32] |= 1u << ((lsb + i) % 32);
+}
+
+/* One trial of the timing bench's slip sector on the tanh channel at 2.2 Gb/s: 11 blocks of
+   codeword, EQ_MU 2, the bench's designed taps and loop gains. Returns 1 when the mark is
+   found at the first opportunity and at least 80% of the judged codeword samples agree with
+   the written bits, as the bench judges it. */
+static int slip_trial(unsigned int seed, unsigned int data_seed, double offset, double phase,
+                      double snr, int subst)
+{
+  static const int target[5] = {8, 16, 24, 16, 8};
+  static char bits[6000];
+  const int step = 17873, nb = 11, data_bits = 384 * 11;
+  double period = step / 16384.0 * (1.0 + offset);
+  unsigned int words[9], state = data_seed;
+  int cfg[WP_FC_COUNT], out[WP_FO_COUNT], taps[10];
+  int ch, fe, n = 0, i, c, code_first, gate_on, gate_off, agree = 0, judged = 0;
+  int done = 0, status = -1, backup = 0;
+  char samples[4096];
+  int sample_count = 0, sample_next = 0;
+
+  /* Settings as the bench sets them */
+  memset(words, 0, sizeof(words));
+  wp_eq_design(0, 1.5, 64.0, target, taps);
+  put_field(words, 0, 4, 8);
+  put_field(words, 24, 16, step);
+  put_field(words, 40, 4, 5);
+  put_field(words, 44, 4, 9);
+  put_field(words, 48, 4, 5);
+  put_field(words, 52, 4, 8);
+  put_field(words, 56, 8, 112);
+  put_field(words, 64, 7, lround(wp_preamble_rms(0, 1.5, 64.0) + 0.5));
+  put_field(words, 71, 4, 4);
+  put_field(words, 75, 4, 2);
+  for (i = 0; i < 10; i++)
+    put_field(words, 80 + 8 * i, 8, taps[i] & 0xff);
+  for (i = 0; i < 5; i++)
+    put_field(words, 160 + 6 * i, 6, target[i] & 63);
+  put_field(words, 190, 8, 128);
+  put_field(words, 198, 16, 0xFCB3);
+  put_field(words, 214, 16, 0xD61F);
+  put_field(words, 230, 3, 3);
+  put_field(words, 233, 8, 160);
+  put_field(words, 241, 8, 32);
+  put_field(words, 249, 16, 100);
+  put_field(words, 265, 7, nb);
+  wp_fe_cfg_from_words(words, cfg);
+
+  /* Lead-in, preamble, marks and codeword from the bench's data sequence */
+  for (i = 0; i < 200; i++)
+    bits[n++] = (state = state * 1103515245u + 12345u, (state >> 16) & 1);
+  for (i = 0; i < 128; i++)
+    bits[n++] = (i % 4) < 2;
+  for (i = 0; i < 16; i++)
+    bits[n++] = (0xFCB3 >> (15 - i)) & 1;
+  for (i = 16; i < 32; i++)
+    bits[n++] = 0;
+  for (i = 0; i < 16; i++)
+    bits[n++] = (0xD61F >> (15 - i)) & 1;
+  code_first = n;
+  for (i = 0; i < data_bits + 120; i++)
+    bits[n++] = (state = state * 1103515245u + 12345u, (state >> 16) & 1);
+
+  ch = wp_ch_open(seed);
+  wp_ch_set(ch, WP_CHP_KIND, 0.0);
+  wp_ch_set(ch, WP_CHP_DENSITY, 1.5);
+  wp_ch_set(ch, WP_CHP_RATIO, step / 16384.0);
+  wp_ch_set(ch, WP_CHP_FREQ_OFFSET, offset);
+  wp_ch_set(ch, WP_CHP_PHASE, phase);
+  wp_ch_set(ch, WP_CHP_SNR_DB, snr);
+  for (i = 0; i < n; i++)
+    wp_ch_push(ch, &bits[i], 1);
+  fe = wp_fe_open();
+  wp_fe_substitute(fe, subst);
+
+  /* Run the gate and judge the delivered codeword samples */
+  gate_on = (int)floor(((200 + 4) * period - phase) / 4.0);
+  gate_off = (int)floor(((code_first + data_bits + 32) * period - phase) / 4.0);
+  for (c = 0; c < gate_off + 120; c++) {
+    int word = 0, j;
+    for (j = 0; j < 4; j++) {
+      int sample = 0;
+      if (sample_next == sample_count) {
+        sample_count = wp_ch_pull(ch, samples, sizeof(samples));
+        sample_next = 0;
+      }
+      if (sample_next < sample_count)
+        sample = samples[sample_next++];
+      word |= (sample & 0x3f) << (6 * j);
+    }
+    wp_fe_cycle(fe, cfg, word, c >= gate_on && c < gate_off, out);
+    for (j = 0; out[WP_FO_BEAT_VALID] && j < 4; j++) {
+      int b = 4 * out[WP_FO_BEAT_INDEX] + j, ideal = 0, k;
+      if (b < 8 || b >= data_bits)
+        continue;
+      for (k = 0; k < 5; k++)
+        ideal += target[k] * (2 * bits[code_first + b - k] - 1);
+      if (ideal >= 32 || ideal <= -32) {
+        judged++;
+        agree += (ideal > 0) == ((signed char)out[WP_FO_BEAT_DATA0 + j] > 0);
+      }
+    }
+    if (out[WP_FO_DONE_VALID]) {
+      done = 1;
+      status = out[WP_FO_DONE_STATUS];
+      backup = out[WP_FO_DONE_BACKUP];
+    }
+  }
+  wp_fe_close(fe);
+  wp_ch_close(ch);
+  return done && status == WP_FE_OK && !backup && judged > 0 && agree >= 0.8 * judged;
+}
+
+/* Count the slip sectors lost with the accumulators loaded half a step up and on a step */
+static void test_slip_scan(double snr, int trials)
+{
+  int t, lost[2] = {0, 0}, alone[2] = {0, 0};
+
+  printf("model_selftest: %d slip sectors at %.1f dB, centred load against the load on a step\n",
+         trials, snr);
+  for (t = 0; t < trials; t++) {
+    double offset = t % 2 == 0 ? 0.003 : -0.003;
+    double phase = ((t * 7919) % 10000) / 10000.0 * 17873 / 16384.0;
+    int held[2], form;
+    for (form = 0; form < 2; form++)
+      held[form] = slip_trial(900000u + t, 424242u + t, offset, phase, snr,
+                              form ? WP_FV_TAP_STEP : 0);
+    for (form = 0; form < 2; form++) {
+      lost[form] += !held[form];
+      alone[form] += !held[form] && held[1 - form];
+    }
+    if (held[0] != held[1])
+      printf("model_selftest: trial %d (seed %u, data seed %u, offset %+.3f, phase %d/10000 "
+             "of a bit) lost only with the %s\n",
+             t, 900000u + t, 424242u + t, offset, (t * 7919) % 10000,
+             held[0] ? "load on a step" : "centred load");
+  }
+  printf("model_selftest: lost %d with the centred load and %d with the load on a step, %d and "
+         "%d of them alone\n",
+         lost[0], lost[1], alone[0], alone[1]);
+}
+
 int main(int argc, char **argv)
 {
   static const int ppers_4k[] = {0, 11, 7};
@@ -2321,6 +2470,12 @@ int main(int argc, char **argv)
     test_path_memory(PMEM_LONG_SECTORS, 40961u, 1);
     printf("model_selftest: %d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
+  }
+
+  /* Count the slip sectors lost with each accumulator load when asked */
+  if (argc > 3 && strcmp(argv[1], "--slip-scan") == 0) {
+    test_slip_scan(atof(argv[2]), atoi(argv[3]));
+    return 0;
   }
   if (argc > 1)
     case_dir = argv[1];
