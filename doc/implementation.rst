@@ -200,9 +200,13 @@ figure is given beside it. The run time is given as synthesis plus timing. For
 2ab5c4e it was measured with three units running at once on a shared machine
 under a load of 16 to 24, so it varies with the load (``wp_sbuf`` took 3,369 s
 of timing in the first run and 598 s in the second). The two units of 409f109
-ran side by side under a load of about 8.
+ran side by side under a load of about 8. ``wp_eq`` was synthesized again on
+revision c94d55a, where its accumulators are loaded half a gain step up, and
+``wp_timing_loop`` on revision e1fc30f, where its integral step is rounded,
+one after the other under a load of about 30 (``taskset -c 2-7 make synth
+SYNTH_UNITS=...``). Their rows give those revisions.
 
-.. list-table:: Unit results at the slow corner, 1,667 ps, revision 2ab5c4e unless the row names 409f109 (make synth)
+.. list-table:: Unit results at the slow corner, 1,667 ps, revision 2ab5c4e unless the row names another (make synth)
    :header-rows: 1
    :widths: 13 9 9 8 7 10 7 37
 
@@ -256,22 +260,22 @@ ran side by side under a load of about 8.
      - 52 + 23
      - 116
      - ``ip_data[14]`` to ``g_gain[1].product[18]``, 20 cells
-   * - ``wp_timing_loop``
-     - 6,561
-     - 831
-     - 272.7
+   * - ``wp_timing_loop`` (e1fc30f)
+     - 6,509
+     - 823
+     - 265.6
      - 0.0
-     - 27 + 14
-     - 117
+     - 47 + 16
+     - 118
      - ``eq_ideal[28]`` to ``g_ted[3].late[15]``, 22 cells
-   * - ``wp_eq``
-     - 95,695
-     - 12,950
-     - 284.5
+   * - ``wp_eq`` (c94d55a)
+     - 97,568
+     - 13,172
+     - 376.1
      - 0.0
-     - 752 + 103
-     - 740
-     - ``u_fdts.bits[3]`` to ``target_delay_reg[6][12]``, 30 cells
+     - 873 + 45
+     - 735
+     - ``u_fdts.bits[3]`` to ``target_delay_reg[6][29]``, 26 cells
    * - ``wp_frame`` (409f109)
      - 78,543
      - 10,242
@@ -999,21 +1003,22 @@ The receiving side of every late split has time to spare in its unit timing:
 
 The whole linked core was timed once, before the splits, on the same
 netlists, which the splits do not change: 3,004,840 instances, a worst slack
-of +284.5 ps on the path of ``wp_eq`` in the results table
+of +284.5 ps on the path of the 2ab5c4e ``wp_eq`` netlist
 (``u_fdts.bits[3]`` to ``target_delay_reg[6][12]``, register to register
 inside ``wp_eq``), a TNS of 0.0 ps and 13.1 GB of resident memory. Every path
 of the core, the crossing paths included, therefore has at least 284.5 ps of
 slack.
 
 The whole core was then timed again with the crossing report, on the
-netlists of the results table (``wp_det`` and ``wp_frame`` of revision
-409f109, every other unit of 2ab5c4e, whose RTL is this revision's), with all
+netlists of the results table as it then stood (``wp_det`` and ``wp_frame``
+of revision 409f109, every other unit of 2ab5c4e), with all
 eight engines and no unit left empty (``make sta-core``, 17.8 minutes, of which
 OpenSTA took 9.7 minutes with a peak of 12.8 GB). The worst slack is +284.5 ps
 inside ``wp_eq`` with a TNS of 0.0 ps, and the worst path that crosses a unit
 boundary is +382.4 ps, from ``wp_ldpc_dec`` to ``wp_sbuf`` (below). Every
 crossing path of the core, those of engines 1 to 7 included, has at least
-that much slack.
+that much slack. Neither linked run was repeated with the ``wp_eq`` netlist
+of c94d55a or the ``wp_timing_loop`` netlist of e1fc30f.
 
 Before that run, when a layout run held 15 GB and the machine had 2 to 9 GB
 free, the crossing report was run on partial links that fit the free memory,

@@ -786,8 +786,9 @@ at these points is carried by the few slipped sectors.
 
 The filter's floating-point form differs from the bit-true one only in the
 applied gains: the bit-true equalizer filters with ``W[i] = A[i] >>> 18``,
-which truncates. At the gate edge the accumulators are loaded with
-``A[i] = tap_i * 2^20``, which is exactly on a step of ``W``. The first LMS
+which truncates. In the chains measured here the accumulators were loaded
+at the gate edge with ``A[i] = tap_i * 2^20``, which is exactly on a step of
+``W``. The first LMS
 update that lowers a tap by any amount, a few hundredths of a step in a
 typical beat at the large step, therefore lowers the applied gain by a whole step
 (2^-7, about 0.9% of the main tap), while a rise has to accumulate a whole
@@ -803,9 +804,13 @@ more fraction bits, ``W[i] = A[i] >>> 16`` with the output taken as
 a step up at the gate edge, ``A[i] = tap_i * 2^20 + 2^17``, with the
 truncation kept, because every later update subtracts the same amount in
 both forms, and only the clamp at +-2^27, which the taps never reach, moves
-by 2^17. The sweep gives these forms as ``--subst tapround``, ``tapwide`` and
+by 2^17. The sweep gave these forms as ``--subst tapround``, ``tapwide`` and
 ``tapcentre``, and the traces of ``tapround`` and ``tapcentre`` were the same
-in every printed value over three sectors run with ``--dump``.
+in every printed value over three sectors run with ``--dump``. The load half
+a step up is now the design's own (see below), so ``tapcentre`` adds a chain
+equal to the bit-true one, and ``--subst tapstep`` gives the earlier load on
+a step. ``tapround`` and ``tapwide`` still load on a step, so they are the
+forms of the next table.
 
 The three forms ran against the floating-point filter on new seeds, 1,400
 sectors at each of 25, 26 and 27 dB (``build/accuracy/wp_accuracy tests/cases
@@ -884,21 +889,97 @@ Sector 5000121 at
 25 dB is one that slips in the bit-true chain alone (from codeword bit 394)
 and holds its timing with rounded gains and in the floating-point chain.
 
-The load half a step up was also tried in the specification, the bit-true
-model and ``wp_eq`` together, and it is not in this revision. The model and
-the RTL stayed bit-exact in ``tb_timing`` and in the ``tb_top`` CI set, and
-``wp_eq`` met 1,667 ps with +376.1 ps in ``make synth``. Two results stopped
-it. ``tb_timing`` ``pad_run`` tracked its 1,024-bit zero run with an error of
-0.206 bit against the 0.2 bit it requires (0.172 bit with the load on a step),
-so a test that passes today would fail. The cause was not found. A scan of
-1,000 tanh sectors in the bit-true model gave 27 slips against 35 at 24 dB
-and 105 against 116 at 22 dB, with sectors flipping both ways (14 slipped only
-with the old load, 6 only with the new), so the scan does not resolve the
-improvement either. The hard-sector plans of ``long_use_case_1`` and
-``long_use_case_1_full`` also moved under the new load and had to be searched
-again. Before the change can be taken, ``pad_run`` must be understood, the
-slip scan resolved with more sectors, and the loss measured with
-``make accuracy`` at a resolving budget.
+The load half a step up is now the rule of the equalizer chapter (Settings
+at the gate edge), in the bit-true model and in ``wp_eq``. It was first left
+out because ``tb_timing`` ``pad_run`` then tracked with an error of 0.206 bit
+against the 0.2 bit that the timing chapter requires of it (0.166 bit with
+the load on a step, both in the order of ``make test``). That figure did not
+come from the load or from the zero run. With LMS on, the sampling phase
+walked the same way by about 0.2 bit over the noiseless 4 KiB sector, with
+either load, and the worst instant was the first tracked bit, compared with
+the sector's mean phase. The walk came from the timing loop. Its integral
+step truncated, which lowered ``f`` by half an LSB per beat, so the loop
+settled with a standing phase error, and the LMS kept moving its taps to
+remove it. Over the zero run the loop holds ``f``, which carried the same
+bias and moved the phase by another 0.02 to 0.1 bit, and in some draws the
+worst instant was the end of the run. The timing chapter now rounds the
+integral step (Detector and filter), in the model and in ``wp_timing_loop``.
+
+The next table gives ``pad_run`` and ``lms_drift`` over 40 data draws each,
+run one at a time with ``make bench-tb_timing PLUSARGS="+only=pad_run"
+SIM_ARGS="+verilator+rand+reset+2 +verilator+seed+N"`` for N from 1 to 40
+(and ``+only=lms_drift``). ``make test`` runs the draw of N = 1 after the
+earlier cases, which is the one the figures in parentheses give.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Worst tracking error over 40 draws
+     - Load on a step, integral step truncated
+     - Load half a step up, truncated
+     - Load half a step up, rounded
+   * - ``pad_run``, mean and worst
+     - 0.171, 0.233 bit (0.166)
+     - 0.178, 0.213 bit (0.206)
+     - 0.090, 0.167 bit (0.081)
+   * - ``pad_run``, draws above 0.2 bit
+     - 2
+     - 4
+     - 0
+   * - ``lms_drift``, mean and worst
+     - 0.157, 0.190 bit (0.150)
+     - 0.156, 0.186 bit (0.147)
+     - 0.082, 0.111 bit (0.064)
+
+With EQ_FREEZE set (``+only=lms_drift +drift_freeze``, 20 draws, load half a
+step up, truncated) ``lms_drift`` gave 0.062 bit on average, so the LMS
+carried the walk. The difference between the loads in ``pad_run`` is 0.006
+bit on average over the paired draws (standard error 0.0035), which the
+truncated integral step turned into a failure in the draw that ``make test``
+runs.
+
+``tb_timing`` ``slip_tanh_24db`` reads one 4,224-bit codeword of the bench's
+tanh channel at 24 dB (STEP 17873, offset -0.3%, EQ_MU 2), compared with the
+model in every cycle. With the accumulators loaded on a step (on a copy of the
+design and model) the codeword slipped from about bit 860 and matched the
+written bits in 59.2% of the judged samples. With the load half a step up it
+keeps its timing (100%). The sector shows that the load can decide a slip. It
+does not show that slips are rarer in general. The self-test binary counts
+them over the same trial set (``make build-model_selftest``, then
+``build/model_selftest/Vmodel_selftest --slip-scan SNR 4000``), and on this
+channel and these bench settings the load half a step up lost more codewords
+than the load on a step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - SNR
+     - Lost, load half a step up
+     - Lost, load on a step
+     - Lost with one load alone (half up, on a step)
+   * - 23 dB
+     - 75 of 4,000
+     - 48 of 4,000
+     - 47, 20
+   * - 24 dB
+     - 30 of 4,000
+     - 16 of 4,000
+     - 22, 8
+   * - 25 dB
+     - 13 of 4,000
+     - 4 of 4,000
+     - 9, 0
+
+Both columns use the rounded integral step. This is the opposite of the
+accuracy sweep on the tanh zone file, where the chain with the load half a
+step up lost fewer sectors (see the table above), and of the earlier scan in
+the bit-true model (27 against 35 slips in 1,000 sectors at 24 dB, 105
+against 116 at 22 dB). The bench's settings are not a tuned zone, but the
+difference is not explained. Every loss figure in this section predates both
+changes, so the accuracy sweep must be run again before the load can be
+judged.
 
 The table gives the main run of the tanh zone at 2.2 Gb/s with 512-byte
 sectors (``make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"``, three
@@ -1582,6 +1663,13 @@ revision. The 28 dB trials of earlier revisions were not run again.
      - 100%
      - 87.0% (97.7%)
 
+With the accumulators loaded half a step up and the integral step of the
+timing loop rounded, the same check gave the mark in 98.3%, 99.7% and 100%
+(tanh) and 99.7%, 100% and 100% (Lorentzian), and the timing held over the
+codeword in 49.0%, 61.3% and 44.3% (tanh) and 87.7%, 84.3% and 84.7%
+(Lorentzian), at 0.9, 1.5 and 2.2 Gb/s. Every change from the table is within
+the spread of 300 trials, and the same seven checks fail.
+
 The noiseless sectors of all twelve zones sync on the primary mark and decode
 exactly in one global iteration. At 20 dB the check fails the mark on the
 tanh zone at 0.9 Gb/s and the hold over the codeword on all six zones. On the
@@ -1673,8 +1761,9 @@ test of a bench on its own.
      - all
      - ``make bench-tb_timing``
    * - Equalizer and timing with LMS on, noiseless 4 KiB at 2.2 Gb/s
-     - error 2.65 rms in the first window, 2.68 in the last, tracking within
-       0.150 bit
+     - error 2.65 rms in the first window, 2.58 in the last, tracking within
+       0.064 bit (0.150 bit before the integral step of the timing loop was
+       rounded)
      - no drift
      - ``make bench-tb_timing``
    * - Baseline loop and LMS gear on, tanh channel at 26 dB with 10% DC, four
@@ -1685,8 +1774,9 @@ test of a bench on its own.
      -
      - ``make bench-tb_timing`` (``bitexact_adapt``)
    * - 1,024-bit zero pad run, 2.2 Gb/s
-     - error 2.53 rms before, 3.03 after
-     -
+     - error 2.50 rms before, 2.94 after, tracking within 0.081 bit (0.166
+       bit before the integral step was rounded)
+     - tracking within 0.2 bit
      - ``make bench-tb_timing``
    * - Trained preamble decisions, tanh channel with PR(12321), 2.2 Gb/s, 20
        dB, 40 trials
@@ -1697,8 +1787,8 @@ test of a bench on its own.
      - ``make bench-tb_timing``
    * - Sync mark at first opportunity, Lorentzian 2.5 with EEPR4, random
        phase, +-0.3%
-     - 1,000 of 1,000 at 2.2, 1.5 and 0.9 Gb/s at 26 dB; 1,000, 999 and 999 at
-       20 dB (997, 995 and 997 on the previous revision)
+     - 1,000 of 1,000 at 2.2, 1.5 and 0.9 Gb/s at 26 dB; 1,000, 999 and 1,000
+       at 20 dB (1,000, 999 and 999 before the integral step was rounded)
      - 99%
      - ``make bench-tb_timing``
    * - Sync mark at first opportunity, tanh 1.5 with PR(12321), random phase,
@@ -1716,8 +1806,8 @@ test of a bench on its own.
    * - Frequency acquisition, tanh channel at 26 dB, +-0.3%, 16 starting
        phases over one bit at each of 2.2, 1.5 and 0.9 Gb/s
      - 96 of 96 bit-exact, synced at the first opportunity and within 0.15 bit
-       at the mark and 0.2 bit tracking, worst mark error 0.108 bit (87 of 96
-       and 0.482 bit on the previous revision)
+       at the mark and 0.2 bit tracking, worst mark error 0.109 bit (87 of 96
+       and 0.482 bit on an earlier revision)
      - all
      - ``make bench-tb_timing`` (``freq_acq_worst_phase``)
    * - Sync mark at first opportunity at the top level

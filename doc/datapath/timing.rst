@@ -773,7 +773,7 @@ miss.
    * - Sync, Lorentzian channel with EEPR4, 20 dB, 1,000 trials at each
        rate
      - at least 99%
-     - 100%, 99.9%, 99.9% (mark in place in all 3,000)
+     - 100%, 99.9%, 100% (mark in place in all 3,000)
    * - Sync, tanh channel with PR(12321), 20 dB, 1,000 trials at each rate
      - at least 99%
      - 99.7%, 100%, 100%
@@ -788,7 +788,7 @@ miss.
        (96 trials)
      - bit-exact with the model, sync at the first opportunity, mark within
        0.15 bit, tracking within 0.2 bit
-     - 96 of 96, worst mark error 0.108 bit
+     - 96 of 96, worst mark error 0.109 bit
    * - Mark gear (MRK_LEN 2), Lorentzian channel, 4 trials at the four
        bench steps
      - bit-exact with the model
@@ -797,17 +797,23 @@ miss.
        sector at 2.2 Gb/s
      - error in the last window at most 1.25 times the first plus 0.25,
        tracking within 0.2 bit
-     - 2.65 and 2.68 rms, 0.150 bit
+     - 2.65 and 2.58 rms, 0.064 bit
    * - Zero run of 1,024 bits (the 4 KiB pad) in a noiseless sector at
        2.2 Gb/s, EQ_MU 4, AGC_SHIFT 1, DC loop off
      - error after the run at most 1.25 times the start plus 0.25, tracking
        within 0.2 bit
-     - 2.53 and 3.03 rms, 0.166 bit
+     - 2.50 and 2.94 rms, 0.081 bit
+   * - One 4,224-bit codeword on the tanh channel at 2.2 Gb/s, 24 dB,
+       offset -0.3%, that slipped with the accumulators loaded on a step
+       (``slip_tanh_24db``)
+     - bit-exact with the model, sync at the first opportunity with the
+       codeword intact
+     - bit-exact, codeword match 1.000
    * - Preamble decisions, tanh channel with PR(12321), 2.2 Gb/s, 20 dB,
        40 trials
      - bit-exact with the model, and at least 90% of the judged trained
        decisions equal to the written preamble in at least 95% of trials
-     - bit-exact, 39 of 40 trials (97.7% of 3,080 judged decisions, worst
+     - bit-exact, 39 of 40 trials (97.8% of 3,080 judged decisions, worst
        trial 89.4%). Without training 0 of 40 (57.2%)
 
 MR-asymmetry correction and the loaded target run on the tanh channel with
@@ -832,7 +838,7 @@ the mean loop alone (DC_SHIFT 8), at the four bench steps with an offset of
        sectors, and conditioned samples at the ends of their range in the
        last sector with MRA -32 and none with MRA 0
      - 26 of 26 runs bit-exact. Lower error on all four noiseless sectors,
-       8.03 against 11.51 (38.62 against 46.98 at 26 dB). 54 conditioned
+       8.14 against 12.31 (40.64 against 46.20 at 26 dB). 54 conditioned
        samples saturated in the last sector
    * - Loaded target 4, 14, 22, 20, 10 (``bitexact_loaded``), four sectors
        noiseless and four at 26 dB

@@ -58,7 +58,7 @@ Known issues.
 | 64-phase polyphase interpolator, 0 to 4 samples per cycle | `tb_timing` `bitexact`, `bitexact_run`, `instants` (ci); `clean_1g5_512`, `clean_0g9_512` (all) |
 | Decision-directed timing detector and second-order loop with zero-phase start | `tb_timing` `lock_noiseless`, `lock_noisy`, `freq_acq_worst_phase`, `bitexact_gear` (ci) |
 | AGC | `tb_timing` bit-exact cases (ci), which compare `agc_gain` and the gain stage output with the model in every cycle; `tb_timing` `pad_run` (ci) |
-| 10-tap four-parallel equalizer, LMS-adapted | `tb_timing` `lms_drift`, `bitexact_adapt` (ci); zone-file tests with EQ_MU 3, such as `noiseless_zones_512` (ci) and `next_sector_4k` (all) |
+| 10-tap four-parallel equalizer, LMS-adapted | `tb_timing` `lms_drift`, `bitexact_adapt`, `slip_tanh_24db` (ci); zone-file tests with EQ_MU 3, such as `noiseless_zones_512` (ci) and `next_sector_4k` (all) |
 | Programmable five-tap target: PR(12321), EEPR4 or loaded | PR(12321) in most tests; EEPR4 in `tb_timing` `bitexact_eepr4` (ci), `noiseless_zones_512` (ci), `long_clean_eepr4` (long), `write_eepr4_0g9` (all); the loaded target 4, 14, 22, 20, 10 in `tb_timing` `bitexact_loaded` and `loaded_target` (ci) |
 | Preamble qualification | `tb_timing` `preamble_pr12321` (ci); every read test |
 | Error-tolerant sync-mark correlator with a backup mark | `sync_marks` (all), `metrics_frontend` (ci), `recovery_traffic` (all), `tb_timing` `sync_err_all_mismatch` (ci) |
@@ -221,7 +221,7 @@ the per-test results behind these rows.
 | Use case 1: a sector needing four global iterations every eighth sector is absorbed without stalling | hard sectors 3 and 11 in four global iterations, no stall, no cut, detector utilization 57.5% and decoder 22.6% over 176,238 cycles (`long_use_case_1_full`). Both hard sectors start their release 4.53 and end it 4.58 sector times after their gates, against the third follower's lead point at 3.95 and the architecture's estimate of about 3.8 (DR-9) | `make test-long` | met (the finish misses the estimate, see Known issues) |
 | Use case 2: bit-exact against the model over the zone table | every zone file (both sector sizes, both channels, three rates) with the scrambler on and off, data back exactly and equal to the model (`noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`), on revision 158f40c and again in the coverage run of revision eb9fa32 | `make test-full`, `make coverage` | met |
 | Use case 2: zone changes between sectors through the shadow registers | `zone_change`, `format_scrambler_switch`, `write_zone_change`, `retry_zone_change` and `apb_shadow_commit` pass on revision 158f40c and again in the coverage run of revision eb9fa32 | `make test-full`, `make coverage` | met |
-| Use case 2: sync mark at the first opportunity in at least 99% of 1,000 trials, random phase, ±0.3%, 128-bit preamble, misses printed | top level on revision 430afb9, 1,000 of 1,000 in each of 18 runs: the tanh zone files at 20 dB, at 28 dB and at their operating points (28 dB with other seeds, `long_sync_op_tanh_*`), the Lorentzian zone files at 20 dB and at their operating points (28, 22 and 24 dB), and the Lorentzian channel with EEPR4 at 26 dB, each at 0.9, 1.5 and 2.2 Gb/s (`long_sync_*`), and 1,000 of 1,000 on the noiseless channel (`long_sync_statistic`). `tb_timing` (also in `make test`) on revision 158f40c, Lorentzian with EEPR4: 1,000 of 1,000 at every rate at 26 dB, and 1,000, 999 and 999 at 2.2, 1.5 and 0.9 Gb/s at 20 dB, and tanh at 20 dB 997, 1,000 and 1,000. Every sync test prints its misses | `make test-long`, `make test-full` | met |
+| Use case 2: sync mark at the first opportunity in at least 99% of 1,000 trials, random phase, ±0.3%, 128-bit preamble, misses printed | top level on revision 430afb9, 1,000 of 1,000 in each of 18 runs: the tanh zone files at 20 dB, at 28 dB and at their operating points (28 dB with other seeds, `long_sync_op_tanh_*`), the Lorentzian zone files at 20 dB and at their operating points (28, 22 and 24 dB), and the Lorentzian channel with EEPR4 at 26 dB, each at 0.9, 1.5 and 2.2 Gb/s (`long_sync_*`), and 1,000 of 1,000 on the noiseless channel (`long_sync_statistic`). `tb_timing` (also in `make test`) on revision 08a421a, Lorentzian with EEPR4: 1,000 of 1,000 at every rate at 26 dB, and 1,000, 999 and 1,000 at 2.2, 1.5 and 0.9 Gb/s at 20 dB, and tanh at 20 dB 997, 1,000 and 1,000. Every sync test prints its misses | `make test-long`, `make test-full` | met |
 | Use case 2: the same statistic in the model's zone check, which starts every trial from a reset front end (300 trials at the zone files' reference noise of 20 dB) | mark in 98.0%, 99.7% and 100% (tanh) and 99.7%, 100% and 100% (Lorentzian) at 0.9, 1.5 and 2.2 Gb/s, on revision c8a4433, whose zone files and model are this revision's | measured with `build/zones/gen_zones --check --trials 300 tests/cases/zones/*.zone` | missed on the tanh zone at 0.9 Gb/s |
 | Use case 3: the detector never emits a sequence that the branch table forbids | no violation in 322,560 decisions of `long_mtr_seams` (42 passes, 18 of them later passes) and 737,280 of `long_eepr4_seams`, nor in the first passes of every MTR test (`long_mtr_noisy`: 130,656 constrained steps and 183,568 decided LLRs). `mtr_checker_catch` shows that the checker fails on a narrower table. The long runs are of revision 430afb9, and the MTR tests of `+test=all` passed on revision 158f40c | `make test-full`, `make test-long` | met |
 | Use case 3: path memory 24 costs at most 5% in bit error rate against 64 | 3.85% over 4,000 MTR sectors (95% interval 3.21% to 4.49%, one-sided upper bound 4.39%) on revision e9982b9, before the model's end mask and carried windows, not re-measured since. 4.1% over the 300 sectors of the self-test on revision 158f40c, whose model is this revision's | `make path-memory`, `make model-selftest` | met |
@@ -293,7 +293,7 @@ Targets missed:
 - `.ci/run` took 110.4 minutes (6,621 s) on two cores on revision 88783b4, against the aim of half an hour and the 60 minutes kept as the limit on two cores, and within ten minutes of the two hours after which a CI run is stopped. `make coverage-ci` took 1,784 s of it, as a line-only build of its own (about 3.4 times the CPU time of the plain `tb_top` build, because the bench's own files are instrumented too) and its 32 tests one per process. The plain build stays, because `make mutants-ci` compares against it and reuses its cached objects. `make mutants-ci` took 2,898 s, and `make elab` 1,105 s beside `make test`. `make coverage` (toggles and cover points over `+test=all`) stays out of `.ci/run`. It took 77.7 minutes, two tests at a time on a shared machine.
 - Sync at the zone table's 20 dB in the model's zone check, which starts every trial from a reset front end: the mark is found in 98.0% of 300 trials on the tanh zone at 0.9 Gb/s, and on every zone the timing holds over the whole codeword in only 47% to 87% of the trials (see the verification chapter). At the top level the same zone files find all 1,000 marks at 20 dB. The requirements give no noise level for this statistic, and 20 dB is kept as the reference.
 - The fixed-point loss was not measured under the timing chapter's five new front-end rules or on the regenerated zone files. Its figures above come from the previous rules.
-- The fixed-point loss misses 0.3 dB at both points. A split chain (floating-point detector and decoder on the bit-true front end's samples) puts the whole gap in the front end. On the tanh zone at 2.2 Gb/s with 512-byte sectors every failed sector of every chain from 25 to 28 dB is a timing slip, and the bit-true chain reaches sector failure rate 1e-2 0.76 dB and, on other seeds, 0.83 dB after the floating-point chain (95% intervals open above 0.36 and 0.33 dB). Chains with one front-end stage in floating-point form put most of it in the equalizer's applied gains, which truncate their accumulators (`W[i] = A[i] >>> 18`, loaded exactly on a step at the gate edge). Rounding them brought the gap to 0.27 dB against 0.83 dB, and loading the accumulators half a step up at the gate edge, which is the same change, to 0.03 dB against 0.40 dB on a third set of seeds (intervals open) in the model. Both runs are `make accuracy` with `ACCURACY_ARGS="--zone tanh_2g2_512 --points ... --subst ..."`, listed under Fixed-point loss in the verification chapter. The specification, the bit-true model's default and the RTL are unchanged, and the detector-BER gap is not resolved by these runs. The load half a step up was tried in the specification, model and RTL together (bit-exact, `wp_eq` +376.1 ps) and left out, because `tb_timing` `pad_run` then tracks its zero run with 0.206 bit of error against the 0.2 bit it requires (0.172 bit today), for a cause not yet found (verification chapter, Where the tanh loss comes from).
+- The fixed-point loss misses 0.3 dB at both points. A split chain (floating-point detector and decoder on the bit-true front end's samples) puts the whole gap in the front end. On the tanh zone at 2.2 Gb/s with 512-byte sectors every failed sector of every chain from 25 to 28 dB is a timing slip, and the bit-true chain reaches sector failure rate 1e-2 0.76 dB and, on other seeds, 0.83 dB after the floating-point chain (95% intervals open above 0.36 and 0.33 dB). Chains with one front-end stage in floating-point form put most of it in the equalizer's applied gains, which truncate their accumulators (`W[i] = A[i] >>> 18`, loaded exactly on a step at the gate edge in the measured chains). Rounding them brought the gap to 0.27 dB against 0.83 dB, and loading the accumulators half a step up at the gate edge, which is the same change, to 0.03 dB against 0.40 dB on a third set of seeds (intervals open) in the model. Both runs are `make accuracy` with `ACCURACY_ARGS="--zone tanh_2g2_512 --points ... --subst ..."`, listed under Fixed-point loss in the verification chapter, and the detector-BER gap is not resolved by them. The load half a step up is now the rule of the equalizer chapter, the model and `wp_eq`, together with a rounded integral step in the timing loop (timing chapter, Detector and filter). The truncated integral step had walked the sampling phase by about 0.2 bit over a noiseless 4 KiB sector, so `tb_timing` `pad_run` passed only by its data draw (2 of 40 draws above its 0.2 bit) and failed with the centred load alone (0.206 bit). With both changes it gives 0.081 bit, and 0 of 40 draws are above 0.2 bit. The loss was measured with neither change, so the figures above predate both and must be measured again.
 - The hard sector of use case 1 finishes at 4.40 to 4.46 sector times (4.58 at full load) against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
 - The detector pass takes 5,783 cycles against the budget of about 5,700. No window waits for a seam any more, but every window spends about 30 cycles beyond its steps and its flush against the 25 of the budget, and the first round starts its eight windows five cycles apart, which the last engine carries to the end of the pass.
 - The top level is not synthesized as a whole, because it needs more than 13 GB flattened. The units are synthesized one at a time, and their netlists are linked and timed as one by `make sta-core`.
@@ -308,6 +308,7 @@ Exclusions, waivers and assumptions:
 
 Design weaknesses found by review, proof or probe:
 
+- On the timing bench's own tanh channel and settings (EQ_MU 2, 4,224-bit codewords) the equalizer accumulators loaded half a gain step up lost more codewords than the load on a step: 75 against 48 of 4,000 at 23 dB, 30 against 16 at 24 dB and 13 against 4 at 25 dB (`make build-model_selftest`, then `build/model_selftest/Vmodel_selftest --slip-scan SNR 4000`). The accuracy sweep on the tanh zone file found the opposite, but it measured the load before the integral step of the timing loop was rounded. The cause is not known. `tb_timing` `slip_tanh_24db` holds one sector that slipped with the load on a step and does not show that slips are rarer.
 - The last bits of the window before a carried window (one seam in eight of a later pass) are decided from the samples up to the seam only, as at the end of a sector, which costs some detection quality there. Its effect on the error rate was not measured.
 - The end mask relies on the branch table's reachability rule of the detector chapter (every state reaches every reachable state in exactly eight steps). Its generator checks it for the rate-6/8 test table, and it holds for any table with every branch enabled, but the core does not check a loaded table against it. A table that breaks it can still give a seam conflict, which the array reports.
 - The model self-test runs 40 noisy MTR later passes and a 4 KiB later pass through the end mask and carried windows without a seam conflict, but with the end mask taken out of a copy of the model, 400 such passes gave no conflict either. The need for the mask is therefore shown not by the self-test but by the top-level runs that saw conflicts before it (`metrics_stalls`, `mtr_noisy_25db`) and by the `tb_sova` cases `seam_later_noisy` and `seam_later_mtr`. A search of the model without the end mask found them among four conflicting seeds in 3,000 without the table and two in 3,000 with it, and the design before the mask stopped on `a_seam` in the first of them.
