@@ -969,10 +969,12 @@ therefore finds that count by bisection for each hard-sector seed it tries and
 takes the seed if the sector then needs exactly four global iterations. Each
 hard sector keeps its own count. In ``long_use_case_1`` sector 3 (seed 7415)
 needs four with 15 flipped bits and sector 11 (seed 10030) with 25. In
-``long_use_case_1_full`` sector 3 (seed 9019) needs four with 48 and sector 11
-(seed 10013) with none. Of the 96 hard-sector seeds that these searches
-tried, 24 failed with no flip, and at the edge 40 decoded in one global
-iteration, 20 in two, 7 in three and 5 in four.
+``long_use_case_1_full`` sector 3 (seed 9004) needs four with 6 and sector 11
+(seed 10027) with 24, from the search after the accumulator load and the
+integral step of the timing loop changed. Of the 96 hard-sector seeds that
+the searches before those changes tried, 24 failed with no flip, and at the
+edge 40 decoded in one global iteration, 20 in two, 7 in three and 5 in
+four.
 
 Both use case 1 runs at 32 dB repeat the model run before their first gate,
 so a change of the model or of the zone file that moves the plan shows up as
