@@ -1896,27 +1896,27 @@ test of a bench on its own.
      - ``make test-long`` (``long_mtr_noisy``)
    * - Use case 1 at full load on the outer zone file, 16 back-to-back 4 KiB
        sectors at 2.2 Gb/s, 32 dB (normal sectors with 75 written-in errors,
-       hard sectors with a 9x asperity and 48 and no written-in errors)
+       hard sectors with a 9x asperity and 6 and 24 written-in errors)
      - every normal sector in one global iteration with all five local
        iterations, the hard sectors 3 and 11 in four; 16 of 16 bit-exact in
        data, status and first-pass LLRs, in order, no overrun, no cut; gates
        every 10,176 cycles; both hard sectors start their release 4.53 and end
        it 4.58 sector times after their gates, against the third follower's
-       lead point at 3.95; detector utilization 57.5%, decoder 22.6% over
-       176,238 cycles
+       lead point at 3.95; detector utilization 57.6%, decoder 22.7% over
+       176,108 cycles
      - one global plus five local iterations per sector at 2.2 Gb/s, a
        four-global sector every eighth, no stall; hard sector about 3.8 sector
        times (DR-9)
      - ``make test-long`` (``long_use_case_1_full``)
    * - Use case 1 near the operating point, 24 undamaged 4 KiB sectors on the
        outer zone file
-     - the model decodes every sector at 28 to 25 dB and fails 2 of 24 at 24
-       dB. There the device leaves sector 19 truncated (its front end lost the
-       sector) and sector 20 not converged after four global iterations, each
-       once and in order and bit-exact with the model, and the other 22 decode
-       bit-exact with no cut. One ``det_cancel`` ends the pass of the
-       truncated sector, which the test tells from a cut. Detector utilization
-       47.6%, decoder 10.1% over 260,853 cycles
+     - the model decodes every sector at 28 to 26 dB and fails 1 of 24 at 25
+       dB. There the device leaves sector 16 not converged after four global
+       iterations, once and in order and bit-exact with the model, and the
+       other 23 decode bit-exact with no cut. Detector utilization 49.4%,
+       decoder 10.6% over 251,602 cycles. Before the accumulator load and the
+       integral step of the timing loop changed, the run went down to 24 dB
+       and failed 2 of 24 there, one of them truncated
      - failed sectors leave once, in order, flagged
      - ``make test-long`` (``long_use_case_1_op``)
    * - Core size, eight engines counted

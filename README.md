@@ -216,9 +216,9 @@ the per-test results behind these rows.
 
 | Target | Recorded figure | Make target | Status |
 | --- | --- | --- | --- |
-| Use case 1: data, status and sampled internal LLRs match the model bit for bit | 16 of 16 sectors bit-exact in data, status and first-pass LLRs, in order, at full load (`long_use_case_1_full`, 725 checks) and in `long_use_case_1` (710 checks). `long_use_case_1_op` decodes 22 of 24 sectors, and the 2 failed ones leave once, in order and bit-exact with the model | `make test-long` | met |
+| Use case 1: data, status and sampled internal LLRs match the model bit for bit | 16 of 16 sectors bit-exact in data, status and first-pass LLRs, in order, at full load (`long_use_case_1_full`, 725 checks) and in `long_use_case_1` (710 checks). `long_use_case_1_op` decodes 23 of 24 sectors at 25 dB, and the failed one leaves once, in order and bit-exact with the model. `long_use_case_1_full` and `long_use_case_1_op` passed again after the accumulator load and the integral step of the timing loop changed (revision 88f3e0e, with the full-load plan of the new search given as plusargs) | `make test-long` | met |
 | Use case 1: the rate is sustained with one global plus up to five local iterations per sector | every normal sector in one global iteration with all five local iterations, gates every 10,176 cycles (2.2 Gb/s back to back), no overrun, no cut (`long_use_case_1_full`) | `make test-long` | met |
-| Use case 1: a sector needing four global iterations every eighth sector is absorbed without stalling | hard sectors 3 and 11 in four global iterations, no stall, no cut, detector utilization 57.5% and decoder 22.6% over 176,238 cycles (`long_use_case_1_full`). Both hard sectors start their release 4.53 and end it 4.58 sector times after their gates, against the third follower's lead point at 3.95 and the architecture's estimate of about 3.8 (DR-9) | `make test-long` | met (the finish misses the estimate, see Known issues) |
+| Use case 1: a sector needing four global iterations every eighth sector is absorbed without stalling | hard sectors 3 and 11 in four global iterations, no stall, no cut, detector utilization 57.6% and decoder 22.7% over 176,108 cycles (`long_use_case_1_full`). Both hard sectors start their release 4.53 and end it 4.58 sector times after their gates, against the third follower's lead point at 3.95 and the architecture's estimate of about 3.8 (DR-9) | `make test-long` | met (the finish misses the estimate, see Known issues) |
 | Use case 2: bit-exact against the model over the zone table | every zone file (both sector sizes, both channels, three rates) with the scrambler on and off, data back exactly and equal to the model (`noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`), on revision 158f40c and again in the coverage run of revision eb9fa32 | `make test-full`, `make coverage` | met |
 | Use case 2: zone changes between sectors through the shadow registers | `zone_change`, `format_scrambler_switch`, `write_zone_change`, `retry_zone_change` and `apb_shadow_commit` pass on revision 158f40c and again in the coverage run of revision eb9fa32 | `make test-full`, `make coverage` | met |
 | Use case 2: sync mark at the first opportunity in at least 99% of 1,000 trials, random phase, ±0.3%, 128-bit preamble, misses printed | top level on revision 430afb9, 1,000 of 1,000 in each of 18 runs: the tanh zone files at 20 dB, at 28 dB and at their operating points (28 dB with other seeds, `long_sync_op_tanh_*`), the Lorentzian zone files at 20 dB and at their operating points (28, 22 and 24 dB), and the Lorentzian channel with EEPR4 at 26 dB, each at 0.9, 1.5 and 2.2 Gb/s (`long_sync_*`), and 1,000 of 1,000 on the noiseless channel (`long_sync_statistic`). `tb_timing` (also in `make test`) on revision 08a421a, Lorentzian with EEPR4: 1,000 of 1,000 at every rate at 26 dB, and 1,000, 999 and 1,000 at 2.2, 1.5 and 0.9 Gb/s at 20 dB, and tanh at 20 dB 997, 1,000 and 1,000. Every sync test prints its misses | `make test-long`, `make test-full` | met |
@@ -227,7 +227,7 @@ the per-test results behind these rows.
 | Use case 3: path memory 24 costs at most 5% in bit error rate against 64 | 3.85% over 4,000 MTR sectors (95% interval 3.21% to 4.49%, one-sided upper bound 4.39%) on revision e9982b9, before the model's end mask and carried windows, not re-measured since. 4.1% over the 300 sectors of the self-test on revision 158f40c, whose model is this revision's | `make path-memory`, `make model-selftest` | met |
 | Use case 4: within 0.3 dB of the floating-point model at detector BER 1e-3 | tanh 2.2 Gb/s, 512 bytes: no crossing in any chain, behind a floor of 1% to 3% failed sectors. Tanh 2.2 Gb/s, 4 KiB: 0.25 dB (95% interval 0.10 to 2.12). Lorentzian EEPR4 2.2 Gb/s: -0.01 dB (-0.39 to 0.34, open). Pilots of the slower tanh zones: 0.03 dB at 0.9 Gb/s, -0.07 dB at 1.5 Gb/s. All on the previous front-end rules and zone files | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` | missed on the previous rules, not measured on this revision |
 | Use case 4: within 0.3 dB at LDPC sector failure rate 1e-2 | tanh 2.2 Gb/s, 512 bytes: no crossing. Tanh 2.2 Gb/s, 4 KiB: 2.21 dB (0.27 to 4.98). Lorentzian EEPR4 2.2 Gb/s: 0.00 dB (-0.17 to 0.17). The pilots do not resolve 1e-2. Previous front-end rules and zone files | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` | missed on the previous rules, not measured on this revision |
-| Use case 5: every sector leaves exactly once, in order, with zero syndrome or flagged failed, and later sectors are unharmed | checked in every `tb_top` test. `thermal_asperity`, `sync_marks`, `never_converge`, `gate_drop`, `reset_traffic`, `recovery_traffic`, `next_sector_4k` and the retry tests pass on revision 158f40c, and `long_use_case_1_op` on revision 430afb9 leaves its truncated and its not-converged sector once, in order and flagged, with the others bit-exact | `make test-full`, `make test-long` | met |
+| Use case 5: every sector leaves exactly once, in order, with zero syndrome or flagged failed, and later sectors are unharmed | checked in every `tb_top` test. `thermal_asperity`, `sync_marks`, `never_converge`, `gate_drop`, `reset_traffic`, `recovery_traffic`, `next_sector_4k` and the retry tests pass on revision 158f40c, and `long_use_case_1_op` leaves its not-converged sector once, in order and flagged, with the others bit-exact, on revision 88f3e0e (a truncated and a not-converged sector on revision 430afb9) | `make test-full`, `make test-long` | met |
 | Use case 6: encoder output matches the model, every written codeword has zero syndrome, written data reads back | every write test passes (the 15 of `+test=all` on revision 158f40c and the long `write_readback_4k`, `write_back_to_back` and `write_full_rate` on revision 430afb9), each comparing the encoder output with the model and checking the written codeword's syndrome, and the read-back tests returning the data | `make test-full`, `make test-long` | met |
 | Noiseless input decodes exactly | every zone file of the zone table with the scrambler on and off, the MTR format and the rate-8/10 format whose codewords parity splits, each data back exactly and equal to the model: `noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`, `noiseless_mtr`, `noiseless_parity_split` pass in the coverage run of revision eb9fa32, whose RTL, benches and zone files are this revision's | `make coverage` | met |
 | The buffer neither loses, duplicates nor reorders sectors (proved formally) | order, size, held, work, slot and store proved for every depth (slot and store without any rule on read-gate edges), fullgate to depth 24, all nine scheduler covers reached, the detector picker proved for every spread with four covers reached. 11 of 11 tasks pass, with the bounded progress run below, 1,147 s in `.ci/run` on two cores | `make formal` | met |
@@ -320,7 +320,7 @@ Design weaknesses found by review, proof or probe:
 - TA_THR counts half ADC steps of the cycle mean and reaches 31.5 steps, above the ADC's range. Detection still looks at one cycle's four samples, so with the saturation level near the top of the ADC range an asperity is flagged only in cycles whose mean it drives past the threshold, and TA_EXT must bridge the cycles between hits. This follows from the rule and was not measured at a full-range zone scale.
 - The zone check (`gen_zones --check`) starts every trial from a reset front end unless `--carry` is given, so by default it cannot see state held across read gates. The loss sweep also starts every sector from a reset front end, so the baseline loop's carry-over does not enter its figures.
 - The operating points of the tanh zones are the first 2 dB pilot point without a failed sector in the floating-point chain (30 or 60 sectors a point), so they are coarse.
-- The floating-point chain's sector failure rate of 1e-2 was measured on 512-byte sectors (28.0 dB), not on the 4 KiB outer zone. On that zone the model fails none of the 24 sectors of `long_use_case_1_op` from 28 down to 25 dB, so the run lowers the SNR until the model fails a sector and runs at 24 dB (2 of 24 failing), below the zone's unmeasured operating point.
+- The floating-point chain's sector failure rate of 1e-2 was measured on 512-byte sectors (28.0 dB), not on the 4 KiB outer zone. On that zone the model fails none of the 24 sectors of `long_use_case_1_op` from 28 down to 25 dB, so the run lowers the SNR until the model fails a sector and runs at 25 dB (1 of 24 failing), below the zone's unmeasured operating point.
 - Only the use case 1 runs, `next_sector_4k`, `dc_offset_tanh`, `mra_tanh`, `edge_list_short`, `noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`, `long_eepr4_seams` and the sync tests on zone files load a zone file. The other top-level tests program the bench's own starting settings, which give exact decoding on noiseless channels but are not tuned.
 - The zone generator designs the equalizer on plain bit-rate samples, so at 0.9 and 1.5 Gb/s, where both interpolator paths filter with `hb`, the taps start a little off and the LMS takes up the roll-off above a quarter of the ADC rate.
 - With the timing chapter's recommended EEPR4 gains (KP_TRK 6, KI_TRK 12) the noiseless 4 KiB sector of the Lorentzian zone at 2.2 Gb/s does not converge in the model (nor with KP_TRK 5, or KI_TRK 11 to 14). The generator weakens KP_TRK to 7 there, with which both noiseless sectors decode exactly.
