@@ -963,12 +963,12 @@ The flips of ``damage_sector`` are drawn in a fixed order from the sector's
 seed, so a larger count keeps every flip of a smaller one, and the decoding
 load grows with the count. Near the largest count that the model still
 decodes, a single flip can add a global iteration. Sector 3 of
-``long_use_case_1`` at seed 7415, for example, needs two global iterations with 13 flips, three with 14, four with
-15, and fails with 16. ``+test=uc1_search`` with ``+uc1_flip_edge=64``
+``long_use_case_1`` at seed 7415, for example, needed two global iterations with 13 flips, three with 14, four with
+15, and failed with 16 before the accumulator load and the integral step of the timing loop changed. ``+test=uc1_search`` with ``+uc1_flip_edge=64``
 therefore finds that count by bisection for each hard-sector seed it tries and
 takes the seed if the sector then needs exactly four global iterations. Each
 hard sector keeps its own count. In ``long_use_case_1`` sector 3 (seed 7415)
-needs four with 15 flipped bits and sector 11 (seed 10030) with 25. In
+needs four with 23 flipped bits and sector 11 (seed 10053) with 4. In
 ``long_use_case_1_full`` sector 3 (seed 9004) needs four with 6 and sector 11
 (seed 10027) with 24, from the search after the accumulator load and the
 integral step of the timing loop changed. Of the 96 hard-sector seeds that
