@@ -1832,13 +1832,13 @@ test of a bench on its own.
      - measured with ``build/zones/gen_zones --check --trials 300`` on
        revision c8a4433 (see Results in the model)
    * - Use case 1 at 32 dB on the outer zone file, a four-iteration sector
-       every eighth (hard sectors with a 6x asperity and 15 and 25 written-in
+       every eighth (hard sectors with a 6x asperity and 23 and 4 written-in
        errors)
      - 16 of 16 sectors bit-exact, no stall, no cut, gates every 10,176
        cycles; the hard sectors start their release 4.35 and 4.41 and end it
        4.40 and 4.46 sector times after their gates, against the third
        follower's lead point at 3.95; detector utilization 58.2%, decoder
-       14.1% over 174,297 cycles
+       13.7% over 174,297 cycles
      - hard sector about 3.8 sector times (DR-9)
      - ``make test-long`` (``long_use_case_1``)
    * - Recovery after a 4 KiB sector with noise of half the ADC scale over its
