@@ -216,7 +216,7 @@ the per-test results behind these rows.
 
 | Target | Recorded figure | Make target | Status |
 | --- | --- | --- | --- |
-| Use case 1: data, status and sampled internal LLRs match the model bit for bit | 16 of 16 sectors bit-exact in data, status and first-pass LLRs, in order, at full load (`long_use_case_1_full`, 725 checks) and in `long_use_case_1` (710 checks). `long_use_case_1_op` decodes 23 of 24 sectors at 25 dB, and the failed one leaves once, in order and bit-exact with the model. All three passed again after the accumulator load and the integral step of the timing loop changed (revision 88f3e0e, with the plans of the new searches given as plusargs, the plans that revision 875dbc4 and its successor commit) | `make test-long` | met |
+| Use case 1: data, status and sampled internal LLRs match the model bit for bit | 16 of 16 sectors bit-exact in data, status and first-pass LLRs, in order, at full load (`long_use_case_1_full`, 725 checks) and in `long_use_case_1` (710 checks). `long_use_case_1_op` decodes 23 of 24 sectors at 25 dB, and the failed one leaves once, in order and bit-exact with the model. All three passed again after the accumulator load and the integral step of the timing loop changed (revision 88f3e0e, with the plans of the new searches given as plusargs, which revisions 875dbc4 and d55f231 then made the tests' own) | `make test-long` | met |
 | Use case 1: the rate is sustained with one global plus up to five local iterations per sector | every normal sector in one global iteration with all five local iterations, gates every 10,176 cycles (2.2 Gb/s back to back), no overrun, no cut (`long_use_case_1_full`) | `make test-long` | met |
 | Use case 1: a sector needing four global iterations every eighth sector is absorbed without stalling | hard sectors 3 and 11 in four global iterations, no stall, no cut, detector utilization 57.6% and decoder 22.7% over 176,108 cycles (`long_use_case_1_full`). Both hard sectors start their release 4.53 and end it 4.58 sector times after their gates, against the third follower's lead point at 3.95 and the architecture's estimate of about 3.8 (DR-9) | `make test-long` | met (the finish misses the estimate, see Known issues) |
 | Use case 2: bit-exact against the model over the zone table | every zone file (both sector sizes, both channels, three rates) with the scrambler on and off, data back exactly and equal to the model (`noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`), on revision 158f40c and again in the coverage run of revision eb9fa32 | `make test-full`, `make coverage` | met |
