@@ -550,8 +550,9 @@ updates the filter with the detector output scaled by the bit period:
 .. code-block:: text
 
    s = STEP >> 10                       ADC samples per bit times 16
+   h = 2^(KI - 1), or 0 when KI = 0
    r = sat_24((E * s * 2^4) >>> KP)
-   f = sat_24(f + ((E * s) >>> KI))
+   f = sat_24(f + ((E * s + h) >>> KI))
    tl_adj = sat_24(f + r)
 
 The correction ``tl_adj`` is counted in ADC samples per bit, so a correction
@@ -563,6 +564,14 @@ times slower than at 2.2 Gb/s and could not pull in the frequency error that
 the zero-phase start leaves before the phase had moved by more than a tenth
 of a bit. ``s`` is 17 at 2.2 Gb/s, 25 at 1.5 Gb/s and 42 at 0.9 Gb/s, and
 ``s = 16`` gives the filter of earlier revisions.
+
+The integral step is rounded to the nearest value (``h``). Truncated, it
+would lower ``f`` by half an LSB per beat on average. The loop can cancel that
+only with a standing detector output, that is a standing phase error, and with
+LMS on the equalizer keeps adapting its taps to remove it, so the sampling
+phase walks the same way over the whole sector. Over a quiet run, where
+``r = 0``, the biased ``f`` would also drift the phase. Measured results
+below gives the size of both.
 
 A beat with an erased sample in ``y_-1`` to ``y_3``, or a quiet beat (see the
 equalizer chapter), updates nothing and sets ``r = 0``, so the loop holds
@@ -764,7 +773,7 @@ miss.
    * - Sync, Lorentzian channel with EEPR4, 20 dB, 1,000 trials at each
        rate
      - at least 99%
-     - 100%, 99.9%, 99.9% (mark in place in all 3,000)
+     - 100%, 99.9%, 100% (mark in place in all 3,000)
    * - Sync, tanh channel with PR(12321), 20 dB, 1,000 trials at each rate
      - at least 99%
      - 99.7%, 100%, 100%
@@ -779,7 +788,7 @@ miss.
        (96 trials)
      - bit-exact with the model, sync at the first opportunity, mark within
        0.15 bit, tracking within 0.2 bit
-     - 96 of 96, worst mark error 0.108 bit
+     - 96 of 96, worst mark error 0.109 bit
    * - Mark gear (MRK_LEN 2), Lorentzian channel, 4 trials at the four
        bench steps
      - bit-exact with the model
@@ -788,17 +797,23 @@ miss.
        sector at 2.2 Gb/s
      - error in the last window at most 1.25 times the first plus 0.25,
        tracking within 0.2 bit
-     - 2.65 and 2.68 rms, 0.150 bit
+     - 2.65 and 2.58 rms, 0.064 bit
    * - Zero run of 1,024 bits (the 4 KiB pad) in a noiseless sector at
        2.2 Gb/s, EQ_MU 4, AGC_SHIFT 1, DC loop off
      - error after the run at most 1.25 times the start plus 0.25, tracking
        within 0.2 bit
-     - 2.53 and 3.03 rms, 0.166 bit
+     - 2.50 and 2.94 rms, 0.081 bit
+   * - One 4,224-bit codeword on the tanh channel at 2.2 Gb/s, 24 dB,
+       offset -0.3%, that slipped with the accumulators loaded on a step
+       (``slip_tanh_24db``)
+     - bit-exact with the model, sync at the first opportunity with the
+       codeword intact
+     - bit-exact, codeword match 1.000
    * - Preamble decisions, tanh channel with PR(12321), 2.2 Gb/s, 20 dB,
        40 trials
      - bit-exact with the model, and at least 90% of the judged trained
        decisions equal to the written preamble in at least 95% of trials
-     - bit-exact, 39 of 40 trials (97.7% of 3,080 judged decisions, worst
+     - bit-exact, 39 of 40 trials (97.8% of 3,080 judged decisions, worst
        trial 89.4%). Without training 0 of 40 (57.2%)
 
 MR-asymmetry correction and the loaded target run on the tanh channel with
@@ -823,7 +838,7 @@ the mean loop alone (DC_SHIFT 8), at the four bench steps with an offset of
        sectors, and conditioned samples at the ends of their range in the
        last sector with MRA -32 and none with MRA 0
      - 26 of 26 runs bit-exact. Lower error on all four noiseless sectors,
-       8.03 against 11.51 (38.62 against 46.98 at 26 dB). 54 conditioned
+       8.14 against 12.31 (40.64 against 46.20 at 26 dB). 54 conditioned
        samples saturated in the last sector
    * - Loaded target 4, 14, 22, 20, 10 (``bitexact_loaded``), four sectors
        noiseless and four at 26 dB

@@ -742,6 +742,17 @@ static int tap_shift(const fe_t *fe)
   return fe->subst & WP_FV_TAP_WIDE ? 16 : 18;
 }
 
+/* Accumulator of a register tap at the gate edge, half a gain step up so that the truncated
+   gain rounds, or on a step for the other gain forms */
+static long long tap_load(const fe_t *fe, int tap)
+{
+  long long on_step = (long long)tap << 20;
+
+  if (fe->subst & (WP_FV_TAP_ROUND | WP_FV_TAP_WIDE | WP_FV_TAP_STEP))
+    return on_step;
+  return on_step + (1LL << 17);
+}
+
 static long long tap_of(const fe_t *fe, int i)
 {
   int shift = tap_shift(fe);
@@ -765,8 +776,7 @@ static void eq_step(fe_t *fe, long long c)
     fe->tone_beats = 0;
     memcpy(set, fe->cfg[slot(c)], sizeof(fe->eq_set_in));
     for (i = 0; i < EQ_TAPS; i++)
-      fe->acc[i] = ((long long)set[WP_FC_EQ_TAP0 + i] << 20) +
-                   (fe->subst & WP_FV_TAP_CENTRE ? 1LL << 17 : 0);
+      fe->acc[i] = tap_load(fe, set[WP_FC_EQ_TAP0 + i]);
     for (i = 0; i < fe->tap_pending_n; i++)
       if (fe->tap_pending[i].presented >= c)
         fe->tap_pending[kept++] = fe->tap_pending[i];
@@ -1039,7 +1049,9 @@ static void tl_step(fe_t *fe, long long v)
     } else {
       long long scale = fe->tl_set[WP_FC_STEP] >> 10;
       fe->tl_r = sat(floor_shift(e * scale * 16, kp), 24);
-      fe->tl_f = sat(fe->tl_f + floor_shift(e * scale, ki), 24);
+
+      /* Round the integral step half up */
+      fe->tl_f = sat(fe->tl_f + floor_shift(e * scale + (ki > 0 ? 1LL << (ki - 1) : 0), ki), 24);
       fe->tl_r_real = ldexp((double)(e * scale * 16), -kp);
       fe->tl_f_real += ldexp((double)(e * scale), -ki);
     }
