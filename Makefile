@@ -196,12 +196,14 @@ coverage-report:
 # the block decode and the write intake stay below the target.
 # It builds in a folder of its own with its own object cache, so that the plain
 # benches of make test stay the unmutated benches of the mutant runs and their
-# cached objects stay those of the plain build.
+# cached objects stay those of the plain build. dv/cover_rtl.vlt leaves the
+# bench's own files uninstrumented, because only points in rtl/ are counted and
+# the instrumented test tasks cost about three times the build and run time.
 COVER_CI_BUILD ?= $(BUILD)/cov-ci
 COVER_CI_ARGS  ?= $(TOP_CI_ARGS),write_mtr,write_wrong_length
 
 coverage-ci:
-	$(MAKE) --no-print-directory BUILD=$(COVER_CI_BUILD) JOBS=$(JOBS) COVER_FLAGS="--coverage-line" \
+	$(MAKE) --no-print-directory BUILD=$(COVER_CI_BUILD) JOBS=$(JOBS) COVER_FLAGS="--coverage-line dv/cover_rtl.vlt" \
 	  CCACHE_DIR=$(abspath $(COVER_CI_BUILD))/ccache build-tb_top
 	python3 dv/coverage.py --build $(COVER_CI_BUILD) --jobs $(COVER_JOBS) --plusargs "$(COVER_CI_ARGS)" \
 	  --known dv/known_failures.txt --lines-only --fail-below

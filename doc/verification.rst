@@ -2373,7 +2373,12 @@ Line coverage in CI
 
 ``make coverage-ci`` is the coverage check that ``.ci/run`` runs after
 ``make test``. It verilates ``tb_top`` and the detector engine library with
-``--coverage-line`` alone into ``build/cov-ci``, runs the CI set with
+``--coverage-line`` alone into ``build/cov-ci``, with the bench's own files
+(everything under ``dv/``, bound checkers included) left uninstrumented by
+``dv/cover_rtl.vlt``. Only points in ``rtl/`` count toward a unit, so the
+report is the same as with the whole bench instrumented, and the build and the
+runs cost about what the plain bench costs instead of about three times as
+much. It runs the CI set with
 ``write_mtr`` and ``write_wrong_length`` added (``COVER_CI_ARGS``, by default
 ``+test=ci,write_mtr,write_wrong_length``) one test per process, and reports
 as ``make coverage`` does, with the exclusion list applied. It fails when a
