@@ -1622,7 +1622,15 @@ test of a bench on its own.
        1,105 s and ``make formal`` 1,433 s beside it, then
        ``make coverage-ci`` 1,784 s (32 passed) and ``make mutants-ci``
        2,898 s (with the eqy proofs). Earlier, without coverage, 30.1
-       minutes on revision 3ac0c0e and 45.7 minutes on revision fa1331d
+       minutes on revision 3ac0c0e and 45.7 minutes on revision fa1331d.
+       On revision 2d84c8a, with lint, elab and formal beside every target
+       and only ``rtl/`` instrumented for coverage: ``make test`` 1,359 s
+       (339 passed) with ``make lint`` 258 s, ``make elab`` 838 s and
+       ``make formal`` 949 s beside it, then ``make coverage-ci`` 1,088 s.
+       The whole run with ``make mutants-ci`` was not measured to its end on
+       that revision. Each target alone on the same cores (revision 4ca5dbf,
+       empty object cache): ``make test`` 540 s, and on one core
+       ``make lint`` 42 s, ``make elab`` 186 s and ``make formal`` 869 s
      - aim of half an hour
      - ``.ci/run``
    * - ``tb_top`` C++ compile
@@ -1927,8 +1935,12 @@ test of a bench on its own.
        minutes and 14 CPU-minutes for the plain ``tb_top`` build measured
        next), the 30 tests of the CI set 25.9 minutes (26 CPU-minutes, against
        4.3 minutes and 6 CPU-minutes for a plain run of them in two
-       processes), the two added tests about one CPU-minute. Not yet measured inside
-       ``.ci/run``, where half the CPU time, about 37 minutes, is expected
+       processes), the two added tests about one CPU-minute. With only
+       ``rtl/`` instrumented (revision 2d84c8a): 97.0% (2,836 of 2,925
+       counted points), the same lowest units, 32 passed, 1,088 s in
+       ``.ci/run`` on two cores (build about 810 s, tests 4.6 minutes). On the
+       shared machine a cold build took 1,198 CPU-seconds against 597 for the
+       plain ``tb_top`` build, and the 32 tests 598 CPU-seconds
      - 90% of lines in every unit
      - ``make coverage-ci``
 
@@ -2376,9 +2388,10 @@ Line coverage in CI
 ``--coverage-line`` alone into ``build/cov-ci``, with the bench's own files
 (everything under ``dv/``, bound checkers included) left uninstrumented by
 ``dv/cover_rtl.vlt``. Only points in ``rtl/`` count toward a unit, so the
-report is the same as with the whole bench instrumented, and the build and the
-runs cost about what the plain bench costs instead of about three times as
-much. It runs the CI set with
+report is the same as with the whole bench instrumented. The build takes about
+twice the CPU time of the plain bench instead of about three and a half times,
+and the tests about a third of what they took with the bench instrumented. It
+runs the CI set with
 ``write_mtr`` and ``write_wrong_length`` added (``COVER_CI_ARGS``, by default
 ``+test=ci,write_mtr,write_wrong_length``) one test per process, and reports
 as ``make coverage`` does, with the exclusion list applied. It fails when a

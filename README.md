@@ -156,9 +156,10 @@ make lint elab formal test coverage-ci mutants-ci
 ```
 
 which `.ci/run` calls on a clean clone, with lint, elaboration and the proofs
-running beside the tests. `make coverage-ci` builds its own line-coverage
-`tb_top` in `build/cov-ci`, so the plain benches that `make test` leaves in
-`build` are still the unmutated benches of `make mutants-ci`. The other
+running beside the tests, the coverage check and the mutant runs. `make
+coverage-ci` builds its own line-coverage `tb_top` in `build/cov-ci`, with
+only the design's lines (`rtl/`) instrumented, so the plain benches that `make
+test` leaves in `build` are still the unmutated benches of `make mutants-ci`. The other
 targets are listed below.
 `make synth`, `make pnr` and `make gate-sim` also need the OpenROAD flow
 with its ASAP7 platform (set `FLOW_HOME` to its `flow` directory), OpenSTA
@@ -290,7 +291,7 @@ Failing tests:
 
 Targets missed:
 
-- `.ci/run` took 110.4 minutes (6,621 s) on two cores on revision 88783b4, against the aim of half an hour and the 60 minutes kept as the limit on two cores, and within ten minutes of the two hours after which a CI run is stopped. `make coverage-ci` took 1,784 s of it, as a line-only build of its own (about 3.4 times the CPU time of the plain `tb_top` build, because the bench's own files are instrumented too) and its 32 tests one per process. The plain build stays, because `make mutants-ci` compares against it and reuses its cached objects. `make mutants-ci` took 2,898 s, and `make elab` 1,105 s beside `make test`. `make coverage` (toggles and cover points over `+test=all`) stays out of `.ci/run`. It took 77.7 minutes, two tests at a time on a shared machine.
+- `.ci/run` took 110.4 minutes (6,621 s) on two cores on revision 88783b4, against the aim of half an hour and the 60 minutes kept as the limit on two cores, and within ten minutes of the two hours after which a CI run is stopped. `make coverage-ci` took 1,784 s of it, as a line-only build of its own (about 3.4 times the CPU time of the plain `tb_top` build, because the bench's own files are instrumented too) and its 32 tests one per process. The plain build stays, because `make mutants-ci` compares against it and reuses its cached objects. `make mutants-ci` took 2,898 s, and `make elab` 1,105 s beside `make test`. Alone, `make test` takes 540 s on two cores and `make lint`, `make elab` and `make formal` 42 s, 186 s and 869 s on one core, so most of those beside-the-tests figures are time spent sharing the cores. Since then `make coverage-ci` instruments only `rtl/`, and `.ci/run` keeps lint, elab and formal running beside every target. A `.ci/run` of revision 2d84c8a on two cores took 1,359 s for `make test` with the three beside it and 1,088 s for `make coverage-ci`, but was not measured through `make mutants-ci`, so the whole-run figure above is still that of 88783b4. In `make mutants-ci`, a fault that changes the layout of the design's generated class (M30) changes a header that every generated file includes through the precompiled header, so its row recompiles the whole bench, including the bench's test tasks at -O0 (about 40% of a `tb_top` build's CPU time), while most rows take nearly every object from the cache (M01 139 of 140). `make coverage` (toggles and cover points over `+test=all`) stays out of `.ci/run`. It took 77.7 minutes, two tests at a time on a shared machine.
 - Sync at the zone table's 20 dB in the model's zone check, which starts every trial from a reset front end: the mark is found in 98.0% of 300 trials on the tanh zone at 0.9 Gb/s, and on every zone the timing holds over the whole codeword in only 47% to 87% of the trials (see the verification chapter). At the top level the same zone files find all 1,000 marks at 20 dB. The requirements give no noise level for this statistic, and 20 dB is kept as the reference.
 - The fixed-point loss was not measured under the timing chapter's five new front-end rules or on the regenerated zone files. Its figures above come from the previous rules.
 - The fixed-point loss misses 0.3 dB at both points. A split chain (floating-point detector and decoder on the bit-true front end's samples) puts the whole gap in the front end. On the tanh zone at 2.2 Gb/s with 512-byte sectors every failed sector of every chain from 25 to 28 dB is a timing slip, and the bit-true chain reaches sector failure rate 1e-2 0.76 dB and, on other seeds, 0.83 dB after the floating-point chain (95% intervals open above 0.36 and 0.33 dB). Chains with one front-end stage in floating-point form put most of it in the equalizer's applied gains, which truncate their accumulators (`W[i] = A[i] >>> 18`, loaded exactly on a step at the gate edge). Rounding them brought the gap to 0.27 dB against 0.83 dB, and loading the accumulators half a step up at the gate edge, which is the same change, to 0.03 dB against 0.40 dB on a third set of seeds (intervals open) in the model. Both runs are `make accuracy` with `ACCURACY_ARGS="--zone tanh_2g2_512 --points ... --subst ..."`, listed under Fixed-point loss in the verification chapter. The specification, the bit-true model's default and the RTL are unchanged, and the detector-BER gap is not resolved by these runs. The load half a step up was tried in the specification, model and RTL together (bit-exact, `wp_eq` +376.1 ps) and left out, because `tb_timing` `pad_run` then tracks its zero run with 0.206 bit of error against the 0.2 bit it requires (0.172 bit today), for a cause not yet found (verification chapter, Where the tanh loss comes from).
