@@ -1626,9 +1626,9 @@ test of a bench on its own.
        On revision 2d84c8a, with lint, elab and formal beside every target
        and only ``rtl/`` instrumented for coverage: ``make test`` 1,359 s
        (339 passed) with ``make lint`` 258 s, ``make elab`` 838 s and
-       ``make formal`` 949 s beside it, then ``make coverage-ci`` 1,088 s.
-       The whole run with ``make mutants-ci`` was not measured to its end on
-       that revision. Each target alone on the same cores (revision 4ca5dbf,
+       ``make formal`` 949 s beside it, then ``make coverage-ci`` 1,088 s
+       and ``make mutants-ci`` 1,928 s (38 passed), 72.9 minutes (4,375 s)
+       in all, passed. Each target alone on the same cores (revision 4ca5dbf,
        empty object cache): ``make test`` 540 s, and on one core
        ``make lint`` 42 s, ``make elab`` 186 s and ``make formal`` 869 s
      - aim of half an hour

@@ -243,7 +243,7 @@ the per-test results behind these rows.
 | Paths between units fit the 500 ps port budget that each unit's constraints assume | every unit output meets the budget that its receiver assumes, 500 ps or one of 16 budget splits stated with their reasons in the unit constraints (implementation chapter, Paths between units), with the smallest margin +21.1 ps (`wp_ldpc_enc` `enc_busy` against 250 ps), and the ten units with a split meet the clock with it. The whole linked core met the clock with +284.5 ps on every path before the splits, which do not change it. The whole linked core with the crossing report (`wp_det` and `wp_frame` of 409f109, the other units of 2ab5c4e with this revision's RTL, all eight engines, 12.8 GB, 17.8 minutes) has a worst slack of +284.5 ps inside `wp_eq`, and its worst path across a unit boundary is +382.4 ps, `wp_ldpc_dec` `dext_block[0]` into `wp_sbuf` | `make sta-core`, `make synth` | met |
 | Failing paths are fixed in the RTL, not by relaxing the clock, and every timing exception has a reason | every unit is timed at 1,667 ps. `wp_sbuf`, `wp_ldpc_dec` and `wp_det` failed at earlier revisions and were fixed in the RTL. The synthesis constraints hold one exception, the false path from `rst_n`, because the reset tree is built only at placement, and the layout constraints hold none (implementation chapter). The budget splits between units are port delays, each with its reason in the synthesis constraints. The hold failure of the `wp_wenc` layout is not fixed yet (Known issues) | `make synth`, `make pnr` | met in synthesis, missed in layout (`wp_wenc`) |
 | A release has all its features and no known data corruption or hang | the features tables list every feature of the requirements with its tests, and Features not yet complete under Known issues names only sign-off runs (layout and gate level). No data corruption or hang is known within the specification's limits. Beyond them a read gate is lost once more than 4 x 65,535 overruns wait at a full order queue, and overrun packet lengths are exact only while fewer than 256 sectors are outstanding. Progress is checked only as a bounded run | none, from the known issues | none known within the specification's limits |
-| CI of lint, test, elab, formal and mutants within half an hour | passed in 110.4 minutes (6,621 s) on two cores (`taskset -c 0,1 .ci/run` on a clean clone of revision 88783b4, with `CI=true`, other work kept off both cores): `make test` 1,939 s (339 passed) with `make lint` 301 s, `make elab` 1,105 s and `make formal` 1,433 s beside it, then `make coverage-ci` 1,784 s (32 passed, every unit at 90% of its lines or more), then `make mutants-ci` 2,898 s with the eqy proofs. After it only documents and the synthesis and layout scripts, which CI does not run, changed | `.ci/run` | missed: over half an hour, and over the 60 minutes kept as the limit for two cores |
+| CI of lint, test, elab, formal and mutants within half an hour | passed in 72.9 minutes (4,375 s) on two cores (`taskset -c 0,1 .ci/run` on a clean clone of revision 2d84c8a, with `CI=true`, other work kept off both cores), with lint, elab and formal beside every target: `make test` 1,359 s (339 passed) with `make lint` 258 s, `make elab` 838 s and `make formal` 949 s beside it, then `make coverage-ci` 1,088 s (32 passed, every unit at 90% of its lines or more), then `make mutants-ci` 1,928 s (38 passed, with the eqy proofs). Before, 110.4 minutes on revision 88783b4 | `.ci/run` | missed: over half an hour, and over the 60 minutes kept as the limit for two cores |
 | lint: Verilator `-Wall` and slang on each shipped build, every waiver with a reason | passed in `.ci/run` (208 s on two cores, revision 3ac0c0e) | `make lint` | met |
 | elab: no unintended latch, combinational loop, undriven or multiply driven net | passed in `.ci/run` (438 s on two cores, revision 3ac0c0e) | `make elab` | met |
 | test: self-checking unit and top-level tests with assertions on | 334 passed, 0 failed in `.ci/run` on revision 3ac0c0e (model self-test 236, `tb_ldpc` 15, `tb_sova` 28, `tb_timing` 25, and the 30 `tb_top` tests of `+test=ci`), with no known failure listed | `make test` | met |
@@ -291,7 +291,7 @@ Failing tests:
 
 Targets missed:
 
-- `.ci/run` took 110.4 minutes (6,621 s) on two cores on revision 88783b4, against the aim of half an hour and the 60 minutes kept as the limit on two cores, and within ten minutes of the two hours after which a CI run is stopped. `make coverage-ci` took 1,784 s of it, as a line-only build of its own (about 3.4 times the CPU time of the plain `tb_top` build, because the bench's own files are instrumented too) and its 32 tests one per process. The plain build stays, because `make mutants-ci` compares against it and reuses its cached objects. `make mutants-ci` took 2,898 s, and `make elab` 1,105 s beside `make test`. Alone, `make test` takes 540 s on two cores and `make lint`, `make elab` and `make formal` 42 s, 186 s and 869 s on one core, so most of those beside-the-tests figures are time spent sharing the cores. Since then `make coverage-ci` instruments only `rtl/`, and `.ci/run` keeps lint, elab and formal running beside every target. A `.ci/run` of revision 2d84c8a on two cores took 1,359 s for `make test` with the three beside it and 1,088 s for `make coverage-ci`, but was not measured through `make mutants-ci`, so the whole-run figure above is still that of 88783b4. In `make mutants-ci`, a fault that changes the layout of the design's generated class (M30) changes a header that every generated file includes through the precompiled header, so its row recompiles the whole bench, including the bench's test tasks at -O0 (about 40% of a `tb_top` build's CPU time), while most rows take nearly every object from the cache (M01 139 of 140). `make coverage` (toggles and cover points over `+test=all`) stays out of `.ci/run`. It took 77.7 minutes, two tests at a time on a shared machine.
+- `.ci/run` took 110.4 minutes (6,621 s) on two cores on revision 88783b4, against the aim of half an hour and the 60 minutes kept as the limit on two cores, and within ten minutes of the two hours after which a CI run is stopped. `make coverage-ci` took 1,784 s of it, as a line-only build of its own (about 3.4 times the CPU time of the plain `tb_top` build, because the bench's own files are instrumented too) and its 32 tests one per process. The plain build stays, because `make mutants-ci` compares against it and reuses its cached objects. `make mutants-ci` took 2,898 s, and `make elab` 1,105 s beside `make test`. Alone, `make test` takes 540 s on two cores and `make lint`, `make elab` and `make formal` 42 s, 186 s and 869 s on one core, so most of those beside-the-tests figures are time spent sharing the cores. Since then `make coverage-ci` instruments only `rtl/`, and `.ci/run` keeps lint, elab and formal running beside every target. A `.ci/run` of revision 2d84c8a on two cores passed in 72.9 minutes (4,375 s): `make test` 1,359 s with the three beside it, `make coverage-ci` 1,088 s and `make mutants-ci` 1,928 s, still over the 60 minutes. In `make mutants-ci`, a fault that changes the layout of the design's generated class (M30) changes a header that every generated file includes through the precompiled header, so its row recompiles the whole bench, including the bench's test tasks at -O0 (about 40% of a `tb_top` build's CPU time), while most rows take nearly every object from the cache (M01 139 of 140). `make coverage` (toggles and cover points over `+test=all`) stays out of `.ci/run`. It took 77.7 minutes, two tests at a time on a shared machine.
 - Sync at the zone table's 20 dB in the model's zone check, which starts every trial from a reset front end: the mark is found in 98.0% of 300 trials on the tanh zone at 0.9 Gb/s, and on every zone the timing holds over the whole codeword in only 47% to 87% of the trials (see the verification chapter). At the top level the same zone files find all 1,000 marks at 20 dB. The requirements give no noise level for this statistic, and 20 dB is kept as the reference.
 - The fixed-point loss was not measured under the timing chapter's five new front-end rules or on the regenerated zone files. Its figures above come from the previous rules.
 - The fixed-point loss misses 0.3 dB at both points. A split chain (floating-point detector and decoder on the bit-true front end's samples) puts the whole gap in the front end. On the tanh zone at 2.2 Gb/s with 512-byte sectors every failed sector of every chain from 25 to 28 dB is a timing slip, and the bit-true chain reaches sector failure rate 1e-2 0.76 dB and, on other seeds, 0.83 dB after the floating-point chain (95% intervals open above 0.36 and 0.33 dB). Chains with one front-end stage in floating-point form put most of it in the equalizer's applied gains, which truncate their accumulators (`W[i] = A[i] >>> 18`, loaded exactly on a step at the gate edge). Rounding them brought the gap to 0.27 dB against 0.83 dB, and loading the accumulators half a step up at the gate edge, which is the same change, to 0.03 dB against 0.40 dB on a third set of seeds (intervals open) in the model. Both runs are `make accuracy` with `ACCURACY_ARGS="--zone tanh_2g2_512 --points ... --subst ..."`, listed under Fixed-point loss in the verification chapter. The specification, the bit-true model's default and the RTL are unchanged, and the detector-BER gap is not resolved by these runs. The load half a step up was tried in the specification, model and RTL together (bit-exact, `wp_eq` +376.1 ps) and left out, because `tb_timing` `pad_run` then tracks its zero run with 0.206 bit of error against the 0.2 bit it requires (0.172 bit today), for a cause not yet found (verification chapter, Where the tanh loss comes from).
