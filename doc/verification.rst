@@ -1942,8 +1942,10 @@ test of a bench on its own.
        noiseless tanh channel at 2.2 Gb/s (``long_sync_statistic``), on each
        Lorentzian zone with EEPR4 at 26 dB (``long_sync_0g9``, ``_1g5``,
        ``_2g2``) and on each tanh zone file at 28 dB (``long_sync_tanh_0g9``,
-       ``_1g5``, ``_2g2``), bit-exact with the model in every trial, on
-       revision 430afb9
+       ``_1g5``, ``_2g2``), and at the operating points of the zone files
+       (``long_sync_op_*``), bit-exact with the model in every trial, on
+       revision 42fce73 (each test run alone with
+       ``+test=long_sync_...``)
      - 99%
      - ``make test-long``
    * - Sync mark at first opportunity with the zone files, model, 300 trials

@@ -222,7 +222,7 @@ the per-test results behind these rows.
 | Use case 1: a sector needing four global iterations every eighth sector is absorbed without stalling | hard sectors 3 and 11 in four global iterations, no stall, no cut, detector utilization 57.6% and decoder 22.7% over 176,108 cycles (`long_use_case_1_full`). Both hard sectors start their release 4.53 and end it 4.58 sector times after their gates, against the third follower's lead point at 3.95 and the architecture's estimate of about 3.8 (DR-9) | `make test-long` | met (the finish misses the estimate, see Known issues) |
 | Use case 2: bit-exact against the model over the zone table | every zone file (both sector sizes, both channels, three rates) with the scrambler on and off, data back exactly and equal to the model (`noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`), on revision 158f40c and again in the coverage run of revision eb9fa32 | `make test-full`, `make coverage` | met |
 | Use case 2: zone changes between sectors through the shadow registers | `zone_change`, `format_scrambler_switch`, `write_zone_change`, `retry_zone_change` and `apb_shadow_commit` pass on revision 158f40c and again in the coverage run of revision eb9fa32 | `make test-full`, `make coverage` | met |
-| Use case 2: sync mark at the first opportunity in at least 99% of 1,000 trials, random phase, ±0.3%, 128-bit preamble, misses printed | top level on revision 430afb9, 1,000 of 1,000 in each of 18 runs: the tanh zone files at 20 dB, at 28 dB and at their operating points (28 dB with other seeds, `long_sync_op_tanh_*`), the Lorentzian zone files at 20 dB and at their operating points (28, 22 and 24 dB), and the Lorentzian channel with EEPR4 at 26 dB, each at 0.9, 1.5 and 2.2 Gb/s (`long_sync_*`), and 1,000 of 1,000 on the noiseless channel (`long_sync_statistic`). `tb_timing` (also in `make test`) on revision 08a421a, Lorentzian with EEPR4: 1,000 of 1,000 at every rate at 26 dB, and 1,000, 999 and 1,000 at 2.2, 1.5 and 0.9 Gb/s at 20 dB, and tanh at 20 dB 997, 1,000 and 1,000. Every sync test prints its misses | `make test-long`, `make test-full` | met |
+| Use case 2: sync mark at the first opportunity in at least 99% of 1,000 trials, random phase, ±0.3%, 128-bit preamble, misses printed | top level on revision 42fce73, whose RTL, bench and zone files are this revision's (after the equalizer load and timing-loop rounding changes), 1,000 of 1,000 in each of 18 runs: the tanh zone files at 20 dB, at 28 dB and at their operating points (28 dB with other seeds, `long_sync_op_tanh_*`), the Lorentzian zone files at 20 dB and at their operating points (28, 22 and 24 dB), and the Lorentzian channel with EEPR4 at 26 dB, each at 0.9, 1.5 and 2.2 Gb/s (`long_sync_*`), and 1,000 of 1,000 on the noiseless channel (`long_sync_statistic`). `tb_timing` (also in `make test`) on revision 08a421a, Lorentzian with EEPR4: 1,000 of 1,000 at every rate at 26 dB, and 1,000, 999 and 1,000 at 2.2, 1.5 and 0.9 Gb/s at 20 dB, and tanh at 20 dB 997, 1,000 and 1,000. Every sync test prints its misses | `make test-long`, `make test-full` | met |
 | Use case 2: the same statistic in the model's zone check, which starts every trial from a reset front end (300 trials at the zone files' reference noise of 20 dB) | mark in 98.0%, 99.7% and 100% (tanh) and 99.7%, 100% and 100% (Lorentzian) at 0.9, 1.5 and 2.2 Gb/s, on revision c8a4433, whose zone files and model are this revision's | measured with `build/zones/gen_zones --check --trials 300 tests/cases/zones/*.zone` | missed on the tanh zone at 0.9 Gb/s |
 | Use case 3: the detector never emits a sequence that the branch table forbids | no violation in 322,560 decisions of `long_mtr_seams` (42 passes, 18 of them later passes) and 737,280 of `long_eepr4_seams`, nor in the first passes of every MTR test (`long_mtr_noisy`: 130,656 constrained steps and 183,568 decided LLRs). `mtr_checker_catch` shows that the checker fails on a narrower table. The long runs are of revision 430afb9, and the MTR tests of `+test=all` passed on revision 158f40c | `make test-full`, `make test-long` | met |
 | Use case 3: path memory 24 costs at most 5% in bit error rate against 64 | 3.85% over 4,000 MTR sectors (95% interval 3.21% to 4.49%, one-sided upper bound 4.39%) on revision e9982b9, before the model's end mask and carried windows, not re-measured since. 4.1% over the 300 sectors of the self-test on revision 158f40c, whose model is this revision's | `make path-memory`, `make model-selftest` | met |
