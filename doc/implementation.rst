@@ -185,33 +185,19 @@ port, while a register-to-register path is complete within the unit.
 Results
 -------
 
-Every unit was synthesized and timed with ``make synth`` on revision 2ab5c4e,
-at the slow corner and 1,667 ps. ``wp_det`` and ``wp_frame`` were synthesized
-again on revision 409f109 after their RTL changed, and their rows give that
-revision. Every other unit's RTL is unchanged since 2ab5c4e: between the two
-revisions ``git diff`` shows changes to ``rtl/wp_det.v``,
-``rtl/wp_det_jobs.v``, ``rtl/wp_frame.v`` and ``rtl/wp_frame_score.v`` only,
-and no other unit instantiates those modules. The ten units with a budget
-split (Paths between units) were timed again on the same netlists with the
-splits in place (``SYNTH_STEP=sta make synth SYNTH_UNITS=...``), and their
-rows give that timing. In those units the worst slack is now the margin of an
-output or input-to-output path against its split, and the register-to-register
-figure is given beside it. The run time is given as synthesis plus timing. For
-2ab5c4e it was measured with three units running at once on a shared machine
-under a load of 16 to 24, so it varies with the load (``wp_sbuf`` took 3,369 s
-of timing in the first run and 598 s in the second). The two units of 409f109
-ran side by side under a load of about 8. ``wp_eq`` was synthesized again on
-revision c94d55a, where its accumulators are loaded half a gain step up, and
-``wp_timing_loop`` on revision e1fc30f, where its integral step is rounded,
-one after the other under a load of about 30 (``taskset -c 2-7 make synth
-SYNTH_UNITS=...``). Their rows give those revisions.
-``wp_sbuf`` was synthesized and timed again on revision 4ca5dbf, its RTL
-unchanged, for the top-level run on its netlist (Large units). The netlist
-had the same cells, area, worst slack and TNS, the run took 593 + 511 s with
-a peak of 1,229 MB beside two other syntheses under a load of 6 to 37, and
-the row's worst path is taken from it.
+Every unit was synthesized and timed with ``make synth`` on revision bc2b037,
+at the slow corner and 1,667 ps, with the budget splits of the unit
+constraints in place (Paths between units). In the ten units with a split the
+worst slack is the margin of an output or input-to-output path against its
+split, and the register-to-register figure is given beside it. The run time
+is given as synthesis plus timing. The 17 units ran in three invocations of
+``taskset -c 2-7 make synth SYNTH_UNITS=...`` side by side on six cores of a
+shared machine, under a load average of 9 to 15, and the whole set took
+16 minutes of wall time. The times vary with the load. Cells, area, worst
+slack, TNS and worst path of every unit are the same as in the earlier runs
+of each unit's RTL at revisions 2ab5c4e, 409f109, c94d55a and e1fc30f.
 
-.. list-table:: Unit results at the slow corner, 1,667 ps, revision 2ab5c4e unless the row names another (make synth)
+.. list-table:: Unit results at the slow corner, 1,667 ps, revision bc2b037 (make synth)
    :header-rows: 1
    :widths: 13 9 9 8 7 10 7 37
 
@@ -228,8 +214,8 @@ the row's worst path is taken from it.
      - 1,636
      - 27.3
      - 0.0
-     - 39 + 10
-     - 130
+     - 7 + 4
+     - 129
      - ``s_apb_paddr[3]`` to ``met_rd_addr[1]`` against its 550 ps split.
        Register to register 1,135.4 ps
    * - ``wp_metrics``
@@ -237,7 +223,7 @@ the row's worst path is taken from it.
      - 1,512
      - 44.4
      - 0.0
-     - 21 + 10
+     - 9 + 4
      - 127
      - ``ta_snap[0]`` to ``met_rd_data[0]`` against its 150 ps split.
        Register to register 548.2 ps
@@ -246,7 +232,7 @@ the row's worst path is taken from it.
      - 595
      - 112.1
      - 0.0
-     - 26 + 19
+     - 5 + 3
      - 113
      - ``fe_cfg[5]`` to ``corr3_reg[21]``, 26 cells
    * - ``wp_interp``
@@ -254,48 +240,48 @@ the row's worst path is taken from it.
      - 6,342
      - 193.9
      - 0.0
-     - 222 + 32
-     - 345
+     - 63 + 15
+     - 347
      - ``tl_lock`` to ``step_reg_nco[19]``, 21 cells
    * - ``wp_agc``
      - 6,559
      - 851
      - 230.7
      - 0.0
-     - 52 + 23
-     - 116
+     - 7 + 3
+     - 114
      - ``ip_data[14]`` to ``g_gain[1].product[18]``, 20 cells
-   * - ``wp_timing_loop`` (e1fc30f)
+   * - ``wp_timing_loop``
      - 6,509
      - 823
      - 265.6
      - 0.0
-     - 47 + 16
-     - 118
+     - 7 + 4
+     - 117
      - ``eq_ideal[28]`` to ``g_ted[3].late[15]``, 22 cells
-   * - ``wp_eq`` (c94d55a)
+   * - ``wp_eq``
      - 97,568
      - 13,172
      - 376.1
      - 0.0
-     - 873 + 45
-     - 735
+     - 149 + 24
+     - 730
      - ``u_fdts.bits[3]`` to ``target_delay_reg[6][29]``, 26 cells
-   * - ``wp_frame`` (409f109)
+   * - ``wp_frame``
      - 78,543
      - 10,242
      - 153.8
      - 0.0
-     - 182 + 34
-     - 457
+     - 125 + 19
+     - 469
      - ``fe_cfg[161]`` to ``g_mark[1].u_score.g_lane[0].g_tap[11].g_digit[3].digit[2]``, 21 cells
    * - ``wp_sched``
      - 33,022
      - 4,566
      - 39.2
      - 0.0
-     - 245 + 25
-     - 213
+     - 37 + 9
+     - 206
      - ``job_slot`` from its flop against its 150 ps split. Register to
        register 320.9 ps
    * - ``wp_sbuf``
@@ -303,28 +289,26 @@ the row's worst path is taken from it.
      - 368,993
      - 151.8
      - 0.0
-     - 1,581 + 598
-     - 1,237
+     - 225 + 264
+     - 1,253
      - ``dwr_ready[1]`` from its flop against its 450 ps split. Register to
        register 675.9 ps
-   * - ``wp_det`` (409f109)
+   * - ``wp_det``
      - 41,055
      - 4,914
      - 38.1
      - 0.0
-     - 74 + 170
-     - 513
+     - 37 + 94
+     - 514
      - ``s_carry_valid`` of engine 2 from its flop against its 150 ps split.
-       With 500 ps on every port the worst slack is 333.5 ps (``clk`` to the
-       clock pin of a black-boxed engine, which counts as a unit output), and
-       register to register 681.0
+       Register to register 681.0 ps
    * - ``wp_sova``
      - 230,428
      - 30,053
      - 30.3
      - 0.0
-     - 2,536 + 156
-     - 1,391
+     - 373 + 65
+     - 1,397
      - ``u_out.out_head_reg[1]`` to ``m_wr_data[181]`` against its 550 ps
        split, 11 cells. ``s_seam_valid`` to ``m_table_enable`` has 44.5 ps
        against its 650 ps split. Register to register 516.6 ps, in the DDNP
@@ -334,16 +318,16 @@ the row's worst path is taken from it.
      - 109,882
      - 451.9
      - 0.0
-     - 3,047 + 1,843
-     - 3,096
+     - 451 + 218
+     - 3,047
      - ``dec_start_valid`` to ``u_edges.addr_reg[8]``, 17 cells
    * - ``wp_release``
      - 27,516
      - 7,936
      - 29.4
      - 0.0
-     - 87 + 17
-     - 506
+     - 37 + 8
+     - 510
      - ``m_axis_tready`` to ``rel_done`` against its 600 ps split.
        Register to register 706.1 ps
    * - ``wp_wenc``
@@ -351,8 +335,8 @@ the row's worst path is taken from it.
      - 6,529
      - 754.9
      - 0.0
-     - 66 + 13
-     - 147
+     - 15 + 5
+     - 148
      - ``enc_buf_en``, arriving at 650 ps, to the enable of an encoder
        buffer macro, 4 cells
    * - ``wp_ldpc_enc``
@@ -360,7 +344,7 @@ the row's worst path is taken from it.
      - 5,038
      - 21.1
      - 0.0
-     - 35 + 15
+     - 15 + 7
      - 156
      - ``enc_start`` to ``enc_busy`` against its 250 ps split, 4 cells.
        Register to register 964.0 ps
@@ -369,15 +353,16 @@ the row's worst path is taken from it.
      - 1,551
      - 29.4
      - 0.0
-     - 26 + 16
+     - 10 + 5
      - 128
      - ``out_busy`` against its 250 ps split, 4 cells. Register to register
        815.6 ps
 
 Every unit meets the clock. The source revision that ``summary.txt`` gives
-for each unit is the last commit up to 2ab5c4e that changed the unit's
-files, as defined above, and for ``wp_det`` and ``wp_frame`` the last one up to
-409f109 (43a6b56 and fbc76b3).
+for each unit is the last commit up to bc2b037 that changed the unit's files,
+as defined above, so it differs from unit to unit (for example 43a6b56 for
+``wp_det``, fbc76b3 for ``wp_frame``, c94d55a for ``wp_eq`` and e1fc30f for
+``wp_timing_loop``).
 
 Area is the cell area from Yosys, with flops mapped to ``DFFHQx4_ASAP7_75t_R``
 and macros at their Liberty area. A register name in the worst path column is
@@ -409,8 +394,7 @@ Core cell count
 
 The core is the sum of its units, with ``wp_det`` counted once for the array
 logic and ``wp_sova`` counted eight times. Every figure is from the results
-table above (``make synth``), of revision 2ab5c4e except ``wp_det`` and
-``wp_frame``, which are of 409f109.
+table above (``make synth``), of revision bc2b037.
 
 .. list-table:: Cells of the core (make synth)
    :header-rows: 1
@@ -421,7 +405,7 @@ table above (``make synth``), of revision 2ab5c4e except ``wp_det`` and
      - Share
    * - Eight detector engines (8 x 230,428)
      - 1,843,424
-     - 61.4%
+     - 61.3%
    * - ``wp_ldpc_dec``
      - 460,276
      - 15.3%
@@ -429,7 +413,7 @@ table above (``make synth``), of revision 2ab5c4e except ``wp_det`` and
      - 294,812
      - 9.8%
    * - ``wp_eq``
-     - 95,695
+     - 97,568
      - 3.2%
    * - ``wp_frame``
      - 78,543
@@ -462,10 +446,10 @@ table above (``make synth``), of revision 2ab5c4e except ``wp_det`` and
      - 10,310
      - 0.3%
    * - ``wp_agc``, ``wp_timing_loop``, ``wp_cond``
-     - 17,690
+     - 17,638
      - 0.6%
    * - Total
-     - 3,003,900
+     - 3,005,721
      - 100%
 
 The eight detector engines are about three fifths of the core. Each engine
@@ -713,8 +697,8 @@ drove 21 macro enable pins and 15 macro address pins. Every macro's enable,
 write enable and address now comes straight from flops, one copy per store and
 bank, the engine arbiters decide one cycle ahead, and the engine ready comes
 from a flop. The engine-side rule that this changes is given in the scheduler
-chapter. At revision 2ab5c4e the unit has 346.7 ps of slack with 500 ps
-port budgets, and 151.8 ps with the budget splits.
+chapter. At revision 2ab5c4e the unit had 346.7 ps of slack with 500 ps
+port budgets, and at bc2b037 it has 151.8 ps with the budget splits.
 
 ``wp_ldpc_dec`` failed by 4,076.4 ps at revision 89fbaf9 (460,272 cells), on
 the same kind of path: one AND3 drove the read enables of the 134
@@ -724,10 +708,11 @@ enable) failed by 820.4 ps. With the control copies described under Macro
 controls the unit met the clock at revision 1806eea (worst slack 355.1 ps, on
 an input path, and 670.4 ps from register to register), and its cycle counts
 are unchanged (``make bench-tb_ldpc``: 285 cycles per local iteration and
-1,960 cycles per global iteration on the 4 KiB code). At revision 2ab5c4e it
+1,960 cycles per global iteration on the 4 KiB code). At revision bc2b037 it
 has 451.9 ps. ``wp_det`` failed by 499.8 ps at revision b90d186 on the window
-dispatch, which has since been restructured, and has 333.5 ps at revisions
-2ab5c4e and 409f109 with 500 ps port budgets, and 38.1 ps with the
+dispatch, which has since been restructured. It had 333.5 ps at revision
+409f109 with 500 ps port budgets (``clk`` to the clock pin of a black-boxed
+engine, which counts as a unit output), and has 38.1 ps at bc2b037 with the
 budget splits.
 
 No unit in the results table holds an array of more than 4,096 bits outside
@@ -735,7 +720,7 @@ the RAM wrappers. The two that did, the path memory reliabilities of
 ``wp_sova`` (``u_pm.rel_reg``, 16 x 520 bits, at revision b90d186) and the
 final-pass queue of ``wp_ldpc_dec`` (``u_final.queue_reg``, 6 x 2,695 bits, at
 revision 7611062), are now kept in registers. No unit reports a large memory
-at revision 2ab5c4e, nor ``wp_det`` and ``wp_frame`` at 409f109.
+at revision bc2b037.
 
 Constant tables without a write port are not counted as memories, because
 they map to logic. ``wp_interp`` holds eight such tables of polyphase
@@ -919,14 +904,16 @@ parsed. Negative slack and late outputs are reported but do not fail the run.
 Results
 ~~~~~~~
 
-The output arrivals are of the netlists in the results table (``wp_det``
-and ``wp_frame`` of 409f109). With the splits in place no unit output
-arrives later than its budget. The boundary step lists 120 input-to-output
-paths, most of them the buses that ``wp_det`` passes between the engines and
-``wp_sbuf``, and every one of them fits the budget of its output. The
-smallest margins are these:
+The output arrivals are of the netlists in the results table, all of
+revision bc2b037 (``make sta-core``, boundary step). With the splits in place
+no unit output arrives later than its budget. The boundary step lists 120
+input-to-output paths, most of them the buses that ``wp_det`` passes between
+the engines and ``wp_sbuf``, and every one of them fits the budget of its
+output. Every margin under 35 ps is listed below. An engine output of
+``wp_det`` stands for all eight engines, whose margins differ by 0.2 ps at
+most.
 
-.. list-table:: Smallest output margins against the budget (make sta-core STA_CORE_STEPS=boundary)
+.. list-table:: Output margins under 35 ps against the budget (make sta-core)
    :header-rows: 1
    :widths: 16 24 24 12 12 12
 
@@ -990,104 +977,48 @@ smallest margins are these:
      - 618.6
      - 650
      - 31.4
+   * - ``wp_det``
+     - ``dwr_valid``
+     - engine ``m_wr_valid``
+     - 467.5
+     - 500
+     - 32.5
    * - ``wp_ldpc_enc``
      - ``buf_addr``
      - flop
      - 616.8
      - 650
      - 33.2
-   * - ``wp_sova``
-     - ``m_table_enable``
-     - ``s_seam_valid``
-     - 605.5
-     - 650
-     - 44.5
 
 The receiving side of every late split has time to spare in its unit timing:
 ``wp_wenc`` has 754.9 ps from ``enc_buf_en`` at 650 ps, ``wp_det`` at least
-414.7 ps on every input path with ``m_table_enable`` at 650 ps, and
+840.4 ps on every path from ``m_table_enable`` at 650 ps, and
 ``wp_sbuf`` at least 346.7 ps on every input path with ``dwr_data`` at 600 ps.
 
-The whole linked core was timed once, before the splits, on the same
-netlists, which the splits do not change: 3,004,840 instances, a worst slack
-of +284.5 ps on the path of the 2ab5c4e ``wp_eq`` netlist
-(``u_fdts.bits[3]`` to ``target_delay_reg[6][12]``, register to register
-inside ``wp_eq``), a TNS of 0.0 ps and 13.1 GB of resident memory. Every path
-of the core, the crossing paths included, therefore has at least 284.5 ps of
-slack.
+The whole core was timed with the crossing report on the netlists of the
+results table, all of revision bc2b037, with all eight engines and no unit
+left empty. The run (``make sta-core``, both steps, under a load average of 7
+to 10) took 11.0 minutes, of which the boundary step took 4.6 minutes and
+OpenSTA on the linked core 6.3 minutes with a peak of 12.8 GB. The linked core
+has 3,005,752 instances. Its worst slack is +269.5 ps, register to register
+inside ``wp_timing_loop`` (``early_reg[33]`` to ``err_scaled[23]``, the
+unit's own worst register-to-register path), and its TNS is 0.0 ps. The worst
+path that crosses a unit boundary is +382.4 ps, from ``wp_ldpc_dec`` to
+``wp_sbuf``. Every path of the core, the crossing paths of all eight engines
+included, therefore has at least 269.5 ps of slack.
 
-The whole core was then timed again with the crossing report, on the
-netlists of the results table as it then stood (``wp_det`` and ``wp_frame``
-of revision 409f109, every other unit of 2ab5c4e), with all
-eight engines and no unit left empty (``make sta-core``, 17.8 minutes, of which
-OpenSTA took 9.7 minutes with a peak of 12.8 GB). The worst slack is +284.5 ps
-inside ``wp_eq`` with a TNS of 0.0 ps, and the worst path that crosses a unit
-boundary is +382.4 ps, from ``wp_ldpc_dec`` to ``wp_sbuf`` (below). Every
-crossing path of the core, those of engines 1 to 7 included, has at least
-that much slack. Neither linked run was repeated with the ``wp_eq`` netlist
-of c94d55a or the ``wp_timing_loop`` netlist of e1fc30f.
-
-Before that run, when a layout run held 15 GB and the machine had 2 to 9 GB
-free, the crossing report was run on partial links that fit the free memory,
-with the other units left empty (``CORE_BOXES``) and one or none of the eight
-engines kept (``CORE_ENGINES``):
-
-.. code-block:: sh
-
-   make sta-core STA_CORE_STEPS=core CORE_ENGINES=1 CORE_BOXES="wp_ldpc_dec wp_eq"
-
-An empty unit has its ports and nothing behind them, so no path into or out of
-it is timed, and a partial link names the worst crossing path only among the
-pairs of units it holds.
-
-.. list-table:: Crossing report on partial links (make sta-core STA_CORE_STEPS=core)
-   :header-rows: 1
-   :widths: 30 12 10 12 36
-
-   * - Units left empty
-     - Instances
-     - Peak memory
-     - Worst slack (ps)
-     - Worst crossing path
-   * - ``wp_ldpc_dec``, ``wp_eq``, engines 1 to 7
-     - 835,873
-     - 3.6 GB
-     - 320.9 (inside ``wp_sched``)
-     - +521.4 ps, ``wp_ctrl`` to ``wp_cond``
-   * - ``wp_sbuf``, ``wp_ldpc_dec``, ``wp_sched``, ``wp_release``,
-       ``wp_wenc``, ``wp_ldpc_enc``, ``wp_wout``, every engine
-     - 302,620
-     - 1.4 GB
-     - 284.5 (inside ``wp_eq``)
-     - +521.4 ps, ``wp_ctrl`` to ``wp_cond``. The worst from ``wp_eq`` is
-       +656.7 ps, ``eq_ideal[28]`` into ``wp_timing_loop``
-   * - ``wp_eq``, ``wp_frame``, ``wp_interp``, ``wp_agc``, ``wp_cond``,
-       ``wp_timing_loop``, ``wp_release``, ``wp_wenc``, ``wp_ldpc_enc``,
-       ``wp_wout``, every engine
-     - 851,409
-     - 3.4 GB
-     - 320.9 (inside ``wp_sched``)
-     - +382.4 ps, ``wp_ldpc_dec`` to ``wp_sbuf``
-
-The worst crossing path found starts at ``u_final.read_ptr_reg[2]`` of
+The worst crossing path starts at ``u_final.read_ptr_reg[2]`` of
 ``wp_ldpc_dec``, leaves it on ``dext_block[0]`` at 456 ps and ends at
-``rd_req_bank_reg[3]`` of ``wp_sbuf`` at 1,264 ps, with +382.4 ps of slack.
-Its second half is the worst input path of ``wp_sbuf`` (+346.7 ps from the
-500 ps budget of ``dext_block``), and its first half is the output of
-``wp_ldpc_dec`` with the smallest margin at the boundary (469.0 ps against
-500 ps in the unit netlist). The next is +521.4 ps from the configuration flop
-``u_zone.armed_reg[517]`` of ``wp_ctrl`` through ``fe_cfg[5]`` to
-``corr3_reg[21]`` of ``wp_cond``, which is the worst path of ``wp_cond`` in
-the results table (+112.1 ps from the 500 ps budget). A third partial link
-with ``wp_ldpc_dec`` and ``wp_sbuf`` and no engines was stopped at 3.4 GB
-when the free memory fell to 1.1 GB, and was run again with ``wp_release``
-left empty as well (the third row), which has no connection to
-``wp_ldpc_dec``. Every pair of connected units is held whole in at least one
-of the three runs, except engines 1 to 7, whose paths were not timed (engine 0
-stands for their netlist, but not for the array logic of each).
-The smallest crossing slacks per pair of units over the three runs are these:
+``rd_req_bank_reg[3]`` of ``wp_sbuf`` at 1,264 ps. Its second half is the
+worst input path of ``wp_sbuf`` (+346.7 ps from the 500 ps budget of
+``dext_block``), and its first half is the output of ``wp_ldpc_dec`` with the
+smallest margin at the boundary (469.0 ps against 500 ps in the unit
+netlist). The next is +521.4 ps through ``fe_cfg[5]`` from ``wp_ctrl`` into
+``wp_cond``, whose worst path in the results table starts at that input
+(+112.1 ps from the 500 ps budget). The smallest crossing slacks per pair of
+units are these, out of the 101 pairs in ``build/sta_core/crossing.txt``:
 
-.. list-table:: Worst crossing slack per pair of units, partial links
+.. list-table:: Worst crossing slack per pair of units (make sta-core)
    :header-rows: 1
    :widths: 22 22 16 40
 
@@ -1103,7 +1034,11 @@ The smallest crossing slacks per pair of units over the three runs are these:
      - ``wp_cond``
      - 521.4
      - ``fe_cfg[5]``
-   * - ``wp_det``
+   * - ``wp_ctrl``
+     - ``wp_frame``
+     - 558.4
+     - ``fe_cfg[162]``
+   * - ``wp_det`` array
      - ``wp_metrics``
      - 558.7
      - ``det_lowrel_inc[0]``
@@ -1111,10 +1046,6 @@ The smallest crossing slacks per pair of units over the three runs are these:
      - ``wp_metrics``
      - 567.8
      - ``met_snap``
-   * - ``wp_ctrl``
-     - ``wp_frame``
-     - 576.1
-     - ``fe_cfg[160]``
    * - ``wp_frame``
      - ``wp_metrics``
      - 588.4
@@ -1127,27 +1058,61 @@ The smallest crossing slacks per pair of units over the three runs are these:
      - ``wp_metrics``
      - 596.3
      - ``dec_done_stalls[1]``
+   * - ``wp_sova`` (engine 1)
+     - ``wp_det`` array
+     - 623.7
+     - ``m_busy``
+   * - ``wp_sched``
+     - ``wp_metrics``
+     - 625.9
+     - ``met_sec_valid``
+   * - ``wp_ctrl``
+     - ``wp_interp``
+     - 626.8
+     - ``fe_cfg[24]``
+   * - ``wp_release``
+     - ``wp_sched``
+     - 627.9
+     - ``rel_ready``
+   * - ``wp_interp``
+     - ``wp_agc``
+     - 637.3
+     - ``ip_data[8]``
    * - ``wp_ldpc_dec``
      - ``wp_sched``
      - 641.2
      - ``dec_iter_cycles[2]``
-   * - ``wp_sova`` (engine 0)
-     - ``wp_det``
-     - 662.6
-     - ``m_busy``
+   * - ``wp_eq``
+     - ``wp_timing_loop``
+     - 645.7
+     - ``eq_data[19]``
    * - ``wp_ldpc_enc``
      - ``wp_wenc``
      - 811.1
      - ``buf_addr[4]``
 
+The other engines reach the array logic with +648.7 ps (engine 0) to
++813.6 ps (engine 7) on ``m_busy``.
+
 The budgets bound each unit's timing on its own, and the linked core times
 the real arrivals. A flop output that feeds another unit arrives at about
-100 ps, far ahead of the 500 ps budget, so the crossing paths in the partial
-links have more slack than the unit timing gives the same paths, as the worst
-one shows. The split
-outputs keep their margin in the core too (``buf_addr`` +811.1 ps). The split
-ports themselves carry the smallest margins of the unit timing, 21.1 to
-44.5 ps.
+100 ps, far ahead of the 500 ps budget, so the crossing paths in the linked
+core have more slack than the unit timing gives the same paths, as the worst
+one shows. The split outputs keep their margin in the core too (``buf_addr``
++811.1 ps). The split ports themselves carry the smallest margins of the unit
+timing, 21.1 to 44.5 ps.
+
+When less memory is free, the core step can be run on a partial link, with
+units left empty (``CORE_BOXES``) and fewer engines kept (``CORE_ENGINES``):
+
+.. code-block:: sh
+
+   make sta-core STA_CORE_STEPS=core CORE_ENGINES=1 CORE_BOXES="wp_ldpc_dec wp_eq"
+
+An empty unit has its ports and nothing behind them, so no path into or out of
+it is timed, and a partial link names the worst crossing path only among the
+pairs of units it holds. The command above linked 835,873 instances in
+3.6 GB at revision 2ab5c4e.
 
 Layout
 ------

@@ -238,9 +238,9 @@ the per-test results behind these rows.
 | Corner case: the interpolator skipping a sample at a window edge | the cover bin `interp_skip_window_edge` is hit in the coverage run of revision eb9fa32 (by `clean_0g9_512` and `clean_1g5_512` in the test plan), and `tb_timing` `instants` passes in `make test-full` on revision 158f40c | `make coverage`, `make test-full` | met |
 | Corner case: iteration budget exhausted while the buffer is full | the cover bin `budget_buffer_full` is hit in the coverage run of revision eb9fa32 (by `hold_cut` and `metrics_events` in the test plan), and both tests pass on revision 158f40c | `make coverage`, `make test-full` | met |
 | Corner case: a zone change with a retry pending | `retry_zone_change` and `hold_retry` pass on revision 158f40c, and the cover bin `retry_zone_change` is hit in the coverage run of revision eb9fa32 | `make test-full`, `make coverage` | met |
-| One 600 MHz clock (1,667 ps) at the slow corner | all 17 units meet it, `wp_det` and `wp_frame` on revision 409f109, where they were synthesized again after their RTL changed, and every other unit on revision 2ab5c4e, its RTL unchanged since, with the budget splits between units in their constraints. Where a unit has a split, its worst slack is the margin of a port against the split, from +21.1 ps (`wp_ldpc_enc` `enc_busy`) to +44.4 ps (`wp_metrics`) in eight units, +151.8 ps in `wp_sbuf` and +754.9 ps in `wp_wenc`. The other units have +112.1 ps (`wp_cond`) to +451.9 ps (`wp_ldpc_dec`), with `wp_frame` at +153.8 ps. ACS slice 1,206 ps (slack +434 ps) with the loop closed through the path memory | `make synth`, `TOP=wp_acs_loop make acs-slice` | met |
-| The full-size design is synthesized and timed | every unit synthesized, `wp_det` and `wp_frame` on revision 409f109 and the others on 2ab5c4e with unchanged RTL (3,003,900 cells with the eight engines counted), and the unit netlists linked under `wp_top` (3,004,840 instances with the 2ab5c4e netlists, macros as Liberty models) and timed as one at the slow corner with one ideal 1,667 ps clock and 500 ps core port budgets: worst slack +284.5 ps (inside `wp_eq`), TNS 0.0 ps, 13.1 GB resident, and the same worst slack again with the `wp_det` and `wp_frame` netlists of 409f109 (12.8 GB). The flattened top level is not synthesized, because it needs more than 13 GB | `make synth`, `make sta-core` | met for the linked unit netlists |
-| Paths between units fit the 500 ps port budget that each unit's constraints assume | every unit output meets the budget that its receiver assumes, 500 ps or one of 16 budget splits stated with their reasons in the unit constraints (implementation chapter, Paths between units), with the smallest margin +21.1 ps (`wp_ldpc_enc` `enc_busy` against 250 ps), and the ten units with a split meet the clock with it. The whole linked core met the clock with +284.5 ps on every path before the splits, which do not change it. The whole linked core with the crossing report (`wp_det` and `wp_frame` of 409f109, the other units of 2ab5c4e with this revision's RTL, all eight engines, 12.8 GB, 17.8 minutes) has a worst slack of +284.5 ps inside `wp_eq`, and its worst path across a unit boundary is +382.4 ps, `wp_ldpc_dec` `dext_block[0]` into `wp_sbuf` | `make sta-core`, `make synth` | met |
+| One 600 MHz clock (1,667 ps) at the slow corner | all 17 units meet it on revision bc2b037, with the budget splits between units in their constraints. Where a unit has a split, its worst slack is the margin of a port against the split, from +21.1 ps (`wp_ldpc_enc` `enc_busy`) to +44.4 ps (`wp_metrics`) in eight units, +151.8 ps in `wp_sbuf` and +754.9 ps in `wp_wenc`. The other units have +112.1 ps (`wp_cond`) to +451.9 ps (`wp_ldpc_dec`), with `wp_frame` at +153.8 ps. ACS slice 1,206 ps (slack +434 ps) with the loop closed through the path memory | `make synth`, `TOP=wp_acs_loop make acs-slice` | met |
+| The full-size design is synthesized and timed | every unit synthesized on revision bc2b037 (3,005,721 cells with the eight engines counted, 16 minutes of wall time in three parallel runs at a load of 9 to 15), and the unit netlists of that revision linked under `wp_top` (3,005,752 instances, macros as Liberty models) and timed as one at the slow corner with one ideal 1,667 ps clock and 500 ps core port budgets: worst slack +269.5 ps (register to register inside `wp_timing_loop`), TNS 0.0 ps, 12,829 MB peak, 11.0 minutes for both steps. The flattened top level is not synthesized, because it needs more than 13 GB | `make synth`, `make sta-core` | met for the linked unit netlists |
+| Paths between units fit the 500 ps port budget that each unit's constraints assume | every unit output meets the budget that its receiver assumes, 500 ps or one of 16 budget splits stated with their reasons in the unit constraints (implementation chapter, Paths between units), with the smallest margin +21.1 ps (`wp_ldpc_enc` `enc_busy` against 250 ps). Every one of the 120 input-to-output paths fits its budget, and the ten units with a split meet the clock with it. The whole linked core with the crossing report (every netlist of revision bc2b037, all eight engines) has a worst slack of +269.5 ps inside `wp_timing_loop`, and its worst path across a unit boundary is +382.4 ps, `wp_ldpc_dec` `dext_block[0]` into `wp_sbuf` | `make sta-core`, `make synth` | met |
 | Failing paths are fixed in the RTL, not by relaxing the clock, and every timing exception has a reason | every unit is timed at 1,667 ps. `wp_sbuf`, `wp_ldpc_dec` and `wp_det` failed at earlier revisions and were fixed in the RTL. The synthesis constraints hold one exception, the false path from `rst_n`, because the reset tree is built only at placement, and the layout constraints hold none (implementation chapter). The budget splits between units are port delays, each with its reason in the synthesis constraints. The hold failure of the `wp_wenc` layout is not fixed yet (Known issues) | `make synth`, `make pnr` | met in synthesis, missed in layout (`wp_wenc`) |
 | A release has all its features and no known data corruption or hang | the features tables list every feature of the requirements with its tests, and Features not yet complete under Known issues names only sign-off runs (layout and gate level). No data corruption or hang is known within the specification's limits. Beyond them a read gate is lost once more than 4 x 65,535 overruns wait at a full order queue, and overrun packet lengths are exact only while fewer than 256 sectors are outstanding. Progress is checked only as a bounded run | none, from the known issues | none known within the specification's limits |
 | CI of lint, test, elab, formal and mutants within half an hour | passed in 72.9 minutes (4,375 s) on two cores (`taskset -c 0,1 .ci/run` on a clean clone of revision 2d84c8a, with `CI=true`, other work kept off both cores), with lint, elab and formal beside every target: `make test` 1,359 s (339 passed) with `make lint` 258 s, `make elab` 838 s and `make formal` 949 s beside it, then `make coverage-ci` 1,088 s (32 passed, every unit at 90% of its lines or more), then `make mutants-ci` 1,928 s (38 passed, with the eqy proofs). Before, 110.4 minutes on revision 88783b4 | `.ci/run` | missed: over half an hour, and over the 60 minutes kept as the limit for two cores |
@@ -270,7 +270,7 @@ branch after a merge of revision
 are from an earlier revision.
 
 The synthesis figures are per unit, before placement, and of revision
-2ab5c4e, except those of `wp_det` and `wp_frame`, which are of 409f109. The SNR of the channel model is
+bc2b037. The SNR of the channel model is
 10 log10 of one over the total noise power (DC offset, jitter and white noise
 together), with the tanh saturation level or the Lorentzian pulse peak as one.
 
