@@ -475,8 +475,8 @@ both paths of the bit-true front end. The baseline loop takes its first error
 from samples 200 cycles into the gate and holds a step that would take its
 correction further than one ADC step from zero, where every sweep sector
 starts. The 4-step bound of the DC correction is not copied, because it is a
-fixed-point limit. The loss figures in the README were measured before these
-rules and have not been measured again.
+fixed-point limit. The loss figures under Measured loss were taken with these
+rules.
 
 Earlier revisions of the floating-point front end decided bit by bit and
 fitted the rotation of a trained beat to the 16 samples that end two samples
@@ -985,179 +985,119 @@ accuracy sweep on the tanh zone file, where the chain with the load half a
 step up lost fewer sectors (see the table above), and of the earlier scan in
 the bit-true model (27 against 35 slips in 1,000 sectors at 24 dB, 105
 against 116 at 22 dB). The bench's settings are not a tuned zone, but the
-difference is not explained. Every loss figure in this section predates both
-changes, so the accuracy sweep must be run again before the load can be
-judged.
+difference is not explained. On the zone file with both changes in place the
+sweep again finds the load half a step up better: on 3,000 sectors at each of
+24, 25, 26 and 27 dB the bit-true chain failed 100, 45, 18 and 6 sectors and
+the chain with the load on a step 126, 70, 26 and 13 (``make accuracy
+ACCURACY_ARGS="--workers 5 --zone tanh_2g2_512 --points 24,25,26,27 --sectors
+3000 --seed-base 8000000 --subst tapstep"``, revision 297c843, whose model is
+this revision's).
 
-The table gives the main run of the tanh zone at 2.2 Gb/s with 512-byte
-sectors (``make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"``, three
-workers on a shared machine). Its budget of 2,000 CPU seconds kept 16% of
-the sectors the pilot asked for.
+Measured loss
+~~~~~~~~~~~~~
+
+The figures below were measured on revision 42fce73, whose model is this
+revision's, with the load half a step up and the rounded integral step. Each
+run used five workers on a machine shared with other builds. Every failed
+sector of every chain at every point of the tanh and Lorentzian runs was a
+timing slip. No chain lost a mark, and the split chain failed the same
+sectors as the bit-true chain, so the whole gap is in the front end.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 10 10 10 10 10 10 10 10 10
+   :widths: 22 10 12 12 22 22
 
-   * - SNR
-     - Sectors
-     - FER fixed
-     - FER float
-     - FER before ADC
-     - FER split
-     - BER fixed
-     - BER float
-     - BER before ADC
-     - BER split
-   * - 25 dB
-     - 1,038
-     - 0.072
-     - 0.057
-     - 0.048
-     - 0.072
-     - 3.3e-2
-     - 2.6e-2
-     - 2.2e-2
-     - 3.3e-2
-   * - 26 dB
-     - 1,038
-     - 0.036
-     - 0.027
-     - 0.037
-     - 0.036
-     - 1.6e-2
-     - 1.2e-2
-     - 1.6e-2
-     - 1.6e-2
-   * - 27 dB
-     - 1,038
-     - 0.034
-     - 0.029
-     - 0.027
-     - 0.034
-     - 1.5e-2
-     - 1.3e-2
-     - 1.2e-2
-     - 1.5e-2
-   * - 28 dB
-     - 1,038
-     - 0.042
-     - 0.027
-     - 0.030
-     - 0.042
-     - 1.9e-2
-     - 1.2e-2
-     - 1.3e-2
-     - 1.9e-2
-   * - 29 dB
-     - 100
-     - 0.010
-     - 0.020
-     - 0
-     - 0.010
-     - 4.7e-3
-     - 8.9e-3
-     - 2.2e-4
-     - 4.7e-3
-   * - 30 dB
-     - 100
-     - 0.020
-     - 0.010
-     - 0
-     - 0.020
-     - 8.5e-3
-     - 4.3e-3
-     - 1.7e-4
-     - 8.5e-3
-   * - 31 dB
-     - 665
-     - 0.014
-     - 0.0090
-     - 0.0030
-     - 0.014
-     - 6.2e-3
-     - 4.2e-3
-     - 1.6e-3
-     - 6.2e-3
-   * - 32 dB
-     - 1,038
-     - 0.015
-     - 0.018
-     - 0.017
-     - 0.015
-     - 7.3e-3
-     - 8.4e-3
-     - 8.0e-3
-     - 7.3e-3
-   * - 33 dB
-     - 1,038
-     - 0.028
-     - 0.021
-     - 0.0077
-     - 0.028
-     - 1.3e-2
-     - 9.6e-3
-     - 3.8e-3
-     - 1.3e-2
-   * - 34 dB
-     - 1,038
-     - 0.025
-     - 0.021
-     - 0.013
-     - 0.025
-     - 1.2e-2
-     - 9.7e-3
-     - 6.3e-3
-     - 1.2e-2
-   * - 35 dB
-     - 1,038
-     - 0.015
-     - 0.013
-     - 0.0096
-     - 0.015
-     - 7.2e-3
-     - 6.0e-3
-     - 4.6e-3
-     - 7.2e-3
+   * - Zone
+     - Target
+     - Bit-true
+     - Floating point
+     - Gap (95% interval)
+     - Run
+   * - tanh 2.2 Gb/s, 512 bytes
+     - FER 1e-2
+     - 25.53 dB
+     - 25.40 dB
+     - 0.13 dB (-0.02 to 0.29)
+     - main run, 6,377 sectors at each of 24 to 27 dB
+   * - tanh 2.2 Gb/s, 512 bytes
+     - BER 1e-3
+     - 26.90 dB
+     - 26.64 dB
+     - 0.25 dB (0.06 to 0.47)
+     - points run, 10,000 sectors at each of 26 to 29 dB
+   * - Lorentzian EEPR4 2.2 Gb/s, 512 bytes
+     - FER 1e-2
+     - 22.71 dB
+     - 23.29 dB
+     - -0.58 dB (-0.89 to -0.24)
+     - points run, 5,000 sectors at each of 21 to 27 dB
+   * - Lorentzian EEPR4 2.2 Gb/s, 512 bytes
+     - BER 1e-3
+     - 24.43 dB
+     - 24.96 dB
+     - -0.54 dB (-1.21 to -0.16)
+     - same run
+   * - tanh 2.2 Gb/s, 4 KiB
+     - FER 1e-2
+     - 25.60 dB
+     - 25.30 dB
+     - 0.30 dB (0.08 to open)
+     - main run, 3,075 sectors at each of 25 to 28 dB
+   * - tanh 2.2 Gb/s, 4 KiB
+     - BER 1e-3
+     - 27.34 dB
+     - 27.18 dB
+     - 0.17 dB (0.03 to 0.74, open)
+     - same run
 
-No chain of this zone crosses either target, so all four of its checks fail
-and no gap can be given. Every chain, including the floating-point chain
-before the ADC, has a floor of 1% to 3% failed sectors from 26 to 35 dB, and
-its detector BER stays near 1e-2 with it. No sector lost its sync mark. The
-failed sectors carry first-pass errors in several percent of their bits,
-which is a timing slip, not detector noise. Because the floor is the same
-with and without quantization, it comes from the front-end algorithm as
-specified, not from the fixed-point datapath.
+The main run of the tanh zone with 512-byte sectors is ``make accuracy
+ACCURACY_ARGS="--workers 5 --budget 12000 --zone tanh_2g2_512 --subst
+tapstep"`` (13.5 minutes). Its pilot planned 6,377 sectors at each of 24 to
+27 dB (5,258 CPU seconds, within the budget). The bit-true chain failed 224,
+104, 41 and 10 sectors there, the floating-point chain 226, 95, 35 and 6, and
+the chain with the load on a step 275, 140, 63 and 16. Its detector BER crossing came out at 26.85 dB against 26.61 dB,
+a gap of 0.25 dB, with an interval open above, because the plan's top point
+lay just past the bit-true crossing. The points run on new seeds
+(``--workers 5 --zone tanh_2g2_512 --points 26,27,28,29 --sectors 10000
+--seed-base 11000000``, 18 minutes) closes that interval and gives the BER
+row. The 6-bit ADC costs 0.33 dB (0.17 to 0.54) at FER 1e-2 and 0.22 dB (0.04
+to 0.45) at BER 1e-3 on this zone. The chain with the load on a step
+(``tapstep``) crosses FER 1e-2 at 25.98 dB, 0.59 dB (0.36 to 0.79) after the
+floating-point chain, so the load half a step up closes 0.46 dB (0.23 to
+0.65) of the loss. Both tanh gaps are below 0.3 dB. The FER interval lies
+within it, and the BER interval reaches 0.47 dB, so that target is met on the
+estimate but not shown at 95%.
 
-The mark gear causes it. The sweep program was run on copies of the zone file
-with 150 sectors at each of 28, 30, 32 and 34 dB. With MRK_LEN 0 the
-bit-true chain failed 2.7%, 1.3%, 0 and 0, and the floating-point chain
-2.7%, 0.7%, 0 and 0. With BLC_SHIFT 0 and the mark gear on, they failed
-4.7%, 2.0%, 2.0% and 1.3%, and 4.0%, 2.0%, 2.7% and 0. The tanh zone at
-0.9 Gb/s, whose zone file has MRK_LEN 0, shows no floor in its pilot (no
-failure in 120 sectors from 28 to 34 dB), and there both chains cross BER
-1e-3 at 28.6 dB with a gap of 0.03 dB (95% interval -0.15 to 0.21 dB, 30
-sectors a point).
+The Lorentzian zone ran as ``make accuracy ACCURACY_ARGS="--workers 5 --zone
+lorentz_2g2_512 --points 21,22,23,24,25,26,27 --sectors 5000 --seed-base
+9000000"`` (28 minutes), because its pilot's plan ended at 25 dB and did not
+bracket detector BER 1e-3. Here the bit-true chain is better than the
+floating-point chain by more than 0.3 dB at both targets. From 23 to 27 dB it
+failed 35, 24, 4, 2 and 0 sectors of 5,000, against 61, 31, 11, 6 and 2 in
+the floating-point chain from the ADC codes and 53, 31, 6, 3 and 2 before the
+ADC, all slips. The floating-point front end therefore still slips more often
+than the bit-true one on this zone, though far less than before its
+correction, and it is no tight bound there. The sweep's checks fail a gap
+beyond 0.3 dB either way, so both gap checks of this zone fail. The same run
+on the earlier front-end rules (revision 4ca5dbf, plan from its pilot, 21 to
+25 dB) gave a FER gap of -0.01 dB (-0.24 to 0.23), so the two changes moved
+the bit-true chain ahead of the reference.
 
-The 4 KiB tanh zone at 2.2 Gb/s ran 1,732 sectors from 24 to 34 dB (100 or
-258 a point, 4% of what its pilot asked for). Its bit-true chain crossed
-detector BER 1e-3 at 33.46 dB and the floating-point chain at 33.21 dB, a gap
-of 0.25 dB (95% interval 0.10 to 2.12 dB), and sector failure rate 1e-2 at
-33.64 and 31.42 dB, a gap of 2.21 dB (0.27 to 4.98 dB). Both crossings lie
-behind the same floor, which here reaches 3% to 8% of sectors in the
-bit-true chain at 31 to 33 dB, and no interval is within +-0.3 dB. In a rerun
-of 40 sectors at 30 and 32 dB on other seeds, the zone as committed failed 1
-sector in each chain, with the taps held (``--frozen``) 2 in the bit-true and
-3 in the floating-point chain, and with MRK_LEN 0 none.
-
-The Lorentzian zone with EEPR4 at 2.2 Gb/s (MRK_LEN 4, BLC_SHIFT 0) ran
-15,183 sectors from 21 to 25 dB (52% of its pilot's request) and meets the
-target at both points. The bit-true chain crossed detector BER 1e-3 at
-24.11 dB against 24.13 dB, a gap of -0.01 dB (95% interval -0.39 to 0.34 dB,
-open, so its resolution check fails), and sector failure rate 1e-2 at 22.91
-dB in both chains, a gap of 0.00 dB (-0.17 to 0.17 dB). The ADC costs 0.12 dB
-and 0.23 dB there (0.04 to 0.42 dB at the failure rate). The whole run
-reported 4 checks passed and 8 failed, and took about 100 minutes on three
-workers.
+The 4 KiB tanh zone ran as ``make accuracy ACCURACY_ARGS="--workers 5
+--budget 15000 --zone tanh_2g2_4k"`` (37 minutes of main run). Its plan
+needed 23,690 CPU seconds, so the budget kept 63% of the sectors (100 at
+24 dB and 3,075 at each of 25 to 28 dB) and widened each interval about 1.26
+times. Both gaps are within 0.3 dB on the estimate, but neither interval
+closes above, because the plan's top point lies close to the crossings. On
+this zone the bit-true chain and the floating-point chain slip in about the
+same number of sectors (49 and 41 at 25 dB, 16 and 16 at 26 dB, 7 and 7 at
+27 dB), and the difference is sectors in which the bit-true front end finds
+no mark: 10, 4, 3 and 1 at 25 to 28 dB against none in the floating-point
+chain. No 512-byte sector of either zone lost its mark, and why the 4 KiB
+sectors do was not investigated. The gain test of the cause table flags
+nearly every decoded 4 KiB sector in every chain alike, because over a 4 KiB
+codeword the gain leaves its mean over the first 512 bits by more than 20%.
+That limit suits the 512-byte sectors only, and those flags are no failure.
 
 Branch-table checker
 --------------------
@@ -2057,52 +1997,60 @@ test of a bench on its own.
        machine)
      -
      - ``make ram-macros``
-   * - Fixed-point loss, front end included, tanh 2.2 Gb/s, 512 bytes, 9,169
-       sectors from 25 to 35 dB (three workers, 2,000 CPU seconds a zone),
-       previous front-end rules and zone files, not rerun
-     - no crossing of either target in any chain: a floor of 1% to 3% failed
-       sectors and a detector BER near 1e-2 from 26 to 35 dB, before the ADC
-       as well, caused by the mark gear (MRK_LEN 0 gave no failure in 300
-       sectors at 32 and 34 dB)
+   * - Fixed-point loss, tanh 2.2 Gb/s, 512 bytes, with the accumulators
+       loaded half a step up and the rounded integral step (revision 42fce73)
+     - 0.13 dB at sector failure rate 1e-2 (95% interval -0.02 to 0.29),
+       6,377 sectors at each of 24 to 27 dB; 0.25 dB at detector BER 1e-3
+       (0.06 to 0.47), 10,000 sectors at each of 26 to 29 dB; every failure a
+       timing slip (see Measured loss)
      - 0.3 dB
-     - ``make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"``
-   * - Fixed-point loss, tanh 2.2 Gb/s, 4 KiB, 1,732 sectors from 24 to 34 dB
-       (same run), previous front-end rules and zone files, not rerun
-     - 0.25 dB at detector BER 1e-3 (95% interval 0.10 to 2.12); 2.21 dB at
-       sector failure rate 1e-2 (0.27 to 4.98); both crossings behind the same
-       floor
+     - ``make accuracy ACCURACY_ARGS="--workers 5 --budget 12000 --zone
+       tanh_2g2_512 --subst tapstep"`` and ``make accuracy
+       ACCURACY_ARGS="--workers 5 --zone tanh_2g2_512 --points 26,27,28,29
+       --sectors 10000 --seed-base 11000000"``
+   * - Fixed-point loss, tanh 2.2 Gb/s, 4 KiB, 3,075 sectors at each of 25
+       to 28 dB, 63% of the plan (revision 42fce73)
+     - 0.30 dB at sector failure rate 1e-2 (95% interval 0.08 dB to open) and
+       0.17 dB at detector BER 1e-3 (0.03 to 0.74, open); the bit-true front
+       end loses the mark in 18 sectors where the floating-point chain loses
+       none
      - 0.3 dB
-     - ``make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"``
-   * - Fixed-point loss, Lorentzian EEPR4 2.2 Gb/s, 512 bytes, 15,183 sectors
-       from 21 to 25 dB (same run), previous front-end rules and zone files,
-       not rerun
-     - -0.01 dB at detector BER 1e-3 (95% interval -0.39 to 0.34, open); 0.00
-       dB at sector failure rate 1e-2 (-0.17 to 0.17); ADC cost 0.12 and 0.23
-       dB
+     - ``make accuracy ACCURACY_ARGS="--workers 5 --budget 15000 --zone
+       tanh_2g2_4k"``
+   * - Fixed-point loss, Lorentzian EEPR4 2.2 Gb/s, 512 bytes, 5,000 sectors
+       at each of 21 to 27 dB (revision 42fce73)
+     - -0.58 dB at sector failure rate 1e-2 (95% interval -0.89 to -0.24) and
+       -0.54 dB at detector BER 1e-3 (-1.21 to -0.16): the bit-true chain is
+       ahead, because the floating-point front end slips more often on this
+       zone
      - 0.3 dB
-     - ``make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"``
-   * - Fixed-point loss at detector BER 1e-3 in the pilots of the slower tanh
-       zones (30 sectors a point), previous front-end rules and zone files,
-       not rerun
-     - 0.03 dB at 0.9 Gb/s (95% interval -0.15 to 0.21), -0.07 dB at 1.5 Gb/s
-       (-0.73 to 0.79); ADC cost 0.35 and 0.20 dB; neither pilot resolves
-       sector failure rate 1e-2
+     - ``make accuracy ACCURACY_ARGS="--workers 5 --zone lorentz_2g2_512
+       --points 21,22,23,24,25,26,27 --sectors 5000 --seed-base 9000000"``
+   * - Fixed-point loss in the pilots of the slower zones, 60 sectors a point
+       from 18 to 34 dB (revision 42fce73)
+     - at detector BER 1e-3: tanh 0.19 dB at 0.9 Gb/s and 0.17 dB at 1.5
+       Gb/s, Lorentzian -0.06 and -0.67 dB; at sector failure rate 1e-2: tanh
+       1.65 and 0.27 dB, Lorentzian -0.27 and 0.27 dB. A pilot of 60 sectors
+       a point cannot see a rate of 1e-2 and takes the first point without a
+       failure as the crossing, so its intervals are open or wide (tanh
+       0.9 Gb/s FER 0.00 to 2.19 dB) and these figures are coarse
      - 0.3 dB
-     - measured with ``build/accuracy/wp_accuracy tests/cases --zone
-       tanh_0g9_512 --pilot --pilot-sectors 30`` (and ``tanh_1g5_512``), after
-       ``make accuracy`` built it
+     - ``make accuracy ACCURACY_ARGS="--workers 2 --zone tanh_0g9_512
+       --pilot"`` (and ``tanh_1g5_512``, ``lorentz_0g9_512``,
+       ``lorentz_1g5_512``)
    * - Fixed-point loss at sector failure rate 1e-2 by front-end stage, tanh
-       2.2 Gb/s, 512 bytes, 1,500 sectors at each of 25 to 28 dB, on the
-       current rules and zone files, with the seeds of the points then 1,000
-       apart (see Where the tanh loss comes from)
+       2.2 Gb/s, 512 bytes, 1,500 sectors at each of 25 to 28 dB, with the
+       accumulators loaded on a step and the integral step truncated, as
+       before the fix, and the seeds of the points then 1,000 apart (see
+       Where the tanh loss comes from)
      - gap 0.76 dB (95% interval 0.36 dB to open), every failure a timing
        slip; the floating-point equalizer filter closes 0.53 dB (0.16 to
        1.13), every other stage alone at most 0.21 dB
      - 0.3 dB
      - ``make accuracy ACCURACY_ARGS="--zone tanh_2g2_512 --points
        25,26,27,28 --sectors 1500 --subst all,float --workers 3"``
-   * - The same with the equalizer gains rounded from their accumulators, a
-       proposed change that is not in the specification, 1,400 sectors at
+   * - The same with the equalizer gains rounded from their accumulators, the
+       change that the load half a step up now makes, 1,400 sectors at
        each of 25 to 27 dB on other seeds
      - gap 0.27 dB against 0.83 dB for the bit-true chain, intervals open
      - 0.3 dB
@@ -2110,7 +2058,8 @@ test of a bench on its own.
        --sectors 1400 --seed-base 5000000 --subst filter,tapround,tapwide
        --workers 3"``
    * - The same with the accumulators loaded half a step up, 1,500 sectors at
-       each of 25 to 27 dB on a third set of seeds
+       each of 25 to 27 dB on a third set of seeds, before that load became
+       the rule (``tapcentre`` now equals the bit-true chain)
      - gap 0.03 dB (95% interval -0.25 dB to open) against 0.40 dB (0.03 dB
        to open) for the bit-true chain
      - 0.3 dB

@@ -226,11 +226,11 @@ the per-test results behind these rows.
 | Use case 2: the same statistic in the model's zone check, which starts every trial from a reset front end (300 trials at the zone files' reference noise of 20 dB) | mark in 98.0%, 99.7% and 100% (tanh) and 99.7%, 100% and 100% (Lorentzian) at 0.9, 1.5 and 2.2 Gb/s, on revision c8a4433, whose zone files and model are this revision's | measured with `build/zones/gen_zones --check --trials 300 tests/cases/zones/*.zone` | missed on the tanh zone at 0.9 Gb/s |
 | Use case 3: the detector never emits a sequence that the branch table forbids | no violation in 322,560 decisions of `long_mtr_seams` (42 passes, 18 of them later passes) and 737,280 of `long_eepr4_seams`, nor in the first passes of every MTR test (`long_mtr_noisy`: 130,656 constrained steps and 183,568 decided LLRs). `mtr_checker_catch` shows that the checker fails on a narrower table. The long runs are of revision 430afb9, and the MTR tests of `+test=all` passed on revision 158f40c | `make test-full`, `make test-long` | met |
 | Use case 3: path memory 24 costs at most 5% in bit error rate against 64 | 3.85% over 4,000 MTR sectors (95% interval 3.21% to 4.49%, one-sided upper bound 4.39%) on revision e9982b9, before the model's end mask and carried windows, not re-measured since. 4.1% over the 300 sectors of the self-test on revision 158f40c, whose model is this revision's | `make path-memory`, `make model-selftest` | met |
-| Use case 4: within 0.3 dB of the floating-point model at detector BER 1e-3 | tanh 2.2 Gb/s, 512 bytes: no crossing in any chain, behind a floor of 1% to 3% failed sectors. Tanh 2.2 Gb/s, 4 KiB: 0.25 dB (95% interval 0.10 to 2.12). Lorentzian EEPR4 2.2 Gb/s: -0.01 dB (-0.39 to 0.34, open). Pilots of the slower tanh zones: 0.03 dB at 0.9 Gb/s, -0.07 dB at 1.5 Gb/s. All on the previous front-end rules and zone files | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` | missed on the previous rules, not measured on this revision |
-| Use case 4: within 0.3 dB at LDPC sector failure rate 1e-2 | tanh 2.2 Gb/s, 512 bytes: no crossing. Tanh 2.2 Gb/s, 4 KiB: 2.21 dB (0.27 to 4.98). Lorentzian EEPR4 2.2 Gb/s: 0.00 dB (-0.17 to 0.17). The pilots do not resolve 1e-2. Previous front-end rules and zone files | `make accuracy ACCURACY_ARGS="--workers 3 --budget 2000"` | missed on the previous rules, not measured on this revision |
+| Use case 4: within 0.3 dB of the floating-point model at detector BER 1e-3 | tanh 2.2 Gb/s, 512 bytes: 0.25 dB (95% interval 0.06 to 0.47), 26.90 against 26.64 dB on 10,000 sectors at each of 26 to 29 dB. Lorentzian EEPR4 2.2 Gb/s, 512 bytes: the bit-true chain crosses 0.54 dB before the floating-point chain (-1.21 to -0.16), because the floating-point front end still slips more often on that zone. Tanh 2.2 Gb/s, 4 KiB: 0.17 dB (0.03 to 0.74, open), 63% of the planned sectors. All on revision 42fce73, whose model is this revision's (verification chapter, Measured loss) | `make accuracy ACCURACY_ARGS="--workers 5 --zone tanh_2g2_512 --points 26,27,28,29 --sectors 10000 --seed-base 11000000"`, `make accuracy ACCURACY_ARGS="--workers 5 --zone lorentz_2g2_512 --points 21,22,23,24,25,26,27 --sectors 5000 --seed-base 9000000"`, `make accuracy ACCURACY_ARGS="--workers 5 --budget 15000 --zone tanh_2g2_4k"` | met on the estimate on the tanh zones (tanh 4 KiB 0.17 dB with its interval open above), the tanh 512-byte interval reaching 0.47 dB; the Lorentzian gap is negative beyond 0.3 dB, so the sweep's own check fails (Known issues) |
+| Use case 4: within 0.3 dB at LDPC sector failure rate 1e-2 | tanh 2.2 Gb/s, 512 bytes: 0.13 dB (95% interval -0.02 to 0.29), 25.53 against 25.40 dB on 6,377 sectors at each of 24 to 27 dB, against 0.59 dB (0.36 to 0.79) with the equalizer accumulators loaded on a step as before. Lorentzian EEPR4 2.2 Gb/s, 512 bytes: -0.58 dB (-0.89 to -0.24), the bit-true chain ahead. Tanh 2.2 Gb/s, 4 KiB: 0.30 dB (0.08 dB to open), 3,075 sectors at each of 25 to 28 dB (63% of the plan), where the bit-true front end loses the mark in 18 sectors and the floating-point chain in none. All on revision 42fce73 | `make accuracy ACCURACY_ARGS="--workers 5 --budget 12000 --zone tanh_2g2_512 --subst tapstep"`, and the Lorentzian and 4 KiB runs of the row above | met on tanh 512 bytes with its interval inside 0.3 dB; met on the estimate on tanh 4 KiB (0.30 dB, interval open above); the Lorentzian gap is negative beyond 0.3 dB (Known issues) |
 | Use case 5: every sector leaves exactly once, in order, with zero syndrome or flagged failed, and later sectors are unharmed | checked in every `tb_top` test. `thermal_asperity`, `sync_marks`, `never_converge`, `gate_drop`, `reset_traffic`, `recovery_traffic`, `next_sector_4k` and the retry tests pass on revision 158f40c, and `long_use_case_1_op` leaves its not-converged sector once, in order and flagged, with the others bit-exact, on revision 88f3e0e (a truncated and a not-converged sector on revision 430afb9) | `make test-full`, `make test-long` | met |
 | Use case 6: encoder output matches the model, every written codeword has zero syndrome, written data reads back | every write test passes (the 15 of `+test=all` on revision 158f40c and the long `write_readback_4k`, `write_back_to_back` and `write_full_rate` on revision 430afb9), each comparing the encoder output with the model and checking the written codeword's syndrome, and the read-back tests returning the data | `make test-full`, `make test-long` | met |
-| Noiseless input decodes exactly | every zone file of the zone table with the scrambler on and off, the MTR format and the rate-8/10 format whose codewords parity splits, each data back exactly and equal to the model: `noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`, `noiseless_mtr`, `noiseless_parity_split` pass in the coverage run of revision eb9fa32, whose RTL, benches and zone files are this revision's | `make coverage` | met |
+| Noiseless input decodes exactly | every zone file of the zone table with the scrambler on and off, the MTR format and the rate-8/10 format whose codewords parity splits, each data back exactly and equal to the model: `noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`, `noiseless_mtr`, `noiseless_parity_split` pass in `make test-full` on revision 42fce73, whose RTL, benches and zone files are this revision's. `long_clean_eepr4` fails on that revision: its first noiseless sector on the bench's own EEPR4 settings at 1.5 Gb/s is not converged since the integral step of the timing loop rounds (Known issues) | `make test-full`, `make test-long` | missed in `long_clean_eepr4` |
 | The buffer neither loses, duplicates nor reorders sectors (proved formally) | order, size, held, work, slot and store proved for every depth (slot and store without any rule on read-gate edges), fullgate to depth 24, all eleven scheduler covers reached (nine in the `.ci/run` figure below, before the two store-order covers), the detector picker proved for every spread with four covers reached. 11 of 11 tasks pass, with the bounded progress run below, 1,147 s in `.ci/run` on two cores | `make formal` | met |
 | A sector reported good has zero syndrome | checked by the bench's own syndrome on every good packet of all 81 tests of the coverage run of revision eb9fa32 and of the long runs of revision 430afb9, with no violation. `good_syndrome_count` shows that the check runs | `make coverage`, `make test-long` | met |
 | Corner case: sync mark on the last window position | `mark_last_window` passes on revision 158f40c, and the cover bin `sync_last_window` is hit in the coverage run of revision eb9fa32 | `make test-full`, `make coverage` | met |
@@ -255,19 +255,15 @@ the per-test results behind these rows.
 | Gate level: started from X in Icarus, the netlist leaves reset with every control output known | 3,000 random cycles in four phases against the RTL, with every table bank loaded first. The bench draws the inputs in name order, drives the write buffer ports of `wp_wenc` from models of the encoder and output stage, which write an entry before they read it, and passes `m_score` of `wp_frame_score` unknown only while its `m_valid` is low, where the specification leaves it undefined. With this bench every output of the synthesized netlists of `wp_wenc` and `wp_frame_score` (b3fee53), `wp_cond`, `wp_timing_loop`, `wp_agc`, `wp_ctrl`, `wp_wout`, `wp_ldpc_enc`, `wp_metrics`, `wp_release` and `wp_sched` (bc4c4b4) and `wp_interp` (layout run of 2ab5c4e, same RTL), and of the routed `wp_interp` of that layout, is known after reset and equals the RTL's. With the earlier bench, which drew the inputs in the netlist's port order, the same holds for the routed netlists of `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_ldpc_enc` and `wp_sched` (this revision's RTL) and of `wp_agc` and `wp_metrics` (c00ffa0, same RTL except that the `fe_cfg` input of `wp_agc` has since grown from 272 to 288 bits, which the unit does not read), the synthesized netlists of `wp_release`, `wp_interp` and the `wp_det` array logic, and the routed slices `wp_acs_slice` and `wp_sbuf_arb_slice`. The earlier bench failed the routed `wp_wenc` (06a6dc5) on buffer read data of entries its random stimulus never wrote, and the routed `wp_frame_score` (3ac0c0e) on its scores in the first two cycles after reset, both unknown in the RTL run as well. Those routed netlists were not kept, so the fixes were run on the synthesized netlists only. No reset flop turns unknown later in any unit, so no control decision reads a flop without reset | `make gate-sim`, `make gate-sim-synth` | met for the control outputs of the twelve units and three slices run; two slices were not run, and the routed `wp_wenc` and `wp_frame_score` were not run with this bench |
 | Gate level: the synthesized netlist passes one top-level test | `clean_2g2_512`, `write_encode_time` and `noisy_512` pass (119, 370 and 212 checks) with `wp_sched`, `wp_release`, `wp_metrics`, `wp_agc`, `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_wenc`, `wp_ldpc_enc` and `wp_interp` replaced by their synthesized netlists of revision a879ccb, whose RTL is this revision's (60-minute build, 2,739 s run). `clean_2g2_512` also passes with the routed `wp_cond` and `wp_timing_loop`. The other units stay RTL, and the checkers that read internal nets of a replaced unit are left out. With the netlists of `make synth` (`GATE_TOP_STAGE=unit`), flattened by Yosys to gates and flops from their Liberty cell functions, `clean_2g2_512` and `noisy_512` pass (119 and 162 checks) on the bench and RTL of revision 409f109 with, one per build, `wp_frame` (409f109 netlist, 14-minute build, 4.0 GB peak), `wp_eq` (2ab5c4e netlist, same RTL, 19-minute build after a stopped first build) and the `wp_det` array logic with RTL engines (409f109 netlist, 9-minute build). `wp_det` with its eight `wp_sova` netlist engines passes both tests (119 and 162 checks) on the bench and RTL of revision 4ca5dbf with netlists of that revision (30-minute build, 4.2 GB peak, 59 s run), with the branch-table checker and the engine assertions left out, because they read engine internals. Both tests pass as well with `wp_sbuf` on the bench, RTL and `make synth` netlist of revision 4ca5dbf (29-minute build, 4.3 GB peak). `wp_ldpc_dec` (4ca5dbf netlist, 460,276 cells) passes both tests on its own, rewritten line by line from the cell functions because Yosys cannot read it in 4 GB (`GATE_TOP_FLATTEN=stream`), with its class compiled at `-O0` (`GATE_TOP_NETLIST_OPT=-O0`, 24 + 11-minute build, 4.0 GB peak) | `make gate-top` | met for eleven unit netlists together and for each large unit one at a time: `wp_frame`, `wp_eq`, `wp_sbuf`, `wp_ldpc_dec`, the `wp_det` array, and `wp_det` with its `wp_sova` netlist engines |
 
-Top-level runs. No regression ran on this revision itself, so each run is
-named by its own revision. `make test-full` passed with 378 tests and cases
-and no failure (74 `tb_top` tests) on revision 158f40c with the bench fix of
-the duplicate-codeword tests. That revision predates the resets of
-`wp_interp` and `wp_det` and the seven order-queue tests. The resets were
-checked by the CI set, `tb_timing`, `tb_sova` and 22 top-level tests on their
-own branch, and the coverage run of revision eb9fa32, whose RTL, benches and
-test inputs are this revision's, passed all 81 tests of `+test=all`. All 30
-other tests of `+test=long` passed on revision 430afb9, which holds those
-resets, and `long_use_case_1` and `long_use_case_1_full` passed on their own
-branch after a merge of revision
-1e60d56, which holds them too. `.ci/run` (below) ran on the final revision. The coverage figures
-are from an earlier revision.
+Top-level runs. The regressions ran on revision 42fce73, whose RTL, benches,
+model and test inputs are this revision's (the later commits change
+documents, the synthesis scripts' design reading and the CI coverage build
+only). `make test-full` passed with 391 tests and cases and no failure (81
+`tb_top` tests, `tb_sova` 31, `tb_ldpc` 15, `tb_timing` 26 and the model
+self-test 238). `make test-long` ran its 32 tests: 31 passed, and
+`long_clean_eepr4` failed (Known issues). `.ci/run` (below) ran on revision
+bc2b037. The coverage figures of `make coverage` are from an earlier
+revision.
 
 The synthesis figures are per unit, before placement, and of revision
 bc2b037. The SNR of the channel model is
@@ -287,14 +283,13 @@ Features not yet complete:
 
 Failing tests:
 
-- None.
+- `long_clean_eepr4` (`make test-long`, not in CI): the first of its four noiseless sectors (Lorentzian channel at 1.5 Gb/s with EEPR4 and the bench's own settings, the first gate after reset) is not converged after four global iterations, and its data differ from the written data. The model fails the sector in the same way, so design and model still agree bit for bit. The test passed on revision 430afb9 and fails on revision 42fce73. On copies of 42fce73, taking back the rounded integral step of the timing loop (and keeping the accumulator load) makes the test pass again, although that first sector then needs four global iterations, while taking back the accumulator load alone leaves it failing. So the rounded integral step turns a marginal noiseless sector into a failure on these untuned settings. The cause inside the loop was not found, and the invariant that noiseless input decodes exactly does not hold for this test until it is.
 
 Targets missed:
 
 - `.ci/run` took 110.4 minutes (6,621 s) on two cores on revision 88783b4, against the aim of half an hour and the 60 minutes kept as the limit on two cores, and within ten minutes of the two hours after which a CI run is stopped. `make coverage-ci` took 1,784 s of it, as a line-only build of its own (about 3.4 times the CPU time of the plain `tb_top` build, because the bench's own files are instrumented too) and its 32 tests one per process. The plain build stays, because `make mutants-ci` compares against it and reuses its cached objects. `make mutants-ci` took 2,898 s, and `make elab` 1,105 s beside `make test`. Alone, `make test` takes 540 s on two cores and `make lint`, `make elab` and `make formal` 42 s, 186 s and 869 s on one core, so most of those beside-the-tests figures are time spent sharing the cores. Since then `make coverage-ci` instruments only `rtl/`, and `.ci/run` keeps lint, elab and formal running beside every target. A `.ci/run` of revision 2d84c8a on two cores passed in 72.9 minutes (4,375 s): `make test` 1,359 s with the three beside it, `make coverage-ci` 1,088 s and `make mutants-ci` 1,928 s, still over the 60 minutes. In `make mutants-ci`, a fault that changes the layout of the design's generated class (M30) changes a header that every generated file includes through the precompiled header, so its row recompiles the whole bench, including the bench's test tasks at -O0 (about 40% of a `tb_top` build's CPU time), while most rows take nearly every object from the cache (M01 139 of 140). `make coverage` (toggles and cover points over `+test=all`) stays out of `.ci/run`. It took 77.7 minutes, two tests at a time on a shared machine.
 - Sync at the zone table's 20 dB in the model's zone check, which starts every trial from a reset front end: the mark is found in 98.0% of 300 trials on the tanh zone at 0.9 Gb/s, and on every zone the timing holds over the whole codeword in only 47% to 87% of the trials (see the verification chapter). At the top level the same zone files find all 1,000 marks at 20 dB. The requirements give no noise level for this statistic, and 20 dB is kept as the reference.
-- The fixed-point loss was not measured under the timing chapter's five new front-end rules or on the regenerated zone files. Its figures above come from the previous rules.
-- The fixed-point loss misses 0.3 dB at both points. A split chain (floating-point detector and decoder on the bit-true front end's samples) puts the whole gap in the front end. On the tanh zone at 2.2 Gb/s with 512-byte sectors every failed sector of every chain from 25 to 28 dB is a timing slip, and the bit-true chain reaches sector failure rate 1e-2 0.76 dB and, on other seeds, 0.83 dB after the floating-point chain (95% intervals open above 0.36 and 0.33 dB). Chains with one front-end stage in floating-point form put most of it in the equalizer's applied gains, which truncate their accumulators (`W[i] = A[i] >>> 18`, loaded exactly on a step at the gate edge in the measured chains). Rounding them brought the gap to 0.27 dB against 0.83 dB, and loading the accumulators half a step up at the gate edge, which is the same change, to 0.03 dB against 0.40 dB on a third set of seeds (intervals open) in the model. Both runs are `make accuracy` with `ACCURACY_ARGS="--zone tanh_2g2_512 --points ... --subst ..."`, listed under Fixed-point loss in the verification chapter, and the detector-BER gap is not resolved by them. The load half a step up is now the rule of the equalizer chapter, the model and `wp_eq`, together with a rounded integral step in the timing loop (timing chapter, Detector and filter). The truncated integral step had walked the sampling phase by about 0.2 bit over a noiseless 4 KiB sector, so `tb_timing` `pad_run` passed only by its data draw (2 of 40 draws above its 0.2 bit) and failed with the centred load alone (0.206 bit). With both changes it gives 0.081 bit, and 0 of 40 draws are above 0.2 bit. The loss was measured with neither change, so the figures above predate both and must be measured again.
+- The fixed-point loss was traced to the equalizer's applied gains, which truncate accumulators that were loaded exactly on a step at the gate edge, and to the timing loop's integral step, which truncated too. Both are now rounded (accumulators loaded half a step up, integral step rounded half up) in the specification, the model and the RTL. On the tanh zone at 2.2 Gb/s with 512-byte sectors the loss is 0.13 dB at FER 1e-2 (95% interval -0.02 to 0.29) and 0.25 dB at BER 1e-3 (0.06 to 0.47), so the BER target is met on the estimate but its interval reaches past 0.3 dB. On the tanh zone with 4 KiB sectors the loss is 0.30 dB at FER 1e-2 (0.08 dB to open) and 0.17 dB at BER 1e-3 (0.03 to 0.74, open), on 63% of the planned sectors (budget 15,000 CPU seconds), so neither is shown within 0.3 dB at 95%. There the slips of both chains are about equal, and the difference is 18 sectors in which the bit-true front end finds no mark against none in the floating-point chain, for a cause not yet investigated. On the Lorentzian EEPR4 zone at 2.2 Gb/s the bit-true chain is ahead of the floating-point chain by 0.58 dB at FER 1e-2 (-0.89 to -0.24) and 0.54 dB at BER 1e-3 (-1.21 to -0.16), because the floating-point front end still slips more often there (61 against 35 failed sectors of 5,000 at 23 dB, all slips), so it is not a tight reference on that zone and the sweep's gap checks, which fail a gap beyond 0.3 dB either way, fail. The cause of the remaining floating-point slips was not found. Every failed sector of these runs is a timing slip (verification chapter, Measured loss). The slower tanh and Lorentzian zones were not run again after the changes, and their pilots of earlier revisions stand (see the ADC cost line below).
 - The hard sector of use case 1 finishes at 4.40 to 4.46 sector times (4.58 at full load) against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
 - The detector pass takes 5,783 cycles against the budget of about 5,700. No window waits for a seam any more, but every window spends about 30 cycles beyond its steps and its flush against the 25 of the budget, and the first round starts its eight windows five cycles apart, which the last engine carries to the end of the pass.
 - The top level is not synthesized as a whole, because it needs more than 13 GB flattened. The units are synthesized one at a time, and their netlists are linked and timed as one by `make sta-core`.
@@ -315,7 +310,7 @@ Design weaknesses found by review, proof or probe:
 - The model self-test runs 40 noisy MTR later passes and a 4 KiB later pass through the end mask and carried windows without a seam conflict, but with the end mask taken out of a copy of the model, 400 such passes gave no conflict either. The need for the mask is therefore shown not by the self-test but by the top-level runs that saw conflicts before it (`metrics_stalls`, `mtr_noisy_25db`) and by the `tb_sova` cases `seam_later_noisy` and `seam_later_mtr`. A search of the model without the end mask found them among four conflicting seeds in 3,000 without the table and two in 3,000 with it, and the design before the mask stopped on `a_seam` in the first of them.
 - The zero-phase start is near the best a two-window estimate can do with the 96 usable preamble bits, so at 20 dB its frequency error stays near 0.1% rms at 2.2 Gb/s, where the band-limited preview table does not apply. The loop pulls the rest in after the mark.
 - The mark gear is fixed at twice the tracking gain and four times its integral gain, which makes the loop noisy with the recommended gains: in `tb_timing` at 20 dB with EEPR4 (KP_TRK 6, KI_TRK 12), MRK_LEN 4 found the mark with an intact codeword in 997, 998 and 996 of 1,000 trials at 2.2, 1.5 and 0.9 Gb/s against 1,000, 999 and 1,000 without it, on revision 71049ab (`make bench-tb_timing PLUSARGS="+only=sync_2g2_20db,sync_1g5_20db,sync_0g9_20db +mrk_len=4"`). `make test-full` on revision 158f40c gives 1,000, 999 and 999 without it, and the run with the gear was not repeated. Zones must pick MRK_LEN from sync trials, and the bench runs with MRK_LEN 0.
-- The 6-bit ADC cost was measured only at detector BER 1e-3 in the 30-sector pilots of the slower tanh zones, 0.35 dB at 0.9 Gb/s (95% interval 0.18 to 0.56) and 0.20 dB at 1.5 Gb/s (0.04 to 0.39), against 3.0 to 3.8 dB on the previous zone files. The zone at 2.2 Gb/s gives no figure because of its floor.
+- The 6-bit ADC cost was measured on the 2.2 Gb/s zones: 0.33 dB at sector failure rate 1e-2 (95% interval 0.17 to 0.54) and 0.22 dB at detector BER 1e-3 (0.04 to 0.45) on the tanh zone with 512-byte sectors, and 0.19 dB (-0.06 to 0.48) and 0.35 dB (0.07 to 0.91) on the Lorentzian zone (verification chapter, Measured loss). The 60-sector pilots of the slower zones do not resolve it.
 - The mean DC loop integrates the samples before the MR-asymmetry stage, so the DC that the correction itself adds is seen only by the baseline loop, and a zone that uses the mean loop alone can carry that offset. This follows from the rule and was not measured.
 - The baseline loop measures the DC through the equalizer, so it sees nothing on a target without DC response (EEPR4), where the mean loop (DC_SHIFT) must be used. Its gain depends on the AGC gain and the equalizer's DC gain, so BLC_SHIFT must be chosen per zone, and a shift that is too small makes the loop ring.
 - TA_THR counts half ADC steps of the cycle mean and reaches 31.5 steps, above the ADC's range. Detection still looks at one cycle's four samples, so with the saturation level near the top of the ADC range an asperity is flagged only in cycles whose mean it drives past the threshold, and TA_EXT must bridge the cycles between hits. This follows from the rule and was not measured at a full-range zone scale.
@@ -325,7 +320,7 @@ Design weaknesses found by review, proof or probe:
 - Only the use case 1 runs, `next_sector_4k`, `dc_offset_tanh`, `mra_tanh`, `edge_list_short`, `noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`, `long_eepr4_seams` and the sync tests on zone files load a zone file. The other top-level tests program the bench's own starting settings, which give exact decoding on noiseless channels but are not tuned.
 - The zone generator designs the equalizer on plain bit-rate samples, so at 0.9 and 1.5 Gb/s, where both interpolator paths filter with `hb`, the taps start a little off and the LMS takes up the roll-off above a quarter of the ADC rate.
 - With the timing chapter's recommended EEPR4 gains (KP_TRK 6, KI_TRK 12) the noiseless 4 KiB sector of the Lorentzian zone at 2.2 Gb/s does not converge in the model (nor with KP_TRK 5, or KI_TRK 11 to 14). The generator weakens KP_TRK to 7 there, with which both noiseless sectors decode exactly.
-- The floating-point front end follows the scaled loop, `hb` band-limiting (in the zero-phase start as well), the baseline wait and the baseline window, but not the 4-step bound, which is a fixed-point limit. It takes the wait as samples from 200 cycles into the gate, the figure the timing chapter gives, and the window around zero, because every sector of the loss sweep starts from a reset front end. It decides in the equalizer's output beats and fits the preamble rotation to the window the equalizer chapter gives. Before this revision it fitted the rotation three samples early, which after a zero-phase jump of nearly one bit misled the timing loop and gave the floating-point chain a floor of about 1% failed sectors on the Lorentzian zone. The loss figures above predate that correction.
+- The floating-point front end follows the scaled loop, `hb` band-limiting (in the zero-phase start as well), the baseline wait and the baseline window, but not the 4-step bound, which is a fixed-point limit. It takes the wait as samples from 200 cycles into the gate, the figure the timing chapter gives, and the window around zero, because every sector of the loss sweep starts from a reset front end. It decides in the equalizer's output beats and fits the preamble rotation to the window the equalizer chapter gives. Before this revision it fitted the rotation three samples early, which after a zero-phase jump of nearly one bit misled the timing loop and gave the floating-point chain a floor of about 1% failed sectors on the Lorentzian zone. The loss figures above were measured with the corrected front end.
 - An asperity alone rarely gives use case 1 a sector that needs exactly four global iterations (none in 320 seeds at 4 to 14 times the settled level), so each hard sector also carries its own count of written-in errors. `+test=uc1_search +uc1_flip_edge=64` finds that count by bisection, as the largest count the model still decodes. A single flip separates four global iterations from a failure, so a front-end or model change will probably move the plan. The tests then fail on the model's plan before the first gate, and the search (with `+uc1_plain` for `long_use_case_1`) must be run again.
 - With the block code on, write intake runs at one codeword per cycle, so a 64-bit beat takes about 64/m cycles. `wphy_valid`, `wphy_nrz` and `wphy_precomp` come combinationally from the rate FIFO head, and the write-path units have no placed timing.
 - UNDERRUN cannot be raised from the ports while the core works as specified, so no test raises it.
