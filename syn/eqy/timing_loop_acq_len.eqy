@@ -37,6 +37,8 @@ gold-nomatch kp_reg
 gold-nomatch ki_reg
 gold-nomatch prop_wide
 gold-nomatch int_wide
+gold-nomatch round_index
+gold-nomatch int_round
 gold-nomatch prop_step
 gold-nomatch freq_sum
 
