@@ -1772,7 +1772,13 @@ test of a bench on its own.
        (339 passed) with ``make lint`` 258 s, ``make elab`` 838 s and
        ``make formal`` 949 s beside it, then ``make coverage-ci`` 1,088 s
        and ``make mutants-ci`` 1,928 s (38 passed), 72.9 minutes (4,375 s)
-       in all, passed. Each target alone on the same cores (revision 4ca5dbf,
+       in all, passed. On revision bc2b037 the same command took 83.4
+       minutes (5,001 s): ``make test`` 1,343 s (340 passed), ``make lint``
+       259 s, ``make elab`` 810 s, ``make formal`` 912 s, ``make
+       coverage-ci`` 1,120 s and ``make mutants-ci`` 2,538 s, which failed on
+       row M14, whose proof script still matched the new rounding bit of the
+       timing loop (fixed in 4af4aac, where the proof passes with both
+       controls rejected). Each target alone on the same cores (revision 4ca5dbf,
        empty object cache): ``make test`` 540 s, and on one core
        ``make lint`` 42 s, ``make elab`` 186 s and ``make formal`` 869 s
      - aim of half an hour

@@ -243,14 +243,14 @@ the per-test results behind these rows.
 | Paths between units fit the 500 ps port budget that each unit's constraints assume | every unit output meets the budget that its receiver assumes, 500 ps or one of 16 budget splits stated with their reasons in the unit constraints (implementation chapter, Paths between units), with the smallest margin +21.1 ps (`wp_ldpc_enc` `enc_busy` against 250 ps). Every one of the 120 input-to-output paths fits its budget, and the ten units with a split meet the clock with it. The whole linked core with the crossing report (every netlist of revision bc2b037, all eight engines) has a worst slack of +269.5 ps inside `wp_timing_loop`, and its worst path across a unit boundary is +382.4 ps, `wp_ldpc_dec` `dext_block[0]` into `wp_sbuf` | `make sta-core`, `make synth` | met |
 | Failing paths are fixed in the RTL, not by relaxing the clock, and every timing exception has a reason | every unit is timed at 1,667 ps. `wp_sbuf`, `wp_ldpc_dec` and `wp_det` failed at earlier revisions and were fixed in the RTL. The synthesis constraints hold one exception, the false path from `rst_n`, because the reset tree is built only at placement, and the layout constraints hold none (implementation chapter). The budget splits between units are port delays, each with its reason in the synthesis constraints. The hold failure of the `wp_wenc` layout is not fixed yet (Known issues) | `make synth`, `make pnr` | met in synthesis, missed in layout (`wp_wenc`) |
 | A release has all its features and no known data corruption or hang | the features tables list every feature of the requirements with its tests, and Features not yet complete under Known issues names only sign-off runs (layout and gate level). No data corruption or hang is known within the specification's limits. Beyond them a read gate is lost once more than 4 x 65,535 overruns wait at a full order queue, and overrun packet lengths are exact only while fewer than 256 sectors are outstanding. Progress is checked only as a bounded run | none, from the known issues | none known within the specification's limits |
-| CI of lint, test, elab, formal and mutants within half an hour | passed in 72.9 minutes (4,375 s) on two cores (`taskset -c 0,1 .ci/run` on a clean clone of revision 2d84c8a, with `CI=true`, other work kept off both cores), with lint, elab and formal beside every target: `make test` 1,359 s (339 passed) with `make lint` 258 s, `make elab` 838 s and `make formal` 949 s beside it, then `make coverage-ci` 1,088 s (32 passed, every unit at 90% of its lines or more), then `make mutants-ci` 1,928 s (38 passed, with the eqy proofs). Before, 110.4 minutes on revision 88783b4 | `.ci/run` | missed: over half an hour, and over the 60 minutes kept as the limit for two cores |
-| lint: Verilator `-Wall` and slang on each shipped build, every waiver with a reason | passed in `.ci/run` (208 s on two cores, revision 3ac0c0e) | `make lint` | met |
-| elab: no unintended latch, combinational loop, undriven or multiply driven net | passed in `.ci/run` (438 s on two cores, revision 3ac0c0e) | `make elab` | met |
-| test: self-checking unit and top-level tests with assertions on | 334 passed, 0 failed in `.ci/run` on revision 3ac0c0e (model self-test 236, `tb_ldpc` 15, `tb_sova` 28, `tb_timing` 25, and the 30 `tb_top` tests of `+test=ci`), with no known failure listed | `make test` | met |
+| CI of lint, test, elab, formal and mutants within half an hour | 83.4 minutes (5,001 s) on two cores (`CI=true taskset -c 0,1 .ci/run` on a clean clone of revision bc2b037, other work kept off both cores), with lint, elab and formal beside every target: `make test` 1,343 s (340 passed), `make lint` 259 s, `make elab` 810 s, `make formal` 912 s, `make coverage-ci` 1,120 s (every unit at 90% of its lines or more), `make mutants-ci` 2,538 s. That run failed in `make mutants-ci` on row M14 alone, whose equivalence proof still matched the new rounding bit of the timing loop's integral step. Revision 4af4aac leaves that bit unmatched, and the proof then passes with both controls rejected (`python3 syn/eqy/prove.py BUILD --ids M14`, 42 s). On all eight cores of this machine, `CI=true .ci/run` on a clean clone of revision 4af4aac passed in 34.4 minutes (2,063 s): `make lint` 69 s, `make elab` 172 s, `make test` 402 s (340 passed), `make formal` 831 s, `make coverage-ci` 513 s and `make mutants-ci` 1,148 s (35 killed, M07, M14 and M37 proved). After it only documents changed. Earlier: 72.9 minutes on revision 2d84c8a and 110.4 minutes on revision 88783b4, both on two cores | `.ci/run` | missed: over half an hour, and over the 60 minutes kept as the limit for two cores |
+| lint: Verilator `-Wall` and slang on each shipped build, every waiver with a reason | passed in `.ci/run` (259 s on two cores beside the other targets, revision bc2b037) | `make lint` | met |
+| elab: no unintended latch, combinational loop, undriven or multiply driven net | passed in `.ci/run` (810 s on two cores beside the other targets, revision bc2b037) | `make elab` | met |
+| test: self-checking unit and top-level tests with assertions on | 340 passed, 0 failed in `.ci/run` on revision bc2b037 (model self-test 238, `tb_ldpc` 15, `tb_sova` 31, `tb_timing` 26, and the 30 `tb_top` tests of `+test=ci`). The one known failure, `long_clean_eepr4`, is outside `make test` | `make test` | met |
 | coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | every one of the 66 units at 90% of lines with the 18 excluded line points of `dv/coverage_exclusions.txt` taken out, each with its reason (`wp_metrics_count` and `wp_ram_sp` at 100%, raw 88.9% and 22.7%). Lines 97.4% (2,837 of 2,913 counted points, raw 96.8% of 2,931), toggles 94.4%, and 66 of 66 counted cover points with `write_underrun` excluded, over the 81 tests of `+test=all` (81 passed, 77.7 minutes) on revision 06a6dc5, whose RTL and benches are this revision's | `make coverage` | met |
 | Coverage in CI | `make coverage-ci` in `.ci/run`: line coverage of the 30 tests of `+test=ci` with `write_mtr` and `write_wrong_length` (32 passed) brings every unit to 90% of its lines with the exclusion list applied, 96.9% in total (2,824 of 2,913 counted points). The lowest units are `wp_ldpc_enc` (90.2%), `wp_ldpc_rotate_stage` and `wp_sova_walk` (90.9%). The CI set alone leaves `wp_release` at 83.6% and `wp_wenc_intake` at 74.2%, and fails the check. Measured on revision 2ab5c4e with `JOBS=2` on a machine shared with other builds (load 20 to 24 on 8 cores): build 45.7 minutes (46 CPU-minutes, against 12.8 minutes and 14 CPU-minutes for the plain `tb_top` build at the same time), the 30 tests 25.9 minutes (26 CPU-minutes, against 4.3 minutes and 6 CPU-minutes for a plain run of them in two processes), the two added tests about one CPU-minute. Half the CPU time, about 37 minutes, is the estimate for two free cores | `make coverage-ci` | met for line coverage; it took 1,784 s of `.ci/run` on two cores (row above) |
 | formal: ordering, ownership, nothing lost or duplicated, and progress within a bound, each also as concurrent SVA in Verilator | ordering, ownership and the buffer properties proved as in the row above, and their concurrent twins run in every bench that compiles the scheduler or the detector array. The detector picker's twins compare both picks with a reference in the bound checker, as the proof does, in `tb_sova` and `tb_top`, and fire on each of six planted picker faults. Progress (`a_head_progress`) is a bounded run: a non-empty queue never goes 49 cycles without a packet being taken, to a depth of 73 cycles from reset, with every neighbour answering within three cycles, one global iteration, no retry and one flush per packet (478 s alone on a loaded machine; a bound of 48 fails at step 52). It is not proved for every depth, nor for larger budgets or retries | `make formal` | met for ordering and ownership; progress met only as a bounded run at one global iteration |
-| mutants: 30 one-line RTL faults, each survivor caught by a new test or proved equivalent by eqy or mcy, at most two waived | 38 rows: the 30 drawn rows that remain and the eight that left the table when their lines were rewritten, back on the lines that now do their job. All 38 pass in `make mutants-ci` of `.ci/run` on two cores (revision 3ac0c0e): 35 killed by their tests, M07, M14 and M37 proved equivalent by eqy in the same run with their controls rejected, none waived. The verification chapter (Mutants) gives every row, the lines of the rows that came back, and the rows whose test changed | `make mutants-ci` | met |
+| mutants: 30 one-line RTL faults, each survivor caught by a new test or proved equivalent by eqy or mcy, at most two waived | 38 rows: the 30 drawn rows that remain and the eight that left the table when their lines were rewritten, back on the lines that now do their job. All 38 pass in `make mutants-ci` of `.ci/run` on revision 4af4aac (eight cores): 35 killed by their tests, M07, M14 and M37 proved equivalent by eqy in the same run with their controls rejected, none waived. M14's proof leaves the timing loop's new rounding bit unmatched since that revision, because the two-core run of bc2b037 failed it while the bit was matched. The verification chapter (Mutants) gives every row, the lines of the rows that came back, and the rows whose test changed | `make mutants-ci` | met |
 | Layout at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with separate minimum and maximum delays on all ports | eleven units meet it, with no DRC violation and no open net: `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_ldpc_enc`, `wp_sched`, `wp_wenc` and `wp_interp` (+169.3 ps, hold +12.4 ps, 47,576 cells, revision 2ab5c4e) laid out on this revision's RTL, and `wp_agc`, `wp_metrics` and `wp_release` on revision c00ffa0 (RTL unchanged since). Worst setup slack at the slow corner +35.6 ps (`wp_release`) to +199.1 ps (`wp_ctrl`), worst hold slack at the fast corner +3.6 ps (`wp_ldpc_enc`) to +37.7 ps (`wp_sched`). `wp_wenc`, which had stopped in the hold repair after the clock tree under the earlier minimum input delay, met with the delay counted from the earliest flop clock and two macros per clock leaf (implementation chapter, Constraints). Every unit has one config and the one SDC. The slices of `wp_sova` (`wp_acs_slice`, the 16-state ACS array: +394.9 ps, hold +1.4 ps, 18,768 cells), `wp_frame` (`wp_frame_score`, one mark correlator, before its score valid was added: +82.2 ps, hold +14.6 ps, 27,669 cells) and `wp_sbuf` (`wp_sbuf_arb_slice`, the bank arbiter between flops: +44.1 ps, hold +16.3 ps) meet it too. The bare arbiter had missed setup by 79.8 ps on port-to-port paths that the unit drives from flops. `wp_det` and the slices of `wp_ldpc_dec` and `wp_eq` were not laid out on this revision | `make pnr`, `make pnr-report` | missed (units and slices not laid out) |
 | Gate level: started from X in Icarus, the netlist leaves reset with every control output known | 3,000 random cycles in four phases against the RTL, with every table bank loaded first. The bench draws the inputs in name order, drives the write buffer ports of `wp_wenc` from models of the encoder and output stage, which write an entry before they read it, and passes `m_score` of `wp_frame_score` unknown only while its `m_valid` is low, where the specification leaves it undefined. With this bench every output of the synthesized netlists of `wp_wenc` and `wp_frame_score` (b3fee53), `wp_cond`, `wp_timing_loop`, `wp_agc`, `wp_ctrl`, `wp_wout`, `wp_ldpc_enc`, `wp_metrics`, `wp_release` and `wp_sched` (bc4c4b4) and `wp_interp` (layout run of 2ab5c4e, same RTL), and of the routed `wp_interp` of that layout, is known after reset and equals the RTL's. With the earlier bench, which drew the inputs in the netlist's port order, the same holds for the routed netlists of `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_ldpc_enc` and `wp_sched` (this revision's RTL) and of `wp_agc` and `wp_metrics` (c00ffa0, same RTL except that the `fe_cfg` input of `wp_agc` has since grown from 272 to 288 bits, which the unit does not read), the synthesized netlists of `wp_release`, `wp_interp` and the `wp_det` array logic, and the routed slices `wp_acs_slice` and `wp_sbuf_arb_slice`. The earlier bench failed the routed `wp_wenc` (06a6dc5) on buffer read data of entries its random stimulus never wrote, and the routed `wp_frame_score` (3ac0c0e) on its scores in the first two cycles after reset, both unknown in the RTL run as well. Those routed netlists were not kept, so the fixes were run on the synthesized netlists only. No reset flop turns unknown later in any unit, so no control decision reads a flop without reset | `make gate-sim`, `make gate-sim-synth` | met for the control outputs of the twelve units and three slices run; two slices were not run, and the routed `wp_wenc` and `wp_frame_score` were not run with this bench |
 | Gate level: the synthesized netlist passes one top-level test | `clean_2g2_512`, `write_encode_time` and `noisy_512` pass (119, 370 and 212 checks) with `wp_sched`, `wp_release`, `wp_metrics`, `wp_agc`, `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_wenc`, `wp_ldpc_enc` and `wp_interp` replaced by their synthesized netlists of revision a879ccb, whose RTL is this revision's (60-minute build, 2,739 s run). `clean_2g2_512` also passes with the routed `wp_cond` and `wp_timing_loop`. The other units stay RTL, and the checkers that read internal nets of a replaced unit are left out. With the netlists of `make synth` (`GATE_TOP_STAGE=unit`), flattened by Yosys to gates and flops from their Liberty cell functions, `clean_2g2_512` and `noisy_512` pass (119 and 162 checks) on the bench and RTL of revision 409f109 with, one per build, `wp_frame` (409f109 netlist, 14-minute build, 4.0 GB peak), `wp_eq` (2ab5c4e netlist, same RTL, 19-minute build after a stopped first build) and the `wp_det` array logic with RTL engines (409f109 netlist, 9-minute build). `wp_det` with its eight `wp_sova` netlist engines passes both tests (119 and 162 checks) on the bench and RTL of revision 4ca5dbf with netlists of that revision (30-minute build, 4.2 GB peak, 59 s run), with the branch-table checker and the engine assertions left out, because they read engine internals. Both tests pass as well with `wp_sbuf` on the bench, RTL and `make synth` netlist of revision 4ca5dbf (29-minute build, 4.3 GB peak). `wp_ldpc_dec` (4ca5dbf netlist, 460,276 cells) passes both tests on its own, rewritten line by line from the cell functions because Yosys cannot read it in 4 GB (`GATE_TOP_FLATTEN=stream`), with its class compiled at `-O0` (`GATE_TOP_NETLIST_OPT=-O0`, 24 + 11-minute build, 4.0 GB peak) | `make gate-top` | met for eleven unit netlists together and for each large unit one at a time: `wp_frame`, `wp_eq`, `wp_sbuf`, `wp_ldpc_dec`, the `wp_det` array, and `wp_det` with its `wp_sova` netlist engines |
@@ -287,7 +287,7 @@ Failing tests:
 
 Targets missed:
 
-- `.ci/run` took 110.4 minutes (6,621 s) on two cores on revision 88783b4, against the aim of half an hour and the 60 minutes kept as the limit on two cores, and within ten minutes of the two hours after which a CI run is stopped. `make coverage-ci` took 1,784 s of it, as a line-only build of its own (about 3.4 times the CPU time of the plain `tb_top` build, because the bench's own files are instrumented too) and its 32 tests one per process. The plain build stays, because `make mutants-ci` compares against it and reuses its cached objects. `make mutants-ci` took 2,898 s, and `make elab` 1,105 s beside `make test`. Alone, `make test` takes 540 s on two cores and `make lint`, `make elab` and `make formal` 42 s, 186 s and 869 s on one core, so most of those beside-the-tests figures are time spent sharing the cores. Since then `make coverage-ci` instruments only `rtl/`, and `.ci/run` keeps lint, elab and formal running beside every target. A `.ci/run` of revision 2d84c8a on two cores passed in 72.9 minutes (4,375 s): `make test` 1,359 s with the three beside it, `make coverage-ci` 1,088 s and `make mutants-ci` 1,928 s, still over the 60 minutes. In `make mutants-ci`, a fault that changes the layout of the design's generated class (M30) changes a header that every generated file includes through the precompiled header, so its row recompiles the whole bench, including the bench's test tasks at -O0 (about 40% of a `tb_top` build's CPU time), while most rows take nearly every object from the cache (M01 139 of 140). `make coverage` (toggles and cover points over `+test=all`) stays out of `.ci/run`. It took 77.7 minutes, two tests at a time on a shared machine.
+- `.ci/run` took 83.4 minutes (5,001 s) on two cores on revision bc2b037, against the aim of half an hour and the 60 minutes kept as the limit on two cores (72.9 minutes on revision 2d84c8a, 110.4 minutes on revision 88783b4). Since 88783b4 `make coverage-ci` instruments only `rtl/` (`dv/cover_rtl.vlt`), and `.ci/run` keeps lint, elab and formal running beside every target. Alone, `make test` takes 540 s on two cores and `make lint`, `make elab` and `make formal` 42 s, 186 s and 869 s on one core, so much of the time is the targets sharing two cores. `make mutants-ci` is the largest part (2,538 s): a fault that changes the layout of the design's generated class (M30) changes a header that every generated file includes through the precompiled header, so its row recompiles the whole bench, including the bench's test tasks at -O0 (about 40% of a `tb_top` build's CPU time), while most rows take nearly every object from the cache. `make coverage` (toggles and cover points over `+test=all`) stays out of `.ci/run`. It took 77.7 minutes, two tests at a time on a shared machine.
 - Sync at the zone table's 20 dB in the model's zone check, which starts every trial from a reset front end: the mark is found in 98.0% of 300 trials on the tanh zone at 0.9 Gb/s, and on every zone the timing holds over the whole codeword in only 47% to 87% of the trials (see the verification chapter). At the top level the same zone files find all 1,000 marks at 20 dB. The requirements give no noise level for this statistic, and 20 dB is kept as the reference.
 - The fixed-point loss was traced to the equalizer's applied gains, which truncate accumulators that were loaded exactly on a step at the gate edge, and to the timing loop's integral step, which truncated too. Both are now rounded (accumulators loaded half a step up, integral step rounded half up) in the specification, the model and the RTL. On the tanh zone at 2.2 Gb/s with 512-byte sectors the loss is 0.13 dB at FER 1e-2 (95% interval -0.02 to 0.29) and 0.25 dB at BER 1e-3 (0.06 to 0.47), so the BER target is met on the estimate but its interval reaches past 0.3 dB. On the tanh zone with 4 KiB sectors the loss is 0.30 dB at FER 1e-2 (0.08 dB to open) and 0.17 dB at BER 1e-3 (0.03 to 0.74, open), on 63% of the planned sectors (budget 15,000 CPU seconds), so neither is shown within 0.3 dB at 95%. There the slips of both chains are about equal, and the difference is 18 sectors in which the bit-true front end finds no mark against none in the floating-point chain, for a cause not yet investigated. On the Lorentzian EEPR4 zone at 2.2 Gb/s the bit-true chain is ahead of the floating-point chain by 0.58 dB at FER 1e-2 (-0.89 to -0.24) and 0.54 dB at BER 1e-3 (-1.21 to -0.16), because the floating-point front end still slips more often there (61 against 35 failed sectors of 5,000 at 23 dB, all slips), so it is not a tight reference on that zone and the sweep's gap checks, which fail a gap beyond 0.3 dB either way, fail. The cause of the remaining floating-point slips was not found. Every failed sector of these runs is a timing slip (verification chapter, Measured loss). The slower tanh and Lorentzian zones were not run again after the changes, and their pilots of earlier revisions stand (see the ADC cost line below).
 - The hard sector of use case 1 finishes at 4.40 to 4.46 sector times (4.58 at full load) against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
