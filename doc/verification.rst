@@ -1778,7 +1778,9 @@ test of a bench on its own.
        coverage-ci`` 1,120 s and ``make mutants-ci`` 2,538 s, which failed on
        row M14, whose proof script still matched the new rounding bit of the
        timing loop (fixed in 4af4aac, where the proof passes with both
-       controls rejected). Each target alone on the same cores (revision 4ca5dbf,
+       controls rejected). On revision 4af4aac ``CI=true .ci/run`` passed
+       on all eight cores in 34.4 minutes (2,063 s), with ``make
+       mutants-ci`` 1,148 s (35 killed, three proved). Each target alone on the same cores (revision 4ca5dbf,
        empty object cache): ``make test`` 540 s, and on one core
        ``make lint`` 42 s, ``make elab`` 186 s and ``make formal`` 869 s
      - aim of half an hour
