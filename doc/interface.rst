@@ -678,8 +678,11 @@ A read gate binds the settings that are in force after its edge. In the cycle
 of the edge, that is the armed set if one is armed, and otherwise the active
 set. The back-end part of the binding (size, layout, banks, block code,
 scrambler, precoder, detector settings, budgets and scales) stays with the
-sector until it leaves. The front-end settings are taken by each front-end
-stage when the gate edge, which travels with the samples, reaches that stage.
+sector until it leaves. The front-end settings of the sector are the same
+binding. They are held from the read gate's edge, so a later ``wgate`` edge
+that makes an armed set active does not change them, and each front-end
+stage takes them when the gate edge, which travels with the samples, reaches
+that stage.
 The tail of the previous sector is therefore finished with the previous
 settings. The formatter must keep ``rgate`` low for at least 32 cycles between
 two sectors and space two rising edges at least 64 cycles apart, so that every

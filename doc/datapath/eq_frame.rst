@@ -528,8 +528,18 @@ at which either mark hits in its window. If both hit at the same position, the
 primary wins. The search then stops for the sector.
 
 * A primary hit at ``p`` gives codeword start ``s = p + BAK_OFF + 1``, the bit
-  after the expected end of the backup mark. The backup mark is not checked.
+  after the expected end of the backup mark ``e = p + BAK_OFF``, unless the
+  marks disagree.
 * A backup hit at ``p`` gives ``s = p + 1`` and sets ``fe_done_backup``.
+
+The marks disagree when the backup mark fits (the first condition above) at a
+position ``x`` in ``{e - 2, e - 1, e + 1, e + 2}`` with ``S_B(x) > S_B(e)``.
+The sector then ends with status no sync at position ``e + 2``, and no beat is
+delivered. This check is needed because a codeword framed a few bits off is
+the written codeword with every block rotated, which is again a codeword of a
+quasi-cyclic code, so the decoder would converge on it. A primary hit that is
+one or two bits off therefore never frames a codeword while the backup mark
+is readable at its true position.
 
 ``fe_sync_err`` reports the mismatches of the tentative decisions against the
 mark that hit, ``min(mism, 15)`` with
