@@ -39,5 +39,15 @@ grep -A3 "Chip area" yosys.log || true
 echo "acs: timing with OpenSTA at 1667 ps"
 TOP=$TOP sta -no_init -exit "$ROOT/syn/acs/acs.tcl" >sta.log 2>&1
 cat sta.log
-grep -q "slack (MET)" sta.log
-echo "acs: slack met"
+
+# Compare the worst slack with zero
+worst=$(sed -n 's/^worst slack \(max \)\{0,1\}\(-\{0,1\}[0-9][0-9.]*\)$/\2/p' sta.log | tail -n 1)
+if [ -z "$worst" ]; then
+  echo "acs: no worst slack in the timing report"
+  exit 1
+fi
+if ! awk -v slack="$worst" 'BEGIN { exit !(slack >= 0) }'; then
+  echo "acs: worst slack $worst ps, FAILED"
+  exit 1
+fi
+echo "acs: worst slack $worst ps, met"
