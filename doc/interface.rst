@@ -548,6 +548,8 @@ in a cycle where ``wgate``, ``wphy_valid`` and ``wphy_pull`` are all high.
   if the PHY pulls one per cycle.
 * During a gate, after the sector's last group has been pulled or after a
   fault, it is low in every cycle in which ``wgate`` is still high.
+* In the cycle in which ``wgate`` falls, its level is not specified. It can
+  be high there after a dropped gate, and a pull in that cycle is ignored.
 
 The next sector's ``wphy_valid`` rises no later than the later of these two
 times: 4,000 cycles (1,000 for a 512-byte sector) after its last beat was
@@ -613,6 +615,9 @@ accepted and discarded up to and including the next beat with TLAST, and the
 sector after it starts on the following beat. If no packet is open, a beat in
 the flush cycle starts a new sector that is not flushed. A gate that is high
 in the flush cycle is ignored until it falls, with no output and no fault.
+The level of ``wphy_valid`` in the flush cycle is not specified. From the next
+cycle it stays low until the oldest sector that the flush did not drain is
+ready under the rules of `PHY port`_.
 
 Reset drains every write sector, empties the rate FIFO, ends any discard and
 clears WFAULT and the WSTATUS count. The first beat accepted after reset starts
@@ -686,7 +691,10 @@ that stage.
 The tail of the previous sector is therefore finished with the previous
 settings. The formatter must keep ``rgate`` low for at least 32 cycles between
 two sectors and space two rising edges at least 64 cycles apart, so that every
-front-end stage has taken its settings before the next edge.
+front-end stage has taken its settings before the next edge. It must also keep
+``rgate`` high for at least 12 cycles. These rules apply to ``rgate`` alone.
+``wgate`` may rise at any time relative to ``rgate``, and a read sector in
+flight keeps its settings whatever ``wgate`` does.
 
 Retry settings
 ~~~~~~~~~~~~~~
@@ -707,9 +715,14 @@ bank can be reloaded while the other carries traffic.
 To load a bank, you open it with an OPEN command, write its entries through
 the table window, and close it with CLOSE. OPEN is refused while any sector in
 flight, the active zone or the armed zone uses the bank, and while the other
-bank of the same table is open. A COMMIT that names an open bank is refused.
-Writes to a table window while no bank of that table is open end with PSLVERR
-and have no effect.
+bank of the same table is open. A read sector uses the banks of its binding
+from its gate edge for as long as it holds or waits for a working slot or
+holds a decision store. A sector that holds neither, such as a no-sync sector
+waiting for its turn on ``m_axis``, uses no bank. A write sector uses its
+banks while it holds a write buffer, as described under `Packets and
+binding`_. A COMMIT that names an open bank is refused. Writes to a table
+window while no bank of that table is open end with PSLVERR and have no
+effect.
 
 Edge-list entries must be written in ascending order from entry 0. A write out
 of order, or a list that exceeds the limits of the code conventions, marks the

@@ -157,7 +157,8 @@ CLOSE.
      - OPEN
      - Opens bank BANK of table TABLE for loading and starts its load again.
      - A sector in flight, the active zone or the armed zone uses the bank, or
-       the other bank of the table is open.
+       the other bank of the table is open. The interface chapter gives under
+       Tables how long a sector uses its banks.
    * - 3
      - CLOSE
      - Closes the bank, so that a zone can name it.
@@ -175,8 +176,8 @@ CLOSE.
 A zone uses its edge-list bank EBANK always, its codebook bank BC_BANK only
 with BC_EN set and its branch-table bank BT_BANK only with BT_EN set. After
 reset no zone is active, so no bank is in use. The first gate edge after a
-COMMIT makes a zone active. A read gate that rises before any COMMIT binds
-all-zero settings.
+COMMIT makes a zone active. A read gate that rises, or a write packet whose
+first beat is accepted, before any COMMIT binds all-zero settings.
 
 COMMIT does not compare the zone's MB and NB with the edge list in bank EBANK,
 because you may load the bank after the commit. A zone that does not fit its
@@ -360,7 +361,8 @@ Addresses 0x448 to 0x478 read as zero, and MET_CTRL reads as zero.
    * - 0x408
      - MET_SYNC_ERR
      - front end
-     - [3:0] bit mismatches of the sync mark that the sector used.
+     - [3:0] bit mismatches of the sync mark that the sector used, or 0 for
+       a sector with status no sync.
    * - 0x40C
      - MET_FREQ
      - front end

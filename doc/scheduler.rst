@@ -410,8 +410,9 @@ its binding on ``rel_bind``, and a zero-payload packet carries only SIZE4K.
      - zero
 
 The backup and TA bits come from the sector's ``fe_done_valid`` and are zero
-for a sector recorded on an overrun run. The invalid-codeword bit is added by
-the release.
+for a sector recorded on an overrun run. This holds for every outcome,
+including an overrun with its own entry and a flushed packet. The
+invalid-codeword bit is added by the release.
 
 Datapath flush
 --------------

@@ -557,7 +557,9 @@ off the two positions on either side of the true one. Choose the marks and
 SYNC_TOL so that, at every other offset, the squared distance from each
 reference to the ideal samples of the preamble, of the preamble running into
 the mark, or of the other mark stays well above ``SYNC_TOL/8`` of ``E_M``. A
-hit can then only land on the true mark position.
+hit can then only land on the true mark position. Other marks and tolerances
+are legal, and the framer processes them by the same rules, with more false
+hits.
 
 Codeword delivery
 ~~~~~~~~~~~~~~~~~

@@ -73,7 +73,8 @@ least 64 cycles apart. This guarantees that every stage has taken its settings
 before the next edge, and that the timing loop and AGC have finished the
 previous sector before the next one reaches the main NCO, which the sector
 hand-over rules below rely on. The bound checker of ``wp_interp`` asserts both
-rules.
+rules. They space the edges of ``rgate`` only, and ``wgate`` may rise at any
+time relative to ``rgate``.
 
 .. list-table::
    :header-rows: 1
