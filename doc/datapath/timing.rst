@@ -442,13 +442,21 @@ A forward jump of ``u`` bits (times 2^-12) is equivalent to a backward jump of
 sync mark.
 
 The cycles follow from the cycle ``w`` in which preview beat 24 leaves the
-preview path. The main NCO uses ``F`` from cycle ``n_F = w + 12`` on and jumps
-in cycle ``n_J = w + 15``, so the jump changes the main instants handled in
-cycle ``w + 16`` and later. In cycle ``w + 17`` the interpolator pulses
-``ip_zps_valid`` with ``ip_zps_bit = K[w + 16]`` (the first main sector bit
-after the jump) and ``ip_zps_freq = F``. Each step of this sequence happens
-only if the preview gate level has been high in every cycle from ``w + 1`` on,
-so a gate that falls during the sequence ends it. The main path clears the
+preview path. In the numbering of the NCO equations, where main beat ``n`` is
+present at the path input in cycle ``n`` and handled by the NCO in cycle
+``n + 1``, ``n_F = w + 11`` and ``n_J = w + 14``. The main NCO therefore
+handles the beats from cycle ``w + 12`` on with ``F``, adds the jump in the
+update of the beat that it handles in cycle ``w + 15``, and handles the beats
+from cycle ``w + 16`` on at the corrected phase. In cycle ``w + 17`` the
+interpolator pulses ``ip_zps_valid`` with ``ip_zps_freq = F`` and
+``ip_zps_bit = K[n_J + 1]``, the bit counter of the beat handled in cycle
+``w + 16`` (the first main sector bit after the jump).
+
+Each step is taken only if ``rgate`` delayed by 14 cycles (the gate of the
+preview output beats, registered once) has been high in every cycle from
+``w + 1`` up to the cycle of that step: ``w + 11`` for ``F``, ``w + 15`` for
+the jump and ``w + 17`` for the pulse. A gate that falls during the sequence
+therefore ends it, and a step already taken stands. The main path clears the
 correction at its own marked beat, so the tail of the previous sector keeps its
 correction while the preview path already measures the next one.
 
