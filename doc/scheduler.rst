@@ -95,10 +95,9 @@ written returns the new data.
 An engine issues at most one read every second cycle and uses or fills one
 word in 32 trellis steps. The cycle a request spends in its buffer therefore
 costs a window a few cycles at most, at its first read and at its last writes,
-where the engine's output queue drains at one word every second cycle. Earlier revisions granted a request in the cycle it was
-accepted, gave the ready while the buffer was empty or being served, and
-answered reads after 3 cycles. That ready and the macro controls then came
-through the arbiter in one cycle, which did not meet the clock at the slow
+where the engine's output queue drains at one word every second cycle. A
+grant in the cycle of acceptance would pass the ready and the macro controls
+through the arbiter in one cycle, which does not meet the clock at the slow
 corner.
 
 Write and read order
@@ -209,8 +208,9 @@ window has started, ``clean_2g2_512`` fails on ``a_done_written``,
 ``a_dld_after_dwr`` and ``a_dext_apart``. The detector chapter gives the
 faults that the ``tb_sova`` slow-writes cases catch. With only the
 written-word rule of the detector array taken out, the whole ``tb_top`` CI set
-passes with no assertion firing, so in those tests the old array kept the
-order through the delay between its report and the decoder's load alone.
+passes with no assertion firing, so in those tests the array without that
+rule keeps the order through the delay between its report and the decoder's
+load alone.
 
 Order queue
 -----------

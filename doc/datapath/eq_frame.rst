@@ -30,7 +30,7 @@ Ports
      - Meaning
    * - ``fe_cfg``
      - in
-     - 284
+     - 288
      - Active front-end settings. The equalizer reads EQ_TAPS, EQ_MU,
        EQ_FREEZE, EQ_GEAR, EQ_GLEN, TARGET and ACQ_LEN.
    * - ``ag_valid``
@@ -403,7 +403,7 @@ Ports
      - Meaning
    * - ``fe_cfg``
      - in
-     - 284
+     - 288
      - Active front-end settings. The framer reads PRE_LEN, SYNC_PRI,
        SYNC_BAK, SYNC_TOL, SYNC_WIN, BAK_OFF, LEAD, NB and TARGET.
    * - ``eq_*``

@@ -166,8 +166,8 @@ pad between them. These short patterns carry DC content of their own that
 the target matches less well than random data, and an error taken from them
 moves ``D`` away from the channel's DC. With the loop running from the gate
 edge, a run of short gates (sync trials on the tanh channel at 20 dB, where
-each gate ends soon after the backup mark) walked ``D`` further with every
-gate until no preamble qualified.
+each gate ends soon after the backup mark) walks ``D`` further with every
+gate until no preamble qualifies.
 
 Within a sector the baseline loop may move ``D`` by about one ADC step
 (2^18) from ``D0``. Once outside that window it may only step back toward
@@ -294,10 +294,8 @@ loop signals ``tl_lock``, and otherwise ``F``. Both ports are sampled in cycle
         = tl_adj(cycle n)           for n >= n_F, if tl_lock(cycle n) = 1
         = F                         for n >= n_F, otherwise
 
-Earlier revisions registered the two ports once more inside the interpolator
-and sampled them in cycle ``n - 1``. The step sum now takes ``tl_adj``
-straight from the timing loop's output register, which removes one cycle
-from the loop delay.
+The step sum takes ``tl_adj`` straight from the timing loop's output register,
+with no register of its own in between, to keep the loop delay short.
 
 Polyphase FIR
 ~~~~~~~~~~~~~
@@ -568,11 +566,10 @@ The correction ``tl_adj`` is counted in ADC samples per bit, so a correction
 of a given size moves the sampling phase by a smaller fraction of a bit in a
 slow zone. Scaling ``E`` by ``s`` gives the loop the same gain in bits at
 every zone rate, within 6% over the supported STEP range, and one set of
-gains suits the whole zone table. Without it the loop at 0.9 Gb/s was 2.4
-times slower than at 2.2 Gb/s and could not pull in the frequency error that
-the zero-phase start leaves before the phase had moved by more than a tenth
-of a bit. ``s`` is 17 at 2.2 Gb/s, 25 at 1.5 Gb/s and 42 at 0.9 Gb/s, and
-``s = 16`` gives the filter of earlier revisions.
+gains suits the whole zone table. Without it the loop at 0.9 Gb/s would be
+2.4 times slower than at 2.2 Gb/s and could not pull in the frequency error
+that the zero-phase start leaves before the phase had moved by more than a
+tenth of a bit. ``s`` is 17 at 2.2 Gb/s, 25 at 1.5 Gb/s and 42 at 0.9 Gb/s.
 
 The integral step is rounded to the nearest value (``h``). Truncated, it
 would lower ``f`` by half an LSB per beat on average. The loop can cancel that
@@ -589,7 +586,7 @@ response still moves the samples, which the detector would read as a phase
 error. The proportional term
 acts as a step change until the next update, which is about four bits. The
 updates from an eq beat presented in cycle ``v`` appear on ``tl_adj`` and
-``tl_freq`` in cycle ``v + 5`` (one cycle earlier than in earlier revisions).
+``tl_freq`` in cycle ``v + 5``.
 ``tl_freq`` is ``sat_16(f >>> 5)``, the frequency correction in ADC samples
 per bit times 2^16.
 
@@ -705,10 +702,8 @@ Settings
      - loop
      - Length of the mark gear in units of 64 bits, 0 leaves it out.
 
-``fe_cfg`` is 288 bits wide. The fields added for the baseline loop, the
-LMS gear and the mark gear sit after those of earlier revisions: BLC_SHIFT at
-[275:272], EQ_GEAR at [277:276], EQ_GLEN at [283:278] and MRK_LEN at
-[287:284].
+``fe_cfg`` is 288 bits wide. BLC_SHIFT is at [275:272], EQ_GEAR at
+[277:276], EQ_GLEN at [283:278] and MRK_LEN at [287:284].
 
 Recommended zone values
 -----------------------
@@ -859,11 +854,10 @@ The phase errors of the lock trials are taken against the mean phase of the
 tracked data, so a trial also fails when the loop settles away from the phase
 the ZPS chose.
 
-The timing slips at 20 dB, counted as Lorentzian trials with the mark in
-place whose codeword is lost, fell from 3, 5 and 3 per 1,000 sectors at 2.2,
-1.5 and 0.9 Gb/s on the previous revision (unscaled loop, ``h`` in the main
-path, KP_TRK 5 and KI_TRK 8 on both channels) to 0, 1 and 1. On that
-revision the frequency acquisition sweep met the tolerances in 87 of 96
+With an unscaled loop, ``h`` in the main path, and KP_TRK 5 and KI_TRK 8 on
+both channels, the Lorentzian trials at 20 dB lost the codeword to a timing
+slip with the mark in place in 3, 5 and 3 of 1,000 sectors at 2.2, 1.5 and
+0.9 Gb/s. The frequency acquisition sweep then met the tolerances in 87 of 96
 trials, with a worst mark error of 0.482 bit at 0.9 Gb/s, where the loop was
 2.4 times slower than at 2.2 Gb/s and pulled in the frequency error of the
 ZPS (up to 0.16% at 26 dB) over about 500 bits. The scaled loop alone gave
