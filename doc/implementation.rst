@@ -1232,17 +1232,20 @@ pin with the earliest arrival at the fast corner and counts the minimum input
 delays from it, so the launching clock follows the tree at both corners. The
 SDC that the flow writes keeps the reference pin for the later stages. A
 clock tree of the whole core must keep the skew between units within the
-35 ps, which is not checked here, because the core is not laid out whole.
+35 ps, which is not checked here, because the core is not laid out whole. The
+core's own ports follow the same rule, with the launching and capturing flops
+in the integrator's logic, as the interface specification gives under Port
+timing.
 
-The earlier rule counted a 40 ps minimum input delay from the ideal clock
-edge, so every flop or macro pin that loaded a port needed hold buffers for
-the whole insertion delay of its own clock. ``wp_cond``, ``wp_timing_loop``,
-``wp_ctrl``, ``wp_wout``, ``wp_ldpc_enc`` and ``wp_sched`` (revision
-a879ccb), and ``wp_agc``, ``wp_metrics`` and ``wp_release`` (revision
-c00ffa0) were laid out under that rule. The change raises only the hold slack
-of input paths, so those layouts meet the new constraint as well, but they
-carry hold buffers that it no longer needs (about 3,200 in ``wp_wout`` and
-6,000 in ``wp_ldpc_enc``). Under the old rule ``wp_wenc`` stopped twice in
+The layouts of ``wp_cond``, ``wp_timing_loop``, ``wp_ctrl``, ``wp_wout``,
+``wp_ldpc_enc`` and ``wp_sched`` (revision a879ccb), and of ``wp_agc``,
+``wp_metrics`` and ``wp_release`` (revision c00ffa0), were made with a minimum
+input delay of 40 ps counted from the ideal clock edge. That delay leaves out
+the insertion delay of the receiving flop's clock, so every flop or macro pin
+that loads a port was given hold buffers for it. Against that delay, the
+constraint above only raises the hold slack of input paths, so these layouts
+meet it as well, but they carry hold buffers that it does not need (about
+3,200 in ``wp_wout`` and 6,000 in ``wp_ldpc_enc``). With the 40 ps delay, ``wp_wenc`` stopped twice in
 the repair after the clock tree (``RSZ-0060``, buffer budget exhausted), the
 last time with -98.2 ps of hold slack after 7,995 hold buffers, on the
 write-data pins of its buffer macros and on flops that load the ``s_axis``
@@ -1378,9 +1381,9 @@ The RTL of every unit in the table but ``wp_frame_score`` equals this
 revision's. The correlator has since gained its score valid (one flop and
 its port), which the layout does not hold.
 ``wp_interp`` was laid out on revision 2ab5c4e, whose ``wp_interp`` RTL is
-this revision's, under the current minimum input delay, in 189 minutes on a
-machine loaded to about 20 on eight cores. Its detailed routing peaked at
-14.8 GB.
+this revision's, with the minimum input delay of Constraints, in 189 minutes
+on a machine loaded to about 20 on eight cores. Its detailed routing peaked
+at 14.8 GB.
 ``wp_cond``, ``wp_timing_loop``, ``wp_ctrl``, ``wp_wout``, ``wp_ldpc_enc`` and
 ``wp_sched`` were laid out on this revision's RTL, and ``wp_agc``,
 ``wp_metrics`` and ``wp_release`` have not changed since c00ffa0 (only the
@@ -1396,9 +1399,10 @@ minutes) and missed setup by 79.8 ps (TNS -740.3 ps) on combinational paths
 from ``req_bank`` to ``grant``, which then had 500 ps of input and 500 ps of
 output budget, although in the unit those inputs come from flops. Hold
 (+21.7 ps), routing and DRC were clean. The row is its second run, with the
-harness that registers the inputs. Every unit in the table but ``wp_wenc`` and the three slices was laid out under the earlier minimum input delay
-(see Constraints). The run times were measured with four
-threads on a shared machine under load.
+harness that registers the inputs. Every unit in the table but ``wp_wenc``,
+``wp_interp`` and the three slices was laid out with the 40 ps minimum input
+delay from the ideal clock edge (see Constraints). The run times were
+measured with four threads on a shared machine under load.
 
 .. list-table:: Routed units at 1,667 ps (make pnr)
    :header-rows: 1

@@ -129,6 +129,43 @@ waits for ``m_axis_tready``, and the payload is stable while TVALID is high and
 TREADY is low. The core has no TKEEP, TSTRB, TID or TDEST, and every beat is a
 full 64-bit beat.
 
+Port timing
+~~~~~~~~~~~
+
+Every port is timed against the rising edge of ``clk`` as it reaches the
+core's flops. The latest times assume an ideal clock, on which your flops see
+the same edge as the core's.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 30 45
+
+   * - Ports
+     - Requirement
+     - Time after the rising edge of ``clk``
+   * - Every input but ``clk``
+     - Latest arrival (setup)
+     - 500 ps (30% of the period)
+   * - Every input but ``clk``
+     - Earliest change (hold)
+     - 5 ps, counted from the clock of the core's earliest flop at the fast
+       corner
+   * - Every output
+     - Stable by
+     - 1,167 ps (the period less 500 ps)
+   * - Every output
+     - Earliest change
+     - 0 ps
+
+The inputs include ``rst_n``, which is timed like any other input. The hold
+figure assumes that the flops in your logic that launch the core's inputs hang
+from the same balanced clock tree as the core's flops, receive the edge no
+more than 35 ps before the core's earliest flop, and have a clock-to-output
+time of at least 40 ps, both at the fast corner. Where a launching flop's
+clock arrives earlier, you must add delay to its path. An output can change
+at the edge itself, so your capturing flops must meet their hold time on
+their own.
+
 Sector format
 -------------
 
