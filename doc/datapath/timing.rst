@@ -73,7 +73,8 @@ least 64 cycles apart. This guarantees that every stage has taken its settings
 before the next edge, and that the timing loop and AGC have finished the
 previous sector before the next one reaches the main NCO, which the sector
 hand-over rules below rely on. The bound checker of ``wp_interp`` asserts both
-rules.
+rules. They space the edges of ``rgate`` only, and ``wgate`` may rise at any
+time relative to ``rgate``.
 
 .. list-table::
    :header-rows: 1
@@ -165,8 +166,8 @@ pad between them. These short patterns carry DC content of their own that
 the target matches less well than random data, and an error taken from them
 moves ``D`` away from the channel's DC. With the loop running from the gate
 edge, a run of short gates (sync trials on the tanh channel at 20 dB, where
-each gate ends soon after the backup mark) walked ``D`` further with every
-gate until no preamble qualified.
+each gate ends soon after the backup mark) walks ``D`` further with every
+gate until no preamble qualifies.
 
 Within a sector the baseline loop may move ``D`` by about one ADC step
 (2^18) from ``D0``. Once outside that window it may only step back toward
@@ -293,10 +294,8 @@ loop signals ``tl_lock``, and otherwise ``F``. Both ports are sampled in cycle
         = tl_adj(cycle n)           for n >= n_F, if tl_lock(cycle n) = 1
         = F                         for n >= n_F, otherwise
 
-Earlier revisions registered the two ports once more inside the interpolator
-and sampled them in cycle ``n - 1``. The step sum now takes ``tl_adj``
-straight from the timing loop's output register, which removes one cycle
-from the loop delay.
+The step sum takes ``tl_adj`` straight from the timing loop's output register,
+with no register of its own in between, to keep the loop delay short.
 
 Polyphase FIR
 ~~~~~~~~~~~~~
@@ -441,13 +440,21 @@ A forward jump of ``u`` bits (times 2^-12) is equivalent to a backward jump of
 sync mark.
 
 The cycles follow from the cycle ``w`` in which preview beat 24 leaves the
-preview path. The main NCO uses ``F`` from cycle ``n_F = w + 12`` on and jumps
-in cycle ``n_J = w + 15``, so the jump changes the main instants handled in
-cycle ``w + 16`` and later. In cycle ``w + 17`` the interpolator pulses
-``ip_zps_valid`` with ``ip_zps_bit = K[w + 16]`` (the first main sector bit
-after the jump) and ``ip_zps_freq = F``. Each step of this sequence happens
-only if the preview gate level has been high in every cycle from ``w + 1`` on,
-so a gate that falls during the sequence ends it. The main path clears the
+preview path. In the numbering of the NCO equations, where main beat ``n`` is
+present at the path input in cycle ``n`` and handled by the NCO in cycle
+``n + 1``, ``n_F = w + 11`` and ``n_J = w + 14``. The main NCO therefore
+handles the beats from cycle ``w + 12`` on with ``F``, adds the jump in the
+update of the beat that it handles in cycle ``w + 15``, and handles the beats
+from cycle ``w + 16`` on at the corrected phase. In cycle ``w + 17`` the
+interpolator pulses ``ip_zps_valid`` with ``ip_zps_freq = F`` and
+``ip_zps_bit = K[n_J + 1]``, the bit counter of the beat handled in cycle
+``w + 16`` (the first main sector bit after the jump).
+
+Each step is taken only if ``rgate`` delayed by 14 cycles (the gate of the
+preview output beats, registered once) has been high in every cycle from
+``w + 1`` up to the cycle of that step: ``w + 11`` for ``F``, ``w + 15`` for
+the jump and ``w + 17`` for the pulse. A gate that falls during the sequence
+therefore ends it, and a step already taken stands. The main path clears the
 correction at its own marked beat, so the tail of the previous sector keeps its
 correction while the preview path already measures the next one.
 
@@ -559,11 +566,10 @@ The correction ``tl_adj`` is counted in ADC samples per bit, so a correction
 of a given size moves the sampling phase by a smaller fraction of a bit in a
 slow zone. Scaling ``E`` by ``s`` gives the loop the same gain in bits at
 every zone rate, within 6% over the supported STEP range, and one set of
-gains suits the whole zone table. Without it the loop at 0.9 Gb/s was 2.4
-times slower than at 2.2 Gb/s and could not pull in the frequency error that
-the zero-phase start leaves before the phase had moved by more than a tenth
-of a bit. ``s`` is 17 at 2.2 Gb/s, 25 at 1.5 Gb/s and 42 at 0.9 Gb/s, and
-``s = 16`` gives the filter of earlier revisions.
+gains suits the whole zone table. Without it the loop at 0.9 Gb/s would be
+2.4 times slower than at 2.2 Gb/s and could not pull in the frequency error
+that the zero-phase start leaves before the phase had moved by more than a
+tenth of a bit. ``s`` is 17 at 2.2 Gb/s, 25 at 1.5 Gb/s and 42 at 0.9 Gb/s.
 
 The integral step is rounded to the nearest value (``h``). Truncated, it
 would lower ``f`` by half an LSB per beat on average. The loop can cancel that
@@ -580,7 +586,7 @@ response still moves the samples, which the detector would read as a phase
 error. The proportional term
 acts as a step change until the next update, which is about four bits. The
 updates from an eq beat presented in cycle ``v`` appear on ``tl_adj`` and
-``tl_freq`` in cycle ``v + 5`` (one cycle earlier than in earlier revisions).
+``tl_freq`` in cycle ``v + 5``.
 ``tl_freq`` is ``sat_16(f >>> 5)``, the frequency correction in ADC samples
 per bit times 2^16.
 
@@ -696,10 +702,8 @@ Settings
      - loop
      - Length of the mark gear in units of 64 bits, 0 leaves it out.
 
-``fe_cfg`` is 288 bits wide. The fields added for the baseline loop, the
-LMS gear and the mark gear sit after those of earlier revisions: BLC_SHIFT at
-[275:272], EQ_GEAR at [277:276], EQ_GLEN at [283:278] and MRK_LEN at
-[287:284].
+``fe_cfg`` is 288 bits wide. BLC_SHIFT is at [275:272], EQ_GEAR at
+[277:276], EQ_GLEN at [283:278] and MRK_LEN at [287:284].
 
 Recommended zone values
 -----------------------
@@ -850,11 +854,10 @@ The phase errors of the lock trials are taken against the mean phase of the
 tracked data, so a trial also fails when the loop settles away from the phase
 the ZPS chose.
 
-The timing slips at 20 dB, counted as Lorentzian trials with the mark in
-place whose codeword is lost, fell from 3, 5 and 3 per 1,000 sectors at 2.2,
-1.5 and 0.9 Gb/s on the previous revision (unscaled loop, ``h`` in the main
-path, KP_TRK 5 and KI_TRK 8 on both channels) to 0, 1 and 1. On that
-revision the frequency acquisition sweep met the tolerances in 87 of 96
+With an unscaled loop, ``h`` in the main path, and KP_TRK 5 and KI_TRK 8 on
+both channels, the Lorentzian trials at 20 dB lost the codeword to a timing
+slip with the mark in place in 3, 5 and 3 of 1,000 sectors at 2.2, 1.5 and
+0.9 Gb/s. The frequency acquisition sweep then met the tolerances in 87 of 96
 trials, with a worst mark error of 0.482 bit at 0.9 Gb/s, where the loop was
 2.4 times slower than at 2.2 Gb/s and pulled in the frequency error of the
 ZPS (up to 0.16% at 26 dB) over about 500 bits. The scaled loop alone gave
