@@ -1457,9 +1457,6 @@ What the model does not cover
     keeps its value until the first filter update. A beat with an erased
     sample sets ``tl_adj`` to the integrator value. Gate edges also drop
     loop updates still in flight.
-  - The ZPS sequence ends if the preview gate level, the gate carried to
-    the preview FIR output, is low in any cycle from ``w + 1`` to
-    ``w + 17``. The report in cycle ``w + 17`` also needs that cycle high.
   - The main NCO samples ``tl_adj`` and ``tl_lock`` two cycles before the
     cycle that handles its instants, as the single-path design did.
     ``K[n_F]`` is the main bit counter at the start of cycle ``n_F``, and

@@ -18,6 +18,9 @@
 #define MAIN_DELAY 32
 #define FIR_DELAY 7
 #define FRAME_DELAY 7
+#define ZPS_FREQ_BEAT 11
+#define ZPS_JUMP_BEAT 14
+#define ZPS_PULSE_CYCLE 17
 #define PI 3.14159265358979323846
 #define HB_STEP 24576
 #define DC_BITS 21
@@ -83,8 +86,8 @@ typedef struct {
   nco_path_t preview, main;
   long long zi[2], zq[2];
   int zps_erased;
-  long long w_cycle, n_f, n_j;
-  int zps_state, zps_alive;
+  long long w_cycle, n_f, n_j, zps_held;
+  int zps_state;
   long long freq_f, jump;
   int nd, nt;
   long long bit_at_nf, zps_bit;
@@ -572,11 +575,11 @@ static void preview_step(fe_t *fe, long long n)
     }
     if (b == 24) {
       fe->w_cycle = n + 1 + FIR_DELAY;
-      fe->n_f = fe->w_cycle + 12;
-      fe->n_j = fe->w_cycle + 15;
+      fe->n_f = fe->w_cycle + ZPS_FREQ_BEAT;
+      fe->n_j = fe->w_cycle + ZPS_JUMP_BEAT;
+      fe->zps_held = fe->w_cycle;
       zps_measure(fe);
       fe->zps_state = 1;
-      fe->zps_alive = 1;
     }
   }
   beat.valid = have;
@@ -591,7 +594,6 @@ static void preview_start(fe_t *fe, long long c)
   fe->zi[0] = fe->zi[1] = fe->zq[0] = fe->zq[1] = 0;
   fe->zps_erased = 0;
   fe->zps_state = 0;
-  fe->zps_alive = 0;
   fe->freq_f = 0;
 }
 
@@ -602,16 +604,17 @@ static void main_step(fe_t *fe, long long n, long long h)
   beat_t beat;
   int have = 0;
   long long correction = 0;
+  long long main_beat = h - 1;
 
   memset(&beat, 0, sizeof(beat));
 
-  /* Take F from cycle n_F on, noting the bit counter there */
-  if (fe->zps_state >= 1 && fe->zps_alive && h == fe->n_f) {
+  /* Take F from beat n_F on if the gate held through cycle n_F, noting the bit counter there */
+  if (fe->zps_state >= 1 && main_beat == fe->n_f && fe->zps_held >= fe->n_f) {
     fe->correction_on = 1;
     fe->correction_f = fe->freq_f;
     fe->bit_at_nf = fe->main.bits;
   }
-  if (fe->zps_state == 2 && fe->zps_alive && h == fe->w_cycle + 16)
+  if (fe->zps_state == 2 && main_beat == fe->n_j + 1)
     fe->zps_bit = fe->main.bits;
 
   /* Step correction from the ZPS estimate or the timing loop, sampled in the cycle the beat
@@ -621,8 +624,9 @@ static void main_step(fe_t *fe, long long n, long long h)
   if (in->gate && fe->main.active)
     path_beat(fe, &fe->main, n, correction, &beat, &have);
 
-  /* Jump after the instants of cycle n_J, whatever the gate of this beat */
-  if (fe->zps_state == 1 && fe->zps_alive && h == fe->n_j) {
+  /* Jump after the instants of beat n_J if the gate held through cycle n_J + 1, whatever the
+     gate of this beat */
+  if (fe->zps_state == 1 && main_beat == fe->n_j && fe->zps_held >= h) {
     long long big_p = (long long)fe->nd * (2 * fe->bit_at_nf - 167);
     int u = low_bits(fe->nt + floor_shift(big_p, 7), 12);
     fe->jump = ((long long)u * fe->main.set[WP_FC_STEP]) >> 5;
@@ -1349,10 +1353,11 @@ int wp_fe_cycle(int h, const int *cfg, int adc_word, int rgate, int *out)
   fe->tl_freq_out[slot(c)] = fe->tl_freq_now;
   fe->tl_lock[slot(c)] = fe->tl_locked;
 
-  /* End the ZPS sequence on any low preview gate cycle from w + 1 to its report */
-  if (fe->zps_state >= 1 && fe->zps_state <= 2 && c > fe->w_cycle && c <= fe->w_cycle + 17 &&
-      !fe->preview_out[slot(c)].gate)
-    fe->zps_alive = 0;
+  /* Extend the ZPS gate run while rgate delayed by 14 cycles stays high from w + 1 on. That
+     level is the preview output gate of the previous cycle. */
+  if (fe->zps_state >= 1 && c == fe->zps_held + 1 && c <= fe->w_cycle + ZPS_PULSE_CYCLE &&
+      fe->preview_out[slot(c - 1)].gate)
+    fe->zps_held = c;
 
   /* Handle the instants of both paths */
   if (c >= 1)
@@ -1360,9 +1365,9 @@ int wp_fe_cycle(int h, const int *cfg, int adc_word, int rgate, int *out)
   if (c >= MAIN_DELAY + 1)
     main_step(fe, c - MAIN_DELAY - 1, c);
 
-  /* Report the ZPS result in cycle w + 17 if the gate held */
+  /* Report the ZPS result in cycle w + 17 if the gate held through it */
   fe->zps_valid[slot(c)] = 0;
-  if (fe->zps_state == 2 && fe->zps_alive && c == fe->w_cycle + 17) {
+  if (fe->zps_state == 2 && c == fe->w_cycle + ZPS_PULSE_CYCLE && fe->zps_held >= c) {
     fe->zps_valid[slot(c)] = 1;
     fe->zps_bit_out[slot(c)] = (int)fe->zps_bit;
     fe->zps_freq[slot(c)] = (int)fe->freq_f;
