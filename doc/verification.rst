@@ -437,6 +437,21 @@ which lock onto the pattern 0101 on the 1100 preamble with PR(12321), because
 both give ideal samples of plus and minus 8. With that rule five of these
 checks failed.
 
+The gate rule of the zero-phase start is checked in ``tb_timing`` by
+``zps_gate_fall``, on the tanh channel at 26 dB with a +0.3% frequency offset
+at each of the three zone rates. The bench first reads a sector with the gate
+held and takes ``w`` from the model's report, which comes in cycle ``w + 17``.
+It then reads the same sector 13 more times, with ``rgate`` dropped so that
+its copy delayed by 14 cycles first reads low in one cycle from ``w + 8`` to
+``w + 20``. Every trial is compared with the model at every stage. At the
+ports the bench also checks that ``ip_zps_valid`` pulses and ``tl_lock``
+rises only in the trials where the delayed gate stayed high through
+``w + 17``, and that the report then has the cycle, ``F`` and bit of the held
+trial. Up to the cycle in which the first trial's ``ip_gate`` falls, the
+``ip_*`` output must equal that of the held trial exactly when the delayed
+gate stayed high through ``w + 15``, and that of the first trial exactly when
+it fell by ``w + 11``.
+
 Fixed-point loss
 ----------------
 
@@ -1879,6 +1894,12 @@ test of a bench on its own.
        and 0.482 bit on an earlier revision)
      - all
      - ``make bench-tb_timing`` (``freq_acq_worst_phase``)
+   * - Zero-phase start with ``rgate`` dropped in each cycle around its
+       steps, tanh channel at 26 dB, +0.3%, 2.2, 1.5 and 0.9 Gb/s
+     - 42 of 42 trials bit-exact with the model, with the report, the lock
+       and the interpolator output that the gate rule gives
+     - all
+     - ``make bench-tb_timing`` (``zps_gate_fall``)
    * - Sync mark at first opportunity at the top level
      - 1,000 of 1,000 on each tanh zone file with PR(12321) at the zone
        table's 20 dB (``long_sync_tanh_0g9_20db``, ``_1g5_20db``,

@@ -439,6 +439,11 @@ module tb_timing;
     int pre_agree;
     int pre_judged;
     int cnd_limit;
+    int zps_pulses;
+    int zps_cycle;
+    int zps_freq;
+    int model_zps_cycle;
+    bit locked;
   } trial_t;
 
   // Compare one output with the model
@@ -481,6 +486,12 @@ module tb_timing;
     data_state = data_state * 1103515245 + 12345;
     return (data_state >>> 16) & 1;
   endfunction
+
+  // A gate_fall of zero or more ends the gate in that cycle instead of after the codeword, and
+  // trace_ip keeps the interpolator output of every cycle in ip_trace (valid flag in bit 32)
+  int gate_fall = -1;
+  bit trace_ip = 0;
+  longint ip_trace[$];
 
   // Run one sector through the front end and, if asked, the model
   task automatic run_trial(input int seed, input int step, input real offset, input real phase,
@@ -536,6 +547,8 @@ module tb_timing;
     // Raise the gate a few bits into the preamble, clear of the lead-in ISI
     gate_on = int'($floor(((LEAD_BITS + GATE_BITS) * period - phase) / 4.0));
     gate_off = int'($floor(((code_first + data_bits + 32) * period - phase) / 4.0));
+    if (gate_fall >= 0) gate_off = gate_fall;
+    ip_trace.delete();
 
     rst_n = 1'b0;
     rgate = 1'b0;
@@ -688,7 +701,17 @@ module tb_timing;
           end
         end
       end
-      if (ip_zps_valid) result.zps_bit = int'(ip_zps_bit);
+
+      // Note the ZPS reports, the lock and the interpolator output
+      if (ip_zps_valid) begin
+        result.zps_bit = int'(ip_zps_bit);
+        result.zps_freq = int'($signed(ip_zps_freq));
+        result.zps_cycle = cycle;
+        result.zps_pulses++;
+      end
+      if (with_model && tb_fe_out(7) != 0) result.model_zps_cycle = cycle;
+      if (tl_lock) result.locked = 1;
+      if (trace_ip) ip_trace.push_back(ip_valid ? longint'({1'b1, ip_data}) : 64'd0);
 
       // Accumulate the equalizer error by position window
       if (eq_gate && !eq_gate_seen) eq_position = 0;
@@ -1012,6 +1035,7 @@ module tb_timing;
 
   `include "dv/tb_timing/tb_timing_extra.svh"
   `include "dv/tb_timing/tb_timing_target.svh"
+  `include "dv/tb_timing/tb_timing_zps.svh"
 
   initial begin
     $display("tb_timing: start");
@@ -1093,6 +1117,7 @@ module tb_timing;
     // reason
     if (selected("bitexact_mra")) test_mra("bitexact_mra");
     if (selected("bitexact_loaded")) test_loaded("bitexact_loaded");
+    if (selected("zps_gate_fall")) test_zps_gate_fall("zps_gate_fall");
 
     $display(
         "tb_timing: instants per cycle 0:%0d 1:%0d 2:%0d 3:%0d 4:%0d, instants on a cycle edge %0d",
