@@ -241,7 +241,7 @@ the per-test results behind these rows.
 | One 600 MHz clock (1,667 ps) at the slow corner | all 17 units meet it on revision bc2b037, with the budget splits between units in their constraints. Where a unit has a split, its worst slack is the margin of a port against the split, from +21.1 ps (`wp_ldpc_enc` `enc_busy`) to +44.4 ps (`wp_metrics`) in eight units, +151.8 ps in `wp_sbuf` and +754.9 ps in `wp_wenc`. The other units have +112.1 ps (`wp_cond`) to +451.9 ps (`wp_ldpc_dec`), with `wp_frame` at +153.8 ps. ACS slice 1,206 ps (slack +434 ps) with the loop closed through the path memory | `make synth`, `TOP=wp_acs_loop make acs-slice` | met |
 | The full-size design is synthesized and timed | every unit synthesized on revision bc2b037 (3,005,721 cells with the eight engines counted, 16 minutes of wall time in three parallel runs at a load of 9 to 15), and the unit netlists of that revision linked under `wp_top` (3,005,752 instances, macros as Liberty models) and timed as one at the slow corner with one ideal 1,667 ps clock and 500 ps core port budgets: worst slack +269.5 ps (register to register inside `wp_timing_loop`), TNS 0.0 ps, 12,829 MB peak, 11.0 minutes for both steps. The flattened top level is not synthesized, because it needs more than 13 GB | `make synth`, `make sta-core` | met for the linked unit netlists |
 | Paths between units fit the 500 ps port budget that each unit's constraints assume | every unit output meets the budget that its receiver assumes, 500 ps or one of 16 budget splits stated with their reasons in the unit constraints (implementation chapter, Paths between units), with the smallest margin +21.1 ps (`wp_ldpc_enc` `enc_busy` against 250 ps). Every one of the 120 input-to-output paths fits its budget, and the ten units with a split meet the clock with it. The whole linked core with the crossing report (every netlist of revision bc2b037, all eight engines) has a worst slack of +269.5 ps inside `wp_timing_loop`, and its worst path across a unit boundary is +382.4 ps, `wp_ldpc_dec` `dext_block[0]` into `wp_sbuf` | `make sta-core`, `make synth` | met |
-| Failing paths are fixed in the RTL, not by relaxing the clock, and every timing exception has a reason | every unit is timed at 1,667 ps. `wp_sbuf`, `wp_ldpc_dec` and `wp_det` failed at earlier revisions and were fixed in the RTL. The synthesis constraints hold one exception, the false path from `rst_n`, because the reset tree is built only at placement, and the layout constraints hold none (implementation chapter). The budget splits between units are port delays, each with its reason in the synthesis constraints. The hold failure of the `wp_wenc` layout is not fixed yet (Known issues) | `make synth`, `make pnr` | met in synthesis, missed in layout (`wp_wenc`) |
+| Failing paths are fixed in the RTL, not by relaxing the clock, and every timing exception has a reason | every unit is timed at 1,667 ps. `wp_sbuf`, `wp_ldpc_dec` and `wp_det` failed at earlier revisions and were fixed in the RTL. The synthesis constraints hold one exception, the false path from `rst_n`, because the reset tree is built only at placement, and the layout constraints hold none (implementation chapter). The budget splits between units are port delays, each with its reason in the synthesis constraints. Every laid-out unit meets hold at the fast corner (Layout row) | `make synth`, `make pnr` | met |
 | A release has all its features and no known data corruption or hang | the features tables list every feature of the requirements with its tests, and Features not yet complete under Known issues names only sign-off runs (layout and gate level). No data corruption or hang is known within the specification's limits. Beyond them a read gate is lost once more than 4 x 65,535 overruns wait at a full order queue, and overrun packet lengths are exact only while fewer than 256 sectors are outstanding. Progress is checked only as a bounded run | none, from the known issues | none known within the specification's limits |
 | CI of lint, test, elab, formal and mutants within half an hour | 83.4 minutes (5,001 s) on two cores (`CI=true taskset -c 0,1 .ci/run` on a clean clone of revision bc2b037, other work kept off both cores), with lint, elab and formal beside every target: `make test` 1,343 s (340 passed), `make lint` 259 s, `make elab` 810 s, `make formal` 912 s, `make coverage-ci` 1,120 s (every unit at 90% of its lines or more), `make mutants-ci` 2,538 s. That run failed in `make mutants-ci` on row M14 alone, whose equivalence proof still matched the new rounding bit of the timing loop's integral step. Revision 4af4aac leaves that bit unmatched, and the proof then passes with both controls rejected (`python3 syn/eqy/prove.py BUILD --ids M14`, 42 s). On all eight cores of this machine, `CI=true .ci/run` on a clean clone of revision 4af4aac passed in 34.4 minutes (2,063 s): `make lint` 69 s, `make elab` 172 s, `make test` 402 s (340 passed), `make formal` 831 s, `make coverage-ci` 513 s and `make mutants-ci` 1,148 s (35 killed, M07, M14 and M37 proved). After it only documents changed. Earlier: 72.9 minutes on revision 2d84c8a and 110.4 minutes on revision 88783b4, both on two cores | `.ci/run` | missed: over half an hour, and over the 60 minutes kept as the limit for two cores |
 | lint: Verilator `-Wall` and slang on each shipped build, every waiver with a reason | passed in `.ci/run` (259 s on two cores beside the other targets, revision bc2b037) | `make lint` | met |
@@ -300,7 +300,7 @@ Exclusions, waivers and assumptions:
 - Without its exclusions, line coverage of two units is below 90%: `wp_metrics_count` (88.9%) misses its saturation line, which needs 2^32 events in one interval and cannot be reached from the ports in a simulation of useful length, and `wp_ram_sp` (22.7%) counts its elaboration-time shape functions as lines. Both are in the exclusion list with these reasons. `wp_sched_queue` is at 94.4%, with the front-end report of a waiting entry and its drop still unreached. The verification chapter gives the reason for every uncovered line.
 - The cover point `write_underrun` is never hit, because UNDERRUN cannot be raised from the ports. It is excluded with that reason.
 - No mutant row is waived. The three rows that survive their benches (M07, M14 and M37) are proved equivalent by eqy in every mutant run.
-- The minimum input delay of the layout constraints assumes that the clock skew between units stays within 35 ps at the fast corner. The core is not laid out whole, so no clock tree of the whole core checks it.
+- The minimum input delay of the layout constraints assumes that the clock skew between units stays within 35 ps at the fast corner. The core is not laid out whole, so no clock tree of the whole core checks it. The core's own inputs rest on the same assumption for the integrator's launching flops, which the interface specification states under Port timing. The maximum input delays count from the ideal edge at each unit's clock port, so a layout credits input setup paths with the unit's own clock insertion delay, and hold is checked against the unit's own earliest flop rather than the whole core's.
 
 Design weaknesses found by review, proof or probe:
 
@@ -328,7 +328,6 @@ Design weaknesses found by review, proof or probe:
 - The decoder's write order before `dec_done_valid` (scheduler chapter, Write and read order) is checked in simulation only, by the port checkers `wp_ldpc_dec_order_chk` and `wp_sbuf_order_chk`, and is not proved, because the formal harness holds the scheduler alone. The checkers take the buffer's one-cycle write latency from the specification and cannot see the macro write itself. Release reads are compared with a copy of the decision words written, but the extrinsic words that engines read back are not, because the packing of `drd_rsp_data` is not given at the port. The detector-side assertions of `wp_sbuf_order_chk` (`a_dld_after_dwr_word`, `a_dwr_after_dld`) have not been shown to fail with a planted fault. The store task's strengthening invariants `a_dec_open_store` and `a_rel_open_store` have no twin in the bound checker.
 - The decoder's APP macros read in every cycle of the reading states, stall cycles included, which costs read power but no cycles. Assertions compare the registered control copies of the decoder's macros, and the other units' copies are not compared.
 - A read gate is lost only once more than 4 x 65,535 overruns wait at a full order queue, and overrun packet lengths are exact only while fewer than 256 sectors are outstanding.
-- The layout SDC's minimum input delay of 40 ps leaves out the launching flop's clock tree, so every flop or macro pin that loads a port needs hold buffers for its own clock's insertion delay. `wp_wout` and `wp_ldpc_enc` carry about 3,200 and 6,000 such buffers, and the flow's repair after the clock tree runs with a buffer budget of 60% of the cells (`syn/pnr/cts_repair.tcl`).
 - Tables outlast a reset, so a `tb_top` test that follows one which loaded the same code skips its own load. Its sectors then lie elsewhere on the continuous track and it runs fewer checks (`long_clean_0g9_4k` runs 71 checks after `write_readback_4k` and 355 alone), though with the same outcome.
 - `long_clean_eepr4` runs the Lorentzian channel with EEPR4 on the bench's pass-through equalizer, without a designed front end, so its first noiseless sector needs four global and five local iterations.
 - The gate-level runs drive random inputs with four draws of the settings, so they do not reach every gate and are no equivalence check. In a copy of the routed `wp_agc` netlist an XOR of the gain arithmetic changed to an XNOR passed 3,000 cycles with one draw of the settings and fails with four.
