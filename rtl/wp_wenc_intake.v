@@ -2,37 +2,45 @@
 `include "wp_defs.vh"
 
 module wp_wenc_intake (
-    input  wire                    clk,
-    input  wire                    rst_n,
-    input  wire [            63:0] s_axis_tdata,
-    input  wire                    s_axis_tlast,
-    input  wire                    s_axis_tvalid,
-    output wire                    s_axis_tready,
-    input  wire [`WP_WBIND_W-1:0]  write_bind,
-    input  wire                    tbl_wr_valid,
-    input  wire [ `WP_TSEL_W-1:0]  tbl_wr_sel,
-    input  wire                    tbl_wr_bank,
-    input  wire [`WP_TADDR_W-1:0]  tbl_wr_addr,
-    input  wire [            31:0] tbl_wr_data,
-    input  wire                    dp_flush,
-    input  wire                    alloc_ok,
-    input  wire                    cur_killed,
-    output wire                    alloc,
-    output wire                    fill_done,
-    output wire                    wr_en,
-    output wire [  `WP_BLK_W-1:0]  wr_addr,
-    output wire [      `WP_Z-1:0]  wr_data,
-    output wire                    discard,
-    output wire                    fault_short,
-    output wire                    fault_long
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire [           63:0] s_axis_tdata,
+    input  wire                   s_axis_tlast,
+    input  wire                   s_axis_tvalid,
+    output wire                   s_axis_tready,
+    input  wire [`WP_WBIND_W-1:0] write_bind,
+    input  wire                   tbl_wr_valid,
+    input  wire [ `WP_TSEL_W-1:0] tbl_wr_sel,
+    input  wire                   tbl_wr_bank,
+    input  wire [`WP_TADDR_W-1:0] tbl_wr_addr,
+    input  wire [           31:0] tbl_wr_data,
+    input  wire                   dp_flush,
+    input  wire                   alloc_ok,
+    input  wire                   cur_killed,
+    output wire                   alloc,
+    output wire                   fill_done,
+    output wire                   wr_en,
+    output wire [  `WP_BLK_W-1:0] wr_addr,
+    output wire [      `WP_Z-1:0] wr_data,
+    output wire                   discard,
+    output wire                   fault_short,
+    output wire                   fault_long
 );
 
   localparam integer Z = `WP_Z;
   localparam integer BEAT_W = 64;
-  localparam integer INS_W = Z + BEAT_W;
+  localparam integer DATA_W = `WP_CB_DATA_W;
+  localparam integer CW_W = `WP_CB_CW_W;
+  localparam integer GROUP_W = 16;
+  localparam integer WORDS = GROUP_W;
+  localparam integer PACK_W = WORDS * CW_W;
+  localparam integer LOW_ENTRIES = 32;
+  localparam integer LOW_ADDR_W = 5;
+  localparam integer INS_W = Z + PACK_W;
   localparam integer FILL_W = 9;
-  localparam integer COUNT_W = 7;
+  localparam integer COUNT_W = 8;
   localparam integer LEFT_W = 17;
+  localparam integer PTR_W = 6;
   localparam [15:0] SEED_DEFAULT = 16'hFFFF;
   localparam [LEFT_W-1:0] BITS_4K = 17'd32768;
   localparam [LEFT_W-1:0] BITS_512 = 17'd4096;
@@ -44,29 +52,13 @@ module wp_wenc_intake (
   localparam [2:0] ST_FLUSH = 3'd3;
   localparam [2:0] ST_PAD = 3'd4;
 
-  // Forward codebook, both banks
+  // Table bus
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] table_data = tbl_wr_data;
   wire [`WP_TADDR_W-1:0] table_addr = tbl_wr_addr;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire cb_write = tbl_wr_valid && tbl_wr_sel == `WP_TSEL_CODEBOOK &&
-      table_addr < `WP_CB_ENTRIES;
-  wire cb_ren;
-  wire [`WP_CB_DATA_W:0] cb_raddr;
-  wire [`WP_CB_CW_W-1:0] cb_rdata;
-
-  wp_ram_1r1w #(
-      .DEPTH(2 * `WP_CB_ENTRIES),
-      .WIDTH(`WP_CB_CW_W)
-  ) u_codebook (
-      .clk  (clk),
-      .wen  (cb_write),
-      .waddr({tbl_wr_bank, table_addr[`WP_CB_DATA_W-1:0]}),
-      .wdata(table_data[`WP_CB_CW_W-1:0]),
-      .ren  (cb_ren),
-      .raddr(cb_raddr),
-      .rdata(cb_rdata)
-  );
+  wire cb_write = tbl_wr_valid && tbl_wr_sel == `WP_TSEL_CODEBOOK && table_addr < `WP_CB_ENTRIES;
+  wire cb_low_write = cb_write && table_addr[`WP_TADDR_W-1:LOW_ADDR_W] == 0;
 
   // The intake takes only its own fields of the write binding
   /* verilator lint_off UNUSEDSIGNAL */
@@ -74,38 +66,85 @@ module wp_wenc_intake (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Sector settings taken at the first beat
-  reg  [          2:0] state_reg;
-  reg                  size4k_reg;
-  reg  [ `WP_NB_W-1:0] nsys_reg;
-  reg                  bc_en_reg;
-  reg                  bc_bank_reg;
-  reg  [          3:0] bc_m_reg;
-  reg  [          3:0] bc_n_reg;
+  reg [2:0] state_reg;
+  reg size4k_reg;
+  reg [`WP_NB_W-1:0] nsys_reg;
+  reg bc_en_reg;
+  reg bc_bank_reg;
+  reg [DATA_W-1:0] m_select_reg;
+  reg [CW_W-1:0] n_select_reg;
+  reg [4:0] group_bits_reg;
+  reg [COUNT_W-1:0] group_coded_reg;
 
-  wire [ `WP_NB_W-1:0] bind_nb = bind_word[`WP_W_NB_LSB+:`WP_NB_W];
-  wire [ `WP_MB_W-1:0] bind_mb = bind_word[`WP_W_MB_LSB+:`WP_MB_W];
-  wire [          3:0] bind_m = bind_word[`WP_W_BC_M_LSB+:4];
-  wire [          3:0] bind_n = bind_word[`WP_W_BC_N_LSB+:4];
-  wire [         15:0] bind_seed = bind_word[`WP_W_SCR_SEED_LSB+:16];
+  wire [`WP_NB_W-1:0] bind_nb = bind_word[`WP_W_NB_LSB+:`WP_NB_W];
+  wire [`WP_MB_W-1:0] bind_mb = bind_word[`WP_W_MB_LSB+:`WP_MB_W];
+  wire [3:0] bind_m = bind_word[`WP_W_BC_M_LSB+:4];
+  wire [3:0] bind_n = bind_word[`WP_W_BC_N_LSB+:4];
+  wire [15:0] bind_seed = bind_word[`WP_W_SCR_SEED_LSB+:16];
+  wire [LEFT_W-1:0] bind_bits = bind_word[`WP_W_SIZE4K_BIT] ? BITS_4K : BITS_512;
 
   // Out-of-range block-code sizes are clamped so that the sector always ends
-  wire [          3:0] bind_m_safe = bind_m == 4'd0 ? 4'd1 : (bind_m > 4'd8 ? 4'd8 : bind_m);
-  wire [          3:0] bind_n_safe = bind_n > 4'd10 ? 4'd10 : bind_n;
+  wire [3:0] bind_m_safe = bind_m == 4'd0 ? 4'd1 : (bind_m > 4'd8 ? 4'd8 : bind_m);
+  wire [3:0] bind_n_safe = bind_n > 4'd10 ? 4'd10 : bind_n;
+
+  // Words per cycle for each BC_M, and the data and coded bits they carry
+  reg [4:0] bind_group_bits;
+  reg [COUNT_W-1:0] bind_group_coded;
+  wire [COUNT_W-1:0] bind_n_wide = {4'd0, bind_n_safe};
+  wire [CW_W-1:0] n_select_bind = bind_n_safe == 4'd0 ? {CW_W{1'b0}} :
+      {{(CW_W - 1) {1'b0}}, 1'b1} << (bind_n_safe - 4'd1);
+
+  always @(*) begin
+    case (bind_m_safe)
+      4'd1: begin
+        bind_group_bits  = 5'd16;
+        bind_group_coded = bind_n_wide << 4;
+      end
+      4'd2: begin
+        bind_group_bits  = 5'd16;
+        bind_group_coded = bind_n_wide << 3;
+      end
+      4'd3: begin
+        bind_group_bits  = 5'd15;
+        bind_group_coded = (bind_n_wide << 2) + bind_n_wide;
+      end
+      4'd4: begin
+        bind_group_bits  = 5'd16;
+        bind_group_coded = bind_n_wide << 2;
+      end
+      4'd5: begin
+        bind_group_bits  = 5'd15;
+        bind_group_coded = (bind_n_wide << 1) + bind_n_wide;
+      end
+      4'd6: begin
+        bind_group_bits  = 5'd12;
+        bind_group_coded = bind_n_wide << 1;
+      end
+      4'd7: begin
+        bind_group_bits  = 5'd14;
+        bind_group_coded = bind_n_wide << 1;
+      end
+      default: begin
+        bind_group_bits  = 5'd16;
+        bind_group_coded = bind_n_wide << 1;
+      end
+    endcase
+  end
 
   // Packet tracking
-  reg                          pkt_open_reg;
-  reg                          discard_reg;
-  reg  [`WP_BEAT_CNT_W-1:0]    beat_count_reg;
-  wire [`WP_BEAT_CNT_W-1:0]    beat_last = size4k_reg ? `WP_BEATS_4K - 1 : `WP_BEATS_512 - 1;
-  wire [`WP_BEAT_CNT_W-1:0]    bind_beat_last = bind_word[`WP_W_SIZE4K_BIT] ?
+  reg pkt_open_reg;
+  reg discard_reg;
+  reg [`WP_BEAT_CNT_W-1:0] beat_count_reg;
+  wire [`WP_BEAT_CNT_W-1:0] beat_last = size4k_reg ? `WP_BEATS_4K - 1 : `WP_BEATS_512 - 1;
+  wire [`WP_BEAT_CNT_W-1:0] bind_beat_last = bind_word[`WP_W_SIZE4K_BIT] ?
       `WP_BEATS_4K - 1 : `WP_BEATS_512 - 1;
 
   // Scrambler
-  reg                  scr_en_reg;
-  reg  [         15:0] lfsr_reg;
-  reg  [   BEAT_W-1:0] key;
-  reg  [         15:0] lfsr_next;
-  integer              step;
+  reg scr_en_reg;
+  reg [15:0] lfsr_reg;
+  reg [BEAT_W-1:0] key;
+  reg [15:0] lfsr_next;
+  integer step;
 
   always @(*) begin
     lfsr_next = lfsr_reg;
@@ -117,138 +156,224 @@ module wp_wenc_intake (
   end
 
   // Raw beat stage
-  reg                  raw_valid_reg;
-  reg  [   BEAT_W-1:0] raw_data_reg;
-  reg                  raw_end_reg;
-  wire [   BEAT_W-1:0] raw_scrambled = raw_data_reg ^ (scr_en_reg ? key : {BEAT_W{1'b0}});
+  reg raw_valid_reg;
+  reg [BEAT_W-1:0] raw_data_reg;
+  reg raw_end_reg;
+  wire [BEAT_W-1:0] raw_scrambled = raw_data_reg ^ (scr_en_reg ? key : {BEAT_W{1'b0}});
 
   // Block-code window of two beats
-  reg  [   BEAT_W-1:0] cur_reg;
-  reg                  cur_valid_reg;
-  reg                  cur_end_reg;
-  reg  [   BEAT_W-1:0] next_reg;
-  reg                  next_valid_reg;
-  reg                  next_end_reg;
-  reg  [          6:0] ptr_reg;
-  reg  [   LEFT_W-1:0] left_reg;
+  reg [BEAT_W-1:0] cur_reg;
+  reg cur_valid_reg;
+  reg cur_end_reg;
+  reg [BEAT_W-1:0] next_reg;
+  reg next_valid_reg;
+  reg next_end_reg;
+  reg [PTR_W-1:0] ptr_reg;
+  reg [LEFT_W-1:0] left_reg;
 
-  wire                 raw_moves = !bc_en_reg || !next_valid_reg;
-  wire [          6:0] ptr_sum = ptr_reg + {3'd0, bc_m_reg};
-  wire                 word_avail = cur_valid_reg &&
-      (ptr_sum <= 7'd64 || next_valid_reg || cur_end_reg);
-  wire                 word_fire = state_reg != ST_IDLE && bc_en_reg && left_reg != 0 &&
-      word_avail;
-  wire                 word_last = left_reg <= {13'd0, bc_m_reg};
-  wire [ 2*BEAT_W-1:0] window = {next_valid_reg ? next_reg : {BEAT_W{1'b0}}, cur_reg};
-  wire [ 2*BEAT_W-1:0] window_shifted = window >> ptr_reg;
-  reg  [          7:0] word_value;
-  integer              bit_index;
+  wire raw_moves = !bc_en_reg || !next_valid_reg;
+  wire [PTR_W:0] ptr_sum = {1'b0, ptr_reg} + {2'd0, group_bits_reg};
+  wire group_avail = cur_valid_reg && (ptr_sum <= 7'd64 || next_valid_reg || cur_end_reg);
+  wire group_fire = state_reg != ST_IDLE && bc_en_reg && left_reg != 0 && group_avail;
+  wire group_last = left_reg <= {12'd0, group_bits_reg};
+  wire [2*BEAT_W-1:0] window = {next_valid_reg ? next_reg : {BEAT_W{1'b0}}, cur_reg};
 
-  // First bit of a word is its most significant bit
-  always @(*) begin
-    word_value = 8'd0;
-    for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
-      if (bit_index < bc_m_reg) begin
-        word_value = {word_value[6:0], window_shifted[bit_index]};
+  // Data bits past the end of the sector are the zero pad of the last word
+  wire [GROUP_W-1:0] group_mask = |left_reg[LEFT_W-1:4] ? {GROUP_W{1'b1}} :
+      ~({GROUP_W{1'b1}} << left_reg[3:0]);
+  wire [GROUP_W-1:0] group_bits = window[{1'b0, ptr_reg}+:GROUP_W] & group_mask;
+
+  // Group stage
+  reg group_valid_reg;
+  reg [GROUP_W-1:0] group_reg;
+  reg [GROUP_W-1:0] group_mask_reg;
+
+  // Split the group into words for every BC_M, first bit most significant
+  reg [DATA_W*WORDS*DATA_W-1:0] split_data;
+  reg [DATA_W*WORDS-1:0] split_valid;
+
+  always @(*) begin : split_words
+    integer size, word, position;
+    split_data  = {DATA_W * WORDS * DATA_W{1'b0}};
+    split_valid = {DATA_W * WORDS{1'b0}};
+    for (size = 1; size <= DATA_W; size = size + 1) begin
+      for (word = 0; (word + 1) * size <= GROUP_W; word = word + 1) begin
+        split_valid[(size-1)*WORDS+word] = group_mask_reg[word*size];
+        for (position = 0; position < size; position = position + 1) begin
+          split_data[((size-1)*WORDS+word)*DATA_W+size-1-position] = group_reg[word*size+position];
+        end
       end
     end
   end
 
-  assign cb_ren   = word_fire;
-  assign cb_raddr = {bc_bank_reg, word_value};
+  // Select the words of the bound BC_M
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [WORDS*DATA_W-1:0] word_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [WORDS-1:0] word_valid;
 
-  // Codeword stage
-  reg                  cw_valid_reg;
-  reg  [`WP_CB_CW_W-1:0] cw_reversed;
-  integer              cw_index;
-
-  // Codeword bits in write order, first bit at position 0
-  always @(*) begin
-    for (cw_index = 0; cw_index < `WP_CB_CW_W; cw_index = cw_index + 1) begin
-      cw_reversed[cw_index] = cb_rdata[`WP_CB_CW_W-1-cw_index];
+  always @(*) begin : select_words
+    integer size;
+    word_data  = {WORDS * DATA_W{1'b0}};
+    word_valid = {WORDS{1'b0}};
+    for (size = 1; size <= DATA_W; size = size + 1) begin
+      word_data = word_data | (split_data[(size-1)*WORDS*DATA_W+:WORDS*DATA_W] &
+          {WORDS * DATA_W{m_select_reg[size-1]}});
+      word_valid = word_valid | (split_valid[(size-1)*WORDS+:WORDS] &
+          {WORDS{m_select_reg[size-1]}});
     end
   end
 
-  wire [`WP_CB_CW_W-1:0] cw_aligned = cw_reversed >> (4'd10 - bc_n_reg);
-  wire [   BEAT_W-1:0] cw_bits = {{(BEAT_W - `WP_CB_CW_W) {1'b0}}, cw_aligned};
+  // Forward codebook, both banks. The first two words of a group can take any
+  // of the 256 entries, so the table is held twice and both copies are
+  // written together.
+  wire lookup_fire = group_valid_reg;
+  wire [2*(DATA_W+1)-1:0] cb_raddr = {
+    bc_bank_reg, word_data[DATA_W+:DATA_W], bc_bank_reg, word_data[0+:DATA_W]
+  };
+  wire [2*CW_W-1:0] cb_rdata;
+
+  genvar copy;
+  generate
+    for (copy = 0; copy < 2; copy = copy + 1) begin : g_codebook
+      wp_ram_1r1w #(
+          .DEPTH(2 * `WP_CB_ENTRIES),
+          .WIDTH(CW_W)
+      ) u_codebook (
+          .clk  (clk),
+          .wen  (cb_write),
+          .waddr({tbl_wr_bank, table_addr[DATA_W-1:0]}),
+          .wdata(table_data[CW_W-1:0]),
+          .ren  (lookup_fire),
+          .raddr(cb_raddr[copy*(DATA_W+1)+:DATA_W+1]),
+          .rdata(cb_rdata[copy*CW_W+:CW_W])
+      );
+    end
+  endgenerate
+
+  // Later words are at most five bits wide, so they read low entries kept in flops
+  reg [          CW_W-1:0] low_entry_reg[0:2*LOW_ENTRIES-1];
+  reg [(WORDS-2)*CW_W-1:0] low_word_reg;
+
+  always @(posedge clk) begin
+    if (cb_low_write) begin
+      low_entry_reg[{tbl_wr_bank, table_addr[LOW_ADDR_W-1:0]}] <= table_data[CW_W-1:0];
+    end
+  end
+
+  always @(posedge clk) begin : read_low_entries
+    integer word;
+    if (lookup_fire) begin
+      for (word = 2; word < WORDS; word = word + 1) begin
+        low_word_reg[(word-2)*CW_W+:CW_W] <= low_entry_reg[{
+          bc_bank_reg, word_data[word*DATA_W+:LOW_ADDR_W]
+        }];
+      end
+    end
+  end
+
+  // Lookup stage
+  reg                  lookup_valid_reg;
+  reg [     WORDS-1:0] lookup_word_valid_reg;
+
+  // Codewords in group order, a word past the end of the sector is empty
+  reg [WORDS*CW_W-1:0] codeword;
+
+  always @(*) begin : clear_empty_words
+    integer word;
+    codeword = {low_word_reg, cb_rdata};
+    for (word = 0; word < WORDS; word = word + 1) begin
+      if (!lookup_word_valid_reg[word]) begin
+        codeword[word*CW_W+:CW_W] = {CW_W{1'b0}};
+      end
+    end
+  end
+
+  // Pack the low BC_N bits of each codeword, most significant bit first
+  reg [CW_W*PACK_W-1:0] pack_data;
+  reg [     PACK_W-1:0] coded_bits;
+
+  always @(*) begin : pack_codewords
+    integer size, word, position;
+    pack_data = {CW_W * PACK_W{1'b0}};
+    for (size = 1; size <= CW_W; size = size + 1) begin
+      for (word = 0; word < WORDS; word = word + 1) begin
+        for (position = 0; position < size; position = position + 1) begin
+          pack_data[(size-1)*PACK_W+word*size+position] = codeword[word*CW_W+size-1-position];
+        end
+      end
+    end
+  end
+
+  always @(*) begin : select_packing
+    integer size;
+    coded_bits = {PACK_W{1'b0}};
+    for (size = 1; size <= CW_W; size = size + 1) begin
+      coded_bits = coded_bits |
+          (pack_data[(size-1)*PACK_W+:PACK_W] & {PACK_W{n_select_reg[size-1]}});
+    end
+  end
+
+  // Codeword stage
+  reg cw_valid_reg;
+  reg [PACK_W-1:0] cw_bits_reg;
 
   // Insertion into the block being assembled
-  reg                  beat_valid_reg;
-  reg  [   BEAT_W-1:0] beat_bits_reg;
-  reg  [    Z-1:0]     asm_reg;
-  reg  [ FILL_W-1:0]   fill_reg;
-  reg  [`WP_NB_W-1:0]  block_reg;
+  reg beat_valid_reg;
+  reg [BEAT_W-1:0] beat_bits_reg;
+  reg [Z-1:0] asm_reg;
+  reg [FILL_W-1:0] fill_reg;
+  reg [`WP_NB_W-1:0] block_reg;
 
-  wire                 ins_valid = beat_valid_reg || cw_valid_reg;
-  wire [   BEAT_W-1:0] ins_bits = beat_valid_reg ? beat_bits_reg : cw_bits;
-  wire [ COUNT_W-1:0]  ins_count = beat_valid_reg ? 7'd64 : {3'd0, bc_n_reg};
-  wire [   INS_W-1:0]  ins_merged = {{BEAT_W{1'b0}}, asm_reg} |
-      ({{Z{1'b0}}, ins_bits} << fill_reg);
-  wire [ FILL_W:0]     fill_sum = {1'b0, fill_reg} + {3'd0, ins_count};
-  wire                 ins_full = fill_sum >= Z[FILL_W:0];
-  wire                 block_room = block_reg < nsys_reg;
+  wire ins_valid = beat_valid_reg || cw_valid_reg;
+  wire [PACK_W-1:0] ins_bits = beat_valid_reg ?
+      {{(PACK_W - BEAT_W) {1'b0}}, beat_bits_reg} : cw_bits_reg;
+  // The last group of a sector counts all its words. The empty ones add zeros
+  // that fall in the pad, so no block changes.
+  wire [COUNT_W-1:0] ins_count = beat_valid_reg ? 8'd64 : group_coded_reg;
+  wire [INS_W-1:0] ins_merged = {{PACK_W{1'b0}}, asm_reg} | ({{Z{1'b0}}, ins_bits} << fill_reg);
+  wire [FILL_W:0] fill_sum = {1'b0, fill_reg} + {2'd0, ins_count};
+  wire ins_full = fill_sum >= Z[FILL_W:0];
+  wire block_room = block_reg < nsys_reg;
 
   // Block writes, the last partial block once the pipeline is empty
-  wire                 pipe_empty = !raw_valid_reg && !beat_valid_reg && !cw_valid_reg &&
-      (!bc_en_reg || left_reg == 0);
-  wire                 flush_write = state_reg == ST_FLUSH && pipe_empty && fill_reg != 0;
-  wire                 pad_write = state_reg == ST_PAD && block_room;
-  wire                 full_write = ins_valid && ins_full;
-  wire                 block_write = full_write || flush_write || pad_write;
+  wire pipe_empty = !raw_valid_reg && !beat_valid_reg && !group_valid_reg &&
+      !lookup_valid_reg && !cw_valid_reg && (!bc_en_reg || left_reg == 0);
+  wire flush_write = state_reg == ST_FLUSH && pipe_empty && fill_reg != 0;
+  wire pad_write = state_reg == ST_PAD && block_room;
+  wire full_write = ins_valid && ins_full;
+  wire block_write = full_write || flush_write || pad_write;
 
   // Sector ends by a flush or a drain of its sector
-  wire                 abort = state_reg != ST_IDLE && (dp_flush || cur_killed);
+  wire abort = state_reg != ST_IDLE && (dp_flush || cur_killed);
 
   // Beat acceptance
-  wire                 data_ready = state_reg == ST_IDLE ? alloc_ok :
+  wire data_ready = state_reg == ST_IDLE ? alloc_ok :
       (state_reg == ST_RECV && (!raw_valid_reg || raw_moves));
-  wire                 ready_int = discard_reg || data_ready;
-  wire                 accept = s_axis_tvalid && ready_int;
-  wire                 discard_now = discard_reg || (abort && pkt_open_reg);
-  wire                 take = accept && !discard_now;
+  wire ready_int = discard_reg || data_ready;
+  wire accept = s_axis_tvalid && ready_int;
+  wire discard_now = discard_reg || (abort && pkt_open_reg);
+  wire take = accept && !discard_now;
+  wire start = state_reg == ST_IDLE && take;
   wire [`WP_BEAT_CNT_W-1:0] beat_index = state_reg == ST_IDLE ? {`WP_BEAT_CNT_W{1'b0}} :
       beat_count_reg;
   wire [`WP_BEAT_CNT_W-1:0] take_last = state_reg == ST_IDLE ? bind_beat_last : beat_last;
-  wire                 take_final = beat_index == take_last;
-  wire                 zero_beat = state_reg == ST_ZFILL && (!raw_valid_reg || raw_moves);
-  wire                 short_now = take && s_axis_tlast && !take_final;
-  wire                 long_now = take && !s_axis_tlast && take_final;
+  wire take_final = beat_index == take_last;
+  wire zero_beat = state_reg == ST_ZFILL && (!raw_valid_reg || raw_moves);
+  wire short_now = take && s_axis_tlast && !take_final;
+  wire long_now = take && !s_axis_tlast && take_final;
 
-  reg                  fill_done_reg;
-  reg                  short_reg;
-  reg                  long_reg;
+  reg fill_done_reg;
+  reg short_reg;
+  reg long_reg;
 
+  // Packet framing, sector state and beat count
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg      <= ST_IDLE;
-      size4k_reg     <= 1'b0;
-      nsys_reg       <= {`WP_NB_W{1'b0}};
-      bc_en_reg      <= 1'b0;
-      bc_bank_reg    <= 1'b0;
-      bc_m_reg       <= 4'd1;
-      bc_n_reg       <= 4'd0;
-      scr_en_reg     <= 1'b0;
-      lfsr_reg       <= SEED_DEFAULT;
       pkt_open_reg   <= 1'b0;
       discard_reg    <= 1'b0;
       beat_count_reg <= {`WP_BEAT_CNT_W{1'b0}};
-      raw_valid_reg  <= 1'b0;
-      raw_data_reg   <= {BEAT_W{1'b0}};
-      raw_end_reg    <= 1'b0;
-      cur_reg        <= {BEAT_W{1'b0}};
-      cur_valid_reg  <= 1'b0;
-      cur_end_reg    <= 1'b0;
-      next_reg       <= {BEAT_W{1'b0}};
-      next_valid_reg <= 1'b0;
-      next_end_reg   <= 1'b0;
-      ptr_reg        <= 7'd0;
-      left_reg       <= {LEFT_W{1'b0}};
-      cw_valid_reg   <= 1'b0;
-      beat_valid_reg <= 1'b0;
-      beat_bits_reg  <= {BEAT_W{1'b0}};
-      asm_reg        <= {Z{1'b0}};
-      fill_reg       <= {FILL_W{1'b0}};
-      block_reg      <= {`WP_NB_W{1'b0}};
       fill_done_reg  <= 1'b0;
       short_reg      <= 1'b0;
       long_reg       <= 1'b0;
@@ -272,44 +397,15 @@ module wp_wenc_intake (
       end
 
       if (abort) begin
-        // Drop everything of the sector, its buffer is freed by the sequencer
         state_reg      <= ST_IDLE;
-        raw_valid_reg  <= 1'b0;
-        cur_valid_reg  <= 1'b0;
-        next_valid_reg <= 1'b0;
-        cw_valid_reg   <= 1'b0;
-        beat_valid_reg <= 1'b0;
+        beat_count_reg <= {`WP_BEAT_CNT_W{1'b0}};
       end else begin
-        // Raw beat stage, taking a received or a zero beat
-        if (raw_valid_reg && raw_moves) begin
-          raw_valid_reg <= 1'b0;
-          lfsr_reg      <= lfsr_next;
-        end
+        // Count received and zero beats
         if (take || zero_beat) begin
-          raw_valid_reg  <= 1'b1;
-          raw_data_reg   <= take ? s_axis_tdata : {BEAT_W{1'b0}};
-          raw_end_reg    <= take ? take_final : beat_count_reg == beat_last;
           beat_count_reg <= (take ? beat_index : beat_count_reg) + 1'b1;
         end
 
-        // First beat binds the sector settings
-        if (state_reg == ST_IDLE && take) begin
-          size4k_reg <= bind_word[`WP_W_SIZE4K_BIT];
-          nsys_reg   <= bind_nb - {3'd0, bind_mb};
-          bc_en_reg  <= bind_word[`WP_W_BC_EN_BIT];
-          bc_bank_reg <= bind_word[`WP_W_BC_BANK_BIT];
-          bc_m_reg   <= bind_m_safe;
-          bc_n_reg   <= bind_n_safe;
-          scr_en_reg <= bind_word[`WP_W_SCR_EN_BIT];
-          lfsr_reg   <= bind_seed == 16'd0 ? SEED_DEFAULT : bind_seed;
-          left_reg   <= bind_word[`WP_W_SIZE4K_BIT] ? BITS_4K : BITS_512;
-          ptr_reg    <= 7'd0;
-          asm_reg    <= {Z{1'b0}};
-          fill_reg   <= {FILL_W{1'b0}};
-          block_reg  <= {`WP_NB_W{1'b0}};
-        end
-
-        // Sector length
+        // Advance the sector
         case (state_reg)
           ST_IDLE: begin
             if (take) begin
@@ -328,100 +424,213 @@ module wp_wenc_intake (
               state_reg <= ST_FLUSH;
             end
           end
+          ST_FLUSH: begin
+            if (pipe_empty) begin
+              state_reg <= ST_PAD;
+            end
+          end
+          ST_PAD: begin
+            if (!block_room) begin
+              state_reg     <= ST_IDLE;
+              fill_done_reg <= 1'b1;
+            end
+          end
           default: ;
         endcase
+      end
+    end
+  end
 
-        // Bypass: scrambled beats go straight to insertion
-        beat_valid_reg <= raw_valid_reg && !bc_en_reg;
-        beat_bits_reg  <= raw_scrambled;
+  // Bind the sector settings at its first beat
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      size4k_reg      <= 1'b0;
+      nsys_reg        <= {`WP_NB_W{1'b0}};
+      bc_en_reg       <= 1'b0;
+      bc_bank_reg     <= 1'b0;
+      m_select_reg    <= {{(DATA_W - 1) {1'b0}}, 1'b1};
+      n_select_reg    <= {CW_W{1'b0}};
+      group_bits_reg  <= 5'd16;
+      group_coded_reg <= {COUNT_W{1'b0}};
+      scr_en_reg      <= 1'b0;
+    end else if (start) begin
+      size4k_reg      <= bind_word[`WP_W_SIZE4K_BIT];
+      nsys_reg        <= bind_nb - {3'd0, bind_mb};
+      bc_en_reg       <= bind_word[`WP_W_BC_EN_BIT];
+      bc_bank_reg     <= bind_word[`WP_W_BC_BANK_BIT];
+      m_select_reg    <= {{(DATA_W - 1) {1'b0}}, 1'b1} << (bind_m_safe - 4'd1);
+      n_select_reg    <= n_select_bind;
+      group_bits_reg  <= bind_group_bits;
+      group_coded_reg <= bind_group_coded;
+      scr_en_reg      <= bind_word[`WP_W_SCR_EN_BIT];
+    end
+  end
 
-        // Block code: beats enter the window, words leave it
-        if (word_fire) begin
-          left_reg <= word_last ? {LEFT_W{1'b0}} : left_reg - {13'd0, bc_m_reg};
-        end
-        cw_valid_reg <= word_fire;
+  // Raw beat stage, taking a received or a zero beat
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      raw_valid_reg <= 1'b0;
+      raw_data_reg  <= {BEAT_W{1'b0}};
+      raw_end_reg   <= 1'b0;
+      lfsr_reg      <= SEED_DEFAULT;
+    end else if (abort) begin
+      raw_valid_reg <= 1'b0;
+    end else begin
+      if (raw_valid_reg && raw_moves) begin
+        raw_valid_reg <= 1'b0;
+      end
+      if (take || zero_beat) begin
+        raw_valid_reg <= 1'b1;
+        raw_data_reg  <= take ? s_axis_tdata : {BEAT_W{1'b0}};
+        raw_end_reg   <= take ? take_final : beat_count_reg == beat_last;
+      end
 
-        begin : window_update
-          reg [BEAT_W-1:0] c_data;
-          reg              c_valid;
-          reg              c_end;
-          reg [BEAT_W-1:0] n_data;
-          reg              n_valid;
-          reg              n_end;
-          reg [       6:0] ptr_new;
-          c_data  = cur_reg;
-          c_valid = cur_valid_reg;
-          c_end   = cur_end_reg;
-          n_data  = next_reg;
-          n_valid = next_valid_reg;
-          n_end   = next_end_reg;
-          ptr_new = ptr_reg;
-          if (word_fire) begin
-            ptr_new = ptr_sum;
-            if (word_last) begin
-              c_valid = 1'b0;
-              n_valid = 1'b0;
-              ptr_new = 7'd0;
-            end else if (ptr_sum >= 7'd64) begin
-              c_data  = n_data;
-              c_valid = n_valid;
-              c_end   = n_end;
-              n_valid = 1'b0;
-              ptr_new = ptr_sum - 7'd64;
-            end
-          end
-          if (raw_valid_reg && bc_en_reg && !next_valid_reg) begin
-            if (!c_valid) begin
-              c_data  = raw_scrambled;
-              c_valid = 1'b1;
-              c_end   = raw_end_reg;
-            end else begin
-              n_data  = raw_scrambled;
-              n_valid = 1'b1;
-              n_end   = raw_end_reg;
-            end
-          end
-          cur_reg        <= c_data;
-          cur_valid_reg  <= c_valid;
-          cur_end_reg    <= c_end;
-          next_reg       <= n_data;
-          next_valid_reg <= n_valid;
-          next_end_reg   <= n_end;
-          ptr_reg        <= ptr_new;
-        end
+      // Restart the scrambler for every sector
+      if (start) begin
+        lfsr_reg <= bind_seed == 16'd0 ? SEED_DEFAULT : bind_seed;
+      end else if (raw_valid_reg && raw_moves) begin
+        lfsr_reg <= lfsr_next;
+      end
+    end
+  end
 
-        // Assemble 384-bit blocks
-        if (ins_valid) begin
-          if (ins_full) begin
-            asm_reg  <= {{(Z - BEAT_W) {1'b0}}, ins_merged[INS_W-1:Z]};
-            fill_reg <= fill_sum[FILL_W-1:0] - Z[FILL_W-1:0];
-          end else begin
-            asm_reg  <= ins_merged[Z-1:0];
-            fill_reg <= fill_sum[FILL_W-1:0];
-          end
-        end
-        if (block_write && block_room) begin
-          block_reg <= block_reg + 1'b1;
-        end
+  // Window: beats enter it, groups leave it
+  reg [BEAT_W-1:0] cur_new;
+  reg              cur_valid_new;
+  reg              cur_end_new;
+  reg [BEAT_W-1:0] next_new;
+  reg              next_valid_new;
+  reg              next_end_new;
+  reg [ PTR_W-1:0] ptr_new;
 
-        // Close the region: last partial block, then zero pad blocks
-        if (state_reg == ST_FLUSH && pipe_empty) begin
-          if (flush_write) begin
-            asm_reg  <= {Z{1'b0}};
-            fill_reg <= {FILL_W{1'b0}};
-          end
-          state_reg <= ST_PAD;
+  always @(*) begin
+    cur_new        = cur_reg;
+    cur_valid_new  = cur_valid_reg;
+    cur_end_new    = cur_end_reg;
+    next_new       = next_reg;
+    next_valid_new = next_valid_reg;
+    next_end_new   = next_end_reg;
+    ptr_new        = ptr_reg;
+    if (group_fire) begin
+      ptr_new = ptr_sum[PTR_W-1:0];
+      if (group_last) begin
+        cur_valid_new  = 1'b0;
+        next_valid_new = 1'b0;
+        ptr_new        = {PTR_W{1'b0}};
+      end else if (ptr_sum[PTR_W]) begin
+        cur_new        = next_new;
+        cur_valid_new  = next_valid_new;
+        cur_end_new    = next_end_new;
+        next_valid_new = 1'b0;
+      end
+    end
+    if (raw_valid_reg && bc_en_reg && !next_valid_reg) begin
+      if (!cur_valid_new) begin
+        cur_new       = raw_scrambled;
+        cur_valid_new = 1'b1;
+        cur_end_new   = raw_end_reg;
+      end else begin
+        next_new       = raw_scrambled;
+        next_valid_new = 1'b1;
+        next_end_new   = raw_end_reg;
+      end
+    end
+  end
+
+  // A new or aborted sector starts from an empty window at bit zero
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cur_reg         <= {BEAT_W{1'b0}};
+      cur_valid_reg   <= 1'b0;
+      cur_end_reg     <= 1'b0;
+      next_reg        <= {BEAT_W{1'b0}};
+      next_valid_reg  <= 1'b0;
+      next_end_reg    <= 1'b0;
+      ptr_reg         <= {PTR_W{1'b0}};
+      left_reg        <= {LEFT_W{1'b0}};
+      group_valid_reg <= 1'b0;
+      group_reg       <= {GROUP_W{1'b0}};
+      group_mask_reg  <= {GROUP_W{1'b0}};
+    end else if (abort || start) begin
+      cur_valid_reg   <= 1'b0;
+      next_valid_reg  <= 1'b0;
+      ptr_reg         <= {PTR_W{1'b0}};
+      left_reg        <= start ? bind_bits : {LEFT_W{1'b0}};
+      group_valid_reg <= 1'b0;
+    end else begin
+      cur_reg         <= cur_new;
+      cur_valid_reg   <= cur_valid_new;
+      cur_end_reg     <= cur_end_new;
+      next_reg        <= next_new;
+      next_valid_reg  <= next_valid_new;
+      next_end_reg    <= next_end_new;
+      ptr_reg         <= ptr_new;
+      group_valid_reg <= group_fire;
+      if (group_fire) begin
+        left_reg       <= group_last ? {LEFT_W{1'b0}} : left_reg - {12'd0, group_bits_reg};
+        group_reg      <= group_bits;
+        group_mask_reg <= group_mask;
+      end
+    end
+  end
+
+  // Lookup, codeword and bypass stages
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lookup_valid_reg      <= 1'b0;
+      lookup_word_valid_reg <= {WORDS{1'b0}};
+      cw_valid_reg          <= 1'b0;
+      cw_bits_reg           <= {PACK_W{1'b0}};
+      beat_valid_reg        <= 1'b0;
+      beat_bits_reg         <= {BEAT_W{1'b0}};
+    end else if (abort) begin
+      lookup_valid_reg <= 1'b0;
+      cw_valid_reg     <= 1'b0;
+      beat_valid_reg   <= 1'b0;
+    end else begin
+      lookup_valid_reg      <= lookup_fire;
+      lookup_word_valid_reg <= word_valid;
+      cw_valid_reg          <= lookup_valid_reg;
+      cw_bits_reg           <= coded_bits;
+
+      // Bypass: scrambled beats go straight to insertion
+      beat_valid_reg        <= raw_valid_reg && !bc_en_reg;
+      beat_bits_reg         <= raw_scrambled;
+    end
+  end
+
+  // Assemble 384-bit blocks, then close the region with the last partial
+  // block and zero pad blocks
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      asm_reg   <= {Z{1'b0}};
+      fill_reg  <= {FILL_W{1'b0}};
+      block_reg <= {`WP_NB_W{1'b0}};
+    end else if (abort || start) begin
+      asm_reg   <= {Z{1'b0}};
+      fill_reg  <= {FILL_W{1'b0}};
+      block_reg <= {`WP_NB_W{1'b0}};
+    end else begin
+      if (ins_valid) begin
+        if (ins_full) begin
+          asm_reg  <= {{(Z - PACK_W) {1'b0}}, ins_merged[INS_W-1:Z]};
+          fill_reg <= fill_sum[FILL_W-1:0] - Z[FILL_W-1:0];
+        end else begin
+          asm_reg  <= ins_merged[Z-1:0];
+          fill_reg <= fill_sum[FILL_W-1:0];
         end
-        if (state_reg == ST_PAD && !block_room) begin
-          state_reg     <= ST_IDLE;
-          fill_done_reg <= 1'b1;
-        end
+      end else if (flush_write) begin
+        asm_reg  <= {Z{1'b0}};
+        fill_reg <= {FILL_W{1'b0}};
+      end
+      if (block_write && block_room) begin
+        block_reg <= block_reg + 1'b1;
       end
     end
   end
 
   assign s_axis_tready = rst_n && ready_int;
-  assign alloc         = state_reg == ST_IDLE && take;
+  assign alloc         = start;
   assign fill_done     = fill_done_reg;
   assign wr_en         = block_write && block_room && !abort;
   assign wr_addr       = block_reg;

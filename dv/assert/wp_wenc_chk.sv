@@ -19,7 +19,14 @@ module wp_wenc_chk (
     input logic       enc_done,
     input logic       out_start,
     input logic       out_busy,
-    input logic [`WP_WSEQ_W-1:0] phy_seq
+    input logic [`WP_WSEQ_W-1:0] phy_seq,
+    input logic       cur_killed,
+    input logic [2:0] intake_state,
+    input logic [5:0] intake_ptr,
+    input logic [8:0] intake_fill,
+    input logic [`WP_NB_W-1:0] intake_block,
+    input logic [16:0] intake_left,
+    input logic [6:0] intake_stages
 );
 
   localparam logic [2:0] BUF_FILL = 3'd1;
@@ -103,8 +110,56 @@ module wp_wenc_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       dp_flush && packet_open && !(beat && s_axis_tlast) |=> discard);
 
+  // Intake: a sector starts from bit zero of an empty pipeline
+  localparam logic [2:0] INTAKE_IDLE = 3'd0;
+  localparam logic [2:0] INTAKE_FLUSH = 3'd3;
+
+  wire intake_abort = intake_state != INTAKE_IDLE && (dp_flush || cur_killed);
+
+  a_start_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc |-> intake_ptr == 0 && intake_fill == 0 && intake_stages == 0);
+
+  a_start_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc |=> intake_ptr == 0 && intake_fill == 0 && intake_block == 0);
+
+  a_abort_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      intake_abort |=> intake_state == INTAKE_IDLE && intake_ptr == 0 && intake_fill == 0 &&
+      intake_block == 0 && intake_left == 0 && intake_stages == 0);
+
+  // At most three beats remain when the intake enters its flush state, 16
+  // groups at the slowest BC_M, so 32 cycles leave room for the pipeline
+  localparam int FLUSH_MAX = 32;
+  int flush_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || intake_state != INTAKE_FLUSH) flush_cycles <= 0;
+    else flush_cycles <= flush_cycles + 1;
+  end
+
+  a_flush_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_cycles < FLUSH_MAX);
+
   wire unused_chk = enc_done;
 
 endmodule
 
-bind wp_wenc wp_wenc_chk u_wp_wenc_chk (.*);
+bind wp_wenc wp_wenc_chk u_wp_wenc_chk (
+    .*,
+    .intake_state (u_intake.state_reg),
+    .intake_ptr   (u_intake.ptr_reg),
+    .intake_fill  (u_intake.fill_reg),
+    .intake_block (u_intake.block_reg),
+    .intake_left  (u_intake.left_reg),
+    .intake_stages({
+      u_intake.raw_valid_reg,
+      u_intake.cur_valid_reg,
+      u_intake.next_valid_reg,
+      u_intake.group_valid_reg,
+      u_intake.lookup_valid_reg,
+      u_intake.cw_valid_reg,
+      u_intake.beat_valid_reg
+    })
+);
