@@ -74,8 +74,11 @@ Units
      - One 64-bit beat, or one codeword with the block code.
    * - Write encoders
      - ``wp_wenc``, ``wp_ldpc_enc``
-     - One ``s_axis`` beat with the block code bypassed, one codeword with it.
-       Two write buffers in media order, parity blocks from the edge list.
+     - One ``s_axis`` beat with the block code bypassed. With the block code,
+       ``floor(16 / m)`` codewords, which take 12 to 16 data bits. The first
+       two look up a forward codebook held twice and the rest a flop copy of
+       its 32 low entries. Two write buffers in media order, parity blocks
+       from the edge list.
    * - Write output
      - ``wp_wout``
      - Sector layout, optional precoder, a precompensation code per bit, and
@@ -230,6 +233,9 @@ Budgets
    * - Cut lead, 4 KiB at 2.2 Gb/s
      - about 700 cycles
      - One local iteration, final pass, front-end latency
+   * - Block encoding after a one-beat packet
+     - 256 to 342 cycles (512 bytes), 2,048 to 2,731 cycles (4 KiB)
+     - ``ceil(D / (m x floor(16 / m)))`` cycles, the most at m = 6
    * - ACS loop
      - one 3:2 compressor, one add, one select
      - One 16-state slice measures 1,206 ps (slack +434 ps) at the slow corner
