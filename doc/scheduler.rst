@@ -78,7 +78,7 @@ latencies from the accepting cycle to the response:
      - written 2 cycles or more after acceptance
    * - ``dld`` block read
      - always
-     - exactly 3 cycles
+     - exactly 3 cycles, unless dropped by a flush
    * - ``dext`` block write
      - always
      - written 1 cycle after acceptance
@@ -91,6 +91,13 @@ latencies from the accepting cycle to the response:
 
 A read accepted in or after the cycle in which a write to the same word was
 written returns the new data.
+
+A flush drops the decoder loads in flight, because the decoder leaves its
+decode in the flush cycle. A load taken in cycle ``T`` is answered in cycle
+``T + 3`` unless ``dp_flush`` is high in cycle ``T``, ``T + 1`` or ``T + 2``.
+In that case its banks are still read and no answer comes. Engine reads and
+release reads are answered after a flush as usual, because the detector array
+counts its reads in flight and the release reads a flushed packet to its end.
 
 An engine issues at most one read every second cycle and uses or fills one
 word in 32 trellis steps. The cycle a request spends in its buffer therefore

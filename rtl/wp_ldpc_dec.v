@@ -215,6 +215,8 @@ module wp_ldpc_dec (
   assign dld_block = request_reg;
   assign request_accept = dld_valid && dld_ready;
 
+  // An answer in the flush cycle is dropped here. The buffer sends none after that cycle for
+  // the loads taken up to it, so a decode started in the next cycle counts only its own.
   always @(posedge clk) begin
     if (!rst_n || dp_flush || passes_restart) begin
       request_reg       <= {NB_W{1'b0}};

@@ -4,6 +4,7 @@
 module wp_sbuf (
     input  wire                                  clk,
     input  wire                                  rst_n,
+    input  wire                                  dp_flush,
     input  wire                                  fe_beat_valid,
     input  wire [                `WP_BEAT_W-1:0] fe_beat_data,
     input  wire [                 `WP_LANES-1:0] fe_beat_erase,
@@ -114,8 +115,10 @@ module wp_sbuf (
 
   assign dld_ready = 1'b1;
 
+  // Drop the loads taken in the flush cycle and the two before it, because the decoder has
+  // already left that decode. Their banks are still read.
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || dp_flush) begin
       dld_stage_valid_reg <= 1'b0;
       dld_read_valid_reg  <= 1'b0;
       dld_rsp_valid_reg   <= 1'b0;
@@ -396,6 +399,7 @@ module wp_sbuf (
     end
   end
 
+  // Answer engine reads after a flush as well, because each engine counts its reads in flight
   always @(posedge clk) begin
     if (!rst_n) begin
       rd_access_reg     <= {NE{1'b0}};
@@ -512,6 +516,7 @@ module wp_sbuf (
   assign rrd_go    = rrd_req_valid_reg && !ddec_bank_used[rrd_req_bank_reg];
   assign rrd_ready = !rrd_req_valid_reg || rrd_go;
 
+  // Answer release reads after a flush as well, because a flushed packet is still read to its end
   always @(posedge clk) begin
     if (!rst_n) begin
       rrd_req_valid_reg  <= 1'b0;

@@ -480,6 +480,7 @@ module wp_top (
   wp_sbuf u_sbuf (
       .clk          (clk),
       .rst_n        (rst_n),
+      .dp_flush     (dp_flush),
       .fe_beat_valid(fe_beat_valid),
       .fe_beat_data (fe_beat_data),
       .fe_beat_erase(fe_beat_erase),

@@ -129,8 +129,13 @@ In the final pass the decoder holds at most six blocks between a request and
 its delivery, so a response never finds the output queue full. The pass moves
 one block per cycle when each load response arrives at most three cycles after
 its request was taken, which is the latency of the sector buffer. With a
-longer latency ``L`` it moves six blocks every ``L + 3`` cycles. The buffer is
-expected to drop load responses still in flight when ``dp_flush`` is raised.
+longer latency ``L`` it moves six blocks every ``L + 3`` cycles.
+
+A flush ends the loads in flight with the decode. The decoder ignores a load
+response that arrives in the ``dp_flush`` cycle, and no response may arrive
+after that cycle for a load taken in it or before it. The sector buffer drops
+these responses (scheduler chapter, Sector buffer), so a decode started in the
+cycle after the flush counts only its own blocks.
 
 Layer pipeline
 --------------

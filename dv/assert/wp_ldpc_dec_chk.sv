@@ -222,7 +222,8 @@ module wp_ldpc_dec_chk (
   assert property (dec_done_valid && !list_error |-> dec_done_unsat != '1)
   else $error("wp_ldpc_dec: list error value reported for a decode without a list error");
 
-  // Load responses only for requests in flight
+  // Load responses only for requests in flight. A flush ends every load taken up
+  // to its cycle, and none of them is answered after it, so the count restarts.
   int outstanding;
 
   always_ff @(posedge clk) begin

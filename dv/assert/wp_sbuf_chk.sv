@@ -10,6 +10,7 @@ module wp_sbuf_chk #(
 ) (
     input wire                      clk,
     input wire                      rst_n,
+    input wire                      dp_flush,
     input wire                      fe_beat_valid,
     input wire [`WP_BEAT_IDX_W-1:0] fe_beat_index,
     input wire                      fe_beat_last,
@@ -111,10 +112,21 @@ module wp_sbuf_chk #(
   // The decoder and the front end never wait
   a_decoder_ready :
   assert property (@(posedge clk) disable iff (!rst_n) dld_ready && dext_ready && ddec_ready);
+
+  // Keep the loads of the last three cycles that no reset or flush has dropped
+  logic [2:0] load_live;
+
+  always @(posedge clk) begin
+    if (!rst_n || dp_flush) load_live <= 3'b000;
+    else load_live <= {load_live[1:0], dld_valid && dld_ready};
+  end
+
+  // A load is answered three cycles after it is taken, unless a flush comes in
+  // that cycle or one of the two after it
   a_dld_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) dld_valid |-> ##3 dld_rsp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) load_live[2] |-> dld_rsp_valid);
   a_dld_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) dld_rsp_valid |-> $past(dld_valid, 3));
+  assert property (@(posedge clk) disable iff (!rst_n) dld_rsp_valid |-> load_live[2]);
 
   // Grants go to waiting requests on free banks
   a_rd_grant :
@@ -230,6 +242,7 @@ endmodule
 bind wp_sbuf wp_sbuf_chk u_wp_sbuf_chk (
     .clk              (clk),
     .rst_n            (rst_n),
+    .dp_flush         (dp_flush),
     .fe_beat_valid    (fe_beat_valid),
     .fe_beat_index    (fe_beat_index),
     .fe_beat_last     (fe_beat_last),

@@ -112,8 +112,8 @@ module wp_sbuf_order_chk #(
     end
   end
 
-  // Keep the decoder loads of the last cycles, which are still in flight
-  // because the buffer answers a load exactly LOAD_LATENCY cycles after it
+  // Keep the decoder loads of the last cycles, whose banks are still to be
+  // read. A load that a flush drops still reads its banks.
   logic                  ld_hist_valid[LOAD_LATENCY];
   logic [`WP_SLOT_W-1:0] ld_hist_slot [LOAD_LATENCY];
   int                    ld_hist_block[LOAD_LATENCY];
