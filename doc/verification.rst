@@ -1413,6 +1413,27 @@ all 15 cases and the ``tb_top`` CI set all 30 tests with both checkers bound
 and no assertion failing (the ``tb_top`` part of ``make test``, run alone
 with three jobs on a shared machine in 1,221 s, build included).
 
+Assertions across a reset
+-------------------------
+
+Every bound checker is disabled while ``rst_n`` is low, and a property that
+looks forward (``|=>`` or ``##N``) is abandoned when ``rst_n`` falls before its
+last cycle. Because ``rst_n`` has no minimum length, a reset can last a single
+cycle. A property that compares a signal with its value in an earlier cycle
+(``$past``, ``$rose``, ``$fell`` or a history register of the checker) would
+then compare a value from before the reset with one from after it. Every such
+property is therefore evaluated only when ``rst_n`` was high in each cycle it
+looks back over, or its history register is cleared by reset. If you add a
+property of this kind, guard it in one of the ways below.
+
+The checkers guard these properties in three ways. Most add ``$past(rst_n)``
+terms to the antecedent (for example ``a_latency`` of ``wp_agc_chk`` and
+``a_gate_low`` of ``wp_interp_chk``). ``wp_cond_chk`` and ``wp_eq_chk`` count
+the cycles since reset. The load properties of ``wp_sbuf_chk``
+(``a_dld_latency``, ``a_dld_cause``) follow each load in a history register
+that reset and ``dp_flush`` both clear, so they also hold the buffer to the
+flush rule of the scheduler chapter (Sector buffer).
+
 What the model does not cover
 -----------------------------
 

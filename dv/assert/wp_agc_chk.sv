@@ -11,9 +11,11 @@ module wp_agc_chk (
 
   localparam [19:0] GAIN_MIN = 20'h04000;
 
-  // Beats and gate delayed by two cycles
+  // Beats and gate delayed by two cycles, where no reset lies between them
   property p_latency;
     @(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && $past(
         rst_n, 2
     ) |-> ag_valid == $past(
         ip_valid, 2

@@ -38,7 +38,9 @@ module wp_det_chk (
 
   // A cancel done answers a cancel
   property p_cancel_done;
-    @(posedge clk) disable iff (!rst_n || dp_flush) det_cancel_done |-> $past(
+    @(posedge clk) disable iff (!rst_n || dp_flush) $past(
+        rst_n
+    ) && det_cancel_done |-> $past(
         cancel_pending_reg
     );
   endproperty
@@ -56,7 +58,9 @@ module wp_det_chk (
 
   // A finished job was held
   property p_done_held;
-    @(posedge clk) disable iff (!rst_n || dp_flush) job_done_valid |-> $past(
+    @(posedge clk) disable iff (!rst_n || dp_flush) $past(
+        rst_n
+    ) && job_done_valid |-> $past(
         |job_valid_reg
     );
   endproperty

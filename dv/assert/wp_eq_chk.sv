@@ -131,7 +131,8 @@ module wp_eq_chk (
   ));
 
   a_base_value :
-  assert property (eq_base_valid |-> int'($signed(eq_base_error)) == $past(beat_error));
+  assert property (warm_reg != 4'd0 && eq_base_valid |->
+                   int'($signed(eq_base_error)) == $past(beat_error));
 
   // Dropping stale tap updates relies on the gate holding its level this long
   a_gate_hold :

@@ -14,9 +14,12 @@ module wp_interp_chk (
   localparam EDGE_SPACING_MIN = 64;
   localparam [22:0] STEP_MIN = 23'd2097152;
 
-  // Gate low time between sectors
+  // Gate low time between sectors. Reset clears the gate, so a fall in the first
+  // cycle after reset is not a gate that the formatter dropped.
   property p_gate_low;
-    @(posedge clk) disable iff (!rst_n) $fell(
+    @(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && $fell(
         cnd_gate
     ) |-> !cnd_gate [* GATE_LOW_MIN];
   endproperty
@@ -26,7 +29,9 @@ module wp_interp_chk (
 
   // Spacing of the gate rising edges
   property p_edge_spacing;
-    @(posedge clk) disable iff (!rst_n) $rose(
+    @(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && $rose(
         cnd_gate
     ) |=> !$rose(
         cnd_gate

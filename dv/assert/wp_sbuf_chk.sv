@@ -190,7 +190,8 @@ module wp_sbuf_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
           dwr_valid[g] && dwr_ready[g] |=> !dwr_ready[g]);
       a_dwr_written :
-      assert property (@(posedge clk) disable iff (!rst_n) $rose(dwr_ready[g]) |-> wr_written[g]);
+      assert property (@(posedge clk) disable iff (!rst_n)
+          $past(rst_n) && $rose(dwr_ready[g]) |-> wr_written[g]);
     end
   endgenerate
 

@@ -231,7 +231,8 @@ module wp_sched_chk #(
   a_cmd_answer :
   assert property (@(posedge clk) disable iff (!rst_n) sch_cmd_valid |-> ##2 sch_cmd_done);
   a_cmd_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) sch_cmd_done |-> $past(sch_cmd_valid, 2));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && $past(rst_n, 2) && sch_cmd_done |-> $past(sch_cmd_valid, 2));
 
 
   localparam [3:0] SL_JOB_OFFER = 4'd3;

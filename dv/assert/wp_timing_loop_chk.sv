@@ -18,7 +18,9 @@ module wp_timing_loop_chk (
 
   // Lock follows a zero-phase start inside the gate
   property p_lock_cause;
-    @(posedge clk) disable iff (!rst_n) $rose(
+    @(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && $rose(
         tl_lock
     ) |-> $past(
         ip_zps_valid
@@ -32,7 +34,9 @@ module wp_timing_loop_chk (
 
   // Lock ends with the gate
   property p_lock_gate;
-    @(posedge clk) disable iff (!rst_n) $fell(
+    @(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && $fell(
         eq_gate
     ) |-> ##1 !tl_lock;
   endproperty
