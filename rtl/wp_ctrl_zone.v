@@ -56,7 +56,8 @@ module wp_ctrl_zone #(
   // Gate edges
   reg  rgate_reg;
   reg  wgate_reg;
-  wire gate_edge = (rgate && !rgate_reg) || (wgate && !wgate_reg);
+  wire rgate_edge = rgate && !rgate_reg;
+  wire gate_edge = rgate_edge || (wgate && !wgate_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -118,6 +119,19 @@ module wp_ctrl_zone #(
     end
   end
 
+  // Front-end settings of the latest read gate
+  // Load only at an rgate edge. A wgate edge can activate an armed set while
+  // the read gate marker is still on its way through the front end.
+  reg [`WP_FECFG_W-1:0] fe_cfg_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fe_cfg_reg <= {`WP_FECFG_W{1'b0}};
+    end else if (rgate_edge) begin
+      fe_cfg_reg <= armed_valid_reg ? fe_of(armed_reg) : fe_of(active_reg);
+    end
+  end
+
   // Readback
   assign shadow_rdata = shadow_reg[32*rd_word+:32];
   assign active_rdata = active_reg[32*rd_word+:32];
@@ -130,7 +144,7 @@ module wp_ctrl_zone #(
   assign armed_uses   = armed_valid_reg ? uses_of(armed_reg) : 6'd0;
 
   // Settings records
-  assign fe_cfg       = fe_of(active_reg);
+  assign fe_cfg       = fe_cfg_reg;
   assign zone_bind    = armed_valid_reg ? bind_of(armed_reg) : bind_of(active_reg);
   assign retry_tune   = tune_of(retry_reg);
 

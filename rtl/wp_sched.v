@@ -67,6 +67,7 @@ module wp_sched #(
     output wire [           `WP_BIND_W-1:0] rel_bind,
     output wire [          `WP_TUSER_W-1:0] rel_status,
     input  wire                             rel_done,
+    input  wire [            `WP_OUT_W-1:0] rel_outcome,
     output wire                             met_sec_valid,
     output wire [        `WP_TU_GLOB_W-1:0] met_sec_glob,
     output wire [         `WP_TU_LOC_W-1:0] met_sec_loc,
@@ -106,6 +107,7 @@ module wp_sched #(
   reg [        LW-1:0] dec_iters_reg;
   reg [        UW-1:0] dec_unsat_reg;
   reg                  rel_done_reg;
+  reg                  rel_fail_reg;
   reg                  cmd_reg;
   reg [`WP_SCMD_W-1:0] cmd_op_reg;
   reg [`WP_TUNE_W-1:0] retry_tune_reg;
@@ -120,6 +122,7 @@ module wp_sched #(
       cancel_done_reg <= 1'b0;
       dec_done_reg    <= 1'b0;
       rel_done_reg    <= 1'b0;
+      rel_fail_reg    <= 1'b0;
       cmd_reg         <= 1'b0;
       flush_reg       <= 1'b0;
     end else begin
@@ -130,6 +133,9 @@ module wp_sched #(
       cancel_done_reg <= det_cancel_done;
       dec_done_reg    <= dec_done_valid;
       rel_done_reg    <= rel_done;
+      // Take FAIL from the TLAST beat, because a flush can turn the packet in
+      // the release to flushed after its hand-over
+      rel_fail_reg    <= rel_outcome != `WP_OUT_GOOD;
       cmd_reg         <= sch_cmd_valid;
       flush_reg       <= dp_flush;
     end
@@ -245,7 +251,6 @@ module wp_sched #(
   wire [  NST*FMT_W-1:0] store_fmt_all;
   wire                   rel_take;
   wire                   rel_busy;
-  wire                   rel_fail;
 
   // Offers and handshakes
   reg job_valid_reg;
@@ -553,7 +558,6 @@ module wp_sched #(
       .rel_status   (rel_status),
       .rel_take     (rel_take),
       .rel_busy     (rel_busy),
-      .rel_fail     (rel_fail),
       .store_busy   (store_busy),
       .free_stores  (free_stores),
       .store_pick   (store_pick),
@@ -730,7 +734,7 @@ module wp_sched #(
       .packet_overrun (rel_status[`WP_TU_OUT_LSB+:OW] == `WP_OUT_OVERRUN),
       .packet_unsat   (rel_status[`WP_TU_UNSAT_LSB+:UW]),
       .packet_done    (rel_done_reg && rel_busy),
-      .packet_fail    (rel_fail),
+      .packet_fail    (rel_fail_reg),
       .overrun        (overrun_event),
       .nosync         (fe_done_seen && fd_nosync),
       .sch_cmd_done   (sch_cmd_done),

@@ -25,7 +25,6 @@ module wp_sched_store #(
     output wire [     `WP_TUSER_W-1:0] rel_status,
     output wire                        rel_take,
     output wire                        rel_busy,
-    output wire                        rel_fail,
     output wire [             NST-1:0] store_busy,
     output reg  [     `WP_STORE_W-1:0] free_stores,
     output wire [       `WP_STORE_W:0] store_pick,
@@ -34,7 +33,6 @@ module wp_sched_store #(
 
   localparam integer STW = `WP_STORE_W;
   localparam integer BW = `WP_BIND_W;
-  localparam integer OW = `WP_OUT_W;
 
   integer t;
 
@@ -72,7 +70,6 @@ module wp_sched_store #(
   reg                   rel_busy_reg;
   reg                   rel_busy_store_valid_reg;
   reg [        STW-1:0] rel_busy_store_reg;
-  reg                   rel_busy_fail_reg;
 
   wire rel_load = !rel_valid_reg && !rel_busy_reg && head_ready && !flush;
 
@@ -158,7 +155,6 @@ module wp_sched_store #(
     if (rel_take) begin
       rel_busy_store_valid_reg <= !rel_zero_reg;
       rel_busy_store_reg       <= rel_store_reg;
-      rel_busy_fail_reg        <= rel_status_reg[`WP_TU_OUT_LSB+:OW] != `WP_OUT_GOOD;
     end
   end
 
@@ -168,6 +164,5 @@ module wp_sched_store #(
   assign rel_bind   = rel_bind_reg;
   assign rel_status = rel_status_reg;
   assign rel_busy   = rel_busy_reg;
-  assign rel_fail   = rel_busy_fail_reg;
 
 endmodule

@@ -468,6 +468,7 @@ module wp_top (
       .rel_bind       (rel_bind),
       .rel_status     (rel_status),
       .rel_done       (rel_done),
+      .rel_outcome    (m_axis_tuser[`WP_TU_OUT_LSB+:`WP_OUT_W]),
       .met_sec_valid  (met_sec_valid),
       .met_sec_glob   (met_sec_glob),
       .met_sec_loc    (met_sec_loc),

@@ -65,6 +65,7 @@ module wp_sched_sim;
   reg  [       `WP_TU_UNSAT_W-1:0] dec_done_unsat;
   reg                              rel_ready;
   reg                              rel_done;
+  reg  [            `WP_OUT_W-1:0] rel_outcome;
 
   // Scheduler outputs
   wire                             sch_cmd_done;
@@ -171,6 +172,7 @@ module wp_sched_sim;
       .rel_bind       (rel_bind),
       .rel_status     (rel_status),
       .rel_done       (rel_done),
+      .rel_outcome    (rel_outcome),
       .met_sec_valid  (met_sec_valid),
       .met_sec_glob   (met_sec_glob),
       .met_sec_loc    (met_sec_loc),
@@ -361,6 +363,11 @@ module wp_sched_sim;
       wait_dec = (dec_start_valid && !dec_start_ready) ? wait_dec + 1 : 0;
       wait_rel = (rel_valid && !rel_ready) ? wait_rel + 1 : 0;
       held_age = (sch_held && !sch_cmd_valid) ? held_age + 1 : 0;
+
+      // Keep the outcome of the open packet as the release would end it
+      if (rel_take) rel_outcome = rel_status[`WP_TU_OUT_LSB+:`WP_OUT_W];
+      else if (dp_flush && rel_open) rel_outcome = `WP_OUT_FLUSHED;
+
       if (rel_take || dp_flush) begin
         retries = 0;
       end else if (sch_held && sch_cmd_valid && sch_cmd_op == `WP_SCMD_RETRY) begin
@@ -425,6 +432,7 @@ module wp_sched_sim;
     dec_done_unsat = '0;
     rel_ready = 1'b0;
     rel_done = 1'b0;
+    rel_outcome = `WP_OUT_GOOD;
     fe_pending = 0;
     fe_age = 0;
     since_done = 100;
