@@ -109,8 +109,9 @@ in the cycle it appears, so its requester reserves room before it asks.
      - Content
    * - ``fe_cfg``
      - ctrl to front end
-     - Active front-end settings. Each stage keeps its own copy, loaded when
-       the gate edge reaches it in the sample stream.
+     - Front-end settings bound at the latest ``rgate`` edge. Each stage keeps
+       its own copy, loaded when the gate edge reaches it in the sample
+       stream.
    * - ``cnd_*``, ``ip_*``, ``ag_*``, ``eq_*``
      - front-end stages
      - Beats of four samples with erase flags and the read-gate level.
@@ -139,8 +140,8 @@ in the cycle it appears, so its requester reserves room before it asks.
      - One column block (384 LLRs or decisions) per transfer.
    * - ``rel_*``, ``rrd_*``
      - scheduler and buffer to release
-     - One packet per job with its store and prebuilt status, 64-bit
-       decision-store reads.
+     - One packet per job with its store and prebuilt status, the outcome
+       of its TLAST beat back to the scheduler, 64-bit decision-store reads.
    * - ``tbl_*``
      - ctrl to table owners
      - Table writes and bank opens. The decoder holds the edge lists, the

@@ -201,4 +201,7 @@ plainly that nothing covers it yet.
      - The gate edge travels with the samples, and each stage takes its new
        settings when the edge reaches it.
      - The ``wp_interp`` checker asserts the gate spacing, and ``tb_top`` test
-       ``zone_change`` changes zones between sectors.
+       ``zone_change`` changes zones between sectors. ``zone_commit_wgate``
+       activates a new zone with a ``wgate`` edge while a read sector's edge
+       is still in the front end, and the ``wp_ctrl`` checker asserts that
+       ``fe_cfg`` changes only after an ``rgate`` edge.

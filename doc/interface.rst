@@ -777,9 +777,11 @@ Datapath flush
 
 Writing one to CTRL.FLUSH discards every sector in flight and keeps registers
 and tables. The packet on ``m_axis`` at that moment is completed to its full
-length with TLAST, zero data on the remaining beats and outcome flushed. Every
-other sector in flight leaves as a zero-payload packet with outcome flushed, so
-every read gate still gives exactly one packet. Sequence numbers continue.
+length with TLAST, zero data on the remaining beats and outcome flushed. A
+packet whose TLAST beat is already on ``m_axis`` in the flush cycle is complete
+and keeps its outcome. Every other sector in flight leaves as a zero-payload
+packet with outcome flushed, so every read gate still gives exactly one packet.
+Sequence numbers continue.
 
 Requests that meet
 ------------------

@@ -203,8 +203,8 @@ The shadow, active and retry sets share one layout. The shadow set is
 read/write and COMMIT arms it. The armed set becomes the active set at the next
 rising edge of ``rgate`` or ``wgate``. A gate edge is a cycle with the gate
 high whose previous cycle had it low, where the gate counts as low during
-reset. The active set drives the front-end settings, and a read gate binds the
-armed set if one is armed, otherwise the active set.
+reset. A read gate binds the armed set if one is armed, otherwise the active
+set, and takes its front-end settings from the same set.
 
 .. list-table::
    :header-rows: 1

@@ -417,16 +417,16 @@ Datapath flush
 --------------
 
 ``dp_flush`` ends every sector in flight. The packet that the release has
-accepted finishes as flushed in the release, and its store stays taken until
-``rel_done``. Every other sector in the queue, runs included, becomes a
-zero-payload flushed packet and still waits for its ``fe_done_valid``. A run
-keeps the number of its flushed sectors, and overruns that join it after the
-flush leave behind them as overrun packets. Slots,
-stores, the waiting sector, holds, cancels and ``slot_words`` are cleared, and
-any offer on ``job``, ``dec_start`` or ``rel`` is withdrawn without a
-handshake, so none completes in the flush cycle or the cycle after. No
-``det_cancel`` is sent in those two cycles either, so every cancel pulse reaches
-the detector after the flush has cleared it and is answered. A sector
+accepted finishes as flushed in the release, unless its TLAST beat is already
+on ``m_axis``, and its store stays taken until ``rel_done``. Every other sector
+in the queue, runs included, becomes a zero-payload flushed packet and still
+waits for its ``fe_done_valid``. A run keeps the number of its flushed sectors,
+and overruns that join it after the flush leave behind them as overrun packets.
+Slots, stores, the waiting sector, holds, cancels and ``slot_words`` are
+cleared, and any offer on ``job``, ``dec_start`` or ``rel`` is withdrawn
+without a handshake, so none completes in the flush cycle or the cycle after.
+No ``det_cancel`` is sent in those two cycles either, so every cancel pulse
+reaches the detector after the flush has cleared it and is answered. A sector
 whose read gate rises in the flush cycle is not flushed. A command in the flush
 cycle is answered with ``sch_cmd_ok`` low.
 
@@ -441,7 +441,8 @@ Events
    * - DONE
      - ``rel_done`` of any packet
    * - FAIL
-     - ``rel_done`` of a packet whose outcome is not good
+     - ``rel_done`` of a packet whose TLAST beat carries an outcome other
+       than good (``rel_outcome``)
    * - HOLD
      - a sector becomes held
    * - OVERRUN
@@ -452,7 +453,7 @@ Events
      - two cycles after ``dp_flush``
 
 ``met_sec_valid`` pulses once per packet when the release accepts it, with its
-G, L and whether its outcome is not good. ``sch_busy`` is set while the queue
+G, L and whether its outcome at that hand-over is not good. ``sch_busy`` is set while the queue
 holds a sector or a packet is in the release. ``bank_use`` marks every table
 bank named by a sector that holds a slot or a store, or waits for a slot (the
 codebook and branch banks only when enabled).
@@ -467,6 +468,8 @@ The scheduler relies on these behaviours of the neighbouring units.
   After ``dp_flush`` neither pulse comes for work issued before the flush.
 * ``dec_done_valid`` comes in a cycle after the last ``dext`` and ``ddec``
   transfer of the decode, once every block of it has been written.
+* ``rel_outcome`` is the outcome field of the beat on ``m_axis`` and is read
+  in the cycle of ``rel_done``.
 * ``fe_done_valid`` comes after the last beat of its sector.
 * ``job_done_valid`` and ``det_cancel_done`` come after the buffer has written
   every engine word of the slot.

@@ -185,6 +185,15 @@ selected names, one ``TESTLIST name`` line each, without running them.
        the shadow set between sectors.
      - DR-4
      - all
+   * - ``zone_commit_wgate``
+     - A 512-byte sector of zone A (2.2 Gb/s, PR(12321)) with zone B
+       (1.5 Gb/s, EEPR4) committed after its ``rgate`` edge and made active
+       by a 20-cycle ``wgate`` pulse with no write sector, 24 to 54 cycles
+       after the edge. Each sector reads back exactly with zone A, the active
+       set reads zone B and WFAULT shows EARLY. A zone that a ``wgate`` edge
+       alone makes active is then used by the next read sector.
+     - R-6
+     - all
    * - ``noisy_512``
      - Six 512-byte sectors back to back on the tanh channel at 21 dB with
        10% DC offset and 15% jitter, TREADY high on 80% of cycles. Prints the
@@ -382,6 +391,15 @@ selected names, one ``TESTLIST name`` line each, without running them.
      - FLUSH while beat 200 of a 4 KiB packet waits with TREADY low. The packet
        completes with TLAST and zero data, every other sector leaves flushed,
        FLUSH is raised, and a later sector decodes.
+     - DR-5
+     - CI
+   * - ``flush_fail``
+     - FLUSH while a 512-byte packet is in the release: mid-packet with TREADY
+       high, with TREADY low from before the release until 60 cycles after the
+       flush, and while its TLAST beat waits with TREADY low. The first two
+       leave flushed and the third leaves good with its data. DONE and FLUSH
+       are set each time, and FAIL only for a packet that left other than
+       good.
      - DR-5
      - CI
    * - ``overrun_no_slot``

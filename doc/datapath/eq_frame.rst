@@ -30,9 +30,9 @@ Ports
      - Meaning
    * - ``fe_cfg``
      - in
-     - 284
-     - Active front-end settings. The equalizer reads EQ_TAPS, EQ_MU,
-       EQ_FREEZE, EQ_GEAR, EQ_GLEN, TARGET and ACQ_LEN.
+     - 288
+     - Front-end settings of the latest read gate. The equalizer reads
+       EQ_TAPS, EQ_MU, EQ_FREEZE, EQ_GEAR, EQ_GLEN, TARGET and ACQ_LEN.
    * - ``ag_valid``
      - in
      - 1
@@ -403,9 +403,9 @@ Ports
      - Meaning
    * - ``fe_cfg``
      - in
-     - 284
-     - Active front-end settings. The framer reads PRE_LEN, SYNC_PRI,
-       SYNC_BAK, SYNC_TOL, SYNC_WIN, BAK_OFF, LEAD, NB and TARGET.
+     - 288
+     - Front-end settings of the latest read gate. The framer reads PRE_LEN,
+       SYNC_PRI, SYNC_BAK, SYNC_TOL, SYNC_WIN, BAK_OFF, LEAD, NB and TARGET.
    * - ``eq_*``
      - in
      -

@@ -65,15 +65,16 @@ is a cycle whose gate level is high after a cycle whose level was low. The
 level before the first cycle after reset counts as low.
 
 ``wp_cond`` registers ``rgate`` with the samples and reads ``fe_cfg`` from the
-cycle after the ``rgate`` edge. ``fe_cfg`` must then hold the new sector's
-settings for at least 60 cycles, because the equalizer, the framer and the
-timing loop take them about 57 cycles after the edge. The read gate must stay
-low for at least 32 cycles between sectors, and two rising edges must be at
-least 64 cycles apart. This guarantees that every stage has taken its settings
-before the next edge, and that the timing loop and AGC have finished the
-previous sector before the next one reaches the main NCO, which the sector
-hand-over rules below rely on. The bound checker of ``wp_interp`` asserts both
-rules.
+cycle after the ``rgate`` edge. ``wp_ctrl`` loads ``fe_cfg`` only at an
+``rgate`` edge and holds it until the next one, and the equalizer, the framer
+and the timing loop take the settings about 57 cycles after the edge. The
+bound checker of ``wp_ctrl`` asserts that ``fe_cfg`` changes in no other
+cycle. The read gate must stay low for at least 32 cycles between sectors, and
+two rising edges must be at least 64 cycles apart. This guarantees that every
+stage has taken its settings before the next edge, and that the timing loop
+and AGC have finished the previous sector before the next one reaches the main
+NCO, which the sector hand-over rules below rely on. The bound checker of
+``wp_interp`` asserts both rules.
 
 .. list-table::
    :header-rows: 1

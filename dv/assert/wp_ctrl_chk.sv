@@ -13,6 +13,9 @@ module wp_ctrl_chk (
     input logic                 s_apb_pready,
     input logic                 s_apb_pslverr,
     input logic                 irq,
+    input logic                 rgate,
+    input logic [`WP_FECFG_W-1:0] fe_cfg,
+    input logic [ `WP_BIND_W-1:0] zone_bind,
     input logic                 dp_flush,
     input logic                 sch_cmd_valid,
     input logic                 tbl_wr_valid,
@@ -87,6 +90,25 @@ module wp_ctrl_chk (
 
   a_irq_reset :
   assert property (@(posedge clk) !rst_n |-> !irq);
+
+  // Read gate edges, with the gate low during reset
+  logic rgate_prev;
+
+  always_ff @(posedge clk) rgate_prev <= rst_n && rgate;
+
+  wire rgate_edge = rst_n && rgate && !rgate_prev;
+
+  // Front-end settings change only in the cycle after an rgate edge
+  a_fe_cfg_edge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && fe_cfg != $past(fe_cfg) |-> $past(rgate_edge));
+
+  // They come from the set that the same edge binds for the back end
+  a_fe_cfg_bind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rgate_edge) |->
+      fe_cfg[`WP_F_TARGET_LSB+:`WP_TARGET_W] == $past(zone_bind[`WP_B_TARGET_LSB+:`WP_TARGET_W]) &&
+      fe_cfg[`WP_F_NB_LSB+:`WP_NB_W] == $past(zone_bind[`WP_B_NB_LSB+:`WP_NB_W]));
 
 endmodule
 

@@ -647,6 +647,67 @@ task automatic test_flush_beat_200();
   drain(80000);
 endtask
 
+// Flush while a packet is in the release. The flush is placed mid-packet with TREADY high
+// (mode 0), with TREADY low from before the release until 60 cycles after it (mode 1), or
+// while the TLAST beat waits with TREADY low (mode 2). FAIL must follow the outcome that the
+// packet leaves with.
+task automatic flush_in_release(tb_zone zone, int mode);
+  string names[3] = '{"flush_streaming", "flush_stalled", "flush_at_tlast"};
+  tb_sector sector = make_sector(zone, names[mode]);
+  logic [31:0] status;
+  logic [2:0] outcome;
+  longint valid_cycle;
+  int waited = 0;
+  sector.exact = (mode == 2);
+  sector.outcomes_allowed = (mode == 2) ? 8'h01 : 8'h20;
+  if (mode == 1) begin
+    sink.stall_from  = bus.cycle;
+    sink.stall_until = 64'h7FFF_FFFF_FFFF_FFFF;
+  end
+  if (mode == 2) sink.stop_after_beats = sector.beats() - 1;
+  place_sector(sector);
+
+  // Wait for the packet, or for its TLAST beat in mode 2
+  while (!(bus.m_axis_tvalid === 1'b1 && (mode != 2 || bus.m_axis_tlast === 1'b1)) &&
+         waited < 20000) begin
+    @(negedge clk);
+    waited++;
+  end
+  check(bus.m_axis_tvalid === 1'b1, $sformatf("%s: packet on m_axis before the flush",
+                                              sector.name));
+  valid_cycle = bus.cycle;
+  repeat (mode == 0 ? 8 : 30) @(negedge clk);
+
+  // Flush with every interrupt cause cleared
+  apb.write(REG_IRQ_STATUS, 32'hFF);
+  $display("tb_top:   %s: flush written at cycle %0d, %0d cycles after the wait for m_axis ended",
+           sector.name, bus.cycle, bus.cycle - valid_cycle);
+  apb.write(REG_CTRL, 32'h1 << CTRL_FLUSH);
+  repeat (60) @(negedge clk);
+  sink.stall_from = -1;
+  sink.stop_after_beats = -1;
+  drain(20000);
+
+  // Expect DONE and FLUSH, and FAIL exactly when the packet left other than good
+  outcome = sector.status_seen[`WP_TU_OUT_LSB+:`WP_OUT_W];
+  apb.read(REG_IRQ_STATUS, status);
+  check_eq($sformatf("%s: DONE", sector.name), status[`WP_IRQ_DONE], 1'b1);
+  check_eq($sformatf("%s: FLUSH", sector.name), status[`WP_IRQ_FLUSH], 1'b1);
+  check_eq($sformatf("%s: FAIL after a packet that left %s", sector.name, outcome_name(outcome)),
+           status[`WP_IRQ_FAIL], outcome != OUT_GOOD);
+endtask
+
+task automatic test_flush_fail();
+  tb_zone zone = default_zone(2.2);
+  open_track(2.2);
+  setup_read(zone);
+  for (int mode = 0; mode < 3; mode++) flush_in_release(zone, mode);
+
+  // Show that a later sector is unharmed
+  send_sector(zone, "after_flushes", 1);
+  drain(40000);
+endtask
+
 task automatic wait_stop(int max_cycles);
   int waited = 0;
   while (sink.stopped == 0 && waited < max_cycles) begin

@@ -1212,6 +1212,63 @@ task automatic test_write_edge_list_short();
   wr_codes[1] = null;
 endtask
 
+// Raise wgate alone for a number of cycles, with no pull
+task automatic pulse_wgate(int cycles);
+  @(negedge clk);
+  bus.wgate <= 1'b1;
+  repeat (cycles) @(negedge clk);
+  bus.wgate <= 1'b0;
+endtask
+
+// A COMMIT and a wgate edge while a read sector's gate edge is still on its way through the
+// front end. The wgate edge activates the new zone, and the sector keeps the settings of its
+// own rgate edge.
+task automatic test_zone_commit_wgate();
+  tb_zone zone_a = default_zone(2.2);
+  tb_zone zone_b = default_zone(1.5);
+  tb_zone zone_c = default_zone(2.2);
+  int offsets[5] = '{24, 34, 40, 46, 54};
+  bit refused;
+  zone_b.target = '{12, 24, 0, -24, -12};
+  zone_c.kp_acq = 6;
+  zone_c.acq_len = 180;
+  zone_c.agc_tgt = 44;
+  zone_c.scr_seed = 16'h5A5A;
+  open_track(2.2);
+  load_code_file("tests/cases/code_512.code", 0);
+
+  foreach (offsets[i]) begin
+    tb_sector sector = make_sector(zone_a, $sformatf("wgate_after_%0d", offsets[i]));
+    sector.exact = 1;
+
+    // Arm zone A for the sector and leave zone B in the shadow set
+    fw.program_and_commit(zone_a);
+    fw.program_zone(zone_b);
+    place_sector(sector);
+    wait_gate_count(i + 1, 40000);
+
+    // Commit zone B after the rgate edge and activate it with a wgate edge
+    fw.commit(refused);
+    check(!refused, "commit of zone B after the rgate edge accepted");
+    while (bus.cycle < sector.gate_cycle + offsets[i]) @(negedge clk);
+    $display("tb_top:   wgate up %0d cycles after the rgate edge of %s", bus.cycle -
+             sector.gate_cycle, sector.name);
+    pulse_wgate(20);
+    expect_active(zone_b, $sformatf("zone B active after the wgate edge at %0d", offsets[i]));
+    wr_expect_faults(6'h1 << WFAULT_EARLY, "wgate with no write sector");
+    repeat (WRITE_GATE_SPACING) @(negedge clk);
+  end
+  drain(40000);
+
+  // A set that a wgate edge activates reaches the next read gate
+  fw.program_and_commit(zone_c);
+  pulse_wgate(20);
+  expect_active(zone_c, "zone C active after a wgate edge with no read sector");
+  wr_expect_faults(6'h1 << WFAULT_EARLY, "wgate with no write sector");
+  send_sector(zone_c, "after_wgate_activation", 1);
+  drain(40000);
+endtask
+
 // Run one write-path test by name
 task automatic dispatch_write(string name, output bit known);
   known = 1;
@@ -1235,6 +1292,7 @@ task automatic dispatch_write(string name, output bit known);
     "write_encode_time": test_write_encode_time();
     "write_reset_gate": test_write_reset_gate();
     "write_edge_list_short": test_write_edge_list_short();
+    "zone_commit_wgate": test_zone_commit_wgate();
     default: known = 0;
   endcase
 endtask
@@ -1257,6 +1315,7 @@ function automatic void write_selection(ref string ci_set[$], ref string all_set
   all_set.push_back("write_reset_gate");
   all_set.push_back("write_edge_list_short");
   all_set.push_back("write_then_read");
+  all_set.push_back("zone_commit_wgate");
   long_set.push_back("write_readback_4k");
   long_set.push_back("write_back_to_back");
   long_set.push_back("write_full_rate");

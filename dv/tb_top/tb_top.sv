@@ -398,6 +398,7 @@ module tb_top;
       "overrun": test_overrun();
       "retry_hold": test_retry_hold();
       "flush_beat_200": test_flush_beat_200();
+      "flush_fail": test_flush_fail();
       "reset_traffic": test_reset_traffic();
       "noisy_512": test_noisy_512();
       "hold_release": test_hold_release();
@@ -503,6 +504,7 @@ module tb_top;
         "cut_pressure",
         "overrun",
         "flush_beat_200",
+        "flush_fail",
         "hold_release",
         "reset_traffic",
         "sync_statistic",

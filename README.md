@@ -46,7 +46,7 @@ Known issues.
 | Write data on `s_axis` (64 bits) | every write test, with random TVALID gaps; `write_wrong_length` (all), `write_flush_mid_packet` (all), `write_back_to_back` (long, 20% to 30% gaps) |
 | Write-PHY port pulling four NRZ bits and their precompensation codes | every write test, pulls at the bit rate; `write_full_rate` (long, a pull every cycle), `write_gate_pull` (all) |
 | APB4 registers, PSLVERR and PREADY | `apb_reset`, `apb_shadow_commit`, `apb_errors`, `apb_bank_in_use`, `apb_reset_edges` (ci) |
-| Interrupt | `apb_errors` (ci, TBLERR), `overrun` (ci), `flush_beat_200` (ci), `hold_release` (ci), `sync_marks` (all, NOSYNC), `retry_hold` (all, HOLD) |
+| Interrupt | `apb_errors` (ci, TBLERR), `overrun` (ci), `flush_beat_200` (ci), `flush_fail` (ci, FAIL after a flush), `hold_release` (ci), `sync_marks` (all, NOSYNC), `retry_hold` (all, HOLD) |
 
 ### Units
 
@@ -71,7 +71,7 @@ Known issues.
 | Global and local iteration policy | `noisy_512` (ci), `iteration_budgets` (all), `never_converge` (all), `tb_ldpc` `zero_budget` (ci) |
 | Deadline cut under buffer pressure | `cut_pressure` (ci), `hold_cut` (all), `long_mtr_noisy` (long) |
 | In-order release and overrun runs | `overrun`, `overrun_no_slot`, `no_slot_reports`, `report_edge` (ci); `overrun_sizes`, `retry_stream`, `release_report` (all); `make formal` order task (ci) |
-| Flush | `flush_beat_200`, `flush_overrun_run`, `flush_no_slot`, `flush_waiting` (ci); `retry_pslverr`, `write_flush_mid_packet` (all) |
+| Flush | `flush_beat_200`, `flush_fail`, `flush_overrun_run`, `flush_no_slot`, `flush_waiting` (ci); `retry_pslverr`, `write_flush_mid_packet` (all) |
 | Layered normalized min-sum LDPC decoder, 384 lanes | `tb_ldpc` `noiseless`, `noisy_converge`, `no_converge`, `back_to_back` (ci); every decoded `tb_top` sector |
 | Base matrix of up to 8 by 96 circulants loaded at run time | `tb_ldpc` `bank_load`, `layouts`, `list_short`, `list_column`, `list_layers` (ci); `zone_change`, `edge_list_short`, `edge_list_nb` (all); load errors in `apb_errors` (ci) |
 | Early stop on zero syndrome | `tb_ldpc` `noisy_converge` (ci); the clean `tb_top` sectors, which leave after one or two of their five local iterations (`clean_2g2_512` (ci)) |
@@ -84,7 +84,7 @@ Known issues.
 | Pattern-dependent write precompensation | every write test compares the codes with the model, on a table that holds every code; `write_encode_512` (all) |
 | Rate FIFO to the PHY | `write_encode_time`, `write_fault_drop` (ci); `write_gate_pull` (all); `write_full_rate` (long) |
 | Registers and table banks | `apb_reset`, `apb_errors`, `apb_bank_in_use` (ci); `mtr_invalid` (all) |
-| Zone shadowing | `apb_shadow_commit` (ci); `zone_change`, `format_scrambler_switch`, `write_zone_change` (all) |
+| Zone shadowing | `apb_shadow_commit` (ci); `zone_change`, `zone_commit_wgate`, `format_scrambler_switch`, `write_zone_change` (all) |
 | Stored-sample reprocessing for firmware retries | `hold_release` (ci, hold and release); `retry_hold`, `hold_retry`, `retry_repeat`, `retry_stream`, `retry_zone_change`, `retry_pslverr` (all) |
 | Channel-quality metrics | `metrics_frontend` (ci); `metrics_events`, `metrics_lowrel_globals`, `metrics_snapshot_edge`, `metrics_stalls` (all) |
 
