@@ -726,6 +726,8 @@ module wp_sched #(
       .store_fmt      (store_fmt_all),
       .pend_used      (pend_valid_reg),
       .pend_fmt       (pend_bind_reg[FMT_W-1:0]),
+      .park           (gate_park),
+      .park_fmt       (gate_bind_reg[FMT_W-1:0]),
       .packet_take    (rel_take),
       .packet_glob    (rel_status[`WP_TU_GLOB_LSB+:GW]),
       .packet_loc     (rel_status[`WP_TU_LOC_LSB+:LW]),

@@ -21,6 +21,8 @@ module wp_sched_report #(
     input  wire [     NST*FMT_W-1:0] store_fmt,
     input  wire                      pend_used,
     input  wire [         FMT_W-1:0] pend_fmt,
+    input  wire                      park,
+    input  wire [         FMT_W-1:0] park_fmt,
     input  wire                      packet_take,
     input  wire [ `WP_TU_GLOB_W-1:0] packet_glob,
     input  wire [  `WP_TU_LOC_W-1:0] packet_loc,
@@ -153,6 +155,10 @@ module wp_sched_report #(
       if (store_used[t]) bank_use_next = bank_use_next | banks_of(store_fmt[t*FMT_W+:FMT_W]);
     end
     if (pend_used) bank_use_next = bank_use_next | banks_of(pend_fmt);
+
+    // Mark a sector's banks from the cycle in which it starts to wait. A wgate
+    // edge after its rgate edge can already have made another set active.
+    if (park) bank_use_next = bank_use_next | banks_of(park_fmt);
   end
 
   always @(posedge clk) begin
