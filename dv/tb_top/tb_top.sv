@@ -398,6 +398,7 @@ module tb_top;
       "overrun": test_overrun();
       "retry_hold": test_retry_hold();
       "flush_beat_200": test_flush_beat_200();
+      "flush_fail": test_flush_fail();
       "reset_traffic": test_reset_traffic();
       "noisy_512": test_noisy_512();
       "hold_release": test_hold_release();
@@ -532,7 +533,8 @@ module tb_top;
         "metrics_snapshot_edge",
         "metrics_stalls",
         "edge_list_short",
-        "edge_list_nb"
+        "edge_list_nb",
+        "flush_fail"
     };
     string long_set[$] = '{
         "long_clean_0g9_4k",
