@@ -16,6 +16,7 @@ CODES = [
     ("code_4k_bad", 96, 8, 97, 4, 4096, False),
     ("code_512", 16, 4, 141, 1, 512, True),
     ("code_512_bad", 16, 4, 141, 1, 512, False),
+    ("code_512_short", 14, 3, 141, 1, 514, True),
     ("code_mtr", 20, 4, 59, 2, 5464, True),
 ]
 
