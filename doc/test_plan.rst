@@ -673,6 +673,58 @@ selected names, one ``TESTLIST name`` line each, without running them.
        good-sector check runs.
      -
      - CI
+   * - ``read_zone_wgate_edge``
+     - The 512-byte Lorentzian zone file at 2.2 Gb/s with EEPR4 (zone A) is
+       armed, and a sector written with it is read. After its read gate edge
+       the same format at 1.5 Gb/s on PR(12321) (zone B) is committed, and
+       ``wgate`` rises for 20 cycles with no write sector, 22 to 56 cycles
+       after the read gate edge in steps of 2 and once 400 cycles after it.
+       One more sector is read with no ``wgate``. Each ``wgate`` must be an
+       EARLY fault that makes zone B active, and every sector must return its
+       data exactly and match the model run with zone A.
+     - zone binding
+     - CI
+   * - ``flush_release_fail``
+     - The Lorentzian EEPR4 zone at 2.2 Gb/s on the three-layer 14-block code
+       with GBUD 1 and LBUD 3, on the noiseless channel. A clean sector gives
+       the cycles of its first and last beats on ``m_axis`` after its read
+       gate edge. One sector per point is then flushed at a fixed distance
+       from its own read gate edge, from 8 cycles before that first beat to 4
+       cycles after the last in steps of 6 with TREADY high, and 15, 65, 115,
+       165 and 215 cycles after the first beat with TREADY low from 40 cycles
+       before it until 60 cycles after the flush. Beats before the flush must
+       carry the written data with outcome good and the later beats zero data
+       with outcome flushed. At least four flushes must fall inside the
+       packet, and each stalled packet must turn flushed at beat 1. After
+       every packet DONE and FLUSH must be set, and FAIL and ``irq`` (FAIL
+       alone enabled) exactly when it left flushed. Each flush's distance from
+       the model's front-end report is printed. Two later sectors decode
+       exactly.
+     - DR-5
+     - CI
+   * - ``flush_decode_phases``
+     - The zone and the measured first beat of ``flush_release_fail``. One
+       sector per point is flushed from 200 to 8 cycles before the first beat
+       in steps of 4, which covers the decoder's load and its final pass. Every
+       packet must leave flushed with zero data, with FAIL and FLUSH set, and no
+       bound assertion may fail around any flush. Two later sectors decode
+       exactly.
+     - DR-5
+     - all
+   * - ``reset_one_cycle``
+     - ``rst_n`` is held low for exactly one cycle at six points: 300 cycles
+       into a write gate with the PHY pulling, 400 and 41 cycles after a read
+       gate edge with the gate high through the reset, 40 and 501 cycles after
+       a read gate falls, and after beat 20 of a packet on ``m_axis``. An ID
+       read or an IRQ_ENABLE write starts in the first cycle after each reset
+       and must complete, and ``m_axis_tvalid`` must be low. A read gate high
+       across the reset is a new sector with the settings of reset and leaves
+       as no sync. The write gate across the reset is an EARLY fault with
+       ``wphy_valid`` low, WDONE reads zero, and a sector written afterwards
+       reads back. A clean sector after each read reset decodes exactly, and
+       no bound assertion may fail.
+     - reset
+     - CI
 
 Cover points
 ------------
