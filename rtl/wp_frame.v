@@ -424,6 +424,11 @@ module wp_frame (
     end
   end
 
+  // Backup check after a primary hit
+  reg check_armed_reg;
+  reg [POS_W-1:0] check_pos_reg;
+  wire check_beat = check_armed_reg && (s3_base_reg[POS_W-1:2] == check_pos_reg[POS_W-1:2]);
+
   // Position p = base - 2 + lane lies k = p - q after the qualification point
   wire [LANES-1:0] after;
   wire [LANES*K_W-1:0] k_pos;
@@ -450,6 +455,8 @@ module wp_frame (
   reg [       LANES-1:0] s4_closing_reg;
   reg [LANES*MISM_W-1:0] s4_mism_pri_reg;
   reg [LANES*MISM_W-1:0] s4_mism_bak_reg;
+  reg [       LANES-1:0] s4_check_reg;
+  reg [       POS_W-1:0] s4_bak_pos_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -471,7 +478,9 @@ module wp_frame (
       s4_erase_reg    <= s3_erase_reg;
       s4_mism_pri_reg <= s3_mism_pri_reg;
       s4_mism_bak_reg <= s3_mism_bak_reg;
+      s4_bak_pos_reg  <= s3_base_reg + {{(POS_W - OFF_W) {1'b0}}, start_off_reg};
       for (j = 0; j < LANES; j = j + 1) begin
+        s4_check_reg[j] <= check_beat && (check_pos_reg[1:0] == j[1:0]);
         s4_in_pri_reg[j] <= after[j] && (k_pos[j*K_W+:K_W] <= {{(K_W - WIN_W) {1'b0}}, win_reg});
         s4_in_bak_reg[j] <= after[j] &&
             (k_pos[j*K_W+:K_W] >= {{(K_W - OFF_W - 1) {1'b0}}, bak_lo_reg}) &&
@@ -524,6 +533,35 @@ module wp_frame (
     end
   endgenerate
 
+  // Find backup fits that beat the score at each centre position
+  wire [2*LANES*SCORE_W-1:0] bak_scores = {
+    score[BAK], s4_rise_reg ? {(LANES * SCORE_W) {1'b0}} : prev_score_reg[BAK]
+  };
+  wire signed [FIT_W-1:0] bak_thr = {{(FIT_W - THR_W) {1'b0}}, threshold[BAK]};
+  wire [2*LANES-1:0] bak_fit;
+  wire [LANES-1:0] outscored;
+
+  generate
+    for (gl = 0; gl < 2 * LANES; gl = gl + 1) begin : g_bak_fit
+      wire signed [SCORE_W-1:0] value = bak_scores[gl*SCORE_W+:SCORE_W];
+      wire signed [  FIT_W-1:0] scaled = {value, 3'b000};
+
+      assign bak_fit[gl] = scaled >= bak_thr;
+    end
+
+    for (gl = 0; gl < LANES; gl = gl + 1) begin : g_outscored
+      wire signed [SCORE_W-1:0] v0 = bak_scores[gl*SCORE_W+:SCORE_W];
+      wire signed [SCORE_W-1:0] v1 = bak_scores[(gl+1)*SCORE_W+:SCORE_W];
+      wire signed [SCORE_W-1:0] centre = bak_scores[(gl+2)*SCORE_W+:SCORE_W];
+      wire signed [SCORE_W-1:0] v3 = bak_scores[(gl+3)*SCORE_W+:SCORE_W];
+      wire signed [SCORE_W-1:0] v4 = bak_scores[(gl+4)*SCORE_W+:SCORE_W];
+
+      assign outscored[gl] = (bak_fit[gl] && (v0 > centre)) ||
+          (bak_fit[gl+1] && (v1 > centre)) || (bak_fit[gl+3] && (v3 > centre)) ||
+          (bak_fit[gl+4] && (v4 > centre));
+    end
+  endgenerate
+
   // Stage 5: hits in their windows
   reg                    s5_beat_reg;
   reg                    s5_rise_reg;
@@ -533,6 +571,8 @@ module wp_frame (
   reg [       LANES-1:0] s5_hit_pri_reg;
   reg [       LANES-1:0] s5_hit_bak_reg;
   reg [       LANES-1:0] s5_closing_reg;
+  reg                    s5_disagree_reg;
+  reg [       POS_W-1:0] s5_bak_pos_reg;
   reg [LANES*MISM_W-1:0] s5_mism_pri_reg;
   reg [LANES*MISM_W-1:0] s5_mism_bak_reg;
 
@@ -555,6 +595,8 @@ module wp_frame (
       s5_hit_pri_reg  <= s4_in_pri_reg & hit[PRI];
       s5_hit_bak_reg  <= s4_in_bak_reg & hit[BAK];
       s5_closing_reg  <= s4_closing_reg;
+      s5_disagree_reg <= |(s4_check_reg & outscored);
+      s5_bak_pos_reg  <= s4_bak_pos_reg;
       s5_mism_pri_reg <= s4_mism_pri_reg;
       s5_mism_bak_reg <= s4_mism_bak_reg;
     end
@@ -599,6 +641,21 @@ module wp_frame (
     end
   end
 
+  // Arm the backup check at a primary hit, on the position two past the
+  // expected end of the backup mark. BAK_OFF of at least 20 keeps that beat
+  // out of stage 3 until the register is set.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      check_armed_reg <= 1'b0;
+      check_pos_reg   <= {POS_W{1'b0}};
+    end else if (s3_rise_reg || (s3_beat_reg && check_beat)) begin
+      check_armed_reg <= 1'b0;
+    end else if (take && ev_found && !ev_backup) begin
+      check_armed_reg <= 1'b1;
+      check_pos_reg   <= s5_bak_pos_reg + {{(POS_W - 2) {1'b0}}, ev_lane};
+    end
+  end
+
   // Stages 6 and 7: codeword delivery and outputs
   wp_frame_deliver u_deliver (
       .clk           (clk),
@@ -608,6 +665,7 @@ module wp_frame (
       .s_fall        (s5_fall_reg),
       .s_found       (take && ev_found),
       .s_close       (take && ev_close),
+      .s_reject      (s5_beat_reg && s5_disagree_reg),
       .s_backup      (ev_backup),
       .s_lane        (ev_lane),
       .s_mism        (ev_mism),

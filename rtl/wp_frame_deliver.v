@@ -9,6 +9,7 @@ module wp_frame_deliver (
     input  wire                      s_fall,
     input  wire                      s_found,
     input  wire                      s_close,
+    input  wire                      s_reject,
     input  wire                      s_backup,
     input  wire [               1:0] s_lane,
     input  wire [               4:0] s_mism,
@@ -42,6 +43,7 @@ module wp_frame_deliver (
   reg                  s6_fall_reg;
   reg                  s6_found_reg;
   reg                  s6_close_reg;
+  reg                  s6_reject_reg;
   reg                  s6_backup_reg;
   reg [     REL_W-1:0] s6_rel_reg;
   reg [           3:0] s6_mism_reg;
@@ -50,17 +52,19 @@ module wp_frame_deliver (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s6_beat_reg  <= 1'b0;
-      s6_rise_reg  <= 1'b0;
-      s6_fall_reg  <= 1'b0;
-      s6_found_reg <= 1'b0;
-      s6_close_reg <= 1'b0;
+      s6_beat_reg   <= 1'b0;
+      s6_rise_reg   <= 1'b0;
+      s6_fall_reg   <= 1'b0;
+      s6_found_reg  <= 1'b0;
+      s6_close_reg  <= 1'b0;
+      s6_reject_reg <= 1'b0;
     end else begin
-      s6_beat_reg  <= s_beat;
-      s6_rise_reg  <= s_rise;
-      s6_fall_reg  <= s_fall;
-      s6_found_reg <= s_found;
-      s6_close_reg <= s_close;
+      s6_beat_reg   <= s_beat;
+      s6_rise_reg   <= s_rise;
+      s6_fall_reg   <= s_fall;
+      s6_found_reg  <= s_found;
+      s6_close_reg  <= s_close;
+      s6_reject_reg <= s_reject;
     end
   end
 
@@ -91,7 +95,8 @@ module wp_frame_deliver (
   wire begin_now = s6_found_reg && !ended;
   wire started = (s6_rise_reg ? 1'b0 : started_reg) || begin_now;
   wire [REL_W-1:0] rel = begin_now ? s6_rel_reg : rel_reg;
-  wire emit = s6_beat_reg && started && !ended && (rel < LANES[REL_W-1:0]);
+  wire framed = started && !s6_reject_reg;
+  wire emit = s6_beat_reg && framed && !ended && (rel < LANES[REL_W-1:0]);
   wire last = emit && (index_reg == last_index);
   wire [2*`WP_BEAT_W-1:0] pair_data = {s6_data_reg, prev_data_reg};
   wire [2*`WP_LANES-1:0] pair_erase = {s6_erase_reg, prev_erase_reg};
@@ -99,7 +104,7 @@ module wp_frame_deliver (
   wire [`WP_BEAT_W-1:0] out_data = pair_data[offset*SMP_W+:`WP_BEAT_W];
   wire [`WP_LANES-1:0] out_erase = pair_erase[offset+:`WP_LANES];
   wire fall_end = s6_fall_reg && !ended;
-  wire done = last || fall_end || (s6_close_reg && !ended);
+  wire done = last || fall_end || ((s6_close_reg || s6_reject_reg) && !ended);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -169,10 +174,10 @@ module wp_frame_deliver (
       out_lead_reg <= emit && (index_reg == lead_index);
       done_reg     <= done;
       if (done) begin
-        done_status_reg <= last ? `WP_FE_ST_OK : started ? `WP_FE_ST_TRUNC : `WP_FE_ST_NOSYNC;
-        done_backup_reg <= started && backup_reg;
+        done_status_reg <= last ? `WP_FE_ST_OK : framed ? `WP_FE_ST_TRUNC : `WP_FE_ST_NOSYNC;
+        done_backup_reg <= framed && backup_reg;
         done_ta_reg     <= ta_reg || (emit && (|out_erase));
-        done_err_reg    <= started ? mism_reg : 4'd0;
+        done_err_reg    <= framed ? mism_reg : 4'd0;
       end
     end
   end

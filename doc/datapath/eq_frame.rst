@@ -534,12 +534,22 @@ primary wins. The search then stops for the sector.
 
 The marks disagree when the backup mark fits (the first condition above) at a
 position ``x`` in ``{e - 2, e - 1, e + 1, e + 2}`` with ``S_B(x) > S_B(e)``.
-The sector then ends with status no sync at position ``e + 2``, and no beat is
-delivered. This check is needed because a codeword framed a few bits off is
-the written codeword with every block rotated, which is again a codeword of a
-quasi-cyclic code, so the decoder would converge on it. A primary hit that is
-one or two bits off therefore never frames a codeword while the backup mark
-is readable at its true position.
+The backup window does not limit ``x``, and the fit at ``e`` itself is not
+needed. The sector then ends with status no sync at position ``e + 2``, and no
+beat is delivered. As for any no-sync sector, ``fe_sync_err``,
+``fe_done_backup`` and ``fe_done_ta`` are 0. This check is needed because a
+codeword framed a few bits off is the written codeword with every block
+rotated, which is again a codeword of a quasi-cyclic code, so the decoder
+would converge on it. A primary hit that is one or two bits off therefore
+never frames a codeword while the backup mark is readable at its true
+position.
+
+The check is decided with the gated beat that holds ``e + 2``, which is never
+later than the beat that releases codeword beat 0 (the one holding
+``s + 3 = e + 4``), so the decision is in place before any beat could leave.
+If the gate falls before that beat arrives, the sector ends as truncated,
+because a mark was found. The check needs BAK_OFF of at least 20, as the
+backup reference does, and its outcome is not defined for a smaller offset.
 
 ``fe_sync_err`` reports the mismatches of the tentative decisions against the
 mark that hit, ``min(mism, 15)`` with
@@ -627,8 +637,8 @@ Latency
 
 The framer's pipeline is 7 cycles deep. A codeword beat, the done pulse of an
 ok sector and the lead pulse leave 7 cycles after the equalizer beat that
-completes them. A done pulse for a falling edge or for the end of the search
-leaves 7 cycles after that edge or that beat.
+completes them. A done pulse for a falling edge, for the end of the search or
+for disagreeing marks leaves 7 cycles after that edge or that beat.
 
 Mark correlator
 ~~~~~~~~~~~~~~~
@@ -756,7 +766,10 @@ their bound checkers are active in every bench that includes them.
      - Exactly one done pulse per gate rising edge, each within 9 cycles of
        the gate falling. No beat is delivered before qualification. Beat indices run from 0 without gaps and stay within
        ``nb*96 - 1``. ``fe_beat_last`` comes exactly with the done pulse of an
-       ok sector. At most one lead pulse per sector, on a delivered beat.
+       ok sector. At most one lead pulse per sector, on a delivered beat. A
+       no-sync sector delivers no beat and reports ``fe_sync_err`` and
+       ``fe_done_backup`` as 0. After a primary hit the backup check is
+       decided before beat 0 leaves.
 
 The acquisition target of the requirements (the mark found at its first
 opportunity in at least 99% of 1,000 trials) depends on the timing loop and

@@ -11,9 +11,12 @@ module wp_frame_chk (
     input wire                      fe_beat_last,
     input wire                      fe_done_valid,
     input wire [   `WP_FE_ST_W-1:0] fe_done_status,
+    input wire                      fe_done_backup,
+    input wire [               3:0] fe_sync_err,
     input wire                      fe_lead,
     input wire [`WP_BEAT_IDX_W-1:0] last_index_reg,
     input wire                      qual_reg,
+    input wire                      check_armed_reg,
     input wire [               1:0] score_valid,
     input wire                      s4_beat_reg
 );
@@ -82,6 +85,16 @@ module wp_frame_chk (
 
   a_status_code :
   assert property (fe_done_valid |-> fe_done_status != 2'd3);
+
+  // No-sync sectors carry no beat and no mark report
+  a_nosync_empty :
+  assert property (fe_done_valid && fe_done_status == `WP_FE_ST_NOSYNC |->
+      !fe_beat_valid && expect_reg == {`WP_BEAT_IDX_W{1'b0}} && fe_sync_err == 4'd0 &&
+      !fe_done_backup);
+
+  // Backup check of a primary hit decided before beat 0 leaves
+  a_check_first :
+  assert property (fe_beat_valid && fe_beat_index == {`WP_BEAT_IDX_W{1'b0}} |-> !check_armed_reg);
 
   // Lead point once per sector, on a delivered beat
   a_lead_once :
