@@ -165,7 +165,11 @@ preamble from the bits that follow. The framer searches for the
 primary mark within SYNC_WIN bit positions after the preamble has been
 qualified, and for the backup mark at its fixed offset. The codeword start is
 derived from whichever mark is found first, with the primary mark preferred.
-The exact rules are in the framing chapter.
+After a primary mark is found, the backup mark is also compared at its
+expected place and at the two positions on either side. If it fits better one
+or two bits away, the marks disagree and the sector has no sync, because a
+codeword framed a few bits off can still decode. The exact rules are in the
+framing chapter.
 
 Codeword layout
 ~~~~~~~~~~~~~~~
@@ -761,7 +765,7 @@ IRQ_STATUS latches each cause. You clear a cause by writing one to its bit.
      - A read gate found no free working slot.
    * - 4
      - NOSYNC
-     - A sector's sync marks were not found.
+     - A sector's sync marks were not found, or they disagreed.
    * - 5
      - TBLERR
      - A table load error was detected.
@@ -821,6 +825,9 @@ Error cases
      - Outcome
    * - No sync mark in the window
      - Outcome no sync, zero data, NOSYNC and FAIL interrupts.
+   * - Primary mark found, backup mark fits better one or two bits from its
+       expected place
+     - Outcome no sync, zero data, NOSYNC and FAIL interrupts, BACKUP clear.
    * - Primary mark missed, backup found
      - Decoded normally, BACKUP set in TUSER.
    * - Thermal asperity
