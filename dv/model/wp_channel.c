@@ -390,6 +390,27 @@ int wp_sector_nrz(int pre_len, int sync_pri, int sync_bak, int bak_off, const ch
   return k;
 }
 
+int wp_sector_delay_primary(int pre_len, int sync_pri, int bak_off, int bits, char *nrz)
+{
+  static const char preamble[4] = {1, 1, 0, 0};
+  char before[4];
+  int i;
+
+  if (pre_len < 4 || bits < 0 || bits > bak_off - 16)
+    return -1;
+
+  /* Move the mark and the four bits before it, and run the preamble on behind them */
+  for (i = 0; i < 4; i++)
+    before[i] = nrz[pre_len - 4 + i];
+  for (i = pre_len - 4; i < pre_len - 4 + bits; i++)
+    nrz[i] = preamble[i % 4];
+  for (i = 0; i < 4; i++)
+    nrz[pre_len - 4 + bits + i] = before[i];
+  for (i = 0; i < 16; i++)
+    nrz[pre_len + bits + i] = (char)((sync_pri >> (15 - i)) & 1);
+  return 0;
+}
+
 /* Solve a small linear system by Gaussian elimination with pivoting */
 static int solve(double *a, double *b, int n)
 {

@@ -131,8 +131,8 @@ typedef struct {
   int fr_gate_prev, fr_active, fr_ended;
   long long fr_pos;
   int fr_run, fr_qual;
-  long long fr_q, fr_start, fr_k;
-  int fr_found, fr_backup, fr_mism, fr_ta, fr_beat;
+  long long fr_q, fr_start, fr_k, fr_bak_end;
+  int fr_found, fr_backup, fr_mism, fr_ta, fr_beat, fr_bak_check;
   unsigned int fr_dec;
   int fr_y[HIST], fr_e[HIST];
   long long fr_score[2][HIST], fr_ref[2][16], fr_energy[2];
@@ -1133,14 +1133,31 @@ static long long score_at(fe_t *fe, int which, long long p)
   return p < 0 ? 0 : fe->fr_score[which][p % HIST];
 }
 
+static int mark_fits(fe_t *fe, int which, long long p)
+{
+  return 8 * score_at(fe, which, p) >= (8 - fe->fr_set[WP_FC_SYNC_TOL]) * fe->fr_energy[which];
+}
+
 /* A mark hits at p if it fits closely and its score is a clear local maximum */
 static int mark_hits(fe_t *fe, int which, long long p)
 {
   long long here = score_at(fe, which, p);
 
-  return 8 * here >= (8 - fe->fr_set[WP_FC_SYNC_TOL]) * fe->fr_energy[which] &&
-         here > score_at(fe, which, p - 1) && here > score_at(fe, which, p - 2) &&
-         here >= score_at(fe, which, p + 1) && here >= score_at(fe, which, p + 2);
+  return mark_fits(fe, which, p) && here > score_at(fe, which, p - 1) &&
+         here > score_at(fe, which, p - 2) && here >= score_at(fe, which, p + 1) &&
+         here >= score_at(fe, which, p + 2);
+}
+
+/* The backup mark fits better one or two bits away from where the primary hit puts it */
+static int marks_disagree(fe_t *fe, long long e)
+{
+  long long expected = score_at(fe, 1, e);
+  int d;
+
+  for (d = -2; d <= 2; d++)
+    if (d != 0 && mark_fits(fe, 1, e + d) && score_at(fe, 1, e + d) > expected)
+      return 1;
+  return 0;
 }
 
 static void frame_step(fe_t *fe, long long v)
@@ -1163,6 +1180,7 @@ static void frame_step(fe_t *fe, long long v)
     fe->fr_qual = 0;
     fe->fr_q = 0;
     fe->fr_found = fe->fr_backup = fe->fr_mism = fe->fr_ta = 0;
+    fe->fr_bak_check = 0;
     fe->fr_beat = 0;
     fe->fr_dec = 0;
     mark_reference(fe, 0, set[WP_FC_SYNC_PRI], 0xc);
@@ -1208,6 +1226,8 @@ static void frame_step(fe_t *fe, long long v)
         fe->fr_mism = mismatches(decisions, set[WP_FC_SYNC_PRI]);
         fe->fr_start = p + bak_off + 1;
         fe->fr_k = k;
+        fe->fr_bak_check = 1;
+        fe->fr_bak_end = p + bak_off;
       } else if (k >= bak_off + 1 && k <= bak_off + win && mark_hits(fe, 1, p)) {
         fe->fr_found = 1;
         fe->fr_backup = 1;
@@ -1220,6 +1240,16 @@ static void frame_step(fe_t *fe, long long v)
       if (fe->fr_mism > 15)
         fe->fr_mism = 15;
       continue;
+    }
+
+    /* Check the backup mark around its expected end once e + 2 has arrived */
+    if (fe->fr_bak_check && now == fe->fr_bak_end + 2) {
+      fe->fr_bak_check = 0;
+      if (marks_disagree(fe, fe->fr_bak_end)) {
+        fe->fr_found = 0;
+        frame_done(fe, v + FRAME_DELAY, WP_FE_NOSYNC);
+        continue;
+      }
     }
 
     /* Codeword delivery, one beat per four positions */

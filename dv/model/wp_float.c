@@ -531,6 +531,21 @@ static double mark_score(const double *y, int bits, const double *ref, int p)
   return s;
 }
 
+/* The backup mark fits better one or two bits away from its expected end e */
+static int marks_disagree(const double *y, int bits, const double *ref, double energy, int tol,
+                          int e)
+{
+  double expected = mark_score(y, bits, ref, e);
+  int d;
+
+  for (d = -2; d <= 2; d++) {
+    double s = mark_score(y, bits, ref, e + d);
+    if (d != 0 && 8.0 * s >= (8 - tol) * energy && s > expected)
+      return 1;
+  }
+  return 0;
+}
+
 /* First position of a window where the mark fits and its score is a clear local maximum */
 static int mark_search(const double *y, int bits, const double *ref, double energy, int tol,
                        int first, int last)
@@ -757,6 +772,9 @@ int wp_float_front_end(const int *cfg, const wp_float_fe_t *lat, const double *a
   p = mark_search(y, bits, ref, energy, cfg[WP_FC_SYNC_TOL], qual + 1, qual + cfg[WP_FC_SYNC_WIN]);
   if (p >= 0) {
     start = p + cfg[WP_FC_BAK_OFF] + 1;
+    mark_reference(g, cfg[WP_FC_SYNC_BAK], 0x0, ref, &energy);
+    if (marks_disagree(y, bits, ref, energy, cfg[WP_FC_SYNC_TOL], start - 1))
+      return 1;
   } else {
     mark_reference(g, cfg[WP_FC_SYNC_BAK], 0x0, ref, &energy);
     p = mark_search(y, bits, ref, energy, cfg[WP_FC_SYNC_TOL], qual + cfg[WP_FC_BAK_OFF] + 1,

@@ -195,6 +195,10 @@ double wp_preamble_rms(int kind, double density, double amplitude);
 /* NRZ bits of a sector: preamble, marks, (precoded) codeword, postamble; returns the length */
 int wp_sector_nrz(int pre_len, int sync_pri, int sync_bak, int bak_off, const char *c_media,
                   int n, int pre_en, int post_len, char *nrz);
+/* Move the primary mark of a sector's NRZ bits, with the four bits before it, some bits later.
+   The preamble runs on in their place and the filler after the mark shortens, so the backup
+   mark and the codeword stay in place; returns 0 or -1 */
+int wp_sector_delay_primary(int pre_len, int sync_pri, int bak_off, int bits, char *nrz);
 
 /* ---- Detector ---- */
 

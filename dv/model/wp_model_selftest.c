@@ -1249,6 +1249,67 @@ static void test_float_front_end_lorentz(void)
         nosync, LZ_FAIL_MAX);
 }
 
+/* A noiseless Lorentzian sector through the floating-point front end, its primary mark written
+   some bits late; returns what the front end returned */
+static int float_front_end_late(const wp_code_t *code, const int *fe_cfg, const double *channel,
+                                int late)
+{
+  static const wp_float_fe_t latency = {66, 24.0, 6.0, 16.0, 56.0};
+  static unsigned char u[WP_D_512], c[WP_CW_BITS_MAX];
+  static char nrz[2 * LZ_LEAD + 1024 + WP_CW_BITS_MAX], adc[4 * 65536];
+  static double analog[4 * 65536], samples[WP_CW_BITS_MAX];
+  double period = fe_cfg[WP_FC_STEP] / 16384.0;
+  int n = code->nb * WP_Z, length, count, h, i;
+
+  for (i = 0; i < WP_D_512; i++)
+    u[i] = (unsigned char)(next_random() & 1);
+  wp_write_codeword(code, NULL, 1, 0x2b2b, u, WP_D_512, c);
+  memset(nrz, 0, sizeof(nrz));
+  length = wp_sector_nrz(fe_cfg[WP_FC_PRE_LEN], fe_cfg[WP_FC_SYNC_PRI], fe_cfg[WP_FC_SYNC_BAK],
+                         fe_cfg[WP_FC_BAK_OFF], (const char *)c, n, 0, 64, nrz + LZ_LEAD);
+  if (late > 0)
+    wp_sector_delay_primary(fe_cfg[WP_FC_PRE_LEN], fe_cfg[WP_FC_SYNC_PRI], fe_cfg[WP_FC_BAK_OFF],
+                            late, nrz + LZ_LEAD);
+  h = wp_ch_open(7300u);
+  wp_ch_set(h, WP_CHP_KIND, WP_CH_LORENTZ);
+  wp_ch_set(h, WP_CHP_DENSITY, channel[0]);
+  wp_ch_set(h, WP_CHP_NOISELESS, 1);
+  wp_ch_set(h, WP_CHP_RATIO, period);
+  wp_ch_set(h, WP_CHP_PHASE, 0.4);
+  wp_ch_set(h, WP_CHP_ADC_SCALE, channel[1]);
+  wp_ch_push(h, nrz, 2 * LZ_LEAD + length);
+  count = wp_ch_drain_analog(h, adc, analog, (int)sizeof(adc));
+  wp_ch_close(h);
+  for (i = 0; i < count; i++)
+    analog[i] = adc[i];
+  return wp_float_front_end(fe_cfg, &latency, analog, count,
+                            (int)ceil((LZ_LEAD * period - 0.4) / 4.0), n, samples);
+}
+
+/* The floating-point front end rejects a primary mark that the backup mark contradicts */
+static void test_float_front_end_late(void)
+{
+  static wp_code_t code;
+  double channel[4];
+  int fe_cfg[WP_FC_COUNT], in_place, one_late, two_late;
+
+  printf("model_selftest: floating-point front end with a late primary mark\n");
+  if (load_case_code(&code, "code_512") != 0 ||
+      load_zone_front_end("lorentz_2200_512", fe_cfg, channel) != 0) {
+    check(0, "float_fe_late_load", "cannot load code_512 or the lorentz_2200_512 zone");
+    return;
+  }
+  code.pper = 0;
+  fe_cfg[WP_FC_NB] = code.nb;
+  rng_state = 0x1a7e0001u;
+  in_place = float_front_end_late(&code, fe_cfg, channel, 0);
+  one_late = float_front_end_late(&code, fe_cfg, channel, 1);
+  two_late = float_front_end_late(&code, fe_cfg, channel, 2);
+  check(in_place == 0 && one_late == 1 && two_late == 1, "float_fe_late_primary",
+        "returned %d with the mark in place, %d and %d with it one and two bits late", in_place,
+        one_late, two_late);
+}
+
 /* Front-end settings for the tanh channel at 2.2 Gb/s and PR(12321) */
 #define FE_ADC_SCALE 14.0
 #define FE_GATE_BIT 300.0
@@ -1295,8 +1356,8 @@ typedef struct {
 } fe_run_t;
 
 /* Write a sector through the channel and read it through the front-end model */
-static void run_front_end(const int *cfg, const char *c, int n, int pri, int bak, int gate_bits,
-                          double ta_start, fe_run_t *run)
+static void run_front_end(const int *cfg, const char *c, int n, int pri, int bak, int late,
+                          int gate_bits, double ta_start, fe_run_t *run)
 {
   static char nrz[60000], adc[160000];
   double ratio = 2.4 / 2.2;
@@ -1306,6 +1367,8 @@ static void run_front_end(const int *cfg, const char *c, int n, int pri, int bak
   memset(nrz, 0, 300);
   len = 300;
   sector = wp_sector_nrz(128, pri, bak, cfg[WP_FC_BAK_OFF], c, n, 0, 64, nrz + len);
+  if (late > 0)
+    wp_sector_delay_primary(128, pri, cfg[WP_FC_BAK_OFF], late, nrz + len);
   len += sector + 300;
   memset(nrz + len - 300, 0, 300);
   h = wp_ch_open(11);
@@ -1606,7 +1669,7 @@ static void test_front_end(void)
         "interp_coef", "table differs from the documented phases");
 
   /* A whole sector is delivered and decodes exactly */
-  run_front_end(cfg, cm, n, pri, bak, 128 + 56 + n + 40, -1.0, &run);
+  run_front_end(cfg, cm, n, pri, bak, 0, 128 + 56 + n + 40, -1.0, &run);
   printf("model_selftest: front end status %d, %d beats, sync mismatches %d, backup %d\n",
          run.status, run.beats, run.sync_err, run.backup);
   check(run.cnd_ok, "fe_cnd_pass", "conditioned sample is not four ADC steps five cycles on");
@@ -1625,17 +1688,17 @@ static void test_front_end(void)
      this run, so a window of 143 finds the primary and a window of 142 finds neither */
   cfg[WP_FC_PRE_LEN] = 16;
   cfg[WP_FC_SYNC_WIN] = 143;
-  run_front_end(cfg, cm, n, pri, bak, 128 + 56 + n + 40, -1.0, &run);
+  run_front_end(cfg, cm, n, pri, bak, 0, 128 + 56 + n + 40, -1.0, &run);
   i = run.status;
   ok = run.status == WP_FE_OK && !run.backup;
   cfg[WP_FC_SYNC_WIN] = 142;
-  run_front_end(cfg, cm, n, pri, bak, 128 + 56 + n + 40, -1.0, &run);
+  run_front_end(cfg, cm, n, pri, bak, 0, 128 + 56 + n + 40, -1.0, &run);
   check(ok && run.status == WP_FE_NOSYNC, "fe_qual_zero",
         "status %d with window 143 and %d with window 142", i, run.status);
   front_end_cfg(cfg, code.nb, pri, bak, bak_off);
 
   /* A corrupted primary mark is replaced by the backup */
-  run_front_end(cfg, cm, n, pri ^ 0x0f0f, bak, 128 + 56 + n + 40, -1.0, &run);
+  run_front_end(cfg, cm, n, pri ^ 0x0f0f, bak, 0, 128 + 56 + n + 40, -1.0, &run);
   wp_replay_sector(&code, NULL, det, 1, 0x1357, WP_D_512, 8, 4, -1, run.samples, run.erase,
                    back, NULL, status);
   check(front_end_consistent(&run, n), "fe_backup_end", FE_END_WHY, FE_END_ARGS(run));
@@ -1645,12 +1708,22 @@ static void test_front_end(void)
         status[WP_RS_CONVERGED]);
 
   /* Both marks wrong gives no sync and no beats */
-  run_front_end(cfg, cm, n, pri ^ 0x0f0f, bak ^ 0xf0f0, 128 + 56 + n + 40, -1.0, &run);
+  run_front_end(cfg, cm, n, pri ^ 0x0f0f, bak ^ 0xf0f0, 0, 128 + 56 + n + 40, -1.0, &run);
   check(front_end_consistent(&run, n) && run.status == WP_FE_NOSYNC && run.sync_err == 0,
         "fe_nosync", FE_END_WHY, FE_END_ARGS(run));
 
+  /* A primary mark written one or two bits late frames nothing, because the backup mark fits
+     better where it was written */
+  for (i = 1; i <= 2; i++) {
+    run_front_end(cfg, cm, n, pri, bak, i, 128 + 56 + n + 40, -1.0, &run);
+    check(front_end_consistent(&run, n) && run.status == WP_FE_NOSYNC && run.sync_err == 0 &&
+              !run.backup,
+          i == 1 ? "fe_late_primary_1" : "fe_late_primary_2", FE_END_WHY ", sync mismatches %d",
+          FE_END_ARGS(run), run.sync_err);
+  }
+
   /* A gate dropped mid-codeword truncates */
-  run_front_end(cfg, cm, n, pri, bak, 128 + 56 + n / 2, -1.0, &run);
+  run_front_end(cfg, cm, n, pri, bak, 0, 128 + 56 + n / 2, -1.0, &run);
   check(front_end_consistent(&run, n), "fe_trunc_end", FE_END_WHY, FE_END_ARGS(run));
   check(run.status == WP_FE_TRUNC && run.beats > 0, "fe_trunc", "status %d, %d beats", run.status,
         run.beats);
@@ -1658,7 +1731,7 @@ static void test_front_end(void)
   /* A thermal asperity is flagged, erased and still decodes (a mean of 15 ADC steps) */
   cfg[WP_FC_TA_THR] = 30;
   cfg[WP_FC_TA_EXT] = 16;
-  run_front_end(cfg, cm, n, pri, bak, 128 + 56 + n + 40, 1500.0, &run);
+  run_front_end(cfg, cm, n, pri, bak, 0, 128 + 56 + n + 40, 1500.0, &run);
   ok = 0;
   for (i = 0; i < n; i++)
     ok += run.erase[i];
@@ -2467,6 +2540,7 @@ int main(int argc, char **argv)
   test_replay();
   test_float_chain();
   test_float_front_end_lorentz();
+  test_float_front_end_late();
   test_front_end();
   test_front_end_rules();
   test_preamble_training();
