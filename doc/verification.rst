@@ -154,6 +154,10 @@ line. Run the generators from the repository root to rebuild them.
    * - ``code_512.code``
      - ``gen_codes.py``
      - 4 x 16 blocks, 45 edges, 11 or 12 edges per layer, PSHIFT 141, PROW 1
+   * - ``code_512_nb14.code``
+     - ``gen_codes.py``
+     - 3 x 14 blocks, 40 edges, 13 or 14 edges per layer, PSHIFT 141,
+       PROW 1, for the misframe tests
    * - ``code_mtr.code``
      - ``gen_codes.py``
      - 4 x 20 blocks, 57 edges, PSHIFT 59, PROW 2, for CODED = 5,464
@@ -181,7 +185,8 @@ systematic shift is redrawn until it closes no 4-cycle. In the 4 KiB code no
 systematic column sits in two neighbouring layers (layer 7 counts as the
 neighbour of layer 0), so only the dual-diagonal columns link neighbouring
 layers. With four layers that is impossible, and the 512-byte and MTR codes
-share systematic columns between neighbours. In the good order each layer
+share systematic columns between neighbours. With three layers every
+systematic column sits in every layer. In the good order each layer
 starts with the dual-diagonal column it shares with the next layer and ends
 with the one it shares with the previous layer. The bad variants decode to the
 same result, because the order of edges within a layer does not change the
