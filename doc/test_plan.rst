@@ -32,8 +32,9 @@ failed while it ran.
        generator and raises one read gate per sector, with at least 32 low
        cycles between gates. Sectors are built by the model (scrambler,
        optional block code, LDPC parity, preamble, marks, precoder). Tests can
-       damage mark or codeword bits, drop a gate early or add a thermal
-       asperity.
+       damage mark or codeword bits, write the primary mark late, pin coded
+       bits through the user data, add white noise, drop a gate early or add
+       a thermal asperity.
    * - Front-end model
      - The model's cycle-accurate front end runs in lockstep with the device,
        on the same ADC words and gate, and is given each sector's settings
@@ -263,6 +264,35 @@ selected names, one ``TESTLIST name`` line each, without running them.
        where the mark must be found on the last window position and the
        sector decoded, and again with SYNC_WIN = k - 1, where the model and
        the device must both report no sync.
+     -
+     - all
+   * - ``misframe_late_mark``
+     - The 2.2 Gb/s Lorentzian zone file with EEPR4 on the 14-block code
+       (NB 14, MB 3) and SYNC_TOL 2, on its noiseless channel with white
+       noise of 0.3 ADC steps added over every sector. Five sectors have
+       their primary mark, with the four bits before it, written one bit
+       late, while the backup mark and the codeword stay in place. The user
+       data of the first give every systematic block a first coded bit of 0
+       and every parity block a first bit of 1. The other four carry random
+       data whose last coded bit and the first bit of its block are 0. Read
+       one bit late, each of these codewords is the written one rotated
+       inside every block with at most one wrong bit per block, which the
+       decoder accepts. Each late sector must leave as no sync, the clean
+       sectors before and after them must return their data exactly, and
+       every packet reported good must carry the written data.
+     -
+     - CI
+   * - ``misframe_random_marks``
+     - 48 sectors on the 2.2 Gb/s tanh zone file with PR(12321), each with
+       its own zone committed before its gate: random primary and backup
+       marks, SYNC_TOL drawn from 5 to 7, START from the backup mark and
+       GBUD 1, so that the sectors that fail never cut later ones. White
+       noise of 0.3 ADC steps lies over every sector and a burst of
+       4 ADC steps over its primary mark and the four bits before it, so
+       that some primary hits land one bit off. The user data are random
+       with the last coded bit and the first bit of its block at 0. Every
+       packet reported good must carry the written data, and at least one
+       sector must leave as no sync.
      -
      - all
    * - ``gate_drop``

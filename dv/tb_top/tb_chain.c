@@ -73,7 +73,110 @@ static unsigned long long expect_beats[WP_D_4K / 64];
 static char expect_llr[WP_CW_BITS_MAX];
 static int expect_status[WP_RS_COUNT];
 
-/* Draw user data and lay out one sector; returns the number of media bits */
+/* Coded bits at media positions held to wanted values, at most 32 of them */
+#define TB_PINS_MAX 32
+
+/* Flip user bits until the coded bits at the pinned media positions take their wanted values.
+   With the block code bypassed the codeword is affine in the user bits, so the flips come from
+   elimination over GF(2) on the effect of single flips. Returns 0 or -1. */
+static int pin_coded_bits(const wp_code_t *code, int scr_en, int scr_seed, int d,
+                          const int *where, const unsigned char *wanted, int pins)
+{
+  static unsigned char trial[WP_CW_BITS_MAX];
+  unsigned int row[TB_PINS_MAX], mix[TB_PINS_MAX], miss = 0, used = 0;
+  int chosen[TB_PINS_MAX], order[WP_D_4K], rank = 0, count = 0, first_count;
+
+  if (pins > TB_PINS_MAX) return -1;
+  memset(row, 0, sizeof(row));
+
+  /* Try the user bits behind the pinned systematic bits first, then the rest in order */
+  for (int i = 0; i < pins; i++) {
+    int sys = wp_layout_sys_index(code->nb, code->mb, code->pper, where[i]);
+    if (sys >= 0 && sys < d) order[count++] = sys;
+  }
+  first_count = count;
+  for (int k = 0; k < d; k++) {
+    int listed = 0;
+    for (int i = 0; i < first_count; i++) listed |= order[i] == k;
+    if (!listed) order[count++] = k;
+  }
+
+  /* Reduce the effect of each single flip against the rows found so far */
+  for (int i = 0; i < pins; i++)
+    if (c_media[where[i]] != wanted[i]) miss |= 1u << i;
+  for (int j = 0; j < count && rank < pins; j++) {
+    unsigned int effect = 0, combo;
+    int k = order[j];
+    user_bits[k] ^= 1;
+    wp_write_codeword(code, NULL, scr_en, scr_seed, user_bits, d, trial);
+    user_bits[k] ^= 1;
+    for (int i = 0; i < pins; i++)
+      if (trial[where[i]] != c_media[where[i]]) effect |= 1u << i;
+    combo = 1u << rank;
+    for (int b = TB_PINS_MAX - 1; b >= 0 && effect; b--) {
+      if (!((effect >> b) & 1)) continue;
+      if (!row[b]) {
+        row[b] = effect;
+        mix[b] = combo;
+        chosen[rank++] = k;
+        break;
+      }
+      effect ^= row[b];
+      combo ^= mix[b];
+    }
+  }
+
+  /* Combine the flips that clear the misses, then build the codeword again */
+  for (int b = TB_PINS_MAX - 1; b >= 0; b--) {
+    if (!((miss >> b) & 1)) continue;
+    if (!row[b]) return -1;
+    miss ^= row[b];
+    used ^= mix[b];
+  }
+  for (int r = 0; r < rank; r++)
+    if ((used >> r) & 1) user_bits[chosen[r]] ^= 1;
+  wp_write_codeword(code, NULL, scr_en, scr_seed, user_bits, d, c_media);
+  for (int i = 0; i < pins; i++)
+    if (c_media[where[i]] != wanted[i]) return -1;
+  return 0;
+}
+
+/* Pin the coded bits that decide whether the codeword rotated by one bit inside every block is
+   again a codeword that the decoder accepts. Pattern 3 sets the first bit of every systematic
+   block to 0 and of every parity block to 1, so the rotation differs from the codeword read one
+   bit late only at the seam between the two kinds. Pattern 4 sets the last coded bit and the
+   first bit of its block to 0, which keeps the pad zero under a rotation either way. */
+static int pin_pattern(const wp_code_t *code, int scr_en, int scr_seed, int d, int coded,
+                       int pattern)
+{
+  int media_col[WP_NB_MAX], media_kind[WP_NB_MAX], where[TB_PINS_MAX], pins = 0;
+  unsigned char wanted[TB_PINS_MAX];
+
+  if (wp_layout(code->nb, code->mb, code->pper, media_col, media_kind) < 0) return -1;
+  if (pattern == 3) {
+    if (code->nb > TB_PINS_MAX) return -1;
+    for (int b = 0; b < code->nb; b++) {
+      where[pins] = b * WP_Z;
+      wanted[pins++] = media_kind[b] == WP_BLOCK_PARITY;
+    }
+  } else {
+    for (int m = 0; m < code->nb * WP_Z; m++) {
+      if (wp_layout_sys_index(code->nb, code->mb, code->pper, m) != coded - 1) continue;
+      where[pins] = m;
+      wanted[pins++] = 0;
+      if (m % WP_Z != 0) {
+        where[pins] = m - m % WP_Z;
+        wanted[pins++] = 0;
+      }
+      break;
+    }
+  }
+  return pin_coded_bits(code, scr_en, scr_seed, d, where, wanted, pins);
+}
+
+/* Draw user data and lay out one sector; returns the number of media bits. Pattern 0 is random
+   data, 1 all zeros, 2 all ones, and 3 and 4 random data with pinned coded bits (see
+   pin_pattern), which need the block code bypassed. */
 int tb_sector_build(int code_h, int book_h, int pper, int size4k, int scr_en, int scr_seed,
                     int pre_en, int pre_len, int sync_pri, int sync_bak, int bak_off,
                     int post_len, int pattern, int seed)
@@ -81,6 +184,7 @@ int tb_sector_build(int code_h, int book_h, int pper, int size4k, int scr_en, in
   wp_code_t code;
   const wp_codebook_t *book = book_h >= 0 ? wp_codebook_of(book_h) : NULL;
   int d = size4k ? WP_D_4K : WP_D_512;
+  int coded;
   unsigned int state = (unsigned int)seed * 2654435761u + 12345u;
 
   if (wp_dpi_code_copy(code_h, &code) != 0) return -1;
@@ -90,8 +194,11 @@ int tb_sector_build(int code_h, int book_h, int pper, int size4k, int scr_en, in
     state = state * 1103515245u + 12345u;
     user_bits[i] = pattern == 1 ? 0 : pattern == 2 ? 1 : (unsigned char)((state >> 16) & 1);
   }
+  coded = wp_write_codeword(&code, book, scr_en, scr_seed, user_bits, d, c_media);
+  if (coded < 0) return -1;
+  if (pattern >= 3 && (book || pin_pattern(&code, scr_en, scr_seed, d, coded, pattern) != 0))
+    return -1;
   wp_pack_beats(user_bits, d, user_beats);
-  if (wp_write_codeword(&code, book, scr_en, scr_seed, user_bits, d, c_media) < 0) return -1;
   nrz_len = wp_sector_nrz(pre_len, sync_pri, sync_bak, bak_off, (const char *)c_media,
                           code.nb * WP_Z, pre_en, post_len, nrz);
   return nrz_len;
@@ -114,6 +221,13 @@ int tb_sector_set_nrz(const char *bits, int n)
   for (int i = 0; i < n; i++) nrz[i] = (char)(bits[i] & 1);
   nrz_len = n;
   return n;
+}
+
+/* Write the primary mark of the built sector some bits late, for misframed sectors */
+int tb_sector_delay_primary(int pre_len, int sync_pri, int bak_off, int bits)
+{
+  if (pre_len + bak_off > nrz_len) return -1;
+  return wp_sector_delay_primary(pre_len, sync_pri, bak_off, bits, nrz);
 }
 
 /* Flip one media bit of the built sector, for damaged marks */

@@ -113,6 +113,12 @@ package tb_pkg;
   );
   import "DPI-C" function longint tb_user_beat(int i);
   import "DPI-C" function void tb_sector_flip(int i);
+  import "DPI-C" function int tb_sector_delay_primary(
+    int pre_len,
+    int sync_pri,
+    int bak_off,
+    int bits
+  );
   import "DPI-C" function int tb_track_open(
     int  kind,
     real density,

@@ -371,6 +371,7 @@ module tb_top;
   `include "tb_tests_fe.svh"
   `include "tb_tests_invariant.svh"
   `include "tb_tests_queue.svh"
+  `include "tb_tests_frame.svh"
   `include "tb_cover.svh"
 
   // Run one test by name
@@ -437,6 +438,7 @@ module tb_top;
         if (!known) dispatch_fe(name, known);
         if (!known) dispatch_invariant(name, known);
         if (!known) dispatch_queue(name, known);
+        if (!known) dispatch_frame(name, known);
       end
     endcase
   endtask
@@ -555,6 +557,7 @@ module tb_top;
     fe_selection(ci_set, more_set, long_set);
     invariant_selection(ci_set, more_set);
     queue_selection(ci_set, more_set);
+    frame_selection(ci_set, more_set);
     list.delete();
     for (int i = 0; i <= selection.len(); i++) begin
       if (i == selection.len() || selection[i] == ",") begin
