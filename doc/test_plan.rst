@@ -277,9 +277,10 @@ selected names, one ``TESTLIST name`` line each, without running them.
        data whose last coded bit and the first bit of its block are 0. Read
        one bit late, each of these codewords is the written one rotated
        inside every block with at most one wrong bit per block, which the
-       decoder accepts. Each late sector must leave as no sync, the clean
-       sectors before and after them must return their data exactly, and
-       every packet reported good must carry the written data.
+       decoder accepts. Each late sector must leave as no sync with the
+       NOSYNC interrupt, the clean sectors before and after them must return
+       their data exactly, and every packet reported good must carry the
+       written data.
      -
      - CI
    * - ``misframe_random_marks``

@@ -102,6 +102,8 @@ task automatic test_misframe_late_mark();
   $display("tb_top:   misframe: %0d good packets, %0d of them with other data, %0d no sync", good,
            wrong, no_sync);
   check_eq("late marks rejected as no sync", no_sync, late.size());
+  apb.expect_read(REG_IRQ_STATUS, 32'h1 << `WP_IRQ_NOSYNC, "NOSYNC for disagreeing marks",
+                  32'h1 << `WP_IRQ_NOSYNC);
 endtask
 
 // Random marks and SYNC_TOL 5 to 7 on the PR(12321) zone file, with a noise burst over every
