@@ -1,7 +1,7 @@
 // Zone binding, flush and reset edge tests
 
 localparam string EDGE_EEPR4_ZONE = "tests/cases/zones/lorentz_2200_512.zone";
-localparam string EDGE_SHORT_CODE = "tests/cases/code_512_short.code";
+localparam string EDGE_SHORT_CODE = "tests/cases/code_512_nb14.code";
 localparam int EDGE_PACKET_LIMIT = 8000;
 localparam int EDGE_IRQ_WAIT = 200;
 localparam int EDGE_WGATE_CYCLES = 20;

@@ -372,6 +372,7 @@ module tb_top;
   `include "tb_tests_invariant.svh"
   `include "tb_tests_queue.svh"
   `include "tb_tests_edges.svh"
+  `include "tb_tests_frame.svh"
   `include "tb_cover.svh"
 
   // Run one test by name
@@ -440,6 +441,7 @@ module tb_top;
         if (!known) dispatch_invariant(name, known);
         if (!known) dispatch_queue(name, known);
         if (!known) dispatch_edges(name, known);
+        if (!known) dispatch_frame(name, known);
       end
     endcase
   endtask
@@ -560,6 +562,7 @@ module tb_top;
     invariant_selection(ci_set, more_set);
     queue_selection(ci_set, more_set);
     edges_selection(ci_set, more_set);
+    frame_selection(ci_set, more_set);
     list.delete();
     for (int i = 0; i <= selection.len(); i++) begin
       if (i == selection.len() || selection[i] == ",") begin
