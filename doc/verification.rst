@@ -175,6 +175,10 @@ line. Run the generators from the repository root to rebuild them.
      - ``gen_split.py``
      - Branch-enable table of 10 positions that forbids a one as the newest
        bit at positions 8 and 9
+   * - ``perm_m1.cb`` to ``perm_m8.cb``
+     - ``gen_perm.py``
+     - Rate-one codebooks with n = m, each codeword the data word rotated
+       left by one bit with its last bit inverted
 
 The codes are quasi-cyclic with Z = 384 and weight-3 systematic columns. Each
 systematic shift is redrawn until it closes no 4-cycle. In the 4 KiB code no
