@@ -1167,6 +1167,33 @@ specification names for each fault and length error.
        sector written afterwards reads back.
      - reset
      - all
+   * - ``write_early_while_encoding``
+     - 512-byte sectors with the rate-one codebooks of BC_M = BC_N from 4 to
+       8. For each BC_M, an EARLY gate rises once in mid-packet or next to
+       the TLAST beat and twice between 2 and 15 cycles after it, while the
+       sector is block-encoded. Each gate must drain the sector with EARLY and
+       nothing written, and leave WSTATUS idle. A whole sector sent after the
+       gate has fallen must raise ``wphy_valid`` within 1,000 cycles of its
+       TLAST beat, be written as the model writes it and leave WSTATUS idle
+       with WDONE counting it.
+     - write faults
+     - CI
+   * - ``write_flush_while_encoding``
+     - The same sweep with a CTRL.FLUSH write in place of the gate, once in
+       mid-packet or next to the TLAST beat and twice between 3 and 10 cycles
+       after it. Each flush must set the FLUSH interrupt and no WFAULT bit,
+       and the sector behind it is checked as above.
+     - R-2
+     - CI
+   * - ``write_short_packet_prefill``
+     - Short packets with no gate waiting: five 512-byte sectors with BC_M =
+       BC_N from 1 to 4 and 1 to 32 beats, and a 4 KiB sector of one beat
+       with BC_M = BC_N = 5. ``wphy_valid`` must rise within 1,000 cycles
+       (4,000 for 4 KiB) of the TLAST beat, SHORT must be set, and the sector
+       must be written as the model writes it with the missing beats as zero
+       data.
+     - PHY port
+     - CI
 
 UNDERRUN cannot be reached from the ports as the specification stands,
 because ``wphy_valid`` stays high in a gate until the last group unless a

@@ -1212,6 +1212,257 @@ task automatic test_write_edge_list_short();
   wr_codes[1] = null;
 endtask
 
+// Count the s_axis beats taken since time zero
+longint wr_beats_taken = 0;
+always @(posedge clk)
+  if (bus.rst_n === 1'b1 && bus.s_axis_tvalid === 1'b1 && bus.s_axis_tready === 1'b1)
+    wr_beats_taken <= wr_beats_taken + 1;
+
+// Zone with a rate-one block code of m bits from a codebook bank
+function automatic wr_zone wr_zone_block(int m, int bank, bit size4k);
+  wr_zone wz = size4k ? wr_zone_4k(2.2) : wr_zone_512(2.2);
+  wz.zone.bc_en = 1;
+  wz.zone.bc_bank = bank;
+  wz.zone.bc_m = m;
+  wz.zone.bc_n = m;
+  wz.zone.coded = ((wz.zone.user_bits() + m - 1) / m) * m;
+
+  // Keep the 4 KiB code out of the bank that the 512-byte zones name
+  if (size4k) wz.zone.ebank = 1;
+  return wz;
+endfunction
+
+// Load the zone's codebook into its bank, then load the code and arm the zone
+task automatic wr_setup_block(wr_zone wz);
+  load_codebook_file($sformatf("tests/cases/perm_m%0d.cb", wz.zone.bc_m), wz.zone.bc_bank);
+  wr_setup(wz);
+endtask
+
+// Reset the core after the write path hung, then arm the zone again
+task automatic wr_recover(wr_zone wz);
+  $display("tb_top:   resetting to free the write path");
+  hard_reset();
+  open_track(2.2);
+  wr_abort = 0;
+  wr_setup(wz);
+endtask
+
+// Check that no write sector is in flight and that WDONE has counted the sectors written
+task automatic wr_expect_idle(int written, string what);
+  logic [31:0] data;
+  apb.read(REG_WSTATUS, data);
+  check_eq($sformatf("%s: WSTATUS idle", what), data, {16'(written), 16'h0});
+endtask
+
+// Send a packet and measure the cycles from its TLAST transfer to the rise of wphy_valid, or
+// return -1 if wphy_valid is still low max_wait cycles after the TLAST transfer
+task automatic wr_send_watch(wr_sector ws, int gap_percent, int max_wait, output int latency);
+  longint rise = -1;
+  fork
+    wr_send(ws, gap_percent);
+    begin
+      int waited = 0;
+      while (waited < max_wait && !wr_abort) begin
+        @(negedge clk);
+        #1;
+        if (ws.tlast_cycle >= 0 && bus.cycle >= ws.tlast_cycle) begin
+          if (bus.wphy_valid === 1'b1) begin
+            rise = bus.cycle;
+            break;
+          end
+          waited++;
+        end
+      end
+    end
+  join
+  latency = (rise < 0) ? -1 : int'(rise - ws.tlast_cycle);
+endtask
+
+// Drain a block-coded sector while it is encoded, by an EARLY gate or by a flush that starts
+// after beat `beat` plus `delay` cycles, then send and write a whole sector behind it
+task automatic wr_drain_point(wr_zone wz, bit flush, int beat, int delay, ref int written,
+                              output bit hung);
+  string kind;
+  string action;
+  wr_sector drained;
+  wr_sector next;
+  longint base = wr_beats_taken;
+  longint abort_cycle = -1;
+  int latency;
+  logic [31:0] data;
+  hung = 0;
+
+  // Set the names with if and else, because Verilator pads the shorter string of a ternary
+  if (flush) begin
+    kind   = "flush";
+    action = "CTRL.FLUSH write";
+  end else begin
+    kind   = "early";
+    action = "gate rise";
+  end
+  drained = wr_make(wz, $sformatf("%s_m%0d_b%0d_d%0d", kind, wz.zone.bc_m, beat, delay));
+  next = wr_make(wz, $sformatf("after_%s_m%0d_b%0d_d%0d", kind, wz.zone.bc_m, beat, delay));
+
+  // Abort the first sector at the chosen point
+  fork
+    wr_send(drained);
+    begin
+      while (wr_beats_taken - base < beat + 1 && !wr_abort) @(negedge clk);
+      repeat (delay) @(negedge clk);
+      if (flush) begin
+        apb.write(REG_CTRL, 32'h1 << CTRL_FLUSH);
+        abort_cycle = bus.cycle;
+      end else begin
+        wr_gate(drained, 2.2, 40);
+        abort_cycle = drained.gate_rise_cycle;
+      end
+    end
+  join
+  if (wr_abort) begin
+    hung = 1;
+    return;
+  end
+  $display("tb_top:   %s: %s %0d cycles after the TLAST beat", drained.name, action,
+           abort_cycle - drained.tlast_cycle);
+  check(wr_sent_all(drained), $sformatf("%s: whole packet accepted", drained.name));
+
+  // Check the drain at the ports. FLUSH is set once the flush has completed, some cycles after
+  // the flush cycle, so the read waits for it.
+  if (flush) begin
+    repeat (16) @(negedge clk);
+    apb.expect_read(REG_IRQ_STATUS, 32'h1 << `WP_IRQ_FLUSH, $sformatf(
+                    "%s: FLUSH interrupt", drained.name), 32'h1 << `WP_IRQ_FLUSH);
+    apb.write(REG_IRQ_STATUS, 32'h1 << `WP_IRQ_FLUSH);
+    wr_expect_faults(6'h0, drained.name);
+  end else begin
+    if (abort_cycle <= drained.tlast_cycle)
+      check(!drained.valid_first, $sformatf(
+            "%s: wphy_valid low at a gate before the TLAST beat", drained.name));
+    if (!drained.valid_first) begin
+      check_eq($sformatf("%s: bits written after EARLY", drained.name), drained.seen_w.size(), 0);
+      wr_check_irq_time(drained.gate_rise_cycle, $sformatf("%s EARLY", drained.name));
+    end
+    repeat (WRITE_GATE_SPACING) @(negedge clk);
+    wr_expect_faults(6'h1 << (drained.valid_first ? WFAULT_DROP : WFAULT_EARLY), drained.name);
+  end
+  wr_expect_idle(written, $sformatf("%s drained", drained.name));
+
+  // Send the next sector, time its prefill and write it
+  wr_send_watch(next, 10, 5000, latency);
+  if (wr_abort) begin
+    hung = 1;
+    return;
+  end
+  check(latency >= 0 && latency <= 1000, $sformatf(
+        "%s: wphy_valid within 1000 cycles of the TLAST beat (%0d)", next.name, latency));
+  if (latency < 0) begin
+    apb.read(REG_WSTATUS, data);
+    $display("tb_top:     %s: wphy_valid still low 5000 cycles after the TLAST beat, WSTATUS 0x%08h",
+             next.name, data);
+    hung = 1;
+    return;
+  end
+  wr_gate(next, 2.2);
+  repeat (WRITE_GATE_SPACING) @(negedge clk);
+  wr_compare(next);
+  wr_check_syndrome(next);
+  wr_expect_faults(6'h0, next.name);
+  written++;
+  wr_expect_idle(written, next.name);
+endtask
+
+// Drain points of one BC_M value, each a beat to start from and the cycles after it. The first
+// lands in mid-packet or next to the TLAST beat and the other two after it, moved along the window
+// as BC_M changes. A gate rises 2 cycles after its start, and a CTRL write takes effect 3 cycles
+// after its start.
+function automatic void wr_drain_points(bit flush, int index, ref int beats[$], ref int delays[$]);
+  int early_beats[5] = '{4, 24, 44, 60, 61};
+  int flush_beats[5] = '{8, 32, 56, 59, 61};
+  if (flush) begin
+    beats  = '{flush_beats[index], 63, 63};
+    delays = '{0, index, (index + 3 > 7) ? 7 : index + 3};
+  end else begin
+    beats  = '{early_beats[index], 63, 63};
+    delays = '{0, 3 * index, (3 * index + 1 > 13) ? 13 : 3 * index + 1};
+  end
+endfunction
+
+// Sweep drains of block-coded 512-byte sectors over BC_M from 4 to 8
+task automatic wr_drain_sweep(bit flush);
+  int points = 0;
+  int hangs = 0;
+  for (int index = 0; index < 5; index++) begin
+    wr_zone wz = wr_zone_block(4 + index, index % 2, 0);
+    int beats[$];
+    int delays[$];
+    int written = 0;
+    bit hung;
+    wr_setup_block(wz);
+    wr_drain_points(flush, index, beats, delays);
+    foreach (beats[p]) begin
+      wr_drain_point(wz, flush, beats[p], delays[p], written, hung);
+      points++;
+      if (hung) begin
+        hangs++;
+        wr_recover(wz);
+        written = 0;
+      end
+    end
+  end
+  $display("tb_top:   %0d of %0d drain points left the write path hung", hangs, points);
+  check_eq("drain points with a hung write path", hangs, 0);
+endtask
+
+// EARLY gates while a block-coded sector is encoded, in mid-packet and up to 15 cycles after
+task automatic test_write_early_while_encoding();
+  wr_drain_sweep(0);
+endtask
+
+// Flushes while a block-coded sector is encoded, in mid-packet and up to 10 cycles after
+task automatic test_write_flush_while_encoding();
+  wr_drain_sweep(1);
+endtask
+
+// Short packets with a rate-one block code. The zero beats that complete the sector must not
+// delay wphy_valid past its bound after the TLAST beat.
+task automatic test_write_short_packet_prefill();
+  int sizes[$] = '{1, 1, 2, 3, 4, 5};
+  int lengths[$] = '{1, 32, 1, 17, 9, 1};
+  int written = 0;
+  foreach (sizes[p]) begin
+    bit size4k = sizes[p] > 4;
+    int bound = size4k ? 4000 : 1000;
+    wr_zone wz = wr_zone_block(sizes[p], p % 2, size4k);
+    wr_sector ws;
+    int latency;
+    wr_setup_block(wz);
+    ws = wr_make(wz, $sformatf("short_%0d_m%0d_%0d", size4k ? 4096 : 512, sizes[p], lengths[p]));
+    ws.tlast_beat = lengths[p] - 1;
+    wr_expect(ws);
+
+    // Send the short packet with no gate waiting
+    wr_send_watch(ws, 0, size4k ? 20000 : 6000, latency);
+    $display("tb_top:   %s: wphy_valid %0d cycles after the TLAST beat", ws.name, latency);
+    check(latency >= 0 && latency <= bound, $sformatf(
+          "%s: wphy_valid within %0d cycles of the TLAST beat (%0d)", ws.name, bound, latency));
+    wr_check_irq_time(ws.tlast_cycle, $sformatf("%s SHORT", ws.name));
+    if (latency < 0 || wr_abort) begin
+      wr_recover(wz);
+      written = 0;
+      continue;
+    end
+
+    // Write it and compare with the model, the missing beats taken as zero
+    wr_gate(ws, 2.2);
+    repeat (WRITE_GATE_SPACING) @(negedge clk);
+    wr_compare(ws);
+    wr_check_syndrome(ws);
+    wr_expect_faults(6'h1 << WFAULT_SHORT, ws.name);
+    written++;
+    wr_expect_idle(written, ws.name);
+  end
+endtask
+
 // Run one write-path test by name
 task automatic dispatch_write(string name, output bit known);
   known = 1;
@@ -1235,6 +1486,9 @@ task automatic dispatch_write(string name, output bit known);
     "write_encode_time": test_write_encode_time();
     "write_reset_gate": test_write_reset_gate();
     "write_edge_list_short": test_write_edge_list_short();
+    "write_early_while_encoding": test_write_early_while_encoding();
+    "write_flush_while_encoding": test_write_flush_while_encoding();
+    "write_short_packet_prefill": test_write_short_packet_prefill();
     default: known = 0;
   endcase
 endtask
@@ -1244,6 +1498,9 @@ function automatic void write_selection(ref string ci_set[$], ref string all_set
                                         ref string long_set[$]);
   ci_set.push_back("write_encode_time");
   ci_set.push_back("write_fault_drop");
+  ci_set.push_back("write_early_while_encoding");
+  ci_set.push_back("write_flush_while_encoding");
+  ci_set.push_back("write_short_packet_prefill");
   all_set.push_back("write_encode_512");
   all_set.push_back("write_gate_pull");
   all_set.push_back("write_readback_512");
