@@ -1353,6 +1353,7 @@ task automatic wr_drain_point(wr_zone wz, bit flush, int beat, int delay, ref in
     hung = 1;
     return;
   end
+  $display("tb_top:   %s: wphy_valid %0d cycles after the TLAST beat", next.name, latency);
   check(latency >= 0 && latency <= 1000, $sformatf(
         "%s: wphy_valid within 1000 cycles of the TLAST beat (%0d)", next.name, latency));
   if (latency < 0) begin
@@ -1391,11 +1392,11 @@ endfunction
 task automatic wr_drain_sweep(bit flush);
   int points = 0;
   int hangs = 0;
+  int written = 0;
   for (int index = 0; index < 5; index++) begin
     wr_zone wz = wr_zone_block(4 + index, index % 2, 0);
     int beats[$];
     int delays[$];
-    int written = 0;
     bit hung;
     wr_setup_block(wz);
     wr_drain_points(flush, index, beats, delays);
