@@ -1421,7 +1421,10 @@ looks forward (``|=>`` or ``##N``) is abandoned when ``rst_n`` falls before its
 last cycle. Because ``rst_n`` has no minimum length, a reset can last a single
 cycle. A property that compares a signal with its value in an earlier cycle
 (``$past``, ``$rose``, ``$fell`` or a history register of the checker) would
-then compare a value from before the reset with one from after it. Every such
+then compare a value from before the reset with one from after it. A register
+of the design that has no reset does the same, because in the first cycle
+after a one-cycle reset it still holds what was formed in the reset cycle
+(the bank write enables in ``a_we_enabled`` of ``wp_sbuf_chk``). Every such
 property is therefore evaluated only when ``rst_n`` was high in each cycle it
 looks back over, or its history register is cleared by reset. If you add a
 property of this kind, guard it in one of the ways below.

@@ -99,9 +99,12 @@ module wp_sbuf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ((sample_en_reg & ~sample_we_reg) & ext_we_reg) == '0 &&
       ((ext_en_reg & ~ext_we_reg) & sample_we_reg) == '0);
+
+  // The write enables have no reset. After a one-cycle reset they hold for one
+  // cycle what was formed in the reset cycle, while the enables are clear.
   a_we_enabled :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (sample_we_reg & ~sample_en_reg) == '0 && (ext_we_reg & ~ext_en_reg) == '0);
+      $past(rst_n) |-> (sample_we_reg & ~sample_en_reg) == '0 && (ext_we_reg & ~ext_en_reg) == '0);
 
   // Beats of one word arrive in order, so none is lost in the gather
   a_fe_beat_order :
