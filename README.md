@@ -41,12 +41,12 @@ Known issues.
 | --- | --- |
 | ADC sample bus, four 6-bit samples per cycle | every read test; `tb_timing` every case (ci) |
 | Read gate from the formatter | every read test; `gate_drop` (all) drops it mid-codeword; `reset_traffic` (ci) raises it in the first cycle after reset |
-| Write gate from the formatter | every write test; `write_gate_pull` (all), `write_fault_drop` (ci), `write_fault_early` (all), `write_reset_gate` (all) |
+| Write gate from the formatter | every write test; `write_gate_pull` (all), `write_fault_drop`, `write_early_while_encoding` (ci), `write_fault_early` (all), `write_reset_gate` (all); `read_zone_wgate_edge` (ci) raises it just after a read gate |
 | Read data on `m_axis` (64 bits) with per-sector status in TUSER, under backpressure | every read test; `noisy_512` (ci, TREADY high on 80% of cycles), `reset_traffic` (ci, 70%), `overrun` (ci, TREADY low for 30,000 cycles), `flush_beat_200` (ci) |
 | Write data on `s_axis` (64 bits) | every write test, with random TVALID gaps; `write_wrong_length` (all), `write_flush_mid_packet` (all), `write_back_to_back` (long, 20% to 30% gaps) |
-| Write-PHY port pulling four NRZ bits and their precompensation codes | every write test, pulls at the bit rate; `write_full_rate` (long, a pull every cycle), `write_gate_pull` (all) |
+| Write-PHY port pulling four NRZ bits and their precompensation codes | every write test, pulls at the bit rate; `write_full_rate` (long, a pull every cycle), `write_gate_pull` (all); `write_short_packet_prefill` (ci, `wphy_valid` within its bound after short block-coded packets) |
 | APB4 registers, PSLVERR and PREADY | `apb_reset`, `apb_shadow_commit`, `apb_errors`, `apb_bank_in_use`, `apb_reset_edges` (ci) |
-| Interrupt | `apb_errors` (ci, TBLERR), `overrun` (ci), `flush_beat_200` (ci), `flush_fail` (all, FAIL after a flush), `hold_release` (ci), `sync_marks` (all, NOSYNC), `retry_hold` (all, HOLD) |
+| Interrupt | `apb_errors` (ci, TBLERR), `overrun` (ci), `flush_beat_200` (ci), `flush_release_fail` (ci), `flush_fail` (all), FAIL after a flush, `hold_release` (ci), `sync_marks` (all, NOSYNC), `retry_hold` (all, HOLD) |
 
 ### Units
 
@@ -56,12 +56,12 @@ Known issues.
 | MR-asymmetry correction | `tb_timing` `bitexact_mra` (ci, MRA 31, -32, 13 and -7 on the asymmetry each cancels, bit-exact at every stage); `mra_tanh` (ci, asymmetry 0.12 on the tanh zone file, MRA 23) |
 | Thermal-asperity detection with LLR erasure | `thermal_asperity` (all), `recovery_traffic` (all), `metrics_frontend` (ci), hard sectors of `long_use_case_1` and `long_use_case_1_full` (long) |
 | 64-phase polyphase interpolator, 0 to 4 samples per cycle | `tb_timing` `bitexact`, `bitexact_run`, `instants` (ci); `clean_1g5_512`, `clean_0g9_512` (all) |
-| Decision-directed timing detector and second-order loop with zero-phase start | `tb_timing` `lock_noiseless`, `lock_noisy`, `freq_acq_worst_phase`, `bitexact_gear` (ci) |
+| Decision-directed timing detector and second-order loop with zero-phase start | `tb_timing` `lock_noiseless`, `lock_noisy`, `freq_acq_worst_phase`, `bitexact_gear`, `zps_gate_fall` (ci) |
 | AGC | `tb_timing` bit-exact cases (ci), which compare `agc_gain` and the gain stage output with the model in every cycle; `tb_timing` `pad_run` (ci) |
 | 10-tap four-parallel equalizer, LMS-adapted | `tb_timing` `lms_drift`, `bitexact_adapt`, `slip_tanh_24db` (ci); zone-file tests with EQ_MU 3, such as `noiseless_zones_512` (ci) and `next_sector_4k` (all) |
 | Programmable five-tap target: PR(12321), EEPR4 or loaded | PR(12321) in most tests; EEPR4 in `tb_timing` `bitexact_eepr4` (ci), `noiseless_zones_512` (ci), `long_clean_eepr4` (long), `write_eepr4_0g9` (all); the loaded target 4, 14, 22, 20, 10 in `tb_timing` `bitexact_loaded` and `loaded_target` (ci) |
 | Preamble qualification | `tb_timing` `preamble_pr12321` (ci); every read test |
-| Error-tolerant sync-mark correlator with a backup mark | `sync_marks` (all), `metrics_frontend` (ci), `recovery_traffic` (all), `tb_timing` `sync_err_all_mismatch` (ci) |
+| Error-tolerant sync-mark correlator with a backup mark | `sync_marks` (all), `metrics_frontend` (ci), `recovery_traffic` (all), `tb_timing` `sync_err_all_mismatch` (ci); `misframe_late_mark` (ci) and `misframe_random_marks` (all), a primary hit one or two bits off rejected by the backup mark |
 | Sector and parity layout counters | parity periods (PPER) from 1 to 11 in `write_encode_512` (all), `write_readback_4k` (long), `mtr_noisy` (all), `long_mtr_noisy` (long), `noiseless_parity_split` (all) |
 | Eight radix-2 16-state max-log SOVA engines on overlapping 512-bit windows | `tb_sova` every case (ci), including `pass_4k` and the concurrent slots; first-pass LLRs of every decoded `tb_top` sector |
 | Eight data-dependent noise-predictive filter sets | `tb_sova` `noisy_pmem24`, `noisy_pmem64`, `noisy_pmem16`, `mtr_low_snr` (ci); the zone-file tests, which load non-zero predictors (`noiseless_zones_512` (ci), `dc_offset_tanh` (all)) |
@@ -71,20 +71,20 @@ Known issues.
 | Global and local iteration policy | `noisy_512` (ci), `iteration_budgets` (all), `never_converge` (all), `tb_ldpc` `zero_budget` (ci) |
 | Deadline cut under buffer pressure | `cut_pressure` (ci), `hold_cut` (all), `long_mtr_noisy` (long) |
 | In-order release and overrun runs | `overrun`, `overrun_no_slot`, `no_slot_reports`, `report_edge` (ci); `overrun_sizes`, `retry_stream`, `release_report` (all); `make formal` order task (ci) |
-| Flush | `flush_beat_200`, `flush_overrun_run`, `flush_no_slot`, `flush_waiting` (ci); `flush_fail`, `retry_pslverr`, `write_flush_mid_packet` (all) |
+| Flush | `flush_beat_200`, `flush_overrun_run`, `flush_no_slot`, `flush_waiting`, `flush_release_fail`, `write_flush_while_encoding` (ci); `flush_fail`, `flush_decode_phases`, `retry_pslverr`, `write_flush_mid_packet` (all) |
 | Layered normalized min-sum LDPC decoder, 384 lanes | `tb_ldpc` `noiseless`, `noisy_converge`, `no_converge`, `back_to_back` (ci); every decoded `tb_top` sector |
 | Base matrix of up to 8 by 96 circulants loaded at run time | `tb_ldpc` `bank_load`, `layouts`, `list_short`, `list_column`, `list_layers` (ci); `zone_change`, `edge_list_short`, `edge_list_nb` (all); load errors in `apb_errors` (ci) |
 | Early stop on zero syndrome | `tb_ldpc` `noisy_converge` (ci); the clean `tb_top` sectors, which leave after one or two of their five local iterations (`clean_2g2_512` (ci)) |
 | Interlocks for layer pipeline hazards | `tb_ldpc` `bad_order`, `slow_buffer` (ci); `metrics_stalls` (all) against the bench's own stall count |
 | Scrambler | `format_scrambler_off` (ci), `format_scrambler_off_noisy`, `format_scrambler_switch` (all); every write test |
-| Table-driven block modulation encoder | `write_mtr` (all) |
+| Table-driven block modulation encoder | `write_early_while_encoding`, `write_flush_while_encoding`, `write_short_packet_prefill` (ci, BC_M = BC_N from 1 to 8); `write_mtr` (all) |
 | Block decoder | `mtr_clean`, `mtr_invalid`, `noiseless_mtr`, `noiseless_parity_split` (all) |
 | QC-LDPC encoder from the dual-diagonal parity part | every write test, with the bench's own syndrome of the written codeword; `write_encode_time` (ci); `write_edge_list_short` (all) |
 | Precoder | `write_readback_512`, `write_mtr` (all); `mtr_clean`, `noiseless_mtr` (all) on the read side |
 | Pattern-dependent write precompensation | every write test compares the codes with the model, on a table that holds every code; `write_encode_512` (all) |
 | Rate FIFO to the PHY | `write_encode_time`, `write_fault_drop` (ci); `write_gate_pull` (all); `write_full_rate` (long) |
 | Registers and table banks | `apb_reset`, `apb_errors`, `apb_bank_in_use` (ci); `mtr_invalid` (all) |
-| Zone shadowing | `apb_shadow_commit` (ci); `zone_change`, `zone_commit_wgate`, `format_scrambler_switch`, `write_zone_change` (all) |
+| Zone shadowing | `apb_shadow_commit`, `read_zone_wgate_edge` (ci); `zone_change`, `zone_commit_wgate`, `format_scrambler_switch`, `write_zone_change` (all) |
 | Stored-sample reprocessing for firmware retries | `hold_release` (ci, hold and release); `retry_hold`, `hold_retry`, `retry_repeat`, `retry_stream`, `retry_zone_change`, `retry_pslverr` (all) |
 | Channel-quality metrics | `metrics_frontend` (ci); `metrics_events`, `metrics_lowrel_globals`, `metrics_snapshot_edge`, `metrics_stalls` (all) |
 
@@ -118,14 +118,14 @@ Known issues.
 | Feature | Tests |
 | --- | --- |
 | Thermal asperity mid-sector | `thermal_asperity`, `recovery_traffic` (all); `metrics_frontend` (ci) |
-| Missed primary sync mark | `sync_marks`, `recovery_traffic` (all); `metrics_frontend` (ci) |
+| Missed primary sync mark | `sync_marks`, `recovery_traffic` (all); `metrics_frontend`, `misframe_late_mark` (ci) |
 | A sector that never converges | `never_converge`, `recovery_traffic`, `iteration_budgets` (all); `hold_release` (ci) |
 | Read gate dropped mid-sector | `gate_drop`, `recovery_traffic` (all) |
-| Reset under traffic | `reset_traffic` (ci); `write_reset_traffic`, `write_reset_gate` (all); `tb_timing` `reset_mid_sector`, `tb_ldpc` `abort` (ci) |
+| Reset under traffic | `reset_traffic`, `reset_one_cycle` (ci); `write_reset_traffic`, `write_reset_gate` (all); `tb_timing` `reset_mid_sector`, `tb_ldpc` `abort` (ci) |
 | Firmware retry reprocessing stored samples with new settings | `retry_hold`, `hold_retry`, `retry_repeat`, `retry_stream`, `retry_zone_change` (all) |
 | Later sectors unharmed after each case | the sectors that follow the damaged one in each test above; `next_sector_4k` (all); `long_use_case_1_op` (long) |
 | No transfer accepted while in reset | `apb_reset_edges` (ci, APB); `write_reset_traffic` (all, TREADY and `wphy_valid` low in reset) |
-| An access in the first cycle after reset | `apb_reset_edges`, `reset_traffic` (ci); `write_reset_traffic`, `write_reset_gate`, `retry_pslverr` (all) |
+| An access in the first cycle after reset | `apb_reset_edges`, `reset_traffic`, `reset_one_cycle` (ci); `write_reset_traffic`, `write_reset_gate`, `retry_pslverr` (all) |
 
 The core has one clock and one reset (`rst_n`), so the reset of the whole
 block is the only reset to test alone.
@@ -322,7 +322,7 @@ Design weaknesses found by review, proof or probe:
 - With the timing chapter's recommended EEPR4 gains (KP_TRK 6, KI_TRK 12) the noiseless 4 KiB sector of the Lorentzian zone at 2.2 Gb/s does not converge in the model (nor with KP_TRK 5, or KI_TRK 11 to 14). The generator weakens KP_TRK to 7 there, with which both noiseless sectors decode exactly.
 - The floating-point front end follows the scaled loop, `hb` band-limiting (in the zero-phase start as well), the baseline wait and the baseline window, but not the 4-step bound, which is a fixed-point limit. It takes the wait as samples from 200 cycles into the gate, the figure the timing chapter gives, and the window around zero, because every sector of the loss sweep starts from a reset front end. It decides in the equalizer's output beats and fits the preamble rotation to the window the equalizer chapter gives. Before this revision it fitted the rotation three samples early, which after a zero-phase jump of nearly one bit misled the timing loop and gave the floating-point chain a floor of about 1% failed sectors on the Lorentzian zone. The loss figures above were measured with the corrected front end.
 - An asperity alone rarely gives use case 1 a sector that needs exactly four global iterations (none in 320 seeds at 4 to 14 times the settled level), so each hard sector also carries its own count of written-in errors. `+test=uc1_search +uc1_flip_edge=64` finds that count by bisection, as the largest count the model still decodes. A single flip separates four global iterations from a failure, so a front-end or model change will probably move the plan. The tests then fail on the model's plan before the first gate, and the search (with `+uc1_plain` for `long_use_case_1`) must be run again.
-- With the block code on, write intake runs at one codeword per cycle, so a 64-bit beat takes about 64/m cycles. `wphy_valid`, `wphy_nrz` and `wphy_precomp` come combinationally from the rate FIFO head, and the write-path units have no placed timing.
+- With the block code on, write intake takes floor(16/m) codewords (12 to 16 data bits) a cycle, so a 64-bit beat takes four to five cycles, and the codebook is held twice in macros with a flop copy of its 32 low entries. `wphy_valid`, `wphy_nrz` and `wphy_precomp` come combinationally from the rate FIFO head.
 - UNDERRUN cannot be raised from the ports while the core works as specified, so no test raises it.
 - The write path keeps its own copy of the edge list (about 17 kbit) beside the decoder's. Both copies mark the end of the list the same way, but nothing checks that they hold the same entries.
 - The decoder's write order before `dec_done_valid` (scheduler chapter, Write and read order) is checked in simulation only, by the port checkers `wp_ldpc_dec_order_chk` and `wp_sbuf_order_chk`, and is not proved, because the formal harness holds the scheduler alone. The checkers take the buffer's one-cycle write latency from the specification and cannot see the macro write itself. Release reads are compared with a copy of the decision words written, but the extrinsic words that engines read back are not, because the packing of `drd_rsp_data` is not given at the port. The detector-side assertions of `wp_sbuf_order_chk` (`a_dld_after_dwr_word`, `a_dwr_after_dld`) have not been shown to fail with a planted fault. The store task's strengthening invariants `a_dec_open_store` and `a_rel_open_store` have no twin in the bound checker.
