@@ -54,7 +54,7 @@ plainly that nothing covers it yet.
      - Two banks per table, named per zone and bound per sector. OPEN is
        refused while any sector or zone uses the bank, and a COMMIT naming an
        open bank is refused.
-     - ``tb_top`` test ``apb_bank_in_use``.
+     - ``tb_top`` tests ``apb_bank_in_use`` and ``open_after_gate_commit``.
    * - DR-5
      - medium
      - A flush at beat 200 with TREADY low drops TVALID without TLAST, so the

@@ -456,7 +456,11 @@ Events
 G, L and whether its outcome at that hand-over is not good. ``sch_busy`` is set while the queue
 holds a sector or a packet is in the release. ``bank_use`` marks every table
 bank named by a sector that holds a slot or a store, or waits for a slot (the
-codebook and branch banks only when enabled).
+codebook and branch banks only when enabled). A new sector's banks are marked
+from the second cycle after its read-gate edge. Until then the active or
+armed set names them, so a bank that a read gate binds counts as in use from
+the edge even when a COMMIT and a ``wgate`` edge replace both sets right after
+it.
 
 Interface assumptions
 ---------------------

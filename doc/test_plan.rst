@@ -194,6 +194,13 @@ selected names, one ``TESTLIST name`` line each, without running them.
        alone makes active is then used by the next read sector.
      - R-6
      - all
+   * - ``open_after_gate_commit``
+     - A COMMIT of zone B (edge bank 1) in the cycle of the ``rgate`` edge of a
+       zone A sector (edge bank 0), a ``wgate`` edge in the next cycle, and an
+       OPEN of bank 0 two, three or four cycles after the ``rgate`` edge. Each
+       OPEN is refused, zone B is active, and the sectors read back exactly.
+     - DR-4
+     - all
    * - ``noisy_512``
      - Six 512-byte sectors back to back on the tanh channel at 21 dB with
        10% DC offset and 15% jitter, TREADY high on 80% of cycles. Prints the

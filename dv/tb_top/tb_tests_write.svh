@@ -1269,6 +1269,84 @@ task automatic test_zone_commit_wgate();
   drain(40000);
 endtask
 
+// OPEN of the edge bank of a read sector, after a COMMIT in the cycle of its rgate edge and a
+// wgate edge in the next cycle have made another zone active, is refused
+task automatic open_after_gate_commit(tb_zone zone_a, tb_zone zone_b, tb_code code,
+                                      int open_after);
+  tb_sector sector = make_sector(zone_a, $sformatf("open_after_%0d", open_after));
+  logic [31:0] unused;
+  logic [31:0] entries[$];
+  logic [31:0] format;
+  longint commit_cycle;
+  bit refused;
+  bit done;
+  sector.exact = 1;
+
+  // Make zone A active with nothing armed, and leave zone B in the shadow set
+  fw.program_and_commit(zone_a);
+  pulse_wgate(20);
+  wr_expect_faults(6'h1 << WFAULT_EARLY, "wgate that makes zone A active");
+  repeat (WRITE_GATE_SPACING) @(negedge clk);
+  fw.program_zone(zone_b);
+  place_sector(sector);
+
+  // Put the COMMIT's setup phase in the cycle of the rgate edge and raise wgate in the next
+  while (!(formatter.current == null && formatter.schedule.size() > 0 &&
+           formatter.schedule[0] == sector && formatter.track_cycle >= sector.rise_cycle))
+    @(negedge clk);
+  commit_cycle = bus.cycle;
+  fork
+    apb.access(1'b1, REG_CMD, fw.cmd_word(OP_COMMIT), unused, refused, done, 1);
+    begin
+      @(negedge clk);
+      bus.wgate <= 1'b1;
+    end
+  join
+  check_eq($sformatf("%s: COMMIT setup in the cycle of the rgate edge", sector.name),
+           commit_cycle, sector.gate_cycle);
+  check(done && !refused, $sformatf("%s: COMMIT in the cycle of the rgate edge accepted",
+                                    sector.name));
+
+  // Send OPEN with its setup phase the given number of cycles after the edge
+  repeat (open_after - 2) @(negedge clk);
+  $display("tb_top:   %s: OPEN of edge bank %0d %0d cycles after the rgate edge", sector.name,
+           zone_a.ebank, open_after);
+  apb.access(1'b1, REG_CMD, fw.cmd_word(OP_OPEN, TABLE_EDGE, zone_a.ebank), unused, refused, done,
+             1);
+  check(done && refused, $sformatf("%s: OPEN of the bank of the sector in flight refused",
+                                   sector.name));
+
+  // Refill and close the bank if it was opened, so that the rest of the test can go on
+  if (done && !refused) begin
+    code.entries(entries);
+    foreach (entries[i]) apb.write(WIN_EDGE + 16'(4 * i), entries[i]);
+    apb.write(REG_EDGE_PARAM, code.param());
+    fw.expect_command(OP_CLOSE, TABLE_EDGE, zone_a.ebank, 0, "close of the bank opened in error");
+  end
+  repeat (16) @(negedge clk);
+  bus.wgate <= 1'b0;
+
+  // Show that the wgate edge made zone B active
+  apb.read(REG_Z_FORMAT + ACTIVE_OFFSET, format);
+  check_eq($sformatf("%s: zone B active after the wgate edge", sector.name), format,
+           zone_b.word(REG_Z_FORMAT));
+  wr_expect_faults(6'h1 << WFAULT_EARLY, "wgate after the rgate edge");
+  repeat (WRITE_GATE_SPACING) @(negedge clk);
+endtask
+
+task automatic test_open_after_gate_commit();
+  tb_zone zone_a = default_zone(2.2);
+  tb_zone zone_b = default_zone(2.2);
+  tb_code code = new();
+  zone_b.ebank = 1;
+  void'(code.load("tests/cases/code_512.code"));
+  open_track(2.2);
+  load_code_file("tests/cases/code_512.code", 0);
+  load_code_file("tests/cases/code_512.code", 1);
+  for (int after = 2; after <= 4; after++) open_after_gate_commit(zone_a, zone_b, code, after);
+  drain(40000);
+endtask
+
 // Run one write-path test by name
 task automatic dispatch_write(string name, output bit known);
   known = 1;
@@ -1293,6 +1371,7 @@ task automatic dispatch_write(string name, output bit known);
     "write_reset_gate": test_write_reset_gate();
     "write_edge_list_short": test_write_edge_list_short();
     "zone_commit_wgate": test_zone_commit_wgate();
+    "open_after_gate_commit": test_open_after_gate_commit();
     default: known = 0;
   endcase
 endtask
@@ -1316,6 +1395,7 @@ function automatic void write_selection(ref string ci_set[$], ref string all_set
   all_set.push_back("write_edge_list_short");
   all_set.push_back("write_then_read");
   all_set.push_back("zone_commit_wgate");
+  all_set.push_back("open_after_gate_commit");
   long_set.push_back("write_readback_4k");
   long_set.push_back("write_back_to_back");
   long_set.push_back("write_full_rate");

@@ -83,7 +83,7 @@ Known issues.
 | Precoder | `write_readback_512`, `write_mtr` (all); `mtr_clean`, `noiseless_mtr` (all) on the read side |
 | Pattern-dependent write precompensation | every write test compares the codes with the model, on a table that holds every code; `write_encode_512` (all) |
 | Rate FIFO to the PHY | `write_encode_time`, `write_fault_drop` (ci); `write_gate_pull` (all); `write_full_rate` (long) |
-| Registers and table banks | `apb_reset`, `apb_errors`, `apb_bank_in_use` (ci); `mtr_invalid` (all) |
+| Registers and table banks | `apb_reset`, `apb_errors`, `apb_bank_in_use` (ci); `mtr_invalid`, `open_after_gate_commit` (all) |
 | Zone shadowing | `apb_shadow_commit` (ci); `zone_change`, `zone_commit_wgate`, `format_scrambler_switch`, `write_zone_change` (all) |
 | Stored-sample reprocessing for firmware retries | `hold_release` (ci, hold and release); `retry_hold`, `hold_retry`, `retry_repeat`, `retry_stream`, `retry_zone_change`, `retry_pslverr` (all) |
 | Channel-quality metrics | `metrics_frontend` (ci); `metrics_events`, `metrics_lowrel_globals`, `metrics_snapshot_edge`, `metrics_stalls` (all) |
