@@ -4,8 +4,9 @@ Design review
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults they could show, each with its failing case. The plan was then fixed. A
-second review of the plan added the cases R-1 to R-6. This table keeps the
-result. The last column names the test or run that covers each row, or says
+second review of the plan added the cases R-1 to R-6. Two faults found later
+at the ports changed the sector format and a budget, so they are kept here as
+F-1 and F-2. This table keeps the result. The last column names the test or run that covers each row, or says
 plainly that nothing covers it yet.
 
 .. list-table::
@@ -205,3 +206,26 @@ plainly that nothing covers it yet.
        activates a new zone with a ``wgate`` edge while a read sector's edge
        is still in the front end, and the ``wp_ctrl`` checker asserts that
        ``fe_cfg`` changes only after an ``rgate`` edge.
+   * - F-1
+     - high
+     - A primary mark hit one bit off frames a codeword whose blocks are all
+       rotated by one bit. That is again a codeword of the quasi-cyclic code,
+       with at most one wrong bit at each block boundary, so the decoder
+       converges and the sector leaves good with other data.
+     - After a primary hit the framer compares the backup mark's score at its
+       expected end with the two positions on either side, and a better fit
+       there ends the sector as no sync. A hit more than two bits off is not
+       caught, which marks and SYNC_TOL chosen as the framing chapter advises
+       avoid (see the known issues).
+     - ``tb_top`` tests ``misframe_late_mark`` and ``misframe_random_marks``,
+       and the model self-test cases ``fe_late_primary_1``,
+       ``fe_late_primary_2`` and ``float_fe_late_primary``.
+   * - F-2
+     - medium
+     - A short packet with the block code on leaves its zero fill to the block
+       encoder at one codeword per cycle after its last beat, so at BC_M 1
+       ``wphy_valid`` of a 512-byte sector rises about 4,200 cycles after
+       TLAST, against the PHY port bound of 1,000.
+     - The intake encodes ``floor(16 / m)`` codewords a cycle from two copies
+       of the codebook and a flop copy of its 32 low entries.
+     - ``tb_top`` test ``write_short_packet_prefill``.
