@@ -215,8 +215,8 @@ plainly that nothing covers it yet.
      - After a primary hit the framer compares the backup mark's score at its
        expected end with the two positions on either side, and a better fit
        there ends the sector as no sync. A hit more than two bits off is not
-       caught, which marks and SYNC_TOL chosen as the framing chapter advises
-       avoid (see the known issues).
+       caught. Marks and SYNC_TOL chosen as the framing chapter advises keep
+       hits away from such offsets (see the known issues).
      - ``tb_top`` tests ``misframe_late_mark`` and ``misframe_random_marks``,
        and the model self-test cases ``fe_late_primary_1``,
        ``fe_late_primary_2`` and ``float_fe_late_primary``.
