@@ -304,6 +304,9 @@ Exclusions, waivers and assumptions:
 
 Design weaknesses found by review, proof or probe:
 
+- The framer's check of the backup mark looks two positions either side of its expected end, so a primary hit more than two bits off still frames a rotated codeword that can leave good with other data. A probe of the model found one: a codeword framed four bits early on the 2.2 Gb/s EEPR4 zone with the NB 14 code, marks d521 and 13f4, SYNC_TOL 5, 24 dB with 10% DC offset and 15% jitter, ±0.3% frequency offset, converged in one global and four local iterations with wrong data. Those marks and SYNC_TOL are outside the framing chapter's advice, which keeps hits off every other offset. `misframe_random_marks` needs a noise burst of 4 ADC steps over each primary mark to give one-bit-off hits, because white noise alone gave none in 600 sectors of the model.
+- FAIL is raised from the outcome of a packet as it leaves, while MET_FAILS counts the outcome at the hand-over to the release, as the register map specifies. A packet that a flush turns to flushed in the release therefore sets FAIL without being counted in MET_FAILS.
+- At a datapath flush the sector buffer drops the decoder's load responses in flight but still answers engine and release reads, because the detector array waits for every read it issued and the release reads a flushed packet to its end.
 - On the timing bench's own tanh channel and settings (EQ_MU 2, 4,224-bit codewords) the equalizer accumulators loaded half a gain step up lost more codewords than the load on a step: 75 against 48 of 4,000 at 23 dB, 30 against 16 at 24 dB and 13 against 4 at 25 dB (`make build-model_selftest`, then `build/model_selftest/Vmodel_selftest --slip-scan SNR 4000`). The accuracy sweep on the tanh zone file at 2.2 Gb/s finds the opposite with both changes in place: on 3,000 sectors at each of 24, 25, 26 and 27 dB the bit-true chain failed 100, 45, 18 and 6 sectors and the same chain with the load on a step 126, 70, 26 and 13 (`make accuracy ACCURACY_ARGS="--workers 5 --zone tanh_2g2_512 --points 24,25,26,27 --sectors 3000 --seed-base 8000000 --subst tapstep"`, revision 297c843). The bench's channel differs from the zone file in its settings (EQ_MU 2 and its own AGC target), and why the load helps on one and hurts on the other is not known. `tb_timing` `slip_tanh_24db` holds one sector that slipped with the load on a step and does not show that slips are rarer.
 - The last bits of the window before a carried window (one seam in eight of a later pass) are decided from the samples up to the seam only, as at the end of a sector, which costs some detection quality there. Its effect on the error rate was not measured.
 - The end mask relies on the branch table's reachability rule of the detector chapter (every state reaches every reachable state in exactly eight steps). Its generator checks it for the rate-6/8 test table, and it holds for any table with every branch enabled, but the core does not check a loaded table against it. A table that breaks it can still give a seam conflict, which the array reports.
