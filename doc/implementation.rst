@@ -364,6 +364,70 @@ as defined above, so it differs from unit to unit (for example 43a6b56 for
 ``wp_det``, fbc76b3 for ``wp_frame``, c94d55a for ``wp_eq`` and e1fc30f for
 ``wp_timing_loop``).
 
+.. list-table:: Units changed since bc2b037, this revision's RTL (make synth)
+   :header-rows: 1
+   :widths: 13 9 9 8 7 10 7 37
+
+   * - Unit
+     - Cells
+     - Area (µm²)
+     - Worst slack (ps)
+     - TNS (ps)
+     - Run time (s)
+     - Peak memory (MB)
+     - Worst path
+   * - ``wp_ctrl``
+     - 13,790
+     - 1,880
+     - 30.0
+     - 0.0
+     - 15
+     - 133
+     - ``s_apb_paddr[2]`` to ``met_rd_addr[0]`` against its 550 ps split
+   * - ``wp_sched``
+     - 33,034
+     - 4,573
+     - 38.0
+     - 0.0
+     - 58
+     - 207
+     - ``job_slot[1]`` from its flop against its 150 ps split
+   * - ``wp_wenc``
+     - 19,339
+     - 8,734
+     - 677.5
+     - 0.0
+     - 39
+     - 164
+     - ``tbl_wr_addr[5]`` to the flop copy of the codebook's low entries.
+       Register to register 847.5 ps
+   * - ``wp_frame``
+     - 80,388
+     - 10,439
+     - 192.5
+     - 0.0
+     - 160
+     - 464
+     - ``fe_cfg[162]`` to a digit flop of the backup mark's correlator
+   * - ``wp_sbuf``
+     - 294,101
+     - 368,938
+     - 182.7
+     - 0.0
+     - 583
+     - 1,237
+     - ``dwr_ready[0]`` from its flop against its 450 ps split
+
+These five units were synthesized again after the changes of this revision
+(the front-end settings held from the read gate edge and the bank use of a
+parked sector in ``wp_ctrl`` and ``wp_sched``, the FAIL interrupt from the
+packet as it leaves, the sixteen-bit block encoding of the write intake, the
+framer's check of the backup mark, and the buffer's load-response drop at a
+flush), one after the other on a machine shared with a layout and the test
+builds. The run time is synthesis and timing together. Every one meets the
+clock. The linked core of ``make sta-core`` was not timed again with their
+netlists.
+
 Area is the cell area from Yosys, with flops mapped to ``DFFHQx4_ASAP7_75t_R``
 and macros at their Liberty area. A register name in the worst path column is
 the name of the net next to the flop in the netlist. Run times and memory were
@@ -385,7 +449,7 @@ line and marked ``PATH``.
    * - ``wp_release``
      - 16 ``fakeregfile_128x64``
    * - ``wp_wenc``
-     - 12 ``fakeram7_128x64``, 4 ``fakeregfile_128x64``
+     - 12 ``fakeram7_128x64``, 8 ``fakeregfile_128x64``
    * - ``wp_ldpc_enc``
      - 8 ``fakeregfile_128x64``
 
