@@ -241,8 +241,8 @@ Budgets
      - one 3:2 compressor, one add, one select
      - One 16-state slice measures 1,206 ps (slack +434 ps) at the slow corner
        with the loop closed through the path memory (``TOP=wp_acs_loop make
-       acs-slice``), and the slice alone measured 1,143 ps (slack +491 ps) on
-       an earlier revision (``make acs-slice``)
+       acs-slice``), and the slice alone 1,115 ps (slack +531 ps, ``make
+       acs-slice``)
    * - SRAM
      - about 4.3 Mbit
      - Slots, stores, APP, check messages, write buffers, tables

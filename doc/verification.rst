@@ -1835,8 +1835,9 @@ test of a bench on its own.
      -
      - ``make build-tb_top``
    * - ACS slice worst path at the slow corner
-     - 1,143 ps (slack +491 ps), earlier revision; 1,206 ps (slack +434 ps)
-       with the loop closed through the path memory
+     - 1,115 ps (slack +531 ps); 1,206 ps (slack +434 ps) with the loop
+       closed through the path memory. The target fails when the worst slack
+       is negative or missing from the report
      - 1,667 ps
      - ``make acs-slice``, ``TOP=wp_acs_loop make acs-slice``
    * - LDPC local iteration, 4 KiB code
