@@ -1301,9 +1301,9 @@ core's own ports follow the same rule, with the launching and capturing flops
 in the integrator's logic, as the interface specification gives under Port
 timing.
 
-The layouts of ``wp_cond``, ``wp_timing_loop``, ``wp_ctrl``, ``wp_wout``,
-``wp_ldpc_enc`` and ``wp_sched`` (revision a879ccb), and of ``wp_agc``,
-``wp_metrics`` and ``wp_release`` (revision c00ffa0), were made with a minimum
+The layouts of ``wp_cond``, ``wp_wout`` and ``wp_ldpc_enc``, and of
+``wp_agc``, ``wp_metrics`` and ``wp_release`` (revision c00ffa0), were made
+with a minimum
 input delay of 40 ps counted from the ideal clock edge. That delay leaves out
 the insertion delay of the receiving flop's clock, so every flop or macro pin
 that loads a port was given hold buffers for it. Against that delay, the
@@ -1444,29 +1444,40 @@ Every figure below was measured with ``make pnr`` and printed by
 The RTL of every unit in the table but ``wp_frame_score`` equals this
 revision's. The correlator has since gained its score valid (one flop and
 its port), which the layout does not hold.
+``wp_timing_loop``, ``wp_ctrl``, ``wp_sched`` and ``wp_wenc`` were laid out
+on this revision's RTL, one after the other with four threads on a machine
+shared with the test builds. ``wp_timing_loop`` replaces its layout of
+revision 10f8f17, made before its integral step rounded (setup +182.1 ps,
+hold +13.1 ps, 7,161 cells). ``wp_ctrl`` and ``wp_sched`` replace their
+layouts of 99e4ebb and a879ccb (setup +199.1 and +75.0 ps, hold +22.0 and
++37.7 ps), made before the front-end settings were held from the read gate
+edge, before FAIL was taken from the packet as it leaves and before the bank
+use of a parked sector. ``wp_wenc`` replaces its layout of 06a6dc5 (setup
++174.8 ps, hold +17.6 ps, 13,252 cells), made before its sixteen-bit block
+encoding and its abort clear.
 ``wp_interp`` was laid out on revision 2ab5c4e, whose ``wp_interp`` RTL is
-this revision's, with the minimum input delay of Constraints, in 189 minutes
-on a machine loaded to about 20 on eight cores. Its detailed routing peaked
-at 14.8 GB.
-``wp_cond``, ``wp_timing_loop``, ``wp_ctrl``, ``wp_wout``, ``wp_ldpc_enc`` and
-``wp_sched`` were laid out on this revision's RTL, and ``wp_agc``,
+this revision's, in 189 minutes on a machine loaded to about 20 on eight
+cores. Its detailed routing peaked at 14.8 GB. ``wp_cond``, ``wp_wout`` and
+``wp_ldpc_enc`` have not changed since their layouts, and ``wp_agc``,
 ``wp_metrics`` and ``wp_release`` have not changed since c00ffa0 (only the
 ``fe_cfg`` input of ``wp_agc`` has grown, by 16 bits that it does not read).
-``wp_sched`` replaces its layout of revision c00ffa0 (setup +79.0 ps, hold
-+34.6 ps, 40,521 cells). ``wp_ctrl``, ``wp_wout``, ``wp_ldpc_enc`` and
-``wp_sched`` were laid out with the repair script of Flow settings, and the
-cell counts of ``wp_wout`` and ``wp_ldpc_enc`` include about 3,200 and 6,000
-hold buffers. ``wp_acs_slice``, ``wp_frame_score`` and ``wp_sbuf_arb_slice``
-are the slices of ``wp_sova``, ``wp_frame`` and ``wp_sbuf``. The first run of the bank arbiter slice laid
+``wp_ctrl``, ``wp_wout``, ``wp_ldpc_enc``, ``wp_sched`` and ``wp_wenc`` were
+laid out with the repair script of Flow settings, and the cell counts of
+``wp_wout`` and ``wp_ldpc_enc`` include about 3,200 and 6,000 hold buffers.
+``wp_acs_slice``, ``wp_frame_score`` and ``wp_sbuf_arb_slice`` are the
+slices of ``wp_sova``, ``wp_frame`` and ``wp_sbuf``. The framer's check of
+the backup mark and the buffer's flush input lie outside these slices, so
+their layouts stand. The first run of the bank arbiter slice laid
 out the bare arbiter (``wp_sbuf_arb``, revision 3ac0c0e, 2,705 cells, 5
 minutes) and missed setup by 79.8 ps (TNS -740.3 ps) on combinational paths
 from ``req_bank`` to ``grant``, which then had 500 ps of input and 500 ps of
 output budget, although in the unit those inputs come from flops. Hold
 (+21.7 ps), routing and DRC were clean. The row is its second run, with the
-harness that registers the inputs. Every unit in the table but ``wp_wenc``,
-``wp_interp`` and the three slices was laid out with the 40 ps minimum input
-delay from the ideal clock edge (see Constraints). The run times were
-measured with four threads on a shared machine under load.
+harness that registers the inputs. ``wp_cond``, ``wp_wout``, ``wp_ldpc_enc``,
+``wp_agc``, ``wp_metrics`` and ``wp_release`` were laid out with the 40 ps
+minimum input delay from the ideal clock edge, and every other row with the
+delay of Constraints. The run times were measured with four threads on a
+shared machine under load.
 
 .. list-table:: Routed units at 1,667 ps (make pnr)
    :header-rows: 1
@@ -1499,31 +1510,31 @@ measured with four threads on a shared machine under load.
      - 0
      - 16
    * - ``wp_timing_loop``
-     - 10f8f17
-     - 182.1
+     - 332f5c7
+     - 235.9
      - 0.0
-     - 13.1
      - 14.7
-     - 7,161
-     - 2,164
-     - 41.1%
-     - 3.05
+     - 31.8
+     - 6,842
+     - 2,162
+     - 40.3%
+     - 3.03
      - 0
      - 0
-     - 25
+     - 8
    * - ``wp_ctrl``
-     - 99e4ebb
-     - 199.1
+     - c839398
+     - 168.4
      - 0.0
-     - 22.0
-     - 41.4
-     - 13,474
-     - 4,255
-     - 42.5%
-     - 2.50
+     - 11.9
+     - 25.6
+     - 14,196
+     - 4,718
+     - 41.7%
+     - 2.86
      - 0
      - 0
-     - 25
+     - 19
    * - ``wp_agc``
      - c00ffa0
      - 191.1
@@ -1642,18 +1653,18 @@ measured with four threads on a shared machine under load.
      - 0
      - 6
    * - ``wp_sched``
-     - a879ccb
-     - 75.0
+     - c839398
+     - 50.8
      - 0.0
-     - 37.7
-     - 74.5
-     - 39,825
-     - 11,869
-     - 44.6%
-     - 8.36
+     - 7.7
+     - 27.0
+     - 33,435
+     - 11,922
+     - 40.7%
+     - 8.13
      - 0
      - 0
-     - 92
+     - 61
    * - ``wp_interp``
      - 2ab5c4e
      - 169.3
@@ -1802,7 +1813,7 @@ units that have no layout.
      - 0 of 392
      - None
    * - ``wp_timing_loop``
-     - Routed
+     - Routed, 332f5c7
      - Pass
      - 0 of 412
      - None
@@ -1813,15 +1824,15 @@ units that have no layout.
      - The rate FIFO's storage (``u_phy.mem``), whose tag, first and last
        fields are read behind ``count_reg``
    * - ``wp_sched``
-     - Routed, a879ccb
+     - Routed, c839398
      - Pass
-     - 4,322 of 5,664
+     - 4,321 of 5,664
      - Queue entries (``e_count``, ``e_ended``, ``e_flushed``) behind
        ``e_run`` and the queue count, the front-end queue's ``fq_ignore`` and
        ``fq_run`` behind its count, the slot budget behind the slot state and
        the ``fin_*`` fields behind ``fin_valid``, ``pend_entry_reg`` behind
-       ``pend_valid_reg``, the store's ``rel_busy_store`` and ``rel_fail``
-       behind ``rel_busy_reg`` and ``store_fmt`` behind ``store_busy``
+       ``pend_valid_reg``, the store's ``rel_busy_store`` behind
+       ``rel_busy_reg`` and ``store_fmt`` behind ``store_busy``
    * - ``wp_release``
      - Synthesized
      - Pass
@@ -1851,9 +1862,9 @@ units that have no layout.
      - The edge table and its ``pshift_mem`` and ``prow_mem``, which are table
        state without reset as specified
    * - ``wp_ctrl``
-     - Routed
+     - Routed, c839398
      - Pass
-     - 0 of 2,032
+     - 0 of 2,320
      - None
    * - ``wp_interp``
      - Routed, 2ab5c4e
@@ -1909,9 +1920,9 @@ which the unit does not read. They were run with the bench as it was then
 synthesis step of the layout run of revision 2ab5c4e, whose RTL of the unit
 is this revision's) were run with this revision's bench. The other rows were
 run with the earlier bench, which drew the inputs in the netlist's port order
-and drove the buffer ports of ``wp_wenc`` at random, and are of this
-revision's RTL except for ``wp_frame_score``, which has since gained
-``m_valid``. The new rows were run with ``make pnr-synth`` and ``make
+and drove the buffer ports of ``wp_wenc`` at random, except the routed
+``wp_timing_loop``, ``wp_ctrl`` and ``wp_sched`` of this revision's layouts,
+which were run with this revision's bench. The new rows were run with ``make pnr-synth`` and ``make
 gate-sim-synth`` with ``PNR_UNITS`` and ``GATE_UNITS`` naming ``wp_wenc`` and
 ``wp_frame_score``, and with ``make gate-sim-synth GATE_UNITS=wp_interp`` with
 ``PNR_BUILD`` naming the build folder of the layout run. With the same bench
