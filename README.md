@@ -243,14 +243,14 @@ the per-test results behind these rows.
 | Paths between units fit the 500 ps port budget that each unit's constraints assume | every unit output meets the budget that its receiver assumes, 500 ps or one of 16 budget splits stated with their reasons in the unit constraints (implementation chapter, Paths between units), with the smallest margin +21.1 ps (`wp_ldpc_enc` `enc_busy` against 250 ps). Every one of the 120 input-to-output paths fits its budget, and the ten units with a split meet the clock with it. The whole linked core with the crossing report (every netlist of revision bc2b037, all eight engines) has a worst slack of +269.5 ps inside `wp_timing_loop`, and its worst path across a unit boundary is +382.4 ps, `wp_ldpc_dec` `dext_block[0]` into `wp_sbuf` | `make sta-core`, `make synth` | met |
 | Failing paths are fixed in the RTL, not by relaxing the clock, and every timing exception has a reason | every unit is timed at 1,667 ps. `wp_sbuf`, `wp_ldpc_dec` and `wp_det` failed at earlier revisions and were fixed in the RTL. The synthesis constraints hold one exception, the false path from `rst_n`, because the reset tree is built only at placement, and the layout constraints hold none (implementation chapter). The budget splits between units are port delays, each with its reason in the synthesis constraints. Every laid-out unit meets hold at the fast corner (Layout row) | `make synth`, `make pnr` | met |
 | A release has all its features and no known data corruption or hang | the features tables list every feature of the requirements with its tests, and Features not yet complete under Known issues names only sign-off runs (layout and gate level). No data corruption or hang is known within the specification's limits. Beyond them a read gate is lost once more than 4 x 65,535 overruns wait at a full order queue, and overrun packet lengths are exact only while fewer than 256 sectors are outstanding. Progress is checked only as a bounded run | none, from the known issues | none known within the specification's limits |
-| CI of lint, test, elab, formal and mutants within half an hour | 83.4 minutes (5,001 s) on two cores (`CI=true taskset -c 0,1 .ci/run` on a clean clone of revision bc2b037, other work kept off both cores), with lint, elab and formal beside every target: `make test` 1,343 s (340 passed), `make lint` 259 s, `make elab` 810 s, `make formal` 912 s, `make coverage-ci` 1,120 s (every unit at 90% of its lines or more), `make mutants-ci` 2,538 s. That run failed in `make mutants-ci` on row M14 alone, whose equivalence proof still matched the new rounding bit of the timing loop's integral step. Revision 4af4aac leaves that bit unmatched, and the proof then passes with both controls rejected (`python3 syn/eqy/prove.py BUILD --ids M14`, 42 s). On all eight cores of this machine, `CI=true .ci/run` on a clean clone of revision 4af4aac passed in 34.4 minutes (2,063 s): `make lint` 69 s, `make elab` 172 s, `make test` 402 s (340 passed), `make formal` 831 s, `make coverage-ci` 513 s and `make mutants-ci` 1,148 s (35 killed, M07, M14 and M37 proved). After it only documents changed. Earlier: 72.9 minutes on revision 2d84c8a and 110.4 minutes on revision 88783b4, both on two cores | `.ci/run` | missed: over half an hour, and over the 60 minutes kept as the limit for two cores |
-| lint: Verilator `-Wall` and slang on each shipped build, every waiver with a reason | passed in `.ci/run` (259 s on two cores beside the other targets, revision bc2b037) | `make lint` | met |
-| elab: no unintended latch, combinational loop, undriven or multiply driven net | passed in `.ci/run` (810 s on two cores beside the other targets, revision bc2b037) | `make elab` | met |
-| test: self-checking unit and top-level tests with assertions on | 340 passed, 0 failed in `.ci/run` on revision bc2b037 (model self-test 238, `tb_ldpc` 15, `tb_sova` 31, `tb_timing` 26, and the 30 `tb_top` tests of `+test=ci`). The one known failure, `long_clean_eepr4`, is outside `make test` | `make test` | met |
+| CI of lint, test, elab, formal and mutants within half an hour | 56.0 minutes (3,361 s) for `CI=true taskset -c 0-5 .ci/run` on a clean clone of revision c8b87b5 on six cores of this eight-core machine, beside a layout run on four threads: `make lint` 122 s, `make elab` 272 s, `make test` 723 s (351 passed), `make formal` 907 s, `make coverage-ci` 776 s and `make mutants-ci` 1,862 s (35 killed, M07, M14 and M37 proved). After it only documents changed. This revision was not timed on two cores. The last two-core figure is 83.4 minutes (5,001 s) on revision bc2b037, which failed only on row M14's proof, since mended, and earlier 72.9 minutes on revision 2d84c8a and 110.4 minutes on revision 88783b4 | `.ci/run` | missed: over half an hour, and over the 60 minutes kept as the limit for two cores |
+| lint: Verilator `-Wall` and slang on each shipped build, every waiver with a reason | passed in `.ci/run` (122 s beside the other targets, revision c8b87b5) | `make lint` | met |
+| elab: no unintended latch, combinational loop, undriven or multiply driven net | passed in `.ci/run` (272 s beside the other targets, revision c8b87b5) | `make elab` | met |
+| test: self-checking unit and top-level tests with assertions on | 351 passed, 0 failed in `.ci/run` on revision c8b87b5 (model self-test 241, `tb_ldpc` 15, `tb_sova` 31, `tb_timing` 27, and the 37 `tb_top` tests of `+test=ci`). The one known failure, `long_clean_eepr4`, is outside `make test` | `make test` | met |
 | coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | every one of the 66 units at 90% of lines with the 18 excluded line points of `dv/coverage_exclusions.txt` taken out, each with its reason (`wp_metrics_count` and `wp_ram_sp` at 100%, raw 88.9% and 22.7%). Lines 97.4% (2,837 of 2,913 counted points, raw 96.8% of 2,931), toggles 94.4%, and 66 of 66 counted cover points with `write_underrun` excluded, over the 81 tests of `+test=all` (81 passed, 77.7 minutes) on revision 06a6dc5. `wp_det`, `wp_det_jobs`, `wp_eq`, `wp_frame`, `wp_frame_score` and `wp_timing_loop` changed after that run, and `wp_wenc_intake`, `wp_frame`, `wp_frame_deliver`, `wp_ctrl_zone`, `wp_sched`, `wp_sched_report`, `wp_sched_store` and `wp_sbuf` changed on this revision, so these figures predate their current RTL. The line coverage of this revision is in the next row | `make coverage` | met |
-| Coverage in CI | `make coverage-ci` in `.ci/run`: line coverage of the 30 tests of `+test=ci` with `write_mtr` and `write_wrong_length` (32 passed) brings every unit to 90% of its lines with the exclusion list applied, 96.9% in total (2,824 of 2,913 counted points). The lowest units are `wp_ldpc_enc` (90.2%), `wp_ldpc_rotate_stage` and `wp_sova_walk` (90.9%). The CI set alone leaves `wp_release` at 83.6% and `wp_wenc_intake` at 74.2%, and fails the check. Measured on revision 2ab5c4e with `JOBS=2` on a machine shared with other builds (load 20 to 24 on 8 cores): build 45.7 minutes (46 CPU-minutes, against 12.8 minutes and 14 CPU-minutes for the plain `tb_top` build at the same time), the 30 tests 25.9 minutes (26 CPU-minutes, against 4.3 minutes and 6 CPU-minutes for a plain run of them in two processes), the two added tests about one CPU-minute. Half the CPU time, about 37 minutes, is the estimate for two free cores | `make coverage-ci` | met for line coverage; it took 1,784 s of `.ci/run` on two cores (row above) |
+| Coverage in CI | `make coverage-ci` in `.ci/run` on revision c8b87b5: line coverage of the 37 tests of `+test=ci` with `write_mtr` and `write_wrong_length` (39 passed) brings every unit to 90% of its lines with the exclusion list applied, 97.2% in total (2,911 of 2,995 counted points). The lowest units are `wp_ldpc_enc` (90.2%), `wp_ldpc_rotate_stage` and `wp_sova_walk` (90.9%), and `wp_wenc_intake` is at 97.4%. It took 776 s beside the other targets on six cores | `make coverage-ci` | met for line coverage |
 | formal: ordering, ownership, nothing lost or duplicated, and progress within a bound, each also as concurrent SVA in Verilator | ordering, ownership and the buffer properties proved as in the row above, and their concurrent twins run in every bench that compiles the scheduler or the detector array. The detector picker's twins compare both picks with a reference in the bound checker, as the proof does, in `tb_sova` and `tb_top`, and fire on each of six planted picker faults. Progress (`a_head_progress`) is a bounded run: a non-empty queue never goes 49 cycles without a packet being taken, to a depth of 73 cycles from reset, with every neighbour answering within three cycles, one global iteration, no retry and one flush per packet (478 s alone on a loaded machine; a bound of 48 fails at step 52). It is not proved for every depth, nor for larger budgets or retries | `make formal` | met for ordering and ownership; progress met only as a bounded run at one global iteration |
-| mutants: 30 one-line RTL faults, each survivor caught by a new test or proved equivalent by eqy or mcy, at most two waived | 38 rows: the 30 drawn rows that remain and the eight that left the table when their lines were rewritten, back on the lines that now do their job. All 38 pass in `make mutants-ci` of `.ci/run` on revision 4af4aac (eight cores): 35 killed by their tests, M07, M14 and M37 proved equivalent by eqy in the same run with their controls rejected, none waived. M14's proof leaves the timing loop's new rounding bit unmatched since that revision, because the two-core run of bc2b037 failed it while the bit was matched. The verification chapter (Mutants) gives every row, the lines of the rows that came back, and the rows whose test changed | `make mutants-ci` | met |
+| mutants: 30 one-line RTL faults, each survivor caught by a new test or proved equivalent by eqy or mcy, at most two waived | 38 rows: the 30 drawn rows that remain and the eight that left the table when their lines were rewritten, back on the lines that now do their job. All 38 pass in `make mutants-ci` of `.ci/run` on revision c8b87b5 (1,862 s on six cores): 35 killed by their tests, M07, M14 and M37 proved equivalent by eqy in the same run with their controls rejected, none waived. Every row's line is still found on this revision, those in the changed `wp_frame`, `wp_frame_deliver` and `wp_sbuf` included. M14's proof leaves the timing loop's new rounding bit unmatched since that revision, because the two-core run of bc2b037 failed it while the bit was matched. The verification chapter (Mutants) gives every row, the lines of the rows that came back, and the rows whose test changed | `make mutants-ci` | met |
 | Layout at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with separate minimum and maximum delays on all ports | eleven units meet it, with no DRC violation and no open net: `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_ldpc_enc`, `wp_sched`, `wp_wenc` and `wp_interp` (+169.3 ps, hold +12.4 ps, 47,576 cells, revision 2ab5c4e) laid out on this revision's RTL, and `wp_agc`, `wp_metrics` and `wp_release` on revision c00ffa0 (RTL unchanged since). Worst setup slack at the slow corner +35.6 ps (`wp_release`) to +199.1 ps (`wp_ctrl`), worst hold slack at the fast corner +3.6 ps (`wp_ldpc_enc`) to +37.7 ps (`wp_sched`). `wp_wenc`, which had stopped in the hold repair after the clock tree under the earlier minimum input delay, met with the delay counted from the earliest flop clock and two macros per clock leaf (implementation chapter, Constraints). Every unit has one config and the one SDC. The slices of `wp_sova` (`wp_acs_slice`, the 16-state ACS array: +394.9 ps, hold +1.4 ps, 18,768 cells), `wp_frame` (`wp_frame_score`, one mark correlator, before its score valid was added: +82.2 ps, hold +14.6 ps, 27,669 cells) and `wp_sbuf` (`wp_sbuf_arb_slice`, the bank arbiter between flops: +44.1 ps, hold +16.3 ps) meet it too. The bare arbiter had missed setup by 79.8 ps on port-to-port paths that the unit drives from flops. `wp_det` and the slices of `wp_ldpc_dec` and `wp_eq` were not laid out on this revision | `make pnr`, `make pnr-report` | missed (units and slices not laid out) |
 | Gate level: started from X in Icarus, the netlist leaves reset with every control output known | 3,000 random cycles in four phases against the RTL, with every table bank loaded first. The bench draws the inputs in name order, drives the write buffer ports of `wp_wenc` from models of the encoder and output stage, which write an entry before they read it, and passes `m_score` of `wp_frame_score` unknown only while its `m_valid` is low, where the specification leaves it undefined. With this bench every output of the synthesized netlists of `wp_wenc` and `wp_frame_score` (b3fee53), `wp_cond`, `wp_timing_loop`, `wp_agc`, `wp_ctrl`, `wp_wout`, `wp_ldpc_enc`, `wp_metrics`, `wp_release` and `wp_sched` (bc4c4b4) and `wp_interp` (layout run of 2ab5c4e, same RTL), and of the routed `wp_interp` of that layout, is known after reset and equals the RTL's. With the earlier bench, which drew the inputs in the netlist's port order, the same holds for the routed netlists of `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_ldpc_enc` and `wp_sched` (this revision's RTL) and of `wp_agc` and `wp_metrics` (c00ffa0, same RTL except that the `fe_cfg` input of `wp_agc` has since grown from 272 to 288 bits, which the unit does not read), the synthesized netlists of `wp_release`, `wp_interp` and the `wp_det` array logic, and the routed slices `wp_acs_slice` and `wp_sbuf_arb_slice`. The earlier bench failed the routed `wp_wenc` (06a6dc5) on buffer read data of entries its random stimulus never wrote, and the routed `wp_frame_score` (3ac0c0e) on its scores in the first two cycles after reset, both unknown in the RTL run as well. Those routed netlists were not kept, so the fixes were run on the synthesized netlists only. No reset flop turns unknown later in any unit, so no control decision reads a flop without reset | `make gate-sim`, `make gate-sim-synth` | met for the control outputs of the twelve units and three slices run; two slices were not run, and the routed `wp_wenc` and `wp_frame_score` were not run with this bench |
 | Gate level: the synthesized netlist passes one top-level test | `clean_2g2_512`, `write_encode_time` and `noisy_512` pass (119, 370 and 212 checks) with `wp_sched`, `wp_release`, `wp_metrics`, `wp_agc`, `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_wenc`, `wp_ldpc_enc` and `wp_interp` replaced by their synthesized netlists of revision a879ccb, whose RTL is this revision's (60-minute build, 2,739 s run). `clean_2g2_512` also passes with the routed `wp_cond` and `wp_timing_loop`. The other units stay RTL, and the checkers that read internal nets of a replaced unit are left out. With the netlists of `make synth` (`GATE_TOP_STAGE=unit`), flattened by Yosys to gates and flops from their Liberty cell functions, `clean_2g2_512` and `noisy_512` pass (119 and 162 checks) on the bench and RTL of revision 409f109 with, one per build, `wp_frame` (409f109 netlist, 14-minute build, 4.0 GB peak), `wp_eq` (2ab5c4e netlist, same RTL, 19-minute build after a stopped first build) and the `wp_det` array logic with RTL engines (409f109 netlist, 9-minute build). `wp_det` with its eight `wp_sova` netlist engines passes both tests (119 and 162 checks) on the bench and RTL of revision 4ca5dbf with netlists of that revision (30-minute build, 4.2 GB peak, 59 s run), with the branch-table checker and the engine assertions left out, because they read engine internals. Both tests pass as well with `wp_sbuf` on the bench, RTL and `make synth` netlist of revision 4ca5dbf (29-minute build, 4.3 GB peak). `wp_ldpc_dec` (4ca5dbf netlist, 460,276 cells) passes both tests on its own, rewritten line by line from the cell functions because Yosys cannot read it in 4 GB (`GATE_TOP_FLATTEN=stream`), with its class compiled at `-O0` (`GATE_TOP_NETLIST_OPT=-O0`, 24 + 11-minute build, 4.0 GB peak) | `make gate-top` | met for eleven unit netlists together and for each large unit one at a time: `wp_frame`, `wp_eq`, `wp_sbuf`, `wp_ldpc_dec`, the `wp_det` array, and `wp_det` with its `wp_sova` netlist engines |
