@@ -282,10 +282,14 @@ Each check prints one line, ``TEST <name> PASS`` or ``TEST <name> FAIL`` with
 the reason, and the run ends with one summary line. The test runner collects
 the lines as ``model_selftest.<name>``. A run takes about 35 seconds.
 
-The table gives the checks of this revision's model, which last changed at
-revision 68c7b78, as ``make model-selftest`` ran them on revision 158f40c.
-The same 236 checks pass in ``make test`` in the ``.ci/run`` of revision
-3ac0c0e.
+The table gives the checks as ``make model-selftest`` ran them on revision
+158f40c. The model has since gained five checks: ``float_fe_lorentz_floor``
+and ``float_fe_lorentz_wrap`` of the floating-point front end on the
+Lorentzian zone, and ``fe_late_primary_1``, ``fe_late_primary_2`` and
+``float_fe_late_primary``, which write the primary mark one and two bits late
+and expect both front ends to end the sector as no sync by the framing check
+of the backup mark. All 241 checks pass in ``make test`` in the ``.ci/run`` of
+revision c8b87b5.
 
 .. list-table::
    :header-rows: 1
@@ -427,8 +431,8 @@ The 4,000-sector run meets the target with its upper bound, and its interval
 lies inside that of the 300-sector run. The run took 14 minutes on a shared
 machine, 6.7 minutes of it on the processor. It was made on revision e9982b9,
 before the end mask and carried windows of the model (678d685), and was not
-run again. The 300-sector row is of revision 158f40c, whose model is this
-revision's.
+run again. The 300-sector row is of revision 158f40c, and the ``.ci/run`` of
+revision c8b87b5 counted the same 5,187 and 4,985 errors.
 
 Front end
 ~~~~~~~~~
@@ -1825,7 +1829,12 @@ test of a bench on its own.
        timing loop (fixed in 4af4aac, where the proof passes with both
        controls rejected). On revision 4af4aac ``CI=true .ci/run`` passed
        on all eight cores in 34.4 minutes (2,063 s), with ``make
-       mutants-ci`` 1,148 s (35 killed, three proved). Each target alone on the same cores (revision 4ca5dbf,
+       mutants-ci`` 1,148 s (35 killed, three proved). On revision c8b87b5
+       ``CI=true taskset -c 0-5 .ci/run`` passed on six cores, beside a layout
+       on four threads, in 56.0 minutes (3,361 s): ``make lint`` 122 s,
+       ``make elab`` 272 s, ``make test`` 723 s (351 passed), ``make
+       formal`` 907 s, ``make coverage-ci`` 776 s (39 passed) and ``make
+       mutants-ci`` 1,862 s (35 killed, three proved). Each target alone on the same cores (revision 4ca5dbf,
        empty object cache): ``make test`` 540 s, and on one core
        ``make lint`` 42 s, ``make elab`` 186 s and ``make formal`` 869 s
      - aim of half an hour
