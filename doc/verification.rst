@@ -432,7 +432,7 @@ lies inside that of the 300-sector run. The run took 14 minutes on a shared
 machine, 6.7 minutes of it on the processor. It was made on revision e9982b9,
 before the end mask and carried windows of the model (678d685), and was not
 run again. The 300-sector row is of revision 158f40c, and the ``.ci/run`` of
-revision c8b87b5 counted the same 5,187 and 4,985 errors.
+revision c8b87b5 counted 5,187 and 4,985 errors, a cost of 4.1%.
 
 Front end
 ~~~~~~~~~
