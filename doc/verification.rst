@@ -1954,7 +1954,11 @@ test of a bench on its own.
        ``_1g5``, ``_2g2``), and at the operating points of the zone files
        (``long_sync_op_*``), bit-exact with the model in every trial, on
        revision 42fce73 (each test run alone with
-       ``+test=long_sync_...``)
+       ``+test=long_sync_...``). On revision c8b87b5, with the framing check
+       of the backup mark, ``long_sync_2g2`` and ``long_sync_statistic``
+       find 1,000 of 1,000 again, and ``long_sync_tanh_2g2_20db`` and
+       ``long_sync_tanh_0g9_20db`` 996 and 994, the misses all ending as no
+       sync. The other runs were not repeated
      - 99%
      - ``make test-long``
    * - Sync mark at first opportunity with the zone files, model, 300 trials
