@@ -2284,11 +2284,26 @@ load. These runs used the UDP cell models (now ``GATE_TOP_CELLS=udp``).
      - Pass, 119, 370 and 212 checks
      - 60
      - 2,739
+   * - ``wp_timing_loop``
+     - Routed, 332f5c7
+     - ``clean_2g2_512``, ``noisy_512``
+     - Pass, 119 and 162 checks
+     - 11
+     - 10
+   * - ``wp_timing_loop``, ``wp_ctrl``, ``wp_sched``
+     - Routed, 332f5c7 and c839398
+     - ``clean_2g2_512``, ``noisy_512``, ``write_encode_time``,
+       ``read_zone_wgate_edge``
+     - Pass, 119, 162, 370 and 852 checks
+     - 16
+     - 40
 
 With all ten units replaced, ``write_encode_time`` measured 377 cycles from
 TLAST to ``wphy_valid`` for both sectors, as the RTL does, and so it did with
-the eleven units of the last row, whose netlists were synthesized from
-revision a879ccb, the RTL of this revision. In that build ``wp_interp_chk``
+the eleven units of the row of revision a879ccb, whose netlists predate this
+revision's changes to ``wp_ctrl``, ``wp_sched`` and ``wp_wenc``. The last rows
+hold the routed netlists of this revision's layouts, whose RTL is this
+revision's, on this revision's bench. In that build ``wp_interp_chk``
 is left out (it reads ``u_main.lane_valid_reg`` and ``step_reg_nco``), and
 the front-end stage comparison of ``tb_top_mon`` still checks the
 ``wp_interp`` outputs against the model. The earlier build
