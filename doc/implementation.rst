@@ -1601,18 +1601,18 @@ shared machine under load.
      - 0
      - 70
    * - ``wp_wenc``
-     - 06a6dc5
-     - 174.8
+     - e06503e
+     - 219.1
      - 0.0
-     - 17.6
-     - 39.2
-     - 13,252
-     - 17,112
+     - 7.5
+     - 55.7
+     - 23,264
+     - 22,992
      - 40.9%
-     - 39.20
+     - 54.50
      - 0
      - 0
-     - 32
+     - 59
    * - ``wp_acs_slice``
      - 60bd206
      - 394.9
@@ -1840,6 +1840,13 @@ units that have no layout.
      - The inverse codebook flags (``inv_valid_reg``), which are table state
        cleared by OPEN, and the output FIFO's fields behind its count
    * - ``wp_wenc``
+     - Routed, e06503e
+     - Pass
+     - 143 of 2,079
+     - The codebook RAMs' read rows (``rrow_reg``) and the intake's read
+       words of the low-entry copy (``low_word_reg``), which hold data only
+       and are loaded before they are used
+   * - ``wp_wenc``
      - Synthesized, b3fee53
      - Pass
      - 2 of 1,067
@@ -1921,8 +1928,10 @@ synthesis step of the layout run of revision 2ab5c4e, whose RTL of the unit
 is this revision's) were run with this revision's bench. The other rows were
 run with the earlier bench, which drew the inputs in the netlist's port order
 and drove the buffer ports of ``wp_wenc`` at random, except the routed
-``wp_timing_loop``, ``wp_ctrl`` and ``wp_sched`` of this revision's layouts,
-which were run with this revision's bench. The new rows were run with ``make pnr-synth`` and ``make
+``wp_timing_loop``, ``wp_ctrl``, ``wp_sched`` and ``wp_wenc`` of this
+revision's layouts, which were run with this revision's bench. The
+synthesized ``wp_wenc`` of revision b3fee53 predates its sixteen-bit block
+encoding. The new rows were run with ``make pnr-synth`` and ``make
 gate-sim-synth`` with ``PNR_UNITS`` and ``GATE_UNITS`` naming ``wp_wenc`` and
 ``wp_frame_score``, and with ``make gate-sim-synth GATE_UNITS=wp_interp`` with
 ``PNR_BUILD`` naming the build folder of the layout run. With the same bench
@@ -1936,9 +1945,9 @@ FIFO.
 Every control output
 of every unit in the table is known from the first cycle after reset, and
 every known value equals the RTL's. The two routed runs that fail were of the
-earlier bench and RTL. Their synthesized netlists pass with this revision's
-bench and RTL, but the routed netlists were not kept, so the fixes have not
-been run on a routed ``wp_wenc`` or ``wp_frame_score``.
+earlier bench and RTL. The routed ``wp_wenc`` of this revision's layout
+passes with this revision's bench. The routed ``wp_frame_score`` was not
+kept, so its fix has been run on its synthesized netlist only.
 
 Four units needed RTL changes to pass, all of them resets of small registers
 and none of a storage array, and the mark correlator gained a valid:
