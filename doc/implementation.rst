@@ -2306,6 +2306,13 @@ load. These runs used the UDP cell models (now ``GATE_TOP_CELLS=udp``).
      - Pass, 119, 162, 370 and 852 checks
      - 16
      - 40
+   * - ``wp_wenc``
+     - Routed, e06503e
+     - ``write_encode_time``, ``write_early_while_encoding``,
+       ``write_short_packet_prefill``, ``clean_2g2_512``
+     - Pass, 370, 1,106, 631 and 71 checks
+     - 10
+     - 38
 
 With all ten units replaced, ``write_encode_time`` measured 377 cycles from
 TLAST to ``wphy_valid`` for both sectors, as the RTL does, and so it did with
