@@ -508,57 +508,53 @@ module wp_frame (
     end
   end
 
-  // Test fit and local maximum at positions base-2 .. base+1
-  wire [LANES-1:0] hit[0:MARKS-1];
+  // Test fit at positions base-6 .. base+1 and a local maximum at base-2 .. base+1
+  wire [2*LANES*SCORE_W-1:0] run_scores[0:MARKS-1];
+  wire [        2*LANES-1:0] fit       [0:MARKS-1];
+  wire [          LANES-1:0] hit       [0:MARKS-1];
 
   generate
     for (gm = 0; gm < MARKS; gm = gm + 1) begin : g_hit_mark
-      wire [2*LANES*SCORE_W-1:0] run_scores = {
-        score[gm], s4_rise_reg ? {(LANES * SCORE_W) {1'b0}} : prev_score_reg[gm]
-      };
       wire signed [FIT_W-1:0] thr_w = {{(FIT_W - THR_W) {1'b0}}, threshold[gm]};
 
+      assign run_scores[gm] = {
+        score[gm], s4_rise_reg ? {(LANES * SCORE_W) {1'b0}} : prev_score_reg[gm]
+      };
+
+      for (gl = 0; gl < 2 * LANES; gl = gl + 1) begin : g_fit_position
+        wire signed [SCORE_W-1:0] value = run_scores[gm][gl*SCORE_W+:SCORE_W];
+        wire signed [  FIT_W-1:0] scaled = {value, 3'b000};
+
+        assign fit[gm][gl] = scaled >= thr_w;
+      end
+
       for (gl = 0; gl < LANES; gl = gl + 1) begin : g_hit_lane
-        wire signed [SCORE_W-1:0] v0 = run_scores[gl*SCORE_W+:SCORE_W];
-        wire signed [SCORE_W-1:0] v1 = run_scores[(gl+1)*SCORE_W+:SCORE_W];
-        wire signed [SCORE_W-1:0] centre = run_scores[(gl+2)*SCORE_W+:SCORE_W];
-        wire signed [SCORE_W-1:0] v3 = run_scores[(gl+3)*SCORE_W+:SCORE_W];
-        wire signed [SCORE_W-1:0] v4 = run_scores[(gl+4)*SCORE_W+:SCORE_W];
-        wire signed [FIT_W-1:0] scaled = {centre, 3'b000};
-        wire fit = scaled >= thr_w;
+        wire signed [SCORE_W-1:0] v0 = run_scores[gm][gl*SCORE_W+:SCORE_W];
+        wire signed [SCORE_W-1:0] v1 = run_scores[gm][(gl+1)*SCORE_W+:SCORE_W];
+        wire signed [SCORE_W-1:0] centre = run_scores[gm][(gl+2)*SCORE_W+:SCORE_W];
+        wire signed [SCORE_W-1:0] v3 = run_scores[gm][(gl+3)*SCORE_W+:SCORE_W];
+        wire signed [SCORE_W-1:0] v4 = run_scores[gm][(gl+4)*SCORE_W+:SCORE_W];
         wire peak = (centre > v0) && (centre > v1) && (centre >= v3) && (centre >= v4);
 
-        assign hit[gm][gl] = fit && peak;
+        assign hit[gm][gl] = fit[gm][gl+2] && peak;
       end
     end
   endgenerate
 
   // Find backup fits that beat the score at each centre position
-  wire [2*LANES*SCORE_W-1:0] bak_scores = {
-    score[BAK], s4_rise_reg ? {(LANES * SCORE_W) {1'b0}} : prev_score_reg[BAK]
-  };
-  wire signed [FIT_W-1:0] bak_thr = {{(FIT_W - THR_W) {1'b0}}, threshold[BAK]};
-  wire [2*LANES-1:0] bak_fit;
   wire [LANES-1:0] outscored;
 
   generate
-    for (gl = 0; gl < 2 * LANES; gl = gl + 1) begin : g_bak_fit
-      wire signed [SCORE_W-1:0] value = bak_scores[gl*SCORE_W+:SCORE_W];
-      wire signed [  FIT_W-1:0] scaled = {value, 3'b000};
-
-      assign bak_fit[gl] = scaled >= bak_thr;
-    end
-
     for (gl = 0; gl < LANES; gl = gl + 1) begin : g_outscored
-      wire signed [SCORE_W-1:0] v0 = bak_scores[gl*SCORE_W+:SCORE_W];
-      wire signed [SCORE_W-1:0] v1 = bak_scores[(gl+1)*SCORE_W+:SCORE_W];
-      wire signed [SCORE_W-1:0] centre = bak_scores[(gl+2)*SCORE_W+:SCORE_W];
-      wire signed [SCORE_W-1:0] v3 = bak_scores[(gl+3)*SCORE_W+:SCORE_W];
-      wire signed [SCORE_W-1:0] v4 = bak_scores[(gl+4)*SCORE_W+:SCORE_W];
+      wire signed [SCORE_W-1:0] v0 = run_scores[BAK][gl*SCORE_W+:SCORE_W];
+      wire signed [SCORE_W-1:0] v1 = run_scores[BAK][(gl+1)*SCORE_W+:SCORE_W];
+      wire signed [SCORE_W-1:0] centre = run_scores[BAK][(gl+2)*SCORE_W+:SCORE_W];
+      wire signed [SCORE_W-1:0] v3 = run_scores[BAK][(gl+3)*SCORE_W+:SCORE_W];
+      wire signed [SCORE_W-1:0] v4 = run_scores[BAK][(gl+4)*SCORE_W+:SCORE_W];
 
-      assign outscored[gl] = (bak_fit[gl] && (v0 > centre)) ||
-          (bak_fit[gl+1] && (v1 > centre)) || (bak_fit[gl+3] && (v3 > centre)) ||
-          (bak_fit[gl+4] && (v4 > centre));
+      assign outscored[gl] = (fit[BAK][gl] && (v0 > centre)) ||
+          (fit[BAK][gl+1] && (v1 > centre)) || (fit[BAK][gl+3] && (v3 > centre)) ||
+          (fit[BAK][gl+4] && (v4 > centre));
     end
   endgenerate
 
