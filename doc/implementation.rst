@@ -402,13 +402,13 @@ as defined above, so it differs from unit to unit (for example 43a6b56 for
      - ``tbl_wr_addr[5]`` to the flop copy of the codebook's low entries.
        Register to register 847.5 ps
    * - ``wp_frame``
-     - 80,388
-     - 10,439
-     - 192.5
+     - 81,014
+     - 10,515
+     - 199.9
      - 0.0
-     - 160
-     - 464
-     - ``fe_cfg[162]`` to a digit flop of the backup mark's correlator
+     - 203
+     - 460
+     - ``fe_cfg[166]`` to a digit flop of the backup mark's correlator
    * - ``wp_sbuf``
      - 294,101
      - 368,938

@@ -238,7 +238,7 @@ the per-test results behind these rows.
 | Corner case: the interpolator skipping a sample at a window edge | the cover bin `interp_skip_window_edge` is hit in the coverage run of revision eb9fa32 (by `clean_0g9_512` and `clean_1g5_512` in the test plan), and `tb_timing` `instants` passes in `make test-full` on revision c8b87b5 | `make coverage`, `make test-full` | met |
 | Corner case: iteration budget exhausted while the buffer is full | the cover bin `budget_buffer_full` is hit in the coverage run of revision eb9fa32 (by `hold_cut` and `metrics_events` in the test plan), and both tests pass on revision c8b87b5 | `make coverage`, `make test-full` | met |
 | Corner case: a zone change with a retry pending | `retry_zone_change` and `hold_retry` pass on revision c8b87b5, and the cover bin `retry_zone_change` is hit in the coverage run of revision eb9fa32 | `make test-full`, `make coverage` | met |
-| One 600 MHz clock (1,667 ps) at the slow corner | all 17 units meet it on revision bc2b037, with the budget splits between units in their constraints, and the five units that this revision changed meet it again on this revision's RTL: `wp_ctrl` +30.0 ps, `wp_sched` +38.0 ps (both against their splits), `wp_wenc` +677.5 ps, `wp_frame` +192.5 ps and `wp_sbuf` +182.7 ps. Where a unit has a split, its worst slack is the margin of a port against the split, from +21.1 ps (`wp_ldpc_enc` `enc_busy`) to +44.4 ps (`wp_metrics`) in eight units, +151.8 ps in `wp_sbuf` and +754.9 ps in `wp_wenc`. The other units have +112.1 ps (`wp_cond`) to +451.9 ps (`wp_ldpc_dec`), with `wp_frame` at +153.8 ps. ACS slice 1,206 ps (slack +434 ps) with the loop closed through the path memory | `make synth`, `TOP=wp_acs_loop make acs-slice` | met |
+| One 600 MHz clock (1,667 ps) at the slow corner | all 17 units meet it on revision bc2b037, with the budget splits between units in their constraints, and the five units that this revision changed meet it again on this revision's RTL: `wp_ctrl` +30.0 ps, `wp_sched` +38.0 ps (both against their splits), `wp_wenc` +677.5 ps, `wp_frame` +199.9 ps and `wp_sbuf` +182.7 ps. Where a unit has a split, its worst slack is the margin of a port against the split, from +21.1 ps (`wp_ldpc_enc` `enc_busy`) to +44.4 ps (`wp_metrics`) in eight units, +151.8 ps in `wp_sbuf` and +754.9 ps in `wp_wenc`. The other units have +112.1 ps (`wp_cond`) to +451.9 ps (`wp_ldpc_dec`), with `wp_frame` at +153.8 ps. ACS slice 1,206 ps (slack +434 ps) with the loop closed through the path memory | `make synth`, `TOP=wp_acs_loop make acs-slice` | met |
 | The full-size design is synthesized and timed | every unit synthesized on revision bc2b037 (3,005,721 cells with the eight engines counted, 16 minutes of wall time in three parallel runs at a load of 9 to 15), and the unit netlists of that revision linked under `wp_top` (3,005,752 instances, macros as Liberty models) and timed as one at the slow corner with one ideal 1,667 ps clock and 500 ps core port budgets: worst slack +269.5 ps (register to register inside `wp_timing_loop`), TNS 0.0 ps, 12,829 MB peak, 11.0 minutes for both steps. The flattened top level is not synthesized, because it needs more than 13 GB. The linked core was not timed again with the netlists of the five units that this revision changed | `make synth`, `make sta-core` | met for the linked unit netlists of revision bc2b037 |
 | Paths between units fit the 500 ps port budget that each unit's constraints assume | every unit output meets the budget that its receiver assumes, 500 ps or one of 16 budget splits stated with their reasons in the unit constraints (implementation chapter, Paths between units), with the smallest margin +21.1 ps (`wp_ldpc_enc` `enc_busy` against 250 ps). Every one of the 120 input-to-output paths fits its budget, and the ten units with a split meet the clock with it. The whole linked core with the crossing report (every netlist of revision bc2b037, all eight engines) has a worst slack of +269.5 ps inside `wp_timing_loop`, and its worst path across a unit boundary is +382.4 ps, `wp_ldpc_dec` `dext_block[0]` into `wp_sbuf` | `make sta-core`, `make synth` | met |
 | Failing paths are fixed in the RTL, not by relaxing the clock, and every timing exception has a reason | every unit is timed at 1,667 ps. `wp_sbuf`, `wp_ldpc_dec` and `wp_det` failed at earlier revisions and were fixed in the RTL. The synthesis constraints hold one exception, the false path from `rst_n`, because the reset tree is built only at placement, and the layout constraints hold none (implementation chapter). The budget splits between units are port delays, each with its reason in the synthesis constraints. Every laid-out unit meets hold at the fast corner (Layout row) | `make synth`, `make pnr` | met |
