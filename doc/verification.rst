@@ -289,7 +289,7 @@ Lorentzian zone, and ``fe_late_primary_1``, ``fe_late_primary_2`` and
 ``float_fe_late_primary``, which write the primary mark one and two bits late
 and expect both front ends to end the sector as no sync by the framing check
 of the backup mark. All 241 checks pass in ``make test`` in the ``.ci/run`` of
-revision c8b87b5.
+revision b55e082.
 
 .. list-table::
    :header-rows: 1
@@ -432,7 +432,7 @@ lies inside that of the 300-sector run. The run took 14 minutes on a shared
 machine, 6.7 minutes of it on the processor. It was made on revision e9982b9,
 before the end mask and carried windows of the model (678d685), and was not
 run again. The 300-sector row is of revision 158f40c, and the ``.ci/run`` of
-revision c8b87b5 counted 5,187 and 4,985 errors, a cost of 4.1%.
+revision b55e082 counted 5,187 and 4,985 errors, a cost of 4.1%.
 
 Front end
 ~~~~~~~~~
@@ -1834,7 +1834,12 @@ test of a bench on its own.
        on four threads, in 56.0 minutes (3,361 s): ``make lint`` 122 s,
        ``make elab`` 272 s, ``make test`` 723 s (351 passed), ``make
        formal`` 907 s, ``make coverage-ci`` 776 s (39 passed) and ``make
-       mutants-ci`` 1,862 s (35 killed, three proved). Each target alone on the same cores (revision 4ca5dbf,
+       mutants-ci`` 1,862 s (35 killed, three proved). On revision b55e082
+       ``CI=true .ci/run`` passed on all eight cores in 57.9 minutes
+       (3,471 s): ``make lint`` 96 s, ``make elab`` 235 s, ``make test``
+       648 s (351 passed), ``make formal`` 1,016 s, ``make coverage-ci``
+       798 s (39 passed) and ``make mutants-ci`` 2,025 s (35 killed, three
+       proved). Each target alone on the same cores (revision 4ca5dbf,
        empty object cache): ``make test`` 540 s, and on one core
        ``make lint`` 42 s, ``make elab`` 186 s and ``make formal`` 869 s
      - aim of half an hour
