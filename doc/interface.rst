@@ -204,9 +204,9 @@ qualified, and for the backup mark at its fixed offset. The codeword start is
 derived from whichever mark is found first, with the primary mark preferred.
 After a primary mark is found, the backup mark is also compared at its
 expected place and at the two positions on either side. If it fits better one
-or two bits away, the marks disagree and the sector has no sync, because a
-codeword framed a few bits off can still decode. The exact rules are in the
-framing chapter.
+or two bits away, the marks disagree and the sector has no sync, so that it
+does not spend its iteration budget on a codeword that cannot decode (see
+`Parity pattern`_). The exact rules are in the framing chapter.
 
 Codeword layout
 ~~~~~~~~~~~~~~~
@@ -228,6 +228,30 @@ columns ``nb - mb`` to ``nb - 1``, each in media order.
 The systematic blocks, taken in media order, form the systematic region of
 ``(nb - mb) x 384`` bits. It holds CODED coded bits followed by zero pad up to
 the end of the region. The decoder treats pad bits as known zeros.
+
+Parity pattern
+~~~~~~~~~~~~~~
+
+The parity blocks are written inverted wherever a fixed pattern is one. Bit
+``r`` of parity column ``nb - mb + j`` (``j`` from 0 to ``mb - 1``) goes to the
+media as ``P_j(r) xor q(384 j + r)``. The pattern ``q`` comes from a 15-bit
+Fibonacci LFSR that is loaded with ``15'h7FFF`` before ``q(0)``. ``q(n)`` is
+bit 14 of the register before the n-th shift, and each shift moves the
+register left by one and enters ``s[14] ^ s[13]`` into bit 0. The pattern is
+the same in every sector and zone, whatever SCR_EN, BC_EN and PRE_EN are.
+
+The pattern is needed because rotating every column block of a quasi-cyclic
+codeword by the same amount gives another codeword, and the blocks lie on the
+media one after another. A codeword framed ``d`` bits off would otherwise
+differ from a codeword only in about ``d`` bits at each block boundary and
+could decode as good with other data. With the pattern, about half of the
+parity bits of such a codeword are wrong, so it does not converge and leaves
+as not converged. Systematic bits are not inverted, because the block code
+constrains them on the media.
+
+Below, ``m(k)`` is media codeword bit ``k`` as written, that is ``c(k)`` in a
+systematic block and ``c(k) xor q(384 j + r)`` at bit ``r`` of parity column
+``nb - mb + j``. ``p(k)`` is 1 exactly for the parity bits with ``q = 1``.
 
 User data, scrambler and block code
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -252,9 +276,11 @@ bits and a valid flag. A word that is not in the codebook decodes to ``m`` zero
 bits and sets the invalid-codeword flag of the sector.
 
 With PRE_EN = 1 the media carries the precoded sequence
-``x(k) = c(k) xor x(k-1)``, with ``x(-1)`` taken from the last bit of the
-backup mark. The detector labels its branches with ``c`` and reports LLRs for
-``c``, so the decoder and the release always work on codeword bits.
+``x(k) = m(k) xor x(k-1)``, with ``x(-1)`` taken from the last bit of the
+backup mark, and with PRE_EN = 0 it carries ``x(k) = m(k)``. The detector
+labels its branches with ``m`` and reports LLRs for ``m``. The decoder inverts
+the LLRs of the bits with ``p(k) = 1`` as it loads them, so the decoder and
+the release always work on codeword bits ``c``.
 
 LDPC code conventions
 ~~~~~~~~~~~~~~~~~~~~~
@@ -309,8 +335,9 @@ The LDPC decoder is a layered normalized min-sum decoder with the following
 exact arithmetic, which the reference model follows bit for bit.
 
 * The posterior (APP) values are 9-bit two's complement, saturated to
-  -255..+255. A decode loads each APP value from the detector LLR of its bit,
-  sign-extended. Pad bits load +255.
+  -255..+255. A decode loads each APP value from the input LLR of its bit,
+  sign-extended. The input LLR is the detector LLR ``L(k)``, or ``-L(k)`` where
+  ``p(k) = 1``. Pad bits load +255.
 * Check messages are 6-bit two's complement and are zero at the start of every
   decode.
 * Layers are processed in order. For each edge ``e`` = (column ``c``, shift
@@ -333,9 +360,11 @@ iteration when the scheduler cuts it. It reports the iterations run and the
 number of the ``mb x 384`` check rows whose parity over the final hard
 decisions is odd. The decode has converged when that number is zero.
 
-The final pass writes the extrinsic LLR ``sat6(APP - input)`` of every bit in
-media order, with +31 for pad bits, and the hard decisions of every bit to the
-sector's decision store.
+The final pass writes the extrinsic LLR of every bit in media order and the
+hard decisions of every bit (codeword bits ``c``) to the sector's decision
+store. The extrinsic LLR of bit ``k`` is ``e(k) = sat6(APP - input)``, +31 for
+pad bits, and ``e(k) = -sat6(APP - input)`` where ``p(k) = 1``, so that it
+refers to the written bit ``m(k)`` as the detector's a priori input does.
 
 Read data and sector status
 ---------------------------
@@ -504,7 +533,8 @@ for ``r`` from 0 to 383:
 * ``P_(j+1)(r) = lambda_j(r) xor P_j(r) xor (P_0(r) if j = PROW)``, for ``j``
   from 1 to MB - 2
 
-``P_j`` is column block ``K + j``. When the parity part of the edge list has
+``P_j`` is column block ``K + j``, and it is written with the `Parity
+pattern`_ applied. When the parity part of the edge list has
 the dual-diagonal form of `LDPC code conventions`_ with 1 <= PROW <= MB - 2,
 the result satisfies every check. With any other table the parity is still
 computed by these formulas.
@@ -544,9 +574,10 @@ the bound framing fields:
      - SYNC_BAK, most significant bit first.
    * - Codeword
      - NB x 384
-     - ``x(k)``, the codeword bits ``c(k)`` in media order, precoded with
-       PRE_EN as in `User data, scrambler and block code`_, with ``x(-1)``
-       equal to bit 0 of SYNC_BAK.
+     - ``x(k)``, the media codeword bits ``m(k)`` (codeword bits with the
+       `Parity pattern`_ applied) in media order, precoded with PRE_EN as in
+       `User data, scrambler and block code`_, with ``x(-1)`` equal to bit 0
+       of SYNC_BAK.
    * - Postamble
      - 16 + T
      - Bit ``i`` of the postamble is 1 for ``i mod 4`` in {0, 1}, else 0.

@@ -537,12 +537,11 @@ position ``x`` in ``{e - 2, e - 1, e + 1, e + 2}`` with ``S_B(x) > S_B(e)``.
 The backup window does not limit ``x``, and the fit at ``e`` itself is not
 needed. The sector then ends with status no sync at position ``e + 2``, and no
 beat is delivered. As for any no-sync sector, ``fe_sync_err``,
-``fe_done_backup`` and ``fe_done_ta`` are 0. This check is needed because a
-codeword framed a few bits off is the written codeword with every block
-rotated, which is again a codeword of a quasi-cyclic code, so the decoder
-would converge on it. A primary hit that is one or two bits off therefore
-never frames a codeword while the backup mark is readable at its true
-position.
+``fe_done_backup`` and ``fe_done_ta`` are 0. A codeword framed at a wrong
+offset cannot decode, because of the parity pattern (interface specification,
+Parity pattern), so the check only ends such a sector at once instead of after
+its whole iteration budget. A primary hit that is one or two bits off never
+frames a codeword while the backup mark is readable at its true position.
 
 The check is decided with the gated beat that holds ``e + 2``, which is never
 later than the beat that releases codeword beat 0 (the one holding

@@ -53,7 +53,9 @@ LBUD, and clears its check messages. It then runs the following phases.
 
 #. Load. The decoder requests every media block of the slot on ``dld_*`` in
    media order and writes each response to the APP word of the block's column.
-   Pad bits (systematic positions at or beyond CODED) load +255.
+   A lane of a parity block whose pattern bit is one (interface
+   specification, Parity pattern) loads the negated LLR. Pad bits (systematic
+   positions at or beyond CODED) load +255.
 #. Iterate. The layers run in order, one local iteration after the other,
    until the stop rule holds, LBUD iterations have run, or the current
    iteration ends after ``dec_stop`` was seen.
@@ -63,8 +65,9 @@ LBUD, and clears its check messages. It then runs the following phases.
    pass. A zero LBUD goes from the load straight to this pass.
 #. Final pass. The decoder requests the slot's LLRs again on ``dld_*`` and
    reads the APP word of each block's column as its response arrives. It
-   writes ``sat6(APP - LLR)`` (+31 on pad bits) on ``dext_*`` and the signs of
-   the APP values on ``ddec_*``, block by block in media order.
+   writes ``sat6(APP - LLR)`` (+31 on pad bits) on ``dext_*``, with the LLR
+   and the result both negated in the lanes that the load negated, and the
+   signs of the APP values on ``ddec_*``, block by block in media order.
 
 An entry of the edge list that the bound code cannot use ends the decode
 early, as described in `Edge-list errors`_.
