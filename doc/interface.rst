@@ -381,8 +381,8 @@ Sector status
 TUSER carries the sector's status on every beat of its packet. The status is
 the same on every beat except for the invalid-codeword flag, which reports the
 codewords released so far, and the outcome after a flush, which changes to
-flushed on the beats that follow the flush. You should take a sector's status
-from its TLAST beat.
+flushed on the beats that appear after the flush cycle (see `Datapath
+flush`_). You should take a sector's status from its TLAST beat.
 
 .. list-table::
    :header-rows: 1
@@ -861,12 +861,27 @@ Datapath flush
 --------------
 
 Writing one to CTRL.FLUSH discards every sector in flight and keeps registers
-and tables. The packet on ``m_axis`` at that moment is completed to its full
-length with TLAST, zero data on the remaining beats and outcome flushed. A
-packet whose TLAST beat is already on ``m_axis`` in the flush cycle is complete
-and keeps its outcome. Every other sector in flight leaves as a zero-payload
-packet with outcome flushed, so every read gate still gives exactly one packet.
-Sequence numbers continue.
+and tables. The flush cycle is the access phase of that write. The packet on
+``m_axis`` at that moment is completed to its full length with TLAST. Its
+beats that appear after the flush cycle carry zero data and outcome flushed,
+and its other status fields stay those of its decode. A beat that is on
+``m_axis`` in the flush cycle keeps its data and outcome, so a packet whose
+TLAST beat is on ``m_axis`` then is complete and keeps its outcome.
+
+A packet counts as being on ``m_axis`` from the cycle in which the release
+takes it, some cycles before its first beat appears: 10 cycles with the block
+code bypassed, 10 + ``ceil(64/m)`` cycles with it, and 5 cycles for a packet
+without data, plus one cycle for each cycle that the first read of its
+decision store waits for a decoder write. A packet whose first beat appears
+one to eight cycles after the flush cycle therefore keeps its CUT, BACKUP, TA,
+RETRY, GLOBAL, LOCAL and UNSAT, and one whose first beat appears later may
+keep them or have them as below.
+
+Every other sector in flight leaves as a packet with zero data, outcome
+flushed, and CUT, RETRY, INVALID, GLOBAL, LOCAL and UNSAT zero. Its BACKUP and
+TA come from its framing, and its first beat appears no sooner than nine
+cycles after the flush cycle. Every read gate still gives exactly one packet,
+and sequence numbers continue.
 
 Requests that meet
 ------------------

@@ -86,7 +86,11 @@ is zero unless the table says otherwise.
 
 STATUS fields are live. ARMED is set while a committed set waits for a gate
 edge. HELD and HELD_SEQ show the sector held for firmware and its sequence
-number, and HELD_SEQ reads as zero while HELD is clear. BUSY is set while any sector is in flight. BANK_OPEN bit ``2t + b``
+number, and HELD_SEQ reads as zero while HELD is clear. BUSY is set while any read sector is in flight. A read whose
+setup phase ends three or more edges after the first edge that samples
+``rgate`` high returns it set, and a read whose setup phase ends three or more
+edges after the edge that takes the TLAST beat of the last read sector in
+flight returns it clear. BANK_OPEN bit ``2t + b``
 is set while bank ``b`` of table ``t`` is open, with tables numbered 0 for the
 edge list, 1 for the codebook and 2 for the branch table. TBLERR is set while
 an open bank has a load error.

@@ -413,8 +413,8 @@ its binding on ``rel_bind``, and a zero-payload packet carries only SIZE4K.
      - zero
    * - flushed (5)
      - in flight at a datapath flush
-     - zero
-     - zero
+     - zero, or the beats sent before the flush for the packet in the release
+     - zero, or of the last decode for the packet in the release
 
 The backup and TA bits come from the sector's ``fe_done_valid`` and are zero
 for a sector recorded on an overrun run. This holds for every outcome,
@@ -426,7 +426,9 @@ Datapath flush
 
 ``dp_flush`` ends every sector in flight. The packet that the release has
 accepted finishes as flushed in the release, unless its TLAST beat is already
-on ``m_axis``, and its store stays taken until ``rel_done``. Every other sector
+on ``m_axis``, and its store stays taken until ``rel_done``. It keeps every
+status field but the outcome, and its first beat can still be several
+cycles away (interface specification, Datapath flush). Every other sector
 in the queue, runs included, becomes a zero-payload flushed packet and still
 waits for its ``fe_done_valid``. A run keeps the number of its flushed sectors,
 and overruns that join it after the flush leave behind them as overrun packets.
