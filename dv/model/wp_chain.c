@@ -137,7 +137,7 @@ static int systematic_blocks(const wp_code_t *code, int *blocks)
 }
 
 int wp_write_codeword(const wp_code_t *code, const wp_codebook_t *book, int scr_en,
-                      int scr_seed, const unsigned char *u, int d, unsigned char *c_media)
+                      int scr_seed, const unsigned char *u, int d, unsigned char *m_media)
 {
   static unsigned char v[WP_CW_BITS_MAX];
   static unsigned char region[WP_CW_BITS_MAX];
@@ -164,10 +164,13 @@ int wp_write_codeword(const wp_code_t *code, const wp_codebook_t *book, int scr_
   }
 
   /* Lay the region out in media order and add parity */
-  memset(c_media, 0, (size_t)code->nb * WP_Z);
+  memset(m_media, 0, (size_t)code->nb * WP_Z);
   for (b = 0; b < nsys; b++)
-    memcpy(c_media + blocks[b] * WP_Z, region + b * WP_Z, WP_Z);
-  wp_ldpc_encode(code, c_media);
+    memcpy(m_media + blocks[b] * WP_Z, region + b * WP_Z, WP_Z);
+  wp_ldpc_encode(code, m_media);
+
+  /* Invert the parity bits under the pattern */
+  wp_parity_pattern_apply(code, m_media);
   return coded;
 }
 

@@ -161,6 +161,53 @@ int wp_layout_sys_index(int nb, int mb, int pper, int media_bit)
   return media_col[b] * WP_Z + media_bit % WP_Z;
 }
 
+/* Pattern bits q(0) .. q(WP_MB_MAX * WP_Z - 1), filled on first use */
+static unsigned char pattern_bits[WP_MB_MAX * WP_Z];
+static int pattern_ready;
+
+int wp_parity_pattern(int n)
+{
+  if (!pattern_ready) {
+    unsigned int s = 0x7fffu;
+    int i;
+
+    /* Step the 15-bit LFSR, taking bit 14 before each shift */
+    for (i = 0; i < WP_MB_MAX * WP_Z; i++) {
+      unsigned int feedback = ((s >> 14) ^ (s >> 13)) & 1u;
+      pattern_bits[i] = (unsigned char)((s >> 14) & 1u);
+      s = ((s << 1) | feedback) & 0x7fffu;
+    }
+    pattern_ready = 1;
+  }
+  if (n < 0 || n >= WP_MB_MAX * WP_Z)
+    return -1;
+  return pattern_bits[n];
+}
+
+void wp_parity_pattern_media(const wp_code_t *code, unsigned char *p_media)
+{
+  int media_col[WP_NB_MAX], media_kind[WP_NB_MAX];
+  int ksys = code->nb - code->mb, b, r;
+
+  wp_layout(code->nb, code->mb, code->pper, media_col, media_kind);
+  for (b = 0; b < code->nb; b++)
+    for (r = 0; r < WP_Z; r++)
+      p_media[b * WP_Z + r] =
+          media_kind[b] == WP_BLOCK_PARITY
+              ? (unsigned char)wp_parity_pattern((media_col[b] - ksys) * WP_Z + r)
+              : 0;
+}
+
+void wp_parity_pattern_apply(const wp_code_t *code, unsigned char *bits_media)
+{
+  static unsigned char p[WP_CW_BITS_MAX];
+  int k;
+
+  wp_parity_pattern_media(code, p);
+  for (k = 0; k < code->nb * WP_Z; k++)
+    bits_media[k] ^= p[k];
+}
+
 /* Gather column-ordered bits from media order */
 static void media_to_columns(const wp_code_t *code, const unsigned char *media,
                              unsigned char *cols)

@@ -319,15 +319,17 @@ void wp_float_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud,
 {
   static double app[WP_NB_MAX][WP_Z], input[WP_NB_MAX][WP_Z];
   static double msg[WP_EDGE_MAX][WP_Z], t_val[WP_LAYER_EDGE_MAX][WP_Z];
+  static unsigned char flip[WP_CW_BITS_MAX];
   int media_col[WP_NB_MAX], media_kind[WP_NB_MAX];
   int ksys = code->nb - code->mb, iter, b, r;
 
-  /* Load APP, with pad bits as near-certain zeros */
+  /* Load APP, with pad bits as near-certain zeros and patterned parity lanes negated */
   wp_layout(code->nb, code->mb, code->pper, media_col, media_kind);
+  wp_parity_pattern_media(code, flip);
   for (b = 0; b < code->nb; b++) {
     int c = media_col[b];
     for (r = 0; r < WP_Z; r++) {
-      double v = llr_media[b * WP_Z + r];
+      double v = flip[b * WP_Z + r] ? -llr_media[b * WP_Z + r] : llr_media[b * WP_Z + r];
       if (c < ksys && c * WP_Z + r >= coded_bits)
         v = PAD_LLR;
       app[c][r] = input[c][r] = v;
@@ -391,12 +393,13 @@ void wp_float_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud,
       break;
   }
 
-  /* Final pass: extrinsic and hard decisions in media order */
+  /* Final pass: extrinsic of the written bits and codeword decisions in media order */
   for (b = 0; b < code->nb; b++) {
     int c = media_col[b];
     for (r = 0; r < WP_Z; r++) {
       int pad = c < ksys && c * WP_Z + r >= coded_bits;
-      ext_media[b * WP_Z + r] = pad ? PAD_LLR : app[c][r] - input[c][r];
+      double ext = flip[b * WP_Z + r] ? input[c][r] - app[c][r] : app[c][r] - input[c][r];
+      ext_media[b * WP_Z + r] = pad ? PAD_LLR : ext;
       hard_media[b * WP_Z + r] = app[c][r] < 0.0;
     }
   }

@@ -37,16 +37,20 @@ void wp_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud, int stop_af
   static short input[WP_NB_MAX][WP_Z];
   static signed char msg[WP_EDGE_MAX][WP_Z];
   static short t_val[WP_LAYER_EDGE_MAX][WP_Z];
+  static unsigned char flip[WP_CW_BITS_MAX];
   int media_col[WP_NB_MAX], media_kind[WP_NB_MAX];
   int ksys = code->nb - code->mb;
   int limit, iter, b, r;
 
-  /* Load APP, with pad bits as certain zeros */
+  /* Load APP, with pad bits as certain zeros and patterned parity lanes negated */
   wp_layout(code->nb, code->mb, code->pper, media_col, media_kind);
+  wp_parity_pattern_media(code, flip);
   for (b = 0; b < code->nb; b++) {
     int c = media_col[b];
     for (r = 0; r < WP_Z; r++) {
       int v = llr_media[b * WP_Z + r];
+      if (flip[b * WP_Z + r])
+        v = -v;
       if (c < ksys && c * WP_Z + r >= coded_bits)
         v = WP_APP_MAX;
       app[c][r] = (short)v;
@@ -119,13 +123,15 @@ void wp_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud, int stop_af
       break;
   }
 
-  /* Final pass: extrinsic and hard decisions in media order */
+  /* Final pass: extrinsic of the written bits and codeword decisions in media order */
   for (b = 0; b < code->nb; b++) {
     int c = media_col[b];
     for (r = 0; r < WP_Z; r++) {
       int pad = c < ksys && c * WP_Z + r >= coded_bits;
-      ext_media[b * WP_Z + r] =
-          (signed char)(pad ? WP_LLR_MAX : sat(app[c][r] - input[c][r], WP_LLR_MAX));
+      int ext = sat(app[c][r] - input[c][r], WP_LLR_MAX);
+      if (flip[b * WP_Z + r])
+        ext = -ext;
+      ext_media[b * WP_Z + r] = (signed char)(pad ? WP_LLR_MAX : ext);
       hard_media[b * WP_Z + r] = app[c][r] < 0;
     }
   }

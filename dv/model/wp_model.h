@@ -83,6 +83,13 @@ int wp_layout(int nb, int mb, int pper, int *media_col, int *media_kind);
 int wp_layout_sys_index(int nb, int mb, int pper, int media_bit);
 
 /* ---- LDPC ---- */
+/* Parity pattern bit q(n) for n below WP_MB_MAX * WP_Z, else -1 */
+int wp_parity_pattern(int n);
+/* p(k) of every media bit: q of its lane in a parity block, 0 in a systematic block */
+void wp_parity_pattern_media(const wp_code_t *code, unsigned char *p_media);
+/* Flip the media bits with p(k) = 1, turning codeword bits c into written bits m and back */
+void wp_parity_pattern_apply(const wp_code_t *code, unsigned char *bits_media);
+
 
 /* Bit-true layered min-sum decode; stop_after < 0 means no cut */
 void wp_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud, int stop_after,
@@ -109,9 +116,10 @@ int wp_block_encode(const wp_codebook_t *book, const unsigned char *v, int d,
 /* Block-decode into d bits; returns the number of invalid words */
 int wp_block_decode(const wp_codebook_t *book, const unsigned char *coded, int d,
                     unsigned char *v);
-/* Codeword bits c in media order for user bits u (book NULL bypasses the block code) */
+/* Written codeword bits m in media order for user bits u, that is the codeword with the parity
+   pattern applied (book NULL bypasses the block code); returns CODED or -1 */
 int wp_write_codeword(const wp_code_t *code, const wp_codebook_t *book, int scr_en,
-                      int scr_seed, const unsigned char *u, int d, unsigned char *c_media);
+                      int scr_seed, const unsigned char *u, int d, unsigned char *m_media);
 /* Precoder x_k = c_k ^ x_(k-1) starting from x_prev; in place allowed */
 void wp_precode(const unsigned char *c, int n, int x_prev, unsigned char *x);
 /* User bits from decisions in media order; returns the number of invalid words */
@@ -483,9 +491,10 @@ int wp_write_region(const wp_codebook_t *book, int scr_en, int scr_seed,
                     const unsigned char *u, int d, int region_bits, unsigned char *region);
 /* Parity columns solved by elimination over GF(2) from column-ordered systematic bits */
 int wp_write_parity(const wp_code_t *code, const unsigned char *columns, unsigned char *parity);
-/* Codeword in media order from user bits with the elimination encoder; returns CODED or -1 */
+/* Written codeword bits m in media order from user bits with the elimination encoder and the
+   parity pattern; returns CODED or -1 */
 int wp_write_codeword_gf2(const wp_code_t *code, const wp_codebook_t *book, int scr_en,
-                          int scr_seed, const unsigned char *u, int d, unsigned char *c_media);
+                          int scr_seed, const unsigned char *u, int d, unsigned char *m_media);
 /* Unsatisfied check rows of a media-order codeword, summed row by row from the edge list */
 int wp_write_syndrome_rows(const wp_code_t *code, const unsigned char *c_media);
 /* Bound settings of a written sector, indices into the settings array */
@@ -502,9 +511,9 @@ int wp_write_syndrome_rows(const wp_code_t *code, const unsigned char *c_media);
 #define WP_WS_PCOMP1 10
 #define WP_WS_COUNT 11
 
-/* NRZ bits of a written sector and its codeword in media order; returns S or -1 */
+/* NRZ bits of a written sector and its written codeword bits m in media order; returns S or -1 */
 int wp_write_sector_bits(const wp_code_t *code, const wp_codebook_t *book, const int *settings,
-                         const unsigned char *u, unsigned char *w, unsigned char *c_media);
+                         const unsigned char *u, unsigned char *w, unsigned char *m_media);
 /* Precompensation code of every bit of a written sector from the 16-entry table */
 void wp_write_precomp(const unsigned char *w, int s, unsigned int pcomp0, unsigned int pcomp1,
                       unsigned char *codes);
@@ -512,7 +521,8 @@ void wp_write_precomp(const unsigned char *w, int s, unsigned int pcomp0, unsign
 void wp_dpi_write_user(int beat, long long data);
 /* Build the expected written sector with code and codebook handles; returns S or -1 */
 int wp_dpi_write_sector(int code_h, int book_h, const int *settings);
-/* Written bit, precompensation code and codeword bit i of the last built sector, -1 past the end */
+/* Written bit, precompensation code and written codeword bit m(i) of the last built sector, -1
+   past the end */
 int wp_dpi_write_nrz(int i);
 int wp_dpi_write_precomp(int i);
 int wp_dpi_write_codeword_bit(int i);

@@ -157,6 +157,7 @@ static void test_encoder(const char *name, int d, const int *ppers, int n_pper)
     for (i = 0; i < d; i++)
       u[i] = (unsigned char)(next_random() & 1);
     coded = wp_write_codeword(&code, NULL, 1, 0xace1, u, d, c);
+    wp_parity_pattern_apply(&code, c);
     syndrome = wp_ldpc_syndrome(&code, c);
     snprintf(what, sizeof(what), "encoder_%s_pper%d_syndrome", name, ppers[p]);
     check(coded == d && syndrome == 0, what, "CODED %d, %d unsatisfied checks", coded, syndrome);
@@ -175,7 +176,7 @@ static void test_decoder(const char *name, const char *bad_name, int d, int pper
 {
   static wp_code_t code, bad;
   static unsigned char u[WP_D_4K], c[WP_CW_BITS_MAX], hard[WP_CW_BITS_MAX];
-  static unsigned char hard_bad[WP_CW_BITS_MAX];
+  static unsigned char m[WP_CW_BITS_MAX], hard_bad[WP_CW_BITS_MAX];
   static signed char llr[WP_CW_BITS_MAX], ext[WP_CW_BITS_MAX], ext_bad[WP_CW_BITS_MAX];
   wp_ldpc_result_t res, res_bad;
   char what[128];
@@ -191,20 +192,22 @@ static void test_decoder(const char *name, const char *bad_name, int d, int pper
   n = code.nb * WP_Z;
   for (i = 0; i < d; i++)
     u[i] = (unsigned char)(next_random() & 1);
-  coded = wp_write_codeword(&code, NULL, 1, 0, u, d, c);
+  coded = wp_write_codeword(&code, NULL, 1, 0, u, d, m);
+  memcpy(c, m, (size_t)n);
+  wp_parity_pattern_apply(&code, c);
 
   /* Noiseless input converges in one iteration */
   for (i = 0; i < n; i++)
-    llr[i] = (signed char)(c[i] ? -WP_LLR_MAX : WP_LLR_MAX);
+    llr[i] = (signed char)(m[i] ? -WP_LLR_MAX : WP_LLR_MAX);
   wp_ldpc_decode(&code, coded, 8, -1, llr, ext, hard, &res);
   snprintf(what, sizeof(what), "decoder_%s_noiseless", name);
   check(res.converged && res.iters == 1 && res.unsat == 0 && memcmp(hard, c, (size_t)n) == 0,
         what, "%d iterations, %d unsatisfied", res.iters, res.unsat);
   ok = 1;
   for (i = 0; i < n; i++)
-    ok = ok && (c[i] ? ext[i] <= 0 : ext[i] >= 0);
+    ok = ok && (m[i] ? ext[i] <= 0 : ext[i] >= 0);
   snprintf(what, sizeof(what), "decoder_%s_noiseless_extrinsic", name);
-  check(ok, what, "an extrinsic sign disagrees with the codeword");
+  check(ok, what, "an extrinsic sign disagrees with the written bits");
 
   /* Pad positions write +31 extrinsic */
   ok = 1;
@@ -229,14 +232,14 @@ static void test_decoder(const char *name, const char *bad_name, int d, int pper
   for (trial = 0; trial < 3; trial++) {
     errors = 0;
     for (i = 0; i < n; i++) {
-      double v = (c[i] ? -mean : mean) + sigma * next_gaussian();
+      double v = (m[i] ? -mean : mean) + sigma * next_gaussian();
       int q = (int)lrint(v);
       if (q > WP_LLR_MAX)
         q = WP_LLR_MAX;
       if (q < -WP_LLR_MAX)
         q = -WP_LLR_MAX;
       llr[i] = (signed char)q;
-      errors += (q < 0) != c[i];
+      errors += (q < 0) != m[i];
     }
     wp_ldpc_decode(&code, coded, 15, -1, llr, ext, hard, &res);
     wp_ldpc_decode(&bad, coded, 15, -1, llr, ext_bad, hard_bad, &res_bad);
@@ -449,6 +452,7 @@ static void test_mtr_sector(void)
     coded = wp_write_codeword(&code, &book, 1, 0x5a5a, u, WP_D_512, c);
     wp_precode(c, code.nb * WP_Z, 1, x);
     wp_branch_positions(&code, coded, table.len, pos);
+    wp_parity_pattern_apply(&code, c);
     snprintf(what, sizeof(what), "mtr_sector_pper%d_syndrome", ppers[p]);
     check(coded == 5464 && wp_ldpc_syndrome(&code, c) == 0, what, "CODED %d, %d unsatisfied",
           coded, wp_ldpc_syndrome(&code, c));
@@ -1006,6 +1010,7 @@ static void test_float_chain(void)
 {
   static wp_code_t code;
   static unsigned char u[WP_D_512], c[WP_CW_BITS_MAX], x[WP_CW_BITS_MAX], hard[WP_CW_BITS_MAX];
+  static unsigned char codeword[WP_CW_BITS_MAX];
   static char samples[WP_CW_BITS_MAX], erase[WP_CW_BITS_MAX], zero[WP_CW_BITS_MAX];
   static char llr[WP_CW_BITS_MAX], nrz[WP_CW_BITS_MAX], fixed[WP_CW_BITS_MAX];
   static char bits[8000], adc[40000];
@@ -1027,6 +1032,8 @@ static void test_float_chain(void)
   for (i = 0; i < WP_D_512; i++)
     u[i] = (unsigned char)(next_random() & 1);
   coded = wp_write_codeword(&code, NULL, 1, 0x7171, u, WP_D_512, c);
+  memcpy(codeword, c, (size_t)n);
+  wp_parity_pattern_apply(&code, codeword);
   memset(erase, 0, sizeof(erase));
   memset(zero, 0, sizeof(zero));
 
@@ -1034,7 +1041,7 @@ static void test_float_chain(void)
   for (i = 0; i < n; i++)
     llr_real[i] = c[i] ? -20.0 : 20.0;
   wp_float_ldpc_decode(&code, coded, 8, llr_real, ext_real, hard, &res);
-  check(res.converged && res.iters == 1 && memcmp(hard, c, (size_t)n) == 0,
+  check(res.converged && res.iters == 1 && memcmp(hard, codeword, (size_t)n) == 0,
         "float_ldpc_noiseless", "%d iterations, %d unsatisfied", res.iters, res.unsat);
 
   /* Noisy LLRs with about 3% channel errors still decode */
@@ -1044,7 +1051,7 @@ static void test_float_chain(void)
     errors += (llr_real[i] < 0.0) != c[i];
   }
   wp_float_ldpc_decode(&code, coded, 15, llr_real, ext_real, hard, &res);
-  check(res.converged && memcmp(hard, c, (size_t)n) == 0, "float_ldpc_noisy",
+  check(res.converged && memcmp(hard, codeword, (size_t)n) == 0, "float_ldpc_noisy",
         "%d channel errors, %d iterations, %d unsatisfied", errors, res.iters, res.unsat);
 
   /* Noiseless detector input is detected exactly */
@@ -2204,21 +2211,26 @@ static void test_front_end_rules(void)
   front_end_cfg(cfg, code.nb, 0x4e35, 0x9a6d, 40);
 }
 
-/* Second decoder written layer-wide: read every edge, then update every edge */
-static void reference_decode(const wp_code_t *code, int coded, int limit,
+/* Second decoder written layer-wide: read every edge, then update every edge. Without the
+   pattern it decodes the media bits as they are, as the decoder did before the pattern. */
+static void reference_decode(const wp_code_t *code, int coded, int limit, int patterned,
                              const signed char *llr, signed char *ext, unsigned char *hard,
                              int *iters)
 {
   static int app[WP_CW_BITS_MAX], load[WP_CW_BITS_MAX], msg[WP_EDGE_MAX][WP_Z];
   static int q[WP_LAYER_EDGE_MAX][WP_Z], t[WP_LAYER_EDGE_MAX][WP_Z];
+  static unsigned char flip[WP_CW_BITS_MAX];
   int col[WP_NB_MAX], kind[WP_NB_MAX], n = code->nb * WP_Z, ksys = code->nb - code->mb;
   int i, it, e, r;
 
   wp_layout(code->nb, code->mb, code->pper, col, kind);
+  memset(flip, 0, sizeof(flip));
+  if (patterned)
+    wp_parity_pattern_media(code, flip);
   for (i = 0; i < n; i++) {
     int index = col[i / WP_Z] * WP_Z + i % WP_Z;
     int pad = col[i / WP_Z] < ksys && index >= coded;
-    app[index] = load[index] = pad ? 255 : llr[i];
+    app[index] = load[index] = pad ? 255 : (flip[i] ? -llr[i] : llr[i]);
   }
   memset(msg, 0, sizeof(msg));
   for (it = 0; it < limit; it++) {
@@ -2278,7 +2290,8 @@ static void reference_decode(const wp_code_t *code, int coded, int limit,
     int index = col[i / WP_Z] * WP_Z + i % WP_Z;
     int pad = col[i / WP_Z] < ksys && index >= coded;
     int d = app[index] - load[index];
-    ext[i] = (signed char)(pad ? 31 : (d > 31 ? 31 : (d < -31 ? -31 : d)));
+    d = d > 31 ? 31 : (d < -31 ? -31 : d);
+    ext[i] = (signed char)(pad ? 31 : (flip[i] ? -d : d));
     hard[i] = app[index] < 0;
   }
 }
@@ -2310,7 +2323,7 @@ static void test_decoder_reference(void)
       llr[i] = (signed char)(v > 31 ? 31 : (v < -31 ? -31 : v));
     }
     wp_ldpc_decode(&code, coded, 10, trial == 3 ? 3 : -1, llr, ext, hard, &res);
-    reference_decode(&code, coded, trial == 3 ? 3 : 10, llr, ext_ref, hard_ref, &iters);
+    reference_decode(&code, coded, trial == 3 ? 3 : 10, 1, llr, ext_ref, hard_ref, &iters);
     printf("model_selftest: reference trial %d, %d iterations, %d unsatisfied\n", trial,
            res.iters, res.unsat);
     snprintf(what, sizeof(what), "decoder_reference%d", trial);

@@ -214,7 +214,7 @@ int wp_write_parity(const wp_code_t *code, const unsigned char *columns, unsigne
 }
 
 int wp_write_codeword_gf2(const wp_code_t *code, const wp_codebook_t *book, int scr_en,
-                          int scr_seed, const unsigned char *u, int d, unsigned char *c_media)
+                          int scr_seed, const unsigned char *u, int d, unsigned char *m_media)
 {
   static unsigned char region[WP_CW_BITS_MAX];
   static unsigned char columns[WP_CW_BITS_MAX];
@@ -236,9 +236,10 @@ int wp_write_codeword_gf2(const wp_code_t *code, const wp_codebook_t *book, int 
     return -1;
   memcpy(columns + ksys * WP_Z, parity_bits, (size_t)code->mb * WP_Z);
 
-  /* Media order */
+  /* Media order, parity inverted under the pattern */
   for (b = 0; b < code->nb; b++)
-    memcpy(c_media + b * WP_Z, columns + column[b] * WP_Z, WP_Z);
+    memcpy(m_media + b * WP_Z, columns + column[b] * WP_Z, WP_Z);
+  wp_parity_pattern_apply(code, m_media);
   return coded;
 }
 
@@ -272,7 +273,7 @@ int wp_write_syndrome_rows(const wp_code_t *code, const unsigned char *c_media)
 }
 
 int wp_write_sector_bits(const wp_code_t *code, const wp_codebook_t *book, const int *settings,
-                         const unsigned char *u, unsigned char *w, unsigned char *c_media)
+                         const unsigned char *u, unsigned char *w, unsigned char *m_media)
 {
   static const unsigned char pattern[4] = {1, 1, 0, 0};
   wp_code_t bound;
@@ -286,7 +287,7 @@ int wp_write_sector_bits(const wp_code_t *code, const wp_codebook_t *book, const
   memcpy(&bound, code, sizeof(bound));
   bound.pper = settings[WP_WS_PPER];
   if (wp_write_codeword_gf2(&bound, book, settings[WP_WS_SCR_EN], settings[WP_WS_SCR_SEED], u, d,
-                            c_media) < 0)
+                            m_media) < 0)
     return -1;
   n = bound.nb * WP_Z;
 
@@ -303,7 +304,7 @@ int wp_write_sector_bits(const wp_code_t *code, const wp_codebook_t *book, const
   /* Codeword, precoded from bit 0 of the backup mark */
   x = settings[WP_WS_SYNC_BAK] & 1;
   for (i = 0; i < n; i++) {
-    x = settings[WP_WS_PRE_EN] ? (c_media[i] ^ x) & 1 : c_media[i] & 1;
+    x = settings[WP_WS_PRE_EN] ? (m_media[i] ^ x) & 1 : m_media[i] & 1;
     w[k++] = (unsigned char)x;
   }
 
@@ -331,7 +332,7 @@ void wp_write_precomp(const unsigned char *w, int s, unsigned int pcomp0, unsign
 /* Expected write stream for the bench */
 static unsigned char stream_nrz[WP_CW_BITS_MAX + 4096];
 static unsigned char stream_precomp[WP_CW_BITS_MAX + 4096];
-static unsigned char stream_codeword[WP_CW_BITS_MAX];
+static unsigned char stream_media[WP_CW_BITS_MAX];
 static unsigned char stream_user[WP_D_4K];
 static int stream_length;
 
@@ -359,7 +360,7 @@ int wp_dpi_write_sector(int code_h, int book_h, const int *settings)
       return -1;
   }
   stream_length = wp_write_sector_bits(&code, book, settings, stream_user, stream_nrz,
-                                       stream_codeword);
+                                       stream_media);
   if (stream_length < 0) {
     stream_length = 0;
     return -1;
@@ -381,5 +382,5 @@ int wp_dpi_write_precomp(int i)
 
 int wp_dpi_write_codeword_bit(int i)
 {
-  return i >= 0 && i < WP_CW_BITS_MAX ? stream_codeword[i] : -1;
+  return i >= 0 && i < WP_CW_BITS_MAX ? stream_media[i] : -1;
 }

@@ -60,7 +60,7 @@ static void encode_case(const char *dir, const char *code_name, const char *book
   static wp_code_t code;
   static wp_codebook_t book;
   static unsigned char u[WP_D_4K], back[WP_D_4K];
-  static unsigned char c_gf2[WP_CW_BITS_MAX], c_walk[WP_CW_BITS_MAX];
+  static unsigned char m_gf2[WP_CW_BITS_MAX], m_walk[WP_CW_BITS_MAX], c_gf2[WP_CW_BITS_MAX];
   static signed char llr[WP_CW_BITS_MAX], ext[WP_CW_BITS_MAX];
   static unsigned char hard[WP_CW_BITS_MAX];
   const wp_codebook_t *use_book = NULL;
@@ -94,12 +94,16 @@ static void encode_case(const char *dir, const char *code_name, const char *book
       u[i] = (unsigned char)(next_random() & 1);
 
     /* The elimination encoder against the dual-diagonal walk */
-    coded_gf2 = wp_write_codeword_gf2(&code, use_book, 1, 0x1d0f, u, d, c_gf2);
-    coded_walk = wp_write_codeword(&code, use_book, 1, 0x1d0f, u, d, c_walk);
+    coded_gf2 = wp_write_codeword_gf2(&code, use_book, 1, 0x1d0f, u, d, m_gf2);
+    coded_walk = wp_write_codeword(&code, use_book, 1, 0x1d0f, u, d, m_walk);
     snprintf(name, sizeof(name), "write_%s%s_pper%d_encoders_agree", code_name, tag, ppers[p]);
     check(coded_gf2 > 0 && coded_gf2 == coded_walk &&
-              memcmp(c_gf2, c_walk, (size_t)code.nb * WP_Z) == 0,
+              memcmp(m_gf2, m_walk, (size_t)code.nb * WP_Z) == 0,
           name, "CODED %d, or the codewords differ", coded_gf2);
+
+    /* Codeword bits under the written parity */
+    memcpy(c_gf2, m_gf2, (size_t)code.nb * WP_Z);
+    wp_parity_pattern_apply(&code, c_gf2);
 
     /* Zero syndrome by both checkers */
     unsat_model = wp_ldpc_syndrome(&code, c_gf2);
@@ -122,7 +126,7 @@ static void encode_case(const char *dir, const char *code_name, const char *book
 
     /* Noiseless LLRs decode in one local iteration */
     for (i = 0; i < code.nb * WP_Z; i++)
-      llr[i] = (signed char)(c_gf2[i] ? -WP_LLR_MAX : WP_LLR_MAX);
+      llr[i] = (signed char)(m_gf2[i] ? -WP_LLR_MAX : WP_LLR_MAX);
     wp_ldpc_decode(&code, coded_gf2, 5, -1, llr, ext, hard, &res);
     converged = res.converged && res.iters == 1 && memcmp(hard, c_gf2, (size_t)code.nb * WP_Z) == 0;
     snprintf(name, sizeof(name), "write_%s%s_pper%d_decodes", code_name, tag, ppers[p]);

@@ -18,6 +18,7 @@ static wp_code_t codes[BENCH_CODES];
 static int code_count;
 
 static unsigned char codeword[WP_CW_BITS_MAX];
+static unsigned char written[WP_CW_BITS_MAX];
 static signed char llr[WP_CW_BITS_MAX];
 static signed char ext_model[WP_CW_BITS_MAX];
 static unsigned char hard_model[WP_CW_BITS_MAX];
@@ -154,7 +155,8 @@ int tb_code_word(int h, int i)
   return (int)wp_code_edge_word(&codes[h], i);
 }
 
-/* Build a sector: kind 0 zero codeword, 1 random codeword, 2 random LLRs; sigma adds noise */
+/* Build a sector: kind 0 zero codeword, 1 random codeword, 2 random LLRs; sigma adds noise.
+   The LLRs are detector-like LLRs of the written bits, parity inverted under the pattern. */
 int tb_case(int h, int pper, int coded, int kind, double sigma, double scale)
 {
   wp_code_t *code = &codes[h];
@@ -174,6 +176,8 @@ int tb_case(int h, int pper, int coded, int kind, double sigma, double scale)
       return -1;
     }
   }
+  memcpy(written, codeword, sizeof(written));
+  wp_parity_pattern_apply(code, written);
 
   for (i = 0; i < n; i++) {
     double value;
@@ -182,7 +186,7 @@ int tb_case(int h, int pper, int coded, int kind, double sigma, double scale)
       llr[i] = (signed char)((int)(rng_next() % 63) - 31);
       continue;
     }
-    value = (codeword[i] ? -1.0 : 1.0) + sigma * rng_normal();
+    value = (written[i] ? -1.0 : 1.0) + sigma * rng_normal();
     rounded = lround(value * scale);
     if (rounded > WP_LLR_MAX)
       rounded = WP_LLR_MAX;
@@ -193,13 +197,13 @@ int tb_case(int h, int pper, int coded, int kind, double sigma, double scale)
   return 0;
 }
 
-/* Raw bit errors of the input hard decisions against the codeword */
+/* Raw bit errors of the input hard decisions against the written bits */
 int tb_case_errors(int h)
 {
   int n = codes[h].nb * WP_Z, i, errors = 0;
 
   for (i = 0; i < n; i++)
-    errors += (llr[i] < 0) != codeword[i];
+    errors += (llr[i] < 0) != written[i];
   return errors;
 }
 
