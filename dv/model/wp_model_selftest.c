@@ -2334,6 +2334,112 @@ static void test_decoder_reference(void)
   }
 }
 
+/* Decoder input for the media bits of a stream read d bits off, with added noise */
+static void misframe_llr(const unsigned char *stream, int guard, int n, int d,
+                         const double *noise, signed char *llr)
+{
+  int k;
+
+  for (k = 0; k < n; k++) {
+    int v = (int)lrint((stream[guard + k + d] ? -12.0 : 12.0) + noise[k]);
+    llr[k] = (signed char)(v > WP_LLR_MAX ? WP_LLR_MAX : (v < -WP_LLR_MAX ? -WP_LLR_MAX : v));
+  }
+}
+
+/* Read written sectors d bits off. The decoder must never converge on them. The same sector
+   written without the pattern, read as far off and decoded by the reference decoder with the
+   pattern taken out, converges to other data on every offset up to reach bits when noiseless,
+   and on at least noisy_min offsets up to 8 bits with noise. */
+static void test_misframe(const char *name, int d_user, int pper, int reach, int noisy_min)
+{
+  static const int offsets[] = {-385, -384, -383, -8, -7, -6, -5, -4, -3, -2, -1, 0,
+                                1,    2,    3,    4,  5,  6,  7,  8,  383, 384, 385};
+  static wp_code_t code;
+  static unsigned char u[WP_D_4K], m[WP_CW_BITS_MAX], c[WP_CW_BITS_MAX];
+  static unsigned char stream[WP_CW_BITS_MAX + 1024], plain[WP_CW_BITS_MAX + 1024];
+  static unsigned char hard[WP_CW_BITS_MAX];
+  static signed char llr[WP_CW_BITS_MAX], ext[WP_CW_BITS_MAX];
+  static double noise[WP_CW_BITS_MAX];
+  const int guard = 400, lbud = 15, count = (int)(sizeof(offsets) / sizeof(offsets[0]));
+  int with[2] = {0, 0}, without[2] = {0, 0}, other_data[2] = {0, 0}, small[2] = {0, 0};
+  int missed = 0, framed[2] = {0, 0};
+  int n, coded, last_block, noisy, i, iters;
+  char what[128];
+  wp_ldpc_result_t res;
+
+  printf("model_selftest: misframed sectors of %s, PPER %d\n", name, pper);
+  if (load_case_code(&code, name) != 0) {
+    snprintf(what, sizeof(what), "misframe_%s_load", name);
+    check(0, what, "cannot load %s", name);
+    return;
+  }
+  code.pper = pper;
+  n = code.nb * WP_Z;
+
+  /* Draw coded bits, zero at both ends of the block that meets the pad so that a rotated
+     codeword keeps its pad zero, and scramble back to the user bits */
+  last_block = (d_user - 1) / WP_Z * WP_Z;
+  for (i = 0; i < d_user; i++)
+    u[i] = (i < last_block + 8 || i >= d_user - 8) && i >= last_block ? 0
+                                                                     : (unsigned char)(next_random() & 1);
+  wp_scramble(u, d_user, 0x3c3c);
+  coded = wp_write_codeword(&code, NULL, 1, 0x3c3c, u, d_user, m);
+  memcpy(c, m, (size_t)n);
+  wp_parity_pattern_apply(&code, c);
+
+  /* Surround the written codeword, and the codeword itself for the plain stream, with random
+     bits */
+  for (i = 0; i < guard; i++) {
+    stream[i] = (unsigned char)(next_random() & 1);
+    stream[guard + n + i] = (unsigned char)(next_random() & 1);
+  }
+  memcpy(plain, stream, (size_t)(n + 2 * guard));
+  memcpy(stream + guard, m, (size_t)n);
+  memcpy(plain + guard, c, (size_t)n);
+
+  for (noisy = 0; noisy < 2; noisy++) {
+    for (i = 0; i < count; i++) {
+      int d = offsets[i], converged_without;
+
+      /* Decode the written stream, then the plain one without the pattern */
+      for (int k = 0; k < n; k++)
+        noise[k] = noisy ? 3.5 * next_gaussian() : 0.0;
+      misframe_llr(stream, guard, n, d, noise, llr);
+      wp_ldpc_decode(&code, coded, lbud, -1, llr, ext, hard, &res);
+      if (d == 0) {
+        framed[noisy] = res.converged && memcmp(hard, c, (size_t)n) == 0;
+        continue;
+      }
+      with[noisy] += res.converged;
+      misframe_llr(plain, guard, n, d, noise, llr);
+      reference_decode(&code, coded, lbud, 0, llr, ext, hard, &iters);
+      converged_without = wp_ldpc_syndrome(&code, hard) == 0;
+      without[noisy] += converged_without;
+      if (converged_without && memcmp(hard, c, (size_t)n) != 0)
+        other_data[noisy]++;
+      if (converged_without && d >= -8 && d <= 8)
+        small[noisy]++;
+      if (!noisy && !converged_without && d >= -reach && d <= reach)
+        missed++;
+    }
+    printf("model_selftest: %s %s, %d offsets: %d converge with the pattern, %d without it, "
+           "%d of them on other data and %d of 16 within 8 bits\n",
+           name, noisy ? "noisy" : "noiseless", count - 1, with[noisy], without[noisy],
+           other_data[noisy], small[noisy]);
+  }
+
+  snprintf(what, sizeof(what), "misframe_%s_framed", name);
+  check(framed[0] && framed[1], what, "the sector read at its own frame does not decode");
+  snprintf(what, sizeof(what), "misframe_%s_never_converges", name);
+  check(with[0] == 0 && with[1] == 0, what, "%d noiseless and %d noisy misframed sectors converge",
+        with[0], with[1]);
+  snprintf(what, sizeof(what), "misframe_%s_converges_without_pattern", name);
+  check(missed == 0 && small[1] >= noisy_min && other_data[0] == without[0] &&
+            other_data[1] == without[1],
+        what, "%d noiseless offsets up to %d bits do not converge, %d noisy ones converge, or one "
+        "converges on the written data", missed, reach, small[1]);
+}
+
 /* Check the a priori scaling against worked values */
 static void test_apriori(void)
 {
@@ -2562,6 +2668,8 @@ int main(int argc, char **argv)
   /* Write chain (begin) */
   wp_write_selftest(case_dir, &passed, &failed);
   /* Write chain (end) */
+  test_misframe("code_512_nb14", WP_D_512, 4, 8, 12);
+  test_misframe("code_4k", WP_D_4K, 11, 1, 1);
 
   printf("model_selftest: %d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;

@@ -53,6 +53,154 @@ static void test_scrambler_sequence(void)
         "first bits %d differ from the seed", b[0] | b[15] << 1);
 }
 
+/* Parity pattern from the recurrence q(n + 15) = q(n) ^ q(n + 1) of its LFSR */
+#define PATTERN_BITS (WP_MB_MAX * WP_Z)
+
+static unsigned char pattern[PATTERN_BITS];
+
+static void pattern_sequence(void)
+{
+  int n;
+
+  for (n = 0; n < PATTERN_BITS; n++)
+    pattern[n] = n < 15 ? 1 : pattern[n - 15] ^ pattern[n - 14];
+}
+
+/* Check the model's pattern against the recurrence, known bits and block weights */
+static void test_parity_pattern(const char *dir)
+{
+  static const char first[] = "111111111111111000000000000001000000000000011000";
+  static const int weight[WP_MB_MAX] = {133, 169, 180, 184, 207, 174, 186, 200};
+  static unsigned char p_media[WP_CW_BITS_MAX];
+  static wp_code_t code;
+  int media_col[WP_NB_MAX], media_kind[WP_NB_MAX];
+  int n, j, b, r, bad = 0, bad_first = 0, bad_weight = 0, bad_media = 0;
+  char path[512];
+
+  printf("model_selftest: parity pattern\n");
+  pattern_sequence();
+  for (n = 0; n < PATTERN_BITS; n++)
+    bad += wp_parity_pattern(n) != pattern[n];
+  check(bad == 0 && wp_parity_pattern(-1) == -1 && wp_parity_pattern(PATTERN_BITS) == -1,
+        "pattern_sequence", "%d of the pattern bits differ from the recurrence", bad);
+
+  /* Known leading bits and the weight of each parity block */
+  for (n = 0; first[n]; n++)
+    bad_first += wp_parity_pattern(n) != first[n] - '0';
+  check(bad_first == 0, "pattern_first_bits", "%d of the first 48 bits differ", bad_first);
+  for (j = 0; j < WP_MB_MAX; j++) {
+    int ones = 0;
+    for (r = 0; r < WP_Z; r++)
+      ones += wp_parity_pattern(WP_Z * j + r);
+    bad_weight += ones != weight[j];
+  }
+  check(bad_weight == 0, "pattern_block_weights", "%d parity blocks have another weight",
+        bad_weight);
+
+  /* Pattern of each media bit for an interleaved layout */
+  snprintf(path, sizeof(path), "%s/code_512.code", dir);
+  if (wp_code_load(&code, path) != 0) {
+    check(0, "pattern_media_load", "cannot load code_512 (%d)", -1);
+    return;
+  }
+  code.pper = 3;
+  wp_layout(code.nb, code.mb, code.pper, media_col, media_kind);
+  wp_parity_pattern_media(&code, p_media);
+  for (b = 0; b < code.nb; b++)
+    for (r = 0; r < WP_Z; r++) {
+      int want = media_kind[b] == WP_BLOCK_PARITY
+                     ? pattern[WP_Z * (media_col[b] - (code.nb - code.mb)) + r]
+                     : 0;
+      bad_media += p_media[b * WP_Z + r] != want;
+    }
+  check(bad_media == 0, "pattern_media", "%d media bits carry another pattern bit", bad_media);
+}
+
+/* Compare the written bits with the coded region and the parity P of the elimination encoder */
+static void written_parts(const wp_code_t *code, const wp_codebook_t *book, const unsigned char *u,
+                          int d, const unsigned char *m, unsigned char *columns, int pper,
+                          const char *code_name, const char *tag)
+{
+  int media_col[WP_NB_MAX], media_kind[WP_NB_MAX];
+  int ksys = code->nb - code->mb, bad_parity = 0, bad_systematic = 0, flipped = 0, b, r;
+  char name[160];
+
+  /* Codeword by columns: coded region, then parity */
+  if (wp_write_region(book, 1, 0x1d0f, u, d, ksys * WP_Z, columns) < 0 ||
+      wp_write_parity(code, columns, columns + ksys * WP_Z) != 0) {
+    snprintf(name, sizeof(name), "write_%s%s_pper%d_parity_pattern", code_name, tag, pper);
+    check(0, name, "the reference codeword cannot be built (%d)", -1);
+    return;
+  }
+
+  wp_layout(code->nb, code->mb, code->pper, media_col, media_kind);
+  for (b = 0; b < code->nb; b++)
+    for (r = 0; r < WP_Z; r++) {
+      int bit = columns[media_col[b] * WP_Z + r];
+      if (media_kind[b] == WP_BLOCK_PARITY) {
+        int q = pattern[WP_Z * (media_col[b] - ksys) + r];
+        bad_parity += m[b * WP_Z + r] != (bit ^ q);
+        flipped += q;
+      } else {
+        bad_systematic += m[b * WP_Z + r] != bit;
+      }
+    }
+  snprintf(name, sizeof(name), "write_%s%s_pper%d_parity_pattern", code_name, tag, pper);
+  check(bad_parity == 0 && flipped > 0, name, "%d parity bits differ from P xor q", bad_parity);
+  snprintf(name, sizeof(name), "write_%s%s_pper%d_systematic_untouched", code_name, tag, pper);
+  check(bad_systematic == 0, name, "%d systematic bits differ from the coded region",
+        bad_systematic);
+}
+
+/* Write a whole sector, take its codeword bits off the media and decode them */
+static void written_sector(const wp_code_t *code, const wp_codebook_t *book, const unsigned char *u,
+                           int d, int coded, int pre_en, const unsigned char *columns, unsigned char *w,
+                           unsigned char *m, int pper, const char *code_name, const char *tag)
+{
+  static signed char llr[WP_CW_BITS_MAX], ext[WP_CW_BITS_MAX];
+  static unsigned char hard[WP_CW_BITS_MAX], back[WP_D_4K];
+  int media_col[WP_NB_MAX], media_kind[WP_NB_MAX];
+  int settings[WP_WS_COUNT];
+  int n = code->nb * WP_Z, start = 128 + 32 + 16, bad = 0, invalid, s, k;
+  wp_ldpc_result_t res;
+  char name[160];
+
+  memset(settings, 0, sizeof(settings));
+  settings[WP_WS_SIZE4K] = d == WP_D_4K;
+  settings[WP_WS_PPER] = pper;
+  settings[WP_WS_SCR_EN] = 1;
+  settings[WP_WS_SCR_SEED] = 0x1d0f;
+  settings[WP_WS_PRE_EN] = pre_en;
+  settings[WP_WS_PRE_LEN] = 128;
+  settings[WP_WS_SYNC_PRI] = 0xfcb3;
+  settings[WP_WS_SYNC_BAK] = 0xd61f;
+  settings[WP_WS_BAK_OFF] = 32;
+  snprintf(name, sizeof(name), "write_%s%s_pper%d_sector_decodes", code_name, tag, pper);
+  s = wp_write_sector_bits(code, book, settings, u, w, m);
+  if (s < start + n) {
+    check(0, name, "the sector has %d bits", s);
+    return;
+  }
+
+  /* Undo the precoder and give full-strength LLRs of the written bits */
+  for (k = 0; k < n; k++) {
+    int bit = pre_en ? w[start + k] ^ w[start + k - 1] : w[start + k];
+    llr[k] = (signed char)(bit ? -WP_LLR_MAX : WP_LLR_MAX);
+  }
+  res.converged = 0;
+  res.iters = -1;
+  wp_ldpc_decode(code, coded, 5, -1, llr, ext, hard, &res);
+
+  /* Decisions are the codeword by columns in media order, and release gives the data */
+  wp_layout(code->nb, code->mb, code->pper, media_col, media_kind);
+  for (k = 0; k < n; k++)
+    bad += hard[k] != columns[media_col[k / WP_Z] * WP_Z + k % WP_Z];
+  invalid = wp_release_data(code, book, 1, 0x1d0f, 0, hard, d, back);
+  check(res.converged && res.iters == 1 && bad == 0 && invalid == 0 &&
+            memcmp(u, back, (size_t)d) == 0,
+        name, "%d decisions differ from the codeword, or the data differ", bad);
+}
+
 /* Encode random sectors with both encoders, check syndromes and release */
 static void encode_case(const char *dir, const char *code_name, const char *book_name,
                         const char *tag, int d, const int *ppers, int n_pper)
@@ -62,7 +210,8 @@ static void encode_case(const char *dir, const char *code_name, const char *book
   static unsigned char u[WP_D_4K], back[WP_D_4K];
   static unsigned char m_gf2[WP_CW_BITS_MAX], m_walk[WP_CW_BITS_MAX], c_gf2[WP_CW_BITS_MAX];
   static signed char llr[WP_CW_BITS_MAX], ext[WP_CW_BITS_MAX];
-  static unsigned char hard[WP_CW_BITS_MAX];
+  static unsigned char hard[WP_CW_BITS_MAX], columns[WP_CW_BITS_MAX];
+  static unsigned char w[WP_CW_BITS_MAX + 1024], m_sector[WP_CW_BITS_MAX];
   const wp_codebook_t *use_book = NULL;
   char path[512], name[160];
   int p, i;
@@ -131,6 +280,13 @@ static void encode_case(const char *dir, const char *code_name, const char *book
     converged = res.converged && res.iters == 1 && memcmp(hard, c_gf2, (size_t)code.nb * WP_Z) == 0;
     snprintf(name, sizeof(name), "write_%s%s_pper%d_decodes", code_name, tag, ppers[p]);
     check(converged, name, "decoder ran %d iterations or changed bits", res.iters);
+
+    /* Parity bits carry P xor q and systematic bits are written as coded */
+    written_parts(&code, use_book, u, d, m_walk, columns, ppers[p], code_name, tag);
+
+    /* A noiseless written sector, precoded on odd cases, decodes to its data */
+    written_sector(&code, use_book, u, d, coded_gf2, p & 1, columns, w, m_sector, ppers[p],
+                   code_name, tag);
   }
 }
 
@@ -231,6 +387,7 @@ int wp_write_selftest(const char *dir, int *passed, int *failed)
   passed_count = passed;
   failed_count = failed;
   test_scrambler_sequence();
+  test_parity_pattern(dir);
   test_sector_stream(dir);
   test_precomp();
   encode_case(dir, "code_4k", NULL, "", WP_D_4K, ppers_4k, 3);
