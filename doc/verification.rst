@@ -24,18 +24,25 @@ Parts of the model
      - Models
      - Main entries
    * - ``wp_code.c``
-     - Code files, codeword layout (PPER), LDPC encoder from the
-       dual-diagonal parity part, syndrome
-     - ``wp_code_load``, ``wp_layout``, ``wp_ldpc_encode``,
-       ``wp_ldpc_syndrome``, ``wp_dpi_code_open``
+     - Code files, codeword layout (PPER), parity pattern, LDPC encoder from
+       the dual-diagonal parity part, syndrome
+     - ``wp_code_load``, ``wp_layout``, ``wp_parity_pattern_apply``,
+       ``wp_ldpc_encode``, ``wp_ldpc_syndrome``, ``wp_dpi_code_open``
    * - ``wp_ldpc.c``
      - Layered normalized min-sum decoder with the exact arithmetic of the
-       interface specification, detector a priori scaling
+       interface specification, parity pattern on its input and extrinsic
+       output, detector a priori scaling
      - ``wp_ldpc_decode``, ``wp_apriori``, ``wp_dpi_ldpc_decode``
    * - ``wp_chain.c``
      - Scrambler, block code with inverse table and valid flags, write
-       chain to codeword bits, precoder, release chain to user data, TUSER
+       chain to written codeword bits, precoder, release chain to user data,
+       TUSER
      - ``wp_write_codeword``, ``wp_release_data``, ``wp_tuser_lo``
+   * - ``wp_write.c``
+     - Write path: elimination encoder, written sector with its framing and
+       precoder, precompensation codes
+     - ``wp_write_sector_bits``, ``wp_write_precomp``,
+       ``wp_dpi_write_sector``
    * - ``wp_mtr.c``
      - Branch-enable tables, the constraint checker, table positions of a
        sector
@@ -88,6 +95,13 @@ opened once and used by handle:
        input int coded_bits, input int lbud, input int stop_after,
        input byte llr[36864], output byte ext[36864], output byte hard[36864],
        output int iters, output int unsat);
+
+The writers (``wp_write_codeword``, ``wp_write_codeword_gf2`` and
+``wp_write_sector_bits``) give the written bits ``m``, which carry the parity
+pattern of the interface specification. The decoders take detector LLRs of
+``m``, give extrinsic LLRs of ``m`` and hard decisions of the codeword bits
+``c``. ``wp_ldpc_encode`` gives ``c``. To turn ``c`` into ``m`` or back, call
+``wp_parity_pattern_apply``.
 
 ``wp_dpi_code_word(h, i)`` returns the APB word of edge ``i`` for the edge-list
 window, and ``i = -1`` returns the EDGE_PARAM word, so a testbench loads a bank
@@ -382,6 +396,39 @@ revision b55e082.
    * - Total
      - 236
      - 236 passed, 0 failed
+
+The parity pattern added 40 checks, which ``make model-selftest`` passes
+together with the others (281 passed, 0 failed). They add about 6 seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 10 45
+
+   * - Check
+     - Checks
+     - Result
+   * - Pattern against its recurrence ``q(n + 15) = q(n) xor q(n + 1)``,
+       its first 48 bits, the weight of each parity block (133, 169, 180,
+       184, 207, 174, 186, 200) and its place in an interleaved layout
+     - 4
+     - as specified
+   * - Written sectors of the ten write-encoder cases: parity bits against
+       ``P xor q`` from the elimination encoder, systematic bits against the
+       coded region, and the whole written sector (precoded in every other
+       case) taken off the media and decoded
+     - 30
+     - as specified, and every sector decodes in one iteration to its data
+   * - Misframed sectors of ``code_512_nb14`` (PPER 4) and the 4 KiB code
+       (PPER 11), read 1 to 8, 383, 384 and 385 bits early and late,
+       noiseless and with noise of sigma 3.5 on LLRs of magnitude 12, up to
+       15 iterations
+     - 6
+     - none of the 44 decodes of either code converges. The same sector
+       written without the pattern, and decoded by the layer-wide reference
+       decoder with the pattern taken out, converges on other data at
+       16 and 15 of the 16 offsets within 8 bits for ``code_512_nb14`` and
+       at 4 and 2 for the 4 KiB code. Every sector read at its own frame
+       decodes.
 
 Path memory
 ~~~~~~~~~~~
