@@ -91,11 +91,13 @@ void wp_parity_pattern_media(const wp_code_t *code, unsigned char *p_media);
 void wp_parity_pattern_apply(const wp_code_t *code, unsigned char *bits_media);
 
 
-/* Bit-true layered min-sum decode; stop_after < 0 means no cut */
+/* Bit-true layered min-sum decode of LLRs of the written bits, giving their extrinsic LLRs and
+   decisions of the codeword bits; stop_after < 0 means no cut */
 void wp_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud, int stop_after,
                     const signed char *llr_media, signed char *ext_media,
                     unsigned char *hard_media, wp_ldpc_result_t *res);
-/* Parity from the dual-diagonal recursion; bits in media order, parity blocks overwritten */
+/* Parity from the dual-diagonal recursion; bits in media order, parity blocks overwritten with
+   codeword bits, without the pattern */
 void wp_ldpc_encode(const wp_code_t *code, unsigned char *bits_media);
 /* Number of unsatisfied check rows of hard decisions in media order */
 int wp_ldpc_syndrome(const wp_code_t *code, const unsigned char *bits_media);
@@ -404,7 +406,8 @@ double wp_float_apriori(double ext, int sdec);
    real register values; returns seam conflicts */
 int wp_float_det_pass(const int *cfg, const double *ddnp, const double *samples,
                       const char *erase, const double *ext, double *llr_out, char *nrz_out);
-/* Layered normalized min-sum in double precision without saturation */
+/* Layered normalized min-sum in double precision without saturation, with the parity pattern
+   handled as in wp_ldpc_decode */
 void wp_float_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud,
                           const double *llr_media, double *ext_media, unsigned char *hard_media,
                           wp_ldpc_result_t *res);
