@@ -2211,8 +2211,8 @@ static void test_front_end_rules(void)
   front_end_cfg(cfg, code.nb, 0x4e35, 0x9a6d, 40);
 }
 
-/* Second decoder written layer-wide: read every edge, then update every edge. Without the
-   pattern it decodes the media bits as they are, as the decoder did before the pattern. */
+/* Second decoder written layer-wide: read every edge, then update every edge. With patterned
+   clear it decodes the media bits as they are, for sectors written without the pattern. */
 static void reference_decode(const wp_code_t *code, int coded, int limit, int patterned,
                              const signed char *llr, signed char *ext, unsigned char *hard,
                              int *iters)
