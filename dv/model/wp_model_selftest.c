@@ -157,6 +157,7 @@ static void test_encoder(const char *name, int d, const int *ppers, int n_pper)
     for (i = 0; i < d; i++)
       u[i] = (unsigned char)(next_random() & 1);
     coded = wp_write_codeword(&code, NULL, 1, 0xace1, u, d, c);
+    wp_parity_pattern_apply(&code, c);
     syndrome = wp_ldpc_syndrome(&code, c);
     snprintf(what, sizeof(what), "encoder_%s_pper%d_syndrome", name, ppers[p]);
     check(coded == d && syndrome == 0, what, "CODED %d, %d unsatisfied checks", coded, syndrome);
@@ -175,7 +176,7 @@ static void test_decoder(const char *name, const char *bad_name, int d, int pper
 {
   static wp_code_t code, bad;
   static unsigned char u[WP_D_4K], c[WP_CW_BITS_MAX], hard[WP_CW_BITS_MAX];
-  static unsigned char hard_bad[WP_CW_BITS_MAX];
+  static unsigned char m[WP_CW_BITS_MAX], hard_bad[WP_CW_BITS_MAX];
   static signed char llr[WP_CW_BITS_MAX], ext[WP_CW_BITS_MAX], ext_bad[WP_CW_BITS_MAX];
   wp_ldpc_result_t res, res_bad;
   char what[128];
@@ -191,20 +192,22 @@ static void test_decoder(const char *name, const char *bad_name, int d, int pper
   n = code.nb * WP_Z;
   for (i = 0; i < d; i++)
     u[i] = (unsigned char)(next_random() & 1);
-  coded = wp_write_codeword(&code, NULL, 1, 0, u, d, c);
+  coded = wp_write_codeword(&code, NULL, 1, 0, u, d, m);
+  memcpy(c, m, (size_t)n);
+  wp_parity_pattern_apply(&code, c);
 
   /* Noiseless input converges in one iteration */
   for (i = 0; i < n; i++)
-    llr[i] = (signed char)(c[i] ? -WP_LLR_MAX : WP_LLR_MAX);
+    llr[i] = (signed char)(m[i] ? -WP_LLR_MAX : WP_LLR_MAX);
   wp_ldpc_decode(&code, coded, 8, -1, llr, ext, hard, &res);
   snprintf(what, sizeof(what), "decoder_%s_noiseless", name);
   check(res.converged && res.iters == 1 && res.unsat == 0 && memcmp(hard, c, (size_t)n) == 0,
         what, "%d iterations, %d unsatisfied", res.iters, res.unsat);
   ok = 1;
   for (i = 0; i < n; i++)
-    ok = ok && (c[i] ? ext[i] <= 0 : ext[i] >= 0);
+    ok = ok && (m[i] ? ext[i] <= 0 : ext[i] >= 0);
   snprintf(what, sizeof(what), "decoder_%s_noiseless_extrinsic", name);
-  check(ok, what, "an extrinsic sign disagrees with the codeword");
+  check(ok, what, "an extrinsic sign disagrees with the written bits");
 
   /* Pad positions write +31 extrinsic */
   ok = 1;
@@ -229,14 +232,14 @@ static void test_decoder(const char *name, const char *bad_name, int d, int pper
   for (trial = 0; trial < 3; trial++) {
     errors = 0;
     for (i = 0; i < n; i++) {
-      double v = (c[i] ? -mean : mean) + sigma * next_gaussian();
+      double v = (m[i] ? -mean : mean) + sigma * next_gaussian();
       int q = (int)lrint(v);
       if (q > WP_LLR_MAX)
         q = WP_LLR_MAX;
       if (q < -WP_LLR_MAX)
         q = -WP_LLR_MAX;
       llr[i] = (signed char)q;
-      errors += (q < 0) != c[i];
+      errors += (q < 0) != m[i];
     }
     wp_ldpc_decode(&code, coded, 15, -1, llr, ext, hard, &res);
     wp_ldpc_decode(&bad, coded, 15, -1, llr, ext_bad, hard_bad, &res_bad);
@@ -449,6 +452,7 @@ static void test_mtr_sector(void)
     coded = wp_write_codeword(&code, &book, 1, 0x5a5a, u, WP_D_512, c);
     wp_precode(c, code.nb * WP_Z, 1, x);
     wp_branch_positions(&code, coded, table.len, pos);
+    wp_parity_pattern_apply(&code, c);
     snprintf(what, sizeof(what), "mtr_sector_pper%d_syndrome", ppers[p]);
     check(coded == 5464 && wp_ldpc_syndrome(&code, c) == 0, what, "CODED %d, %d unsatisfied",
           coded, wp_ldpc_syndrome(&code, c));
@@ -1006,6 +1010,7 @@ static void test_float_chain(void)
 {
   static wp_code_t code;
   static unsigned char u[WP_D_512], c[WP_CW_BITS_MAX], x[WP_CW_BITS_MAX], hard[WP_CW_BITS_MAX];
+  static unsigned char codeword[WP_CW_BITS_MAX];
   static char samples[WP_CW_BITS_MAX], erase[WP_CW_BITS_MAX], zero[WP_CW_BITS_MAX];
   static char llr[WP_CW_BITS_MAX], nrz[WP_CW_BITS_MAX], fixed[WP_CW_BITS_MAX];
   static char bits[8000], adc[40000];
@@ -1027,6 +1032,8 @@ static void test_float_chain(void)
   for (i = 0; i < WP_D_512; i++)
     u[i] = (unsigned char)(next_random() & 1);
   coded = wp_write_codeword(&code, NULL, 1, 0x7171, u, WP_D_512, c);
+  memcpy(codeword, c, (size_t)n);
+  wp_parity_pattern_apply(&code, codeword);
   memset(erase, 0, sizeof(erase));
   memset(zero, 0, sizeof(zero));
 
@@ -1034,7 +1041,7 @@ static void test_float_chain(void)
   for (i = 0; i < n; i++)
     llr_real[i] = c[i] ? -20.0 : 20.0;
   wp_float_ldpc_decode(&code, coded, 8, llr_real, ext_real, hard, &res);
-  check(res.converged && res.iters == 1 && memcmp(hard, c, (size_t)n) == 0,
+  check(res.converged && res.iters == 1 && memcmp(hard, codeword, (size_t)n) == 0,
         "float_ldpc_noiseless", "%d iterations, %d unsatisfied", res.iters, res.unsat);
 
   /* Noisy LLRs with about 3% channel errors still decode */
@@ -1044,7 +1051,7 @@ static void test_float_chain(void)
     errors += (llr_real[i] < 0.0) != c[i];
   }
   wp_float_ldpc_decode(&code, coded, 15, llr_real, ext_real, hard, &res);
-  check(res.converged && memcmp(hard, c, (size_t)n) == 0, "float_ldpc_noisy",
+  check(res.converged && memcmp(hard, codeword, (size_t)n) == 0, "float_ldpc_noisy",
         "%d channel errors, %d iterations, %d unsatisfied", errors, res.iters, res.unsat);
 
   /* Noiseless detector input is detected exactly */
@@ -2204,21 +2211,26 @@ static void test_front_end_rules(void)
   front_end_cfg(cfg, code.nb, 0x4e35, 0x9a6d, 40);
 }
 
-/* Second decoder written layer-wide: read every edge, then update every edge */
-static void reference_decode(const wp_code_t *code, int coded, int limit,
+/* Second decoder written layer-wide: read every edge, then update every edge. With patterned
+   clear it decodes the media bits as they are, for sectors written without the pattern. */
+static void reference_decode(const wp_code_t *code, int coded, int limit, int patterned,
                              const signed char *llr, signed char *ext, unsigned char *hard,
                              int *iters)
 {
   static int app[WP_CW_BITS_MAX], load[WP_CW_BITS_MAX], msg[WP_EDGE_MAX][WP_Z];
   static int q[WP_LAYER_EDGE_MAX][WP_Z], t[WP_LAYER_EDGE_MAX][WP_Z];
+  static unsigned char flip[WP_CW_BITS_MAX];
   int col[WP_NB_MAX], kind[WP_NB_MAX], n = code->nb * WP_Z, ksys = code->nb - code->mb;
   int i, it, e, r;
 
   wp_layout(code->nb, code->mb, code->pper, col, kind);
+  memset(flip, 0, sizeof(flip));
+  if (patterned)
+    wp_parity_pattern_media(code, flip);
   for (i = 0; i < n; i++) {
     int index = col[i / WP_Z] * WP_Z + i % WP_Z;
     int pad = col[i / WP_Z] < ksys && index >= coded;
-    app[index] = load[index] = pad ? 255 : llr[i];
+    app[index] = load[index] = pad ? 255 : (flip[i] ? -llr[i] : llr[i]);
   }
   memset(msg, 0, sizeof(msg));
   for (it = 0; it < limit; it++) {
@@ -2278,7 +2290,8 @@ static void reference_decode(const wp_code_t *code, int coded, int limit,
     int index = col[i / WP_Z] * WP_Z + i % WP_Z;
     int pad = col[i / WP_Z] < ksys && index >= coded;
     int d = app[index] - load[index];
-    ext[i] = (signed char)(pad ? 31 : (d > 31 ? 31 : (d < -31 ? -31 : d)));
+    d = d > 31 ? 31 : (d < -31 ? -31 : d);
+    ext[i] = (signed char)(pad ? 31 : (flip[i] ? -d : d));
     hard[i] = app[index] < 0;
   }
 }
@@ -2310,7 +2323,7 @@ static void test_decoder_reference(void)
       llr[i] = (signed char)(v > 31 ? 31 : (v < -31 ? -31 : v));
     }
     wp_ldpc_decode(&code, coded, 10, trial == 3 ? 3 : -1, llr, ext, hard, &res);
-    reference_decode(&code, coded, trial == 3 ? 3 : 10, llr, ext_ref, hard_ref, &iters);
+    reference_decode(&code, coded, trial == 3 ? 3 : 10, 1, llr, ext_ref, hard_ref, &iters);
     printf("model_selftest: reference trial %d, %d iterations, %d unsatisfied\n", trial,
            res.iters, res.unsat);
     snprintf(what, sizeof(what), "decoder_reference%d", trial);
@@ -2319,6 +2332,112 @@ static void test_decoder_reference(void)
               res.unsat == wp_ldpc_syndrome(&code, hard_ref),
           what, "%d against %d iterations, or outputs differ", res.iters, iters);
   }
+}
+
+/* Decoder input for the media bits of a stream read d bits off, with added noise */
+static void misframe_llr(const unsigned char *stream, int guard, int n, int d,
+                         const double *noise, signed char *llr)
+{
+  int k;
+
+  for (k = 0; k < n; k++) {
+    int v = (int)lrint((stream[guard + k + d] ? -12.0 : 12.0) + noise[k]);
+    llr[k] = (signed char)(v > WP_LLR_MAX ? WP_LLR_MAX : (v < -WP_LLR_MAX ? -WP_LLR_MAX : v));
+  }
+}
+
+/* Read written sectors d bits off. The decoder must never converge on them. The same sector
+   written without the pattern, read as far off and decoded by the reference decoder with the
+   pattern taken out, converges to other data on every offset up to reach bits when noiseless,
+   and on at least noisy_min offsets up to 8 bits with noise. */
+static void test_misframe(const char *name, int d_user, int pper, int reach, int noisy_min)
+{
+  static const int offsets[] = {-385, -384, -383, -8, -7, -6, -5, -4, -3, -2, -1, 0,
+                                1,    2,    3,    4,  5,  6,  7,  8,  383, 384, 385};
+  static wp_code_t code;
+  static unsigned char u[WP_D_4K], m[WP_CW_BITS_MAX], c[WP_CW_BITS_MAX];
+  static unsigned char stream[WP_CW_BITS_MAX + 1024], plain[WP_CW_BITS_MAX + 1024];
+  static unsigned char hard[WP_CW_BITS_MAX];
+  static signed char llr[WP_CW_BITS_MAX], ext[WP_CW_BITS_MAX];
+  static double noise[WP_CW_BITS_MAX];
+  const int guard = 400, lbud = 15, count = (int)(sizeof(offsets) / sizeof(offsets[0]));
+  int with[2] = {0, 0}, without[2] = {0, 0}, other_data[2] = {0, 0}, small[2] = {0, 0};
+  int missed = 0, framed[2] = {0, 0};
+  int n, coded, last_block, noisy, i, iters;
+  char what[128];
+  wp_ldpc_result_t res;
+
+  printf("model_selftest: misframed sectors of %s, PPER %d\n", name, pper);
+  if (load_case_code(&code, name) != 0) {
+    snprintf(what, sizeof(what), "misframe_%s_load", name);
+    check(0, what, "cannot load %s", name);
+    return;
+  }
+  code.pper = pper;
+  n = code.nb * WP_Z;
+
+  /* Draw coded bits, zero at both ends of the block that meets the pad so that a rotated
+     codeword keeps its pad zero, and scramble back to the user bits */
+  last_block = (d_user - 1) / WP_Z * WP_Z;
+  for (i = 0; i < d_user; i++)
+    u[i] = (i < last_block + 8 || i >= d_user - 8) && i >= last_block ? 0
+                                                                     : (unsigned char)(next_random() & 1);
+  wp_scramble(u, d_user, 0x3c3c);
+  coded = wp_write_codeword(&code, NULL, 1, 0x3c3c, u, d_user, m);
+  memcpy(c, m, (size_t)n);
+  wp_parity_pattern_apply(&code, c);
+
+  /* Surround the written codeword, and the codeword itself for the plain stream, with random
+     bits */
+  for (i = 0; i < guard; i++) {
+    stream[i] = (unsigned char)(next_random() & 1);
+    stream[guard + n + i] = (unsigned char)(next_random() & 1);
+  }
+  memcpy(plain, stream, (size_t)(n + 2 * guard));
+  memcpy(stream + guard, m, (size_t)n);
+  memcpy(plain + guard, c, (size_t)n);
+
+  for (noisy = 0; noisy < 2; noisy++) {
+    for (i = 0; i < count; i++) {
+      int d = offsets[i], converged_without;
+
+      /* Decode the written stream, then the plain one without the pattern */
+      for (int k = 0; k < n; k++)
+        noise[k] = noisy ? 3.5 * next_gaussian() : 0.0;
+      misframe_llr(stream, guard, n, d, noise, llr);
+      wp_ldpc_decode(&code, coded, lbud, -1, llr, ext, hard, &res);
+      if (d == 0) {
+        framed[noisy] = res.converged && memcmp(hard, c, (size_t)n) == 0;
+        continue;
+      }
+      with[noisy] += res.converged;
+      misframe_llr(plain, guard, n, d, noise, llr);
+      reference_decode(&code, coded, lbud, 0, llr, ext, hard, &iters);
+      converged_without = wp_ldpc_syndrome(&code, hard) == 0;
+      without[noisy] += converged_without;
+      if (converged_without && memcmp(hard, c, (size_t)n) != 0)
+        other_data[noisy]++;
+      if (converged_without && d >= -8 && d <= 8)
+        small[noisy]++;
+      if (!noisy && !converged_without && d >= -reach && d <= reach)
+        missed++;
+    }
+    printf("model_selftest: %s %s, %d offsets: %d converge with the pattern, %d without it, "
+           "%d of them on other data and %d of 16 within 8 bits\n",
+           name, noisy ? "noisy" : "noiseless", count - 1, with[noisy], without[noisy],
+           other_data[noisy], small[noisy]);
+  }
+
+  snprintf(what, sizeof(what), "misframe_%s_framed", name);
+  check(framed[0] && framed[1], what, "the sector read at its own frame does not decode");
+  snprintf(what, sizeof(what), "misframe_%s_never_converges", name);
+  check(with[0] == 0 && with[1] == 0, what, "%d noiseless and %d noisy misframed sectors converge",
+        with[0], with[1]);
+  snprintf(what, sizeof(what), "misframe_%s_converges_without_pattern", name);
+  check(missed == 0 && small[1] >= noisy_min && other_data[0] == without[0] &&
+            other_data[1] == without[1],
+        what, "%d noiseless offsets up to %d bits do not converge, %d noisy ones converge, or one "
+        "converges on the written data", missed, reach, small[1]);
 }
 
 /* Check the a priori scaling against worked values */
@@ -2549,6 +2668,8 @@ int main(int argc, char **argv)
   /* Write chain (begin) */
   wp_write_selftest(case_dir, &passed, &failed);
   /* Write chain (end) */
+  test_misframe("code_512_nb14", WP_D_512, 4, 8, 12);
+  test_misframe("code_4k", WP_D_4K, 11, 1, 1);
 
   printf("model_selftest: %d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
