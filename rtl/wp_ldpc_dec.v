@@ -181,6 +181,8 @@ module wp_ldpc_dec (
   wire [COL_W-1:0] layout_col;
   wire [COL_W-1:0] layout_col_next;
   wire [      8:0] layout_pad_from;
+  wire             layout_parity_block;
+  wire [      2:0] layout_parity_index;
 
   wp_ldpc_layout u_layout (
       .clk          (clk),
@@ -193,7 +195,9 @@ module wp_ldpc_dec (
       .coded_bits   (start ? dec_bind[`WP_B_CODED_LSB+:CODED_W] : coded_reg),
       .column       (layout_col),
       .next_column  (layout_col_next),
-      .pad_from     (layout_pad_from)
+      .pad_from     (layout_pad_from),
+      .parity_block (layout_parity_block),
+      .parity_index (layout_parity_index)
   );
 
   // Block requests and responses
@@ -204,6 +208,8 @@ module wp_ldpc_dec (
   reg  [`WP_BLK_LLR_W-1:0] capture_data_reg;
   reg  [        COL_W-1:0] capture_col_reg;
   reg  [              8:0] capture_pad_reg;
+  reg                      capture_parity_reg;
+  reg  [              2:0] capture_parity_index_reg;
   reg  [    `WP_BLK_W-1:0] capture_block_reg;
   wire                     request_accept;
   wire                     final_delivered;
@@ -232,12 +238,37 @@ module wp_ldpc_dec (
     end
   end
 
+  // Negate the parity lanes that the pattern inverted on the media. The
+  // detector LLRs stay within -31..+31, so the negation is exact.
+  wire    [        LANES-1:0] response_mask;
+  reg     [`WP_BLK_LLR_W-1:0] response_input;
+  reg     [        LLR_W-1:0] response_llr;
+  integer                     response_lane;
+
+  wp_ldpc_mask #(
+      .LANES(LANES)
+  ) u_load_mask (
+      .parity(layout_parity_block),
+      .index (layout_parity_index),
+      .mask  (response_mask)
+  );
+
+  always @* begin
+    for (response_lane = 0; response_lane < LANES; response_lane = response_lane + 1) begin
+      response_llr = dld_rsp_data[response_lane*LLR_W+:LLR_W];
+      response_input[response_lane*LLR_W+:LLR_W] = response_mask[response_lane] ?
+          -response_llr : response_llr;
+    end
+  end
+
   always @(posedge clk) begin
     if (dld_rsp_valid) begin
-      capture_data_reg  <= dld_rsp_data;
-      capture_col_reg   <= layout_col;
-      capture_pad_reg   <= layout_pad_from;
-      capture_block_reg <= response_reg;
+      capture_data_reg         <= response_input;
+      capture_col_reg          <= layout_col;
+      capture_pad_reg          <= layout_pad_from;
+      capture_parity_reg       <= layout_parity_block;
+      capture_parity_index_reg <= layout_parity_index;
+      capture_block_reg        <= response_reg;
     end
   end
 
@@ -645,23 +676,25 @@ module wp_ldpc_dec (
       .LANES(LANES),
       .DEPTH(CREDITS)
   ) u_final (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (dp_flush || start),
-      .s_valid    (st_final && capture_valid_reg),
-      .s_block    (capture_block_reg),
-      .s_pad_from (capture_pad_reg),
-      .s_llr      (capture_data_reg),
-      .s_app      (app_rdata),
-      .m_ext_valid(dext_valid),
-      .m_ext_ready(dext_ready),
-      .m_ext_block(dext_block),
-      .m_ext_data (dext_data),
-      .m_dec_valid(ddec_valid),
-      .m_dec_ready(ddec_ready),
-      .m_dec_block(ddec_block),
-      .m_dec_data (ddec_data),
-      .delivered  (final_delivered)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (dp_flush || start),
+      .s_valid       (st_final && capture_valid_reg),
+      .s_block       (capture_block_reg),
+      .s_pad_from    (capture_pad_reg),
+      .s_parity      (capture_parity_reg),
+      .s_parity_index(capture_parity_index_reg),
+      .s_llr         (capture_data_reg),
+      .s_app         (app_rdata),
+      .m_ext_valid   (dext_valid),
+      .m_ext_ready   (dext_ready),
+      .m_ext_block   (dext_block),
+      .m_ext_data    (dext_data),
+      .m_dec_valid   (ddec_valid),
+      .m_dec_ready   (ddec_ready),
+      .m_dec_block   (ddec_block),
+      .m_dec_data    (ddec_data),
+      .delivered     (final_delivered)
   );
 
   assign dext_slot  = slot_reg;

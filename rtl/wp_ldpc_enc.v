@@ -175,6 +175,22 @@ module wp_ldpc_enc (
   wire                prow_hit = layer_reg == {1'b0, prow_reg};
   wire [       Z-1:0] chain_next = buf_rdata ^ prev_reg ^ (prow_hit ? p0_reg : {Z{1'b0}});
 
+  // Apply the parity pattern to the final parity writes only, because the
+  // chain reads the layer sums back and works on the plain parity
+  wire                pattern_write = state_reg == ST_FIRST || state_reg == ST_CHAIN_WRITE ||
+      state_reg == ST_LAST;
+  wire [         2:0] pattern_index = (state_reg == ST_FIRST) ? 3'd0 :
+      (state_reg == ST_LAST) ? mb_last[2:0] : layer_reg[2:0];
+  wire [       Z-1:0] pattern_mask;
+
+  wp_ldpc_mask #(
+      .LANES(Z)
+  ) u_pattern (
+      .parity(pattern_write),
+      .index (pattern_index),
+      .mask  (pattern_mask)
+  );
+
   // Buffer port
   reg                 port_en;
   reg                 port_we;
@@ -201,7 +217,7 @@ module wp_ldpc_enc (
       port_en    = 1'b1;
       port_we    = 1'b1;
       port_addr  = nsys_reg;
-      port_wdata = p0_reg;
+      port_wdata = p0_reg ^ pattern_mask;
     end else if (state_reg == ST_CHAIN_READ) begin
       port_en   = 1'b1;
       port_addr = nsys_reg + {3'd0, layer_reg};
@@ -209,12 +225,12 @@ module wp_ldpc_enc (
       port_en    = 1'b1;
       port_we    = 1'b1;
       port_addr  = nsys_reg + {3'd0, layer_reg};
-      port_wdata = prev_reg;
+      port_wdata = prev_reg ^ pattern_mask;
     end else if (state_reg == ST_LAST) begin
       port_en    = 1'b1;
       port_we    = 1'b1;
       port_addr  = nsys_reg + {3'd0, mb_last};
-      port_wdata = prev_reg;
+      port_wdata = prev_reg ^ pattern_mask;
     end
   end
 

@@ -11,6 +11,8 @@ module wp_ldpc_final #(
     input  wire                       s_valid,
     input  wire [      `WP_BLK_W-1:0] s_block,
     input  wire [                8:0] s_pad_from,
+    input  wire                       s_parity,
+    input  wire [                2:0] s_parity_index,
     input  wire [LANES*`WP_LLR_W-1:0] s_llr,
     input  wire [LANES*`WP_APP_W-1:0] s_app,
     output wire                       m_ext_valid,
@@ -38,21 +40,42 @@ module wp_ldpc_final #(
   localparam integer LAST = DEPTH - 1;
   localparam [PTR_W-1:0] LAST_ENTRY = LAST[PTR_W-1:0];
 
+  // Lanes that the load inverted
+  wire [LANES-1:0] inverted;
+
+  wp_ldpc_mask #(
+      .LANES(LANES)
+  ) u_mask (
+      .parity(s_parity),
+      .index (s_parity_index),
+      .mask  (inverted)
+  );
+
   // Extrinsic and hard decision of each lane
   reg        [EXT_W-1:0] ext_word;
   reg        [LANES-1:0] hard_word;
 
   reg signed [APP_W-1:0] lane_app;
   reg signed [LLR_W-1:0] lane_llr;
+  reg signed [  APP_W:0] lane_app_wide;
+  reg signed [  APP_W:0] lane_llr_wide;
+  reg signed [  APP_W:0] lane_minuend;
+  reg signed [  APP_W:0] lane_subtrahend;
   reg signed [  APP_W:0] lane_difference;
   integer                lane;
 
+  // An inverted lane swaps the operands and forms LLR - APP, the negated
+  // difference. Saturation is symmetric, so the extrinsic comes out negated
+  // without a second negation behind the subtractor.
   always @* begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       lane_app = s_app[lane*APP_W+:APP_W];
       lane_llr = s_llr[lane*LLR_W+:LLR_W];
-      lane_difference = {lane_app[APP_W-1], lane_app} -
-          {{(APP_W + 1 - LLR_W) {lane_llr[LLR_W-1]}}, lane_llr};
+      lane_app_wide = {lane_app[APP_W-1], lane_app};
+      lane_llr_wide = {{(APP_W + 1 - LLR_W) {lane_llr[LLR_W-1]}}, lane_llr};
+      lane_minuend = inverted[lane] ? lane_llr_wide : lane_app_wide;
+      lane_subtrahend = inverted[lane] ? lane_app_wide : lane_llr_wide;
+      lane_difference = lane_minuend - lane_subtrahend;
       if (lane >= s_pad_from || lane_difference > EXT_HIGH) ext_word[lane*LLR_W+:LLR_W] = LLR_HIGH;
       else if (lane_difference < EXT_LOW) ext_word[lane*LLR_W+:LLR_W] = LLR_LOW;
       else ext_word[lane*LLR_W+:LLR_W] = lane_difference[LLR_W-1:0];

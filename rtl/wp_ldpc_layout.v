@@ -12,7 +12,9 @@ module wp_ldpc_layout (
     input  wire [ `WP_B_CODED_W-1:0] coded_bits,
     output wire [`WP_EDGE_COL_W-1:0] column,
     output wire [`WP_EDGE_COL_W-1:0] next_column,
-    output wire [               8:0] pad_from
+    output wire [               8:0] pad_from,
+    output wire                      parity_block,
+    output wire [               2:0] parity_index
 );
 
   localparam integer NB_W = `WP_NB_W;
@@ -62,6 +64,8 @@ module wp_ldpc_layout (
   assign is_parity = parity_here(systematic_reg, parity_reg, since_parity_reg);
   assign column = column_of(systematic_reg, parity_reg, since_parity_reg);
   assign next_column = column_of(systematic_next, parity_next, since_parity_next);
+  assign parity_block = is_parity;
+  assign parity_index = parity_reg[2:0];
 
   // Pad starts where the coded bits of the systematic region run out
   assign remaining_none = remaining_reg[REM_W-1] || (remaining_reg == {REM_W{1'b0}});

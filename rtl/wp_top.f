@@ -48,6 +48,8 @@ rtl/wp_det.v
 rtl/wp_ldpc_rotate_stage.v
 rtl/wp_ldpc_rotate.v
 rtl/wp_ldpc_edges.v
+rtl/wp_ldpc_pattern.v
+rtl/wp_ldpc_mask.v
 rtl/wp_ldpc_layout.v
 rtl/wp_ldpc_read.v
 rtl/wp_ldpc_write.v

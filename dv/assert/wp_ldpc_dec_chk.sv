@@ -14,6 +14,7 @@ module wp_ldpc_dec_chk (
     input logic [   `WP_SLOT_W-1:0] dld_slot,
     input logic [    `WP_BLK_W-1:0] dld_block,
     input logic                     dld_rsp_valid,
+    input logic [`WP_BLK_LLR_W-1:0] dld_rsp_data,
     input logic                     dext_valid,
     input logic                     dext_ready,
     input logic [   `WP_SLOT_W-1:0] dext_slot,
@@ -235,6 +236,18 @@ module wp_ldpc_dec_chk (
   assert property (dld_rsp_valid |-> outstanding > 0 || (dld_valid && dld_ready))
   else $error("wp_ldpc_dec: load response with no request in flight");
 
+  // The load negates parity lanes, which is exact only within -31..+31
+  function automatic bit llr_in_range(logic [`WP_BLK_LLR_W-1:0] data);
+    for (int lane = 0; lane < `WP_Z; lane++) begin
+      if (data[lane*`WP_LLR_W+:`WP_LLR_W] == 6'h20) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_load_range :
+  assert property (dld_rsp_valid |-> llr_in_range(dld_rsp_data))
+  else $error("wp_ldpc_dec: load response holds the LLR -32");
+
   // APP memory never reads and writes one column in one cycle
   a_app_collision :
   assert property (!(app_ren && app_wen && app_raddr == app_waddr))
@@ -385,6 +398,7 @@ bind wp_ldpc_dec wp_ldpc_dec_chk u_wp_ldpc_dec_chk (
     .dld_slot       (dld_slot),
     .dld_block      (dld_block),
     .dld_rsp_valid  (dld_rsp_valid),
+    .dld_rsp_data   (dld_rsp_data),
     .dext_valid     (dext_valid),
     .dext_ready     (dext_ready),
     .dext_slot      (dext_slot),

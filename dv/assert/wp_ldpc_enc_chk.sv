@@ -14,7 +14,8 @@ module wp_ldpc_enc_chk (
     input logic [ `WP_NB_W-1:0] nsys_reg,
     input logic [ `WP_MB_W-1:0] mb_reg,
     input logic                 sum_write,
-    input logic                 sum_read
+    input logic                 sum_read,
+    input logic                 pattern_write
 );
 
   localparam int BUSY_LIMIT = 2000;
@@ -39,6 +40,10 @@ module wp_ldpc_enc_chk (
   a_port_single :
   assert property (@(posedge clk) disable iff (!rst_n) !(sum_write && sum_read));
 
+  // The chain reads the layer sums back, so they are written without the pattern
+  a_sum_plain :
+  assert property (@(posedge clk) disable iff (!rst_n) sum_write |-> !pattern_write);
+
   // A sector is encoded within a bounded time
   int busy_cycles;
 
@@ -53,3 +58,11 @@ module wp_ldpc_enc_chk (
 endmodule
 
 bind wp_ldpc_enc wp_ldpc_enc_chk u_wp_ldpc_enc_chk (.*);
+
+bind wp_ldpc_enc wp_ldpc_mask_chk u_wp_ldpc_enc_mask_chk (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .parity(pattern_write),
+    .index (pattern_index),
+    .mask  (pattern_mask)
+);

@@ -16,6 +16,7 @@ dv/assert/wp_det_path.c
 dv/assert/wp_sova_chk.sv
 dv/assert/wp_ldpc_dec_chk.sv
 dv/assert/wp_ldpc_dec_order_chk.sv
+dv/assert/wp_ldpc_mask_chk.sv
 dv/assert/wp_release_chk.sv
 dv/assert/wp_ctrl_chk.sv
 dv/assert/wp_wenc_chk.sv
