@@ -3,7 +3,7 @@
 
 module wp_ldpc_pattern (
     input  wire [  2:0] index,
-    output reg  [383:0] row
+    output wire [383:0] row
 );
 
   localparam [383:0] ROW_0 = {
@@ -39,17 +39,8 @@ module wp_ldpc_pattern (
     192'h5874df4ed4e93163bc85ae0d97edca92e63977a34a7b18a4
   };
 
-  always @(*) begin
-    case (index)
-      3'd0: row = ROW_0;
-      3'd1: row = ROW_1;
-      3'd2: row = ROW_2;
-      3'd3: row = ROW_3;
-      3'd4: row = ROW_4;
-      3'd5: row = ROW_5;
-      3'd6: row = ROW_6;
-      3'd7: row = ROW_7;
-    endcase
-  end
+  wire [3071:0] rows = {ROW_7, ROW_6, ROW_5, ROW_4, ROW_3, ROW_2, ROW_1, ROW_0};
+
+  assign row = rows[index*384+:384];
 
 endmodule

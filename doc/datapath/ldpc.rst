@@ -38,7 +38,12 @@ to the APP memory while the next layer is being read.
      - Barrel rotation by 0 to 383 lanes in three registered stages of three
        levels each.
    * - ``wp_ldpc_layout``
-     - Media block to column mapping and pad position, stepped once per block.
+     - Media block to column mapping, pad position and parity index, stepped
+       once per block.
+   * - ``wp_ldpc_mask``, ``wp_ldpc_pattern``
+     - Lanes of a parity block that the parity pattern inverts, from the
+       pattern table that ``rtl/gen/gen_parity_pattern.py`` generates. The
+       encoder uses the same mask.
    * - ``wp_ldpc_final``
      - Extrinsic and hard decision of a block and the six-entry output queue.
    * - ``wp_ldpc_popcount``
@@ -133,6 +138,14 @@ its delivery, so a response never finds the output queue full. The pass moves
 one block per cycle when each load response arrives at most three cycles after
 its request was taken, which is the latency of the sector buffer. With a
 longer latency ``L`` it moves six blocks every ``L + 3`` cycles.
+
+The parity pattern costs no cycle in either pass. ``wp_ldpc_layout`` gives the
+parity index of the block that the next response belongs to, and the decoder
+negates the patterned lanes of the response before its capture register. The
+captured LLRs are therefore the decoder's input LLRs in both passes. In the
+patterned lanes the final pass swaps the operands of its subtractor and forms
+``sat6(input - APP)``, which equals ``-sat6(APP - input)`` because the
+saturation is symmetric.
 
 A flush ends the loads in flight with the decode. The decoder ignores a load
 response that arrives in the ``dp_flush`` cycle, and no response may arrive
@@ -414,7 +427,10 @@ the edge-list rules from the issued edges, checks that no issued edge lies
 beyond the entry last written to its bank on the table bus, and checks the
 report of an edge-list error. It also asserts that the registered control
 copies of the APP, sign, message and write-back buffer macros agree, because
-the simulation model of the RAM wrapper uses only the first copy. The bench
+the simulation model of the RAM wrapper uses only the first copy, and that no
+load response holds the LLR -32, whose negation would overflow. The checker
+``wp_ldpc_mask_chk`` rebuilds the parity pattern from its LFSR and compares
+the mask of the load, of the final pass and of the encoder with it. The bench
 also writes the other tables during a decode and checks that the edge lists
 are unchanged.
 

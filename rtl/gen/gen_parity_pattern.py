@@ -40,7 +40,7 @@ def verilog(rows, command):
     lines.append("")
     lines.append("module wp_ldpc_pattern (")
     lines.append("    input  wire [  2:0] index,")
-    lines.append("    output reg  [%d:0] row" % (Z - 1))
+    lines.append("    output wire [%d:0] row" % (Z - 1))
     lines.append(");")
     lines.append("")
     half = Z // 2
@@ -51,12 +51,10 @@ def verilog(rows, command):
         lines.append("    %d'h%0*x" % (half, half // 4, value & ((1 << half) - 1)))
         lines.append("  };")
     lines.append("")
-    lines.append("  always @(*) begin")
-    lines.append("    case (index)")
-    for j in range(len(rows)):
-        lines.append("      3'd%d: row = ROW_%d;" % (j, j))
-    lines.append("    endcase")
-    lines.append("  end")
+    names = ", ".join("ROW_%d" % j for j in reversed(range(len(rows))))
+    lines.append("  wire [%d:0] rows = {%s};" % (len(rows) * Z - 1, names))
+    lines.append("")
+    lines.append("  assign row = rows[index*%d+:%d];" % (Z, Z))
     lines.append("")
     lines.append("endmodule")
     return "\n".join(lines) + "\n"
