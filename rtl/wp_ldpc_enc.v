@@ -146,7 +146,8 @@ module wp_ldpc_enc (
   reg  [               Z-1:0] lambda0_reg;
   reg                         done_reg;
 
-  wire                        sum_read = state_reg == ST_SUM && e1_valid_reg && e1_sys;
+  wire                        sum_fetch = state_reg == ST_SUM && e1_valid_reg;
+  wire                        sum_read = sum_fetch && e1_sys;
   wire                        seed_issue = state_reg == ST_SEED && seed_count_reg == 2'd0;
   wire [               Z-1:0] rot_out;
 
@@ -191,7 +192,9 @@ module wp_ldpc_enc (
       .mask  (pattern_mask)
   );
 
-  // Buffer port
+  // Buffer port. The edge entry drives the address before its column is known
+  // to be systematic, and the compare gates only the enable, because the
+  // address leaves the unit late in the cycle.
   reg                 port_en;
   reg                 port_we;
   reg [`WP_BLK_W-1:0] port_addr;
@@ -207,8 +210,8 @@ module wp_ldpc_enc (
       port_we    = 1'b1;
       port_addr  = nsys_reg + {3'd0, layer_reg};
       port_wdata = layer_sum;
-    end else if (sum_read) begin
-      port_en   = 1'b1;
+    end else if (sum_fetch) begin
+      port_en   = e1_sys;
       port_addr = e1_col;
     end else if (seed_issue) begin
       port_en   = 1'b1;
