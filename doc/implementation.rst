@@ -417,6 +417,24 @@ as defined above, so it differs from unit to unit (for example 43a6b56 for
      - 583
      - 1,237
      - ``dwr_ready[0]`` from its flop against its 450 ps split
+   * - ``wp_ldpc_dec``
+     - 490,061
+     - 112,818
+     - 368.0
+     - 0.0
+     - 937
+     - 3,151
+     - ``dec_start_valid`` to ``u_edges.addr_reg[6]``, 17 cells. Register
+       to register 587.7 ps, from the APP read to the final-pass queue
+   * - ``wp_ldpc_enc``
+     - 23,248
+     - 5,232
+     - 15.5
+     - 0.0
+     - 28
+     - 163
+     - ``state_reg[2]`` to ``enc_busy`` against its 250 ps split, 4 cells
+       behind the flop. Register to register 1,005.4 ps
 
 These five units were synthesized again after the changes of this revision
 (the front-end settings held from the read gate edge and the bank use of a
@@ -427,6 +445,21 @@ flush), one after the other on a machine shared with a layout and the test
 builds. The run time is synthesis and timing together. Every one meets the
 clock. The linked core of ``make sta-core`` was not timed again with their
 netlists.
+
+``wp_ldpc_dec`` and ``wp_ldpc_enc`` were synthesized again after the parity
+pattern was added, with ``make synth SYNTH_UNITS="wp_ldpc_enc wp_ldpc_dec"``,
+and both meet the clock. ``summary.txt`` gives revision 2ca6cf8 for the
+encoder and 21770c8 for the decoder, whose top file has not changed since.
+The decoder netlist was made from revision b0b477b, which differs from 2ca6cf8
+in the encoder alone. The pattern adds about 29,800 cells to the decoder for
+the negation of the load responses, the swapped subtractor operands of the
+final pass and the two copies of the mask. The load path from
+``dld_rsp_data`` to the capture register is not among the 200 worst
+endpoints, so it has at least 593.5 ps of slack. The worst path of the
+decoder does not pass through the pattern logic. In the encoder the buffer
+address no longer waits for the systematic column compare. That path missed
+its 650 ps split by 31.1 ps in one synthesis of the pattern change, and the
+compare now drives only ``buf_en``, which has 44.3 ps of slack.
 
 Area is the cell area from Yosys, with flops mapped to ``DFFHQx4_ASAP7_75t_R``
 and macros at their Liberty area. A register name in the worst path column is

@@ -61,7 +61,7 @@ proc wp_split {arrival driver driver_ports receivers} {
 wp_split 150 wp_ctrl dp_flush {wp_sched dp_flush wp_det dp_flush wp_wenc dp_flush}
 # job_slot comes from a flop (111 ps) and reaches job_ready in wp_det
 wp_split 150 wp_sched job_slot {wp_det job_slot}
-# enc_busy is a flop behind one gate (229 ps) and reaches enc_start in wp_wenc
+# enc_busy is a state flop behind its buffer and decode (235 ps) and reaches enc_start in wp_wenc
 wp_split 250 wp_ldpc_enc enc_busy {wp_wenc enc_busy}
 # out_busy is a flop behind two gates (221 ps) and reaches out_start in wp_wenc
 wp_split 250 wp_wout out_busy {wp_wenc out_busy}
