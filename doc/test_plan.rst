@@ -1139,9 +1139,12 @@ Every written sector is checked for the following.
   for bit. The model computes the parity by Gaussian elimination over GF(2) on
   the expanded parity part, not by the dual-diagonal recursion, and its
   self-test compares the two.
-* The codeword taken from the written stream (precoder undone) has zero
-  syndrome. The bench computes H·c itself from the edge list in the code file
-  that was loaded and from the layout rule, independently of both encoders.
+* The codeword taken from the written stream (precoder undone, then the
+  parity pattern taken off the parity blocks) has zero syndrome. The bench
+  computes H·c itself from the edge list in the code file that was loaded,
+  from the layout rule and from its own generator of the parity pattern,
+  independently of both encoders. The same bits with the pattern left on
+  must fail some checks, which shows that the written parity carries it.
 * No pull in the gate finds ``wphy_valid`` low, ``wphy_valid`` is low in
   every cycle the gate stays high after the last group, and ``wphy_nrz`` and
   ``wphy_precomp`` are zero while ``wphy_valid`` is low.

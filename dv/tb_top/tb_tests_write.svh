@@ -363,14 +363,27 @@ function automatic void wr_compare(wr_sector ws);
         ws.name, ws.idle_nonzero));
 endfunction
 
-// Unsatisfied checks of the written codeword, from the loaded base matrix
-function automatic int wr_syndrome(wr_sector ws);
+// Parity pattern q(0) .. q(n - 1), from a 15-bit LFSR loaded with all ones that shifts left,
+// puts out bit 14 and takes in bit 14 xor bit 13
+function automatic void wr_parity_pattern(int n, ref bit q[]);
+  logic [14:0] state = 15'h7FFF;
+  q = new[n];
+  for (int i = 0; i < n; i++) begin
+    q[i] = state[14];
+    state = {state[13:0], state[14] ^ state[13]};
+  end
+endfunction
+
+// Unsatisfied checks of the written codeword, from the loaded base matrix, with or without the
+// parity pattern taken off the parity columns
+function automatic int wr_syndrome(wr_sector ws, bit remove_pattern = 1);
   tb_zone zone = ws.wz.zone;
   tb_code code = wr_codes[zone.ebank];
   int start = ws.wz.codeword_start();
   int systematic = code.nb - code.mb;
   int column[] = new[code.nb];
   bit bits[] = new[code.nb * `WP_Z];
+  bit pattern[];
   bit parity[`WP_Z];
   int placed_sys = 0;
   int placed_par = 0;
@@ -392,7 +405,7 @@ function automatic int wr_syndrome(wr_sector ws);
     end
   end
 
-  // Codeword bits by column, undoing the precoder
+  // Media codeword bits by column, undoing the precoder
   if (ws.seen_w.size() < start + code.nb * `WP_Z) return -1;
   previous = ws.seen_w[start-1];
   for (int k = 0; k < code.nb * `WP_Z; k++) begin
@@ -400,6 +413,12 @@ function automatic int wr_syndrome(wr_sector ws);
     bit c = zone.pre_en ? (x ^ previous) : x;
     previous = x;
     bits[column[k/`WP_Z]*`WP_Z+k%`WP_Z] = c;
+  end
+
+  // Take the pattern off bit r of parity column K + j, which carries q(384 j + r)
+  if (remove_pattern) begin
+    wr_parity_pattern(code.mb * `WP_Z, pattern);
+    foreach (pattern[n]) bits[systematic*`WP_Z+n] ^= pattern[n];
   end
 
   // Sum each check row over the layer's circulants
@@ -417,10 +436,17 @@ function automatic int wr_syndrome(wr_sector ws);
   return unsat;
 endfunction
 
+// The written codeword has zero syndrome once the parity pattern is taken off, and its parity
+// blocks as written carry the pattern, so the same bits taken as they are fail some checks
 function automatic void wr_check_syndrome(wr_sector ws);
-  int unsat = wr_syndrome(ws);
-  check(unsat == 0, $sformatf("%s written codeword has zero syndrome (%0d unsatisfied)", ws.name,
-                              unsat));
+  int unsat = wr_syndrome(ws, 1);
+  int raw = wr_syndrome(ws, 0);
+  check(unsat == 0, $sformatf(
+        "%s written codeword has zero syndrome without the parity pattern (%0d unsatisfied)",
+        ws.name, unsat));
+  check(raw > 0, $sformatf(
+        "%s written parity carries the parity pattern (%0d checks unsatisfied as written)",
+        ws.name, raw));
 endfunction
 
 // Put the written stream on the track and expect its data back through the read path
