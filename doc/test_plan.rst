@@ -32,9 +32,9 @@ failed while it ran.
        generator and raises one read gate per sector, with at least 32 low
        cycles between gates. Sectors are built by the model (scrambler,
        optional block code, LDPC parity, preamble, marks, precoder). Tests can
-       damage mark or codeword bits, write the primary mark late, pin coded
-       bits through the user data, add white noise, drop a gate early or add
-       a thermal asperity.
+       damage mark or codeword bits, write the primary mark late or as
+       preamble, write the backup mark late, pin coded bits through the user
+       data, add white noise, drop a gate early or add a thermal asperity.
    * - Front-end model
      - The model's cycle-accurate front end runs in lockstep with the device,
        on the same ADC words and gate, and is given each sector's settings
@@ -291,9 +291,10 @@ selected names, one ``TESTLIST name`` line each, without running them.
        data of the first give every systematic block a first coded bit of 0
        and every parity block a first bit of 1. The other four carry random
        data whose last coded bit and the first bit of its block are 0. Read
-       one bit late, each of these codewords is the written one rotated
-       inside every block with at most one wrong bit per block, which the
-       decoder accepts. Each late sector must leave as no sync with the
+       one bit late, each of these codewords differs from the written one
+       rotated inside every block in at most one bit per systematic block,
+       and in about half of its parity bits because of the parity pattern.
+       Each late sector must leave as no sync with the
        NOSYNC interrupt, the clean sectors before and after them must return
        their data exactly, and every packet reported good must carry the
        written data.
@@ -312,6 +313,35 @@ selected names, one ``TESTLIST name`` line each, without running them.
        sector must leave as no sync.
      -
      - all
+   * - ``misframe_backup_late``
+     - The EEPR4 zone file at 2.2 Gb/s on the 14-block code (NB 14, MB 3),
+       with the scrambler on, no block code, no precoder, PRE_LEN 128,
+       SYNC_TOL 2, SYNC_WIN 125, BAK_OFF 40 and the marks F9D3 and 3754, on
+       its noiseless channel with white noise of 0.3 ADC steps added over
+       every sector, one sector per gate. Eight sectors have their primary
+       mark written as preamble and their backup mark one bit late, so that
+       the last mark bit takes the place of codeword bit 0. Four carry data
+       whose first coded bit of every systematic block is 0, and four carry
+       random data. Every late sector must leave as not converged or no sync,
+       never good, and a clean sector before and after them must return its
+       data exactly. Every packet reported good must carry the written data.
+       The test prints for each sector which mark hit where, the offset at
+       which the codeword was framed, the outcome and the flags, and for a
+       good packet with other data how its decided codeword relates to the
+       written one.
+     -
+     - CI
+   * - ``misframe_primary_late3``
+     - The zone, channel and noise of ``misframe_backup_late``. Four sectors
+       have their primary mark written three bits late, over the first three
+       gap bits, with the gap, the backup mark and the codeword in place, and
+       carry data whose first three coded bits of every systematic block are
+       0. The backup mark fits best outside the positions that the framer
+       compares after a primary hit. Every late sector must leave as not
+       converged or no sync, never good, and the checks and prints are those
+       of ``misframe_backup_late``.
+     -
+     - CI
    * - ``gate_drop``
      - The gate falls in the middle of a codeword, the sector leaves
        truncated, and the next one decodes.

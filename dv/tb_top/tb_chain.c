@@ -33,6 +33,14 @@ static unsigned char c_media[WP_CW_BITS_MAX];
 static char nrz[TB_NRZ_MAX];
 static int nrz_len;
 
+/* Settings of the sector being built */
+typedef struct {
+  int code_h, book_h, pper, scr_en, scr_seed, d, nb;
+  int pre_en, pre_len, sync_pri, sync_bak, bak_off, post_len;
+} tb_build_t;
+
+static tb_build_t build;
+
 /* Track of back-to-back sectors through one channel */
 static int track = -1;
 static signed char *samples;
@@ -43,7 +51,7 @@ static double bit_period;
 
 /* Front-end model and its finished sectors */
 typedef struct {
-  int status, backup, ta, sync_err, beats, ordinal, primary_k;
+  int status, backup, ta, sync_err, beats, ordinal, primary_k, hit_k;
   unsigned int metric[TB_MET_COUNT];
   char sample[WP_CW_BITS_MAX];
   char erase[WP_CW_BITS_MAX];
@@ -141,8 +149,8 @@ static int pin_coded_bits(const wp_code_t *code, int scr_en, int scr_seed, int d
   return 0;
 }
 
-/* Pin the coded bits that decide whether the codeword rotated by one bit inside every block is
-   again a codeword that the decoder accepts. Pattern 3 sets the first bit of every systematic
+/* Pin the coded bits that decide how far the codeword read one bit late is from the written one
+   rotated by one bit inside every block. Pattern 3 sets the first bit of every systematic
    block to 0 and of every parity block to 1, so the rotation differs from the codeword read one
    bit late only at the seam between the two kinds. Pattern 4 sets the last coded bit and the
    first bit of its block to 0, which keeps the pad zero under a rotation either way. */
@@ -201,6 +209,21 @@ int tb_sector_build(int code_h, int book_h, int pper, int size4k, int scr_en, in
   wp_pack_beats(user_bits, d, user_beats);
   nrz_len = wp_sector_nrz(pre_len, sync_pri, sync_bak, bak_off, (const char *)c_media,
                           code.nb * WP_Z, pre_en, post_len, nrz);
+
+  /* Keep the settings for the misframe writers */
+  build.code_h = code_h;
+  build.book_h = book_h;
+  build.pper = pper;
+  build.scr_en = scr_en;
+  build.scr_seed = scr_seed;
+  build.d = d;
+  build.nb = code.nb;
+  build.pre_en = pre_en;
+  build.pre_len = pre_len;
+  build.sync_pri = sync_pri;
+  build.sync_bak = sync_bak;
+  build.bak_off = bak_off;
+  build.post_len = post_len;
   return nrz_len;
 }
 
@@ -234,6 +257,199 @@ int tb_sector_delay_primary(int pre_len, int sync_pri, int bak_off, int bits)
 void tb_sector_flip(int i)
 {
   if (i >= 0 && i < nrz_len) nrz[i] ^= 1;
+}
+
+/* Preamble bit at a position of the written sector */
+static char preamble_bit(int i)
+{
+  return (char)(i % 4 < 2);
+}
+
+/* Set the first bits coded bits of every systematic block of the built sector to 0. With the
+   block code bypassed, coded bit i is user bit i scrambled, so each pin flips one user bit.
+   Returns 0 or -1. */
+int tb_sector_zero_block_starts(int bits)
+{
+  wp_code_t code;
+  int media_col[WP_NB_MAX], media_kind[WP_NB_MAX];
+
+  if (build.book_h >= 0 || bits < 0 || bits > WP_Z) return -1;
+  if (wp_dpi_code_copy(build.code_h, &code) != 0) return -1;
+  code.pper = build.pper;
+  if (wp_layout(code.nb, code.mb, code.pper, media_col, media_kind) < 0) return -1;
+
+  /* Flip the user bit behind every pinned bit that is 1 */
+  for (int b = 0; b < code.nb; b++) {
+    if (media_kind[b] != WP_BLOCK_SYS) continue;
+    for (int j = 0; j < bits; j++) {
+      int sys = wp_layout_sys_index(code.nb, code.mb, code.pper, b * WP_Z + j);
+      if (c_media[b * WP_Z + j] && sys >= 0 && sys < build.d) user_bits[sys] ^= 1;
+    }
+  }
+
+  /* Build the sector again and confirm the pins */
+  if (wp_write_codeword(&code, NULL, build.scr_en, build.scr_seed, user_bits, build.d, c_media) < 0)
+    return -1;
+  for (int b = 0; b < code.nb; b++)
+    for (int j = 0; j < bits && media_kind[b] == WP_BLOCK_SYS; j++)
+      if (c_media[b * WP_Z + j]) return -1;
+  wp_pack_beats(user_bits, build.d, user_beats);
+  nrz_len = wp_sector_nrz(build.pre_len, build.sync_pri, build.sync_bak, build.bak_off,
+                          (const char *)c_media, code.nb * WP_Z, build.pre_en, build.post_len, nrz);
+  return nrz_len > 0 ? 0 : -1;
+}
+
+/* Write the primary mark of the built sector as preamble, and its backup mark some bits late.
+   The zero gap runs on for those bits, and the last bits of the mark take the place of the
+   first codeword bits. */
+int tb_sector_late_backup(int bits)
+{
+  int backup = build.pre_len + (build.bak_off > 16 ? build.bak_off : 16);
+
+  if (build.pre_en || bits < 0 || bits > 16 || backup + 16 + bits > nrz_len) return -1;
+  for (int i = build.pre_len; i < build.pre_len + 16; i++) nrz[i] = preamble_bit(i);
+  for (int i = backup; i < backup + bits; i++) nrz[i] = 0;
+  for (int i = 0; i < 16; i++) nrz[backup + bits + i] = (char)((build.sync_bak >> (15 - i)) & 1);
+  return 0;
+}
+
+/* Write the primary mark of the built sector some bits late. The preamble runs on for those
+   bits, and the last bits of the mark take the place of the first gap bits. */
+int tb_sector_late_primary(int bits)
+{
+  int gap = (build.bak_off > 16 ? build.bak_off : 16) - 16;
+
+  if (bits < 0 || bits > gap || build.pre_len + 16 + bits > nrz_len) return -1;
+  for (int i = build.pre_len; i < build.pre_len + bits; i++) nrz[i] = preamble_bit(i);
+  for (int i = 0; i < 16; i++)
+    nrz[build.pre_len + bits + i] = (char)((build.sync_pri >> (15 - i)) & 1);
+  return 0;
+}
+
+/* Built sectors kept for the misframe reports, by the number tb_sector_keep returns */
+#define TB_KEPT_MAX 16
+#define TB_SHIFT_MAX 8
+
+typedef struct {
+  tb_build_t build;
+  int start;
+  unsigned char c[WP_CW_BITS_MAX];
+  char nrz[TB_NRZ_MAX];
+} tb_kept_t;
+
+static tb_kept_t kept[TB_KEPT_MAX];
+static int kept_count;
+static unsigned char seen_user[WP_D_4K];
+
+int tb_sector_keep(void)
+{
+  tb_kept_t *k = &kept[kept_count % TB_KEPT_MAX];
+  k->build = build;
+  k->start = build.pre_len + (build.bak_off > 16 ? build.bak_off : 16) + 16;
+  memcpy(k->c, c_media, sizeof(k->c));
+  memcpy(k->nrz, nrz, sizeof(k->nrz));
+  return kept_count++;
+}
+
+static const tb_kept_t *kept_of(int id)
+{
+  if (id < 0 || id >= kept_count || id + TB_KEPT_MAX < kept_count) return NULL;
+  return &kept[id % TB_KEPT_MAX];
+}
+
+/* Bits a finished sector was framed off from a kept sector, late positive: the shift of the
+   written bits whose ideal target response best matches the first delivered samples. Returns
+   -100 without the record or the kept sector. */
+int tb_record_offset(int id, int kept_id, int g0, int g1, int g2, int g3, int g4)
+{
+  const tb_record_t *r = &records[id % TB_RECORDS];
+  const tb_kept_t *k = kept_of(kept_id);
+  const int g[5] = {g0, g1, g2, g3, g4};
+  int n, best = -100;
+  long long best_sum = 0;
+
+  if (!k || id < 0 || id >= record_count || id + TB_RECORDS < record_count) return -100;
+  n = 4 * r->beats < 2048 ? 4 * r->beats : 2048;
+  if (n <= 0) return -100;
+
+  /* Correlate the samples with the target response of each shifted stream */
+  for (int shift = -TB_SHIFT_MAX; shift <= TB_SHIFT_MAX; shift++) {
+    long long sum = 0;
+    for (int b = 0; b < n; b++) {
+      int ideal = 0;
+      if (r->erase[b]) continue;
+      for (int i = 0; i < 5; i++) {
+        int at = k->start + shift + b - i;
+        ideal += g[i] * (at >= 0 && at < TB_NRZ_MAX && k->nrz[at] ? 1 : -1);
+      }
+      sum += (long long)ideal * r->sample[b];
+    }
+    if (best == -100 || sum > best_sum) {
+      best = shift;
+      best_sum = sum;
+    }
+  }
+  return best;
+}
+
+/* User data beat of a packet seen on m_axis */
+void tb_seen_beat(int i, long long data)
+{
+  for (int b = 0; b < 64 && 64 * i + b < WP_D_4K; b++)
+    seen_user[64 * i + b] = (unsigned char)(((unsigned long long)data >> b) & 1);
+}
+
+/* Compare the systematic blocks of the codeword that carries the seen user data with a kept
+   sector. Each block takes the rotation r from -8 to 8 that best matches bit i to written bit
+   (i + r) mod 384 of the same block. Parity blocks are left out, because the parity pattern
+   does not rotate with them. Returns the rotation that the most blocks take, with the number
+   of those blocks and the most bits any of them differs in, or -100 without the kept sector. */
+int tb_seen_rotation(int kept_id, int *blocks, int *worst)
+{
+  static unsigned char decided[WP_CW_BITS_MAX];
+  const tb_kept_t *k = kept_of(kept_id);
+  const wp_codebook_t *book;
+  wp_code_t code;
+  int media_col[WP_NB_MAX], media_kind[WP_NB_MAX];
+  int best_of[WP_NB_MAX], diff_of[WP_NB_MAX], votes[2 * TB_SHIFT_MAX + 1], rotation = 0;
+
+  *blocks = 0;
+  *worst = 0;
+  if (!k || wp_dpi_code_copy(k->build.code_h, &code) != 0) return -100;
+  book = k->build.book_h >= 0 ? wp_codebook_of(k->build.book_h) : NULL;
+  code.pper = k->build.pper;
+  if (wp_layout(code.nb, code.mb, code.pper, media_col, media_kind) < 0) return -100;
+  if (wp_write_codeword(&code, book, k->build.scr_en, k->build.scr_seed, seen_user, k->build.d,
+                        decided) < 0)
+    return -100;
+
+  /* Find the best rotation of every systematic block */
+  memset(votes, 0, sizeof(votes));
+  for (int b = 0; b < code.nb; b++) {
+    if (media_kind[b] != WP_BLOCK_SYS) continue;
+    best_of[b] = 0;
+    diff_of[b] = WP_Z + 1;
+    for (int r = -TB_SHIFT_MAX; r <= TB_SHIFT_MAX; r++) {
+      int diff = 0;
+      for (int i = 0; i < WP_Z; i++)
+        diff += decided[b * WP_Z + i] != k->c[b * WP_Z + (i + r + WP_Z) % WP_Z];
+      if (diff < diff_of[b]) {
+        best_of[b] = r;
+        diff_of[b] = diff;
+      }
+    }
+    votes[best_of[b] + TB_SHIFT_MAX]++;
+  }
+
+  /* Take the rotation of most blocks */
+  for (int r = -TB_SHIFT_MAX; r <= TB_SHIFT_MAX; r++)
+    if (votes[r + TB_SHIFT_MAX] > votes[rotation + TB_SHIFT_MAX]) rotation = r;
+  for (int b = 0; b < code.nb; b++) {
+    if (media_kind[b] != WP_BLOCK_SYS || best_of[b] != rotation) continue;
+    (*blocks)++;
+    if (diff_of[b] > *worst) *worst = diff_of[b];
+  }
+  return rotation;
 }
 
 /* Open a channel for a new track */
@@ -479,6 +695,7 @@ int tb_fe_cycle(int adc_word, int rgate)
     current.ta = fe_out[WP_FO_DONE_TA];
     current.sync_err = fe_out[WP_FO_SYNC_ERR];
     current.primary_k = current.backup ? -1 : fe_out[WP_FO_SYNC_K];
+    current.hit_k = fe_out[WP_FO_SYNC_K];
     current.metric[TB_MET_EQ_ERR_SUM] = saturate32(eq_err_sum);
     current.metric[TB_MET_EQ_ERR_COUNT] = saturate32(eq_err_count);
     current.metric[TB_MET_SYNC_ERR] = (unsigned int)fe_out[WP_FO_SYNC_ERR] & 0xFu;
@@ -501,7 +718,8 @@ int tb_fe_out(int index)
   return index >= 0 && index < WP_FO_COUNT ? fe_out[index] : 0;
 }
 
-/* Field of a finished front-end sector: status, backup, ta, sync errors, beats, ordinal, primary k */
+/* Field of a finished front-end sector: status, backup, ta, sync errors, beats, ordinal,
+   primary k, and k of the hit of either mark */
 int tb_record_field(int id, int what)
 {
   const tb_record_t *r = &records[id % TB_RECORDS];
@@ -513,7 +731,8 @@ int tb_record_field(int id, int what)
     case 3: return r->sync_err;
     case 4: return r->beats;
     case 5: return r->ordinal;
-    default: return r->primary_k;
+    case 6: return r->primary_k;
+    default: return r->hit_k;
   }
 }
 

@@ -60,8 +60,7 @@ function automatic int misframe_good_checks(int sectors, output int wrong, outpu
 endfunction
 
 // A primary mark written one bit late on the EEPR4 zone file with the 14-block code. The
-// codeword read one bit late is the written one rotated inside every block, which the decoder
-// would accept, so the backup mark must reject the hit.
+// backup mark must reject the hit, so that the sector ends at once as no sync.
 task automatic test_misframe_late_mark();
   tb_zone zone = new();
   tb_sector late[$];
@@ -148,12 +147,232 @@ task automatic test_misframe_random_marks();
                                MISFRAME_RANDOM_SECTORS, no_sync));
 endtask
 
+// Misframe writers of the bench and their reports
+import "DPI-C" function int tb_sector_zero_block_starts(int bits);
+import "DPI-C" function int tb_sector_late_backup(int bits);
+import "DPI-C" function int tb_sector_late_primary(int bits);
+import "DPI-C" function int tb_sector_keep();
+import "DPI-C" function int tb_record_offset(
+  int id,
+  int kept_id,
+  int g0,
+  int g1,
+  int g2,
+  int g3,
+  int g4
+);
+import "DPI-C" function void tb_seen_beat(
+  int i,
+  longint data
+);
+import "DPI-C" function int tb_seen_rotation(
+  int kept_id,
+  output int blocks,
+  output int worst
+);
+
+// Defects of the misframed-codeword inputs, and the seeds and sectors of each test
+localparam int DEFECT_NONE = 0;
+localparam int DEFECT_LATE_BACKUP = 1;
+localparam int DEFECT_LATE_PRIMARY = 2;
+localparam int MISFRAME_SEEDS = 4;
+localparam int MISFRAME_RANDOM_DATA = 4;
+localparam int REC_HIT_K = 7;
+localparam int NO_OFFSET = -100;
+
+// Zone of the misframed-codeword inputs: the EEPR4 zone file at 2.2 Gb/s on the 14-block code,
+// with the marks and framing fields of those inputs
+function automatic tb_zone misframe_zone();
+  tb_zone zone = new();
+  if (!zone.load("tests/cases/zones/lorentz_2200_512.zone")) return null;
+  zone.size4k = 0;
+  zone.nb = 14;
+  zone.mb = 3;
+  zone.pper = 0;
+  zone.coded = 4096;
+  zone.bc_en = 0;
+  zone.pre_en = 0;
+  zone.scr_en = 1;
+  zone.pre_len = 128;
+  zone.sync_tol = 2;
+  zone.sync_win = 125;
+  zone.bak_off = 40;
+  zone.sync_pri = 16'hF9D3;
+  zone.sync_bak = 16'h3754;
+  zone.start = int'(zone.sync_bak[3:0]);
+  return zone;
+endfunction
+
+// Open the noiseless Lorentzian track, load the code and commit the zone
+task automatic misframe_setup(tb_zone zone, int seed);
+  open_track(zone.rate_gbps, CH_LORENTZ, 2.5, 1, 30.0, 0.0, 0.0, 0.0, 0.37, seed,
+             zone.adc_scale);
+  load_code_file("tests/cases/code_512_nb14.code", zone.ebank);
+  fw.program_and_commit(zone);
+endtask
+
+// Build a sector, pin the first coded bits of its systematic blocks, write its defect, keep a
+// copy for the report, place it and add white noise over it
+function automatic tb_sector misframe_write(tb_zone zone, string name, int defect, int bits,
+                                            int pinned, int seed, ref int kept[$]);
+  tb_sector sector = make_sector(zone, name);
+  longint last_bit;
+  longint first_bit;
+  int result = 0;
+  if (pinned > 0 && tb_sector_zero_block_starts(pinned) != 0)
+    fail($sformatf("%s: the bench could not pin %0d bits of every systematic block", name,
+                   pinned));
+  foreach (sector.data[i]) sector.data[i] = tb_user_beat(i);
+  if (defect == DEFECT_LATE_BACKUP) result = tb_sector_late_backup(bits);
+  if (defect == DEFECT_LATE_PRIMARY) result = tb_sector_late_primary(bits);
+  if (result != 0)
+    fail($sformatf("%s: the bench could not write its mark %0d bits late", name, bits));
+  kept.push_back(tb_sector_keep());
+  place_sector(sector);
+  last_bit = tb_track_bits() - 64;
+  first_bit = last_bit - sector.media_bits;
+  tb_track_noise(tb_track_bit_sample(first_bit), tb_track_bit_sample(last_bit), MISFRAME_NOISE,
+                 seed);
+  return sector;
+endfunction
+
+// Print where the mark hit, the outcome and flags of every sector, and how the data of a good
+// packet differ from the data written
+function automatic void misframe_report(tb_sector sectors[$], int kept[$]);
+  foreach (sectors[i]) begin
+    tb_sector sector = sectors[i];
+    tb_zone zone = sector.zone;
+    logic [`WP_TUSER_W-1:0] user = sector.status_seen;
+    int outcome;
+    int k;
+    int offset;
+    int first = -1;
+    int differ = 0;
+    int rotation;
+    int blocks;
+    int worst;
+    string hit;
+    if (!sector.seen) begin
+      $display("tb_top:   %s: no packet", sector.name);
+      continue;
+    end
+
+    // Mark and framing offset from the front-end model
+    outcome = int'(user[`WP_TU_OUT_LSB+:`WP_OUT_W]);
+    k = (sector.record >= 0) ? tb_record_field(sector.record, REC_HIT_K) : -1;
+    if (k < 0) hit = "no mark hit";
+    else
+      hit = $sformatf("%s mark hit at k %0d", tb_record_field(sector.record, REC_BACKUP) == 1 ?
+                                               "backup" : "primary", k);
+    offset = (k < 0) ? NO_OFFSET : tb_record_offset(sector.record, kept[i], zone.target[0],
+                                                    zone.target[1], zone.target[2],
+                                                    zone.target[3], zone.target[4]);
+    if (offset == 0) hit = {hit, ", framed in place"};
+    else if (offset > 0 && offset != NO_OFFSET)
+      hit = $sformatf("%s, framed %0d bits late", hit, offset);
+    else if (offset != NO_OFFSET) hit = $sformatf("%s, framed %0d bits early", hit, -offset);
+    $display("tb_top:   %s: %s; %s, G %0d L %0d unsat %0d%s%s", sector.name, hit,
+             outcome_name(outcome), user[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W],
+             user[`WP_TU_LOC_LSB+:`WP_TU_LOC_W], user[`WP_TU_UNSAT_LSB+:`WP_TU_UNSAT_W],
+             user[`WP_TU_BACKUP_BIT] ? ", BACKUP" : "", user[`WP_TU_CUT_BIT] ? ", CUT" : "");
+    if (outcome != OUT_GOOD) continue;
+
+    // Data of a good packet against the data written
+    foreach (sector.data[b]) begin
+      if (b < sector.data_seen.size() && sector.data_seen[b] === sector.data[b]) continue;
+      if (first < 0) first = b;
+      differ++;
+    end
+    if (differ == 0) continue;
+    foreach (sector.data_seen[b]) tb_seen_beat(b, longint'(sector.data_seen[b]));
+    rotation = tb_seen_rotation(kept[i], blocks, worst);
+    $display("tb_top:     %0d of %0d beats differ from beat %0d on", differ, sector.data.size(),
+             first);
+    $display("tb_top:     %0d of %0d systematic blocks decided are the written block rotated %s",
+             blocks, zone.nb - zone.mb, $sformatf("by %0d bits with at most %0d bits wrong",
+                                                  rotation, worst));
+  end
+endfunction
+
+// The first input of the misframed-codeword report: the primary mark written as preamble and
+// the backup mark one bit late, over the last gap bit and codeword bit 0. Four sectors carry
+// data whose first coded bit of every systematic block is 0, and four carry random data. None
+// may leave good, and a clean sector before and after must return its data.
+task automatic test_misframe_backup_late();
+  tb_zone zone = misframe_zone();
+  tb_sector sectors[$];
+  int kept[$];
+  int good;
+  int wrong;
+  int no_sync;
+  if (zone == null) return;
+  misframe_setup(zone, 4800);
+
+  // Send a clean sector, the late backup marks and another clean sector
+  sectors.push_back(misframe_write(zone, "backup_late_settle", DEFECT_NONE, 0, 0, 4801, kept));
+  for (int i = 0; i < MISFRAME_SEEDS; i++)
+    sectors.push_back(misframe_write(zone, $sformatf("backup_late_pinned_%0d", i),
+                                     DEFECT_LATE_BACKUP, 1, 1, 4810 + 2 * i, kept));
+  for (int i = 0; i < MISFRAME_RANDOM_DATA; i++)
+    sectors.push_back(misframe_write(zone, $sformatf("backup_late_random_%0d", i),
+                                     DEFECT_LATE_BACKUP, 1, 0, 4830 + 2 * i, kept));
+  sectors.push_back(misframe_write(zone, "backup_late_after", DEFECT_NONE, 0, 0, 4850, kept));
+  sectors[0].exact = 1;
+  sectors[$].exact = 1;
+  for (int i = 1; i < sectors.size() - 1; i++)
+    sectors[i].outcomes_allowed = (8'h1 << OUT_NOCONV) | (8'h1 << OUT_NOSYNC);
+  drain(sectors.size() * 12000 + 20000);
+
+  // Report every sector and check that no good packet carries other data
+  misframe_report(sectors, kept);
+  good = misframe_good_checks(sectors.size(), wrong, no_sync);
+  $display("tb_top:   backup late: %0d good packets, %0d of them with other data, %0d no sync",
+           good, wrong, no_sync);
+  check_eq("good packets, the clean sectors only", good, 2);
+endtask
+
+// The second input of the misframed-codeword report: the primary mark written three bits late,
+// over the first three gap bits, with the gap, the backup mark and the codeword in place. The
+// data give every systematic block three coded 0 bits at its start. None may leave good, and a
+// clean sector before and after must return its data.
+task automatic test_misframe_primary_late3();
+  tb_zone zone = misframe_zone();
+  tb_sector sectors[$];
+  int kept[$];
+  int good;
+  int wrong;
+  int no_sync;
+  if (zone == null) return;
+  misframe_setup(zone, 4900);
+
+  // Send a clean sector, the late primary marks and another clean sector
+  sectors.push_back(misframe_write(zone, "primary_late3_settle", DEFECT_NONE, 0, 0, 4901, kept));
+  for (int i = 0; i < MISFRAME_SEEDS; i++)
+    sectors.push_back(misframe_write(zone, $sformatf("primary_late3_pinned_%0d", i),
+                                     DEFECT_LATE_PRIMARY, 3, 3, 4910 + 2 * i, kept));
+  sectors.push_back(misframe_write(zone, "primary_late3_after", DEFECT_NONE, 0, 0, 4930, kept));
+  sectors[0].exact = 1;
+  sectors[$].exact = 1;
+  for (int i = 1; i < sectors.size() - 1; i++)
+    sectors[i].outcomes_allowed = (8'h1 << OUT_NOCONV) | (8'h1 << OUT_NOSYNC);
+  drain(sectors.size() * 12000 + 20000);
+
+  // Report every sector and check that no good packet carries other data
+  misframe_report(sectors, kept);
+  good = misframe_good_checks(sectors.size(), wrong, no_sync);
+  $display("tb_top:   primary late: %0d good packets, %0d of them with other data, %0d no sync",
+           good, wrong, no_sync);
+  check_eq("good packets, the clean sectors only", good, 2);
+endtask
+
 // Dispatch the misframe tests
 task automatic dispatch_frame(string name, output bit known);
   known = 1;
   case (name)
     "misframe_late_mark": test_misframe_late_mark();
     "misframe_random_marks": test_misframe_random_marks();
+    "misframe_backup_late": test_misframe_backup_late();
+    "misframe_primary_late3": test_misframe_primary_late3();
     default: known = 0;
   endcase
 endtask
@@ -161,5 +380,7 @@ endtask
 // Misframe tests of the selections
 function automatic void frame_selection(ref string ci_set[$], ref string more_set[$]);
   ci_set.push_back("misframe_late_mark");
+  ci_set.push_back("misframe_backup_late");
+  ci_set.push_back("misframe_primary_late3");
   more_set.push_back("misframe_random_marks");
 endfunction
