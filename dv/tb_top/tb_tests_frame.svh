@@ -252,6 +252,8 @@ function automatic void misframe_report(tb_sector sectors[$], int kept[$]);
     int blocks;
     int worst;
     string hit;
+    string mark = "primary";
+    string flags = "";
     if (!sector.seen) begin
       $display("tb_top:   %s: no packet", sector.name);
       continue;
@@ -260,10 +262,9 @@ function automatic void misframe_report(tb_sector sectors[$], int kept[$]);
     // Mark and framing offset from the front-end model
     outcome = int'(user[`WP_TU_OUT_LSB+:`WP_OUT_W]);
     k = (sector.record >= 0) ? tb_record_field(sector.record, REC_HIT_K) : -1;
+    if (k >= 0 && tb_record_field(sector.record, REC_BACKUP) == 1) mark = "backup";
     if (k < 0) hit = "no mark hit";
-    else
-      hit = $sformatf("%s mark hit at k %0d", tb_record_field(sector.record, REC_BACKUP) == 1 ?
-                                               "backup" : "primary", k);
+    else hit = $sformatf("%s mark hit at k %0d", mark, k);
     offset = (k < 0) ? NO_OFFSET : tb_record_offset(sector.record, kept[i], zone.target[0],
                                                     zone.target[1], zone.target[2],
                                                     zone.target[3], zone.target[4]);
@@ -271,10 +272,11 @@ function automatic void misframe_report(tb_sector sectors[$], int kept[$]);
     else if (offset > 0 && offset != NO_OFFSET)
       hit = $sformatf("%s, framed %0d bits late", hit, offset);
     else if (offset != NO_OFFSET) hit = $sformatf("%s, framed %0d bits early", hit, -offset);
-    $display("tb_top:   %s: %s; %s, G %0d L %0d unsat %0d%s%s", sector.name, hit,
+    if (user[`WP_TU_BACKUP_BIT]) flags = {flags, ", BACKUP"};
+    if (user[`WP_TU_CUT_BIT]) flags = {flags, ", CUT"};
+    $display("tb_top:   %s: %s; %s, G %0d L %0d unsat %0d%s", sector.name, hit,
              outcome_name(outcome), user[`WP_TU_GLOB_LSB+:`WP_TU_GLOB_W],
-             user[`WP_TU_LOC_LSB+:`WP_TU_LOC_W], user[`WP_TU_UNSAT_LSB+:`WP_TU_UNSAT_W],
-             user[`WP_TU_BACKUP_BIT] ? ", BACKUP" : "", user[`WP_TU_CUT_BIT] ? ", CUT" : "");
+             user[`WP_TU_LOC_LSB+:`WP_TU_LOC_W], user[`WP_TU_UNSAT_LSB+:`WP_TU_UNSAT_W], flags);
     if (outcome != OUT_GOOD) continue;
 
     // Data of a good packet against the data written
