@@ -146,7 +146,8 @@ module wp_ldpc_enc (
   reg  [               Z-1:0] lambda0_reg;
   reg                         done_reg;
 
-  wire                        sum_read = state_reg == ST_SUM && e1_valid_reg && e1_sys;
+  wire                        sum_fetch = state_reg == ST_SUM && e1_valid_reg;
+  wire                        sum_read = sum_fetch && e1_sys;
   wire                        seed_issue = state_reg == ST_SEED && seed_count_reg == 2'd0;
   wire [               Z-1:0] rot_out;
 
@@ -175,7 +176,25 @@ module wp_ldpc_enc (
   wire                prow_hit = layer_reg == {1'b0, prow_reg};
   wire [       Z-1:0] chain_next = buf_rdata ^ prev_reg ^ (prow_hit ? p0_reg : {Z{1'b0}});
 
-  // Buffer port
+  // Apply the parity pattern to the final parity writes only, because the
+  // chain reads the layer sums back and works on the plain parity
+  wire                pattern_write = state_reg == ST_FIRST || state_reg == ST_CHAIN_WRITE ||
+      state_reg == ST_LAST;
+  wire [         2:0] pattern_index = (state_reg == ST_FIRST) ? 3'd0 :
+      (state_reg == ST_LAST) ? mb_last[2:0] : layer_reg[2:0];
+  wire [       Z-1:0] pattern_mask;
+
+  wp_ldpc_mask #(
+      .LANES(Z)
+  ) u_pattern (
+      .parity(pattern_write),
+      .index (pattern_index),
+      .mask  (pattern_mask)
+  );
+
+  // Buffer port. The edge entry drives the address before its column is known
+  // to be systematic, and the compare gates only the enable, because the
+  // address leaves the unit late in the cycle.
   reg                 port_en;
   reg                 port_we;
   reg [`WP_BLK_W-1:0] port_addr;
@@ -191,8 +210,8 @@ module wp_ldpc_enc (
       port_we    = 1'b1;
       port_addr  = nsys_reg + {3'd0, layer_reg};
       port_wdata = layer_sum;
-    end else if (sum_read) begin
-      port_en   = 1'b1;
+    end else if (sum_fetch) begin
+      port_en   = e1_sys;
       port_addr = e1_col;
     end else if (seed_issue) begin
       port_en   = 1'b1;
@@ -201,7 +220,7 @@ module wp_ldpc_enc (
       port_en    = 1'b1;
       port_we    = 1'b1;
       port_addr  = nsys_reg;
-      port_wdata = p0_reg;
+      port_wdata = p0_reg ^ pattern_mask;
     end else if (state_reg == ST_CHAIN_READ) begin
       port_en   = 1'b1;
       port_addr = nsys_reg + {3'd0, layer_reg};
@@ -209,12 +228,12 @@ module wp_ldpc_enc (
       port_en    = 1'b1;
       port_we    = 1'b1;
       port_addr  = nsys_reg + {3'd0, layer_reg};
-      port_wdata = prev_reg;
+      port_wdata = prev_reg ^ pattern_mask;
     end else if (state_reg == ST_LAST) begin
       port_en    = 1'b1;
       port_we    = 1'b1;
       port_addr  = nsys_reg + {3'd0, mb_last};
-      port_wdata = prev_reg;
+      port_wdata = prev_reg ^ pattern_mask;
     end
   end
 
