@@ -297,9 +297,9 @@ function automatic void misframe_report(tb_sector sectors[$], int kept[$]);
 endfunction
 
 // The first input of the misframed-codeword report: the primary mark written as preamble and
-// the backup mark one bit late, over the last gap bit and codeword bit 0. Four sectors carry
-// data whose first coded bit of every systematic block is 0, and four carry random data. None
-// may leave good, and a clean sector before and after must return its data.
+// the backup mark one bit late, so that its last bit takes the place of codeword bit 0. Four
+// sectors carry data whose first coded bit of every systematic block is 0, and four carry random
+// data. None may leave good, and a clean sector before and after must return its data.
 task automatic test_misframe_backup_late();
   tb_zone zone = misframe_zone();
   tb_sector sectors[$];
