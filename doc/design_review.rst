@@ -208,17 +208,20 @@ plainly that nothing covers it yet.
        ``fe_cfg`` changes only after an ``rgate`` edge.
    * - F-1
      - high
-     - A primary mark hit one bit off frames a codeword whose blocks are all
-       rotated by one bit. That is again a codeword of the quasi-cyclic code,
-       with at most one wrong bit at each block boundary, so the decoder
-       converges and the sector leaves good with other data.
-     - After a primary hit the framer compares the backup mark's score at its
-       expected end with the two positions on either side, and a better fit
-       there ends the sector as no sync. A hit more than two bits off is not
-       caught. Marks and SYNC_TOL chosen as the framing chapter advises keep
-       hits away from such offsets (see the known issues).
-     - ``tb_top`` tests ``misframe_late_mark`` and ``misframe_random_marks``,
-       and the model self-test cases ``fe_late_primary_1``,
+     - A mark hit ``d`` bits off, by the primary or the backup mark, frames a
+       codeword whose blocks are all rotated by ``d`` bits. That is again a
+       codeword of the quasi-cyclic code, with at most ``d`` wrong bits at
+       each block boundary, so the decoder converges and the sector leaves
+       good with other data.
+     - The parity blocks are written inverted where a fixed pattern is one
+       (interface specification, Parity pattern), so a misframed codeword
+       has about a third to a half of its parity bits wrong and does not
+       converge. After a primary hit the framer also compares the backup
+       mark one and two positions either side of its expected end and ends
+       a sector whose marks disagree as no sync, without decoding it.
+     - ``tb_top`` tests ``misframe_backup_late``, ``misframe_primary_late3``,
+       ``misframe_late_mark`` and ``misframe_random_marks``, and the model
+       self-test cases of the parity pattern and ``fe_late_primary_1``,
        ``fe_late_primary_2`` and ``float_fe_late_primary``.
    * - F-2
      - medium
