@@ -81,7 +81,7 @@ static unsigned long long expect_beats[WP_D_4K / 64];
 static char expect_llr[WP_CW_BITS_MAX];
 static int expect_status[WP_RS_COUNT];
 
-/* Coded bits at media positions held to wanted values, at most 32 of them */
+/* Written bits at media positions held to wanted values, at most 32 of them */
 #define TB_PINS_MAX 32
 
 /* Flip user bits until the coded bits at the pinned media positions take their wanted values.
@@ -149,8 +149,8 @@ static int pin_coded_bits(const wp_code_t *code, int scr_en, int scr_seed, int d
   return 0;
 }
 
-/* Pin the coded bits that decide how far the codeword read one bit late is from the written one
-   rotated by one bit inside every block. Pattern 3 sets the first bit of every systematic
+/* Pin the written bits (parity pattern applied) that decide how far the codeword read one bit
+   late is from the written one rotated by one bit inside every block. Pattern 3 sets the first bit of every systematic
    block to 0 and of every parity block to 1, so the rotation differs from the codeword read one
    bit late only at the seam between the two kinds. Pattern 4 sets the last coded bit and the
    first bit of its block to 0, which keeps the pad zero under a rotation either way. */

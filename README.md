@@ -61,7 +61,7 @@ Known issues.
 | 10-tap four-parallel equalizer, LMS-adapted | `tb_timing` `lms_drift`, `bitexact_adapt`, `slip_tanh_24db` (ci); zone-file tests with EQ_MU 3, such as `noiseless_zones_512` (ci) and `next_sector_4k` (all) |
 | Programmable five-tap target: PR(12321), EEPR4 or loaded | PR(12321) in most tests; EEPR4 in `tb_timing` `bitexact_eepr4` (ci), `noiseless_zones_512` (ci), `long_clean_eepr4` (long), `write_eepr4_0g9` (all); the loaded target 4, 14, 22, 20, 10 in `tb_timing` `bitexact_loaded` and `loaded_target` (ci) |
 | Preamble qualification | `tb_timing` `preamble_pr12321` (ci); every read test |
-| Error-tolerant sync-mark correlator with a backup mark | `sync_marks` (all), `metrics_frontend` (ci), `recovery_traffic` (all), `tb_timing` `sync_err_all_mismatch` (ci); `misframe_late_mark` (ci) and `misframe_random_marks` (all), a primary hit one or two bits off rejected by the backup mark |
+| Error-tolerant sync-mark correlator with a backup mark | `sync_marks` (all), `metrics_frontend` (ci), `recovery_traffic` (all), `tb_timing` `sync_err_all_mismatch` (ci); `misframe_late_mark` (ci) and `misframe_random_marks` (all), a primary hit one or two bits off rejected by the backup mark; `misframe_backup_late` and `misframe_primary_late3` (ci), a codeword framed one bit late by the backup mark or three bits late by the primary mark, which the parity pattern keeps from converging |
 | Sector and parity layout counters | parity periods (PPER) from 1 to 11 in `write_encode_512` (all), `write_readback_4k` (long), `mtr_noisy` (all), `long_mtr_noisy` (long), `noiseless_parity_split` (all) |
 | Eight radix-2 16-state max-log SOVA engines on overlapping 512-bit windows | `tb_sova` every case (ci), including `pass_4k` and the concurrent slots; first-pass LLRs of every decoded `tb_top` sector |
 | Eight data-dependent noise-predictive filter sets | `tb_sova` `noisy_pmem24`, `noisy_pmem64`, `noisy_pmem16`, `mtr_low_snr` (ci); the zone-file tests, which load non-zero predictors (`noiseless_zones_512` (ci), `dc_offset_tanh` (all)) |
@@ -79,7 +79,7 @@ Known issues.
 | Scrambler | `format_scrambler_off` (ci), `format_scrambler_off_noisy`, `format_scrambler_switch` (all); every write test |
 | Table-driven block modulation encoder | `write_early_while_encoding`, `write_flush_while_encoding`, `write_short_packet_prefill` (ci, BC_M = BC_N from 1 to 8); `write_mtr` (all) |
 | Block decoder | `mtr_clean`, `mtr_invalid`, `noiseless_mtr`, `noiseless_parity_split` (all) |
-| QC-LDPC encoder from the dual-diagonal parity part | every write test, with the bench's own syndrome of the written codeword; `write_encode_time` (ci); `write_edge_list_short` (all) |
+| QC-LDPC encoder from the dual-diagonal parity part | every write test, with the bench's own syndrome of the written codeword after it removes the parity pattern, and a nonzero syndrome before; `write_encode_time` (ci); `write_edge_list_short` (all) |
 | Precoder | `write_readback_512`, `write_mtr` (all); `mtr_clean`, `noiseless_mtr` (all) on the read side |
 | Pattern-dependent write precompensation | every write test compares the codes with the model, on a table that holds every code; `write_encode_512` (all) |
 | Rate FIFO to the PHY | `write_encode_time`, `write_fault_drop` (ci); `write_gate_pull` (all); `write_full_rate` (long) |
@@ -118,7 +118,7 @@ Known issues.
 | Feature | Tests |
 | --- | --- |
 | Thermal asperity mid-sector | `thermal_asperity`, `recovery_traffic` (all); `metrics_frontend` (ci) |
-| Missed primary sync mark | `sync_marks`, `recovery_traffic` (all); `metrics_frontend`, `misframe_late_mark` (ci) |
+| Missed primary sync mark | `sync_marks`, `recovery_traffic` (all); `metrics_frontend`, `misframe_late_mark`, `misframe_backup_late` (ci) |
 | A sector that never converges | `never_converge`, `recovery_traffic`, `iteration_budgets` (all); `hold_release` (ci) |
 | Read gate dropped mid-sector | `gate_drop`, `recovery_traffic` (all) |
 | Reset under traffic | `reset_traffic`, `reset_one_cycle` (ci); `write_reset_traffic`, `write_reset_gate` (all); `tb_timing` `reset_mid_sector`, `tb_ldpc` `abort` (ci) |
@@ -222,7 +222,7 @@ the per-test results behind these rows.
 | Use case 1: a sector needing four global iterations every eighth sector is absorbed without stalling | hard sectors 3 and 11 in four global iterations, no stall, no cut, detector utilization 57.6% and decoder 22.7% over 176,108 cycles (`long_use_case_1_full`). Both hard sectors start their release 4.53 and end it 4.58 sector times after their gates, against the third follower's lead point at 3.95 and the architecture's estimate of about 3.8 (DR-9) | `make test-long` | met (the finish misses the estimate, see Known issues) |
 | Use case 2: bit-exact against the model over the zone table | every zone file (both sector sizes, both channels, three rates) with the scrambler on and off, data back exactly and equal to the model (`noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`), on revision b55e082 (`make test-full`) and in the coverage run of revision eb9fa32 | `make test-full`, `make coverage` | met |
 | Use case 2: zone changes between sectors through the shadow registers | `zone_change`, `format_scrambler_switch`, `write_zone_change`, `retry_zone_change` and `apb_shadow_commit` pass on revision b55e082 (`make test-full`), with `read_zone_wgate_edge` and `zone_commit_wgate` for a `wgate` edge just after a read gate, and in the coverage run of revision eb9fa32 | `make test-full`, `make coverage` | met |
-| Use case 2: sync mark at the first opportunity in at least 99% of 1,000 trials, random phase, ±0.3%, 128-bit preamble, misses printed | top level on revision 42fce73, after the equalizer load and timing-loop rounding changes and before the framer's check of the backup mark after a primary hit, 1,000 of 1,000 in each of 18 runs: the tanh zone files at 20 dB, at 28 dB and at their operating points (28 dB with other seeds, `long_sync_op_tanh_*`), the Lorentzian zone files at 20 dB and at their operating points (28, 22 and 24 dB), and the Lorentzian channel with EEPR4 at 26 dB, each at 0.9, 1.5 and 2.2 Gb/s (`long_sync_*`), and 1,000 of 1,000 on the noiseless channel (`long_sync_statistic`). On revision c8b87b5, with the framing check of the backup mark, `long_sync_2g2` and `long_sync_statistic` find 1,000 of 1,000 again, and `long_sync_tanh_2g2_20db` and `long_sync_tanh_0g9_20db` 996 and 994 (the other 14 runs were not repeated). `tb_timing` (also in `make test`) on revision b55e082, Lorentzian with EEPR4: 1,000 of 1,000 at every rate at 26 dB, and 1,000, 999 and 1,000 at 2.2, 1.5 and 0.9 Gb/s at 20 dB, and tanh at 20 dB 994, 997 and 999 (997, 1,000 and 1,000 on revision 08a421a, before the check). Every sync test prints its misses | `make test-long`, `make test-full` | met |
+| Use case 2: sync mark at the first opportunity in at least 99% of 1,000 trials, random phase, ±0.3%, 128-bit preamble, misses printed | top level on revision 828e786, with the parity pattern and the framer's check of the backup mark, all 19 sync runs of `make test-long`: 1,000 of 1,000 in 16 of them, namely the tanh zone files at 28 dB (`long_sync_tanh_*`) and at their operating points (28 dB with other seeds, `long_sync_op_tanh_*`), the Lorentzian zone files at 20 dB and at their operating points (28, 22 and 24 dB), the Lorentzian channel with EEPR4 at 26 dB at each rate (`long_sync_0g9`, `long_sync_1g5`, `long_sync_2g2`) and the noiseless channel (`long_sync_statistic`); the tanh zone files at 20 dB find 994, 999 and 996 at 0.9, 1.5 and 2.2 Gb/s (`long_sync_tanh_*_20db`). `tb_timing` (also in `make test`) on the same revision, Lorentzian with EEPR4: 1,000 of 1,000 at every rate at 26 dB, and 1,000, 999 and 1,000 at 2.2, 1.5 and 0.9 Gb/s at 20 dB, and tanh at 20 dB 994, 997 and 999. Every sync test prints its misses | `make test-long`, `make test-full` | met |
 | Use case 2: the same statistic in the model's zone check, which starts every trial from a reset front end (300 trials at the zone files' reference noise of 20 dB) | mark in 98.0%, 99.7% and 100% (tanh) and 99.7%, 100% and 100% (Lorentzian) at 0.9, 1.5 and 2.2 Gb/s, on revision c8a4433, whose zone files are this revision's, with the model before its framing check of the backup mark | measured with `build/zones/gen_zones --check --trials 300 tests/cases/zones/*.zone` | missed on the tanh zone at 0.9 Gb/s |
 | Use case 3: the detector never emits a sequence that the branch table forbids | no violation in 322,560 decisions of `long_mtr_seams` (42 passes, 18 of them later passes) and 737,280 of `long_eepr4_seams`, nor in the first passes of every MTR test (`long_mtr_noisy`: 130,656 constrained steps and 183,568 decided LLRs). `mtr_checker_catch` shows that the checker fails on a narrower table. The long runs are of revision 430afb9, and the MTR tests of `+test=all` passed on revision b55e082 | `make test-full`, `make test-long` | met |
 | Use case 3: path memory 24 costs at most 5% in bit error rate against 64 | 3.85% over 4,000 MTR sectors (95% interval 3.21% to 4.49%, one-sided upper bound 4.39%) on revision e9982b9, before the model's end mask and carried windows, not re-measured since. 4.1% over the 300 sectors of the self-test on revision b55e082 | `make path-memory`, `make model-selftest` | met |
@@ -307,7 +307,7 @@ Exclusions, waivers and assumptions:
 
 Design weaknesses found by review, proof or probe:
 
-- The framing check of the backup mark ends a few noisy sectors as no sync that found their mark before it. On the tanh zone files at 20 dB, `long_sync_tanh_2g2_20db` and `long_sync_tanh_0g9_20db` find the mark at its first opportunity in 996 and 994 of 1,000 trials on revision c8b87b5, against 1,000 of 1,000 on revision 42fce73, and `tb_timing` `sync_tanh_2g2_20db` in 994 against 997. Both stay above the 99% of the requirement. Whether the lost sectors had been framed at the true position before the check was not examined.
+- The framing check of the backup mark ends a few noisy sectors as no sync that found their mark before it. On the tanh zone files at 20 dB, `long_sync_tanh_2g2_20db`, `long_sync_tanh_1g5_20db` and `long_sync_tanh_0g9_20db` find the mark at its first opportunity in 996, 999 and 994 of 1,000 trials on revision 828e786, against 1,000 of 1,000 on revision 42fce73 before the check, and `tb_timing` `sync_tanh_2g2_20db` in 994 against 997. All stay above the 99% of the requirement. Whether the lost sectors had been framed at the true position before the check was not examined.
 - The framer's check of the backup mark looks two positions either side of its expected end, so a primary hit more than two bits off still frames a rotated codeword that can leave good with other data. A probe of the model found one: a codeword framed four bits early on the 2.2 Gb/s EEPR4 zone with the NB 14 code, marks d521 and 13f4, SYNC_TOL 5, 24 dB with 10% DC offset and 15% jitter, ±0.3% frequency offset, converged in one global and four local iterations with wrong data. Those marks and SYNC_TOL are outside the framing chapter's advice, which keeps hits off every other offset. `misframe_random_marks` needs a noise burst of 4 ADC steps over each primary mark to give one-bit-off hits, because white noise alone gave none in 600 sectors of the model.
 - FAIL is raised from the outcome of a packet as it leaves, while MET_FAILS counts the outcome at the hand-over to the release, as the register map specifies. A packet that a flush turns to flushed in the release therefore sets FAIL without being counted in MET_FAILS.
 - At a datapath flush the sector buffer drops the decoder's load responses in flight but still answers engine and release reads, because the detector array waits for every read it issued and the release reads a flushed packet to its end.
