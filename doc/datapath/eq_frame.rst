@@ -538,9 +538,9 @@ The backup window does not limit ``x``, and the fit at ``e`` itself is not
 needed. The sector then ends with status no sync at position ``e + 2``, and no
 beat is delivered. As for any no-sync sector, ``fe_sync_err``,
 ``fe_done_backup`` and ``fe_done_ta`` are 0. A codeword framed at a wrong
-offset cannot decode, because of the parity pattern (interface specification,
-Parity pattern), so the check only ends such a sector at once instead of after
-its whole iteration budget. A primary hit that is one or two bits off never
+offset is far from every codeword because of the parity pattern (interface
+specification, Parity pattern) and ends not converged, so the check only ends
+such a sector at once instead of after its whole iteration budget. A primary hit that is one or two bits off never
 frames a codeword while the backup mark is readable at its true position.
 
 The check is decided with the gated beat that holds ``e + 2``, which is never
