@@ -6,13 +6,22 @@ PNR_UNITS ?= $(PNR_ALL)
 GATE_UNITS ?= $(PNR_UNITS)
 PNR_BUILD ?= $(BUILD)
 
-.PHONY: pnr pnr-report pnr-synth gate-sim gate-sim-synth gate-top
+.PHONY: pnr pnr-report pnr-clock pnr-synth gate-sim gate-sim-synth gate-top
 pnr:
 	OUT=$(CURDIR)/$(BUILD)/pnr sh syn/pnr/run.sh $(PNR_UNITS); \
 	  python3 syn/pnr/report.py $(BUILD)/pnr $(PNR_UNITS)
 
 pnr-report:
 	python3 syn/pnr/report.py $(PNR_BUILD)/pnr $(PNR_UNITS)
+
+# Clock insertion delay of each unit's clock-tree stage (CLOCK_STAGE, 4_cts by default)
+pnr-clock:
+	@for unit in $(PNR_UNITS); do \
+	  $(MAKE) -s -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/$$unit/config.mk \
+	    WORK_HOME=$(abspath $(PNR_BUILD))/pnr/$$unit RUN_SCRIPT=$(CURDIR)/syn/pnr/clock_stage.tcl \
+	    RUN_LOG_NAME_STEM=clock_stage run >/dev/null || { echo "pnr-clock: $$unit FAILED, see its clock_stage.log"; exit 1; }; \
+	  sed "s/^/$$unit /" $(PNR_BUILD)/pnr/$$unit/reports/asap7/$$unit/base/$${CLOCK_STAGE:-4_cts}_clock.rpt; \
+	done
 
 gate-sim:
 	PNR_BUILD=$(PNR_BUILD) python3 syn/pnr/gate_sim.py $(BUILD) $(GATE_UNITS)

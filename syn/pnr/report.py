@@ -36,10 +36,30 @@ def read_signoff(path):
     needed = ["WC_max_worst_slack", "WC_max_tns", "WC_min_worst_slack", "BC_max_worst_slack",
               "BC_min_worst_slack", "BC_min_tns", "cells",
               "cell_area", "core_area", "unrouted_nets"]
+    for corner in ("WC", "BC"):
+        needed += [f"{corner}_clock_flops", f"{corner}_clock_flop_min", f"{corner}_clock_flop_max",
+                   f"{corner}_clock_macros"]
+        if figures.get(f"{corner}_clock_macros"):
+            needed += [f"{corner}_clock_macro_min", f"{corner}_clock_macro_max"]
     for key in needed:
         if key not in figures:
             raise ReportError(f"{key} not in {os.path.basename(path)}")
     return figures
+
+
+def clock_line(figures):
+    """Return the clock arrivals at flop and macro clock pins of both corners."""
+    parts = []
+    for corner in ("WC", "BC"):
+        part = (f"{corner} flop {figures[f'{corner}_clock_flop_min']:.1f} "
+                f"{figures[f'{corner}_clock_flop_max']:.1f}")
+        if figures[f"{corner}_clock_macros"]:
+            part += (f" macro {figures[f'{corner}_clock_macro_min']:.1f} "
+                     f"{figures[f'{corner}_clock_macro_max']:.1f}")
+        else:
+            part += " macro none"
+        parts.append(part)
+    return "clock (ps)  " + "  ".join(parts)
 
 
 def read_power(path):
@@ -110,6 +130,7 @@ def main():
               f"{figures['core_area']:>10.0f}{utilization:>6.1f}%{1000 * figures['power']:>10.2f}"
               f"{figures['drc']:>6}{int(figures['unrouted_nets']):>6}{figures['minutes']:>5.0f}"
               f"  {'met' if met else 'MISSED'}")
+        print(f"{'':<16}{clock_line(figures)}")
         if not met:
             failed += 1
     print(f"pnr-report: {len(units) - failed} of {len(units)} units meet sign-off")

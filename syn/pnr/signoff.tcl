@@ -9,6 +9,10 @@ foreach {corner check} {WC max WC min BC max BC min} {
   puts $signoff "signoff: $corner $check worst_slack [format %.2f $worst] tns [format %.2f $total]"
 }
 
+# Clock insertion delay at both corners
+source [file join [file dirname [file normalize [info script]]] clock_insertion.tcl]
+write_clock_insertion $signoff signoff
+
 # Logic cells and area, without fill, tap and decap cells
 set cells 0
 set cell_area 0.0
