@@ -1201,6 +1201,8 @@ Point ``FLOW_HOME`` at the flow directory and run from the repository root:
    make pnr PNR_UNITS="wp_acs_slice wp_ldpc_read wp_sbuf_arb_slice wp_frame_score"
    make pnr-report PNR_UNITS=wp_cond
    make pnr-report PNR_BUILD=../other/build PNR_UNITS=wp_agc
+   make pnr PNR_UNITS=wp_cond PNR_TARGET=cts
+   make pnr-clock PNR_UNITS=wp_cond
 
 ``make pnr`` runs ``syn/pnr/run.sh`` on each unit in turn and then
 ``syn/pnr/report.py``, which prints one line per unit. ``make pnr-report``
@@ -1212,6 +1214,17 @@ flow folder under ``build/pnr/<unit>``, with the flow's ``logs``,
 ``reports``, ``results`` and ``objects`` folders and the whole flow output
 in ``flow.log``. The flow uses four threads (set ``NUM_CORES`` to change that).
 About 60,000 cells take 18 GB.
+
+``PNR_TARGET`` stops each flow at another target of the flow, such as
+``cts`` after the clock tree. The report then marks the unit as failed,
+because it has no sign-off files. ``make pnr-clock`` measures the clock
+insertion delay of such a run as the sign-off report does (see Sign-off
+report), on the flow's database after the clock tree and its repair
+(``4_cts.odb``), timed with placement parasitics. It runs
+``syn/pnr/clock_stage.tcl`` through the flow's ``run`` target, writes
+``4_cts_clock.rpt`` into the unit's report folder and prints its lines.
+Set ``CLOCK_STAGE`` to measure another database of the results folder, and
+``PNR_BUILD`` to read another build folder.
 
 Flow settings
 ~~~~~~~~~~~~~
@@ -1409,6 +1422,14 @@ cells and cell area without fill, tap and decap cells, and counts signal nets
 that have no route. ``syn/pnr/report.py`` reads these two files and the DRC
 count of the detailed router from ``5_2_route.json``.
 
+The report also gives the clock insertion delay of each corner, which
+``syn/pnr/clock_insertion.tcl`` measures. It is the earliest and the latest
+arrival of the rising clock edge from the ``clk`` port, taken once over the
+clock pins of the flops and once over those of the macros, with the number
+of pins of each. A unit without macros has no macro arrivals. The earliest
+arrival is the smallest minimum arrival of the pins and the latest the
+largest maximum arrival, so they bound the tree at that corner.
+
 .. list-table:: Columns of the layout report
    :header-rows: 1
    :widths: 20 80
@@ -1430,11 +1451,16 @@ count of the detailed router from ``5_2_route.json``.
      - Detailed-router violations and signal nets without a route
    * - min
      - Run time of the flow in minutes
+   * - clock (line below the unit)
+     - Earliest and latest clock arrival at the flop clock pins and at the
+       macro clock pins (``none`` without macros), at the slow and at the
+       fast corner (ps)
 
 A unit meets sign-off when all four worst slacks are zero or more, the router
 leaves no violation and every net is routed. The report exits non-zero when a
 unit misses sign-off, when its flow failed, or when a report is missing or
-holds a line it cannot parse.
+holds a line it cannot parse or lacks a figure, the clock arrivals
+included.
 
 Layout results
 ~~~~~~~~~~~~~~
