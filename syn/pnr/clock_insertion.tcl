@@ -40,10 +40,10 @@ proc write_clock_insertion {channel tag} {
 
   # Take the extremes over each group at each corner
   foreach corner {WC BC} {
-    set line "$tag: $corner clock flops [llength $flop_pins]"
+    set line "$tag: $corner clock flop_pins [llength $flop_pins]"
     foreach {kind pins} [list flop $flop_pins macro $macro_pins] {
       if {$kind eq "macro"} {
-        append line " macros [llength $pins]"
+        append line " macro_pins [llength $pins]"
       }
       if {[llength $pins] == 0} {
         continue

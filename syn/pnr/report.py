@@ -37,9 +37,9 @@ def read_signoff(path):
               "BC_min_worst_slack", "BC_min_tns", "cells",
               "cell_area", "core_area", "unrouted_nets"]
     for corner in ("WC", "BC"):
-        needed += [f"{corner}_clock_flops", f"{corner}_clock_flop_min", f"{corner}_clock_flop_max",
-                   f"{corner}_clock_macros"]
-        if figures.get(f"{corner}_clock_macros"):
+        needed += [f"{corner}_clock_flop_pins", f"{corner}_clock_flop_min", f"{corner}_clock_flop_max",
+                   f"{corner}_clock_macro_pins"]
+        if figures.get(f"{corner}_clock_macro_pins"):
             needed += [f"{corner}_clock_macro_min", f"{corner}_clock_macro_max"]
     for key in needed:
         if key not in figures:
@@ -53,7 +53,7 @@ def clock_line(figures):
     for corner in ("WC", "BC"):
         part = (f"{corner} flop {figures[f'{corner}_clock_flop_min']:.1f} "
                 f"{figures[f'{corner}_clock_flop_max']:.1f}")
-        if figures[f"{corner}_clock_macros"]:
+        if figures[f"{corner}_clock_macro_pins"]:
             part += (f" macro {figures[f'{corner}_clock_macro_min']:.1f} "
                      f"{figures[f'{corner}_clock_macro_max']:.1f}")
         else:
