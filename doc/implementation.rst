@@ -1262,6 +1262,7 @@ placement density ahead of the include, top parameters
        own repair with a buffer budget of 60% of the cells instead of 20% and
        the unit's ``HOLD_SLACK_MARGIN`` (0 ps unless set). ``wp_wenc`` sets
        ``CTS_ARGS`` with ``-macro_clustering_size 2`` and
+       ``HOLD_SLACK_MARGIN = 10``, and ``wp_ldpc_enc`` sets
        ``HOLD_SLACK_MARGIN = 10``
    * - Sign-off report
      - ``POST_FINAL_REPORT_TCL`` runs ``syn/pnr/signoff.tcl``
@@ -1314,15 +1315,14 @@ core's own ports follow the same rule, with the launching and capturing flops
 in the integrator's logic, as the interface specification gives under Port
 timing.
 
-The layouts of ``wp_cond``, ``wp_wout`` and ``wp_ldpc_enc``, and of
+The layouts of ``wp_cond`` and ``wp_wout``, and of
 ``wp_agc``, ``wp_metrics`` and ``wp_release`` (revision c00ffa0), were made
-with a minimum
-input delay of 40 ps counted from the ideal clock edge. That delay leaves out
+with a minimum input delay of 40 ps counted from the ideal clock edge. That delay leaves out
 the insertion delay of the receiving flop's clock, so every flop or macro pin
 that loads a port was given hold buffers for it. Against that delay, the
 constraint above only raises the hold slack of input paths, so these layouts
 meet it as well, but they carry hold buffers that it does not need (about
-3,200 in ``wp_wout`` and 6,000 in ``wp_ldpc_enc``). With the 40 ps delay, ``wp_wenc`` stopped twice in
+3,200 in ``wp_wout``). With the 40 ps delay, ``wp_wenc`` stopped twice in
 the repair after the clock tree (``RSZ-0060``, buffer budget exhausted), the
 last time with -98.2 ps of hold slack after 7,995 hold buffers, on the
 write-data pins of its buffer macros and on flops that load the ``s_axis``
@@ -1470,8 +1470,8 @@ Every figure below was measured with ``make pnr`` and printed by
 The RTL of every unit in the table but ``wp_frame_score`` equals this
 revision's. The correlator has since gained its score valid (one flop and
 its port), which the layout does not hold.
-``wp_timing_loop``, ``wp_ctrl``, ``wp_sched`` and ``wp_wenc`` were laid out
-on this revision's RTL, one after the other with four threads on a machine
+``wp_timing_loop``, ``wp_ctrl``, ``wp_sched``, ``wp_wenc`` and
+``wp_ldpc_enc`` were laid out on this revision's RTL, one after the other with four threads on a machine
 shared with the test builds. ``wp_timing_loop`` replaces its layout of
 revision 10f8f17, made before its integral step rounded (setup +182.1 ps,
 hold +13.1 ps, 7,161 cells). ``wp_ctrl`` and ``wp_sched`` replace their
@@ -1480,16 +1480,26 @@ layouts of 99e4ebb and a879ccb (setup +199.1 and +75.0 ps, hold +22.0 and
 edge, before FAIL was taken from the packet as it leaves and before the bank
 use of a parked sector. ``wp_wenc`` replaces its layout of 06a6dc5 (setup
 +174.8 ps, hold +17.6 ps, 13,252 cells), made before its sixteen-bit block
-encoding and its abort clear.
+encoding and its abort clear. ``wp_ldpc_enc`` replaces its layout of
+3649904 (setup +104.5 ps, hold +3.6 ps, 28,902 cells with about 6,000 hold
+buffers from the 40 ps minimum input delay), made before the parity pattern
+and the early block address. Its first run on this revision, without a hold
+margin, missed hold at the fast corner by 3.5 ps (TNS -9.4 ps) on five
+edge-table macro pins, the read address and write enable, which flops drive
+straight. On the worst of them the macro's read clock arrived 9.4 ps after
+the launching flop's clock, against the macro's 50 ps hold time. Setup
+(+53.4 ps), routing and DRC were clean. The row is its second run, with
+``HOLD_SLACK_MARGIN = 10``, which added 86 hold buffers in the repair after
+the clock tree against 46 in the first run.
 ``wp_interp`` was laid out on revision 2ab5c4e, whose ``wp_interp`` RTL is
 this revision's, in 189 minutes on a machine loaded to about 20 on eight
-cores. Its detailed routing peaked at 14.8 GB. ``wp_cond``, ``wp_wout`` and
-``wp_ldpc_enc`` have not changed since their layouts, and ``wp_agc``,
+cores. Its detailed routing peaked at 14.8 GB. ``wp_cond`` and ``wp_wout``
+have not changed since their layouts, and ``wp_agc``,
 ``wp_metrics`` and ``wp_release`` have not changed since c00ffa0 (only the
 ``fe_cfg`` input of ``wp_agc`` has grown, by 16 bits that it does not read).
 ``wp_ctrl``, ``wp_wout``, ``wp_ldpc_enc``, ``wp_sched`` and ``wp_wenc`` were
-laid out with the repair script of Flow settings, and the cell counts of
-``wp_wout`` and ``wp_ldpc_enc`` include about 3,200 and 6,000 hold buffers.
+laid out with the repair script of Flow settings, and the cell count of
+``wp_wout`` includes about 3,200 hold buffers.
 ``wp_acs_slice``, ``wp_frame_score`` and ``wp_sbuf_arb_slice`` are the
 slices of ``wp_sova``, ``wp_frame`` and ``wp_sbuf``. The framer's check of
 the backup mark and the buffer's flush input lie outside these slices, so
@@ -1499,7 +1509,7 @@ minutes) and missed setup by 79.8 ps (TNS -740.3 ps) on combinational paths
 from ``req_bank`` to ``grant``, which then had 500 ps of input and 500 ps of
 output budget, although in the unit those inputs come from flops. Hold
 (+21.7 ps), routing and DRC were clean. The row is its second run, with the
-harness that registers the inputs. ``wp_cond``, ``wp_wout``, ``wp_ldpc_enc``,
+harness that registers the inputs. ``wp_cond``, ``wp_wout``,
 ``wp_agc``, ``wp_metrics`` and ``wp_release`` were laid out with the 40 ps
 minimum input delay from the ideal clock edge, and every other row with the
 delay of Constraints. The run times were measured with four threads on a
@@ -1601,18 +1611,18 @@ shared machine under load.
      - 0
      - 32
    * - ``wp_ldpc_enc``
-     - 3649904
-     - 104.5
+     - 2ca6cf8
+     - 53.1
      - 0.0
-     - 3.6
-     - 57.1
-     - 28,902
-     - 12,896
-     - 44.5%
+     - 6.1
+     - 43.5
+     - 23,837
+     - 13,143
+     - 41.2%
      - 30.70
      - 0
      - 0
-     - 38
+     - 34
    * - ``wp_release``
      - c00ffa0
      - 35.6
@@ -1709,6 +1719,204 @@ Every unit in the table meets sign-off: no negative setup or hold slack at
 either corner, no router violation and every net routed. The cell counts are
 higher than in synthesis because of the clock tree, the reset and fanout
 buffers and the hold buffers.
+
+Clock insertion delay
+~~~~~~~~~~~~~~~~~~~~~
+
+The clock insertion delay of a unit is the time from the rising edge at its
+``clk`` port to the clock pins of its flops and macros. The maximum input
+delays count from the ideal edge on ``clk_io`` (see Constraints), so a
+layout credits every input path with the insertion delay of its capturing
+clock pin, and every output path starts that much after the edge at the
+port. The table below gives the earliest and latest arrival at each corner,
+measured as in the sign-off report (see Sign-off report).
+
+Only ``wp_ldpc_enc`` has routed figures, from the sign-off report of its
+layout in the results table. The routed databases of the other layouts were
+not kept, so each unit was run again up to the clock tree
+(``PNR_TARGET=cts``) on RTL equal to that of its layout, and
+``make pnr-clock`` measured that database. These rows are therefore figures
+of a second run at the clock tree stage, not of the routed trees of the
+signed-off layouts. Revisions a15edfc and 2ca6cf8 hold the same RTL of every
+unit in the table but ``wp_ldpc_enc``. The second run of ``wp_frame_score``
+holds the correlator's score valid, one flop more than its layout. The run
+time is that of the flow up to the clock tree, or of the whole flow for
+``wp_ldpc_enc``, with four threads on a shared machine.
+
+The clock tree stage times the tree with placement parasitics, which give a
+later clock than the extracted parasitics of the routed layout. In
+``wp_ldpc_enc`` the routing leaves the tree as it is: the routed database,
+timed with placement parasitics, gives the figures of the clock tree stage
+to 0.01 ps. With the extracted parasitics every figure of that unit is 46 to
+68 ps earlier, which is 16% to 29% of the figure (flop clocks 60.6 to
+64.0 ps earlier at the slow corner and 54.4 to 59.8 ps at the fast corner).
+How much the clock tree stage overstates the tree of the other units was not
+measured.
+
+.. list-table:: Clock insertion delay from the clk port (ps)
+   :header-rows: 1
+   :widths: 16 9 9 7 11 11 6 11 11 6
+
+   * - Unit
+     - Stage
+     - Revision
+     - Flops
+     - WC flops
+     - BC flops
+     - Macro clock pins
+     - WC macros
+     - BC macros
+     - Run (min)
+   * - ``wp_sbuf_arb_slice``
+     - Clock tree
+     - a15edfc
+     - 59
+     - 74.8 to 82.6
+     - 41.0 to 45.8
+     - 0
+     - None
+     - None
+     - 1.5
+   * - ``wp_timing_loop``
+     - Clock tree
+     - a15edfc
+     - 412
+     - 122.0 to 146.5
+     - 72.2 to 93.1
+     - 0
+     - None
+     - None
+     - 2.4
+   * - ``wp_cond``
+     - Clock tree
+     - a15edfc
+     - 392
+     - 139.7 to 165.0
+     - 75.3 to 94.5
+     - 0
+     - None
+     - None
+     - 2.6
+   * - ``wp_acs_slice``
+     - Clock tree
+     - a15edfc
+     - 3,012
+     - 208.6 to 248.7
+     - 133.7 to 166.7
+     - 0
+     - None
+     - None
+     - 5.8
+   * - ``wp_ctrl``
+     - Clock tree
+     - a15edfc
+     - 2,320
+     - 187.9 to 214.9
+     - 118.3 to 139.2
+     - 0
+     - None
+     - None
+     - 5.0
+   * - ``wp_frame_score``
+     - Clock tree
+     - a15edfc
+     - 783
+     - 137.8 to 187.0
+     - 85.8 to 129.3
+     - 0
+     - None
+     - None
+     - 7.5
+   * - ``wp_agc``
+     - Clock tree
+     - 2ca6cf8
+     - 453
+     - 130.0 to 158.2
+     - 78.2 to 102.0
+     - 0
+     - None
+     - None
+     - 2.3
+   * - ``wp_wout``
+     - Clock tree
+     - 2ca6cf8
+     - 1,857
+     - 184.7 to 218.7
+     - 113.4 to 139.9
+     - 0
+     - None
+     - None
+     - 3.7
+   * - ``wp_metrics``
+     - Clock tree
+     - 2ca6cf8
+     - 1,325
+     - 167.6 to 203.2
+     - 101.9 to 129.9
+     - 0
+     - None
+     - None
+     - 3.8
+   * - ``wp_wenc``
+     - Clock tree
+     - 2ca6cf8
+     - 2,079
+     - 265.1 to 337.5
+     - 174.9 to 236.5
+     - 28
+     - 254.2 to 320.8
+     - 178.8 to 242.9
+     - 13.5
+   * - ``wp_sched``
+     - Clock tree
+     - 2ca6cf8
+     - 5,664
+     - 282.8 to 325.1
+     - 189.1 to 223.4
+     - 0
+     - None
+     - None
+     - 11.2
+   * - ``wp_release``
+     - Clock tree
+     - 2ca6cf8
+     - 3,865
+     - 363.2 to 425.5
+     - 246.8 to 296.7
+     - 32
+     - 317.3 to 398.2
+     - 222.7 to 304.8
+     - 8.6
+   * - ``wp_interp``
+     - Clock tree
+     - 2ca6cf8
+     - 5,310
+     - 322.1 to 364.7
+     - 220.6 to 254.9
+     - 0
+     - None
+     - None
+     - 10.7
+   * - ``wp_ldpc_enc``
+     - Clock tree
+     - 2ca6cf8
+     - 2,799
+     - 295.2 to 345.7
+     - 191.9 to 230.7
+     - 16
+     - 285.3 to 335.9
+     - 184.0 to 230.7
+     - 34
+   * - ``wp_ldpc_enc``
+     - Routed
+     - 2ca6cf8
+     - 2,799
+     - 234.6 to 281.7
+     - 137.5 to 170.9
+     - 16
+     - 239.6 to 268.1
+     - 137.4 to 163.8
+     - 34
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
@@ -1889,11 +2097,11 @@ units that have no layout.
        buffer entries that it never wrote. No known value differed from the
        RTL, and every control output was known
    * - ``wp_ldpc_enc``
-     - Routed
+     - Routed, 2ca6cf8
      - Pass
      - 3 of 2,799
-     - The edge table and its ``pshift_mem`` and ``prow_mem``, which are table
-       state without reset as specified
+     - The edge table's read row (``u_edges.g_macro.rrow_reg``), which
+       selects read data only and is loaded by the first read
    * - ``wp_ctrl``
      - Routed, c839398
      - Pass
@@ -1954,8 +2162,9 @@ synthesis step of the layout run of revision 2ab5c4e, whose RTL of the unit
 is this revision's) were run with this revision's bench. The other rows were
 run with the earlier bench, which drew the inputs in the netlist's port order
 and drove the buffer ports of ``wp_wenc`` at random, except the routed
-``wp_timing_loop``, ``wp_ctrl``, ``wp_sched`` and ``wp_wenc`` of this
-revision's layouts, which were run with this revision's bench. The
+``wp_timing_loop``, ``wp_ctrl``, ``wp_sched``, ``wp_wenc`` and
+``wp_ldpc_enc`` of this revision's layouts, which were run with this
+revision's bench. The
 synthesized ``wp_wenc`` of revision b3fee53 predates its sixteen-bit block
 encoding. The new rows were run with ``make pnr-synth`` and ``make
 gate-sim-synth`` with ``PNR_UNITS`` and ``GATE_UNITS`` naming ``wp_wenc`` and
@@ -2212,6 +2421,9 @@ with RTL engines.
    * - ``wp_ldpc_enc``
      - ``wp_ldpc_enc_chk``
      - Left out (code size registers, layer sum accesses)
+   * - ``wp_ldpc_enc``
+     - ``wp_ldpc_mask_chk``
+     - Left out (parity pattern index and mask)
    * - ``wp_wout``
      - ``wp_wout_chk`` (bound into ``wp_wout_phy``)
      - Left out, ``wp_wout_phy`` exists only inside ``wp_wout``
@@ -2339,6 +2551,23 @@ load. These runs used the UDP cell models (now ``GATE_TOP_CELLS=udp``).
      - Pass, 370, 1,106, 631 and 71 checks
      - 10
      - 38
+   * - ``wp_ldpc_enc``
+     - Routed, 2ca6cf8
+     - ``write_encode_time``, ``write_readback_512``, ``clean_2g2_512``
+     - Pass, 372, 144 and 71 checks
+     - 13
+     - 16
+
+The routed ``wp_ldpc_enc`` was run with the Liberty cell models
+(``GATE_TOP_CELLS=liberty``, the default), ``GATE_TOP_STAGE=final`` and
+``JOBS=2``, with ``wp_ldpc_enc_chk`` and ``wp_ldpc_mask_chk`` left out,
+because they read nets inside the encoder. Its row was
+run on the bench whose syndrome check takes the parity pattern off the
+written codeword. On the bench before that check, both write tests failed
+the syndrome check alone (2 of 370 and 3 of 141 checks, with 1,507 and 741
+unsatisfied rows), and so did the RTL bench with the same tests, while every
+comparison with the model passed. The synthesized netlist of the same layout
+run gave the same counts on that bench.
 
 With all ten units replaced, ``write_encode_time`` measured 377 cycles from
 TLAST to ``wphy_valid`` for both sectors, as the RTL does, and so it did with
