@@ -2808,14 +2808,10 @@ What was not done
   parasitics and the clock tree are covered by the layout, for the units
   that were laid out.
 * Several units have no layout on this revision (see Units not laid out).
-  The gate-level run from unknown values covers the routed netlists of ten
-  units and three slices and the synthesized netlists of four more units
-  and one slice, but not the slices of ``wp_ldpc_dec`` and ``wp_eq``. Of
-  the synthesized netlists, those of ``wp_det`` and the slices
-  other than ``wp_frame_score`` were not run with this revision's bench, and
-  no routed netlist was run with it. The routed ``wp_wenc`` and
-  ``wp_frame_score`` were not kept. The routed ``wp_interp`` of revision
-  2ab5c4e is the one routed netlist run with this revision's bench.
+  The gate-level run from unknown values does not cover the slices of
+  ``wp_ldpc_dec`` and ``wp_eq``. Of the synthesized netlists, those of
+  ``wp_det`` and the slices other than ``wp_frame_score`` were not run with
+  this revision's bench. The routed ``wp_frame_score`` was not kept.
 * The top-level test on netlists replaces eleven units at most. The large
   units ran one per build: ``wp_frame``, ``wp_eq``, ``wp_sbuf``, the
   ``wp_det`` array with RTL engines and ``wp_det`` with its eight ``wp_sova``
@@ -2826,8 +2822,9 @@ What was not done
 * The runs on the Liberty cell models are two-state, with every flop started
   from a random value, so they do not show a flop that is read before it is
   loaded unless the random value changes the result.
-* No top-level run used routed netlists of more than ``wp_cond`` and
-  ``wp_timing_loop``.
+* The top-level runs on routed netlists replaced ``wp_timing_loop``,
+  ``wp_ctrl`` and ``wp_sched`` together, ``wp_wenc`` and ``wp_ldpc_enc``
+  alone, and ``wp_cond`` with an earlier ``wp_timing_loop``.
 * Only the tests named in the gate-level results were run on netlists, not
   the rest of the CI set. The checkers left out of the gate-level build did
   not check the replaced units.

@@ -132,9 +132,9 @@ full 64-bit beat.
 Port timing
 ~~~~~~~~~~~
 
-Every port is timed against the rising edge of ``clk`` as it reaches the
-core's flops. The latest times assume an ideal clock, on which your flops see
-the same edge as the core's.
+The latest times count from the rising edge of ``clk`` at the core's ``clk``
+port, before the core's clock tree. The earliest input change counts from the
+clock of the core's earliest flop.
 
 .. list-table::
    :header-rows: 1
@@ -145,17 +145,27 @@ the same edge as the core's.
      - Time after the rising edge of ``clk``
    * - Every input but ``clk``
      - Latest arrival (setup)
-     - 500 ps (30% of the period)
+     - 500 ps (30% of the period) after the edge at the ``clk`` port
    * - Every input but ``clk``
      - Earliest change (hold)
      - 5 ps, counted from the clock of the core's earliest flop at the fast
        corner
    * - Every output
      - Stable by
-     - 1,167 ps (the period less 500 ps)
+     - 1,167 ps (the period less 500 ps) after the edge at the ``clk`` port
    * - Every output
      - Earliest change
      - 0 ps
+
+The latest times were signed off unit by unit, each unit with its own clock
+tree. At the slow corner these trees delay the edge from the ``clk`` port to
+the flops by 75 to 426 ps as estimated after clock tree synthesis, and by
+somewhat less once routed (implementation chapter, Clock insertion delay). The figures therefore assume that the core's clock
+tree delays the edge to each unit's flops as that unit's own tree does. Where
+it delays the edge more, the inputs of that unit gain the difference and its
+outputs come that much later, and where it delays the edge less, the reverse
+holds. A flop of yours that sees the edge one insertion delay after the core's
+``clk`` port has 500 ps less that delay to deliver an input.
 
 The inputs include ``rst_n``, which is timed like any other input. The hold
 figure assumes that the flops in your logic that launch the core's inputs hang
