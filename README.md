@@ -223,7 +223,7 @@ the per-test results behind these rows.
 | Use case 2: bit-exact against the model over the zone table | every zone file (both sector sizes, both channels, three rates) with the scrambler on and off, data back exactly and equal to the model (`noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`), on revision b55e082 (`make test-full`) and in the coverage run of revision eb9fa32 | `make test-full`, `make coverage` | met |
 | Use case 2: zone changes between sectors through the shadow registers | `zone_change`, `format_scrambler_switch`, `write_zone_change`, `retry_zone_change` and `apb_shadow_commit` pass on revision b55e082 (`make test-full`), with `read_zone_wgate_edge` and `zone_commit_wgate` for a `wgate` edge just after a read gate, and in the coverage run of revision eb9fa32 | `make test-full`, `make coverage` | met |
 | Use case 2: sync mark at the first opportunity in at least 99% of 1,000 trials, random phase, ±0.3%, 128-bit preamble, misses printed | top level on revision 828e786, with the parity pattern and the framer's check of the backup mark, all 19 sync runs of `make test-long`: 1,000 of 1,000 in 16 of them, namely the tanh zone files at 28 dB (`long_sync_tanh_*`) and at their operating points (28 dB with other seeds, `long_sync_op_tanh_*`), the Lorentzian zone files at 20 dB and at their operating points (28, 22 and 24 dB), the Lorentzian channel with EEPR4 at 26 dB at each rate (`long_sync_0g9`, `long_sync_1g5`, `long_sync_2g2`) and the noiseless channel (`long_sync_statistic`); the tanh zone files at 20 dB find 994, 999 and 996 at 0.9, 1.5 and 2.2 Gb/s (`long_sync_tanh_*_20db`). `tb_timing` (also in `make test`) on the same revision, Lorentzian with EEPR4: 1,000 of 1,000 at every rate at 26 dB, and 1,000, 999 and 1,000 at 2.2, 1.5 and 0.9 Gb/s at 20 dB, and tanh at 20 dB 994, 997 and 999. Every sync test prints its misses | `make test-long`, `make test-full` | met |
-| Use case 2: the same statistic in the model's zone check, which starts every trial from a reset front end (300 trials at the zone files' reference noise of 20 dB) | mark in 98.0%, 99.7% and 100% (tanh) and 99.7%, 100% and 100% (Lorentzian) at 0.9, 1.5 and 2.2 Gb/s, on revision c8a4433, whose zone files are this revision's, with the model before its framing check of the backup mark | measured with `build/zones/gen_zones --check --trials 300 tests/cases/zones/*.zone` | missed on the tanh zone at 0.9 Gb/s |
+| Use case 2: the same statistic in the model's zone check, which starts every trial from a reset front end (300 trials at the zone files' reference noise of 20 dB) | mark in 97.7%, 99.0% and 99.0% (tanh) and 99.7%, 100% and 100% (Lorentzian) at 0.9, 1.5 and 2.2 Gb/s, on revision 4a217c5, with the parity pattern and the framing check of the backup mark (98.0%, 99.7% and 100% on tanh on revision c8a4433, before the check) | measured with `build/zones/gen_zones --check --trials 300 tests/cases/zones/*.zone` | missed on the tanh zone at 0.9 Gb/s |
 | Use case 3: the detector never emits a sequence that the branch table forbids | no violation in 322,560 decisions of `long_mtr_seams` (42 passes, 18 of them later passes) and 737,280 of `long_eepr4_seams`, nor in the first passes of every MTR test (`long_mtr_noisy`: 130,656 constrained steps and 183,568 decided LLRs). `mtr_checker_catch` shows that the checker fails on a narrower table. The long runs are of revision 430afb9, and the MTR tests of `+test=all` passed on revision b55e082 | `make test-full`, `make test-long` | met |
 | Use case 3: path memory 24 costs at most 5% in bit error rate against 64 | 3.85% over 4,000 MTR sectors (95% interval 3.21% to 4.49%, one-sided upper bound 4.39%) on revision e9982b9, before the model's end mask and carried windows, not re-measured since. 4.1% over the 300 sectors of the self-test on revision b55e082 | `make path-memory`, `make model-selftest` | met |
 | Use case 4: within 0.3 dB of the floating-point model at detector BER 1e-3 | tanh 2.2 Gb/s, 512 bytes: 0.25 dB (95% interval 0.06 to 0.47), 26.90 against 26.64 dB on 10,000 sectors at each of 26 to 29 dB. Lorentzian EEPR4 2.2 Gb/s, 512 bytes: the bit-true chain crosses 0.54 dB before the floating-point chain (-1.21 to -0.16), because the floating-point front end still slips more often on that zone. Tanh 2.2 Gb/s, 4 KiB: 0.17 dB (0.03 to 0.74, open), 63% of the planned sectors. All on revision 42fce73, before the framing check of the backup mark in both model front ends (verification chapter, Measured loss) | `make accuracy ACCURACY_ARGS="--workers 5 --zone tanh_2g2_512 --points 26,27,28,29 --sectors 10000 --seed-base 11000000"`, `make accuracy ACCURACY_ARGS="--workers 5 --zone lorentz_2g2_512 --points 21,22,23,24,25,26,27 --sectors 5000 --seed-base 9000000"`, `make accuracy ACCURACY_ARGS="--workers 5 --budget 15000 --zone tanh_2g2_4k"` | met on the estimate on the tanh zones (tanh 4 KiB 0.17 dB with its interval open above), the tanh 512-byte interval reaching 0.47 dB; the Lorentzian gap is negative beyond 0.3 dB, so the sweep's own check fails (Known issues) |
@@ -255,21 +255,22 @@ the per-test results behind these rows.
 | Gate level: started from X in Icarus, the netlist leaves reset with every control output known | 3,000 random cycles in four phases against the RTL, with every table bank loaded first. The bench draws the inputs in name order, drives the write buffer ports of `wp_wenc` from models of the encoder and output stage, which write an entry before they read it, and passes `m_score` of `wp_frame_score` unknown only while its `m_valid` is low, where the specification leaves it undefined. With this bench every output of the routed `wp_ldpc_enc`, `wp_timing_loop`, `wp_ctrl`, `wp_sched` and `wp_wenc` of this revision's layouts (3 of 2,799 flops of `wp_ldpc_enc` unknown after reset, the read row register of its edge table) and of the routed `wp_interp` (2ab5c4e, same RTL) is known after reset and equals the RTL's, and so is every output of the synthesized netlists of `wp_frame_score` (b3fee53), `wp_cond`, `wp_agc`, `wp_wout`, `wp_metrics` and `wp_release` (bc4c4b4, RTL unchanged since) and of `wp_ldpc_enc` (2ca6cf8). With the earlier bench, which drew the inputs in the netlist's port order, the same holds for the routed netlists of `wp_cond` and `wp_wout` (RTL unchanged since) and of an earlier `wp_ldpc_enc` and of `wp_agc` and `wp_metrics` (c00ffa0, same RTL except that the `fe_cfg` input of `wp_agc` has since grown from 272 to 288 bits, which the unit does not read), the synthesized netlists of `wp_interp` and the `wp_det` array logic, and the routed slices `wp_acs_slice` and `wp_sbuf_arb_slice`. The earlier bench failed the routed `wp_frame_score` (3ac0c0e) on its scores in the first two cycles after reset, unknown in the RTL run as well, and that routed netlist was not kept, so its fix was run on the synthesized netlist only. No reset flop turns unknown later in any unit, so no control decision reads a flop without reset | `make gate-sim`, `make gate-sim-synth` | met for the control outputs of the twelve units and three slices run; two slices were not run, and the routed `wp_frame_score` was not run with this bench |
 | Gate level: the synthesized netlist passes one top-level test | With the routed netlists of this revision's layouts, `clean_2g2_512`, `noisy_512`, `write_encode_time` and `read_zone_wgate_edge` pass (119, 162, 370 and 852 checks) with `wp_timing_loop`, `wp_ctrl` and `wp_sched` replaced together (16-minute build), and `clean_2g2_512` and `noisy_512` with `wp_timing_loop` alone. With the routed `wp_ldpc_enc` of revision 2ca6cf8 alone, `write_encode_time`, `write_readback_512` and `clean_2g2_512` pass (372, 144 and 71 checks, 13-minute build) on the RTL of that revision and the bench with the parity pattern in its syndrome check. With the routed `wp_wenc` alone, `write_encode_time`, `write_early_while_encoding`, `write_short_packet_prefill` and `clean_2g2_512` pass (370, 1,106, 631 and 71 checks, fewer than alone where an earlier test of the run loaded the same tables, 10-minute build). Earlier, `clean_2g2_512`, `write_encode_time` and `noisy_512` passed (119, 370 and 212 checks) with `wp_sched`, `wp_release`, `wp_metrics`, `wp_agc`, `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_wenc`, `wp_ldpc_enc` and `wp_interp` replaced by their synthesized netlists of revision a879ccb, before this revision's changes to `wp_ctrl`, `wp_sched` and `wp_wenc` (60-minute build, 2,739 s run). `clean_2g2_512` also passes with the routed `wp_cond` and the earlier routed `wp_timing_loop`. The other units stay RTL, and the checkers that read internal nets of a replaced unit are left out. With the netlists of `make synth` (`GATE_TOP_STAGE=unit`), flattened by Yosys to gates and flops from their Liberty cell functions, `clean_2g2_512` and `noisy_512` pass (119 and 162 checks) on the bench and RTL of revision 409f109 with, one per build, `wp_frame` (409f109 netlist, 14-minute build, 4.0 GB peak), `wp_eq` (2ab5c4e netlist, same RTL, 19-minute build after a stopped first build) and the `wp_det` array logic with RTL engines (409f109 netlist, 9-minute build). `wp_det` with its eight `wp_sova` netlist engines passes both tests (119 and 162 checks) on the bench and RTL of revision 4ca5dbf with netlists of that revision (30-minute build, 4.2 GB peak, 59 s run), with the branch-table checker and the engine assertions left out, because they read engine internals. Both tests pass as well with `wp_sbuf` on the bench, RTL and `make synth` netlist of revision 4ca5dbf (29-minute build, 4.3 GB peak). `wp_ldpc_dec` (4ca5dbf netlist, 460,276 cells) passes both tests on its own, rewritten line by line from the cell functions because Yosys cannot read it in 4 GB (`GATE_TOP_FLATTEN=stream`), with its class compiled at `-O0` (`GATE_TOP_NETLIST_OPT=-O0`, 24 + 11-minute build, 4.0 GB peak) | `make gate-top` | met for eleven unit netlists together and for each large unit one at a time: `wp_frame`, `wp_eq`, `wp_sbuf`, `wp_ldpc_dec`, the `wp_det` array, and `wp_det` with its `wp_sova` netlist engines |
 
-Top-level runs. `make test-full` passed on revision b55e082 with 407 tests
-and cases and no failure (93 `tb_top` tests, `tb_sova` 31, `tb_ldpc` 15,
-`tb_timing` 27 and the model self-test 241), in 2.7 minutes on the benches
-that `.ci/run` had built, and in the same way on revision c8b87b5, whose RTL
-differs only in the framer's fit test, which b55e082 shares between the hit
-and the backup check. `make test-long` last ran its 32 tests on revision 42fce73, before
-this revision's changes to the framer, the write intake, the zone binding,
-the FAIL interrupt and the buffer's flush: 31 passed, and `long_clean_eepr4`
-failed (Known issues). Four of its sync tests ran again on revision c8b87b5, from the bench built by `make test-full`: `long_sync_2g2` and `long_sync_statistic` found the mark at its first opportunity in 1,000 of 1,000 trials, `long_sync_tanh_2g2_20db` in 996 and `long_sync_tanh_0g9_20db` in 994, each trial bit-exact with the model. `.ci/run` (below) ran on revision
-b55e082. The coverage figures of `make coverage` are from an earlier
-revision.
+Top-level runs. `make test-full` passed on revision 828e786 with 449 tests
+and cases and no failure (95 `tb_top` tests, `tb_sova` 31, `tb_ldpc` 15,
+`tb_timing` 27 and the model self-test 281) in 15 minutes, builds included,
+on a machine shared with a layout. `make test-long` last ran its 32 tests on
+revision 42fce73: 31 passed, and `long_clean_eepr4` failed (Known issues).
+Of them, the 19 sync tests passed again on revision 828e786, with the figures
+of the use case 2 row, and `write_readback_4k`, `write_back_to_back` and
+`write_full_rate` passed on the RTL and model of that revision (bench of its
+write checks, revision da6f9b8). The other long tests were not run again
+after revision 42fce73. `.ci/run` (below) ran on revision 72e775e, whose
+design, model and benches are this revision's. The coverage figures of
+`make coverage` are from an earlier revision.
 
 The synthesis figures are per unit, before placement, and of revision
-bc2b037, except the five units that this revision changed (implementation
-chapter). The SNR of the channel model is
+bc2b037, except the units changed since, whose figures the implementation
+chapter gives with their revisions. The SNR of the channel model is
 10 log10 of one over the total noise power (DC offset, jitter and white noise
 together), with the tanh saturation level or the Lorentzian pulse peak as one.
 
@@ -291,7 +292,7 @@ Failing tests:
 Targets missed:
 
 - `.ci/run` took 57.9 minutes (3,471 s) on eight cores on revision b55e082, 56.0 minutes (3,361 s) on six cores beside a layout on revision c8b87b5, and 83.4 minutes (5,001 s) on two cores on revision bc2b037, against the aim of half an hour and the 60 minutes kept as the limit on two cores (72.9 minutes on revision 2d84c8a, 110.4 minutes on revision 88783b4). This revision, which adds seven `tb_top` tests to the CI set, was not timed on two cores. Since 88783b4 `make coverage-ci` instruments only `rtl/` (`dv/cover_rtl.vlt`), and `.ci/run` keeps lint, elab and formal running beside every target. Alone, `make test` takes 540 s on two cores and `make lint`, `make elab` and `make formal` 42 s, 186 s and 869 s on one core, so much of the time is the targets sharing two cores. `make mutants-ci` is the largest part (2,538 s): a fault that changes the layout of the design's generated class (M30) changes a header that every generated file includes through the precompiled header, so its row recompiles the whole bench, including the bench's test tasks at -O0 (about 40% of a `tb_top` build's CPU time), while most rows take nearly every object from the cache. `make coverage` (toggles and cover points over `+test=all`) stays out of `.ci/run`. It took 77.7 minutes, two tests at a time on a shared machine.
-- Sync at the zone table's 20 dB in the model's zone check, which starts every trial from a reset front end: the mark is found in 98.0% of 300 trials on the tanh zone at 0.9 Gb/s, and on every zone the timing holds over the whole codeword in only 47% to 87% of the trials (see the verification chapter). At the top level the same zone files find all 1,000 marks at 20 dB. The requirements give no noise level for this statistic, and 20 dB is kept as the reference.
+- Sync at the zone table's 20 dB in the model's zone check, which starts every trial from a reset front end: the mark is found in 97.7% of 300 trials on the tanh zone at 0.9 Gb/s on revision 4a217c5, and on every zone the timing holds over the whole codeword in only 47% to 89% of the trials (the verification chapter gives the figures of revision c8a4433). At the top level the same zone files find at least 994 of 1,000 marks at 20 dB. The requirements give no noise level for this statistic, and 20 dB is kept as the reference.
 - The fixed-point loss was traced to the equalizer's applied gains, which truncate accumulators that were loaded exactly on a step at the gate edge, and to the timing loop's integral step, which truncated too. Both are now rounded (accumulators loaded half a step up, integral step rounded half up) in the specification, the model and the RTL. On the tanh zone at 2.2 Gb/s with 512-byte sectors the loss is 0.13 dB at FER 1e-2 (95% interval -0.02 to 0.29) and 0.25 dB at BER 1e-3 (0.06 to 0.47), so the BER target is met on the estimate but its interval reaches past 0.3 dB. On the tanh zone with 4 KiB sectors the loss is 0.30 dB at FER 1e-2 (0.08 dB to open) and 0.17 dB at BER 1e-3 (0.03 to 0.74, open), on 63% of the planned sectors (budget 15,000 CPU seconds), so neither is shown within 0.3 dB at 95%. There the slips of both chains are about equal, and the difference is 18 sectors in which the bit-true front end finds no mark against none in the floating-point chain, for a cause not yet investigated. On the Lorentzian EEPR4 zone at 2.2 Gb/s the bit-true chain is ahead of the floating-point chain by 0.58 dB at FER 1e-2 (-0.89 to -0.24) and 0.54 dB at BER 1e-3 (-1.21 to -0.16), because the floating-point front end still slips more often there (61 against 35 failed sectors of 5,000 at 23 dB, all slips), so it is not a tight reference on that zone and the sweep's gap checks, which fail a gap beyond 0.3 dB either way, fail. The cause of the remaining floating-point slips was not found. Every failed sector of these runs is a timing slip (verification chapter, Measured loss). The slower tanh and Lorentzian zones were not run again after the changes, and their pilots of earlier revisions stand (see the ADC cost line below).
 - The hard sector of use case 1 finishes at 4.40 to 4.46 sector times (4.58 at full load) against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
 - The detector pass takes 5,783 cycles against the budget of about 5,700. No window waits for a seam any more, but every window spends about 30 cycles beyond its steps and its flush against the 25 of the budget, and the first round starts its eight windows five cycles apart, which the last engine carries to the end of the pass.
