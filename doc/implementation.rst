@@ -457,9 +457,9 @@ final pass and the two copies of the mask. The load path from
 ``dld_rsp_data`` to the capture register is not among the 200 worst
 endpoints, so it has at least 593.5 ps of slack. The worst path of the
 decoder does not pass through the pattern logic. In the encoder the buffer
-address no longer waits for the systematic column compare. That path missed
-its 650 ps split by 31.1 ps in one synthesis of the pattern change, and the
-compare now drives only ``buf_en``, which has 44.3 ps of slack.
+address is taken from the edge entry before the systematic column compare,
+which drives only ``buf_en`` (44.3 ps of slack against its 650 ps split),
+because the address through the compare missed that split by 31.1 ps.
 
 Area is the cell area from Yosys, with flops mapped to ``DFFHQx4_ASAP7_75t_R``
 and macros at their Liberty area. A register name in the worst path column is
