@@ -248,7 +248,7 @@ the per-test results behind these rows.
 | elab: no unintended latch, combinational loop, undriven or multiply driven net | passed in `.ci/run` (235 s beside the other targets, revision b55e082) | `make elab` | met |
 | test: self-checking unit and top-level tests with assertions on | 351 passed, 0 failed in `.ci/run` on revision b55e082 (model self-test 241, `tb_ldpc` 15, `tb_sova` 31, `tb_timing` 27, and the 37 `tb_top` tests of `+test=ci`). The one known failure, `long_clean_eepr4`, is outside `make test` | `make test` | met |
 | coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | every one of the 66 units at 90% of lines with the 18 excluded line points of `dv/coverage_exclusions.txt` taken out, each with its reason (`wp_metrics_count` and `wp_ram_sp` at 100%, raw 88.9% and 22.7%). Lines 97.4% (2,837 of 2,913 counted points, raw 96.8% of 2,931), toggles 94.4%, and 66 of 66 counted cover points with `write_underrun` excluded, over the 81 tests of `+test=all` (81 passed, 77.7 minutes) on revision 06a6dc5. `wp_det`, `wp_det_jobs`, `wp_eq`, `wp_frame`, `wp_frame_score` and `wp_timing_loop` changed after that run, and `wp_wenc_intake`, `wp_frame`, `wp_frame_deliver`, `wp_ctrl_zone`, `wp_sched`, `wp_sched_report`, `wp_sched_store` and `wp_sbuf` changed on this revision, so these figures predate their current RTL. The line coverage of this revision is in the next row | `make coverage` | met |
-| Coverage in CI | `make coverage-ci` in `.ci/run` on revision b55e082: line coverage of the 37 tests of `+test=ci` with `write_mtr` and `write_wrong_length` (39 passed) brings every unit to 90% of its lines with the exclusion list applied, 97.2% in total (2,911 of 2,995 counted points). The lowest units are `wp_ldpc_enc` (90.2%), `wp_ldpc_rotate_stage` and `wp_sova_walk` (90.9%), and `wp_wenc_intake` is at 97.4%. It took 798 s beside the other targets on eight cores | `make coverage-ci` | met for line coverage |
+| Coverage in CI | `make coverage-ci` in `.ci/run` on revision c726e3a: line coverage of the 39 tests of `+test=ci` with `write_mtr` and `write_wrong_length` (41 passed) brings every unit to 90% of its lines with the exclusion list applied, 97.2% in total (2,925 of 3,009 counted points). The lowest units are `wp_ldpc_enc` (90.8%), `wp_ldpc_rotate_stage` and `wp_sova_walk` (90.9%), and the new `wp_ldpc_mask` is at 100%. It took 845 s beside the other targets on six cores | `make coverage-ci` | met for line coverage |
 | formal: ordering, ownership, nothing lost or duplicated, and progress within a bound, each also as concurrent SVA in Verilator | ordering, ownership and the buffer properties proved as in the row above, and their concurrent twins run in every bench that compiles the scheduler or the detector array. The detector picker's twins compare both picks with a reference in the bound checker, as the proof does, in `tb_sova` and `tb_top`, and fire on each of six planted picker faults. Progress (`a_head_progress`) is a bounded run: a non-empty queue never goes 49 cycles without a packet being taken, to a depth of 73 cycles from reset, with every neighbour answering within three cycles, one global iteration, no retry and one flush per packet (478 s alone on a loaded machine; a bound of 48 fails at step 52). It is not proved for every depth, nor for larger budgets or retries | `make formal` | met for ordering and ownership; progress met only as a bounded run at one global iteration |
 | mutants: 30 one-line RTL faults, each survivor caught by a new test or proved equivalent by eqy or mcy, at most two waived | 38 rows: the 30 drawn rows that remain and the eight that left the table when their lines were rewritten, back on the lines that now do their job. All 38 pass in `make mutants-ci` of `.ci/run` on revision b55e082 (2,025 s on eight cores): 35 killed by their tests, M07, M14 and M37 proved equivalent by eqy in the same run with their controls rejected, none waived. Every row's line is still found on this revision, those in the changed `wp_frame`, `wp_frame_deliver` and `wp_sbuf` included. M14's proof leaves the timing loop's new rounding bit unmatched since that revision, because the two-core run of bc2b037 failed it while the bit was matched. The verification chapter (Mutants) gives every row, the lines of the rows that came back, and the rows whose test changed | `make mutants-ci` | met |
 | Layout at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with separate minimum and maximum delays on all ports | eleven units meet it, with no DRC violation and no open net: `wp_ldpc_enc` (+53.1 ps, hold +6.1 ps, 23,837 cells, revision 2ca6cf8, with the parity pattern) laid out again on this revision's RTL, `wp_timing_loop` (+235.9 ps, hold +14.7 ps, 6,842 cells, 332f5c7), `wp_ctrl` (+168.4 ps, hold +11.9 ps, c839398), `wp_sched` (+50.8 ps, hold +7.7 ps, c839398) and `wp_wenc` (+219.1 ps, hold +7.5 ps, 23,264 cells, e06503e) on RTL equal to this revision's, `wp_cond`, `wp_wout` and `wp_interp` (+169.3 ps, hold +12.4 ps, 47,576 cells, revision 2ab5c4e) on RTL that has not changed since their layouts, and `wp_agc`, `wp_metrics` and `wp_release` on revision c00ffa0 (RTL unchanged since). Worst setup slack at the slow corner +35.6 ps (`wp_release`) to +235.9 ps (`wp_timing_loop`), worst hold slack at the fast corner +6.1 ps (`wp_ldpc_enc`) to +36.3 ps (`wp_release`). Every unit has one config and the one SDC, whose port delays the interface specification states as the core's port timing, with the latest times counted from the edge at the `clk` port before each unit's own clock tree. That tree's insertion delay at the slow corner is 75 to 426 ps over the laid-out units and slices as estimated at the clock tree stage of a second run (`make pnr-clock`), and 234.6 to 281.7 ps at the flops of the routed `wp_ldpc_enc`, whose clock tree stage figures are 46 to 68 ps higher (implementation chapter, Clock insertion delay). The slices of `wp_sova` (`wp_acs_slice`, the 16-state ACS array: +394.9 ps, hold +1.4 ps, 18,768 cells), `wp_frame` (`wp_frame_score`, one mark correlator, before its score valid was added: +82.2 ps, hold +14.6 ps, 27,669 cells) and `wp_sbuf` (`wp_sbuf_arb_slice`, the bank arbiter between flops: +44.1 ps, hold +16.3 ps) meet it too. The framer's check of the backup mark and the buffer's flush input, both of this revision, lie outside those slices. `wp_det` and the slices of `wp_ldpc_dec` and `wp_eq` were not laid out on this revision | `make pnr`, `make pnr-report` | missed (units and slices not laid out) |
@@ -264,8 +264,8 @@ Of them, the 19 sync tests passed again on revision 828e786, with the figures
 of the use case 2 row, and `write_readback_4k`, `write_back_to_back` and
 `write_full_rate` passed on the RTL and model of that revision (bench of its
 write checks, revision da6f9b8). The other long tests were not run again
-after revision 42fce73. `.ci/run` (below) ran on revision 72e775e, whose
-design, model and benches are this revision's. The coverage figures of
+after revision 42fce73. `.ci/run` (below) ran on revision c726e3a, whose
+design, model, benches and scripts are this revision's. The coverage figures of
 `make coverage` are from an earlier revision.
 
 The synthesis figures are per unit, before placement, and of revision
