@@ -243,7 +243,7 @@ the per-test results behind these rows.
 | Paths between units fit the 500 ps port budget that each unit's constraints assume | every unit output meets the budget that its receiver assumes, 500 ps or one of 16 budget splits stated with their reasons in the unit constraints (implementation chapter, Paths between units), with the smallest margin +21.1 ps (`wp_ldpc_enc` `enc_busy` against 250 ps). Every one of the 120 input-to-output paths fits its budget, and the ten units with a split meet the clock with it. The whole linked core with the crossing report (every netlist of revision bc2b037, all eight engines) has a worst slack of +269.5 ps inside `wp_timing_loop`, and its worst path across a unit boundary is +382.4 ps, `wp_ldpc_dec` `dext_block[0]` into `wp_sbuf` | `make sta-core`, `make synth` | met |
 | Failing paths are fixed in the RTL, not by relaxing the clock, and every timing exception has a reason | every unit is timed at 1,667 ps. `wp_sbuf`, `wp_ldpc_dec` and `wp_det` failed at earlier revisions and were fixed in the RTL. The synthesis constraints hold one exception, the false path from `rst_n`, because the reset tree is built only at placement, and the layout constraints hold none (implementation chapter). The budget splits between units are port delays, each with its reason in the synthesis constraints. Every laid-out unit meets hold at the fast corner (Layout row) | `make synth`, `make pnr` | met |
 | A release has all its features and no known data corruption or hang | the features tables list every feature of the requirements with its tests, and Features not yet complete under Known issues names only sign-off runs (layout and gate level). No data corruption or hang is known within the specification's limits. Beyond them a read gate is lost once more than 4 x 65,535 overruns wait at a full order queue, and overrun packet lengths are exact only while fewer than 256 sectors are outstanding. Progress is checked only as a bounded run | none, from the known issues | none known within the specification's limits |
-| CI of lint, test, elab, formal and mutants within half an hour | 57.9 minutes (3,471 s) for `CI=true .ci/run` on a clean clone of revision b55e082 on all eight cores of this machine: `make lint` 96 s, `make elab` 235 s, `make test` 648 s (351 passed), `make formal` 1,016 s, `make coverage-ci` 798 s and `make mutants-ci` 2,025 s (35 killed, M07, M14 and M37 proved). After it only documents changed. On revision c8b87b5 the same run took 56.0 minutes (3,361 s) on six cores beside a layout. This revision was not timed on two cores. The last two-core figure is 83.4 minutes (5,001 s) on revision bc2b037, which failed only on row M14's proof, since mended, and earlier 72.9 minutes on revision 2d84c8a and 110.4 minutes on revision 88783b4 | `.ci/run` | missed: over half an hour, and over the 60 minutes kept as the limit for two cores |
+| CI of lint, test, elab, formal and mutants within half an hour | 57.6 minutes (3,455 s) for `CI=true .ci/run` on a clean clone of revision c726e3a on six cores (`taskset -c 2-7`): `make lint` 103 s, `make elab` 271 s, `make test` 771 s (393 passed), `make formal` 1,076 s, `make coverage-ci` 845 s and `make mutants-ci` 1,839 s (35 killed, M07, M14 and M37 proved). After it only documents changed. On two cores (`taskset -c 0,1`), run beside it on the same machine, the same revision took 106.8 minutes (6,407 s). The earlier two-core figures are 83.4 minutes on revision bc2b037, 72.9 minutes on 2d84c8a and 110.4 minutes on 88783b4 | `.ci/run` | missed: over half an hour, and over the 60 minutes kept as the limit for two cores |
 | lint: Verilator `-Wall` and slang on each shipped build, every waiver with a reason | passed in `.ci/run` (96 s beside the other targets, revision b55e082) | `make lint` | met |
 | elab: no unintended latch, combinational loop, undriven or multiply driven net | passed in `.ci/run` (235 s beside the other targets, revision b55e082) | `make elab` | met |
 | test: self-checking unit and top-level tests with assertions on | 351 passed, 0 failed in `.ci/run` on revision b55e082 (model self-test 241, `tb_ldpc` 15, `tb_sova` 31, `tb_timing` 27, and the 37 `tb_top` tests of `+test=ci`). The one known failure, `long_clean_eepr4`, is outside `make test` | `make test` | met |
@@ -291,7 +291,7 @@ Failing tests:
 
 Targets missed:
 
-- `.ci/run` took 57.9 minutes (3,471 s) on eight cores on revision b55e082, 56.0 minutes (3,361 s) on six cores beside a layout on revision c8b87b5, and 83.4 minutes (5,001 s) on two cores on revision bc2b037, against the aim of half an hour and the 60 minutes kept as the limit on two cores (72.9 minutes on revision 2d84c8a, 110.4 minutes on revision 88783b4). This revision, which adds seven `tb_top` tests to the CI set, was not timed on two cores. Since 88783b4 `make coverage-ci` instruments only `rtl/` (`dv/cover_rtl.vlt`), and `.ci/run` keeps lint, elab and formal running beside every target. Alone, `make test` takes 540 s on two cores and `make lint`, `make elab` and `make formal` 42 s, 186 s and 869 s on one core, so much of the time is the targets sharing two cores. `make mutants-ci` is the largest part (2,538 s): a fault that changes the layout of the design's generated class (M30) changes a header that every generated file includes through the precompiled header, so its row recompiles the whole bench, including the bench's test tasks at -O0 (about 40% of a `tb_top` build's CPU time), while most rows take nearly every object from the cache. `make coverage` (toggles and cover points over `+test=all`) stays out of `.ci/run`. It took 77.7 minutes, two tests at a time on a shared machine.
+- `.ci/run` took 57.6 minutes (3,455 s) on six cores (`taskset -c 2-7`) and 106.8 minutes (6,407 s) on two cores (`taskset -c 0,1`) on revision c726e3a, the two runs side by side on one eight-core machine, against the aim of half an hour and the 60 minutes kept as the limit on two cores. On two cores lint, elab and formal took 220, 626 and 1,353 s beside `make test` (1,640 s), `make coverage-ci` (1,369 s) and `make mutants-ci` (3,398 s). Earlier figures: 67.0 minutes on eight cores beside a layout on revision 72e775e, 57.9 minutes on eight cores on revision b55e082, and 83.4 minutes on two cores on revision bc2b037 (72.9 on 2d84c8a, 110.4 on 88783b4). How much the run beside it slowed the two-core run was not measured, so its figure is an upper estimate of a quiet two-core machine's, and it is within 14 minutes of the 120-minute limit of a landing. Since 88783b4 `make coverage-ci` instruments only `rtl/` (`dv/cover_rtl.vlt`), and `.ci/run` keeps lint, elab and formal running beside every target. Alone, `make test` takes 540 s on two cores and `make lint`, `make elab` and `make formal` 42 s, 186 s and 869 s on one core, so much of the time is the targets sharing two cores. `make mutants-ci` is the largest part (3,398 s on two cores): a fault that changes the layout of the design's generated class (M30) changes a header that every generated file includes through the precompiled header, so its row recompiles the whole bench, including the bench's test tasks at -O0 (about 40% of a `tb_top` build's CPU time), while most rows take nearly every object from the cache. `make coverage` (toggles and cover points over `+test=all`) stays out of `.ci/run`. It took 77.7 minutes, two tests at a time on a shared machine.
 - Sync at the zone table's 20 dB in the model's zone check, which starts every trial from a reset front end: the mark is found in 97.7% of 300 trials on the tanh zone at 0.9 Gb/s on revision 4a217c5, and on every zone the timing holds over the whole codeword in only 47% to 89% of the trials (the verification chapter gives the figures of revision c8a4433). At the top level the same zone files find at least 994 of 1,000 marks at 20 dB. The requirements give no noise level for this statistic, and 20 dB is kept as the reference.
 - The fixed-point loss was traced to the equalizer's applied gains, which truncate accumulators that were loaded exactly on a step at the gate edge, and to the timing loop's integral step, which truncated too. Both are now rounded (accumulators loaded half a step up, integral step rounded half up) in the specification, the model and the RTL. On the tanh zone at 2.2 Gb/s with 512-byte sectors the loss is 0.13 dB at FER 1e-2 (95% interval -0.02 to 0.29) and 0.25 dB at BER 1e-3 (0.06 to 0.47), so the BER target is met on the estimate but its interval reaches past 0.3 dB. On the tanh zone with 4 KiB sectors the loss is 0.30 dB at FER 1e-2 (0.08 dB to open) and 0.17 dB at BER 1e-3 (0.03 to 0.74, open), on 63% of the planned sectors (budget 15,000 CPU seconds), so neither is shown within 0.3 dB at 95%. There the slips of both chains are about equal, and the difference is 18 sectors in which the bit-true front end finds no mark against none in the floating-point chain, for a cause not yet investigated. On the Lorentzian EEPR4 zone at 2.2 Gb/s the bit-true chain is ahead of the floating-point chain by 0.58 dB at FER 1e-2 (-0.89 to -0.24) and 0.54 dB at BER 1e-3 (-1.21 to -0.16), because the floating-point front end still slips more often there (61 against 35 failed sectors of 5,000 at 23 dB, all slips), so it is not a tight reference on that zone and the sweep's gap checks, which fail a gap beyond 0.3 dB either way, fail. The cause of the remaining floating-point slips was not found. Every failed sector of these runs is a timing slip (verification chapter, Measured loss). The slower tanh and Lorentzian zones were not run again after the changes, and their pilots of earlier revisions stand (see the ADC cost line below).
 - The hard sector of use case 1 finishes at 4.40 to 4.46 sector times (4.58 at full load) against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
