@@ -150,9 +150,9 @@ static int pin_coded_bits(const wp_code_t *code, int scr_en, int scr_seed, int d
 }
 
 /* Pin the written bits (parity pattern applied) that decide how far the codeword read one bit
-   late is from the written one rotated by one bit inside every block. Pattern 3 sets the first bit of every systematic
-   block to 0 and of every parity block to 1, so the rotation differs from the codeword read one
-   bit late only at the seam between the two kinds. Pattern 4 sets the last coded bit and the
+   late is from the written one rotated by one bit inside every block. Pattern 3 sets the first
+   bit of every systematic block to 0 and of every parity block to 1, so the rotation differs
+   from the codeword read one bit late only at the seam between the two kinds. Pattern 4 sets the last coded bit and the
    first bit of its block to 0, which keeps the pad zero under a rotation either way. */
 static int pin_pattern(const wp_code_t *code, int scr_en, int scr_seed, int d, int coded,
                        int pattern)
