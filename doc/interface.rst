@@ -362,13 +362,18 @@ exact arithmetic, which the reference model follows bit for bit.
   edge. Its sign is the sign product with the sign of ``t(e)`` removed.
 * The decoder writes ``APP[c][(r + s) mod 384] = sat9(t(e) + R_new(e,r))``.
 
+A zero APP value decides no bit. A row is satisfied when the hard decisions of
+its APP values have even parity and none of those values is zero, so a row
+that holds an erased bit (LLR 0) stays unsatisfied until the decode has given
+that bit a nonzero value.
+
 One local iteration processes every layer once. An iteration converges when
-every row of every layer has even parity over the hard decisions of the ``q``
-values it read, and no write-back in that iteration changed a hard decision. A
-decode ends at convergence, after LBUD iterations, or after the current
-iteration when the scheduler cuts it. It reports the iterations run and the
-number of the ``mb x 384`` check rows whose parity over the final hard
-decisions is odd. The decode has converged when that number is zero.
+every row of every layer was satisfied by the ``q`` values it read, and no
+write-back in that iteration changed a hard decision or wrote a zero APP
+value. A decode ends at convergence, after LBUD iterations, or after the
+current iteration when the scheduler cuts it. It reports the iterations run
+and the number of the ``mb x 384`` check rows that the final APP values leave
+unsatisfied. The decode has converged when that number is zero.
 
 The final pass writes the extrinsic LLR of every bit in media order and the
 hard decisions of every bit (codeword bits ``c``) to the sector's decision
@@ -431,15 +436,16 @@ flush`_). You should take a sector's status from its TLAST beat.
      - Local iterations of the last decode.
    * - [34:23]
      - UNSAT
-     - Unsatisfied checks after the last decode, or 4,095 if that decode
+     - Unsatisfied check rows after the last decode, or 4,095 if that decode
        ended with an edge-list error.
    * - [39:35]
      -
      - Zero.
 
-A sector is reported good only if its final hard decisions satisfy every parity
-check (UNSAT = 0). GLOBAL and LOCAL are enough for the reference model to
-replay the sector's processing exactly.
+A sector is reported good only if its final APP values satisfy every check
+row (UNSAT = 0), that is, its hard decisions satisfy every parity check and no
+codeword bit has a zero APP value. GLOBAL and LOCAL are enough for the
+reference model to replay the sector's processing exactly.
 
 Backpressure and overrun
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -940,7 +946,9 @@ Error cases
      - Decoded normally, BACKUP set in TUSER.
    * - Thermal asperity
      - Samples are erased and carry zero LLR. The loops hold while the
-       asperity lasts. TA is set in TUSER.
+       asperity lasts. TA is set in TUSER. A codeword whose erased bits the
+       decoder cannot give nonzero values, for example one erased wholly or
+       all but a few bits, leaves not converged.
    * - Read gate dropped mid-sector
      - Outcome truncated, zero data.
    * - Never converges

@@ -65,7 +65,8 @@ LBUD, and clears its check messages. It then runs the following phases.
    until the stop rule holds, LBUD iterations have run, or the current
    iteration ends after ``dec_stop`` was seen.
 #. Syndrome pass. If the decode did not stop on the rule, the decoder reads
-   every edge once more without writing and counts the rows with odd parity.
+   every edge once more without writing and counts the unsatisfied rows, those
+   with odd parity or a zero APP value.
    A decode that stops on the rule has no unsatisfied row, so it skips this
    pass. A zero LBUD goes from the load straight to this pass.
 #. Final pass. The decoder requests the slot's LLRs again on ``dld_*`` and
@@ -175,16 +176,18 @@ layer leaves the check-node update.
    * - 4
      - ``t = sat9(q - R)`` and ``min(|t|, 31)``. Push ``t``, the hard decision
        of ``q`` and the edge fields into the write-back buffer. Add the hard
-       decision into the row parity of the layer.
+       decision into the row parity of the layer and mark the row if ``q`` is
+       zero.
    * - 5
      - Update min1, min2, index and sign product. On the last edge of the
        layer, scale both magnitudes by 3/4, hand the result to the write half,
        store the scaled magnitudes and the index in the message memory and
-       test the row parity.
+       test the row parity and marks.
    * - 5 + p
      - Write half, edge ``p`` of the layer: read the write-back buffer.
    * - 6 + p
-     - New message, ``sat9(t + R_new)``, changed hard decision.
+     - New message, ``sat9(t + R_new)``, changed hard decision or zero
+       result.
    * - 7 + p
      - Store the message signs of the edge. Inverse rotation levels 0-2.
    * - 8 + p, 9 + p
@@ -255,8 +258,10 @@ Stop rule and cut
 -----------------
 
 The decoder evaluates the stop rule when the last edge of the last layer has
-passed the new-message stage. The rule holds when no layer read an odd row
-parity in the iteration and no write-back changed a hard decision. The
+passed the new-message stage. The rule holds when no layer read a row with
+odd parity or a zero APP value in the iteration, and no write-back changed a
+hard decision or wrote a zero APP value. A decode that stops on the rule
+therefore ends with every APP value of its rows nonzero. The
 decoder then also ends the decode if LBUD iterations have run or ``dec_stop``
 has been seen since the start. ``dec_stop`` raised while the reads of the next
 iteration have already begun still ends the decode after the iteration being
