@@ -368,12 +368,16 @@ that holds an erased bit (LLR 0) stays unsatisfied until the decode has given
 that bit a nonzero value.
 
 One local iteration processes every layer once. An iteration converges when
-every row of every layer was satisfied by the ``q`` values it read, and no
-write-back in that iteration changed a hard decision or wrote a zero APP
-value. A decode ends at convergence, after LBUD iterations, or after the
-current iteration when the scheduler cuts it. It reports the iterations run
-and the number of the ``mb x 384`` check rows that the final APP values leave
-unsatisfied. The decode has converged when that number is zero.
+every row of every layer has even parity over the hard decisions of the ``q``
+values it read, and no write-back in that iteration changed a hard decision or
+wrote a zero APP value. Every value that a converged iteration writes keeps its
+hard decision and is nonzero, so its rows are satisfied. A zero ``q`` whose
+write-back is positive keeps its hard decision 0 and does not by itself keep
+the iteration from converging. A decode ends at convergence, after LBUD
+iterations, or after the current iteration when the scheduler cuts it. It
+reports the iterations run and the number of the ``mb x 384`` check rows that
+the final APP values leave unsatisfied. The decode has converged when that
+number is zero.
 
 The final pass writes the extrinsic LLR of every bit in media order and the
 hard decisions of every bit (codeword bits ``c``) to the sector's decision

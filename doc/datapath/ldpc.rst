@@ -176,13 +176,13 @@ layer leaves the check-node update.
    * - 4
      - ``t = sat9(q - R)`` and ``min(|t|, 31)``. Push ``t``, the hard decision
        of ``q`` and the edge fields into the write-back buffer. Add the hard
-       decision into the row parity of the layer and mark the row if ``q`` is
-       zero.
+       decision into the row parity of the layer. In the syndrome pass, also
+       mark the row if ``q`` is zero.
    * - 5
      - Update min1, min2, index and sign product. On the last edge of the
        layer, scale both magnitudes by 3/4, hand the result to the write half,
        store the scaled magnitudes and the index in the message memory and
-       test the row parity and marks.
+       test the row parity.
    * - 5 + p
      - Write half, edge ``p`` of the layer: read the write-back buffer.
    * - 6 + p
@@ -258,10 +258,10 @@ Stop rule and cut
 -----------------
 
 The decoder evaluates the stop rule when the last edge of the last layer has
-passed the new-message stage. The rule holds when no layer read a row with
-odd parity or a zero APP value in the iteration, and no write-back changed a
-hard decision or wrote a zero APP value. A decode that stops on the rule
-therefore ends with every APP value of its rows nonzero. The
+passed the new-message stage. The rule holds when no layer read an odd row
+parity in the iteration and no write-back changed a hard decision or wrote a
+zero APP value. A decode that stops on the rule therefore ends with every APP
+value of its rows nonzero and every row satisfied. The
 decoder then also ends the decode if LBUD iterations have run or ``dec_stop``
 has been seen since the start. ``dec_stop`` raised while the reads of the next
 iteration have already begun still ends the decode after the iteration being
