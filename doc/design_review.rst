@@ -4,10 +4,11 @@ Design review
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults they could show, each with its failing case. The plan was then fixed. A
-second review of the plan added the cases R-1 to R-6. Two faults found later
-at the ports changed the sector format and a budget, so they are kept here as
-F-1 and F-2. This table keeps the result. The last column names the test or run that covers each row, or says
-plainly that nothing covers it yet.
+second review of the plan added the cases R-1 to R-6. Three faults found
+later at the ports changed the sector format, a budget and the decoder's stop
+rule, so they are kept here as F-1 to F-3. This table keeps the result. The
+last column names the test or run that covers each row, or says plainly that
+nothing covers it yet.
 
 .. list-table::
    :header-rows: 1
@@ -232,3 +233,17 @@ plainly that nothing covers it yet.
      - The intake encodes ``floor(16 / m)`` codewords a cycle from two copies
        of the codebook and a flop copy of its 32 low entries.
      - ``tb_top`` test ``write_short_packet_prefill``.
+   * - F-3
+     - high
+     - A thermal asperity erases a codeword wholly or all but a few bits.
+       Every erased bit loads APP 0, a min-sum message with a zero input has
+       zero magnitude, so the values stay 0 and decide 0. The all-zero
+       codeword satisfies every check, and the sector leaves good with the
+       descrambled zero data.
+     - A zero APP value decides no bit (interface specification, Soft
+       information and decoding). A row holding one is unsatisfied and counts
+       in UNSAT, and an iteration whose write-back writes a zero value does
+       not converge, so such a codeword leaves not converged.
+     - ``tb_top`` test ``asperity_erased_codeword``, the ``tb_ldpc`` erased
+       cases, the model self-test's erased-codeword cases and the
+       ``wp_ldpc_dec_chk`` assertion ``a_converged_nonzero``.
