@@ -304,9 +304,9 @@ module wp_ldpc_dec (
   wire [            POS_W-1:0] ho_last_pos;
   wire                         ho_iter_last;
   wire [             CM_W-1:0] ho_message;
-  wire                         ho_parity_odd;
+  wire                         ho_unsatisfied;
   wire                         sweep_valid;
-  wire [            LANES-1:0] sweep_parity;
+  wire [            LANES-1:0] sweep_unsatisfied;
   wire [      SIGN_COPIES-1:0] sign_wr_en;
   wire [SIGN_COPIES*IDX_W-1:0] sign_wr_addr;
   wire [            LANES-1:0] sign_wr_data;
@@ -320,7 +320,7 @@ module wp_ldpc_dec (
   wire                         event_valid;
   wire                         event_last;
   wire                         event_iter_last;
-  wire                         event_change;
+  wire                         event_unsettled;
   wire                         write_busy;
 
   wp_ldpc_read #(
@@ -330,35 +330,35 @@ module wp_ldpc_dec (
       .SIGN_COPIES   (SIGN_COPIES),
       .MESSAGE_COPIES(MESSAGE_COPIES)
   ) u_read (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .flush          (read_flush),
-      .clear_messages (start),
-      .s_valid        (issue),
-      .s_sweep        (st_sweep),
-      .s_col          (head_col),
-      .s_shift        (head_shift),
-      .s_edge         (head_edge),
-      .s_pos          (head_pos),
-      .s_layer        (head_layer),
-      .s_first        (head_first),
-      .s_last         (head_last),
-      .s_iter_last    (head_iter_last),
-      .app_rdata      (app_rdata),
-      .sign_wr_en     (sign_wr_en),
-      .sign_wr_addr   (sign_wr_addr),
-      .sign_wr_data   (sign_wr_data),
-      .m_wb_valid     (wb_valid),
-      .m_wb_valid_next(wb_valid_next),
-      .m_wb_data      (wb_data),
-      .m_ho_valid     (ho_valid),
-      .m_ho_valid_next(ho_valid_next),
-      .m_ho_last_pos  (ho_last_pos),
-      .m_ho_iter_last (ho_iter_last),
-      .m_ho_message   (ho_message),
-      .m_ho_parity_odd(ho_parity_odd),
-      .m_sweep_valid  (sweep_valid),
-      .m_sweep_parity (sweep_parity)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .flush              (read_flush),
+      .clear_messages     (start),
+      .s_valid            (issue),
+      .s_sweep            (st_sweep),
+      .s_col              (head_col),
+      .s_shift            (head_shift),
+      .s_edge             (head_edge),
+      .s_pos              (head_pos),
+      .s_layer            (head_layer),
+      .s_first            (head_first),
+      .s_last             (head_last),
+      .s_iter_last        (head_iter_last),
+      .app_rdata          (app_rdata),
+      .sign_wr_en         (sign_wr_en),
+      .sign_wr_addr       (sign_wr_addr),
+      .sign_wr_data       (sign_wr_data),
+      .m_wb_valid         (wb_valid),
+      .m_wb_valid_next    (wb_valid_next),
+      .m_wb_data          (wb_data),
+      .m_ho_valid         (ho_valid),
+      .m_ho_valid_next    (ho_valid_next),
+      .m_ho_last_pos      (ho_last_pos),
+      .m_ho_iter_last     (ho_iter_last),
+      .m_ho_message       (ho_message),
+      .m_ho_unsatisfied   (ho_unsatisfied),
+      .m_sweep_valid      (sweep_valid),
+      .m_sweep_unsatisfied(sweep_unsatisfied)
   );
 
   wp_ldpc_write #(
@@ -391,7 +391,7 @@ module wp_ldpc_dec (
       .event_valid     (event_valid),
       .event_last      (event_last),
       .event_iter_last (event_iter_last),
-      .event_change    (event_change),
+      .event_unsettled (event_unsettled),
       .busy            (write_busy)
   );
 
@@ -521,8 +521,8 @@ module wp_ldpc_dec (
 
   // Stop rule
   reg               stop_seen_reg;
-  reg               parity_fail_reg;
-  reg               change_reg;
+  reg               unsatisfied_reg;
+  reg               unsettled_reg;
   reg               converged_reg;
   wire              decide;
   wire              rule_converged;
@@ -533,7 +533,7 @@ module wp_ldpc_dec (
   wire              final_done;
 
   assign decide         = st_iter && event_valid && event_last && event_iter_last;
-  assign rule_converged = !parity_fail_reg && !change_reg && !event_change;
+  assign rule_converged = !unsatisfied_reg && !unsettled_reg && !event_unsettled;
   assign iters_next     = iters_reg + 1'b1;
   assign stop_now       = rule_converged || (iters_next == budget_reg) || stop_seen_reg;
 
@@ -542,20 +542,20 @@ module wp_ldpc_dec (
       issue_iter_reg  <= {(ITER_W + 1) {1'b0}};
       iters_reg       <= {ITER_W{1'b0}};
       stop_seen_reg   <= 1'b0;
-      parity_fail_reg <= 1'b0;
-      change_reg      <= 1'b0;
+      unsatisfied_reg <= 1'b0;
+      unsettled_reg   <= 1'b0;
       converged_reg   <= 1'b0;
     end else begin
       if (issue_iter && head_iter_last) issue_iter_reg <= issue_iter_reg + 1'b1;
       if (dec_stop && !dec_start_ready) stop_seen_reg <= 1'b1;
       if (decide) begin
         iters_reg       <= iters_next;
-        parity_fail_reg <= 1'b0;
-        change_reg      <= 1'b0;
+        unsatisfied_reg <= 1'b0;
+        unsettled_reg   <= 1'b0;
         converged_reg   <= rule_converged;
       end else begin
-        if (st_iter && ho_valid && ho_parity_odd) parity_fail_reg <= 1'b1;
-        if (st_iter && event_valid && event_change) change_reg <= 1'b1;
+        if (st_iter && ho_valid && ho_unsatisfied) unsatisfied_reg <= 1'b1;
+        if (st_iter && event_valid && event_unsettled) unsettled_reg <= 1'b1;
       end
     end
   end
@@ -587,12 +587,12 @@ module wp_ldpc_dec (
   reg  [   MB_W-1:0] sweep_layers_reg;
 
   wp_ldpc_popcount u_popcount (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(sweep_valid),
-      .s_bits (sweep_parity),
-      .m_valid(count_valid),
-      .m_count(count_value)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_valid      (sweep_valid),
+      .s_unsatisfied(sweep_unsatisfied),
+      .m_valid      (count_valid),
+      .m_count      (count_value)
   );
 
   always @(posedge clk) begin

@@ -1,9 +1,9 @@
-// LDPC row parity count
+// LDPC unsatisfied row count
 module wp_ldpc_popcount (
     input  wire         clk,
     input  wire         rst_n,
     input  wire         s_valid,
-    input  wire [383:0] s_bits,
+    input  wire [383:0] s_unsatisfied,
     output wire         m_valid,
     output wire [  8:0] m_count
 );
@@ -22,7 +22,7 @@ module wp_ldpc_popcount (
   genvar i;
   generate
     for (g = 0; g < GROUPS; g = g + 1) begin : g_group
-      wire [15:0] bits = s_bits[g*GROUP+:GROUP];
+      wire [15:0] bits = s_unsatisfied[g*GROUP+:GROUP];
       wire [1:0] pairs[0:7];
       wire [2:0] quads[0:3];
       wire [3:0] octets[0:1];

@@ -34,9 +34,9 @@ module wp_ldpc_read #(
     output wire [                           5:0] m_ho_last_pos,
     output wire                                  m_ho_iter_last,
     output wire [                      CM_W-1:0] m_ho_message,
-    output wire                                  m_ho_parity_odd,
+    output wire                                  m_ho_unsatisfied,
     output wire                                  m_sweep_valid,
-    output wire [                     LANES-1:0] m_sweep_parity
+    output wire [                     LANES-1:0] m_sweep_unsatisfied
 );
 
   localparam integer APP_W = `WP_APP_W;
@@ -274,11 +274,13 @@ module wp_ldpc_read #(
   // Subtract the old message and take the magnitude
   reg        [     WORD_W-1:0] t_word;
   reg        [      LANES-1:0] q_hard;
+  reg        [      LANES-1:0] q_zero;
   reg        [      LANES-1:0] t_sign;
   reg        [LANES*MAG_W-1:0] magnitude;
   reg        [LANES*MAG_W-1:0] magnitude_reg;
   reg        [      LANES-1:0] t_sign_reg;
   reg        [      LANES-1:0] parity_reg;
+  reg        [      LANES-1:0] zero_mark_reg;
   reg signed [      APP_W-1:0] sub_q;
   reg signed [      MSG_W-1:0] sub_old;
   reg signed [        APP_W:0] sub_difference;
@@ -300,6 +302,7 @@ module wp_ldpc_read #(
       else magnitude[lane*MAG_W+:MAG_W] = sub_t[MAG_W-1:0];
       t_word[lane*APP_W+:APP_W] = sub_t;
       q_hard[lane]              = sub_q[APP_W-1];
+      q_zero[lane]              = (sub_q == {APP_W{1'b0}});
       t_sign[lane]              = sub_t[APP_W-1];
     end
   end
@@ -309,10 +312,17 @@ module wp_ldpc_read #(
     t_sign_reg    <= t_sign;
   end
 
-  // Accumulate the row parity of the hard decisions read
+  // Accumulate the row parity and mark rows that read a zero value
+  wire [LANES-1:0] unsatisfied;
+
   always @(posedge clk) begin
-    if (valid_reg[4]) parity_reg <= meta4_reg[M_FIRST_BIT] ? q_hard : parity_reg ^ q_hard;
+    if (valid_reg[4]) begin
+      parity_reg    <= meta4_reg[M_FIRST_BIT] ? q_hard : parity_reg ^ q_hard;
+      zero_mark_reg <= meta4_reg[M_FIRST_BIT] ? q_zero : zero_mark_reg | q_zero;
+    end
   end
+
+  assign unsatisfied = parity_reg | zero_mark_reg;
 
   assign m_wb_valid = valid_reg[4] && !sweep_reg[4];
   assign m_wb_valid_next = valid_next[4] && !sweep_reg[3];
@@ -393,15 +403,15 @@ module wp_ldpc_read #(
   end
 
   // Hand the finished layer to the write-back side
-  assign m_ho_valid      = cnu_enable && meta5_reg[M_LAST_BIT];
-  assign m_ho_valid_next = message_wen_next;
-  assign m_ho_last_pos   = cnu_pos;
-  assign m_ho_iter_last  = meta5_reg[M_ITER_LAST_BIT];
-  assign m_ho_message    = handover;
-  assign m_ho_parity_odd = |parity_reg;
-  assign message_wen     = m_ho_valid;
+  assign m_ho_valid          = cnu_enable && meta5_reg[M_LAST_BIT];
+  assign m_ho_valid_next     = message_wen_next;
+  assign m_ho_last_pos       = cnu_pos;
+  assign m_ho_iter_last      = meta5_reg[M_ITER_LAST_BIT];
+  assign m_ho_message        = handover;
+  assign m_ho_unsatisfied    = |unsatisfied;
+  assign message_wen         = m_ho_valid;
 
-  assign m_sweep_valid   = valid_reg[5] && sweep_reg[5] && meta5_reg[M_LAST_BIT];
-  assign m_sweep_parity  = parity_reg;
+  assign m_sweep_valid       = valid_reg[5] && sweep_reg[5] && meta5_reg[M_LAST_BIT];
+  assign m_sweep_unsatisfied = unsatisfied;
 
 endmodule

@@ -31,7 +31,7 @@ module wp_ldpc_write #(
     output wire                                  event_valid,
     output wire                                  event_last,
     output wire                                  event_iter_last,
-    output wire                                  event_change,
+    output wire                                  event_unsettled,
     output wire                                  busy
 );
 
@@ -206,15 +206,16 @@ module wp_ldpc_write #(
     col5_reg  <= col4_reg;
   end
 
-  // Add the new check message and note changed hard decisions
+  // Add the new check message and note unsettled lanes. A lane is unsettled
+  // when its hard decision changed or its new value is zero.
   reg        [WORD_W-1:0] app_reg;
   reg        [ LANES-1:0] sign_reg;
-  reg        [ LANES-1:0] change_reg;
-  reg                     change_any_reg;
+  reg        [ LANES-1:0] unsettled_reg;
+  reg                     unsettled_any_reg;
 
   reg        [WORD_W-1:0] updated;
   reg        [ LANES-1:0] negative;
-  reg        [ LANES-1:0] change;
+  reg        [ LANES-1:0] unsettled;
   reg signed [ APP_W-1:0] add_t;
   reg        [ MAG_W-1:0] add_min1;
   reg        [ MAG_W-1:0] add_min2;
@@ -239,18 +240,21 @@ module wp_ldpc_write #(
       else if (add_sum < SUM_LOW) add_updated = APP_LOW;
       else add_updated = add_sum[APP_W-1:0];
       updated[lane*APP_W+:APP_W] = add_updated;
-      change[lane] = add_updated[APP_W-1] ^ entry[WB_HARD_LSB+lane];
+      // Test the sum for zero ahead of the saturation, which never gives zero,
+      // to keep the test off the saturation path
+      unsettled[lane] = (add_updated[APP_W-1] ^ entry[WB_HARD_LSB+lane]) ||
+          (add_sum == {(APP_W + 1) {1'b0}});
     end
   end
 
   always @(posedge clk) begin
-    app_reg    <= updated;
-    sign_reg   <= negative;
-    change_reg <= change;
+    app_reg       <= updated;
+    sign_reg      <= negative;
+    unsettled_reg <= unsettled;
   end
 
   always @(posedge clk) begin
-    change_any_reg <= |change_reg;
+    unsettled_any_reg <= |unsettled_reg;
   end
 
   // Store the new message signs through one control copy per group of macros
@@ -291,7 +295,7 @@ module wp_ldpc_write #(
   assign event_valid      = valid_reg[3];
   assign event_last       = meta3_reg[M_LAST_BIT];
   assign event_iter_last  = meta3_reg[M_ITER_LAST_BIT];
-  assign event_change     = change_any_reg;
+  assign event_unsettled  = unsettled_any_reg;
 
   assign busy             = layer_active_reg || (|valid_reg);
 
