@@ -71,6 +71,9 @@ module wp_ldpc_dec_chk (
     input logic [`WP_TU_LOC_W-1:0]  dec_done_iters,
     input logic [`WP_TU_UNSAT_W-1:0] dec_done_unsat,
     input logic                     dec_done_conv,
+    input logic                     final_valid,
+    input logic [    `WP_BLK_W-1:0] final_block,
+    input logic [`WP_Z*`WP_APP_W-1:0] final_app,
     // Registered control copies of the macros
     input logic [              6:0] app_ren_copies,
     input logic [             48:0] app_raddr_copies,
@@ -218,6 +221,34 @@ module wp_ldpc_dec_chk (
                    dec_done_unsat == '1 && dec_done_iters == '0 && !dec_done_conv)
   else $error("wp_ldpc_dec: list error reported as unsat %0d iterations %0d", dec_done_unsat,
               dec_done_iters);
+
+  // A converged decode reads no zero APP value in its final pass. Pad lanes load +255 and
+  // never reach zero, so every lane of every block is checked.
+  function automatic int zero_lane(logic [`WP_Z*`WP_APP_W-1:0] word);
+    for (int lane = 0; lane < `WP_Z; lane++) begin
+      if (word[lane*`WP_APP_W+:`WP_APP_W] == '0) return lane;
+    end
+    return -1;
+  endfunction
+
+  int final_zeros;
+  int final_zero_first;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || dp_flush || (dec_start_valid && dec_start_ready)) begin
+      final_zeros      <= 0;
+      final_zero_first <= -1;
+    end else if (final_valid && zero_lane(final_app) >= 0) begin
+      final_zeros <= final_zeros + 1;
+      if (final_zeros == 0) final_zero_first <= int'(final_block) * `WP_Z + zero_lane(final_app);
+    end
+  end
+
+  a_converged_nonzero :
+  assert property (dec_done_valid && dec_done_conv |-> final_zeros == 0)
+  else
+    $error("wp_ldpc_dec: converged decode with a zero APP value in %0d final blocks, first at bit %0d",
+           final_zeros, final_zero_first);
 
   a_unsat_marker :
   assert property (dec_done_valid && !list_error |-> dec_done_unsat != '1)
@@ -382,6 +413,8 @@ module wp_ldpc_dec_chk (
   cover property (dext_valid && !dext_ready && ddec_valid && ddec_ready);
   c_list_error :
   cover property (dec_done_valid && list_error);
+  c_final_zero :
+  cover property (dec_done_valid && final_zeros != 0);
 
 endmodule
 
@@ -455,6 +488,9 @@ bind wp_ldpc_dec wp_ldpc_dec_chk u_wp_ldpc_dec_chk (
     .dec_done_iters (dec_done_iters),
     .dec_done_unsat (dec_done_unsat),
     .dec_done_conv  (dec_done_conv),
+    .final_valid    (u_final.s_valid),
+    .final_block    (u_final.s_block),
+    .final_app      (u_final.s_app),
     .app_ren_copies      (app_ren_copies),
     .app_raddr_copies    (app_raddr_copies),
     .app_wen_copies      (app_wen_copies),
