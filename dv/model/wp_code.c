@@ -262,25 +262,38 @@ void wp_ldpc_encode(const wp_code_t *code, unsigned char *bits_media)
       memcpy(bits_media + b * WP_Z, cols + media_col[b] * WP_Z, WP_Z);
 }
 
-int wp_ldpc_syndrome(const wp_code_t *code, const unsigned char *bits_media)
+int wp_ldpc_unsat_rows(const wp_code_t *code, const unsigned char *hard_cols,
+                       const unsigned char *zero_cols)
 {
-  static unsigned char cols[WP_CW_BITS_MAX];
-  unsigned char parity[WP_Z];
+  unsigned char parity[WP_Z], zero[WP_Z];
   int e, r, unsat = 0;
 
-  media_to_columns(code, bits_media, cols);
   memset(parity, 0, sizeof(parity));
+  memset(zero, 0, sizeof(zero));
   for (e = 0; e < code->n_edges; e++) {
     int c = code->col[e], s = code->shift[e];
-    for (r = 0; r < WP_Z; r++)
-      parity[r] ^= cols[c * WP_Z + (r + s) % WP_Z] & 1;
+    for (r = 0; r < WP_Z; r++) {
+      int k = c * WP_Z + (r + s) % WP_Z;
+      parity[r] ^= hard_cols[k] & 1;
+      if (zero_cols)
+        zero[r] |= zero_cols[k] & 1;
+    }
     if (code->layer_end[e]) {
       for (r = 0; r < WP_Z; r++)
-        unsat += parity[r];
+        unsat += parity[r] | zero[r];
       memset(parity, 0, sizeof(parity));
+      memset(zero, 0, sizeof(zero));
     }
   }
   return unsat;
+}
+
+int wp_ldpc_syndrome(const wp_code_t *code, const unsigned char *bits_media)
+{
+  static unsigned char cols[WP_CW_BITS_MAX];
+
+  media_to_columns(code, bits_media, cols);
+  return wp_ldpc_unsat_rows(code, cols, NULL);
 }
 
 /* Open a code file, reusing the handle of a file opened before, so that

@@ -320,6 +320,7 @@ void wp_float_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud,
   static double app[WP_NB_MAX][WP_Z], input[WP_NB_MAX][WP_Z];
   static double msg[WP_EDGE_MAX][WP_Z], t_val[WP_LAYER_EDGE_MAX][WP_Z];
   static unsigned char flip[WP_CW_BITS_MAX];
+  static unsigned char hard_cols[WP_CW_BITS_MAX], zero_cols[WP_CW_BITS_MAX];
   int media_col[WP_NB_MAX], media_kind[WP_NB_MAX];
   int ksys = code->nb - code->mb, iter, b, r;
 
@@ -348,7 +349,7 @@ void wp_float_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud,
 
       for (r = 0; r < WP_Z; r++) {
         double min1 = HUGE_VAL, min2 = HUGE_VAL;
-        int idx = 0, sign = 0, parity = 0;
+        int idx = 0, sign = 0, parity = 0, zero = 0;
 
         /* Read the layer and find its two smallest magnitudes */
         for (k = 0; k < count; k++) {
@@ -358,6 +359,7 @@ void wp_float_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud,
           double mag = fabs(t);
           t_val[k][r] = t;
           parity ^= q < 0.0;
+          zero |= q == 0.0;
           sign ^= t < 0.0;
           if (mag < min1) {
             min2 = min1;
@@ -367,7 +369,8 @@ void wp_float_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud,
             min2 = mag;
           }
         }
-        if (parity)
+        /* An exactly zero q decides no bit, as in the bit-true decoder */
+        if (parity || zero)
           converged = 0;
         if (count == 1)
           min2 = PAD_LLR;
@@ -380,7 +383,7 @@ void wp_float_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud,
           double new_msg = (sign ^ (t < 0.0)) ? -mag : mag;
           double *slot = &app[code->col[edge]][(r + code->shift[edge]) % WP_Z];
           double updated = t + new_msg;
-          if ((updated < 0.0) != (*slot < 0.0))
+          if ((updated < 0.0) != (*slot < 0.0) || updated == 0.0)
             converged = 0;
           msg[edge][r] = new_msg;
           *slot = updated;
@@ -401,10 +404,14 @@ void wp_float_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud,
       double ext = flip[b * WP_Z + r] ? input[c][r] - app[c][r] : app[c][r] - input[c][r];
       ext_media[b * WP_Z + r] = pad ? PAD_LLR : ext;
       hard_media[b * WP_Z + r] = app[c][r] < 0.0;
+      hard_cols[c * WP_Z + r] = app[c][r] < 0.0;
+      zero_cols[c * WP_Z + r] = app[c][r] == 0.0;
     }
   }
+
+  /* Count the rows that the final APP values leave unsatisfied */
   res->iters = iter;
-  res->unsat = wp_ldpc_syndrome(code, hard_media);
+  res->unsat = wp_ldpc_unsat_rows(code, hard_cols, zero_cols);
   res->converged = res->unsat == 0;
 }
 

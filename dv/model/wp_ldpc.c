@@ -38,6 +38,7 @@ void wp_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud, int stop_af
   static signed char msg[WP_EDGE_MAX][WP_Z];
   static short t_val[WP_LAYER_EDGE_MAX][WP_Z];
   static unsigned char flip[WP_CW_BITS_MAX];
+  static unsigned char hard_cols[WP_CW_BITS_MAX], zero_cols[WP_CW_BITS_MAX];
   int media_col[WP_NB_MAX], media_kind[WP_NB_MAX];
   int ksys = code->nb - code->mb;
   int limit, iter, b, r;
@@ -75,7 +76,7 @@ void wp_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud, int stop_af
       n = last - first + 1;
 
       for (r = 0; r < WP_Z; r++) {
-        int min1 = MAG_MAX + 1, min2 = MAG_MAX + 1, idx = 0, sign = 0, parity = 0;
+        int min1 = MAG_MAX + 1, min2 = MAG_MAX + 1, idx = 0, sign = 0, parity = 0, zero = 0;
 
         /* Read the layer and find its two smallest magnitudes */
         for (k = 0; k < n; k++) {
@@ -87,6 +88,7 @@ void wp_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud, int stop_af
             mag = MAG_MAX;
           t_val[k][r] = (short)t;
           parity ^= q < 0;
+          zero |= q == 0;
           sign ^= t < 0;
           if (mag < min1) {
             min2 = min1;
@@ -96,7 +98,8 @@ void wp_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud, int stop_af
             min2 = mag;
           }
         }
-        if (parity)
+        /* A zero q decides no bit, so its row is not satisfied */
+        if (parity || zero)
           converged = 0;
         if (min2 > MAG_MAX)
           min2 = MAG_MAX;
@@ -110,7 +113,7 @@ void wp_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud, int stop_af
           int new_msg = neg ? -mag : mag;
           short *slot = &app[code->col[edge]][(r + code->shift[edge]) % WP_Z];
           int updated = sat(t + new_msg, WP_APP_MAX);
-          if ((updated < 0) != (*slot < 0))
+          if ((updated < 0) != (*slot < 0) || updated == 0)
             converged = 0;
           msg[edge][r] = (signed char)new_msg;
           *slot = (short)updated;
@@ -133,9 +136,13 @@ void wp_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud, int stop_af
         ext = -ext;
       ext_media[b * WP_Z + r] = (signed char)(pad ? WP_LLR_MAX : ext);
       hard_media[b * WP_Z + r] = app[c][r] < 0;
+      hard_cols[c * WP_Z + r] = app[c][r] < 0;
+      zero_cols[c * WP_Z + r] = app[c][r] == 0;
     }
   }
+
+  /* Count the rows that the final APP values leave unsatisfied */
   res->iters = iter;
-  res->unsat = wp_ldpc_syndrome(code, hard_media);
+  res->unsat = wp_ldpc_unsat_rows(code, hard_cols, zero_cols);
   res->converged = res->unsat == 0;
 }

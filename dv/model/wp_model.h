@@ -99,8 +99,12 @@ void wp_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud, int stop_af
 /* Parity from the dual-diagonal recursion; bits in media order, parity blocks overwritten with
    codeword bits, without the pattern */
 void wp_ldpc_encode(const wp_code_t *code, unsigned char *bits_media);
-/* Number of unsatisfied check rows of hard decisions in media order */
+/* Number of odd-parity check rows of hard decisions in media order */
 int wp_ldpc_syndrome(const wp_code_t *code, const unsigned char *bits_media);
+/* Number of unsatisfied check rows of column-ordered decisions: odd parity, or a bit flagged
+   in zero_cols (a zero APP value); zero_cols NULL flags none */
+int wp_ldpc_unsat_rows(const wp_code_t *code, const unsigned char *hard_cols,
+                       const unsigned char *zero_cols);
 /* Detector a priori from an extrinsic LLR: sat6((ext * sdec) >>> 3) */
 int wp_apriori(int ext, int sdec);
 

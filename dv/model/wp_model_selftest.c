@@ -170,6 +170,10 @@ static void test_encoder(const char *name, int d, const int *ppers, int n_pper)
   }
 }
 
+static void reference_decode(const wp_code_t *code, int coded, int limit, int patterned,
+                             const signed char *llr, signed char *ext, unsigned char *hard,
+                             int *iters, int *unsat);
+
 /* Decode noiseless and noisy LLRs of valid codewords */
 static void test_decoder(const char *name, const char *bad_name, int d, int pper, double mean,
                          double sigma)
@@ -180,7 +184,7 @@ static void test_decoder(const char *name, const char *bad_name, int d, int pper
   static signed char llr[WP_CW_BITS_MAX], ext[WP_CW_BITS_MAX], ext_bad[WP_CW_BITS_MAX];
   wp_ldpc_result_t res, res_bad;
   char what[128];
-  int n, i, coded, errors, trial, ok;
+  int n, i, coded, errors, trial, ok, iters, unsat;
 
   printf("model_selftest: decoder %s\n", name);
   if (load_case_code(&code, name) != 0 || load_case_code(&bad, bad_name) != 0) {
@@ -258,11 +262,12 @@ static void test_decoder(const char *name, const char *bad_name, int d, int pper
   for (i = 0; i < n; i++)
     llr[i] = (signed char)((int)(next_random() % 63) - 31);
   wp_ldpc_decode(&code, coded, 6, -1, llr, ext, hard, &res);
+  reference_decode(&code, coded, 6, 1, llr, ext_bad, hard_bad, &iters, &unsat);
   snprintf(what, sizeof(what), "decoder_%s_random_fails", name);
-  check(!res.converged && res.iters == 6 && res.unsat == wp_ldpc_syndrome(&code, hard) &&
-            res.unsat > 0,
-        what, "converged %d after %d iterations, %d unsatisfied", res.converged, res.iters,
-        res.unsat);
+  check(!res.converged && res.iters == 6 && res.unsat == unsat &&
+            res.unsat >= wp_ldpc_syndrome(&code, hard) && res.unsat > 0,
+        what, "converged %d after %d iterations, %d unsatisfied, the reference counts %d",
+        res.converged, res.iters, res.unsat, unsat);
   wp_ldpc_decode(&code, coded, 6, 2, llr, ext, hard, &res);
   snprintf(what, sizeof(what), "decoder_%s_cut_two", name);
   check(res.iters == 2 && !res.converged, what, "%d iterations, converged %d", res.iters,
@@ -1362,9 +1367,28 @@ typedef struct {
   char samples[WP_CW_BITS_MAX], erase[WP_CW_BITS_MAX];
 } fe_run_t;
 
-/* Write a sector through the channel and read it through the front-end model */
+/* Channel of a front-end run; noise is white in ADC steps, and the asperity starts at sector bit
+   ta_start when that is not negative */
+typedef struct {
+  int kind;
+  double density, adc_scale, noise;
+  double ta_start, ta_amp, ta_decay;
+} fe_media_t;
+
+static void run_front_end_on(const int *cfg, const fe_media_t *media, const char *c, int n,
+                             int pri, int bak, int late, int gate_bits, fe_run_t *run);
+
+/* Write a sector through the noiseless tanh channel and read it through the front-end model */
 static void run_front_end(const int *cfg, const char *c, int n, int pri, int bak, int late,
                           int gate_bits, double ta_start, fe_run_t *run)
+{
+  fe_media_t media = {WP_CH_TANH, 1.5, FE_ADC_SCALE, 0.0, ta_start, 1.5, 60.0};
+
+  run_front_end_on(cfg, &media, c, n, pri, bak, late, gate_bits, run);
+}
+
+static void run_front_end_on(const int *cfg, const fe_media_t *media, const char *c, int n,
+                             int pri, int bak, int late, int gate_bits, fe_run_t *run)
 {
   static char nrz[60000], adc[160000];
   double ratio = 2.4 / 2.2;
@@ -1379,13 +1403,23 @@ static void run_front_end(const int *cfg, const char *c, int n, int pri, int bak
   len += sector + 300;
   memset(nrz + len - 300, 0, 300);
   h = wp_ch_open(11);
-  wp_ch_set(h, WP_CHP_NOISELESS, 1);
+  wp_ch_set(h, WP_CHP_KIND, media->kind);
+  wp_ch_set(h, WP_CHP_DENSITY, media->density);
+  if (media->noise > 0.0) {
+    /* Size the white noise, the only noise, so that the ADC sees its sigma */
+    double white = pow(media->noise / media->adc_scale, 2.0) / ratio;
+    wp_ch_set(h, WP_CHP_SNR_DB, -10.0 * log10(white));
+    wp_ch_set(h, WP_CHP_DC_FRAC, 0.0);
+    wp_ch_set(h, WP_CHP_JITTER_FRAC, 0.0);
+  } else {
+    wp_ch_set(h, WP_CHP_NOISELESS, 1);
+  }
   wp_ch_set(h, WP_CHP_PHASE, 0.3);
-  wp_ch_set(h, WP_CHP_ADC_SCALE, FE_ADC_SCALE);
-  if (ta_start >= 0.0) {
-    wp_ch_set(h, WP_CHP_TA_START, 300 + ta_start);
-    wp_ch_set(h, WP_CHP_TA_AMP, 1.5);
-    wp_ch_set(h, WP_CHP_TA_DECAY, 60.0);
+  wp_ch_set(h, WP_CHP_ADC_SCALE, media->adc_scale);
+  if (media->ta_start >= 0.0) {
+    wp_ch_set(h, WP_CHP_TA_START, 300 + media->ta_start);
+    wp_ch_set(h, WP_CHP_TA_AMP, media->ta_amp);
+    wp_ch_set(h, WP_CHP_TA_DECAY, media->ta_decay);
   }
   wp_ch_push(h, nrz, len);
   count = wp_ch_drain(h, adc, (int)sizeof(adc));
@@ -2215,13 +2249,13 @@ static void test_front_end_rules(void)
    clear it decodes the media bits as they are, for sectors written without the pattern. */
 static void reference_decode(const wp_code_t *code, int coded, int limit, int patterned,
                              const signed char *llr, signed char *ext, unsigned char *hard,
-                             int *iters)
+                             int *iters, int *unsat)
 {
   static int app[WP_CW_BITS_MAX], load[WP_CW_BITS_MAX], msg[WP_EDGE_MAX][WP_Z];
   static int q[WP_LAYER_EDGE_MAX][WP_Z], t[WP_LAYER_EDGE_MAX][WP_Z];
   static unsigned char flip[WP_CW_BITS_MAX];
   int col[WP_NB_MAX], kind[WP_NB_MAX], n = code->nb * WP_Z, ksys = code->nb - code->mb;
-  int i, it, e, r;
+  int i, it, e, r, begin;
 
   wp_layout(code->nb, code->mb, code->pper, col, kind);
   memset(flip, 0, sizeof(flip));
@@ -2252,11 +2286,12 @@ static void reference_decode(const wp_code_t *code, int coded, int limit, int pa
 
       /* Update every row of the layer */
       for (r = 0; r < WP_Z; r++) {
-        int mag[WP_LAYER_EDGE_MAX], neg = 0, parity = 0, first = -1, m1 = 99, m2 = 99;
+        int mag[WP_LAYER_EDGE_MAX], neg = 0, parity = 0, erased = 0, first = -1, m1 = 99, m2 = 99;
         for (e = 0; e < count; e++) {
           mag[e] = abs(t[e][r]) < 31 ? abs(t[e][r]) : 31;
           neg ^= t[e][r] < 0;
           parity ^= q[e][r] < 0;
+          erased |= q[e][r] == 0;
           if (first < 0 || mag[e] < mag[first])
             first = e;
         }
@@ -2266,14 +2301,14 @@ static void reference_decode(const wp_code_t *code, int coded, int limit, int pa
         m1 = mag[first];
         if (m2 == 99)
           m2 = 31;
-        clean &= !parity;
+        clean &= !parity && !erased;
         for (e = 0; e < count; e++) {
           int size = (3 * (e == first ? m2 : m1)) / 4;
           int value = (neg ^ (t[e][r] < 0)) ? -size : size;
           int updated = t[e][r] + value;
           int *slot = &app[code->col[start + e] * WP_Z + (r + code->shift[start + e]) % WP_Z];
           updated = updated > 255 ? 255 : (updated < -255 ? -255 : updated);
-          clean &= (updated < 0) == (q[e][r] < 0);
+          clean &= (updated < 0) == (q[e][r] < 0) && updated != 0;
           msg[start + e][r] = value;
           *slot = updated;
         }
@@ -2294,6 +2329,24 @@ static void reference_decode(const wp_code_t *code, int coded, int limit, int pa
     ext[i] = (signed char)(pad ? 31 : (flip[i] ? -d : d));
     hard[i] = app[index] < 0;
   }
+
+  /* Count the rows with odd parity or a zero value over the final values */
+  *unsat = 0;
+  for (begin = 0; begin < code->n_edges;) {
+    int end = begin;
+    while (!code->layer_end[end])
+      end++;
+    for (r = 0; r < WP_Z; r++) {
+      int parity = 0, erased = 0;
+      for (e = begin; e <= end; e++) {
+        int v = app[code->col[e] * WP_Z + (r + code->shift[e]) % WP_Z];
+        parity ^= v < 0;
+        erased |= v == 0;
+      }
+      *unsat += parity || erased;
+    }
+    begin = end + 1;
+  }
 }
 
 /* Compare the decoder with the layer-wide reference on noisy input */
@@ -2305,7 +2358,7 @@ static void test_decoder_reference(void)
   static const double sigma[4] = {5.0, 7.0, 9.0, 12.0};
   wp_ldpc_result_t res;
   char what[128];
-  int trial, i, n, coded, iters;
+  int trial, i, n, coded, iters, unsat;
 
   printf("model_selftest: decoder against the layer-wide reference\n");
   if (load_case_code(&code, "code_512") != 0) {
@@ -2323,14 +2376,15 @@ static void test_decoder_reference(void)
       llr[i] = (signed char)(v > 31 ? 31 : (v < -31 ? -31 : v));
     }
     wp_ldpc_decode(&code, coded, 10, trial == 3 ? 3 : -1, llr, ext, hard, &res);
-    reference_decode(&code, coded, trial == 3 ? 3 : 10, 1, llr, ext_ref, hard_ref, &iters);
+    reference_decode(&code, coded, trial == 3 ? 3 : 10, 1, llr, ext_ref, hard_ref, &iters,
+                     &unsat);
     printf("model_selftest: reference trial %d, %d iterations, %d unsatisfied\n", trial,
            res.iters, res.unsat);
     snprintf(what, sizeof(what), "decoder_reference%d", trial);
     check(res.iters == iters && memcmp(ext, ext_ref, (size_t)n) == 0 &&
-              memcmp(hard, hard_ref, (size_t)n) == 0 &&
-              res.unsat == wp_ldpc_syndrome(&code, hard_ref),
-          what, "%d against %d iterations, or outputs differ", res.iters, iters);
+              memcmp(hard, hard_ref, (size_t)n) == 0 && res.unsat == unsat,
+          what, "%d against %d iterations, %d against %d unsatisfied, or outputs differ",
+          res.iters, iters, res.unsat, unsat);
   }
 }
 
@@ -2363,7 +2417,7 @@ static void test_misframe(const char *name, int d_user, int pper, int reach, int
   const int guard = 400, lbud = 15, count = (int)(sizeof(offsets) / sizeof(offsets[0]));
   int with[2] = {0, 0}, without[2] = {0, 0}, other_data[2] = {0, 0}, small[2] = {0, 0};
   int missed = 0, framed[2] = {0, 0};
-  int n, coded, last_block, noisy, i, iters;
+  int n, coded, last_block, noisy, i, iters, unsat;
   char what[128];
   wp_ldpc_result_t res;
 
@@ -2412,8 +2466,8 @@ static void test_misframe(const char *name, int d_user, int pper, int reach, int
       }
       with[noisy] += res.converged;
       misframe_llr(plain, guard, n, d, noise, llr);
-      reference_decode(&code, coded, lbud, 0, llr, ext, hard, &iters);
-      converged_without = wp_ldpc_syndrome(&code, hard) == 0;
+      reference_decode(&code, coded, lbud, 0, llr, ext, hard, &iters, &unsat);
+      converged_without = unsat == 0;
       without[noisy] += converged_without;
       if (converged_without && memcmp(hard, c, (size_t)n) != 0)
         other_data[noisy]++;
@@ -2438,6 +2492,275 @@ static void test_misframe(const char *name, int d_user, int pper, int reach, int
             other_data[1] == without[1],
         what, "%d noiseless offsets up to %d bits do not converge, %d noisy ones converge, or one "
         "converges on the written data", missed, reach, small[1]);
+}
+
+/* A zero APP value decides no bit, so a codeword erased wholly or all but its first bits must
+   not converge to the all-zero codeword, and erased bits that the decoder recovers cost one
+   more iteration */
+#define ERASE_LBUD 8
+#define ERASE_KEPT 8
+#define ERASE_ZERO_HEAD 16
+
+/* Decode one erasure case with both decoders and the floating-point decoder */
+typedef struct {
+  wp_ldpc_result_t fixed, real;
+  int ref_iters, ref_unsat, ref_same, loaded_syndrome, hard_syndrome, hard_zero, hard_exact;
+  int real_exact;
+} erase_run_t;
+
+static void erase_decode(const wp_code_t *code, int coded, const signed char *llr,
+                         const unsigned char *c, erase_run_t *run)
+{
+  static unsigned char hard[WP_CW_BITS_MAX], hard_ref[WP_CW_BITS_MAX], loaded[WP_CW_BITS_MAX];
+  static signed char ext[WP_CW_BITS_MAX], ext_ref[WP_CW_BITS_MAX];
+  static double llr_real[WP_CW_BITS_MAX], ext_real[WP_CW_BITS_MAX];
+  static unsigned char flip[WP_CW_BITS_MAX];
+  int n = code->nb * WP_Z, i;
+
+  /* Take the decisions of the loaded values, which a parity-only rule accepts as they are */
+  wp_parity_pattern_media(code, flip);
+  for (i = 0; i < n; i++) {
+    int sys = wp_layout_sys_index(code->nb, code->mb, code->pper, i);
+    loaded[i] = sys >= coded ? 0 : (unsigned char)(flip[i] ? llr[i] > 0 : llr[i] < 0);
+  }
+  run->loaded_syndrome = wp_ldpc_syndrome(code, loaded);
+
+  /* Decode with the model and the layer-wide reference */
+  wp_ldpc_decode(code, coded, ERASE_LBUD, -1, llr, ext, hard, &run->fixed);
+  reference_decode(code, coded, ERASE_LBUD, 1, llr, ext_ref, hard_ref, &run->ref_iters,
+                   &run->ref_unsat);
+  run->ref_same = run->fixed.iters == run->ref_iters && run->fixed.unsat == run->ref_unsat &&
+                  memcmp(ext, ext_ref, (size_t)n) == 0 && memcmp(hard, hard_ref, (size_t)n) == 0;
+  run->hard_syndrome = wp_ldpc_syndrome(code, hard);
+  run->hard_exact = memcmp(hard, c, (size_t)n) == 0;
+  run->hard_zero = 1;
+  for (i = 0; i < n; i++)
+    run->hard_zero = run->hard_zero && hard[i] == 0;
+
+  /* Decode the same input in floating point */
+  for (i = 0; i < n; i++)
+    llr_real[i] = llr[i];
+  wp_float_ldpc_decode(code, coded, ERASE_LBUD, llr_real, ext_real, hard, &run->real);
+  run->real_exact = memcmp(hard, c, (size_t)n) == 0;
+}
+
+static void test_decoder_erasure(const char *name, int d, int pper)
+{
+  static wp_code_t code;
+  static unsigned char u[WP_D_4K], m[WP_CW_BITS_MAX], c[WP_CW_BITS_MAX];
+  static signed char llr[WP_CW_BITS_MAX];
+  const int seed = 0x5a5a;
+  erase_run_t run;
+  char what[128];
+  int n, coded, burst, ones, i;
+
+  printf("model_selftest: erased codewords of %s, PPER %d\n", name, pper);
+  if (load_case_code(&code, name) != 0) {
+    snprintf(what, sizeof(what), "erasure_%s_load", name);
+    check(0, what, "cannot load %s", name);
+    return;
+  }
+  code.pper = pper;
+  n = code.nb * WP_Z;
+  rng_state = 0xe7a5e000u + (unsigned int)d;
+
+  /* Write random data whose first coded bits are zero */
+  for (i = 0; i < d; i++)
+    u[i] = i < ERASE_ZERO_HEAD ? 0 : (unsigned char)(next_random() & 1);
+  wp_scramble(u, d, seed);
+  coded = wp_write_codeword(&code, NULL, 1, seed, u, d, m);
+  memcpy(c, m, (size_t)n);
+  wp_parity_pattern_apply(&code, c);
+
+  /* Erase the whole codeword */
+  memset(llr, 0, sizeof(llr));
+  erase_decode(&code, coded, llr, c, &run);
+  printf("model_selftest: %s wholly erased: %d iterations, %d unsatisfied, floating point %d "
+         "unsatisfied\n",
+         name, run.fixed.iters, run.fixed.unsat, run.real.unsat);
+  snprintf(what, sizeof(what), "erasure_%s_whole_fails", name);
+  check(!run.fixed.converged && run.fixed.iters == ERASE_LBUD && run.fixed.unsat > 0 &&
+            run.ref_same,
+        what, "converged %d after %d iterations, %d unsatisfied, reference %s", run.fixed.converged,
+        run.fixed.iters, run.fixed.unsat, run.ref_same ? "agrees" : "differs");
+  snprintf(what, sizeof(what), "erasure_%s_whole_parity_only", name);
+  check(run.hard_zero && run.hard_syndrome == 0 && run.loaded_syndrome == 0 && !run.hard_exact,
+        what, "decisions all zero %d, syndrome %d, loaded syndrome %d", run.hard_zero,
+        run.hard_syndrome, run.loaded_syndrome);
+  snprintf(what, sizeof(what), "erasure_%s_whole_float", name);
+  check(!run.real.converged && run.real.iters == ERASE_LBUD && run.real.unsat == run.fixed.unsat,
+        what, "converged %d after %d iterations, %d against %d unsatisfied", run.real.converged,
+        run.real.iters, run.real.unsat, run.fixed.unsat);
+
+  /* Keep the first bits, which are zero, and erase the rest */
+  for (i = 0; i < ERASE_KEPT; i++)
+    llr[i] = WP_LLR_MAX;
+  erase_decode(&code, coded, llr, c, &run);
+  printf("model_selftest: %s erased after bit %d: %d iterations, %d unsatisfied\n", name,
+         ERASE_KEPT, run.fixed.iters, run.fixed.unsat);
+  snprintf(what, sizeof(what), "erasure_%s_head_fails", name);
+  check(!run.fixed.converged && run.fixed.iters == ERASE_LBUD && run.fixed.unsat > 0 &&
+            run.ref_same && !run.real.converged,
+        what, "converged %d after %d iterations, %d unsatisfied, reference %s, floating point "
+        "converged %d",
+        run.fixed.converged, run.fixed.iters, run.fixed.unsat,
+        run.ref_same ? "agrees" : "differs", run.real.converged);
+  snprintf(what, sizeof(what), "erasure_%s_head_parity_only", name);
+  check(run.hard_zero && run.hard_syndrome == 0 && run.loaded_syndrome == 0 && !run.hard_exact,
+        what, "decisions all zero %d, syndrome %d, loaded syndrome %d", run.hard_zero,
+        run.hard_syndrome, run.loaded_syndrome);
+
+  /* Erase the zero head of a clean codeword, which a parity-only rule accepts in one iteration */
+  for (i = 0; i < n; i++)
+    llr[i] = (signed char)(m[i] ? -WP_LLR_MAX : WP_LLR_MAX);
+  for (i = 0; i < ERASE_ZERO_HEAD; i++)
+    llr[i] = 0;
+  erase_decode(&code, coded, llr, c, &run);
+  snprintf(what, sizeof(what), "erasure_%s_zero_head", name);
+  check(run.fixed.converged && run.fixed.iters == 2 && run.fixed.unsat == 0 && run.hard_exact &&
+            run.ref_same && run.loaded_syndrome == 0,
+        what, "converged %d after %d iterations, %d unsatisfied, data %s, reference %s, loaded "
+        "syndrome %d",
+        run.fixed.converged, run.fixed.iters, run.fixed.unsat, run.hard_exact ? "equal" : "differ",
+        run.ref_same ? "agrees" : "differs", run.loaded_syndrome);
+  snprintf(what, sizeof(what), "erasure_%s_zero_head_float", name);
+  check(run.real.converged && run.real.iters == 2 && run.real_exact, what,
+        "converged %d after %d iterations, data %s", run.real.converged, run.real.iters,
+        run.real_exact ? "equal" : "differ");
+
+  /* Erase a burst inside one column block, mixed ones and zeros, which the decoder recovers */
+  burst = WP_Z - 2 * ERASE_KEPT;
+  ones = 0;
+  for (i = 0; i < n; i++)
+    llr[i] = (signed char)(m[i] ? -WP_LLR_MAX : WP_LLR_MAX);
+  for (i = WP_Z + ERASE_KEPT; i < WP_Z + ERASE_KEPT + burst; i++) {
+    llr[i] = 0;
+    ones += c[i];
+  }
+  erase_decode(&code, coded, llr, c, &run);
+  printf("model_selftest: %s burst of %d erased bits, %d of them ones: %d iterations\n", name,
+         burst, ones, run.fixed.iters);
+  snprintf(what, sizeof(what), "erasure_%s_burst", name);
+  check(ones > 0 && run.fixed.converged && run.fixed.iters == 2 && run.fixed.unsat == 0 &&
+            run.hard_exact && run.ref_same,
+        what, "%d ones erased, converged %d after %d iterations, %d unsatisfied, data %s, "
+        "reference %s",
+        ones, run.fixed.converged, run.fixed.iters, run.fixed.unsat,
+        run.hard_exact ? "equal" : "differ", run.ref_same ? "agrees" : "differs");
+  snprintf(what, sizeof(what), "erasure_%s_burst_float", name);
+  check(run.real.converged && run.real_exact, what, "converged %d after %d iterations, data %s",
+        run.real.converged, run.real.iters, run.real_exact ? "equal" : "differ");
+}
+
+/* A thermal asperity that erases a 512-byte sector's codeword from its eighth bit on and fades
+   to a fifth of its rise by the end of the postamble, read through the front end and replayed
+   for every TA_EXT of a sweep. The sector must end not converged. */
+#define ASPERITY_RISE 200.0
+#define ASPERITY_BIT 8
+#define ASPERITY_POST 64
+#define ASPERITY_THR 45
+#define ASPERITY_EXT_FIRST 8
+#define ASPERITY_EXT_LAST 37
+#define ASPERITY_NOISE 0.3
+#define ASPERITY_GBUD 4
+#define ASPERITY_LBUD 5
+
+static void test_asperity_chain(const char *zone_name, int kind)
+{
+  static wp_code_t code;
+  static unsigned char u[WP_D_512], c[WP_CW_BITS_MAX], back[WP_D_512], hard[WP_CW_BITS_MAX];
+  static char cm[WP_CW_BITS_MAX], llr[WP_CW_BITS_MAX], ext[WP_CW_BITS_MAX];
+  static signed char ext_next[WP_CW_BITS_MAX];
+  static fe_run_t run;
+  const int seed = 0x2468;
+  double channel[4];
+  fe_media_t media;
+  wp_ldpc_result_t res;
+  int cfg[WP_FC_COUNT], det[WP_DC_COUNT], status[WP_RS_COUNT];
+  int framed = 0, converged = 0, unsat_min = -1, old_good = 0, wrong = 0, erased_min = -1;
+  int runs = ASPERITY_EXT_LAST - ASPERITY_EXT_FIRST + 1;
+  int n, coded, pri, bak, extension, i;
+  char what[128];
+
+  printf("model_selftest: thermal asperity over the codeword, zone %s\n", zone_name);
+  if (load_case_code(&code, "code_512") != 0 ||
+      load_zone_front_end(zone_name, cfg, channel) != 0) {
+    snprintf(what, sizeof(what), "asperity_%s_load", zone_name);
+    check(0, what, "cannot load code_512 or the %s zone", zone_name);
+    return;
+  }
+  code.pper = 0;
+  n = code.nb * WP_Z;
+  cfg[WP_FC_NB] = code.nb;
+  cfg[WP_FC_TA_THR] = ASPERITY_THR;
+  pri = cfg[WP_FC_SYNC_PRI];
+  bak = cfg[WP_FC_SYNC_BAK];
+  rng_state = 0x7a000000u + (unsigned int)kind;
+
+  /* Write random data whose first 16 coded bits are zero */
+  for (i = 0; i < WP_D_512; i++)
+    u[i] = i < 16 ? 0 : (unsigned char)(next_random() & 1);
+  wp_scramble(u, WP_D_512, seed);
+  coded = wp_write_codeword(&code, NULL, 1, seed, u, WP_D_512, c);
+  for (i = 0; i < n; i++)
+    cm[i] = (char)c[i];
+
+  /* Detect on the zone's target with flat noise prediction */
+  detector_cfg(det, &code, coded, 32, 0, 16, NULL);
+  for (i = 0; i < 5; i++)
+    det[WP_DC_G0 + i] = cfg[WP_FC_G0 + i];
+  det[WP_DC_PRE_EN] = 0;
+  det[WP_DC_START] = bak & 15;
+
+  /* Start the asperity on codeword bit 8, after the preamble and both marks */
+  media.kind = kind;
+  media.density = channel[0];
+  media.adc_scale = channel[1];
+  media.noise = ASPERITY_NOISE;
+  media.ta_start = 128 + cfg[WP_FC_BAK_OFF] + 16 + ASPERITY_BIT;
+  media.ta_amp = ASPERITY_RISE / channel[1];
+  media.ta_decay = (n + ASPERITY_POST) / log(5.0);
+
+  for (extension = ASPERITY_EXT_FIRST; extension <= ASPERITY_EXT_LAST; extension++) {
+    int erased = 0;
+
+    /* Read the sector and replay it as the scheduler would */
+    cfg[WP_FC_TA_EXT] = extension;
+    run_front_end_on(cfg, &media, cm, n, pri, bak, 0, 128 + cfg[WP_FC_BAK_OFF] + 16 + n + 40,
+                     &run);
+    for (i = 0; i < n; i++)
+      erased += run.erase[i];
+    if (erased_min < 0 || erased < erased_min)
+      erased_min = erased;
+    if (run.status != WP_FE_OK || !run.ta || run.done != 1)
+      continue;
+    framed++;
+    wp_replay_sector(&code, NULL, det, 1, seed, WP_D_512, ASPERITY_LBUD, ASPERITY_GBUD, -1,
+                     run.samples, run.erase, back, NULL, status);
+    converged += status[WP_RS_CONVERGED];
+    if (unsat_min < 0 || status[WP_RS_UNSAT] < unsat_min)
+      unsat_min = status[WP_RS_UNSAT];
+    wrong += memcmp(u, back, WP_D_512) != 0;
+
+    /* Count the first decodes that a parity-only rule would release, with zero syndrome */
+    memset(ext, 0, sizeof(ext));
+    det[WP_DC_FIRST] = 1;
+    wp_det_pass(det, run.samples, run.erase, ext, llr, NULL);
+    wp_ldpc_decode(&code, coded, ASPERITY_LBUD, -1, (const signed char *)llr, ext_next, hard,
+                   &res);
+    old_good += wp_ldpc_syndrome(&code, hard) == 0;
+  }
+  printf("model_selftest: %s, TA_EXT %d to %d: %d of %d framed with TA, at least %d of %d bits "
+         "erased, %d converge, at least %d unsatisfied, %d with wrong data, %d would leave good "
+         "under the parity-only rule\n",
+         zone_name, ASPERITY_EXT_FIRST, ASPERITY_EXT_LAST, framed, runs, erased_min, n, converged,
+         unsat_min, wrong, old_good);
+
+  snprintf(what, sizeof(what), "asperity_%s_framed", zone_name);
+  check(framed == runs, what, "%d of %d sectors framed with the TA flag", framed, runs);
+  snprintf(what, sizeof(what), "asperity_%s_not_converged", zone_name);
+  check(framed > 0 && converged == 0 && unsat_min > 0, what,
+        "%d of %d sectors converge, at least %d unsatisfied", converged, framed, unsat_min);
 }
 
 /* Check the a priori scaling against worked values */
@@ -2670,6 +2993,10 @@ int main(int argc, char **argv)
   /* Write chain (end) */
   test_misframe("code_512_nb14", WP_D_512, 4, 8, 12);
   test_misframe("code_4k", WP_D_4K, 11, 1, 1);
+  test_decoder_erasure("code_512", WP_D_512, 3);
+  test_decoder_erasure("code_4k", WP_D_4K, 11);
+  test_asperity_chain("lorentz_2200_512", WP_CH_LORENTZ);
+  test_asperity_chain("tanh_2200_512", WP_CH_TANH);
 
   printf("model_selftest: %d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
