@@ -99,12 +99,15 @@ are bound to ``wp_ldpc_dec`` and ``wp_release`` (``tb_inv_mon.sv``). The first
 collects the hard decisions of each decode's final pass from ``ddec_*`` in
 media order and computes the syndrome itself, from the first MB layers of the
 edge list that the bench loaded into the bank named by the binding, and from
-the layout rule of the interface specification. The count must equal
-``dec_done_unsat``, and ``dec_done_conv`` must be set exactly when it is zero,
-except after an edge-list error. The second notes which decision store each
-release job reads. At the top level every packet is paired with its release
-job in order, and a packet whose TUSER outcome is good must come from a store
-whose last decode had zero syndrome. The check runs in every top-level test.
+the layout rule of the interface specification. ``dec_done_unsat`` must be
+at least that count, because a row with a zero APP value is unsatisfied
+whatever its parity and the decisions do not show such values.
+``dec_done_conv`` must be set exactly when ``dec_done_unsat`` is zero, so a
+converged decode has zero syndrome. Neither check applies after an edge-list
+error. The second monitor notes which decision store each release job reads.
+At the top level every packet is paired with its release job in order, and a
+packet whose TUSER outcome is good must come from a store whose last decode
+had zero syndrome. The check runs in every top-level test.
 
 Tests
 -----

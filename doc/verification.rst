@@ -25,9 +25,10 @@ Parts of the model
      - Main entries
    * - ``wp_code.c``
      - Code files, codeword layout (PPER), parity pattern, LDPC encoder from
-       the dual-diagonal parity part, syndrome
+       the dual-diagonal parity part, syndrome and unsatisfied rows
      - ``wp_code_load``, ``wp_layout``, ``wp_parity_pattern_apply``,
-       ``wp_ldpc_encode``, ``wp_ldpc_syndrome``, ``wp_dpi_code_open``
+       ``wp_ldpc_encode``, ``wp_ldpc_syndrome``, ``wp_ldpc_unsat_rows``,
+       ``wp_dpi_code_open``
    * - ``wp_ldpc.c``
      - Layered normalized min-sum decoder with the exact arithmetic of the
        interface specification, parity pattern on its input and extrinsic
@@ -102,6 +103,14 @@ pattern of the interface specification. The decoders take detector LLRs of
 ``m``, give extrinsic LLRs of ``m`` and hard decisions of the codeword bits
 ``c``. ``wp_ldpc_encode`` gives ``c``. To turn ``c`` into ``m`` or back, call
 ``wp_parity_pattern_apply``.
+
+The decoders stop and count UNSAT by the rule of the interface specification,
+in which a row that holds a zero APP value is unsatisfied whatever its parity.
+The floating-point decoder applies it to values that are exactly zero, which
+is what an erased LLR loads. Because the hard decisions do not show zero
+values, a decode can report more unsatisfied rows than ``wp_ldpc_syndrome``
+finds in its decisions, but never fewer. ``wp_ldpc_syndrome`` counts the
+odd-parity rows only, which is the check you want for a written codeword.
 
 ``wp_dpi_code_word(h, i)`` returns the APB word of edge ``i`` for the edge-list
 window, and ``i = -1`` returns the EDGE_PARAM word, so a testbench loads a bank
@@ -429,6 +438,52 @@ together with the others (281 passed, 0 failed). They add about 6 seconds.
        16 and 15 of the 16 offsets within 8 bits for ``code_512_nb14`` and
        at 4 and 2 for the 4 KiB code. Every sector read at its own frame
        decodes.
+
+The rule that a zero APP value satisfies no check row added 22 checks, and
+``make model-selftest`` passes all 303 (303 passed, 0 failed). The layer-wide
+reference decoder follows the rule and counts its own unsatisfied rows, which
+the decoder must match in the reference trials and in the random decodes that
+fail. With the rule, the misframe control without the pattern converges on 14
+rather than 15 of the noisy offsets of ``code_512_nb14``, because one of those
+decodes ends with zero APP values. The same self-test built with decoders that
+decide a zero APP value as a 0 and count parity alone fails 16 checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 10 45
+
+   * - Check
+     - Checks
+     - Result
+   * - Wholly erased codewords, and codewords erased after their first 8
+       bits with their first 16 coded bits zero, on the 512-byte and 4 KiB
+       codes, with a budget of 8 iterations
+     - 10
+     - not converged after 8 iterations with every row unsatisfied (1,536
+       and 3,072), the same in the floating-point decoder and the reference.
+       The decisions are all zero with zero syndrome, so a rule on parity
+       alone would have released them as good.
+   * - Clean codewords of both codes whose 16 zero head bits are erased
+     - 4
+     - converged in exactly 2 iterations with the written data, where a rule
+       on parity alone stops after 1. The floating-point decoder agrees.
+   * - A burst of 368 erased bits, zeros and ones, inside one column block
+       of either code
+     - 4
+     - converged in exactly 2 iterations with the written data in both
+       decoders
+   * - A 512-byte sector on the Lorentzian EEPR4 and tanh PR(12321) zones at
+       2.2 Gb/s, first 16 coded bits zero, white noise of 0.3 ADC steps, an
+       asperity rising by 200 ADC steps from codeword bit 8 and decaying with a
+       time constant of (6,144 + 64) / ln 5 bits, TA_THR 45 and TA_EXT 8 to
+       37, replayed with 4 global and 5 local iterations
+     - 4
+     - all 60 sectors framed with TA set, at least 6,142 (Lorentzian) and
+       6,134 (tanh) of 6,144 bits erased, none converges, UNSAT at least
+       1,536. The first decode of every Lorentzian sector has zero syndrome
+       and would have left good under a rule on parity alone. The tanh
+       sectors would not, because bit 9 is detected as a one before the
+       erasure begins.
 
 Path memory
 ~~~~~~~~~~~
@@ -2873,8 +2928,10 @@ The invariant that a sector reported good has zero syndrome is checked in
 every top-level test by two monitors bound to the decoder and the release
 (``dv/tb_top/tb_inv_mon.sv``), as the test plan describes. The syndrome is
 computed in the bench from the edge list that the bench loaded and the
-decoder's final hard decisions, and never comes from the design. The monitors
-only sample unit ports.
+decoder's final hard decisions, and never comes from the design. The decoder's
+UNSAT must be at least that syndrome, because a row with a zero APP value is
+unsatisfied whatever its parity and the decisions do not show such values. The
+monitors only sample unit ports.
 
 Functional covergroups
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -2652,9 +2652,9 @@ static void test_decoder_erasure(const char *name, int d, int pper)
         run.real.converged, run.real.iters, run.real_exact ? "equal" : "differ");
 }
 
-/* A thermal asperity that erases a 512-byte sector's codeword from its eighth bit on and fades
-   to a fifth of its rise by the end of the postamble, read through the front end and replayed
-   for every TA_EXT of a sweep. The sector must end not converged. */
+/* A thermal asperity that erases a 512-byte sector's codeword from its eighth bit on, with a
+   decay time constant of the codeword and postamble length over ln 5, read through the front
+   end and replayed for every TA_EXT of a sweep. The sector must end not converged. */
 #define ASPERITY_RISE 200.0
 #define ASPERITY_BIT 8
 #define ASPERITY_POST 64

@@ -124,7 +124,9 @@ module tb_dec_mon (
 
   initial tb_inv_pkg::clear();
 
-  // Compare the reported count with the bench's own syndrome
+  // Compare the reported count with the bench's own syndrome. A row that holds a zero APP value
+  // is unsatisfied whatever its parity, and the decisions do not show such values, so the
+  // reported count may exceed the syndrome but never fall below it.
   function automatic void finish_decode();
     int unsat = syndrome(code, nb, mb, pper, hard);
     string converged = "";
@@ -142,9 +144,10 @@ module tb_dec_mon (
       tb_pkg::fail($sformatf("decode into store %0d wrote %0d decision blocks, expected %0d", store,
                              blocks, nb));
     if (int'(dec_done_unsat) == UNSAT_ERROR) return;
-    tb_pkg::check(int'(dec_done_unsat) == unsat && (dec_done_conv === 1'b1) == (unsat == 0),
+    tb_pkg::check(int'(dec_done_unsat) >= unsat &&
+                      (dec_done_conv === 1'b1) == (int'(dec_done_unsat) == 0),
                   $sformatf(
-                  "decode into store %0d reports %0d unsatisfied rows%s, the bench counts %0d",
+                  "decode into store %0d reports %0d unsatisfied rows%s, the bench counts %0d odd rows",
                   store,
                   dec_done_unsat,
                   converged,
