@@ -23,6 +23,11 @@ module tb_ldpc;
     input real sigma,
     input real scale
   );
+  import "DPI-C" function int tb_erase(
+    input int h,
+    input int first,
+    input int count
+  );
   import "DPI-C" function int tb_case_errors(input int h);
   import "DPI-C" function void tb_llr_block(
     input int b,
@@ -591,6 +596,54 @@ module tb_ldpc;
     latency_spread = saved_spread;
   endtask
 
+  // A sector with a run of media bits erased to LLR 0
+  task automatic run_erased(input string name, input decode_t d, input real sigma,
+                            input real scale, input int first, input int count,
+                            input int want_conv, output result_t r);
+    longint started;
+    int erased;
+    void'(tb_case(d.h, d.pper, d.coded, KIND_CODEWORD, sigma, scale));
+    erased  = tb_erase(d.h, first, count);
+    started = cycle;
+    start_decode(d);
+    wait_done(d, started, r);
+    check_decode(name, d, r, want_conv);
+    $display("tb_ldpc:   %s: %0d bits erased from media bit %0d, %0d bit errors after the decode",
+             name, erased, first, tb_model_errors(d.h));
+  endtask
+
+  // Erased sectors: a zero APP value satisfies no row
+  task automatic test_erasure();
+    result_t r;
+    decode_t d;
+    int bits;
+
+    // Erase the whole sector, or all of it but its first bits
+    d = make_decode("code_4k", 1'b0, 11, D_4K, 5);
+    bits = tb_code_info(d.h, 1) * `WP_Z;
+    run_erased("4k wholly erased", d, 0.0, 10.0, 0, bits, 0, r);
+    check(r.unsat > 0, "a wholly erased 4k sector leaves unsatisfied rows");
+    d = make_decode("code_512", 1'b1, 3, D_512, 5);
+    bits = tb_code_info(d.h, 1) * `WP_Z;
+    run_erased("512 wholly erased", d, 0.0, 10.0, 0, bits, 0, r);
+    check(r.unsat > 0, "a wholly erased 512 sector leaves unsatisfied rows");
+    d = make_decode("code_512", 1'b1, 3, D_512, 5);
+    run_erased("512 erased from bit 8", d, 0.0, 10.0, 8, bits, 0, r);
+    check(r.unsat > 0, "a 512 sector erased from bit 8 leaves unsatisfied rows");
+    d = make_decode("code_4k", 1'b0, 11, D_4K, 5);
+    bits = tb_code_info(d.h, 1) * `WP_Z;
+    run_erased("4k erased from bit 64", d, 0.40, 6.0, 64, bits, 0, r);
+    check(r.unsat > 0, "a 4k sector erased from bit 64 leaves unsatisfied rows");
+
+    // Erase a burst inside a noisy sector, which the decode recovers
+    d = make_decode("code_4k", 1'b0, 11, D_4K, 8);
+    run_erased("4k burst of 400 erased", d, 0.40, 6.0, 12000, 400, 1, r);
+    check(tb_model_errors(d.h) == 0, "the 4k burst decodes to the written codeword");
+    d = make_decode("code_512", 1'b1, 3, D_512, 8);
+    run_erased("512 burst of 200 erased", d, 0.40, 6.0, 2500, 200, 1, r);
+    check(tb_model_errors(d.h) == 0, "the 512 burst decodes to the written codeword");
+  endtask
+
   // Codes at the edge limits, other layouts and pad positions
   task automatic test_layouts();
     result_t r;
@@ -901,6 +954,12 @@ module tb_ldpc;
       test_stop("code_4k", 1'b0, 11, D_4K);
       test_stop("code_512", 1'b1, 3, D_512);
       finish_test("stop_request", started);
+    end
+
+    if (selected("erasure")) begin
+      begin_test("erased sectors");
+      test_erasure();
+      finish_test("erasure", started);
     end
 
     if (selected("zero_budget")) begin

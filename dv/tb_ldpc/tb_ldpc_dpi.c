@@ -197,6 +197,20 @@ int tb_case(int h, int pper, int coded, int kind, double sigma, double scale)
   return 0;
 }
 
+/* Erase a run of media bits as a thermal asperity does; returns the bits erased */
+int tb_erase(int h, int first, int count)
+{
+  int n = codes[h].nb * WP_Z, i, erased = 0;
+
+  for (i = first; i < first + count && i < n; i++) {
+    if (i >= 0) {
+      llr[i] = 0;
+      erased++;
+    }
+  }
+  return erased;
+}
+
 /* Raw bit errors of the input hard decisions against the written bits */
 int tb_case_errors(int h)
 {
