@@ -409,7 +409,9 @@ ports and random load latency, compares every extrinsic LLR, every hard
 decision, the iteration count, the unsatisfied-row count and the converged
 flag with the reference model, and checks that every block is written once
 on each port. It covers noiseless sectors, noisy sectors that converge and
-that do not, random LLRs, a stop request, a zero local budget, back-to-back
+that do not, sectors erased to LLR 0 wholly or all but their first bits, which
+must end not converged, noisy sectors with an erased burst that the decode
+recovers, random LLRs, a stop request, a zero local budget, back-to-back
 decodes, a flush and a reset in mid-decode followed by a start in the first
 cycle after them, other parity periods and pad lengths, a slow buffer, an
 edge-list load into the other bank during a decode, both badly ordered codes,
@@ -424,10 +426,12 @@ cut by reset in the cycle after its last entry write. ``list_column`` names
 column NB in a middle layer of the 512-byte code and column 100 in the last
 entry of the 4 KiB code. ``list_layers`` lists a column twice in a layer, a
 layer of one edge and a layer of 65 edges. Each test then reloads the test
-codes and decodes a sector normally. The checker ``wp_ldpc_dec_chk`` asserts the handshakes, a single done pulse, the binding
-limits, the scoreboard (no column read before its write-back), the order of
-message writes and reads, the write-back handover, the buffer and queue
-bounds and the absence of read-write collisions in the memories. It rebuilds
+codes and decodes a sector normally. The checker ``wp_ldpc_dec_chk`` asserts
+the handshakes, a single done pulse, the binding limits, the scoreboard (no
+column read before its write-back), the order of message writes and reads,
+the write-back handover, the buffer and queue bounds and the absence of
+read-write collisions in the memories. It asserts that a decode reported
+converged read no zero APP value in its final pass. It rebuilds
 the edge-list rules from the issued edges, checks that no issued edge lies
 beyond the entry last written to its bank on the table bus, and checks the
 report of an edge-list error. It also asserts that the registered control
