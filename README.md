@@ -54,7 +54,7 @@ Known issues.
 | --- | --- |
 | DC correction (mean loop) and baseline correction (decision-directed loop) | `tb_timing` `bitexact_adapt` (ci, BLC_SHIFT 5 beside DC_SHIFT 8, bit-exact at every stage); `dc_offset_tanh` (all, zone with the baseline loop on, 10% DC) |
 | MR-asymmetry correction | `tb_timing` `bitexact_mra` (ci, MRA 31, -32, 13 and -7 on the asymmetry each cancels, bit-exact at every stage); `mra_tanh` (ci, asymmetry 0.12 on the tanh zone file, MRA 23) |
-| Thermal-asperity detection with LLR erasure | `thermal_asperity` (all), `recovery_traffic` (all), `metrics_frontend` (ci), hard sectors of `long_use_case_1` and `long_use_case_1_full` (long) |
+| Thermal-asperity detection with LLR erasure | `thermal_asperity` (all), `recovery_traffic` (all), `metrics_frontend` (ci), hard sectors of `long_use_case_1` and `long_use_case_1_full` (long); `tb_ldpc` `erasure` (ci), erased sectors that must not converge and erased bursts that decode |
 | 64-phase polyphase interpolator, 0 to 4 samples per cycle | `tb_timing` `bitexact`, `bitexact_run`, `instants` (ci); `clean_1g5_512`, `clean_0g9_512` (all) |
 | Decision-directed timing detector and second-order loop with zero-phase start | `tb_timing` `lock_noiseless`, `lock_noisy`, `freq_acq_worst_phase`, `bitexact_gear`, `zps_gate_fall` (ci) |
 | AGC | `tb_timing` bit-exact cases (ci), which compare `agc_gain` and the gain stage output with the model in every cycle; `tb_timing` `pad_run` (ci) |
@@ -117,7 +117,7 @@ Known issues.
 
 | Feature | Tests |
 | --- | --- |
-| Thermal asperity mid-sector | `thermal_asperity`, `recovery_traffic` (all); `metrics_frontend` (ci) |
+| Thermal asperity mid-sector | `thermal_asperity`, `recovery_traffic` (all); `metrics_frontend`, `tb_ldpc` `erasure` (ci) |
 | Missed primary sync mark | `sync_marks`, `recovery_traffic` (all); `metrics_frontend`, `misframe_late_mark`, `misframe_backup_late` (ci) |
 | A sector that never converges | `never_converge`, `recovery_traffic`, `iteration_budgets` (all); `hold_release` (ci) |
 | Read gate dropped mid-sector | `gate_drop`, `recovery_traffic` (all) |
@@ -310,7 +310,6 @@ Design weaknesses found by review, proof or probe:
 
 - The framing check of the backup mark ends a few noisy sectors as no sync that found their mark before it. On the tanh zone files at 20 dB, `long_sync_tanh_2g2_20db`, `long_sync_tanh_1g5_20db` and `long_sync_tanh_0g9_20db` find the mark at its first opportunity in 996, 999 and 994 of 1,000 trials on revision 828e786, against 1,000 of 1,000 on revision 42fce73 before the check, and `tb_timing` `sync_tanh_2g2_20db` in 994 against 997. All stay above the 99% of the requirement. Whether the lost sectors had been framed at the true position before the check was not examined.
 - A codeword framed at a wrong offset, by either mark and however far off, is kept from converging by the parity pattern and not by the framing: about a third to a half of its parity bits are wrong, because each row of the pattern differs from each of its rotations in at least 124 of 384 bits. Such a sector runs its whole iteration budget and leaves not converged, unless its primary hit is one or two bits off with the backup mark readable, which the framer ends as no sync. A probe of the bit-true model, outside the project's tests, ran the whole read chain on 74,426 sectors with marks written late, early or destroyed, random marks with SYNC_TOL up to 7, noise up to 3.5 ADC steps, the 512-byte, NB 14, 4 KiB and MTR codes, PPER zero and not, block code and precoder on and off. 51,114 of them were framed at a wrong offset and none converged (the fewest unsatisfied checks was 49), while the same probe on the model before the pattern found 134 sectors good with other data in 700. In the tests, `misframe_backup_late` and `misframe_primary_late3` and the model self-test show it on fewer cases.
-- A codeword whose LLRs are all erased loads zero into every APP value and decodes to the zero codeword, which satisfies every check, so the sector leaves good with the descrambled zero data. The probe above found it with a thermal asperity from codeword bit 8 to the end (5,375 of 5,376 bits erased, framing right or wrong, before and after the pattern), while 5,342 erased bits ended not converged. The specification does not exclude such a sector from good, and no test covers it.
 - FAIL is raised from the outcome of a packet as it leaves, while MET_FAILS counts the outcome at the hand-over to the release, as the register map specifies. A packet that a flush turns to flushed in the release therefore sets FAIL without being counted in MET_FAILS.
 - At a datapath flush the sector buffer drops the decoder's load responses in flight but still answers engine and release reads, because the detector array waits for every read it issued and the release reads a flushed packet to its end.
 - On the timing bench's own tanh channel and settings (EQ_MU 2, 4,224-bit codewords) the equalizer accumulators loaded half a gain step up lost more codewords than the load on a step: 75 against 48 of 4,000 at 23 dB, 30 against 16 at 24 dB and 13 against 4 at 25 dB (`make build-model_selftest`, then `build/model_selftest/Vmodel_selftest --slip-scan SNR 4000`). The accuracy sweep on the tanh zone file at 2.2 Gb/s finds the opposite with both changes in place: on 3,000 sectors at each of 24, 25, 26 and 27 dB the bit-true chain failed 100, 45, 18 and 6 sectors and the same chain with the load on a step 126, 70, 26 and 13 (`make accuracy ACCURACY_ARGS="--workers 5 --zone tanh_2g2_512 --points 24,25,26,27 --sectors 3000 --seed-base 8000000 --subst tapstep"`, revision 297c843). The bench's channel differs from the zone file in its settings (EQ_MU 2 and its own AGC target), and why the load helps on one and hurts on the other is not known. `tb_timing` `slip_tanh_24db` holds one sector that slipped with the load on a step and does not show that slips are rarer.
