@@ -411,7 +411,8 @@ flag with the reference model, and checks that every block is written once
 on each port. It covers noiseless sectors, noisy sectors that converge and
 that do not, sectors erased to LLR 0 wholly or all but their first bits, which
 must end not converged, noisy sectors with an erased burst that the decode
-recovers, random LLRs, a stop request, a zero local budget, back-to-back
+recovers, two noisy sectors that converge only after a late write-back has
+left a zero APP value, random LLRs, a stop request, a zero local budget, back-to-back
 decodes, a flush and a reset in mid-decode followed by a start in the first
 cycle after them, other parity periods and pad lengths, a slow buffer, an
 edge-list load into the other bank during a decode, both badly ordered codes,

@@ -644,6 +644,20 @@ module tb_ldpc;
     check(tb_model_errors(d.h) == 0, "the 512 burst decodes to the written codeword");
   endtask
 
+  // Noisy 512-byte sectors that converge only after a write-back of a late
+  // iteration has left an APP value at zero. A decoder that lets such an
+  // iteration converge stops two iterations early on either seed.
+  task automatic test_zero_write();
+    result_t r;
+    decode_t d;
+    int seeds[2] = '{83, 1343};
+    foreach (seeds[i]) begin
+      tb_seed(seeds[i]);
+      d = make_decode("code_512", 1'b1, 3, D_512, 15);
+      run_decode($sformatf("512 noisy, seed %0d", seeds[i]), d, KIND_CODEWORD, 0.60, 6.0, 1, r);
+    end
+  endtask
+
   // Codes at the edge limits, other layouts and pad positions
   task automatic test_layouts();
     result_t r;
@@ -1036,6 +1050,12 @@ module tb_ldpc;
       begin_test("edge lists with a column twice, a one-edge layer or a 65-edge layer");
       test_list_layers();
       finish_test("list_layers", started);
+    end
+
+    if (selected("zero_write")) begin
+      begin_test("write-back of a zero APP value late in a decode");
+      test_zero_write();
+      finish_test("zero_write", started);
     end
 
     $display("tb_ldpc: %0d passed, %0d failed", tests_passed, tests_failed);
