@@ -74,7 +74,7 @@ Known issues.
 | Flush | `flush_beat_200`, `flush_overrun_run`, `flush_no_slot`, `flush_waiting`, `flush_release_fail`, `write_flush_while_encoding` (ci); `flush_fail`, `flush_decode_phases`, `retry_pslverr`, `write_flush_mid_packet` (all) |
 | Layered normalized min-sum LDPC decoder, 384 lanes | `tb_ldpc` `noiseless`, `noisy_converge`, `no_converge`, `back_to_back` (ci); every decoded `tb_top` sector |
 | Base matrix of up to 8 by 96 circulants loaded at run time | `tb_ldpc` `bank_load`, `layouts`, `list_short`, `list_column`, `list_layers` (ci); `zone_change`, `edge_list_short`, `edge_list_nb` (all); load errors in `apb_errors` (ci) |
-| Early stop on zero syndrome | `tb_ldpc` `noisy_converge` (ci); the clean `tb_top` sectors, which leave after one or two of their five local iterations (`clean_2g2_512` (ci)) |
+| Early stop on zero syndrome | `tb_ldpc` `noisy_converge`, `zero_write` (ci); the clean `tb_top` sectors, which leave after one or two of their five local iterations (`clean_2g2_512` (ci)) |
 | Interlocks for layer pipeline hazards | `tb_ldpc` `bad_order`, `slow_buffer` (ci); `metrics_stalls` (all) against the bench's own stall count |
 | Scrambler | `format_scrambler_off` (ci), `format_scrambler_off_noisy`, `format_scrambler_switch` (all); every write test |
 | Table-driven block modulation encoder | `write_early_while_encoding`, `write_flush_while_encoding`, `write_short_packet_prefill` (ci, BC_M = BC_N from 1 to 8); `write_mtr` (all) |
