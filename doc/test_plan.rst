@@ -100,8 +100,8 @@ collects the hard decisions of each decode's final pass from ``ddec_*`` in
 media order and computes the syndrome itself, from the first MB layers of the
 edge list that the bench loaded into the bank named by the binding, and from
 the layout rule of the interface specification. ``dec_done_unsat`` must be
-at least that count, because a row with a zero APP value is unsatisfied
-whatever its parity and the decisions do not show such values.
+at least that count, because a row with a zero final APP value is
+unsatisfied whatever its parity and the decisions do not show such values.
 ``dec_done_conv`` must be set exactly when ``dec_done_unsat`` is zero, so a
 converged decode has zero syndrome. Neither check applies after an edge-list
 error. The second monitor notes which decision store each release job reads.

@@ -104,13 +104,17 @@ pattern of the interface specification. The decoders take detector LLRs of
 ``c``. ``wp_ldpc_encode`` gives ``c``. To turn ``c`` into ``m`` or back, call
 ``wp_parity_pattern_apply``.
 
-The decoders stop and count UNSAT by the rule of the interface specification,
-in which a row that holds a zero APP value is unsatisfied whatever its parity.
-The floating-point decoder applies it to values that are exactly zero, which
-is what an erased LLR loads. Because the hard decisions do not show zero
-values, a decode can report more unsatisfied rows than ``wp_ldpc_syndrome``
-finds in its decisions, but never fewer. ``wp_ldpc_syndrome`` counts the
-odd-parity rows only, which is the check you want for a written codeword.
+The decoders stop and count UNSAT by the rules of the interface
+specification. In the stop rule a zero ``q`` counts as a 0 in the parity of
+the rows that read it, and only a zero APP value written back keeps the
+iteration from converging, because the write-back of a zero ``q`` gives that
+bit its value. UNSAT counts a row that holds a zero final APP value as
+unsatisfied whatever its parity. The floating-point decoder applies both rules
+to values that are exactly zero, which is what an erased LLR loads. Because
+the hard decisions do not show zero values, a decode can report more
+unsatisfied rows than ``wp_ldpc_syndrome`` finds in its decisions, but never
+fewer. ``wp_ldpc_syndrome`` counts the odd-parity rows only, which is the
+check you want for a written codeword.
 
 ``wp_dpi_code_word(h, i)`` returns the APB word of edge ``i`` for the edge-list
 window, and ``i = -1`` returns the EDGE_PARAM word, so a testbench loads a bank
@@ -439,14 +443,16 @@ together with the others (281 passed, 0 failed). They add about 6 seconds.
        at 4 and 2 for the 4 KiB code. Every sector read at its own frame
        decodes.
 
-The rule that a zero APP value satisfies no check row added 22 checks, and
-``make model-selftest`` passes all 303 (303 passed, 0 failed). The layer-wide
+The rule that a zero APP value satisfies no check row added 24 checks, and
+``make model-selftest`` passes all 305 (305 passed, 0 failed). The layer-wide
 reference decoder follows the rule and counts its own unsatisfied rows, which
 the decoder must match in the reference trials and in the random decodes that
 fail. With the rule, the misframe control without the pattern converges on 14
 rather than 15 of the noisy offsets of ``code_512_nb14``, because one of those
 decodes ends with zero APP values. The same self-test built with decoders that
-decide a zero APP value as a 0 and count parity alone fails 16 checks.
+decide a zero APP value as a 0 and count parity alone fails 14 checks. Built
+with decoders that also keep an iteration from converging when it reads a
+zero ``q``, it fails the 4 checks of the erased zero head.
 
 .. list-table::
    :header-rows: 1
@@ -461,17 +467,27 @@ decide a zero APP value as a 0 and count parity alone fails 16 checks.
      - 10
      - not converged after 8 iterations with every row unsatisfied (1,536
        and 3,072), the same in the floating-point decoder and the reference.
-       The decisions are all zero with zero syndrome, so a rule on parity
+       Every row holds at least two erased parity bits, so every message
+       stays 0 and every value written is zero. The decisions are all zero with zero syndrome, so a rule on parity
        alone would have released them as good.
    * - Clean codewords of both codes whose 16 zero head bits are erased
      - 4
-     - converged in exactly 2 iterations with the written data, where a rule
-       on parity alone stops after 1. The floating-point decoder agrees.
+     - converged in exactly 1 iteration with the written data, although that
+       iteration reads the erased values as zero. The head lies in one column
+       block, so every row reads at most one erased bit and writes it back
+       nonzero with its decision kept. The floating-point decoder agrees.
+   * - Clean codewords of both codes with two zero bits erased that one row
+       of the first layer reads together and no other row reads
+     - 2
+     - converged in exactly 2 iterations with the written data in both
+       decoders, because that row writes both bits back as zero in the first
+       iteration. A rule on parity alone stops after 1.
    * - A burst of 368 erased bits, zeros and ones, inside one column block
        of either code
      - 4
      - converged in exactly 2 iterations with the written data in both
-       decoders
+       decoders, because an erased one is read as a 0 and its write-back
+       changes the decision in iteration 1
    * - A 512-byte sector on the Lorentzian EEPR4 and tanh PR(12321) zones at
        2.2 Gb/s, first 16 coded bits zero, white noise of 0.3 ADC steps, an
        asperity rising by 200 ADC steps from codeword bit 8 and decaying with a
@@ -2929,9 +2945,9 @@ every top-level test by two monitors bound to the decoder and the release
 (``dv/tb_top/tb_inv_mon.sv``), as the test plan describes. The syndrome is
 computed in the bench from the edge list that the bench loaded and the
 decoder's final hard decisions, and never comes from the design. The decoder's
-UNSAT must be at least that syndrome, because a row with a zero APP value is
-unsatisfied whatever its parity and the decisions do not show such values. The
-monitors only sample unit ports.
+UNSAT must be at least that syndrome, because a row with a zero final APP value
+is unsatisfied whatever its parity and the decisions do not show such values.
+The monitors only sample unit ports.
 
 Functional covergroups
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -349,7 +349,7 @@ void wp_float_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud,
 
       for (r = 0; r < WP_Z; r++) {
         double min1 = HUGE_VAL, min2 = HUGE_VAL;
-        int idx = 0, sign = 0, parity = 0, zero = 0;
+        int idx = 0, sign = 0, parity = 0;
 
         /* Read the layer and find its two smallest magnitudes */
         for (k = 0; k < count; k++) {
@@ -359,7 +359,6 @@ void wp_float_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud,
           double mag = fabs(t);
           t_val[k][r] = t;
           parity ^= q < 0.0;
-          zero |= q == 0.0;
           sign ^= t < 0.0;
           if (mag < min1) {
             min2 = min1;
@@ -369,8 +368,8 @@ void wp_float_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud,
             min2 = mag;
           }
         }
-        /* An exactly zero q decides no bit, as in the bit-true decoder */
-        if (parity || zero)
+        /* A zero q counts as a 0, as in the bit-true decoder */
+        if (parity)
           converged = 0;
         if (count == 1)
           min2 = PAD_LLR;

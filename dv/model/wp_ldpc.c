@@ -76,7 +76,7 @@ void wp_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud, int stop_af
       n = last - first + 1;
 
       for (r = 0; r < WP_Z; r++) {
-        int min1 = MAG_MAX + 1, min2 = MAG_MAX + 1, idx = 0, sign = 0, parity = 0, zero = 0;
+        int min1 = MAG_MAX + 1, min2 = MAG_MAX + 1, idx = 0, sign = 0, parity = 0;
 
         /* Read the layer and find its two smallest magnitudes */
         for (k = 0; k < n; k++) {
@@ -88,7 +88,6 @@ void wp_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud, int stop_af
             mag = MAG_MAX;
           t_val[k][r] = (short)t;
           parity ^= q < 0;
-          zero |= q == 0;
           sign ^= t < 0;
           if (mag < min1) {
             min2 = min1;
@@ -98,8 +97,9 @@ void wp_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud, int stop_af
             min2 = mag;
           }
         }
-        /* A zero q decides no bit, so its row is not satisfied */
-        if (parity || zero)
+        /* A zero q counts as a 0 here. Only a zero written back keeps the iteration from
+           converging, because the write-back of a zero q gives that bit its value. */
+        if (parity)
           converged = 0;
         if (min2 > MAG_MAX)
           min2 = MAG_MAX;

@@ -2286,12 +2286,11 @@ static void reference_decode(const wp_code_t *code, int coded, int limit, int pa
 
       /* Update every row of the layer */
       for (r = 0; r < WP_Z; r++) {
-        int mag[WP_LAYER_EDGE_MAX], neg = 0, parity = 0, erased = 0, first = -1, m1 = 99, m2 = 99;
+        int mag[WP_LAYER_EDGE_MAX], neg = 0, parity = 0, first = -1, m1 = 99, m2 = 99;
         for (e = 0; e < count; e++) {
           mag[e] = abs(t[e][r]) < 31 ? abs(t[e][r]) : 31;
           neg ^= t[e][r] < 0;
           parity ^= q[e][r] < 0;
-          erased |= q[e][r] == 0;
           if (first < 0 || mag[e] < mag[first])
             first = e;
         }
@@ -2301,7 +2300,7 @@ static void reference_decode(const wp_code_t *code, int coded, int limit, int pa
         m1 = mag[first];
         if (m2 == 99)
           m2 = 31;
-        clean &= !parity && !erased;
+        clean &= !parity;
         for (e = 0; e < count; e++) {
           int size = (3 * (e == first ? m2 : m1)) / 4;
           int value = (neg ^ (t[e][r] < 0)) ? -size : size;
@@ -2494,9 +2493,9 @@ static void test_misframe(const char *name, int d_user, int pper, int reach, int
         "converges on the written data", missed, reach, small[1]);
 }
 
-/* A zero APP value decides no bit, so a codeword erased wholly or all but its first bits must
-   not converge to the all-zero codeword, and erased bits that the decoder recovers cost one
-   more iteration */
+/* A zero APP value decides no bit. A codeword erased wholly or all but its first bits must not
+   converge to the all-zero codeword, and a zero written back keeps an iteration from converging
+   where a zero read does not. */
 #define ERASE_LBUD 8
 #define ERASE_KEPT 8
 #define ERASE_ZERO_HEAD 16
@@ -2544,6 +2543,57 @@ static void erase_decode(const wp_code_t *code, int coded, const signed char *ll
   run->real_exact = memcmp(hard, c, (size_t)n) == 0;
 }
 
+/* Find two edges of the first layer whose columns both appear in a later layer, but never again
+   with the same shift difference, so that exactly one row reads both of their bits */
+static int erase_pair_edges(const wp_code_t *code, int *edge_a, int *edge_b)
+{
+  int layer_of[WP_EDGE_MAX], layer = 0, first_end = 0, a, b, e, f;
+
+  /* Number the layers */
+  for (e = 0; e < code->n_edges; e++) {
+    layer_of[e] = layer;
+    layer += code->layer_end[e] != 0;
+  }
+  while (!code->layer_end[first_end])
+    first_end++;
+
+  for (a = 0; a <= first_end; a++)
+    for (b = a + 1; b <= first_end; b++) {
+      int diff = (code->shift[a] - code->shift[b] + WP_Z) % WP_Z;
+      int later_a = 0, later_b = 0, shared = 0;
+
+      /* Look for both columns, and a row reading both bits, in the later layers */
+      for (e = first_end + 1; e < code->n_edges; e++) {
+        later_a |= code->col[e] == code->col[a];
+        later_b |= code->col[e] == code->col[b];
+        if (code->col[e] != code->col[a])
+          continue;
+        for (f = first_end + 1; f < code->n_edges; f++)
+          if (layer_of[f] == layer_of[e] && code->col[f] == code->col[b] &&
+              (code->shift[e] - code->shift[f] + WP_Z) % WP_Z == diff)
+            shared = 1;
+      }
+      if (later_a && later_b && !shared) {
+        *edge_a = a;
+        *edge_b = b;
+        return 0;
+      }
+    }
+  return -1;
+}
+
+/* Media index of bit r of column block col */
+static int erase_media_bit(const wp_code_t *code, int col, int r)
+{
+  int media_col[WP_NB_MAX], media_kind[WP_NB_MAX], b;
+
+  wp_layout(code->nb, code->mb, code->pper, media_col, media_kind);
+  for (b = 0; b < code->nb; b++)
+    if (media_col[b] == col)
+      return b * WP_Z + r;
+  return -1;
+}
+
 static void test_decoder_erasure(const char *name, int d, int pper)
 {
   static wp_code_t code;
@@ -2552,7 +2602,7 @@ static void test_decoder_erasure(const char *name, int d, int pper)
   const int seed = 0x5a5a;
   erase_run_t run;
   char what[128];
-  int n, coded, burst, ones, i;
+  int n, rows, coded, burst, ones, edge_a, edge_b, bit_a = -1, bit_b = -1, row = WP_Z, i;
 
   printf("model_selftest: erased codewords of %s, PPER %d\n", name, pper);
   if (load_case_code(&code, name) != 0) {
@@ -2562,6 +2612,7 @@ static void test_decoder_erasure(const char *name, int d, int pper)
   }
   code.pper = pper;
   n = code.nb * WP_Z;
+  rows = code.mb * WP_Z;
   rng_state = 0xe7a5e000u + (unsigned int)d;
 
   /* Write random data whose first coded bits are zero */
@@ -2572,63 +2623,106 @@ static void test_decoder_erasure(const char *name, int d, int pper)
   memcpy(c, m, (size_t)n);
   wp_parity_pattern_apply(&code, c);
 
-  /* Erase the whole codeword */
+  /* Erase the whole codeword. Every row holds at least two parity bits, so every message stays
+     0, every erased bit keeps APP 0 and every row stays unsatisfied. */
   memset(llr, 0, sizeof(llr));
   erase_decode(&code, coded, llr, c, &run);
   printf("model_selftest: %s wholly erased: %d iterations, %d unsatisfied, floating point %d "
          "unsatisfied\n",
          name, run.fixed.iters, run.fixed.unsat, run.real.unsat);
   snprintf(what, sizeof(what), "erasure_%s_whole_fails", name);
-  check(!run.fixed.converged && run.fixed.iters == ERASE_LBUD && run.fixed.unsat > 0 &&
+  check(!run.fixed.converged && run.fixed.iters == ERASE_LBUD && run.fixed.unsat == rows &&
             run.ref_same,
-        what, "converged %d after %d iterations, %d unsatisfied, reference %s", run.fixed.converged,
-        run.fixed.iters, run.fixed.unsat, run.ref_same ? "agrees" : "differs");
+        what, "converged %d after %d iterations, %d of %d rows unsatisfied, reference %s",
+        run.fixed.converged, run.fixed.iters, run.fixed.unsat, rows,
+        run.ref_same ? "agrees" : "differs");
   snprintf(what, sizeof(what), "erasure_%s_whole_parity_only", name);
   check(run.hard_zero && run.hard_syndrome == 0 && run.loaded_syndrome == 0 && !run.hard_exact,
         what, "decisions all zero %d, syndrome %d, loaded syndrome %d", run.hard_zero,
         run.hard_syndrome, run.loaded_syndrome);
   snprintf(what, sizeof(what), "erasure_%s_whole_float", name);
-  check(!run.real.converged && run.real.iters == ERASE_LBUD && run.real.unsat == run.fixed.unsat,
-        what, "converged %d after %d iterations, %d against %d unsatisfied", run.real.converged,
-        run.real.iters, run.real.unsat, run.fixed.unsat);
+  check(!run.real.converged && run.real.iters == ERASE_LBUD && run.real.unsat == rows, what,
+        "converged %d after %d iterations, %d of %d rows unsatisfied", run.real.converged,
+        run.real.iters, run.real.unsat, rows);
 
-  /* Keep the first bits, which are zero, and erase the rest */
+  /* Keep the first bits, which are systematic zeros, and erase the rest. The parity bits are
+     still erased, so the outcome is that of the whole erasure. */
   for (i = 0; i < ERASE_KEPT; i++)
     llr[i] = WP_LLR_MAX;
   erase_decode(&code, coded, llr, c, &run);
   printf("model_selftest: %s erased after bit %d: %d iterations, %d unsatisfied\n", name,
          ERASE_KEPT, run.fixed.iters, run.fixed.unsat);
   snprintf(what, sizeof(what), "erasure_%s_head_fails", name);
-  check(!run.fixed.converged && run.fixed.iters == ERASE_LBUD && run.fixed.unsat > 0 &&
-            run.ref_same && !run.real.converged,
-        what, "converged %d after %d iterations, %d unsatisfied, reference %s, floating point "
-        "converged %d",
-        run.fixed.converged, run.fixed.iters, run.fixed.unsat,
-        run.ref_same ? "agrees" : "differs", run.real.converged);
+  check(!run.fixed.converged && run.fixed.iters == ERASE_LBUD && run.fixed.unsat == rows &&
+            run.ref_same && !run.real.converged && run.real.unsat == rows,
+        what, "converged %d after %d iterations, %d of %d rows unsatisfied, reference %s, "
+        "floating point converged %d with %d",
+        run.fixed.converged, run.fixed.iters, run.fixed.unsat, rows,
+        run.ref_same ? "agrees" : "differs", run.real.converged, run.real.unsat);
   snprintf(what, sizeof(what), "erasure_%s_head_parity_only", name);
   check(run.hard_zero && run.hard_syndrome == 0 && run.loaded_syndrome == 0 && !run.hard_exact,
         what, "decisions all zero %d, syndrome %d, loaded syndrome %d", run.hard_zero,
         run.hard_syndrome, run.loaded_syndrome);
 
-  /* Erase the zero head of a clean codeword, which a parity-only rule accepts in one iteration */
+  /* Erase the zero head of a clean codeword. The head lies in one column block, so a row reads
+     at most one erased bit, decides it 0 as written and writes it back positive with the other
+     bits unchanged. Iteration 1 reads zero values but writes none and changes no decision, so it
+     converges. */
   for (i = 0; i < n; i++)
     llr[i] = (signed char)(m[i] ? -WP_LLR_MAX : WP_LLR_MAX);
   for (i = 0; i < ERASE_ZERO_HEAD; i++)
     llr[i] = 0;
   erase_decode(&code, coded, llr, c, &run);
   snprintf(what, sizeof(what), "erasure_%s_zero_head", name);
-  check(run.fixed.converged && run.fixed.iters == 2 && run.fixed.unsat == 0 && run.hard_exact &&
+  check(run.fixed.converged && run.fixed.iters == 1 && run.fixed.unsat == 0 && run.hard_exact &&
             run.ref_same && run.loaded_syndrome == 0,
         what, "converged %d after %d iterations, %d unsatisfied, data %s, reference %s, loaded "
         "syndrome %d",
         run.fixed.converged, run.fixed.iters, run.fixed.unsat, run.hard_exact ? "equal" : "differ",
         run.ref_same ? "agrees" : "differs", run.loaded_syndrome);
   snprintf(what, sizeof(what), "erasure_%s_zero_head_float", name);
-  check(run.real.converged && run.real.iters == 2 && run.real_exact, what,
+  check(run.real.converged && run.real.iters == 1 && run.real_exact, what,
         "converged %d after %d iterations, data %s", run.real.converged, run.real.iters,
         run.real_exact ? "equal" : "differ");
 
-  /* Erase a burst inside one column block, mixed ones and zeros, which the decoder recovers */
+  /* Erase two zero bits that one row of the first layer reads together. That row writes both
+     back as zero in iteration 1, so the iteration cannot converge although later layers give
+     both bits their value without a decision change. Iteration 2 converges. */
+  if (erase_pair_edges(&code, &edge_a, &edge_b) == 0) {
+    for (row = 0; row < WP_Z; row++) {
+      bit_a = erase_media_bit(&code, code.col[edge_a], (row + code.shift[edge_a]) % WP_Z);
+      bit_b = erase_media_bit(&code, code.col[edge_b], (row + code.shift[edge_b]) % WP_Z);
+      if (!c[bit_a] && !c[bit_b] &&
+          wp_layout_sys_index(code.nb, code.mb, code.pper, bit_a) < coded &&
+          wp_layout_sys_index(code.nb, code.mb, code.pper, bit_b) < coded)
+        break;
+    }
+  }
+  snprintf(what, sizeof(what), "erasure_%s_zero_written", name);
+  if (bit_a < 0 || row == WP_Z) {
+    check(0, what, "no two zero bits share exactly one row of the first layer");
+  } else {
+    for (i = 0; i < n; i++)
+      llr[i] = (signed char)(m[i] ? -WP_LLR_MAX : WP_LLR_MAX);
+    llr[bit_a] = 0;
+    llr[bit_b] = 0;
+    erase_decode(&code, coded, llr, c, &run);
+    printf("model_selftest: %s media bits %d and %d erased, read by row %d of the first layer: "
+           "%d iterations, floating point %d\n",
+           name, bit_a, bit_b, row, run.fixed.iters, run.real.iters);
+    check(run.fixed.converged && run.fixed.iters == 2 && run.fixed.unsat == 0 &&
+              run.hard_exact && run.ref_same && run.real.converged && run.real.iters == 2 &&
+              run.real_exact,
+          what, "converged %d after %d iterations, %d unsatisfied, data %s, reference %s, "
+          "floating point converged %d after %d",
+          run.fixed.converged, run.fixed.iters, run.fixed.unsat,
+          run.hard_exact ? "equal" : "differ", run.ref_same ? "agrees" : "differs",
+          run.real.converged, run.real.iters);
+  }
+
+  /* Erase a burst of zeros and ones inside one column block. An erased one is read as 0, so its
+     rows have odd parity and its write-back changes the decision in iteration 1. Iteration 2
+     reads every bit with its written value and converges. */
   burst = WP_Z - 2 * ERASE_KEPT;
   ones = 0;
   for (i = 0; i < n; i++)
@@ -2648,8 +2742,9 @@ static void test_decoder_erasure(const char *name, int d, int pper)
         ones, run.fixed.converged, run.fixed.iters, run.fixed.unsat,
         run.hard_exact ? "equal" : "differ", run.ref_same ? "agrees" : "differs");
   snprintf(what, sizeof(what), "erasure_%s_burst_float", name);
-  check(run.real.converged && run.real_exact, what, "converged %d after %d iterations, data %s",
-        run.real.converged, run.real.iters, run.real_exact ? "equal" : "differ");
+  check(run.real.converged && run.real.iters == 2 && run.real_exact, what,
+        "converged %d after %d iterations, data %s", run.real.converged, run.real.iters,
+        run.real_exact ? "equal" : "differ");
 }
 
 /* A thermal asperity that erases a 512-byte sector's codeword from its eighth bit on, with a
