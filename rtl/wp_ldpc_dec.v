@@ -304,7 +304,7 @@ module wp_ldpc_dec (
   wire [            POS_W-1:0] ho_last_pos;
   wire                         ho_iter_last;
   wire [             CM_W-1:0] ho_message;
-  wire                         ho_unsatisfied;
+  wire                         ho_parity_odd;
   wire                         sweep_valid;
   wire [            LANES-1:0] sweep_unsatisfied;
   wire [      SIGN_COPIES-1:0] sign_wr_en;
@@ -356,7 +356,7 @@ module wp_ldpc_dec (
       .m_ho_last_pos      (ho_last_pos),
       .m_ho_iter_last     (ho_iter_last),
       .m_ho_message       (ho_message),
-      .m_ho_unsatisfied   (ho_unsatisfied),
+      .m_ho_parity_odd    (ho_parity_odd),
       .m_sweep_valid      (sweep_valid),
       .m_sweep_unsatisfied(sweep_unsatisfied)
   );
@@ -521,7 +521,7 @@ module wp_ldpc_dec (
 
   // Stop rule
   reg               stop_seen_reg;
-  reg               unsatisfied_reg;
+  reg               parity_fail_reg;
   reg               unsettled_reg;
   reg               converged_reg;
   wire              decide;
@@ -533,7 +533,7 @@ module wp_ldpc_dec (
   wire              final_done;
 
   assign decide         = st_iter && event_valid && event_last && event_iter_last;
-  assign rule_converged = !unsatisfied_reg && !unsettled_reg && !event_unsettled;
+  assign rule_converged = !parity_fail_reg && !unsettled_reg && !event_unsettled;
   assign iters_next     = iters_reg + 1'b1;
   assign stop_now       = rule_converged || (iters_next == budget_reg) || stop_seen_reg;
 
@@ -542,7 +542,7 @@ module wp_ldpc_dec (
       issue_iter_reg  <= {(ITER_W + 1) {1'b0}};
       iters_reg       <= {ITER_W{1'b0}};
       stop_seen_reg   <= 1'b0;
-      unsatisfied_reg <= 1'b0;
+      parity_fail_reg <= 1'b0;
       unsettled_reg   <= 1'b0;
       converged_reg   <= 1'b0;
     end else begin
@@ -550,11 +550,11 @@ module wp_ldpc_dec (
       if (dec_stop && !dec_start_ready) stop_seen_reg <= 1'b1;
       if (decide) begin
         iters_reg       <= iters_next;
-        unsatisfied_reg <= 1'b0;
+        parity_fail_reg <= 1'b0;
         unsettled_reg   <= 1'b0;
         converged_reg   <= rule_converged;
       end else begin
-        if (st_iter && ho_valid && ho_unsatisfied) unsatisfied_reg <= 1'b1;
+        if (st_iter && ho_valid && ho_parity_odd) parity_fail_reg <= 1'b1;
         if (st_iter && event_valid && event_unsettled) unsettled_reg <= 1'b1;
       end
     end

@@ -34,7 +34,7 @@ module wp_ldpc_read #(
     output wire [                           5:0] m_ho_last_pos,
     output wire                                  m_ho_iter_last,
     output wire [                      CM_W-1:0] m_ho_message,
-    output wire                                  m_ho_unsatisfied,
+    output wire                                  m_ho_parity_odd,
     output wire                                  m_sweep_valid,
     output wire [                     LANES-1:0] m_sweep_unsatisfied
 );
@@ -312,7 +312,9 @@ module wp_ldpc_read #(
     t_sign_reg    <= t_sign;
   end
 
-  // Accumulate the row parity and mark rows that read a zero value
+  // Accumulate the row parity and mark rows that read a zero value. Only the syndrome pass
+  // counts the mark. The stop rule looks for zero values at the write-back instead, because a
+  // zero read in an iteration is usually given a value by the same iteration.
   wire [LANES-1:0] unsatisfied;
 
   always @(posedge clk) begin
@@ -408,7 +410,7 @@ module wp_ldpc_read #(
   assign m_ho_last_pos       = cnu_pos;
   assign m_ho_iter_last      = meta5_reg[M_ITER_LAST_BIT];
   assign m_ho_message        = handover;
-  assign m_ho_unsatisfied    = |unsatisfied;
+  assign m_ho_parity_odd     = |parity_reg;
   assign message_wen         = m_ho_valid;
 
   assign m_sweep_valid       = valid_reg[5] && sweep_reg[5] && meta5_reg[M_LAST_BIT];
