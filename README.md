@@ -310,6 +310,7 @@ Design weaknesses found by review, proof or probe:
 
 - The framing check of the backup mark ends a few noisy sectors as no sync that found their mark before it. On the tanh zone files at 20 dB, `long_sync_tanh_2g2_20db`, `long_sync_tanh_1g5_20db` and `long_sync_tanh_0g9_20db` find the mark at its first opportunity in 996, 999 and 994 of 1,000 trials on revision 828e786, against 1,000 of 1,000 on revision 42fce73 before the check, and `tb_timing` `sync_tanh_2g2_20db` in 994 against 997. All stay above the 99% of the requirement. Whether the lost sectors had been framed at the true position before the check was not examined.
 - A codeword framed at a wrong offset, by either mark and however far off, is kept from converging by the parity pattern and not by the framing: about a third to a half of its parity bits are wrong, because each row of the pattern differs from each of its rotations in at least 124 of 384 bits. Such a sector runs its whole iteration budget and leaves not converged, unless its primary hit is one or two bits off with the backup mark readable, which the framer ends as no sync. A probe of the bit-true model, outside the project's tests, ran the whole read chain on 74,426 sectors with marks written late, early or destroyed, random marks with SYNC_TOL up to 7, noise up to 3.5 ADC steps, the 512-byte, NB 14, 4 KiB and MTR codes, PPER zero and not, block code and precoder on and off. 51,114 of them were framed at a wrong offset and none converged (the fewest unsatisfied checks was 49), while the same probe on the model before the pattern found 134 sectors good with other data in 700. In the tests, `misframe_backup_late` and `misframe_primary_late3` and the model self-test show it on fewer cases.
+- A zero APP value decides no bit, so a decode ends not converged while a check row still holds a bit with APP 0, even where deciding such bits as 0 would have given the written data. A probe of the bit-true model, outside the project's tests, ran 2,736 whole-chain sectors with asperities erasing 1% to 100% of the codeword on the 512-byte and 4 KiB tanh and Lorentzian zone files, with random data and with the first 16 coded bits 0. The 20 sectors that had left good with other data (all wholly erased, on the tanh 512-byte zone) leave not converged, and one sector that had left good with the written data (698 bits erased, whose zero values were decided right by chance) leaves not converged as well. On 20,400 noisy sectors of the same zones without an asperity no outcome and no global iteration count changed, and two sectors took one more local iteration, because a value written back as zero and overwritten later in the iteration now holds the stop.
 - FAIL is raised from the outcome of a packet as it leaves, while MET_FAILS counts the outcome at the hand-over to the release, as the register map specifies. A packet that a flush turns to flushed in the release therefore sets FAIL without being counted in MET_FAILS.
 - At a datapath flush the sector buffer drops the decoder's load responses in flight but still answers engine and release reads, because the detector array waits for every read it issued and the release reads a flushed packet to its end.
 - On the timing bench's own tanh channel and settings (EQ_MU 2, 4,224-bit codewords) the equalizer accumulators loaded half a gain step up lost more codewords than the load on a step: 75 against 48 of 4,000 at 23 dB, 30 against 16 at 24 dB and 13 against 4 at 25 dB (`make build-model_selftest`, then `build/model_selftest/Vmodel_selftest --slip-scan SNR 4000`). The accuracy sweep on the tanh zone file at 2.2 Gb/s finds the opposite with both changes in place: on 3,000 sectors at each of 24, 25, 26 and 27 dB the bit-true chain failed 100, 45, 18 and 6 sectors and the same chain with the load on a step 126, 70, 26 and 13 (`make accuracy ACCURACY_ARGS="--workers 5 --zone tanh_2g2_512 --points 24,25,26,27 --sectors 3000 --seed-base 8000000 --subst tapstep"`, revision 297c843). The bench's channel differs from the zone file in its settings (EQ_MU 2 and its own AGC target), and why the load helps on one and hurts on the other is not known. `tb_timing` `slip_tanh_24db` holds one sector that slipped with the load on a step and does not show that slips are rarer.
@@ -340,7 +341,7 @@ Design weaknesses found by review, proof or probe:
 - `long_clean_eepr4` runs the Lorentzian channel with EEPR4 on the bench's pass-through equalizer, without a designed front end, so its first noiseless sector needs four global and five local iterations.
 - The gate-level runs drive random inputs with four draws of the settings, so they do not reach every gate and are no equivalence check. In a copy of the routed `wp_agc` netlist an XOR of the gain arithmetic changed to an XNOR passed 3,000 cycles with one draw of the settings and fails with four.
 - MET_LOWREL is compared over several global iterations only on lone sectors, which all ran their full budget. The snapshot rule for packet events cannot be seen from the ports, so those counters are checked over two neighbouring intervals together. The bench's stall count does not cover layers of more than 54 edges or decodes that were cut, flushed or ended by an edge-list error.
-- COMMIT does not compare a zone's MB and NB with its edge bank. A list with fewer than MB layers, or with a column at or beyond NB in its first MB layers, ends every decode in its first local iteration, but a zone with a smaller MB or a larger NB than the loaded code is decoded as the code that its first MB layers over NB columns form, and its sectors leave as that code decodes them.
+- COMMIT does not compare a zone's MB and NB with its edge bank. A list with fewer than MB layers, or with a column at or beyond NB in its first MB layers, ends every decode in its first local iteration, but a zone with a smaller MB or a larger NB than the loaded code is decoded as the code that its first MB layers over NB columns form, and its sectors leave as that code decodes them. A column of such a zone that no check row covers is never tested, so an erased bit there still decides 0 in a sector reported good, and the assertion `a_converged_nonzero` of `wp_ldpc_dec_chk` fires on it.
 - Progress is checked only as a bounded run (a bound of 49 cycles to a depth of 73) with a budget of one global iteration and no retry. PDR did not decide it within 17 minutes, larger budgets and retries are checked only by the simulation twin, and a deadlock that first shows after 73 cycles (a decoder that stays busy after a decode of slot 1, planted in a copy) passes the run.
 - When the detector array's jobs spread over more than half the sequence space, it orders them by acceptance instead of by age, so the oldest sector can lose its priority for as long as the spread lasts. No test reaches such a spread.
 - The one-read one-write RAM check compares the wide register files (over 128 bits) only at the edges of every possible macro column, 46 and 64 bits wide, because the whole word makes the bounded proof take hours.
