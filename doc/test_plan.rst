@@ -342,6 +342,27 @@ selected names, one ``TESTLIST name`` line each, without running them.
        of ``misframe_backup_late``.
      -
      - CI
+   * - ``asperity_erased_codeword``
+     - The zone, channel and noise of ``misframe_backup_late`` with TA_THR 45,
+       then, after a reset, the same fields on the 2.2 Gb/s tanh zone file
+       with PR(12321) and its noiseless channel. On each target four sectors,
+       with TA_EXT 8, 17, 27 and 37, carry a thermal asperity that starts at
+       codeword bit 8, rises by 200 ADC steps with a time constant of 20 bits
+       and decays by a factor of five over the codeword and postamble, so
+       every cycle hits the threshold until after the end of the codeword.
+       Their user data are random except that the first 16 coded bits are 0,
+       so the few bits left unerased agree with the all-zero codeword. The
+       erasure that the model's front end reports must run without a gap
+       from one of these 16 bits to the last of the 5,376 codeword bits.
+       Every erased sector must leave not converged with TA set, G at its
+       budget and UNSAT nonzero, never good. A normal sector follows each
+       erased one once the asperity has decayed, and it must return its data
+       exactly with no bit erased. The test prints for each erased sector the
+       erased bits, the outcome, G, L, UNSAT and TA, and how many bits of the
+       codeword that carries the returned data differ from the written
+       codeword.
+     -
+     - CI
    * - ``gate_drop``
      - The gate falls in the middle of a codeword, the sector leaves
        truncated, and the next one decodes.

@@ -299,6 +299,35 @@ int tb_sector_zero_block_starts(int bits)
   return nrz_len > 0 ? 0 : -1;
 }
 
+/* Set the first bits coded bits of the built sector to 0. With the block code bypassed each pin
+   flips the user bit behind it. Returns 0 or -1. */
+int tb_sector_zero_first(int bits)
+{
+  wp_code_t code;
+
+  if (build.book_h >= 0 || bits < 0 || bits > build.d) return -1;
+  if (wp_dpi_code_copy(build.code_h, &code) != 0) return -1;
+  code.pper = build.pper;
+
+  /* Flip the user bit behind every pinned bit that is 1 */
+  for (int m = 0; m < code.nb * WP_Z; m++) {
+    int sys = wp_layout_sys_index(code.nb, code.mb, code.pper, m);
+    if (sys >= 0 && sys < bits && c_media[m]) user_bits[sys] ^= 1;
+  }
+
+  /* Build the sector again and confirm the pins */
+  if (wp_write_codeword(&code, NULL, build.scr_en, build.scr_seed, user_bits, build.d, c_media) < 0)
+    return -1;
+  for (int m = 0; m < code.nb * WP_Z; m++) {
+    int sys = wp_layout_sys_index(code.nb, code.mb, code.pper, m);
+    if (sys >= 0 && sys < bits && c_media[m]) return -1;
+  }
+  wp_pack_beats(user_bits, build.d, user_beats);
+  nrz_len = wp_sector_nrz(build.pre_len, build.sync_pri, build.sync_bak, build.bak_off,
+                          (const char *)c_media, code.nb * WP_Z, build.pre_en, build.post_len, nrz);
+  return nrz_len > 0 ? 0 : -1;
+}
+
 /* Write the primary mark of the built sector as preamble, and its backup mark some bits late.
    The zero gap runs on for those bits, and the last bits of the mark take the place of the
    first codeword bits. */
@@ -450,6 +479,33 @@ int tb_seen_rotation(int kept_id, int *blocks, int *worst)
     if (diff_of[b] > *worst) *worst = diff_of[b];
   }
   return rotation;
+}
+
+/* Compare the codeword that carries the seen user data with a kept sector: the codeword bits
+   that differ, and the 1 bits of its systematic blocks, none for the all-zero codeword. Returns 0,
+   or -1 without the kept sector. */
+int tb_seen_codeword(int kept_id, int *differ, int *ones)
+{
+  static unsigned char decided[WP_CW_BITS_MAX];
+  const tb_kept_t *k = kept_of(kept_id);
+  const wp_codebook_t *book;
+  wp_code_t code;
+  int media_col[WP_NB_MAX], media_kind[WP_NB_MAX];
+
+  *differ = 0;
+  *ones = 0;
+  if (!k || wp_dpi_code_copy(k->build.code_h, &code) != 0) return -1;
+  book = k->build.book_h >= 0 ? wp_codebook_of(k->build.book_h) : NULL;
+  code.pper = k->build.pper;
+  if (wp_layout(code.nb, code.mb, code.pper, media_col, media_kind) < 0) return -1;
+  if (wp_write_codeword(&code, book, k->build.scr_en, k->build.scr_seed, seen_user, k->build.d,
+                        decided) < 0)
+    return -1;
+  for (int m = 0; m < code.nb * WP_Z; m++) {
+    *differ += decided[m] != k->c[m];
+    if (media_kind[m / WP_Z] == WP_BLOCK_SYS) *ones += decided[m];
+  }
+  return 0;
 }
 
 /* Open a channel for a new track */
@@ -734,6 +790,25 @@ int tb_record_field(int id, int what)
     case 6: return r->primary_k;
     default: return r->hit_k;
   }
+}
+
+/* Erased codeword bits of a finished sector, with the first and last of them (-1 without any);
+   returns -1 if the record is gone */
+int tb_record_erasure(int id, int *first, int *last)
+{
+  const tb_record_t *r = &records[id % TB_RECORDS];
+  int count = 0;
+
+  *first = -1;
+  *last = -1;
+  if (id < 0 || id >= record_count || id + TB_RECORDS < record_count) return -1;
+  for (int i = 0; i < 4 * r->beats && i < WP_CW_BITS_MAX; i++) {
+    if (!r->erase[i]) continue;
+    if (*first < 0) *first = i;
+    *last = i;
+    count++;
+  }
+  return count;
 }
 
 /* Equalizer register tap of a zone designed for a channel, target and sample amplitude */

@@ -180,11 +180,11 @@ localparam int MISFRAME_RANDOM_DATA = 4;
 localparam int REC_HIT_K = 7;
 localparam int NO_OFFSET = -100;
 
-// Zone of the misframed-codeword inputs: the EEPR4 zone file at 2.2 Gb/s on the 14-block code,
-// with the marks and framing fields of those inputs
-function automatic tb_zone misframe_zone();
+// Zone of the misframed-codeword inputs: the EEPR4 zone file at 2.2 Gb/s, or another zone file,
+// on the 14-block code, with the marks and framing fields of those inputs
+function automatic tb_zone misframe_zone(string path = "tests/cases/zones/lorentz_2200_512.zone");
   tb_zone zone = new();
-  if (!zone.load("tests/cases/zones/lorentz_2200_512.zone")) return null;
+  if (!zone.load(path)) return null;
   zone.size4k = 0;
   zone.nb = 14;
   zone.mb = 3;

@@ -373,6 +373,7 @@ module tb_top;
   `include "tb_tests_queue.svh"
   `include "tb_tests_edges.svh"
   `include "tb_tests_frame.svh"
+  `include "tb_tests_erase.svh"
   `include "tb_cover.svh"
 
   // Run one test by name
@@ -394,6 +395,7 @@ module tb_top;
       "cut_pressure": test_cut_pressure();
       "never_converge": test_never_converge();
       "thermal_asperity": test_thermal_asperity();
+      "asperity_erased_codeword": test_asperity_erased_codeword();
       "sync_marks": test_sync_marks();
       "mark_last_window": test_mark_last_window();
       "gate_drop": test_gate_drop();
@@ -511,7 +513,8 @@ module tb_top;
         "hold_release",
         "reset_traffic",
         "sync_statistic",
-        "metrics_frontend"
+        "metrics_frontend",
+        "asperity_erased_codeword"
     };
     string more_set[$] = '{
         "clean_1g5_512",
