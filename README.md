@@ -54,7 +54,7 @@ Known issues.
 | --- | --- |
 | DC correction (mean loop) and baseline correction (decision-directed loop) | `tb_timing` `bitexact_adapt` (ci, BLC_SHIFT 5 beside DC_SHIFT 8, bit-exact at every stage); `dc_offset_tanh` (all, zone with the baseline loop on, 10% DC) |
 | MR-asymmetry correction | `tb_timing` `bitexact_mra` (ci, MRA 31, -32, 13 and -7 on the asymmetry each cancels, bit-exact at every stage); `mra_tanh` (ci, asymmetry 0.12 on the tanh zone file, MRA 23) |
-| Thermal-asperity detection with LLR erasure | `thermal_asperity` (all), `recovery_traffic` (all), `metrics_frontend` (ci), hard sectors of `long_use_case_1` and `long_use_case_1_full` (long); `tb_ldpc` `erasure` (ci), erased sectors that must not converge and erased bursts that decode |
+| Thermal-asperity detection with LLR erasure | `thermal_asperity` (all), `recovery_traffic` (all), `metrics_frontend` (ci), hard sectors of `long_use_case_1` and `long_use_case_1_full` (long); `asperity_erased_codeword` (ci), codewords erased but for their first bits leave not converged; `tb_ldpc` `erasure` (ci), erased sectors that must not converge and erased bursts that decode |
 | 64-phase polyphase interpolator, 0 to 4 samples per cycle | `tb_timing` `bitexact`, `bitexact_run`, `instants` (ci); `clean_1g5_512`, `clean_0g9_512` (all) |
 | Decision-directed timing detector and second-order loop with zero-phase start | `tb_timing` `lock_noiseless`, `lock_noisy`, `freq_acq_worst_phase`, `bitexact_gear`, `zps_gate_fall` (ci) |
 | AGC | `tb_timing` bit-exact cases (ci), which compare `agc_gain` and the gain stage output with the model in every cycle; `tb_timing` `pad_run` (ci) |
@@ -117,7 +117,7 @@ Known issues.
 
 | Feature | Tests |
 | --- | --- |
-| Thermal asperity mid-sector | `thermal_asperity`, `recovery_traffic` (all); `metrics_frontend`, `tb_ldpc` `erasure` (ci) |
+| Thermal asperity mid-sector | `thermal_asperity`, `recovery_traffic` (all); `metrics_frontend`, `asperity_erased_codeword`, `tb_ldpc` `erasure` (ci) |
 | Missed primary sync mark | `sync_marks`, `recovery_traffic` (all); `metrics_frontend`, `misframe_late_mark`, `misframe_backup_late` (ci) |
 | A sector that never converges | `never_converge`, `recovery_traffic`, `iteration_budgets` (all); `hold_release` (ci) |
 | Read gate dropped mid-sector | `gate_drop`, `recovery_traffic` (all) |
