@@ -10,11 +10,11 @@ localparam int UC1F_FLIPS = 75;
 localparam int UC1F_SEED_BASE = 3000;
 localparam int UC1F_HARD_BASE = 9000;
 localparam real UC1F_HARD_ASPERITY = 9.0;
-int uc1f_hard_flips[2] = '{6, 24};
+int uc1f_hard_flips[2] = '{27, 31};
 real uc1f_hard_asperity = UC1F_HARD_ASPERITY;
 int uc1f_seed[UC1F_SECTORS] = '{
-    3001, 3105, 3204, 9004, 3410, 3503, 3603, 3705,
-    3804, 3900, 4002, 10027, 4212, 4300, 4404, 4504
+    3001, 3105, 3204, 9098, 3421, 3503, 3605, 3705,
+    3804, 3900, 4002, 10065, 4219, 4300, 4404, 4504
 };
 
 // Operating point: the SNR at which the floating-point chain reaches a sector
