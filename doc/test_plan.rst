@@ -1102,20 +1102,24 @@ outcome came up.
 
 The flips of ``damage_sector`` are drawn in a fixed order from the sector's
 seed, so a larger count keeps every flip of a smaller one, and the decoding
-load grows with the count. Near the largest count that the model still
-decodes, a single flip can add a global iteration. Sector 3 of
+load tends to grow with the count, though not strictly. Near the largest
+count that the model still decodes, a single flip can add a global iteration. Sector 3 of
 ``long_use_case_1`` at seed 7415, for example, needed two global iterations with 13 flips, three with 14, four with
 15, and failed with 16 before the accumulator load and the integral step of the timing loop changed. ``+test=uc1_search`` with ``+uc1_flip_edge=64``
 therefore finds that count by bisection for each hard-sector seed it tries and
 takes the seed if the sector then needs exactly four global iterations. Each
-hard sector keeps its own count. In ``long_use_case_1`` sector 3 (seed 7415)
-needs four with 23 flipped bits and sector 11 (seed 10053) with 4. In
-``long_use_case_1_full`` sector 3 (seed 9004) needs four with 6 and sector 11
-(seed 10027) with 24, from the search after the accumulator load and the
-integral step of the timing loop changed. Of the 96 hard-sector seeds that
-the searches before those changes tried, 24 failed with no flip, and at the
-edge 40 decoded in one global iteration, 20 in two, 7 in three and 5 in
-four.
+hard sector keeps its own count. In ``long_use_case_1`` sector 3 (seed 9003)
+needs four with 9 flipped bits and sector 11 (seed 10197) with 41. In
+``long_use_case_1_full`` sector 3 (seed 9098) needs four with 27 and sector 11
+(seed 10065) with 31, from the searches after a zero APP value stopped
+satisfying a check row. Because the load is not monotonic in the count, the
+bisection can pass over a count that gives four. With sector 3 at seed 7415
+and 23 flips, for example, sector 11 at seed 10053 decoded in one global
+iteration with 6 or 7 flips, in two with 0 or 14 and in three with 2 or 13,
+and failed with every other count up to 40. The searches made before the
+accumulator load and the integral step of the timing loop changed tried 96
+hard-sector seeds. Of them, 24 failed with no flip, and at the edge 40
+decoded in one global iteration, 20 in two, 7 in three and 5 in four.
 
 Both use case 1 runs at 32 dB repeat the model run before their first gate,
 so a change of the model or of the zone file that moves the plan shows up as

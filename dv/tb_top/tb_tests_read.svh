@@ -219,8 +219,8 @@ localparam int UC1_TRACK_SEED = 11;
 localparam int UC1_SEED_BASE = 100;
 localparam real UC1_ASPERITY = 6.0;
 localparam int UC1_LEAD_BITS = 20000;
-int uc1_hard_seed[2] = '{7415, 10053};
-int uc1_hard_flips[2] = '{23, 4};
+int uc1_hard_seed[2] = '{9003, 10197};
+int uc1_hard_flips[2] = '{9, 41};
 
 function automatic bit uc1_hard(int i);
   return i % 8 == 3;
