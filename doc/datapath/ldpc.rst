@@ -176,13 +176,13 @@ layer leaves the check-node update.
    * - 4
      - ``t = sat9(q - R)`` and ``min(|t|, 31)``. Push ``t``, the hard decision
        of ``q`` and the edge fields into the write-back buffer. Add the hard
-       decision into the row parity of the layer and mark the row if ``q`` is
-       zero.
+       decision into the row parity of the layer. In the syndrome pass, also
+       mark the row if ``q`` is zero.
    * - 5
      - Update min1, min2, index and sign product. On the last edge of the
        layer, scale both magnitudes by 3/4, hand the result to the write half,
        store the scaled magnitudes and the index in the message memory and
-       test the row parity and marks.
+       test the row parity.
    * - 5 + p
      - Write half, edge ``p`` of the layer: read the write-back buffer.
    * - 6 + p
@@ -258,10 +258,10 @@ Stop rule and cut
 -----------------
 
 The decoder evaluates the stop rule when the last edge of the last layer has
-passed the new-message stage. The rule holds when no layer read a row with
-odd parity or a zero APP value in the iteration, and no write-back changed a
-hard decision or wrote a zero APP value. A decode that stops on the rule
-therefore ends with every APP value of its rows nonzero. The
+passed the new-message stage. The rule holds when no layer read an odd row
+parity in the iteration and no write-back changed a hard decision or wrote a
+zero APP value. A decode that stops on the rule therefore ends with every APP
+value of its rows nonzero and every row satisfied. The
 decoder then also ends the decode if LBUD iterations have run or ``dec_stop``
 has been seen since the start. ``dec_stop`` raised while the reads of the next
 iteration have already begun still ends the decode after the iteration being
@@ -409,7 +409,10 @@ ports and random load latency, compares every extrinsic LLR, every hard
 decision, the iteration count, the unsatisfied-row count and the converged
 flag with the reference model, and checks that every block is written once
 on each port. It covers noiseless sectors, noisy sectors that converge and
-that do not, random LLRs, a stop request, a zero local budget, back-to-back
+that do not, sectors erased to LLR 0 wholly or all but their first bits, which
+must end not converged, noisy sectors with an erased burst that the decode
+recovers, two noisy sectors that converge only after a late write-back has
+left a zero APP value, random LLRs, a stop request, a zero local budget, back-to-back
 decodes, a flush and a reset in mid-decode followed by a start in the first
 cycle after them, other parity periods and pad lengths, a slow buffer, an
 edge-list load into the other bank during a decode, both badly ordered codes,
@@ -424,10 +427,12 @@ cut by reset in the cycle after its last entry write. ``list_column`` names
 column NB in a middle layer of the 512-byte code and column 100 in the last
 entry of the 4 KiB code. ``list_layers`` lists a column twice in a layer, a
 layer of one edge and a layer of 65 edges. Each test then reloads the test
-codes and decodes a sector normally. The checker ``wp_ldpc_dec_chk`` asserts the handshakes, a single done pulse, the binding
-limits, the scoreboard (no column read before its write-back), the order of
-message writes and reads, the write-back handover, the buffer and queue
-bounds and the absence of read-write collisions in the memories. It rebuilds
+codes and decodes a sector normally. The checker ``wp_ldpc_dec_chk`` asserts
+the handshakes, a single done pulse, the binding limits, the scoreboard (no
+column read before its write-back), the order of message writes and reads,
+the write-back handover, the buffer and queue bounds and the absence of
+read-write collisions in the memories. It asserts that a decode reported
+converged read no zero APP value in its final pass. It rebuilds
 the edge-list rules from the issued edges, checks that no issued edge lies
 beyond the entry last written to its bank on the table bus, and checks the
 report of an edge-list error. It also asserts that the registered control
