@@ -217,9 +217,9 @@ the per-test results behind these rows.
 
 | Target | Recorded figure | Make target | Status |
 | --- | --- | --- | --- |
-| Use case 1: data, status and sampled internal LLRs match the model bit for bit | 16 of 16 sectors bit-exact in data, status and first-pass LLRs, in order, at full load (`long_use_case_1_full`, 725 checks) and in `long_use_case_1` (710 checks). `long_use_case_1_op` decodes 23 of 24 sectors at 25 dB, and the failed one leaves once, in order and bit-exact with the model. All three passed again after the accumulator load and the integral step of the timing loop changed (revision 88f3e0e, with the plans of the new searches given as plusargs, which revisions 875dbc4 and d55f231 then made the tests' own) | `make test-long` | met |
+| Use case 1: data, status and sampled internal LLRs match the model bit for bit | 16 of 16 sectors bit-exact in data, status and first-pass LLRs, in order, at full load (`long_use_case_1_full`, 725 checks) and in `long_use_case_1` (710 checks). `long_use_case_1_op` decodes 23 of 24 sectors at 25 dB, and the failed one leaves once, in order and bit-exact with the model. All three passed again after the accumulator load and the integral step of the timing loop changed (revision 88f3e0e, with the plans of the new searches given as plusargs, which revisions 875dbc4 and d55f231 then made the tests' own). `long_use_case_1` and `long_use_case_1_full` pass on revision c3ef0e4 (710 and 725 checks) with hard-sector seeds and flips from new searches, because the plans had moved (on revision 1e44037 the model already decoded a hard sector in one global iteration and failed the other), and `long_use_case_1_op` passes on revision d8ff83f, whose design and model are this revision's (876 checks) | `make test-long` | met |
 | Use case 1: the rate is sustained with one global plus up to five local iterations per sector | every normal sector in one global iteration with all five local iterations, gates every 10,176 cycles (2.2 Gb/s back to back), no overrun, no cut (`long_use_case_1_full`) | `make test-long` | met |
-| Use case 1: a sector needing four global iterations every eighth sector is absorbed without stalling | hard sectors 3 and 11 in four global iterations, no stall, no cut, detector utilization 57.6% and decoder 22.7% over 176,108 cycles (`long_use_case_1_full`). Both hard sectors start their release 4.53 and end it 4.58 sector times after their gates, against the third follower's lead point at 3.95 and the architecture's estimate of about 3.8 (DR-9) | `make test-long` | met (the finish misses the estimate, see Known issues) |
+| Use case 1: a sector needing four global iterations every eighth sector is absorbed without stalling | hard sectors 3 and 11 in four global iterations, no stall, no cut, detector utilization 57.6% and decoder 22.5% over 176,108 cycles (`long_use_case_1_full`, revision c3ef0e4). Both hard sectors start their release 4.53 and end it 4.58 sector times after their gates, against the third follower's lead point at 3.95 and the architecture's estimate of about 3.8 (DR-9) | `make test-long` | met (the finish misses the estimate, see Known issues) |
 | Use case 2: bit-exact against the model over the zone table | every zone file (both sector sizes, both channels, three rates) with the scrambler on and off, data back exactly and equal to the model (`noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`), on revision b55e082 (`make test-full`) and in the coverage run of revision eb9fa32 | `make test-full`, `make coverage` | met |
 | Use case 2: zone changes between sectors through the shadow registers | `zone_change`, `format_scrambler_switch`, `write_zone_change`, `retry_zone_change` and `apb_shadow_commit` pass on revision b55e082 (`make test-full`), with `read_zone_wgate_edge` and `zone_commit_wgate` for a `wgate` edge just after a read gate, and in the coverage run of revision eb9fa32 | `make test-full`, `make coverage` | met |
 | Use case 2: sync mark at the first opportunity in at least 99% of 1,000 trials, random phase, ±0.3%, 128-bit preamble, misses printed | top level on revision 828e786, with the parity pattern and the framer's check of the backup mark, all 19 sync runs of `make test-long`: 1,000 of 1,000 in 16 of them, namely the tanh zone files at 28 dB (`long_sync_tanh_*`) and at their operating points (28 dB with other seeds, `long_sync_op_tanh_*`), the Lorentzian zone files at 20 dB and at their operating points (28, 22 and 24 dB), the Lorentzian channel with EEPR4 at 26 dB at each rate (`long_sync_0g9`, `long_sync_1g5`, `long_sync_2g2`) and the noiseless channel (`long_sync_statistic`); the tanh zone files at 20 dB find 994, 999 and 996 at 0.9, 1.5 and 2.2 Gb/s (`long_sync_tanh_*_20db`). `tb_timing` (also in `make test`) on the same revision, Lorentzian with EEPR4: 1,000 of 1,000 at every rate at 26 dB, and 1,000, 999 and 1,000 at 2.2, 1.5 and 0.9 Gb/s at 20 dB, and tanh at 20 dB 994, 997 and 999. Every sync test prints its misses | `make test-long`, `make test-full` | met |
@@ -228,7 +228,7 @@ the per-test results behind these rows.
 | Use case 3: path memory 24 costs at most 5% in bit error rate against 64 | 3.85% over 4,000 MTR sectors (95% interval 3.21% to 4.49%, one-sided upper bound 4.39%) on revision e9982b9, before the model's end mask and carried windows, not re-measured since. 4.1% over the 300 sectors of the self-test on revision b55e082 | `make path-memory`, `make model-selftest` | met |
 | Use case 4: within 0.3 dB of the floating-point model at detector BER 1e-3 | tanh 2.2 Gb/s, 512 bytes: 0.25 dB (95% interval 0.06 to 0.47), 26.90 against 26.64 dB on 10,000 sectors at each of 26 to 29 dB. Lorentzian EEPR4 2.2 Gb/s, 512 bytes: the bit-true chain crosses 0.54 dB before the floating-point chain (-1.21 to -0.16), because the floating-point front end still slips more often on that zone. Tanh 2.2 Gb/s, 4 KiB: 0.17 dB (0.03 to 0.74, open), 63% of the planned sectors. All on revision 42fce73, before the framing check of the backup mark in both model front ends (verification chapter, Measured loss) | `make accuracy ACCURACY_ARGS="--workers 5 --zone tanh_2g2_512 --points 26,27,28,29 --sectors 10000 --seed-base 11000000"`, `make accuracy ACCURACY_ARGS="--workers 5 --zone lorentz_2g2_512 --points 21,22,23,24,25,26,27 --sectors 5000 --seed-base 9000000"`, `make accuracy ACCURACY_ARGS="--workers 5 --budget 15000 --zone tanh_2g2_4k"` | met on the estimate on the tanh zones (tanh 4 KiB 0.17 dB with its interval open above), the tanh 512-byte interval reaching 0.47 dB; the Lorentzian gap is negative beyond 0.3 dB, so the sweep's own check fails (Known issues) |
 | Use case 4: within 0.3 dB at LDPC sector failure rate 1e-2 | tanh 2.2 Gb/s, 512 bytes: 0.13 dB (95% interval -0.02 to 0.29), 25.53 against 25.40 dB on 6,377 sectors at each of 24 to 27 dB, against 0.59 dB (0.36 to 0.79) with the equalizer accumulators loaded on a step as before. Lorentzian EEPR4 2.2 Gb/s, 512 bytes: -0.58 dB (-0.89 to -0.24), the bit-true chain ahead. Tanh 2.2 Gb/s, 4 KiB: 0.30 dB (0.08 dB to open), 3,075 sectors at each of 25 to 28 dB (63% of the plan), where the bit-true front end loses the mark in 18 sectors and the floating-point chain in none. All on revision 42fce73 | `make accuracy ACCURACY_ARGS="--workers 5 --budget 12000 --zone tanh_2g2_512 --subst tapstep"`, and the Lorentzian and 4 KiB runs of the row above | met on tanh 512 bytes with its interval inside 0.3 dB; met on the estimate on tanh 4 KiB (0.30 dB, interval open above); the Lorentzian gap is negative beyond 0.3 dB (Known issues) |
-| Use case 5: every sector leaves exactly once, in order, with zero syndrome or flagged failed, and later sectors are unharmed | checked in every `tb_top` test. `thermal_asperity`, `sync_marks`, `never_converge`, `gate_drop`, `reset_traffic`, `recovery_traffic`, `next_sector_4k`, the retry tests, `misframe_late_mark`, `misframe_random_marks`, `flush_release_fail`, `flush_decode_phases` and `reset_one_cycle` pass on revision b55e082, and `long_use_case_1_op` leaves its not-converged sector once, in order and flagged, with the others bit-exact, on revision 88f3e0e (a truncated and a not-converged sector on revision 430afb9) | `make test-full`, `make test-long` | met |
+| Use case 5: every sector leaves exactly once, in order, with zero syndrome or flagged failed, and later sectors are unharmed | checked in every `tb_top` test. `thermal_asperity`, `sync_marks`, `never_converge`, `gate_drop`, `reset_traffic`, `recovery_traffic`, `next_sector_4k`, the retry tests, `misframe_late_mark`, `misframe_random_marks`, `flush_release_fail`, `flush_decode_phases` and `reset_one_cycle` pass on revision b55e082. `asperity_erased_codeword` passes on revision c3ef0e4, where all eight codewords erased but for their first 6 or 10 bits leave not converged with TA set, while on revision 1e44037, before a zero APP value stopped satisfying a check row, all eight left good with the data of the all-zero codeword (2,586 to 2,676 of 5,376 codeword bits wrong), and `long_use_case_1_op` leaves its not-converged sector once, in order and flagged, with the others bit-exact, on revision 88f3e0e (a truncated and a not-converged sector on revision 430afb9) | `make test-full`, `make test-long` | met |
 | Use case 6: encoder output matches the model, every written codeword has zero syndrome, written data reads back | every write test passes (the 18 of `+test=all` on revision b55e082, with the drains during block encoding and the short block-coded packets and the long `write_readback_4k`, `write_back_to_back` and `write_full_rate` on revision 430afb9), each comparing the encoder output with the model and checking the written codeword's syndrome, and the read-back tests returning the data | `make test-full`, `make test-long` | met |
 | Noiseless input decodes exactly | every zone file of the zone table with the scrambler on and off, the MTR format and the rate-8/10 format whose codewords parity splits, each data back exactly and equal to the model: `noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`, `noiseless_mtr`, `noiseless_parity_split` pass in `make test-full` on revision b55e082. `long_clean_eepr4` fails on revision 42fce73, the last run of `make test-long`: its first noiseless sector on the bench's own EEPR4 settings at 1.5 Gb/s is not converged since the integral step of the timing loop rounds (Known issues) | `make test-full`, `make test-long` | missed in `long_clean_eepr4` |
 | The buffer neither loses, duplicates nor reorders sectors (proved formally) | order, size, held, work, slot and store proved for every depth (slot and store without any rule on read-gate edges), fullgate to depth 24, all eleven scheduler covers reached (nine in the `.ci/run` figure below, before the two store-order covers), the detector picker proved for every spread with four covers reached. 11 of 11 tasks pass, with the bounded progress run below, 1,147 s in `.ci/run` on two cores | `make formal` | met |
@@ -238,8 +238,8 @@ the per-test results behind these rows.
 | Corner case: the interpolator skipping a sample at a window edge | the cover bin `interp_skip_window_edge` is hit in the coverage run of revision eb9fa32 (by `clean_0g9_512` and `clean_1g5_512` in the test plan), and `tb_timing` `instants` passes in `make test-full` on revision b55e082 | `make coverage`, `make test-full` | met |
 | Corner case: iteration budget exhausted while the buffer is full | the cover bin `budget_buffer_full` is hit in the coverage run of revision eb9fa32 (by `hold_cut` and `metrics_events` in the test plan), and both tests pass on revision b55e082 | `make coverage`, `make test-full` | met |
 | Corner case: a zone change with a retry pending | `retry_zone_change` and `hold_retry` pass on revision b55e082, and the cover bin `retry_zone_change` is hit in the coverage run of revision eb9fa32 | `make test-full`, `make coverage` | met |
-| One 600 MHz clock (1,667 ps) at the slow corner | all 17 units meet it on revision bc2b037, with the budget splits between units in their constraints, and the five units that this revision changed meet it again on this revision's RTL: `wp_ctrl` +30.0 ps, `wp_sched` +38.0 ps (both against their splits), `wp_wenc` +677.5 ps, `wp_frame` +199.9 ps and `wp_sbuf` +182.7 ps. Where a unit has a split, its worst slack is the margin of a port against the split, from +21.1 ps (`wp_ldpc_enc` `enc_busy`) to +44.4 ps (`wp_metrics`) in eight units, +151.8 ps in `wp_sbuf` and +754.9 ps in `wp_wenc`. The other units have +112.1 ps (`wp_cond`) to +451.9 ps (`wp_ldpc_dec`), with `wp_frame` at +153.8 ps. ACS slice 1,206 ps (slack +434 ps) with the loop closed through the path memory | `make synth`, `TOP=wp_acs_loop make acs-slice` | met |
-| The full-size design is synthesized and timed | every unit synthesized on revision bc2b037 (3,005,721 cells with the eight engines counted, 16 minutes of wall time in three parallel runs at a load of 9 to 15), and the unit netlists of that revision linked under `wp_top` (3,005,752 instances, macros as Liberty models) and timed as one at the slow corner with one ideal 1,667 ps clock and 500 ps core port budgets: worst slack +269.5 ps (register to register inside `wp_timing_loop`), TNS 0.0 ps, 12,829 MB peak, 11.0 minutes for both steps. The flattened top level is not synthesized, because it needs more than 13 GB. The linked core was not timed again with the netlists of the five units that this revision changed | `make synth`, `make sta-core` | met for the linked unit netlists of revision bc2b037 |
+| One 600 MHz clock (1,667 ps) at the slow corner | all 17 units meet it on revision bc2b037, with the budget splits between units in their constraints, and the five units that this revision changed meet it again on this revision's RTL: `wp_ctrl` +30.0 ps, `wp_sched` +38.0 ps (both against their splits), `wp_wenc` +677.5 ps, `wp_frame` +199.9 ps and `wp_sbuf` +182.7 ps. `wp_ldpc_dec` meets it with +352.0 ps (493,562 cells) on revision d8ff83f, whose RTL is this revision's. Where a unit has a split, its worst slack is the margin of a port against the split, from +21.1 ps (`wp_ldpc_enc` `enc_busy`) to +44.4 ps (`wp_metrics`) in eight units, +151.8 ps in `wp_sbuf` and +754.9 ps in `wp_wenc`. The other units have +112.1 ps (`wp_cond`) to +451.9 ps (`wp_ldpc_dec`), with `wp_frame` at +153.8 ps. ACS slice 1,206 ps (slack +434 ps) with the loop closed through the path memory | `make synth`, `TOP=wp_acs_loop make acs-slice` | met |
+| The full-size design is synthesized and timed | every unit synthesized on revision bc2b037 (3,005,721 cells with the eight engines counted, 16 minutes of wall time in three parallel runs at a load of 9 to 15), and the unit netlists of that revision linked under `wp_top` (3,005,752 instances, macros as Liberty models) and timed as one at the slow corner with one ideal 1,667 ps clock and 500 ps core port budgets: worst slack +269.5 ps (register to register inside `wp_timing_loop`), TNS 0.0 ps, 12,829 MB peak, 11.0 minutes for both steps. The flattened top level is not synthesized, because it needs more than 13 GB. The linked core was not timed again with the netlists of the units changed since | `make synth`, `make sta-core` | met for the linked unit netlists of revision bc2b037 |
 | Paths between units fit the 500 ps port budget that each unit's constraints assume | every unit output meets the budget that its receiver assumes, 500 ps or one of 16 budget splits stated with their reasons in the unit constraints (implementation chapter, Paths between units), with the smallest margin +21.1 ps (`wp_ldpc_enc` `enc_busy` against 250 ps). Every one of the 120 input-to-output paths fits its budget, and the ten units with a split meet the clock with it. The whole linked core with the crossing report (every netlist of revision bc2b037, all eight engines) has a worst slack of +269.5 ps inside `wp_timing_loop`, and its worst path across a unit boundary is +382.4 ps, `wp_ldpc_dec` `dext_block[0]` into `wp_sbuf` | `make sta-core`, `make synth` | met |
 | Failing paths are fixed in the RTL, not by relaxing the clock, and every timing exception has a reason | every unit is timed at 1,667 ps. `wp_sbuf`, `wp_ldpc_dec` and `wp_det` failed at earlier revisions and were fixed in the RTL. The synthesis constraints hold one exception, the false path from `rst_n`, because the reset tree is built only at placement, and the layout constraints hold none (implementation chapter). The budget splits between units are port delays, each with its reason in the synthesis constraints. Every laid-out unit meets hold at the fast corner (Layout row) | `make synth`, `make pnr` | met |
 | A release has all its features and no known data corruption or hang | the features tables list every feature of the requirements with its tests, and Features not yet complete under Known issues names only sign-off runs (layout and gate level). No data corruption or hang is known within the specification's limits. Beyond them a read gate is lost once more than 4 x 65,535 overruns wait at a full order queue, and overrun packet lengths are exact only while fewer than 256 sectors are outstanding. Progress is checked only as a bounded run | none, from the known issues | none known within the specification's limits |
@@ -255,15 +255,17 @@ the per-test results behind these rows.
 | Gate level: started from X in Icarus, the netlist leaves reset with every control output known | 3,000 random cycles in four phases against the RTL, with every table bank loaded first. The bench draws the inputs in name order, drives the write buffer ports of `wp_wenc` from models of the encoder and output stage, which write an entry before they read it, and passes `m_score` of `wp_frame_score` unknown only while its `m_valid` is low, where the specification leaves it undefined. With this bench every output of the routed `wp_ldpc_enc`, `wp_timing_loop`, `wp_ctrl`, `wp_sched` and `wp_wenc` of this revision's layouts (3 of 2,799 flops of `wp_ldpc_enc` unknown after reset, the read row register of its edge table) and of the routed `wp_interp` (2ab5c4e, same RTL) is known after reset and equals the RTL's, and so is every output of the synthesized netlists of `wp_frame_score` (b3fee53), `wp_cond`, `wp_agc`, `wp_wout`, `wp_metrics` and `wp_release` (bc4c4b4, RTL unchanged since) and of `wp_ldpc_enc` (2ca6cf8). With the earlier bench, which drew the inputs in the netlist's port order, the same holds for the routed netlists of `wp_cond` and `wp_wout` (RTL unchanged since) and of an earlier `wp_ldpc_enc` and of `wp_agc` and `wp_metrics` (c00ffa0, same RTL except that the `fe_cfg` input of `wp_agc` has since grown from 272 to 288 bits, which the unit does not read), the synthesized netlists of `wp_interp` and the `wp_det` array logic, and the routed slices `wp_acs_slice` and `wp_sbuf_arb_slice`. The earlier bench failed the routed `wp_frame_score` (3ac0c0e) on its scores in the first two cycles after reset, unknown in the RTL run as well, and that routed netlist was not kept, so its fix was run on the synthesized netlist only. No reset flop turns unknown later in any unit, so no control decision reads a flop without reset | `make gate-sim`, `make gate-sim-synth` | met for the control outputs of the twelve units and three slices run; two slices were not run, and the routed `wp_frame_score` was not run with this bench |
 | Gate level: the synthesized netlist passes one top-level test | With the routed netlists of this revision's layouts, `clean_2g2_512`, `noisy_512`, `write_encode_time` and `read_zone_wgate_edge` pass (119, 162, 370 and 852 checks) with `wp_timing_loop`, `wp_ctrl` and `wp_sched` replaced together (16-minute build), and `clean_2g2_512` and `noisy_512` with `wp_timing_loop` alone. With the routed `wp_ldpc_enc` of revision 2ca6cf8 alone, `write_encode_time`, `write_readback_512` and `clean_2g2_512` pass (372, 144 and 71 checks, 13-minute build) on the RTL of that revision and the bench with the parity pattern in its syndrome check. With the routed `wp_wenc` alone, `write_encode_time`, `write_early_while_encoding`, `write_short_packet_prefill` and `clean_2g2_512` pass (370, 1,106, 631 and 71 checks, fewer than alone where an earlier test of the run loaded the same tables, 10-minute build). Earlier, `clean_2g2_512`, `write_encode_time` and `noisy_512` passed (119, 370 and 212 checks) with `wp_sched`, `wp_release`, `wp_metrics`, `wp_agc`, `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_wenc`, `wp_ldpc_enc` and `wp_interp` replaced by their synthesized netlists of revision a879ccb, before this revision's changes to `wp_ctrl`, `wp_sched` and `wp_wenc` (60-minute build, 2,739 s run). `clean_2g2_512` also passes with the routed `wp_cond` and the earlier routed `wp_timing_loop`. The other units stay RTL, and the checkers that read internal nets of a replaced unit are left out. With the netlists of `make synth` (`GATE_TOP_STAGE=unit`), flattened by Yosys to gates and flops from their Liberty cell functions, `clean_2g2_512` and `noisy_512` pass (119 and 162 checks) on the bench and RTL of revision 409f109 with, one per build, `wp_frame` (409f109 netlist, 14-minute build, 4.0 GB peak), `wp_eq` (2ab5c4e netlist, same RTL, 19-minute build after a stopped first build) and the `wp_det` array logic with RTL engines (409f109 netlist, 9-minute build). `wp_det` with its eight `wp_sova` netlist engines passes both tests (119 and 162 checks) on the bench and RTL of revision 4ca5dbf with netlists of that revision (30-minute build, 4.2 GB peak, 59 s run), with the branch-table checker and the engine assertions left out, because they read engine internals. Both tests pass as well with `wp_sbuf` on the bench, RTL and `make synth` netlist of revision 4ca5dbf (29-minute build, 4.3 GB peak). `wp_ldpc_dec` (4ca5dbf netlist, 460,276 cells) passes both tests on its own, rewritten line by line from the cell functions because Yosys cannot read it in 4 GB (`GATE_TOP_FLATTEN=stream`), with its class compiled at `-O0` (`GATE_TOP_NETLIST_OPT=-O0`, 24 + 11-minute build, 4.0 GB peak) | `make gate-top` | met for eleven unit netlists together and for each large unit one at a time: `wp_frame`, `wp_eq`, `wp_sbuf`, `wp_ldpc_dec`, the `wp_det` array, and `wp_det` with its `wp_sova` netlist engines |
 
-Top-level runs. `make test-full` passed on revision 828e786 with 449 tests
-and cases and no failure (95 `tb_top` tests, `tb_sova` 31, `tb_ldpc` 15,
-`tb_timing` 27 and the model self-test 281) in 15 minutes, builds included,
-on a machine shared with a layout. `make test-long` last ran its 32 tests on
+Top-level runs. `make test-full` passed on revision c3ef0e4 with 476 tests
+and cases and no failure (96 `tb_top` tests, `tb_sova` 31, `tb_ldpc` 17,
+`tb_timing` 27 and the model self-test 305) in 14 minutes, builds included,
+on a machine shared with other builds. `make test-long` last ran its 32 tests on
 revision 42fce73: 31 passed, and `long_clean_eepr4` failed (Known issues).
 Of them, the 19 sync tests passed again on revision 828e786, with the figures
 of the use case 2 row, and `write_readback_4k`, `write_back_to_back` and
 `write_full_rate` passed on the RTL and model of that revision (bench of its
-write checks, revision da6f9b8). The other long tests were not run again
+write checks, revision da6f9b8). `long_use_case_1` and `long_use_case_1_full`
+passed on revision c3ef0e4 and `long_use_case_1_op` on d8ff83f, as the use
+case 1 rows give. The other long tests were not run again
 after revision 42fce73. `.ci/run` (below) ran on revision c726e3a, whose
 design, model, benches and scripts are this revision's. The coverage figures of
 `make coverage` are from an earlier revision.
@@ -325,7 +327,7 @@ Design weaknesses found by review, proof or probe:
 - TA_THR counts half ADC steps of the cycle mean and reaches 31.5 steps, above the ADC's range. Detection still looks at one cycle's four samples, so with the saturation level near the top of the ADC range an asperity is flagged only in cycles whose mean it drives past the threshold, and TA_EXT must bridge the cycles between hits. This follows from the rule and was not measured at a full-range zone scale.
 - The zone check (`gen_zones --check`) starts every trial from a reset front end unless `--carry` is given, so by default it cannot see state held across read gates. The loss sweep also starts every sector from a reset front end, so the baseline loop's carry-over does not enter its figures.
 - The operating points of the tanh zones are the first 2 dB pilot point without a failed sector in the floating-point chain (30 or 60 sectors a point), so they are coarse.
-- The floating-point chain's sector failure rate of 1e-2 was measured on 512-byte sectors (28.0 dB), not on the 4 KiB outer zone. On that zone the model fails none of the 24 sectors of `long_use_case_1_op` from 28 down to 25 dB, so the run lowers the SNR until the model fails a sector and runs at 25 dB (1 of 24 failing), below the zone's unmeasured operating point.
+- The floating-point chain's sector failure rate of 1e-2 was measured on 512-byte sectors (28.0 dB), not on the 4 KiB outer zone. On that zone the model fails none of the 24 sectors of `long_use_case_1_op` from 28 down to 25 dB, so the run lowers the SNR until the model fails a sector and runs at 24 dB on revision d8ff83f (and on 1e44037), where the model's front end loses 2 of 24 sectors (one truncated, one without sync) and the design leaves them the same way, below the zone's unmeasured operating point.
 - Only the use case 1 runs, `next_sector_4k`, `dc_offset_tanh`, `mra_tanh`, `edge_list_short`, `noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`, `long_eepr4_seams` and the sync tests on zone files load a zone file. The other top-level tests program the bench's own starting settings, which give exact decoding on noiseless channels but are not tuned.
 - The zone generator designs the equalizer on plain bit-rate samples, so at 0.9 and 1.5 Gb/s, where both interpolator paths filter with `hb`, the taps start a little off and the LMS takes up the roll-off above a quarter of the ADC rate.
 - With the timing chapter's recommended EEPR4 gains (KP_TRK 6, KI_TRK 12) the noiseless 4 KiB sector of the Lorentzian zone at 2.2 Gb/s does not converge in the model (nor with KP_TRK 5, or KI_TRK 11 to 14). The generator weakens KP_TRK to 7 there, with which both noiseless sectors decode exactly.
