@@ -418,13 +418,13 @@ as defined above, so it differs from unit to unit (for example 43a6b56 for
      - 1,237
      - ``dwr_ready[0]`` from its flop against its 450 ps split
    * - ``wp_ldpc_dec``
-     - 490,061
-     - 112,818
-     - 368.0
+     - 493,562
+     - 113,225
+     - 352.0
      - 0.0
-     - 937
-     - 3,151
-     - ``dec_start_valid`` to ``u_edges.addr_reg[6]``, 17 cells. Register
+     - 801
+     - 3,325
+     - ``dec_start_valid`` to ``u_edges.addr_reg[4]``, 16 cells. Register
        to register 587.7 ps, from the APP read to the final-pass queue
    * - ``wp_ldpc_enc``
      - 23,248
@@ -449,17 +449,31 @@ netlists.
 ``wp_ldpc_dec`` and ``wp_ldpc_enc`` were synthesized again after the parity
 pattern was added, with ``make synth SYNTH_UNITS="wp_ldpc_enc wp_ldpc_dec"``,
 and both meet the clock. ``summary.txt`` gives revision 2ca6cf8 for the
-encoder and 21770c8 for the decoder, whose top file has not changed since.
-The decoder netlist was made from revision b0b477b, which differs from 2ca6cf8
-in the encoder alone. The pattern adds about 29,800 cells to the decoder for
-the negation of the load responses, the swapped subtractor operands of the
-final pass and the two copies of the mask. The load path from
-``dld_rsp_data`` to the capture register is not among the 200 worst
-endpoints, so it has at least 593.5 ps of slack. The worst path of the
-decoder does not pass through the pattern logic. In the encoder the buffer
-address is taken from the edge entry before the systematic column compare,
-which drives only ``buf_en`` (44.3 ps of slack against its 650 ps split),
-because the address through the compare missed that split by 31.1 ps.
+encoder and 21770c8 for the decoder. The decoder netlist was made from
+revision b0b477b, which differs from 2ca6cf8 in the encoder alone, and had
+490,061 cells, 112,818 µm² and 368.0 ps of worst slack. The pattern adds
+about 29,800 cells to the decoder for the negation of the load responses,
+the swapped subtractor operands of the final pass and the two copies of the
+mask. The load path from ``dld_rsp_data`` to the capture register is not
+among the 200 worst endpoints, so it has at least 593.5 ps of slack. The
+worst path of the decoder does not pass through the pattern logic. In the
+encoder the buffer address is taken from the edge entry before the
+systematic column compare, which drives only ``buf_en`` (44.3 ps of slack
+against its 650 ps split), because the address through the compare missed
+that split by 31.1 ps.
+
+The decoder was synthesized once more after a zero APP value was made to
+satisfy no check row, with ``make synth SYNTH_UNITS=wp_ldpc_dec``, and its
+row in the table above is that run. ``summary.txt`` gives revision d8ff83f,
+where the zero mark of the read side feeds only the syndrome pass and the
+stop rule takes a zero value at the write-back alone. The run took 607 s of
+synthesis and 194 s of timing on a shared machine. The netlist has 3,501
+cells and 407 µm² more than that of b0b477b, with the same macros. The zero
+marks of the read side and the flags that the zero test of the write side
+loads are not among the 200 worst endpoints, so the logic in front of them
+has at least 604.8 ps of slack. The worst path still runs from
+``dec_start_valid`` to the edge-table address and does not pass through the
+changed logic, so its loss of 16.0 ps comes from the mapping alone.
 
 Area is the cell area from Yosys, with flops mapped to ``DFFHQx4_ASAP7_75t_R``
 and macros at their Liberty area. A register name in the worst path column is
@@ -2184,6 +2198,15 @@ units that have no layout.
      - 1,084 of 4,123
      - The job table's binding records (``u_jobs.job_bind_reg``), read only
        for accepted entries
+   * - ``wp_ldpc_read``
+     - Synthesized, d8ff83f
+     - Fail
+     - 914 of 2,968
+     - The row parities (``parity_reg``), which the stop rule reads only
+       with ``m_ho_valid``, after the first edge of the layer has loaded
+       them. The check-node accumulators, the zero marks and the sign
+       memory's read row hold data only. The run fails on data outputs that
+       differ from the RTL run in unknown bits only (see below)
 
 The routed netlists of ``wp_agc`` and ``wp_metrics`` come from the layout run
 of revision c00ffa0, whose RTL of the two units equals this revision's except
@@ -2216,6 +2239,25 @@ every known value equals the RTL's. The two routed runs that fail were of the
 earlier bench and RTL. The routed ``wp_wenc`` of this revision's layout
 passes with this revision's bench. The routed ``wp_frame_score`` was not
 kept, so its fix has been run on its synthesized netlist only.
+
+The slice ``wp_ldpc_read`` was run with ``make pnr-synth`` and ``make
+gate-sim-synth`` naming it, on revision d8ff83f (28,663 cells in the flow's
+synthesis). Its control outputs (the valids, ``m_ho_last_pos`` and
+``m_ho_iter_last``) are known in every cycle after reset, no known value
+differs from the RTL and no reset flop turns unknown. The run fails all the
+same, because the RTL run leaves the data outputs unknown in 2,960 of the
+3,000 cycles. The random shifts select the steps of 128 and 256 lanes, which
+the slice leaves undefined (Slices of the large units), and the netlist
+gives those steps values, so the two runs differ in unknown bits in almost
+every cycle. In a copy of the generated bench with every shift drawn below
+128, the RTL run has unknown outputs in 11 cycles and the two traces differ
+in 12 cycles, in unknown bits only. In the netlist run a data output is
+unknown in 12 cycles, 3 of them with its valid set (``m_ho_message`` in
+cycle 7, ``m_wb_data`` in cycles 1,078 and 1,080). The RTL run of the copied
+bench leaves ``m_wb_data`` unknown in the same two cycles.
+``m_ho_parity_odd`` and ``m_sweep_unsatisfied`` are unknown in the first six
+cycles after reset while their valids are low, because the row parities and
+zero marks have no reset.
 
 Four units needed RTL changes to pass, all of them resets of small registers
 and none of a storage array, and the mark correlator gained a valid:
@@ -2635,12 +2677,13 @@ build and every other unit RTL, with the tests ``clean_2g2_512`` and
 of about 6 to 8 on eight cores. The bench and the RTL are those of revision
 409f109. The ``wp_frame`` and ``wp_det`` netlists were synthesized from
 409f109, and the ``wp_eq`` netlist from 2ab5c4e, whose ``wp_eq`` RTL is that
-of 409f109. The rows of ``wp_sbuf``, ``wp_det`` with ``wp_sova`` and
-``wp_ldpc_dec`` were run on the bench and the RTL of revision 4ca5dbf, with
-netlists synthesized from it, at a load of about 10 to 30.
+of 409f109. The rows of ``wp_sbuf`` and ``wp_det`` with ``wp_sova`` were
+run on the bench and the RTL of revision 4ca5dbf, with netlists synthesized
+from it, at a load of about 10 to 30.
 Its ``wp_det`` RTL is that of 409f109 and its ``wp_sova`` RTL that of
 2ab5c4e, and both netlists have the cells, area and worst slack of the
-results table. The flat module of each unit holds as many flops as its netlist
+results table. The ``wp_ldpc_dec`` row was run on the bench and the RTL of
+revision 543e9ae with ``JOBS=2`` (see below). The flat module of each unit holds as many flops as its netlist
 holds ``DFFHQx4_ASAP7_75t_R`` cells.
 
 .. list-table:: Large units on their unit synthesis netlists (make gate-top GATE_TOP_STAGE=unit)
@@ -2683,12 +2726,12 @@ holds ``DFFHQx4_ASAP7_75t_R`` cells.
      - 30
      - 4.2
      - Pass, 119 and 162 checks, 59 s
-   * - ``wp_ldpc_dec``, 4ca5dbf
-     - 460,276
-     - 397,057 cell functions, 62,938 flops, 281 RAM macros, rewritten line by line (29 s with the cell proof)
-     - 24 + 11
-     - 4.0
-     - Pass, 119 and 162 checks, 30 s
+   * - ``wp_ldpc_dec``, d8ff83f
+     - 493,562
+     - 429,641 cell functions, 63,640 flops, 281 RAM macros, rewritten line by line (32 s with the cell proof)
+     - 25
+     - 4.8
+     - Pass, 119, 162 and 831 checks, 89 s
 
 The build time is the wall time of the target without the test run, so with
 the flattening, the engine library, Verilator and the C++ compile. The
@@ -2766,34 +2809,44 @@ unit's bank controls, grants and request registers (``ddec_bank_used``,
 ``det_en_reg``, ``det_sel_reg``, ``det_we_reg`` and others), and no bind
 into ``wp_sbuf`` was kept.
 
-``wp_ldpc_dec`` was run on the bench and RTL of revision 4ca5dbf, whose
-decoder RTL equals that of 2ab5c4e, with a netlist synthesized from 4ca5dbf
-for this run. That synthesis gave the cells, area, worst slack and worst path
-of the unit results table again, in 939 s of synthesis and 765 s of timing
-with 3,175 MB, against the 3,047 s, 1,843 s and 3,096 MB given there. The
-run used ``GATE_TOP_FLATTEN=stream`` and ``GATE_TOP_NETLIST_OPT=-O0`` (see
-Cell models), because Yosys cannot read the netlist in 4 GB. Verilator took
-330 s with 3.6 GB and wrote 184 files for the decoder's class. Every process
-of the first build was limited to 4.0 GB of address space, and the build was
-stopped in its C++ compile after a trial compile of the bench's test tasks
-(``Vtb_top_tb_top__0.cpp``) failed at that limit. The second build, limited
-to 4.4 GB, reused the objects of the first through ccache and took 11
-minutes, so the build time is given as both parts. Its peak memory
-(4,002,108 KB) is that of the compile of the test tasks, since Verilator
-stayed at 3.6 GB and the decoder's files compile in about 0.3 GB each. The
-same compile needs 3,966,712 KB in the RTL bench. Both tests ran the same number of cycles as the RTL bench (4,823 and 22,784),
-in 30 s against 10 s for the RTL bench. ``wp_ldpc_dec_chk`` was left out,
-because it reads the decoder's state and its RAM controls (``state_reg``,
-``app_ren``, ``app_raddr``, ``app_wen`` and others), and ``tb_dec_mon`` was
-kept, because it reads the decoder's ports only.
+``wp_ldpc_dec`` was run with the netlist of the unit results table, which
+``make synth`` wrote from revision d8ff83f, on the bench and RTL of revision
+543e9ae. That revision holds the RTL of d8ff83f and adds the test
+``asperity_erased_codeword``, which the row runs beside ``clean_2g2_512`` and
+``noisy_512``. The run used ``GATE_TOP_FLATTEN=stream`` and
+``GATE_TOP_NETLIST_OPT=-O0`` (see Cell models), because Yosys cannot read the
+netlist in 4 GB. Of the 25-minute build, Verilator took 11 minutes with
+3.9 GB and wrote 204 files for the decoder's class. The peak memory is
+4,770,148 KB in GNU ``time``. The machine was loaded to about 5 to 9 on
+eight cores. The three tests printed the same lines as the RTL bench of the
+same revision and ran the same number of cycles (4,823, 23,831 and 70,180),
+in 89 s against 36 s. In the erased test all eight erased sectors left not
+converged with 1,152 unsatisfied rows, G 4 and L 5, and every sector after
+them left good in one iteration.
+
+``wp_ldpc_dec_chk`` and ``wp_ldpc_mask_chk`` were left out, because they
+read the decoder's state, its RAM controls and its mask (``state_reg``,
+``app_ren``, ``response_mask`` and others), and ``tb_dec_mon`` and
+``wp_ldpc_dec_order_chk`` were kept, because they read the decoder's ports
+only. The converged-decode check of ``wp_ldpc_dec_chk``, which reads the
+final-pass APP words, therefore did not run on the netlist. ``tb_dec_mon``
+checked that each decode reports at least as many unsatisfied rows as the
+decisions at the ports leave odd, and reports convergence exactly when it
+reports none.
+
+An earlier decoder netlist of revision 4ca5dbf (460,276 cells) passed both
+tests on the bench and RTL of that revision, in a build of 24 + 11 minutes
+with a peak of 4.0 GB, after a first build limited to 4.0 GB of address
+space failed in the compile of the bench's test tasks.
 
 A planted fault shows that the test reads the decoder netlist. In a copy of
-the netlist, the ``AO221x1`` cell that drives ``ddec_data[5]`` was changed to
-an ``OA221x2`` with the same pins, and the same build was run with
-``PNR_BUILD`` on the copy. ``clean_2g2_512`` then failed 8 of its 119
-checks: both decodes reported convergence while ``tb_dec_mon`` counted 11 and
-20 unsatisfied rows in the decisions, and 3 and 6 beats of the two packets
-differed from the written data and from the model.
+the netlist of revision 4ca5dbf, the ``AO221x1`` cell that drives
+``ddec_data[5]`` was changed to an ``OA221x2`` with the same pins, and the
+same build was run with ``PNR_BUILD`` on the copy. ``clean_2g2_512`` then
+failed 8 of its 119 checks: both decodes reported convergence while
+``tb_dec_mon`` counted 11 and 20 unsatisfied rows in the decisions, and 3
+and 6 beats of the two packets differed from the written data and from the
+model.
 
 What was not done
 -----------------
@@ -2808,8 +2861,9 @@ What was not done
   parasitics and the clock tree are covered by the layout, for the units
   that were laid out.
 * Several units have no layout on this revision (see Units not laid out).
-  The gate-level run from unknown values does not cover the slices of
-  ``wp_ldpc_dec`` and ``wp_eq``. Of the synthesized netlists, those of
+  The gate-level run from unknown values does not cover the slice of
+  ``wp_eq``, and the slice of ``wp_ldpc_dec`` fails it on the rotation steps
+  that the slice leaves undefined. Of the synthesized netlists, those of
   ``wp_det`` and the slices other than ``wp_frame_score`` were not run with
   this revision's bench. The routed ``wp_frame_score`` was not kept.
 * The top-level test on netlists replaces eleven units at most. The large
