@@ -222,7 +222,7 @@ the per-test results behind these rows.
 | Use case 1: a sector needing four global iterations every eighth sector is absorbed without stalling | hard sectors 3 and 11 in four global iterations, no stall, no cut, detector utilization 57.6% and decoder 22.5% over 176,108 cycles (`long_use_case_1_full`, revision c3ef0e4). Both hard sectors start their release 4.53 and end it 4.58 sector times after their gates, against the third follower's lead point at 3.95 and the architecture's estimate of about 3.8 (DR-9) | `make test-long` | met (the finish misses the estimate, see Known issues) |
 | Use case 2: bit-exact against the model over the zone table | every zone file (both sector sizes, both channels, three rates) with the scrambler on and off, data back exactly and equal to the model (`noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`), on revision b55e082 (`make test-full`) and in the coverage run of revision eb9fa32 | `make test-full`, `make coverage` | met |
 | Use case 2: zone changes between sectors through the shadow registers | `zone_change`, `format_scrambler_switch`, `write_zone_change`, `retry_zone_change` and `apb_shadow_commit` pass on revision b55e082 (`make test-full`), with `read_zone_wgate_edge` and `zone_commit_wgate` for a `wgate` edge just after a read gate, and in the coverage run of revision eb9fa32 | `make test-full`, `make coverage` | met |
-| Use case 2: sync mark at the first opportunity in at least 99% of 1,000 trials, random phase, ±0.3%, 128-bit preamble, misses printed | top level on revision 828e786, with the parity pattern and the framer's check of the backup mark, all 19 sync runs of `make test-long`: 1,000 of 1,000 in 16 of them, namely the tanh zone files at 28 dB (`long_sync_tanh_*`) and at their operating points (28 dB with other seeds, `long_sync_op_tanh_*`), the Lorentzian zone files at 20 dB and at their operating points (28, 22 and 24 dB), the Lorentzian channel with EEPR4 at 26 dB at each rate (`long_sync_0g9`, `long_sync_1g5`, `long_sync_2g2`) and the noiseless channel (`long_sync_statistic`); the tanh zone files at 20 dB find 994, 999 and 996 at 0.9, 1.5 and 2.2 Gb/s (`long_sync_tanh_*_20db`). `tb_timing` (also in `make test`) on the same revision, Lorentzian with EEPR4: 1,000 of 1,000 at every rate at 26 dB, and 1,000, 999 and 1,000 at 2.2, 1.5 and 0.9 Gb/s at 20 dB, and tanh at 20 dB 994, 997 and 999. Every sync test prints its misses | `make test-long`, `make test-full` | met |
+| Use case 2: sync mark at the first opportunity in at least 99% of 1,000 trials, random phase, ±0.3%, 128-bit preamble, misses printed | top level on revision 828e786, with the parity pattern and the framer's check of the backup mark, all 19 sync runs of `make test-long`: 1,000 of 1,000 in 16 of them, namely the tanh zone files at 28 dB (`long_sync_tanh_*`) and at their operating points (28 dB with other seeds, `long_sync_op_tanh_*`), the Lorentzian zone files at 20 dB and at their operating points (28, 22 and 24 dB), the Lorentzian channel with EEPR4 at 26 dB at each rate (`long_sync_0g9`, `long_sync_1g5`, `long_sync_2g2`) and the noiseless channel (`long_sync_statistic`); the tanh zone files at 20 dB find 994, 999 and 996 at 0.9, 1.5 and 2.2 Gb/s (`long_sync_tanh_*_20db`). On revision 3b1bd70, whose design and model are this revision's, the 19 runs pass again, with 1,000 of 1,000 in the same 16 and 994, 1,000 and 994 at 0.9, 1.5 and 2.2 Gb/s on the tanh zone files at 20 dB. Why two of those counts moved by a few trials was not examined. `tb_timing` (also in `make test`) on the same revision, Lorentzian with EEPR4: 1,000 of 1,000 at every rate at 26 dB, and 1,000, 999 and 1,000 at 2.2, 1.5 and 0.9 Gb/s at 20 dB, and tanh at 20 dB 994, 997 and 999. Every sync test prints its misses | `make test-long`, `make test-full` | met |
 | Use case 2: the same statistic in the model's zone check, which starts every trial from a reset front end (300 trials at the zone files' reference noise of 20 dB) | mark in 97.7%, 99.0% and 99.0% (tanh) and 99.7%, 100% and 100% (Lorentzian) at 0.9, 1.5 and 2.2 Gb/s, on revision 4a217c5, with the parity pattern and the framing check of the backup mark (98.0%, 99.7% and 100% on tanh on revision c8a4433, before the check) | measured with `build/zones/gen_zones --check --trials 300 tests/cases/zones/*.zone` | missed on the tanh zone at 0.9 Gb/s |
 | Use case 3: the detector never emits a sequence that the branch table forbids | no violation in 322,560 decisions of `long_mtr_seams` (42 passes, 18 of them later passes) and 737,280 of `long_eepr4_seams`, nor in the first passes of every MTR test (`long_mtr_noisy`: 130,656 constrained steps and 183,568 decided LLRs). `mtr_checker_catch` shows that the checker fails on a narrower table. The long runs are of revision 430afb9, and the MTR tests of `+test=all` passed on revision b55e082 | `make test-full`, `make test-long` | met |
 | Use case 3: path memory 24 costs at most 5% in bit error rate against 64 | 3.85% over 4,000 MTR sectors (95% interval 3.21% to 4.49%, one-sided upper bound 4.39%) on revision e9982b9, before the model's end mask and carried windows, not re-measured since. 4.1% over the 300 sectors of the self-test on revision b55e082 | `make path-memory`, `make model-selftest` | met |
@@ -258,15 +258,12 @@ the per-test results behind these rows.
 Top-level runs. `make test-full` passed on revision c3ef0e4 with 476 tests
 and cases and no failure (96 `tb_top` tests, `tb_sova` 31, `tb_ldpc` 17,
 `tb_timing` 27 and the model self-test 305) in 14 minutes, builds included,
-on a machine shared with other builds. `make test-long` last ran its 32 tests on
-revision 42fce73: 31 passed, and `long_clean_eepr4` failed (Known issues).
-Of them, the 19 sync tests passed again on revision 828e786, with the figures
-of the use case 2 row, and `write_readback_4k`, `write_back_to_back` and
-`write_full_rate` passed on the RTL and model of that revision (bench of its
-write checks, revision da6f9b8). `long_use_case_1` and `long_use_case_1_full`
-passed on revision c3ef0e4 and `long_use_case_1_op` on d8ff83f, as the use
-case 1 rows give. The other long tests were not run again
-after revision 42fce73. `.ci/run` (below) ran on revision c726e3a, whose
+on a machine shared with other builds. The 32 tests of `make test-long` ran on
+revision 3b1bd70, whose design, model and use case 1 plans are this
+revision's, in three selections of `dv/run_tests.py` that together hold
+`+test=long`: 31 passed, and `long_clean_eepr4` failed as before (Known
+issues). `long_use_case_1` and `long_use_case_1_full` passed again on
+revision c3ef0e4, as the use case 1 rows give. `.ci/run` (below) ran on revision c726e3a, whose
 design, model, benches and scripts are this revision's. The coverage figures of
 `make coverage` are from an earlier revision.
 
@@ -310,9 +307,10 @@ Exclusions, waivers and assumptions:
 
 Design weaknesses found by review, proof or probe:
 
-- The framing check of the backup mark ends a few noisy sectors as no sync that found their mark before it. On the tanh zone files at 20 dB, `long_sync_tanh_2g2_20db`, `long_sync_tanh_1g5_20db` and `long_sync_tanh_0g9_20db` find the mark at its first opportunity in 996, 999 and 994 of 1,000 trials on revision 828e786, against 1,000 of 1,000 on revision 42fce73 before the check, and `tb_timing` `sync_tanh_2g2_20db` in 994 against 997. All stay above the 99% of the requirement. Whether the lost sectors had been framed at the true position before the check was not examined.
+- The framing check of the backup mark ends a few noisy sectors as no sync that found their mark before it. On the tanh zone files at 20 dB, `long_sync_tanh_2g2_20db`, `long_sync_tanh_1g5_20db` and `long_sync_tanh_0g9_20db` find the mark at its first opportunity in 996, 999 and 994 of 1,000 trials on revision 828e786 (994, 1,000 and 994 on revision 3b1bd70), against 1,000 of 1,000 on revision 42fce73 before the check, and `tb_timing` `sync_tanh_2g2_20db` in 994 against 997. All stay above the 99% of the requirement. Whether the lost sectors had been framed at the true position before the check was not examined.
 - A codeword framed at a wrong offset, by either mark and however far off, is kept from converging by the parity pattern and not by the framing: about a third to a half of its parity bits are wrong, because each row of the pattern differs from each of its rotations in at least 124 of 384 bits. Such a sector runs its whole iteration budget and leaves not converged, unless its primary hit is one or two bits off with the backup mark readable, which the framer ends as no sync. A probe of the bit-true model, outside the project's tests, ran the whole read chain on 74,426 sectors with marks written late, early or destroyed, random marks with SYNC_TOL up to 7, noise up to 3.5 ADC steps, the 512-byte, NB 14, 4 KiB and MTR codes, PPER zero and not, block code and precoder on and off. 51,114 of them were framed at a wrong offset and none converged (the fewest unsatisfied checks was 49), while the same probe on the model before the pattern found 134 sectors good with other data in 700. In the tests, `misframe_backup_late` and `misframe_primary_late3` and the model self-test show it on fewer cases.
 - A zero APP value decides no bit, so a decode ends not converged while a check row still holds a bit with APP 0, even where deciding such bits as 0 would have given the written data. A probe of the bit-true model, outside the project's tests, ran 2,736 whole-chain sectors with asperities erasing 1% to 100% of the codeword on the 512-byte and 4 KiB tanh and Lorentzian zone files, with random data and with the first 16 coded bits 0. The 20 sectors that had left good with other data (all wholly erased, on the tanh 512-byte zone) leave not converged, and one sector that had left good with the written data (698 bits erased, whose zero values were decided right by chance) leaves not converged as well. On 20,400 noisy sectors of the same zones without an asperity no outcome and no global iteration count changed, and two sectors took one more local iteration, because a value written back as zero and overwritten later in the iteration now holds the stop.
+- `long_use_case_1_op` now lowers the SNR to 24 dB, where the model's two failed sectors are front-end failures (one truncated, one without sync), so its check that a not-converged sector leaves once, in order and flagged has no such sector to apply to. It was the same on revision 1e44037, before the zero-value rule.
 - FAIL is raised from the outcome of a packet as it leaves, while MET_FAILS counts the outcome at the hand-over to the release, as the register map specifies. A packet that a flush turns to flushed in the release therefore sets FAIL without being counted in MET_FAILS.
 - At a datapath flush the sector buffer drops the decoder's load responses in flight but still answers engine and release reads, because the detector array waits for every read it issued and the release reads a flushed packet to its end.
 - On the timing bench's own tanh channel and settings (EQ_MU 2, 4,224-bit codewords) the equalizer accumulators loaded half a gain step up lost more codewords than the load on a step: 75 against 48 of 4,000 at 23 dB, 30 against 16 at 24 dB and 13 against 4 at 25 dB (`make build-model_selftest`, then `build/model_selftest/Vmodel_selftest --slip-scan SNR 4000`). The accuracy sweep on the tanh zone file at 2.2 Gb/s finds the opposite with both changes in place: on 3,000 sectors at each of 24, 25, 26 and 27 dB the bit-true chain failed 100, 45, 18 and 6 sectors and the same chain with the load on a step 126, 70, 26 and 13 (`make accuracy ACCURACY_ARGS="--workers 5 --zone tanh_2g2_512 --points 24,25,26,27 --sectors 3000 --seed-base 8000000 --subst tapstep"`, revision 297c843). The bench's channel differs from the zone file in its settings (EQ_MU 2 and its own AGC target), and why the load helps on one and hurts on the other is not known. `tb_timing` `slip_tanh_24db` holds one sector that slipped with the load on a step and does not show that slips are rarer.
