@@ -265,11 +265,35 @@ static char preamble_bit(int i)
   return (char)(i % 4 < 2);
 }
 
-/* Set the first bits coded bits of every systematic block of the built sector to 0. With the
-   block code bypassed, coded bit i is user bit i scrambled, so each pin flips one user bit.
-   Returns 0 or -1. */
+/* Set the pinned coded bits of the built sector to 0 and build it again. With the block code
+   bypassed, coded bit i is user bit i scrambled, so each pin flips one user bit. Returns 0 or
+   -1. */
+static int pin_zero(const wp_code_t *code, const unsigned char *pinned)
+{
+  int n = code->nb * WP_Z;
+
+  /* Flip the user bit behind every pinned bit that is 1 */
+  for (int m = 0; m < n; m++) {
+    int sys = wp_layout_sys_index(code->nb, code->mb, code->pper, m);
+    if (pinned[m] && c_media[m] && sys >= 0 && sys < build.d) user_bits[sys] ^= 1;
+  }
+
+  /* Build the sector again and confirm the pins */
+  if (wp_write_codeword(code, NULL, build.scr_en, build.scr_seed, user_bits, build.d, c_media) < 0)
+    return -1;
+  for (int m = 0; m < n; m++)
+    if (pinned[m] && c_media[m]) return -1;
+  wp_pack_beats(user_bits, build.d, user_beats);
+  nrz_len = wp_sector_nrz(build.pre_len, build.sync_pri, build.sync_bak, build.bak_off,
+                          (const char *)c_media, n, build.pre_en, build.post_len, nrz);
+  return nrz_len > 0 ? 0 : -1;
+}
+
+/* Set the first bits coded bits of every systematic block of the built sector to 0. Returns 0
+   or -1. */
 int tb_sector_zero_block_starts(int bits)
 {
+  static unsigned char pinned[WP_CW_BITS_MAX];
   wp_code_t code;
   int media_col[WP_NB_MAX], media_kind[WP_NB_MAX];
 
@@ -277,55 +301,25 @@ int tb_sector_zero_block_starts(int bits)
   if (wp_dpi_code_copy(build.code_h, &code) != 0) return -1;
   code.pper = build.pper;
   if (wp_layout(code.nb, code.mb, code.pper, media_col, media_kind) < 0) return -1;
-
-  /* Flip the user bit behind every pinned bit that is 1 */
-  for (int b = 0; b < code.nb; b++) {
-    if (media_kind[b] != WP_BLOCK_SYS) continue;
-    for (int j = 0; j < bits; j++) {
-      int sys = wp_layout_sys_index(code.nb, code.mb, code.pper, b * WP_Z + j);
-      if (c_media[b * WP_Z + j] && sys >= 0 && sys < build.d) user_bits[sys] ^= 1;
-    }
-  }
-
-  /* Build the sector again and confirm the pins */
-  if (wp_write_codeword(&code, NULL, build.scr_en, build.scr_seed, user_bits, build.d, c_media) < 0)
-    return -1;
-  for (int b = 0; b < code.nb; b++)
-    for (int j = 0; j < bits && media_kind[b] == WP_BLOCK_SYS; j++)
-      if (c_media[b * WP_Z + j]) return -1;
-  wp_pack_beats(user_bits, build.d, user_beats);
-  nrz_len = wp_sector_nrz(build.pre_len, build.sync_pri, build.sync_bak, build.bak_off,
-                          (const char *)c_media, code.nb * WP_Z, build.pre_en, build.post_len, nrz);
-  return nrz_len > 0 ? 0 : -1;
+  for (int m = 0; m < code.nb * WP_Z; m++)
+    pinned[m] = media_kind[m / WP_Z] == WP_BLOCK_SYS && m % WP_Z < bits;
+  return pin_zero(&code, pinned);
 }
 
-/* Set the first bits coded bits of the built sector to 0. With the block code bypassed each pin
-   flips the user bit behind it. Returns 0 or -1. */
+/* Set the first bits coded bits of the built sector to 0. Returns 0 or -1. */
 int tb_sector_zero_first(int bits)
 {
+  static unsigned char pinned[WP_CW_BITS_MAX];
   wp_code_t code;
 
   if (build.book_h >= 0 || bits < 0 || bits > build.d) return -1;
   if (wp_dpi_code_copy(build.code_h, &code) != 0) return -1;
   code.pper = build.pper;
-
-  /* Flip the user bit behind every pinned bit that is 1 */
   for (int m = 0; m < code.nb * WP_Z; m++) {
     int sys = wp_layout_sys_index(code.nb, code.mb, code.pper, m);
-    if (sys >= 0 && sys < bits && c_media[m]) user_bits[sys] ^= 1;
+    pinned[m] = sys >= 0 && sys < bits;
   }
-
-  /* Build the sector again and confirm the pins */
-  if (wp_write_codeword(&code, NULL, build.scr_en, build.scr_seed, user_bits, build.d, c_media) < 0)
-    return -1;
-  for (int m = 0; m < code.nb * WP_Z; m++) {
-    int sys = wp_layout_sys_index(code.nb, code.mb, code.pper, m);
-    if (sys >= 0 && sys < bits && c_media[m]) return -1;
-  }
-  wp_pack_beats(user_bits, build.d, user_beats);
-  nrz_len = wp_sector_nrz(build.pre_len, build.sync_pri, build.sync_bak, build.bak_off,
-                          (const char *)c_media, code.nb * WP_Z, build.pre_en, build.post_len, nrz);
-  return nrz_len > 0 ? 0 : -1;
+  return pin_zero(&code, pinned);
 }
 
 /* Write the primary mark of the built sector as preamble, and its backup mark some bits late.
@@ -428,6 +422,22 @@ void tb_seen_beat(int i, long long data)
     seen_user[64 * i + b] = (unsigned char)(((unsigned long long)data >> b) & 1);
 }
 
+/* Build the codeword that carries the seen user data in the format of a kept sector, with the
+   kind of each media block. Returns 0, or -1 without the kept sector. */
+static int seen_codeword(const tb_kept_t *k, wp_code_t *code, int *media_kind,
+                         unsigned char *decided)
+{
+  const wp_codebook_t *book;
+  int media_col[WP_NB_MAX];
+
+  if (!k || wp_dpi_code_copy(k->build.code_h, code) != 0) return -1;
+  book = k->build.book_h >= 0 ? wp_codebook_of(k->build.book_h) : NULL;
+  code->pper = k->build.pper;
+  if (wp_layout(code->nb, code->mb, code->pper, media_col, media_kind) < 0) return -1;
+  return wp_write_codeword(code, book, k->build.scr_en, k->build.scr_seed, seen_user, k->build.d,
+                           decided) < 0 ? -1 : 0;
+}
+
 /* Compare the systematic blocks of the codeword that carries the seen user data with a kept
    sector. Each block takes the rotation r from -8 to 8 that best matches bit i to written bit
    (i + r) mod 384 of the same block. Parity blocks are left out, because the parity pattern
@@ -437,20 +447,13 @@ int tb_seen_rotation(int kept_id, int *blocks, int *worst)
 {
   static unsigned char decided[WP_CW_BITS_MAX];
   const tb_kept_t *k = kept_of(kept_id);
-  const wp_codebook_t *book;
   wp_code_t code;
-  int media_col[WP_NB_MAX], media_kind[WP_NB_MAX];
+  int media_kind[WP_NB_MAX];
   int best_of[WP_NB_MAX], diff_of[WP_NB_MAX], votes[2 * TB_SHIFT_MAX + 1], rotation = 0;
 
   *blocks = 0;
   *worst = 0;
-  if (!k || wp_dpi_code_copy(k->build.code_h, &code) != 0) return -100;
-  book = k->build.book_h >= 0 ? wp_codebook_of(k->build.book_h) : NULL;
-  code.pper = k->build.pper;
-  if (wp_layout(code.nb, code.mb, code.pper, media_col, media_kind) < 0) return -100;
-  if (wp_write_codeword(&code, book, k->build.scr_en, k->build.scr_seed, seen_user, k->build.d,
-                        decided) < 0)
-    return -100;
+  if (seen_codeword(k, &code, media_kind, decided) != 0) return -100;
 
   /* Find the best rotation of every systematic block */
   memset(votes, 0, sizeof(votes));
@@ -488,19 +491,12 @@ int tb_seen_codeword(int kept_id, int *differ, int *ones)
 {
   static unsigned char decided[WP_CW_BITS_MAX];
   const tb_kept_t *k = kept_of(kept_id);
-  const wp_codebook_t *book;
   wp_code_t code;
-  int media_col[WP_NB_MAX], media_kind[WP_NB_MAX];
+  int media_kind[WP_NB_MAX];
 
   *differ = 0;
   *ones = 0;
-  if (!k || wp_dpi_code_copy(k->build.code_h, &code) != 0) return -1;
-  book = k->build.book_h >= 0 ? wp_codebook_of(k->build.book_h) : NULL;
-  code.pper = k->build.pper;
-  if (wp_layout(code.nb, code.mb, code.pper, media_col, media_kind) < 0) return -1;
-  if (wp_write_codeword(&code, book, k->build.scr_en, k->build.scr_seed, seen_user, k->build.d,
-                        decided) < 0)
-    return -1;
+  if (seen_codeword(k, &code, media_kind, decided) != 0) return -1;
   for (int m = 0; m < code.nb * WP_Z; m++) {
     *differ += decided[m] != k->c[m];
     if (media_kind[m / WP_Z] == WP_BLOCK_SYS) *ones += decided[m];
