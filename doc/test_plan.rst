@@ -171,6 +171,22 @@ selected names, one ``TESTLIST name`` line each, without running them.
        whose setup phase fell in reset.
      - DR-5
      - CI
+   * - ``apb_irq_reset``
+     - TBLERR, from an edge-list entry written out of order, and FLUSH, from a
+       flush with nothing in flight, are raised and enabled, and reset is
+       applied with ``irq`` high, each cause once for one cycle and once for
+       three or eight. ``irq`` must be low in every cycle of the reset, in the
+       first cycle after it and in each of the next 23, and IRQ_STATUS,
+       IRQ_ENABLE and STATUS read zero. Enabling both causes after a reset
+       leaves ``irq`` low until one is raised again. ``irq`` takes its new
+       level in the cycle after the access phase of each IRQ_ENABLE or
+       IRQ_STATUS write and of the edge-list write that raises TBLERR, and in
+       the access phase of each IRQ_STATUS read after a flush it must match
+       the enabled causes that the read returns. An IRQ_ENABLE write whose
+       access phase falls in a reset of four cycles or of one ends with
+       PSLVERR and has no effect.
+     - reset
+     - CI
    * - ``clean_2g2_512``, ``clean_2g2_4k``
      - Noiseless tanh channel, PR(12321), data back exactly.
      -

@@ -394,6 +394,202 @@ task automatic test_apb_reset_edges();
   apb.expect_read(REG_Z_LEAD, reset_value(REG_Z_LEAD), "that transfer had no effect");
 endtask
 
+// Interrupt line across resets
+localparam int IRQ_AFTER_RESET = 24;
+localparam int IRQ_FLUSH_READS = 16;
+
+// Count the cycles in which irq is not low while a test expects it low
+bit irq_quiet = 0;
+int irq_quiet_cycles = 0;
+int irq_quiet_high = 0;
+always @(negedge clk) begin
+  #1;
+  if (irq_quiet) begin
+    irq_quiet_cycles++;
+    if (bus.irq !== 1'b0) irq_quiet_high++;
+  end
+end
+
+// Close the window in which irq must stay low
+function automatic void irq_quiet_end(string what);
+  irq_quiet = 0;
+  check(irq_quiet_cycles > 0 && irq_quiet_high == 0, $sformatf(
+        "%s: irq low in every one of %0d cycles since the reset (%0d not low)", what,
+        irq_quiet_cycles, irq_quiet_high));
+endfunction
+
+// Expect irq at one level in each of a number of cycles. Each sample is taken just after a falling
+// edge, once the inputs driven there have settled, and the caller stands at a falling edge.
+task automatic irq_expect_cycles(int cycles, logic level, string what);
+  for (int i = 0; i < cycles; i++) begin
+    #1;
+    check_eq($sformatf("%s, cycle %0d", what, i), bus.irq, level);
+    @(negedge clk);
+  end
+endtask
+
+// Run one transfer from this falling edge and sample irq in its access phase and as it returns
+task automatic irq_access(bit write, logic [15:0] addr, logic [31:0] wdata,
+                          output logic [31:0] rdata, output bit error, output logic during,
+                          output logic after);
+  bit done;
+  fork
+    apb.access(write, addr, wdata, rdata, error, done, 1);
+    begin
+      @(negedge clk);
+      #1;
+      during = bus.irq;
+    end
+  join
+  after = bus.irq;
+  if (!done) error = 1'b1;
+endtask
+
+// Write a register and expect irq to change exactly one cycle after the write takes effect, which
+// is the edge that ends the setup phase
+task automatic irq_write_latency(logic [15:0] addr, logic [31:0] data, logic old_level,
+                                 logic new_level, string what);
+  logic [31:0] unused;
+  bit error;
+  logic during;
+  logic after;
+  irq_access(1'b1, addr, data, unused, error, during, after);
+  check(!error, {what, ": write accepted"});
+  check_eq({what, ": irq in the access phase"}, during, old_level);
+  check_eq({what, ": irq once the access phase has ended"}, after, new_level);
+endtask
+
+// Open edge bank 1 and mark a load error with an entry written out of order. This overwrites the
+// bank, so a later test must load it again.
+task automatic irq_raise_tblerr(bit enabled, string what);
+  logic [31:0] entry = 0;
+  entry[`WP_TEDGE_END_BIT] = 1'b1;
+  $display("tb_top:   %s", what);
+  fw.expect_command(OP_OPEN, TABLE_EDGE, 1, 0, {what, ": OPEN of edge bank 1"});
+  bank_code[1] = -1;
+  apb.write(WIN_EDGE, entry);
+  apb.expect_read(REG_STATUS, 32'h0, {what, ": no load error after entry 0"},
+                  32'h1 << STATUS_LOAD_ERR);
+  check_eq({what, ": irq low before the error"}, bus.irq, 1'b0);
+  irq_write_latency(WIN_EDGE + 16'd8, entry, 1'b0, enabled, {what, ": entry 2 after entry 0"});
+  apb.expect_read(REG_STATUS, 32'h1 << STATUS_LOAD_ERR, {what, ": load error"},
+                  32'h1 << STATUS_LOAD_ERR);
+  apb.expect_read(REG_IRQ_STATUS, 32'h1 << `WP_IRQ_TBLERR, {what, ": IRQ_STATUS holds TBLERR"});
+endtask
+
+// Flush with nothing in flight and read IRQ_STATUS until FLUSH is set. The level of irq in the
+// access phase of each read must equal the enabled causes that the read returns.
+task automatic irq_raise_flush(logic [31:0] enable, string what);
+  logic [31:0] data = 0;
+  bit error;
+  logic during;
+  logic after;
+  int reads = 0;
+  $display("tb_top:   %s", what);
+  apb.write(REG_CTRL, 32'h1 << CTRL_FLUSH);
+  while (reads < IRQ_FLUSH_READS && !data[`WP_IRQ_FLUSH]) begin
+    irq_access(1'b0, REG_IRQ_STATUS, 32'h0, data, error, during, after);
+    check(!error, {what, ": IRQ_STATUS read accepted"});
+    check_eq($sformatf("%s: irq in the access phase of read %0d (0x%02h read)", what, reads,
+                       data[7:0]), during, |(data & enable));
+    reads++;
+  end
+  check_eq($sformatf("%s: IRQ_STATUS holds FLUSH within %0d reads", what, IRQ_FLUSH_READS), data,
+           32'h1 << `WP_IRQ_FLUSH);
+endtask
+
+// Hold rst_n low for a number of cycles from this falling edge, with irq low in each of them and in
+// the cycles after
+task automatic irq_reset(int cycles, string what);
+  $display("tb_top:   %s", what);
+  irq_quiet = 1;
+  irq_quiet_cycles = 0;
+  irq_quiet_high = 0;
+  bus.rst_n <= 1'b0;
+  edge_restart_models();
+  irq_expect_cycles(cycles, 1'b0, {what, ": irq in reset"});
+  reset_cycle = bus.cycle + 1;
+  bus.rst_n <= 1'b1;
+  irq_expect_cycles(IRQ_AFTER_RESET, 1'b0, {what, ": irq after reset"});
+endtask
+
+// Read back the registers that reset clears
+task automatic irq_expect_cleared(string what);
+  apb.expect_read(REG_IRQ_STATUS, 32'h0, {what, ": IRQ_STATUS cleared"});
+  apb.expect_read(REG_IRQ_ENABLE, 32'h0, {what, ": IRQ_ENABLE cleared"});
+  apb.expect_read(REG_STATUS, 32'h0, {what, ": no bank open and no load error"});
+endtask
+
+// Enable a pending cause, then reset with irq high
+task automatic irq_reset_pending(logic [31:0] cause, int cycles, string what);
+  irq_write_latency(REG_IRQ_ENABLE, cause, 1'b0, 1'b1, {what, ": cause enabled"});
+  irq_expect_cycles(4, 1'b1, {what, ": irq with the cause enabled"});
+  irq_reset(cycles, what);
+  irq_expect_cleared(what);
+endtask
+
+// Start an IRQ_ENABLE write at this falling edge and reset from its access phase on
+task automatic irq_reset_in_access(logic [31:0] enable, int cycles, string what);
+  logic [31:0] unused;
+  bit error;
+  bit done;
+  fork
+    apb.access(1'b1, REG_IRQ_ENABLE, enable, unused, error, done, 1);
+    begin
+      @(negedge clk);
+      irq_reset(cycles, what);
+    end
+  join
+  check(done && error, {what, ": IRQ_ENABLE write ends with PSLVERR"});
+  irq_expect_cleared(what);
+endtask
+
+// Interrupt line across resets taken while irq is high
+task automatic test_apb_irq_reset();
+  logic [31:0] tblerr = 32'h1 << `WP_IRQ_TBLERR;
+  logic [31:0] flush = 32'h1 << `WP_IRQ_FLUSH;
+  apb.expect_read(REG_IRQ_STATUS, 32'h0, "no cause pending at the start");
+
+  // Reset for eight cycles with TBLERR enabled and pending
+  irq_raise_tblerr(1'b0, "raising TBLERR while masked");
+  irq_reset_pending(tblerr, 8, "eight-cycle reset with TBLERR pending");
+
+  // Pulse reset for one cycle with FLUSH enabled and pending
+  irq_raise_flush(32'h0, "raising FLUSH while masked");
+  irq_quiet_end("FLUSH raised while masked");
+  irq_reset_pending(flush, 1, "one-cycle reset with FLUSH pending");
+
+  // Swap the causes between the two reset lengths
+  irq_raise_flush(32'h0, "raising FLUSH while masked");
+  irq_quiet_end("FLUSH raised while masked");
+  irq_reset_pending(flush, 3, "three-cycle reset with FLUSH pending");
+  irq_raise_tblerr(1'b0, "raising TBLERR while masked");
+  irq_quiet_end("TBLERR raised while masked");
+  irq_reset_pending(tblerr, 1, "one-cycle reset with TBLERR pending");
+
+  // Enable both causes with neither raised
+  $display("tb_top:   enabling TBLERR and FLUSH with neither raised");
+  apb.write(REG_IRQ_ENABLE, tblerr | flush);
+  irq_expect_cycles(32, 1'b0, "irq with both causes enabled and none raised");
+  apb.expect_read(REG_IRQ_STATUS, 32'h0, "no cause pending after the enable");
+  irq_quiet_end("both causes enabled and none raised");
+
+  // Raise each cause again while it is enabled
+  irq_raise_tblerr(1'b1, "raising TBLERR while enabled");
+  irq_write_latency(REG_IRQ_STATUS, tblerr, 1'b1, 1'b0, "TBLERR cleared by writing one");
+  irq_raise_flush(tblerr | flush, "raising FLUSH while enabled");
+  irq_expect_cycles(4, 1'b1, "irq with FLUSH pending and enabled");
+
+  // Reset from the access phase of an IRQ_ENABLE write that would raise irq
+  irq_write_latency(REG_IRQ_ENABLE, 32'h0, 1'b1, 1'b0, "both causes masked");
+  irq_reset_in_access(tblerr | flush, 4, "four-cycle reset from the access phase of IRQ_ENABLE");
+  irq_raise_flush(32'h0, "raising FLUSH while masked");
+  irq_quiet_end("FLUSH raised while masked");
+  irq_reset_in_access(flush, 1, "one-cycle reset in the access phase of IRQ_ENABLE");
+  irq_expect_cycles(16, 1'b0, "irq at the end of the test");
+  irq_quiet_end("end of the test");
+endtask
+
 // Access errors of the register map
 task automatic register_map_errors();
   logic [15:0] read_only[$] = '{

@@ -385,6 +385,7 @@ module tb_top;
       "apb_errors": test_apb_errors();
       "apb_bank_in_use": test_apb_bank_in_use();
       "apb_reset_edges": test_apb_reset_edges();
+      "apb_irq_reset": test_apb_irq_reset();
       "apb_duplicate_close": test_apb_duplicate_close();
       "apb_duplicate_irq": test_apb_duplicate_irq();
       "clean_2g2_512": test_clean_2g2_512();
@@ -502,6 +503,7 @@ module tb_top;
         "apb_errors",
         "apb_bank_in_use",
         "apb_reset_edges",
+        "apb_irq_reset",
         "apb_duplicate_close",
         "apb_duplicate_irq",
         "clean_2g2_512",
