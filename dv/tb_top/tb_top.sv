@@ -50,6 +50,61 @@ module tb_top;
       .irq          (bus.irq)
   );
 
+  // irq after reset
+  longint irq_reset_end = 0;
+  longint irq_checked_cycles = 0;
+  longint irq_checked_later = 0;
+  int irq_resets = 0;
+  int irq_violations = 0;
+  bit irq_in_reset = 1'b1;
+  bit irq_watching = 1'b0;
+  bit irq_reported = 1'b0;
+
+  // Sample the ports as the rising edge takes them. Reset clears both interrupt registers, so
+  // irq must stay low until a write to IRQ_ENABLE ends without PSLVERR. Checking stops in the
+  // access phase of that write, a cycle before the registered irq can follow it.
+  always @(posedge clk) begin
+    if (bus.rst_n !== 1'b1) begin
+      irq_in_reset = 1'b1;
+      irq_watching = 1'b0;
+    end else begin
+
+      // Restart the rule at every rise of rst_n
+      if (irq_in_reset) begin
+        irq_in_reset  = 1'b0;
+        irq_watching  = 1'b1;
+        irq_reported  = 1'b0;
+        irq_reset_end = bus.cycle;
+        irq_resets++;
+      end
+
+      // Stop at the first accepted IRQ_ENABLE write
+      if (bus.psel === 1'b1 && bus.penable === 1'b1 && bus.pwrite === 1'b1 &&
+          bus.paddr === REG_IRQ_ENABLE && bus.pready === 1'b1 && bus.pslverr !== 1'b1)
+        irq_watching = 1'b0;
+
+      // Check irq known, and low while watching
+      if (bus.irq !== 1'b0 && bus.irq !== 1'b1) begin
+        irq_violations++;
+        if (!irq_reported) fail($sformatf("irq is unknown at cycle %0d", bus.cycle));
+        irq_reported = 1'b1;
+      end else if (irq_watching && bus.irq === 1'b1) begin
+        irq_violations++;
+        if (!irq_reported)
+          fail($sformatf(
+               "irq high at cycle %0d, %0d cycles after reset ended, with no IRQ_ENABLE write",
+               bus.cycle,
+               bus.cycle - irq_reset_end
+               ));
+        irq_reported = 1'b1;
+      end
+      if (irq_watching) begin
+        irq_checked_cycles++;
+        if (irq_resets > 1) irq_checked_later++;
+      end
+    end
+  end
+
   // Bench components
   mailbox #(tb_sector) gates = new();
   mailbox #(tb_packet) packets = new();
@@ -461,6 +516,10 @@ module tb_top;
     int assertions_before = tb_assert_failures();
     checks_passed = 0;
     checks_failed = 0;
+    irq_resets = 0;
+    irq_checked_cycles = 0;
+    irq_checked_later = 0;
+    irq_violations = 0;
 
     // Start every test from the same sector seed, so that its stimulus does not depend on the
     // tests run before it in the same process
@@ -478,6 +537,11 @@ module tb_top;
     join_any
     disable fork;
     scoreboard.report();
+    $display(
+        "tb_top:   irq after reset: %0d resets, %0d cycles checked, %0d after a mid-test reset",
+        irq_resets, irq_checked_cycles, irq_checked_later);
+    if (irq_violations > 1)
+      $display("tb_top:   irq was high or unknown in %0d cycles", irq_violations);
     if (!known) fail($sformatf("no test named %s", name));
     if (timed_out) fail($sformatf("watchdog: test did not finish in %0d cycles", limit));
     if (checks_passed + checks_failed == 0) fail("the test ran no check");
