@@ -91,6 +91,11 @@ module wp_ctrl_chk (
   a_irq_reset :
   assert property (@(posedge clk) !rst_n |-> !irq);
 
+  // Interrupt low in the first cycle after reset. a_irq cannot cover this cycle, because the
+  // sampled status and enable of the last reset cycle are still those from before the reset.
+  a_irq_after_reset :
+  assert property (@(posedge clk) rst_n && !$past(rst_n) |-> !irq);
+
   // Read gate edges, with the gate low during reset
   logic rgate_prev;
 
