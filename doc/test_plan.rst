@@ -56,6 +56,13 @@ failed while it ran.
    * - Scoreboard
      - Matches packets to read gates in order and checks each one as listed
        below.
+   * - Interrupt rule
+     - Samples ``irq``, ``rst_n`` and the APB ports at every rising edge.
+       Each rise of ``rst_n`` starts the rule, and ``irq`` must then be low in
+       every cycle until an IRQ_ENABLE write completes without PSLVERR,
+       because reset clears IRQ_STATUS and IRQ_ENABLE. An unknown ``irq``
+       fails at any time out of reset. Each test prints how many cycles the
+       rule checked, and how many of them followed a reset within the test.
 
 Every test starts with a hard reset, runs under a cycle watchdog and fails if
 it ran no check. The watchdog allows 3,000,000 cycles to a test whose name

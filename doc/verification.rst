@@ -2426,6 +2426,33 @@ pass on the current front end, and M38 runs ``apb_duplicate_close``, because
 ``apb_errors`` places no CLOSE read in the cycle that the row changes. M27
 moved from ``tb_top`` to the RAM wrapper check (``ram_macros``).
 
+Faults found outside the draw
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Rows after the returned ones hold faults that were found outside the draw and
+passed every test, each run against the test written for it. Their operators
+need not be among those of ``draw.py``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - Row
+     - Line and fault
+     - Test and checks that kill it
+   * - M39
+     - ``irq_reg <= 1'b0;`` in the reset branch of ``wp_ctrl`` dropped
+       (``drop_reset``), so ``irq`` shows in the first cycle after a reset the
+       level it had before the reset, and is unknown there after the first
+       reset in a four-state simulator
+     - ``apb_irq_reset``, which resets the core while ``irq`` is high. The
+       bench's interrupt rule and the bound assertion ``a_irq_after_reset``
+       fire in that test too. None of the other tests of ``+test=ci`` resets
+       the core while ``irq`` is high, so on the bench's seed they pass with
+       the fault. On a seed that starts ``irq_reg`` at one, the assertion
+       fires in the first cycle after the first reset of any test (seeds 5
+       and 6 of ``apb_reset``)
+
 Results
 ~~~~~~~
 

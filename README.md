@@ -45,8 +45,8 @@ Known issues.
 | Read data on `m_axis` (64 bits) with per-sector status in TUSER, under backpressure | every read test; `noisy_512` (ci, TREADY high on 80% of cycles), `reset_traffic` (ci, 70%), `overrun` (ci, TREADY low for 30,000 cycles), `flush_beat_200` (ci) |
 | Write data on `s_axis` (64 bits) | every write test, with random TVALID gaps; `write_wrong_length` (all), `write_flush_mid_packet` (all), `write_back_to_back` (long, 20% to 30% gaps) |
 | Write-PHY port pulling four NRZ bits and their precompensation codes | every write test, pulls at the bit rate; `write_full_rate` (long, a pull every cycle), `write_gate_pull` (all); `write_short_packet_prefill` (ci, `wphy_valid` within its bound after short block-coded packets) |
-| APB4 registers, PSLVERR and PREADY | `apb_reset`, `apb_shadow_commit`, `apb_errors`, `apb_bank_in_use`, `apb_reset_edges` (ci) |
-| Interrupt | `apb_errors` (ci, TBLERR), `overrun` (ci), `flush_beat_200` (ci), `flush_release_fail` (ci), `flush_fail` (all), FAIL after a flush, `hold_release` (ci), `sync_marks` (all, NOSYNC), `retry_hold` (all, HOLD) |
+| APB4 registers, PSLVERR and PREADY | `apb_reset`, `apb_shadow_commit`, `apb_errors`, `apb_bank_in_use`, `apb_reset_edges`, `apb_irq_reset` (ci) |
+| Interrupt | `apb_errors` (ci, TBLERR), `apb_irq_reset` (ci, TBLERR and FLUSH across resets), `overrun` (ci), `flush_beat_200` (ci), `flush_release_fail` (ci), `flush_fail` (all), FAIL after a flush, `hold_release` (ci), `sync_marks` (all, NOSYNC), `retry_hold` (all, HOLD) |
 
 ### Units
 
@@ -125,7 +125,8 @@ Known issues.
 | Firmware retry reprocessing stored samples with new settings | `retry_hold`, `hold_retry`, `retry_repeat`, `retry_stream`, `retry_zone_change` (all) |
 | Later sectors unharmed after each case | the sectors that follow the damaged one in each test above; `next_sector_4k` (all); `long_use_case_1_op` (long) |
 | No transfer accepted while in reset | `apb_reset_edges` (ci, APB); `write_reset_traffic` (all, TREADY and `wphy_valid` low in reset) |
-| An access in the first cycle after reset | `apb_reset_edges`, `reset_traffic`, `reset_one_cycle` (ci); `write_reset_traffic`, `write_reset_gate`, `retry_pslverr` (all) |
+| An access in the first cycle after reset | `apb_reset_edges`, `apb_irq_reset`, `reset_traffic`, `reset_one_cycle` (ci); `write_reset_traffic`, `write_reset_gate`, `retry_pslverr` (all) |
+| `irq` low from a reset until IRQ_ENABLE is written, also after a reset taken with `irq` high | `apb_irq_reset` (ci); the bench's interrupt rule in every `tb_top` test |
 
 The core has one clock and one reset (`rst_n`), so the reset of the whole
 block is the only reset to test alone.
