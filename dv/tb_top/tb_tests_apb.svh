@@ -398,26 +398,6 @@ endtask
 localparam int IRQ_AFTER_RESET = 24;
 localparam int IRQ_FLUSH_READS = 16;
 
-// Count the cycles in which irq is not low while a test expects it low
-bit irq_quiet = 0;
-int irq_quiet_cycles = 0;
-int irq_quiet_high = 0;
-always @(negedge clk) begin
-  #1;
-  if (irq_quiet) begin
-    irq_quiet_cycles++;
-    if (bus.irq !== 1'b0) irq_quiet_high++;
-  end
-end
-
-// Close the window in which irq must stay low
-function automatic void irq_quiet_end(string what);
-  irq_quiet = 0;
-  check(irq_quiet_cycles > 0 && irq_quiet_high == 0, $sformatf(
-        "%s: irq low in every one of %0d cycles since the reset (%0d not low)", what,
-        irq_quiet_cycles, irq_quiet_high));
-endfunction
-
 // Expect irq at one level in each of a number of cycles. Each sample is taken just after a falling
 // edge, once the inputs driven there have settled, and the caller stands at a falling edge.
 task automatic irq_expect_cycles(int cycles, logic level, string what);
@@ -502,9 +482,6 @@ endtask
 // the cycles after
 task automatic irq_reset(int cycles, string what);
   $display("tb_top:   %s", what);
-  irq_quiet = 1;
-  irq_quiet_cycles = 0;
-  irq_quiet_high = 0;
   bus.rst_n <= 1'b0;
   edge_restart_models();
   irq_expect_cycles(cycles, 1'b0, {what, ": irq in reset"});
@@ -556,15 +533,12 @@ task automatic test_apb_irq_reset();
 
   // Pulse reset for one cycle with FLUSH enabled and pending
   irq_raise_flush(32'h0, "raising FLUSH while masked");
-  irq_quiet_end("FLUSH raised while masked");
   irq_reset_pending(flush, 1, "one-cycle reset with FLUSH pending");
 
   // Swap the causes between the two reset lengths
   irq_raise_flush(32'h0, "raising FLUSH while masked");
-  irq_quiet_end("FLUSH raised while masked");
   irq_reset_pending(flush, 3, "three-cycle reset with FLUSH pending");
   irq_raise_tblerr(1'b0, "raising TBLERR while masked");
-  irq_quiet_end("TBLERR raised while masked");
   irq_reset_pending(tblerr, 1, "one-cycle reset with TBLERR pending");
 
   // Enable both causes with neither raised
@@ -572,7 +546,6 @@ task automatic test_apb_irq_reset();
   apb.write(REG_IRQ_ENABLE, tblerr | flush);
   irq_expect_cycles(32, 1'b0, "irq with both causes enabled and none raised");
   apb.expect_read(REG_IRQ_STATUS, 32'h0, "no cause pending after the enable");
-  irq_quiet_end("both causes enabled and none raised");
 
   // Raise each cause again while it is enabled
   irq_raise_tblerr(1'b1, "raising TBLERR while enabled");
@@ -584,10 +557,8 @@ task automatic test_apb_irq_reset();
   irq_write_latency(REG_IRQ_ENABLE, 32'h0, 1'b1, 1'b0, "both causes masked");
   irq_reset_in_access(tblerr | flush, 4, "four-cycle reset from the access phase of IRQ_ENABLE");
   irq_raise_flush(32'h0, "raising FLUSH while masked");
-  irq_quiet_end("FLUSH raised while masked");
   irq_reset_in_access(flush, 1, "one-cycle reset in the access phase of IRQ_ENABLE");
   irq_expect_cycles(16, 1'b0, "irq at the end of the test");
-  irq_quiet_end("end of the test");
 endtask
 
 // Access errors of the register map

@@ -312,6 +312,7 @@ Design weaknesses found by review, proof or probe:
 - A codeword framed at a wrong offset, by either mark and however far off, is kept from converging by the parity pattern and not by the framing: about a third to a half of its parity bits are wrong, because each row of the pattern differs from each of its rotations in at least 124 of 384 bits. Such a sector runs its whole iteration budget and leaves not converged, unless its primary hit is one or two bits off with the backup mark readable, which the framer ends as no sync. A probe of the bit-true model, outside the project's tests, ran the whole read chain on 74,426 sectors with marks written late, early or destroyed, random marks with SYNC_TOL up to 7, noise up to 3.5 ADC steps, the 512-byte, NB 14, 4 KiB and MTR codes, PPER zero and not, block code and precoder on and off. 51,114 of them were framed at a wrong offset and none converged (the fewest unsatisfied checks was 49), while the same probe on the model before the pattern found 134 sectors good with other data in 700. In the tests, `misframe_backup_late` and `misframe_primary_late3` and the model self-test show it on fewer cases.
 - A zero APP value decides no bit, so a decode ends not converged while a check row still holds a bit with APP 0, even where deciding such bits as 0 would have given the written data. A probe of the bit-true model, outside the project's tests, ran 2,736 whole-chain sectors with asperities erasing 1% to 100% of the codeword on the 512-byte and 4 KiB tanh and Lorentzian zone files, with random data and with the first 16 coded bits 0. The 20 sectors that had left good with other data (all wholly erased, on the tanh 512-byte zone) leave not converged, and one sector that had left good with the written data (698 bits erased, whose zero values were decided right by chance) leaves not converged as well. On 20,400 noisy sectors of the same zones without an asperity no outcome and no global iteration count changed, and two sectors took one more local iteration, because a value written back as zero and overwritten later in the iteration now holds the stop.
 - `long_use_case_1_op` now lowers the SNR to 24 dB, where the model's two failed sectors are front-end failures (one truncated, one without sync), so its check that a not-converged sector leaves once, in order and flagged has no such sector to apply to. It was the same on revision 1e44037, before the zero-value rule.
+- A probe dropped, one at a time on copies of the tree, each other reset assignment of the global, APB response and command registers of `wp_ctrl` and ran `+test=ci` and `apb_irq_reset` on the bench's seed. Ten of the fifteen faults pass both: the resets of `flush_reg`, `met_snap_reg`, `xfer_reg`, `error_reg`, `rdata_reg`, `metrics_sel_reg`, `cmd_wait_reg`, `cmd_op_reg`, `cmd_done_reg` and `cmd_ok_reg`. Whether and in which cycle after a reset each can show at the ports was not analysed, and none has a row in the mutant table. The kills of the `hold_en_reg` and `wfault_reg` drops came from data-path tests and may depend on the power-up value of the seed.
 - FAIL is raised from the outcome of a packet as it leaves, while MET_FAILS counts the outcome at the hand-over to the release, as the register map specifies. A packet that a flush turns to flushed in the release therefore sets FAIL without being counted in MET_FAILS.
 - At a datapath flush the sector buffer drops the decoder's load responses in flight but still answers engine and release reads, because the detector array waits for every read it issued and the release reads a flushed packet to its end.
 - On the timing bench's own tanh channel and settings (EQ_MU 2, 4,224-bit codewords) the equalizer accumulators loaded half a gain step up lost more codewords than the load on a step: 75 against 48 of 4,000 at 23 dB, 30 against 16 at 24 dB and 13 against 4 at 25 dB (`make build-model_selftest`, then `build/model_selftest/Vmodel_selftest --slip-scan SNR 4000`). The accuracy sweep on the tanh zone file at 2.2 Gb/s finds the opposite with both changes in place: on 3,000 sectors at each of 24, 25, 26 and 27 dB the bit-true chain failed 100, 45, 18 and 6 sectors and the same chain with the load on a step 126, 70, 26 and 13 (`make accuracy ACCURACY_ARGS="--workers 5 --zone tanh_2g2_512 --points 24,25,26,27 --sectors 3000 --seed-base 8000000 --subst tapstep"`, revision 297c843). The bench's channel differs from the zone file in its settings (EQ_MU 2 and its own AGC target), and why the load helps on one and hurts on the other is not known. `tb_timing` `slip_tanh_24db` holds one sector that slipped with the load on a step and does not show that slips are rarer.
