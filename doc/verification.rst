@@ -1928,7 +1928,13 @@ test of a bench on its own.
      - Make target
    * - ``.ci/run`` on a clean clone, two cores (``taskset -c 0,1 .ci/run``,
        other work kept off both cores)
-     - 110.4 minutes (6,621 s) on revision 88783b4, passed: ``make test``
+     - 121.9 minutes (7,312 s) on revision 8670e71, passed, started beside a
+       six-core run of the same revision and later beside ``make
+       test-full``: ``make test`` 1,749 s (421 passed) with ``make lint``
+       212 s, ``make elab`` 715 s and ``make formal`` 1,225 s beside it, then
+       ``make coverage-ci`` 1,565 s and ``make mutants-ci`` 3,998 s (36
+       killed, three proved). That is over the 120 minutes of a landing.
+       110.4 minutes (6,621 s) on revision 88783b4, passed: ``make test``
        1,939 s (339 passed, 0 failed) with ``make lint`` 301 s, ``make elab``
        1,105 s and ``make formal`` 1,433 s beside it, then
        ``make coverage-ci`` 1,784 s (32 passed) and ``make mutants-ci``
@@ -2456,13 +2462,15 @@ need not be among those of ``draw.py``.
 Results
 ~~~~~~~
 
-The table gives the result of every row in the ``.ci/run`` of revision
+The table gives the result of rows M01 to M38 in the ``.ci/run`` of revision
 3ac0c0e on two cores, where ``make mutants-ci`` closed with ``mutants: 38
 rows: 35 killed, 3 proved, 0 waived, 0 known, 0 survived, 0 not run`` and
-``38 passed, 0 failed`` in 1,020 s. A row killed by several tests names the
-first three.
+``38 passed, 0 failed`` in 1,020 s. Row M39 came later, and its result is from
+the ``.ci/run`` of revision 8670e71 on six cores, which closed with
+``mutants: 39 rows: 36 killed, 3 proved, 0 waived, 0 known, 0 survived, 0 not
+run`` in 2,665 s. A row killed by several tests names the first three.
 
-.. list-table:: Mutant rows in the two-core CI run (make mutants-ci)
+.. list-table:: Mutant rows in the CI runs (make mutants-ci)
    :header-rows: 1
    :widths: 7 10 9 20 14 40
 
@@ -2700,6 +2708,12 @@ first three.
      - ``constant_off_by_one``
      - tb_top ``apb_duplicate_close``
      - killed, fails ``apb_duplicate_close``
+   * - M39
+     - ctrl
+     - control
+     - ``drop_reset``
+     - tb_top ``apb_irq_reset``
+     - killed, fails ``apb_irq_reset``
 
 Coverage
 --------
