@@ -374,10 +374,17 @@ wrote a zero APP value. Every value that a converged iteration writes keeps its
 hard decision and is nonzero, so its rows are satisfied. A zero ``q`` whose
 write-back is positive keeps its hard decision 0 and does not by itself keep
 the iteration from converging. A decode ends at convergence, after LBUD
-iterations, or after the current iteration when the scheduler cuts it. It
-reports the iterations run and the number of the ``mb x 384`` check rows that
-the final APP values leave unsatisfied. The decode has converged when that
-number is zero.
+iterations, or after the current iteration when the scheduler cuts it.
+
+A column that no edge of the first MB layers names lies in no check row. Its
+APP values stay the input LLRs, and they are tested only when the decode
+ends. A decode reports the iterations run and its count of unsatisfied checks
+(UNSAT). The count is the number of the ``mb x 384`` check rows that the final
+APP values leave unsatisfied, plus one for every column outside all check rows
+whose final APP values include a zero. The decode has converged when the count
+is zero. The stop rule looks at the check rows alone, so a decode that stops
+on it reports a nonzero count when such a column holds a zero value. More
+iterations would not change that column.
 
 The final pass writes the extrinsic LLR of every bit in media order and the
 hard decisions of every bit (codeword bits ``c``) to the sector's decision
@@ -440,15 +447,15 @@ flush`_). You should take a sector's status from its TLAST beat.
      - Local iterations of the last decode.
    * - [34:23]
      - UNSAT
-     - Unsatisfied check rows after the last decode, or 4,095 if that decode
-       ended with an edge-list error.
+     - Unsatisfied checks of the last decode (see `Soft information and
+       decoding`_), or 4,095 if that decode ended with an edge-list error.
    * - [39:35]
      -
      - Zero.
 
-A sector is reported good only if its final APP values satisfy every check
-row (UNSAT = 0), that is, its hard decisions satisfy every parity check and no
-codeword bit has a zero APP value. GLOBAL and LOCAL are enough for the
+A sector is reported good only if UNSAT is zero, that is, its hard decisions
+satisfy every parity check and no codeword bit has a zero APP value, in a
+column that a check row reads or in one that none reads. GLOBAL and LOCAL are enough for the
 reference model to replay the sector's processing exactly.
 
 Backpressure and overrun
@@ -952,7 +959,8 @@ Error cases
      - Samples are erased and carry zero LLR. The loops hold while the
        asperity lasts. TA is set in TUSER. A codeword whose erased bits the
        decoder cannot give nonzero values, for example one erased wholly or
-       all but a few bits, leaves not converged.
+       all but a few bits, or erased in a column that no check row reads,
+       leaves not converged.
    * - Read gate dropped mid-sector
      - Outcome truncated, zero data.
    * - Never converges

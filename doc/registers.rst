@@ -192,7 +192,10 @@ sector leaves flagged not converged. A write sector of the zone whose list has
 fewer than MB layers sets WFAULT.EDGE. The interface chapter describes both
 under Error cases. A smaller MB, or a larger NB, than the loaded code uses is
 not an error, because the first MB layers over NB columns are then a code of
-their own.
+their own. A column of such a zone that none of those layers names lies in no
+check row, so its bits are decided from their input LLRs alone, and a zero
+LLR among them keeps the sector from leaving good (interface chapter, Soft
+information and decoding).
 
 OPEN of a bank that is already open is accepted. It clears the bank's load
 error and entry count and, for a codebook bank, the valid flags of its inverse

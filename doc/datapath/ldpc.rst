@@ -108,9 +108,11 @@ Ports
        ``dp_flush`` or reset.
    * - ``dec_done_conv``, ``dec_done_iters``, ``dec_done_unsat``
      - out
-     - Converged (unsatisfied rows equal zero), local iterations run, number
-       of unsatisfied rows, or 4,095 after an edge-list error. Valid from the
-       done pulse until the next start.
+     - Converged (no unsatisfied check), local iterations run, and the
+       count of unsatisfied checks: the unsatisfied rows plus the columns
+       outside all check rows whose final APP word holds a zero, or 4,095
+       after an edge-list error. Valid from the done pulse until the next
+       start.
    * - ``dec_done_stalls``
      - out
      - Interlock stall cycles of the decode, saturating at 65,535.
