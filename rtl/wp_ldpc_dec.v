@@ -580,11 +580,27 @@ module wp_ldpc_dec (
   // cycles after issue, so a stop can still drop an edge issued one cycle before that read.
   assign decision_near = decision_armed_reg && (decision_count_reg <= 6'd2);
 
+  // Columns named by the edges issued in the decode. Every decode that ends
+  // without a list error issues each edge of its layers before the final pass.
+  reg  [COLS-1:0] covered_reg;
+  wire [COLS-1:0] covered_set;
+
+  assign covered_set = issue ? ({{(COLS - 1) {1'b0}}, 1'b1} << head_col) : {COLS{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n || start) covered_reg <= {COLS{1'b0}};
+    else covered_reg <= covered_reg | covered_set;
+  end
+
   // Syndrome sweep after a decode that did not stop on the rule
   wire               count_valid;
   wire [        8:0] count_value;
   reg  [UNSAT_W-1:0] unsat_reg;
   reg  [   MB_W-1:0] sweep_layers_reg;
+  wire               final_zero_valid;
+  wire               final_zero_found;
+  reg                final_covered_reg;
+  wire               uncovered_zero;
 
   wp_ldpc_popcount u_popcount (
       .clk          (clk),
@@ -606,8 +622,17 @@ module wp_ldpc_dec (
         unsat_reg        <= unsat_reg + {{(UNSAT_W - 9) {1'b0}}, count_value};
         sweep_layers_reg <= sweep_layers_reg + 1'b1;
       end
+      if (uncovered_zero) unsat_reg <= unsat_reg + 1'b1;
     end
   end
+
+  // Look up the coverage of the captured block beside its zero flags
+  always @(posedge clk) begin
+    if (capture_valid_reg) final_covered_reg <= covered_reg[capture_col_reg];
+  end
+
+  // Count a final-pass block with a zero value in a column outside every check row
+  assign uncovered_zero = final_zero_valid && final_zero_found && !final_covered_reg;
 
   // Edge-list error ends the decode at once and reloads the input for the final pass
   reg  list_error_reg;
@@ -663,10 +688,10 @@ module wp_ldpc_dec (
     else state_reg <= state_next;
   end
 
-  assign read_flush     = dp_flush || (decide && stop_now) || list_error;
-  assign write_clear    = dp_flush || start || drain_done || list_error;
-  assign edges_restart  = start || (drain_done && !converged_reg);
-  assign edges_halt     = dp_flush || (decide && stop_now) || sweep_done || list_error;
+  assign read_flush = dp_flush || (decide && stop_now) || list_error;
+  assign write_clear = dp_flush || start || drain_done || list_error;
+  assign edges_restart = start || (drain_done && !converged_reg);
+  assign edges_halt = dp_flush || (decide && stop_now) || sweep_done || list_error;
   assign passes_restart = start || (drain_done && converged_reg) || sweep_done || list_error ||
       reload_done;
   assign layout_restart = passes_restart;
@@ -694,7 +719,9 @@ module wp_ldpc_dec (
       .m_dec_ready   (ddec_ready),
       .m_dec_block   (ddec_block),
       .m_dec_data    (ddec_data),
-      .delivered     (final_delivered)
+      .delivered     (final_delivered),
+      .zero_valid    (final_zero_valid),
+      .zero_found    (final_zero_found)
   );
 
   assign dext_slot  = slot_reg;

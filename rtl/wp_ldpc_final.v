@@ -23,7 +23,9 @@ module wp_ldpc_final #(
     input  wire                       m_dec_ready,
     output wire [      `WP_BLK_W-1:0] m_dec_block,
     output wire [          LANES-1:0] m_dec_data,
-    output wire                       delivered
+    output wire                       delivered,
+    output wire                       zero_valid,
+    output wire                       zero_found
 );
 
   localparam integer APP_W = `WP_APP_W;
@@ -39,6 +41,8 @@ module wp_ldpc_final #(
   localparam integer COUNT_W = 3;
   localparam integer LAST = DEPTH - 1;
   localparam [PTR_W-1:0] LAST_ENTRY = LAST[PTR_W-1:0];
+  localparam integer ZERO_GROUP = 8;
+  localparam integer ZERO_GROUPS = LANES / ZERO_GROUP;
 
   // Lanes that the load inverted
   wire [LANES-1:0] inverted;
@@ -82,6 +86,38 @@ module wp_ldpc_final #(
       hard_word[lane] = lane_app[APP_W-1];
     end
   end
+
+  // Flag zero APP values per group of eight lanes. The macro output already
+  // feeds the subtractors, so the groups are registered here and reduced in
+  // the next cycle.
+  reg     [ZERO_GROUPS-1:0] zero_groups;
+  reg     [ZERO_GROUPS-1:0] zero_groups_reg;
+  reg                       zero_valid_reg;
+  integer                   group;
+  integer                   member;
+
+  always @* begin
+    zero_groups = {ZERO_GROUPS{1'b0}};
+    for (group = 0; group < ZERO_GROUPS; group = group + 1) begin
+      for (member = 0; member < ZERO_GROUP; member = member + 1) begin
+        if (s_app[(group*ZERO_GROUP+member)*APP_W+:APP_W] == {APP_W{1'b0}}) begin
+          zero_groups[group] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) zero_valid_reg <= 1'b0;
+    else zero_valid_reg <= s_valid;
+  end
+
+  always @(posedge clk) begin
+    if (s_valid) zero_groups_reg <= zero_groups;
+  end
+
+  assign zero_valid = zero_valid_reg;
+  assign zero_found = |zero_groups_reg;
 
   // Output queue, sized by the credits the load side holds. The six entries are kept as
   // separate flop rows because a few wide rows do not fill a RAM macro.

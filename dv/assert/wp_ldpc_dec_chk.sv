@@ -74,6 +74,11 @@ module wp_ldpc_dec_chk (
     input logic                     final_valid,
     input logic [    `WP_BLK_W-1:0] final_block,
     input logic [`WP_Z*`WP_APP_W-1:0] final_app,
+    input logic [             31:0] tbl_wr_data,
+    input logic [    `WP_NB_MAX-1:0] covered,
+    input logic                     final_zero_valid,
+    input logic                     count_valid,
+    input logic [              8:0] count_value,
     // Registered control copies of the macros
     input logic [              6:0] app_ren_copies,
     input logic [             48:0] app_raddr_copies,
@@ -153,22 +158,31 @@ module wp_ldpc_dec_chk (
 
   // Edge-list rules, rebuilt from the issued edges and the table bus
   logic [`WP_NB_W-1:0] bound_blocks;
+  logic [`WP_MB_W-1:0] bound_layers;
+  logic [`WP_B_PPER_W-1:0] bound_period;
   logic bound_bank;
   bit [127:0] layer_columns;
   bit list_error;
   int last_written[2] = '{-1, -1};
+  bit [`WP_EDGE_COL_W-1:0] table_column[2][`WP_EDGE_MAX];
+  bit table_end[2][`WP_EDGE_MAX];
 
   always_ff @(posedge clk) begin
     if (dec_start_valid && dec_start_ready) begin
       bound_blocks <= dec_bind[`WP_B_NB_LSB+:`WP_NB_W];
+      bound_layers <= dec_bind[`WP_B_MB_LSB+:`WP_MB_W];
+      bound_period <= dec_bind[`WP_B_PPER_LSB+:`WP_B_PPER_W];
       bound_bank   <= dec_bind[`WP_B_EBANK_BIT];
     end
   end
 
-  // Table contents survive reset, so the record of the last entry written does too
+  // Table contents survive reset, so the record of the entries written does too
   always_ff @(posedge clk) begin
-    if (tbl_wr_valid && tbl_wr_sel == `WP_TSEL_EDGE && tbl_wr_addr < `WP_EDGE_MAX)
+    if (tbl_wr_valid && tbl_wr_sel == `WP_TSEL_EDGE && tbl_wr_addr < `WP_EDGE_MAX) begin
       last_written[tbl_wr_bank] <= int'(tbl_wr_addr);
+      table_column[tbl_wr_bank][tbl_wr_addr] <= tbl_wr_data[`WP_TEDGE_COL_LSB+:`WP_EDGE_COL_W];
+      table_end[tbl_wr_bank][tbl_wr_addr] <= tbl_wr_data[`WP_TEDGE_END_BIT];
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -249,6 +263,87 @@ module wp_ldpc_dec_chk (
   else
     $error("wp_ldpc_dec: converged decode with a zero APP value in %0d final blocks, first at bit %0d",
            final_zeros, final_zero_first);
+
+  // Columns that the first MB layers of a list name, where the list ends at the
+  // entry after the one written last. Every other column lies in no check row.
+  function automatic bit [127:0] named_columns(bit bank, int layers);
+    bit [127:0] columns = '0;
+    int ends = 0;
+    for (int entry = 0; entry <= last_written[bank] && ends < layers; entry++) begin
+      columns[table_column[bank][entry]] = 1'b1;
+      ends += int'(table_end[bank][entry]);
+    end
+    return columns;
+  endfunction
+
+  // Column of a media block, from the codeword layout
+  function automatic int block_column(int block, int blocks, int layers, int period);
+    int systematic = 0;
+    int parity = 0;
+    int since_parity = 0;
+    int column = 0;
+    for (int index = 0; index <= block; index++) begin
+      if (parity < layers &&
+          ((period != 0 && since_parity == period) || systematic == blocks - layers)) begin
+        column = blocks - layers + parity;
+        parity++;
+        since_parity = 0;
+      end else begin
+        column = systematic;
+        systematic++;
+        since_parity++;
+      end
+    end
+    return column;
+  endfunction
+
+  // Record the columns of the issued edges, the unsatisfied rows of the syndrome pass
+  // and the final-pass blocks with a zero value in a column that no issued edge named
+  bit [127:0] issued_columns;
+  int sweep_rows;
+  int uncovered_zeros;
+  int final_column;
+
+  assign final_column = block_column(int'(final_block), int'(bound_blocks), int'(bound_layers),
+                                     int'(bound_period));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || dp_flush || (dec_start_valid && dec_start_ready)) begin
+      issued_columns  <= '0;
+      sweep_rows      <= 0;
+      uncovered_zeros <= 0;
+    end else begin
+      if (issue_iter || issue_sweep) issued_columns[head_col] <= 1'b1;
+      if (state == ST_SWEEP && count_valid) sweep_rows <= sweep_rows + int'(count_value);
+      if (final_valid && zero_lane(final_app) >= 0 && !issued_columns[final_column])
+        uncovered_zeros <= uncovered_zeros + 1;
+    end
+  end
+
+  a_coverage_complete :
+  assert property (final_valid && !list_error |->
+                   issued_columns == named_columns(bound_bank, int'(bound_layers)))
+  else $error("wp_ldpc_dec: final pass with the issued columns not those of the first %0d layers",
+              bound_layers);
+
+  a_coverage_register :
+  assert property (final_valid |-> covered == issued_columns[`WP_NB_MAX-1:0])
+  else $error("wp_ldpc_dec: coverage register differs from the columns of the issued edges");
+
+  a_unsat_count :
+  assert property (dec_done_valid && !list_error |->
+                   int'(dec_done_unsat) == sweep_rows + uncovered_zeros)
+  else $error("wp_ldpc_dec: unsat %0d, expected %0d rows plus %0d uncovered columns with a zero",
+              dec_done_unsat, sweep_rows, uncovered_zeros);
+
+  a_conv_count :
+  assert property (dec_done_valid |-> dec_done_conv == (!list_error && dec_done_unsat == '0))
+  else $error("wp_ldpc_dec: converged %0d with unsat %0d", dec_done_conv, dec_done_unsat);
+
+  // The zero flags of the last block are counted by the done pulse
+  a_zero_counted :
+  assert property (dec_done_valid |-> !final_zero_valid)
+  else $error("wp_ldpc_dec: done pulse with a final-pass zero flag not yet counted");
 
   a_unsat_marker :
   assert property (dec_done_valid && !list_error |-> dec_done_unsat != '1)
@@ -415,6 +510,8 @@ module wp_ldpc_dec_chk (
   cover property (dec_done_valid && list_error);
   c_final_zero :
   cover property (dec_done_valid && final_zeros != 0);
+  c_uncovered_zero :
+  cover property (dec_done_valid && !list_error && uncovered_zeros != 0);
 
 endmodule
 
@@ -491,6 +588,11 @@ bind wp_ldpc_dec wp_ldpc_dec_chk u_wp_ldpc_dec_chk (
     .final_valid    (u_final.s_valid),
     .final_block    (u_final.s_block),
     .final_app      (u_final.s_app),
+    .tbl_wr_data    (tbl_wr_data),
+    .covered        (covered_reg),
+    .final_zero_valid(u_final.zero_valid),
+    .count_valid    (count_valid),
+    .count_value    (count_value),
     .app_ren_copies      (app_ren_copies),
     .app_raddr_copies    (app_raddr_copies),
     .app_wen_copies      (app_wen_copies),
