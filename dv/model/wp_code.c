@@ -288,6 +288,28 @@ int wp_ldpc_unsat_rows(const wp_code_t *code, const unsigned char *hard_cols,
   return unsat;
 }
 
+int wp_ldpc_unsat_columns(const wp_code_t *code, const unsigned char *zero_cols)
+{
+  unsigned char named[WP_NB_MAX];
+  int c, e, r, unsat = 0;
+
+  /* Mark the columns that some edge names */
+  memset(named, 0, sizeof(named));
+  for (e = 0; e < code->n_edges; e++)
+    named[code->col[e]] = 1;
+
+  /* Count the other columns that hold a flagged lane */
+  for (c = 0; c < code->nb; c++) {
+    int flagged = 0;
+    if (named[c])
+      continue;
+    for (r = 0; r < WP_Z; r++)
+      flagged |= zero_cols[c * WP_Z + r] & 1;
+    unsat += flagged;
+  }
+  return unsat;
+}
+
 int wp_ldpc_syndrome(const wp_code_t *code, const unsigned char *bits_media)
 {
   static unsigned char cols[WP_CW_BITS_MAX];

@@ -408,9 +408,10 @@ void wp_float_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud,
     }
   }
 
-  /* Count the rows that the final APP values leave unsatisfied */
+  /* Count the unsatisfied rows, and the columns outside every row that hold a zero */
   res->iters = iter;
-  res->unsat = wp_ldpc_unsat_rows(code, hard_cols, zero_cols);
+  res->unsat = wp_ldpc_unsat_rows(code, hard_cols, zero_cols) +
+               wp_ldpc_unsat_columns(code, zero_cols);
   res->converged = res->unsat == 0;
 }
 

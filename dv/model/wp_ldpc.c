@@ -141,8 +141,9 @@ void wp_ldpc_decode(const wp_code_t *code, int coded_bits, int lbud, int stop_af
     }
   }
 
-  /* Count the rows that the final APP values leave unsatisfied */
+  /* Count the unsatisfied rows, and the columns outside every row that hold a zero */
   res->iters = iter;
-  res->unsat = wp_ldpc_unsat_rows(code, hard_cols, zero_cols);
+  res->unsat = wp_ldpc_unsat_rows(code, hard_cols, zero_cols) +
+               wp_ldpc_unsat_columns(code, zero_cols);
   res->converged = res->unsat == 0;
 }

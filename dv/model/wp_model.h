@@ -105,6 +105,8 @@ int wp_ldpc_syndrome(const wp_code_t *code, const unsigned char *bits_media);
    in zero_cols (a zero APP value); zero_cols NULL flags none */
 int wp_ldpc_unsat_rows(const wp_code_t *code, const unsigned char *hard_cols,
                        const unsigned char *zero_cols);
+/* Number of columns below nb that no edge names and that hold a bit flagged in zero_cols */
+int wp_ldpc_unsat_columns(const wp_code_t *code, const unsigned char *zero_cols);
 /* Detector a priori from an extrinsic LLR: sat6((ext * sdec) >>> 3) */
 int wp_apriori(int ext, int sdec);
 

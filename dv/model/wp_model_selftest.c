@@ -2346,6 +2346,16 @@ static void reference_decode(const wp_code_t *code, int coded, int limit, int pa
     }
     begin = end + 1;
   }
+
+  /* Count a column that no row reads once if any of its values is zero */
+  for (i = 0; i < code->nb; i++) {
+    int read = 0, erased = 0;
+    for (e = 0; e < code->n_edges && !read; e++)
+      read = code->col[e] == i;
+    for (r = 0; r < WP_Z && !read; r++)
+      erased |= app[i * WP_Z + r] == 0;
+    *unsat += erased;
+  }
 }
 
 /* Compare the decoder with the layer-wide reference on noisy input */
