@@ -2757,6 +2757,247 @@ static void test_decoder_erasure(const char *name, int d, int pper)
         run.real_exact ? "equal" : "differ");
 }
 
+/* A column that no edge names lies in no check row, so its values stay the input LLRs. Each such
+   column whose final values include a zero adds one unsatisfied check, and the stop rule looks
+   at the rows alone. */
+#define UNCOVERED_LBUD 8
+
+/* Decode with the model, the layer-wide reference and the floating-point decoder, and compare
+   each with the expected iterations, count and decisions */
+static void uncovered_decode(const char *what, const wp_code_t *code, int coded,
+                             const signed char *llr, const unsigned char *expect_hard,
+                             int expect_iters, int expect_unsat)
+{
+  static unsigned char hard[WP_CW_BITS_MAX], hard_ref[WP_CW_BITS_MAX];
+  static unsigned char hard_real[WP_CW_BITS_MAX];
+  static signed char ext[WP_CW_BITS_MAX], ext_ref[WP_CW_BITS_MAX];
+  static double llr_real[WP_CW_BITS_MAX], ext_real[WP_CW_BITS_MAX];
+  wp_ldpc_result_t res, real;
+  char name[128];
+  int n = code->nb * WP_Z, iters, unsat, same, exact, i;
+
+  /* Decode bit-true and with the reference */
+  wp_ldpc_decode(code, coded, UNCOVERED_LBUD, -1, llr, ext, hard, &res);
+  reference_decode(code, coded, UNCOVERED_LBUD, 1, llr, ext_ref, hard_ref, &iters, &unsat);
+  same = res.iters == iters && res.unsat == unsat && memcmp(ext, ext_ref, (size_t)n) == 0 &&
+         memcmp(hard, hard_ref, (size_t)n) == 0;
+  exact = memcmp(hard, expect_hard, (size_t)n) == 0;
+
+  /* Decode the same input in floating point */
+  for (i = 0; i < n; i++)
+    llr_real[i] = llr[i];
+  wp_float_ldpc_decode(code, coded, UNCOVERED_LBUD, llr_real, ext_real, hard_real, &real);
+  printf("model_selftest: %s: %d iterations, %d unsatisfied, reference %d, floating point %d, "
+         "expected %d\n",
+         what, res.iters, res.unsat, unsat, real.unsat, expect_unsat);
+
+  check(res.converged == (expect_unsat == 0) && res.iters == expect_iters &&
+            res.unsat == expect_unsat && exact && same,
+        what, "converged %d after %d iterations, %d unsatisfied (expected %d after %d), "
+        "decisions %s, reference %s",
+        res.converged, res.iters, res.unsat, expect_unsat, expect_iters,
+        exact ? "as expected" : "differ", same ? "agrees" : "differs");
+  snprintf(name, sizeof(name), "%s_float", what);
+  exact = memcmp(hard_real, expect_hard, (size_t)n) == 0;
+  check(real.converged == (expect_unsat == 0) && real.iters == expect_iters &&
+            real.unsat == expect_unsat && exact,
+        name, "converged %d after %d iterations, %d unsatisfied (expected %d after %d), "
+        "decisions %s",
+        real.converged, real.iters, real.unsat, expect_unsat, expect_iters,
+        exact ? "as expected" : "differ");
+}
+
+/* Remove every edge of systematic column 0 from a code and erase parts of that column */
+static void test_uncovered_column(const char *name, int d, int pper)
+{
+  static wp_code_t full, code;
+  static unsigned char u[WP_D_4K], m[WP_CW_BITS_MAX], c[WP_CW_BITS_MAX];
+  static unsigned char expect[WP_CW_BITS_MAX];
+  static signed char llr[WP_CW_BITS_MAX];
+  const int seed = 0x6b6b;
+  char what[128];
+  int n, coded, e, layer_edges = 0, fewest = WP_LAYER_EDGE_MAX, named = 0, ones = 0;
+  int one_lane = -1, i, r;
+
+  printf("model_selftest: column 0 outside every check row, %s PPER %d\n", name, pper);
+  if (load_case_code(&full, name) != 0) {
+    snprintf(what, sizeof(what), "uncovered_%s_load", name);
+    check(0, what, "cannot load %s", name);
+    return;
+  }
+
+  /* Drop the edges of column 0 and keep every layer end */
+  code = full;
+  code.n_edges = 0;
+  for (e = 0; e < full.n_edges; e++) {
+    if (full.col[e] != 0) {
+      code.col[code.n_edges] = full.col[e];
+      code.shift[code.n_edges] = full.shift[e];
+      code.layer_end[code.n_edges] = 0;
+      code.n_edges++;
+      layer_edges++;
+    }
+    if (full.layer_end[e]) {
+      if (layer_edges > 0)
+        code.layer_end[code.n_edges - 1] = 1;
+      if (layer_edges < fewest)
+        fewest = layer_edges;
+      layer_edges = 0;
+    }
+  }
+  code.pper = pper;
+  n = code.nb * WP_Z;
+
+  /* Write random data and check it against the stripped code */
+  rng_state = 0x0c0c0000u + (unsigned int)d;
+  for (i = 0; i < d; i++)
+    u[i] = (unsigned char)(next_random() & 1);
+  coded = wp_write_codeword(&code, NULL, 1, seed, u, d, m);
+  memcpy(c, m, (size_t)n);
+  wp_parity_pattern_apply(&code, c);
+  snprintf(what, sizeof(what), "uncovered_%s_code", name);
+  for (e = 0; e < code.n_edges; e++)
+    named += code.col[e] == 0;
+  check(code.n_edges < full.n_edges && named == 0 && fewest >= 2 && wp_code_check(&code) == 0 &&
+            wp_ldpc_syndrome(&code, c) == 0,
+        what, "%d of %d edges kept, %d name column 0, fewest %d in a layer, code check %d, "
+        "syndrome %d",
+        code.n_edges, full.n_edges, named, fewest, wp_code_check(&code),
+        wp_ldpc_syndrome(&code, c));
+
+  /* Decode the clean sector */
+  for (i = 0; i < n; i++)
+    llr[i] = (signed char)(m[i] ? -WP_LLR_MAX : WP_LLR_MAX);
+  snprintf(what, sizeof(what), "uncovered_%s_clean", name);
+  uncovered_decode(what, &code, coded, llr, c, 1, 0);
+
+  /* Erase every third lane of column 0. The rows converge in one iteration, and the erased
+     ones decide 0. */
+  memcpy(expect, c, (size_t)n);
+  for (r = 0; r < WP_Z; r += 3) {
+    int bit = erase_media_bit(&code, 0, r);
+    llr[bit] = 0;
+    ones += c[bit];
+    expect[bit] = 0;
+  }
+  snprintf(what, sizeof(what), "uncovered_%s_partial", name);
+  if (ones == 0)
+    check(0, what, "no erased lane of column 0 holds a one");
+  else
+    uncovered_decode(what, &code, coded, llr, expect, 1, 1);
+
+  /* Erase one lane holding a one */
+  memcpy(expect, c, (size_t)n);
+  for (i = 0; i < n; i++)
+    llr[i] = (signed char)(m[i] ? -WP_LLR_MAX : WP_LLR_MAX);
+  for (r = 0; r < WP_Z && one_lane < 0; r++)
+    if (c[erase_media_bit(&code, 0, r)])
+      one_lane = erase_media_bit(&code, 0, r);
+  snprintf(what, sizeof(what), "uncovered_%s_one", name);
+  if (one_lane < 0) {
+    check(0, what, "column 0 holds no one");
+  } else {
+    llr[one_lane] = 0;
+    expect[one_lane] = 0;
+    uncovered_decode(what, &code, coded, llr, expect, 1, 1);
+  }
+
+  /* Erase the whole codeword. Every row stays unsatisfied, and column 0 adds one. */
+  memset(llr, 0, sizeof(llr));
+  memset(expect, 0, sizeof(expect));
+  snprintf(what, sizeof(what), "uncovered_%s_whole", name);
+  uncovered_decode(what, &code, coded, llr, expect, UNCOVERED_LBUD, code.mb * WP_Z + 1);
+}
+
+/* Read the 14-column code in a zone of 16 columns, so that columns 14 and 15 lie in no check
+   row. The struct is built directly, because wp_code_check wants the parity part in the last
+   three of the 16 columns. */
+static void test_uncovered_zone(void)
+{
+  static wp_code_t narrow, wide;
+  static unsigned char cols[WP_CW_BITS_MAX], c[WP_CW_BITS_MAX], m[WP_CW_BITS_MAX];
+  static unsigned char expect[WP_CW_BITS_MAX];
+  static signed char llr[WP_CW_BITS_MAX];
+  int media_col[WP_NB_MAX], media_kind[WP_NB_MAX];
+  int n, coded, narrow_syndrome, wide_syndrome, bit, one_lane = -1, zero_lane = -1, i, b, r;
+
+  printf("model_selftest: code_512_nb14 in a zone of 16 columns, PPER 3\n");
+  if (load_case_code(&narrow, "code_512_nb14") != 0) {
+    check(0, "uncovered_zone_load", "cannot load code_512_nb14");
+    return;
+  }
+
+  /* Encode random systematic bits in column order, which is media order at PPER 0 */
+  rng_state = 0x2c0c0016u;
+  narrow.pper = 0;
+  memset(cols, 0, sizeof(cols));
+  for (i = 0; i < (narrow.nb - narrow.mb) * WP_Z; i++)
+    cols[i] = (unsigned char)(next_random() & 1);
+  wp_ldpc_encode(&narrow, cols);
+  narrow_syndrome = wp_ldpc_syndrome(&narrow, cols);
+
+  /* Widen to 16 columns with random bits in the two that no edge names */
+  wide = narrow;
+  wide.nb = 16;
+  wide.pper = 3;
+  n = wide.nb * WP_Z;
+  coded = (wide.nb - wide.mb) * WP_Z;
+  for (i = narrow.nb * WP_Z; i < n; i++)
+    cols[i] = (unsigned char)(next_random() & 1);
+
+  /* Place the columns in the wide media order and add the wide parity pattern */
+  wp_layout(wide.nb, wide.mb, wide.pper, media_col, media_kind);
+  for (b = 0; b < wide.nb; b++)
+    memcpy(c + b * WP_Z, cols + media_col[b] * WP_Z, WP_Z);
+  memcpy(m, c, (size_t)n);
+  wp_parity_pattern_apply(&wide, m);
+  wide_syndrome = wp_ldpc_syndrome(&wide, c);
+  printf("model_selftest: the 16-column struct %s wp_code_check\n",
+         wp_code_check(&wide) == 0 ? "passes" : "fails");
+  check(narrow_syndrome == 0 && wide_syndrome == 0, "uncovered_zone_code",
+        "syndrome %d in 14 columns and %d in 16", narrow_syndrome, wide_syndrome);
+
+  /* Decode the clean sector */
+  for (i = 0; i < n; i++)
+    llr[i] = (signed char)(m[i] ? -WP_LLR_MAX : WP_LLR_MAX);
+  uncovered_decode("uncovered_zone_clean", &wide, coded, llr, c, 1, 0);
+
+  /* Erase one lane of column 14 that holds a one */
+  memcpy(expect, c, (size_t)n);
+  for (r = 0; r < WP_Z && one_lane < 0; r++)
+    if (c[erase_media_bit(&wide, 14, r)])
+      one_lane = erase_media_bit(&wide, 14, r);
+  if (one_lane < 0) {
+    check(0, "uncovered_zone_one", "column 14 holds no one");
+    return;
+  }
+  llr[one_lane] = 0;
+  expect[one_lane] = 0;
+  uncovered_decode("uncovered_zone_one", &wide, coded, llr, expect, 1, 1);
+
+  /* Erase the first 40 lanes of column 15 as well, which adds one more */
+  for (r = 0; r < 40; r++) {
+    bit = erase_media_bit(&wide, 15, r);
+    llr[bit] = 0;
+    expect[bit] = 0;
+  }
+  uncovered_decode("uncovered_zone_two", &wide, coded, llr, expect, 1, 2);
+
+  /* Restore column 14 and erase a zero of column 3, which its rows give back in one
+     iteration, so that column 15 alone is counted */
+  llr[one_lane] = (signed char)(m[one_lane] ? -WP_LLR_MAX : WP_LLR_MAX);
+  expect[one_lane] = c[one_lane];
+  for (r = 0; r < WP_Z && zero_lane < 0; r++)
+    if (!c[erase_media_bit(&wide, 3, r)])
+      zero_lane = erase_media_bit(&wide, 3, r);
+  if (zero_lane < 0) {
+    check(0, "uncovered_zone_covered_zero", "column 3 holds no zero");
+    return;
+  }
+  llr[zero_lane] = 0;
+  uncovered_decode("uncovered_zone_covered_zero", &wide, coded, llr, expect, 1, 1);
+}
+
 /* A thermal asperity that erases a 512-byte sector's codeword from its eighth bit on, with a
    decay time constant of the codeword and postamble length over ln 5, read through the front
    end and replayed for every TA_EXT of a sweep. The sector must end not converged. */
@@ -3102,6 +3343,9 @@ int main(int argc, char **argv)
   test_decoder_erasure("code_4k", WP_D_4K, 11);
   test_asperity_chain("lorentz_2200_512", WP_CH_LORENTZ);
   test_asperity_chain("tanh_2200_512", WP_CH_TANH);
+  test_uncovered_column("code_512_nb14", WP_D_512, 4);
+  test_uncovered_column("code_512", WP_D_512, 3);
+  test_uncovered_zone();
 
   printf("model_selftest: %d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
