@@ -25,10 +25,11 @@ Parts of the model
      - Main entries
    * - ``wp_code.c``
      - Code files, codeword layout (PPER), parity pattern, LDPC encoder from
-       the dual-diagonal parity part, syndrome and unsatisfied rows
+       the dual-diagonal parity part, syndrome, unsatisfied rows and the
+       columns outside every row that hold a zero
      - ``wp_code_load``, ``wp_layout``, ``wp_parity_pattern_apply``,
        ``wp_ldpc_encode``, ``wp_ldpc_syndrome``, ``wp_ldpc_unsat_rows``,
-       ``wp_dpi_code_open``
+       ``wp_ldpc_unsat_columns``, ``wp_dpi_code_open``
    * - ``wp_ldpc.c``
      - Layered normalized min-sum decoder with the exact arithmetic of the
        interface specification, parity pattern on its input and extrinsic
@@ -109,8 +110,11 @@ specification. In the stop rule a zero ``q`` counts as a 0 in the parity of
 the rows that read it, and only a zero APP value written back keeps the
 iteration from converging, because the write-back of a zero ``q`` gives that
 bit its value. UNSAT counts a row that holds a zero final APP value as
-unsatisfied whatever its parity. The floating-point decoder applies both rules
-to values that are exactly zero, which is what an erased LLR loads. Because
+unsatisfied whatever its parity. A column that no edge of the code names is
+read by no row and keeps its input LLRs, so UNSAT adds one for every such
+column whose final values include a zero. The stop rule does not look at
+these columns. The floating-point decoder applies all three rules to values
+that are exactly zero, which is what an erased LLR loads. Because
 the hard decisions do not show zero values, a decode can report more
 unsatisfied rows than ``wp_ldpc_syndrome`` finds in its decisions, but never
 fewer. ``wp_ldpc_syndrome`` counts the odd-parity rows only, which is the
@@ -122,6 +126,13 @@ straight from the code file. A decode with ``stop_after = L`` runs at most
 ``L`` local iterations, which is how you replay a decode that the scheduler
 cut. ``stop_after = 0`` gives the final pass of a decode cut before its first
 iteration.
+
+The decoders take NB and MB from the code record and decode with every edge
+it holds. To model a zone whose NB is larger, or whose MB is smaller, than the
+loaded code uses, you give them a record with the zone's NB and MB and the
+first MB layers of the list. ``wp_code_check`` rejects such a record when its
+parity part is no longer in the last MB columns, but the decoders do not need
+it to pass.
 
 The detector calls take their settings as an int array indexed by the
 ``WP_DC_*`` constants. You can fill it from a binding record and a
@@ -500,6 +511,49 @@ zero ``q``, it fails the 4 checks of the erased zero head.
        and would have left good under a rule on parity alone. The tanh
        sectors would not, because bit 9 is detected as a one before the
        erasure begins.
+
+The count of columns outside every check row added 27 checks, and
+``make model-selftest`` passes all 332 (332 passed, 0 failed). Each case is
+decoded by the decoder, the layer-wide reference and the floating-point
+decoder with a budget of 8 iterations. The expected count and decisions come
+from the rule, and the reference must also match the decoder's extrinsic
+output. The zone of 16 columns breaks the parity-part convention of
+``wp_code_check``, so the test builds that code record directly. Built with
+decoders and a reference that count rows alone, the self-test fails the 18
+checks of the erased cases. Built with all three counting every uncovered
+column whether or not it holds a zero, it fails 10 checks, among them every
+clean sector.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 10 45
+
+   * - Check
+     - Checks
+     - Result
+   * - ``code_512_nb14`` (PPER 4) and the 512-byte code (PPER 3) with every
+       edge of column 0 removed. The code check accepts both, and every
+       layer keeps at least 10 edges.
+     - 2
+     - written sectors have zero syndrome
+   * - Clean sectors of both stripped codes, and of ``code_512_nb14`` read
+       in a zone of 16 columns at PPER 3 (columns 14 and 15 in no row)
+     - 7
+     - converged in 1 iteration with the written data. In the zone of 16
+       columns the codeword also has zero syndrome in media order.
+   * - Every third lane of column 0, or one lane holding a one, erased in the
+       stripped codes
+     - 8
+     - UNSAT 1 and not converged after 1 iteration, the erased bits decided
+       0 and every other bit as written
+   * - Stripped codes wholly erased
+     - 4
+     - UNSAT 1,153 and 1,537, every row plus column 0, after 8 iterations
+   * - Zone of 16 columns with one lane of column 14 erased, then also 40
+       lanes of column 15, then column 15 alone with a zero of column 3
+     - 6
+     - UNSAT 1, 2 and 1 after 1 iteration, the erased bits of columns 14
+       and 15 decided 0. The erased bit of column 3 is restored by its rows.
 
 Path memory
 ~~~~~~~~~~~
