@@ -45,7 +45,8 @@ to the APP memory while the next layer is being read.
        pattern table that ``rtl/gen/gen_parity_pattern.py`` generates. The
        encoder uses the same mask.
    * - ``wp_ldpc_final``
-     - Extrinsic and hard decision of a block and the six-entry output queue.
+     - Extrinsic and hard decision of a block, zero flags of its APP word and
+       the six-entry output queue.
    * - ``wp_ldpc_popcount``
      - Count of unsatisfied rows of a layer.
 
@@ -73,7 +74,8 @@ LBUD, and clears its check messages. It then runs the following phases.
    reads the APP word of each block's column as its response arrives. It
    writes ``sat6(APP - LLR)`` (+31 on pad bits) on ``dext_*``, with the LLR
    and the result both negated in the lanes that the load negated, and the
-   signs of the APP values on ``ddec_*``, block by block in media order.
+   signs of the APP values on ``ddec_*``, block by block in media order. It
+   also tests each APP word for zero values (see `Unsatisfied count`_).
 
 An entry of the edge list that the bound code cannot use ends the decode
 early, as described in `Edge-list errors`_.
@@ -269,6 +271,55 @@ has been seen since the start. ``dec_stop`` raised while the reads of the next
 iteration have already begun still ends the decode after the iteration being
 written back, because those reads are dropped.
 
+The rule looks at the check rows alone. A column that no edge of the first MB
+layers names is neither read nor written by the layers and keeps its input
+LLRs, so more iterations cannot change it. A decode that stops on the rule
+still reports a nonzero count when such a column holds a zero value.
+
+Unsatisfied count
+-----------------
+
+The count on ``dec_done_unsat`` is the number of unsatisfied rows that the
+syndrome pass finds plus one for every block of the final pass whose APP word
+holds a zero value in a column outside all check rows. A decode that stops on
+the rule has no syndrome pass, and its count comes from the final pass alone.
+``dec_done_conv`` is high when the count is zero.
+
+The decoder knows the columns outside the check rows from a coverage register
+of one bit per column. The start clears the register, and every edge issued in
+the iteration or syndrome phase sets the bit of its column. Before the final
+pass, every decode without an edge-list error has issued each edge of the
+first MB layers, in its first local iteration or in the syndrome pass. This
+holds for a zero LBUD, which runs the syndrome pass, and for a decode that
+stops in its first iteration, on the rule or on ``dec_stop`` seen during the
+load, because the decision follows the last edge of that iteration. Issued
+edges come only from the first MB layers, so the register then holds exactly
+their columns.
+
+The zero test is split over two cycles behind the APP read, to keep it off the
+path from the APP macro through the final-pass subtractors.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Work
+   * - 0
+     - Load response of the block, APP read of its column.
+   * - 1
+     - The block enters the output queue. Register one zero flag per group of
+       eight lanes and the coverage bit of the column.
+   * - 2
+     - Add one to the count if a flag is set and the column is not covered.
+       The entry leaves the queue in this cycle at the earliest.
+   * - 3
+     - Earliest done pulse, which follows the pop of the last entry.
+
+The count of the last block is therefore in place by the done pulse whatever
+the output ports do. Pad lanes load +255 and are never zero in a column that
+the layers do not write.
+
 Memories
 --------
 
@@ -298,8 +349,8 @@ Memories
      - Both banks, bank in the top address bit.
 
 Every memory sits behind ``wp_ram_1r1w``. In no cycle are one address of a
-memory both read and written. The final-pass queue (6 x 2,695 bits) is held in
-flops.
+memory both read and written. The final-pass queue (6 x 2,695 bits) and the
+coverage register (96 bits) are held in flops.
 
 Edge lists
 ----------
@@ -341,9 +392,9 @@ queue in the iteration or syndrome phase, the decoder ends the decode at once.
 It drops the reads in the layer pipeline and the write half, reloads the
 slot's LLRs into the APP memory and runs the final pass on them. The outputs
 on ``dext_*`` and ``ddec_*`` are those of a decode with an LBUD of zero, and
-``dec_done`` reports not converged, zero local iterations and 4,095
-unsatisfied rows. No decode can reach that count, which is at most
-8 x 384 = 3,072. The error entry lies ahead of the last edge of the first
+``dec_done`` reports not converged, zero local iterations and a count of
+4,095. No decode can reach that count, which is at most
+8 x 384 + 96 = 3,168. The error entry lies ahead of the last edge of the first
 iteration, so the decode always ends in its first local iteration. The list
 does not change while a zone uses its bank, so every decode of the sector
 ends in the same way.
