@@ -408,9 +408,10 @@ Verification
 
 The unit bench ``tb_ldpc`` drives the decoder with random ready on all buffer
 ports and random load latency, compares every extrinsic LLR, every hard
-decision, the iteration count, the unsatisfied-row count and the converged
-flag with the reference model, and checks that every block is written once
-on each port. It covers noiseless sectors, noisy sectors that converge and
+decision, the iteration count, the count of unsatisfied checks and the
+converged flag with the reference model, checks that the flag is set exactly
+when the count is zero, and checks that every block is written once on each
+port. It covers noiseless sectors, noisy sectors that converge and
 that do not, sectors erased to LLR 0 wholly or all but their first bits, which
 must end not converged, noisy sectors with an erased burst that the decode
 recovers, two noisy sectors that converge only after a late write-back has
@@ -420,6 +421,13 @@ cycle after them, other parity periods and pad lengths, a slow buffer, an
 edge-list load into the other bank during a decode, both badly ordered codes,
 and a code at the edge limits (eight layers of 64 edges, 512 edges) that the
 bench builds itself.
+
+Two tests bind columns that lie in no check row. ``uncovered_column`` removes
+every edge of one systematic column from the 512-byte and the 4 KiB code, and
+``uncovered_nb`` binds the 14-column list with NB 15 and NB 16. Their sectors
+hold zero LLRs in such a column or in none, noiseless and noisy, with a zero
+budget and beside erasures in covered columns, and a zero left in such a
+column must end the decode not converged with the column counted.
 
 Three tests load lists that break the rules of `Edge-list errors`_ and
 compare the outputs with the model's decode with an LBUD of zero.

@@ -7,6 +7,19 @@ module tb_ldpc;
   import "DPI-C" function void tb_seed(input int seed);
   import "DPI-C" function int tb_code_load(input string path);
   import "DPI-C" function int tb_code_dense(input int seed);
+  import "DPI-C" function int tb_code_drop_column(
+    input int h,
+    input int column
+  );
+  import "DPI-C" function int tb_code_widen(
+    input int h,
+    input int nb
+  );
+  import "DPI-C" function int tb_column_bit(
+    input int h,
+    input int pper,
+    input int column
+  );
   import "DPI-C" function int tb_code_info(
     input int h,
     input int what
@@ -390,6 +403,8 @@ module tb_ldpc;
     check(r.conv == m_conv, $sformatf("converged %0d, model %0d", r.conv, m_conv));
     check(r.iters == m_iters, $sformatf("iterations %0d, model %0d", r.iters, m_iters));
     check(r.unsat == m_unsat, $sformatf("unsatisfied %0d, model %0d", r.unsat, m_unsat));
+    check(r.conv == (r.unsat == 0), $sformatf(
+          "converged %0d exactly when the unsatisfied count %0d is zero", r.conv, r.unsat));
     missing = 0;
     for (int b = 0; b < nb; b++) missing += (ext_seen[b] != 1) + (dec_seen[b] != 1);
     check(missing == 0, $sformatf("every block written once on each port (%0d misses)", missing));
@@ -406,8 +421,8 @@ module tb_ldpc;
              name, phase_cycles[1], phase_cycles[2], phase_cycles[3], phase_cycles[4],
              phase_cycles[5]);
     $display(
-        "tb_ldpc:   %s: conv %0d iters %0d unsat %0d, %0d cycles, last iteration %0d cycles, %0d stalls (%.1f per layer)",
-        name, r.conv, r.iters, r.unsat, r.cycles, r.iter_cycles, r.stalls, per_layer);
+        "tb_ldpc:   %s: conv %0d iters %0d unsat %0d (model %0d), %0d cycles, last iteration %0d cycles, %0d stalls (%.1f per layer)",
+        name, r.conv, r.iters, r.unsat, m_unsat, r.cycles, r.iter_cycles, r.stalls, per_layer);
   endtask
 
   task automatic run_decode(input string name, input decode_t d, input int kind, input real sigma,
@@ -902,6 +917,129 @@ module tb_ldpc;
     run_decode("4k decode after layer errors", d, KIND_CODEWORD, 0.40, 6.0, 1, r);
   endtask
 
+  // A sector with erased bursts, each given by its first media bit and its length
+  task automatic run_bursts(input string name, input decode_t d, input int kind, input real sigma,
+                            input real scale, input int first[$], input int count[$],
+                            input int want_conv, output result_t r);
+    longint started;
+    int erased = 0;
+    check(tb_case(d.h, d.pper, d.coded, kind, sigma, scale) == 0, $sformatf(
+          "%s: the sector is built", name));
+    foreach (first[i]) erased += tb_erase(d.h, first[i], count[i]);
+    started = cycle;
+    start_decode(d);
+    wait_done(d, started, r);
+    check_decode(name, d, r, want_conv);
+    $display("tb_ldpc:   %s: %0d bits erased in %0d bursts, %0d bit errors after the decode", name,
+             erased, first.size(), tb_model_errors(d.h));
+  endtask
+
+  // Lists that name no edge in one systematic column, bound with the code's own NB and MB
+  task automatic test_uncovered_column();
+    result_t r;
+    decode_t d;
+    int h, column, covered, parity;
+    int none[$];
+
+    // Noiseless 512-byte sectors, column 5 partly erased or intact
+    load_code("code_512_no5", 1'b1);
+    h       = code_h["code_512_no5"];
+    column  = tb_column_bit(h, 3, 5);
+    covered = tb_column_bit(h, 3, 6);
+    parity  = tb_column_bit(h, 3, 13);
+    d       = make_decode("code_512_no5", 1'b1, 3, D_512, 8);
+    run_bursts("512 without column 5, 100 of its bits erased", d, KIND_CODEWORD, 0.0, 10.0,
+               '{column + 50}, '{100}, 0, r);
+    check(r.iters == 1, "the stop rule ends the noiseless decode after one iteration");
+    d = make_decode("code_512_no5", 1'b1, 3, D_512, 8);
+    run_bursts("512 without column 5, noiseless", d, KIND_CODEWORD, 0.0, 10.0, none, none, 1, r);
+    check(r.iters == 1, "noiseless input stops after one iteration");
+    check(tb_model_errors(h) == 0, "the noiseless sector decodes to the written codeword");
+
+    // Noisy, with bursts in the uncovered column, a covered column and across a parity block
+    d = make_decode("code_512_no5", 1'b1, 3, D_512, 8);
+    run_bursts("512 without column 5, noisy with three bursts", d, KIND_CODEWORD, 0.40, 6.0,
+               '{column + 200, covered + 10, parity - 40}, '{60, 150, 80}, 0, r);
+
+    // Zero budget, so that the syndrome pass and the final pass give the count
+    d = make_decode("code_512_no5", 1'b1, 3, D_512, 0);
+    run_bursts("512 without column 5, zero budget, column erased", d, KIND_CODEWORD, 0.0, 10.0,
+               '{column}, '{`WP_Z}, 0, r);
+    check(r.iters == 0, "a zero budget runs no iteration");
+    d = make_decode("code_512_no5", 1'b1, 3, D_512, 0);
+    run_bursts("512 without column 5, zero budget, noisy, column partly erased", d, KIND_CODEWORD,
+               0.40, 6.0, '{column + 300}, '{20}, 0, r);
+
+    // Erasures in a covered column alone
+    d = make_decode("code_512_no5", 1'b1, 3, D_512, 8);
+    run_bursts("512 without column 5, covered column 6 erased", d, KIND_CODEWORD, 0.0, 10.0,
+               '{covered}, '{`WP_Z}, 1, r);
+    check(tb_model_errors(h) == 0, "the erased covered column decodes to the written codeword");
+    d = make_decode("code_512_no5", 1'b1, 3, D_512, 0);
+    run_bursts("512 without column 5, zero budget, covered column 6 erased", d, KIND_CODEWORD, 0.0,
+               10.0, '{covered}, '{`WP_Z}, 0, r);
+
+    // A 4 KiB list without column 40
+    load_code("code_4k_no40", 1'b0);
+    h = code_h["code_4k_no40"];
+    column = tb_column_bit(h, 11, 40);
+    d = make_decode("code_4k_no40", 1'b0, 11, D_4K, 8);
+    run_bursts("4k without column 40, noisy, 30 of its bits erased", d, KIND_CODEWORD, 0.40, 6.0,
+               '{column + 7, 12000}, '{30, 300}, 0, r);
+    d = make_decode("code_4k_no40", 1'b0, 11, D_4K, 8);
+    run_bursts("4k without column 40, noiseless", d, KIND_CODEWORD, 0.0, 10.0, none, none, 1, r);
+    check(tb_model_errors(h) == 0, "the noiseless sector decodes to the written codeword");
+
+    load_code("code_4k", 1'b0);
+    load_code("code_512", 1'b1);
+  endtask
+
+  // The 14-column list bound with NB 15 and 16, whose extra columns lie in no check row
+  task automatic test_uncovered_nb();
+    result_t r;
+    decode_t d;
+    int h, extra, other;
+    int none[$];
+
+    // NB 15, extra column 14 between systematic blocks
+    load_code("code_nb14_at15", 1'b1);
+    h     = code_h["code_nb14_at15"];
+    extra = tb_column_bit(h, 3, 14);
+    d     = make_decode("code_nb14_at15", 1'b1, 3, 12 * `WP_Z, 8);
+    run_bursts("14 columns at NB 15, noiseless", d, KIND_CODEWORD, 0.0, 10.0, none, none, 1, r);
+    check(tb_model_errors(h) == 0, "the noiseless sector decodes to the written codeword");
+    d = make_decode("code_nb14_at15", 1'b1, 3, 12 * `WP_Z, 8);
+    run_bursts("14 columns at NB 15, one zero LLR in column 14", d, KIND_CODEWORD, 0.0, 10.0,
+               '{extra + 200}, '{1}, 0, r);
+    check(r.iters == 1, "the stop rule ends the noiseless decode after one iteration");
+
+    // NB 16, extra columns 14 and 15 last
+    load_code("code_nb14_at16", 1'b1);
+    h     = code_h["code_nb14_at16"];
+    extra = tb_column_bit(h, 0, 14);
+    other = tb_column_bit(h, 0, 15);
+    d     = make_decode("code_nb14_at16", 1'b1, 0, 13 * `WP_Z, 8);
+    run_bursts("14 columns at NB 16, noiseless", d, KIND_CODEWORD, 0.0, 10.0, none, none, 1, r);
+    check(tb_model_errors(h) == 0, "the noiseless sector decodes to the written codeword");
+    d = make_decode("code_nb14_at16", 1'b1, 0, 13 * `WP_Z, 8);
+    run_bursts("14 columns at NB 16, noisy, bursts in both extra columns and column 3", d,
+               KIND_CODEWORD, 0.30, 6.0, '{extra + 5, other + 300, 3 * `WP_Z + 100}, '{20, 40, 120},
+               0, r);
+    d = make_decode("code_nb14_at16", 1'b1, 0, 13 * `WP_Z, 0);
+    run_bursts("14 columns at NB 16, zero budget, column 15 partly erased", d, KIND_CODEWORD, 0.0,
+               10.0, '{other + 100}, '{50}, 0, r);
+
+    // Zero codewords whose pad covers list columns 11 and 12
+    d = make_decode("code_nb14_at16", 1'b1, 2, D_512, 8);
+    run_bursts("14 columns at NB 16, pad over list columns, zero codeword", d, KIND_ZERO, 0.0, 12.0,
+               none, none, 1, r);
+    d = make_decode("code_nb14_at16", 1'b1, 2, D_512, 8);
+    run_bursts("14 columns at NB 16, pad over list columns, column 14 erased", d, KIND_ZERO, 0.0,
+               12.0, '{tb_column_bit(h, 2, 14)}, '{`WP_Z}, 0, r);
+
+    load_code("code_512", 1'b1);
+  endtask
+
   // Main sequence
   string  selection;
   int     case_seed;
@@ -918,17 +1056,7 @@ module tb_ldpc;
     $display("tb_ldpc: %s", title);
   endtask
 
-  initial begin
-    if (!$value$plusargs("seed=%d", case_seed)) case_seed = 1;
-    tb_seed(case_seed);
-    $display("tb_ldpc: case seed %0d", case_seed);
-    if (!$value$plusargs("test=%s", selection)) selection = "all";
-    code_h["code_4k"]      = tb_code_load("tests/cases/code_4k.code");
-    code_h["code_512"]     = tb_code_load("tests/cases/code_512.code");
-    code_h["code_4k_bad"]  = tb_code_load("tests/cases/code_4k_bad.code");
-    code_h["code_512_bad"] = tb_code_load("tests/cases/code_512_bad.code");
-    code_h["code_mtr"]     = tb_code_load("tests/cases/code_mtr.code");
-    code_h["code_dense"]   = tb_code_dense(7);
+  task automatic check_codes();
     foreach (code_h[name]) begin
       if (code_h[name] < 0) begin
         $display("tb_ldpc: cannot load %s", name);
@@ -936,6 +1064,28 @@ module tb_ldpc;
         $fatal(1, "tb_ldpc: missing test code");
       end
     end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", case_seed)) case_seed = 1;
+    tb_seed(case_seed);
+    $display("tb_ldpc: case seed %0d", case_seed);
+    if (!$value$plusargs("test=%s", selection)) selection = "all";
+    code_h["code_4k"]       = tb_code_load("tests/cases/code_4k.code");
+    code_h["code_512"]      = tb_code_load("tests/cases/code_512.code");
+    code_h["code_4k_bad"]   = tb_code_load("tests/cases/code_4k_bad.code");
+    code_h["code_512_bad"]  = tb_code_load("tests/cases/code_512_bad.code");
+    code_h["code_mtr"]      = tb_code_load("tests/cases/code_mtr.code");
+    code_h["code_dense"]    = tb_code_dense(7);
+    code_h["code_512_nb14"] = tb_code_load("tests/cases/code_512_nb14.code");
+    check_codes();
+
+    // Derive the codes with columns outside every check row
+    code_h["code_512_no5"]   = tb_code_drop_column(code_h["code_512"], 5);
+    code_h["code_4k_no40"]   = tb_code_drop_column(code_h["code_4k"], 40);
+    code_h["code_nb14_at15"] = tb_code_widen(code_h["code_512_nb14"], 15);
+    code_h["code_nb14_at16"] = tb_code_widen(code_h["code_512_nb14"], 16);
+    check_codes();
 
     repeat (8) @(posedge clk);
     rst_n <= 1'b1;
@@ -1056,6 +1206,18 @@ module tb_ldpc;
       begin_test("write-back of a zero APP value late in a decode");
       test_zero_write();
       finish_test("zero_write", started);
+    end
+
+    if (selected("uncovered_column")) begin
+      begin_test("lists without a systematic column");
+      test_uncovered_column();
+      finish_test("uncovered_column", started);
+    end
+
+    if (selected("uncovered_nb")) begin
+      begin_test("zone NB beyond the columns of the list");
+      test_uncovered_nb();
+      finish_test("uncovered_nb", started);
     end
 
     $display("tb_ldpc: %0d passed, %0d failed", tests_passed, tests_failed);

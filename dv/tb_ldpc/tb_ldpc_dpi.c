@@ -11,11 +11,13 @@
 extern "C" {
 #endif
 
-#define BENCH_CODES 8
+#define BENCH_CODES 16
 #define LANE_BITS 6
 
 static wp_code_t codes[BENCH_CODES];
 static int code_count;
+/* Handle plus one of the code whose list a widened code binds, zero for a code of its own */
+static int list_source[BENCH_CODES];
 
 static unsigned char codeword[WP_CW_BITS_MAX];
 static unsigned char written[WP_CW_BITS_MAX];
@@ -132,6 +134,75 @@ int tb_code_dense(int seed)
   return code_count++;
 }
 
+/* Copy a code without any edge of one column. The column then lies in no check row. Returns
+   -1 when a layer would keep fewer than two edges or the copy fails the code check. */
+int tb_code_drop_column(int h, int column)
+{
+  const wp_code_t *source = &codes[h];
+  wp_code_t *code;
+  int e, in_layer = 0;
+
+  if (code_count >= BENCH_CODES)
+    return -1;
+  code = &codes[code_count];
+  memset(code, 0, sizeof(*code));
+  code->nb = source->nb;
+  code->mb = source->mb;
+  code->pshift = source->pshift;
+  code->prow = source->prow;
+
+  /* Keep the other edges, moving a dropped layer end to the edge before it */
+  for (e = 0; e < source->n_edges; e++) {
+    if (source->col[e] != column) {
+      code->col[code->n_edges] = source->col[e];
+      code->shift[code->n_edges] = source->shift[e];
+      code->layer_end[code->n_edges] = 0;
+      code->n_edges++;
+      in_layer++;
+    }
+    if (source->layer_end[e]) {
+      if (in_layer < 2)
+        return -1;
+      code->layer_end[code->n_edges - 1] = 1;
+      in_layer = 0;
+    }
+  }
+  if (code->n_edges == source->n_edges || wp_code_check(code) != 0) {
+    fprintf(stderr, "tb_code_drop_column: no valid code without column %d\n", column);
+    return -1;
+  }
+  return code_count++;
+}
+
+/* Bind the list of a code to a larger NB with the same MB. The layout and the parity pattern
+   follow the new NB, the edges stay the list's, so the columns from the list's own NB up lie in
+   no check row. The result is no code in the dual-diagonal form and skips the code check. */
+int tb_code_widen(int h, int nb)
+{
+  wp_code_t *code;
+
+  if (code_count >= BENCH_CODES || nb <= codes[h].nb || nb > WP_NB_MAX)
+    return -1;
+  code = &codes[code_count];
+  memcpy(code, &codes[h], sizeof(*code));
+  code->nb = nb;
+  list_source[code_count] = h + 1;
+  return code_count++;
+}
+
+/* First media bit of a column block in a layout, or -1 */
+int tb_column_bit(int h, int pper, int column)
+{
+  int media_col[WP_NB_MAX], media_kind[WP_NB_MAX], b;
+
+  if (wp_layout(codes[h].nb, codes[h].mb, pper, media_col, media_kind) < 0)
+    return -1;
+  for (b = 0; b < codes[h].nb; b++)
+    if (media_col[b] == column)
+      return b * WP_Z;
+  return -1;
+}
+
 int tb_code_info(int h, int what)
 {
   const wp_code_t *code = &codes[h];
@@ -155,6 +226,47 @@ int tb_code_word(int h, int i)
   return (int)wp_code_edge_word(&codes[h], i);
 }
 
+/* Draw a codeword of a widened code in media order. Encode the list's own code with its parity
+   blocks last, so that its media order is its column order, give the extra columns random
+   bits, then place every column where the wide layout puts it. Returns -1 when a bit of the
+   list's parity falls on pad of the wide layout and is not zero. */
+static int widened_codeword(int h, int pper, int coded)
+{
+  static unsigned char cols[WP_CW_BITS_MAX];
+  wp_code_t *wide = &codes[h];
+  wp_code_t *list = &codes[list_source[h] - 1];
+  int media_col[WP_NB_MAX], media_kind[WP_NB_MAX];
+  int list_ksys = list->nb - list->mb, wide_ksys = wide->nb - wide->mb, saved = list->pper;
+  int c, r, b;
+
+  /* Encode the list's code on random systematic bits */
+  memset(cols, 0, sizeof(cols));
+  for (c = 0; c < list_ksys; c++)
+    for (r = 0; r < WP_Z; r++)
+      if (c * WP_Z + r < coded)
+        cols[c * WP_Z + r] = (unsigned char)(rng_next() & 1);
+  list->pper = 0;
+  wp_ldpc_encode(list, cols);
+  list->pper = saved;
+
+  /* Fill the extra columns and check the pad */
+  for (c = 0; c < wide->nb; c++) {
+    for (r = 0; r < WP_Z; r++) {
+      int pad = c < wide_ksys && c * WP_Z + r >= coded;
+      if (c >= list->nb)
+        cols[c * WP_Z + r] = pad ? 0 : (unsigned char)(rng_next() & 1);
+      else if (pad && cols[c * WP_Z + r])
+        return -1;
+    }
+  }
+
+  /* Place the columns in the wide layout */
+  wp_layout(wide->nb, wide->mb, pper, media_col, media_kind);
+  for (b = 0; b < wide->nb; b++)
+    memcpy(codeword + b * WP_Z, cols + media_col[b] * WP_Z, WP_Z);
+  return 0;
+}
+
 /* Build a sector: kind 0 zero codeword, 1 random codeword, 2 random LLRs; sigma adds noise.
    The LLRs are detector-like LLRs of the written bits, parity inverted under the pattern. */
 int tb_case(int h, int pper, int coded, int kind, double sigma, double scale)
@@ -164,7 +276,16 @@ int tb_case(int h, int pper, int coded, int kind, double sigma, double scale)
 
   code->pper = pper;
   memset(codeword, 0, sizeof(codeword));
-  if (kind == 1) {
+  if (kind == 1 && list_source[h]) {
+    if (widened_codeword(h, pper, coded) != 0) {
+      fprintf(stderr, "tb_case: the list's codeword does not fit the pad of the wide layout\n");
+      return -1;
+    }
+    if (wp_ldpc_syndrome(code, codeword) != 0) {
+      fprintf(stderr, "tb_case: widened codeword has a nonzero syndrome\n");
+      return -1;
+    }
+  } else if (kind == 1) {
     for (i = 0; i < n; i++) {
       int sys = wp_layout_sys_index(code->nb, code->mb, pper, i);
       if (sys >= 0 && sys < coded)
