@@ -937,7 +937,8 @@ module tb_ldpc;
   // Lists that name no edge in one systematic column, bound with the code's own NB and MB
   task automatic test_uncovered_column();
     result_t r;
-    decode_t d;
+    decode_t d, second;
+    longint started;
     int h, column, covered, parity;
     int none[$];
 
@@ -969,6 +970,40 @@ module tb_ldpc;
     d = make_decode("code_512_no5", 1'b1, 3, D_512, 0);
     run_bursts("512 without column 5, zero budget, noisy, column partly erased", d, KIND_CODEWORD,
                0.40, 6.0, '{column + 300}, '{20}, 0, r);
+
+    // A stop request cuts a noisy decode with the column partly erased
+    d = make_decode("code_512_no5", 1'b1, 3, D_512, 12);
+    d.stop_at = 300;
+    run_bursts("512 without column 5, stop request, column partly erased", d, KIND_CODEWORD, 1.3,
+               4.0, '{column + 120}, '{8}, 0, r);
+    check(r.iters < 12, "the stop request ends the decode before its budget");
+
+    // Back to back, the second start taken with the done pulse of a decode that counted the column
+    d = make_decode("code_512_no5", 1'b1, 3, D_512, 8);
+    second = make_decode("code_512_no5", 1'b1, 3, D_512, 8);
+    second.slot = (d.slot + 1) % 4;
+    check(tb_case(h, d.pper, d.coded, KIND_CODEWORD, 0.0, 10.0) == 0, "the first sector is built");
+    void'(tb_erase(h, column + 10, 5));
+    started = cycle;
+    start_decode(d);
+    dec_slot        <= second.slot[`WP_SLOT_W-1:0];
+    dec_store       <= second.store[`WP_STORE_W-1:0];
+    dec_bind        <= make_bind(second.h, second.bank, second.pper, second.coded, second.lbud);
+    dec_start_valid <= 1'b1;
+    wait_done(d, started, r);
+    check_decode("512 without column 5, back to back, first with 5 bits erased", d, r, 0);
+    check(dec_start_ready && dec_start_valid,
+          "second start is taken in the cycle of the done pulse");
+
+    // Replace the LLRs before the second decode's first load response
+    check(tb_case(h, second.pper, second.coded, KIND_CODEWORD, 0.0, 10.0) == 0,
+          "the second sector is built");
+    @(posedge clk);
+    dec_start_valid <= 1'b0;
+    clear_counts(second);
+    started = cycle;
+    wait_done(second, started, r);
+    check_decode("512 without column 5, back to back, second intact", second, r, 1);
 
     // Erasures in a covered column alone
     d = make_decode("code_512_no5", 1'b1, 3, D_512, 8);
