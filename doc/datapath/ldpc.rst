@@ -424,10 +424,12 @@ bench builds itself.
 
 Two tests bind columns that lie in no check row. ``uncovered_column`` removes
 every edge of one systematic column from the 512-byte and the 4 KiB code, and
-``uncovered_nb`` binds the 14-column list with NB 15 and NB 16. Their sectors
-hold zero LLRs in such a column or in none, noiseless and noisy, with a zero
-budget and beside erasures in covered columns, and a zero left in such a
-column must end the decode not converged with the column counted.
+``uncovered_nb`` binds the 14-column list with NB 15 and NB 16, which the
+model decodes over the layout and parity pattern of the bound NB. Their
+sectors hold zero LLRs in such a column or in none, noiseless and noisy, with
+a zero budget, a stop request, a back-to-back start and erasures in covered
+columns, and a zero left in such a column must end the decode not converged
+with the column counted.
 
 Three tests load lists that break the rules of `Edge-list errors`_ and
 compare the outputs with the model's decode with an LBUD of zero.
@@ -442,7 +444,11 @@ the handshakes, a single done pulse, the binding limits, the scoreboard (no
 column read before its write-back), the order of message writes and reads,
 the write-back handover, the buffer and queue bounds and the absence of
 read-write collisions in the memories. It asserts that a decode reported
-converged read no zero APP value in its final pass. It rebuilds
+converged read no zero APP value in its final pass. From the table bus it
+rebuilds the columns that the first MB layers name, and it asserts that the
+decode issued edges in exactly these columns and that the count of
+unsatisfied checks is the rows of the syndrome pass plus the final-pass blocks
+with a zero value in a column that no issued edge named. It rebuilds
 the edge-list rules from the issued edges, checks that no issued edge lies
 beyond the entry last written to its bank on the table bus, and checks the
 report of an edge-list error. It also asserts that the registered control
