@@ -389,6 +389,26 @@ selected names, one ``TESTLIST name`` line each, without running them.
        codeword.
      -
      - CI
+   * - ``asperity_uncovered_column``
+     - The zone fields of ``misframe_backup_late`` with TA_THR 45, TA_EXT 200,
+       GBUD 3, LBUD 5, EQ_MU 3 with EQ_FREEZE set and a scrambler seed drawn
+       from the test's seed, on ``code_512_nb14_uncovered``. That edge list is
+       the 14-block code with every edge of column 0 removed, so codeword bits
+       0 to 383 lie in no check row. The test runs on EEPR4 and on PR(12321)
+       at 2.2 Gb/s from their zone files and at 1.2 Gb/s from the 1.5 Gb/s
+       zone files with STEP and LEAD set for the lower rate, each on its zone
+       file's noiseless channel with white noise of 0.3 ADC steps and after a
+       reset. In each of the four runs three sectors of random data carry a
+       thermal asperity that starts at codeword bit 8, rises by 200 ADC steps
+       within a few bits and decays with a time constant of 60 bits, and a
+       normal sector follows them. The erasure that the model's front end
+       reports must run without a gap from one of the first 16 bits to a bit
+       no later than 383. Every erased sector must leave not converged with TA
+       set, G at its budget and UNSAT nonzero, never good, and the normal
+       sector must return its data exactly with no bit erased. The test prints
+       the same figures as ``asperity_erased_codeword``.
+     -
+     - CI
    * - ``gate_drop``
      - The gate falls in the middle of a codeword, the sector leaves
        truncated, and the next one decodes.

@@ -20,6 +20,12 @@ CODES = [
     ("code_mtr", 20, 4, 59, 2, 5464, True),
 ]
 
+# Codes that leave systematic columns in no check row: name, code set entry
+# they are cut from, and the columns whose edges are removed from every layer
+UNCOVERED_CODES = [
+    ("code_512_nb14_uncovered", "code_512_nb14", [0]),
+]
+
 
 def cyclic_adjacent(a, b, mb):
     return (a - b) % mb in (1, mb - 1)
@@ -169,6 +175,19 @@ def write_code(path, command, nb, mb, pshift, prow, shift, order):
     return n_edges
 
 
+def remove_columns(shift, nb, mb, columns):
+    """Return a copy of shift without any edge in the given columns."""
+    kept = [dict(rows) for rows in shift]
+    for col in columns:
+        if col >= nb - mb:
+            sys.exit("gen_codes: column %d is in the parity part" % col)
+        kept[col] = {}
+    for layer in range(mb):
+        if sum(1 for rows in kept if layer in rows) < 2:
+            sys.exit("gen_codes: layer %d keeps fewer than two edges" % layer)
+    return kept
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default="tests/cases")
@@ -176,12 +195,29 @@ def main():
     command = "python3 dv/gen/gen_codes.py --out tests/cases"
 
     os.makedirs(args.out, exist_ok=True)
+    built = {}
     for name, nb, mb, pshift, prow, seed, good in CODES:
         print("gen_codes: building %s (%d x %d blocks)" % (name, mb, nb))
         shift = build_code(nb, mb, pshift, prow, seed)
+        built[name] = (nb, mb, pshift, prow, shift)
         order = [layer_order(shift, nb, mb, layer, good) for layer in range(mb)]
         follows = check_rule(nb, mb, order)
         if follows != good:
+            sys.exit("gen_codes: %s ordering is not as intended" % name)
+        path = os.path.join(args.out, name + ".code")
+        n_edges = write_code(path, command, nb, mb, pshift, prow, shift, order)
+        degrees = [len(o) for o in order]
+        print("gen_codes: wrote %s, %d edges, layer sizes %s" %
+              (path, n_edges, degrees))
+
+    # Cut the uncovered codes from their built codes
+    for name, base, columns in UNCOVERED_CODES:
+        nb, mb, pshift, prow, shift = built[base]
+        print("gen_codes: building %s from %s without columns %s" %
+              (name, base, columns))
+        shift = remove_columns(shift, nb, mb, columns)
+        order = [layer_order(shift, nb, mb, layer, True) for layer in range(mb)]
+        if not check_rule(nb, mb, order):
             sys.exit("gen_codes: %s ordering is not as intended" % name)
         path = os.path.join(args.out, name + ".code")
         n_edges = write_code(path, command, nb, mb, pshift, prow, shift, order)

@@ -326,7 +326,7 @@ module tb_top;
 
   // Build a sector of random user data for a zone
   function automatic tb_sector make_sector(tb_zone zone, string name, int pattern = 0,
-                                          int book_h = -2);
+                                           int book_h = -2);
     tb_sector sector = new(name, zone);
     int bits;
     sector_seed++;
@@ -452,6 +452,7 @@ module tb_top;
       "never_converge": test_never_converge();
       "thermal_asperity": test_thermal_asperity();
       "asperity_erased_codeword": test_asperity_erased_codeword();
+      "asperity_uncovered_column": test_asperity_uncovered_column();
       "sync_marks": test_sync_marks();
       "mark_last_window": test_mark_last_window();
       "gate_drop": test_gate_drop();
@@ -580,7 +581,8 @@ module tb_top;
         "reset_traffic",
         "sync_statistic",
         "metrics_frontend",
-        "asperity_erased_codeword"
+        "asperity_erased_codeword",
+        "asperity_uncovered_column"
     };
     string more_set[$] = '{
         "clean_1g5_512",
