@@ -4,9 +4,10 @@ Design review
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults they could show, each with its failing case. The plan was then fixed. A
-second review of the plan added the cases R-1 to R-6. Three faults found
-later at the ports changed the sector format, a budget and the decoder's stop
-rule, so they are kept here as F-1 to F-3. This table keeps the result. The
+second review of the plan added the cases R-1 to R-6. Four faults found
+later at the ports changed the sector format, a budget, the decoder's stop
+rule and its count of unsatisfied checks, so they are kept here as F-1 to
+F-4. This table keeps the result. The
 last column names the test or run that covers each row, or says plainly that
 nothing covers it yet.
 
@@ -247,3 +248,18 @@ nothing covers it yet.
      - ``tb_top`` test ``asperity_erased_codeword``, the ``tb_ldpc`` erased
        cases, the model self-test's erased-codeword cases and the
        ``wp_ldpc_dec_chk`` assertion ``a_converged_nonzero``.
+   * - F-4
+     - high
+     - A zone whose first MB layers name no edge in some column, which the
+       register map allows, reads a sector whose asperity erases bits of that
+       column. No check row reads the column, so nothing tests its zero APP
+       values. The erased bits decide 0 and the sector leaves good with
+       wrong data.
+     - Every column outside all check rows whose final APP values include a
+       zero counts as one unsatisfied check in UNSAT (interface
+       specification, Soft information and decoding), so the sector leaves
+       not converged.
+     - ``tb_top`` test ``asperity_uncovered_column``, the ``tb_ldpc`` cases
+       ``uncovered_column`` and ``uncovered_nb``, the model self-test's
+       uncovered-column cases and the ``wp_ldpc_dec_chk`` assertions
+       ``a_unsat_count`` and ``a_coverage_complete``.

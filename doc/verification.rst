@@ -196,6 +196,10 @@ line. Run the generators from the repository root to rebuild them.
      - ``gen_codes.py``
      - 3 x 14 blocks, 40 edges, 13 or 14 edges per layer, PSHIFT 141,
        PROW 1, for the misframe and flush tests
+   * - ``code_512_nb14_uncovered.code``
+     - ``gen_codes.py``
+     - ``code_512_nb14.code`` without the edges of column 0, 37 edges, 12 or
+       13 edges per layer, so codeword bits 0 to 383 lie in no check row
    * - ``code_mtr.code``
      - ``gen_codes.py``
      - 4 x 20 blocks, 57 edges, PSHIFT 59, PROW 2, for CODED = 5,464

@@ -54,7 +54,7 @@ Known issues.
 | --- | --- |
 | DC correction (mean loop) and baseline correction (decision-directed loop) | `tb_timing` `bitexact_adapt` (ci, BLC_SHIFT 5 beside DC_SHIFT 8, bit-exact at every stage); `dc_offset_tanh` (all, zone with the baseline loop on, 10% DC) |
 | MR-asymmetry correction | `tb_timing` `bitexact_mra` (ci, MRA 31, -32, 13 and -7 on the asymmetry each cancels, bit-exact at every stage); `mra_tanh` (ci, asymmetry 0.12 on the tanh zone file, MRA 23) |
-| Thermal-asperity detection with LLR erasure | `thermal_asperity` (all), `recovery_traffic` (all), `metrics_frontend` (ci), hard sectors of `long_use_case_1` and `long_use_case_1_full` (long); `asperity_erased_codeword` (ci), codewords erased but for their first bits leave not converged; `tb_ldpc` `erasure` (ci), erased sectors that must not converge and erased bursts that decode |
+| Thermal-asperity detection with LLR erasure | `thermal_asperity` (all), `recovery_traffic` (all), `metrics_frontend` (ci), hard sectors of `long_use_case_1` and `long_use_case_1_full` (long); `asperity_erased_codeword` (ci), codewords erased but for their first bits leave not converged; `asperity_uncovered_column` (ci), codewords erased inside a column that no check row reads leave not converged; `tb_ldpc` `erasure` (ci), erased sectors that must not converge and erased bursts that decode; `tb_ldpc` `uncovered_column`, `uncovered_nb` (ci), zero LLRs in columns outside every check row |
 | 64-phase polyphase interpolator, 0 to 4 samples per cycle | `tb_timing` `bitexact`, `bitexact_run`, `instants` (ci); `clean_1g5_512`, `clean_0g9_512` (all) |
 | Decision-directed timing detector and second-order loop with zero-phase start | `tb_timing` `lock_noiseless`, `lock_noisy`, `freq_acq_worst_phase`, `bitexact_gear`, `zps_gate_fall` (ci) |
 | AGC | `tb_timing` bit-exact cases (ci), which compare `agc_gain` and the gain stage output with the model in every cycle; `tb_timing` `pad_run` (ci) |
@@ -73,7 +73,7 @@ Known issues.
 | In-order release and overrun runs | `overrun`, `overrun_no_slot`, `no_slot_reports`, `report_edge` (ci); `overrun_sizes`, `retry_stream`, `release_report` (all); `make formal` order task (ci) |
 | Flush | `flush_beat_200`, `flush_overrun_run`, `flush_no_slot`, `flush_waiting`, `flush_release_fail`, `write_flush_while_encoding` (ci); `flush_fail`, `flush_decode_phases`, `retry_pslverr`, `write_flush_mid_packet` (all) |
 | Layered normalized min-sum LDPC decoder, 384 lanes | `tb_ldpc` `noiseless`, `noisy_converge`, `no_converge`, `back_to_back` (ci); every decoded `tb_top` sector |
-| Base matrix of up to 8 by 96 circulants loaded at run time | `tb_ldpc` `bank_load`, `layouts`, `list_short`, `list_column`, `list_layers` (ci); `zone_change`, `edge_list_short`, `edge_list_nb` (all); load errors in `apb_errors` (ci) |
+| Base matrix of up to 8 by 96 circulants loaded at run time | `tb_ldpc` `bank_load`, `layouts`, `list_short`, `list_column`, `list_layers`, `uncovered_column`, `uncovered_nb` (ci); `zone_change`, `edge_list_short`, `edge_list_nb` (all); load errors in `apb_errors` (ci) |
 | Early stop on zero syndrome | `tb_ldpc` `noisy_converge`, `zero_write` (ci); the clean `tb_top` sectors, which leave after one or two of their five local iterations (`clean_2g2_512` (ci)) |
 | Interlocks for layer pipeline hazards | `tb_ldpc` `bad_order`, `slow_buffer` (ci); `metrics_stalls` (all) against the bench's own stall count |
 | Scrambler | `format_scrambler_off` (ci), `format_scrambler_off_noisy`, `format_scrambler_switch` (all); every write test |
@@ -117,7 +117,7 @@ Known issues.
 
 | Feature | Tests |
 | --- | --- |
-| Thermal asperity mid-sector | `thermal_asperity`, `recovery_traffic` (all); `metrics_frontend`, `asperity_erased_codeword`, `tb_ldpc` `erasure` (ci) |
+| Thermal asperity mid-sector | `thermal_asperity`, `recovery_traffic` (all); `metrics_frontend`, `asperity_erased_codeword`, `asperity_uncovered_column`, `tb_ldpc` `erasure`, `uncovered_column` (ci) |
 | Missed primary sync mark | `sync_marks`, `recovery_traffic` (all); `metrics_frontend`, `misframe_late_mark`, `misframe_backup_late` (ci) |
 | A sector that never converges | `never_converge`, `recovery_traffic`, `iteration_budgets` (all); `hold_release` (ci) |
 | Read gate dropped mid-sector | `gate_drop`, `recovery_traffic` (all) |
