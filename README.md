@@ -243,7 +243,7 @@ the per-test results behind these rows.
 | The full-size design is synthesized and timed | every unit synthesized on revision bc2b037 (3,005,721 cells with the eight engines counted, 16 minutes of wall time in three parallel runs at a load of 9 to 15), and the unit netlists of that revision linked under `wp_top` (3,005,752 instances, macros as Liberty models) and timed as one at the slow corner with one ideal 1,667 ps clock and 500 ps core port budgets: worst slack +269.5 ps (register to register inside `wp_timing_loop`), TNS 0.0 ps, 12,829 MB peak, 11.0 minutes for both steps. The flattened top level is not synthesized, because it needs more than 13 GB. The linked core was not timed again with the netlists of the units changed since | `make synth`, `make sta-core` | met for the linked unit netlists of revision bc2b037 |
 | Paths between units fit the 500 ps port budget that each unit's constraints assume | every unit output meets the budget that its receiver assumes, 500 ps or one of 16 budget splits stated with their reasons in the unit constraints (implementation chapter, Paths between units), with the smallest margin +21.1 ps (`wp_ldpc_enc` `enc_busy` against 250 ps). Every one of the 120 input-to-output paths fits its budget, and the ten units with a split meet the clock with it. The whole linked core with the crossing report (every netlist of revision bc2b037, all eight engines) has a worst slack of +269.5 ps inside `wp_timing_loop`, and its worst path across a unit boundary is +382.4 ps, `wp_ldpc_dec` `dext_block[0]` into `wp_sbuf` | `make sta-core`, `make synth` | met |
 | Failing paths are fixed in the RTL, not by relaxing the clock, and every timing exception has a reason | every unit is timed at 1,667 ps. `wp_sbuf`, `wp_ldpc_dec` and `wp_det` failed at earlier revisions and were fixed in the RTL. The synthesis constraints hold one exception, the false path from `rst_n`, because the reset tree is built only at placement, and the layout constraints hold none (implementation chapter). The budget splits between units are port delays, each with its reason in the synthesis constraints. Every laid-out unit meets hold at the fast corner (Layout row) | `make synth`, `make pnr` | met |
-| A release has all its features and no known data corruption or hang | the features tables list every feature of the requirements with its tests, and Features not yet complete under Known issues names only sign-off runs (layout and gate level). No data corruption or hang is known within the specification's limits. Beyond them a read gate is lost once more than 4 x 65,535 overruns wait at a full order queue, and overrun packet lengths are exact only while fewer than 256 sectors are outstanding. Progress is checked only as a bounded run | none, from the known issues | none known within the specification's limits |
+| A release has all its features and no known data corruption or hang | the features tables list every feature of the requirements with its tests, and Features not yet complete under Known issues names only sign-off runs (layout and gate level). No data corruption or hang is known within the specification's limits. A sector whose erased bits lie in a column that no check row reads leaves not converged (`asperity_uncovered_column`, `tb_ldpc` `uncovered_column` and `uncovered_nb`). Beyond them a read gate is lost once more than 4 x 65,535 overruns wait at a full order queue, and overrun packet lengths are exact only while fewer than 256 sectors are outstanding. Progress is checked only as a bounded run | none, from the known issues | none known within the specification's limits |
 | CI of lint, test, elab, formal and mutants within half an hour | 74.1 minutes (4,448 s) for `CI=true .ci/run` on a clean clone of revision 8670e71 on six cores (`taskset -c 2-7`), beside a two-core run of the same revision on the same machine: `make lint` 87 s, `make elab` 207 s, `make test` 767 s (421 passed), `make formal` 929 s, `make coverage-ci` 1,016 s and `make mutants-ci` 2,665 s (36 killed, M07, M14 and M37 proved). After it only documents changed. The same revision took 121.9 minutes (7,312 s) on two cores (`taskset -c 0,1`), started with the six-core run and then beside a `make test-full` for 10 minutes: `make lint` 212 s, `make elab` 715 s, `make formal` 1,225 s, `make test` 1,749 s, `make coverage-ci` 1,565 s and `make mutants-ci` 3,998 s, all passed. Revision 29800e3, one test and one mutant row fewer, took 55.2 minutes (3,313 s) on six cores with nothing beside it. On revision c726e3a the run took 57.6 minutes on six cores and 106.8 minutes (6,407 s) on two cores (`taskset -c 0,1`) beside it on the same machine. The earlier two-core figures are 83.4 minutes on revision bc2b037, 72.9 minutes on 2d84c8a and 110.4 minutes on 88783b4 | `.ci/run` | missed: over half an hour, and over the 60 minutes kept as the limit for two cores |
 | lint: Verilator `-Wall` and slang on each shipped build, every waiver with a reason | passed in `.ci/run` (96 s beside the other targets, revision b55e082) | `make lint` | met |
 | elab: no unintended latch, combinational loop, undriven or multiply driven net | passed in `.ci/run` (235 s beside the other targets, revision b55e082) | `make elab` | met |
@@ -345,7 +345,7 @@ Design weaknesses found by review, proof or probe:
 - `long_clean_eepr4` runs the Lorentzian channel with EEPR4 on the bench's pass-through equalizer, without a designed front end, so its first noiseless sector needs four global and five local iterations.
 - The gate-level runs drive random inputs with four draws of the settings, so they do not reach every gate and are no equivalence check. In a copy of the routed `wp_agc` netlist an XOR of the gain arithmetic changed to an XNOR passed 3,000 cycles with one draw of the settings and fails with four.
 - MET_LOWREL is compared over several global iterations only on lone sectors, which all ran their full budget. The snapshot rule for packet events cannot be seen from the ports, so those counters are checked over two neighbouring intervals together. The bench's stall count does not cover layers of more than 54 edges or decodes that were cut, flushed or ended by an edge-list error.
-- COMMIT does not compare a zone's MB and NB with its edge bank. A list with fewer than MB layers, or with a column at or beyond NB in its first MB layers, ends every decode in its first local iteration, but a zone with a smaller MB or a larger NB than the loaded code is decoded as the code that its first MB layers over NB columns form, and its sectors leave as that code decodes them. A column of such a zone that no check row covers is never tested, so an erased bit there still decides 0 in a sector reported good, and the assertion `a_converged_nonzero` of `wp_ldpc_dec_chk` fires on it.
+- COMMIT does not compare a zone's MB and NB with its edge bank. A list with fewer than MB layers, or with a column at or beyond NB in its first MB layers, ends every decode in its first local iteration, but a zone with a smaller MB or a larger NB than the loaded code is decoded as the code that its first MB layers over NB columns form, and its sectors leave as that code decodes them. A column of such a zone that no check row reads has no protection from the code, so its bits are decided from their input LLRs alone, and a zero LLR there keeps the sector from leaving good (it counts in UNSAT). The model's top-level replay takes only a zone whose NB and MB are those of the bank's code file (`wp_dpi_replay` refuses another NB and decodes every layer of the file), so a zone with a larger NB or a smaller MB than its code is compared with the model in `tb_ldpc` (`uncovered_nb`) and not at the top level, where `asperity_uncovered_column` uses a list whose own NB and MB leave a column uncovered.
 - Progress is checked only as a bounded run (a bound of 49 cycles to a depth of 73) with a budget of one global iteration and no retry. PDR did not decide it within 17 minutes, larger budgets and retries are checked only by the simulation twin, and a deadlock that first shows after 73 cycles (a decoder that stays busy after a decode of slot 1, planted in a copy) passes the run.
 - When the detector array's jobs spread over more than half the sequence space, it orders them by acceptance instead of by age, so the oldest sector can lose its priority for as long as the spread lasts. No test reaches such a spread.
 - The one-read one-write RAM check compares the wide register files (over 128 bits) only at the edges of every possible macro column, 46 and 64 bits wide, because the whole word makes the bounded proof take hours.
