@@ -218,18 +218,18 @@ the per-test results behind these rows.
 
 | Target | Recorded figure | Make target | Status |
 | --- | --- | --- | --- |
-| Use case 1: data, status and sampled internal LLRs match the model bit for bit | 16 of 16 sectors bit-exact in data, status and first-pass LLRs, in order, at full load (`long_use_case_1_full`, 725 checks) and in `long_use_case_1` (710 checks). `long_use_case_1_op` decodes 23 of 24 sectors at 25 dB, and the failed one leaves once, in order and bit-exact with the model. All three passed again after the accumulator load and the integral step of the timing loop changed (revision 88f3e0e, with the plans of the new searches given as plusargs, which revisions 875dbc4 and d55f231 then made the tests' own). `long_use_case_1` and `long_use_case_1_full` pass on revision c3ef0e4 (710 and 725 checks) with hard-sector seeds and flips from new searches, because the plans had moved (on revision 1e44037 the model already decoded a hard sector in one global iteration and failed the other), and `long_use_case_1_op` passes on revision d8ff83f, whose design and model are this revision's (876 checks) | `make test-long` | met |
+| Use case 1: data, status and sampled internal LLRs match the model bit for bit | 16 of 16 sectors bit-exact in data, status and first-pass LLRs, in order, at full load (`long_use_case_1_full`, 725 checks) and in `long_use_case_1` (710 checks). `long_use_case_1_op` decodes 23 of 24 sectors at 25 dB, and the failed one leaves once, in order and bit-exact with the model. All three passed again after the accumulator load and the integral step of the timing loop changed (revision 88f3e0e, with the plans of the new searches given as plusargs, which revisions 875dbc4 and d55f231 then made the tests' own). `long_use_case_1` and `long_use_case_1_full` pass on revision c3ef0e4 (710 and 725 checks) with hard-sector seeds and flips from new searches, because the plans had moved (on revision 1e44037 the model already decoded a hard sector in one global iteration and failed the other), and `long_use_case_1_op` passes on revision d8ff83f (876 checks), whose design and model decode every code that names all of its columns as this revision's do | `make test-long` | met |
 | Use case 1: the rate is sustained with one global plus up to five local iterations per sector | every normal sector in one global iteration with all five local iterations, gates every 10,176 cycles (2.2 Gb/s back to back), no overrun, no cut (`long_use_case_1_full`) | `make test-long` | met |
 | Use case 1: a sector needing four global iterations every eighth sector is absorbed without stalling | hard sectors 3 and 11 in four global iterations, no stall, no cut, detector utilization 57.6% and decoder 22.5% over 176,108 cycles (`long_use_case_1_full`, revision c3ef0e4). Both hard sectors start their release 4.53 and end it 4.58 sector times after their gates, against the third follower's lead point at 3.95 and the architecture's estimate of about 3.8 (DR-9) | `make test-long` | met (the finish misses the estimate, see Known issues) |
 | Use case 2: bit-exact against the model over the zone table | every zone file (both sector sizes, both channels, three rates) with the scrambler on and off, data back exactly and equal to the model (`noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`), on revision b55e082 (`make test-full`) and in the coverage run of revision eb9fa32 | `make test-full`, `make coverage` | met |
 | Use case 2: zone changes between sectors through the shadow registers | `zone_change`, `format_scrambler_switch`, `write_zone_change`, `retry_zone_change` and `apb_shadow_commit` pass on revision b55e082 (`make test-full`), with `read_zone_wgate_edge` and `zone_commit_wgate` for a `wgate` edge just after a read gate, and in the coverage run of revision eb9fa32 | `make test-full`, `make coverage` | met |
-| Use case 2: sync mark at the first opportunity in at least 99% of 1,000 trials, random phase, ±0.3%, 128-bit preamble, misses printed | top level on revision 828e786, with the parity pattern and the framer's check of the backup mark, all 19 sync runs of `make test-long`: 1,000 of 1,000 in 16 of them, namely the tanh zone files at 28 dB (`long_sync_tanh_*`) and at their operating points (28 dB with other seeds, `long_sync_op_tanh_*`), the Lorentzian zone files at 20 dB and at their operating points (28, 22 and 24 dB), the Lorentzian channel with EEPR4 at 26 dB at each rate (`long_sync_0g9`, `long_sync_1g5`, `long_sync_2g2`) and the noiseless channel (`long_sync_statistic`); the tanh zone files at 20 dB find 994, 999 and 996 at 0.9, 1.5 and 2.2 Gb/s (`long_sync_tanh_*_20db`). On revision 3b1bd70, whose design and model are this revision's, the 19 runs pass again, with 1,000 of 1,000 in the same 16 and 994, 1,000 and 994 at 0.9, 1.5 and 2.2 Gb/s on the tanh zone files at 20 dB. Why two of those counts moved by a few trials was not examined. `tb_timing` (also in `make test`) on the same revision, Lorentzian with EEPR4: 1,000 of 1,000 at every rate at 26 dB, and 1,000, 999 and 1,000 at 2.2, 1.5 and 0.9 Gb/s at 20 dB, and tanh at 20 dB 994, 997 and 999. Every sync test prints its misses | `make test-long`, `make test-full` | met |
+| Use case 2: sync mark at the first opportunity in at least 99% of 1,000 trials, random phase, ±0.3%, 128-bit preamble, misses printed | top level on revision 828e786, with the parity pattern and the framer's check of the backup mark, all 19 sync runs of `make test-long`: 1,000 of 1,000 in 16 of them, namely the tanh zone files at 28 dB (`long_sync_tanh_*`) and at their operating points (28 dB with other seeds, `long_sync_op_tanh_*`), the Lorentzian zone files at 20 dB and at their operating points (28, 22 and 24 dB), the Lorentzian channel with EEPR4 at 26 dB at each rate (`long_sync_0g9`, `long_sync_1g5`, `long_sync_2g2`) and the noiseless channel (`long_sync_statistic`); the tanh zone files at 20 dB find 994, 999 and 996 at 0.9, 1.5 and 2.2 Gb/s (`long_sync_tanh_*_20db`). On revision 3b1bd70, whose design and model decode every code that names all of its columns as this revision's do, the 19 runs pass again, with 1,000 of 1,000 in the same 16 and 994, 1,000 and 994 at 0.9, 1.5 and 2.2 Gb/s on the tanh zone files at 20 dB. Why two of those counts moved by a few trials was not examined. `tb_timing` (also in `make test`) on the same revision, Lorentzian with EEPR4: 1,000 of 1,000 at every rate at 26 dB, and 1,000, 999 and 1,000 at 2.2, 1.5 and 0.9 Gb/s at 20 dB, and tanh at 20 dB 994, 997 and 999. Every sync test prints its misses | `make test-long`, `make test-full` | met |
 | Use case 2: the same statistic in the model's zone check, which starts every trial from a reset front end (300 trials at the zone files' reference noise of 20 dB) | mark in 97.7%, 99.0% and 99.0% (tanh) and 99.7%, 100% and 100% (Lorentzian) at 0.9, 1.5 and 2.2 Gb/s, on revision 4a217c5, with the parity pattern and the framing check of the backup mark (98.0%, 99.7% and 100% on tanh on revision c8a4433, before the check) | measured with `build/zones/gen_zones --check --trials 300 tests/cases/zones/*.zone` | missed on the tanh zone at 0.9 Gb/s |
 | Use case 3: the detector never emits a sequence that the branch table forbids | no violation in 322,560 decisions of `long_mtr_seams` (42 passes, 18 of them later passes) and 737,280 of `long_eepr4_seams`, nor in the first passes of every MTR test (`long_mtr_noisy`: 130,656 constrained steps and 183,568 decided LLRs). `mtr_checker_catch` shows that the checker fails on a narrower table. The long runs are of revision 430afb9, and the MTR tests of `+test=all` passed on revision b55e082 | `make test-full`, `make test-long` | met |
 | Use case 3: path memory 24 costs at most 5% in bit error rate against 64 | 3.85% over 4,000 MTR sectors (95% interval 3.21% to 4.49%, one-sided upper bound 4.39%) on revision e9982b9, before the model's end mask and carried windows, not re-measured since. 4.1% over the 300 sectors of the self-test on revision b55e082 | `make path-memory`, `make model-selftest` | met |
 | Use case 4: within 0.3 dB of the floating-point model at detector BER 1e-3 | tanh 2.2 Gb/s, 512 bytes: 0.25 dB (95% interval 0.06 to 0.47), 26.90 against 26.64 dB on 10,000 sectors at each of 26 to 29 dB. Lorentzian EEPR4 2.2 Gb/s, 512 bytes: the bit-true chain crosses 0.54 dB before the floating-point chain (-1.21 to -0.16), because the floating-point front end still slips more often on that zone. Tanh 2.2 Gb/s, 4 KiB: 0.17 dB (0.03 to 0.74, open), 63% of the planned sectors. All on revision 42fce73, before the framing check of the backup mark in both model front ends (verification chapter, Measured loss) | `make accuracy ACCURACY_ARGS="--workers 5 --zone tanh_2g2_512 --points 26,27,28,29 --sectors 10000 --seed-base 11000000"`, `make accuracy ACCURACY_ARGS="--workers 5 --zone lorentz_2g2_512 --points 21,22,23,24,25,26,27 --sectors 5000 --seed-base 9000000"`, `make accuracy ACCURACY_ARGS="--workers 5 --budget 15000 --zone tanh_2g2_4k"` | met on the estimate on the tanh zones (tanh 4 KiB 0.17 dB with its interval open above), the tanh 512-byte interval reaching 0.47 dB; the Lorentzian gap is negative beyond 0.3 dB, so the sweep's own check fails (Known issues) |
 | Use case 4: within 0.3 dB at LDPC sector failure rate 1e-2 | tanh 2.2 Gb/s, 512 bytes: 0.13 dB (95% interval -0.02 to 0.29), 25.53 against 25.40 dB on 6,377 sectors at each of 24 to 27 dB, against 0.59 dB (0.36 to 0.79) with the equalizer accumulators loaded on a step as before. Lorentzian EEPR4 2.2 Gb/s, 512 bytes: -0.58 dB (-0.89 to -0.24), the bit-true chain ahead. Tanh 2.2 Gb/s, 4 KiB: 0.30 dB (0.08 dB to open), 3,075 sectors at each of 25 to 28 dB (63% of the plan), where the bit-true front end loses the mark in 18 sectors and the floating-point chain in none. All on revision 42fce73 | `make accuracy ACCURACY_ARGS="--workers 5 --budget 12000 --zone tanh_2g2_512 --subst tapstep"`, and the Lorentzian and 4 KiB runs of the row above | met on tanh 512 bytes with its interval inside 0.3 dB; met on the estimate on tanh 4 KiB (0.30 dB, interval open above); the Lorentzian gap is negative beyond 0.3 dB (Known issues) |
-| Use case 5: every sector leaves exactly once, in order, with zero syndrome or flagged failed, and later sectors are unharmed | checked in every `tb_top` test. `thermal_asperity`, `sync_marks`, `never_converge`, `gate_drop`, `reset_traffic`, `recovery_traffic`, `next_sector_4k`, the retry tests, `misframe_late_mark`, `misframe_random_marks`, `flush_release_fail`, `flush_decode_phases` and `reset_one_cycle` pass on revision b55e082. `asperity_erased_codeword` passes on revision c3ef0e4, where all eight codewords erased but for their first 6 or 10 bits leave not converged with TA set, while on revision 1e44037, before a zero APP value stopped satisfying a check row, all eight left good with the data of the all-zero codeword (2,586 to 2,676 of 5,376 codeword bits wrong), and `long_use_case_1_op` leaves its not-converged sector once, in order and flagged, with the others bit-exact, on revision 88f3e0e (a truncated and a not-converged sector on revision 430afb9) | `make test-full`, `make test-long` | met |
+| Use case 5: every sector leaves exactly once, in order, with zero syndrome or flagged failed, and later sectors are unharmed | checked in every `tb_top` test. `thermal_asperity`, `sync_marks`, `never_converge`, `gate_drop`, `reset_traffic`, `recovery_traffic`, `next_sector_4k`, the retry tests, `misframe_late_mark`, `misframe_random_marks`, `flush_release_fail`, `flush_decode_phases` and `reset_one_cycle` pass on revision b55e082. `asperity_erased_codeword` passes on revision c3ef0e4, where all eight codewords erased but for their first 6 or 10 bits leave not converged with TA set, while on revision 1e44037, before a zero APP value stopped satisfying a check row, all eight left good with the data of the all-zero codeword (2,586 to 2,676 of 5,376 codeword bits wrong). `asperity_uncovered_column` passes on revision 7070066, where all twelve sectors with 258 to 356 bits erased inside column 0, which its edge list leaves in no check row, leave not converged with TA set, G 3, L 1 and UNSAT 1, and the normal sector after each three leaves good with its data, while with the RTL and model of revision e824bb6 all twelve left good with 129 to 182 codeword bits wrong and `a_converged_nonzero` fired on each, and `long_use_case_1_op` leaves its not-converged sector once, in order and flagged, with the others bit-exact, on revision 88f3e0e (a truncated and a not-converged sector on revision 430afb9) | `make test-full`, `make test-long` | met |
 | Use case 6: encoder output matches the model, every written codeword has zero syndrome, written data reads back | every write test passes (the 18 of `+test=all` on revision b55e082, with the drains during block encoding and the short block-coded packets and the long `write_readback_4k`, `write_back_to_back` and `write_full_rate` on revision 430afb9), each comparing the encoder output with the model and checking the written codeword's syndrome, and the read-back tests returning the data | `make test-full`, `make test-long` | met |
 | Noiseless input decodes exactly | every zone file of the zone table with the scrambler on and off, the MTR format and the rate-8/10 format whose codewords parity splits, each data back exactly and equal to the model: `noiseless_zones_512`, `noiseless_zones_512_swap`, `noiseless_zones_4k`, `noiseless_mtr`, `noiseless_parity_split` pass in `make test-full` on revision b55e082. `long_clean_eepr4` fails on revision 42fce73, the last run of `make test-long`: its first noiseless sector on the bench's own EEPR4 settings at 1.5 Gb/s is not converged since the integral step of the timing loop rounds (Known issues) | `make test-full`, `make test-long` | missed in `long_clean_eepr4` |
 | The buffer neither loses, duplicates nor reorders sectors (proved formally) | order, size, held, work, slot and store proved for every depth (slot and store without any rule on read-gate edges), fullgate to depth 24, all eleven scheduler covers reached (nine in the `.ci/run` figure below, before the two store-order covers), the detector picker proved for every spread with four covers reached. 11 of 11 tasks pass, with the bounded progress run below, 1,147 s in `.ci/run` on two cores | `make formal` | met |
@@ -248,7 +248,7 @@ the per-test results behind these rows.
 | lint: Verilator `-Wall` and slang on each shipped build, every waiver with a reason | passed in `.ci/run` (96 s beside the other targets, revision b55e082) | `make lint` | met |
 | elab: no unintended latch, combinational loop, undriven or multiply driven net | passed in `.ci/run` (235 s beside the other targets, revision b55e082) | `make elab` | met |
 | test: self-checking unit and top-level tests with assertions on | 421 passed, 0 failed in `.ci/run` on revision 8670e71 (model self-test 305, `tb_ldpc` 17, `tb_sova` 31, `tb_timing` 27, and the 41 `tb_top` tests of `+test=ci`). The one known failure, `long_clean_eepr4`, is outside `make test` | `make test` | met |
-| coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | every one of the 66 units at 90% of lines with the 18 excluded line points of `dv/coverage_exclusions.txt` taken out, each with its reason (`wp_metrics_count` and `wp_ram_sp` at 100%, raw 88.9% and 22.7%). Lines 97.4% (2,837 of 2,913 counted points, raw 96.8% of 2,931), toggles 94.4%, and 66 of 66 counted cover points with `write_underrun` excluded, over the 81 tests of `+test=all` (81 passed, 77.7 minutes) on revision 06a6dc5. `wp_det`, `wp_det_jobs`, `wp_eq`, `wp_frame`, `wp_frame_score` and `wp_timing_loop` changed after that run, and `wp_wenc_intake`, `wp_frame`, `wp_frame_deliver`, `wp_ctrl_zone`, `wp_sched`, `wp_sched_report`, `wp_sched_store` and `wp_sbuf` changed on this revision, so these figures predate their current RTL. The line coverage of this revision is in the next row | `make coverage` | met |
+| coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | every one of the 66 units at 90% of lines with the 18 excluded line points of `dv/coverage_exclusions.txt` taken out, each with its reason (`wp_metrics_count` and `wp_ram_sp` at 100%, raw 88.9% and 22.7%). Lines 97.4% (2,837 of 2,913 counted points, raw 96.8% of 2,931), toggles 94.4%, and 66 of 66 counted cover points with `write_underrun` excluded, over the 81 tests of `+test=all` (81 passed, 77.7 minutes) on revision 06a6dc5. `wp_ctrl_zone`, `wp_det`, `wp_det_jobs`, `wp_eq`, `wp_frame`, `wp_frame_deliver`, `wp_frame_score`, `wp_ldpc_dec`, `wp_ldpc_enc`, `wp_ldpc_final`, `wp_ldpc_layout`, `wp_ldpc_popcount`, `wp_ldpc_read`, `wp_ldpc_write`, `wp_sbuf`, `wp_sched`, `wp_sched_report`, `wp_sched_store`, `wp_timing_loop`, `wp_top` and `wp_wenc_intake` changed after that run, and `wp_ldpc_mask` and `wp_ldpc_pattern` are new since, so these figures predate their current RTL. The line coverage of this revision is in the next row | `make coverage` | met |
 | Coverage in CI | `make coverage-ci` in `.ci/run` on revision 8670e71: line coverage of the 41 tests of `+test=ci` with `write_mtr` and `write_wrong_length` (43 passed) brings every unit to 90% of its lines with the exclusion list applied, 97.2% in total (2,928 of 3,011 counted points). The lowest units are `wp_ldpc_enc` (90.8%), `wp_ldpc_rotate_stage` and `wp_sova_walk` (90.9%), and `wp_ctrl` is at 100%. It took 1,016 s beside the other targets on six cores | `make coverage-ci` | met for line coverage |
 | formal: ordering, ownership, nothing lost or duplicated, and progress within a bound, each also as concurrent SVA in Verilator | ordering, ownership and the buffer properties proved as in the row above, and their concurrent twins run in every bench that compiles the scheduler or the detector array. The detector picker's twins compare both picks with a reference in the bound checker, as the proof does, in `tb_sova` and `tb_top`, and fire on each of six planted picker faults. Progress (`a_head_progress`) is a bounded run: a non-empty queue never goes 49 cycles without a packet being taken, to a depth of 73 cycles from reset, with every neighbour answering within three cycles, one global iteration, no retry and one flush per packet (478 s alone on a loaded machine; a bound of 48 fails at step 52). It is not proved for every depth, nor for larger budgets or retries | `make formal` | met for ordering and ownership; progress met only as a bounded run at one global iteration |
 | mutants: 30 one-line RTL faults, each survivor caught by a new test or proved equivalent by eqy or mcy, at most two waived | 39 rows: the 30 drawn rows that remain, the eight that left the table when their lines were rewritten, back on the lines that now do their job, and M39, a dropped reset of the interrupt line found outside the draw. All 39 pass in `make mutants-ci` of `.ci/run` on revision 8670e71 (2,665 s on six cores beside a two-core run): 36 killed by their tests (M39 by `apb_irq_reset`), M07, M14 and M37 proved equivalent by eqy in the same run with their controls rejected, none waived. Every row's line is still found on this revision, those in the changed `wp_frame`, `wp_frame_deliver` and `wp_sbuf` included. M14's proof leaves the timing loop's new rounding bit unmatched since that revision, because the two-core run of bc2b037 failed it while the bit was matched. The verification chapter (Mutants) gives every row, the lines of the rows that came back, the row found outside the draw, and the rows whose test changed | `make mutants-ci` | met |
@@ -256,14 +256,15 @@ the per-test results behind these rows.
 | Gate level: started from X in Icarus, the netlist leaves reset with every control output known | 3,000 random cycles in four phases against the RTL, with every table bank loaded first. The bench draws the inputs in name order, drives the write buffer ports of `wp_wenc` from models of the encoder and output stage, which write an entry before they read it, and passes `m_score` of `wp_frame_score` unknown only while its `m_valid` is low, where the specification leaves it undefined. With this bench every output of the routed `wp_ldpc_enc`, `wp_timing_loop`, `wp_ctrl`, `wp_sched` and `wp_wenc` of this revision's layouts (3 of 2,799 flops of `wp_ldpc_enc` unknown after reset, the read row register of its edge table) and of the routed `wp_interp` (2ab5c4e, same RTL) is known after reset and equals the RTL's, and so is every output of the synthesized netlists of `wp_frame_score` (b3fee53), `wp_cond`, `wp_agc`, `wp_wout`, `wp_metrics` and `wp_release` (bc4c4b4, RTL unchanged since) and of `wp_ldpc_enc` (2ca6cf8). With the earlier bench, which drew the inputs in the netlist's port order, the same holds for the routed netlists of `wp_cond` and `wp_wout` (RTL unchanged since) and of an earlier `wp_ldpc_enc` and of `wp_agc` and `wp_metrics` (c00ffa0, same RTL except that the `fe_cfg` input of `wp_agc` has since grown from 272 to 288 bits, which the unit does not read), the synthesized netlists of `wp_interp` and the `wp_det` array logic, and the routed slices `wp_acs_slice` and `wp_sbuf_arb_slice`. The earlier bench failed the routed `wp_frame_score` (3ac0c0e) on its scores in the first two cycles after reset, unknown in the RTL run as well, and that routed netlist was not kept, so its fix was run on the synthesized netlist only. No reset flop turns unknown later in any unit, so no control decision reads a flop without reset. The synthesized slice `wp_ldpc_read` of revision d8ff83f keeps every control output known after reset and no known output differs from the RTL, but the run fails on its data outputs, which the RTL run leaves unknown in 2,960 of 3,000 cycles, because the random shifts select the rotation steps that the 48-lane slice leaves undefined (implementation chapter) | `make gate-sim`, `make gate-sim-synth` | met for the control outputs of the twelve units and three slices run; the `wp_ldpc_read` run fails on data outputs undefined in the slice, the `wp_eq` slice was not run, and the routed `wp_frame_score` was not run with this bench |
 | Gate level: the synthesized netlist passes one top-level test | With the routed netlists of this revision's layouts, `clean_2g2_512`, `noisy_512`, `write_encode_time` and `read_zone_wgate_edge` pass (119, 162, 370 and 852 checks) with `wp_timing_loop`, `wp_ctrl` and `wp_sched` replaced together (16-minute build), and `clean_2g2_512` and `noisy_512` with `wp_timing_loop` alone. With the routed `wp_ldpc_enc` of revision 2ca6cf8 alone, `write_encode_time`, `write_readback_512` and `clean_2g2_512` pass (372, 144 and 71 checks, 13-minute build) on the RTL of that revision and the bench with the parity pattern in its syndrome check. With the routed `wp_wenc` alone, `write_encode_time`, `write_early_while_encoding`, `write_short_packet_prefill` and `clean_2g2_512` pass (370, 1,106, 631 and 71 checks, fewer than alone where an earlier test of the run loaded the same tables, 10-minute build). Earlier, `clean_2g2_512`, `write_encode_time` and `noisy_512` passed (119, 370 and 212 checks) with `wp_sched`, `wp_release`, `wp_metrics`, `wp_agc`, `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_wenc`, `wp_ldpc_enc` and `wp_interp` replaced by their synthesized netlists of revision a879ccb, before this revision's changes to `wp_ctrl`, `wp_sched` and `wp_wenc` (60-minute build, 2,739 s run). `clean_2g2_512` also passes with the routed `wp_cond` and the earlier routed `wp_timing_loop`. The other units stay RTL, and the checkers that read internal nets of a replaced unit are left out. With the netlists of `make synth` (`GATE_TOP_STAGE=unit`), flattened by Yosys to gates and flops from their Liberty cell functions, `clean_2g2_512` and `noisy_512` pass (119 and 162 checks) on the bench and RTL of revision 409f109 with, one per build, `wp_frame` (409f109 netlist, 14-minute build, 4.0 GB peak), `wp_eq` (2ab5c4e netlist, same RTL, 19-minute build after a stopped first build) and the `wp_det` array logic with RTL engines (409f109 netlist, 9-minute build). `wp_det` with its eight `wp_sova` netlist engines passes both tests (119 and 162 checks) on the bench and RTL of revision 4ca5dbf with netlists of that revision (30-minute build, 4.2 GB peak, 59 s run), with the branch-table checker and the engine assertions left out, because they read engine internals. Both tests pass as well with `wp_sbuf` on the bench, RTL and `make synth` netlist of revision 4ca5dbf (29-minute build, 4.3 GB peak). `wp_ldpc_dec` (d8ff83f netlist with the zero-value rule, 493,562 cells) passes both tests and `asperity_erased_codeword` (119, 162 and 831 checks, the same output and cycles as the RTL) on its own, rewritten line by line from the cell functions because Yosys cannot read it in 4 GB (`GATE_TOP_FLATTEN=stream`), with its class compiled at `-O0` (`GATE_TOP_NETLIST_OPT=-O0`, 25-minute build, 4.8 GB peak), without `wp_ldpc_dec_chk`, so its assertion that a converged decode reads no zero APP value did not run on the netlist | `make gate-top` | met for eleven unit netlists together and for each large unit one at a time: `wp_frame`, `wp_eq`, `wp_sbuf`, `wp_ldpc_dec`, the `wp_det` array, and `wp_det` with its `wp_sova` netlist engines |
 
-Top-level runs. `make test-full` passed on revision 8670e71 with 477 tests
-and cases and no failure (97 `tb_top` tests, `tb_sova` 31, `tb_ldpc` 17,
-`tb_timing` 27 and the model self-test 305) in 589 s on six cores, beside a
-two-core CI run, with most objects from the cache. In it the bench's interrupt
-rule checked 1,576,901 cycles after 120 resets, 73,828 of them after a reset
+Top-level runs. `make test-full` passed on revision 7070066 with 507 tests
+and cases and no failure (98 `tb_top` tests, `tb_sova` 31, `tb_ldpc` 19,
+`tb_timing` 27 and the model self-test 332) in 783 s on five jobs, beside a
+gate-level build, with most objects from the cache. In it the bench's interrupt
+rule checked 1,628,083 cycles after 124 resets, 112,657 of them after a reset
 within a test. The 32 tests of `make test-long` ran on
-revision 3b1bd70, whose design, model and use case 1 plans are this
-revision's, in three selections of `dv/run_tests.py` that together hold
+revision 3b1bd70, whose use case 1 plans are this revision's and whose design
+and model differ from this revision's only in the count of columns outside
+every check row, which none of their codes has, in three selections of `dv/run_tests.py` that together hold
 `+test=long`: 31 passed, and `long_clean_eepr4` failed as before (Known
 issues). `long_use_case_1` and `long_use_case_1_full` passed again on
 revision c3ef0e4, as the use case 1 rows give. `.ci/run` (below) ran on revision 8670e71, whose
