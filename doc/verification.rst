@@ -458,8 +458,7 @@ together with the others (281 passed, 0 failed). They add about 6 seconds.
        at 4 and 2 for the 4 KiB code. Every sector read at its own frame
        decodes.
 
-The rule that a zero APP value satisfies no check row added 24 checks, and
-``make model-selftest`` passes all 305 (305 passed, 0 failed). The layer-wide
+The rule that a zero APP value satisfies no check row added 24 checks. The layer-wide
 reference decoder follows the rule and counts its own unsatisfied rows, which
 the decoder must match in the reference trials and in the random decodes that
 fail. With the rule, the misframe control without the pattern converges on 14
