@@ -418,14 +418,14 @@ as defined above, so it differs from unit to unit (for example 43a6b56 for
      - 1,237
      - ``dwr_ready[0]`` from its flop against its 450 ps split
    * - ``wp_ldpc_dec``
-     - 493,562
-     - 113,225
-     - 352.0
+     - 497,260
+     - 113,626
+     - 303.6
      - 0.0
-     - 801
-     - 3,325
+     - 1,168
+     - 3,301
      - ``dec_start_valid`` to ``u_edges.addr_reg[4]``, 16 cells. Register
-       to register 587.7 ps, from the APP read to the final-pass queue
+       to register 595.2 ps, from the APP read to the final-pass queue
    * - ``wp_ldpc_enc``
      - 23,248
      - 5,232
@@ -463,17 +463,39 @@ against its 650 ps split), because the address through the compare missed
 that split by 31.1 ps.
 
 The decoder was synthesized once more after a zero APP value was made to
-satisfy no check row, with ``make synth SYNTH_UNITS=wp_ldpc_dec``, and its
-row in the table above is that run. ``summary.txt`` gives revision d8ff83f,
-where the zero mark of the read side feeds only the syndrome pass and the
-stop rule takes a zero value at the write-back alone. The run took 607 s of
-synthesis and 194 s of timing on a shared machine. The netlist has 3,501
-cells and 407 µm² more than that of b0b477b, with the same macros. The zero
-marks of the read side and the flags that the zero test of the write side
-loads are not among the 200 worst endpoints, so the logic in front of them
-has at least 604.8 ps of slack. The worst path still runs from
-``dec_start_valid`` to the edge-table address and does not pass through the
-changed logic, so its loss of 16.0 ps comes from the mapping alone.
+satisfy no check row, with ``make synth SYNTH_UNITS=wp_ldpc_dec``.
+``summary.txt`` gives revision d8ff83f, where the zero mark of the read side
+feeds only the syndrome pass and the stop rule takes a zero value at the
+write-back alone. The run took 607 s of synthesis and 194 s of timing on a
+shared machine. The netlist had 493,562 cells, 113,225 µm² and 352.0 ps of
+worst slack, 3,501 cells and 407 µm² more than that of b0b477b, with the
+same macros. The zero marks of the read side and the flags that the zero
+test of the write side loads are not among the 200 worst endpoints, so the
+logic in front of them has at least 604.8 ps of slack. The worst path still
+runs from ``dec_start_valid`` to the edge-table address and does not pass
+through the changed logic, so its loss of 16.0 ps comes from the mapping
+alone.
+
+The decoder's row in the table above is its run after a zero APP value in a
+column outside every check row was counted as an unsatisfied check, with
+``make synth SYNTH_UNITS=wp_ldpc_dec``. ``summary.txt`` gives revision
+0bc2777. The change adds a register of the columns that the issued edges
+name, a zero flag for each group of eight lanes of the final-pass APP word,
+registered behind the macro output, and one more step of the unsatisfied
+count. The netlist has 3,698 cells (146 of them flops) and 401 µm² more than
+that of d8ff83f, with the same 281 macros. The run took 865 s of synthesis
+and 303 s of timing on a machine shared with other builds. The d8ff83f RTL,
+synthesized again just before on the same machine, gave the cells, area,
+slack and worst path of its earlier run in 816 s and 337 s. None of the new
+flops is among the 200 worst endpoints, the last of which has 602.7 ps of
+slack. Timed on their own with OpenSTA on the same netlist and constraints,
+the zero flags have 1,156.6 ps of slack from the APP macro output, the count
+827.8 ps from the zero flags and the coverage register 806.0 ps from the
+edge queue. The worst path still runs from ``dec_start_valid`` to the
+edge-table address through none of the new cells. Its first gate, the start
+decode, now also drives the clear of the coverage register, and the restart
+logic behind it is mapped differently, which costs 48.4 ps. The linked core
+of ``make sta-core`` was not timed again with this netlist.
 
 Area is the cell area from Yosys, with flops mapped to ``DFFHQx4_ASAP7_75t_R``
 and macros at their Liberty area. A register name in the worst path column is
@@ -2682,9 +2704,9 @@ run on the bench and the RTL of revision 4ca5dbf, with netlists synthesized
 from it, at a load of about 10 to 30.
 Its ``wp_det`` RTL is that of 409f109 and its ``wp_sova`` RTL that of
 2ab5c4e, and both netlists have the cells, area and worst slack of the
-results table. The ``wp_ldpc_dec`` row was run on the bench and the RTL of
-revision 543e9ae with ``JOBS=2`` (see below). The flat module of each unit holds as many flops as its netlist
-holds ``DFFHQx4_ASAP7_75t_R`` cells.
+results table. The ``wp_ldpc_dec`` row was run on the RTL of revision
+0bc2777 with ``JOBS=3`` (see below). The flat module of each unit holds as
+many flops as its netlist holds ``DFFHQx4_ASAP7_75t_R`` cells.
 
 .. list-table:: Large units on their unit synthesis netlists (make gate-top GATE_TOP_STAGE=unit)
    :header-rows: 1
@@ -2726,12 +2748,12 @@ holds ``DFFHQx4_ASAP7_75t_R`` cells.
      - 30
      - 4.2
      - Pass, 119 and 162 checks, 59 s
-   * - ``wp_ldpc_dec``, d8ff83f
-     - 493,562
-     - 429,641 cell functions, 63,640 flops, 281 RAM macros, rewritten line by line (32 s with the cell proof)
-     - 25
-     - 4.8
-     - Pass, 119, 162 and 831 checks, 89 s
+   * - ``wp_ldpc_dec``, 0bc2777
+     - 497,260
+     - 433,193 cell functions, 63,786 flops, 281 RAM macros, rewritten line by line (67 s with the cell proof)
+     - 40
+     - 5.0
+     - Pass, 119, 162, 831 and 721 checks, 833 s
 
 The build time is the wall time of the target without the test run, so with
 the flattening, the engine library, Verilator and the C++ compile. The
@@ -2810,19 +2832,30 @@ unit's bank controls, grants and request registers (``ddec_bank_used``,
 into ``wp_sbuf`` was kept.
 
 ``wp_ldpc_dec`` was run with the netlist of the unit results table, which
-``make synth`` wrote from revision d8ff83f, on the bench and RTL of revision
-543e9ae. That revision holds the RTL of d8ff83f and adds the test
-``asperity_erased_codeword``, which the row runs beside ``clean_2g2_512`` and
-``noisy_512``. The run used ``GATE_TOP_FLATTEN=stream`` and
-``GATE_TOP_NETLIST_OPT=-O0`` (see Cell models), because Yosys cannot read the
-netlist in 4 GB. Of the 25-minute build, Verilator took 11 minutes with
-3.9 GB and wrote 204 files for the decoder's class. The peak memory is
-4,770,148 KB in GNU ``time``. The machine was loaded to about 5 to 9 on
-eight cores. The three tests printed the same lines as the RTL bench of the
-same revision and ran the same number of cycles (4,823, 23,831 and 70,180),
-in 89 s against 36 s. In the erased test all eight erased sectors left not
-converged with 1,152 unsatisfied rows, G 4 and L 5, and every sector after
-them left good in one iteration.
+``make synth`` wrote from revision 0bc2777, on that RTL and on the bench that
+adds the test ``asperity_uncovered_column``. The row runs it beside
+``clean_2g2_512``, ``noisy_512`` and ``asperity_erased_codeword``:
+
+.. code-block:: sh
+
+   make gate-top GATE_TOP_UNITS=wp_ldpc_dec GATE_TOP_STAGE=unit \
+     GATE_TOP_FLATTEN=stream GATE_TOP_NETLIST_OPT=-O0 JOBS=3 \
+     GATE_TOP_TEST=clean_2g2_512,noisy_512,asperity_erased_codeword,asperity_uncovered_column
+
+The stream rewrite and the ``-O0`` class (see Cell models) are used because
+Yosys cannot read the netlist in 4 GB. Of the 40-minute build, Verilator
+took 15 minutes with 4.0 GB and wrote 205 files for the decoder's class. The
+peak memory is 4,968,484 kB in GNU ``time``. The machine was loaded to about
+8 to 13 on eight cores. The four tests printed the same lines as the RTL
+bench of the same revision and ran the same number of cycles (4,823, 23,831,
+70,180 and 50,532), in 833 s against 93 s. That is 5.6 ms a cycle on the
+netlist, against 0.9 ms in the run of d8ff83f below, and the cause was not
+looked into. In ``asperity_erased_codeword`` all eight erased sectors left
+not converged with 1,152 unsatisfied checks, G 4 and L 5. In
+``asperity_uncovered_column`` the twelve sectors whose erasure lies in
+column 0, which no check row of its code covers, left not converged with
+one unsatisfied check, G 3, L 1 and TA set. Every sector after an erased
+one left good in one iteration.
 
 ``wp_ldpc_dec_chk`` and ``wp_ldpc_mask_chk`` were left out, because they
 read the decoder's state, its RAM controls and its mask (``state_reg``,
@@ -2830,9 +2863,16 @@ read the decoder's state, its RAM controls and its mask (``state_reg``,
 ``wp_ldpc_dec_order_chk`` were kept, because they read the decoder's ports
 only. The converged-decode check of ``wp_ldpc_dec_chk``, which reads the
 final-pass APP words, therefore did not run on the netlist. ``tb_dec_mon``
-checked that each decode reports at least as many unsatisfied rows as the
-decisions at the ports leave odd, and reports convergence exactly when it
-reports none.
+checked that each decode reports at least as many unsatisfied checks as the
+decisions at the ports leave odd rows, and reports convergence exactly when
+it reports none.
+
+The netlist of revision d8ff83f (493,562 cells) passed ``clean_2g2_512``,
+``noisy_512`` and ``asperity_erased_codeword`` (119, 162 and 831 checks) on
+the bench and RTL of revision 543e9ae, which holds the RTL of d8ff83f, with
+``JOBS=2`` on a machine loaded to about 5 to 9. Of its 25-minute build, Verilator took 11 minutes
+with 3.9 GB, and the peak was 4,770,148 kB. The tests printed the same lines
+and cycle counts as the RTL bench, in 89 s against 36 s.
 
 An earlier decoder netlist of revision 4ca5dbf (460,276 cells) passed both
 tests on the bench and RTL of that revision, in a build of 24 + 11 minutes
@@ -2871,8 +2911,10 @@ What was not done
   ``wp_det`` array with RTL engines and ``wp_det`` with its eight ``wp_sova``
   netlist engines passed. ``wp_ldpc_dec`` passed on its own, rewritten line by
   line from the cell functions, with ``wp_ldpc_dec_chk`` left out (see Large
-  units). With netlist engines the branch-table checker
-  ``wp_mtr_bound_chk`` and the engine assertions do not run.
+  units), so its converged-decode assertion and its checks of the coverage
+  register and of the unsatisfied count did not run on the netlist. With
+  netlist engines the branch-table checker ``wp_mtr_bound_chk`` and the
+  engine assertions do not run.
 * The runs on the Liberty cell models are two-state, with every flop started
   from a random value, so they do not show a flop that is read before it is
   loaded unless the random value changes the result.
