@@ -239,7 +239,7 @@ the per-test results behind these rows.
 | Corner case: the interpolator skipping a sample at a window edge | the cover bin `interp_skip_window_edge` is hit in the coverage run of revision eb9fa32 (by `clean_0g9_512` and `clean_1g5_512` in the test plan), and `tb_timing` `instants` passes in `make test-full` on revision b55e082 | `make coverage`, `make test-full` | met |
 | Corner case: iteration budget exhausted while the buffer is full | the cover bin `budget_buffer_full` is hit in the coverage run of revision eb9fa32 (by `hold_cut` and `metrics_events` in the test plan), and both tests pass on revision b55e082 | `make coverage`, `make test-full` | met |
 | Corner case: a zone change with a retry pending | `retry_zone_change` and `hold_retry` pass on revision b55e082, and the cover bin `retry_zone_change` is hit in the coverage run of revision eb9fa32 | `make test-full`, `make coverage` | met |
-| One 600 MHz clock (1,667 ps) at the slow corner | all 17 units meet it on revision bc2b037, with the budget splits between units in their constraints, and the five units that this revision changed meet it again on this revision's RTL: `wp_ctrl` +30.0 ps, `wp_sched` +38.0 ps (both against their splits), `wp_wenc` +677.5 ps, `wp_frame` +199.9 ps and `wp_sbuf` +182.7 ps. `wp_ldpc_dec` meets it with +352.0 ps (493,562 cells) on revision d8ff83f, whose RTL is this revision's. Where a unit has a split, its worst slack is the margin of a port against the split, from +21.1 ps (`wp_ldpc_enc` `enc_busy`) to +44.4 ps (`wp_metrics`) in eight units, +151.8 ps in `wp_sbuf` and +754.9 ps in `wp_wenc`. The other units have +112.1 ps (`wp_cond`) to +451.9 ps (`wp_ldpc_dec`), with `wp_frame` at +153.8 ps. ACS slice 1,206 ps (slack +434 ps) with the loop closed through the path memory | `make synth`, `TOP=wp_acs_loop make acs-slice` | met |
+| One 600 MHz clock (1,667 ps) at the slow corner | all 17 units meet it on revision bc2b037, with the budget splits between units in their constraints, and the five units that this revision changed meet it again on this revision's RTL: `wp_ctrl` +30.0 ps, `wp_sched` +38.0 ps (both against their splits), `wp_wenc` +677.5 ps, `wp_frame` +199.9 ps and `wp_sbuf` +182.7 ps. `wp_ldpc_dec` meets it with +303.6 ps (497,260 cells) on revision 0bc2777, whose RTL is this revision's. Where a unit has a split, its worst slack is the margin of a port against the split, from +21.1 ps (`wp_ldpc_enc` `enc_busy`) to +44.4 ps (`wp_metrics`) in eight units, +151.8 ps in `wp_sbuf` and +754.9 ps in `wp_wenc`. The other units have +112.1 ps (`wp_cond`) to +451.9 ps (`wp_ldpc_dec`), with `wp_frame` at +153.8 ps. ACS slice 1,206 ps (slack +434 ps) with the loop closed through the path memory | `make synth`, `TOP=wp_acs_loop make acs-slice` | met |
 | The full-size design is synthesized and timed | every unit synthesized on revision bc2b037 (3,005,721 cells with the eight engines counted, 16 minutes of wall time in three parallel runs at a load of 9 to 15), and the unit netlists of that revision linked under `wp_top` (3,005,752 instances, macros as Liberty models) and timed as one at the slow corner with one ideal 1,667 ps clock and 500 ps core port budgets: worst slack +269.5 ps (register to register inside `wp_timing_loop`), TNS 0.0 ps, 12,829 MB peak, 11.0 minutes for both steps. The flattened top level is not synthesized, because it needs more than 13 GB. The linked core was not timed again with the netlists of the units changed since | `make synth`, `make sta-core` | met for the linked unit netlists of revision bc2b037 |
 | Paths between units fit the 500 ps port budget that each unit's constraints assume | every unit output meets the budget that its receiver assumes, 500 ps or one of 16 budget splits stated with their reasons in the unit constraints (implementation chapter, Paths between units), with the smallest margin +21.1 ps (`wp_ldpc_enc` `enc_busy` against 250 ps). Every one of the 120 input-to-output paths fits its budget, and the ten units with a split meet the clock with it. The whole linked core with the crossing report (every netlist of revision bc2b037, all eight engines) has a worst slack of +269.5 ps inside `wp_timing_loop`, and its worst path across a unit boundary is +382.4 ps, `wp_ldpc_dec` `dext_block[0]` into `wp_sbuf` | `make sta-core`, `make synth` | met |
 | Failing paths are fixed in the RTL, not by relaxing the clock, and every timing exception has a reason | every unit is timed at 1,667 ps. `wp_sbuf`, `wp_ldpc_dec` and `wp_det` failed at earlier revisions and were fixed in the RTL. The synthesis constraints hold one exception, the false path from `rst_n`, because the reset tree is built only at placement, and the layout constraints hold none (implementation chapter). The budget splits between units are port delays, each with its reason in the synthesis constraints. Every laid-out unit meets hold at the fast corner (Layout row) | `make synth`, `make pnr` | met |
@@ -254,7 +254,7 @@ the per-test results behind these rows.
 | mutants: 30 one-line RTL faults, each survivor caught by a new test or proved equivalent by eqy or mcy, at most two waived | 39 rows: the 30 drawn rows that remain, the eight that left the table when their lines were rewritten, back on the lines that now do their job, and M39, a dropped reset of the interrupt line found outside the draw. All 39 pass in `make mutants-ci` of `.ci/run` on revision 8670e71 (2,665 s on six cores beside a two-core run): 36 killed by their tests (M39 by `apb_irq_reset`), M07, M14 and M37 proved equivalent by eqy in the same run with their controls rejected, none waived. Every row's line is still found on this revision, those in the changed `wp_frame`, `wp_frame_deliver` and `wp_sbuf` included. M14's proof leaves the timing loop's new rounding bit unmatched since that revision, because the two-core run of bc2b037 failed it while the bit was matched. The verification chapter (Mutants) gives every row, the lines of the rows that came back, the row found outside the draw, and the rows whose test changed | `make mutants-ci` | met |
 | Layout at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with separate minimum and maximum delays on all ports | eleven units meet it, with no DRC violation and no open net: `wp_ldpc_enc` (+53.1 ps, hold +6.1 ps, 23,837 cells, revision 2ca6cf8, with the parity pattern) laid out again on this revision's RTL, `wp_timing_loop` (+235.9 ps, hold +14.7 ps, 6,842 cells, 332f5c7), `wp_ctrl` (+168.4 ps, hold +11.9 ps, c839398), `wp_sched` (+50.8 ps, hold +7.7 ps, c839398) and `wp_wenc` (+219.1 ps, hold +7.5 ps, 23,264 cells, e06503e) on RTL equal to this revision's, `wp_cond`, `wp_wout` and `wp_interp` (+169.3 ps, hold +12.4 ps, 47,576 cells, revision 2ab5c4e) on RTL that has not changed since their layouts, and `wp_agc`, `wp_metrics` and `wp_release` on revision c00ffa0 (RTL unchanged since). Worst setup slack at the slow corner +35.6 ps (`wp_release`) to +235.9 ps (`wp_timing_loop`), worst hold slack at the fast corner +6.1 ps (`wp_ldpc_enc`) to +36.3 ps (`wp_release`). Every unit has one config and the one SDC, whose port delays the interface specification states as the core's port timing, with the latest times counted from the edge at the `clk` port before each unit's own clock tree. That tree's insertion delay at the slow corner is 75 to 426 ps over the laid-out units and slices as estimated at the clock tree stage of a second run (`make pnr-clock`), and 234.6 to 281.7 ps at the flops of the routed `wp_ldpc_enc`, whose clock tree stage figures are 46 to 68 ps higher (implementation chapter, Clock insertion delay). The slices of `wp_sova` (`wp_acs_slice`, the 16-state ACS array: +394.9 ps, hold +1.4 ps, 18,768 cells), `wp_frame` (`wp_frame_score`, one mark correlator, before its score valid was added: +82.2 ps, hold +14.6 ps, 27,669 cells) and `wp_sbuf` (`wp_sbuf_arb_slice`, the bank arbiter between flops: +44.1 ps, hold +16.3 ps) meet it too. The framer's check of the backup mark and the buffer's flush input, both of this revision, lie outside those slices. `wp_det` and the slices of `wp_ldpc_dec` and `wp_eq` were not laid out on this revision | `make pnr`, `make pnr-report` | missed (units and slices not laid out) |
 | Gate level: started from X in Icarus, the netlist leaves reset with every control output known | 3,000 random cycles in four phases against the RTL, with every table bank loaded first. The bench draws the inputs in name order, drives the write buffer ports of `wp_wenc` from models of the encoder and output stage, which write an entry before they read it, and passes `m_score` of `wp_frame_score` unknown only while its `m_valid` is low, where the specification leaves it undefined. With this bench every output of the routed `wp_ldpc_enc`, `wp_timing_loop`, `wp_ctrl`, `wp_sched` and `wp_wenc` of this revision's layouts (3 of 2,799 flops of `wp_ldpc_enc` unknown after reset, the read row register of its edge table) and of the routed `wp_interp` (2ab5c4e, same RTL) is known after reset and equals the RTL's, and so is every output of the synthesized netlists of `wp_frame_score` (b3fee53), `wp_cond`, `wp_agc`, `wp_wout`, `wp_metrics` and `wp_release` (bc4c4b4, RTL unchanged since) and of `wp_ldpc_enc` (2ca6cf8). With the earlier bench, which drew the inputs in the netlist's port order, the same holds for the routed netlists of `wp_cond` and `wp_wout` (RTL unchanged since) and of an earlier `wp_ldpc_enc` and of `wp_agc` and `wp_metrics` (c00ffa0, same RTL except that the `fe_cfg` input of `wp_agc` has since grown from 272 to 288 bits, which the unit does not read), the synthesized netlists of `wp_interp` and the `wp_det` array logic, and the routed slices `wp_acs_slice` and `wp_sbuf_arb_slice`. The earlier bench failed the routed `wp_frame_score` (3ac0c0e) on its scores in the first two cycles after reset, unknown in the RTL run as well, and that routed netlist was not kept, so its fix was run on the synthesized netlist only. No reset flop turns unknown later in any unit, so no control decision reads a flop without reset. The synthesized slice `wp_ldpc_read` of revision d8ff83f keeps every control output known after reset and no known output differs from the RTL, but the run fails on its data outputs, which the RTL run leaves unknown in 2,960 of 3,000 cycles, because the random shifts select the rotation steps that the 48-lane slice leaves undefined (implementation chapter) | `make gate-sim`, `make gate-sim-synth` | met for the control outputs of the twelve units and three slices run; the `wp_ldpc_read` run fails on data outputs undefined in the slice, the `wp_eq` slice was not run, and the routed `wp_frame_score` was not run with this bench |
-| Gate level: the synthesized netlist passes one top-level test | With the routed netlists of this revision's layouts, `clean_2g2_512`, `noisy_512`, `write_encode_time` and `read_zone_wgate_edge` pass (119, 162, 370 and 852 checks) with `wp_timing_loop`, `wp_ctrl` and `wp_sched` replaced together (16-minute build), and `clean_2g2_512` and `noisy_512` with `wp_timing_loop` alone. With the routed `wp_ldpc_enc` of revision 2ca6cf8 alone, `write_encode_time`, `write_readback_512` and `clean_2g2_512` pass (372, 144 and 71 checks, 13-minute build) on the RTL of that revision and the bench with the parity pattern in its syndrome check. With the routed `wp_wenc` alone, `write_encode_time`, `write_early_while_encoding`, `write_short_packet_prefill` and `clean_2g2_512` pass (370, 1,106, 631 and 71 checks, fewer than alone where an earlier test of the run loaded the same tables, 10-minute build). Earlier, `clean_2g2_512`, `write_encode_time` and `noisy_512` passed (119, 370 and 212 checks) with `wp_sched`, `wp_release`, `wp_metrics`, `wp_agc`, `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_wenc`, `wp_ldpc_enc` and `wp_interp` replaced by their synthesized netlists of revision a879ccb, before this revision's changes to `wp_ctrl`, `wp_sched` and `wp_wenc` (60-minute build, 2,739 s run). `clean_2g2_512` also passes with the routed `wp_cond` and the earlier routed `wp_timing_loop`. The other units stay RTL, and the checkers that read internal nets of a replaced unit are left out. With the netlists of `make synth` (`GATE_TOP_STAGE=unit`), flattened by Yosys to gates and flops from their Liberty cell functions, `clean_2g2_512` and `noisy_512` pass (119 and 162 checks) on the bench and RTL of revision 409f109 with, one per build, `wp_frame` (409f109 netlist, 14-minute build, 4.0 GB peak), `wp_eq` (2ab5c4e netlist, same RTL, 19-minute build after a stopped first build) and the `wp_det` array logic with RTL engines (409f109 netlist, 9-minute build). `wp_det` with its eight `wp_sova` netlist engines passes both tests (119 and 162 checks) on the bench and RTL of revision 4ca5dbf with netlists of that revision (30-minute build, 4.2 GB peak, 59 s run), with the branch-table checker and the engine assertions left out, because they read engine internals. Both tests pass as well with `wp_sbuf` on the bench, RTL and `make synth` netlist of revision 4ca5dbf (29-minute build, 4.3 GB peak). `wp_ldpc_dec` (d8ff83f netlist with the zero-value rule, 493,562 cells) passes both tests and `asperity_erased_codeword` (119, 162 and 831 checks, the same output and cycles as the RTL) on its own, rewritten line by line from the cell functions because Yosys cannot read it in 4 GB (`GATE_TOP_FLATTEN=stream`), with its class compiled at `-O0` (`GATE_TOP_NETLIST_OPT=-O0`, 25-minute build, 4.8 GB peak), without `wp_ldpc_dec_chk`, so its assertion that a converged decode reads no zero APP value did not run on the netlist | `make gate-top` | met for eleven unit netlists together and for each large unit one at a time: `wp_frame`, `wp_eq`, `wp_sbuf`, `wp_ldpc_dec`, the `wp_det` array, and `wp_det` with its `wp_sova` netlist engines |
+| Gate level: the synthesized netlist passes one top-level test | With the routed netlists of this revision's layouts, `clean_2g2_512`, `noisy_512`, `write_encode_time` and `read_zone_wgate_edge` pass (119, 162, 370 and 852 checks) with `wp_timing_loop`, `wp_ctrl` and `wp_sched` replaced together (16-minute build), and `clean_2g2_512` and `noisy_512` with `wp_timing_loop` alone. With the routed `wp_ldpc_enc` of revision 2ca6cf8 alone, `write_encode_time`, `write_readback_512` and `clean_2g2_512` pass (372, 144 and 71 checks, 13-minute build) on the RTL of that revision and the bench with the parity pattern in its syndrome check. With the routed `wp_wenc` alone, `write_encode_time`, `write_early_while_encoding`, `write_short_packet_prefill` and `clean_2g2_512` pass (370, 1,106, 631 and 71 checks, fewer than alone where an earlier test of the run loaded the same tables, 10-minute build). Earlier, `clean_2g2_512`, `write_encode_time` and `noisy_512` passed (119, 370 and 212 checks) with `wp_sched`, `wp_release`, `wp_metrics`, `wp_agc`, `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_wenc`, `wp_ldpc_enc` and `wp_interp` replaced by their synthesized netlists of revision a879ccb, before this revision's changes to `wp_ctrl`, `wp_sched` and `wp_wenc` (60-minute build, 2,739 s run). `clean_2g2_512` also passes with the routed `wp_cond` and the earlier routed `wp_timing_loop`. The other units stay RTL, and the checkers that read internal nets of a replaced unit are left out. With the netlists of `make synth` (`GATE_TOP_STAGE=unit`), flattened by Yosys to gates and flops from their Liberty cell functions, `clean_2g2_512` and `noisy_512` pass (119 and 162 checks) on the bench and RTL of revision 409f109 with, one per build, `wp_frame` (409f109 netlist, 14-minute build, 4.0 GB peak), `wp_eq` (2ab5c4e netlist, same RTL, 19-minute build after a stopped first build) and the `wp_det` array logic with RTL engines (409f109 netlist, 9-minute build). `wp_det` with its eight `wp_sova` netlist engines passes both tests (119 and 162 checks) on the bench and RTL of revision 4ca5dbf with netlists of that revision (30-minute build, 4.2 GB peak, 59 s run), with the branch-table checker and the engine assertions left out, because they read engine internals. Both tests pass as well with `wp_sbuf` on the bench, RTL and `make synth` netlist of revision 4ca5dbf (29-minute build, 4.3 GB peak). `wp_ldpc_dec` (0bc2777 netlist with the count of columns outside every check row, 497,260 cells) passes both tests, `asperity_erased_codeword` and `asperity_uncovered_column` (119, 162, 831 and 721 checks, the same output and cycles as the RTL) on its own, rewritten line by line from the cell functions because Yosys cannot read it in 4 GB (`GATE_TOP_FLATTEN=stream`), with its class compiled at `-O0` (`GATE_TOP_NETLIST_OPT=-O0`, 40-minute build, 5.0 GB peak), without `wp_ldpc_dec_chk`, so its assertions on a converged decode, the coverage register and the unsatisfied count did not run on the netlist | `make gate-top` | met for eleven unit netlists together and for each large unit one at a time: `wp_frame`, `wp_eq`, `wp_sbuf`, `wp_ldpc_dec`, the `wp_det` array, and `wp_det` with its `wp_sova` netlist engines |
 
 Top-level runs. `make test-full` passed on revision 7070066 with 507 tests
 and cases and no failure (98 `tb_top` tests, `tb_sova` 31, `tb_ldpc` 19,
@@ -286,7 +286,7 @@ without failing.
 Features not yet complete:
 
 - Layout (`make pnr`): `wp_ldpc_enc`, `wp_timing_loop`, `wp_ctrl`, `wp_sched` and `wp_wenc` are laid out on this revision's RTL, `wp_cond`, `wp_wout` and `wp_interp` on RTL unchanged since their layouts, and `wp_agc`, `wp_metrics` and `wp_release` on revision c00ffa0 with the same RTL. `wp_det` (array logic) and the slices of `wp_ldpc_dec` and `wp_eq` have configurations but were not laid out on this revision (the `wp_sova`, `wp_frame` and `wp_sbuf` slices are laid out, and this revision's changes to `wp_frame` and `wp_sbuf` lie outside them), because one layout runs at a time and a unit takes 5 to 189 minutes on a loaded machine. None of the five large units is laid out whole.
-- The gate-level check from unknown values covers, with this revision's bench, the routed netlists of `wp_ldpc_enc`, `wp_timing_loop`, `wp_ctrl`, `wp_sched`, `wp_wenc` and `wp_interp` and the synthesized netlists of `wp_frame_score`, `wp_cond`, `wp_agc`, `wp_wout`, `wp_metrics` and `wp_release`. With the earlier bench it covers the routed netlists of `wp_cond`, `wp_wout`, `wp_agc` and `wp_metrics`, the synthesized netlists of `wp_release` and `wp_det`, and the routed slices `wp_acs_slice` and `wp_sbuf_arb_slice`. The synthesized slice of `wp_ldpc_dec` (`wp_ldpc_read`, revision d8ff83f) keeps its control outputs known but fails the every-output rule on data outputs that the RTL run leaves unknown too, because the random shifts select the rotation steps of 128 and 256 lanes, which the 48-lane slice leaves undefined. The bench does not hold the shifts below 128 lanes, so the run cannot pass as it stands. The slice of `wp_eq` was not run. The routed `wp_frame_score` failed the every-output rule with the earlier bench and RTL, on data outputs unknown in the RTL run too. The correlator now has a score valid, but that routed netlist was not kept, so the fix has not been run on a routed netlist. The synthesized netlists of `wp_det` and the other slices were not run again with the new bench, whose stimulus differs. In the `wp_wout` run with the new bench the rate FIFO is never written. The top-level test on netlists runs the routed `wp_ldpc_enc`, `wp_timing_loop`, `wp_ctrl`, `wp_sched` and `wp_wenc` of this revision, and earlier eleven synthesized units of revision a879ccb, which predate this revision's changes to three of them. Of the large units, `wp_frame`, `wp_eq`, `wp_sbuf` and the `wp_det` array logic passed `clean_2g2_512` and `noisy_512` one at a time on their `make synth` netlists, with the Liberty cell functions and two-state flops from random initial values, so unknown values are not propagated at the top level. So did `wp_det` with its eight `wp_sova` netlist engines, without the branch-table checker and the engine assertions. `wp_ldpc_dec` passed both tests and `asperity_erased_codeword` on its `make synth` netlist of this revision's RTL with `wp_ldpc_dec_chk` left out, because it reads decoder internals (implementation chapter, Large units). The `wp_frame` and `wp_sbuf` netlists of those runs predate this revision's framing check and flush input.
+- The gate-level check from unknown values covers, with this revision's bench, the routed netlists of `wp_ldpc_enc`, `wp_timing_loop`, `wp_ctrl`, `wp_sched`, `wp_wenc` and `wp_interp` and the synthesized netlists of `wp_frame_score`, `wp_cond`, `wp_agc`, `wp_wout`, `wp_metrics` and `wp_release`. With the earlier bench it covers the routed netlists of `wp_cond`, `wp_wout`, `wp_agc` and `wp_metrics`, the synthesized netlists of `wp_release` and `wp_det`, and the routed slices `wp_acs_slice` and `wp_sbuf_arb_slice`. The synthesized slice of `wp_ldpc_dec` (`wp_ldpc_read`, revision d8ff83f) keeps its control outputs known but fails the every-output rule on data outputs that the RTL run leaves unknown too, because the random shifts select the rotation steps of 128 and 256 lanes, which the 48-lane slice leaves undefined. The bench does not hold the shifts below 128 lanes, so the run cannot pass as it stands. The slice of `wp_eq` was not run. The routed `wp_frame_score` failed the every-output rule with the earlier bench and RTL, on data outputs unknown in the RTL run too. The correlator now has a score valid, but that routed netlist was not kept, so the fix has not been run on a routed netlist. The synthesized netlists of `wp_det` and the other slices were not run again with the new bench, whose stimulus differs. In the `wp_wout` run with the new bench the rate FIFO is never written. The top-level test on netlists runs the routed `wp_ldpc_enc`, `wp_timing_loop`, `wp_ctrl`, `wp_sched` and `wp_wenc` of this revision, and earlier eleven synthesized units of revision a879ccb, which predate this revision's changes to three of them. Of the large units, `wp_frame`, `wp_eq`, `wp_sbuf` and the `wp_det` array logic passed `clean_2g2_512` and `noisy_512` one at a time on their `make synth` netlists, with the Liberty cell functions and two-state flops from random initial values, so unknown values are not propagated at the top level. So did `wp_det` with its eight `wp_sova` netlist engines, without the branch-table checker and the engine assertions. `wp_ldpc_dec` passed both tests, `asperity_erased_codeword` and `asperity_uncovered_column` on its `make synth` netlist of this revision's RTL with `wp_ldpc_dec_chk` left out, because it reads decoder internals (implementation chapter, Large units). The `wp_frame` and `wp_sbuf` netlists of those runs predate this revision's framing check and flush input.
 
 Failing tests:
 
