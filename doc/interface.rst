@@ -455,8 +455,8 @@ flush`_). You should take a sector's status from its TLAST beat.
 
 A sector is reported good only if UNSAT is zero, that is, its hard decisions
 satisfy every parity check and no codeword bit has a zero APP value, in a
-column that a check row reads or in one that none reads. GLOBAL and LOCAL are enough for the
-reference model to replay the sector's processing exactly.
+column that a check row reads or in one that none reads. GLOBAL and LOCAL are
+enough for the reference model to replay the sector's processing exactly.
 
 Backpressure and overrun
 ~~~~~~~~~~~~~~~~~~~~~~~~

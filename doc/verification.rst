@@ -1985,7 +1985,14 @@ test of a bench on its own.
      - Make target
    * - ``.ci/run`` on a clean clone, two cores (``taskset -c 0,1 .ci/run``,
        other work kept off both cores)
-     - 121.9 minutes (7,312 s) on revision 8670e71, passed, started beside a
+     - 168.9 minutes (10,134 s) on revision cea2c8c, passed, started beside a
+       six-core run of the same revision (102.1 minutes) with the decoder's
+       gate-level build beside both for their first 50 minutes: ``make
+       test`` 2,727 s (451 passed) with ``make lint`` 328 s, ``make elab``
+       1,350 s and ``make formal`` 2,065 s beside it, then ``make
+       coverage-ci`` 2,271 s and ``make mutants-ci`` 5,136 s (36 killed,
+       three proved). That is over the 120 minutes of a landing.
+       121.9 minutes (7,312 s) on revision 8670e71, passed, started beside a
        six-core run of the same revision and later beside ``make
        test-full``: ``make test`` 1,749 s (421 passed) with ``make lint``
        212 s, ``make elab`` 715 s and ``make formal`` 1,225 s beside it, then
@@ -2525,7 +2532,8 @@ rows: 35 killed, 3 proved, 0 waived, 0 known, 0 survived, 0 not run`` and
 ``38 passed, 0 failed`` in 1,020 s. Row M39 came later, and its result is from
 the ``.ci/run`` of revision 8670e71 on six cores, which closed with
 ``mutants: 39 rows: 36 killed, 3 proved, 0 waived, 0 known, 0 survived, 0 not
-run`` in 2,665 s. A row killed by several tests names the first three.
+run`` in 2,665 s. The ``.ci/run`` of revision cea2c8c on six cores closed
+with the same line in 3,082 s. A row killed by several tests names the first three.
 
 .. list-table:: Mutant rows in the CI runs (make mutants-ci)
    :header-rows: 1

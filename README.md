@@ -244,14 +244,14 @@ the per-test results behind these rows.
 | Paths between units fit the 500 ps port budget that each unit's constraints assume | every unit output meets the budget that its receiver assumes, 500 ps or one of 16 budget splits stated with their reasons in the unit constraints (implementation chapter, Paths between units), with the smallest margin +21.1 ps (`wp_ldpc_enc` `enc_busy` against 250 ps). Every one of the 120 input-to-output paths fits its budget, and the ten units with a split meet the clock with it. The whole linked core with the crossing report (every netlist of revision bc2b037, all eight engines) has a worst slack of +269.5 ps inside `wp_timing_loop`, and its worst path across a unit boundary is +382.4 ps, `wp_ldpc_dec` `dext_block[0]` into `wp_sbuf` | `make sta-core`, `make synth` | met |
 | Failing paths are fixed in the RTL, not by relaxing the clock, and every timing exception has a reason | every unit is timed at 1,667 ps. `wp_sbuf`, `wp_ldpc_dec` and `wp_det` failed at earlier revisions and were fixed in the RTL. The synthesis constraints hold one exception, the false path from `rst_n`, because the reset tree is built only at placement, and the layout constraints hold none (implementation chapter). The budget splits between units are port delays, each with its reason in the synthesis constraints. Every laid-out unit meets hold at the fast corner (Layout row) | `make synth`, `make pnr` | met |
 | A release has all its features and no known data corruption or hang | the features tables list every feature of the requirements with its tests, and Features not yet complete under Known issues names only sign-off runs (layout and gate level). No data corruption or hang is known within the specification's limits. A sector whose erased bits lie in a column that no check row reads leaves not converged (`asperity_uncovered_column`, `tb_ldpc` `uncovered_column` and `uncovered_nb`). Beyond them a read gate is lost once more than 4 x 65,535 overruns wait at a full order queue, and overrun packet lengths are exact only while fewer than 256 sectors are outstanding. Progress is checked only as a bounded run | none, from the known issues | none known within the specification's limits |
-| CI of lint, test, elab, formal and mutants within half an hour | 74.1 minutes (4,448 s) for `CI=true .ci/run` on a clean clone of revision 8670e71 on six cores (`taskset -c 2-7`), beside a two-core run of the same revision on the same machine: `make lint` 87 s, `make elab` 207 s, `make test` 767 s (421 passed), `make formal` 929 s, `make coverage-ci` 1,016 s and `make mutants-ci` 2,665 s (36 killed, M07, M14 and M37 proved). After it only documents changed. The same revision took 121.9 minutes (7,312 s) on two cores (`taskset -c 0,1`), started with the six-core run and then beside a `make test-full` for 10 minutes: `make lint` 212 s, `make elab` 715 s, `make formal` 1,225 s, `make test` 1,749 s, `make coverage-ci` 1,565 s and `make mutants-ci` 3,998 s, all passed. Revision 29800e3, one test and one mutant row fewer, took 55.2 minutes (3,313 s) on six cores with nothing beside it. On revision c726e3a the run took 57.6 minutes on six cores and 106.8 minutes (6,407 s) on two cores (`taskset -c 0,1`) beside it on the same machine. The earlier two-core figures are 83.4 minutes on revision bc2b037, 72.9 minutes on 2d84c8a and 110.4 minutes on 88783b4 | `.ci/run` | missed: over half an hour, and over the 60 minutes kept as the limit for two cores |
+| CI of lint, test, elab, formal and mutants within half an hour | 102.1 minutes (6,124 s) for `CI=true .ci/run` on a clean clone of revision cea2c8c on six cores (`taskset -c 2-7`), beside a two-core run of the same revision and, for its first 50 minutes, the decoder's gate-level build: `make lint` 181 s, `make elab` 581 s, `make test` 1,412 s (451 passed), `make formal` 1,653 s, `make coverage-ci` 1,630 s and `make mutants-ci` 3,082 s (36 killed, M07, M14 and M37 proved). After it only documents changed. The same revision took 168.9 minutes (10,134 s) on two cores (`taskset -c 0,1`), started with the six-core run: `make lint` 328 s, `make elab` 1,350 s, `make formal` 2,065 s, `make test` 2,727 s, `make coverage-ci` 2,271 s and `make mutants-ci` 5,136 s, all passed. Revision 8670e71, one test and two `tb_ldpc` cases fewer, took 74.1 minutes (4,448 s) on six cores and 121.9 minutes (7,312 s) on two cores (`taskset -c 0,1`), the two started together, and revision 29800e3 took 55.2 minutes (3,313 s) on six cores with nothing beside it. On revision c726e3a the run took 57.6 minutes on six cores and 106.8 minutes (6,407 s) on two cores (`taskset -c 0,1`) beside it on the same machine. The earlier two-core figures are 83.4 minutes on revision bc2b037, 72.9 minutes on 2d84c8a and 110.4 minutes on 88783b4 | `.ci/run` | missed: over half an hour, and over the 60 minutes kept as the limit for two cores |
 | lint: Verilator `-Wall` and slang on each shipped build, every waiver with a reason | passed in `.ci/run` (96 s beside the other targets, revision b55e082) | `make lint` | met |
 | elab: no unintended latch, combinational loop, undriven or multiply driven net | passed in `.ci/run` (235 s beside the other targets, revision b55e082) | `make elab` | met |
-| test: self-checking unit and top-level tests with assertions on | 421 passed, 0 failed in `.ci/run` on revision 8670e71 (model self-test 305, `tb_ldpc` 17, `tb_sova` 31, `tb_timing` 27, and the 41 `tb_top` tests of `+test=ci`). The one known failure, `long_clean_eepr4`, is outside `make test` | `make test` | met |
+| test: self-checking unit and top-level tests with assertions on | 451 passed, 0 failed in `.ci/run` on revision cea2c8c (model self-test 332, `tb_ldpc` 19, `tb_sova` 31, `tb_timing` 27, and the 42 `tb_top` tests of `+test=ci`). The one known failure, `long_clean_eepr4`, is outside `make test` | `make test` | met |
 | coverage: 90% of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points | every one of the 66 units at 90% of lines with the 18 excluded line points of `dv/coverage_exclusions.txt` taken out, each with its reason (`wp_metrics_count` and `wp_ram_sp` at 100%, raw 88.9% and 22.7%). Lines 97.4% (2,837 of 2,913 counted points, raw 96.8% of 2,931), toggles 94.4%, and 66 of 66 counted cover points with `write_underrun` excluded, over the 81 tests of `+test=all` (81 passed, 77.7 minutes) on revision 06a6dc5. `wp_ctrl_zone`, `wp_det`, `wp_det_jobs`, `wp_eq`, `wp_frame`, `wp_frame_deliver`, `wp_frame_score`, `wp_ldpc_dec`, `wp_ldpc_enc`, `wp_ldpc_final`, `wp_ldpc_layout`, `wp_ldpc_popcount`, `wp_ldpc_read`, `wp_ldpc_write`, `wp_sbuf`, `wp_sched`, `wp_sched_report`, `wp_sched_store`, `wp_timing_loop`, `wp_top` and `wp_wenc_intake` changed after that run, and `wp_ldpc_mask` and `wp_ldpc_pattern` are new since, so these figures predate their current RTL. The line coverage of this revision is in the next row | `make coverage` | met |
-| Coverage in CI | `make coverage-ci` in `.ci/run` on revision 8670e71: line coverage of the 41 tests of `+test=ci` with `write_mtr` and `write_wrong_length` (43 passed) brings every unit to 90% of its lines with the exclusion list applied, 97.2% in total (2,928 of 3,011 counted points). The lowest units are `wp_ldpc_enc` (90.8%), `wp_ldpc_rotate_stage` and `wp_sova_walk` (90.9%), and `wp_ctrl` is at 100%. It took 1,016 s beside the other targets on six cores | `make coverage-ci` | met for line coverage |
+| Coverage in CI | `make coverage-ci` in `.ci/run` on revision cea2c8c: line coverage of the 42 tests of `+test=ci` with `write_mtr` and `write_wrong_length` (44 passed) brings every unit to 90% of its lines with the exclusion list applied, 97.3% in total (2,950 of 3,032 counted points). The lowest units are `wp_ldpc_enc` (90.8%), `wp_ldpc_rotate_stage` and `wp_sova_walk` (90.9%), `wp_ldpc_dec` is at 94.9% and `wp_ldpc_final` and `wp_ctrl` at 100%. It took 1,630 s beside the other targets on six cores | `make coverage-ci` | met for line coverage |
 | formal: ordering, ownership, nothing lost or duplicated, and progress within a bound, each also as concurrent SVA in Verilator | ordering, ownership and the buffer properties proved as in the row above, and their concurrent twins run in every bench that compiles the scheduler or the detector array. The detector picker's twins compare both picks with a reference in the bound checker, as the proof does, in `tb_sova` and `tb_top`, and fire on each of six planted picker faults. Progress (`a_head_progress`) is a bounded run: a non-empty queue never goes 49 cycles without a packet being taken, to a depth of 73 cycles from reset, with every neighbour answering within three cycles, one global iteration, no retry and one flush per packet (478 s alone on a loaded machine; a bound of 48 fails at step 52). It is not proved for every depth, nor for larger budgets or retries | `make formal` | met for ordering and ownership; progress met only as a bounded run at one global iteration |
-| mutants: 30 one-line RTL faults, each survivor caught by a new test or proved equivalent by eqy or mcy, at most two waived | 39 rows: the 30 drawn rows that remain, the eight that left the table when their lines were rewritten, back on the lines that now do their job, and M39, a dropped reset of the interrupt line found outside the draw. All 39 pass in `make mutants-ci` of `.ci/run` on revision 8670e71 (2,665 s on six cores beside a two-core run): 36 killed by their tests (M39 by `apb_irq_reset`), M07, M14 and M37 proved equivalent by eqy in the same run with their controls rejected, none waived. Every row's line is still found on this revision, those in the changed `wp_frame`, `wp_frame_deliver` and `wp_sbuf` included. M14's proof leaves the timing loop's new rounding bit unmatched since that revision, because the two-core run of bc2b037 failed it while the bit was matched. The verification chapter (Mutants) gives every row, the lines of the rows that came back, the row found outside the draw, and the rows whose test changed | `make mutants-ci` | met |
+| mutants: 30 one-line RTL faults, each survivor caught by a new test or proved equivalent by eqy or mcy, at most two waived | 39 rows: the 30 drawn rows that remain, the eight that left the table when their lines were rewritten, back on the lines that now do their job, and M39, a dropped reset of the interrupt line found outside the draw. All 39 pass in `make mutants-ci` of `.ci/run` on revision cea2c8c (3,082 s on six cores beside a two-core run): 36 killed by their tests (M39 by `apb_irq_reset`), M07, M14 and M37 proved equivalent by eqy in the same run with their controls rejected, none waived. Every row's line is still found on this revision, those in the changed `wp_frame`, `wp_frame_deliver` and `wp_sbuf` included. M14's proof leaves the timing loop's new rounding bit unmatched since that revision, because the two-core run of bc2b037 failed it while the bit was matched. The verification chapter (Mutants) gives every row, the lines of the rows that came back, the row found outside the draw, and the rows whose test changed | `make mutants-ci` | met |
 | Layout at 600 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with separate minimum and maximum delays on all ports | eleven units meet it, with no DRC violation and no open net: `wp_ldpc_enc` (+53.1 ps, hold +6.1 ps, 23,837 cells, revision 2ca6cf8, with the parity pattern) laid out again on this revision's RTL, `wp_timing_loop` (+235.9 ps, hold +14.7 ps, 6,842 cells, 332f5c7), `wp_ctrl` (+168.4 ps, hold +11.9 ps, c839398), `wp_sched` (+50.8 ps, hold +7.7 ps, c839398) and `wp_wenc` (+219.1 ps, hold +7.5 ps, 23,264 cells, e06503e) on RTL equal to this revision's, `wp_cond`, `wp_wout` and `wp_interp` (+169.3 ps, hold +12.4 ps, 47,576 cells, revision 2ab5c4e) on RTL that has not changed since their layouts, and `wp_agc`, `wp_metrics` and `wp_release` on revision c00ffa0 (RTL unchanged since). Worst setup slack at the slow corner +35.6 ps (`wp_release`) to +235.9 ps (`wp_timing_loop`), worst hold slack at the fast corner +6.1 ps (`wp_ldpc_enc`) to +36.3 ps (`wp_release`). Every unit has one config and the one SDC, whose port delays the interface specification states as the core's port timing, with the latest times counted from the edge at the `clk` port before each unit's own clock tree. That tree's insertion delay at the slow corner is 75 to 426 ps over the laid-out units and slices as estimated at the clock tree stage of a second run (`make pnr-clock`), and 234.6 to 281.7 ps at the flops of the routed `wp_ldpc_enc`, whose clock tree stage figures are 46 to 68 ps higher (implementation chapter, Clock insertion delay). The slices of `wp_sova` (`wp_acs_slice`, the 16-state ACS array: +394.9 ps, hold +1.4 ps, 18,768 cells), `wp_frame` (`wp_frame_score`, one mark correlator, before its score valid was added: +82.2 ps, hold +14.6 ps, 27,669 cells) and `wp_sbuf` (`wp_sbuf_arb_slice`, the bank arbiter between flops: +44.1 ps, hold +16.3 ps) meet it too. The framer's check of the backup mark and the buffer's flush input, both of this revision, lie outside those slices. `wp_det` and the slices of `wp_ldpc_dec` and `wp_eq` were not laid out on this revision | `make pnr`, `make pnr-report` | missed (units and slices not laid out) |
 | Gate level: started from X in Icarus, the netlist leaves reset with every control output known | 3,000 random cycles in four phases against the RTL, with every table bank loaded first. The bench draws the inputs in name order, drives the write buffer ports of `wp_wenc` from models of the encoder and output stage, which write an entry before they read it, and passes `m_score` of `wp_frame_score` unknown only while its `m_valid` is low, where the specification leaves it undefined. With this bench every output of the routed `wp_ldpc_enc`, `wp_timing_loop`, `wp_ctrl`, `wp_sched` and `wp_wenc` of this revision's layouts (3 of 2,799 flops of `wp_ldpc_enc` unknown after reset, the read row register of its edge table) and of the routed `wp_interp` (2ab5c4e, same RTL) is known after reset and equals the RTL's, and so is every output of the synthesized netlists of `wp_frame_score` (b3fee53), `wp_cond`, `wp_agc`, `wp_wout`, `wp_metrics` and `wp_release` (bc4c4b4, RTL unchanged since) and of `wp_ldpc_enc` (2ca6cf8). With the earlier bench, which drew the inputs in the netlist's port order, the same holds for the routed netlists of `wp_cond` and `wp_wout` (RTL unchanged since) and of an earlier `wp_ldpc_enc` and of `wp_agc` and `wp_metrics` (c00ffa0, same RTL except that the `fe_cfg` input of `wp_agc` has since grown from 272 to 288 bits, which the unit does not read), the synthesized netlists of `wp_interp` and the `wp_det` array logic, and the routed slices `wp_acs_slice` and `wp_sbuf_arb_slice`. The earlier bench failed the routed `wp_frame_score` (3ac0c0e) on its scores in the first two cycles after reset, unknown in the RTL run as well, and that routed netlist was not kept, so its fix was run on the synthesized netlist only. No reset flop turns unknown later in any unit, so no control decision reads a flop without reset. The synthesized slice `wp_ldpc_read` of revision d8ff83f keeps every control output known after reset and no known output differs from the RTL, but the run fails on its data outputs, which the RTL run leaves unknown in 2,960 of 3,000 cycles, because the random shifts select the rotation steps that the 48-lane slice leaves undefined (implementation chapter) | `make gate-sim`, `make gate-sim-synth` | met for the control outputs of the twelve units and three slices run; the `wp_ldpc_read` run fails on data outputs undefined in the slice, the `wp_eq` slice was not run, and the routed `wp_frame_score` was not run with this bench |
 | Gate level: the synthesized netlist passes one top-level test | With the routed netlists of this revision's layouts, `clean_2g2_512`, `noisy_512`, `write_encode_time` and `read_zone_wgate_edge` pass (119, 162, 370 and 852 checks) with `wp_timing_loop`, `wp_ctrl` and `wp_sched` replaced together (16-minute build), and `clean_2g2_512` and `noisy_512` with `wp_timing_loop` alone. With the routed `wp_ldpc_enc` of revision 2ca6cf8 alone, `write_encode_time`, `write_readback_512` and `clean_2g2_512` pass (372, 144 and 71 checks, 13-minute build) on the RTL of that revision and the bench with the parity pattern in its syndrome check. With the routed `wp_wenc` alone, `write_encode_time`, `write_early_while_encoding`, `write_short_packet_prefill` and `clean_2g2_512` pass (370, 1,106, 631 and 71 checks, fewer than alone where an earlier test of the run loaded the same tables, 10-minute build). Earlier, `clean_2g2_512`, `write_encode_time` and `noisy_512` passed (119, 370 and 212 checks) with `wp_sched`, `wp_release`, `wp_metrics`, `wp_agc`, `wp_cond`, `wp_timing_loop`, `wp_ctrl`, `wp_wout`, `wp_wenc`, `wp_ldpc_enc` and `wp_interp` replaced by their synthesized netlists of revision a879ccb, before this revision's changes to `wp_ctrl`, `wp_sched` and `wp_wenc` (60-minute build, 2,739 s run). `clean_2g2_512` also passes with the routed `wp_cond` and the earlier routed `wp_timing_loop`. The other units stay RTL, and the checkers that read internal nets of a replaced unit are left out. With the netlists of `make synth` (`GATE_TOP_STAGE=unit`), flattened by Yosys to gates and flops from their Liberty cell functions, `clean_2g2_512` and `noisy_512` pass (119 and 162 checks) on the bench and RTL of revision 409f109 with, one per build, `wp_frame` (409f109 netlist, 14-minute build, 4.0 GB peak), `wp_eq` (2ab5c4e netlist, same RTL, 19-minute build after a stopped first build) and the `wp_det` array logic with RTL engines (409f109 netlist, 9-minute build). `wp_det` with its eight `wp_sova` netlist engines passes both tests (119 and 162 checks) on the bench and RTL of revision 4ca5dbf with netlists of that revision (30-minute build, 4.2 GB peak, 59 s run), with the branch-table checker and the engine assertions left out, because they read engine internals. Both tests pass as well with `wp_sbuf` on the bench, RTL and `make synth` netlist of revision 4ca5dbf (29-minute build, 4.3 GB peak). `wp_ldpc_dec` (0bc2777 netlist with the count of columns outside every check row, 497,260 cells) passes both tests, `asperity_erased_codeword` and `asperity_uncovered_column` (119, 162, 831 and 721 checks, the same output and cycles as the RTL) on its own, rewritten line by line from the cell functions because Yosys cannot read it in 4 GB (`GATE_TOP_FLATTEN=stream`), with its class compiled at `-O0` (`GATE_TOP_NETLIST_OPT=-O0`, 40-minute build, 5.0 GB peak), without `wp_ldpc_dec_chk`, so its assertions on a converged decode, the coverage register and the unsatisfied count did not run on the netlist | `make gate-top` | met for eleven unit netlists together and for each large unit one at a time: `wp_frame`, `wp_eq`, `wp_sbuf`, `wp_ldpc_dec`, the `wp_det` array, and `wp_det` with its `wp_sova` netlist engines |
@@ -267,7 +267,7 @@ and model differ from this revision's only in the count of columns outside
 every check row, which none of their codes has, in three selections of `dv/run_tests.py` that together hold
 `+test=long`: 31 passed, and `long_clean_eepr4` failed as before (Known
 issues). `long_use_case_1` and `long_use_case_1_full` passed again on
-revision c3ef0e4, as the use case 1 rows give. `.ci/run` (below) ran on revision 8670e71, whose
+revision c3ef0e4, as the use case 1 rows give. `.ci/run` (below) ran on revision cea2c8c, whose
 design, model, benches and scripts are this revision's. The coverage figures of
 `make coverage` are from an earlier revision.
 
@@ -294,7 +294,7 @@ Failing tests:
 
 Targets missed:
 
-- `.ci/run` took 74.1 minutes (4,448 s) on six cores (`taskset -c 2-7`) and 121.9 minutes (7,312 s) on two cores (`taskset -c 0,1`) on revision 8670e71, the two runs started together on one eight-core machine, with a `make test-full` beside the two-core run for its last 10 minutes. That two-core figure is over the 120-minute limit of a landing, so a two-core CI machine as loaded as this one would land nothing. On two cores `make mutants-ci` took 3,998 s, including one more `tb_top` build for row M39. Earlier, 55.2 minutes (3,313 s) on six cores on revision 29800e3, and 57.6 minutes (3,455 s) on six cores and 106.8 minutes (6,407 s) on two cores (`taskset -c 0,1`) on revision c726e3a, the two runs side by side on one eight-core machine, against the aim of half an hour and the 60 minutes kept as the limit on two cores. On two cores on c726e3a lint, elab and formal took 220, 626 and 1,353 s beside `make test` (1,640 s), `make coverage-ci` (1,369 s) and `make mutants-ci` (3,398 s). Earlier figures: 67.0 minutes on eight cores beside a layout on revision 72e775e, 57.9 minutes on eight cores on revision b55e082, and 83.4 minutes on two cores on revision bc2b037 (72.9 on 2d84c8a, 110.4 on 88783b4). How much the runs beside them slowed the two-core runs was not measured, so their figures are upper estimates of a quiet two-core machine's. Since 88783b4 `make coverage-ci` instruments only `rtl/` (`dv/cover_rtl.vlt`), and `.ci/run` keeps lint, elab and formal running beside every target. Alone, `make test` takes 540 s on two cores and `make lint`, `make elab` and `make formal` 42 s, 186 s and 869 s on one core, so much of the time is the targets sharing two cores. `make mutants-ci` is the largest part (3,998 s on two cores on 8670e71): a fault that changes the layout of the design's generated class (M30) changes a header that every generated file includes through the precompiled header, so its row recompiles the whole bench, including the bench's test tasks at -O0 (about 40% of a `tb_top` build's CPU time), while most rows take nearly every object from the cache. `make coverage` (toggles and cover points over `+test=all`) stays out of `.ci/run`. It took 77.7 minutes, two tests at a time on a shared machine.
+- `.ci/run` took 102.1 minutes (6,124 s) on six cores (`taskset -c 2-7`) and 168.9 minutes (10,134 s) on two cores (`taskset -c 0,1`) on revision cea2c8c, the two runs started together on one eight-core machine, with the decoder's gate-level build (three jobs) beside them for their first 50 minutes. That two-core figure is over the 120-minute limit of a landing, so a two-core CI machine as loaded as this one would land nothing. On two cores `make mutants-ci` took 5,136 s. Revision 8670e71, one test and two `tb_ldpc` cases fewer, took 74.1 minutes (4,448 s) on six cores and 121.9 minutes (7,312 s) on two cores, started together, with a `make test-full` beside the two-core run for its last 10 minutes, so most of the growth comes from the heavier load. Earlier, 55.2 minutes (3,313 s) on six cores on revision 29800e3, and 57.6 minutes (3,455 s) on six cores and 106.8 minutes (6,407 s) on two cores (`taskset -c 0,1`) on revision c726e3a, the two runs side by side on one eight-core machine, against the aim of half an hour and the 60 minutes kept as the limit on two cores. On two cores on c726e3a lint, elab and formal took 220, 626 and 1,353 s beside `make test` (1,640 s), `make coverage-ci` (1,369 s) and `make mutants-ci` (3,398 s). Earlier figures: 67.0 minutes on eight cores beside a layout on revision 72e775e, 57.9 minutes on eight cores on revision b55e082, and 83.4 minutes on two cores on revision bc2b037 (72.9 on 2d84c8a, 110.4 on 88783b4). How much the runs beside them slowed the two-core runs was not measured, so their figures are upper estimates of a quiet two-core machine's. Since 88783b4 `make coverage-ci` instruments only `rtl/` (`dv/cover_rtl.vlt`), and `.ci/run` keeps lint, elab and formal running beside every target. Alone, `make test` takes 540 s on two cores and `make lint`, `make elab` and `make formal` 42 s, 186 s and 869 s on one core, so much of the time is the targets sharing two cores. `make mutants-ci` is the largest part (5,136 s on two cores on cea2c8c): a fault that changes the layout of the design's generated class (M30) changes a header that every generated file includes through the precompiled header, so its row recompiles the whole bench, including the bench's test tasks at -O0 (about 40% of a `tb_top` build's CPU time), while most rows take nearly every object from the cache. `make coverage` (toggles and cover points over `+test=all`) stays out of `.ci/run`. It took 77.7 minutes, two tests at a time on a shared machine.
 - Sync at the zone table's 20 dB in the model's zone check, which starts every trial from a reset front end: the mark is found in 97.7% of 300 trials on the tanh zone at 0.9 Gb/s on revision 4a217c5, and on every zone the timing holds over the whole codeword in only 47% to 89% of the trials (the verification chapter gives the figures of revision c8a4433). At the top level the same zone files find at least 994 of 1,000 marks at 20 dB. The requirements give no noise level for this statistic, and 20 dB is kept as the reference.
 - The fixed-point loss was traced to the equalizer's applied gains, which truncate accumulators that were loaded exactly on a step at the gate edge, and to the timing loop's integral step, which truncated too. Both are now rounded (accumulators loaded half a step up, integral step rounded half up) in the specification, the model and the RTL. On the tanh zone at 2.2 Gb/s with 512-byte sectors the loss is 0.13 dB at FER 1e-2 (95% interval -0.02 to 0.29) and 0.25 dB at BER 1e-3 (0.06 to 0.47), so the BER target is met on the estimate but its interval reaches past 0.3 dB. On the tanh zone with 4 KiB sectors the loss is 0.30 dB at FER 1e-2 (0.08 dB to open) and 0.17 dB at BER 1e-3 (0.03 to 0.74, open), on 63% of the planned sectors (budget 15,000 CPU seconds), so neither is shown within 0.3 dB at 95%. There the slips of both chains are about equal, and the difference is 18 sectors in which the bit-true front end finds no mark against none in the floating-point chain, for a cause not yet investigated. On the Lorentzian EEPR4 zone at 2.2 Gb/s the bit-true chain is ahead of the floating-point chain by 0.58 dB at FER 1e-2 (-0.89 to -0.24) and 0.54 dB at BER 1e-3 (-1.21 to -0.16), because the floating-point front end still slips more often there (61 against 35 failed sectors of 5,000 at 23 dB, all slips), so it is not a tight reference on that zone and the sweep's gap checks, which fail a gap beyond 0.3 dB either way, fail. The cause of the remaining floating-point slips was not found. Every failed sector of these runs is a timing slip (verification chapter, Measured loss). The slower tanh and Lorentzian zones were not run again after the changes, and their pilots of earlier revisions stand (see the ADC cost line below).
 - The hard sector of use case 1 finishes at 4.40 to 4.46 sector times (4.58 at full load) against the architecture's estimate of about 3.8. Nothing is cut, because finished followers wait in the decision stores.
